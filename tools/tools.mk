@@ -1,0 +1,13 @@
+# Team tools behind the generic make variables used by the Makefile.
+
+# SIMULATOR
+SIM_RUN        = poppy sim
+SIM_SEED_FLAG  = --seed
+SIM_TOP_FLAG   = --top
+SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
+
+# ELABORATION CHECK
+ELAB_RUN = gatesyn lint --rules chip --no-latches --check-all
+
+# SYNTHESIS
+SYNTH_RUN = gatesyn
