@@ -1,0 +1,26 @@
+// Simulation model of the fakeram_64x22 single-port macro.
+module fakeram_64x22 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 5:0] addr_in,
+    input  wire [21:0] wd_in,
+    output reg  [21:0] rd_out
+);
+
+  reg [21:0] mem[0:63];
+
+  // The output is left unknown after a write, so a wrapper that relies on it
+  // holding its last read value fails in simulation.
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out <= {22{1'bx}};
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule
