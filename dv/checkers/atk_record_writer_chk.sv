@@ -1,0 +1,54 @@
+module atk_record_writer_chk #(
+    parameter int NUM_SOURCES = 16,
+    parameter int NUM_GROUPS  = 2,
+    parameter int NUM_BANKS   = 4
+) (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   m_rec_valid,
+    input logic [            1:0] m_rec_ring,
+    input logic [NUM_SOURCES-1:0] source_valid,
+    input logic [NUM_SOURCES-1:0] source_drop,
+    input logic [ NUM_GROUPS-1:0] group_take,
+    input logic [ NUM_GROUPS-1:0] group_valid_reg,
+    input logic [  NUM_BANKS-1:0] bank_valid,
+    input logic [  NUM_BANKS-1:0] bank_filtered
+);
+
+  a_output_known :
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+      m_rec_valid
+  ) && (!m_rec_valid || !$isunknown(
+      m_rec_ring
+  )));
+
+  a_drop_needs_record :
+  assert property (@(posedge clk) disable iff (rst) (source_drop & ~source_valid) == '0);
+
+  a_one_group :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(group_take));
+
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (rst) (group_take & ~group_valid_reg) == '0);
+
+  a_filter_exclusive :
+  assert property (@(posedge clk) disable iff (rst) (bank_valid & bank_filtered) == '0);
+
+endmodule
+
+bind atk_record_writer atk_record_writer_chk #(
+    .NUM_SOURCES(NUM_SOURCES),
+    .NUM_GROUPS (NUM_GROUPS),
+    .NUM_BANKS  (NUM_BANKS)
+) record_writer_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .m_rec_valid    (m_rec_valid),
+    .m_rec_ring     (m_rec_ring),
+    .source_valid   (source_valid),
+    .source_drop    (source_drop),
+    .group_take     (group_take),
+    .group_valid_reg(group_valid_reg),
+    .bank_valid     (bank_valid),
+    .bank_filtered  (bank_filtered)
+);
