@@ -1,0 +1,79 @@
+// Bound assertions of the join bank.
+`include "atk_defs.vh"
+module atk_join_bank_chk #(
+    parameter integer JS_W = 40
+) (
+    input logic            clk,
+    input logic            rst,
+    input logic            s_jop_valid,
+    input logic            s_jop_ready,
+    input logic            init_done,
+    input logic            m_rec_valid,
+    input logic            m_js_valid,
+    input logic            m_js_ready,
+    input logic [JS_W-1:0] m_js_data,
+    input logic            take_lookup,
+    input logic            take_sweep,
+    input logic            take_reloc,
+    input logic            issue_valid,
+    input logic            bubble_reg,
+    input logic            sweep_due,
+    input logic            out_js_valid,
+    input logic            js_fifo_ready
+);
+
+  // INITIALIZATION
+  a_no_op_before_init :
+  assert property (@(posedge clk) disable iff (rst) !init_done |-> !s_jop_ready && !issue_valid);
+
+  a_no_record_before_init :
+  assert property (@(posedge clk) disable iff (rst) !init_done |-> !m_rec_valid);
+
+  // ISSUE
+  a_one_kind :
+  assert property (@(posedge clk) disable iff (rst)
+      !(take_lookup && take_sweep) && !(take_lookup && take_reloc) && !(take_sweep && take_reloc));
+
+  a_lookup_is_handshake :
+  assert property (@(posedge clk) disable iff (rst) take_lookup == (s_jop_valid && s_jop_ready));
+
+  a_bubble_after_relocation :
+  assert property (@(posedge clk) disable iff (rst) take_reloc |=> !issue_valid);
+
+  a_guaranteed_sweep :
+  assert property (@(posedge clk) disable iff (rst) init_done && sweep_due && !bubble_reg |-> take_sweep);
+
+  a_idle_cycle_used :
+  assert property (@(posedge clk) disable iff (rst) init_done && !bubble_reg |-> issue_valid);
+
+  // SAMPLES
+  a_sample_fifo_never_full :
+  assert property (@(posedge clk) disable iff (rst) out_js_valid |-> js_fifo_ready);
+
+  a_sample_held :
+  assert property (@(posedge clk) disable iff (rst)
+      m_js_valid && !m_js_ready |=> m_js_valid && $stable(m_js_data));
+
+endmodule
+
+bind atk_join_bank atk_join_bank_chk #(
+    .JS_W(`ATK_JS_W)
+) u_join_bank_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .s_jop_valid  (s_jop_valid),
+    .s_jop_ready  (s_jop_ready),
+    .init_done    (init_done),
+    .m_rec_valid  (m_rec_valid),
+    .m_js_valid   (m_js_valid),
+    .m_js_ready   (m_js_ready),
+    .m_js_data    (m_js_data),
+    .take_lookup  (take_lookup),
+    .take_sweep   (take_sweep),
+    .take_reloc   (take_reloc),
+    .issue_valid  (issue_valid),
+    .bubble_reg   (bubble_reg),
+    .sweep_due    (sweep_due),
+    .out_js_valid (out_js_valid),
+    .js_fifo_ready(js_fifo_ready)
+);

@@ -1,0 +1,70 @@
+// Bound assertions of the join crossbar.
+`include "atk_defs.vh"
+module atk_join_xbar_chk #(
+    parameter integer NUM_PORTS = 8,
+    parameter integer NUM_BANKS = 8,
+    parameter integer JOP_W = 127
+) (
+    input logic                       clk,
+    input logic                       rst,
+    input logic [      NUM_PORTS-1:0] s_jop_valid,
+    input logic [      NUM_PORTS-1:0] s_rjop_ready,
+    input logic [      NUM_BANKS-1:0] m_jop_valid,
+    input logic [      NUM_BANKS-1:0] m_jop_ready,
+    input logic [NUM_BANKS*JOP_W-1:0] m_jop_data,
+    input logic [      NUM_PORTS-1:0] src_valid,
+    input logic [      NUM_PORTS-1:0] src_take
+);
+
+  // A source at the head of its slice is admitted within NUM_PORTS cycles
+  // while every bank takes an op each cycle.
+  int unsigned wait_count[NUM_PORTS];
+  logic all_ready;
+
+  assign all_ready = &m_jop_ready;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rst || !src_valid[p] || src_take[p] || !all_ready) wait_count[p] <= 0;
+      else wait_count[p] <= wait_count[p] + 1;
+    end
+  end
+
+  genvar p;
+  genvar b;
+  generate
+    for (p = 0; p < NUM_PORTS; p++) begin : g_source
+      a_live_first :
+      assert property (@(posedge clk) disable iff (rst) s_jop_valid[p] |-> !s_rjop_ready[p]);
+
+      a_bounded_wait :
+      assert property (@(posedge clk) disable iff (rst) wait_count[p] <= NUM_PORTS);
+
+      a_take_needs_valid :
+      assert property (@(posedge clk) disable iff (rst) src_take[p] |-> src_valid[p]);
+    end
+
+    for (b = 0; b < NUM_BANKS; b++) begin : g_bank
+      a_output_held :
+      assert property (@(posedge clk) disable iff (rst)
+          m_jop_valid[b] && !m_jop_ready[b] |=> m_jop_valid[b] && $stable(m_jop_data[b*JOP_W+:JOP_W]));
+    end
+  endgenerate
+
+endmodule
+
+bind atk_join_xbar atk_join_xbar_chk #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_BANKS(NUM_BANKS),
+    .JOP_W    (`ATK_JOP_W)
+) u_join_xbar_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .s_jop_valid (s_jop_valid),
+    .s_rjop_ready(s_rjop_ready),
+    .m_jop_valid (m_jop_valid),
+    .m_jop_ready (m_jop_ready),
+    .m_jop_data  (m_jop_data),
+    .src_valid   (src_valid),
+    .src_take    (src_take)
+);

@@ -1,0 +1,17 @@
+[options]
+mode bmc
+depth 11
+multiclock off
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -I. --top xbar_props atk_skid.v atk_join_xbar.v xbar_props.sv
+prep -top xbar_props
+
+[files]
+../../rtl/atk_defs.vh
+../../rtl/atk_skid.v
+../../rtl/atk_join_xbar.v
+xbar_props.sv

@@ -1,0 +1,1000 @@
+// Hash join bank: two tables of buckets, one read-modify-write a cycle with full forwarding.
+`include "atk_defs.vh"
+
+// verilator lint_off UNUSEDPARAM
+module atk_join_bank #(
+    parameter integer BANK        = 0,     // read by the bound checkers only
+    parameter integer NUM_BUCKETS = 2048,
+    parameter integer NUM_WAYS    = 4,
+    parameter integer NUM_DOMAINS = 64
+) (
+    input  wire                             clk,
+    input  wire                             rst,
+    input  wire                             s_jop_valid,
+    output wire                             s_jop_ready,
+    input  wire [           `ATK_JOP_W-1:0] s_jop_data,
+    input  wire [NUM_DOMAINS*`ATK_DT_W-1:0] cfg_domain,
+    input  wire [                     15:0] cfg_sweep_interval,
+    input  wire [                     31:0] cfg_aging_guard,
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [                     63:0] now_ts,              // only the tq bits
+    // verilator lint_on UNUSEDSIGNAL
+    output reg                              m_rec_valid,
+    output reg  [                      1:0] m_rec_ring,
+    output reg  [                    255:0] m_rec_data,
+    output wire                             m_js_valid,
+    input  wire                             m_js_ready,
+    output wire [            `ATK_JS_W-1:0] m_js_data,
+    output wire                             init_done,
+    output reg  [            `ATK_CB_W-1:0] cnt_bank
+);
+  // verilator lint_on UNUSEDPARAM
+
+  // SIZES AND ENTRY LAYOUT
+  localparam integer BKT_W = (NUM_BUCKETS > 1) ? $clog2(NUM_BUCKETS) : 1;
+  localparam integer SLOTS = 2 * NUM_WAYS;  // both rows, table 0 first
+  localparam integer SLOT_W = $clog2(SLOTS);  // table in the top bit
+  localparam integer WAY_W = SLOT_W - 1;
+  localparam integer AGE_W = NUM_WAYS * (NUM_WAYS - 1) / 2;
+  localparam integer TQ_W = `ATK_TQ_W;
+  localparam integer FP_W = `ATK_FP_W;
+  localparam integer DOM_W = `ATK_DOMAIN_W;
+  localparam integer FEED_W = `ATK_FEED_W;
+  localparam integer MASK_W = `ATK_MASK_W;
+  localparam integer JOP_W = `ATK_JOP_W;
+  localparam integer LIMIT_W = 33;  // window plus guard
+
+  localparam integer E_VALID = 0;
+  localparam integer E_FP = 1;
+  localparam integer E_DOM = E_FP + FP_W;
+  localparam integer E_TQ = E_DOM + DOM_W;
+  localparam integer E_FEED = E_TQ + TQ_W;
+  localparam integer E_MASK = E_FEED + FEED_W;
+  localparam integer E_SLOT = E_MASK + MASK_W;
+  localparam integer E_ALT = E_SLOT + 2;  // bucket in the other table
+  localparam integer ENTRY_W = E_ALT + BKT_W;
+  localparam integer ROW_W = NUM_WAYS * ENTRY_W + AGE_W;
+
+  localparam [1:0] OP_LOOK = 2'd0;
+  localparam [1:0] OP_SWEEP = 2'd1;
+  localparam [1:0] OP_RELOC = 2'd2;
+
+  localparam integer STASH = SLOTS;  // a second set of ways
+  localparam integer STASH_W = SLOT_W;
+  localparam integer ALL = SLOTS + STASH;  // rows, then stash
+  localparam integer ALL_W = $clog2(ALL);
+  localparam integer AUX_W = STASH_W + SLOT_W;  // relocation: stash entry and way tried
+  localparam [ALL_W-1:0] FIRST_STASH = SLOTS[ALL_W-1:0];
+
+  localparam integer JS_DEPTH = 8;
+  localparam integer JS_COUNT_W = $clog2(JS_DEPTH + 1);
+  localparam integer IN_FLIGHT = 5;  // read to write
+  localparam integer JS_ROOM_INT = JS_DEPTH - IN_FLIGHT - 1;
+  localparam [JS_COUNT_W-1:0] JS_ROOM = JS_ROOM_INT[JS_COUNT_W-1:0];
+  localparam integer BUCKET_LAST = NUM_BUCKETS - 1;
+  localparam [BKT_W-1:0] LAST_BUCKET = BUCKET_LAST[BKT_W-1:0];
+
+  integer i;
+  integer j;
+  integer k;
+  integer t;
+
+  // AGE MATRIX HELPERS
+  // Bit pair_index(i, j) of a row's age field is set when way i went in
+  // before way j (i < j).
+  function integer pair_index;
+    input integer a;
+    input integer b;
+    begin
+      pair_index = a * NUM_WAYS - (a * (a + 1)) / 2 + (b - a - 1);
+    end
+  endfunction
+
+  function way_older;
+    input [AGE_W-1:0] age;
+    input integer a;
+    input integer b;
+    begin
+      if (a < b) way_older = age[pair_index(a, b)];
+      else way_older = ~age[pair_index(b, a)];
+    end
+  endfunction
+
+  function [AGE_W-1:0] make_newest;
+    input [AGE_W-1:0] age;
+    input [WAY_W-1:0] w;
+    integer a;
+    integer b;
+    begin
+      make_newest = age;
+      for (a = 0; a < NUM_WAYS; a = a + 1) begin
+        for (b = a + 1; b < NUM_WAYS; b = b + 1) begin
+          if (b[WAY_W-1:0] == w) make_newest[pair_index(a, b)] = 1'b1;
+          if (a[WAY_W-1:0] == w) make_newest[pair_index(a, b)] = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  function [ALL_W-1:0] row_index;
+    input table_bit;
+    input [WAY_W-1:0] way;
+    begin
+      row_index = {{(ALL_W - SLOT_W) {1'b0}}, table_bit, way};
+    end
+  endfunction
+
+  // CONFIGURATION SHADOW
+  // The aging limit of every domain is summed a cycle ahead so the compare
+  // stage only selects it.
+  reg [LIMIT_W-1:0] limit_reg[0:NUM_DOMAINS-1];
+  function [LIMIT_W-1:0] domain_limit;
+    input [DOM_W-1:0] d;
+    integer x;
+    begin
+      domain_limit = {LIMIT_W{1'b0}};
+      for (x = 0; x < NUM_DOMAINS; x = x + 1) begin
+        if (d == x[DOM_W-1:0]) domain_limit = limit_reg[x];
+      end
+    end
+  endfunction
+
+  wire [TQ_W-1:0] now_tq = now_ts[`ATK_TQ_LSB+TQ_W-1:`ATK_TQ_LSB];
+
+  always @(posedge clk) begin
+    for (i = 0; i < NUM_DOMAINS; i = i + 1) begin
+      limit_reg[i] <= {2'b00, domain_window(i[DOM_W-1:0])} + {1'b0, cfg_aging_guard};
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  function [`ATK_DT_W-1:0] domain_entry;  // only window and members are read
+    input [DOM_W-1:0] d;
+    integer x;
+    begin
+      domain_entry = {`ATK_DT_W{1'b0}};
+      for (x = 0; x < NUM_DOMAINS; x = x + 1) begin
+        if (d == x[DOM_W-1:0]) domain_entry = cfg_domain[x*`ATK_DT_W+:`ATK_DT_W];
+      end
+    end
+  endfunction
+
+  function [30:0] domain_window;
+    input [DOM_W-1:0] d;
+    reg [`ATK_DT_W-1:0] entry;
+    begin
+      entry = domain_entry(d);
+      domain_window = entry[`ATK_DT_WINDOW];
+    end
+  endfunction
+
+  function [MASK_W-1:0] domain_members;
+    input [DOM_W-1:0] d;
+    reg [`ATK_DT_W-1:0] entry;
+    begin
+      entry = domain_entry(d);
+      domain_members = entry[`ATK_DT_MEMBERS];
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ROW CLEAR
+  reg [BKT_W-1:0] clear_index_reg;
+  reg             init_done_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      clear_index_reg <= {BKT_W{1'b0}};
+      init_done_reg   <= 1'b0;
+    end else if (!init_done_reg) begin
+      clear_index_reg <= clear_index_reg + 1'b1;
+      if (clear_index_reg == LAST_BUCKET) init_done_reg <= 1'b1;
+    end
+  end
+
+  assign init_done = init_done_reg;
+
+  // STASH
+  // Entries that find both candidate buckets full wait here. Every lookup and
+  // sweep searches the stash after the rows. Each stash entry keeps both of
+  // its buckets and, for every way of the two full rows at push time, the
+  // bucket that way could move to.
+  reg [ENTRY_W-1:0] stash_entry_reg[0:STASH-1];
+  reg [BKT_W-1:0] stash_home_reg[0:2*STASH-1];  // index s*2+table
+  reg [BKT_W-1:0] stash_alt_reg[0:STASH*SLOTS-1];  // index s*SLOTS+slot
+  reg [SLOT_W-1:0] stash_try_reg[0:STASH-1];
+  reg [STASH-1:0] stash_busy_reg;  // a relocation is in flight
+
+  // PIPELINE REGISTERS
+  reg rd_valid;
+  reg [1:0] rd_kind;
+  reg [JOP_W-1:0] rd_op;
+  reg [AUX_W-1:0] rd_aux;
+  reg [BKT_W-1:0] rd_bkt[0:1];
+  reg rd_fwd[0:1];
+  reg [ROW_W-1:0] rd_fwd_row[0:1];
+
+  reg ld_valid;
+  reg [1:0] ld_kind;
+  reg [JOP_W-1:0] ld_op;
+  reg [AUX_W-1:0] ld_aux;
+  reg [BKT_W-1:0] ld_bkt[0:1];
+  reg [ROW_W-1:0] ld_row[0:1];
+  reg [30:0] ld_window;
+  reg [MASK_W-1:0] ld_members;
+
+  reg cmp_valid;
+  reg [1:0] cmp_kind;
+  reg [JOP_W-1:0] cmp_op;
+  reg [AUX_W-1:0] cmp_aux;
+  reg [BKT_W-1:0] cmp_bkt[0:1];
+  reg [ROW_W-1:0] cmp_row[0:1];
+  reg [TQ_W-1:0] cmp_low;  // op time minus window
+  reg [31:0] cmp_span;  // twice the window
+  reg [MASK_W-1:0] cmp_members;
+
+  reg dec_valid;
+  reg [1:0] dec_kind;
+  // verilator lint_off UNUSEDSIGNAL
+  reg [JOP_W-1:0] dec_op;  // buckets travel separately
+  // verilator lint_on UNUSEDSIGNAL
+  reg [AUX_W-1:0] dec_aux;
+  reg [BKT_W-1:0] dec_bkt[0:1];
+  reg [ROW_W-1:0] dec_row[0:1];
+  reg [MASK_W-1:0] dec_members;
+  reg dec_fwd[0:1];
+  reg [ALL-1:0] dec_eq;
+  reg [ALL-1:0] dec_within;
+  reg [ALL-1:0] dec_expired;
+  reg [TQ_W-1:0] dec_delay[0:ALL-1];
+  reg [NUM_WAYS*NUM_WAYS-1:0] dec_older;  // table 0 way i not newer than table 1 way j
+  reg dec_eq_b;
+  reg dec_within_b;
+  reg dec_expired_b;
+  reg [TQ_W-1:0] dec_delay_b;
+  reg [NUM_WAYS-1:0] dec_older_b0;  // previous op time not after table 1 way j
+  reg [NUM_WAYS-1:0] dec_older_b1;  // table 0 way i not after previous op time
+
+  reg wr_valid;
+  reg [BKT_W-1:0] wr_bkt[0:1];
+  reg [ROW_W-1:0] wr_row[0:1];
+  reg [ALL-1:0] wr_key_b;  // slot now holds this op's key
+  reg [ALL-1:0] wr_tq_b;  // slot now holds this op's time
+
+  // ISSUE
+  // A lookup goes in when the sample FIFO has room for every lookup in
+  // flight. The sweeper takes its guaranteed slot ahead of a lookup. A cycle
+  // without either relocates a stash entry, else sweeps.
+  // The cycle after a relocation issues nothing. The decide stage forwards
+  // only what the op ahead did to ways in its own view, and a relocation
+  // moves an entry in from a row outside that view.
+  wire [JS_COUNT_W-1:0] js_count;
+  wire js_room = (js_count <= JS_ROOM);
+  reg [15:0] sweep_timer_reg;
+  reg [BKT_W-1:0] sweep_index_reg;
+  reg revisit_reg;
+  reg [BKT_W-1:0] revisit_index_reg;
+  reg bubble_reg;
+  reg [STASH_W-1:0] reloc_pointer_reg;
+  reg reloc_found;
+  reg [STASH_W-1:0] reloc_slot;
+  wire sweep_due = (cfg_sweep_interval != 16'd0) && (sweep_timer_reg >= cfg_sweep_interval);
+  wire issue_open = init_done_reg & ~bubble_reg;
+  wire take_lookup = issue_open & s_jop_valid & js_room & ~sweep_due;
+  wire take_reloc = issue_open & ~take_lookup & ~sweep_due & reloc_found;
+  wire take_sweep = issue_open & ~take_lookup & ~take_reloc;
+  wire issue_valid = take_lookup | take_sweep | take_reloc;
+  wire [BKT_W-1:0] sweep_bucket = revisit_reg ? revisit_index_reg : sweep_index_reg;
+  wire [SLOT_W-1:0] reloc_try = stash_try_reg[reloc_slot];
+  wire reloc_table = reloc_try[SLOT_W-1];
+  reg [BKT_W-1:0] issue_bkt[0:1];
+  reg [JOP_W-1:0] issue_op;
+  reg [AUX_W-1:0] issue_aux;
+  // verilator lint_off UNUSEDSIGNAL
+  reg [`ATK_BUCKET_W-1:0] bucket_field;  // upper bits zero in smaller builds
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign s_jop_ready = issue_open & js_room & ~sweep_due;
+
+  reg [STASH_W-1:0] reloc_candidate;
+
+  always @* begin
+    reloc_found = 1'b0;
+    reloc_slot  = reloc_pointer_reg;
+    for (i = STASH - 1; i >= 0; i = i - 1) begin
+      reloc_candidate = i[STASH_W-1:0] + reloc_pointer_reg;
+      if (stash_entry_reg[reloc_candidate][E_VALID] && !stash_busy_reg[reloc_candidate]) begin
+        reloc_found = 1'b1;
+        reloc_slot  = reloc_candidate;
+      end
+    end
+  end
+
+  always @* begin
+    issue_op = s_jop_data;
+    issue_aux = {reloc_slot, reloc_try};
+    bucket_field = s_jop_data[`ATK_JOP_BKT0];
+    issue_bkt[0] = bucket_field[BKT_W-1:0];
+    bucket_field = s_jop_data[`ATK_JOP_BKT1];
+    issue_bkt[1] = bucket_field[BKT_W-1:0];
+    if (!take_lookup) begin
+      issue_op = {JOP_W{1'b0}};
+      issue_op[`ATK_JOP_TQ] = now_tq;
+      issue_bkt[0] = sweep_bucket;
+      issue_bkt[1] = sweep_bucket;
+    end
+    if (take_reloc) begin
+      issue_bkt[reloc_table]  = stash_home_reg[{reloc_slot, reloc_table}];
+      issue_bkt[~reloc_table] = stash_alt_reg[{reloc_slot, reloc_try}];
+    end
+  end
+
+  // TABLE RAMS
+  wire [ROW_W-1:0] ram_rd_data                           [0:1];
+  wire             ram_wr_en = ~init_done_reg | wr_valid;
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_table
+      atk_ram_1r1w #(
+          .WIDTH(ROW_W),
+          .DEPTH(NUM_BUCKETS)
+      ) u_rows (
+          .clk    (clk),
+          .wr_en  (ram_wr_en),
+          .wr_addr(init_done_reg ? wr_bkt[g] : clear_index_reg),
+          .wr_data(init_done_reg ? wr_row[g] : {ROW_W{1'b0}}),
+          .rd_en  (issue_valid),
+          .rd_addr(issue_bkt[g]),
+          .rd_data(ram_rd_data[g])
+      );
+    end
+  endgenerate
+
+  // READ AND LOAD STAGES
+  // The row written in the same cycle as the read is captured beside the
+  // RAM, because the RAM returns the old row.
+  always @(posedge clk) begin
+    if (rst) begin
+      rd_valid  <= 1'b0;
+      ld_valid  <= 1'b0;
+      cmp_valid <= 1'b0;
+    end else begin
+      rd_valid  <= issue_valid;
+      ld_valid  <= rd_valid;
+      cmp_valid <= ld_valid;
+    end
+
+    rd_kind <= take_lookup ? OP_LOOK : (take_reloc ? OP_RELOC : OP_SWEEP);
+    rd_op   <= issue_op;
+    rd_aux  <= issue_aux;
+    for (t = 0; t < 2; t = t + 1) begin
+      rd_bkt[t] <= issue_bkt[t];
+      rd_fwd[t] <= wr_valid && (wr_bkt[t] == issue_bkt[t]);
+      rd_fwd_row[t] <= wr_row[t];
+    end
+
+    ld_kind <= rd_kind;
+    ld_op <= rd_op;
+    ld_aux <= rd_aux;
+    ld_window <= domain_window(rd_op[`ATK_JOP_DOMAIN]);
+    ld_members <= domain_members(rd_op[`ATK_JOP_DOMAIN]);
+    for (t = 0; t < 2; t = t + 1) begin
+      ld_bkt[t] <= rd_bkt[t];
+      if (wr_valid && wr_bkt[t] == rd_bkt[t]) ld_row[t] <= wr_row[t];
+      else if (rd_fwd[t]) ld_row[t] <= rd_fwd_row[t];
+      else ld_row[t] <= ram_rd_data[t];
+    end
+
+    cmp_kind <= ld_kind;
+    cmp_op <= ld_op;
+    cmp_aux <= ld_aux;
+    cmp_low <= ld_op[`ATK_JOP_TQ] - {9'd0, ld_window};
+    cmp_span <= {ld_window, 1'b0};
+    cmp_members <= ld_members;
+    for (t = 0; t < 2; t = t + 1) begin
+      cmp_bkt[t] <= ld_bkt[t];
+      if (wr_valid && wr_bkt[t] == ld_bkt[t]) cmp_row[t] <= wr_row[t];
+      else cmp_row[t] <= ld_row[t];
+    end
+  end
+
+  // COMPARE STAGE
+  // Every way and stash entry is compared against the operation as it
+  // stands after the op in the write stage. The same compares are made
+  // against the op in the decide stage, whose result the decide stage picks
+  // per slot.
+  reg [ROW_W-1:0] eff_row[0:1];
+  // verilator lint_off UNUSEDSIGNAL
+  reg [ENTRY_W-1:0] entry;  // key and time fields only
+  reg [ENTRY_W-1:0] entry_j;  // time only
+  // verilator lint_on UNUSEDSIGNAL
+  reg [TQ_W-1:0] cmp_tq;
+  reg [TQ_W-1:0] age;
+  reg [TQ_W-1:0] offset;
+  reg [TQ_W-1:0] pair_diff;
+  reg [LIMIT_W-1:0] limit;
+  reg [ALL-1:0] eq_next;
+  reg [ALL-1:0] within_next;
+  reg [ALL-1:0] expired_next;
+  reg [TQ_W-1:0] delay_next[0:ALL-1];
+  reg [NUM_WAYS*NUM_WAYS-1:0] older_next;
+  reg [NUM_WAYS-1:0] older_b0_next;
+  reg [NUM_WAYS-1:0] older_b1_next;
+  reg eq_b_next;
+  reg within_b_next;
+  reg expired_b_next;
+  reg [TQ_W-1:0] delay_b_next;
+  reg [TQ_W-1:0] dec_tq;
+
+  always @* begin
+    cmp_tq = cmp_op[`ATK_JOP_TQ];
+    dec_tq = dec_op[`ATK_JOP_TQ];
+    for (t = 0; t < 2; t = t + 1) begin
+      if (wr_valid && wr_bkt[t] == cmp_bkt[t]) eff_row[t] = wr_row[t];
+      else eff_row[t] = cmp_row[t];
+    end
+
+    for (k = 0; k < ALL; k = k + 1) begin
+      if (k < SLOTS) entry = eff_row[k/NUM_WAYS][(k%NUM_WAYS)*ENTRY_W+:ENTRY_W];
+      else entry = stash_entry_reg[k-SLOTS];
+      eq_next[k] = (entry[E_FP+:FP_W] == cmp_op[`ATK_JOP_FP]) &&
+          (entry[E_DOM+:DOM_W] == cmp_op[`ATK_JOP_DOMAIN]);
+      offset = entry[E_TQ+:TQ_W] - cmp_low;
+      within_next[k] = (offset <= {8'd0, cmp_span});
+      age = cmp_tq - entry[E_TQ+:TQ_W];
+      delay_next[k] = age;
+      limit = domain_limit(entry[E_DOM+:DOM_W]);
+      expired_next[k] = ~age[TQ_W-1] && (age > {7'd0, limit});
+    end
+
+    for (i = 0; i < NUM_WAYS; i = i + 1) begin
+      entry = eff_row[0][i*ENTRY_W+:ENTRY_W];
+      for (j = 0; j < NUM_WAYS; j = j + 1) begin
+        entry_j = eff_row[1][j*ENTRY_W+:ENTRY_W];
+        pair_diff = entry[E_TQ+:TQ_W] - entry_j[E_TQ+:TQ_W];
+        older_next[i*NUM_WAYS+j] = pair_diff[TQ_W-1] || (pair_diff == {TQ_W{1'b0}});
+      end
+      pair_diff = entry[E_TQ+:TQ_W] - dec_tq;
+      older_b1_next[i] = pair_diff[TQ_W-1] || (pair_diff == {TQ_W{1'b0}});
+    end
+    for (j = 0; j < NUM_WAYS; j = j + 1) begin
+      entry_j = eff_row[1][j*ENTRY_W+:ENTRY_W];
+      pair_diff = dec_tq - entry_j[E_TQ+:TQ_W];
+      older_b0_next[j] = pair_diff[TQ_W-1] || (pair_diff == {TQ_W{1'b0}});
+    end
+
+    eq_b_next = (dec_op[`ATK_JOP_FP] == cmp_op[`ATK_JOP_FP]) &&
+        (dec_op[`ATK_JOP_DOMAIN] == cmp_op[`ATK_JOP_DOMAIN]);
+    offset = dec_tq - cmp_low;
+    within_b_next = (offset <= {8'd0, cmp_span});
+    age = cmp_tq - dec_tq;
+    delay_b_next = age;
+    limit = domain_limit(dec_op[`ATK_JOP_DOMAIN]);
+    expired_b_next = ~age[TQ_W-1] && (age > {7'd0, limit});
+  end
+
+  always @(posedge clk) begin
+    if (rst) dec_valid <= 1'b0;
+    else dec_valid <= cmp_valid;
+    dec_kind <= cmp_kind;
+    dec_op <= cmp_op;
+    dec_aux <= cmp_aux;
+    dec_members <= cmp_members;
+    for (t = 0; t < 2; t = t + 1) begin
+      dec_bkt[t] <= cmp_bkt[t];
+      dec_row[t] <= eff_row[t];
+      dec_fwd[t] <= dec_valid && (dec_bkt[t] == cmp_bkt[t]);
+    end
+    dec_eq <= eq_next;
+    dec_within <= within_next;
+    dec_expired <= expired_next;
+    for (k = 0; k < ALL; k = k + 1) dec_delay[k] <= delay_next[k];
+    dec_older <= older_next;
+    dec_older_b0 <= older_b0_next;
+    dec_older_b1 <= older_b1_next;
+    dec_eq_b <= eq_b_next && (dec_kind == OP_LOOK);
+    dec_within_b <= within_b_next;
+    dec_expired_b <= expired_b_next;
+    dec_delay_b <= delay_b_next;
+  end
+
+  // DECIDE STAGE
+  // The op one ahead is in the write stage. Where it wrote one of our rows,
+  // its row replaces ours, and every way it filled with its own key or time
+  // takes the compare made against that op instead of the stored one. The
+  // stash registers are already up to date, and its slots take the same
+  // selection.
+  reg [ROW_W-1:0] row[0:1];
+  reg [ENTRY_W-1:0] view[0:ALL-1];
+  reg [ALL-1:0] slot_valid;
+  reg [ALL-1:0] hit;
+  reg [ALL-1:0] in_window;
+  reg [ALL-1:0] expired;
+  reg [TQ_W-1:0] delay[0:ALL-1];
+  reg [ALL-1:0] tq_from_b;
+  reg [ALL-1:0] key_next;
+  reg [ALL-1:0] tq_next;
+  reg [ROW_W-1:0] row_next[0:1];
+  reg [ENTRY_W-1:0] stash_next[0:STASH-1];
+  reg [BKT_W-1:0] home_next[0:2*STASH-1];
+  reg [BKT_W-1:0] alt_next[0:STASH*SLOTS-1];
+  reg [SLOT_W-1:0] try_next[0:STASH-1];
+  reg [STASH-1:0] busy_clear;
+  reg [AGE_W-1:0] age_field;
+  reg hit_found;
+  reg [ALL_W-1:0] hit_slot;
+  reg sweep_found;
+  reg sweep_more;
+  reg [ALL_W-1:0] sweep_slot;
+  reg [2:0] count_row[0:1];
+  reg free_found[0:1];
+  reg [WAY_W-1:0] free_way[0:1];
+  reg [WAY_W-1:0] oldest_way[0:1];
+  reg oldest_older;
+  reg is_oldest;
+  reg stash_free_found;
+  reg [STASH_W-1:0] stash_free;
+  reg victim_table;
+  reg [ALL_W-1:0] target_slot;  // a row slot
+  reg [ENTRY_W-1:0] old_entry;
+  reg [ENTRY_W-1:0] new_entry;
+  reg [ENTRY_W-1:0] moved_entry;
+  reg [MASK_W-1:0] slot_bit;
+  reg [MASK_W-1:0] mask_new;
+  reg [1:0] op_slot;
+  reg [STASH_W-1:0] rel_slot;
+  reg [SLOT_W-1:0] rel_try;
+  reg rel_table;
+  reg [WAY_W-1:0] rel_way;
+
+  reg rec_valid_next;
+  reg [1:0] rec_ring_next;
+  reg [7:0] rec_kind_next;
+  reg rec_shift_next;
+  reg rec_complete_next;
+  reg rec_inline_next;
+  reg [ENTRY_W-1:0] rec_entry_next;  // entry as reported
+  reg [FEED_W-1:0] rec_feed2_next;
+  reg [31:0] rec_delay_next;
+  reg rec_negate_next;  // report minus the delay
+  reg js_valid_next;
+  reg [1:0] js_slot_next;
+  reg [`ATK_CB_W-1:0] cnt_next;
+  reg revisit_next;
+
+  always @* begin
+    op_slot = dec_op[`ATK_JOP_SLOT];
+    slot_bit = 4'b0001 << op_slot;
+    {rel_slot, rel_try} = dec_aux;
+    rel_table = rel_try[SLOT_W-1];
+    rel_way = rel_try[WAY_W-1:0];
+
+    // forwarded view
+    for (t = 0; t < 2; t = t + 1) row[t] = (dec_fwd[t] && wr_valid) ? wr_row[t] : dec_row[t];
+    for (k = 0; k < ALL; k = k + 1) begin
+      if (k < SLOTS) begin
+        view[k] = row[k/NUM_WAYS][(k%NUM_WAYS)*ENTRY_W+:ENTRY_W];
+        tq_from_b[k] = dec_fwd[k/NUM_WAYS] && wr_valid && wr_tq_b[k];
+        if (dec_fwd[k/NUM_WAYS] && wr_valid && wr_key_b[k]) hit[k] = view[k][E_VALID] && dec_eq_b;
+        else hit[k] = view[k][E_VALID] && dec_eq[k];
+      end else begin
+        view[k] = stash_entry_reg[k-SLOTS];
+        tq_from_b[k] = wr_valid && wr_tq_b[k];
+        if (wr_valid && wr_key_b[k]) hit[k] = view[k][E_VALID] && dec_eq_b;
+        else hit[k] = view[k][E_VALID] && dec_eq[k];
+      end
+      slot_valid[k] = view[k][E_VALID];
+      in_window[k] = tq_from_b[k] ? dec_within_b : dec_within[k];
+      expired[k] = view[k][E_VALID] && (tq_from_b[k] ? dec_expired_b : dec_expired[k]);
+      delay[k] = tq_from_b[k] ? dec_delay_b : dec_delay[k];
+    end
+
+    hit_found = 1'b0;
+    hit_slot = {ALL_W{1'b0}};
+    sweep_found = 1'b0;
+    sweep_more = 1'b0;
+    sweep_slot = {ALL_W{1'b0}};
+    for (k = ALL - 1; k >= 0; k = k - 1) begin
+      if (hit[k]) begin
+        hit_found = 1'b1;
+        hit_slot  = k[ALL_W-1:0];
+      end
+      if (expired[k]) begin
+        sweep_more  = sweep_found;
+        sweep_found = 1'b1;
+        sweep_slot  = k[ALL_W-1:0];
+      end
+    end
+
+    for (t = 0; t < 2; t = t + 1) begin
+      count_row[t] = 3'd0;
+      free_found[t] = 1'b0;
+      free_way[t] = {WAY_W{1'b0}};
+      oldest_way[t] = {WAY_W{1'b0}};
+      age_field = row[t][NUM_WAYS*ENTRY_W+:AGE_W];
+      for (i = NUM_WAYS - 1; i >= 0; i = i - 1) begin
+        if (slot_valid[t*NUM_WAYS+i]) count_row[t] = count_row[t] + 3'd1;
+        else begin
+          free_found[t] = 1'b1;
+          free_way[t]   = i[WAY_W-1:0];
+        end
+      end
+      for (i = 0; i < NUM_WAYS; i = i + 1) begin
+        is_oldest = 1'b1;
+        for (j = 0; j < NUM_WAYS; j = j + 1) begin
+          if (j != i && !way_older(age_field, i, j)) is_oldest = 1'b0;
+        end
+        if (is_oldest) oldest_way[t] = i[WAY_W-1:0];
+      end
+    end
+
+    stash_free_found = 1'b0;
+    stash_free = {STASH_W{1'b0}};
+    for (i = STASH - 1; i >= 0; i = i - 1) begin
+      if (!stash_entry_reg[i][E_VALID]) begin
+        stash_free_found = 1'b1;
+        stash_free = i[STASH_W-1:0];
+      end
+    end
+
+    // older of the two oldest, table 0 on equal times
+    if (tq_from_b[row_index(1'b0, oldest_way[0])]) oldest_older = dec_older_b0[oldest_way[1]];
+    else if (tq_from_b[row_index(1'b1, oldest_way[1])]) oldest_older = dec_older_b1[oldest_way[0]];
+    else oldest_older = dec_older[{oldest_way[0], oldest_way[1]}];
+
+    // defaults
+    row_next[0] = row[0];
+    row_next[1] = row[1];
+    for (i = 0; i < STASH; i = i + 1) begin
+      stash_next[i] = stash_entry_reg[i];
+      try_next[i] = stash_try_reg[i];
+      home_next[2*i] = stash_home_reg[2*i];
+      home_next[2*i+1] = stash_home_reg[2*i+1];
+      for (j = 0; j < SLOTS; j = j + 1) alt_next[i*SLOTS+j] = stash_alt_reg[i*SLOTS+j];
+    end
+    busy_clear = {STASH{1'b0}};
+    key_next = {ALL{1'b0}};
+    tq_next = {ALL{1'b0}};
+    rec_valid_next = 1'b0;
+    rec_ring_next = `ATK_RING_MATCH;
+    rec_kind_next = 8'd0;
+    rec_shift_next = 1'b0;
+    rec_complete_next = 1'b0;
+    rec_inline_next = 1'b0;
+    rec_entry_next = {ENTRY_W{1'b0}};
+    rec_feed2_next = {FEED_W{1'b0}};
+    rec_delay_next = 32'd0;
+    rec_negate_next = 1'b0;
+    js_valid_next = 1'b0;
+    js_slot_next = 2'd0;
+    cnt_next = {`ATK_CB_W{1'b0}};
+    revisit_next = 1'b0;
+    victim_table = 1'b0;
+    target_slot = {ALL_W{1'b0}};
+    old_entry = {ENTRY_W{1'b0}};
+    moved_entry = {ENTRY_W{1'b0}};
+    mask_new = {MASK_W{1'b0}};
+
+    new_entry = {ENTRY_W{1'b0}};
+    new_entry[E_VALID] = 1'b1;
+    new_entry[E_FP+:FP_W] = dec_op[`ATK_JOP_FP];
+    new_entry[E_DOM+:DOM_W] = dec_op[`ATK_JOP_DOMAIN];
+    new_entry[E_TQ+:TQ_W] = dec_op[`ATK_JOP_TQ];
+    new_entry[E_FEED+:FEED_W] = dec_op[`ATK_JOP_FEED];
+    new_entry[E_MASK+:MASK_W] = slot_bit;
+    new_entry[E_SLOT+:2] = op_slot;
+
+    if (dec_valid && dec_kind == OP_RELOC) begin
+      // place the stash entry in its own row, or move one way of that row to
+      // the bucket it could also live in and take its place
+      busy_clear[rel_slot] = 1'b1;
+      moved_entry = stash_entry_reg[rel_slot];
+      moved_entry[E_ALT+:BKT_W] = stash_home_reg[{rel_slot, ~rel_table}];
+      old_entry = row[rel_table][rel_way*ENTRY_W+:ENTRY_W];
+      if (stash_entry_reg[rel_slot][E_VALID] &&
+          stash_home_reg[{rel_slot, rel_table}] == dec_bkt[rel_table] &&
+          stash_alt_reg[{rel_slot, rel_try}] == dec_bkt[~rel_table]) begin
+        if (free_found[rel_table]) begin
+          row_next[rel_table][free_way[rel_table]*ENTRY_W+:ENTRY_W] = moved_entry;
+          row_next[rel_table][NUM_WAYS*ENTRY_W+:AGE_W] =
+              make_newest(row[rel_table][NUM_WAYS*ENTRY_W+:AGE_W], free_way[rel_table]);
+          stash_next[rel_slot][E_VALID] = 1'b0;
+        end else if (old_entry[E_ALT+:BKT_W] == dec_bkt[~rel_table] && free_found[~rel_table]) begin
+          old_entry[E_ALT+:BKT_W] = dec_bkt[rel_table];
+          row_next[~rel_table][free_way[~rel_table]*ENTRY_W+:ENTRY_W] = old_entry;
+          row_next[~rel_table][NUM_WAYS*ENTRY_W+:AGE_W] =
+              make_newest(row[~rel_table][NUM_WAYS*ENTRY_W+:AGE_W], free_way[~rel_table]);
+          row_next[rel_table][rel_way*ENTRY_W+:ENTRY_W] = moved_entry;
+          row_next[rel_table][NUM_WAYS*ENTRY_W+:AGE_W] =
+              make_newest(row[rel_table][NUM_WAYS*ENTRY_W+:AGE_W], rel_way);
+          stash_next[rel_slot][E_VALID] = 1'b0;
+        end else begin
+          try_next[rel_slot] = rel_try + 1'b1;
+          alt_next[{rel_slot, rel_try}] = old_entry[E_ALT+:BKT_W];
+        end
+      end
+    end else if (dec_valid && dec_kind == OP_SWEEP) begin
+      // one aged entry a visit, the bucket is visited again when more remain
+      if (sweep_found) begin
+        old_entry = view[sweep_slot];
+        if (sweep_slot < FIRST_STASH) begin
+          row_next[sweep_slot[SLOT_W-1]][sweep_slot[WAY_W-1:0]*ENTRY_W+E_VALID] = 1'b0;
+        end else begin
+          stash_next[sweep_slot[STASH_W-1:0]][E_VALID] = 1'b0;
+        end
+        rec_valid_next = 1'b1;
+        rec_ring_next = `ATK_RING_AGED;
+        rec_kind_next = `ATK_RK_UNMATCHED;
+        rec_entry_next = old_entry;
+        rec_delay_next = delay[sweep_slot][31:0];
+        cnt_next[`ATK_CB_AGED] = 1'b1;
+        revisit_next = sweep_more;
+      end
+    end else if (dec_valid) begin
+      cnt_next[`ATK_CB_OPS] = 1'b1;
+      if (hit_found) begin
+        old_entry = view[hit_slot];
+        if (in_window[hit_slot]) begin
+          if ((old_entry[E_MASK+:MASK_W] & slot_bit) != {MASK_W{1'b0}}) begin
+            cnt_next[`ATK_CB_DUPLICATES] = 1'b1;
+          end else begin
+            // match
+            cnt_next[`ATK_CB_MATCHES] = 1'b1;
+            mask_new = old_entry[E_MASK+:MASK_W] | slot_bit;
+            rec_valid_next = 1'b1;
+            rec_ring_next = `ATK_RING_MATCH;
+            rec_kind_next = `ATK_RK_MATCH;
+            rec_entry_next = old_entry;
+            rec_entry_next[E_MASK+:MASK_W] = mask_new;
+            js_valid_next = 1'b1;
+            if (delay[hit_slot][TQ_W-1]) begin
+              // the arrival is the earlier copy and becomes first
+              rec_shift_next = 1'b1;
+              rec_entry_next[E_TQ+:TQ_W] = dec_op[`ATK_JOP_TQ];
+              rec_entry_next[E_FEED+:FEED_W] = dec_op[`ATK_JOP_FEED];
+              rec_entry_next[E_SLOT+:2] = op_slot;
+              rec_feed2_next = old_entry[E_FEED+:FEED_W];
+              rec_delay_next = delay[hit_slot][31:0];
+              rec_negate_next = 1'b1;
+              js_slot_next = old_entry[E_SLOT+:2];
+              tq_next[hit_slot] = 1'b1;
+            end else begin
+              rec_feed2_next = dec_op[`ATK_JOP_FEED];
+              rec_delay_next = delay[hit_slot][31:0];
+              js_slot_next   = op_slot;
+            end
+            if ((mask_new & dec_members) == dec_members) begin
+              rec_complete_next = 1'b1;
+              cnt_next[`ATK_CB_COMPLETIONS] = 1'b1;
+              rec_entry_next[E_VALID] = 1'b0;
+              tq_next[hit_slot] = 1'b0;
+            end
+            if (hit_slot < FIRST_STASH) begin
+              row_next[hit_slot[SLOT_W-1]][hit_slot[WAY_W-1:0]*ENTRY_W+:ENTRY_W] = rec_entry_next;
+            end else begin
+              stash_next[hit_slot[STASH_W-1:0]] = rec_entry_next;
+            end
+            rec_entry_next[E_VALID] = 1'b1;
+          end
+        end else begin
+          // outside the window: the stored copy ages, the arrival takes its place
+          cnt_next[`ATK_CB_AGED] = 1'b1;
+          cnt_next[`ATK_CB_INSERTS] = 1'b1;
+          rec_valid_next = 1'b1;
+          rec_ring_next = `ATK_RING_AGED;
+          rec_kind_next = `ATK_RK_UNMATCHED;
+          rec_inline_next = 1'b1;
+          rec_entry_next = old_entry;
+          rec_delay_next = delay[hit_slot][31:0];
+          key_next[hit_slot] = 1'b1;
+          tq_next[hit_slot] = 1'b1;
+          if (hit_slot < FIRST_STASH) begin
+            new_entry[E_ALT+:BKT_W] = dec_bkt[~hit_slot[SLOT_W-1]];
+            row_next[hit_slot[SLOT_W-1]][hit_slot[WAY_W-1:0]*ENTRY_W+:ENTRY_W] = new_entry;
+            row_next[hit_slot[SLOT_W-1]][NUM_WAYS*ENTRY_W+:AGE_W] =
+                make_newest(row[hit_slot[SLOT_W-1]][NUM_WAYS*ENTRY_W+:AGE_W], hit_slot[WAY_W-1:0]);
+          end else begin
+            stash_next[hit_slot[STASH_W-1:0]] = new_entry;
+          end
+        end
+      end else begin
+        // miss: the less loaded bucket, table 0 on a tie, else the stash,
+        // else evict
+        cnt_next[`ATK_CB_INSERTS] = 1'b1;
+        if (free_found[0] && count_row[0] <= count_row[1]) begin
+          victim_table = 1'b0;
+          target_slot  = row_index(1'b0, free_way[0]);
+        end else if (free_found[1]) begin
+          victim_table = 1'b1;
+          target_slot  = row_index(1'b1, free_way[1]);
+        end else begin
+          victim_table = ~oldest_older;
+          target_slot = oldest_older ? row_index(1'b0, oldest_way[0]) :
+              row_index(1'b1, oldest_way[1]);
+        end
+        new_entry[E_ALT+:BKT_W] = dec_bkt[~victim_table];
+        if (!free_found[0] && !free_found[1] && stash_free_found) begin
+          stash_next[stash_free] = new_entry;
+          home_next[{stash_free, 1'b0}] = dec_bkt[0];
+          home_next[{stash_free, 1'b1}] = dec_bkt[1];
+          try_next[stash_free] = {SLOT_W{1'b0}};
+          for (j = 0; j < SLOTS; j = j + 1) alt_next[stash_free*SLOTS+j] = view[j][E_ALT+:BKT_W];
+          key_next[FIRST_STASH+{{(ALL_W-STASH_W) {1'b0}}, stash_free}] = 1'b1;
+          tq_next[FIRST_STASH+{{(ALL_W-STASH_W) {1'b0}}, stash_free}]  = 1'b1;
+        end else begin
+          if (!free_found[0] && !free_found[1]) begin
+            old_entry = view[target_slot];
+            cnt_next[`ATK_CB_EVICTED] = 1'b1;
+            rec_valid_next = 1'b1;
+            rec_ring_next = `ATK_RING_OVERFLOW;
+            rec_kind_next = `ATK_RK_EVICTED;
+            rec_entry_next = old_entry;
+            rec_delay_next = delay[target_slot][31:0];
+          end
+          row_next[victim_table][target_slot[WAY_W-1:0]*ENTRY_W+:ENTRY_W] = new_entry;
+          row_next[victim_table][NUM_WAYS*ENTRY_W+:AGE_W] =
+              make_newest(row[victim_table][NUM_WAYS*ENTRY_W+:AGE_W], target_slot[WAY_W-1:0]);
+          key_next[target_slot] = 1'b1;
+          tq_next[target_slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // WRITE STAGE
+  reg                 out_valid;
+  reg [          1:0] out_ring;
+  reg [          7:0] out_kind;
+  reg                 out_shift;
+  reg                 out_complete;
+  reg                 out_inline;
+  // verilator lint_off UNUSEDSIGNAL
+  reg [  ENTRY_W-1:0] out_entry;  // valid and alternate bucket are not reported
+  // verilator lint_on UNUSEDSIGNAL
+  reg [   FEED_W-1:0] out_feed2;
+  reg [         31:0] out_delay;  // at most the window
+  reg                 out_negate;
+  reg                 out_js_valid;
+  reg [          1:0] out_js_slot;
+  reg [`ATK_CB_W-1:0] out_cnt;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wr_valid <= 1'b0;
+      out_valid <= 1'b0;
+      out_js_valid <= 1'b0;
+      out_cnt <= {`ATK_CB_W{1'b0}};
+    end else begin
+      wr_valid <= dec_valid;
+      out_valid <= rec_valid_next;
+      out_js_valid <= js_valid_next;
+      out_cnt <= cnt_next;
+    end
+    for (t = 0; t < 2; t = t + 1) begin
+      wr_bkt[t] <= dec_bkt[t];
+      wr_row[t] <= row_next[t];
+    end
+    wr_key_b <= key_next;
+    wr_tq_b <= tq_next;
+    out_ring <= rec_ring_next;
+    out_kind <= rec_kind_next;
+    out_shift <= rec_shift_next;
+    out_complete <= rec_complete_next;
+    out_inline <= rec_inline_next;
+    out_entry <= rec_entry_next;
+    out_feed2 <= rec_feed2_next;
+    out_delay <= rec_delay_next;
+    out_negate <= rec_negate_next;
+    out_js_slot <= js_slot_next;
+  end
+
+  // STASH UPDATE
+  always @(posedge clk) begin
+    for (i = 0; i < STASH; i = i + 1) begin
+      if (rst) begin
+        stash_entry_reg[i][E_VALID] <= 1'b0;
+        stash_try_reg[i] <= {SLOT_W{1'b0}};
+      end else if (dec_valid) begin
+        stash_entry_reg[i] <= stash_next[i];
+        stash_try_reg[i]   <= try_next[i];
+      end
+      if (dec_valid) begin
+        stash_home_reg[2*i]   <= home_next[2*i];
+        stash_home_reg[2*i+1] <= home_next[2*i+1];
+        for (j = 0; j < SLOTS; j = j + 1) stash_alt_reg[i*SLOTS+j] <= alt_next[i*SLOTS+j];
+      end
+    end
+    if (rst) begin
+      stash_busy_reg <= {STASH{1'b0}};
+      bubble_reg <= 1'b0;
+      reloc_pointer_reg <= {STASH_W{1'b0}};
+    end else begin
+      stash_busy_reg <= (stash_busy_reg & ~(busy_clear & {STASH{dec_valid}})) |
+          ({{(STASH - 1) {1'b0}}, take_reloc} << reloc_slot);
+      bubble_reg <= take_reloc;
+      if (take_reloc) reloc_pointer_reg <= reloc_slot + 1'b1;
+    end
+  end
+
+  // SWEEPER
+  always @(posedge clk) begin
+    if (rst) begin
+      sweep_timer_reg <= 16'd0;
+      sweep_index_reg <= {BKT_W{1'b0}};
+      revisit_reg <= 1'b0;
+      revisit_index_reg <= {BKT_W{1'b0}};
+    end else begin
+      if (take_sweep) sweep_timer_reg <= 16'd0;
+      else if (init_done_reg && !sweep_due) sweep_timer_reg <= sweep_timer_reg + 16'd1;
+
+      if (take_sweep && !revisit_reg) begin
+        sweep_index_reg <= (sweep_index_reg == LAST_BUCKET) ? {BKT_W{1'b0}} : sweep_index_reg + 1'b1;
+      end
+      if (revisit_next && dec_valid) begin
+        revisit_reg <= 1'b1;
+        revisit_index_reg <= dec_bkt[0];
+      end else if (take_sweep) begin
+        revisit_reg <= 1'b0;
+      end
+    end
+  end
+
+  // RECORDS AND SAMPLES
+  reg [255:0] record;
+  reg [ 31:0] delay32;
+
+  always @* begin
+    delay32 = out_negate ? (32'd0 - out_delay) : out_delay;
+    record = 256'd0;
+    record[`ATK_REC_KIND] = out_kind;
+    record[`ATK_REC_FEED] = {3'd0, out_entry[E_FEED+:FEED_W]};
+    record[`ATK_REC_DOMAIN] = {2'd0, out_entry[E_DOM+:DOM_W]};
+    record[`ATK_REC_MASK] = {4'd0, out_entry[E_MASK+:MASK_W]};
+    record[`ATK_REC_FP] = out_entry[E_FP+:FP_W];
+    record[`ATK_REC_TQ_FIRST] = out_entry[E_TQ+:TQ_W];
+    record[`ATK_REC_DELAY] = delay32;
+    if (out_kind == `ATK_RK_MATCH) begin
+      record[`ATK_REC_FEED2] = {3'd0, out_feed2};
+      record[`ATK_RF_MATCH_SHIFT] = out_shift;
+      record[`ATK_RF_MATCH_COMPLETE] = out_complete;
+      if (out_shift) record[`ATK_REC_SHIFT] = delay32;
+    end else begin
+      record[`ATK_RF_AGED_INLINE] = out_inline;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_rec_valid <= 1'b0;
+      cnt_bank <= {`ATK_CB_W{1'b0}};
+    end else begin
+      m_rec_valid <= out_valid;
+      cnt_bank <= out_cnt;
+      cnt_bank[`ATK_CB_STATS_HOLD] <= s_jop_valid & init_done_reg & ~js_room;
+    end
+    m_rec_ring <= out_ring;
+    m_rec_data <= record;
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire js_fifo_ready;  // never low on a push, lookups are held back instead
+  // verilator lint_on UNUSEDSIGNAL
+  wire [`ATK_JS_W-1:0] js_sample = {delay32, out_js_slot, out_entry[E_DOM+:DOM_W]};
+
+  atk_fifo #(
+      .WIDTH(`ATK_JS_W),
+      .DEPTH(JS_DEPTH)
+  ) u_samples (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(out_js_valid),
+      .s_ready(js_fifo_ready),
+      .s_data (js_sample),
+      .m_valid(m_js_valid),
+      .m_ready(m_js_ready),
+      .m_data (m_js_data),
+      .count  (js_count)
+  );
+
+endmodule
