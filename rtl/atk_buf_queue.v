@@ -1,0 +1,378 @@
+// Packet buffer queue manager: per-feed delivery lists and packet completion.
+`include "atk_defs.vh"
+
+module atk_buf_queue #(
+    parameter integer NUM_PORTS = 8,
+    parameter integer NUM_FEEDS = 32,
+    parameter integer NUM_CELLS = 1024
+) (
+    input wire clk,
+    input wire rst,
+
+    // PACKET OUTCOMES
+    input  wire [          NUM_FEEDS-1:0] s_po_valid,
+    output wire [          NUM_FEEDS-1:0] s_po_ready,
+    input  wire [NUM_FEEDS*`ATK_PO_W-1:0] s_po_data,
+
+    // PAYLOAD COMPLETE
+    input wire                         done_valid,
+    input wire [$clog2(NUM_CELLS)-1:0] done_cell,
+    // verilator lint_off UNUSEDSIGNAL
+    // Upper feed bits are zero in the smaller builds.
+    input wire [      `ATK_FEED_W-1:0] done_feed,
+    // verilator lint_on UNUSEDSIGNAL
+    input wire                         done_trunc,
+    input wire [                  8:0] done_cells,
+
+    // RESERVED CELLS OF EACH ADMITTED PACKET
+    input wire                         size_wr_en,
+    input wire [$clog2(NUM_CELLS)-1:0] size_wr_cell,
+    input wire [                  8:0] size_wr_cells,
+
+    // LIST HEAD REMOVAL BY THE LANES
+    input  wire [            NUM_PORTS-1:0] pop_req,
+    input  wire [NUM_PORTS*`ATK_FEED_W-1:0] pop_feed,
+    output wire [            NUM_PORTS-1:0] pop_grant,
+    output reg  [            NUM_PORTS-1:0] pop_rsp_valid,
+    output wire [            `ATK_PO_W-1:0] pop_rsp_data,
+    output reg                              pop_rsp_trunc,
+
+    output wire [NUM_FEEDS-1:0] head_ready,
+    output wire [NUM_FEEDS-1:0] head_zero,
+    output wire [NUM_FEEDS*12-1:0] backlog
+);
+
+  localparam integer CELL_AW = $clog2(NUM_CELLS);
+  localparam integer FEED_IW = (NUM_FEEDS > 1) ? $clog2(NUM_FEEDS) : 1;
+  localparam integer PORT_IW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam integer OUTCOME_W = `ATK_PO_W - `ATK_CELL_W;
+  localparam integer NODE_W = OUTCOME_W + 9;
+
+  integer i;
+
+  // OUTCOME INTAKE
+  // Outcomes are refused in reset and for the cycle after it.
+  reg alive_reg;
+
+  always @(posedge clk) begin
+    alive_reg <= ~rst;
+  end
+
+  wire [NUM_FEEDS-1:0] po_grant;
+  wire                 po_any;
+  reg  [  FEED_IW-1:0] po_index;
+
+  always @* begin
+    po_index = {FEED_IW{1'b0}};
+    for (i = 0; i < NUM_FEEDS; i = i + 1) begin
+      if (po_grant[i]) begin
+        po_index = i[FEED_IW-1:0];
+      end
+    end
+  end
+
+  atk_rr_arb #(
+      .N(NUM_FEEDS)
+  ) po_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .req        (s_po_valid & {NUM_FEEDS{alive_reg}}),
+      .advance    (1'b1),
+      .grant      (po_grant),
+      .grant_valid(po_any)
+  );
+
+  assign s_po_ready = po_grant & {NUM_FEEDS{alive_reg}};
+
+  reg                  ap_valid_reg;
+  reg  [  FEED_IW-1:0] ap_feed_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  // Upper cell bits are zero in the smaller builds.
+  reg  [`ATK_PO_W-1:0] ap_data_reg;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [  CELL_AW-1:0] ap_cell = ap_data_reg[CELL_AW-1:0];
+  wire [          8:0] ap_cells;
+  wire                 ap_counted = (ap_data_reg[`ATK_PO_COUNT] != 16'd0);
+  wire [  CELL_AW-1:0] po_cell = s_po_data[po_index*`ATK_PO_W+:CELL_AW];
+
+  // The size is read while the outcome is registered, ready for the append.
+  atk_ram_1r1w #(
+      .WIDTH(9),
+      .DEPTH(NUM_CELLS)
+  ) size_ram (
+      .clk    (clk),
+      .wr_en  (size_wr_en),
+      .wr_addr(size_wr_cell),
+      .wr_data(size_wr_cells),
+      .rd_en  (po_any),
+      .rd_addr(po_cell),
+      .rd_data(ap_cells)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ap_valid_reg <= 1'b0;
+      ap_feed_reg  <= {FEED_IW{1'b0}};
+      ap_data_reg  <= {`ATK_PO_W{1'b0}};
+    end else begin
+      ap_valid_reg <= po_any;
+      if (po_any) begin
+        ap_feed_reg <= po_index;
+        ap_data_reg <= s_po_data[po_index*`ATK_PO_W+:`ATK_PO_W];
+      end
+    end
+  end
+
+  // LIST STATE
+  reg                 q_valid_reg  [0:NUM_FEEDS-1];
+  reg [  CELL_AW-1:0] q_head_reg   [0:NUM_FEEDS-1];
+  reg [  CELL_AW-1:0] q_tail_reg   [0:NUM_FEEDS-1];
+  reg                 q_hdone_reg  [0:NUM_FEEDS-1];
+  reg                 q_pending_reg[0:NUM_FEEDS-1];
+  reg                 q_hzero_reg  [0:NUM_FEEDS-1];  // head delivers nothing
+
+  reg [NUM_CELLS-1:0] done_reg;
+  reg [NUM_CELLS-1:0] trunc_reg;
+  reg [NUM_CELLS-1:0] zero_reg;
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_ready
+      assign head_ready[g] = q_valid_reg[g] & q_hdone_reg[g] & ~q_pending_reg[g];
+      assign head_zero[g]  = q_hzero_reg[g];
+    end
+  endgenerate
+
+  // POP ARBITRATION
+  wire [NUM_PORTS-1:0] pop_ok;
+  wire [NUM_PORTS-1:0] pop_arb_grant;
+  wire                 pop_any;
+  reg  [  PORT_IW-1:0] pop_index;
+
+  generate
+    for (g = 0; g < NUM_PORTS; g = g + 1) begin : g_pop_ok
+      assign pop_ok[g] = pop_req[g] & head_ready[pop_feed[g*`ATK_FEED_W+:FEED_IW]];
+    end
+  endgenerate
+
+  always @* begin
+    pop_index = {PORT_IW{1'b0}};
+    for (i = 0; i < NUM_PORTS; i = i + 1) begin
+      if (pop_arb_grant[i]) begin
+        pop_index = i[PORT_IW-1:0];
+      end
+    end
+  end
+
+  atk_rr_arb #(
+      .N(NUM_PORTS)
+  ) pop_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .req        (pop_ok),
+      .advance    (1'b1),
+      .grant      (pop_arb_grant),
+      .grant_valid(pop_any)
+  );
+
+  assign pop_grant = pop_arb_grant;
+
+  wire [FEED_IW-1:0] pop_f = pop_feed[pop_index*`ATK_FEED_W+:FEED_IW];
+  wire [CELL_AW-1:0] pop_cell = q_head_reg[pop_f];
+  wire pop_single = (q_head_reg[pop_f] == q_tail_reg[pop_f]);
+
+  // LIST RAMS
+  wire [CELL_AW-1:0] next_rd_data;
+  wire [NODE_W-1:0] node_rd_data;
+
+  atk_ram_1r1w #(
+      .WIDTH(CELL_AW),
+      .DEPTH(NUM_CELLS)
+  ) next_ram (
+      .clk    (clk),
+      .wr_en  (ap_valid_reg & q_valid_reg[ap_feed_reg]),
+      .wr_addr(q_tail_reg[ap_feed_reg]),
+      .wr_data(ap_cell),
+      .rd_en  (pop_any),
+      .rd_addr(pop_cell),
+      .rd_data(next_rd_data)
+  );
+
+  atk_ram_1r1w #(
+      .WIDTH(NODE_W),
+      .DEPTH(NUM_CELLS)
+  ) node_ram (
+      .clk    (clk),
+      .wr_en  (ap_valid_reg),
+      .wr_addr(ap_cell),
+      .wr_data({ap_cells, ap_data_reg[`ATK_PO_W-1:`ATK_CELL_W]}),
+      .rd_en  (pop_any),
+      .rd_addr(pop_cell),
+      .rd_data(node_rd_data)
+  );
+
+  // POP RESPONSE
+  reg               rs_valid_reg;  // head update pending
+  reg [FEED_IW-1:0] rs_feed_reg;
+  reg [CELL_AW-1:0] rs_cell_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pop_rsp_valid <= {NUM_PORTS{1'b0}};
+      pop_rsp_trunc <= 1'b0;
+      rs_valid_reg  <= 1'b0;
+      rs_feed_reg   <= {FEED_IW{1'b0}};
+      rs_cell_reg   <= {CELL_AW{1'b0}};
+    end else begin
+      pop_rsp_valid <= pop_arb_grant & {NUM_PORTS{pop_any}};
+      rs_valid_reg  <= pop_any & ~pop_single;
+      if (pop_any) begin
+        pop_rsp_trunc <= trunc_reg[pop_cell];
+        rs_feed_reg   <= pop_f;
+        rs_cell_reg   <= pop_cell;
+      end
+    end
+  end
+
+  assign pop_rsp_data = {
+    node_rd_data[OUTCOME_W-1:0], {(`ATK_CELL_W - CELL_AW) {1'b0}}, rs_cell_reg
+  };
+
+  // COMPLETION LOOKUPS
+  wire ap_done = done_reg[ap_cell] | (done_valid & (done_cell == ap_cell));
+  wire rs_done = done_reg[next_rd_data] | (done_valid & (done_cell == next_rd_data));
+
+  generate
+    for (g = 0; g < NUM_CELLS; g = g + 1) begin : g_done
+      always @(posedge clk) begin
+        if (rst) begin
+          done_reg[g] <= 1'b0;
+        end else if (done_valid && done_cell == g) begin
+          done_reg[g] <= 1'b1;
+        end else if (pop_any && pop_cell == g) begin
+          done_reg[g] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (done_valid && done_cell == g) begin
+          trunc_reg[g] <= done_trunc;
+        end
+        if (ap_valid_reg && ap_cell == g) begin
+          zero_reg[g] <= ~ap_counted;
+        end
+      end
+    end
+  endgenerate
+
+  // LIST UPDATE
+  generate
+    for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_list
+      wire pop_here = pop_any & (pop_f == g);
+      wire resolve_here = rs_valid_reg & (rs_feed_reg == g);
+      wire append_here = ap_valid_reg & (ap_feed_reg == g);
+      wire done_here = done_valid & (done_feed[FEED_IW-1:0] == g) & q_valid_reg[g] &
+          ~q_pending_reg[g] & (q_head_reg[g] == done_cell);
+      wire empty_after_pop = ~q_valid_reg[g] | (pop_here & pop_single);
+
+      always @(posedge clk) begin
+        if (rst) begin
+          q_valid_reg[g]   <= 1'b0;
+          q_head_reg[g]    <= {CELL_AW{1'b0}};
+          q_tail_reg[g]    <= {CELL_AW{1'b0}};
+          q_hdone_reg[g]   <= 1'b0;
+          q_pending_reg[g] <= 1'b0;
+          q_hzero_reg[g]   <= 1'b0;
+        end else begin
+          if (done_here) begin
+            q_hdone_reg[g] <= 1'b1;
+          end
+
+          if (pop_here) begin
+            if (pop_single) begin
+              q_valid_reg[g] <= 1'b0;
+            end else begin
+              q_pending_reg[g] <= 1'b1;
+              q_hdone_reg[g]   <= 1'b0;
+            end
+          end
+
+          if (resolve_here) begin
+            q_head_reg[g]    <= next_rd_data;
+            q_pending_reg[g] <= 1'b0;
+            q_hdone_reg[g]   <= rs_done;
+            q_hzero_reg[g]   <= zero_reg[next_rd_data];
+          end
+
+          if (append_here) begin
+            q_tail_reg[g] <= ap_cell;
+            if (empty_after_pop) begin
+              q_valid_reg[g] <= 1'b1;
+              q_head_reg[g]  <= ap_cell;
+              q_hdone_reg[g] <= ap_done;
+              q_hzero_reg[g] <= ~ap_counted;
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // OUTPUT BACKLOG
+  // Cells of complete packets that still wait on their list. A packet is counted
+  // at the later of its outcome and its payload end. Packets of count 0 are
+  // counted too, because a stalled stream holds them behind its head.
+  reg  [NUM_CELLS-1:0] waiting_reg;  // outcome in, payload not yet done
+  reg                  pr_valid_reg;
+  reg  [  FEED_IW-1:0] pr_feed_reg;
+  reg  [         11:0] backlog_reg                                      [0:NUM_FEEDS-1];
+
+  wire [          8:0] pr_cells = node_rd_data[NODE_W-1-:9];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pr_valid_reg <= 1'b0;
+      pr_feed_reg  <= {FEED_IW{1'b0}};
+    end else begin
+      pr_valid_reg <= pop_any;
+      if (pop_any) begin
+        pr_feed_reg <= pop_f;
+      end
+    end
+  end
+
+  generate
+    for (g = 0; g < NUM_CELLS; g = g + 1) begin : g_waiting
+      always @(posedge clk) begin
+        if (rst) begin
+          waiting_reg[g] <= 1'b0;
+        end else if (done_valid && done_cell == g) begin
+          waiting_reg[g] <= 1'b0;
+        end else if (ap_valid_reg && ap_cell == g) begin
+          waiting_reg[g] <= ~ap_done;
+        end
+      end
+    end
+  endgenerate
+
+  generate
+    for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_backlog
+      wire add_append = ap_valid_reg & ap_done & (ap_feed_reg == g);
+      wire add_done = done_valid & waiting_reg[done_cell] & (done_feed[FEED_IW-1:0] == g);
+      wire remove = pr_valid_reg & (pr_feed_reg == g);
+
+      always @(posedge clk) begin
+        if (rst) begin
+          backlog_reg[g] <= 12'd0;
+        end else begin
+          backlog_reg[g] <= backlog_reg[g] + (add_append ? {3'b0, ap_cells} : 12'd0) +
+              (add_done ? {3'b0, done_cells} : 12'd0) -
+              (remove ? {3'b0, pr_cells} : 12'd0);
+        end
+      end
+
+      assign backlog[g*12+:12] = backlog_reg[g];
+    end
+  endgenerate
+
+endmodule
