@@ -1,0 +1,144 @@
+`include "atk_defs.vh"
+
+module atk_sequencer_chk (
+    input logic                 clk,
+    input logic                 rst,
+    input logic [          2:0] m_vd_valid,
+    input logic [          5:0] m_vd_data,
+    input logic                 m_po_valid,
+    input logic                 m_po_ready,
+    input logic [`ATK_PO_W-1:0] m_po_data,
+    input logic                 m_rec_valid,
+    input logic [          1:0] m_rec_ring,
+    input logic [          2:0] in1_msg,
+    input logic [          2:0] line_open,
+    input logic                 owner_valid,
+    input logic [          1:0] owner_line,
+    input logic                 owner_open,
+    input logic                 hole,
+    input logic                 win_valid
+);
+
+  // VERDICTS
+  // every message of the feed gets exactly one verdict, ATK_SEQ_LAT cycles on
+  property p_verdict_latency;
+    @(posedge clk) disable iff (rst) m_vd_valid == $past(
+        in1_msg, `ATK_SEQ_LAT - 1
+    );
+  endproperty
+  a_verdict_latency :
+  assert property (p_verdict_latency)
+  else $error("verdict not ATK_SEQ_LAT cycles after its message");
+
+  logic [2:0] deliver_bits;
+  always_comb begin
+    for (int l = 0; l < 3; l++)
+    deliver_bits[l] = m_vd_valid[l] && m_vd_data[l*2+:2] == `ATK_VD_DELIVER;
+  end
+
+  a_one_delivery :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(deliver_bits))
+  else $error("two lines delivered in one cycle");
+
+  a_no_held :
+  assert property (@(posedge clk) disable iff (rst)
+      !(m_vd_valid[0] && m_vd_data[1:0] == `ATK_VD_HELD)
+      && !(m_vd_valid[1] && m_vd_data[3:2] == `ATK_VD_HELD)
+      && !(m_vd_valid[2] && m_vd_data[5:4] == `ATK_VD_HELD))
+  else $error("held verdict while holes are declared at once");
+
+  // OWNERSHIP
+  a_owner_has_packet :
+  assert property (@(posedge clk) disable iff (rst) owner_valid |-> line_open[owner_line])
+  else $error("owner without an open packet");
+
+  a_hole_without_owner :
+  assert property (@(posedge clk) disable iff (rst) hole && win_valid |-> !owner_open)
+  else $error("hole declared past an open owner");
+
+  // OUTCOME STREAM
+  a_po_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      m_po_valid && !m_po_ready |=> m_po_valid && $stable(
+      m_po_data
+  ))
+  else $error("outcome changed while not taken");
+
+  // RECORDS
+  a_record_ring :
+  assert property (@(posedge clk) disable iff (rst) m_rec_valid |-> m_rec_ring == `ATK_RING_GAP)
+  else $error("sequencer record outside the gap ring");
+
+endmodule
+
+bind atk_sequencer atk_sequencer_chk u_atk_sequencer_chk (
+    .clk(clk),
+    .rst(rst),
+    .m_vd_valid(m_vd_valid),
+    .m_vd_data(m_vd_data),
+    .m_po_valid(m_po_valid),
+    .m_po_ready(m_po_ready),
+    .m_po_data(m_po_data),
+    .m_rec_valid(m_rec_valid),
+    .m_rec_ring(m_rec_ring),
+    .in1_msg({
+      in1_valid_reg[2] && in1_data_reg[2][`ATK_EV_KIND] == `ATK_EV_MSG,
+      in1_valid_reg[1] && in1_data_reg[1][`ATK_EV_KIND] == `ATK_EV_MSG,
+      in1_valid_reg[0] && in1_data_reg[0][`ATK_EV_KIND] == `ATK_EV_MSG
+    }),
+    .line_open({pkt_open_reg[2], pkt_open_reg[1], pkt_open_reg[0]}),
+    .owner_valid(owner_valid_reg),
+    .owner_line(owner_line_reg),
+    .owner_open(owner_open),
+    .hole(hole),
+    .win_valid(win_valid)
+);
+
+module atk_seq_outcome_chk (
+    input logic       clk,
+    input logic       rst,
+    input logic [2:0] oq_count_0,
+    input logic [2:0] oq_count_1,
+    input logic [2:0] oq_count_2
+);
+
+  a_outcome_queues :
+  assert property (@(posedge clk) disable iff (rst)
+      oq_count_0 <= 3'd4 && oq_count_1 <= 3'd4 && oq_count_2 <= 3'd4)
+  else $error("outcome queue overflow");
+
+endmodule
+
+bind atk_seq_outcome atk_seq_outcome_chk u_atk_seq_outcome_chk (
+    .clk       (clk),
+    .rst       (rst),
+    .oq_count_0(oq_count_reg[0]),
+    .oq_count_1(oq_count_reg[1]),
+    .oq_count_2(oq_count_reg[2])
+);
+
+module atk_seq_records_chk (
+    input logic       clk,
+    input logic       rst,
+    input logic       hole,
+    input logic [2:0] hq_count,
+    input logic [1:0] fmt_step
+);
+
+  a_hole_queue :
+  assert property (@(posedge clk) disable iff (rst) hq_count <= 3'd4)
+  else $error("hole queue overflow");
+
+  a_hole_full :
+  assert property (@(posedge clk) disable iff (rst) hq_count == 3'd4 && fmt_step != 2'd0 |-> !hole)
+  else $error("hole pushed into a full queue");
+
+endmodule
+
+bind atk_seq_records atk_seq_records_chk u_atk_seq_records_chk (
+    .clk     (clk),
+    .rst     (rst),
+    .hole    (hole),
+    .hq_count(hq_count_reg),
+    .fmt_step(fmt_step_reg)
+);

@@ -1,0 +1,1030 @@
+`timescale 1ns / 1ps
+`include "atk_defs.vh"
+
+module tb;
+
+  // BUILD
+  localparam int NUM_PORTS = 4;
+  localparam int FEED = 3;
+  localparam int SEQ_W = 64;
+  localparam int LINES = 3;
+  localparam int LAT = `ATK_SEQ_LAT;
+  localparam int PORT_OF_LINE[3] = '{0, 1, 2};
+  localparam int NOISE_PORT = 3;
+  localparam longint unsigned START_SEQ = 64'd1;
+  localparam int SILENCE_NS = 2000;
+  localparam int MAX_CYCLES = 400000;
+
+  typedef logic [`ATK_EV_W-1:0] ev_t;
+  typedef logic [`ATK_SESSION_W-1:0] session_t;
+
+  // CLOCK AND DUT
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1.3 clk = ~clk;
+
+  logic [NUM_PORTS-1:0] s_ev_valid;
+  logic [NUM_PORTS*`ATK_EV_W-1:0] s_ev_data;
+  logic [`ATK_FT_W-1:0] cfg_feed;
+  logic [63:0] now_ts;
+  logic [2:0] m_vd_valid;
+  logic [5:0] m_vd_data;
+  logic m_po_valid;
+  logic m_po_ready;
+  logic [`ATK_PO_W-1:0] m_po_data;
+  logic m_rec_valid;
+  logic [1:0] m_rec_ring;
+  logic [255:0] m_rec_data;
+  logic m_sk_valid;
+  logic [`ATK_SK_W-1:0] m_sk_data;
+  logic [`ATK_CF_W-1:0] cnt_feed;
+
+  atk_sequencer #(
+      .FEED     (FEED),
+      .NUM_PORTS(NUM_PORTS),
+      .SEQ_W    (SEQ_W)
+  ) dut (
+      .clk        (clk),
+      .rst        (rst),
+      .s_ev_valid (s_ev_valid),
+      .s_ev_data  (s_ev_data),
+      .cfg_feed   (cfg_feed),
+      .now_ts     (now_ts),
+      .m_vd_valid (m_vd_valid),
+      .m_vd_data  (m_vd_data),
+      .m_po_valid (m_po_valid),
+      .m_po_ready (m_po_ready),
+      .m_po_data  (m_po_data),
+      .m_rec_valid(m_rec_valid),
+      .m_rec_ring (m_rec_ring),
+      .m_rec_data (m_rec_data),
+      .m_sk_valid (m_sk_valid),
+      .m_sk_data  (m_sk_data),
+      .cnt_feed   (cnt_feed)
+  );
+
+  // RANDOM SOURCE
+  int unsigned rng = 32'h1;
+
+  function automatic int unsigned next_random();
+    rng = rng ^ (rng << 13);
+    rng = rng ^ (rng >> 17);
+    rng = rng ^ (rng << 5);
+    return rng;
+  endfunction
+
+  function automatic int pick(int low, int high);
+    return low + int'(next_random() % unsigned'(high - low + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'(next_random() % 100) < percent;
+  endfunction
+
+  // ERRORS
+  int errors = 0;
+
+  // Errors are counted and printed so that one run reports all of them.
+  function automatic void fail(string text);
+    errors++;
+    $display("ERROR at %0t: %s", $time, text);
+  endfunction
+
+  // EVENTS
+  function automatic ev_t make_event(logic [1:0] kind, int feed, int line);
+    ev_t ev = '0;
+    ev[`ATK_EV_KIND] = kind;
+    ev[`ATK_EV_FEED] = feed[4:0];
+    ev[`ATK_EV_LINE] = line[1:0];
+    return ev;
+  endfunction
+
+  typedef struct {
+    int gap;
+    ev_t ev;
+  } item_t;
+
+  item_t line_queue[LINES][$];
+  int line_wait[LINES];
+  int next_cell = 0;
+  longint unsigned tq_clock = 64'd1000;
+
+  task automatic add(int line, int gap, ev_t ev);
+    item_t item;
+    item.gap = gap;
+    item.ev  = ev;
+    line_queue[line].push_back(item);
+  endtask
+
+  // One packet on a line: PKT, its messages with the given spacing, END.
+  // A truncated copy ends after valid messages.
+  task automatic send_packet(int line, session_t session, longint unsigned first, int count,
+                             int start_gap, int msg_gap, int valid, longint unsigned tq);
+    ev_t ev;
+    ev = make_event(`ATK_EV_PKT, FEED, line);
+    ev[`ATK_EV_SESSION] = session;
+    ev[`ATK_EV_SEQ] = first;
+    ev[`ATK_EV_COUNT] = count[15:0];
+    ev[`ATK_EV_CELL] = next_cell[9:0];
+    ev[`ATK_EV_TQ] = tq[39:0];
+    next_cell = (next_cell + 1) % 1024;
+    add(line, start_gap, ev);
+    for (int i = 0; i < valid; i++) begin
+      ev = make_event(`ATK_EV_MSG, FEED, line);
+      ev[`ATK_EV_INDEX] = i[15:0];
+      ev[`ATK_EV_TQ] = tq[39:0] + 40'(i * 8);
+      add(line, (i == 0) ? 0 : msg_gap, ev);
+    end
+    ev = make_event(`ATK_EV_END, FEED, line);
+    ev[`ATK_EV_INDEX] = valid[15:0];
+    ev[`ATK_EV_TRUNC] = valid < count;
+    add(line, 0, ev);
+  endtask
+
+  task automatic send_heartbeat(int line, session_t session, longint unsigned next_seq, int gap,
+                                longint unsigned tq);
+    ev_t ev;
+    ev = make_event(`ATK_EV_PKT, FEED, line);
+    ev[`ATK_EV_HEARTBEAT] = 1'b1;
+    ev[`ATK_EV_SESSION] = session;
+    ev[`ATK_EV_SEQ] = next_seq;
+    ev[`ATK_EV_TQ] = tq[39:0];
+    add(line, gap, ev);
+  endtask
+
+  task automatic idle_line(int line, int cycles);
+    add(line, cycles, '0);
+  endtask
+
+  // REFERENCE MODEL
+  // Written from the sequencer rules: verdicts against the state at the start
+  // of a cycle, the lowest candidate number wins, then packet ends, then
+  // packet starts and sessions in line order.
+  typedef struct {
+    logic [`ATK_PO_W-1:0] data;
+    int ticket;
+  } outcome_t;
+
+  typedef struct {
+    logic [7:0] kind;
+    longint unsigned first;
+    longint unsigned last;
+    int line;
+    logic [39:0] tq;
+  } record_t;
+
+  bit m_started, m_prev_valid, m_silent, m_owner_valid;
+  int m_owner;
+  longint unsigned m_expected, m_prev_expected;
+  session_t m_cur, m_prev;
+  longint unsigned m_last_live;
+  int m_live_cycle;
+  bit m_refreshed;
+  bit l_open[LINES], l_current[LINES], l_hb[LINES], l_reorder_seen[LINES];
+  longint unsigned l_first[LINES];
+  int l_count[LINES];
+  logic [39:0] l_tq[LINES];
+  int l_cell[LINES];
+  session_t l_session[LINES];
+  int po_first[LINES], po_count[LINES], po_ticket[LINES];
+  bit po_gap[LINES], po_ticketed[LINES];
+  bit m_gap_pending;
+  int m_next_ticket;
+  outcome_t m_outcomes[int];
+  record_t m_records[$];
+  logic [31:0] m_skews[$];
+  logic [31:0] h_key[4];
+  logic [39:0] h_tq[4];
+  bit h_b[4], h_valid[4];
+  int h_ptr;
+  logic [1:0] m_verdicts[$];
+  int m_vd_line[$];
+  int m_delivered_total, m_dup_total, m_holes, m_sessions, m_stale, m_reorder, m_late, m_skew_total;
+  // scoreboard of deliveries per session, independent of the rules
+  longint unsigned sb_last[session_t];
+  bit sb_delivered[session_t][longint unsigned];
+  int sb_lost[session_t][longint unsigned];
+  longint unsigned sb_low[session_t];
+
+  function automatic void model_reset();
+    m_started = 0;
+    m_prev_valid = 0;
+    m_silent = 0;
+    m_owner_valid = 0;
+    m_owner = 0;
+    m_expected = 0;
+    m_prev_expected = 0;
+    m_cur = '0;
+    m_prev = '0;
+    m_last_live = 0;
+    m_live_cycle = 0;
+    m_gap_pending = 0;
+    m_next_ticket = 0;
+    h_ptr = 0;
+    for (int i = 0; i < 4; i++) h_valid[i] = 0;
+    for (int l = 0; l < LINES; l++) begin
+      l_open[l] = 0;
+      l_current[l] = 0;
+      l_hb[l] = 0;
+      l_reorder_seen[l] = 0;
+      po_ticketed[l] = 0;
+      po_count[l] = 0;
+      po_first[l] = 0;
+      po_gap[l] = 0;
+    end
+  endfunction
+
+  function automatic bit owner_open_now();
+    return m_owner_valid && m_expected <= l_first[m_owner] + longint'(l_count[m_owner]) - 1;
+  endfunction
+
+  function automatic void note_lost(longint unsigned first, longint unsigned last);
+    for (longint unsigned n = first; n <= last; n++) begin
+      if (sb_delivered[m_cur].exists(n)) fail($sformatf("number %0d lost after delivery", n));
+      if (sb_lost[m_cur].exists(n)) fail($sformatf("number %0d in two lost records", n));
+      sb_lost[m_cur][n] = 1;
+    end
+  endfunction
+
+  function automatic void note_delivered(longint unsigned n);
+    if (sb_delivered[m_cur].exists(n)) fail($sformatf("number %0d delivered twice", n));
+    if (sb_lost[m_cur].exists(n)) fail($sformatf("number %0d delivered after loss", n));
+    if (sb_last.exists(m_cur) && n <= sb_last[m_cur])
+      fail($sformatf("number %0d delivered after %0d", n, sb_last[m_cur]));
+    sb_delivered[m_cur][n] = 1;
+    sb_last[m_cur] = n;
+  endfunction
+
+  function automatic void add_hole(longint unsigned next_seq, int line);
+    record_t rec;
+    rec.first = m_expected;
+    rec.last = next_seq - 1;
+    rec.line = line;
+    rec.tq = l_tq[line];
+    rec.kind = `ATK_RK_GAP;
+    m_records.push_back(rec);
+    rec.kind = `ATK_RK_LOST;
+    m_records.push_back(rec);
+    note_lost(m_expected, next_seq - 1);
+    m_holes++;
+  endfunction
+
+  function automatic void push_outcome(int line);
+    outcome_t outcome;
+    outcome.data = '0;
+    outcome.data[`ATK_PO_CELL] = l_cell[line][9:0];
+    outcome.data[`ATK_PO_FIRST] = po_first[line][15:0];
+    outcome.data[`ATK_PO_COUNT] = po_count[line][15:0];
+    outcome.data[`ATK_PO_GAP] = po_gap[line];
+    outcome.data[`ATK_PO_RECOVERED] = (line == 2);
+    outcome.data[`ATK_PO_LINE] = line[1:0];
+    if (!po_ticketed[line]) begin
+      po_ticket[line] = m_next_ticket;
+      m_next_ticket++;
+    end
+    outcome.ticket = po_ticket[line];
+    m_outcomes[outcome.ticket] = outcome;
+    if (line == 2 && po_count[line] == 0) m_late++;
+  endfunction
+
+  // A heartbeat waits until the next packet of its line arrives, which the
+  // model learns one cycle ahead through next_pkt.
+  function automatic void model_cycle(ev_t evs[LINES], bit valid[LINES], bit next_pkt[LINES],
+                                      longint unsigned now, int decision_cycle);
+    bit is_msg[LINES];
+    longint unsigned seq[LINES];
+    logic [1:0] verdict[LINES];
+    bit cand[LINES];
+    int win;
+    int hb_win;
+    bit changed;
+    int look;
+    m_refreshed = 0;
+    for (int l = 0; l < LINES; l++) begin
+      if (next_pkt[l] || (valid[l] && evs[l][`ATK_EV_KIND] == `ATK_EV_PKT)) l_hb[l] = 0;
+    end
+
+    // messages
+    win = -1;
+    for (int l = 0; l < LINES; l++) begin
+      is_msg[l] = valid[l] && evs[l][`ATK_EV_KIND] == `ATK_EV_MSG;
+      cand[l] = 0;
+      verdict[l] = `ATK_VD_DROP;
+      if (is_msg[l]) begin
+        seq[l] = l_first[l] + 64'(evs[l][`ATK_EV_INDEX]);
+        if (!l_current[l]) verdict[l] = `ATK_VD_DROP;
+        else if (owner_open_now() && m_owner != l
+                 && seq[l] <= l_first[m_owner] + longint'(l_count[m_owner]) - 1)
+          verdict[l] = `ATK_VD_DUP;
+        else if (seq[l] < m_expected) verdict[l] = `ATK_VD_DUP;
+        else if (owner_open_now() && m_owner != l) verdict[l] = `ATK_VD_DROP;
+        else begin
+          cand[l] = 1;
+          if (win < 0 || seq[l] < seq[win]) win = l;
+        end
+      end
+    end
+    for (int l = 0; l < LINES; l++) begin
+      if (cand[l] && l != win) begin
+        if (seq[l] <= l_first[win] + longint'(l_count[win]) - 1) verdict[l] = `ATK_VD_DUP;
+        else verdict[l] = `ATK_VD_DROP;
+      end
+    end
+    if (win >= 0) begin
+      verdict[win] = `ATK_VD_DELIVER;
+      if (seq[win] > m_expected) begin
+        add_hole(seq[win], win);
+        po_gap[win] = 1;
+      end
+      if (m_gap_pending) po_gap[win] = 1;
+      m_gap_pending = 0;
+      note_delivered(seq[win]);
+      if (!po_ticketed[win]) begin
+        po_ticketed[win] = 1;
+        po_ticket[win] = m_next_ticket;
+        m_next_ticket++;
+        po_first[win] = evs[win][`ATK_EV_INDEX];
+        if (win != 2 && evs[win][`ATK_EV_INDEX] == 0) begin
+          h_key[h_ptr] = l_first[win][31:0];
+          h_tq[h_ptr] = l_tq[win];
+          h_b[h_ptr] = (win == 1);
+          h_valid[h_ptr] = 1;
+          h_ptr = (h_ptr + 1) % 4;
+        end
+      end
+      po_count[win]++;
+      m_expected = seq[win] + 1;
+      m_owner_valid = 1;
+      m_owner = win;
+    end else begin
+      hb_win = -1;
+      for (int l = 0; l < LINES; l++) begin
+        if (l_hb[l] && hb_win < 0) begin
+          if (l_first[l] <= m_expected) l_hb[l] = 0;
+          else if (!owner_open_now()) hb_win = l;
+        end
+      end
+      if (hb_win >= 0) begin
+        add_hole(l_first[hb_win], hb_win);
+        m_expected = l_first[hb_win];
+        m_owner_valid = 0;
+        l_hb[hb_win] = 0;
+        m_gap_pending = 1;
+      end
+    end
+    for (int l = 0; l < LINES; l++) begin
+      if (is_msg[l]) begin
+        m_verdicts.push_back(verdict[l]);
+        m_vd_line.push_back(l);
+        if (verdict[l] == `ATK_VD_DELIVER) m_delivered_total++;
+        if (verdict[l] == `ATK_VD_DUP) m_dup_total++;
+        if (verdict[l] == `ATK_VD_DROP && l_current[l]) begin
+          if (!l_reorder_seen[l]) m_reorder++;
+          l_reorder_seen[l] = 1;
+        end
+      end
+    end
+
+    // skew lookup for the first message of a duplicate packet, line A first
+    look = -1;
+    for (int l = 1; l >= 0; l--) begin
+      if (is_msg[l] && l_current[l] && verdict[l] == `ATK_VD_DUP && evs[l][`ATK_EV_INDEX] == 0)
+        look = l;
+    end
+
+    // packet ends
+    for (int l = 0; l < LINES; l++) begin
+      if (valid[l] && evs[l][`ATK_EV_KIND] == `ATK_EV_END) begin
+        if (l_open[l]) push_outcome(l);
+        l_open[l] = 0;
+        po_ticketed[l] = 0;
+        po_count[l] = 0;
+        po_first[l] = 0;
+        po_gap[l] = 0;
+        if (m_owner_valid && m_owner == l) m_owner_valid = 0;
+      end
+    end
+
+    // packet starts and sessions
+    changed = 0;
+    for (int l = 0; l < LINES; l++) begin
+      if (valid[l] && evs[l][`ATK_EV_KIND] == `ATK_EV_PKT) begin
+        session_t session;
+        longint unsigned first;
+        session = evs[l][`ATK_EV_SESSION];
+        first = evs[l][`ATK_EV_SEQ];
+        l_hb[l] = 0;
+        l_first[l] = first;
+        l_count[l] = evs[l][`ATK_EV_COUNT];
+        l_tq[l] = evs[l][`ATK_EV_TQ];
+        l_cell[l] = evs[l][`ATK_EV_CELL];
+        l_session[l] = session;
+        l_reorder_seen[l] = 0;
+        po_ticketed[l] = 0;
+        po_count[l] = 0;
+        po_first[l] = 0;
+        po_gap[l] = 0;
+        if (!m_started || (session != m_cur && (!m_prev_valid || session != m_prev || m_silent))) begin
+          bit takeback;
+          longint unsigned restored;
+          takeback = m_started && m_prev_valid && session == m_prev;
+          restored = m_prev_expected;
+          m_prev = m_cur;
+          m_prev_valid = m_started;
+          m_prev_expected = m_expected;
+          m_cur = session;
+          if (takeback) m_expected = restored;
+          else if (!m_started) begin
+            m_expected = first;
+            sb_low[session] = first;
+          end else begin
+            m_expected = START_SEQ;
+            sb_low[session] = START_SEQ;
+          end
+          // a session that comes back as new starts a fresh account
+          if (!takeback) begin
+            sb_delivered[session].delete();
+            sb_lost[session].delete();
+            sb_last.delete(session);
+          end
+          m_started = 1;
+          m_silent = 0;
+          m_last_live = now;
+          m_refreshed = 1;
+          m_owner_valid = 0;
+          for (int k = 0; k < LINES; k++) begin
+            l_hb[k] = 0;
+            l_current[k] = 0;
+          end
+          l_current[l] = 1;
+          m_sessions++;
+          changed = 1;
+        end else if (session == m_cur) begin
+          l_current[l] = 1;
+          m_silent = 0;
+          m_last_live = now;
+          m_refreshed = 1;
+        end else begin
+          l_current[l] = 0;
+          m_stale++;
+        end
+        if (evs[l][`ATK_EV_HEARTBEAT]) begin
+          l_open[l] = 0;
+          l_hb[l] = l_current[l] && !next_pkt[l];
+        end else begin
+          l_open[l] = 1;
+        end
+      end
+    end
+    if (changed) for (int i = 0; i < 4; i++) h_valid[i] = 0;
+
+    if (look >= 0) begin
+      for (int i = 0; i < 4; i++) begin
+        if (h_valid[i] && h_key[i] == l_first[look][31:0] && h_b[i] != (look == 1)) begin
+          logic [39:0] skew;
+          skew = (look == 1) ? l_tq[look] - h_tq[i] : h_tq[i] - l_tq[look];
+          m_skews.push_back(skew[31:0]);
+          m_skew_total++;
+        end
+      end
+    end
+
+    // silence is measured on the block time two cycles before the decision,
+    // and not within four cycles of the last live packet
+    if (m_refreshed) m_live_cycle = decision_cycle;
+    else if (m_started && m_prev_valid && decision_cycle >= m_live_cycle + 5
+             && now - 64'h0002_9AAB * 2 - m_last_live >= longint'(SILENCE_NS) * 65536)
+      m_silent = 1;
+  endfunction
+
+  // DRIVER
+  int cycle = 0;
+  bit drive_valid[LINES];
+  ev_t drive_ev[LINES];
+  int po_ready_percent = 100;
+  bit noise = 1'b0;
+  bit trace = 1'b0;
+
+  always @(posedge clk) begin
+    now_ts <= now_ts + 64'h0002_9AAB;
+    cycle <= cycle + 1;
+  end
+
+  task automatic drive_cycle();
+    logic [NUM_PORTS-1:0] valid_bits;
+    logic [NUM_PORTS*`ATK_EV_W-1:0] data_bits;
+    valid_bits = '0;
+    data_bits  = '0;
+    for (int l = 0; l < LINES; l++) begin
+      drive_valid[l] = 0;
+      drive_ev[l] = '0;
+      if (line_queue[l].size() != 0) begin
+        if (line_queue[l][0].gap > 0) begin
+          line_queue[l][0].gap--;
+        end else begin
+          item_t item;
+          item = line_queue[l].pop_front();
+          if (item.ev != '0) begin
+            drive_valid[l] = 1;
+            drive_ev[l] = item.ev;
+            valid_bits[PORT_OF_LINE[l]] = 1'b1;
+            data_bits[PORT_OF_LINE[l]*`ATK_EV_W+:`ATK_EV_W] = item.ev;
+          end
+        end
+      end
+    end
+    // traffic of other feeds, and of this feed on a port that is not its line's
+    if (noise) begin
+      ev_t other;
+      other = make_event(`ATK_EV_MSG, FEED + 1, 0);
+      other[`ATK_EV_INDEX] = 16'(pick(0, 9));
+      if (chance(50)) begin
+        valid_bits[NOISE_PORT] = 1'b1;
+        data_bits[NOISE_PORT*`ATK_EV_W+:`ATK_EV_W] = other;
+      end
+      if (!valid_bits[0] && chance(30)) begin
+        valid_bits[0] = 1'b1;
+        other[`ATK_EV_FEED] = 5'(FEED);
+        other[`ATK_EV_LINE] = 2'd1;
+        data_bits[0*`ATK_EV_W+:`ATK_EV_W] = other;
+      end
+    end
+    s_ev_valid <= valid_bits;
+    s_ev_data  <= data_bits;
+    m_po_ready <= chance(po_ready_percent);
+  endtask
+
+  // The model sees the events as the DUT registers them, one cycle late.
+  ev_t last_evs[LINES];
+  bit last_valid[LINES];
+  bit last_have = 1'b0;
+  longint unsigned last_now;
+  int last_cycle;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      last_have <= 1'b0;
+    end else begin
+      ev_t evs[LINES];
+      bit valid[LINES];
+      bit next_pkt[LINES];
+      for (int l = 0; l < LINES; l++) begin
+        evs[l] = s_ev_data[PORT_OF_LINE[l]*`ATK_EV_W+:`ATK_EV_W];
+        valid[l] = s_ev_valid[PORT_OF_LINE[l]] && evs[l][`ATK_EV_FEED] == 5'(FEED)
+            && evs[l][`ATK_EV_LINE] == 2'(l);
+      end
+      if (trace) begin
+        for (int l = 0; l < LINES; l++) begin
+          if (valid[l])
+            $display("cycle %0d line %0d kind %0d seq %0d count %0d index %0d hb %0d trunc %0d session %0h",
+                     cycle, l, evs[l][`ATK_EV_KIND], evs[l][`ATK_EV_SEQ], evs[l][`ATK_EV_COUNT],
+                     evs[l][`ATK_EV_INDEX], evs[l][`ATK_EV_HEARTBEAT], evs[l][`ATK_EV_TRUNC],
+                     evs[l][`ATK_EV_SESSION]);
+        end
+      end
+      for (int l = 0; l < LINES; l++) next_pkt[l] = valid[l] && evs[l][`ATK_EV_KIND] == `ATK_EV_PKT;
+      if (last_have) begin
+        model_cycle(last_evs, last_valid, next_pkt, last_now + 64'h0002_9AAB * 3, last_cycle + 3);
+        if (trace)
+          $display("cycle %0d model expected %0d owner %0d/%0d", last_cycle, m_expected, m_owner_valid,
+                   m_owner);
+      end
+      last_evs = evs;
+      last_valid = valid;
+      last_now = now_ts;
+      last_cycle = cycle;
+      last_have <= 1'b1;
+    end
+  end
+
+  // MONITORS
+  int seen_outcomes = 0;
+  int seen_verdicts = 0;
+  int seen_records = 0;
+  int seen_skews = 0;
+  int dut_delivered = 0, dut_dup = 0, dut_holes = 0, dut_sessions = 0, dut_stale = 0;
+  int dut_reorder = 0, dut_late = 0, dut_skew_count = 0;
+  int verdict_cycle_valid[$];
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int l = 0; l < LINES; l++) begin
+        if (m_vd_valid[l]) begin
+          if (m_verdicts.size() == 0) fail("verdict without a message");
+          else begin
+            logic [1:0] want;
+            int want_line;
+            want = m_verdicts.pop_front();
+            want_line = m_vd_line.pop_front();
+            if (want_line != l || want != m_vd_data[l*2+:2])
+              fail($sformatf("cycle %0d verdict line %0d got %0d, model line %0d verdict %0d",
+                             cycle, l, m_vd_data[l*2+:2], want_line, want));
+          end
+          seen_verdicts++;
+        end
+      end
+      if (m_po_valid && m_po_ready) begin
+        if (!m_outcomes.exists(seen_outcomes)) fail($sformatf("outcome %0d not in the model", seen_outcomes));
+        else if (m_outcomes[seen_outcomes].data != m_po_data)
+          fail($sformatf("outcome %0d got %h model %h", seen_outcomes, m_po_data,
+                         m_outcomes[seen_outcomes].data));
+        seen_outcomes++;
+      end
+      if (m_rec_valid) begin
+        record_t want;
+        if (seen_records >= m_records.size()) fail("record not in the model");
+        else begin
+          want = m_records[seen_records];
+          if (m_rec_ring != `ATK_RING_GAP || m_rec_data[`ATK_REC_KIND] != want.kind
+              || m_rec_data[`ATK_REC_SEQ_FIRST] != want.first || m_rec_data[`ATK_REC_SEQ_LAST] != want.last
+              || m_rec_data[`ATK_REC_FEED] != 8'(FEED) || m_rec_data[`ATK_REC_FEED2] != 8'(want.line)
+              || m_rec_data[`ATK_REC_TQ_EVENT] != want.tq
+              || m_rec_data[`ATK_REC_FLAGS] != ((want.kind == `ATK_RK_LOST) ? 8'(`ATK_LR_IMMEDIATE) : 8'h00))
+            fail($sformatf("record %0d got kind %0d %0d..%0d line %0d flags %h, model kind %0d %0d..%0d line %0d",
+                           seen_records, m_rec_data[7:0], m_rec_data[`ATK_REC_SEQ_FIRST],
+                           m_rec_data[`ATK_REC_SEQ_LAST], m_rec_data[`ATK_REC_FEED2], m_rec_data[15:8],
+                           want.kind, want.first, want.last, want.line));
+        end
+        seen_records++;
+      end
+      if (m_sk_valid) begin
+        if (seen_skews >= m_skews.size()) fail("skew sample not in the model");
+        else if (m_sk_data[`ATK_SK_SKEW] != m_skews[seen_skews] || m_sk_data[`ATK_SK_FEED] != 5'(FEED))
+          fail($sformatf("skew %0d got %0d model %0d", seen_skews, $signed(m_sk_data[`ATK_SK_SKEW]),
+                         $signed(m_skews[seen_skews])));
+        seen_skews++;
+      end
+      dut_delivered += cnt_feed[`ATK_CF_DELIVERED];
+      dut_dup += cnt_feed[`ATK_CF_DUPLICATE];
+      dut_holes += cnt_feed[`ATK_CF_LOST];
+      dut_sessions += cnt_feed[`ATK_CF_SESSIONS];
+      dut_stale += cnt_feed[`ATK_CF_STALE];
+      dut_reorder += cnt_feed[`ATK_CF_REORDER];
+      dut_late += cnt_feed[`ATK_CF_LATE_RECOV];
+      dut_skew_count += cnt_feed[`ATK_CF_SKEW];
+      if (cnt_feed[`ATK_CF_GAPS] != cnt_feed[`ATK_CF_LOST]) fail("gap and lost counts differ");
+      if (cnt_feed[`ATK_CF_HELD]) fail("held packet in a feed with no reorder window");
+    end
+  end
+
+  // CONFIGURATION
+  function automatic logic [`ATK_FT_W-1:0] feed_entry(bit enable);
+    logic [`ATK_FT_W-1:0] entry = '0;
+    entry[`ATK_FT_ENABLE] = enable;
+    entry[`ATK_FT_LINE_EN] = 3'b111;
+    entry[`ATK_FT_PORT_A] = 3'(PORT_OF_LINE[0]);
+    entry[`ATK_FT_PORT_B] = 3'(PORT_OF_LINE[1]);
+    entry[`ATK_FT_PORT_R] = 3'(PORT_OF_LINE[2]);
+    entry[`ATK_FT_START_SEQ] = START_SEQ;
+    entry[`ATK_FT_SILENCE_TO] = 32'(SILENCE_NS);
+    return entry;
+  endfunction
+
+  // RUN
+  task automatic run_queues(int drain);
+    int busy;
+    do begin
+      @(negedge clk);
+      drive_cycle();
+      busy = 0;
+      for (int l = 0; l < LINES; l++) busy += line_queue[l].size();
+    end while (busy != 0 && cycle < MAX_CYCLES);
+    for (int i = 0; i < drain; i++) begin
+      @(negedge clk);
+      drive_cycle();
+    end
+  endtask
+
+  // Checks after every test: all model output seen, counters agree and every
+  // number below expected is accounted for exactly once.
+  task automatic finish_test(string name);
+    int errors_at_start;
+    errors_at_start = errors;
+    po_ready_percent = 100;
+    for (int i = 0; i < 40; i++) begin
+      @(negedge clk);
+      drive_cycle();
+    end
+    if (m_verdicts.size() != 0) fail($sformatf("%s: %0d verdicts missing", name, m_verdicts.size()));
+    if (seen_outcomes != m_outcomes.num())
+      fail($sformatf("%s: outcomes %0d, model %0d", name, seen_outcomes, m_outcomes.num()));
+    if (seen_records != m_records.size())
+      fail($sformatf("%s: records %0d, model %0d", name, seen_records, m_records.size()));
+    if (seen_skews != m_skews.size()) fail($sformatf("%s: skews %0d, model %0d", name, seen_skews, m_skews.size()));
+    if (dut_delivered != m_delivered_total || dut_dup != m_dup_total || dut_holes != m_holes
+        || dut_sessions != m_sessions || dut_stale != m_stale || dut_reorder != m_reorder
+        || dut_late != m_late || dut_skew_count != m_skew_total)
+      fail($sformatf("%s: counters %0d %0d %0d %0d %0d %0d %0d %0d, model %0d %0d %0d %0d %0d %0d %0d %0d",
+                     name, dut_delivered, dut_dup, dut_holes, dut_sessions, dut_stale, dut_reorder,
+                     dut_late, dut_skew_count, m_delivered_total, m_dup_total, m_holes, m_sessions,
+                     m_stale, m_reorder, m_late, m_skew_total));
+    foreach (sb_low[session]) begin
+      longint unsigned top;
+      top = (session == m_cur) ? m_expected : (session == m_prev && m_prev_valid) ? m_prev_expected
+          : sb_low[session];
+      for (longint unsigned n = sb_low[session]; n < top; n++) begin
+        if (sb_delivered[session].exists(n) == sb_lost[session].exists(n))
+          fail($sformatf("%s: number %0d neither delivered nor lost, or both", name, n));
+      end
+    end
+    $display("%s: %0d verdicts, %0d outcomes, %0d records, %0d skews, %0d errors", name, seen_verdicts,
+             seen_outcomes, seen_records, seen_skews, errors - errors_at_start);
+  endtask
+
+  task automatic new_test();
+    rst = 1'b1;
+    for (int l = 0; l < LINES; l++) line_queue[l].delete();
+    repeat (4) begin
+      @(negedge clk);
+      drive_cycle();
+    end
+    model_reset();
+    m_outcomes.delete();
+    m_records.delete();
+    m_skews.delete();
+    m_verdicts.delete();
+    m_vd_line.delete();
+    sb_last.delete();
+    sb_delivered.delete();
+    sb_lost.delete();
+    sb_low.delete();
+    seen_outcomes = 0;
+    seen_verdicts = 0;
+    seen_records = 0;
+    seen_skews = 0;
+    m_delivered_total = 0;
+    m_dup_total = 0;
+    m_holes = 0;
+    m_sessions = 0;
+    m_stale = 0;
+    m_reorder = 0;
+    m_late = 0;
+    m_skew_total = 0;
+    dut_delivered = 0;
+    dut_dup = 0;
+    dut_holes = 0;
+    dut_sessions = 0;
+    dut_stale = 0;
+    dut_reorder = 0;
+    dut_late = 0;
+    dut_skew_count = 0;
+    @(negedge clk);
+    rst = 1'b0;
+  endtask
+
+  localparam session_t S1 = 80'h5331_0000_0000_0000_0001;
+  localparam session_t S2 = 80'h5332_0000_0000_0000_0002;
+  localparam session_t S3 = 80'h5333_0000_0000_0000_0003;
+
+  // DIRECTED TESTS
+  task automatic test_single_line();
+    new_test();
+    for (int p = 0; p < 20; p++) send_packet(0, S1, 1 + p * 4, 4, 2, 1, 4, 100 + p);
+    run_queues(20);
+    finish_test("single line");
+  endtask
+
+  // A and B carry the same packets at zero skew, with their messages
+  // alternating in the lead (one copy has a VLAN tag, the other none).
+  task automatic test_zero_skew();
+    new_test();
+    for (int p = 0; p < 12; p++) begin
+      longint unsigned first = 1 + p * 13;
+      ev_t ev;
+      for (int line = 0; line < 2; line++) begin
+        ev = make_event(`ATK_EV_PKT, FEED, line);
+        ev[`ATK_EV_SESSION] = S1;
+        ev[`ATK_EV_SEQ] = first;
+        ev[`ATK_EV_COUNT] = 16'd13;
+        ev[`ATK_EV_CELL] = 10'(p * 2 + line);
+        ev[`ATK_EV_TQ] = 40'(5000 + p * 200);
+        add(line, 3, ev);
+        for (int i = 0; i < 13; i++) begin
+          ev = make_event(`ATK_EV_MSG, FEED, line);
+          ev[`ATK_EV_INDEX] = i[15:0];
+          add(line, ((i + line) % 2 == 0) ? 0 : 1, ev);
+        end
+        ev = make_event(`ATK_EV_END, FEED, line);
+        ev[`ATK_EV_INDEX] = 16'd13;
+        add(line, (line == 0) ? 1 : 0, ev);
+      end
+    end
+    run_queues(20);
+    if (m_holes != 0) fail("zero skew: hole declared");
+    finish_test("zero skew A/B interleave");
+  endtask
+
+  task automatic test_holes();
+    new_test();
+    send_packet(0, S1, 1, 3, 0, 0, 3, 10);
+    send_packet(0, S1, 7, 2, 2, 0, 2, 20);  // 4 to 6 lost on both lines
+    send_packet(1, S1, 1, 3, 30, 0, 3, 12);
+    send_packet(1, S1, 7, 2, 2, 0, 2, 22);
+    send_packet(0, S1, 20, 5, 2, 1, 5, 30);  // 9 to 19 lost
+    run_queues(20);
+    if (m_holes != 2) fail("holes: expected two holes");
+    finish_test("holes");
+  endtask
+
+  // A heartbeat reveals that the last packet before an idle period was lost.
+  task automatic test_heartbeat();
+    new_test();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    send_heartbeat(0, S1, 5, 5, 11);  // nothing missing
+    send_heartbeat(0, S1, 9, 5, 12);  // 5 to 8 lost
+    idle_line(0, 50);
+    send_packet(0, S1, 9, 2, 0, 0, 2, 13);
+    send_heartbeat(0, S1, 3, 5, 14);  // old number, only liveness
+    // a heartbeat on B while A owns a packet waits for the owner
+    send_packet(0, S1, 11, 6, 5, 2, 6, 15);
+    send_heartbeat(1, S1, 20, 88, 16);
+    run_queues(20);
+    if (m_holes != 2) fail("heartbeat: expected two holes");
+    finish_test("heartbeat");
+  endtask
+
+  // A owns a packet and truncates it. B lags behind with the full copy and
+  // delivers from the first missing number on.
+  task automatic test_truncation();
+    new_test();
+    send_packet(0, S1, 1, 10, 0, 1, 4, 10);  // A ends after 1 to 4
+    send_packet(1, S1, 1, 10, 3, 2, 10, 11);  // B fills 5 to 10
+    send_packet(0, S1, 11, 5, 20, 0, 5, 12);
+    send_packet(1, S1, 11, 5, 30, 0, 5, 13);
+    // A truncates again and B's later copy delivers the rest
+    send_packet(0, S1, 16, 4, 5, 3, 2, 14);
+    send_packet(1, S1, 16, 4, 30, 0, 4, 15);
+    send_packet(0, S1, 20, 2, 40, 0, 2, 16);
+    run_queues(20);
+    finish_test("truncation");
+  endtask
+
+  // Both lines change session. A loses the first packet of the new session.
+  // The hole opens from the session start, and B's copy of it arrives late.
+  task automatic test_new_session_start();
+    new_test();
+    send_packet(0, S1, 500, 3, 0, 0, 3, 10);
+    send_packet(1, S1, 500, 3, 2, 0, 3, 10);
+    send_packet(0, S2, 54, 53, 10, 0, 53, 20);  // A lost 1 to 53
+    send_packet(1, S2, 1, 53, 30, 0, 53, 19);
+    send_packet(1, S2, 54, 53, 0, 0, 53, 21);
+    run_queues(20);
+    if (m_sessions != 2) fail("new session: expected two sessions");
+    finish_test("new session from the start number");
+  endtask
+
+  // After enable, A already sends S2 while B still sends S1. The previous
+  // session comes back after the current one has been silent.
+  task automatic test_previous_session();
+    new_test();
+    send_packet(0, S2, 40, 2, 0, 0, 2, 10);  // S2 is first, taken from its own number
+    send_packet(1, S1, 900, 2, 10, 0, 2, 11);  // S1 is new, opens from the start number
+    send_packet(0, S2, 42, 2, 10, 0, 2, 12);  // stale while S1 is live
+    send_packet(0, S2, 44, 2, 10, 0, 2, 13);
+    idle_line(0, 1200);  // S1 silent for over 2 us
+    send_packet(0, S2, 46, 2, 0, 0, 2, 14);  // S2 taken back at its old expected
+    send_packet(0, S2, 48, 2, 3, 0, 2, 15);
+    send_packet(1, S1, 902, 2, 1300, 0, 2, 16);  // now stale
+    run_queues(20);
+    if (m_stale != 3) fail("previous session: expected three stale packets");
+    finish_test("previous session taken back");
+  endtask
+
+  // A session change while the old session still has packets in flight.
+  task automatic test_session_flush();
+    new_test();
+    send_packet(0, S1, 100, 10, 0, 0, 10, 10);
+    send_packet(0, S1, 120, 10, 1, 0, 10, 11);  // 110 to 119 lost
+    send_packet(1, S1, 130, 10, 15, 3, 10, 12);  // B opens its packet, then A changes session
+    send_packet(0, S2, 1, 5, 14, 0, 5, 13);
+    send_packet(1, S2, 1, 5, 10, 0, 5, 14);
+    run_queues(20);
+    finish_test("session change with packets in flight");
+  endtask
+
+  // The recovery line delivers like any line, but its late copies are counted.
+  task automatic test_recovery();
+    new_test();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    send_packet(2, S1, 5, 4, 10, 0, 4, 20);  // fills before A's next packet
+    send_packet(0, S1, 9, 4, 20, 0, 4, 11);
+    send_packet(2, S1, 1, 4, 40, 0, 4, 21);  // late
+    run_queues(20);
+    if (m_late != 1) fail("recovery: expected one late recovery packet");
+    finish_test("recovery line");
+  endtask
+
+  // Two lines start packets in one cycle: the lower number wins and the
+  // other line's copy that runs past the winner's range is dropped.
+  task automatic test_same_cycle();
+    new_test();
+    send_packet(0, S1, 10, 3, 0, 0, 3, 10);
+    send_packet(0, S1, 16, 2, 3, 0, 2, 11);
+    send_packet(1, S1, 13, 3, 5, 0, 3, 12);
+    send_packet(1, S1, 16, 2, 3, 0, 2, 13);
+    send_packet(2, S1, 14, 4, 5, 0, 4, 14);
+    run_queues(20);
+    finish_test("same cycle");
+  endtask
+
+  // The first session opens while packets of other lines are being measured
+  // (found by the bounded proof): a heartbeat two cycles behind it must be
+  // rebased on the number that opened the session.
+  task automatic test_first_session_in_flight();
+    new_test();
+    send_packet(2, S2, 1, 2, 0, 0, 2, 10);
+    send_heartbeat(1, S2, 49, 0, 11);
+    send_heartbeat(0, S2, 17, 2, 12);
+    send_heartbeat(1, S2, 1, 1, 13);
+    send_packet(0, S2, 49, 3, 6, 0, 3, 14);
+    send_packet(1, S2, 52, 3, 20, 0, 3, 15);
+    run_queues(20);
+    if (m_holes != 0) fail("first session: no hole expected");
+    finish_test("first session with packets in flight");
+  endtask
+
+  // RANDOM TESTS
+  // The venue sends numbered packets on A and B with their own delays,
+  // losses and truncations, heartbeats in idle time, retransmissions on the
+  // recovery line and a change of session now and then.
+  task automatic test_random(int packets, int max_count, int skew, int ready_percent);
+    longint unsigned first;
+    int t_line[LINES];
+    session_t session;
+    int sessions_left;
+    new_test();
+    noise = 1'b1;
+    po_ready_percent = ready_percent;
+    session = S1;
+    sessions_left = 2;
+    first = 64'(pick(1, 1000));
+    for (int l = 0; l < LINES; l++) t_line[l] = 0;
+    for (int p = 0; p < packets; p++) begin
+      int count;
+      count = pick(1, max_count);
+      if (sessions_left > 0 && chance(3)) begin
+        session = (session == S1) ? S2 : (session == S2) ? S3 : S1;
+        first = START_SEQ + 64'(pick(0, 2));
+        sessions_left--;
+      end
+      for (int l = 0; l < 2; l++) begin
+        if (chance(8)) continue;
+        send_packet(l, session, first, count, pick(0, skew), pick(0, 2),
+                    chance(6) ? pick(0, count - 1) : count, 64'(p * 64 + l * pick(0, 40)));
+        if (chance(5)) send_heartbeat(l, session, first + 64'(count), pick(0, 4), 64'(p * 64 + 1));
+      end
+      if (chance(4) && first > 64'(3 * count + 1))
+        send_packet(2, session, first - 64'(pick(0, 3) * count), count, pick(0, skew), 0, count,
+                    64'(p * 64 + 3));
+      first = first + 64'(count);
+    end
+    run_queues(40);
+    finish_test($sformatf("random packets %0d count %0d skew %0d ready %0d", packets, max_count, skew,
+                          ready_percent));
+    noise = 1'b0;
+  endtask
+
+  // WATCHDOG
+  initial begin
+    wait (cycle >= MAX_CYCLES);
+    $display("FAIL");
+    $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng = (seed == 0) ? 32'h1 : seed;
+    trace = $test$plusargs("trace");
+    $display("seed %0d", seed);
+    now_ts = 64'h0000_1000_0000_0000;
+    cfg_feed = feed_entry(1'b1);
+    s_ev_valid = '0;
+    s_ev_data = '0;
+    m_po_ready = 1'b1;
+
+    test_single_line();
+    test_zero_skew();
+    test_holes();
+    test_heartbeat();
+    test_truncation();
+    test_new_session_start();
+    test_previous_session();
+    test_session_flush();
+    test_recovery();
+    test_same_cycle();
+    test_first_session_in_flight();
+    test_random(300, 4, 6, 100);
+    test_random(300, 2, 20, 70);
+    test_random(200, 12, 40, 90);
+    test_random(400, 3, 3, 100);
+
+    if (errors == 0) $display("PASS");
+    else begin
+      $display("FAIL");
+      $fatal(1, "%0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,22 @@
+[tasks]
+bmc
+
+[options]
+bmc: mode bmc
+bmc: depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang atk_seq_outcome.v atk_seq_records.v atk_sequencer.v seq_formal.sv --top seq_formal
+prep -top seq_formal
+memory_map
+opt -fast
+
+[files]
+rtl/atk_defs.vh
+rtl/atk_seq_outcome.v
+rtl/atk_seq_records.v
+rtl/atk_sequencer.v
+formal/sequencer/seq_formal.sv

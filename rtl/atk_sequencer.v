@@ -1,0 +1,964 @@
+// Line arbiter and sequencer of one feed.
+`include "atk_defs.vh"
+
+module atk_sequencer #(
+    parameter integer FEED      = 0,
+    parameter integer NUM_PORTS = 8,
+    parameter integer SEQ_W     = 64
+) (
+    input  wire                           clk,
+    input  wire                           rst,
+    input  wire [          NUM_PORTS-1:0] s_ev_valid,
+    input  wire [NUM_PORTS*`ATK_EV_W-1:0] s_ev_data,
+    input  wire [          `ATK_FT_W-1:0] cfg_feed,
+    input  wire [          `ATK_TS_W-1:0] now_ts,
+    output reg  [                    2:0] m_vd_valid,
+    output reg  [                    5:0] m_vd_data,
+    output wire                           m_po_valid,
+    input  wire                           m_po_ready,
+    output wire [          `ATK_PO_W-1:0] m_po_data,
+    output wire                           m_rec_valid,
+    output wire [        `ATK_RING_W-1:0] m_rec_ring,
+    output wire [         `ATK_REC_W-1:0] m_rec_data,
+    output reg                            m_sk_valid,
+    output reg  [          `ATK_SK_W-1:0] m_sk_data,
+    output reg  [          `ATK_CF_W-1:0] cnt_feed
+);
+
+  // PARAMETERS
+  localparam integer LINES = 3;
+  localparam integer EV_W = `ATK_EV_W;
+  localparam integer CNT_W = `ATK_CNT16_W;
+  localparam integer TQ_W = `ATK_TQ_W;
+  localparam integer SESS_W = `ATK_SESSION_W;
+  localparam integer LO_W = SEQ_W / 2;
+  localparam integer HI_W = SEQ_W - LO_W;
+  localparam integer MEAS_W = SEQ_W + 2;
+  localparam integer DIFF_W = (MEAS_W > 21) ? MEAS_W : 21;
+  localparam integer REL_W = 20;  // line distances, saturated
+  localparam integer WIDE_W = 24;
+  localparam integer REFS = 9;  // expected, start, previous, other lines new and old, own, first
+  localparam integer HIST_DEPTH = 4;
+  localparam integer KEY_W = (SEQ_W < 32) ? SEQ_W : 32;
+
+  localparam signed [REL_W-1:0] REL_MAX = {1'b0, {(REL_W - 1) {1'b1}}};
+  localparam signed [REL_W-1:0] REL_MIN = -REL_MAX;
+  localparam signed [WIDE_W-1:0] WIDE_MAX = {{(WIDE_W - REL_W) {1'b0}}, REL_MAX};
+  localparam signed [WIDE_W-1:0] WIDE_MIN = {{(WIDE_W - REL_W) {1'b1}}, REL_MIN};
+  localparam signed [DIFF_W-1:0] DIFF_MAX = {{(DIFF_W - REL_W) {1'b0}}, REL_MAX};
+  localparam signed [DIFF_W-1:0] DIFF_MIN = {{(DIFF_W - REL_W) {1'b1}}, REL_MIN};
+
+  // how expected moved in a cycle
+  localparam [2:0] CHG_NONE = 3'd0;
+  localparam [2:0] CHG_DELIVER = 3'd1;
+  localparam [2:0] CHG_HEARTBEAT = 3'd2;
+  localparam [2:0] CHG_START = 3'd3;
+  localparam [2:0] CHG_PREV = 3'd4;
+  localparam [2:0] CHG_FIRST = 3'd5;
+
+  localparam integer REF_EXPECTED = 0;
+  localparam integer REF_START = 1;
+  localparam integer REF_PREV = 2;
+  localparam integer REF_LINE = 3;
+  localparam integer REF_OLD = 5;
+  localparam integer REF_SELF = 7;
+  localparam integer REF_FIRST = 8;
+
+  // FUNCTIONS
+  function automatic signed [REL_W-1:0] clamp_diff;
+    input signed [DIFF_W-1:0] value;
+    begin
+      if (value > DIFF_MAX) clamp_diff = REL_MAX;
+      else if (value < DIFF_MIN) clamp_diff = REL_MIN;
+      else clamp_diff = value[REL_W-1:0];
+    end
+  endfunction
+
+  function automatic signed [REL_W-1:0] clamp_wide;
+    input signed [WIDE_W-1:0] value;
+    begin
+      if (value > WIDE_MAX) clamp_wide = REL_MAX;
+      else if (value < WIDE_MIN) clamp_wide = REL_MIN;
+      else clamp_wide = value[REL_W-1:0];
+    end
+  endfunction
+
+  function automatic signed [WIDE_W-1:0] widen;
+    input signed [REL_W-1:0] value;
+    begin
+      widen = {{(WIDE_W - REL_W) {value[REL_W-1]}}, value};
+    end
+  endfunction
+
+  function automatic signed [WIDE_W-1:0] widen_count;
+    input [CNT_W:0] value;
+    begin
+      widen_count = {{(WIDE_W - CNT_W - 1) {1'b0}}, value};
+    end
+  endfunction
+
+  // Slot of the reference that measures line other_line from line
+  // line_index. The new slot sees a packet start of the same cycle and serves
+  // the line distances. The old slot does not, and serves the replay of a
+  // delivery or heartbeat, which the other line made with its older packet.
+  function automatic integer line_ref;
+    input integer line_index;
+    input integer other_line;
+    input integer old;
+    begin
+      if (other_line == line_index) line_ref = REF_SELF;
+      else
+        line_ref = ((old != 0) ? REF_OLD : REF_LINE)
+            + ((other_line + LINES - line_index - 1) % LINES);
+    end
+  endfunction
+
+  // CONFIGURATION
+  // The buffer and output fields of the feed entry, and the reorder window
+  // and timeouts, are not used while holes are declared at once.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [  `ATK_FT_W-1:0] cfg_unused = cfg_feed;
+  // verilator lint_on UNUSEDSIGNAL
+  wire                   feed_enable = cfg_feed[`ATK_FT_ENABLE];
+  wire [            2:0] line_enable = cfg_feed[`ATK_FT_LINE_EN];
+  // Narrow builds keep only the low SEQ_W bits of a number.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [           63:0] start_full = cfg_feed[`ATK_FT_START_SEQ];
+  // verilator lint_on UNUSEDSIGNAL
+  wire [      SEQ_W-1:0] start_seq = start_full[SEQ_W-1:0];
+  wire [           31:0] silence_to = cfg_feed[`ATK_FT_SILENCE_TO];
+
+  reg  [`ATK_PORT_W-1:0] line_port                                 [0:LINES-1];
+  always @(*) begin
+    line_port[0] = cfg_feed[`ATK_FT_PORT_A];
+    line_port[1] = cfg_feed[`ATK_FT_PORT_B];
+    line_port[2] = cfg_feed[`ATK_FT_PORT_R];
+  end
+
+  // LINE INPUT
+  reg            sel_valid[0:LINES-1];
+  reg [EV_W-1:0] sel_data [0:LINES-1];
+
+  always @(*) begin : select_lines
+    integer i, p;
+    for (i = 0; i < LINES; i = i + 1) begin
+      sel_valid[i] = 1'b0;
+      sel_data[i]  = {EV_W{1'b0}};
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        if ({29'd0, line_port[i]} == p) begin
+          sel_valid[i] = s_ev_valid[p];
+          sel_data[i]  = s_ev_data[p*EV_W+:EV_W];
+        end
+      end
+      sel_valid[i] = sel_valid[i] && feed_enable && line_enable[i]
+          && {27'd0, sel_data[i][`ATK_EV_FEED]} == FEED && {30'd0, sel_data[i][`ATK_EV_LINE]} == i;
+    end
+  end
+
+  reg            in1_valid_reg[0:LINES-1];
+  reg [EV_W-1:0] in1_data_reg [0:LINES-1];
+  reg            in2_valid_reg[0:LINES-1];
+  reg [EV_W-1:0] in2_data_reg [0:LINES-1];
+  reg            in3_valid_reg[0:LINES-1];
+  reg [EV_W-1:0] in3_data_reg [0:LINES-1];
+
+  always @(posedge clk) begin : event_pipe
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      in1_data_reg[i] <= sel_data[i];
+      in2_data_reg[i] <= in1_data_reg[i];
+      in3_data_reg[i] <= in2_data_reg[i];
+      if (rst) begin
+        in1_valid_reg[i] <= 1'b0;
+        in2_valid_reg[i] <= 1'b0;
+        in3_valid_reg[i] <= 1'b0;
+      end else begin
+        in1_valid_reg[i] <= sel_valid[i];
+        in2_valid_reg[i] <= in1_valid_reg[i];
+        in3_valid_reg[i] <= in2_valid_reg[i];
+      end
+    end
+  end
+
+  reg             in1_pkt      [0:LINES-1];
+  reg             in2_pkt      [0:LINES-1];
+  reg [SEQ_W-1:0] in1_seq      [0:LINES-1];
+  reg [CNT_W-1:0] in1_index    [0:LINES-1];
+  // Narrow builds keep only the low SEQ_W bits of a number.
+  // verilator lint_off UNUSEDSIGNAL
+  reg [     63:0] in1_seq_full;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(*) begin : stage_one_fields
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      in1_pkt[i]   = in1_valid_reg[i] && in1_data_reg[i][`ATK_EV_KIND] == `ATK_EV_PKT;
+      in2_pkt[i]   = in2_valid_reg[i] && in2_data_reg[i][`ATK_EV_KIND] == `ATK_EV_PKT;
+      in1_seq_full = in1_data_reg[i][`ATK_EV_SEQ];
+      in1_seq[i]   = in1_seq_full[SEQ_W-1:0];
+      in1_index[i] = in1_data_reg[i][`ATK_EV_INDEX];
+    end
+  end
+
+  // FEED STATE
+  reg [SEQ_W-1:0] expected_reg;
+  reg [SEQ_W-1:0] prev_expected_reg;
+  reg [SESS_W-1:0] cur_session_reg;
+  reg [SESS_W-1:0] prev_session_reg;
+  reg prev_valid_reg;
+  reg started_reg;
+  reg silent_reg;
+  reg owner_valid_reg;
+  reg [1:0] owner_line_reg;
+  reg [2:0] chg1_kind_reg;  // change one cycle back
+  reg [1:0] chg1_line_reg;
+  reg [CNT_W:0] chg1_offset_reg;
+  reg [2:0] chg2_kind_reg;  // change two cycles back
+  reg [1:0] chg2_line_reg;
+  reg [CNT_W:0] chg2_offset_reg;
+
+  // LINE STATE
+  reg [SEQ_W-1:0] early_first_reg[0:LINES-1];  // loaded one cycle after the PKT event
+  reg [SEQ_W-1:0] pkt_first_reg[0:LINES-1];  // loaded at the decision, heartbeat number too
+  reg [CNT_W-1:0] pkt_count_reg[0:LINES-1];
+  reg [TQ_W-1:0] pkt_tq_reg[0:LINES-1];
+  reg [`ATK_CELL_W-1:0] pkt_cell_reg[0:LINES-1];
+  reg pkt_open_reg[0:LINES-1];
+  reg pkt_current_reg[0:LINES-1];
+  reg hb_pending_reg[0:LINES-1];
+  reg reorder_seen_reg[0:LINES-1];
+  reg signed [REL_W-1:0] base_reg[0:LINES-1];  // first number minus expected
+  reg signed [REL_W-1:0] dist_reg[0:LINES*LINES-1];  // first number of a line minus another's
+
+  always @(posedge clk) begin : early_first
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      if (in1_pkt[i]) early_first_reg[i] <= in1_seq[i];
+    end
+  end
+
+  // PACKET MEASURE
+  // A packet start is measured against expected, the session start, the
+  // previous session and the other lines, in two stages of half width. The
+  // result is two cycles old when the packet reaches the decision, so the
+  // decision replays the changes of expected made in between.
+  reg [SEQ_W-1:0] measure_ref[0:LINES*REFS-1];
+
+  // Before the first session, the oldest packet start in the pipeline opens
+  // it at its own number, and a packet measured meanwhile is rebased on it.
+  reg [SEQ_W-1:0] session_first[0:LINES-1];
+  reg [63:0] in2_seq_full[0:LINES-1];
+  reg [63:0] in3_seq_full[0:LINES-1];
+
+  always @(*) begin : first_of_session
+    integer i, j;
+    for (i = 0; i < LINES; i = i + 1) begin
+      in2_seq_full[i] = in2_data_reg[i][`ATK_EV_SEQ];
+      in3_seq_full[i] = in3_data_reg[i][`ATK_EV_SEQ];
+    end
+    for (i = 0; i < LINES; i = i + 1) begin
+      session_first[i] = early_first_reg[i];
+      for (j = LINES - 1; j >= 0; j = j - 1) begin
+        if (j != i && in1_pkt[j]) session_first[i] = in1_seq[j];
+      end
+      for (j = LINES - 1; j >= 0; j = j - 1) begin
+        if (in2_pkt[j]) session_first[i] = in2_seq_full[j][SEQ_W-1:0];
+      end
+      for (j = LINES - 1; j >= 0; j = j - 1) begin
+        if (in3_valid_reg[j] && in3_data_reg[j][`ATK_EV_KIND] == `ATK_EV_PKT)
+          session_first[i] = in3_seq_full[j][SEQ_W-1:0];
+      end
+    end
+  end
+
+  always @(*) begin : measure_refs
+    integer i, j;
+    for (i = 0; i < LINES; i = i + 1) begin
+      measure_ref[i*REFS+REF_EXPECTED] = expected_reg;
+      measure_ref[i*REFS+REF_START] = start_seq;
+      measure_ref[i*REFS+REF_PREV] = prev_expected_reg;
+      for (j = 0; j < LINES - 1; j = j + 1) begin
+        measure_ref[i*REFS+REF_LINE+j] = in1_pkt[(i+1+j)%LINES] ? in1_seq[(i+1+j)%LINES]
+            : early_first_reg[(i+1+j)%LINES];
+        measure_ref[i*REFS+REF_OLD+j] = early_first_reg[(i+1+j)%LINES];
+      end
+      // the line's previous packet may still move expected while this one is measured
+      measure_ref[i*REFS+REF_SELF]  = early_first_reg[i];
+      measure_ref[i*REFS+REF_FIRST] = session_first[i];
+    end
+  end
+
+  reg [LO_W:0] pm1_lo_reg[0:LINES*REFS-1];
+  reg [HI_W-1:0] pm1_hi_ref_reg[0:LINES*REFS-1];
+  reg [HI_W-1:0] pm1_hi_reg[0:LINES-1];
+
+  always @(posedge clk) begin : measure_low
+    integer i, j;
+    for (i = 0; i < LINES; i = i + 1) begin
+      pm1_hi_reg[i] <= in1_seq[i][SEQ_W-1:LO_W];
+      for (j = 0; j < REFS; j = j + 1) begin
+        pm1_lo_reg[i*REFS+j] <= {1'b0, in1_seq[i][LO_W-1:0]} - {1'b0, measure_ref[i*REFS+j][LO_W-1:0]};
+        pm1_hi_ref_reg[i*REFS+j] <= measure_ref[i*REFS+j][SEQ_W-1:LO_W];
+      end
+    end
+  end
+
+  reg signed [DIFF_W-1:0] measure_diff[0:LINES*REFS-1];
+
+  always @(*) begin : measure_high
+    integer i;
+    reg signed [HI_W+1:0] high;
+    for (i = 0; i < LINES * REFS; i = i + 1) begin
+      high = $signed({2'b00, pm1_hi_reg[i/REFS]}) - $signed({2'b00, pm1_hi_ref_reg[i]}) -
+          $signed({{(HI_W + 1) {1'b0}}, pm1_lo_reg[i][LO_W]});
+      measure_diff[i] = {{(DIFF_W - MEAS_W) {high[HI_W+1]}}, high, pm1_lo_reg[i][LO_W-1:0]};
+    end
+  end
+
+  reg signed [REL_W-1:0] pm2_rel_reg[0:LINES*REFS-1];
+
+  always @(posedge clk) begin : measure_clamp
+    integer i;
+    for (i = 0; i < LINES * REFS; i = i + 1) pm2_rel_reg[i] <= clamp_diff(measure_diff[i]);
+  end
+
+  // MESSAGE NUMBERS
+  reg [LO_W:0] ms1_lo_reg[0:LINES-1];
+  reg [LO_W:0] ms1_lo_next_reg[0:LINES-1];
+  reg [HI_W-1:0] ms1_hi_reg[0:LINES-1];
+  reg [CNT_W-1:0] ms1_up_reg[0:LINES-1];
+  reg [CNT_W+LO_W-1:0] index_wide[0:LINES-1];
+
+  always @(*) begin : message_index
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) index_wide[i] = {{LO_W{1'b0}}, in1_index[i]};
+  end
+
+  always @(posedge clk) begin : message_low
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      ms1_lo_reg[i] <= {1'b0, early_first_reg[i][LO_W-1:0]} + {1'b0, index_wide[i][LO_W-1:0]};
+      ms1_lo_next_reg[i] <= {1'b0, early_first_reg[i][LO_W-1:0]}
+          + {1'b0, index_wide[i][LO_W-1:0]} + {{LO_W{1'b0}}, 1'b1};
+      ms1_hi_reg[i] <= early_first_reg[i][SEQ_W-1:LO_W];
+      ms1_up_reg[i] <= index_wide[i][CNT_W+LO_W-1:LO_W];
+    end
+  end
+
+  reg [HI_W+CNT_W-1:0] hi_sum[0:LINES-1];
+  reg [HI_W+CNT_W-1:0] hi_sum_next[0:LINES-1];
+
+  always @(*) begin : message_high
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      hi_sum[i] = {{CNT_W{1'b0}}, ms1_hi_reg[i]} + {{HI_W{1'b0}}, ms1_up_reg[i]}
+          + {{(HI_W + CNT_W - 1) {1'b0}}, ms1_lo_reg[i][LO_W]};
+      hi_sum_next[i] = {{CNT_W{1'b0}}, ms1_hi_reg[i]} + {{HI_W{1'b0}}, ms1_up_reg[i]}
+          + {{(HI_W + CNT_W - 1) {1'b0}}, ms1_lo_next_reg[i][LO_W]};
+    end
+  end
+
+  reg [SEQ_W-1:0] ms2_seq_reg [0:LINES-1];
+  reg [SEQ_W-1:0] ms2_next_reg[0:LINES-1];
+
+  always @(posedge clk) begin : message_full
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      ms2_seq_reg[i]  <= {hi_sum[i][HI_W-1:0], ms1_lo_reg[i][LO_W-1:0]};
+      ms2_next_reg[i] <= {hi_sum_next[i][HI_W-1:0], ms1_lo_next_reg[i][LO_W-1:0]};
+    end
+  end
+
+  // SILENCE OF THE CURRENT SESSION
+  reg [`ATK_TS_W-1:0] last_live_reg;
+  reg [32:0] elapsed_lo_reg;
+  reg [31:0] elapsed_now_hi_reg;
+  reg [31:0] elapsed_last_hi_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  reg [`ATK_TS_W-1:0] elapsed_reg;  // fraction of a nanosecond not compared
+  // verilator lint_on UNUSEDSIGNAL
+  reg [2:0] holdoff_reg;
+
+  always @(posedge clk) begin
+    elapsed_lo_reg <= {1'b0, now_ts[31:0]} - {1'b0, last_live_reg[31:0]};
+    elapsed_now_hi_reg <= now_ts[63:32];
+    elapsed_last_hi_reg <= last_live_reg[63:32];
+    elapsed_reg <= {
+      elapsed_now_hi_reg - elapsed_last_hi_reg - {31'd0, elapsed_lo_reg[32]}, elapsed_lo_reg[31:0]
+    };
+  end
+
+  wire silence_elapsed = elapsed_reg[63:48] != 16'd0 || elapsed_reg[47:16] >= silence_to;
+
+  // DECISION
+  reg msg3[0:LINES-1];
+  reg pkt3[0:LINES-1];
+  reg end3[0:LINES-1];
+  reg [CNT_W-1:0] index3[0:LINES-1];
+  reg signed [WIDE_W-1:0] seq_dist[0:LINES-1];  // message number minus expected
+  reg signed [WIDE_W-1:0] owner_margin[0:LINES-1];  // message number minus owner end
+  reg less_than[0:LINES*LINES-1];
+  reg owner_open;
+  reg cand[0:LINES-1];
+  reg [1:0] verdict[0:LINES-1];
+  reg win_valid;
+  reg [1:0] win_line;
+  reg hb_win_valid;
+  reg [1:0] hb_win_line;
+  reg hole;
+  reg [SEQ_W-1:0] hole_next;
+  reg [1:0] hole_line;
+
+  reg [SEQ_W-1:0] expected_next;
+  reg [SEQ_W-1:0] prev_expected_next;
+  reg [SESS_W-1:0] cur_session_next;
+  reg [SESS_W-1:0] prev_session_next;
+  reg prev_valid_next;
+  reg started_next;
+  reg silent_next;
+  reg owner_valid_next;
+  reg [1:0] owner_line_next;
+  reg pkt_open_next[0:LINES-1];
+  reg pkt_current_next[0:LINES-1];
+  reg hb_pending_next[0:LINES-1];
+  reg signed [REL_W-1:0] base_next[0:LINES-1];
+  reg [2:0] chg_kind;
+  reg [1:0] chg_line;
+  reg [CNT_W:0] chg_offset;
+  reg session_change;
+  reg [1:0] session_total;
+  reg [1:0] stale_total;
+  reg refresh;
+  reg [1:0] delivered_total;
+  reg [1:0] dup_total;
+  reg [1:0] reorder_total;
+
+  // base of a packet under measure after one change of expected
+  function automatic signed [REL_W-1:0] rebase;
+    input integer line_index;
+    input [2:0] kind;
+    input [1:0] from_line;
+    input [CNT_W:0] offset;
+    reg signed [REL_W-1:0] fresh;
+    begin
+      fresh = pm2_rel_reg[line_index*REFS+line_ref(line_index, {30'd0, from_line}, 1)];
+      case (kind)
+        CHG_DELIVER: rebase = clamp_wide(widen(fresh) - widen_count(offset));
+        CHG_HEARTBEAT: rebase = fresh;
+        CHG_FIRST: rebase = pm2_rel_reg[line_index*REFS+REF_FIRST];
+        CHG_START: rebase = pm2_rel_reg[line_index*REFS+REF_START];
+        CHG_PREV: rebase = pm2_rel_reg[line_index*REFS+REF_PREV];
+        default: rebase = pm2_rel_reg[line_index*REFS+REF_EXPECTED];
+      endcase
+    end
+  endfunction
+
+  always @(*) begin : decide
+    integer i, j;
+    reg hb_stop;
+    reg takeback;
+    reg [SESS_W-1:0] session;
+    // verilator lint_off UNUSEDSIGNAL
+    reg [63:0] first_full;
+    // verilator lint_on UNUSEDSIGNAL
+    reg signed [REL_W-1:0] rebased;
+
+    takeback = 1'b0;
+    session = {SESS_W{1'b0}};
+    first_full = 64'd0;
+    rebased = {REL_W{1'b0}};
+    delivered_total = 2'd0;
+    dup_total = 2'd0;
+    reorder_total = 2'd0;
+
+    for (i = 0; i < LINES; i = i + 1) begin
+      msg3[i] = in3_valid_reg[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_MSG;
+      pkt3[i] = in3_valid_reg[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_PKT;
+      end3[i] = in3_valid_reg[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_END;
+      index3[i] = in3_data_reg[i][`ATK_EV_INDEX];
+      seq_dist[i] = widen(base_reg[i]) + widen_count({1'b0, index3[i]});
+    end
+
+    owner_open = owner_valid_reg &&
+        widen(base_reg[owner_line_reg]) + widen_count({1'b0, pkt_count_reg[owner_line_reg]}) > 0;
+
+    for (i = 0; i < LINES; i = i + 1) begin
+      owner_margin[i] = widen(dist_reg[i*LINES+{30'd0, owner_line_reg}]) +
+          widen_count({1'b0, index3[i]}) - widen_count({1'b0, pkt_count_reg[owner_line_reg]}) + 1;
+      for (j = 0; j < LINES; j = j + 1) begin
+        less_than[i*LINES+j] = (i != j) && widen(dist_reg[i*LINES+j]) +
+            widen_count({1'b0, index3[i]}) - widen_count({1'b0, index3[j]}) < 0;
+      end
+    end
+
+    // message verdicts against the state at the start of the cycle
+    for (i = 0; i < LINES; i = i + 1) begin
+      cand[i] = 1'b0;
+      verdict[i] = `ATK_VD_DROP;
+      if (msg3[i]) begin
+        if (!pkt_current_reg[i]) begin
+          verdict[i] = `ATK_VD_DROP;
+        end else if (owner_open && {30'd0, owner_line_reg} != i && owner_margin[i] <= 0) begin
+          verdict[i] = `ATK_VD_DUP;
+        end else if (seq_dist[i] < 0) begin
+          verdict[i] = `ATK_VD_DUP;
+        end else if (owner_open && {30'd0, owner_line_reg} != i) begin
+          verdict[i] = `ATK_VD_DROP;
+        end else begin
+          cand[i] = 1'b1;
+        end
+      end
+    end
+
+    // the lowest number wins, the lower line on a tie
+    win_valid = cand[0] || cand[1] || cand[2];
+    if (cand[0] && (!cand[1] || !less_than[1*LINES+0]) && (!cand[2] || !less_than[2*LINES+0]))
+      win_line = 2'd0;
+    else if (cand[1] && (!cand[2] || !less_than[2*LINES+1])) win_line = 2'd1;
+    else win_line = 2'd2;
+
+    for (i = 0; i < LINES; i = i + 1) begin
+      if (cand[i]) begin
+        if ({30'd0, win_line} == i) begin
+          verdict[i] = `ATK_VD_DELIVER;
+        end else if (widen(
+                dist_reg[i*LINES+{30'd0, win_line}]
+            ) + widen_count(
+                {1'b0, index3[i]}
+            ) - widen_count(
+                {1'b0, pkt_count_reg[win_line]}
+            ) + 1 <= 0) begin
+          verdict[i] = `ATK_VD_DUP;
+        end else begin
+          verdict[i] = `ATK_VD_DROP;
+        end
+      end
+    end
+
+    expected_next = expected_reg;
+    prev_expected_next = prev_expected_reg;
+    cur_session_next = cur_session_reg;
+    prev_session_next = prev_session_reg;
+    prev_valid_next = prev_valid_reg;
+    started_next = started_reg;
+    silent_next = silent_reg;
+    owner_valid_next = owner_valid_reg;
+    owner_line_next = owner_line_reg;
+    chg_kind = CHG_NONE;
+    chg_line = 2'd0;
+    chg_offset = {(CNT_W + 1) {1'b0}};
+    hole = 1'b0;
+    hole_next = expected_reg;
+    hole_line = 2'd0;
+    hb_win_valid = 1'b0;
+    hb_win_line = 2'd0;
+    hb_stop = 1'b0;
+    session_change = 1'b0;
+    session_total = 2'd0;
+    stale_total = 2'd0;
+    refresh = 1'b0;
+    for (i = 0; i < LINES; i = i + 1) begin
+      pkt_open_next[i] = pkt_open_reg[i];
+      pkt_current_next[i] = pkt_current_reg[i];
+      hb_pending_next[i] = hb_pending_reg[i];
+      base_next[i] = base_reg[i];
+    end
+
+    // expected moves with the winner, or with a heartbeat in a quiet cycle
+    if (win_valid) begin
+      hole = seq_dist[win_line] > 0;
+      hole_next = ms2_seq_reg[win_line];
+      hole_line = win_line;
+      expected_next = ms2_next_reg[win_line];
+      owner_valid_next = 1'b1;
+      owner_line_next = win_line;
+      chg_kind = CHG_DELIVER;
+      chg_line = win_line;
+      chg_offset = {1'b0, index3[win_line]} + 1'b1;
+    end else begin
+      for (i = 0; i < LINES; i = i + 1) begin
+        if (hb_pending_reg[i] && !hb_stop) begin
+          if (base_reg[i] <= 0) begin
+            hb_pending_next[i] = 1'b0;
+          end else if (!owner_open) begin
+            hb_stop = 1'b1;
+            hb_win_valid = 1'b1;
+            hb_win_line = i[1:0];
+          end
+        end
+      end
+      if (hb_win_valid) begin
+        hole = 1'b1;
+        hole_next = pkt_first_reg[hb_win_line];
+        hole_line = hb_win_line;
+        expected_next = pkt_first_reg[hb_win_line];
+        owner_valid_next = 1'b0;
+        hb_pending_next[hb_win_line] = 1'b0;
+        chg_kind = CHG_HEARTBEAT;
+        chg_line = hb_win_line;
+      end
+    end
+
+    if (chg_kind != CHG_NONE) begin
+      for (i = 0; i < LINES; i = i + 1) begin
+        if ({30'd0, chg_line} == i) begin
+          base_next[i] = clamp_wide(-widen_count(chg_offset));
+        end else begin
+          base_next[i] =
+              clamp_wide(widen(dist_reg[i*LINES+{30'd0, chg_line}]) - widen_count(chg_offset));
+        end
+      end
+    end
+
+    // packet ends
+    for (i = 0; i < LINES; i = i + 1) begin
+      if (end3[i]) begin
+        pkt_open_next[i] = 1'b0;
+        if (owner_valid_next && {30'd0, owner_line_next} == i) owner_valid_next = 1'b0;
+      end
+    end
+
+    // packet starts and sessions, in line order
+    for (i = 0; i < LINES; i = i + 1) begin
+      if (pkt3[i]) begin
+        session = in3_data_reg[i][`ATK_EV_SESSION];
+        first_full = in3_data_reg[i][`ATK_EV_SEQ];
+        hb_pending_next[i] = 1'b0;
+        if (!started_next || (session != cur_session_next
+            && (!prev_valid_next || session != prev_session_next || silent_next))) begin
+          takeback = started_next && prev_valid_next && session == prev_session_next;
+          session_change = 1'b1;
+          session_total = session_total + 1'b1;
+          prev_session_next = cur_session_next;
+          prev_valid_next = started_next;
+          prev_expected_next = expected_next;
+          cur_session_next = session;
+          if (takeback) begin
+            expected_next = prev_expected_reg;
+            base_next[i] = pm2_rel_reg[i*REFS+REF_PREV];
+            chg_kind = CHG_PREV;
+          end else if (!started_next) begin
+            expected_next = first_full[SEQ_W-1:0];
+            base_next[i] = {REL_W{1'b0}};
+            chg_kind = CHG_FIRST;
+          end else begin
+            expected_next = start_seq;
+            base_next[i] = pm2_rel_reg[i*REFS+REF_START];
+            chg_kind = CHG_START;
+          end
+          chg_line = i[1:0];
+          started_next = 1'b1;
+          silent_next = 1'b0;
+          refresh = 1'b1;
+          owner_valid_next = 1'b0;
+          for (j = 0; j < LINES; j = j + 1) begin
+            hb_pending_next[j]  = 1'b0;
+            pkt_current_next[j] = 1'b0;
+          end
+          pkt_current_next[i] = 1'b1;
+        end else if (session == cur_session_next) begin
+          pkt_current_next[i] = 1'b1;
+          silent_next = 1'b0;
+          refresh = 1'b1;
+          rebased = pm2_rel_reg[i*REFS+REF_EXPECTED];
+          if (chg2_kind_reg != CHG_NONE)
+            rebased = rebase(i, chg2_kind_reg, chg2_line_reg, chg2_offset_reg);
+          if (chg1_kind_reg != CHG_NONE)
+            rebased = rebase(i, chg1_kind_reg, chg1_line_reg, chg1_offset_reg);
+          if (chg_kind != CHG_NONE) rebased = rebase(i, chg_kind, chg_line, chg_offset);
+          base_next[i] = rebased;
+        end else begin
+          pkt_current_next[i] = 1'b0;
+          stale_total = stale_total + 1'b1;
+        end
+        if (in3_data_reg[i][`ATK_EV_HEARTBEAT]) begin
+          pkt_open_next[i]   = 1'b0;
+          hb_pending_next[i] = pkt_current_next[i] && !in2_pkt[i];
+        end else begin
+          pkt_open_next[i] = 1'b1;
+        end
+      end
+    end
+
+    // A heartbeat waits only until the next packet of its line arrives, so a
+    // replay never meets a heartbeat number that has already been replaced.
+    for (i = 0; i < LINES; i = i + 1) begin
+      if (in1_pkt[i]) hb_pending_next[i] = 1'b0;
+    end
+
+    if (!feed_enable) begin
+      started_next = 1'b0;
+      owner_valid_next = 1'b0;
+    end
+
+    if (holdoff_reg == 3'd0 && !refresh && started_reg && prev_valid_reg && silence_elapsed) begin
+      silent_next = 1'b1;
+    end
+
+    for (i = 0; i < LINES; i = i + 1) begin
+      if (msg3[i] && verdict[i] == `ATK_VD_DELIVER) delivered_total = delivered_total + 1'b1;
+      if (msg3[i] && verdict[i] == `ATK_VD_DUP) dup_total = dup_total + 1'b1;
+      if (msg3[i] && verdict[i] == `ATK_VD_DROP && pkt_current_reg[i] && !reorder_seen_reg[i])
+        reorder_total = reorder_total + 1'b1;
+    end
+  end
+
+  // STATE UPDATE
+  always @(posedge clk) begin : state_update
+    integer i, j;
+    if (rst) begin
+      expected_reg <= {SEQ_W{1'b0}};
+      prev_expected_reg <= {SEQ_W{1'b0}};
+      cur_session_reg <= {SESS_W{1'b0}};
+      prev_session_reg <= {SESS_W{1'b0}};
+      prev_valid_reg <= 1'b0;
+      started_reg <= 1'b0;
+      silent_reg <= 1'b0;
+      owner_valid_reg <= 1'b0;
+      owner_line_reg <= 2'd0;
+      chg1_kind_reg <= CHG_NONE;
+      chg1_line_reg <= 2'd0;
+      chg1_offset_reg <= {(CNT_W + 1) {1'b0}};
+      chg2_kind_reg <= CHG_NONE;
+      chg2_line_reg <= 2'd0;
+      chg2_offset_reg <= {(CNT_W + 1) {1'b0}};
+      last_live_reg <= {`ATK_TS_W{1'b0}};
+      holdoff_reg <= 3'd0;
+      for (i = 0; i < LINES; i = i + 1) begin
+        pkt_open_reg[i] <= 1'b0;
+        pkt_current_reg[i] <= 1'b0;
+        hb_pending_reg[i] <= 1'b0;
+        reorder_seen_reg[i] <= 1'b0;
+        base_reg[i] <= {REL_W{1'b0}};
+      end
+      for (i = 0; i < LINES * LINES; i = i + 1) dist_reg[i] <= {REL_W{1'b0}};
+    end else begin
+      expected_reg <= expected_next;
+      prev_expected_reg <= prev_expected_next;
+      cur_session_reg <= cur_session_next;
+      prev_session_reg <= prev_session_next;
+      prev_valid_reg <= prev_valid_next;
+      started_reg <= started_next;
+      silent_reg <= silent_next;
+      owner_valid_reg <= owner_valid_next;
+      owner_line_reg <= owner_line_next;
+      chg1_kind_reg <= chg_kind;
+      chg1_line_reg <= chg_line;
+      chg1_offset_reg <= chg_offset;
+      chg2_kind_reg <= chg1_kind_reg;
+      chg2_line_reg <= chg1_line_reg;
+      chg2_offset_reg <= chg1_offset_reg;
+      if (refresh) begin
+        last_live_reg <= now_ts;
+        holdoff_reg   <= 3'd4;
+      end else if (holdoff_reg != 3'd0) begin
+        holdoff_reg <= holdoff_reg - 1'b1;
+      end
+      for (i = 0; i < LINES; i = i + 1) begin
+        pkt_open_reg[i] <= pkt_open_next[i];
+        pkt_current_reg[i] <= pkt_current_next[i];
+        hb_pending_reg[i] <= hb_pending_next[i];
+        base_reg[i] <= base_next[i];
+        if (pkt3[i]) reorder_seen_reg[i] <= 1'b0;
+        else if (msg3[i] && verdict[i] == `ATK_VD_DROP && pkt_current_reg[i])
+          reorder_seen_reg[i] <= 1'b1;
+      end
+      // line distances follow the packet that reaches the decision
+      for (i = 0; i < LINES; i = i + 1) begin
+        if (pkt3[i]) begin
+          for (j = 0; j < LINES; j = j + 1) begin
+            if (j != i) begin
+              dist_reg[i*LINES+j] <= pm2_rel_reg[i*REFS+line_ref(i, j, 0)];
+              dist_reg[j*LINES+i] <= -pm2_rel_reg[i*REFS+line_ref(i, j, 0)];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  reg [SEQ_W-1:0] in3_first      [0:LINES-1];
+  // Narrow builds keep only the low SEQ_W bits of a number.
+  // verilator lint_off UNUSEDSIGNAL
+  reg [     63:0] in3_first_full;
+  // verilator lint_on UNUSEDSIGNAL
+  always @(*) begin : stage_three_first
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      in3_first_full = in3_data_reg[i][`ATK_EV_SEQ];
+      in3_first[i]   = in3_first_full[SEQ_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin : packet_fields
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      if (pkt3[i]) begin
+        pkt_first_reg[i] <= in3_first[i];
+        pkt_count_reg[i] <= in3_data_reg[i][`ATK_EV_COUNT];
+        pkt_tq_reg[i] <= in3_data_reg[i][`ATK_EV_TQ];
+        pkt_cell_reg[i] <= in3_data_reg[i][`ATK_EV_CELL];
+      end
+    end
+  end
+
+  // PACKET OUTCOMES
+  reg late_recovery;
+  reg win_first;
+  reg [`ATK_CELL_W*LINES-1:0] pkt_cells;
+
+  always @(*) begin : cells
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) pkt_cells[i*`ATK_CELL_W+:`ATK_CELL_W] = pkt_cell_reg[i];
+  end
+
+  atk_seq_outcome u_outcome (
+      .clk          (clk),
+      .rst          (rst),
+      .win_valid    (win_valid),
+      .win_line     (win_line),
+      .win_index    (index3[win_line]),
+      .hole         (hole),
+      .hb_take      (hb_win_valid),
+      .pkt_start    ({pkt3[2], pkt3[1], pkt3[0]}),
+      .pkt_end      ({end3[2], end3[1], end3[0]}),
+      .line_open    ({pkt_open_reg[2], pkt_open_reg[1], pkt_open_reg[0]}),
+      .pkt_cell     (pkt_cells),
+      .win_first    (win_first),
+      .late_recovery(late_recovery),
+      .m_po_valid   (m_po_valid),
+      .m_po_ready   (m_po_ready),
+      .m_po_data    (m_po_data)
+  );
+
+  // GAP AND LOST RECORDS
+  atk_seq_records #(
+      .FEED (FEED),
+      .SEQ_W(SEQ_W)
+  ) u_records (
+      .clk        (clk),
+      .rst        (rst),
+      .hole       (hole),
+      .hole_first (expected_reg),
+      .hole_next  (hole_next),
+      .hole_line  (hole_line),
+      .hole_tq    (pkt_tq_reg[hole_line]),
+      .m_rec_valid(m_rec_valid),
+      .m_rec_ring (m_rec_ring),
+      .m_rec_data (m_rec_data)
+  );
+
+  // A/B SKEW
+  reg [KEY_W-1:0] hist_key_reg[0:HIST_DEPTH-1];
+  reg [TQ_W-1:0] hist_tq_reg[0:HIST_DEPTH-1];
+  reg hist_b_reg[0:HIST_DEPTH-1];
+  reg hist_valid_reg[0:HIST_DEPTH-1];
+  reg [1:0] hist_ptr_reg;
+  reg look_valid_reg;
+  reg [KEY_W-1:0] look_key_reg;
+  reg [TQ_W-1:0] look_tq_reg;
+  reg look_b_reg;
+  reg look_valid;
+  reg [1:0] look_line;
+  reg skew_hit;
+  // verilator lint_off UNUSEDSIGNAL
+  reg [TQ_W-1:0] skew_value;  // samples carry the low 32 bits
+  // verilator lint_on UNUSEDSIGNAL
+  wire hist_write = win_first && win_line != `ATK_LINE_R && index3[win_line] == {CNT_W{1'b0}};
+
+  always @(*) begin : skew_lookup
+    integer i;
+    look_valid = 1'b0;
+    look_line  = 2'd0;
+    for (i = LINES - 2; i >= 0; i = i - 1) begin
+      if (msg3[i] && pkt_current_reg[i] && verdict[i] == `ATK_VD_DUP && index3[i] == {CNT_W{1'b0}}) begin
+        look_valid = 1'b1;
+        look_line  = i[1:0];
+      end
+    end
+    skew_hit   = 1'b0;
+    skew_value = {TQ_W{1'b0}};
+    for (i = 0; i < HIST_DEPTH; i = i + 1) begin
+      if (look_valid_reg && hist_valid_reg[i] && hist_key_reg[i] == look_key_reg
+          && hist_b_reg[i] != look_b_reg) begin
+        skew_hit   = 1'b1;
+        skew_value = look_b_reg ? look_tq_reg - hist_tq_reg[i] : hist_tq_reg[i] - look_tq_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : skew_state
+    integer i;
+    look_key_reg <= pkt_first_reg[look_line][KEY_W-1:0];
+    look_tq_reg <= pkt_tq_reg[look_line];
+    look_b_reg <= look_line[0];
+    m_sk_data <= {`ATK_SK_W{1'b0}};
+    m_sk_data[`ATK_SK_FEED] <= FEED[`ATK_FEED_W-1:0];
+    m_sk_data[`ATK_SK_SKEW] <= skew_value[31:0];
+    if (hist_write) begin
+      hist_key_reg[hist_ptr_reg] <= pkt_first_reg[win_line][KEY_W-1:0];
+      hist_tq_reg[hist_ptr_reg]  <= pkt_tq_reg[win_line];
+      hist_b_reg[hist_ptr_reg]   <= win_line[0];
+    end
+    if (rst) begin
+      look_valid_reg <= 1'b0;
+      m_sk_valid <= 1'b0;
+      hist_ptr_reg <= 2'd0;
+      for (i = 0; i < HIST_DEPTH; i = i + 1) hist_valid_reg[i] <= 1'b0;
+    end else begin
+      look_valid_reg <= look_valid;
+      m_sk_valid <= skew_hit;
+      if (session_change) begin
+        for (i = 0; i < HIST_DEPTH; i = i + 1) hist_valid_reg[i] <= 1'b0;
+      end else if (hist_write) begin
+        hist_valid_reg[hist_ptr_reg] <= 1'b1;
+        hist_ptr_reg <= hist_ptr_reg + 1'b1;
+      end
+    end
+  end
+
+  // VERDICTS AND COUNTERS
+  // Up to three packets a cycle can be stale, open a session or see a
+  // reorder drop, and their counter bits pulse once a cycle, so the excess
+  // waits in small backlogs.
+  reg  [2:0] stale_backlog_reg;
+  reg  [2:0] session_backlog_reg;
+  reg  [2:0] reorder_backlog_reg;
+  wire [2:0] stale_backlog_next = stale_backlog_reg + {1'b0, stale_total};
+  wire [2:0] session_backlog_next = session_backlog_reg + {1'b0, session_total};
+  wire [2:0] reorder_backlog_next = reorder_backlog_reg + {1'b0, reorder_total};
+
+  always @(posedge clk) begin : backlogs
+    if (rst) begin
+      stale_backlog_reg   <= 3'd0;
+      session_backlog_reg <= 3'd0;
+      reorder_backlog_reg <= 3'd0;
+    end else begin
+      stale_backlog_reg   <= stale_backlog_next - {2'd0, stale_backlog_next != 3'd0};
+      session_backlog_reg <= session_backlog_next - {2'd0, session_backlog_next != 3'd0};
+      reorder_backlog_reg <= reorder_backlog_next - {2'd0, reorder_backlog_next != 3'd0};
+    end
+  end
+
+  always @(posedge clk) begin : verdict_out
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) m_vd_data[i*2+:2] <= verdict[i];
+    if (rst) begin
+      m_vd_valid <= 3'b000;
+      cnt_feed   <= {`ATK_CF_W{1'b0}};
+    end else begin
+      m_vd_valid <= {msg3[2], msg3[1], msg3[0]};
+      cnt_feed <= {`ATK_CF_W{1'b0}};
+      cnt_feed[`ATK_CF_DELIVERED] <= delivered_total;
+      cnt_feed[`ATK_CF_DUPLICATE] <= dup_total;
+      cnt_feed[`ATK_CF_GAPS] <= hole;
+      cnt_feed[`ATK_CF_LOST] <= hole;
+      cnt_feed[`ATK_CF_STALE] <= stale_backlog_next != 3'd0;
+      cnt_feed[`ATK_CF_SESSIONS] <= session_backlog_next != 3'd0;
+      cnt_feed[`ATK_CF_REORDER] <= reorder_backlog_next != 3'd0;
+      cnt_feed[`ATK_CF_LATE_RECOV] <= late_recovery;
+      cnt_feed[`ATK_CF_SKEW] <= skew_hit;
+    end
+  end
+
+endmodule
