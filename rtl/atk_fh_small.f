@@ -1,0 +1,36 @@
+rtl/atk_buf_alloc.v
+rtl/atk_buf_queue.v
+rtl/atk_buf_writer.v
+rtl/atk_csr.v
+rtl/atk_csr_counter.v
+rtl/atk_csr_counters.v
+rtl/atk_csr_tables.v
+rtl/atk_delay_stats.v
+rtl/atk_fifo.v
+rtl/atk_ingress_header.v
+rtl/atk_ingress_parser.v
+rtl/atk_ingress_walker.v
+rtl/atk_join_bank.v
+rtl/atk_join_xbar.v
+rtl/atk_key_extract.v
+rtl/atk_key_hash.v
+rtl/atk_out_lane.v
+rtl/atk_pkt_buffer.v
+rtl/atk_port_ingress.v
+rtl/atk_ram_1r1w.v
+rtl/atk_ram_1rw.v
+rtl/atk_rec_fifo.v
+rtl/atk_rec_filter.v
+rtl/atk_record_writer.v
+rtl/atk_ring_dma.v
+rtl/atk_ring_dma_axi.v
+rtl/atk_rr_arb.v
+rtl/atk_seq_outcome.v
+rtl/atk_seq_records.v
+rtl/atk_sequencer.v
+rtl/atk_skid.v
+rtl/atk_stats_lane.v
+rtl/atk_timebase.v
+rtl/atk_verdict_delay.v
+rtl/atk_fh.v
+rtl/atk_fh_small.v
