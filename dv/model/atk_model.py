@@ -1,0 +1,653 @@
+"""Transaction-level model of atka-fh: from frames with sof and port to records, streams and counters."""
+
+import struct
+from collections import defaultdict
+
+import atk_config
+from atk_config import FIELDS, VALUES
+from atk_hash import key_hash
+
+MASK64 = (1 << 64) - 1
+MASK40 = (1 << 40) - 1
+TQ_LSB = 14
+LINE_A, LINE_B, LINE_R = 0, 1, 2
+CLOCK_TENTH_PS = 26042
+BYTE_TENTH_PS = {"large": 3200, "small": 8000}
+FRAME_OVERHEAD = 20
+
+
+def tq_of(ts):
+    return (ts >> TQ_LSB) & MASK40
+
+
+def signed40(value):
+    value &= MASK40
+    return value - (1 << 40) if value & (1 << 39) else value
+
+
+def field_put(word, name, value):
+    hi, lo = FIELDS[name]
+    return word | ((int(value) & ((1 << (hi - lo + 1)) - 1)) << lo)
+
+
+def flag_bit(name):
+    """A record flag as a bit of the 8-bit FLAGS field (the definitions give record bits)."""
+    return 1 << (VALUES[name] - FIELDS["ATK_REC_FLAGS"][1])
+
+
+def field_get(word, name):
+    hi, lo = FIELDS[name]
+    return (word >> lo) & ((1 << (hi - lo + 1)) - 1)
+
+
+# LINE-RATE SCHEDULE
+def schedule(cfg, frames):
+    """Cycle at which each beat of each frame may be presented, relative to traffic start.
+
+    Frames keep their file order per port. A frame starts at its sof offset from the
+    first frame, or later when the line is still busy with the previous one.
+    """
+    width = cfg.data_bytes
+    byte_time = BYTE_TENTH_PS[cfg.build]
+    phase = None
+    for frame in frames:
+        if frame.get("phase", 0) != phase:
+            phase = frame.get("phase", 0)
+            base = frame["sof"]
+            port_free = defaultdict(int)
+        offset_q16 = (frame["sof"] - base) & MASK64
+        if offset_q16 >= 1 << 63:
+            offset_q16 = 0
+        requested = offset_q16 * 10000 // 65536
+        start = max(requested, port_free[frame["port"]])
+        length = len(frame["raw"])
+        port_free[frame["port"]] = start + (length + FRAME_OVERHEAD) * byte_time
+        beats = []
+        for index in range((length + width - 1) // width):
+            done = start + min((index + 1) * width, length) * byte_time
+            beats.append(-(-done // CLOCK_TENTH_PS))
+        frame["beat_cycles"] = beats
+        frame["start_tenth_ps"] = start
+    return frames
+
+
+# PARSER
+class Parsed:
+    def __init__(self):
+        self.kind = None            # packet, heartbeat, ignored, malformed, group_miss, misrouted
+        self.feed = None
+        self.line = None
+        self.session = None
+        self.seq = None
+        self.count = 0
+        self.msgs = []              # dicts: index, offset, length, type, body, tq, cycle
+        self.truncated = False
+        self.payload = b""
+        self.payload_len = 0
+        self.pkt_tq = 0
+        self.pkt_cycle = 0
+        self.decision_cycle = 0
+        self.port = 0
+        self.frame_index = 0
+
+
+def parse_frame(cfg, frame):
+    raw = frame["raw"]
+    port = frame["port"]
+    sof = frame["sof"]
+    width = cfg.data_bytes
+    result = Parsed()
+    result.port = port
+    result.pkt_tq = tq_of(sof)
+    beat_cycles = frame["beat_cycles"]
+
+    def cycle_of(end_byte):
+        index = min(max(end_byte - 1, 0) // width, len(beat_cycles) - 1)
+        return beat_cycles[index]
+
+    # ETHERNET AND VLAN
+    if len(raw) < 14:
+        result.kind = "malformed"
+        return result
+    ethertype = struct.unpack(">H", raw[12:14])[0]
+    offset = 14
+    if ethertype in (0x8100, 0x88A8):
+        ethertype = struct.unpack(">H", raw[16:18])[0]
+        offset = 18
+        if ethertype == 0x8100:
+            ethertype = struct.unpack(">H", raw[20:22])[0]
+            offset = 22
+    if ethertype != 0x0800:
+        result.kind = "ignored"
+        return result
+
+    # IPV4
+    ip = raw[offset:]
+    if len(ip) < 20:
+        result.kind = "malformed"
+        return result
+    version = ip[0] >> 4
+    ihl = (ip[0] & 0xF) * 4
+    if version != 4 or ihl < 20 or len(ip) < ihl:
+        result.kind = "malformed"
+        return result
+    total = 0
+    for index in range(0, ihl, 2):
+        total += (ip[index] << 8) | ip[index + 1]
+    while total >> 16:
+        total = (total & 0xFFFF) + (total >> 16)
+    if total != 0xFFFF:
+        result.kind = "malformed"
+        return result
+    flags_frag = struct.unpack(">H", ip[6:8])[0]
+    if flags_frag & 0x3FFF:
+        result.kind = "malformed"
+        return result
+    if ip[9] != 17:
+        result.kind = "ignored"
+        return result
+    ip_len = struct.unpack(">H", ip[2:4])[0]
+    dst_ip = struct.unpack(">I", ip[16:20])[0]
+
+    # UDP
+    udp_off = offset + ihl
+    if len(raw) < udp_off + 8:
+        result.kind = "malformed"
+        return result
+    dst_udp, udp_len = struct.unpack(">HH", raw[udp_off + 2: udp_off + 6])
+    if udp_len != ip_len - ihl or udp_len < 8 + 20:
+        result.kind = "malformed"
+        return result
+    payload_off = udp_off + 8
+    payload_len = udp_len - 8
+    header_end = payload_off + 20
+    if len(raw) < header_end:
+        result.kind = "malformed"
+        result.truncated = True
+        return result
+
+    if struct.unpack(">H", raw[header_end - 2: header_end])[0] == 0 and udp_len != 28:
+        result.kind = "malformed"
+        return result
+
+    # GROUP AND FEED
+    group = cfg.group_match(port, dst_ip, dst_udp)
+    if group is None:
+        result.kind = "group_miss"
+        return result
+    result.feed = group["feed"]
+    result.line = group["line"]
+    if cfg.feed_port(result.feed, result.line) != port:
+        result.kind = "misrouted"
+        return result
+
+    # SEQUENCED-UDP HEADER
+    header = raw[payload_off: header_end]
+    result.session = bytes(header[0:10])
+    result.seq, result.count = struct.unpack(">QH", header[10:20])
+    result.pkt_cycle = cycle_of(header_end)
+    result.decision_cycle = cycle_of(min(len(raw), max(64, header_end)))
+    result.payload_len = payload_len
+    if result.count == 0:
+        result.kind = "heartbeat" if udp_len == 28 else "malformed"
+        return result
+    result.kind = "packet"
+    available = min(len(raw), payload_off + payload_len)
+    result.payload = bytes(raw[payload_off:available])
+    byte_time = cfg.ports[port]["byte_time"]
+
+    # MESSAGE CHAIN
+    position = header_end
+    end = payload_off + payload_len
+    for index in range(result.count):
+        if position + 2 > end or position + 2 > len(raw):
+            result.truncated = True
+            break
+        length = struct.unpack(">H", raw[position: position + 2])[0]
+        if position + 2 + length > end or position + 2 + length > len(raw):
+            result.truncated = True
+            break
+        body = bytes(raw[position + 2: position + 2 + length])
+        time = (sof + position * byte_time) & MASK64
+        result.msgs.append(dict(index=index, offset=position, length=length,
+                                type=body[0] if body else None, body=body,
+                                tq=tq_of(time), cycle=cycle_of(position + 2 + length)))
+        position += 2 + length
+    if not result.truncated and position != end:
+        result.truncated = True
+    return result
+
+
+# JOIN BANK
+class Entry:
+    __slots__ = ("fp", "domain", "tq", "feed", "mask", "order", "shifted")
+
+    def __init__(self, fp, domain, tq, feed, mask, order):
+        self.fp = fp
+        self.domain = domain
+        self.tq = tq
+        self.feed = feed
+        self.mask = mask
+        self.order = order
+        self.shifted = 0
+
+
+class Bank:
+    def __init__(self, model, number):
+        self.model = model
+        self.number = number
+        self.tables = [defaultdict(list), defaultdict(list)]
+        self.order = 0
+
+    def operate(self, op):
+        cfg = self.model.cfg
+        dom = cfg.domains[op["domain"]]
+        window = dom["window"]
+        buckets = (op["bucket0"], op["bucket1"])
+        rows = [self.tables[t][buckets[t]] for t in range(2)]
+        self.model.count_bank(self.number, "OPS")
+        slot_bit = 1 << op["slot"]
+
+        hit = None
+        for table in range(2):
+            for entry in rows[table]:
+                if entry.fp == op["fp"] and entry.domain == op["domain"]:
+                    hit = (table, entry)
+                    break
+            if hit:
+                break
+
+        if hit:
+            table, entry = hit
+            delay = signed40(op["tq"] - entry.tq)
+            if abs(delay) <= window:
+                if entry.mask & slot_bit:
+                    self.model.count_bank(self.number, "DUPLICATES")
+                    return
+                self.model.count_bank(self.number, "MATCHES")
+                flags = 0
+                shift = 0
+                if delay < 0:
+                    shift = -delay
+                    first_feed, late_feed = op["feed"], entry.feed
+                    first_tq = op["tq"]
+                    flags |= flag_bit("ATK_RF_MATCH_SHIFT")
+                    entry.tq = op["tq"]
+                    entry.feed = op["feed"]
+                    delay = shift
+                else:
+                    first_feed, late_feed = entry.feed, op["feed"]
+                    first_tq = entry.tq
+                entry.mask |= slot_bit
+                complete = (entry.mask & dom["members"]) == dom["members"]
+                if complete:
+                    flags |= flag_bit("ATK_RF_MATCH_COMPLETE")
+                    rows[table].remove(entry)
+                    self.model.count_bank(self.number, "COMPLETIONS")
+                self.model.match(op, dict(
+                    kind=VALUES["ATK_RK_MATCH"], flags=flags, feed=first_feed,
+                    feed2=late_feed, domain=op["domain"], mask=entry.mask, fp=op["fp"],
+                    tq_first=first_tq, delay=delay & 0xFFFFFFFF, shift=shift & 0xFFFFFFFF))
+                return
+            # Hit outside the window: the stored entry ages, the arrival takes its place.
+            self.model.count_bank(self.number, "AGED")
+            self.model.record(1, self.entry_record(VALUES["ATK_RK_UNMATCHED"], entry,
+                                                   flag_bit("ATK_RF_AGED_INLINE")))
+            rows[table].remove(entry)
+
+        # INSERT
+        self.model.count_bank(self.number, "INSERTS")
+        self.order += 1
+        new = Entry(op["fp"], op["domain"], op["tq"], op["feed"], slot_bit, self.order)
+        ways = cfg.num_ways
+        free = [ways - len(rows[0]), ways - len(rows[1])]
+        if free[0] == 0 and free[1] == 0:
+            oldest = [min(rows[t], key=lambda e: e.order) for t in range(2)]
+            table = 0 if oldest[0].order < oldest[1].order else 1
+            victim = oldest[table]
+            rows[table].remove(victim)
+            self.model.count_bank(self.number, "EVICTED")
+            self.model.record(3, self.entry_record(VALUES["ATK_RK_EVICTED"], victim, 0))
+            rows[table].append(new)
+        elif free[1] > free[0]:
+            rows[1].append(new)
+        else:
+            rows[0].append(new)
+
+    def entry_record(self, kind, entry, flags):
+        return dict(kind=kind, flags=flags, feed=entry.feed, domain=entry.domain,
+                    mask=entry.mask, fp=entry.fp, tq_first=entry.tq)
+
+    def age_all(self):
+        for table in self.tables:
+            for bucket in list(table):
+                for entry in table[bucket]:
+                    self.model.count_bank(self.number, "AGED")
+                    self.model.record(1, self.entry_record(VALUES["ATK_RK_UNMATCHED"], entry, 0))
+                table[bucket] = []
+
+
+# SEQUENCER
+class Sequencer:
+    def __init__(self, model, feed):
+        self.model = model
+        self.feed = feed
+        self.session = None
+        self.previous = None
+        self.expected = None
+        self.history = {}           # first seq -> (line, tq) of first-copy packets
+        self.last_tq = 0
+
+    def lost(self, first, last, line, reason, tq_event):
+        reason_lsb = FIELDS["ATK_RF_LOST_REASON"][1] - FIELDS["ATK_REC_FLAGS"][1]
+        model = self.model
+        model.count_feed(self.feed, "GAPS")
+        model.record(2, dict(kind=VALUES["ATK_RK_GAP"], flags=0, feed=self.feed, feed2=line,
+                             seq_first=first, seq_last=last, tq_event=tq_event))
+        model.count_feed(self.feed, "LOST")
+        model.record(2, dict(kind=VALUES["ATK_RK_LOST"], flags=reason << reason_lsb, feed=self.feed,
+                             feed2=line, seq_first=first, seq_last=last, tq_event=tq_event))
+
+    def packet(self, parsed):
+        model = self.model
+        cfg = model.cfg
+        feed_cfg = cfg.feeds[self.feed]
+        gap = False
+
+        # SESSION
+        # The previous session is stale until the current one has been silent for SILENCE_TO.
+        if parsed.session != self.session:
+            silent_tq = (parsed.pkt_tq - self.last_tq) & MASK40
+            if parsed.session == self.previous and silent_tq * 0.25 < feed_cfg["silence_to"]:
+                model.count_feed(self.feed, "STALE")
+                return dict(first=0, count=0, gap=False)
+            self.previous = self.session
+            self.session = parsed.session
+            self.expected = feed_cfg["start_seq"]
+            self.history = {}
+            model.count_feed(self.feed, "SESSIONS")
+        self.last_tq = parsed.pkt_tq
+
+        if parsed.kind == "heartbeat":
+            if parsed.seq > self.expected:
+                self.lost(self.expected, parsed.seq - 1, parsed.line,
+                          VALUES["ATK_LR_IMMEDIATE"], parsed.pkt_tq)
+                self.expected = parsed.seq
+                model.pending_gap[self.feed] = True
+            return None
+
+        valid = len(parsed.msgs)
+        first = parsed.seq
+        end = first + valid
+        if valid == 0:
+            return dict(first=0, count=0, gap=False)
+
+        if first > self.expected:
+            self.lost(self.expected, first - 1, parsed.line, VALUES["ATK_LR_IMMEDIATE"],
+                      parsed.pkt_tq)
+            self.expected = first
+            model.pending_gap[self.feed] = True
+
+        deliver_from = max(self.expected - first, 0)
+        delivered = max(end - max(self.expected, first), 0)
+        duplicates = valid - delivered
+        if duplicates:
+            model.count_feed(self.feed, "DUPLICATE", duplicates)
+        if delivered == 0:
+            if parsed.line in (LINE_A, LINE_B):
+                copy = self.history.get(first)
+                if copy is not None and copy[0] != parsed.line:
+                    tq_a, tq_b = (copy[1], parsed.pkt_tq) if copy[0] == LINE_A \
+                        else (parsed.pkt_tq, copy[1])
+                    model.skew(self.feed, signed40(tq_b - tq_a))
+            return dict(first=0, count=0, gap=False)
+
+        model.count_feed(self.feed, "DELIVERED", delivered)
+        if deliver_from == 0 and parsed.line in (LINE_A, LINE_B):
+            self.history[first] = (parsed.line, parsed.pkt_tq)
+        self.expected = end
+        gap = model.pending_gap.pop(self.feed, False)
+        for msg in parsed.msgs[deliver_from:]:
+            model.deliver(self.feed, parsed, msg)
+        return dict(first=deliver_from, count=delivered, gap=gap)
+
+
+# TOP
+class Model:
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.sequencers = [Sequencer(self, f) for f in range(cfg.num_feeds)]
+        self.banks = [Bank(self, b) for b in range(cfg.num_banks)]
+        self.rings = [[] for _ in range(4)]
+        self.streams = [[] for _ in range(cfg.num_feeds)]
+        self.counters = defaultdict(int)
+        self.join_ops = []
+        self.pending_gap = {}
+        self.join_hist = defaultdict(list)
+        self.skew_hist = defaultdict(list)
+        self.matches = []
+        self.sampler = defaultdict(int)
+
+    # COUNTERS AND RECORDS
+    def count_port(self, port, name, amount=1):
+        self.counters[("port", port, name)] += amount
+
+    def count_feed(self, feed, name, amount=1):
+        self.counters[("feed", feed, name)] += amount
+
+    def count_bank(self, bank, name, amount=1):
+        self.counters[("bank", bank, name)] += amount
+
+    def record(self, ring, fields):
+        self.rings[ring].append(fields)
+
+    def skew(self, feed, value):
+        self.count_feed(feed, "SKEW")
+        self.skew_hist[feed].append(value)
+
+    def match(self, op, fields):
+        dom = self.cfg.domains[op["domain"]]
+        self.matches.append(dict(fields, cycle=op["cycle"]))
+        hist = self.cfg.pairmap.get((op["domain"], op["slot"]))
+        if hist is not None:
+            self.join_hist[hist].append(fields["delay"])
+        position = self.sampler[op["domain"]]
+        self.sampler[op["domain"]] = position + 1
+        sampled = dom["sample_k"] != 31 and position % (1 << dom["sample_k"]) == 0
+        if fields["delay"] >= dom["threshold"] or sampled:
+            self.record(0, fields)
+        else:
+            self.counters[("ring", 0, "FILTERED")] += 1
+
+    def message_key(self, feed, msg):
+        """Template index and 32-byte key, or None when the message has no key."""
+        if not msg["body"]:
+            return None
+        index, template = self.cfg.template_match(feed, msg["type"])
+        if template is None:
+            return None
+        key = bytearray()
+        for offset, length in template["fields"]:
+            if length == 0:
+                continue
+            if offset + length > len(msg["body"]):
+                return None
+            key += msg["body"][offset: offset + length]
+        return template, bytes(key) + bytes(32 - len(key))
+
+    def deliver(self, feed, parsed, msg):
+        cfg = self.cfg
+        if msg["key"] is None or parsed.line == LINE_R:
+            return
+        template, key = msg["key"]
+        dom = cfg.domains[template["domain"]]
+        fp, bank, bucket0, bucket1 = key_hash(key, template["domain"], dom["seed"],
+                                              cfg.num_banks, cfg.num_buckets)
+        self.count_port(parsed.port, "JOINED")
+        self.join_ops.append(dict(cycle=msg["cycle"], port=parsed.port, feed=feed,
+                                  domain=template["domain"], slot=template["slot"],
+                                  tq=msg["tq"], fp=fp, bank=bank, bucket0=bucket0,
+                                  bucket1=bucket1, key=key))
+
+    # RUN
+    def run(self, frames, drain_ns=None):
+        cfg = self.cfg
+        parsed_all = []
+        for index, frame in enumerate(frames):
+            parsed = parse_frame(cfg, frame)
+            parsed.frame_index = index
+            port = frame["port"]
+            self.count_port(port, "FRAMES")
+            # A frame taken while CONTROL.ENABLE is still clear finds its port disabled.
+            if frame.get("before_enable"):
+                self.count_port(port, "IGNORED")
+                continue
+            kind = parsed.kind
+            if kind == "ignored":
+                self.count_port(port, "IGNORED")
+                continue
+            if kind == "malformed":
+                self.count_port(port, "MALFORMED")
+                continue
+            if kind == "group_miss":
+                self.count_port(port, "GROUP_MISS")
+                continue
+            if kind == "misrouted":
+                self.count_port(port, "MISROUTED")
+                continue
+            feed_cfg = cfg.feeds[parsed.feed]
+            if not feed_cfg["enable"] or not (feed_cfg["line_en"] >> parsed.line) & 1:
+                self.count_port(port, "IGNORED")
+                continue
+            if kind == "heartbeat":
+                self.count_port(port, "HEARTBEATS")
+                parsed_all.append(parsed)
+                continue
+            self.count_port(port, "PACKETS")
+            need = -(-parsed.payload_len // atk_config.CELL_BYTES)
+            if need > feed_cfg["adm_quota"] or need > cfg.num_cells:
+                self.count_port(port, "REFUSED")
+                quota = need > feed_cfg["adm_quota"]
+                self.record(3, dict(kind=VALUES["ATK_RK_REFUSED"],
+                                    flags=flag_bit("ATK_RF_REFUSE_QUOTA") if quota else 0,
+                                    feed=parsed.feed, feed2=parsed.line, port=port,
+                                    seq_first=parsed.seq, count=parsed.count))
+                continue
+            self.count_port(port, "MESSAGES", len(parsed.msgs))
+            for msg in parsed.msgs:
+                msg["key"] = self.message_key(parsed.feed, msg)
+                if msg["key"] is None:
+                    self.count_port(port, "NO_TEMPLATE")
+            if parsed.truncated:
+                self.count_port(port, "TRUNCATED")
+                self.count_port(port, "MALFORMED")
+            parsed_all.append(parsed)
+
+        # Sequencers see packets in the order of their first event. On a tie the copy whose
+        # headers were decided first leads, because its walker started earlier.
+        def first_event(parsed):
+            cycle = parsed.msgs[0]["cycle"] if parsed.msgs else parsed.pkt_cycle
+            return (cycle, parsed.decision_cycle, parsed.line, parsed.port)
+
+        for parsed in sorted(parsed_all, key=first_event):
+            outcome = self.sequencers[parsed.feed].packet(parsed)
+            if outcome is None or outcome["count"] == 0:
+                continue
+            self.count_feed(parsed.feed, "OUT_PACKETS")
+            if not cfg.feeds[parsed.feed]["out_en"]:
+                continue
+            self.streams[parsed.feed].append(dict(
+                payload=parsed.payload, first=outcome["first"], count=outcome["count"],
+                gap=outcome["gap"], recovered=parsed.line == LINE_R,
+                truncated=parsed.truncated))
+
+        # Banks take operations in arrival order, source order within a cycle.
+        self.join_ops.sort(key=lambda op: (op["cycle"], op["port"]))
+        for op in self.join_ops:
+            self.banks[op["bank"]].operate(op)
+        for bank in self.banks:
+            bank.age_all()
+        # A ring whose consumer never moves takes exactly its size in records.
+        for ring in range(4):
+            capacity = 1 << cfg.rings[ring]["size_log2"]
+            written = min(len(self.rings[ring]), capacity)
+            self.counters[("ring", ring, "WRITTEN")] = written
+            self.counters[("ring", ring, "DROPPED")] = len(self.rings[ring]) - written
+        return self
+
+    # OUTPUT FORMS
+    def stream_beats(self, feed):
+        width = self.cfg.data_bytes
+        beats = []
+        for packet in self.streams[feed]:
+            data = packet["payload"]
+            tuser = (packet["first"] & 0xFFFF) | (packet["count"] & 0xFFFF) << 16 \
+                | int(packet["gap"]) << 32 | int(packet["recovered"]) << 33 \
+                | int(packet["truncated"]) << 34
+            chunks = [data[i: i + width] for i in range(0, len(data), width)]
+            for index, chunk in enumerate(chunks):
+                beats.append(dict(data=int.from_bytes(chunk, "little"),
+                                  keep=(1 << len(chunk)) - 1,
+                                  last=int(index == len(chunks) - 1),
+                                  tuser=tuser if index == 0 else 0, first=int(index == 0)))
+        return beats
+
+
+# HISTOGRAM BINS
+def join_bin(delay):
+    if delay < 2:
+        return delay
+    position = delay.bit_length() - 1
+    return 2 * position + ((delay >> (position - 1)) & 1)
+
+
+def skew_bin(skew):
+    if skew == 0:
+        return 0
+    if skew > 0:
+        return 1 + skew.bit_length() - 1
+    return 32 + (-skew).bit_length() - 1
+
+
+def histogram_words(samples, skew):
+    """The 68 words a host read returns: bins, count, minimum, maximum, sum."""
+    mask = (1 << 64) - 1
+    bins = [0] * 64
+    for value in samples:
+        bins[skew_bin(value) if skew else join_bin(value)] += 1
+    if not samples:
+        return bins + [0, 0, 0, 0]
+    return bins + [len(samples), min(samples) & mask, max(samples) & mask, sum(samples) & mask]
+
+
+# RECORD ENCODING
+RECORD_FIELDS = {
+    "kind": "ATK_REC_KIND", "flags": "ATK_REC_FLAGS", "feed": "ATK_REC_FEED",
+    "feed2": "ATK_REC_FEED2", "domain": "ATK_REC_DOMAIN", "mask": "ATK_REC_MASK",
+    "port": "ATK_REC_PORT", "fp": "ATK_REC_FP", "tq_first": "ATK_REC_TQ_FIRST",
+    "delay": "ATK_REC_DELAY", "shift": "ATK_REC_SHIFT", "seq_first": "ATK_REC_SEQ_FIRST",
+    "seq_last": "ATK_REC_SEQ_LAST", "tq_event": "ATK_REC_TQ_EVENT",
+}
+
+# Fields the comparison uses, per record kind. Times that depend on the block
+# clock (ages, event times) are left out.
+COMPARED = {
+    VALUES["ATK_RK_MATCH"]: ("kind", "flags", "feed", "feed2", "domain", "mask", "fp",
+                             "tq_first", "delay", "shift"),
+    VALUES["ATK_RK_UNMATCHED"]: ("kind", "feed", "domain", "mask", "fp", "tq_first"),
+    VALUES["ATK_RK_EVICTED"]: ("kind", "feed", "domain", "mask", "fp", "tq_first"),
+    VALUES["ATK_RK_GAP"]: ("kind", "feed", "seq_first", "seq_last"),
+    VALUES["ATK_RK_LOST"]: ("kind", "flags", "feed", "seq_first", "seq_last"),
+    VALUES["ATK_RK_REFUSED"]: ("kind", "flags", "feed", "feed2", "port", "seq_first"),
+    VALUES["ATK_RK_REORDER"]: ("kind", "feed", "feed2", "seq_first"),
+}
+
+
+def decode_record(value):
+    fields = {name: field_get(value, macro) for name, macro in RECORD_FIELDS.items()}
+    return fields
+
+
+def record_key(fields):
+    names = COMPARED.get(fields["kind"], ("kind",))
+    return tuple((name, fields.get(name, 0)) for name in names)

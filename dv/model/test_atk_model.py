@@ -1,0 +1,131 @@
+"""Checks of the reference model on hand-worked cases."""
+
+import os
+import struct
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import atk_config  # noqa: E402
+import atk_model  # noqa: E402
+from atk_hash import crc32c, crc64, key_hash  # noqa: E402
+
+
+def base_config(**extra):
+    spec = {
+        "groups": [{"port": 0, "ip": "239.1.1.1", "udp": 30001, "feed": 0, "line": "A"},
+                   {"port": 1, "ip": "239.1.1.2", "udp": 30001, "feed": 0, "line": "B"},
+                   {"port": 2, "ip": "239.1.1.3", "udp": 30001, "feed": 1, "line": "A"}],
+        "feeds": {0: {"lines": ["A", "B"], "port_a": 0, "port_b": 1},
+                  1: {"lines": ["A"], "port_a": 2}},
+        "templates": [{"feed": 0, "type": 0x41, "domain": 0, "slot": 0, "fields": [[1, 8]]},
+                      {"feed": 1, "type": 0x41, "domain": 0, "slot": 1, "fields": [[1, 8]]}],
+        "domains": {0: {"members": 3, "window_tq": 4000, "seed": 5}},
+    }
+    spec.update(extra)
+    return atk_config.Config("large", spec)
+
+
+def frame(dst_ip, seq, keys, vlan=False, session=b"S" * 10):
+    payload = session + struct.pack(">QH", seq, len(keys))
+    for key in keys:
+        body = bytes([0x41]) + key.to_bytes(8, "big") + bytes(5)
+        payload += struct.pack(">H", len(body)) + body
+    udp = struct.pack(">HHHH", 40000, 30001, 8 + len(payload), 0) + payload
+    ip = bytearray(struct.pack(">BBHHHBBH4s4s", 0x45, 0, 20 + len(udp), 1, 0, 16, 17, 0,
+                               bytes([10, 0, 0, 1]), bytes(int(x) for x in dst_ip.split("."))))
+    total = sum(struct.unpack(">10H", bytes(ip)))
+    while total >> 16:
+        total = (total & 0xFFFF) + (total >> 16)
+    ip[10:12] = struct.pack(">H", ~total & 0xFFFF)
+    eth = bytes(6) + bytes(6) + (b"\x81\x00\x00\x64" if vlan else b"") + b"\x08\x00"
+    return eth + bytes(ip) + udp
+
+
+def run(cfg, frames):
+    atk_model.schedule(cfg, frames)
+    return atk_model.Model(cfg).run(frames)
+
+
+def test_crc_check_values():
+    assert crc64(b"123456789", 0) == 0x6C40DF5F0B497347
+    fp, bank, bucket0, bucket1 = key_hash(bytes(32), 0, 0, 8, 2048)
+    assert fp == 0 and bank == 0 and bucket0 == 0 and bucket1 == 0
+    fp, bank, bucket0, bucket1 = key_hash(bytes(32), 1, 0, 8, 2048)
+    h64 = crc64(bytes(32) + b"\x01", 0)
+    assert fp == h64 & (2 ** 48 - 1) and bank == (h64 >> 48) & 7
+    assert bucket1 == crc32c(bytes(32) + b"\x01", 0) & 0x7FF
+
+
+def test_message_time_and_vlan_offset():
+    cfg = base_config()
+    plain = dict(port=0, sof=1 << 30, raw=frame("239.1.1.1", 1, [7]))
+    tagged = dict(port=0, sof=1 << 30, raw=frame("239.1.1.1", 1, [7], vlan=True))
+    atk_model.schedule(cfg, [plain, tagged])
+    first = atk_model.parse_frame(cfg, plain).msgs[0]
+    second = atk_model.parse_frame(cfg, tagged).msgs[0]
+    assert first["offset"] == 14 + 20 + 8 + 20
+    assert second["offset"] == first["offset"] + 4
+    byte_time = cfg.ports[0]["byte_time"]
+    assert first["tq"] == ((1 << 30) + first["offset"] * byte_time) >> 14
+
+
+def test_duplicate_line_and_skew():
+    cfg = base_config()
+    frames = [dict(port=0, sof=1000 << 16, raw=frame("239.1.1.1", 1, [1, 2])),
+              dict(port=1, sof=1300 << 16, raw=frame("239.1.1.2", 1, [1, 2]))]
+    model = run(cfg, frames)
+    assert model.counters[("feed", 0, "DELIVERED")] == 2
+    assert model.counters[("feed", 0, "DUPLICATE")] == 2
+    assert model.skew_hist[0] == [(1300 << 16 >> 14) - (1000 << 16 >> 14)]
+    assert len(model.streams[0]) == 1
+
+
+def test_gap_declared_at_once():
+    cfg = base_config()
+    frames = [dict(port=0, sof=1000 << 16, raw=frame("239.1.1.1", 1, [1])),
+              dict(port=0, sof=2000 << 16, raw=frame("239.1.1.1", 4, [4]))]
+    model = run(cfg, frames)
+    kinds = [(r["kind"], r["seq_first"], r["seq_last"]) for r in model.rings[2]]
+    assert kinds == [(4, 2, 3), (5, 2, 3)]
+    assert model.streams[0][1]["gap"] and not model.streams[0][0]["gap"]
+
+
+def test_match_window_inclusive():
+    cfg = base_config()
+    frames = [dict(port=0, sof=0, raw=frame("239.1.1.1", 1, [9])),
+              dict(port=2, sof=1000 << 16, raw=frame("239.1.1.3", 1, [9]))]
+    model = run(cfg, frames)
+    assert [r["delay"] for r in model.rings[0]] == [4000]
+    frames[1]["sof"] = (1000 << 16) + (1 << 14)
+    model = run(cfg, frames)
+    assert model.rings[0] == [] and len(model.rings[1]) == 2
+
+
+def test_eviction_takes_older_of_two_oldest():
+    cfg = base_config()
+    bank = atk_model.Bank(atk_model.Model(cfg), 0)
+    for number in range(9):
+        bank.operate(dict(fp=number + 1, domain=0, slot=0, feed=0, tq=number, bucket0=3,
+                          bucket1=5, cycle=number))
+    evicted = bank.model.rings[3]
+    assert len(evicted) == 1 and evicted[0]["fp"] == 1
+
+
+def test_histogram_bins():
+    assert atk_model.join_bin(6) == 5
+    assert atk_model.join_bin(1000) == 19
+    assert atk_model.skew_bin(-1) == 32
+    assert atk_model.skew_bin(-(2 ** 31)) == 63
+    assert atk_model.skew_bin(1) == 1
+    words = atk_model.histogram_words([-3, 5], True)
+    assert words[64:] == [2, (1 << 64) - 3, 5, 2]
+
+
+if __name__ == "__main__":
+    count = 0
+    for name, function in sorted(globals().items()):
+        if name.startswith("test_"):
+            function()
+            count += 1
+    print("%d passed, 0 failed" % count)
