@@ -1,0 +1,84 @@
+# Unit testbenches: name, file list and defines; every testbench top is tb.
+UNIT_TESTS := lib sequencer xbar bank buffer buffer_large records stats csr
+
+UNIT_F_lib       := dv/lib/lib.f
+UNIT_F_sequencer := dv/sequencer/sequencer.f
+UNIT_F_xbar      := dv/join/xbar.f
+UNIT_F_bank      := dv/join/bank.f
+UNIT_F_buffer    := dv/buffer/buffer.f
+UNIT_F_buffer_large := dv/buffer/buffer.f
+UNIT_DEFS_buffer_large := -DATK_BUF_LARGE
+UNIT_F_records   := dv/records/rec.f
+UNIT_F_stats     := dv/records/stats.f
+UNIT_F_csr       := dv/csr/csr.f
+
+.PHONY: test test-unit test-top test-header test-ingress $(addprefix test-,$(UNIT_TESTS))
+test: test-header test-unit test-top
+
+test-unit: $(addprefix test-,$(UNIT_TESTS)) test-ingress
+
+# The register header must compile on its own and agree with the map's addresses.
+test-header:
+	$(CC) -std=c11 -Wall -Wextra -Werror -pedantic -fsyntax-only -Isw dv/csr/regs_check.c
+	@echo "test header: PASS"
+
+# Each unit testbench runs with its fixed seed in the simulator, or in Verilator with SIMULATOR=verilator.
+# Its log must hold a PASS line and no FAIL line.
+SIMULATOR ?= team
+
+$(addprefix test-,$(UNIT_TESTS)): test-%:
+	mkdir -p $(BUILD)/unit/$*
+ifeq ($(SIMULATOR),verilator)
+	$(VERILATOR_SIM) $(UNIT_DEFS_$*) -f $(UNIT_F_$*) --top-module tb -Mdir $(BUILD)/unit/$*/obj \
+	  -o sim > $(BUILD)/unit/$*/build.log 2>&1 || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
+	$(BUILD)/unit/$*/obj/sim +seed=$(SEED) > $(BUILD)/unit/$*/run.log 2>&1 || \
+	  { tail -40 $(BUILD)/unit/$*/run.log; exit 1; }
+else
+	$(SIM_RUN) $(INC) $(UNIT_DEFS_$*) -f $(UNIT_F_$*) $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) $(SEED) +seed=$(SEED) \
+	  > $(BUILD)/unit/$*/run.log 2>&1 || { tail -40 $(BUILD)/unit/$*/run.log; exit 1; }
+endif
+	grep -qx "PASS" $(BUILD)/unit/$*/run.log && ! grep -q "^FAIL" $(BUILD)/unit/$*/run.log || \
+	  { tail -40 $(BUILD)/unit/$*/run.log; exit 1; }
+	@echo "test $* ($(SIMULATOR)): PASS"
+
+# The port testbench runs vectors that its generator writes for each case, in both builds.
+test-ingress:
+	mkdir -p $(BUILD)/unit/ingress
+ifeq ($(SIMULATOR),verilator)
+	$(PYTHON) dv/ingress/run_ingress.py --out $(BUILD)/unit/ingress --seed $(SEED) --verilator
+else
+	$(PYTHON) dv/ingress/run_ingress.py --out $(BUILD)/unit/ingress --seed $(SEED) \
+	  --sim "$(SIM_RUN) $(INC) $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) $(SEED)"
+endif
+	@echo "test ingress ($(SIMULATOR)): PASS"
+
+# Top-level scenarios: pcap, model, simulation of the whole block and comparison. Scenarios in
+# TOP_KNOWN_FAIL fail for a reason listed in the README's known issues; they run and report, and do not stop
+# the build.
+TOP_SCENARIOS  ?= smoke smoke_small ab_zero_skew_vlan three_feed window_edge wrap tick_fast heartbeat \
+                  session refusal ring_full axi_error reset_mid
+TOP_KNOWN_FAIL ?= headers
+TOP_SIM_CMD    := $(SIM_RUN) $(INC) -f {flist} $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) {seed}
+TOP_RUN         = $(PYTHON) dv/tb/run_scenario.py --out $(BUILD)/top/$(1) --seed $(SEED) \
+                  --sim-cmd "$(TOP_SIM_CMD)" dv/tests/cases/$(1).* > $(BUILD)/top/$(1).log 2>&1
+
+.PHONY: test-top test-known-fail test-throughput
+test-top: $(addprefix test-top-,$(TOP_SCENARIOS)) test-known-fail
+
+test-top-%:
+	mkdir -p $(BUILD)/top
+	$(call TOP_RUN,$*) || { tail -40 $(BUILD)/top/$*.log; exit 1; }
+	tail -1 $(BUILD)/top/$*.log
+
+test-known-fail:
+	mkdir -p $(BUILD)/top
+	@for case in $(TOP_KNOWN_FAIL); do \
+	  if $(call TOP_RUN,$$case); then echo "$$case: PASS (listed as a known failure)"; \
+	  else echo "$$case: FAIL (known issue)"; fi; \
+	done
+
+# Throughput, delay accuracy and latency targets: eight ports at line rate, 200,000 messages.
+test-throughput:
+	mkdir -p $(BUILD)/top
+	$(call TOP_RUN,throughput) || { tail -40 $(BUILD)/top/throughput.log; exit 1; }
+	grep -E "latency|tready|PASS" $(BUILD)/top/throughput.log
