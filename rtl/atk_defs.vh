@@ -73,7 +73,8 @@
 `define ATK_PO_RECOVERED 43
 `define ATK_PO_HELD 44     // packet is held, not yet delivered
 `define ATK_PO_LINE 46:45
-`define ATK_PO_W 47
+`define ATK_PO_TRUNC 47     // packet ended before its count
+`define ATK_PO_W 48
 
 // JOIN OPERATION (port to crossbar to bank)
 `define ATK_JOP_FP 47:0

@@ -187,7 +187,7 @@ NUM_BUF_BANKS
   wire rsp_stream = pop_rsp_valid & ~rsp_drop;
   wire rsp_walk = pop_rsp_valid & rsp_drop;
   wire [USER_W-1:0] rsp_user = {
-    pop_rsp_trunc,
+    pop_rsp_trunc | pop_rsp_data[`ATK_PO_TRUNC],
     pop_rsp_data[`ATK_PO_RECOVERED],
     pop_rsp_data[`ATK_PO_GAP] | gap_pend_reg[pop_feed_reg],
     pop_rsp_data[`ATK_PO_COUNT],

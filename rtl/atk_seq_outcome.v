@@ -11,6 +11,7 @@ module atk_seq_outcome (
     input  wire                     hb_take,
     input  wire [              2:0] pkt_start,
     input  wire [              2:0] pkt_end,
+    input  wire [              2:0] pkt_trunc,
     input  wire [              2:0] line_open,
     input  wire [3*`ATK_CELL_W-1:0] pkt_cell,
     output reg                      win_first,
@@ -80,6 +81,7 @@ module atk_seq_outcome (
         outcome[`ATK_PO_GAP] = po_gap_reg[i];
         outcome[`ATK_PO_RECOVERED] = (i == LINES - 1);
         outcome[`ATK_PO_LINE] = i[1:0];
+        outcome[`ATK_PO_TRUNC] = pkt_trunc[i];
         ticket = po_ticket_reg[i];
         if (!po_ticketed_reg[i]) begin
           ticket = ticket_next;

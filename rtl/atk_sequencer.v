@@ -394,6 +394,7 @@ module atk_sequencer #(
   reg msg3[0:LINES-1];
   reg pkt3[0:LINES-1];
   reg end3[0:LINES-1];
+  reg trunc3[0:LINES-1];
   reg [CNT_W-1:0] index3[0:LINES-1];
   reg signed [WIDE_W-1:0] seq_dist[0:LINES-1];  // message number minus expected
   reg signed [WIDE_W-1:0] owner_margin[0:LINES-1];  // message number minus owner end
@@ -475,6 +476,7 @@ module atk_sequencer #(
       msg3[i] = in3_valid_reg[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_MSG;
       pkt3[i] = in3_valid_reg[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_PKT;
       end3[i] = in3_valid_reg[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_END;
+      trunc3[i] = in3_data_reg[i][`ATK_EV_TRUNC];
       index3[i] = in3_data_reg[i][`ATK_EV_INDEX];
       seq_dist[i] = widen(base_reg[i]) + widen_count({1'b0, index3[i]});
     end
@@ -822,6 +824,7 @@ module atk_sequencer #(
       .hb_take      (hb_win_valid),
       .pkt_start    ({pkt3[2], pkt3[1], pkt3[0]}),
       .pkt_end      ({end3[2], end3[1], end3[0]}),
+      .pkt_trunc    ({trunc3[2], trunc3[1], trunc3[0]}),
       .line_open    ({pkt_open_reg[2], pkt_open_reg[1], pkt_open_reg[0]}),
       .pkt_cell     (pkt_cells),
       .win_first    (win_first),

@@ -119,6 +119,7 @@ module tb;
     int first;
     bit gap;
     bit recovered;
+    bit trunc_outcome;  // the sequencer marks the packet truncated
     int outcome_delay;
     bit late_outcome;  // outcome only after the last payload beat
     longint start_time;
@@ -166,6 +167,7 @@ module tb;
   int refused_cells;
   int admitted;
   int total_streamed;
+  int trunc_by_outcome;  // streamed with only the outcome marking truncation
 
   function automatic logic [7:0] payload_byte(int id, int k);
     if (k < 4) return id[8*k+:8];
@@ -228,6 +230,7 @@ module tb;
     p.first = (count == 0) ? 0 : $urandom_range(0, 3);
     p.gap = ($urandom_range(0, 9) == 0);
     p.recovered = ($urandom_range(0, 9) == 0);
+    p.trunc_outcome = ($urandom_range(0, 7) == 0);
     p.outcome_delay = delay;
     p.late_outcome = 1'b0;
     p.start_time = start_time;
@@ -412,6 +415,7 @@ module tb;
           po[`ATK_PO_GAP] = packets[id].gap;
           po[`ATK_PO_RECOVERED] = packets[id].recovered;
           po[`ATK_PO_LINE] = 2'(packets[id].line);
+          po[`ATK_PO_TRUNC] = packets[id].trunc_outcome;
           po_id[gf] = id;
           po_busy[gf] = 1'b1;
           s_po_data[gf*`ATK_PO_W+:`ATK_PO_W] <= po;
@@ -470,7 +474,8 @@ module tb;
     user[31:16] = 16'(p.count);
     user[32] = gap_expected;
     user[33] = p.recovered;
-    user[34] = (p.bytes_sent < p.bytes_adm);
+    user[34] = (p.bytes_sent < p.bytes_adm) || p.trunc_outcome;
+    if (p.trunc_outcome && p.bytes_sent == p.bytes_adm) trunc_by_outcome++;
     if (rx_user[f] != user) begin
       fail($sformatf("packet %0d tuser %h, expected %h", id_rx, rx_user[f], user));
     end
@@ -639,6 +644,7 @@ module tb;
     refused_quota = 0;
     refused_cells = 0;
     admitted = 0;
+    trunc_by_outcome = 0;
     max_adm_wait = 0;
     max_latency = 0;
   endtask
@@ -698,6 +704,7 @@ module tb;
     ready_pct = 70;
     random_traffic(150, 0, NUM_FEEDS - 1, 25);
     drain("random");
+    if (trunc_by_outcome == 0) fail("random: no packet truncated by its outcome alone");
   endtask
 
   task automatic phase_full_rate();

@@ -117,9 +117,12 @@ module tb;
   endtask
 
   // One packet on a line: PKT, its messages with the given spacing, END.
-  // A truncated copy ends after valid messages.
-  task automatic send_packet(int line, session_t session, longint unsigned first, int count,
-                             int start_gap, int msg_gap, int valid, longint unsigned tq);
+  // A truncated copy ends after valid messages. The parser also flags a
+  // packet that holds more messages than its count, so trunc may be set on a
+  // packet that delivers them all.
+  task automatic send_packet_flagged(int line, session_t session, longint unsigned first, int count,
+                                     int start_gap, int msg_gap, int valid, longint unsigned tq,
+                                     bit trunc);
     ev_t ev;
     ev = make_event(`ATK_EV_PKT, FEED, line);
     ev[`ATK_EV_SESSION] = session;
@@ -137,8 +140,18 @@ module tb;
     end
     ev = make_event(`ATK_EV_END, FEED, line);
     ev[`ATK_EV_INDEX] = valid[15:0];
-    ev[`ATK_EV_TRUNC] = valid < count;
+    ev[`ATK_EV_TRUNC] = trunc;
     add(line, 0, ev);
+  endtask
+
+  int over_count_percent = 0;
+
+  task automatic send_packet(int line, session_t session, longint unsigned first, int count,
+                             int start_gap, int msg_gap, int valid, longint unsigned tq);
+    bit trunc;
+    trunc = valid < count;
+    if (over_count_percent > 0 && chance(over_count_percent)) trunc = 1'b1;
+    send_packet_flagged(line, session, first, count, start_gap, msg_gap, valid, tq, trunc);
   endtask
 
   task automatic send_heartbeat(int line, session_t session, longint unsigned next_seq, int gap,
@@ -190,6 +203,7 @@ module tb;
   bit po_gap[LINES], po_ticketed[LINES];
   bit m_gap_pending;
   int m_next_ticket;
+  int m_trunc_outcomes;
   outcome_t m_outcomes[int];
   record_t m_records[$];
   logic [31:0] m_skews[$];
@@ -269,7 +283,7 @@ module tb;
     m_holes++;
   endfunction
 
-  function automatic void push_outcome(int line);
+  function automatic void push_outcome(int line, bit trunc);
     outcome_t outcome;
     outcome.data = '0;
     outcome.data[`ATK_PO_CELL] = l_cell[line][9:0];
@@ -278,6 +292,8 @@ module tb;
     outcome.data[`ATK_PO_GAP] = po_gap[line];
     outcome.data[`ATK_PO_RECOVERED] = (line == 2);
     outcome.data[`ATK_PO_LINE] = line[1:0];
+    outcome.data[`ATK_PO_TRUNC] = trunc;
+    if (trunc) m_trunc_outcomes++;
     if (!po_ticketed[line]) begin
       po_ticket[line] = m_next_ticket;
       m_next_ticket++;
@@ -395,7 +411,7 @@ module tb;
     // packet ends
     for (int l = 0; l < LINES; l++) begin
       if (valid[l] && evs[l][`ATK_EV_KIND] == `ATK_EV_END) begin
-        if (l_open[l]) push_outcome(l);
+        if (l_open[l]) push_outcome(l, evs[l][`ATK_EV_TRUNC]);
         l_open[l] = 0;
         po_ticketed[l] = 0;
         po_count[l] = 0;
@@ -602,6 +618,7 @@ module tb;
   int seen_verdicts = 0;
   int seen_records = 0;
   int seen_skews = 0;
+  int seen_trunc = 0;
   int dut_delivered = 0, dut_dup = 0, dut_holes = 0, dut_sessions = 0, dut_stale = 0;
   int dut_reorder = 0, dut_late = 0, dut_skew_count = 0;
   int verdict_cycle_valid[$];
@@ -628,6 +645,7 @@ module tb;
         else if (m_outcomes[seen_outcomes].data != m_po_data)
           fail($sformatf("outcome %0d got %h model %h", seen_outcomes, m_po_data,
                          m_outcomes[seen_outcomes].data));
+        if (m_po_data[`ATK_PO_TRUNC]) seen_trunc++;
         seen_outcomes++;
       end
       if (m_rec_valid) begin
@@ -711,6 +729,8 @@ module tb;
     if (seen_records != m_records.size())
       fail($sformatf("%s: records %0d, model %0d", name, seen_records, m_records.size()));
     if (seen_skews != m_skews.size()) fail($sformatf("%s: skews %0d, model %0d", name, seen_skews, m_skews.size()));
+    if (seen_trunc != m_trunc_outcomes)
+      fail($sformatf("%s: truncated outcomes %0d, model %0d", name, seen_trunc, m_trunc_outcomes));
     if (dut_delivered != m_delivered_total || dut_dup != m_dup_total || dut_holes != m_holes
         || dut_sessions != m_sessions || dut_stale != m_stale || dut_reorder != m_reorder
         || dut_late != m_late || dut_skew_count != m_skew_total)
@@ -727,8 +747,8 @@ module tb;
           fail($sformatf("%s: number %0d neither delivered nor lost, or both", name, n));
       end
     end
-    $display("%s: %0d verdicts, %0d outcomes, %0d records, %0d skews, %0d errors", name, seen_verdicts,
-             seen_outcomes, seen_records, seen_skews, errors - errors_at_start);
+    $display("%s: %0d verdicts, %0d outcomes (%0d truncated), %0d records, %0d skews, %0d errors", name,
+             seen_verdicts, seen_outcomes, seen_trunc, seen_records, seen_skews, errors - errors_at_start);
   endtask
 
   task automatic new_test();
@@ -752,6 +772,8 @@ module tb;
     seen_verdicts = 0;
     seen_records = 0;
     seen_skews = 0;
+    seen_trunc = 0;
+    m_trunc_outcomes = 0;
     m_delivered_total = 0;
     m_dup_total = 0;
     m_holes = 0;
@@ -855,7 +877,14 @@ module tb;
     send_packet(0, S1, 16, 4, 5, 3, 2, 14);
     send_packet(1, S1, 16, 4, 30, 0, 4, 15);
     send_packet(0, S1, 20, 2, 40, 0, 2, 16);
+    // count below the messages present: every counted message delivers, the
+    // packet is still marked truncated, and so is B's complete copy
+    send_packet_flagged(0, S1, 22, 3, 10, 0, 3, 17, 1'b1);
+    send_packet_flagged(1, S1, 22, 3, 12, 0, 3, 18, 1'b1);
+    // a truncated duplicate that delivers nothing
+    send_packet(1, S1, 20, 2, 10, 0, 1, 19);
     run_queues(20);
+    if (m_trunc_outcomes != 5) fail($sformatf("truncation: %0d truncated outcomes, expected 5", m_trunc_outcomes));
     finish_test("truncation");
   endtask
 
@@ -954,6 +983,7 @@ module tb;
     int sessions_left;
     new_test();
     noise = 1'b1;
+    over_count_percent = 3;
     po_ready_percent = ready_percent;
     session = S1;
     sessions_left = 2;
@@ -981,7 +1011,9 @@ module tb;
     run_queues(40);
     finish_test($sformatf("random packets %0d count %0d skew %0d ready %0d", packets, max_count, skew,
                           ready_percent));
+    if (m_trunc_outcomes == 0) fail("random: no truncated outcome");
     noise = 1'b0;
+    over_count_percent = 0;
   endtask
 
   // WATCHDOG
