@@ -1,7 +1,7 @@
 # Team tools behind the generic make variables used by the Makefile.
 
 # SIMULATOR
-SIM_RUN        = poppy sim
+SIM_RUN        = poppy sim --cache $(BUILD)/sim-cache
 SIM_SEED_FLAG  = --seed
 SIM_TOP_FLAG   = --top
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
@@ -11,3 +11,6 @@ ELAB_RUN = gatesyn lint --rules chip --no-latches --check-all
 
 # SYNTHESIS
 SYNTH_RUN = gatesyn
+
+# A simulator log line that marks a build error rather than a failed test
+MUTANT_BUILD_ERROR = ^[^ ]+\.s?v:[0-9]+: error: 
