@@ -20,7 +20,7 @@ VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -W
 
 .PHONY: all ci lint elab test model clean
 all: ci
-ci: lint test elab
+ci: lint test elab mutants-ci
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -40,6 +40,7 @@ elab-%:
 
 # TESTS
 include dv/tests.mk
+include dv/mutants/mutants.mk
 
 # MODELS
 model:

@@ -13,7 +13,7 @@ UNIT_F_stats     := dv/records/stats.f
 UNIT_F_csr       := dv/csr/csr.f
 
 .PHONY: test test-unit test-top test-header test-ingress $(addprefix test-,$(UNIT_TESTS))
-test: test-header test-unit test-top
+test: test-header test-unit test-top test-throughput
 
 test-unit: $(addprefix test-,$(UNIT_TESTS)) test-ingress
 
@@ -56,8 +56,8 @@ endif
 # TOP_KNOWN_FAIL fail for a reason listed in the README's known issues; they run and report, and do not stop
 # the build.
 TOP_SCENARIOS  ?= smoke smoke_small ab_zero_skew_vlan three_feed window_edge wrap tick_fast heartbeat \
-                  session refusal ring_full axi_error reset_mid
-TOP_KNOWN_FAIL ?= headers
+                  session refusal ring_full axi_error reset_mid headers
+TOP_KNOWN_FAIL ?=
 TOP_SIM_CMD    := $(SIM_RUN) $(INC) -f {flist} $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) {seed}
 TOP_RUN         = $(PYTHON) dv/tb/run_scenario.py --out $(BUILD)/top/$(1) --seed $(SEED) \
                   --sim-cmd "$(TOP_SIM_CMD)" dv/tests/cases/$(1).* > $(BUILD)/top/$(1).log 2>&1
