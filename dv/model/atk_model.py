@@ -334,6 +334,7 @@ class Sequencer:
         self.feed = feed
         self.session = None
         self.previous = None
+        self.previous_expected = 0
         self.expected = None
         self.history = {}           # first seq -> (line, tq) of first-copy packets
         self.last_tq = 0
@@ -361,9 +362,17 @@ class Sequencer:
             if parsed.session == self.previous and silent_tq * 0.25 < feed_cfg["silence_to"]:
                 model.count_feed(self.feed, "STALE")
                 return dict(first=0, count=0, gap=False)
-            self.previous = self.session
+            # The first session after enable starts at its first packet, a session taken back resumes
+            # where it was left, and any other new session starts at START_SEQ.
+            if self.session is None:
+                new_expected = parsed.seq
+            elif parsed.session == self.previous:
+                new_expected = self.previous_expected
+            else:
+                new_expected = feed_cfg["start_seq"]
+            self.previous, self.previous_expected = self.session, self.expected
             self.session = parsed.session
-            self.expected = feed_cfg["start_seq"]
+            self.expected = new_expected
             self.history = {}
             model.count_feed(self.feed, "SESSIONS")
         self.last_tq = parsed.pkt_tq
