@@ -11,6 +11,7 @@ rtl/atk_ingress_header.v
 rtl/atk_ingress_parser.v
 rtl/atk_ingress_walker.v
 rtl/atk_join_bank.v
+rtl/atk_join_decide.v
 rtl/atk_join_xbar.v
 rtl/atk_key_extract.v
 rtl/atk_key_hash.v
