@@ -71,22 +71,32 @@ module atk_join_bank #(
   localparam integer BUCKET_LAST = NUM_BUCKETS - 1;
   localparam [BKT_W-1:0] LAST_BUCKET = BUCKET_LAST[BKT_W-1:0];
 
-  integer i;
-  integer j;
-  integer k;
-  integer t;
+  integer                           i;
+  integer                           j;
+  integer                           k;
+  integer                           t;
 
   // CONFIGURATION SHADOW
   // The aging limit of every domain is summed a cycle ahead so the compare
   // stage only selects it.
-  reg [LIMIT_W-1:0] limit_reg[0:NUM_DOMAINS-1];
+  reg     [            LIMIT_W-1:0] limit_reg  [0:NUM_DOMAINS-1];
+  wire    [NUM_DOMAINS*LIMIT_W-1:0] limit_flat;
+
+  genvar limit_index;
+  generate
+    for (limit_index = 0; limit_index < NUM_DOMAINS; limit_index = limit_index + 1) begin : g_limit
+      assign limit_flat[limit_index*LIMIT_W+:LIMIT_W] = limit_reg[limit_index];
+    end
+  endgenerate
+
   function [LIMIT_W-1:0] domain_limit;
     input [DOM_W-1:0] d;
+    input [NUM_DOMAINS*LIMIT_W-1:0] limits;
     integer x;
     begin
       domain_limit = {LIMIT_W{1'b0}};
       for (x = 0; x < NUM_DOMAINS; x = x + 1) begin
-        if (d == x[DOM_W-1:0]) domain_limit = limit_reg[x];
+        if (d == x[DOM_W-1:0]) domain_limit = limits[x*LIMIT_W+:LIMIT_W];
       end
     end
   endfunction
@@ -395,7 +405,7 @@ module atk_join_bank #(
       within_next[k] = (offset <= {8'd0, cmp_span});
       age = cmp_tq - entry[E_TQ+:TQ_W];
       delay_next[k] = age;
-      limit = domain_limit(entry[E_DOM+:DOM_W]);
+      limit = domain_limit(entry[E_DOM+:DOM_W], limit_flat);
       expired_next[k] = ~age[TQ_W-1] && (age > {7'd0, limit});
     end
 
@@ -421,7 +431,7 @@ module atk_join_bank #(
     within_b_next = (offset <= {8'd0, cmp_span});
     age = cmp_tq - dec_tq;
     delay_b_next = age;
-    limit = domain_limit(dec_op[`ATK_JOP_DOMAIN]);
+    limit = domain_limit(dec_op[`ATK_JOP_DOMAIN], limit_flat);
     expired_b_next = ~age[TQ_W-1] && (age > {7'd0, limit});
   end
 

@@ -101,15 +101,17 @@ module atk_sequencer #(
   // line_index. The new slot sees a packet start of the same cycle and serves
   // the line distances. The old slot does not, and serves the replay of a
   // delivery or heartbeat, which the other line made with its older packet.
+  // The distance is taken modulo LINES by one conditional subtract, because it never reaches 2 * LINES.
   function automatic integer line_ref;
     input integer line_index;
     input integer other_line;
     input integer old;
+    integer distance;
     begin
+      distance = other_line + LINES - line_index - 1;
+      if (distance >= LINES) distance = distance - LINES;
       if (other_line == line_index) line_ref = REF_SELF;
-      else
-        line_ref = ((old != 0) ? REF_OLD : REF_LINE)
-            + ((other_line + LINES - line_index - 1) % LINES);
+      else line_ref = ((old != 0) ? REF_OLD : REF_LINE) + distance;
     end
   endfunction
 
