@@ -1,0 +1,91 @@
+include syn/units.mk
+
+SYNTH_TOOL     ?= $(or $(SYNTH_RUN),gatesyn)
+SYNTH_SCRIPT   ?= tools/synth.tcl
+SYNTH_DIR      ?= $(BUILD)/syn
+SYNTH_THREADS  ?= 4
+SYNTH_EFFORT   ?= medium
+SYNTH_PLATFORM ?= $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7
+SYNTH_VTS      ?= RVT
+SYNTH_SOURCES  ?= $(sort $(wildcard rtl/*.v))
+SYNTH_DEFINES  ?= ATK_SYNTH_MACROS
+SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Flop arrays above this size are refused, as in the layout flow. Raise it on
+# the command line to time a unit that still holds a larger one.
+SYNTH_MEM_MAX_BITS ?= 4096
+
+# LIBRARIES
+# Standard cells come first because the first file sets the time unit.
+SYNTH_LIB_DIR    = $(SYNTH_PLATFORM)/lib/NLDM
+SYNTH_CELL_LIBS  = $(foreach vt,$(SYNTH_VTS), \
+                     $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_$(vt)_SS_nldm_220123.lib \
+                     $(SYNTH_LIB_DIR)/asap7sc7p5t_INVBUF_$(vt)_SS_nldm_220122.lib.gz \
+                     $(SYNTH_LIB_DIR)/asap7sc7p5t_SIMPLE_$(vt)_SS_nldm_211120.lib.gz \
+                     $(SYNTH_LIB_DIR)/asap7sc7p5t_AO_$(vt)_SS_nldm_211120.lib.gz \
+                     $(SYNTH_LIB_DIR)/asap7sc7p5t_OA_$(vt)_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS = $(sort $(wildcard $(SYNTH_LIB_DIR)/fakeram*.lib $(SYNTH_LIB_DIR)/fakeregfile*.lib))
+SYNTH_LEFS       = $(SYNTH_PLATFORM)/lef/asap7_tech_1x_201209.lef \
+                   $(foreach vt,$(SYNTH_VTS),$(SYNTH_PLATFORM)/lef/asap7sc7p5t_28_$(patsubst %VT,%,$(vt))_1x_220121a.lef) \
+                   $(sort $(wildcard $(SYNTH_PLATFORM)/lef/fakeram*.lef $(SYNTH_PLATFORM)/lef/fakeregfile*.lef))
+
+# PER-UNIT CHOICES
+synth_params = $(if $(PARAMS),$(PARAMS),$(UNIT_PARAMS_$(1)))
+synth_resets = $(if $(UNIT_RESETS_$(1)),$(UNIT_RESETS_$(1)),rst)
+synth_sdc    = $(if $(SDC),$(SDC),$(if $(wildcard syn/$(1).sdc),syn/$(1).sdc,syn/atk_fh.sdc))
+
+define synth_run
+	@mkdir -p $(SYNTH_DIR)/$(1)
+	@echo "synthesis of $(1) $(call synth_params,$(1))"
+	@SYNTH_TOP='$(1)' \
+	SYNTH_OUT='$(SYNTH_DIR)/$(1)' \
+	SYNTH_SDC='$(call synth_sdc,$(1))' \
+	SYNTH_PARAMS='$(call synth_params,$(1))' \
+	SYNTH_RESETS='$(call synth_resets,$(1))' \
+	SYNTH_SOURCES='$(SYNTH_SOURCES)' \
+	SYNTH_INCLUDES='rtl' \
+	SYNTH_DEFINES='$(SYNTH_DEFINES)' \
+	SYNTH_LIBS='$(strip $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))' \
+	SYNTH_LEFS='$(strip $(SYNTH_LEFS))' \
+	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
+	SYNTH_THREADS='$(SYNTH_THREADS)' \
+	SYNTH_EFFORT='$(SYNTH_EFFORT)' \
+	SYNTH_MEM_MAX_BITS='$(SYNTH_MEM_MAX_BITS)' \
+	$(SYNTH_TOOL) $(SYNTH_SCRIPT) > $(SYNTH_DIR)/$(1)/run.log 2>&1 || \
+	  { tail -n 40 $(SYNTH_DIR)/$(1)/run.log; exit 1; }
+	@cat $(SYNTH_DIR)/$(1)/summary.txt
+endef
+
+.PHONY: synth synth-unit synth-units synth-table synth-lint
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: give UNIT=<module>"; exit 1; }
+	$(call synth_run,$(UNIT))
+
+synth-unit-%:
+	$(call synth_run,$*)
+
+synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
+	$(PYTHON) syn/synth_table.py $(SYNTH_DIR) $(SYNTH_UNITS) atk_fh_large > $(SYNTH_DIR)/table.rst
+	@cat $(SYNTH_DIR)/table.rst
+
+synth:
+	$(call synth_run,atk_fh_large)
+
+synth-table:
+	$(PYTHON) syn/synth_table.py $(SYNTH_DIR) $(SYNTH_UNITS) atk_fh_large > $(SYNTH_DIR)/table.rst
+	@cat $(SYNTH_DIR)/table.rst
+
+# LINT OF EACH UNIT
+# The checks of the elaboration target, at the unit's large-build parameters.
+SYNTH_LINT ?= $(or $(ELAB_RUN),gatesyn lint --rules chip --no-latches --check-all)
+
+synth-lint: $(addprefix synth-lint-,$(SYNTH_UNITS))
+
+synth-lint-%:
+	@mkdir -p $(SYNTH_DIR)/$*
+	@$(SYNTH_LINT) --top $* -Irtl $(call synth_params,$*) $(SYNTH_SOURCES) > $(SYNTH_DIR)/$*/lint.log 2>&1; \
+	  status=$$?; \
+	  echo "lint $* exit $$status, $$(grep -c '^Warning' $(SYNTH_DIR)/$*/lint.log || true) warnings," \
+	       "$$(grep -c '^ERROR' $(SYNTH_DIR)/$*/lint.log || true) errors"; \
+	  exit $$status
