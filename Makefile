@@ -11,6 +11,7 @@ JOBS       ?= $(shell nproc)
 SEED       ?= 1
 
 include tools/tools.mk
+include tools/synth.mk
 
 BUILDS     := large small
 INC        := -Irtl

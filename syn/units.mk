@@ -1,0 +1,42 @@
+SYNTH_UNITS := \
+  atk_timebase \
+  atk_port_ingress \
+  atk_ingress_parser \
+  atk_ingress_header \
+  atk_ingress_walker \
+  atk_key_extract \
+  atk_key_hash \
+  atk_verdict_delay \
+  atk_sequencer \
+  atk_join_xbar \
+  atk_join_bank \
+  atk_pkt_buffer \
+  atk_record_writer \
+  atk_ring_dma \
+  atk_delay_stats \
+  atk_csr
+
+# LARGE-BUILD PARAMETERS
+UNIT_PARAMS_atk_timebase       := -GNUM_PORTS=8
+UNIT_PARAMS_atk_port_ingress   := -GDATA_W=128 -GPORT=0 -GNUM_FEEDS=32 -GNUM_BANKS=8 -GNUM_BUCKETS=2048 \
+                                  -GNUM_DOMAINS=64 -GNUM_TEMPLATES=64
+UNIT_PARAMS_atk_ingress_parser := -GDATA_W=128 -GPORT=0 -GNUM_FEEDS=32
+UNIT_PARAMS_atk_ingress_header := -GDATA_W=128 -GPORT=0 -GNUM_FEEDS=32
+UNIT_PARAMS_atk_ingress_walker := -GDATA_W=128 -GPORT=0 -GPL_DEPTH=6
+UNIT_PARAMS_atk_key_extract    := -GDATA_W=128 -GNUM_DOMAINS=64 -GNUM_TEMPLATES=64
+UNIT_PARAMS_atk_key_hash       := -GNUM_BANKS=8 -GNUM_BUCKETS=2048
+UNIT_PARAMS_atk_verdict_delay  := -GNUM_FEEDS=32 -GKEY_LAT=4
+UNIT_PARAMS_atk_sequencer      := -GFEED=0 -GNUM_PORTS=8 -GSEQ_W=64
+UNIT_PARAMS_atk_join_xbar      := -GNUM_PORTS=8 -GNUM_BANKS=8
+UNIT_PARAMS_atk_join_bank      := -GBANK=0 -GNUM_BUCKETS=2048 -GNUM_WAYS=4 -GNUM_DOMAINS=64
+UNIT_PARAMS_atk_pkt_buffer     := -GNUM_PORTS=8 -GDATA_W=128 -GNUM_FEEDS=32 -GNUM_CELLS=1024 -GNUM_BUF_BANKS=16
+UNIT_PARAMS_atk_record_writer  := -GNUM_PORTS=8 -GNUM_FEEDS=32 -GNUM_BANKS=8 -GNUM_DOMAINS=64
+UNIT_PARAMS_atk_ring_dma       := -GQUEUE_DEPTH=16 -GMAX_BURSTS=4
+UNIT_PARAMS_atk_delay_stats    := -GNUM_BANKS=8 -GNUM_FEEDS=32 -GNUM_DOMAINS=64 -GNUM_HISTS=64
+UNIT_PARAMS_atk_csr            := -GNUM_PORTS=8 -GNUM_FEEDS=32 -GNUM_BANKS=8 -GNUM_DOMAINS=64 -GNUM_TEMPLATES=64 \
+                                  -GNUM_CELLS=1024
+
+# RESET INPUTS
+UNIT_RESETS_atk_ring_dma := rst axi_rst
+UNIT_RESETS_atk_fh_large := rst axi_rst
+UNIT_RESETS_atk_fh_small := rst axi_rst
