@@ -1,0 +1,2268 @@
+Interface specification
+=======================
+
+atka-fh takes market-data feeds from its ports, decides for every message which copy came first, streams each
+feed's packets in sequence order, joins copies of one message seen on different feeds and reports each later
+copy's delay. Everything the block does is visible at the ports listed here and through the registers. The
+block runs on one clock (``clk``, 384 MHz) with one synchronous, active-high reset (``rst``).
+
+Builds
+------
+
+Two builds are shipped as wrappers that fix the parameters of ``atk_fh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - ``atk_fh_large``
+     - ``atk_fh_small``
+   * - ports (``NUM_PORTS``), port data width (``DATA_W``)
+     - 8, 128 bit
+     - 4, 64 bit
+   * - feeds (``NUM_FEEDS``), one output stream each
+     - 32
+     - 8
+   * - join banks (``NUM_BANKS``), buckets a table (``NUM_BUCKETS``), ways (``NUM_WAYS``)
+     - 8, 2048, 4 (two tables a bank, 131,072 entries)
+     - 4, 512, 4 (16,384 entries)
+   * - join domains (``NUM_DOMAINS``), templates (``NUM_TEMPLATES``)
+     - 64, 64
+     - 16, 16
+   * - packet buffer cells of 256 bytes (``NUM_CELLS``)
+     - 1024 (256 KB)
+     - 256 (64 KB)
+   * - join histograms
+     - 64
+     - 64
+   * - group table entries
+     - 64
+     - 64
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - clock, 384 MHz
+   * - ``rst``
+     - in
+     - 1
+     - synchronous reset, active high
+   * - ``s_axis_tdata``
+     - in
+     - ``NUM_PORTS*DATA_W``
+     - port ``p`` at ``[p*DATA_W +: DATA_W]``, Ethernet frame from the destination MAC address on, byte 0 in
+       bits 7:0
+   * - ``s_axis_tkeep``
+     - in
+     - ``NUM_PORTS*DATA_W/8``
+     - all ones except on the last beat, where the valid bytes are contiguous from byte 0
+   * - ``s_axis_tvalid``, ``s_axis_tready``, ``s_axis_tlast``
+     - in, out, in
+     - ``NUM_PORTS`` each
+     - AXI4-Stream handshake, one frame a packet, no FCS
+   * - ``s_axis_tuser``
+     - in
+     - ``NUM_PORTS*64``
+     - start-of-frame timestamp, unsigned Q48.16 ns, read on the first beat of a frame only
+   * - ``m_axis_tdata``, ``m_axis_tkeep``
+     - out
+     - ``NUM_FEEDS*DATA_W``, ``NUM_FEEDS*DATA_W/8``
+     - feed ``f`` at ``[f*DATA_W +: DATA_W]``, the UDP payload of each streamed packet from its first byte
+   * - ``m_axis_tvalid``, ``m_axis_tready``, ``m_axis_tlast``
+     - out, in, out
+     - ``NUM_FEEDS`` each
+     - AXI4-Stream handshake, one packet a transfer
+   * - ``m_axis_tuser``
+     - out
+     - ``NUM_FEEDS*64``
+     - packet sideband on the first beat (below), zero on the other beats
+   * - ``s_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave, 16-bit address, 32-bit data (``awaddr``, ``awprot``, ``awvalid``, ``awready``,
+       ``wdata``, ``wstrb``, ``wvalid``, ``wready``, ``bresp``, ``bvalid``, ``bready``, ``araddr``, ``arprot``,
+       ``arvalid``, ``arready``, ``rdata``, ``rresp``, ``rvalid``, ``rready``)
+   * - ``m_axi_*``
+     - 
+     - 
+     - AXI4 master, write channels only, 64-bit address, 128-bit data, ID 4 bits (``awid``, ``awaddr``,
+       ``awlen``, ``awsize``, ``awburst``, ``awcache``, ``awprot``, ``awvalid``, ``awready``, ``wdata``,
+       ``wstrb``, ``wlast``, ``wvalid``, ``wready``, ``bid``, ``bresp``, ``bvalid``, ``bready``)
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, the OR of the enabled interrupt causes
+
+Handshakes follow the AXI4 and AXI4-Stream rules. A source never waits for ready before it asserts valid, and
+holds its data stable while valid is high and ready is low. The block never drops a port's frame once it has
+taken its first beat, except on reset.
+
+Port streams
+~~~~~~~~~~~~
+
+A port stream carries Ethernet frames without FCS. ``s_axis_tready`` is low while ``rst`` is high and until
+initialization ends (``STATUS.INIT_DONE``). After that it is low only while a port's input FIFO is full, which
+does not happen below the rated load. A frame is accepted whole. The parser reads the sequenced-UDP payload
+described below.
+
+Output streams
+~~~~~~~~~~~~~~
+
+Each feed has its own output stream. It carries the feed's packets in sequence order, each packet as stored,
+which is the UDP payload from its first byte (sequenced-UDP header included), even when only some of its
+messages were delivered. The sideband tells which messages are new.
+
+.. list-table:: ``m_axis_tuser`` on the first beat of a packet
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 15:0
+     - first index
+     - index of the first delivered message in the packet
+   * - 31:16
+     - count
+     - number of delivered messages, from the first index on
+   * - 32
+     - gap
+     - a lost range or a dropped output packet comes before this packet
+   * - 33
+     - recovered
+     - the packet came from the recovery line
+   * - 34
+     - truncated
+     - the parser truncated the packet (early ``tlast``, a message past the payload end, or a count that
+       disagrees with the payload), or fewer payload bytes arrived than were admitted
+   * - 63:35
+     - 
+     - zero
+
+Sequenced-UDP framing
+---------------------
+
+Frames are Ethernet II with zero, one or two VLAN tags (outer TPID 0x8100 or 0x88A8, inner 0x8100), IPv4 and
+UDP. The UDP payload holds a 20-byte header and the messages. All fields are big endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - payload bytes
+     - field
+   * - 0 to 9
+     - session
+   * - 10 to 17
+     - sequence number of the first message
+   * - 18 to 19
+     - message count, zero for a heartbeat whose sequence number is the next one expected
+   * - 20 on
+     - messages, each a 16-bit length followed by that many body bytes, the first body byte being the message
+       type
+
+Time
+----
+
+Port timestamps are unsigned Q48.16 ns. All time arithmetic is modulo 2^64, so a wrap is normal operation. A
+message's time is ``sof + offset * byte_time``, where ``offset`` is the byte offset of the message's length
+field from the first byte of the frame and ``byte_time`` is the port's Q8.16 register (0.32 ns at 25GbE). The
+join works in 0.25 ns units, ``tq = t[53:14]``, a 40-bit value taken modulo 2^40. A delay is ``tq_late -
+tq_first`` modulo 2^40, read as a signed number. Windows are at most 2^31 - 1 units (about 0.53 s).
+
+The block time ``now`` follows the port timestamps. The first frame start after reset loads it, and every
+later frame start that is newer than the last one loaded becomes the new anchor. A frame start older than the
+anchor by more than ``RESYNC_STEP`` ns is a time step. It loads ``now`` and is counted. Between anchors ``now``
+advances by ``TICK`` each cycle. Timeouts and aging use ``now``.
+
+Keys and hashing
+----------------
+
+A template is chosen for each message by ``(feed, type)``. The lowest-index valid template with equal feed and
+type wins. It names up to four fields by offset and length, counted from the type byte, with 32 bytes in all,
+plus the join domain and the feed's slot (0 to 3) in that domain. A message without a template, or shorter
+than one of its fields, is delivered but not joined, and is counted.
+
+The key is the fields concatenated in field order, each in message byte order, zero-padded to 32 bytes. The
+hash input is the 32 key bytes followed by one byte holding the domain number. Two CRCs are computed over it,
+both most significant bit first and without a final XOR:
+
+* CRC-64 with polynomial 0x42F0E1EBA9EA3693 (ECMA-182) and the domain's 64-bit seed as initial value, giving
+  ``H64``;
+* CRC-32 with polynomial 0x1EDC6F41 (Castagnoli) and bits 31:0 of the seed as initial value, giving ``H32``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - bits
+   * - fingerprint (48 bits)
+     - ``H64[47:0]``
+   * - bank
+     - ``H64[50:48]`` modulo ``NUM_BANKS``
+   * - bucket in table 0
+     - ``H64[61:51]`` modulo ``NUM_BUCKETS``
+   * - bucket in table 1
+     - ``H32[10:0]`` modulo ``NUM_BUCKETS``
+
+Records
+-------
+
+Records are 32 bytes, written little endian. Bit ``n`` of the table below is bit ``n mod 8`` of byte ``n / 8``.
+
+.. list-table:: Kinds and rings
+   :header-rows: 1
+
+   * - kind
+     - code
+     - ring
+   * - match
+     - 1
+     - 0
+   * - unmatched (aged)
+     - 2
+     - 1
+   * - evicted
+     - 3
+     - 3
+   * - gap
+     - 4
+     - 2
+   * - lost
+     - 5
+     - 2
+   * - admission refused
+     - 6
+     - 3
+   * - reorder drop
+     - 7
+     - 3
+
+.. list-table:: Join records (match, unmatched, evicted)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 7:0
+     - kind
+   * - 15:8
+     - flags: match bit 8 the arriving copy was earlier and became first, bit 9 the entry completed;
+       unmatched bit 8 aged by a later copy outside the window rather than by the sweeper
+   * - 23:16
+     - first feed
+   * - 31:24
+     - match: late feed
+   * - 39:32
+     - domain
+   * - 47:40
+     - slot mask after the operation
+   * - 111:64
+     - fingerprint
+   * - 167:128
+     - first time (``tq``)
+   * - 223:192
+     - match: delay in 0.25 ns units (at least zero); unmatched and evicted: age when removed
+   * - 255:224
+     - match: how far the first time moved back, in 0.25 ns units (zero unless flag bit 0)
+
+.. list-table:: Sequencer and buffer records (gap, lost, admission refused, reorder drop)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 7:0
+     - kind
+   * - 15:8
+     - flags: lost bits 10:8 reason (0 timeout, 1 reorder window full, 2 buffer quota, 3 session change,
+       4 immediate), refused bit 8 feed quota (else no free cells)
+   * - 23:16
+     - feed
+   * - 31:24
+     - line (0 A, 1 B, 2 recovery)
+   * - 55:48
+     - port (refusal)
+   * - 127:64
+     - first sequence number
+   * - 191:128
+     - gap and lost: last sequence number, inclusive; refusal and reorder drop: message count in bits 143:128
+   * - 231:192
+     - time of the event (``tq`` of ``now``), refusal: the packet's frame start
+
+Every reserved bit is zero.
+
+Rules settled with the reference model
+--------------------------------------
+
+The points below were open when the reference model was written. They are settled as follows, and the model
+and the design follow them.
+
+* The 16-bit message length counts the body only, which starts with the type byte.
+* Header checks run in header order (ethertype, version and IHL, checksum, fragment bits, protocol, lengths),
+  and the first failing check decides the counter. A bad checksum is malformed even on a frame that is not UDP.
+* The UDP length must equal the IP total length minus the IP header length. Anything else is malformed.
+* A frame that ends inside the headers (before the 20-byte sequenced-UDP header is complete) is malformed only
+  and produces no events.
+* A packet whose count is smaller than the messages present keeps its counted messages and is truncated and
+  malformed. A truncated packet counts as MALFORMED and TRUNCATED, and as PACKETS and MESSAGES for what was
+  released.
+* PACKETS counts refused packets and does not count heartbeats, which have their own counter.
+* The first packet of a feed after it is enabled opens the first session (counted in SESSIONS), and expected
+  starts at that packet's own first number. Every later session starts at the feed's START_SEQ.
+* An A/B skew sample compares the packet times (frame start, ``tq``) of the two copies with equal first
+  numbers, and is ``tq_B - tq_A``.
+* When first messages of A and B end in the same beat, the copy whose headers were decided first owns the
+  packet (a frame is decided at byte 64 or at the end of the sequenced-UDP header, whichever is later), then A,
+  B and recovery in that order.
+* With the reorder window and timeouts at zero, a hole gives a gap record and then a lost record with the reason
+  "immediate" for the same range, at once, and the next delivered packet of the feed carries the gap marker.
+  Field bits 31:24 of both hold the line of the packet or heartbeat that revealed the hole.
+* A match record's flag bit 8 and shift also apply to a two-member match whose later arrival has the earlier
+  time. The mask is the one after the arriving slot was added.
+* A full ring keeps the first records it accepted, and drops the rest.
+* The bank's OPS counter counts join operations only, not sweeper visits.
+* With SILENCE_TO at zero (its reset value) a packet of the previous session takes that session back at once
+  as a session change, so no packet is stale. A taken-back session resumes at its own old expected number.
+
+Reset and initialization
+------------------------
+
+``rst`` resets every control register of the block except the ring DMA's burst-completion stage, which follows
+``axi_rst`` (the reset of the host interconnect). RAM contents are not reset. While ``rst`` is high, no port
+accepts a transfer: ``s_axis_tready``, ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low,
+``m_axis_tvalid`` is low, and the DMA starts no burst.
+
+After ``rst`` falls, the CSR answers from the first cycle. The join banks clear their rows (one a cycle, ``2 *
+NUM_BUCKETS`` cycles), the buffer fills its free list (``NUM_CELLS`` cycles) and the statistics unit clears its
+RAMs. ``STATUS.INIT_DONE`` rises when all three are done. Until then every port holds ``s_axis_tready`` low, the
+output streams are idle and the DMA issues nothing. Configuration written during initialization stands.
+
+A reset in the middle of traffic abandons everything in flight. A frame that was partly accepted is lost, and
+the MAC must start again at a frame boundary. Counters, histograms, rings and sequencer state restart from
+zero, so the host restarts its ring consumer indices at zero. A burst that the DMA had started on ``m_axi``
+when ``rst`` rose is finished by the burst-completion stage with write strobes low, and its response is
+absorbed, unless ``axi_rst`` is asserted as well.
+
+Register map
+------------
+
+The host reaches every register of atka-fh through the AXI4-Lite slave (32-bit data, 16-bit byte address).
+All registers are 32 bits wide and word aligned. Address bits [1:0] and ``awprot``/``arprot`` are ignored.
+The tables that steer the datapath (port, feed, group, template, domain and pair map) are held in flops in
+the CSR and change only by a host write. Counters are 48 bits, saturating, and the host reads them through
+shadow copies taken by a snapshot.
+
+The map is the same in every build. An entry or counter that does not exist in a build (for example feed
+12 in the small build) is unmapped.
+
+Access types used below:
+
+* ``RW`` can be read and written.
+* ``RO`` is read only. A write is refused.
+* ``W1C`` reads the bit, and writing 1 clears it. Writing 0 has no effect.
+* ``WO`` is an action bit. It reads 0.
+
+Bits not listed in a register read 0 and ignore writes. Every reset value is applied by ``rst``.
+
+Bus behaviour
+~~~~~~~~~~~~~
+
+We execute one access at a time. An access is finished by its B or R handshake before the next one begins,
+so a read returns the register as left by every write whose B handshake came before its R response, and by
+no later write. When a read and a write are both waiting, they are served alternately, and the write goes
+first after reset. The slave accepts addresses and data from the first cycle after ``rst`` falls and never
+while ``rst`` is high.
+
+A write takes effect on the configuration outputs (``cfg_*``) from the first cycle in which ``bvalid`` is
+asserted for it. Byte lanes whose ``wstrb`` bit is low keep their old value. For W1C and WO bits only the
+strobed lanes count.
+
+.. list-table:: Responses
+   :header-rows: 1
+
+   * - case
+     - read
+     - write
+   * - mapped register, write allowed
+     - OKAY, register value
+     - OKAY, value stored
+   * - mapped register, write refused (RO register, table rule below, value out of range)
+     - OKAY, register value
+     - SLVERR, nothing changes
+   * - unmapped address
+     - DECERR, ``rdata`` zero
+     - DECERR, nothing changes
+
+A refused write has no side effect at all. No snapshot, restart or histogram request is started by it.
+
+Regions
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - base
+     - region
+     - stride
+   * - 0x0000
+     - global registers
+     -
+   * - 0x0100
+     - rings 0 to 3
+     - 0x40
+   * - 0x0200
+     - port table
+     - 0x10
+   * - 0x0400
+     - histogram read window
+     -
+   * - 0x1000
+     - feed table
+     - 0x40
+   * - 0x2000
+     - group table (64 entries)
+     - 0x10
+   * - 0x3000
+     - template table
+     - 0x20
+   * - 0x4000
+     - domain table
+     - 0x20
+   * - 0x5000
+     - pair map, entry ``domain * 4 + slot``
+     - 0x04
+   * - 0x8000
+     - counter shadows
+     - 0x08
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x000
+     - ID
+     - [31:0]
+     - RO
+     - 0x41544B46
+     - ASCII "ATKF"
+   * - 0x004
+     - VERSION
+     - [31:0]
+     - RO
+     - 0x00010000
+     - register map version 1.0
+   * - 0x008
+     - BUILD0
+     - [7:0] NUM_PORTS, [15:8] NUM_FEEDS, [23:16] NUM_BANKS, [31:24] NUM_DOMAINS
+     - RO
+     - build
+     -
+   * - 0x00C
+     - BUILD1
+     - [7:0] NUM_TEMPLATES, [15:8] group entries (64), [31:16] NUM_CELLS
+     - RO
+     - build
+     -
+   * - 0x010
+     - CONTROL
+     - [0] ENABLE
+     - RW
+     - 0
+     - global enable, see below
+   * - 0x014
+     - STATUS
+     - [0] INIT_DONE, [1] HIST_BUSY
+     - RO
+     - 0
+     - initialization finished, histogram request in flight
+   * - 0x018
+     - IRQ_ENABLE
+     - [3:0] RING_ERROR, [4] INIT_DONE
+     - RW
+     - 0
+     -
+   * - 0x01C
+     - IRQ_CAUSE
+     - [3:0] RING_ERROR, [4] INIT_DONE
+     - W1C
+     - 0
+     -
+   * - 0x020
+     - SNAPSHOT
+     - write: [0] TAKE (WO), [1] CLEAR (WO); read: [31:0] snapshots taken
+     - RW
+     - 0
+     - see Counters
+   * - 0x024
+     - SCRATCH
+     - [31:0]
+     - RW
+     - 0
+     - no effect on the design
+   * - 0x030
+     - TICK
+     - [31:0]
+     - RW
+     - 0x00029AAB
+     - clock period, Q16.16 ns (2.6042 ns)
+   * - 0x034
+     - RESYNC_STEP
+     - [31:0]
+     - RW
+     - 0x000F4240
+     - time step threshold in ns (1 ms)
+   * - 0x038
+     - SWEEP_INTERVAL
+     - [15:0]
+     - RW
+     - 0x0010
+     - cycles between forced sweeper slots
+   * - 0x03C
+     - AGING_GUARD
+     - [31:0]
+     - RW
+     - 0x00001000
+     - tq units added to every domain window before aging (1024 ns)
+
+CONTROL.ENABLE gates every port. While it is clear, each port's enable on ``cfg_port`` reads as disabled,
+whatever its own PORT CTRL.ENABLE holds, and the port table rule below treats every port as disabled.
+Software must set it after configuring the tables.
+
+STATUS.INIT_DONE follows ``init_done`` one cycle late. IRQ_CAUSE.INIT_DONE is set in the cycle after
+``init_done`` rises. IRQ_CAUSE.RING_ERROR[r] is set in the cycle after a pulse on ``ring_error_set[r]``. When
+a set and a host clear meet in one cycle, the bit stays set. ``irq`` is a level, registered, and is high
+exactly when ``IRQ_CAUSE & IRQ_ENABLE`` was non-zero in the previous cycle.
+
+Rings
+~~~~~
+
+Ring ``r`` (0 match, 1 unmatched, 2 gap and lost, 3 overflow) sits at ``0x0100 + r * 0x40``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x00
+     - BASE_LO
+     - [31:5]
+     - RW, ring disabled
+     - 0
+     - base address bits [31:5], bits [4:0] read 0
+   * - 0x04
+     - BASE_HI
+     - [31:0]
+     - RW, ring disabled
+     - 0
+     - base address bits [63:32]
+   * - 0x08
+     - SIZE_LOG2
+     - [4:0]
+     - RW, ring disabled
+     - 10
+     - ring size in records, log2, 4 to 20
+   * - 0x0C
+     - CTRL
+     - [0] ENABLE (RW), [1] RESTART (WO)
+     - RW
+     - 0
+     -
+   * - 0x10
+     - CONS
+     - [31:0]
+     - RW
+     - 0
+     - consumer index, free-running record count
+   * - 0x14
+     - PROD
+     - [31:0]
+     - RO
+     - 0
+     - producer index from the ring DMA
+   * - 0x18
+     - STATUS
+     - [0] ERROR
+     - RO
+     - 0
+     - ``ring_error[r]``
+
+BASE_LO, BASE_HI and SIZE_LOG2 are refused while CTRL.ENABLE is set. A SIZE_LOG2 value outside 4 to 20 is
+refused. Writing CTRL with RESTART set gives a one-cycle pulse on ``cfg_ring_restart[r]`` in the first cycle
+of the B response, and the ENABLE bit of the same write is stored as well. CONS may be written at any time.
+
+Port table
+~~~~~~~~~~
+
+Port ``p`` sits at ``0x0200 + p * 0x10``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits
+     - access
+     - reset
+   * - 0x0
+     - CTRL
+     - [0] ENABLE
+     - RW
+     - 0
+   * - 0x4
+     - BYTE_TIME
+     - [23:0] byte time, Q8.16 ns
+     - RW, port disabled
+     - 0
+
+BYTE_TIME is refused while the port is enabled, that is while its CTRL.ENABLE and CONTROL.ENABLE are both
+set.
+
+Feed table
+~~~~~~~~~~
+
+Feed ``f`` sits at ``0x1000 + f * 0x40``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits
+     - reset
+   * - 0x00
+     - CTRL
+     - [0] ENABLE, [1] OUT_EN
+     - 0
+   * - 0x04
+     - LINES
+     - [2:0] LINE_EN (bit 0 A, bit 1 B, bit 2 recovery), [6:4] PORT_A, [10:8] PORT_B, [14:12] PORT_R,
+       [18:16] LANE
+     - LANE = f mod NUM_PORTS, others 0
+   * - 0x08
+     - WINDOW
+     - [6:0] reorder window in packets, 0 to 64
+     - 0
+   * - 0x0C
+     - QUOTA
+     - [10:0] ADM_QUOTA, [26:16] OUT_QUOTA, in cells
+     - both NUM_CELLS / NUM_FEEDS (32 in both builds)
+   * - 0x10
+     - START_SEQ_LO
+     - [31:0] first sequence number of a new session, bits [31:0]
+     - 1
+   * - 0x14
+     - START_SEQ_HI
+     - [31:0] bits [63:32]
+     - 0
+   * - 0x18
+     - REORDER_TO
+     - [31:0] ns
+     - 0
+   * - 0x1C
+     - RECOVER_TO
+     - [31:0] ns
+     - 0
+   * - 0x20
+     - SILENCE_TO
+     - [31:0] ns
+     - 0
+
+All feed registers are RW. CTRL can be written at any time. Every other feed register is refused while the
+feed's ENABLE is set. LINES is refused when PORT_A, PORT_B, PORT_R or LANE is not below NUM_PORTS, and
+WINDOW is refused above 64.
+
+Group table
+~~~~~~~~~~~
+
+Group ``g`` (0 to 63) sits at ``0x2000 + g * 0x10``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits
+     - reset
+   * - 0x0
+     - MAP
+     - [0] VALID, [6:4] PORT, [9:8] LINE, [20:16] FEED
+     - 0
+   * - 0x4
+     - UDP
+     - [15:0] UDP destination port
+     - 0
+   * - 0x8
+     - IP
+     - [31:0] IPv4 destination address
+     - 0
+
+A group write is refused while the feed named by the entry's FEED field is enabled. A write to MAP is also
+refused when the new FEED is enabled, when the new FEED is not below NUM_FEEDS, when PORT is not below
+NUM_PORTS, or when LINE is 3.
+
+Template table
+~~~~~~~~~~~~~~
+
+Template ``t`` sits at ``0x3000 + t * 0x20``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits
+     - reset
+   * - 0x00
+     - MATCH
+     - [0] VALID, [12:8] FEED, [23:16] TYPE
+     - 0
+   * - 0x04
+     - JOIN
+     - [5:0] DOMAIN, [9:8] SLOT
+     - 0
+   * - 0x08 + 4 * n
+     - FIELDn (n = 0 to 3)
+     - [7:0] OFFn, [21:16] LENn
+     - 0
+
+A template write is refused while the feed named by the entry's FEED field is enabled. MATCH is also refused
+when the new FEED is enabled or not below NUM_FEEDS. JOIN is refused when DOMAIN is not below NUM_DOMAINS.
+A FIELDn write is refused when the four lengths, with the new LENn in place, add up to more than 32.
+
+Domain table
+~~~~~~~~~~~~
+
+Domain ``d`` sits at ``0x4000 + d * 0x20``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits
+     - reset
+   * - 0x00
+     - CTRL
+     - [0] ENABLE
+     - 0
+   * - 0x04
+     - CONFIG
+     - [3:0] MEMBERS (feed slot mask), [12:8] SAMPLE_K
+     - 0
+   * - 0x08
+     - WINDOW
+     - [30:0] tq units, inclusive
+     - 0
+   * - 0x0C
+     - THRESHOLD
+     - [31:0] tq units
+     - 0
+   * - 0x10
+     - SEED_LO
+     - [31:0] hash seed bits [31:0]
+     - 0
+   * - 0x14
+     - SEED_HI
+     - [31:0] seed bits [63:32]
+     - 0
+
+CTRL can be written at any time. Every other domain register is refused while the domain's ENABLE is set.
+
+Pair map
+~~~~~~~~
+
+Entry ``domain * 4 + slot`` sits at ``0x5000 + (domain * 4 + slot) * 4``. It maps the join delays whose late
+copy has this slot in this domain to one of the 64 join histograms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits
+     - reset
+   * - 0x0
+     - PAIR
+     - [0] VALID, [13:8] HIST
+     - 0
+
+A pair map write is refused while the domain is enabled.
+
+Write rules at a glance
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - writable at any time
+     - otherwise only while
+   * - port
+     - CTRL
+     - the port is disabled (own ENABLE or CONTROL.ENABLE clear)
+   * - feed
+     - CTRL
+     - the feed is disabled
+   * - group
+     - none
+     - the entry's old and new feed are disabled
+   * - template
+     - none
+     - the entry's old and new feed are disabled
+   * - domain
+     - CTRL
+     - the domain is disabled
+   * - pair map
+     - none
+     - the domain is disabled
+   * - ring
+     - CTRL, CONS
+     - the ring is disabled
+
+Counters
+~~~~~~~~
+
+Every counter is 48 bits and saturates at 0xFFFF_FFFF_FFFF. A pulse field of two bits adds 0 to 3 in one
+cycle. The host never reads a live counter. Writing SNAPSHOT with TAKE set copies every counter into its
+shadow in one cycle, and the reads below return the shadows. A shadow is two words: bits [31:0] at offset 0
+and bits [47:32] in bits [15:0] at offset 4. Because shadows change only at a snapshot, the two halves never
+tear. Counter registers are RO.
+
+Snapshot timing is exact. The ``snapshot`` output is asserted for one cycle S, the first cycle of the B
+response of the SNAPSHOT write, and the same pulse swaps the histogram copies in the statistics unit. The
+shadows then hold every pulse that was on the counter inputs in cycles up to and including S - 2. When CLEAR
+is written together with TAKE, the live counters restart so that afterwards they count only pulses from cycle
+S - 1 on, and no pulse is lost between two snapshots. CLEAR without TAKE does nothing. The SNAPSHOT read value
+counts the snapshots taken since reset, modulo 2^32.
+
+.. list-table:: Counter blocks
+   :header-rows: 1
+
+   * - block
+     - address of counter ``c``
+     - counters
+   * - global
+     - 0x8000 + c * 8
+     - 0 TIME_STEPS
+   * - ring ``r``
+     - 0x8100 + r * 0x20 + c * 8
+     - 0 WRITTEN, 1 DROPPED, 2 FILTERED
+   * - port ``p``
+     - 0x8400 + p * 0x80 + c * 8
+     - 0 FRAMES, 1 PACKETS, 2 MESSAGES, 3 HEARTBEATS, 4 IGNORED, 5 MALFORMED, 6 GROUP_MISS, 7 MISROUTED,
+       8 TRUNCATED, 9 REFUSED, 10 NO_TEMPLATE, 11 JOINED
+   * - feed ``f``
+     - 0x9000 + f * 0x80 + c * 8
+     - 0 DELIVERED, 1 DUPLICATE, 2 HELD, 3 GAPS, 4 LOST, 5 STALE, 6 SESSIONS, 7 REORDER, 8 LATE_RECOV, 9 SKEW,
+       10 OUT_PACKETS, 11 OUT_DROP, 12 OUT_DISCARD
+   * - bank ``b``
+     - 0xA000 + b * 0x40 + c * 8
+     - 0 OPS, 1 MATCHES, 2 DUPLICATES, 3 INSERTS, 4 COMPLETIONS, 5 AGED, 6 EVICTED, 7 STATS_HOLD
+
+Counter ``c`` of a port, bank, ring or the global block counts bit ``c`` of its pulse vector (``cnt_port``,
+``cnt_bank``, ``cnt_ring``, ``cnt_glob``, in the order of atk_defs.vh). Feed counters 0 to 9 count
+``cnt_feed`` (DELIVERED and DUPLICATE are the two-bit fields, the others bits 4 to 11), and feed counters 10
+to 12 count ``cnt_out`` bits 0 to 2. Addresses between the listed counters are unmapped.
+
+Histogram read window
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits
+     - access
+     - reset
+   * - 0x400
+     - HIST_SELECT
+     - [6:0] WORD, [14:8] HIST
+     - RW
+     - 0
+   * - 0x408
+     - HIST_DATA_LO
+     - [31:0] bits [31:0] of the selected word
+     - RO
+     - 0
+   * - 0x40C
+     - HIST_DATA_HI
+     - [31:0] bits [63:32]
+     - RO
+     - 0
+
+HIST selects join histogram 0 to 63, or 64 + feed for the A/B skew histogram of a feed. WORD selects bin 0
+to 63, 64 count, 65 minimum, 66 maximum or 67 sum. A write of HIST_SELECT with a HIST at or above
+64 + NUM_FEEDS, or a WORD above 67, is refused.
+
+A write to HIST_SELECT that is accepted sends one request to the statistics unit (``s_hrd_*``) and sets
+STATUS.HIST_BUSY. The returned 64-bit word is captured in HIST_DATA and HIST_BUSY clears. An answer that
+arrives while HIST_BUSY is clear, for example one left over from before a reset, is ignored. The values come
+from the frozen copy of the last snapshot. While HIST_BUSY is set, a read of HIST_DATA_LO or HIST_DATA_HI, a
+write of HIST_SELECT and a write of SNAPSHOT wait in the slave (no response yet), and other accesses go
+ahead. The usual sequence is a write of HIST_SELECT followed by reads of HIST_DATA_LO and HIST_DATA_HI, and
+both reads return the same captured word.
+
+Port ingress
+------------
+
+Each port has one ``atk_port_ingress``. It takes the port's AXI4-Stream from the MAC, checks the Ethernet,
+IPv4, UDP and sequenced-UDP headers, asks the packet buffer for room, and then walks the messages of an
+admitted packet. For every packet it drives the event bus that the sequencers read, streams the UDP payload
+into the buffer, and hands each live message with a key to the join crossbar once its verdict is known. The
+block time ``now`` comes from one ``atk_timebase`` at the top level.
+
+Ports
+~~~~~
+
+``atk_port_ingress #(DATA_W, PORT, NUM_FEEDS, NUM_BANKS, NUM_BUCKETS, NUM_DOMAINS, NUM_TEMPLATES)``
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``enable``
+     - in
+     - 1
+     - initialization done, ``s_axis_tready`` stays low while it is 0
+   * - ``s_axis_tdata``, ``tkeep``, ``tvalid``, ``tready``, ``tlast``, ``tuser``
+     - in/out
+     - DATA_W, DATA_W/8, 1, 1, 1, 64
+     - the port's frames, with the sof time (Q48.16 ns) on ``tuser`` of the first beat
+   * - ``cfg_port``, ``cfg_group``, ``cfg_feed``, ``cfg_template``, ``cfg_domain``
+     - in
+     - table widths
+     - this port's port table entry and the shared tables
+   * - ``now_ts``
+     - in
+     - 64
+     - block time, not used by the live path
+   * - ``m_sof_valid``, ``m_sof_ts``
+     - out
+     - 1, 64
+     - pulse one cycle after the first beat of every frame is accepted, with its ``tuser``
+   * - ``m_ev_valid``, ``m_ev_data``
+     - out
+     - 1, ATK_EV_W
+     - event bus, registered, no ready
+   * - ``s_vd_valid``, ``s_vd_data``
+     - in
+     - NUM_FEEDS*3, NUM_FEEDS*6
+     - sequencer verdicts, index feed*3 + line
+   * - ``m_adm_valid``, ``m_adm_ready``, ``m_adm_feed``, ``m_adm_line``, ``m_adm_bytes``
+     - out/in/out
+     - 1, 1, 5, 2, 16
+     - one admission request per packet, bytes being the UDP payload length
+   * - ``s_admr_valid``, ``s_admr_ok``, ``s_admr_quota``, ``s_admr_cell``
+     - in
+     - 1, 1, 1, 10
+     - one response per request, in order, any latency, no ready
+   * - ``m_pl_valid``, ``m_pl_ready``, ``m_pl_data``, ``m_pl_keep``, ``m_pl_last``
+     - out/in/out
+     - 1, 1, DATA_W, DATA_W/8, 1
+     - UDP payload of admitted packets from its byte 0
+   * - ``m_jop_valid``, ``m_jop_ready``, ``m_jop_data``
+     - out/in/out
+     - 1, 1, ATK_JOP_W
+     - live join operations
+   * - ``m_rec_valid``, ``m_rec_data``
+     - out
+     - 1, 256
+     - admission refusal records for ring 3, no ready
+   * - ``cnt_port``
+     - out
+     - ATK_CP_W
+     - counter pulses
+
+Frame input
+~~~~~~~~~~~
+
+``s_axis_tready`` is registered. It is low during reset and while ``enable`` is low, and afterwards it
+falls only when the port's input buffers are full: 24 beats, or 8 frames whose first beat has been accepted
+and whose header decision the message walker has not yet taken. At 25GbE line rate (16-byte beats, 0.32 ns
+a byte) it never falls when the messages of a packet average at least 9 bytes including their length
+field, nor for back-to-back 92-byte frames of one 24-byte message. The same holds for the small build at
+10GbE.
+
+A reset abandons everything in the port: a partly accepted frame is lost, no event, request, payload beat
+or join operation of it leaves after ``rst``, and the MAC must start again at a frame boundary. A beat
+offered in the first cycle after reset waits until ``tready`` rises, one cycle after both ``rst`` is low and
+``enable`` is high.
+
+Header checks
+~~~~~~~~~~~~~
+
+Up to two VLAN tags are skipped: the outer TPID is 0x8100 or 0x88A8, and a second tag is taken only when
+its TPID is 0x8100. The checks use header fields only, so a packet is decided as soon as its headers are
+in, without waiting for ``tlast``. A frame is decided once it holds 64 bytes and every byte up to the end
+of the sequenced-UDP header, or at ``tlast`` if that comes first. Bytes past the end given by the IP total
+length are Ethernet padding and are ignored.
+
+The checks run in header order and the first one that fails decides the frame. A dropped frame produces
+no event, no request and no payload.
+
+.. list-table::
+   :header-rows: 1
+
+   * - order
+     - condition
+     - result
+   * - 1
+     - ``cfg_port`` ENABLE is 0
+     - IGNORED
+   * - 2
+     - the frame ends before its ethertype
+     - MALFORMED
+   * - 3
+     - the ethertype behind the tags is not 0x0800 (a third tag lands here)
+     - IGNORED
+   * - 4
+     - the frame ends inside the IPv4 header or its options, version is not 4, or IHL is below 5
+     - MALFORMED
+   * - 5
+     - the header checksum is wrong, MF is set, or the fragment offset is not zero (DF is allowed)
+     - MALFORMED
+   * - 6
+     - the protocol is not 17
+     - IGNORED
+   * - 7
+     - any of: the frame ends before the UDP header and the 20-byte sequenced-UDP header are complete,
+       IP total length differs from 4 * IHL + UDP length, UDP length is below 28, the IP packet would pass
+       byte 65535 of the frame, or count is 0 and UDP length is not 28
+     - MALFORMED
+   * - 8
+     - no group table entry matches
+     - GROUP_MISS
+   * - 9
+     - the feed table names another port for the entry's line
+     - MISROUTED
+   * - 10
+     - the feed is disabled, or its line is disabled in LINE_EN
+     - IGNORED
+   * - 11
+     - count is 0
+     - heartbeat: one PKT event with HEARTBEAT set, no request
+   * - 12
+     - otherwise
+     - admission request
+
+A group table entry matches when VALID is set, PORT is this port, IP equals the IPv4 destination, UDP
+equals the UDP destination port, LINE is not 3 and FEED is below NUM_FEEDS. The lowest matching index
+gives the feed and line.
+
+Admission
+~~~~~~~~~
+
+A packet that passes the checks and is not a heartbeat sends one request on ``m_adm`` with its feed, line
+and UDP payload length (UDP length minus 8). Requests leave in frame order, and responses are taken in the
+same order. The port never has more than 8 requests without a response. Messages of a packet are released
+only after its response.
+
+* Accepted (``s_admr_ok`` high): the PKT event carries ``s_admr_cell``, and the packet is walked.
+* Refused: one refusal record goes to ``m_rec``, REFUSED is counted, and the packet gives no event and no
+  payload.
+
+Events
+~~~~~~
+
+One event at most is sent a cycle. An admitted packet gives one PKT, then its MSG events in index order,
+then one END. Fields not listed for a kind are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - fields
+   * - PKT
+     - FEED, LINE, CELL, TQ = sof[53:14], COUNT, SEQ (first sequence number), SESSION. A heartbeat has
+       HEARTBEAT set, COUNT 0 and CELL 0.
+   * - MSG
+     - FEED, LINE, INDEX, TQ = message time
+   * - END
+     - FEED, LINE, INDEX = number of valid messages, TRUNC
+
+The message time is ``t = sof + offset * byte_time`` modulo 2^64, with ``offset`` the frame byte offset of
+the first byte of the message's length field and ``byte_time`` the port's BYTE_TIME, and TQ is t[53:14].
+
+Message walk and truncation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Messages start at payload byte 20. Each is a 16-bit big-endian length L followed by L body bytes. A length
+of 0 is a message with no body. An admitted packet ends with TRUNC clear and INDEX equal to COUNT when its
+COUNT messages end exactly at the UDP payload end. Otherwise it is truncated: the messages released so far
+stand, END carries their number with TRUNC set, and both TRUNCATED and MALFORMED are counted. The cases are:
+
+* the frame ends before a length field or a body is complete,
+* a message would run past the UDP payload end,
+* the payload ends before COUNT messages (a length field would start at or cross the payload end),
+* COUNT messages end before the payload end.
+
+Payload stream
+~~~~~~~~~~~~~~
+
+For an accepted packet, ``m_pl`` carries the UDP payload from its first byte (the session) up to the UDP
+payload end, or up to the last byte of the frame if it ends early. Every beat but the last is full, keep is
+contiguous from byte 0, and ``m_pl_last`` marks the last beat. Data bytes outside keep are undefined.
+
+Keys and join operations
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The template of a message is the lowest valid entry whose FEED is the packet's feed and whose TYPE is the
+first body byte. A message has no key when its length is 0, no template matches, or its body is shorter
+than offset + length of a field with non-zero length. Such a message is counted as NO_TEMPLATE, on every
+line.
+
+The key is the template's fields in order, each taken from the body at its offset (offset 0 is the type
+byte), zero-padded to 32 bytes. The hash input is the 32 key bytes, byte 0 first, and one byte holding the
+domain number. H64 is CRC-64 with polynomial 0x42F0E1EBA9EA3693 and H32 is CRC-32 with polynomial
+0x1EDC6F41, both MSB first without reflection or final XOR, starting from the domain's seed (its low 32 bits
+for H32). The join operation carries FP = H64[47:0], BANK = H64[50:48], BKT0 = H64[61:51], BKT1 = H32[10:0]
+(bank and buckets masked to the build's size), DOMAIN and SLOT from the template, TQ of the message, FEED,
+and REPLAY clear.
+
+For a MSG event at cycle c the port reads ``s_vd_valid`` and ``s_vd_data`` of the message's feed and line at
+c + ATK_SEQ_LAT. A join operation is queued only when that verdict is valid and DELIVER, the line is A or B,
+and the message has a key. Join operations leave on ``m_jop`` in message order, and JOINED is counted as
+each one is queued. The queue holds 16 operations, and the walker releases a message only while fewer than
+16 are in flight between the walker and ``m_jop``. A crossbar stall therefore holds the port back through
+its input buffers and never drops an operation.
+
+Refusal record
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - value
+   * - 7:0
+     - KIND
+     - ATK_RK_REFUSED
+   * - 8
+     - ATK_RF_REFUSE_QUOTA
+     - ``s_admr_quota`` (feed quota), else no free cells
+   * - 23:16
+     - FEED
+     - feed
+   * - 31:24
+     - FEED2
+     - line
+   * - 55:48
+     - PORT
+     - this port
+   * - 127:64
+     - SEQ_FIRST
+     - first sequence number
+   * - 143:128
+     - count
+     - message count
+   * - 231:192
+     - TQ_EVENT
+     - sof[53:14] of the packet
+
+All other bits are zero.
+
+Counters
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - one pulse per
+   * - FRAMES
+     - frame, at its header decision
+   * - PACKETS
+     - admission request answered, accepted or refused
+   * - MESSAGES
+     - MSG event
+   * - HEARTBEATS
+     - heartbeat PKT event
+   * - IGNORED, MALFORMED, GROUP_MISS, MISROUTED
+     - frame dropped by the header checks, as in the table above, and MALFORMED also once per truncated
+       packet
+   * - TRUNCATED
+     - END with TRUNC set
+   * - REFUSED
+     - refused admission
+   * - NO_TEMPLATE
+     - message with no key
+   * - JOINED
+     - join operation queued
+
+The MALFORMED pulse of a truncated packet waits when the header checks pulse MALFORMED in the same cycle,
+so it can come a few cycles after the END event.
+
+Timebase
+~~~~~~~~
+
+``atk_timebase #(NUM_PORTS)`` keeps the block time ``now_ts`` (Q48.16 ns) for the whole block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``s_sof_valid``, ``s_sof_ts``
+     - in
+     - NUM_PORTS, NUM_PORTS*64
+     - every port's ``m_sof_valid`` and ``m_sof_ts``
+   * - ``cfg_tick``
+     - in
+     - 32
+     - Q16.16 ns a cycle
+   * - ``cfg_resync_step``
+     - in
+     - 32
+     - ns
+   * - ``now_ts``, ``now_valid``
+     - out
+     - 64, 1
+     - block time, and a sof has been loaded since reset
+   * - ``cnt_time_step``
+     - out
+     - 1
+     - pulse per time step
+
+All compares are modular: a sof is newer than the anchor when ``(sof - anchor) mod 2^64`` lies in
+1 .. 2^63 - 1, so a wrap of 2^64 is normal. In each cycle the newest of the sofs that arrive is the
+candidate and the others are dropped. Candidates are judged one a cycle in arrival order, each against the
+anchor left by the one before:
+
+* The first candidate after reset loads ``now`` and becomes the anchor, whatever its value.
+* A newer candidate loads ``now`` and becomes the anchor.
+* A candidate older than the anchor by more than ``cfg_resync_step`` ns is a time step. It loads ``now``,
+  becomes the anchor and pulses ``cnt_time_step``.
+* Any other candidate, including one equal to the anchor, is ignored.
+
+Between loads ``now`` advances by ``cfg_tick`` every cycle. A sof on ``s_sof_*`` in cycle k shows on
+``now_ts`` in cycle k + 2 * ceil(log2(NUM_PORTS)) + 3 (9 cycles at eight ports) when it loads, together with
+``cnt_time_step`` for a step, and ``now_ts`` grows by the tick from the next cycle on. A change of
+``cfg_tick`` shows in the step of ``now_ts`` two cycles later. ``now_valid`` rises with the first load and
+``now_ts`` reads 0 before it.
+
+Line arbiter and sequencer
+--------------------------
+
+Each feed has one sequencer (``atk_sequencer``). It takes the feed's three lines
+(A, B and recovery) from the event buses of the ports named in the feed table,
+decides every message of the feed, and emits one packet outcome per admitted
+packet, the gap and lost records of the feed and the A/B skew samples. In this
+version every hole is declared at once, as if the reorder window and both
+timeouts were zero.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``s_ev_valid``, ``s_ev_data``
+     - in
+     - ``NUM_PORTS``, ``NUM_PORTS*ATK_EV_W``
+     - event buses of all ports
+   * - ``cfg_feed``
+     - in
+     - ``ATK_FT_W``
+     - the feed's own table entry
+   * - ``now_ts``
+     - in
+     - 64
+     - block time, Q48.16 ns
+   * - ``m_vd_valid``, ``m_vd_data``
+     - out
+     - 3, 6
+     - verdict per line, ``ATK_SEQ_LAT`` cycles after the MSG event
+   * - ``m_po_valid``, ``m_po_ready``, ``m_po_data``
+     - out/in/out
+     - 1, 1, ``ATK_PO_W``
+     - packet outcomes, AXI-Stream rules
+   * - ``m_rec_valid``, ``m_rec_ring``, ``m_rec_data``
+     - out
+     - 1, 2, 256
+     - gap and lost records on ring 2, no ready
+   * - ``m_sk_valid``, ``m_sk_data``
+     - out
+     - 1, ``ATK_SK_W``
+     - A/B skew samples, no ready
+   * - ``cnt_feed``
+     - out
+     - ``ATK_CF_W``
+     - counter pulses
+
+Line selection
+~~~~~~~~~~~~~~
+
+Line L is taken from port ``PORT_A``, ``PORT_B`` or ``PORT_R`` of the feed entry
+when the event's feed is this feed, its line is L, bit L of ``LINE_EN`` is set and
+the feed is enabled. Events of other feeds and of other lines on the same port
+are ignored. A MSG event taken at cycle c gets its verdict on
+``m_vd_valid[L]`` and ``m_vd_data[2L+1:2L]`` at cycle c + ``ATK_SEQ_LAT`` (4),
+exactly. Non-MSG events get no verdict.
+
+Decisions
+~~~~~~~~~
+
+The sequencer keeps the expected number E of the current session, an owner (the
+line whose packet is delivering, with the last number of that packet as its
+end), and for each line the packet it is in. Every cycle the events of the three
+lines are taken together in three steps.
+
+1. Messages are decided against the state at the start of the cycle. A message
+   with number s (first number of its packet plus its index) gets:
+
+   - DROP when its packet is not of the current session (stale);
+   - DUP when another line owns an open packet and s is at or below the owner's
+     end (R5: the copy on the other line is a duplicate even if it reaches the
+     sequencer first);
+   - DUP when s is below E;
+   - DROP when another line owns an open packet and s is past the owner's end;
+   - otherwise the message is a candidate.
+
+   The owner is open while its packet has not ended and E is at or below its
+   end. Among the candidates, the lowest number wins (line A before B before R
+   on a tie). The winner is delivered and becomes the owner. If its number is
+   above E, the numbers from E to s - 1 are a hole and are declared lost at
+   once. E becomes s + 1. A losing candidate whose number is within the
+   winner's packet is a DUP, any other a DROP. At most one message is delivered
+   a cycle.
+
+2. Packet ends close the line's packet. The owner's end also ends ownership,
+   so after a truncation the other line delivers again from E (R6: a truncated
+   owner leaves a hole at its first missing number, and expected only ever
+   advances by delivered messages).
+
+3. Packet starts are classified in line order (see Sessions).
+
+A heartbeat is a packet start with count 0. Its number H is kept on its line
+until the line's next packet arrives. In a cycle with no candidate message, the
+first line (A, B, R) with a pending heartbeat is looked at: if H is at or below
+E the heartbeat is dropped, and if no owner is open, the numbers E to H - 1 are
+a hole, declared lost, and E becomes H. With an owner open the heartbeat waits.
+
+Sessions
+~~~~~~~~
+
+Each feed keeps a current and a previous session and the expected number of
+each. A packet (or heartbeat) whose session:
+
+- equals the current session is live and refreshes the silence timer;
+- equals the previous session is stale (DROP for its messages, counted in
+  ``ATK_CF_STALE``), unless the current session has been silent for
+  ``SILENCE_TO`` ns;
+- equals neither, or equals the previous session after that silence, starts a
+  session change.
+
+At a session change the current session becomes the previous one and keeps its
+expected number, the owner and every pending heartbeat are cleared, and every
+packet that is open on another line becomes stale. The new expected number is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - new expected number
+   * - first packet after the feed is enabled (or after reset)
+     - the packet's own first number
+   * - previous session taken back after silence
+     - the expected number it had when it was left
+   * - any other new session
+     - ``START_SEQ`` of the feed entry
+
+A new session therefore opens a normal hole from ``START_SEQ`` when its first
+packet to arrive does not start there. With both lines changing to a new
+session and line A losing the packet of numbers 1 to 53, A's next packet (54 to
+106) declares 1 to 53 lost at once, and B's late copy of 1 to 53 is a
+duplicate. With a reorder window (later) B's copy fills the hole instead.
+
+The previous session is taken back so that one late packet of an old session
+cannot silence a feed. For example, after reset line A already sends S2 while
+line B still sends S1. S2 is taken first, then B's S1 packet starts a new
+session (its numbers below it are declared lost from ``START_SEQ``) and S2
+packets are stale. Once S1 has been silent for ``SILENCE_TO`` ns, the next S2
+packet takes S2 back at its old expected number, and S1 packets are stale from
+then on.
+
+Silence is measured on ``now_ts`` two cycles before the decision, and is never
+seen within four cycles of the last live packet. With ``SILENCE_TO`` = 0 the
+previous session is taken back by its next packet. The skew history is cleared
+at every session change.
+
+While holes are declared at once a session change has nothing left to flush:
+no packet is held and no hole is open. When held packets are added, the old
+session is flushed before the new one starts (R7): every hole below or between
+its held packets gets a gap record if it had none and one lost record with
+reason ``ATK_LR_SESSION``, every held packet is released in order, and packets
+of the new session are held behind the flush.
+
+Packet outcomes
+~~~~~~~~~~~~~~~
+
+Every admitted packet (PKT without the heartbeat flag) gets exactly one outcome,
+stale and truncated packets included. It is sent at the packet's end and
+carries:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``ATK_PO_CELL``
+     - head cell from the PKT event
+   * - ``ATK_PO_FIRST``
+     - index of the first delivered message (0 when none)
+   * - ``ATK_PO_COUNT``
+     - number of delivered messages; 0 frees the packet
+   * - ``ATK_PO_GAP``
+     - a hole was declared by this packet's first delivery, or by a heartbeat
+       since the previous delivery
+   * - ``ATK_PO_RECOVERED``
+     - the packet came on the recovery line
+   * - ``ATK_PO_HELD``
+     - 0 in this version
+   * - ``ATK_PO_LINE``
+     - line of the packet
+
+The messages a packet delivers are always consecutive. Outcomes leave in the
+order of their packets' first deliveries, so the buffer's delivery list follows
+the numbers. A packet that delivers nothing takes its place at its end.
+``m_po_ready`` may be held low, but the sequencer keeps only four finished
+outcomes per line, so the buffer must take outcomes at the rate packets end.
+
+Gap and lost records
+~~~~~~~~~~~~~~~~~~~~
+
+Every hole gives a gap record and then a lost record on ring 2, in the order
+the holes were declared. Both carry the feed in ``ATK_REC_FEED``, the line
+that revealed the hole in ``ATK_REC_FEED2``, the range in
+``ATK_REC_SEQ_FIRST`` and ``ATK_REC_SEQ_LAST`` (inclusive) and the packet time
+of the revealing packet or heartbeat in ``ATK_REC_TQ_EVENT``. The lost record
+has reason ``ATK_LR_IMMEDIATE``. A hole takes four cycles to format and four
+holes can wait, so holes must not come faster than one every four cycles on
+average. Every number of a session from its first expected number up to E is
+either delivered once or inside exactly one lost record.
+
+A/B skew
+~~~~~~~~
+
+A packet on line A or B whose first message (index 0) is delivered enters a
+four-entry history of (first number, packet time, line). When a live packet on
+A or B gets DUP for its index-0 message, the history is searched for the same
+first number from the other line, and a hit gives one sample
+``tq(B) - tq(A)`` (A leading is positive), low 32 bits. Line A is looked up
+before B when both do so in one cycle, and only one sample a cycle is made.
+
+Counters
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - pulse
+   * - ``ATK_CF_DELIVERED``, ``ATK_CF_DUPLICATE``
+     - number of DELIVER and DUP verdicts in the cycle
+   * - ``ATK_CF_GAPS``, ``ATK_CF_LOST``
+     - one each per hole
+   * - ``ATK_CF_STALE``
+     - per stale packet or heartbeat
+   * - ``ATK_CF_SESSIONS``
+     - per session change, the first session included
+   * - ``ATK_CF_REORDER``
+     - per live packet with at least one DROP verdict
+   * - ``ATK_CF_LATE_RECOV``
+     - per recovery packet that delivered nothing
+   * - ``ATK_CF_SKEW``
+     - per skew sample
+   * - ``ATK_CF_HELD``
+     - never in this version
+
+Stale, session and reorder pulses of one cycle that come from more than one line
+are spread over the following cycles.
+
+Limits while holes are declared at once
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A copy that runs ahead of an open owner on another line is dropped. If it
+  is still ahead when the owner's packet ends, the number between is declared
+  lost although the dropped copy had it. With zero skew this needs a line to
+  overtake the owner by more than the gap between two packets.
+- A feed must be idle when it is disabled or enabled.
+
+Reorder window (next step)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window, both timeouts and the release of held packets follow the
+architecture and are not built. The rules they must keep:
+
+- Packets ahead of E wait in the buffer. Each feed keeps one index of up to 64
+  held packets ordered by first number, and an early packet is inserted at its
+  place, so a packet that arrives below another held packet of its line is
+  held too and not dropped. The per-line arrival lists of the architecture are
+  replaced by this index.
+- A held head is released only when its packet is complete, and E advances by
+  its valid messages only. A truncated head leaves a new hole at its first
+  missing number (R6).
+- The outcome path already carries ``ATK_PO_HELD`` and orders outcomes by
+  delivery, so a held packet's outcome is sent when it is released.
+
+Findings of the protocol model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The feed protocol was modelled in Murphi at message level (``make model``):
+three lines, two sessions of three numbers in two packets, losses and
+truncations on line A, one heartbeat, one retransmission on line R, a session
+switch on A with B starting in either session, and an abstract silence timer.
+It checks that each number is delivered at most once and in increasing order,
+that every number below expected is delivered or inside exactly one lost
+record, that nothing at or above expected is, and that an owner always has an
+open packet of the current session. A message that a line's state does not
+expect is an error.
+
+- The first runs found no violation of the properties. The only report was a
+  deadlock in the state where every source had finished, which is the end of
+  the run and not a fault of the rules.
+- What had to be decided: messages of one cycle are decided before packet ends
+  and packet starts; the lowest candidate number wins; a heartbeat takes its
+  hole only in a cycle without a candidate and only with no open owner; a
+  taken-back session resumes at its own expected number rather than at
+  ``START_SEQ``, because numbers it had delivered would otherwise be declared
+  lost.
+- The model leaves out the reorder window and both timeouts, because nothing is
+  held in this version, and it keeps losses and truncations on line A only to
+  finish within five minutes.
+
+Packet buffer and output streams
+--------------------------------
+
+The packet buffer (``atk_pkt_buffer``) holds the UDP payload of every admitted
+packet in 256-byte cells until the packet has been streamed to its feed's
+``m_axis`` output or dropped. It contains one writer per port, the cell
+allocator, the queue manager with the per-feed delivery lists, and one reader
+lane (``atk_out_lane``) per port index.
+
+Ports
+~~~~~
+
+Buses of several ports or feeds are flattened, element ``i`` at ``[i*W +: W]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_adm_valid``, ``s_adm_ready``
+     - in, out
+     - NUM_PORTS each
+     - admission request per port, at header time
+   * - ``s_adm_feed``, ``s_adm_line``, ``s_adm_bytes``
+     - in
+     - NUM_PORTS x 5, 2, 16
+     - feed, line and UDP payload length of the request
+   * - ``m_admr_valid``, ``m_admr_ok``, ``m_admr_quota``
+     - out
+     - NUM_PORTS each
+     - response pulse, admitted, refused by the feed quota
+   * - ``m_admr_cell``
+     - out
+     - NUM_PORTS x 10
+     - head cell of an admitted packet, zero on a refusal
+   * - ``s_pl_valid``, ``s_pl_ready``, ``s_pl_last``
+     - in, out, in
+     - NUM_PORTS each
+     - payload of admitted packets, realigned to byte 0
+   * - ``s_pl_data``, ``s_pl_keep``
+     - in
+     - NUM_PORTS x DATA_W, DATA_W/8
+     - payload beat and byte enables
+   * - ``s_po_valid``, ``s_po_ready``, ``s_po_data``
+     - in, out, in
+     - NUM_FEEDS, NUM_FEEDS, NUM_FEEDS x ATK_PO_W
+     - packet outcomes from the sequencers
+   * - ``m_axis_*``
+     - out (``tready`` in)
+     - per feed
+     - output stream, ``tuser`` on the first beat only
+   * - ``cfg_feed``
+     - in
+     - NUM_FEEDS x ATK_FT_W
+     - feed table
+   * - ``init_done``
+     - out
+     - 1
+     - the free list has been filled after reset
+   * - ``cnt_out``
+     - out
+     - NUM_FEEDS x ATK_CO_W
+     - counter pulses
+
+Feed table fields
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Use in the buffer
+   * - ``ATK_FT_ADM_QUOTA``
+     - cells the feed may hold in the buffer, checked at admission
+   * - ``ATK_FT_LANE``
+     - reader lane of the feed; the low log2(NUM_PORTS) bits are used
+   * - ``ATK_FT_OUT_EN``
+     - 0 discards the feed's packets instead of streaming them
+   * - ``ATK_FT_OUT_QUOTA``
+     - output backlog in cells above which the oldest waiting packets are dropped
+
+The lane of a feed must only be changed while its output is disabled and its
+delivery list is empty. A change under traffic can split one packet across two
+lanes.
+
+Reset and initialization
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst`` clears every list, counter and lane. After ``rst`` falls the free list is
+filled with one cell a cycle, so ``init_done`` rises NUM_CELLS cycles later
+(1,024 in the large build, 256 in the small). Until then ``s_adm_ready`` is low.
+``s_pl_ready`` and ``s_po_ready`` are low during reset and in the first cycle
+after it, and ``m_axis_tvalid`` is low until a packet has been stored. Packets
+held when ``rst`` was asserted are lost, and their cells return with the refill.
+
+Admission
+~~~~~~~~~
+
+A request asks for ``cells = max(1, ceil(bytes / 256))`` cells. It is admitted
+when both of these hold at the time it is decided:
+
+- the feed's cells in the buffer plus ``cells`` do not exceed ``ATK_FT_ADM_QUOTA``;
+- at least ``cells`` free cells are not yet reserved by other packets.
+
+All of a packet's cells are reserved at admission, so the payload can never run
+out of cells. A refused request gets ``m_admr_ok`` low. ``m_admr_quota`` is high
+when the feed quota failed, whether or not cells were also short, and low when
+only free cells were short. A refused packet must send no payload.
+
+Every request gets exactly one response, on its own port and in request order.
+The response comes two cycles after the handshake when a free cell is waiting
+in the prefetch, later otherwise. One request a cycle is taken across all ports,
+in round-robin order, so when every port asks at once a request waits at most
+NUM_PORTS - 1 cycles for ``s_adm_ready``. A port whose writer already has two
+admitted packets waiting for payload is not granted until one starts.
+
+Payload
+~~~~~~~
+
+Each port sends the payload of its admitted packets in admission order, every
+beat full except the last, with ``s_pl_keep`` contiguous from byte 0. A packet
+whose last beat comes before ``bytes`` have arrived is truncated: it is stored as
+received, its unused reserved cells are released at its last beat, and its
+stream has the truncated flag set. Sending more than ``bytes`` is a protocol
+error. The payload may be sent at one beat a cycle on every port at once, and
+``s_pl_ready`` falls only when the port's staging buffer (two stripes of
+NUM_BUF_BANKS beats) is full.
+
+Packet outcomes
+~~~~~~~~~~~~~~~
+
+Each admitted packet gets exactly one outcome on its feed's ``s_po_*``, naming
+the packet by its head cell. Outcomes of one feed arrive in delivery order, and
+that order is the order of the feed's stream. An outcome may arrive before or
+after the packet's last payload beat. One outcome a cycle is taken across all
+feeds, in round-robin order.
+
+- An outcome with count 0 delivers nothing. The packet still goes on the list
+  and is freed once its payload has ended and it reaches the head. It is taken
+  off the head even while the feed's stream is stalled. Because the list keeps
+  delivery order, a count 0 packet whose payload is still arriving holds back
+  the later packets of its feed. The sequencer sends such an outcome at the end
+  of the packet, so the hold is short in practice.
+- An outcome with count above 0 puts the packet on the feed's delivery list. It
+  is complete, and can be streamed, once its last payload beat has been stored.
+- ``ATK_PO_HELD`` must be 0. Held packets and their per-(feed, line) lists are
+  not built yet.
+
+Output streams
+~~~~~~~~~~~~~~
+
+A complete packet at the head of its feed's list is streamed whole, as stored:
+the UDP payload from its first byte, every beat full except the last, and
+``tlast`` on the last beat. The packet is streamed even when only part of its
+messages was delivered. ``tuser`` of the first beat carries the fields below, and
+every other beat has ``tuser`` zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - first delivered index (``ATK_PO_FIRST``)
+   * - 31:16
+     - delivered count (``ATK_PO_COUNT``)
+   * - 32
+     - gap marker: the outcome's gap bit, or an earlier packet of the feed was
+       dropped by the output quota since the last streamed packet
+   * - 33
+     - recovered (``ATK_PO_RECOVERED``)
+   * - 34
+     - truncated: fewer bytes arrived than were admitted
+   * - 63:35
+     - zero
+
+Packets of one feed are streamed in delivery order and never interleave. Feeds
+that share a lane alternate cell by cell, so a feed whose consumer holds
+``tready`` low stops only its own stream.
+
+Output enable and output quota
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``ATK_FT_OUT_EN`` low every packet of the feed that reaches the head of its
+list is freed without being streamed and counted as discarded. No gap marker
+follows a discard.
+
+The output backlog of a feed is the sum of the reserved cells of its packets
+that are complete and still wait on its delivery list, count 0 packets
+included. The packet being streamed no longer counts. While the backlog is
+above ``ATK_FT_OUT_QUOTA`` the packet at the head of the list is taken off as
+soon as it is complete. A packet with count above 0 is then freed, counted as
+an output drop, and the next streamed packet of the feed has the gap marker. A
+packet whose stream has started is never cut.
+
+Output drops keep a stalled consumer from filling the buffer. A feed's cells
+are its backlog plus the packet being streamed plus the packets still arriving
+(at most two a port, one receiving payload and one admitted behind it), plus
+one packet of overshoot. The output backlog therefore never causes an
+admission refusal when
+
+``ATK_FT_ADM_QUOTA >= ATK_FT_OUT_QUOTA + (2 * NUM_PORTS + 2) * Cmax``
+
+where ``Cmax`` is the largest packet of the feed in cells. The output quota
+itself must cover the complete packets that wait while the consumer keeps up.
+In the tests four maximum-size packets (64 cells) never caused a drop.
+
+Counters
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit of ``cnt_out`` (per feed)
+     - Pulse
+   * - ``ATK_CO_PACKETS``
+     - a packet starts streaming
+   * - ``ATK_CO_OUT_DROP``
+     - a packet is dropped by the output quota
+   * - ``ATK_CO_DISCARD``
+     - a packet with count above 0 is discarded because the output is disabled
+
+Meeting requests
+~~~~~~~~~~~~~~~~
+
+- Several ports requesting admission in one cycle are served one a cycle in
+  round-robin order. A feed's quota is checked against the requests decided
+  before, so the order decides which of two competing requests is refused.
+- An admission and a writer needing its next reserved cell in the same cycle:
+  the admission takes the prefetched cell first.
+- Outcomes of several feeds in one cycle are appended one a cycle in
+  round-robin order.
+- An outcome and the last payload beat of the same packet in one cycle: the
+  packet is complete at once.
+
+Verification numbers
+~~~~~~~~~~~~~~~~~~~~
+
+- Back-to-back 92-byte frames of one 24-byte message (46 payload bytes) on
+  every port at line rate must be accepted with ``s_pl_ready`` never low and
+  every admission granted within NUM_PORTS + 2 cycles, whether every packet
+  delivers or every second port carries count 0 copies.
+- With every consumer ready and line-rate input, a packet starts streaming
+  within 300 cycles of the later of its completion and the end of the previous
+  packet of its feed. The bound must hold for the other feeds while one feed's
+  consumer is stalled, and the stalled feed must not be refused admission.
+- After the traffic stops and the streams drain, every cell is back on the free
+  list and every feed holds 0 cells.
+
+Join crossbar and join banks
+----------------------------
+
+Every port hands its join operations to the crossbar (``atk_join_xbar``), which
+queues them per bank. Each bank (``atk_join_bank``) keeps the entries of its
+keys in two tables and decides one operation a cycle. Its decisions leave as
+records (``m_rec_*``) and join samples (``m_js_*``).
+
+Join crossbar
+~~~~~~~~~~~~~
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_jop_valid``, ``s_jop_ready``
+     - in, out
+     - NUM_PORTS each
+     - live operations, one bus a port
+   * - ``s_jop_data``
+     - in
+     - NUM_PORTS x ATK_JOP_W
+     - operation, bank in ``ATK_JOP_BANK``
+   * - ``s_rjop_valid``, ``s_rjop_ready``
+     - in, out
+     - NUM_PORTS each
+     - replayed operations, taken only when the port has no live one
+   * - ``s_rjop_data``
+     - in
+     - NUM_PORTS x ATK_JOP_W
+     - operation
+   * - ``m_jop_valid``, ``m_jop_ready``
+     - out, in
+     - NUM_BANKS each
+     - head of each bank queue
+   * - ``m_jop_data``
+     - out
+     - NUM_BANKS x ATK_JOP_W
+     - operation
+
+Behaviour
+^^^^^^^^^
+
+- A port offers at most one operation a cycle. When both its inputs are valid
+  the live one is taken and ``s_rjop_ready`` stays low. Tying ``s_rjop_valid``
+  low leaves the live path unchanged.
+- The bank is ``ATK_JOP_BANK`` modulo NUM_BANKS. Every bank has a queue of
+  ``2 x NUM_PORTS`` entries (rounded up to a power of two) that accepts up to
+  one operation from every port in the same cycle.
+- Operations enter a bank queue in the cycle they are admitted, and operations
+  admitted in one cycle enter in ascending port order. This is the order in
+  which the bank decides them, so two copies of one key offered in the same
+  cycle are decided in port order.
+- When a queue has fewer free entries than requesting ports, ports are
+  admitted in priority order starting from the bank's priority pointer. The
+  pointer then moves to the first port that was refused, so a refused port is
+  first in line the next time.
+- A port that cannot be admitted keeps its operation and lowers ready.
+  Nothing is dropped.
+- With every bank ready, a port waits at most NUM_PORTS cycles at the head of
+  its input slice, and at most NUM_PORTS + 2 cycles for ``s_jop_ready``.
+- An operation offered at cycle c reaches ``m_jop_valid`` at c + 2 when its
+  bank queue is empty.
+
+Join bank
+~~~~~~~~~
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_jop_valid``, ``s_jop_ready``, ``s_jop_data``
+     - in, out, in
+     - 1, 1, ATK_JOP_W
+     - operations from the crossbar
+   * - ``cfg_domain``
+     - in
+     - NUM_DOMAINS x ATK_DT_W
+     - window and members of each domain
+   * - ``cfg_sweep_interval``
+     - in
+     - 16
+     - cycles between guaranteed sweeper slots, 0 disables the guaranteed slot
+   * - ``cfg_aging_guard``
+     - in
+     - 32
+     - tq units added to the window before the sweeper ages an entry
+   * - ``now_ts``
+     - in
+     - 64
+     - block time, ``now_tq = now_ts[53:14]``
+   * - ``m_rec_valid``, ``m_rec_ring``, ``m_rec_data``
+     - out
+     - 1, 2, 256
+     - one record a cycle at most, no ready
+   * - ``m_js_valid``, ``m_js_ready``, ``m_js_data``
+     - out, in, out
+     - 1, 1, ATK_JS_W
+     - one sample for every match
+   * - ``init_done``
+     - out
+     - 1
+     - rows cleared
+   * - ``cnt_bank``
+     - out
+     - ATK_CB_W
+     - counter pulses
+
+Entries
+^^^^^^^
+
+A key has one candidate bucket in each table (``ATK_JOP_BKT0`` and
+``ATK_JOP_BKT1`` modulo NUM_BUCKETS). A bucket holds NUM_WAYS entries. An entry
+holds the fingerprint, domain, first time (tq), first feed, first slot, slot
+mask and the bucket it could occupy in the other table. A stash of
+2 x NUM_WAYS more entries holds keys whose two buckets were both full. A lookup
+searches the ways of table 0, then table 1, then the stash, and takes the
+first entry whose fingerprint and domain equal the operation's.
+
+Outcomes
+^^^^^^^^
+
+The delay is ``d = (tq - tq_entry) mod 2^40`` read as signed, and the window
+is inclusive (``|d| <= window``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+     - Record
+     - Counters
+   * - hit, in window, slot already in the mask
+     - duplicate, entry unchanged
+     - none
+     - OPS, DUPLICATES
+   * - hit, in window, new slot
+     - match, slot added to the mask
+     - match, ring 0, and a sample
+     - OPS, MATCHES
+   * - match and the mask now covers the domain's members
+     - entry freed
+     - match with the complete flag
+     - OPS, MATCHES, COMPLETIONS
+   * - hit outside the window
+     - stored entry replaced by the arrival, in place
+     - unmatched with the inline flag, ring 1
+     - OPS, AGED, INSERTS
+   * - miss, a free way in either bucket
+     - insert into the less loaded bucket, table 0 on a tie, lowest free way
+     - none
+     - OPS, INSERTS
+   * - miss, both buckets full, stash not full
+     - insert into the lowest free stash entry
+     - none
+     - OPS, INSERTS
+   * - miss, both buckets and the stash full
+     - the older of the two buckets' oldest ways is evicted and replaced
+     - evicted, ring 3
+     - OPS, INSERTS, EVICTED
+
+Rules that verification needs:
+
+- A match reports the earlier copy as first and ``delay >= 0``. When the
+  arrival is the earlier copy (``d < 0``), the entry takes its time, feed and
+  slot. The record then has the shift flag, ``delay = shift = -d``, the arrival
+  as first feed and the entry's old first feed as late feed. With three or
+  more members, a host adds the shift to the earlier records of the key to
+  rebase them on the new first copy.
+- The record mask is the mask after the update. The sample's slot is the late
+  copy's slot and its delay is the record's delay.
+- The oldest way of a bucket is the one inserted first (insertion order, not
+  time). An entry moved into a bucket by relocation counts as inserted then. Of the two oldest ways, the one with the earlier first time is
+  evicted, table 0 when both times are equal (``d = 0``).
+- An unmatched or evicted record reports the entry as stored and its age
+  (``tq - tq_entry`` of the operation, or ``now_tq - tq_entry`` for the
+  sweeper) in the delay field.
+- A domain index at or above NUM_DOMAINS reads window 0 and no members.
+- A replayed operation is decided exactly as a live one.
+
+Stash and relocation
+^^^^^^^^^^^^^^^^^^^^
+
+We keep an entry out of a full bucket pair in the stash instead of evicting a
+live one. In idle cycles the bank relocates stash entries. One relocation tries
+one way of one of the entry's two full rows: if that row has a free way the
+entry goes there, else if the bucket the way could move to has a free way, the
+way moves there and the stash entry takes its place. Failed tries step to the
+next of the 2 x NUM_WAYS ways and wrap. A stash entry that is matched,
+completed or aged behaves as a row entry does.
+
+At 74% occupancy of the large build's bank (12,124 live keys of 16,384,
+uniformly random keys, two members, about 0.3 operations a cycle) about 11% of
+inserts go to the stash and every one is relocated. No entry is evicted in
+49,157 inserts on seeds 1 to 6. The bank without the stash evicted 6,893 of
+53,157 inserts (13%) on the same traffic, and the unmatched second copies of
+the evicted keys raised the occupancy to 80%. Relocation needs idle cycles, so
+the rate grows with load. At 0.5 operations a cycle an earlier four-entry
+stash let 0.01% to 0.03% of inserts be evicted.
+
+Sweeper
+^^^^^^^
+
+The sweeper takes a slot every ``cfg_sweep_interval`` cycles and every cycle
+that has neither a lookup nor a relocation. It visits one bucket index in both
+tables and the stash, and ages the first entry (table 0, table 1, stash order)
+with ``age = (now_tq - tq_entry) mod 2^40`` not negative and
+``age > window + cfg_aging_guard``. It reports it unmatched on ring 1 without
+the inline flag. A visit ages one entry. When another entry of the visit was
+also past its limit, the next sweep visits the same index again. The guard must
+cover the longest hold of a copy (reorder and recovery timeouts) plus the time
+for a sweeper pass over NUM_BUCKETS indices.
+
+Reset and backpressure
+^^^^^^^^^^^^^^^^^^^^^^
+
+After reset the bank writes zero rows, one a cycle, for NUM_BUCKETS cycles.
+``init_done`` then rises and ``s_jop_ready`` may rise. Operations in flight at a
+reset are lost without records.
+
+Samples wait in an eight-entry FIFO. The bank lowers ``s_jop_ready`` while
+three or more samples wait, so a stalled ``m_js_ready`` holds the bank without
+losing a sample. Each cycle with a valid operation held this way pulses
+STATS_HOLD.
+
+Every entry leaves exactly once: completed, aged (inline or by the sweeper) or
+evicted.
+
+Records and rings
+-----------------
+
+Every record is 32 bytes, laid out as in the shared definitions (``atk_defs.vh``), and goes to one of four host
+rings. The record writer (``atk_record_writer``) merges the record sources without back-pressure, and the ring
+DMA (``atk_ring_dma``) writes the rings through the AXI4 master.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ring
+     - contents
+     - sources
+   * - 0
+     - matches that pass the filter
+     - join banks
+   * - 1
+     - unmatched (aged) entries
+     - join banks
+   * - 2
+     - gap and lost records
+     - sequencers
+   * - 3
+     - evicted entries, admission refusals, reorder drops
+     - join banks, ports, sequencers
+
+Match filter
+~~~~~~~~~~~~
+
+A record on ring 0 of kind match, from a domain below ``NUM_DOMAINS``, passes when its delay field is greater
+than or equal to the domain's ``ATK_DT_THRESHOLD`` (32-bit unsigned compare) or when the domain's sampler fires.
+Every other record passes unfiltered. A filtered record is counted as filtered on ring 0, never as dropped.
+
+The sampler of a domain is a 30-bit position counter ``n``:
+
+* ``n`` counts the match records of the domain that reach the filter. It is cleared by ``rst`` and held at zero
+  while the domain is disabled (``ATK_DT_ENABLE`` clear).
+* Records of one cycle are numbered in bank order, so bank ``b`` takes ``n`` plus the number of lower banks that
+  carry a match record of the same domain in that cycle.
+* A record fires when its position is a multiple of ``2^k`` (``k = ATK_DT_SAMPLE_K``). ``k = 0`` passes every
+  record and ``k = 31`` turns sampling off.
+
+Of ``N`` match records of a domain, exactly ``ceil(N / 2^k)`` are sampled: the first, the ``(2^k + 1)``-th and
+so on, whatever their banks. A test can therefore predict the sampled count without knowing the arrival order.
+
+Sources and drops
+~~~~~~~~~~~~~~~~~
+
+Each source (bank, sequencer, port) has a two-entry FIFO, which takes records from the first cycle after
+``rst``. A record that finds its FIFO full is dropped and counted as dropped on its own ring. The FIFOs are merged one record a cycle, round robin in groups of eight
+sources and then between groups. The merged record is accepted by ring ``r`` when all of these hold:
+
+* ``cfg_ring_enable[r]`` is set,
+* the ring is not stopped by an error and no restart is pending,
+* the ring's queue in the DMA (16 records) has room,
+* ``reserve - consumer < size``.
+
+Otherwise it is dropped and counted on that ring. The conditions are evaluated on the state of the previous
+cycle, including the consumer index, so a consumer write takes effect two cycles after it reaches the DMA.
+
+Ring indices
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - index
+     - meaning
+   * - consumer
+     - written by the host (``cfg_ring_cons``), first slot the host has not read
+   * - reserve
+     - internal, advanced when a record is accepted
+   * - producer
+     - ``ring_prod``, advanced when a burst is answered OKAY
+
+The three indices are free-running 32-bit record counts, and the slot of index ``i`` is ``i mod size``. A record
+of slot ``s`` is written at ``base + 32 * s``. The low five bits of ``cfg_ring_base`` are ignored, and
+``cfg_ring_size_log2`` is clamped to 4 to 20. The host must never set the consumer ahead of the producer, because
+the ring then looks full and every record is dropped. Because acceptance compares the reserve index, and not the
+producer, with the consumer, a slot the host has not read is never overwritten by a record in flight.
+
+Base, size and enable may be changed only while the ring is disabled and idle (producer equal to reserve). A
+disabled ring drops new records but still writes the records it has accepted.
+
+AXI writes
+~~~~~~~~~~
+
+* Bursts are INCR with 16-byte beats (``awsize`` 4), ``awid`` 0, ``awcache`` 0011 and ``awprot`` 000.
+* A burst carries 1 to 8 records of one ring (``awlen`` 1 to 15) in index order. It never crosses a 4 KB
+  boundary or the end of the ring.
+* A burst is issued as soon as a ring has queued records, the AXI stage is free and fewer than four bursts are
+  outstanding. Bursts do not wait to fill.
+* W beats follow their AW handshake in address order. Every beat has all strobes set, except the beats that
+  complete a burst across a reset (below).
+* ``bready`` is held high. Responses return in order, because a single ID is used.
+
+An OKAY response advances the producer by the records of its burst, and they are counted as written. Any other
+response (EXOKAY, SLVERR or DECERR) stops the ring:
+
+* ``ring_error[r]`` is set and ``ring_error_set[r]`` pulses once. The CSR raises ``irq``.
+* The producer stays at the first record of the failed burst. Slots at or beyond it hold no valid record.
+* Records queued but not yet in a burst are discarded at once. Responses to later bursts of the ring are
+  accepted without moving the producer.
+* Every record lost this way is counted as dropped. Other rings carry on.
+
+A pulse on ``cfg_ring_restart[r]`` is held until the ring has nothing queued and no burst outstanding. Then the
+error bit is cleared and the reserve index is set back to the producer. New records of the ring are dropped while
+the restart is pending.
+
+Reset during a burst
+~~~~~~~~~~~~~~~~~~~~
+
+``rst`` resets the record writer and the DMA core in one cycle, and everything they hold is abandoned. The AXI
+write stage (``atk_ring_dma_axi``) keeps its own state on a separate input, ``axi_rst``, which belongs with the
+reset of the host interconnect. When ``rst`` is asserted alone:
+
+* an address already presented stays valid until it is accepted,
+* the beats still owed to every accepted address are sent with ``wstrb`` zero and ``wlast`` in place,
+* responses to those bursts are accepted and not passed on,
+* the DMA issues no new burst until the last of those responses has been accepted.
+
+A late response therefore never advances a producer index of the new session, and the interconnect never sees a
+short burst. After ``rst`` the producer, reserve and queue of every ring are zero, so the host restarts its
+consumer indices at zero as well. With ``axi_rst`` tied to ``rst`` the stage behaves as a plain reset.
+
+Counters
+~~~~~~~~
+
+``cnt_ring`` carries one pulse a cycle for each of written, dropped and filtered on each ring. Events of one
+cycle are summed into a pending count per ring that pays out one pulse a cycle, so a counter can lag its events.
+The counts are exact once traffic stops and the pending counts have drained.
+
+Delay statistics
+----------------
+
+``atk_delay_stats`` keeps ``NUM_HISTS`` join histograms and one A/B skew histogram per feed. Every histogram has
+64 bins, a count, a minimum, a maximum and a sum.
+
+Samples
+~~~~~~~
+
+A join sample of (domain, slot) goes to the histogram named by the pair map entry ``domain * 4 + slot``. It is
+ignored when the entry is invalid, names a histogram at or above ``NUM_HISTS``, or the domain is at or above
+``NUM_DOMAINS``. A skew sample of feed ``f`` goes to skew histogram ``f``.
+
+Join delays ``d`` (unsigned) take two bins an octave. Skews ``s`` (signed, A leading positive) take one bin an
+octave on each side of zero. ``p`` is the position of the leading one (``floor(log2 x)``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - bin
+   * - join ``d < 2``
+     - ``d``
+   * - join ``d >= 2``
+     - ``2p + bit (p - 1) of d``
+   * - skew ``s = 0``
+     - 0
+   * - skew ``s > 0``
+     - ``1 + p`` of ``s`` (1 to 31)
+   * - skew ``s < 0``
+     - ``32 + p`` of ``-s`` (32 to 63)
+
+For example a delay of 6 is bin 5, a delay of 1000 (p = 9, next bit 1) is bin 19, a skew of -1 is bin 32 and a
+skew of -2^31 is bin 63.
+
+Banks ``b`` with ``b mod 2 = 0`` feed lane 0 and the others lane 1. Each bank has a four-entry FIFO and
+``s_js_ready`` is low while it is full and in the first cycle after ``rst``, which holds the bank back. Skew samples have no ready. Feed ``f`` uses
+lane ``f mod 2`` through a two-entry FIFO that takes samples from the first cycle after ``rst``, and skew samples
+go ahead of join samples in their lane. A feed
+delivers at most one skew sample per duplicate packet, far below what the lane drains, so no skew sample is lost
+at line rate.
+
+Host reads
+~~~~~~~~~~
+
+A read is accepted when ``s_hrd_valid`` and ``s_hrd_ready`` are high. ``m_hrd_data`` is valid with
+``m_hrd_valid`` exactly three cycles later, and one read is in flight at a time. ``s_hrd_ready`` is low until
+``init_done``, for four cycles after a swap and while a read is in flight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``s_hrd_word``
+     - value (64 bits)
+   * - 0 to 63
+     - bin count, both lanes added
+   * - 64
+     - sample count, both lanes added
+   * - 65
+     - minimum of the non-empty lanes
+   * - 66
+     - maximum of the non-empty lanes
+   * - 67
+     - sum, both lanes added modulo 2^64
+   * - 68 to 127
+     - zero
+
+``s_hrd_hist`` 0 to 63 selects a join histogram and ``64 + f`` the skew histogram of feed ``f``. An index with no
+histogram reads zero. Bin counts and counts are 32 bits a lane and stick at all ones. A join minimum or maximum
+is zero-extended and a skew minimum or maximum is sign-extended. An empty histogram reads zero in every word.
+
+Snapshot
+~~~~~~~~
+
+Reads return the frozen copy taken at the last swap. A ``snapshot`` pulse swaps the active and frozen copies,
+and every sample that enters a lane from the swap cycle on counts in the new period. No sample is lost or
+counted twice across a swap. The new active copy is cleared lazily by a tag bit, and after each swap the frozen
+copy is scrubbed in the background, one word a cycle (``(NUM_HISTS + NUM_FEEDS) * 64`` cycles, 6,144 in the
+large build). A snapshot that arrives before the scrub has finished is held and swaps when it ends, and reads in
+the meantime return the previous frozen copy.
+
+After ``rst`` both copies are cleared, which takes the same number of cycles, and ``init_done`` is then set.

@@ -1,0 +1,326 @@
+Verification
+============
+
+Every unit that holds protocol state has a testbench of its own with a reference model written into the
+testbench, and the whole block is checked against a Python transaction-level model written from the
+specification. All testbenches run in the team simulator and in Verilator, from fixed seeds, with the bound
+checkers of ``dv/checkers/`` active. ``make test`` runs them (see the README for the list of make targets).
+
+Unit testbenches
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - unit
+     - what the testbench model checks
+   * - ``test-lib``
+     - RAM wrappers, FIFO, skid buffer, arbiter
+     - data against queue models under random valid and ready, the macro mapping against the behavioural RAM
+   * - ``test-ingress``
+     - port ingress and timebase, both builds
+     - events, payload beats, admission requests and join operations against a frame builder with a bit-serial
+       CRC, every drop class, VLAN and IP options, truncation, line rate at 9-byte messages and 92-byte frames,
+       the timebase against a cycle model (tick 1% fast, first frame start just below 2^64, time steps)
+   * - ``test-sequencer``
+     - sequencer
+     - every verdict, outcome, record, skew sample and counter against a rule model; at-most-once delivery,
+       increasing order and exact loss accounting; each Murphi counterexample as a directed case
+   * - ``test-xbar``
+     - join crossbar
+     - per-bank order, no drop or duplicate under backpressure, the wait bound
+   * - ``test-bank``
+     - join bank
+     - every result against a one-operation-at-a-time model under back-to-back traffic on few buckets, window
+       edge, time wrap, eviction, sweeper aging, reset in mid-traffic, the three-member shift, occupancy at 74%
+   * - ``test-buffer``, ``test-buffer_large``
+     - packet buffer and output lanes
+     - streams against a model under random sizes, reader stalls, quota drops, drain to empty, reset in
+       mid-traffic, minimum packets on every port, a stalled consumer
+   * - ``test-records``
+     - record writer and ring DMA
+     - host memory against a model: ring wrap, ring full with slow responses, filters, error and restart,
+       reset during a burst with the memory running
+   * - ``test-stats``
+     - delay statistics
+     - histograms against a model: both lanes, back-to-back samples, four samples a cycle into one lane, skews,
+       snapshot under traffic
+   * - ``test-csr``
+     - CSR
+     - every register against a model of the register map, refused writes, counter saturation and snapshot,
+       access in the first cycle after reset
+
+Tests not written yet
+---------------------
+
+The tests below belong to features that are not built, and are kept in the plan.
+
+* Held packets released in order when the hole before them fills, a held head truncated after the fill with
+  the other line filling the new hole (R6), and a session change with two holes between held packets (R7).
+* Packets of one line arriving out of order (102, 101, 100) inside the reorder window: all three delivered,
+  nothing lost (S4).
+* Replay of held packets into the join while a consumer is stalled (R8, replay side).
+* Gap filled by the recovery line after the B line also delivers, and a session change while a gap is open
+  with a non-zero window.
+
+Top-level verification
+----------------------
+
+We verify the whole block against a transaction-level model in Python that was written from the
+specification alone. Each test is a scenario in ``dv/tests/cases/`` (YAML, or Python for generated
+traffic). The scenario runner builds a pcap from it with scapy, checks the header fields of every frame
+with tshark, runs the model on the frames read back from the pcap, writes the testbench input files and
+runs the simulation. A run passes only when the testbench prints ``PASS`` and every comparison below
+agrees.
+
+Flow
+~~~~
+
+* The pcap record times only give the file order. Each frame's sof (Q48.16) and port are kept in the side
+  file ``stimulus.json`` that the generator writes next to the pcap.
+* The runner computes a line-rate schedule per port (0.32 ns a byte at 25GbE, 0.8 ns at 10GbE, 20 bytes of
+  preamble and gap a frame, 2.6042 ns clock). A frame starts at its sof offset from the first frame of the
+  run, or later when the line is still busy. The MAC models present each beat no earlier than its
+  scheduled cycle and hold it while ``tready`` is low.
+* The model orders the sequencers' work by the cycle of each packet's first message end, and the banks'
+  work by the cycle of each message's last byte, ports in ascending order within a cycle. These orders are
+  exact only up to the pipeline, so tests keep copies of one key or one sequence number at least a few
+  cycles apart, except where a tie is the point of the test.
+* Generated pcaps and every other file of a run stay in ``build/dv/run/<name>/``.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - how it is checked
+   * - ``m_axis`` of every feed
+     - Beat by beat in the testbench against the model's streams (data under ``tkeep``, ``tkeep``,
+       ``tlast``, and ``tuser[34:0]`` on the first beat). Sinks stall at random (20% by default).
+   * - records
+     - The host memory model logs every write beat and response. Records in bursts answered OKAY are
+       compared with the model as a multiset per ring, over the fields each kind defines. Ages and event
+       times, which depend on the block clock, are left out. A slot written twice fails the run.
+   * - counters
+     - After a snapshot every port, feed, bank and ring counter is read. The model predicts the port
+       counters, DELIVERED, DUPLICATE, GAPS, LOST, STALE, SESSIONS, SKEW and OUT_PACKETS per feed, the bank
+       counters except STATS_HOLD, and WRITTEN and DROPPED per ring.
+   * - histograms
+     - Count, minimum, maximum and sum of every mapped join histogram and of the skew histogram of every
+       enabled feed. Bins are not compared yet.
+   * - interfaces
+     - ``m_axis`` and ``m_axi`` write data hold while stalled, bursts are INCR of 16 bytes, at most 16 beats,
+       ID 0, never across 4 KB, ``wlast`` on the last beat, AXI4-Lite responses OKAY unless a test expects an
+       error. Nothing leaves the block before traffic starts.
+   * - ``tready``
+     - Every cycle with ``tvalid`` high and ``tready`` low after initialization fails the run, unless the
+       scenario allows it. Cycles with ``tready`` low are also reported.
+   * - progress
+     - A cycle watchdog (2,000,000 cycles by default), and every MAC must have sent its last frame.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - what it checks
+     - review finding
+   * - ``smoke``
+     - Two feeds, A on port 0 and B on port 1, one two-member domain, eight packets. B trails A on one
+       feed and leads on the other. One key is repeated from the same feed and then sent once more alone.
+     - Deduplication, skew samples, matches, a join duplicate, completion, an unmatched record at the end,
+       output streams, counters.
+     -
+   * - ``headers``
+     - Zero, one and two VLAN tags (0x8100 and 0x88A8 outer), IP options, Ethernet padding, short and long
+       messages. Then one frame of every class: not IPv4, not UDP, three tags, bad checksum, IP version 6,
+       IHL 4, fragment, UDP length mismatch, payload under 20 bytes, group miss, misrouted, a frame cut
+       mid-message, a message overrunning the payload, count above and count below the messages present.
+     - Every class is dropped and counted as the specification says. Truncated packets keep their
+       released messages and the rest becomes a gap.
+     - R4
+   * - ``ab_zero_skew_vlan``
+     - A with one VLAN tag and B untagged at the same sof, so message ends alternate between the lines.
+       A third feed carries the same keys later.
+     - Each packet is delivered whole from one line, the stream has no repeat or omission, join records
+       match the model.
+     - R5
+   * - ``three_feed``
+     - A three-member domain (slots 0, 1 and 3) with a repeat from one feed and a key that never
+       completes, and a two-member domain with a delay threshold of 1 us.
+     - Matches, duplicates, completion only at the full member set, threshold filtering.
+     - R11 (ordinary order only)
+   * - ``window_edge``
+     - Copies 1000 ns apart with a window of 4000 tq, then 1000.25 ns and 999.75 ns.
+     - The inclusive boundary matches. Past it, the stored entry is aged inline and the arrival inserted.
+     -
+   * - ``wrap``
+     - The first sof after reset is 2 us below 2^64, and matches straddle the wrap.
+     - Modular message times and delays, no early age or loss.
+     - R2
+   * - ``tick_fast``
+     - TICK set 1% fast, 200 us of traffic with a frame every 2 us, copies 4.5 us apart in a 5 us window.
+     - Every copy still matches, so block time does not drift past the aging guard.
+     - R1
+   * - ``heartbeat``
+     - Packets 5 and 6 are lost on both lines, a heartbeat names 7, then 28 us of idle and another
+       heartbeat.
+     - One gap and one lost record for 5 to 6, declared at the heartbeat, and the gap marker on packet 7.
+     -
+   * - ``session``
+     - Two session changes, the second opening with a gap, and a stale packet of the old session on B.
+     - SESSIONS, STALE, expected restarts at START_SEQ, lost range of a new session.
+     - R7 (zero window only)
+   * - ``ring_full``
+     - Forty matches into a match ring of sixteen records, consumer never moved, slow responses.
+     - No slot written twice, WRITTEN 16 and DROPPED 24.
+     - R9
+   * - ``axi_error``
+     - An error response on the third burst.
+     - The ring stops, STATUS.ERROR and IRQ_CAUSE are set, no record outside the model's set.
+     -
+   * - ``refusal``
+     - A packet of three cells on a feed whose admission quota is two cells, between two small packets.
+     - The packet is refused whole with a refusal record (quota flag) on the overflow ring, releases no
+       message, and its numbers become a gap.
+     -
+   * - ``reset_mid``
+     - The smoke traffic, reset 900 cycles in, then an ID read in the first cycle after reset, a heartbeat
+       waiting on ``tready`` from that cycle, sinks and host memory ready from that cycle, and the smoke
+       traffic again.
+     - Everything after the reset matches the model of the second run alone.
+     -
+   * - ``smoke_small``
+     - The smoke scenario on the small build.
+     - As smoke, with 64-bit streams.
+     -
+   * - ``throughput``
+     - Eight ports at line rate, 200,000 messages of 24 bytes, 53 a packet, uniformly random keys, two
+       joined copies of each on two feeds of one domain (skews 0.3 to 1.5 us).
+     - ``tready`` never falls and nothing is dropped. Every match record of domain 3 (all its matches pass
+       the threshold) equals the model, and the histogram totals of all four domains equal the model's.
+       The latency of every match (late copy's last beat to the bank's match record) is measured.
+     - R4, R12, R14
+
+Measured targets
+~~~~~~~~~~~~~~~~
+
+The targets are measured by the throughput test. The latency uses a monitor bound to ``atk_join_bank``
+that logs the cycle of every match record, and the MAC schedule gives the cycle of the late copy's last
+beat, so a figure can be off by one cycle. The run was made in the team simulator with the command of the
+next section and ``--sim-cmd``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - run
+     - result
+   * - throughput
+     - 200,000 messages, 7,548 frames at line rate on all eight ports, 208,214 cycles
+     - ``tready`` never fell, no message or record was dropped, every port, feed, bank and ring counter
+       equals the model
+   * - delay accuracy
+     - same run
+     - all 49,979 match records of domain 3 equal the model (delay, first time, feeds, fingerprint), and every
+       word of the four join histograms (200,000 samples) equals the model
+   * - latency
+     - same run
+     - 200,000 matches, median 16 cycles, maximum 27, none over 32
+
+Commands
+~~~~~~~~
+
+One scenario::
+
+    build/dv/venv/bin/python dv/tb/run_scenario.py dv/tests/cases/smoke.yaml
+
+``--sim-cmd`` (or the environment variable ``ATK_SIM_CMD``) replaces the built-in Verilator run with
+another simulator. The template gets ``{flist}``, ``{seed}`` and ``{build}``, and the runner appends the
+plusargs. ``ATK_TP_MESSAGES`` shortens the throughput test, ``--build small`` runs a scenario on the small
+build, and ``--compare-only`` compares the logs of the last run again after a model change.
+
+Planted faults
+--------------
+
+We measure the strength of the unit tests with 30 one-line faults planted in the RTL. The lines
+are drawn once by script across the units that have a unit test, 15 on control logic and 15 on
+data, in proportion to each unit's share of candidate lines. Each line gets one fault from a fixed
+list of operators. The faults are deliberate test bugs and live only in the table
+``dv/mutants/mutants.tsv``. Each one is planted in a copy of the RTL and run against the unit's
+make target, never switched on in the product.
+
+Operators
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - operator
+     - fault
+   * - invert_condition
+     - an if condition is negated
+   * - swap_equality
+     - ``==`` and ``!=`` are exchanged
+   * - swap_relational
+     - ``<`` and ``<=``, ``>`` and ``>=`` are exchanged
+   * - swap_add_sub
+     - a binary ``+`` becomes ``-`` and the reverse
+   * - swap_and_or
+     - ``&`` and ``|``, ``&&`` and ``||`` are exchanged
+   * - drop_and_term
+     - one term of a top-level AND is removed
+   * - change_constant
+     - a literal takes the next value (a single bit is flipped)
+   * - swap_ternary_arms
+     - the arms of a top-level ``?:`` are exchanged
+   * - stuck_reset_value
+     - a constant reset value becomes its opposite (zero and all ones)
+   * - swap_shift
+     - ``<<`` and ``>>`` are exchanged
+   * - xor_to_or
+     - a binary ``^`` becomes ``|``
+
+Candidate lines are assignments, if conditions and case items that fit on one line. Declarations,
+ports, comments, loop headers, conditions on parameters alone and code under a preprocessor
+conditional are never drawn. The reset condition itself is left to ``stuck_reset_value``. A line
+is control when it is a condition or case item, or when it assigns a single-bit signal, a state,
+a counter, a pointer, a valid, a ready or an enable. Every other line is data.
+
+The top level, the build wrappers and the RAM wrappers are not drawn, because the wrappers'
+macro-mapping branches do not elaborate in a unit simulation. Files that no unit test lists are
+not drawn either, and the table names them.
+
+Rules
+~~~~~
+
+* The table is committed before any run. A later draw only adds rows, and the draw script refuses
+  to rewrite an existing table.
+* A row leaves the table only when it does not build or its line is gone.
+* A fault is killed when its test fails, including by the testbench's cycle watchdog. A build
+  error or a wall-clock time-out is not a kill.
+* A survivor gets a new test or a proof of equivalence. At most two rows are waived, each with a
+  reason in the table.
+* A design is never made weaker so that a fault is caught.
+* A unit's rows join CI (``make mutants-ci``) in the landing where its own tests first pass.
+
+Results
+~~~~~~~
+
+The runner writes one line per row to ``dv/mutants/results.tsv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - kill
+   * - killed
+     - yes
+   * - survived, build error, time-out, line gone, not run (the unit test fails without a fault)
+     - no
