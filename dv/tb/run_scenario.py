@@ -131,6 +131,33 @@ def expect_files(cfg, model, outdir):
     return total
 
 
+def hold_file(scenario, outdir):
+    words = []
+    for hold in scenario.get("sink_holds", []):
+        feed, start, length = int(hold["feed"]), int(hold["from_cycle"]), int(hold["cycles"])
+        assert feed < 256 and start < 1 << 28 and length < 1 << 28
+        words.append(feed << 56 | start << 28 | length)
+    assert len(words) <= 64
+    write_hex(os.path.join(outdir, "sinks.hex"), words, 16)
+
+
+def expand_traffic(scenario):
+    """Turn each compact traffic entry into packets with their own keys."""
+    for entry in scenario.get("traffic", []):
+        msgs, length = int(entry["msgs"]), int(entry.get("len", 24))
+        interval, start = float(entry["interval_ns"]), float(entry.get("start_ns", 0))
+        seq = int(entry.get("seq", 1))
+        label = int(entry.get("keys", entry["feed"]))
+        for index in range(int(entry["packets"])):
+            keys = [{"type": int(entry.get("type", 0x41)), "len": length,
+                     "key": "%04x%06x%06x" % (label, index, number)} for number in range(msgs)]
+            base = start + index * interval
+            copies = [dict(copy, t=base + float(copy.get("t", 0))) for copy in entry["copies"]]
+            scenario.setdefault("packets", []).append(
+                {"feed": int(entry["feed"]), "seq": seq + index * msgs, "msgs": keys,
+                 "copies": copies})
+
+
 def command_list(scenario, cfg, model, frames):
     commands = []
 
@@ -379,7 +406,11 @@ def compare_counters(cfg, scenario, model, csr_values, failures):
     compared = 0
     skip = set(tuple(k) for k in scenario.get("uncompared_counters", []))
     for key, value in counters.items():
-        if key[2] not in COMPARED_COUNTERS[key[0]] or (key[0], key[2]) in skip:
+        # A held sink must cost no output drop, which the model never predicts.
+        names = COMPARED_COUNTERS[key[0]]
+        if key[0] == "feed" and scenario.get("sink_holds"):
+            names += ("OUT_DROP",)
+        if key[2] not in names or (key[0], key[2]) in skip:
             continue
         if key[0] == "ring" and scenario.get("axi_errors"):
             continue
@@ -448,6 +479,87 @@ def latency_measure(cfg, model, outdir, sim_text, failures):
                      % (over, len(latencies), latencies[-1]))
 
 
+def stream_timing(scenario, cfg, model, frames, outdir, sim_text, final_phase, failures):
+    """Start latency of every streamed packet, and its worst case per feed during each hold."""
+    go_cycles = [int(line.split()[3].rstrip(",")) for line in sim_text.splitlines()
+                 if line.startswith("go at cycle")]
+    if not go_cycles:
+        failures.add("stream timing: no traffic start in the simulation log")
+        return
+    go_cycle = go_cycles[-1]
+    bound = int(scenario.get("start_bound", 324))
+
+    # The MAC presents a beat one cycle after its due cycle, so completion is taken at the
+    # earliest last beat among the copies of a payload, which can only lengthen a latency.
+    arrival = {}
+    for frame in frames:
+        if frame["phase"] != final_phase:
+            continue
+        parsed = atk_model.parse_frame(cfg, frame)
+        if parsed.feed is None or not parsed.payload:
+            continue
+        key = (parsed.feed, bytes(parsed.payload))
+        cycle = go_cycle + frame["beat_cycles"][-1] + 1
+        arrival[key] = min(arrival.get(key, cycle), cycle)
+
+    packets = collections.defaultdict(list)
+    holds = collections.defaultdict(list)
+    with open(os.path.join(outdir, "stream.log")) as handle:
+        for line in handle:
+            parts = line.split()
+            if not parts or int(parts[1]) != final_phase:
+                continue
+            if parts[0] == "P":
+                packets[int(parts[2])].append((int(parts[4]), int(parts[5])))
+            elif parts[0] == "H" and parts[4] == "start":
+                holds[int(parts[2])].append([int(parts[3]), None, 0])
+            elif parts[0] == "H" and holds[int(parts[2])]:
+                holds[int(parts[2])][-1][1:] = [int(parts[3]), int(parts[5])]
+    windows = [(feed, start, end) for feed, spans in holds.items() for start, end, _ in spans]
+    for hold in scenario.get("sink_holds", []):
+        spans = holds.get(int(hold["feed"]), [])
+        if not spans or spans[0][1] is None:
+            failures.add("feed %d: hold window never opened or never closed" % hold["feed"])
+            return
+        if spans[0][2] == 0:
+            failures.add("feed %d: no packet was offered while its sink held tready low"
+                         % hold["feed"])
+
+    for feed in range(cfg.num_feeds):
+        if not model.streams[feed]:
+            continue
+        seen = packets.get(feed, [])
+        if len(seen) != len(model.streams[feed]):
+            failures.add("stream timing: feed %d streamed %d packets, model %d"
+                         % (feed, len(seen), len(model.streams[feed])))
+            continue
+        worst, worst_held, during = 0, 0, 0
+        previous_end = None
+        for packet, (start, end) in zip(model.streams[feed], seen):
+            ready = arrival.get((feed, bytes(packet["payload"])))
+            if ready is None:
+                failures.add("stream timing: feed %d has a packet with no source frame" % feed)
+                break
+            if previous_end is not None:
+                ready = max(ready, previous_end + 1)
+            latency = start - ready
+            worst = max(worst, latency)
+            if any(other != feed and low <= ready < high for other, low, high in windows):
+                during += 1
+                worst_held = max(worst_held, latency)
+            previous_end = end
+        held = any(other == feed for other, _, _ in windows)
+        print("feed %d: %d packets, worst start latency %d cycles, %d while another sink held"
+              " (worst %d)%s" % (feed, len(seen), worst, during, worst_held,
+                                 ", own sink held" if held else ""))
+        if worst_held > bound:
+            failures.add("feed %d: start latency %d cycles while another sink held, bound %d"
+                         % (feed, worst_held, bound))
+    if windows and not any(
+            feed not in holds and packets.get(feed) for feed in range(cfg.num_feeds)):
+        failures.add("stream timing: no other feed streamed while a sink held")
+
+
 def write_model_summary(model, outdir):
     report = dict(matches=len(model.matches))
     with open(os.path.join(outdir, "model_summary.json"), "w") as handle:
@@ -472,6 +584,7 @@ def main():
     args = parser.parse_args()
 
     scenario = atk_pcap_gen.load_scenario(args.scenario)
+    expand_traffic(scenario)
     if args.build:
         scenario["build"] = args.build
         scenario["name"] += "_" + args.build
@@ -503,6 +616,7 @@ def main():
     expect_files(cfg, model, outdir)
     commands, final_phase = command_list(scenario, cfg, model, frames)
     write_hex(os.path.join(outdir, "cmds.hex"), commands, 16)
+    hold_file(scenario, outdir)
     if args.model_only:
         print("FAIL" if failures.items else "PASS (model only)")
         return 1 if failures.items else 0
@@ -533,6 +647,8 @@ def main():
         compare_counters(cfg, scenario, model, read_csr(outdir, final_phase), failures)
         if scenario.get("measure_latency"):
             latency_measure(cfg, model, outdir, text, failures)
+        if scenario.get("sink_holds"):
+            stream_timing(scenario, cfg, model, frames, outdir, text, final_phase, failures)
 
     if failures.items:
         print("%s: FAIL (%d mismatches)" % (scenario["name"], len(failures.items)))

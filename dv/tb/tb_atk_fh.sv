@@ -99,6 +99,9 @@ module tb_sink #(
 ) (
     input  logic                clk,
     input  logic                rst,
+    input  logic                go,
+    input  int                  now,
+    input  int                  log_fd,
     input  logic [         7:0] phase,
     input  logic [         7:0] final_phase,
     input  int                  stall_pct,
@@ -120,11 +123,68 @@ module tb_sink #(
   logic in_packet;
   logic [DATA_W-1:0] mask;
 
+  // Hold word: [63:56] feed, [55:28] first cycle after go, [27:0] length in cycles.
+  logic [63:0] holds[0:64];
+  int hold_count;
+  int traffic_cycle;
+  logic hold;
+  logic hold_seen;
+  logic offered;
+  int packet_index;
+  int start_cycle;
+  int hold_blocked;
+
   initial begin
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     #0;
     $readmemh($sformatf("%s/exp_feed%0d.hex", dir, FEED), exp_beats);
     expected = int'(exp_beats[0][31:0]);
+    for (int i = 0; i <= 64; i++) holds[i] = '0;
+    $readmemh($sformatf("%s/sinks.hex", dir), holds);
+    hold_count = int'(holds[0][31:0]);
+  end
+
+  // HOLD WINDOWS
+  always_comb begin
+    hold = 1'b0;
+    for (int i = 1; i <= hold_count && i <= 64; i++) begin
+      if (int'(holds[i][63:56]) == FEED && go && traffic_cycle >= int'(holds[i][55:28]) &&
+          traffic_cycle < int'(holds[i][55:28]) + int'(holds[i][27:0]))
+        hold = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      traffic_cycle <= 0;
+      hold_seen <= 1'b0;
+    end else begin
+      if (go) traffic_cycle <= traffic_cycle + 1;
+      hold_seen <= hold;
+      if (hold && !hold_seen) $fdisplay(log_fd, "H %0d %0d %0d start", phase, FEED, now);
+      if (!hold && hold_seen)
+        $fdisplay(log_fd, "H %0d %0d %0d end %0d", phase, FEED, now, hold_blocked);
+      if (hold_seen && tvalid && !tready) hold_blocked <= hold_blocked + 1;
+    end
+  end
+
+  // PACKET TIMING
+  always @(posedge clk) begin
+    if (rst) begin
+      offered <= 1'b0;
+      packet_index <= 0;
+    end else if (tvalid) begin
+      if (!offered) begin
+        offered <= 1'b1;
+        start_cycle <= now;
+      end
+      if (tready && tlast) begin
+        $fdisplay(log_fd, "P %0d %0d %0d %0d %0d", phase, FEED, packet_index,
+                  offered ? start_cycle : now, now);
+        packet_index <= packet_index + 1;
+        offered <= 1'b0;
+      end
+    end
   end
 
   initial begin
@@ -132,6 +192,8 @@ module tb_sink #(
     received = 0;
     tready = 1'b0;
     in_packet = 1'b0;
+    offered = 1'b0;
+    hold_blocked = 0;
   end
 
   always_comb begin
@@ -144,7 +206,7 @@ module tb_sink #(
       received <= 0;
       in_packet <= 1'b0;
     end else begin
-      tready <= ($urandom % 100) >= stall_pct;
+      tready <= ($urandom % 100) >= stall_pct && !hold;
       // Streams of a phase ended by reset are not scored.
       if (tvalid && tready && phase == final_phase) begin
         if (received >= expected) begin
@@ -359,6 +421,7 @@ module tb;
   int errors = 0;
   int mem_fd;
   int csr_fd;
+  int stream_fd;
   logic go = 1'b0;
   logic init_seen = 1'b0;
   logic [7:0] phase = 8'd0;
@@ -430,6 +493,7 @@ module tb;
     void'($urandom(seed));
     mem_fd = $fopen($sformatf("%s/mem.log", dir), "w");
     csr_fd = $fopen($sformatf("%s/csr.log", dir), "w");
+    stream_fd = $fopen($sformatf("%s/stream.log", dir), "w");
   end
 
   // DUT
@@ -530,20 +594,23 @@ module tb;
         .FEED  (f),
         .DATA_W(DATA_W)
     ) sink (
-        .clk      (clk),
-        .rst      (rst),
-        .phase    (phase),
+        .clk        (clk),
+        .rst        (rst),
+        .go         (go),
+        .now        (cycle),
+        .log_fd     (stream_fd),
+        .phase      (phase),
         .final_phase(final_phase),
-        .stall_pct(sink_stall),
-        .tdata    (m_axis_tdata[f*DATA_W+:DATA_W]),
-        .tkeep    (m_axis_tkeep[f*KEEP_W+:KEEP_W]),
-        .tvalid   (m_axis_tvalid[f]),
-        .tready   (m_axis_tready[f]),
-        .tlast    (m_axis_tlast[f]),
-        .tuser    (m_axis_tuser[f*64+:64]),
-        .errors   (sink_errors[f]),
-        .received (sink_received[f]),
-        .expected (sink_expected[f])
+        .stall_pct  (sink_stall),
+        .tdata      (m_axis_tdata[f*DATA_W+:DATA_W]),
+        .tkeep      (m_axis_tkeep[f*KEEP_W+:KEEP_W]),
+        .tvalid     (m_axis_tvalid[f]),
+        .tready     (m_axis_tready[f]),
+        .tlast      (m_axis_tlast[f]),
+        .tuser      (m_axis_tuser[f*64+:64]),
+        .errors     (sink_errors[f]),
+        .received   (sink_received[f]),
+        .expected   (sink_expected[f])
     );
 
     // Output data holds while the sink stalls.
@@ -818,6 +885,7 @@ module tb;
     $display("cycles %0d, m_axi bursts %0d", cycle, mem_bursts);
     $fclose(mem_fd);
     $fclose(csr_fd);
+    $fclose(stream_fd);
     if (total_errors == 0) $display("PASS");
     else $display("FAIL (%0d errors)", total_errors);
     $finish;
