@@ -69,7 +69,7 @@ column says so.
      - medium
      - Replay gets its own read pass ahead of streaming. The output backlog has its own quota, which drops the
        oldest unstreamed packets with a gap marker and never refuses admission.
-     - output side: stalled-feed phase of ``test-buffer`` (other feeds keep streaming, no admission refused); the replay side is not built and has no test
+     - output side: ``test-top-stalled_feed`` (one consumer held 20,000 cycles, other feeds start every packet within 42 cycles, joins equal the model) and the stalled-feed phase of ``test-buffer``; the replay side is not built and has no test
    * - R9
      - The ring-full check reads a producer index that lags the records in flight, so unread slots are
        overwritten.

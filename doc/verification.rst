@@ -246,6 +246,110 @@ another simulator. The template gets ``{flist}``, ``{seed}`` and ``{build}``, an
 plusargs. ``ATK_TP_MESSAGES`` shortens the throughput test, ``--build small`` runs a scenario on the small
 build, and ``--compare-only`` compares the logs of the last run again after a model change.
 
+Stalled consumer
+----------------
+
+A consumer that holds ``m_axis_tready`` low on one feed must not slow the other feeds, and the join must go
+on. The ``stalled_feed`` scenario holds the sink of feed 2 low for 20,000 cycles (52 us) while feeds 0, 1 and 3
+run at line rate and feeds 0 and 1 carry the same keys in domain 0.
+
+Stimulus
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - feed
+     - ports
+     - traffic
+     - lane
+   * - 0
+     - A on 0, B on 1 (B 150 ns behind)
+     - 337 packets of 20 messages of 24 bytes, back to back at 25GbE (192.64 ns a frame)
+     - 0
+   * - 1
+     - A on 2, B on 3 (A 120 ns behind)
+     - the keys of feed 0, 600 ns later
+     - 1
+   * - 2
+     - A on 4
+     - 65 packets of 10 messages (two cells each), one every microsecond, no template
+     - 0
+   * - 3
+     - A on 5
+     - as feed 0, own keys, no template
+     - 3
+
+Feed 2 shares lane 0 with feed 0, so the test also covers a held feed and a running feed on one lane. The
+hold opens 2,000 cycles after traffic starts. About 52 packets (104 cells) of feed 2 wait during the hold.
+The output quota of feed 2 is 256 cells, so nothing is dropped and its stream stays exact. The other sinks
+are always ready, which is the condition under which the start bound is specified.
+
+Checks
+~~~~~~
+
+* Every feed's stream equals the model beat by beat, feed 2 after the release included.
+* All 6,740 match records of ring 0 equal the model, and every port, feed, bank and ring counter that the
+  model predicts is compared. REFUSED must be 0 on every port and OUT_DROP must be 0 on every feed.
+* The hold must have blocked an offered packet, and the window must open and close.
+* Start latency of a packet is the first cycle its first beat is offered, minus the later of two cycles:
+  the last beat of its earliest copy at the MAC, and the cycle after the previous packet of the feed ended.
+  The worst value is printed per feed, over the whole run and over the packets whose reference falls
+  inside the hold of another feed.
+* A feed other than the held one fails when a packet inside the hold starts more than 324 cycles late. The
+  packet buffer promises a start within 300 cycles of completion, and completion follows the last beat at
+  the MAC by at most the port's input buffer of 24 beats drained at one beat a cycle.
+
+Measured with seed 5 (and 7):
+
+.. list-table::
+   :header-rows: 1
+
+   * - feed
+     - packets
+     - worst start latency, whole run
+     - worst start latency during the hold
+   * - 0
+     - 337
+     - 60
+     - 42
+   * - 1
+     - 337
+     - 48
+     - 41
+   * - 3
+     - 337
+     - 48
+     - 42
+
+Runner and testbench additions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``sink_holds`` in a scenario lists holds as feed, ``from_cycle`` (counted from traffic start in each phase)
+  and ``cycles``. The runner writes them to ``sinks.hex``, and each sink holds ``tready`` low inside its own
+  windows on top of its random stalls.
+* ``traffic`` expands compact entries (feed, packets, messages, length, interval, copies) into packets with
+  keys of their own. Entries with the same ``keys`` value carry the same keys.
+* ``start_bound`` overrides the 324-cycle bound.
+* Every sink logs each packet (first cycle offered, last handshake) and each hold window to ``stream.log``.
+
+Test-plan row
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - what it checks
+     - review finding
+   * - ``stalled_feed``
+     - Feeds 0, 1 and 3 at line rate, feeds 0 and 1 joined in one domain, feed 2 at one packet a
+       microsecond on the lane of feed 0. The sink of feed 2 holds ``tready`` low for 20,000 cycles.
+     - Every stream equals the model, feed 2 after the release included. Join records equal the model.
+       No refusal and no output drop. The other feeds start every packet within 324 cycles during the hold.
+     - R8
+
 Planted faults
 --------------
 
