@@ -341,6 +341,27 @@ module tb #(
     wait (init_done);
     repeat (5) @(posedge clk);
 
+    // No scrub runs after reset, so the first snapshot must swap at once and
+    // a read shortly after it already returns the new period.
+    $display("test first snapshot");
+    begin
+      hist_t h;
+      for (int i = 0; i < 4; i++) queue_join(1 % NUM_BANKS, 9, 3, 1000 + i);
+      wait_banks_empty();
+      #0.1;
+      snapshot = 1'b1;
+      @(posedge clk);
+      #0.1;
+      snapshot = 1'b0;
+      repeat (20) @(posedge clk);
+      read_hist(39, h);
+      check(same_hist(h, exp_h[39]), $sformatf(
+            "first snapshot: count %0d/%0d min %0d max %0d", h.count, exp_h[39].count, h.minimum,
+            h.maximum));
+      check(exp_h[39].count == 4, "first snapshot: model holds no samples");
+      exp_h[39] = empty_hist();
+    end
+
     // Samples of one histogram in both lanes, and one only in lane 1.
     $display("test lanes");
     for (int i = 0; i < 3; i++) queue_join(0, 1, 1, 40);
