@@ -428,3 +428,128 @@ The runner writes one line per row to ``dv/mutants/results.tsv``.
      - yes
    * - survived, build error, time-out, line gone, not run (the unit test fails without a fault)
      - no
+
+Reset-value survivors
+---------------------
+
+Four rows of the planted-fault table change only the reset value of one register. For each we
+read the logic around the register and asked whether the new value can reach a port after reset.
+One of them can and now has a test. The other three cannot, and for those we give the argument and
+the bounded equivalence run we made of the unit with and without the fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - register
+     - outcome
+     - evidence
+   * - M12
+     - ``rs_cell_reg`` (``atk_buf_queue``)
+     - survives, not observable
+     - argument below, bounded equivalence of the queue (see the run table)
+   * - M14
+     - ``exp_rots_reg`` (``atk_out_lane``)
+     - survives, not observable
+     - argument below, no proof run
+   * - M20
+     - ``snap_pending_reg`` (``atk_delay_stats``)
+     - killed
+     - ``test first snapshot`` in the statistics testbench
+   * - M26
+     - ``pending_reg`` (``atk_ingress_header``)
+     - survives, not observable
+     - argument below, bounded equivalence of the header unit (see the run table)
+
+M20, first snapshot after reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``snap_pending_reg`` reset to one the unit swaps banks as soon as initialization ends, which
+starts a scrub and a drain that nobody asked for. A snapshot that arrives during that scrub is held
+until the scrub ends, so host reads keep returning the empty period.
+
+The new case ``test first snapshot`` runs right after ``init_done``. It sends four join samples
+to histogram 39 (domain 9, slot 3), waits until the banks are empty, pulses ``snapshot`` without
+the usual scrub wait and reads histogram 39 twenty cycles later. The read must match the model
+(count 4, minimum 1000, maximum 1003). The case fails with the fault and passes without it.
+
+M12, pop response cell
+~~~~~~~~~~~~~~~~~~~~~~
+
+``rs_cell_reg`` only drives the low bits of ``pop_rsp_data``. It is loaded from ``pop_cell`` on
+every cycle with ``pop_any``, and ``pop_rsp_valid`` is set in the same edge from
+``pop_arb_grant & pop_any``. So whenever any ``pop_rsp_valid`` bit is high the register holds the
+granted cell, whatever its reset value. The lanes take ``rsp_cell`` only through ``rsp_stream`` and
+``rsp_walk``, both of which contain ``pop_rsp_valid``. The fault therefore changes
+``pop_rsp_data`` only while it is not valid, and nothing at the buffer ports.
+
+The bounded run compares every output of the original and the faulty queue, and
+``pop_rsp_data`` while a ``pop_rsp_valid`` bit is set, with reset forced in the first cycle and
+free afterwards. It uses small parameters (two ports, two feeds, 16 cells) and zero start values
+for the registers and RAM words that have no reset, which are the same in both copies.
+
+M14, expander rotations
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``exp_rots_reg`` is read only through ``exp_rot``, and ``exp_rot`` enters the read window only
+under ``exp_push``, which requires ``exp_busy_reg``. ``exp_busy_reg`` is reset to zero and is set
+only by ``f1_valid_reg``, in the same edge that loads ``exp_rots_reg`` from ``link_rots``. The reset
+value is therefore overwritten before it can be used. We did not run a proof for this row because
+the lane has too many ports and unreset arrays for a miter in the time we had.
+
+M26, header pending flag
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pending_reg`` only gates ``eval = pending_reg & (ended_reg | complete)``. Reset clears
+``ended_reg`` and ``frame_bytes_reg``, so ``complete`` is low as well (it needs at least 64 bytes),
+and ``eval`` stays low until the first beat whatever ``pending_reg`` holds. The first beat after
+reset sees ``first_reg`` high and sets ``pending_reg`` to one in both versions, after which the two
+are identical. A reset in mid-frame takes the same path.
+
+The miter is ``dv/ingress/formal/header_reset_miter.sv`` with ``header_reset.sby`` beside it. It
+compares every output of the unit from the cycle after the forced first reset, with reset free
+later, and zero start values for the unreset header registers. The faulty copy is made by
+``sed`` from the RTL (line 88 and the module name), and the run table gives the exact commands.
+
+Runs
+~~~~
+
+The faulty copies are made in the build folder and the runs are started there. The header miter is kept in
+``dv/ingress/formal/``. The queue miter of M12 was run once from a build folder and is not kept in the
+repository, so its result cannot be rerun from a clone.
+
+.. code-block:: sh
+
+   sed -e "88s/pending_reg     <= 1'b0;/pending_reg     <= 1'b1;/" \
+       -e 's/^module atk_ingress_header /module atk_ingress_header_fault /' \
+       rtl/atk_ingress_header.v > BUILD/formal/atk_ingress_header_fault.v
+   sed -e "225s/rs_cell_reg   <= {CELL_AW{1'b0}};/rs_cell_reg   <= {CELL_AW{1'b1}};/" \
+       -e 's/^module atk_buf_queue /module atk_buf_queue_fault /' \
+       rtl/atk_buf_queue.v > BUILD/formal/atk_buf_queue_fault.v
+   sby -f header_reset.sby
+   sby -f queue_reset_d13.sby
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - run
+     - depth (cycles from reset)
+     - result
+   * - M26
+     - header miter, SymbiYosys BMC with bitwuzla
+     - 24
+     - pass, no trace
+   * - M12
+     - queue miter, SymbiYosys BMC with bitwuzla
+     - 13
+     - pass, no trace
+   * - M20
+     - ``make test-stats`` on the faulty copy
+     - not applicable
+     - killed (``first snapshot: count 0/4``)
+
+Both proofs are bounded and the miters start from zero in the unreset state, so they support the
+arguments above rather than replace them. A longer header run (depth 40) was stopped by the solver
+running out of memory after step 28. Unbounded induction was not tried, because it would need
+equality invariants for every unreset register of the two copies.

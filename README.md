@@ -132,10 +132,14 @@ by reading the design.
 - The crossbar keeps its queues in one flop array of 16,256 bits, over the 4,096-bit limit for flop arrays, so
   synthesis of the crossbar and of the whole design needs `SYNTH_MEM_MAX_BITS=20000` until the array is split
   per bank.
-- Planted faults: of the 30 in `dv/mutants/mutants.tsv`, 22 are killed and 8 survive (M06 to M09 in the join
-  bank, M12 and M14 in the buffer, M20 in the statistics unit, M26 in the ingress header check). None has a
-  new test, a proof or a waiver yet, so the rows of the bank, buffer, statistics and ingress units are not in
-  `make mutants-ci`. The bank's eviction and relocation paths are barely exercised by `test-bank`.
+- Planted faults (`make mutants`, table `dv/mutants/mutants.tsv`): of the 30 rows, 24 are killed and 6
+  survive. Two rows of the first draw left the table because the bank split moved their lines, and two rows
+  drawn with a second seed replaced them. The survivors are M07 and M09 (join bank: the bank's eviction and
+  relocation paths are barely exercised by `test-bank`), M12 and M14 (buffer: reset values that are
+  overwritten before use; M12 passed a bounded equivalence run of 13 cycles, M14 has only a written
+  argument), M31 (buffer: the reset value of the bank time slot, not yet analysed) and M26 (ingress header: a reset value that cannot reach a port, with a bounded equivalence run of
+  24 cycles in `dv/ingress/formal/`). None is waived and none has an unbounded proof, so the rows of the bank,
+  buffer and ingress units are not in `make mutants-ci`.
 - The Murphi model of the bank pipeline finishes only at three keys, two buckets a table, two ways and a single
   time value, so it leaves out the window, the earlier-copy shift, eviction, the stash and relocation, domains
   and masks; no bank proof exists.
