@@ -66,14 +66,17 @@ make ci
 ```
 
 which runs `make lint` (Verilator -Wall and slang on both builds, waivers with reasons in
-`rtl/atk_lint.vlt` and on the lines they cover), `make test` and `make elab` (synthesis-tool read of both
-builds: no latch, combinational loop, undriven or multiply driven net). `.ci/run` installs what these use and
+`rtl/atk_lint.vlt` and on the lines they cover), `make test`, `make elab` (synthesis-tool read of both
+builds: no latch, combinational loop, undriven or multiply driven net) and `make mutants-ci` (the planted-fault
+rows of the units that have no survivor). `.ci/run` installs what these use and
 then runs `make ci`.
 
 `make test` runs the register-header compile check, the unit testbenches (`test-lib`, `test-ingress`,
 `test-sequencer`, `test-xbar`, `test-bank`, `test-buffer`, `test-buffer_large`, `test-records`, `test-stats`,
 `test-csr`), the top-level scenarios of `dv/tests/cases/` against the Python reference model (`test-top`) and
-the throughput run (`test-throughput`). All run in the team simulator with fixed seeds and bound assertions.
+the throughput run (`test-throughput`). All run in the team simulator with fixed seeds. The unit testbenches
+bind the checkers of `dv/checkers/`; the top-level testbench does not bind them yet and checks the ports'
+handshake rules itself.
 The same testbenches build in Verilator with `make test SIMULATOR=verilator` (unit tests) and
 `dv/tb/run_scenario.py` without `--sim-cmd` (top level); CI does not run them there because the top-level
 Verilator build takes about ten minutes. `make model` runs the Murphi models (Debian package `rumur`) and is
@@ -143,8 +146,9 @@ by reading the design.
 - The Murphi model of the bank pipeline finishes only at three keys, two buckets a table, two ways and a single
   time value, so it leaves out the window, the earlier-copy shift, eviction, the stash and relocation, domains
   and masks; no bank proof exists.
-- CI runs the testbenches in the team simulator only. They also build and pass in Verilator (unit tests with
-  `SIMULATOR=verilator`, the top level through `dv/tb/run_scenario.py` without `--sim-cmd`), but a top-level
-  Verilator build takes about ten minutes, and line and branch coverage is not yet collected.
+- CI runs the testbenches in the team simulator only. In Verilator, the unit testbenches passed when their
+  designers ran them (the large-build buffer testbench was not run there to the end) and the smoke scenarios
+  of both builds pass at the top level; the other top-level scenarios ran there only on an earlier design,
+  because a top-level Verilator build takes about ten minutes. Line and branch coverage is not yet collected.
 - `atk_sequencer.v` (964 lines) and `atk_out_lane.v` (757 lines) are longer than the house limit of about 600
   lines of logic and are still to be split.
