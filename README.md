@@ -146,6 +146,8 @@ by reading the design.
 - The Murphi model of the bank pipeline finishes only at three keys, two buckets a table, two ways and a single
   time value, so it leaves out the window, the earlier-copy shift, eviction, the stash and relocation, domains
   and masks; no bank proof exists.
+- The bound checkers of `dv/checkers/` run only in the unit testbenches. The top-level testbench does not
+  bind them yet.
 - CI runs the testbenches in the team simulator only. In Verilator, the unit testbenches passed when their
   designers ran them (the large-build buffer testbench was not run there to the end) and the smoke scenarios
   of both builds pass at the top level; the other top-level scenarios ran there only on an earlier design,
