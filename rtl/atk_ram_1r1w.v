@@ -67,31 +67,7 @@ module atk_ram_1r1w #(
     end
   endfunction
 
-  // Smallest total outline, then fewest tiles.
-  function integer pick_macro;
-    input integer depth;
-    input integer width;
-    integer index;
-    integer tiles;
-    integer cost;
-    integer best_cost;
-    integer best_tiles;
-    begin
-      pick_macro = 0;
-      best_cost  = 0;
-      best_tiles = 0;
-      for (index = 0; index < NUM_MACROS; index = index + 1) begin
-        tiles = ((depth + macro_depth(index) - 1) / macro_depth(index)) *
-            ((width + macro_width(index) - 1) / macro_width(index));
-        cost = tiles * macro_area(index);
-        if (index == 0 || cost < best_cost || (cost == best_cost && tiles < best_tiles)) begin
-          pick_macro = index;
-          best_cost  = cost;
-          best_tiles = tiles;
-        end
-      end
-    end
-  endfunction
+  `include "atk_ram_pick.vh"
 
   generate
     if (USE_COPIES != 0) begin : g_copies

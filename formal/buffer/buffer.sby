@@ -18,6 +18,7 @@ opt -fast
 
 [files]
 ../../rtl/atk_defs.vh
+../../rtl/atk_ram_pick.vh
 ../../rtl/atk_ram_1r1w.v
 ../../rtl/atk_ram_1rw.v
 ../../rtl/atk_fifo.v
