@@ -1263,7 +1263,7 @@ anchor left by the one before:
 Between loads ``now`` advances by ``cfg_tick`` every cycle. A sof on ``s_sof_*`` in cycle k shows on
 ``now_ts`` in cycle k + 2 * ceil(log2(NUM_PORTS)) + 3 (9 cycles at eight ports) when it loads, together with
 ``cnt_time_step`` for a step, and ``now_ts`` grows by the tick from the next cycle on. A change of
-``cfg_tick`` shows in the step of ``now_ts`` two cycles later. ``now_valid`` rises with the first load and
+``cfg_tick`` shows in the step of ``now_ts`` three cycles later. ``now_valid`` rises with the first load and
 ``now_ts`` reads 0 before it.
 
 Line arbiter and sequencer

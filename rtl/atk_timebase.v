@@ -21,8 +21,10 @@ module atk_timebase #(
   genvar node;
 
   // INPUT REGISTERS
-  reg  [   LEAVES-1:0] in_valid_reg;
-  reg  [LEAVES*64-1:0] in_ts_reg;
+  reg [   LEAVES-1:0] in_valid_reg;
+  reg [LEAVES*64-1:0] in_ts_reg;
+  reg [         31:0] tick_reg;
+  reg [         31:0] resync_step_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -32,8 +34,12 @@ module atk_timebase #(
     end
   end
 
+  // The tick and the step are registered, so a new tick shows in now_ts three
+  // cycles after it is written.
   always @(posedge clk) begin
-    in_ts_reg <= {{((LEAVES - NUM_PORTS) * 64) {1'b0}}, s_sof_ts};
+    in_ts_reg       <= {{((LEAVES - NUM_PORTS) * 64) {1'b0}}, s_sof_ts};
+    tick_reg        <= cfg_tick;
+    resync_step_reg <= cfg_resync_step;
   end
 
   // NEWEST SOF SELECTION
@@ -139,14 +145,14 @@ module atk_timebase #(
   reg cmp_anchor_low_zero_reg;
   reg cmp_prev_low_zero_reg;
 
-  wire [47:0] step_q = {cfg_resync_step, 16'd0};
+  wire [47:0] step_q = {resync_step_reg, 16'd0};
 
   // verilator lint_off UNUSEDSIGNAL
   // only the carry out of the low step sums is used
   wire [33:0] anchor_step_low = {2'b00, cand_ts[31:0]} - {2'b00, anchor_reg[31:0]} + {2'b00, step_q[31:0]};
   wire [33:0] prev_step_low = {2'b00, cand_ts[31:0]} - {2'b00, cmp_ts_reg[31:0]} + {2'b00, step_q[31:0]};
   // verilator lint_on UNUSEDSIGNAL
-  wire [32:0] tick_low = {1'b0, cand_ts[31:0]} + {1'b0, cfg_tick};
+  wire [32:0] tick_low = {1'b0, cand_ts[31:0]} + {1'b0, tick_reg};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -251,7 +257,7 @@ module atk_timebase #(
   reg         now_valid_reg;
   reg         time_step_reg;
 
-  wire [32:0] now_lo_sum = {1'b0, now_lo_reg} + {1'b0, cfg_tick};
+  wire [32:0] now_lo_sum = {1'b0, now_lo_reg} + {1'b0, tick_reg};
 
   always @(posedge clk) begin
     if (rst) begin

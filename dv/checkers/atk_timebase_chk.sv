@@ -21,10 +21,10 @@ module atk_timebase_chk (
   assert property (@(posedge clk) disable iff (rst) load |=> now_ts == $past(cmp_ts_reg))
   else $error("atk_timebase_chk: now_ts does not show the loaded anchor");
 
-  // now_ts moves by the tick applied two edges before
+  // now_ts moves by the tick applied three edges before
   a_advance :
   assert property (@(posedge clk) disable iff (rst)
-      $past(now_valid, 2) && !$past(load) && !$past(load, 2) |-> now_ts == $past(now_ts) + {32'd0, $past(cfg_tick, 2)})
+      $past(now_valid, 2) && !$past(load) && !$past(load, 2) |-> now_ts == $past(now_ts) + {32'd0, $past(cfg_tick, 3)})
   else $error("atk_timebase_chk: now_ts did not advance by the tick");
 
 endmodule

@@ -100,6 +100,7 @@ module tb;
   bit              send_step;
   longint unsigned sof_override;
   logic [31:0]     tick_applied;
+  logic [31:0]     tick_registered;
   logic [31:0]     tick_before;
 
   always @(negedge clk) begin
@@ -154,8 +155,9 @@ module tb;
       cand_valid[slot] = any;
       cand_ts[slot]    = best;
       model_cycle();
-      tick_before  = tick_applied;
-      tick_applied = cfg_tick;
+      tick_before     = tick_registered;
+      tick_registered = tick_applied;
+      tick_applied    = cfg_tick;
     end
   end
 
@@ -185,6 +187,7 @@ module tb;
     cfg_resync_step = 32'd1000;
     true_tick       = 64'h0002_9AAB;
     tick_applied    = cfg_tick;
+    tick_registered = cfg_tick;
     tick_before     = cfg_tick;
     sof_rate        = 1 << 30;
     jitter_ns       = 0;
