@@ -1328,12 +1328,49 @@ module tb;
     read_all_counters();
   endtask
 
-  // Saturation needs counters near the top, so every live count is loaded directly.
+  // Saturation and the carry between the halves need large counts, so every
+  // live count is loaded directly. Counter g starts at preload_value - g % preload_spread.
   longint unsigned preload_value;
+  int preload_spread = 1;
   event preload_event;
+
+  function automatic longint unsigned preload_of(int g);
+    return preload_value - longint'(g % preload_spread);
+  endfunction
+
   for (genvar g = 0; g < NUM_COUNTERS; g++) begin : g_preload
-    always @(preload_event) dut.u_counters.g_counter[g].u_counter.count_reg = preload_value;
+    always @(preload_event) begin
+      longint unsigned value;
+      value = preload_of(g);
+      dut.u_counters.g_counter[g].u_counter.low_reg   = value[23:0];
+      dut.u_counters.g_counter[g].u_counter.carry_reg = 1'b0;
+      dut.u_counters.g_counter[g].u_counter.high_reg  = value[47:24];
+    end
   end
+
+  // Counters cross from the low into the high half over some 60 cycles of
+  // pulses, so every snapshot here falls on carries in flight.
+  task automatic test_carry();
+    pulse_percent = 0;
+    pulse_all = 0;
+    repeat (4) tick();
+    preload_value  = (64'd5 << 24) | 64'hFF_FFFF;
+    preload_spread = 61;
+    ->preload_event;
+    foreach (cnt_acc[i]) cnt_acc[i] = preload_of(i);
+    tick();
+    preload_spread = 1;
+    for (int round = 0; round < 3; round++) begin
+      pulse_all = 1;
+      repeat (15) tick();
+      take_snapshot(0);
+      pulse_all = 0;
+      read_all_counters();
+    end
+    repeat (4) tick();
+    take_snapshot(1);
+    read_all_counters();
+  endtask
 
   task automatic test_saturation();
     pulse_percent = 0;
@@ -1505,6 +1542,7 @@ module tb;
     test_histogram();
     test_counters();
     test_saturation();
+    test_carry();
     test_meet();
     test_random(random_count);
     test_reset_under_traffic();
