@@ -182,17 +182,23 @@ module atk_delay_stats #(
       wire [FEEDS_PER_LANE-1:0] skew_req;
       wire [BANKS_PER_LANE-1:0] join_grant;
       wire [FEEDS_PER_LANE-1:0] skew_grant;
+      reg [FEEDS_PER_LANE-1:0] skew_grant_reg;
       wire join_waiting;
-      wire skew_waiting;
+      wire skew_any;
+      wire skew_waiting = |skew_grant_reg;
       genvar i;
 
       for (i = 0; i < BANKS_PER_LANE; i = i + 1) begin : g_banks
         assign join_req[i] = join_valid[2*i+l];
         assign join_pop[2*i+l] = join_grant[i] && !skew_waiting && init_done_reg;
       end
+
+      // The skew grant is decided a cycle ahead and registered, which keeps the
+      // 16-way arbiter out of the FIFO pop path. A FIFO popped in this cycle
+      // does not ask again until the next, so it is never granted while empty.
       for (i = 0; i < FEEDS_PER_LANE; i = i + 1) begin : g_feeds
-        assign skew_req[i] = skew_valid[2*i+l];
-        assign skew_pop[2*i+l] = skew_grant[i] && init_done_reg;
+        assign skew_req[i] = skew_valid[2*i+l] && !skew_grant_reg[i];
+        assign skew_pop[2*i+l] = skew_grant_reg[i];
       end
 
       atk_rr_arb #(
@@ -215,8 +221,16 @@ module atk_delay_stats #(
           .req        (skew_req),
           .advance    (init_done_reg),
           .grant      (skew_grant),
-          .grant_valid(skew_waiting)
+          .grant_valid(skew_any)
       );
+
+      always @(posedge clk) begin
+        if (rst) begin
+          skew_grant_reg <= {FEEDS_PER_LANE{1'b0}};
+        end else begin
+          skew_grant_reg <= (skew_any && init_done_reg) ? skew_grant : {FEEDS_PER_LANE{1'b0}};
+        end
+      end
 
       // PICK
       reg [`ATK_JS_W-1:0] join_pick;
@@ -232,7 +246,7 @@ module atk_delay_stats #(
         end
         skew_pick = {`ATK_SK_W{1'b0}};
         for (k = 0; k < FEEDS_PER_LANE; k = k + 1) begin
-          if (skew_grant[k]) begin
+          if (skew_grant_reg[k]) begin
             skew_pick = skew_pick | skew_data[(2*k+l)*`ATK_SK_W+:`ATK_SK_W];
           end
         end

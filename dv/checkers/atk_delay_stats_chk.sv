@@ -10,6 +10,8 @@ module atk_delay_stats_chk #(
     input logic [NUM_BANKS*JS_W-1:0] s_js_data,
     input logic [     NUM_FEEDS-1:0] s_sk_valid,
     input logic [     NUM_FEEDS-1:0] skew_drop,
+    input logic [     NUM_FEEDS-1:0] skew_valid,
+    input logic [     NUM_FEEDS-1:0] skew_pop,
     input logic                      s_hrd_valid,
     input logic                      s_hrd_ready,
     input logic                      m_hrd_valid,
@@ -23,6 +25,10 @@ module atk_delay_stats_chk #(
 
   a_skew_kept :
   assert property (@(posedge clk) disable iff (rst) skew_drop == '0);
+
+  // The skew grant is registered, so it must still find its FIFO holding a sample.
+  a_skew_pop_valid :
+  assert property (@(posedge clk) disable iff (rst) (skew_pop & ~skew_valid) == '0);
 
   a_read_latency :
   assert property (@(posedge clk) disable iff (rst) s_hrd_valid && s_hrd_ready |-> ##3 m_hrd_valid);
@@ -63,6 +69,8 @@ bind atk_delay_stats atk_delay_stats_chk #(
     .s_js_data       (s_js_data),
     .s_sk_valid      (s_sk_valid),
     .skew_drop      (skew_drop),
+    .skew_valid      (skew_valid),
+    .skew_pop        (skew_pop),
     .s_hrd_valid     (s_hrd_valid),
     .s_hrd_ready     (s_hrd_ready),
     .m_hrd_valid     (m_hrd_valid),
