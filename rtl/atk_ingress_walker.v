@@ -108,16 +108,15 @@ module atk_ingress_walker #(
   // of the beat before is kept for a length field split across beats.
   reg cur_valid_reg;
   reg [DATA_W-1:0] cur_data_reg;
-  reg [DATA_W/8-1:0] cur_keep_reg;
+  reg [BYTE_W:0] cur_bytes_reg;  // bytes of the beat, from keep on the last beat
   reg cur_last_reg;
   reg [OFF_W-1:0] beat_base_reg;  // frame offset of the current beat
   reg [7:0] prev_byte_reg;
   wire pop;
 
   wire next_usable = cur_valid_reg & ~cur_last_reg & beat_valid;
-  wire [BYTE_W:0] cur_bytes = cur_last_reg ? keep_bytes(cur_keep_reg) : BYTES[BYTE_W:0];
   wire [BYTE_W:0] next_bytes = beat_last ? keep_bytes(beat_keep) : BYTES[BYTE_W:0];
-  wire [OFF_W-1:0] cur_end = beat_base_reg + {{(OFF_W - BYTE_W - 1) {1'b0}}, cur_bytes};
+  wire [OFF_W-1:0] cur_end = beat_base_reg + {{(OFF_W - BYTE_W - 1) {1'b0}}, cur_bytes_reg};
   wire [     OFF_W-1:0] avail_end = next_usable ?
                                     beat_base_reg + BYTES_OFF + {{(OFF_W - BYTE_W - 1) {1'b0}}, next_bytes} :
                                     cur_end;
@@ -136,9 +135,9 @@ module atk_ingress_walker #(
 
   always @(posedge clk) begin
     if (!cur_valid_reg || pop) begin
-      cur_data_reg <= beat_data;
-      cur_keep_reg <= beat_keep;
-      cur_last_reg <= beat_last;
+      cur_data_reg  <= beat_data;
+      cur_bytes_reg <= next_bytes;
+      cur_last_reg  <= beat_last;
     end
     if (pop) begin
       prev_byte_reg <= cur_data_reg[DATA_W-8+:8];
@@ -327,9 +326,16 @@ module atk_ingress_walker #(
   reg [OFF_W-1:0] flush_bytes_reg;
 
   wire [BYTE_W-1:0] shift = pl_start_reg[BYTE_W-1:0];
-  wire [OFF_W-1:0] region_end = (cur_last_reg && (cur_end < pl_end_reg)) ? cur_end : pl_end_reg;
-  wire [OFF_W-1:0] out_start = beat_base_reg - BYTES_OFF + {{(OFF_W - BYTE_W) {1'b0}}, shift};
-  wire [OFF_W-1:0] out_left = region_end - out_start;
+  wire cut_short = cur_last_reg && (cur_end < pl_end_reg);
+  wire [OFF_W-1:0] region_end = cut_short ? cur_end : pl_end_reg;
+
+  // Bytes from the output beat's start (beat base - BYTES + shift) to the
+  // region end. The base cancels on the short side, and both differences form
+  // beside the compare rather than after it.
+  wire [OFF_W-1:0] out_lead = BYTES_OFF - {{(OFF_W - BYTE_W) {1'b0}}, shift};
+  wire [OFF_W-1:0] left_frame = {{(OFF_W - BYTE_W - 1) {1'b0}}, cur_bytes_reg} + out_lead;
+  wire [OFF_W-1:0] left_payload = pl_end_reg - beat_base_reg + out_lead;
+  wire [OFF_W-1:0] out_left = cut_short ? left_frame : left_payload;
   wire out_last = (out_left <= BYTES_OFF);
   // verilator lint_off UNUSEDSIGNAL
   // the upper half of the shifted pair is the next beat's share
