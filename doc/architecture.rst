@@ -588,13 +588,16 @@ with packets in flight".
 Packet buffer microarchitecture
 -------------------------------
 
-The buffer is built from five modules:
+The buffer is built from these modules:
 
 - ``atk_buf_writer``, one a port, stages payload and writes it to the banks;
 - ``atk_buf_alloc`` holds the free list, decides admission and keeps the
   per-feed cell counts;
 - ``atk_buf_queue`` keeps the per-feed delivery lists and packet completion;
-- ``atk_out_lane``, one a port index, reads cells back and streams them;
+- ``atk_out_lane``, one a port index, pops packets, walks dropped ones and
+  fetches cells. Its read window (``atk_out_window``) reads the cells' beats
+  from the banks, and its stream scheduler (``atk_out_stream``) holds the
+  output slots and streams them;
 - ``atk_pkt_buffer`` holds the data banks, the link record drain and the
   per-feed output skids, and wires the rest.
 

@@ -16,6 +16,8 @@ rtl/atk_join_xbar.v
 rtl/atk_key_extract.v
 rtl/atk_key_hash.v
 rtl/atk_out_lane.v
+rtl/atk_out_stream.v
+rtl/atk_out_window.v
 rtl/atk_pkt_buffer.v
 rtl/atk_port_ingress.v
 rtl/atk_ram_1r1w.v

@@ -570,9 +570,9 @@ module tb;
   for (genvar gl = 0; gl < NUM_PORTS; gl++) begin : g_dump
     always @(dump_event) begin
       $display("lane %0d: walker %0d window %0d slots %b ready %b f1 %0d exp %0d pop_wait %0d",
-               gl, dut.g_lane[gl].u_lane.wk_active_reg, dut.g_lane[gl].u_lane.win_count_reg,
-               dut.g_lane[gl].u_lane.slot_busy_reg, dut.g_lane[gl].u_lane.slot_ready_reg,
-               dut.g_lane[gl].u_lane.f1_valid_reg, dut.g_lane[gl].u_lane.exp_busy_reg,
+               gl, dut.g_lane[gl].u_lane.wk_active_reg, dut.g_lane[gl].u_lane.u_window.win_count_reg,
+               dut.g_lane[gl].u_lane.u_stream.slot_busy_reg, dut.g_lane[gl].u_lane.u_stream.slot_ready_reg,
+               dut.g_lane[gl].u_lane.f1_valid_reg, dut.g_lane[gl].u_lane.u_window.busy,
                dut.g_lane[gl].u_lane.pop_wait_reg);
       $display("writer %0d: ctx %0d need %0d run %0d staged %0d lasts %0d queued %0d link_valid %0d",
                gl, dut.g_writer[gl].u_writer.ctx_valid_reg, dut.g_writer[gl].u_writer.need_cell_reg,
@@ -580,10 +580,10 @@ module tb;
                dut.g_writer[gl].u_writer.st_lasts_reg, dut.g_writer[gl].u_writer.adm_count_reg,
                dut.g_writer[gl].u_writer.m_link_valid);
       for (int f = 0; f < NUM_FEEDS; f++) begin
-        if (dut.g_lane[gl].u_lane.cur_active_reg[f] || dut.g_lane[gl].u_lane.sl_count_reg[f] != 0)
+        if (dut.g_lane[gl].u_lane.cur_active_reg[f] || dut.g_lane[gl].u_lane.u_stream.sl_count_reg[f] != 0)
           $display("  feed %0d: active %0d wait %0d cell %0d slots %0d", f,
                    dut.g_lane[gl].u_lane.cur_active_reg[f], dut.g_lane[gl].u_lane.cur_wait_reg[f],
-                   dut.g_lane[gl].u_lane.cur_cell_reg[f], dut.g_lane[gl].u_lane.sl_count_reg[f]);
+                   dut.g_lane[gl].u_lane.cur_cell_reg[f], dut.g_lane[gl].u_lane.u_stream.sl_count_reg[f]);
       end
     end
   end

@@ -11,7 +11,7 @@ drain: depth 100
 smtbmc bitwuzla
 
 [script]
-read_slang -I. --top buffer_fv atk_ram_1r1w.v atk_ram_1rw.v atk_fifo.v atk_rr_arb.v atk_buf_alloc.v atk_buf_writer.v atk_buf_queue.v atk_out_lane.v atk_pkt_buffer.v buffer_props.sv buffer_fv.sv
+read_slang -I. --top buffer_fv atk_ram_1r1w.v atk_ram_1rw.v atk_fifo.v atk_rr_arb.v atk_buf_alloc.v atk_buf_writer.v atk_buf_queue.v atk_out_window.v atk_out_stream.v atk_out_lane.v atk_pkt_buffer.v buffer_props.sv buffer_fv.sv
 prep -top buffer_fv
 memory_map t:$mem_v2 n:*g_array.mem %d
 opt -fast
@@ -26,6 +26,8 @@ opt -fast
 ../../rtl/atk_buf_alloc.v
 ../../rtl/atk_buf_writer.v
 ../../rtl/atk_buf_queue.v
+../../rtl/atk_out_window.v
+../../rtl/atk_out_stream.v
 ../../rtl/atk_out_lane.v
 ../../rtl/atk_pkt_buffer.v
 buffer_props.sv

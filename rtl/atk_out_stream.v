@@ -1,0 +1,252 @@
+// Reader lane stream scheduler: output slots, per-feed slot lists and one beat a cycle to the feed skids.
+`include "atk_defs.vh"
+
+module atk_out_stream #(
+    parameter integer DATA_W     = 128,
+    parameter integer NUM_FEEDS  = 32,
+    parameter integer LANE_SLOTS = 8,
+    parameter integer FEED_SLOTS = 4,
+    parameter integer USER_W     = 35
+) (
+    input wire clk,
+    input wire rst,
+
+    // SLOT TAKEN BY A CELL FETCH
+    output reg                                                  free_slot_any,
+    output reg  [                       $clog2(LANE_SLOTS)-1:0] free_slot,
+    input  wire                                                 take_valid,
+    input  wire [((NUM_FEEDS > 1) ? $clog2(NUM_FEEDS) : 1)-1:0] take_feed,
+    input  wire                                                 take_first,
+    input  wire [                                   USER_W-1:0] take_user,
+    output wire [                                NUM_FEEDS-1:0] feed_full,
+
+    // CELL SHAPE FROM ITS LINK ENTRY
+    input wire                              shape_valid,
+    input wire [    $clog2(LANE_SLOTS)-1:0] shape_slot,
+    input wire                              shape_last,
+    input wire [$clog2(256/(DATA_W/8))-1:0] shape_end,    // index of the final beat
+    input wire [      $clog2(DATA_W/8)-1:0] shape_tail,   // bytes in the final beat, minus one
+
+    // BEATS FROM THE BANKS
+    input wire                                                 beat_wr_en,
+    input wire [$clog2(LANE_SLOTS)+$clog2(256/(DATA_W/8))-1:0] beat_wr_addr,
+    input wire [                                   DATA_W-1:0] beat_wr_data,
+    input wire                                                 ready_valid,
+    input wire [                       $clog2(LANE_SLOTS)-1:0] ready_slot,
+
+    // OUTPUT BEATS TO THE FEED SKIDS
+    output reg                    out_valid,
+    output reg  [`ATK_FEED_W-1:0] out_feed,
+    output wire [     DATA_W-1:0] out_data,
+    output reg  [   DATA_W/8-1:0] out_keep,
+    output reg                    out_last,
+    output reg  [           63:0] out_user,
+    input  wire [NUM_FEEDS*3-1:0] skid_count
+);
+
+  localparam integer BEAT_BYTES = DATA_W / 8;
+  localparam integer BB_W = $clog2(BEAT_BYTES);
+  localparam integer CELL_BEATS = 256 / BEAT_BYTES;
+  localparam integer BEAT_W = $clog2(CELL_BEATS);
+  localparam integer FEED_IW = (NUM_FEEDS > 1) ? $clog2(NUM_FEEDS) : 1;
+  localparam integer SLOT_W = $clog2(LANE_SLOTS);
+  localparam integer FS_W = $clog2(FEED_SLOTS + 1);
+
+  localparam [FS_W-1:0] FEED_SLOT_LIMIT = FEED_SLOTS[FS_W-1:0];
+
+  integer i;
+  genvar g;
+
+  // PER-FEED SLOT LISTS
+  reg [    SLOT_W-1:0] sl_head_reg    [ 0:NUM_FEEDS-1];
+  reg [    SLOT_W-1:0] sl_tail_reg    [ 0:NUM_FEEDS-1];
+  reg [      FS_W-1:0] sl_count_reg   [ 0:NUM_FEEDS-1];
+  reg [    BEAT_W-1:0] st_beat_reg    [ 0:NUM_FEEDS-1];
+
+  // SLOT STATE
+  reg [LANE_SLOTS-1:0] slot_busy_reg;
+  reg [LANE_SLOTS-1:0] slot_ready_reg;
+  reg [    SLOT_W-1:0] slot_next_reg  [0:LANE_SLOTS-1];
+  reg                  slot_first_reg [0:LANE_SLOTS-1];
+  reg                  slot_last_reg  [0:LANE_SLOTS-1];
+  reg [    BEAT_W-1:0] slot_end_reg   [0:LANE_SLOTS-1];
+  reg [      BB_W-1:0] slot_tail_reg  [0:LANE_SLOTS-1];
+  reg [    USER_W-1:0] slot_user_reg  [0:LANE_SLOTS-1];
+
+  always @* begin
+    free_slot     = {SLOT_W{1'b0}};
+    free_slot_any = 1'b0;
+    for (i = LANE_SLOTS - 1; i >= 0; i = i - 1) begin
+      if (!slot_busy_reg[i]) begin
+        free_slot     = i[SLOT_W-1:0];
+        free_slot_any = 1'b1;
+      end
+    end
+  end
+
+  generate
+    for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_full
+      assign feed_full[g] = (sl_count_reg[g] == FEED_SLOT_LIMIT);
+    end
+  endgenerate
+
+  // STREAM SCHEDULER
+  wire [NUM_FEEDS-1:0] st_elig;
+  wire [NUM_FEEDS-1:0] st_pick;
+  wire                 st_any;
+  reg  [  FEED_IW-1:0] st_index;
+  reg                  st_prev_reg;
+  reg  [  FEED_IW-1:0] st_prev_feed_reg;
+
+  generate
+    for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_st_elig
+      wire [2:0] held = skid_count[g*3+:3];
+      wire inflight = st_prev_reg & (st_prev_feed_reg == g);
+      assign st_elig[g] = (sl_count_reg[g] != {FS_W{1'b0}}) & slot_ready_reg[sl_head_reg[g]] &
+          ({1'b0, held} + {3'b0, inflight} < 4'd4);
+    end
+  endgenerate
+
+  atk_rr_arb #(
+      .N(NUM_FEEDS)
+  ) st_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .req        (st_elig),
+      .advance    (1'b1),
+      .grant      (st_pick),
+      .grant_valid(st_any)
+  );
+
+  always @* begin
+    st_index = {FEED_IW{1'b0}};
+    for (i = 0; i < NUM_FEEDS; i = i + 1) begin
+      if (st_pick[i]) begin
+        st_index = i[FEED_IW-1:0];
+      end
+    end
+  end
+
+  wire [  SLOT_W-1:0] st_slot = sl_head_reg[st_index];
+  wire [  BEAT_W-1:0] st_beat = st_beat_reg[st_index];
+  wire                st_slot_done = st_any & (st_beat == slot_end_reg[st_slot]);
+  wire                st_first = slot_first_reg[st_slot] & (st_beat == {BEAT_W{1'b0}});
+  wire                st_last = slot_last_reg[st_slot] & (st_beat == slot_end_reg[st_slot]);
+  reg  [DATA_W/8-1:0] st_keep;
+
+  always @* begin
+    st_keep = {(DATA_W / 8) {1'b1}};
+    if (st_last) begin
+      for (i = 0; i < BEAT_BYTES; i = i + 1) begin
+        st_keep[i] = (i[BB_W-1:0] <= slot_tail_reg[st_slot]);
+      end
+    end
+  end
+
+  // OUTPUT RAM
+  atk_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(LANE_SLOTS * CELL_BEATS)
+  ) out_ram (
+      .clk    (clk),
+      .wr_en  (beat_wr_en),
+      .wr_addr(beat_wr_addr),
+      .wr_data(beat_wr_data),
+      .rd_en  (st_any),
+      .rd_addr({st_slot, st_beat}),
+      .rd_data(out_data)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      st_prev_reg      <= 1'b0;
+      st_prev_feed_reg <= {FEED_IW{1'b0}};
+      out_valid        <= 1'b0;
+      out_feed         <= {`ATK_FEED_W{1'b0}};
+      out_keep         <= {(DATA_W / 8) {1'b0}};
+      out_last         <= 1'b0;
+      out_user         <= 64'd0;
+    end else begin
+      st_prev_reg      <= st_any;
+      st_prev_feed_reg <= st_index;
+      out_valid        <= st_any;
+      out_feed         <= {{(`ATK_FEED_W - FEED_IW) {1'b0}}, st_index};
+      out_keep         <= st_keep;
+      out_last         <= st_last;
+      out_user         <= st_first ? {{(64 - USER_W) {1'b0}}, slot_user_reg[st_slot]} : 64'd0;
+    end
+  end
+
+  // SLOT TABLE
+  always @(posedge clk) begin
+    if (rst) begin
+      slot_busy_reg  <= {LANE_SLOTS{1'b0}};
+      slot_ready_reg <= {LANE_SLOTS{1'b0}};
+    end else begin
+      if (take_valid) begin
+        slot_busy_reg[free_slot]  <= 1'b1;
+        slot_ready_reg[free_slot] <= 1'b0;
+      end
+      if (ready_valid) begin
+        slot_ready_reg[ready_slot] <= 1'b1;
+      end
+      if (st_slot_done) begin
+        slot_busy_reg[st_slot]  <= 1'b0;
+        slot_ready_reg[st_slot] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_valid) begin
+      slot_first_reg[free_slot] <= take_first;
+      slot_user_reg[free_slot]  <= take_user;
+    end
+    if (shape_valid) begin
+      slot_last_reg[shape_slot] <= shape_last;
+      slot_end_reg[shape_slot]  <= shape_end;
+      slot_tail_reg[shape_slot] <= shape_tail;
+    end
+    if (take_valid && sl_count_reg[take_feed] != {FS_W{1'b0}}) begin
+      slot_next_reg[sl_tail_reg[take_feed]] <= free_slot;
+    end
+  end
+
+  // PER-FEED UPDATE
+  generate
+    for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_feed
+      wire take_here = take_valid & (take_feed == g);
+      wire st_here = st_any & (st_index == g);
+      wire sl_pop = st_slot_done & (st_index == g);
+
+      always @(posedge clk) begin
+        if (rst) begin
+          sl_head_reg[g]  <= {SLOT_W{1'b0}};
+          sl_tail_reg[g]  <= {SLOT_W{1'b0}};
+          sl_count_reg[g] <= {FS_W{1'b0}};
+          st_beat_reg[g]  <= {BEAT_W{1'b0}};
+        end else begin
+          if (st_here) begin
+            st_beat_reg[g] <= sl_pop ? {BEAT_W{1'b0}} : st_beat_reg[g] + 1'b1;
+          end
+
+          sl_count_reg[g] <= sl_count_reg[g] + {{(FS_W - 1) {1'b0}}, take_here} -
+              {{(FS_W - 1) {1'b0}}, sl_pop};
+          if (take_here) begin
+            sl_tail_reg[g] <= free_slot;
+          end
+          if (sl_pop) begin
+            if (sl_count_reg[g] == {{(FS_W - 1) {1'b0}}, 1'b1}) begin
+              sl_head_reg[g] <= free_slot;
+            end else begin
+              sl_head_reg[g] <= slot_next_reg[sl_head_reg[g]];
+            end
+          end else if (take_here && sl_count_reg[g] == {FS_W{1'b0}}) begin
+            sl_head_reg[g] <= free_slot;
+          end
+        end
+      end
+    end
+  endgenerate
+
+endmodule
