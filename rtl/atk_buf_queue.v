@@ -35,7 +35,7 @@ module atk_buf_queue #(
     output wire [            NUM_PORTS-1:0] pop_grant,
     output reg  [            NUM_PORTS-1:0] pop_rsp_valid,
     output wire [            `ATK_PO_W-1:0] pop_rsp_data,
-    output reg                              pop_rsp_trunc,
+    output wire                             pop_rsp_trunc,
 
     output wire [NUM_FEEDS-1:0] head_ready,
     output wire [NUM_FEEDS-1:0] head_zero,
@@ -124,22 +124,25 @@ module atk_buf_queue #(
   end
 
   // LIST STATE
-  reg                 q_valid_reg  [0:NUM_FEEDS-1];
-  reg [  CELL_AW-1:0] q_head_reg   [0:NUM_FEEDS-1];
-  reg [  CELL_AW-1:0] q_tail_reg   [0:NUM_FEEDS-1];
-  reg                 q_hdone_reg  [0:NUM_FEEDS-1];
-  reg                 q_pending_reg[0:NUM_FEEDS-1];
-  reg                 q_hzero_reg  [0:NUM_FEEDS-1];  // head delivers nothing
+  reg q_valid_reg[0:NUM_FEEDS-1];
+  reg [CELL_AW-1:0] q_head_reg[0:NUM_FEEDS-1];
+  reg [CELL_AW-1:0] q_tail_reg[0:NUM_FEEDS-1];
+  reg q_hdone_reg[0:NUM_FEEDS-1];
+  reg q_pending_reg[0:NUM_FEEDS-1];
+  reg q_hzero_reg[0:NUM_FEEDS-1];  // head delivers nothing
 
   reg [NUM_CELLS-1:0] done_reg;
   reg [NUM_CELLS-1:0] trunc_reg;
   reg [NUM_CELLS-1:0] zero_reg;
+
+  wire [NUM_FEEDS-1:0] q_single;  // the list holds one packet
 
   genvar g;
   generate
     for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_ready
       assign head_ready[g] = q_valid_reg[g] & q_hdone_reg[g] & ~q_pending_reg[g];
       assign head_zero[g]  = q_hzero_reg[g];
+      assign q_single[g]   = (q_head_reg[g] == q_tail_reg[g]);
     end
   endgenerate
 
@@ -149,11 +152,9 @@ module atk_buf_queue #(
   wire                 pop_any;
   reg  [  PORT_IW-1:0] pop_index;
 
-  generate
-    for (g = 0; g < NUM_PORTS; g = g + 1) begin : g_pop_ok
-      assign pop_ok[g] = pop_req[g] & head_ready[pop_feed[g*`ATK_FEED_W+:FEED_IW]];
-    end
-  endgenerate
+  // A lane asks only for a ready head and keeps the feed out of its next
+  // request until the response is in, so the request needs no check here.
+  assign pop_ok = pop_req;
 
   always @* begin
     pop_index = {PORT_IW{1'b0}};
@@ -179,7 +180,7 @@ module atk_buf_queue #(
 
   wire [FEED_IW-1:0] pop_f = pop_feed[pop_index*`ATK_FEED_W+:FEED_IW];
   wire [CELL_AW-1:0] pop_cell = q_head_reg[pop_f];
-  wire pop_single = (q_head_reg[pop_f] == q_tail_reg[pop_f]);
+  wire pop_single = q_single[pop_f];
 
   // LIST RAMS
   wire [CELL_AW-1:0] next_rd_data;
@@ -212,6 +213,7 @@ module atk_buf_queue #(
   );
 
   // POP RESPONSE
+  reg               rs_pop_reg;  // a head was taken last cycle
   reg               rs_valid_reg;  // head update pending
   reg [FEED_IW-1:0] rs_feed_reg;
   reg [CELL_AW-1:0] rs_cell_reg;
@@ -219,20 +221,23 @@ module atk_buf_queue #(
   always @(posedge clk) begin
     if (rst) begin
       pop_rsp_valid <= {NUM_PORTS{1'b0}};
-      pop_rsp_trunc <= 1'b0;
+      rs_pop_reg    <= 1'b0;
       rs_valid_reg  <= 1'b0;
       rs_feed_reg   <= {FEED_IW{1'b0}};
       rs_cell_reg   <= {CELL_AW{1'b0}};
     end else begin
       pop_rsp_valid <= pop_arb_grant & {NUM_PORTS{pop_any}};
+      rs_pop_reg    <= pop_any;
       rs_valid_reg  <= pop_any & ~pop_single;
       if (pop_any) begin
-        pop_rsp_trunc <= trunc_reg[pop_cell];
-        rs_feed_reg   <= pop_f;
-        rs_cell_reg   <= pop_cell;
+        rs_feed_reg <= pop_f;
+        rs_cell_reg <= pop_cell;
       end
     end
   end
+
+  // The truncation flag is read with the registered cell, beside the node.
+  assign pop_rsp_trunc = trunc_reg[rs_cell_reg];
 
   assign pop_rsp_data = {
     node_rd_data[OUTCOME_W-1:0], {(`ATK_CELL_W - CELL_AW) {1'b0}}, rs_cell_reg
@@ -249,7 +254,7 @@ module atk_buf_queue #(
           done_reg[g] <= 1'b0;
         end else if (done_valid && done_cell == g) begin
           done_reg[g] <= 1'b1;
-        end else if (pop_any && pop_cell == g) begin
+        end else if (rs_pop_reg && rs_cell_reg == g) begin
           done_reg[g] <= 1'b0;
         end
       end
@@ -323,23 +328,9 @@ module atk_buf_queue #(
   // at the later of its outcome and its payload end. Packets of count 0 are
   // counted too, because a stalled stream holds them behind its head.
   reg  [NUM_CELLS-1:0] waiting_reg;  // outcome in, payload not yet done
-  reg                  pr_valid_reg;
-  reg  [  FEED_IW-1:0] pr_feed_reg;
   reg  [         11:0] backlog_reg                                      [0:NUM_FEEDS-1];
 
-  wire [          8:0] pr_cells = node_rd_data[NODE_W-1-:9];
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pr_valid_reg <= 1'b0;
-      pr_feed_reg  <= {FEED_IW{1'b0}};
-    end else begin
-      pr_valid_reg <= pop_any;
-      if (pop_any) begin
-        pr_feed_reg <= pop_f;
-      end
-    end
-  end
+  wire [          8:0] rs_cells = node_rd_data[NODE_W-1-:9];
 
   generate
     for (g = 0; g < NUM_CELLS; g = g + 1) begin : g_waiting
@@ -355,19 +346,47 @@ module atk_buf_queue #(
     end
   endgenerate
 
+  // The additions are registered first, which takes the completion lookups
+  // off the adders. A popped packet leaves the backlog in the cycle after its
+  // pop, so a lane's next request for the feed already sees it gone.
+  reg               ba_valid_reg;
+  reg [FEED_IW-1:0] ba_feed_reg;
+  reg [        8:0] ba_cells_reg;
+  reg               bd_valid_reg;
+  reg [FEED_IW-1:0] bd_feed_reg;
+  reg [        8:0] bd_cells_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ba_valid_reg <= 1'b0;
+      ba_feed_reg  <= {FEED_IW{1'b0}};
+      ba_cells_reg <= 9'd0;
+      bd_valid_reg <= 1'b0;
+      bd_feed_reg  <= {FEED_IW{1'b0}};
+      bd_cells_reg <= 9'd0;
+    end else begin
+      ba_valid_reg <= ap_valid_reg & ap_done;
+      ba_feed_reg  <= ap_feed_reg;
+      ba_cells_reg <= ap_cells;
+      bd_valid_reg <= done_valid & waiting_reg[done_cell];
+      bd_feed_reg  <= done_feed[FEED_IW-1:0];
+      bd_cells_reg <= done_cells;
+    end
+  end
+
   generate
     for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_backlog
-      wire add_append = ap_valid_reg & ap_done & (ap_feed_reg == g);
-      wire add_done = done_valid & waiting_reg[done_cell] & (done_feed[FEED_IW-1:0] == g);
-      wire remove = pr_valid_reg & (pr_feed_reg == g);
+      wire add_append = ba_valid_reg & (ba_feed_reg == g);
+      wire add_done = bd_valid_reg & (bd_feed_reg == g);
+      wire remove = rs_pop_reg & (rs_feed_reg == g);
 
       always @(posedge clk) begin
         if (rst) begin
           backlog_reg[g] <= 12'd0;
         end else begin
-          backlog_reg[g] <= backlog_reg[g] + (add_append ? {3'b0, ap_cells} : 12'd0) +
-              (add_done ? {3'b0, done_cells} : 12'd0) -
-              (remove ? {3'b0, pr_cells} : 12'd0);
+          backlog_reg[g] <= backlog_reg[g] + (add_append ? {3'b0, ba_cells_reg} : 12'd0) +
+              (add_done ? {3'b0, bd_cells_reg} : 12'd0) -
+              (remove ? {3'b0, rs_cells} : 12'd0);
         end
       end
 

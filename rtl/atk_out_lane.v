@@ -85,7 +85,10 @@ NUM_BUF_BANKS
   genvar g;
 
   // FEED CONFIGURATION
-  wire [NUM_FEEDS-1:0] mine;
+  // The lane field only changes while the feed is idle, so it is registered
+  // here to take the table's fan-out off the fetch arbiter.
+  reg  [NUM_FEEDS-1:0] mine;
+  wire [NUM_FEEDS-1:0] mine_next;
   wire [NUM_FEEDS-1:0] out_en;
   wire [NUM_FEEDS-1:0] over_quota;
 
@@ -97,19 +100,27 @@ NUM_BUF_BANKS
       wire [`ATK_LANE_W-1:0] lane_field = entry[`ATK_FT_LANE];
       // verilator lint_on UNUSEDSIGNAL
       wire [10:0] quota = entry[`ATK_FT_OUT_QUOTA];
-      assign mine[g]       = (lane_field[LANE_IW-1:0] == LANE_ID);
+      assign mine_next[g]  = (lane_field[LANE_IW-1:0] == LANE_ID);
       assign out_en[g]     = entry[`ATK_FT_OUT_EN];
       assign over_quota[g] = (feed_backlog[g*12+:12] > {1'b0, quota});
     end
   endgenerate
 
+  always @(posedge clk) begin
+    if (rst) begin
+      mine <= {NUM_FEEDS{1'b0}};
+    end else begin
+      mine <= mine_next;
+    end
+  end
+
   // PER-FEED STATE
-  reg                    cur_active_reg[0:NUM_FEEDS-1];
-  reg                    cur_wait_reg  [0:NUM_FEEDS-1];
-  reg                    cur_first_reg [0:NUM_FEEDS-1];
-  reg  [    CELL_AW-1:0] cur_cell_reg  [0:NUM_FEEDS-1];
-  reg  [     USER_W-1:0] cur_user_reg  [0:NUM_FEEDS-1];
-  reg                    gap_pend_reg  [0:NUM_FEEDS-1];
+  reg                    cur_active_reg                         [0:NUM_FEEDS-1];
+  reg                    cur_wait_reg                           [0:NUM_FEEDS-1];
+  reg                    cur_first_reg                          [0:NUM_FEEDS-1];
+  reg  [    CELL_AW-1:0] cur_cell_reg                           [0:NUM_FEEDS-1];
+  reg  [     USER_W-1:0] cur_user_reg                           [0:NUM_FEEDS-1];
+  reg                    gap_pend_reg                           [0:NUM_FEEDS-1];
 
   // DROP WALKER
   reg                    wk_active_reg;
@@ -118,27 +129,45 @@ NUM_BUF_BANKS
   reg  [`ATK_FEED_W-1:0] wk_feed_reg;
 
   // LIST POP
-  reg                    pop_wait_reg;
+  // Eligibility is registered, and so is the request to the queue manager. A
+  // feed stays out of the eligibility while its request or response is on the
+  // way, so a stale bit never names a head that is already being taken.
+  reg                    pop_req_reg;
   reg  [    FEED_IW-1:0] pop_feed_reg;
+  reg  [  NUM_FEEDS-1:0] pop_elig_reg;
+  reg  [  NUM_FEEDS-1:0] over_quota_reg;
   wire [  NUM_FEEDS-1:0] pop_elig;
   wire [  NUM_FEEDS-1:0] pop_pick;
   wire                   pop_any;
   reg  [    FEED_IW-1:0] pop_index;
+  wire                   pop_busy = pop_req_reg | pop_rsp_valid;
+  wire                   pop_fire;
+  wire                   rsp_walk;
 
   generate
     for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_pop_elig
-      assign pop_elig[g] = mine[g] & head_ready[g] & ~pop_wait_reg & ~wk_active_reg &
+      assign pop_elig[g] = mine[g] & head_ready[g] & ~(pop_busy & (pop_feed_reg == g)) &
           (~cur_active_reg[g] | head_zero[g] | over_quota[g] | ~out_en[g]);
     end
   endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pop_elig_reg   <= {NUM_FEEDS{1'b0}};
+      over_quota_reg <= {NUM_FEEDS{1'b0}};
+    end else begin
+      pop_elig_reg   <= pop_elig;
+      over_quota_reg <= over_quota;
+    end
+  end
 
   atk_rr_arb #(
       .N(NUM_FEEDS)
   ) pop_arb (
       .clk        (clk),
       .rst        (rst),
-      .req        (pop_elig),
-      .advance    (pop_grant),
+      .req        (pop_elig_reg),
+      .advance    (pop_fire),
       .grant      (pop_pick),
       .grant_valid(pop_any)
   );
@@ -152,15 +181,32 @@ NUM_BUF_BANKS
     end
   end
 
-  assign pop_req  = pop_any;
-  assign pop_feed = {{(`ATK_FEED_W - FEED_IW) {1'b0}}, pop_index};
+  // A new request may go out in the cycle of a response that needs no walk.
+  assign pop_fire = pop_any & ~pop_req_reg & ~wk_active_reg & ~rsp_walk;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pop_req_reg  <= 1'b0;
+      pop_feed_reg <= {FEED_IW{1'b0}};
+    end else begin
+      if (pop_fire) begin
+        pop_req_reg  <= 1'b1;
+        pop_feed_reg <= pop_index;
+      end else if (pop_grant) begin
+        pop_req_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign pop_req  = pop_req_reg;
+  assign pop_feed = {{(`ATK_FEED_W - FEED_IW) {1'b0}}, pop_feed_reg};
 
   wire [CELL_AW-1:0] rsp_cell = pop_rsp_data[CELL_AW-1:0];
   wire rsp_zero = (pop_rsp_data[`ATK_PO_COUNT] == 16'd0);
   wire rsp_disabled = ~out_en[pop_feed_reg];
-  wire rsp_drop = rsp_zero | rsp_disabled | over_quota[pop_feed_reg] | cur_active_reg[pop_feed_reg];
+  wire rsp_drop = rsp_zero | rsp_disabled | over_quota_reg[pop_feed_reg] | cur_active_reg[pop_feed_reg];
   wire rsp_stream = pop_rsp_valid & ~rsp_drop;
-  wire rsp_walk = pop_rsp_valid & rsp_drop;
+  assign rsp_walk = pop_rsp_valid & rsp_drop;
   wire [USER_W-1:0] rsp_user = {
     pop_rsp_trunc | pop_rsp_data[`ATK_PO_TRUNC],
     pop_rsp_data[`ATK_PO_RECOVERED],
@@ -351,23 +397,14 @@ NUM_BUF_BANKS
       .skid_count   (skid_count)
   );
 
-  // DROP WALKER AND LIST POP
+  // DROP WALKER
   always @(posedge clk) begin
     if (rst) begin
       wk_active_reg <= 1'b0;
       wk_rd_reg     <= 1'b0;
       wk_cell_reg   <= {CELL_AW{1'b0}};
       wk_feed_reg   <= {`ATK_FEED_W{1'b0}};
-      pop_wait_reg  <= 1'b0;
-      pop_feed_reg  <= {FEED_IW{1'b0}};
     end else begin
-      if (pop_grant) begin
-        pop_wait_reg <= 1'b1;
-        pop_feed_reg <= pop_index;
-      end else if (pop_rsp_valid) begin
-        pop_wait_reg <= 1'b0;
-      end
-
       if (rsp_walk) begin
         wk_active_reg <= 1'b1;
         wk_rd_reg     <= 1'b0;

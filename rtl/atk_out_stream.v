@@ -58,20 +58,21 @@ module atk_out_stream #(
   genvar g;
 
   // PER-FEED SLOT LISTS
-  reg [    SLOT_W-1:0] sl_head_reg    [ 0:NUM_FEEDS-1];
-  reg [    SLOT_W-1:0] sl_tail_reg    [ 0:NUM_FEEDS-1];
-  reg [      FS_W-1:0] sl_count_reg   [ 0:NUM_FEEDS-1];
-  reg [    BEAT_W-1:0] st_beat_reg    [ 0:NUM_FEEDS-1];
+  reg [    SLOT_W-1:0] sl_head_reg                                            [ 0:NUM_FEEDS-1];
+  reg [    SLOT_W-1:0] sl_tail_reg                                            [ 0:NUM_FEEDS-1];
+  reg [      FS_W-1:0] sl_count_reg                                           [ 0:NUM_FEEDS-1];
+  reg [    BEAT_W-1:0] st_beat_reg                                            [ 0:NUM_FEEDS-1];
+  reg [ NUM_FEEDS-1:0] st_end_reg;  // the feed's next beat ends its head slot
 
   // SLOT STATE
   reg [LANE_SLOTS-1:0] slot_busy_reg;
   reg [LANE_SLOTS-1:0] slot_ready_reg;
-  reg [    SLOT_W-1:0] slot_next_reg  [0:LANE_SLOTS-1];
-  reg                  slot_first_reg [0:LANE_SLOTS-1];
-  reg                  slot_last_reg  [0:LANE_SLOTS-1];
-  reg [    BEAT_W-1:0] slot_end_reg   [0:LANE_SLOTS-1];
-  reg [      BB_W-1:0] slot_tail_reg  [0:LANE_SLOTS-1];
-  reg [    USER_W-1:0] slot_user_reg  [0:LANE_SLOTS-1];
+  reg [    SLOT_W-1:0] slot_next_reg                                          [0:LANE_SLOTS-1];
+  reg                  slot_first_reg                                         [0:LANE_SLOTS-1];
+  reg                  slot_last_reg                                          [0:LANE_SLOTS-1];
+  reg [    BEAT_W-1:0] slot_end_reg                                           [0:LANE_SLOTS-1];
+  reg [      BB_W-1:0] slot_tail_reg                                          [0:LANE_SLOTS-1];
+  reg [    USER_W-1:0] slot_user_reg                                          [0:LANE_SLOTS-1];
 
   always @* begin
     free_slot     = {SLOT_W{1'b0}};
@@ -91,19 +92,21 @@ module atk_out_stream #(
   endgenerate
 
   // STREAM SCHEDULER
+  // Whether a feed's beat ends its slot is kept per feed, so that the pick
+  // only selects among registered values and the slot lists update from it.
   wire [NUM_FEEDS-1:0] st_elig;
   wire [NUM_FEEDS-1:0] st_pick;
   wire                 st_any;
+  reg  [NUM_FEEDS-1:0] st_prev_reg;  // fed a beat to its skid last cycle
   reg  [  FEED_IW-1:0] st_index;
-  reg                  st_prev_reg;
-  reg  [  FEED_IW-1:0] st_prev_feed_reg;
+  reg  [   SLOT_W-1:0] st_slot;
+  reg  [   BEAT_W-1:0] st_beat;
 
   generate
     for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_st_elig
       wire [2:0] held = skid_count[g*3+:3];
-      wire inflight = st_prev_reg & (st_prev_feed_reg == g);
       assign st_elig[g] = (sl_count_reg[g] != {FS_W{1'b0}}) & slot_ready_reg[sl_head_reg[g]] &
-          ({1'b0, held} + {3'b0, inflight} < 4'd4);
+          ({1'b0, held} + {3'b0, st_prev_reg[g]} < 4'd4);
     end
   endgenerate
 
@@ -120,18 +123,20 @@ module atk_out_stream #(
 
   always @* begin
     st_index = {FEED_IW{1'b0}};
+    st_slot  = {SLOT_W{1'b0}};
+    st_beat  = {BEAT_W{1'b0}};
     for (i = 0; i < NUM_FEEDS; i = i + 1) begin
       if (st_pick[i]) begin
         st_index = i[FEED_IW-1:0];
+        st_slot  = sl_head_reg[i];
+        st_beat  = st_beat_reg[i];
       end
     end
   end
 
-  wire [  SLOT_W-1:0] st_slot = sl_head_reg[st_index];
-  wire [  BEAT_W-1:0] st_beat = st_beat_reg[st_index];
-  wire                st_slot_done = st_any & (st_beat == slot_end_reg[st_slot]);
+  wire                st_slot_done = |(st_pick & st_end_reg);
   wire                st_first = slot_first_reg[st_slot] & (st_beat == {BEAT_W{1'b0}});
-  wire                st_last = slot_last_reg[st_slot] & (st_beat == slot_end_reg[st_slot]);
+  wire                st_last = slot_last_reg[st_slot] & st_slot_done;
   reg  [DATA_W/8-1:0] st_keep;
 
   always @* begin
@@ -159,21 +164,19 @@ module atk_out_stream #(
 
   always @(posedge clk) begin
     if (rst) begin
-      st_prev_reg      <= 1'b0;
-      st_prev_feed_reg <= {FEED_IW{1'b0}};
-      out_valid        <= 1'b0;
-      out_feed         <= {`ATK_FEED_W{1'b0}};
-      out_keep         <= {(DATA_W / 8) {1'b0}};
-      out_last         <= 1'b0;
-      out_user         <= 64'd0;
+      st_prev_reg <= {NUM_FEEDS{1'b0}};
+      out_valid   <= 1'b0;
+      out_feed    <= {`ATK_FEED_W{1'b0}};
+      out_keep    <= {(DATA_W / 8) {1'b0}};
+      out_last    <= 1'b0;
+      out_user    <= 64'd0;
     end else begin
-      st_prev_reg      <= st_any;
-      st_prev_feed_reg <= st_index;
-      out_valid        <= st_any;
-      out_feed         <= {{(`ATK_FEED_W - FEED_IW) {1'b0}}, st_index};
-      out_keep         <= st_keep;
-      out_last         <= st_last;
-      out_user         <= st_first ? {{(64 - USER_W) {1'b0}}, slot_user_reg[st_slot]} : 64'd0;
+      st_prev_reg <= st_pick;
+      out_valid   <= st_any;
+      out_feed    <= {{(`ATK_FEED_W - FEED_IW) {1'b0}}, st_index};
+      out_keep    <= st_keep;
+      out_last    <= st_last;
+      out_user    <= st_first ? {{(64 - USER_W) {1'b0}}, slot_user_reg[st_slot]} : 64'd0;
     end
   end
 
@@ -216,8 +219,15 @@ module atk_out_stream #(
   generate
     for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_feed
       wire take_here = take_valid & (take_feed == g);
-      wire st_here = st_any & (st_index == g);
-      wire sl_pop = st_slot_done & (st_index == g);
+      wire st_here = st_pick[g];
+      wire sl_pop = st_pick[g] & st_end_reg[g];
+
+      // A slot is ready only cycles after its link entry gave its end, so the
+      // compare may lag a cycle behind a new head until the head can be picked.
+      wire [SLOT_W-1:0] head = sl_head_reg[g];
+      wire end_stay = (st_beat_reg[g] == slot_end_reg[head]);
+      wire end_step = (st_beat_reg[g] + 1'b1 == slot_end_reg[head]);
+      wire end_next_slot = (slot_end_reg[slot_next_reg[head]] == {BEAT_W{1'b0}});
 
       always @(posedge clk) begin
         if (rst) begin
@@ -225,10 +235,12 @@ module atk_out_stream #(
           sl_tail_reg[g]  <= {SLOT_W{1'b0}};
           sl_count_reg[g] <= {FS_W{1'b0}};
           st_beat_reg[g]  <= {BEAT_W{1'b0}};
+          st_end_reg[g]   <= 1'b0;
         end else begin
           if (st_here) begin
             st_beat_reg[g] <= sl_pop ? {BEAT_W{1'b0}} : st_beat_reg[g] + 1'b1;
           end
+          st_end_reg[g] <= st_here ? (sl_pop ? end_next_slot : end_step) : end_stay;
 
           sl_count_reg[g] <= sl_count_reg[g] + {{(FS_W - 1) {1'b0}}, take_here} -
               {{(FS_W - 1) {1'b0}}, sl_pop};

@@ -11,4 +11,5 @@ rtl/atk_out_stream.v
 rtl/atk_out_window.v
 rtl/atk_pkt_buffer.v
 dv/checkers/atk_pkt_buffer_chk.sv
+dv/checkers/atk_out_stream_chk.sv
 dv/buffer/tb_buffer.sv

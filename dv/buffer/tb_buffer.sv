@@ -569,11 +569,11 @@ module tb;
 
   for (genvar gl = 0; gl < NUM_PORTS; gl++) begin : g_dump
     always @(dump_event) begin
-      $display("lane %0d: walker %0d window %0d slots %b ready %b f1 %0d exp %0d pop_wait %0d",
+      $display("lane %0d: walker %0d window %0d slots %b ready %b f1 %0d exp %0d pop_req %0d",
                gl, dut.g_lane[gl].u_lane.wk_active_reg, dut.g_lane[gl].u_lane.u_window.win_count_reg,
                dut.g_lane[gl].u_lane.u_stream.slot_busy_reg, dut.g_lane[gl].u_lane.u_stream.slot_ready_reg,
                dut.g_lane[gl].u_lane.f1_valid_reg, dut.g_lane[gl].u_lane.u_window.busy,
-               dut.g_lane[gl].u_lane.pop_wait_reg);
+               dut.g_lane[gl].u_lane.pop_req_reg);
       $display("writer %0d: ctx %0d need %0d run %0d staged %0d lasts %0d queued %0d link_valid %0d",
                gl, dut.g_writer[gl].u_writer.ctx_valid_reg, dut.g_writer[gl].u_writer.need_cell_reg,
                dut.g_writer[gl].u_writer.run_reg, dut.g_writer[gl].u_writer.st_count_reg,

@@ -36,7 +36,11 @@ module atk_pkt_buffer_chk #(
     input logic [NUM_PORTS-1:0] free_ready,
     input logic [NUM_PORTS*$clog2(NUM_CELLS)-1:0] free_cell,
     input logic [11:0] free_count,
-    input logic [11:0] avail_count
+    input logic [11:0] avail_count,
+    input logic [NUM_FEEDS-1:0] head_ready,
+    input logic [NUM_PORTS-1:0] pop_req,
+    input logic [NUM_PORTS*`ATK_FEED_W-1:0] pop_feed,
+    input logic [NUM_PORTS-1:0] pop_grant
 );
 
   localparam int CELL_AW = $clog2(NUM_CELLS);
@@ -117,6 +121,17 @@ module atk_pkt_buffer_chk #(
     a_adm_hold :
     assert property (@(posedge clk) disable iff (rst)
         s_adm_valid[p] && !s_adm_ready[p] |=> s_adm_valid[p]);
+
+    // The queue manager grants a lane's pop without checking the head, so
+    // the lane must only ask for a ready head and hold the request.
+    a_pop_ready :
+    assert property (@(posedge clk) disable iff (rst)
+        pop_req[p] |-> head_ready[pop_feed[p*`ATK_FEED_W+:`ATK_FEED_W]]);
+
+    a_pop_hold :
+    assert property (@(posedge clk) disable iff (rst)
+        pop_req[p] && !pop_grant[p] |=> pop_req[p] &&
+        $stable(pop_feed[p*`ATK_FEED_W+:`ATK_FEED_W]));
   end
 
   for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_feed
