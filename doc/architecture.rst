@@ -791,7 +791,7 @@ Storage
      - 8 x 1,024 x 23
      - 1R1W
    * - list links, nodes, sizes
-     - 1,024 x 10, x 46, x 9
+     - 1,024 x 10, x 44, x 9
      - 1R1W
    * - output RAM, one a lane
      - 8 x 128 x 128
@@ -876,12 +876,6 @@ a false logic loop through them when they were kept as memories.
 Open points
 ~~~~~~~~~~~
 
-- Held packets (``ATK_PO_HELD``) and their per-(feed, line) lists are not built.
-  The node RAM and the list state leave room for them, and a held list would use
-  the same append and pop ports.
-- The replay pass is not built. It would be a second read path in the lane with
-  its own window, ahead of streaming, and a cell would be freed after both
-  passes.
 - Count 0 packets stay on the delivery list, so one whose payload is still
   arriving holds back later packets of its feed.
 - Each lane keeps per-feed state for every feed (about 50 bits a feed), because

@@ -1589,7 +1589,7 @@ Buses of several ports or feeds are flattened, element ``i`` at ``[i*W +: W]``.
    * - ``s_adm_feed``, ``s_adm_line``, ``s_adm_bytes``
      - in
      - NUM_PORTS x 5, 2, 16
-     - feed, line and UDP payload length of the request
+     - feed, line and UDP payload length of the request (the line is not used)
    * - ``m_admr_valid``, ``m_admr_ok``, ``m_admr_quota``
      - out
      - NUM_PORTS each
@@ -1700,16 +1700,19 @@ that order is the order of the feed's stream. An outcome may arrive before or
 after the packet's last payload beat. One outcome a cycle is taken across all
 feeds, in round-robin order.
 
-- An outcome with count 0 delivers nothing. The packet still goes on the list
-  and is freed once its payload has ended and it reaches the head. It is taken
-  off the head even while the feed's stream is stalled. Because the list keeps
-  delivery order, a count 0 packet whose payload is still arriving holds back
-  the later packets of its feed. The sequencer sends such an outcome at the end
-  of the packet, so the hold is short in practice.
 - An outcome with count above 0 puts the packet on the feed's delivery list. It
   is complete, and can be streamed, once its last payload beat has been stored.
-- ``ATK_PO_HELD`` must be 0. Held packets and their per-(feed, line) lists are
-  not built yet.
+- An outcome with count 0 delivers nothing. The packet still goes on the list
+  and is freed once its payload has ended and it reaches the head. It is taken
+  off the head even while the feed's stream is stalled. The outcome may come
+  before the last payload beat (a feed disabled while its packets arrive), and
+  the cells are then freed only after the writer has stored that beat. Because
+  the list keeps delivery order, such a packet holds back the later packets of
+  its feed until its payload ends.
+
+A packet held in the sequencer's reorder window is on no list. Its outcome is
+sent only when it is released, and the buffer appends it like the outcome of a
+live delivery. The buffer does not read ``ATK_PO_HELD`` or ``ATK_PO_LINE``.
 
 Output streams
 ~~~~~~~~~~~~~~

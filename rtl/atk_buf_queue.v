@@ -45,8 +45,8 @@ module atk_buf_queue #(
   localparam integer CELL_AW = $clog2(NUM_CELLS);
   localparam integer FEED_IW = (NUM_FEEDS > 1) ? $clog2(NUM_FEEDS) : 1;
   localparam integer PORT_IW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-  localparam integer OUTCOME_W = `ATK_PO_W - `ATK_CELL_W;
-  localparam integer NODE_W = OUTCOME_W + 9;
+  localparam integer STREAM_W = 35;  // first, count, gap, recovered, truncated
+  localparam integer NODE_W = STREAM_W + 9;
 
   integer i;
 
@@ -87,7 +87,7 @@ module atk_buf_queue #(
   reg                  ap_valid_reg;
   reg  [  FEED_IW-1:0] ap_feed_reg;
   // verilator lint_off UNUSEDSIGNAL
-  // Upper cell bits are zero in the smaller builds.
+  // The line is not kept, and upper cell bits are zero in the smaller builds.
   reg  [`ATK_PO_W-1:0] ap_data_reg;
   // verilator lint_on UNUSEDSIGNAL
   wire [  CELL_AW-1:0] ap_cell = ap_data_reg[CELL_AW-1:0];
@@ -203,11 +203,18 @@ module atk_buf_queue #(
       .WIDTH(NODE_W),
       .DEPTH(NUM_CELLS)
   ) node_ram (
-      .clk    (clk),
-      .wr_en  (ap_valid_reg),
+      .clk(clk),
+      .wr_en(ap_valid_reg),
       .wr_addr(ap_cell),
-      .wr_data({ap_cells, ap_data_reg[`ATK_PO_W-1:`ATK_CELL_W]}),
-      .rd_en  (pop_any),
+      .wr_data({
+        ap_cells,
+        ap_data_reg[`ATK_PO_TRUNC],
+        ap_data_reg[`ATK_PO_RECOVERED],
+        ap_data_reg[`ATK_PO_GAP],
+        ap_data_reg[`ATK_PO_COUNT],
+        ap_data_reg[`ATK_PO_FIRST]
+      }),
+      .rd_en(pop_any),
       .rd_addr(pop_cell),
       .rd_data(node_rd_data)
   );
@@ -239,9 +246,20 @@ module atk_buf_queue #(
   // The truncation flag is read with the registered cell, beside the node.
   assign pop_rsp_trunc = trunc_reg[rs_cell_reg];
 
-  assign pop_rsp_data = {
-    node_rd_data[OUTCOME_W-1:0], {(`ATK_CELL_W - CELL_AW) {1'b0}}, rs_cell_reg
-  };
+  // The response keeps the outcome layout. Fields the lanes do not read are zero.
+  reg [`ATK_PO_W-1:0] rsp_word;
+
+  always @* begin
+    rsp_word                    = {`ATK_PO_W{1'b0}};
+    rsp_word[CELL_AW-1:0]       = rs_cell_reg;
+    rsp_word[`ATK_PO_FIRST]     = node_rd_data[15:0];
+    rsp_word[`ATK_PO_COUNT]     = node_rd_data[31:16];
+    rsp_word[`ATK_PO_GAP]       = node_rd_data[32];
+    rsp_word[`ATK_PO_RECOVERED] = node_rd_data[33];
+    rsp_word[`ATK_PO_TRUNC]     = node_rd_data[34];
+  end
+
+  assign pop_rsp_data = rsp_word;
 
   // COMPLETION LOOKUPS
   wire ap_done = done_reg[ap_cell] | (done_valid & (done_cell == ap_cell));

@@ -27,7 +27,7 @@ module atk_out_lane #(
     input  wire                   pop_grant,
     input  wire                   pop_rsp_valid,
     // verilator lint_off UNUSEDSIGNAL
-    // Held and line bits belong to the held lists, not to streaming.
+    // The response has the outcome layout, and only the stream fields are read.
     input  wire [  `ATK_PO_W-1:0] pop_rsp_data,
     // verilator lint_on UNUSEDSIGNAL
     input  wire                   pop_rsp_trunc,

@@ -16,7 +16,7 @@ module atk_pkt_buffer #(
     output wire [             NUM_PORTS-1:0] s_adm_ready,
     input  wire [ NUM_PORTS*`ATK_FEED_W-1:0] s_adm_feed,
     // verilator lint_off UNUSEDSIGNAL
-    // The line is kept for the per-(feed, line) held lists.
+    // The buffer keeps nothing per line, so the request's line is not read.
     input  wire [ NUM_PORTS*`ATK_LINE_W-1:0] s_adm_line,
     // verilator lint_on UNUSEDSIGNAL
     input  wire [NUM_PORTS*`ATK_CNT16_W-1:0] s_adm_bytes,

@@ -23,7 +23,6 @@ module atk_pkt_buffer_chk #(
     input logic [NUM_PORTS*DATA_W-1:0] s_pl_data,
     input logic [NUM_FEEDS-1:0] s_po_valid,
     input logic [NUM_FEEDS-1:0] s_po_ready,
-    input logic [NUM_FEEDS*`ATK_PO_W-1:0] s_po_data,
     input logic [NUM_FEEDS*DATA_W-1:0] m_axis_tdata,
     input logic [NUM_FEEDS*DATA_W/8-1:0] m_axis_tkeep,
     input logic [NUM_FEEDS-1:0] m_axis_tvalid,
@@ -148,11 +147,6 @@ module atk_pkt_buffer_chk #(
     a_user_zero :
     assert property (@(posedge clk) disable iff (rst)
         m_axis_tvalid[f] |-> (m_axis_tuser[f*64+35+:29] == '0));
-
-    // Held outcomes belong to the reorder window, which is not built yet.
-    a_no_held :
-    assert property (@(posedge clk) disable iff (rst)
-        s_po_valid[f] |-> !s_po_data[f*`ATK_PO_W+`ATK_PO_HELD]);
   end
 
 endmodule
