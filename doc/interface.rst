@@ -1753,6 +1753,19 @@ With ``ATK_FT_OUT_EN`` low every packet of the feed that reaches the head of its
 list is freed without being streamed and counted as discarded. No gap marker
 follows a discard.
 
+A packet starts when the lane takes it off the list to stream it, which is when
+``ATK_CO_PACKETS`` pulses, and a started packet is always finished. The enable
+is read at that moment, so a packet taken off before the enable falls is
+streamed whole, up to its ``tlast`` and at the pace of its consumer, while the
+packets behind it are discarded. The feed's stream never ends without
+``tlast``, and other feeds, those of the same lane included, are not affected.
+
+The buffer does not read ``ATK_FT_ENABLE``. When a feed is disabled under
+traffic, its sequencer sends count 0 outcomes for the packets it holds and for
+those still arriving. A packet whose stream has started is finished as above,
+and the count 0 packets behind it are freed as they reach the head, even while
+its consumer holds ``tready`` low.
+
 The output backlog of a feed is the sum of the reserved cells of its packets
 that are complete and still wait on its delivery list, count 0 packets
 included. The packet being streamed no longer counts. While the backlog is

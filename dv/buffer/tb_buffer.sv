@@ -757,6 +757,110 @@ module tb;
     if (discard_expected[2] == 0) fail("no packet of the disabled feed was delivered");
   endtask
 
+  function automatic int packet_cells(int bytes);
+    return (bytes <= 256) ? 1 : (bytes + 255) / 256;
+  endfunction
+
+  // The last feed's consumer takes the first beat of a long packet and then
+  // stalls. Its output enable drops (or, for a disabled feed, the sequencer
+  // sends count 0 outcomes for its packets still arriving) while the other
+  // feeds carry line-rate traffic. The started packet must come out whole,
+  // the later packets must be freed while the stream is stalled, and no
+  // cell may come back before its packet's payload has ended.
+  task automatic phase_disable_mid(bit feed_off);
+    int feed = NUM_FEEDS - 1;
+    int first_id;
+    int late_ids[$];
+    int early_outcomes = 0;
+    longint start;
+    string name = feed_off ? "feed disabled mid-packet" : "output disabled mid-packet";
+    default_config();
+    clear_counts();
+    latency_limit = 300;
+    latency_skip[feed] = 1'b1;
+    pl_valid_pct = LINE_RATE_PCT;
+    first_id = add_packet(0, feed, 4000, 4000, 5, 0, 0, ADM_OK);
+    // Other feeds as in the stall phase, count 0 copies learning their count
+    // at their end.
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < 60; k++) begin
+        int bytes = $urandom_range(20, 1500);
+        int count = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 40);
+        int id = add_packet(p, $urandom_range(0, NUM_FEEDS - 2), bytes, bytes, count,
+                            $urandom_range(0, 20), 0, ADM_OK);
+        packets[id].late_outcome = (count == 0);
+      end
+    end
+
+    start = cycle;
+    while (!rx_busy[feed]) begin
+      @(posedge clk);
+      if (cycle - start > 100_000) begin
+        fail($sformatf("%s: packet %0d never started", name, first_id));
+        break;
+      end
+    end
+    stall[feed] = 1'b1;
+    if (!feed_off) set_feed(feed, 1'b0, 2047, 2047);
+
+    // Later packets of the feed, on every port. With the output disabled they
+    // deliver messages and are discarded, with the feed disabled they deliver
+    // nothing and their outcomes come straight after admission.
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < 2; k++) begin
+        int bytes = (k == 0) ? 3000 : $urandom_range(40, 600);
+        int count = feed_off ? 0 : $urandom_range(1, 20);
+        late_ids.push_back(add_packet(p, feed, bytes, bytes, count, 0, cycle, ADM_OK));
+      end
+    end
+
+    // Wait until every later packet has gone, with the stream still stalled.
+    start = cycle;
+    forever begin
+      int arriving = 0;
+      bit pending = 0;
+      @(posedge clk);
+      foreach (late_ids[k]) begin
+        if (packets[late_ids[k]].outcome_time != 0 && packets[late_ids[k]].payload_time == 0) begin
+          arriving += packet_cells(packets[late_ids[k]].bytes_adm);
+        end
+        if (packets[late_ids[k]].payload_time == 0 || packets[late_ids[k]].outcome_time == 0) begin
+          pending = 1'b1;
+        end
+      end
+      if (int'(dut.feed_used[feed*12+:12]) < arriving) begin
+        fail($sformatf("%s: %0d cells held, %0d still arriving", name,
+                       dut.feed_used[feed*12+:12], arriving));
+      end
+      if (!pending && int'(dut.feed_used[feed*12+:12]) <= packet_cells(4000)) break;
+      if (cycle - start > 200_000) begin
+        fail($sformatf("%s: later packets not freed, %0d cells held", name,
+                       dut.feed_used[feed*12+:12]));
+        break;
+      end
+    end
+    if (!rx_busy[feed]) fail($sformatf("%s: stream of the first packet ended early", name));
+    foreach (late_ids[k]) begin
+      if (packets[late_ids[k]].outcome_time < packets[late_ids[k]].payload_time) early_outcomes++;
+    end
+    if (feed_off && early_outcomes == 0) fail($sformatf("%s: no outcome before a payload end", name));
+
+    stall[feed] = 1'b0;
+    while (exp_q[feed].size() != 0) @(posedge clk);
+
+    // The next packet after the discards streams without a gap marker.
+    set_feed(feed, 1'b1, 2047, 2047);
+    void'(add_packet(1, feed, 300, 300, 2, 0, cycle, ADM_OK));
+    packets[next_id - 1].gap = 1'b0;
+    drain(name);
+    if (!feed_off && discard_expected[feed] != late_ids.size()) begin
+      fail($sformatf("%s: %0d discards expected, %0d packets sent", name,
+                     discard_expected[feed], late_ids.size()));
+    end
+    if (streamed[feed] != 2) fail($sformatf("%s: %0d packets streamed on the feed", name, streamed[feed]));
+    latency_limit = 0;
+  endtask
+
   // Line-rate traffic with feed 0 under a small output quota, first with every
   // consumer ready, then with feed 0 stalled. Other feeds must start each packet
   // within the same bound in both runs, and feed 0 must never be refused.
@@ -868,6 +972,10 @@ module tb;
     if (phases == "all" || phases == "full") phase_full_rate();
     if (phases == "all" || phases == "quota") phase_quota();
     if (phases == "all" || phases == "disabled") phase_disabled();
+    if (phases == "all" || phases == "midpacket") begin
+      phase_disable_mid(1'b0);
+      phase_disable_mid(1'b1);
+    end
     if (phases == "all" || phases == "stall") begin
       phase_stall(1'b0);
       phase_stall(1'b1);
