@@ -588,13 +588,16 @@ with packets in flight".
 Packet buffer microarchitecture
 -------------------------------
 
-The buffer is built from five modules:
+The buffer is built from these modules:
 
 - ``atk_buf_writer``, one a port, stages payload and writes it to the banks;
 - ``atk_buf_alloc`` holds the free list, decides admission and keeps the
   per-feed cell counts;
 - ``atk_buf_queue`` keeps the per-feed delivery lists and packet completion;
-- ``atk_out_lane``, one a port index, reads cells back and streams them;
+- ``atk_out_lane``, one a port index, pops packets, walks dropped ones and
+  fetches cells. Its read window (``atk_out_window``) reads the cells' beats
+  from the banks, and its stream scheduler (``atk_out_stream``) holds the
+  output slots and streams them;
 - ``atk_pkt_buffer`` holds the data banks, the link record drain and the
   per-feed output skids, and wires the rest.
 
@@ -788,7 +791,7 @@ Storage
      - 8 x 1,024 x 23
      - 1R1W
    * - list links, nodes, sizes
-     - 1,024 x 10, x 46, x 9
+     - 1,024 x 10, x 44, x 9
      - 1R1W
    * - output RAM, one a lane
      - 8 x 128 x 128
@@ -873,12 +876,6 @@ a false logic loop through them when they were kept as memories.
 Open points
 ~~~~~~~~~~~
 
-- Held packets (``ATK_PO_HELD``) and their per-(feed, line) lists are not built.
-  The node RAM and the list state leave room for them, and a held list would use
-  the same append and pop ports.
-- The replay pass is not built. It would be a second read path in the lane with
-  its own window, ahead of streaming, and a cell would be freed after both
-  passes.
 - Count 0 packets stay on the delivery list, so one whose payload is still
   arriving holds back later packets of its feed.
 - Each lane keeps per-feed state for every feed (about 50 bits a feed), because

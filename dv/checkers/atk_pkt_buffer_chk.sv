@@ -23,7 +23,6 @@ module atk_pkt_buffer_chk #(
     input logic [NUM_PORTS*DATA_W-1:0] s_pl_data,
     input logic [NUM_FEEDS-1:0] s_po_valid,
     input logic [NUM_FEEDS-1:0] s_po_ready,
-    input logic [NUM_FEEDS*`ATK_PO_W-1:0] s_po_data,
     input logic [NUM_FEEDS*DATA_W-1:0] m_axis_tdata,
     input logic [NUM_FEEDS*DATA_W/8-1:0] m_axis_tkeep,
     input logic [NUM_FEEDS-1:0] m_axis_tvalid,
@@ -36,7 +35,11 @@ module atk_pkt_buffer_chk #(
     input logic [NUM_PORTS-1:0] free_ready,
     input logic [NUM_PORTS*$clog2(NUM_CELLS)-1:0] free_cell,
     input logic [11:0] free_count,
-    input logic [11:0] avail_count
+    input logic [11:0] avail_count,
+    input logic [NUM_FEEDS-1:0] head_ready,
+    input logic [NUM_PORTS-1:0] pop_req,
+    input logic [NUM_PORTS*`ATK_FEED_W-1:0] pop_feed,
+    input logic [NUM_PORTS-1:0] pop_grant
 );
 
   localparam int CELL_AW = $clog2(NUM_CELLS);
@@ -117,6 +120,17 @@ module atk_pkt_buffer_chk #(
     a_adm_hold :
     assert property (@(posedge clk) disable iff (rst)
         s_adm_valid[p] && !s_adm_ready[p] |=> s_adm_valid[p]);
+
+    // The queue manager grants a lane's pop without checking the head, so
+    // the lane must only ask for a ready head and hold the request.
+    a_pop_ready :
+    assert property (@(posedge clk) disable iff (rst)
+        pop_req[p] |-> head_ready[pop_feed[p*`ATK_FEED_W+:`ATK_FEED_W]]);
+
+    a_pop_hold :
+    assert property (@(posedge clk) disable iff (rst)
+        pop_req[p] && !pop_grant[p] |=> pop_req[p] &&
+        $stable(pop_feed[p*`ATK_FEED_W+:`ATK_FEED_W]));
   end
 
   for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_feed
@@ -133,11 +147,6 @@ module atk_pkt_buffer_chk #(
     a_user_zero :
     assert property (@(posedge clk) disable iff (rst)
         m_axis_tvalid[f] |-> (m_axis_tuser[f*64+35+:29] == '0));
-
-    // Held outcomes belong to the reorder window, which is not built yet.
-    a_no_held :
-    assert property (@(posedge clk) disable iff (rst)
-        s_po_valid[f] |-> !s_po_data[f*`ATK_PO_W+`ATK_PO_HELD]);
   end
 
 endmodule
