@@ -1140,7 +1140,7 @@ domain number. H64 is CRC-64 with polynomial 0x42F0E1EBA9EA3693 and H32 is CRC-3
 0x1EDC6F41, both MSB first without reflection or final XOR, starting from the domain's seed (its low 32 bits
 for H32). The join operation carries FP = H64[47:0], BANK = H64[50:48], BKT0 = H64[61:51], BKT1 = H32[10:0]
 (bank and buckets masked to the build's size), DOMAIN and SLOT from the template, TQ of the message, FEED,
-and REPLAY clear.
+and the reserved bit ``ATK_JOP_RSVD`` clear.
 
 For a MSG event at cycle c the port reads ``s_vd_valid`` and ``s_vd_data`` of the message's feed and line at
 c + ATK_SEQ_LAT. A join operation is queued only when that verdict is valid and DELIVER, the line is A or B,
@@ -1836,19 +1836,11 @@ Ports
    * - ``s_jop_valid``, ``s_jop_ready``
      - in, out
      - NUM_PORTS each
-     - live operations, one bus a port
+     - operations, one bus a port
    * - ``s_jop_data``
      - in
      - NUM_PORTS x ATK_JOP_W
      - operation, bank in ``ATK_JOP_BANK``
-   * - ``s_rjop_valid``, ``s_rjop_ready``
-     - in, out
-     - NUM_PORTS each
-     - replayed operations, taken only when the port has no live one
-   * - ``s_rjop_data``
-     - in
-     - NUM_PORTS x ATK_JOP_W
-     - operation
    * - ``m_jop_valid``, ``m_jop_ready``
      - out, in
      - NUM_BANKS each
@@ -1861,9 +1853,9 @@ Ports
 Behaviour
 ^^^^^^^^^
 
-- A port offers at most one operation a cycle. When both its inputs are valid
-  the live one is taken and ``s_rjop_ready`` stays low. Tying ``s_rjop_valid``
-  low leaves the live path unchanged.
+- A port offers at most one operation a cycle. Every copy is joined at its
+  arrival, including a message of a held packet, so there is no second input
+  for replayed operations.
 - The bank is ``ATK_JOP_BANK`` modulo NUM_BANKS. Every bank has a queue of
   ``2 x NUM_PORTS`` entries (rounded up to a power of two) that accepts up to
   one operation from every port in the same cycle.
@@ -2002,7 +1994,6 @@ Rules that verification needs:
   (``tq - tq_entry`` of the operation, or ``now_tq - tq_entry`` for the
   sweeper) in the delay field.
 - A domain index at or above NUM_DOMAINS reads window 0 and no members.
-- A replayed operation is decided exactly as a live one.
 
 Stash and relocation
 ^^^^^^^^^^^^^^^^^^^^
@@ -2033,9 +2024,15 @@ tables and the stash, and ages the first entry (table 0, table 1, stash order)
 with ``age = (now_tq - tq_entry) mod 2^40`` not negative and
 ``age > window + cfg_aging_guard``. It reports it unmatched on ring 1 without
 the inline flag. A visit ages one entry. When another entry of the visit was
-also past its limit, the next sweep visits the same index again. The guard must
-cover the longest hold of a copy (reorder and recovery timeouts) plus the time
-for a sweeper pass over NUM_BUCKETS indices.
+also past its limit, the next sweep visits the same index again.
+
+A message's time is that of its first byte, and its operation reaches the bank
+after the last beat and the 32-cycle latency of the live path. The guard must
+therefore be at least the wire time of the longest message at the slowest port
+(about 1.1 us for a 1,400-byte message at 10GbE), plus the 32-cycle latency,
+plus the lag of ``now_tq``, all in tq units. Held messages are joined at their
+arrival and need nothing more. With this guard a copy within the window always
+finds its entry.
 
 Reset and backpressure
 ^^^^^^^^^^^^^^^^^^^^^^

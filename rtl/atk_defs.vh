@@ -85,7 +85,7 @@
 `define ATK_JOP_BKT0 111:101
 `define ATK_JOP_BKT1 122:112
 `define ATK_JOP_BANK 125:123
-`define ATK_JOP_REPLAY 126
+`define ATK_JOP_RSVD 126  // reserved, zero
 `define ATK_JOP_W 127
 
 // STATISTICS SAMPLES

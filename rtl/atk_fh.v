@@ -145,7 +145,6 @@ module atk_fh #(
   wire [            NUM_PORTS-1:0] jop_valid;
   wire [            NUM_PORTS-1:0] jop_ready;
   wire [ NUM_PORTS*`ATK_JOP_W-1:0] jop_data;
-  wire [            NUM_PORTS-1:0] rjop_ready;
   wire [            NUM_PORTS-1:0] prec_valid;
   wire [ NUM_PORTS*`ATK_REC_W-1:0] prec_data;
 
@@ -334,17 +333,14 @@ module atk_fh #(
       .NUM_PORTS(NUM_PORTS),
       .NUM_BANKS(NUM_BANKS)
   ) u_xbar (
-      .clk         (clk),
-      .rst         (rst),
-      .s_jop_valid (jop_valid),
-      .s_jop_ready (jop_ready),
-      .s_jop_data  (jop_data),
-      .s_rjop_valid({NUM_PORTS{1'b0}}),
-      .s_rjop_ready(rjop_ready),
-      .s_rjop_data ({NUM_PORTS * `ATK_JOP_W{1'b0}}),
-      .m_jop_valid (bop_valid),
-      .m_jop_ready (bop_ready),
-      .m_jop_data  (bop_data)
+      .clk        (clk),
+      .rst        (rst),
+      .s_jop_valid(jop_valid),
+      .s_jop_ready(jop_ready),
+      .s_jop_data (jop_data),
+      .m_jop_valid(bop_valid),
+      .m_jop_ready(bop_ready),
+      .m_jop_data (bop_data)
   );
 
   // JOIN BANKS

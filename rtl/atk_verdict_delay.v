@@ -132,7 +132,7 @@ module atk_verdict_delay #(
   assign jop[`ATK_JOP_SLOT] = key_out[`ATK_SLOT_W-1:0];
   assign jop[`ATK_JOP_TQ] = msg_tq;
   assign jop[`ATK_JOP_FEED] = msg_feed;
-  assign jop[`ATK_JOP_REPLAY] = 1'b0;
+  assign jop[`ATK_JOP_RSVD] = 1'b0;
 
   // JOIN QUEUE
   // A message is admitted by the walker only while the queue has a slot for

@@ -8,7 +8,7 @@ module atk_join_xbar_chk #(
     input logic                       clk,
     input logic                       rst,
     input logic [      NUM_PORTS-1:0] s_jop_valid,
-    input logic [      NUM_PORTS-1:0] s_rjop_ready,
+    input logic [      NUM_PORTS-1:0] s_jop_ready,
     input logic [      NUM_BANKS-1:0] m_jop_valid,
     input logic [      NUM_BANKS-1:0] m_jop_ready,
     input logic [NUM_BANKS*JOP_W-1:0] m_jop_data,
@@ -34,8 +34,9 @@ module atk_join_xbar_chk #(
   genvar b;
   generate
     for (p = 0; p < NUM_PORTS; p++) begin : g_source
-      a_live_first :
-      assert property (@(posedge clk) disable iff (rst) s_jop_valid[p] |-> !s_rjop_ready[p]);
+      a_input_held :
+      assert property (@(posedge clk) disable iff (rst)
+          s_jop_valid[p] && !s_jop_ready[p] |=> s_jop_valid[p]);
 
       a_bounded_wait :
       assert property (@(posedge clk) disable iff (rst) wait_count[p] <= NUM_PORTS);
@@ -58,13 +59,13 @@ bind atk_join_xbar atk_join_xbar_chk #(
     .NUM_BANKS(NUM_BANKS),
     .JOP_W    (`ATK_JOP_W)
 ) u_join_xbar_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .s_jop_valid (s_jop_valid),
-    .s_rjop_ready(s_rjop_ready),
-    .m_jop_valid (m_jop_valid),
-    .m_jop_ready (m_jop_ready),
-    .m_jop_data  (m_jop_data),
-    .src_valid   (src_valid),
-    .src_take    (src_take)
+    .clk        (clk),
+    .rst        (rst),
+    .s_jop_valid(s_jop_valid),
+    .s_jop_ready(s_jop_ready),
+    .m_jop_valid(m_jop_valid),
+    .m_jop_ready(m_jop_ready),
+    .m_jop_data (m_jop_data),
+    .src_valid  (src_valid),
+    .src_take   (src_take)
 );

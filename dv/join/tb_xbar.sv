@@ -13,9 +13,6 @@ module tb;
   logic [      NUM_PORTS-1:0] s_jop_valid;
   logic [      NUM_PORTS-1:0] s_jop_ready;
   logic [NUM_PORTS*JOP_W-1:0] s_jop_data;
-  logic [      NUM_PORTS-1:0] s_rjop_valid;
-  logic [      NUM_PORTS-1:0] s_rjop_ready;
-  logic [NUM_PORTS*JOP_W-1:0] s_rjop_data;
   logic [      NUM_BANKS-1:0] m_jop_valid;
   logic [      NUM_BANKS-1:0] m_jop_ready;
   logic [NUM_BANKS*JOP_W-1:0] m_jop_data;
@@ -26,17 +23,14 @@ module tb;
       .NUM_PORTS(NUM_PORTS),
       .NUM_BANKS(NUM_BANKS)
   ) u_dut (
-      .clk         (clk),
-      .rst         (rst),
-      .s_jop_valid (s_jop_valid),
-      .s_jop_ready (s_jop_ready),
-      .s_jop_data  (s_jop_data),
-      .s_rjop_valid(s_rjop_valid),
-      .s_rjop_ready(s_rjop_ready),
-      .s_rjop_data (s_rjop_data),
-      .m_jop_valid (m_jop_valid),
-      .m_jop_ready (m_jop_ready),
-      .m_jop_data  (m_jop_data)
+      .clk        (clk),
+      .rst        (rst),
+      .s_jop_valid(s_jop_valid),
+      .s_jop_ready(s_jop_ready),
+      .s_jop_data (s_jop_data),
+      .m_jop_valid(m_jop_valid),
+      .m_jop_ready(m_jop_ready),
+      .m_jop_data (m_jop_data)
   );
 
   // RANDOM SOURCE
@@ -56,21 +50,19 @@ module tb;
   endfunction
 
   // STIMULUS
-  // Every operation carries its source, input and number in the fingerprint
-  // field, so the scoreboard can name it at the bank.
+  // Every operation carries its source and number in the fingerprint field,
+  // so the scoreboard can name it at the bank.
   int unsigned live_percent;
-  int unsigned replay_percent;
   int unsigned ready_percent;
   int unsigned bank_spread;  // banks in use, 1 sends everything to bank 0
-  int unsigned next_number[NUM_PORTS][2];
+  int unsigned next_number[NUM_PORTS];
   int errors = 0;
   int shown = 0;
 
-  function automatic bit [JOP_W-1:0] make_op(int port, int replay, int number);
+  function automatic bit [JOP_W-1:0] make_op(int port, int number);
     bit [JOP_W-1:0] op = '0;
-    op[`ATK_JOP_FP] = {8'(port), 8'(replay), 32'(number)};
+    op[`ATK_JOP_FP] = {8'(port), 8'd0, 32'(number)};
     op[`ATK_JOP_BANK] = 3'(pick(bank_spread));
-    op[`ATK_JOP_REPLAY] = 1'(replay);
     op[`ATK_JOP_TQ] = 40'(next_random());
     return op;
   endfunction
@@ -85,24 +77,14 @@ module tb;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (rst) begin
         s_jop_valid[p] <= 1'b0;
-        s_rjop_valid[p] <= 1'b0;
       end else begin
         if (!s_jop_valid[p] || s_jop_ready[p]) begin
           if (pick(100) < live_percent) begin
             s_jop_valid[p] <= 1'b1;
-            s_jop_data[p*JOP_W+:JOP_W] <= make_op(p, 0, next_number[p][0]);
-            next_number[p][0]++;
+            s_jop_data[p*JOP_W+:JOP_W] <= make_op(p, next_number[p]);
+            next_number[p]++;
           end else begin
             s_jop_valid[p] <= 1'b0;
-          end
-        end
-        if (!s_rjop_valid[p] || s_rjop_ready[p]) begin
-          if (pick(100) < replay_percent) begin
-            s_rjop_valid[p] <= 1'b1;
-            s_rjop_data[p*JOP_W+:JOP_W] <= make_op(p, 1, next_number[p][1]);
-            next_number[p][1]++;
-          end else begin
-            s_rjop_valid[p] <= 1'b0;
           end
         end
       end
@@ -112,16 +94,15 @@ module tb;
 
   // SCOREBOARD
   // Expected order at a bank is the order of acceptance at the inputs,
-  // ordered by cycle and then by source, and live before replay of one
-  // source. While no bank queue fills this order is exact; under
-  // backpressure only each source's own order is kept.
+  // ordered by cycle and then by source. While no bank queue fills this
+  // order is exact; under backpressure only each source's own order is kept.
   bit [JOP_W-1:0] expected[NUM_BANKS][$];
   bit             exact_order;
   int             wait_cycles[NUM_PORTS];
   int             max_wait;
   longint         accepted = 0;
   longint         delivered = 0;
-  int             last_number[NUM_BANKS][NUM_PORTS][2];
+  int             last_number[NUM_BANKS][NUM_PORTS];
 
   always @(posedge clk) begin
     if (!rst) begin
@@ -131,12 +112,6 @@ module tb;
           op = s_jop_data[p*JOP_W+:JOP_W];
           expected[int'(op[`ATK_JOP_BANK])].push_back(op);
           accepted++;
-        end
-        if (s_rjop_valid[p] && s_rjop_ready[p]) begin
-          op = s_rjop_data[p*JOP_W+:JOP_W];
-          expected[int'(op[`ATK_JOP_BANK])].push_back(op);
-          accepted++;
-          if (s_jop_valid[p]) fail($sformatf("source %0d: replay taken beside live", p));
         end
         if (s_jop_valid[p] && !s_jop_ready[p]) begin
           wait_cycles[p]++;
@@ -151,18 +126,15 @@ module tb;
           bit [JOP_W-1:0] op;
           int index;
           int port;
-          int replay;
           int number;
           op = m_jop_data[b*JOP_W+:JOP_W];
           port = int'(op[47:40]);
-          replay = int'(op[39:32]);
           number = int'(op[31:0]);
           delivered++;
           if (int'(op[`ATK_JOP_BANK]) != b) fail($sformatf("bank %0d got an op for bank %0d", b, op[`ATK_JOP_BANK]));
-          if (number != last_number[b][port][replay] + 1 && last_number[b][port][replay] >= 0 &&
-              number <= last_number[b][port][replay])
-            fail($sformatf("bank %0d: source %0d input %0d out of order", b, port, replay));
-          last_number[b][port][replay] = number;
+          if (last_number[b][port] >= 0 && number <= last_number[b][port])
+            fail($sformatf("bank %0d: source %0d out of order", b, port));
+          last_number[b][port] = number;
           index = -1;
           foreach (expected[b][i]) if (index < 0 && expected[b][i] == op) index = i;
           if (index < 0) fail($sformatf("bank %0d: op %h never accepted or delivered twice", b, op));
@@ -176,17 +148,14 @@ module tb;
     end
   end
 
-  task automatic run_phase(string name, int cycles, int live, int replay, int ready, int spread,
-                           bit exact);
+  task automatic run_phase(string name, int cycles, int live, int ready, int spread, bit exact);
     live_percent = live;
-    replay_percent = replay;
     ready_percent = ready;
     bank_spread = spread;
     exact_order = exact;
     max_wait = 0;
     repeat (cycles) @(posedge clk);
     live_percent = 0;
-    replay_percent = 0;
     ready_percent = 100;
     repeat (200) @(posedge clk);
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -201,34 +170,29 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = (seed + 1) * 32'h9E3779B9;
     live_percent = 0;
-    replay_percent = 0;
     ready_percent = 100;
     bank_spread = NUM_BANKS;
     exact_order = 1'b1;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      next_number[p][0] = 0;
-      next_number[p][1] = 0;
+      next_number[p] = 0;
       wait_cycles[p] = 0;
     end
     for (int b = 0; b < NUM_BANKS; b++)
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      last_number[b][p][0] = -1;
-      last_number[b][p][1] = -1;
-    end
+    for (int p = 0; p < NUM_PORTS; p++) last_number[b][p] = -1;
     repeat (4) @(posedge clk);
     rst <= 1'b0;
     repeat (2) @(posedge clk);
 
     // light load, every bank ready: arrival order is exact
-    run_phase("light load", 4000, 15, 5, 100, NUM_BANKS, 1'b1);
+    run_phase("light load", 4000, 20, 100, NUM_BANKS, 1'b1);
 
     // every source on one bank, bank always ready: the wait bound holds
-    run_phase("one bank", 4000, 100, 50, 100, 1, 1'b0);
+    run_phase("one bank", 4000, 100, 100, 1, 1'b0);
     if (max_wait > WAIT_BOUND) fail($sformatf("a source waited %0d cycles, bound %0d", max_wait, WAIT_BOUND));
 
     // random backpressure on every bank
-    run_phase("backpressure", 20000, 70, 40, 30, NUM_BANKS, 1'b0);
-    run_phase("backpressure on two banks", 20000, 90, 90, 50, 2, 1'b0);
+    run_phase("backpressure", 20000, 90, 30, NUM_BANKS, 1'b0);
+    run_phase("backpressure on two banks", 20000, 100, 50, 2, 1'b0);
 
     if (errors == 0) begin
       $display("PASS");

@@ -4,9 +4,7 @@
 module xbar_props (
     input logic       clk,
     input logic [1:0] s_jop_valid,
-    input logic [1:0] s_rjop_valid,
-    input logic [1:0] want_bank,  // bank of the next live op
-    input logic [1:0] want_rbank,  // bank of the next replayed op
+    input logic [1:0] want_bank,  // bank of the next op
     input logic [1:0] m_jop_ready,
     input logic       all_ready_in  // taken once: banks never hold back
 );
@@ -19,9 +17,7 @@ module xbar_props (
 
   logic                       rst = 1'b1;
   logic [      NUM_PORTS-1:0] s_jop_ready;
-  logic [      NUM_PORTS-1:0] s_rjop_ready;
   logic [NUM_PORTS*JOP_W-1:0] s_jop_data;
-  logic [NUM_PORTS*JOP_W-1:0] s_rjop_data;
   logic [      NUM_BANKS-1:0] m_jop_valid;
   logic [NUM_BANKS*JOP_W-1:0] m_jop_data;
 
@@ -34,40 +30,33 @@ module xbar_props (
       .NUM_PORTS(NUM_PORTS),
       .NUM_BANKS(NUM_BANKS)
   ) u_xbar (
-      .clk         (clk),
-      .rst         (rst),
-      .s_jop_valid (s_jop_valid),
-      .s_jop_ready (s_jop_ready),
-      .s_jop_data  (s_jop_data),
-      .s_rjop_valid(s_rjop_valid),
-      .s_rjop_ready(s_rjop_ready),
-      .s_rjop_data (s_rjop_data),
-      .m_jop_valid (m_jop_valid),
-      .m_jop_ready (m_jop_ready),
-      .m_jop_data  (m_jop_data)
+      .clk        (clk),
+      .rst        (rst),
+      .s_jop_valid(s_jop_valid),
+      .s_jop_ready(s_jop_ready),
+      .s_jop_data (s_jop_data),
+      .m_jop_valid(m_jop_valid),
+      .m_jop_ready(m_jop_ready),
+      .m_jop_data (m_jop_data)
   );
 
   // TAGGED SOURCES
-  // Every operation carries its port, its input and its number among the
-  // operations that port and input sent to the same bank, so the bank side
-  // can check order, loss and duplication exactly.
-  logic [7:0] sent[NUM_PORTS][2][NUM_BANKS];
-  logic [7:0] seen[NUM_PORTS][2][NUM_BANKS];
+  // Every operation carries its port and its number among the operations
+  // that port sent to the same bank, so the bank side can check order, loss
+  // and duplication exactly.
+  logic [7:0] sent[NUM_PORTS][NUM_BANKS];
+  logic [7:0] seen[NUM_PORTS][NUM_BANKS];
   logic [NUM_PORTS-1:0] held_valid;
   logic [NUM_PORTS-1:0] held_bank;
-  logic [NUM_PORTS-1:0] rheld_valid;
-  logic [NUM_PORTS-1:0] rheld_bank;
   logic [NUM_PORTS-1:0] live_bank;
-  logic [NUM_PORTS-1:0] replay_bank;
   int unsigned wait_count[NUM_PORTS];
   logic [JOP_W-1:0] out_op[NUM_BANKS];
 
   always_comb for (int b = 0; b < NUM_BANKS; b++) out_op[b] = m_jop_data[b*JOP_W+:JOP_W];
 
-  function automatic logic [JOP_W-1:0] tag(int port, int replay, int bank, logic [7:0] number);
+  function automatic logic [JOP_W-1:0] tag(int port, int bank, logic [7:0] number);
     logic [JOP_W-1:0] op = '0;
     op[7:0] = number;
-    op[8] = replay[0];
     op[9] = port[0];
     op[`ATK_JOP_BANK] = 3'(bank);
     return op;
@@ -76,9 +65,7 @@ module xbar_props (
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       live_bank[p] = held_valid[p] ? held_bank[p] : want_bank[p];
-      replay_bank[p] = rheld_valid[p] ? rheld_bank[p] : want_rbank[p];
-      s_jop_data[p*JOP_W+:JOP_W] = tag(p, 0, live_bank[p], sent[p][0][live_bank[p]]);
-      s_rjop_data[p*JOP_W+:JOP_W] = tag(p, 1, replay_bank[p], sent[p][1][replay_bank[p]]);
+      s_jop_data[p*JOP_W+:JOP_W] = tag(p, live_bank[p], sent[p][live_bank[p]]);
     end
   end
 
@@ -86,19 +73,12 @@ module xbar_props (
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (rst) begin
         held_valid[p] <= 1'b0;
-        rheld_valid[p] <= 1'b0;
         wait_count[p] <= 0;
-        for (int b = 0; b < NUM_BANKS; b++) begin
-          sent[p][0][b] <= 8'd0;
-          sent[p][1][b] <= 8'd0;
-        end
+        for (int b = 0; b < NUM_BANKS; b++) sent[p][b] <= 8'd0;
       end else begin
         held_valid[p] <= s_jop_valid[p] && !s_jop_ready[p];
         held_bank[p] <= live_bank[p];
-        rheld_valid[p] <= s_rjop_valid[p] && !s_rjop_ready[p];
-        rheld_bank[p] <= replay_bank[p];
-        if (s_jop_valid[p] && s_jop_ready[p]) sent[p][0][live_bank[p]] <= sent[p][0][live_bank[p]] + 8'd1;
-        if (s_rjop_valid[p] && s_rjop_ready[p]) sent[p][1][replay_bank[p]] <= sent[p][1][replay_bank[p]] + 8'd1;
+        if (s_jop_valid[p] && s_jop_ready[p]) sent[p][live_bank[p]] <= sent[p][live_bank[p]] + 8'd1;
         wait_count[p] <= (s_jop_valid[p] && !s_jop_ready[p]) ? wait_count[p] + 1 : 0;
       end
     end
@@ -108,10 +88,9 @@ module xbar_props (
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (rst) begin
-          seen[p][0][b] <= 8'd0;
-          seen[p][1][b] <= 8'd0;
+          seen[p][b] <= 8'd0;
         end else if (m_jop_valid[b] && m_jop_ready[b] && out_op[b][9] == p[0]) begin
-          seen[p][out_op[b][8]][b] <= seen[p][out_op[b][8]][b] + 8'd1;
+          seen[p][b] <= seen[p][b] + 8'd1;
         end
       end
     end
@@ -123,7 +102,6 @@ module xbar_props (
     if (!rst) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (held_valid[p]) assume (s_jop_valid[p]);
-        if (rheld_valid[p]) assume (s_rjop_valid[p]);
       end
       if (all_ready) assume (&m_jop_ready);
     end
@@ -135,13 +113,12 @@ module xbar_props (
     if (!rst) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (m_jop_valid[b]) begin
-          // right bank, next number of its port and input: in order, none lost or doubled
+          // right bank, next number of its port: in order, none lost or doubled
           assert (out_op[b][`ATK_JOP_BANK] == 3'(b));
-          assert (out_op[b][7:0] == seen[out_op[b][9]][out_op[b][8]][b]);
+          assert (out_op[b][7:0] == seen[out_op[b][9]][b]);
         end
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
-        assert (!(s_jop_valid[p] && s_rjop_ready[p]));
         if (all_ready) assert (wait_count[p] <= WAIT_BOUND);
       end
     end
