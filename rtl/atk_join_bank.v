@@ -193,7 +193,9 @@ module atk_join_bank #(
   reg [BKT_W-1:0] cmp_bkt[0:1];
   reg [ROW_W-1:0] cmp_row[0:1];
   reg [TQ_W-1:0] cmp_low;  // op time minus window
-  reg [31:0] cmp_span;  // twice the window
+  reg [TQ_W-1:0] cmp_high;  // op time plus window
+  reg cmp_wrap;  // window passes zero, low above high
+  reg cmp_wr_fwd[0:1];  // the op in the write stage holds our row
   reg [MASK_W-1:0] cmp_members;
 
   reg dec_valid;
@@ -315,6 +317,17 @@ module atk_join_bank #(
   // READ AND LOAD STAGES
   // The row written in the same cycle as the read is captured beside the
   // RAM, because the RAM returns the old row.
+  // The window bounds are formed here, so the compare stage has only two
+  // magnitude compares per way. At most one of the borrow and the carry is
+  // set, and either one means the window passes zero.
+  reg [TQ_W:0] low_sum;
+  reg [TQ_W:0] high_sum;
+
+  always @* begin
+    low_sum  = {1'b0, ld_op[`ATK_JOP_TQ]} - {10'd0, ld_window};
+    high_sum = {1'b0, ld_op[`ATK_JOP_TQ]} + {10'd0, ld_window};
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       rd_valid  <= 1'b0;
@@ -350,11 +363,13 @@ module atk_join_bank #(
     cmp_kind <= ld_kind;
     cmp_op <= ld_op;
     cmp_aux <= ld_aux;
-    cmp_low <= ld_op[`ATK_JOP_TQ] - {9'd0, ld_window};
-    cmp_span <= {ld_window, 1'b0};
+    cmp_low <= low_sum[TQ_W-1:0];
+    cmp_high <= high_sum[TQ_W-1:0];
+    cmp_wrap <= low_sum[TQ_W] | high_sum[TQ_W];
     cmp_members <= ld_members;
     for (t = 0; t < 2; t = t + 1) begin
       cmp_bkt[t] <= ld_bkt[t];
+      cmp_wr_fwd[t] <= dec_valid && (dec_bkt[t] == ld_bkt[t]);
       if (wr_valid && wr_bkt[t] == ld_bkt[t]) cmp_row[t] <= wr_row[t];
       else cmp_row[t] <= ld_row[t];
     end
@@ -365,6 +380,24 @@ module atk_join_bank #(
   // stands after the op in the write stage. The same compares are made
   // against the op in the decide stage, whose result the decide stage picks
   // per slot.
+  // The aging test adds three terms instead of subtracting and then
+  // comparing. An age below 2^39 and a limit below 2^33 keep
+  // age - limit - 1 inside the signed range, so its sign alone gives
+  // age > limit.
+  function in_window;
+    input [TQ_W-1:0] value;
+    input [TQ_W-1:0] low;
+    input [TQ_W-1:0] high;
+    input wrap;
+    reg above;
+    reg below;
+    begin
+      above = (value >= low);
+      below = (value <= high);
+      in_window = wrap ? (above | below) : (above & below);
+    end
+  endfunction
+
   reg [ROW_W-1:0] eff_row[0:1];
   // verilator lint_off UNUSEDSIGNAL
   reg [ENTRY_W-1:0] entry;  // key and time fields only
@@ -372,7 +405,7 @@ module atk_join_bank #(
   // verilator lint_on UNUSEDSIGNAL
   reg [TQ_W-1:0] cmp_tq;
   reg [TQ_W-1:0] age;
-  reg [TQ_W-1:0] offset;
+  reg [TQ_W-1:0] age_over;  // age minus limit minus one
   reg [TQ_W-1:0] pair_diff;
   reg [LIMIT_W-1:0] limit;
   reg [ALL-1:0] eq_next;
@@ -392,7 +425,7 @@ module atk_join_bank #(
     cmp_tq = cmp_op[`ATK_JOP_TQ];
     dec_tq = dec_op[`ATK_JOP_TQ];
     for (t = 0; t < 2; t = t + 1) begin
-      if (wr_valid && wr_bkt[t] == cmp_bkt[t]) eff_row[t] = wr_row[t];
+      if (cmp_wr_fwd[t]) eff_row[t] = wr_row[t];
       else eff_row[t] = cmp_row[t];
     end
 
@@ -401,12 +434,12 @@ module atk_join_bank #(
       else entry = stash_entry[k-SLOTS];
       eq_next[k] = (entry[E_FP+:FP_W] == cmp_op[`ATK_JOP_FP]) &&
           (entry[E_DOM+:DOM_W] == cmp_op[`ATK_JOP_DOMAIN]);
-      offset = entry[E_TQ+:TQ_W] - cmp_low;
-      within_next[k] = (offset <= {8'd0, cmp_span});
+      within_next[k] = in_window(entry[E_TQ+:TQ_W], cmp_low, cmp_high, cmp_wrap);
       age = cmp_tq - entry[E_TQ+:TQ_W];
       delay_next[k] = age;
       limit = domain_limit(entry[E_DOM+:DOM_W], limit_flat);
-      expired_next[k] = ~age[TQ_W-1] && (age > {7'd0, limit});
+      age_over = cmp_tq + ~entry[E_TQ+:TQ_W] + ~{7'd0, limit} + 1'b1;
+      expired_next[k] = ~age[TQ_W-1] && ~age_over[TQ_W-1];
     end
 
     for (i = 0; i < NUM_WAYS; i = i + 1) begin
@@ -427,12 +460,12 @@ module atk_join_bank #(
 
     eq_b_next = (dec_op[`ATK_JOP_FP] == cmp_op[`ATK_JOP_FP]) &&
         (dec_op[`ATK_JOP_DOMAIN] == cmp_op[`ATK_JOP_DOMAIN]);
-    offset = dec_tq - cmp_low;
-    within_b_next = (offset <= {8'd0, cmp_span});
+    within_b_next = in_window(dec_tq, cmp_low, cmp_high, cmp_wrap);
     age = cmp_tq - dec_tq;
     delay_b_next = age;
     limit = domain_limit(dec_op[`ATK_JOP_DOMAIN], limit_flat);
-    expired_b_next = ~age[TQ_W-1] && (age > {7'd0, limit});
+    age_over = cmp_tq + ~dec_tq + ~{7'd0, limit} + 1'b1;
+    expired_b_next = ~age[TQ_W-1] && ~age_over[TQ_W-1];
   end
 
   always @(posedge clk) begin
