@@ -11,9 +11,9 @@ SYNTH_SOURCES  ?= $(sort $(wildcard rtl/*.v))
 SYNTH_DEFINES  ?= ATK_SYNTH_MACROS
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# Flop arrays above this size are refused, as in the layout flow. Raise it on
-# the command line to time a unit that still holds a larger one.
-SYNTH_MEM_MAX_BITS ?= 4096
+# Flop arrays above this size are refused, as in the layout flow. The limit is
+# fixed, so a run cannot raise it.
+override SYNTH_MEM_MAX_BITS := 4096
 
 # LIBRARIES
 # Standard cells come first because the first file sets the time unit.

@@ -96,7 +96,7 @@ set dont_use  [setting SYNTH_DONT_USE]
 set resets    [setting SYNTH_RESETS]
 set threads   [setting SYNTH_THREADS 1]
 set effort    [setting SYNTH_EFFORT medium]
-set mem_bits  [setting SYNTH_MEM_MAX_BITS]
+set mem_bits  [require SYNTH_MEM_MAX_BITS]
 
 file mkdir $out_dir
 set_thread_count $threads
@@ -131,9 +131,7 @@ if {$resets ne ""} {
   set_reset_inputs $resets
 }
 set_design_rules -same_polarity
-if {$mem_bits ne ""} {
-  set_memory_limit $mem_bits
-}
+set_memory_limit $mem_bits
 
 # CONSTRAINTS AND BUILD
 read_sdc $sdc
