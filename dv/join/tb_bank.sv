@@ -441,8 +441,10 @@ module tb_bank_case #(
     end
   endfunction
 
-  function automatic void model_sweep(int b, bit [39:0] now);
+  // Returns whether a second entry of the visit was past its limit too.
+  function automatic bit model_sweep(int b, bit [39:0] now);
     int bkt[2];
+    bit found = 0;
     bkt[0] = b;
     bkt[1] = b;
     for (int n = 0; n < SLOTS + STASH; n++) begin
@@ -451,15 +453,17 @@ module tb_bank_case #(
         bit [39:0] age = now - e.tq;
         longint limit = longint'(dom_window[int'(e.dom) % NUM_DOMAINS]) + longint'(cfg_aging_guard);
         if (!age[39] && longint'(age) > limit) begin
+          if (found) return 1;
           push_rec(`ATK_RING_AGED, slot_record(`ATK_RK_UNMATCHED, e, age[31:0], 1'b0));
           model_count[`ATK_CB_AGED]++;
           e.valid = 0;
           set_slot(n, bkt, e);
           live--;
-          return;
+          found = 1;
         end
       end
     end
+    return 0;
   endfunction
 
   // A relocation reads the stash entry's own row in one table and, in the
@@ -530,9 +534,18 @@ module tb_bank_case #(
   end
 
   // MONITOR
-  // The sweeper picks its own buckets, so the model takes every sweep from
-  // the issue point and decides the outcome on its own.
+  // The bank chooses the cycles of its sweeps, so the model takes every
+  // sweep from the issue point. The bucket of each visit comes from the
+  // model: indices in turn from zero after reset, and the same index again
+  // when the visit four cycles earlier, now in the decide stage, left a
+  // second aged entry.
+  localparam int SWEEP_TO_DECIDE = 4;
   int shown;
+  int sweep_index;
+  bit sweep_revisit;
+  int sweep_revisit_bucket;
+  int revisit_bucket[$];
+  longint revisit_cycle[$];
 
   task automatic fail(string text);
     errors++;
@@ -541,9 +554,31 @@ module tb_bank_case #(
   endtask
 
   always @(posedge clk) begin
-    if (!rst) begin
+    if (rst) begin
+      sweep_index = 0;
+      sweep_revisit = 0;
+      revisit_bucket.delete();
+      revisit_cycle.delete();
+    end else begin
       if (s_jop_valid && s_jop_ready) model_lookup(s_jop_data);
-      if (u_dut.take_sweep) model_sweep(int'(u_dut.sweep_bucket), now_tq);
+      if (u_dut.take_sweep) begin
+        int bucket;
+        bucket = sweep_revisit ? sweep_revisit_bucket : sweep_index;
+        if (int'(u_dut.sweep_bucket) != bucket)
+          fail($sformatf("sweep of bucket %0d, model bucket %0d", u_dut.sweep_bucket, bucket));
+        if (model_sweep(bucket, now_tq)) begin
+          revisit_bucket.push_back(bucket);
+          revisit_cycle.push_back(cycle_count + SWEEP_TO_DECIDE);
+        end
+        if (!sweep_revisit) sweep_index = (sweep_index + 1) % NUM_BUCKETS;
+      end
+      if (revisit_cycle.size() != 0 && revisit_cycle[0] == cycle_count) begin
+        sweep_revisit = 1;
+        sweep_revisit_bucket = revisit_bucket.pop_front();
+        void'(revisit_cycle.pop_front());
+      end else if (u_dut.take_sweep) begin
+        sweep_revisit = 0;
+      end
       if (u_dut.take_reloc) begin
         int read_bkt[2];
         read_bkt[0] = int'(u_dut.issue_bkt[0]);
@@ -706,6 +741,15 @@ module tb_bank_case #(
     send_now(make_op(48'hDF, 1, 0, now_tq, 3, 2, 2));
     expect_result(R_EVICT_INSERT, "both candidates and the stash full");
 
+    // the stash is still full: table 1's oldest way has the earlier time,
+    // both times just below the wrap
+    t0 = now_tq;
+    send_now(make_op(48'hF0, 1, 0, t0, 3, 3, 3));
+    send_now(make_op(48'hF1, 1, 0, t0 - 40'd100, 3, 3, 3));
+    for (int k = 2; k < 2 * NUM_WAYS; k++) send_now(make_op(48'hF0 + 48'(k), 1, 0, t0, 3, 3, 3));
+    send_now(make_op(48'hFF, 1, 0, t0, 3, 3, 3));
+    expect_result(R_EVICT_INSERT, "table 1 holds the earlier oldest way");
+
     // back-to-back operations on one key and one bucket pair, no gaps
     gap_percent = 0;
     send_queue.push_back(make_op(48'hE1, 1, 0, now_tq, 3, 0, 1));
@@ -749,6 +793,53 @@ module tb_bank_case #(
       end
     end
     check_quiet("random traffic");
+  endtask
+
+  // EVICTION AND RELOCATION
+  // Fresh keys on few buckets, with times spread over 4,000 units, keep both
+  // rows and the stash nearly full. A third of the operations are second
+  // copies that complete a recent key and free its way, and the idle cycles
+  // between operations are relocation slots. The guard must keep every entry
+  // from aging meanwhile.
+  task automatic eviction_stress(int num_ops);
+    longint evicted_before = evictions;
+    longint stashed_before = stashed;
+    longint relocated_before = relocated;
+    bit [47:0] recent_fp[$];
+    bit [39:0] recent_tq[$];
+    int recent_b0[$];
+    int recent_b1[$];
+    for (int n = 0; n < num_ops; n++) begin
+      if (recent_fp.size() > 4 && pick(3) == 0) begin
+        int k = pick(recent_fp.size());
+        send_queue.push_back(make_op(recent_fp[k], 1, 1, recent_tq[k] + 40'(pick(9)), 4,
+                                     recent_b0[k], recent_b1[k]));
+        recent_fp.delete(k);
+        recent_tq.delete(k);
+        recent_b0.delete(k);
+        recent_b1.delete(k);
+      end else begin
+        recent_fp.push_back({16'hE000 + 16'(n), 32'(next_random())});
+        recent_tq.push_back(now_tq - 40'(pick(4000)));
+        recent_b0.push_back(pick(NUM_BUCKETS));
+        recent_b1.push_back(pick(NUM_BUCKETS));
+        send_queue.push_back(make_op(recent_fp[$], 1, 0, recent_tq[$], pick(32), recent_b0[$],
+                                     recent_b1[$]));
+        if (recent_fp.size() > 24) begin
+          recent_fp.delete(0);
+          recent_tq.delete(0);
+          recent_b0.delete(0);
+          recent_b1.delete(0);
+        end
+      end
+      while (send_queue.size() > 2) @(posedge clk);
+      if (pick(4) == 0) wait_cycles(pick(6));
+    end
+    check_quiet("eviction and relocation");
+    $display("bank eviction case: %0d operations, %0d stashed, %0d relocated, %0d evicted", num_ops,
+             stashed - stashed_before, relocated - relocated_before, evictions - evicted_before);
+    if (evictions - evicted_before < num_ops / 20 || relocated - relocated_before < num_ops / 50)
+      fail("eviction case: too few evictions or relocations to mean anything");
   endtask
 
   // OCCUPANCY
@@ -845,6 +936,11 @@ module tb_bank_case #(
       js_ready_percent = 100;
       random_traffic(3000, 6, 1'b0);
       flush_all("small bank");
+      gap_percent = 40;
+      cfg_aging_guard = 32'd1_000_000;
+      eviction_stress(3000);
+      flush_all("eviction and relocation");
+      cfg_aging_guard = 32'd16;
     end else begin
       set_now(40'h00_0010_0000);
       for (int d = 0; d < NUM_DOMAINS; d++) set_domain(d, 32'h4000_0000, 4'b0011);
