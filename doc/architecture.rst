@@ -892,18 +892,23 @@ Join crossbar and bank microarchitecture
 Crossbar
 ~~~~~~~~
 
-Each port's live and replay inputs are merged in front of a register slice
-(``atk_skid``), so ``s_jop_ready`` is a register output and the admission logic
-only sees registered operations. Each bank queue is a flop array with a write
-pointer, a read pointer and a count. An admitted operation is written at the
-write pointer plus the number of lower-numbered ports admitted to the same bank
-in that cycle. Consecutive positions never collide, so every column of the
-queue needs one write port.
+Each port's operations pass a register slice (``atk_skid``), so
+``s_jop_ready`` is a register output and the admission logic only sees
+registered operations. The bank of an operation is decoded to a one-hot select
+in front of the slice and travels with it. Each bank has its own queue, a flop
+array of 2 x NUM_PORTS entries (2,032 bits in the large build) with a write
+pointer, a read pointer, a count and a registered free count. An admitted
+operation is written at the write pointer plus the number of lower-numbered
+ports admitted to the same bank in that cycle. Consecutive positions never
+collide, so every column of the queue needs one write port.
 
-The loop to watch is the admission rank: for every port, the number of
-requesters ahead of it in rotation, compared with the free count. At eight
-ports it is a popcount of seven bits against a five-bit count, then the
-position add.
+The path to watch is the admission rank: for every port, the number of
+requesters ahead of it in rotation, compared with the free count. The
+priority pointer is held as a mask of the ports at or after it, so whether
+port j is ahead of port i is a few gates on two mask bits. At eight ports the
+rank is a popcount of seven bits against the five-bit free count, and each
+port's queue position is its own popcount of the admitted ports below it, so
+the counts form trees rather than a chain.
 
 .. list-table::
    :header-rows: 1
@@ -933,10 +938,12 @@ issued, so the records keep issue order.
    * - read (c + 1)
      - RAM output, row written in cycle c kept beside it
    * - load (c + 2)
-     - row register, domain window and members looked up
+     - row register, domain window and members looked up, both ends of the
+       window formed
    * - compare (c + 3)
-     - every way and stash entry against the operation, time differences,
-       aging limits, pairwise age order of the two rows
+     - every way and stash entry against the operation, window bounds
+       formed in the load stage, time differences, aging limits, pairwise
+       age order of the two rows
    * - decide (c + 4)
      - forward from the write stage, choose the outcome, build new rows,
        stash and record
@@ -1093,13 +1100,12 @@ Crossbar proof
 
 ``formal/join/xbar.sby`` checks the crossbar at two ports and two banks with
 tagged operations: every operation reaches its own bank, each bank sees each
-port's live and replayed operations in order with none doubled or skipped,
-replay is never taken beside a live operation, and with every bank ready a
-port waits at most NUM_PORTS + 2 cycles for ``s_jop_ready``. It is a bounded
-check of 11 cycles from reset (``mode bmc``, depth 11), which takes about four
-minutes. Eleven cycles fill a bank queue from both ports but do not reach a
-long wait under backpressure, and a loss of the last operations before the
-bound is not seen.
+port's operations in order with none doubled or skipped, and with every bank
+ready a port waits at most NUM_PORTS + 2 cycles for ``s_jop_ready``. It is a
+bounded check of 11 cycles from reset (``mode bmc``, depth 11), which takes
+about ten seconds. Eleven cycles fill a bank queue from both ports but do not
+reach a long wait under backpressure, and a loss of the last operations
+before the bound is not seen.
 
 Record writer
 -------------

@@ -14,7 +14,8 @@ Set-up
 - Memories: ``ATK_SYNTH_MACROS`` is defined, so the RAM wrappers map arrays over 4,096 bits onto the
   ``fakeram`` and ``fakeregfile`` macros, which are timed from their Liberty files. The technology, cell and
   macro LEF files give the wire estimate.
-- A flop array over 4,096 bits outside the wrappers is refused, as the layout flow refuses it.
+- A flop array over 4,096 bits outside the wrappers is refused, as the layout flow refuses it. The limit is
+  fixed and cannot be raised for a run.
 - Registers keep the polarity of the RTL, so a netlist can be checked for equivalence against the source.
 - Resets: ``rst``, and ``axi_rst`` where the unit has it.
 
@@ -56,8 +57,6 @@ Commands
      - the whole large build
    * - ``make synth-lint``
      - the elaboration checks of ``make elab`` on each unit alone
-   * - ``SYNTH_MEM_MAX_BITS=<bits>``
-     - raises the limit on flop arrays for one run
    * - ``SYNTH_THREADS``, ``SYNTH_VTS``, ``SYNTH_EFFORT``
      - threads (4), threshold voltages (``RVT``), effort
 
@@ -196,23 +195,23 @@ threads of a shared machine.
      - -46.5
      - 12.3
    * - ``atk_join_xbar``
-     - 121,746
-     - 18,440
+     - 129,017
+     - 18,632
      - 0
-     - 17,962
-     - 4.6
-     - -140.4
-     - -140.4
-     - 41.3
+     - 18,631
+     - 5.1
+     - -93.4
+     - -93.4
+     - 184.5
    * - ``atk_join_bank``
-     - 81,521
-     - 11,771
+     - 80,903
+     - 11,782
      - 256
-     - 81,916
-     - -122.3
-     - -307.2
-     - -307.2
-     - 62.9
+     - 81,844
+     - 3.1
+     - -301.9
+     - -82.9
+     - 45.0
    * - ``atk_pkt_buffer``
      - 448,340
      - 103,088
@@ -268,14 +267,17 @@ threads of a shared machine.
      - -1097.1
      - 1089.9
 
-``atk_join_xbar`` holds a flop array over 4,096 bits and is refused by default (see below). Its row was made with
-``SYNTH_MEM_MAX_BITS=20000``.
+The rows of ``atk_join_xbar`` and ``atk_join_bank`` come from a later run,
+``make synth-units SYNTH_UNITS="atk_join_xbar atk_join_bank"``, after the changes described under "Crossbar
+and bank changes" below. Every other row is from the first run. The run times of the later run were taken on a
+machine under heavy load.
 
 Units that miss 2600 ps
 -----------------------
 
-Four units and one sub-block show a negative layout estimate. Two units need an RTL change, two miss by a few
-picoseconds on an input path, and the sub-block figure comes from timing it alone.
+Three units and one sub-block show a negative layout estimate. One unit needs an RTL change, two miss by a few
+picoseconds on an input path, and the sub-block figure comes from timing it alone. The join bank missed by
+122 ps in the first run and now meets (see "Crossbar and bank changes").
 
 ``atk_pkt_buffer``, -428 ps
     From ``cfg_feed`` (the lane, output enable and output quota fields) to ``u_queue.pop_rsp_trunc``, 52 cells of
@@ -289,14 +291,6 @@ picoseconds on an input path, and the sub-block figure comes from timing it alon
     descriptor would also remove the 1024 to 1 select from the cycle. The worst path between registers
     (``u_queue.ap_data_reg`` to ``u_queue.backlog_reg``, -694 ps with an ideal clock, 12 full adders) is the
     backlog update and should be looked at in the same change.
-
-``atk_join_bank``, -122 ps
-    From ``dec_op`` (the operation's time, ``ATK_JOP_TQ``) to ``dec_within_b``, 43 cells of which 36 are full
-    adders. The decision stage computes ``offset = dec_tq - cmp_low`` and then ``offset <= cmp_span`` on 40-bit
-    values in one cycle. The same shape repeats for every way (``within_next``) and for the aging compare
-    (``age > limit``). In the large build the same compare for one way (``cmp_low`` to ``dec_within[15]``) is
-    the worst path of the whole design. The subtraction has to move a stage earlier, where the two operations
-    sit in the compare and load stages, so that the decision stage keeps only the compare with ``cmp_span``.
 
 ``atk_timebase``, -1 ps
     From the input ``cfg_tick`` to ``cmp_tick_lo_reg``, the 32-bit add of the candidate frame start and the
@@ -346,11 +340,71 @@ leave no margin.
      - ``g_skew_fifo[31].fifo.tail_reg``
      - -227
      - the pop arbitration over the 32 skew FIFOs, whose select nets drive 39 loads each without buffers
+
+Crossbar and bank changes
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both units were changed in the RTL after the first run and synthesized again alone
+(``make synth-units SYNTH_UNITS="atk_join_xbar atk_join_bank"``), at the slow corner only. Hold was not timed
+and no layout was run. The first crossbar figures were taken with the flop-array limit raised, because its
+queues were then one array of 16,256 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - run
+     - slack, layout estimate (ps)
+     - slack, ideal clock (ps)
+     - register paths, ideal clock (ps)
    * - ``atk_join_xbar``
-     - ``priority_reg``
-     - ``queue_mem``
-     - -140
-     - 41 cells, rank of each admitted source from the priority pointer into the write select
+     - first run
+     - 4.6
+     - -140.4
+     - -140.4
+   * - ``atk_join_xbar``
+     - first change
+     - 8.1
+     - -130.0
+     - -130.0
+   * - ``atk_join_xbar``
+     - second change
+     - 5.1
+     - -93.4
+     - -93.4
+   * - ``atk_join_bank``
+     - first run
+     - -122.3
+     - -307.2
+     - -307.2
+   * - ``atk_join_bank``
+     - first change
+     - 3.1
+     - -301.9
+     - -82.9
+
+``atk_join_xbar``
+    Each bank now has its own queue array of 16 entries (2,032 bits), and the priority pointer is kept as a mask
+    of the sources at or after it, so the ring order of two sources needs a few gates instead of two
+    subtractions. This moved the worst path to the bank decode of a source (``g_src[4].u_slice.m_data_reg``
+    to ``g_bank[5].queue_mem``, -130 ps). The second change decodes the bank one-hot ahead of the input slice
+    and counts each source's queue position on its own, as a tree instead of a chain. The worst path between
+    registers now runs from a slice's valid flag (``g_src[7].u_slice.m_valid_reg``) through the rank of the
+    source, its admission and its queue position to the write of ``g_bank[4].queue_mem[0]``, 35 cells of which
+    9 are full adders, at -93 ps with an ideal clock and 5 ps under the estimate.
+
+``atk_join_bank``
+    The compare stage used to subtract the window's lower end from every entry time and compare the offset with
+    twice the window (``dec_op`` to ``dec_within_b``, 36 full adders). The load stage now forms both ends of the
+    window and a flag for a window that passes zero, so the compare stage keeps two magnitude compares per way.
+    The aging test is one three-term add whose sign is the result, and the forward select from the write
+    stage is registered a stage ahead. The worst estimated path is now the configuration input
+    ``cfg_aging_guard`` into ``limit_reg`` (the sum of window and guard of every domain), a 32-bit add under
+    the 40 % input budget, at 3 ps. It is also the worst ideal-clock path (-302 ps), which is pessimistic for
+    inputs as described above. Registering the guard and the 64 window fields inside the unit would remove it,
+    at about 2,000 flops, and was not done. The worst path between registers runs from
+    ``reloc_pointer_reg`` through the relocation search to the read enable of the 256 row macros, a wide net
+    that the router buffers, at -83 ps.
 
 Design-review evidence
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -367,8 +421,9 @@ Large build
 
 The whole large build was synthesized as one flat design in 18 minutes 10 seconds of wall time on two threads
 (23 minutes of processor time, 9.6 GB at the peak), so it fits in the machine's time. An earlier run on four threads
-took 20 minutes 50 seconds. Both runs needed ``SYNTH_MEM_MAX_BITS=20000`` because of the
-crossbar array below. Its row is the last of the table above.
+took 20 minutes 50 seconds. Both runs were made while the crossbar still kept its queues in one array of
+16,256 bits, so the flop-array limit was raised for them. The large build has not been synthesized since the
+crossbar and bank changes. Its row is the last of the table above.
 
 .. list-table::
    :header-rows: 1
@@ -398,11 +453,9 @@ crossbar array below. Its row is the last of the table above.
 Flop arrays over 4,096 bits
 ---------------------------
 
-``atk_join_xbar`` keeps its bank queues in one flop array, ``queue_mem``, of 16,256 bits (8 banks, 16 entries,
-127 bits). Synthesis refuses it at the 4,096-bit limit that the layout flow also applies, so ``make synth`` and
-``make synth-unit UNIT=atk_join_xbar`` stop with an error until it is changed. The array takes up to eight
-writes a cycle and cannot become a macro. Declaring one array a bank (2,032 bits each) keeps it in flops under
-the limit, with the same logic. All other arrays over the limit sit in the RAM wrappers.
+No flop array outside the RAM wrappers holds more than 4,096 bits. The largest one left is a bank queue of
+``atk_join_xbar`` (16 entries of 127 bits, 2,032 bits), one per bank. The queue takes up to eight writes a cycle
+and so stays in flops.
 
 Division in the sequencer
 -------------------------
@@ -475,13 +528,6 @@ error. The warnings are of two kinds.
      - ``atk_sequencer.v:445`` to ``452``
      - ``pm2_rel_reg`` inside ``rebase``
      - Harmless. The calling block (``decide``) also reads ``pm2_rel_reg`` directly, so it wakes on every change.
-   * - ``atk_join_bank``
-     - ``atk_join_bank.v:137``
-     - ``limit_reg`` inside ``domain_limit``
-     - Real mismatch risk. No other line of the compare block reads ``limit_reg``. After a write to a domain
-       window or to ``cfg_aging_guard`` the event-driven simulator keeps the old expiry decisions until another
-       input of the block changes, while the netlist uses the new limit at once. Passing the limits to the
-       function as an argument, or reading them in the block itself, removes the difference.
 
 Limits of these results
 -----------------------

@@ -33,7 +33,14 @@ Unit testbenches
    * - ``test-bank``
      - join bank
      - every result against a one-operation-at-a-time model under back-to-back traffic on few buckets, window
-       edge, time wrap, eviction, sweeper aging, reset in mid-traffic, the three-member shift, occupancy at 74%
+       edge, time wrap, eviction (including the choice of table 1), eviction and relocation with rows and
+       stash kept full, the bucket of every sweep from the model, sweeper aging, reset in mid-traffic, the
+       three-member shift, occupancy at 74%
+   * - ``test-join``
+     - join crossbar into two join banks
+     - records and samples against a one-operation-at-a-time model fed at the crossbar's admission in port
+       order: two and four copies of one key in one cycle, copies exactly one window apart and one past it,
+       random traffic from four ports
    * - ``test-buffer``, ``test-buffer_large``
      - packet buffer and output lanes
      - streams against a model under random sizes, reader stalls, quota drops, drain to empty, reset in
