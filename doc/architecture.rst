@@ -1086,6 +1086,10 @@ Larger settings did not finish within five minutes on the shared machine:
      - 2
      - 1, 0
      - 5.7 million states after 186 s, 0.9 million queued
+   * - 2
+     - 2
+     - 3, 1
+     - 1.24 million states after 300 s, not finished
 
 No run found a counterexample, so no directed test came from the model.
 
@@ -1106,6 +1110,26 @@ bounded check of 11 cycles from reset (``mode bmc``, depth 11), which takes
 about ten seconds. Eleven cycles fill a bank queue from both ports but do not
 reach a long wait under backpressure, and a loss of the last operations
 before the bound is not seen.
+
+Bank proof
+~~~~~~~~~~
+
+``formal/join/bank.sby`` checks one bank of eight buckets of two ways
+against a one-operation-at-a-time model in the harness. Three keys share
+rows (buckets (0, 0), (0, 1) and (1, 0)), copies carry slot 0 or 1, a time of
+0 to 3 and any feed, and the window is 1 with two members, so inserts,
+duplicates, matches with and without the shift, completion and hits outside
+the window are all reachable, back to back on one row. Time stands at zero,
+so the sweeper never ages an entry, and no row fills, so the stash,
+relocation and eviction are left out. Every record and sample must equal the
+model's, six cycles after the lookup was taken. It is a bounded check of 22
+cycles from reset (``mode bmc``, depth 22), which took 7 minutes 42 seconds
+on the shared machine. The row clear takes the first nine cycles, so only
+about the first six cycles of lookups reach their outputs inside the bound.
+
+Command, from ``formal/join``::
+
+  sby -f -d ../../build/formal/bank bank.sby
 
 Record writer
 -------------

@@ -72,7 +72,7 @@ rows of the units that have no survivor). `.ci/run` installs what these use and
 then runs `make ci`.
 
 `make test` runs the register-header compile check, the unit testbenches (`test-lib`, `test-ingress`,
-`test-sequencer`, `test-xbar`, `test-bank`, `test-buffer`, `test-buffer_large`, `test-records`, `test-stats`,
+`test-sequencer`, `test-xbar`, `test-bank`, `test-join`, `test-buffer`, `test-buffer_large`, `test-records`, `test-stats`,
 `test-csr`), the top-level scenarios of `dv/tests/cases/` against the Python reference model (`test-top`) and
 the throughput run (`test-throughput`). All run in the team simulator with fixed seeds. The unit testbenches
 bind the checkers of `dv/checkers/`; the top-level testbench does not bind them yet and checks the ports'
@@ -127,25 +127,27 @@ by reading the design.
 - The live path from a message's last beat to the join operation leaving its port takes 9 cycles, one more than
   that step's share of the budget. The whole path stays within 32 cycles (measured maximum 27).
 - Timing misses 2.60 ns in the synthesis estimate at the slow corner before placement (`make synth`, first
-  attempt): the large build by 179 ps, `atk_pkt_buffer` by 428 ps (configuration to the output lane's
-  truncated flag through two arbiters and a 1024-way read in one cycle) and `atk_join_bank` by 122 ps (a 40-bit
-  window subtract and compare in one stage). `atk_timebase` and `atk_sequencer` miss by 1 and 3 ps on paths
+  attempt): the large build by 179 ps and `atk_pkt_buffer` by 428 ps (configuration to the output lane's
+  truncated flag through two arbiters and a 1024-way read in one cycle). `atk_join_bank` missed by 122 ps and
+  meets since its window bounds moved a stage earlier, and the crossbar's worst path between registers is
+  -93 ps with an ideal clock. `atk_timebase` and `atk_sequencer` miss by 1 and 3 ps on paths
   from configuration inputs under the 40% input budget. The other units meet the estimate. Only the slow corner
   was run, hold was not timed, and no layout was run. Figures per unit are in `doc/synthesis.rst`.
-- The crossbar keeps its queues in one flop array of 16,256 bits, over the 4,096-bit limit for flop arrays, so
-  synthesis of the crossbar and of the whole design needs `SYNTH_MEM_MAX_BITS=20000` until the array is split
-  per bank.
-- Planted faults (`make mutants`, table `dv/mutants/mutants.tsv`): of the 30 rows, 24 are killed and 6
+- The large build has not been synthesized since the crossbar's queues were split per bank. Its figures come
+  from runs with the flop-array limit raised.
+- Planted faults (`make mutants`, table `dv/mutants/mutants.tsv`): of the 30 rows, 26 are killed and 4
   survive. Two rows of the first draw left the table because the bank split moved their lines, and two rows
-  drawn with a second seed replaced them. The survivors are M07 and M09 (join bank: the bank's eviction and
-  relocation paths are barely exercised by `test-bank`), M12 and M14 (buffer: reset values that are
+  drawn with a second seed replaced them. The survivors are M12 and M14 (buffer: reset values that are
   overwritten before use; M12 passed a bounded equivalence run of 13 cycles, M14 has only a written
   argument), M31 (buffer: the reset value of the bank time slot, not yet analysed) and M26 (ingress header: a reset value that cannot reach a port, with a bounded equivalence run of
-  24 cycles in `dv/ingress/formal/`). None is waived and none has an unbounded proof, so the rows of the bank,
-  buffer and ingress units are not in `make mutants-ci`.
+  24 cycles in `dv/ingress/formal/`). None is waived and none has an unbounded proof, so the rows of the buffer
+  and ingress units are not in `make mutants-ci`.
 - The Murphi model of the bank pipeline finishes only at three keys, two buckets a table, two ways and a single
   time value, so it leaves out the window, the earlier-copy shift, eviction, the stash and relocation, domains
-  and masks; no bank proof exists.
+  and masks. Two keys with three time values and a window of 1 did not finish in five minutes either. The
+  bounded bank proof (`formal/join/bank.sby`, depth 22, eight buckets of two ways) covers the window, the
+  shift and forwarding on shared rows for the first lookups after the row clear, but not the sweeper, the
+  stash, relocation or eviction.
 - The bound checkers of `dv/checkers/` run only in the unit testbenches. The top-level testbench does not
   bind them yet.
 - CI runs the testbenches in the team simulator only. In Verilator, the unit testbenches passed when their
