@@ -294,7 +294,8 @@ Records are 32 bytes, written little endian. Bit ``n`` of the table below is bit
    * - 191:128
      - gap and lost: last sequence number, inclusive; refusal and reorder drop: message count in bits 143:128
    * - 231:192
-     - time of the event (``tq`` of ``now``), refusal: the packet's frame start
+     - gap and lost: packet time of the revealing packet or heartbeat; refusal and reorder drop: the
+       packet's frame start
 
 Every reserved bit is zero.
 
@@ -1088,7 +1089,8 @@ Events
 ~~~~~~
 
 One event at most is sent a cycle. An admitted packet gives one PKT, then its MSG events in index order,
-then one END. Fields not listed for a kind are zero.
+then one END. A packet refused by the feed quota gives one REFUSED event and nothing else. Fields not listed
+for a kind are zero.
 
 .. list-table::
    :header-rows: 1
@@ -1102,6 +1104,8 @@ then one END. Fields not listed for a kind are zero.
      - FEED, LINE, INDEX, TQ = message time
    * - END
      - FEED, LINE, INDEX = number of valid messages, TRUNC
+   * - REFUSED (``ATK_EV_REFUSED``)
+     - as PKT, with CELL 0; sent for a refusal with ``m_admr_quota`` high only
 
 The message time is ``t = sof + offset * byte_time`` modulo 2^64, with ``offset`` the frame byte offset of
 the first byte of the message's length field and ``byte_time`` the port's BYTE_TIME, and TQ is t[53:14].
@@ -1139,12 +1143,13 @@ byte), zero-padded to 32 bytes. The hash input is the 32 key bytes, byte 0 first
 domain number. H64 is CRC-64 with polynomial 0x42F0E1EBA9EA3693 and H32 is CRC-32 with polynomial
 0x1EDC6F41, both MSB first without reflection or final XOR, starting from the domain's seed (its low 32 bits
 for H32). The join operation carries FP = H64[47:0], BANK = H64[50:48], BKT0 = H64[61:51], BKT1 = H32[10:0]
-(bank and buckets masked to the build's size), DOMAIN and SLOT from the template, TQ of the message, FEED,
-and REPLAY clear.
+(bank and buckets masked to the build's size), DOMAIN and SLOT from the template, TQ of the message and
+FEED.
 
 For a MSG event at cycle c the port reads ``s_vd_valid`` and ``s_vd_data`` of the message's feed and line at
-c + ATK_SEQ_LAT. A join operation is queued only when that verdict is valid and DELIVER, the line is A or B,
-and the message has a key. Join operations leave on ``m_jop`` in message order, and JOINED is counted as
+c + ATK_SEQ_LAT. A join operation is queued only when that verdict is valid and DELIVER or HELD, the line
+is A or B, and the message has a key. A held message is joined at its arrival like a delivered one, so the
+join measures every first copy at the time it reached the port. Join operations leave on ``m_jop`` in message order, and JOINED is counted as
 each one is queued. The queue holds 16 operations, and the walker releases a message only while fewer than
 16 are in flight between the walker and ``m_jop``. A crossbar stall therefore holds the port back through
 its input buffers and never drops an operation.
@@ -1271,10 +1276,14 @@ Line arbiter and sequencer
 
 Each feed has one sequencer (``atk_sequencer``). It takes the feed's three lines
 (A, B and recovery) from the event buses of the ports named in the feed table,
-decides every message of the feed, and emits one packet outcome per admitted
-packet, the gap and lost records of the feed and the A/B skew samples. In this
-version every hole is declared at once, as if the reorder window and both
-timeouts were zero.
+decides every message of the feed, holds packets that arrive ahead of the
+expected number until the numbers below them are filled or declared lost, and
+emits one packet outcome per admitted packet, the gap, lost and reorder-drop
+records of the feed and the A/B skew samples.
+
+The rules below are given for a feed whose reorder timeout or recovery timeout
+is non-zero. A feed with both timeouts zero holds nothing and keeps the rules
+of "Holes declared at once", whatever its window.
 
 Ports
 ~~~~~
@@ -1289,7 +1298,7 @@ Ports
    * - ``s_ev_valid``, ``s_ev_data``
      - in
      - ``NUM_PORTS``, ``NUM_PORTS*ATK_EV_W``
-     - event buses of all ports
+     - event buses of all ports (PKT, MSG, END, REFUSED)
    * - ``cfg_feed``
      - in
      - ``ATK_FT_W``
@@ -1309,7 +1318,7 @@ Ports
    * - ``m_rec_valid``, ``m_rec_ring``, ``m_rec_data``
      - out
      - 1, 2, 256
-     - gap and lost records on ring 2, no ready
+     - gap and lost records on ring 2, reorder drops on ring 3, no ready
    * - ``m_sk_valid``, ``m_sk_data``
      - out
      - 1, ``ATK_SK_W``
@@ -1325,55 +1334,290 @@ Line selection
 Line L is taken from port ``PORT_A``, ``PORT_B`` or ``PORT_R`` of the feed entry
 when the event's feed is this feed, its line is L, bit L of ``LINE_EN`` is set and
 the feed is enabled. Events of other feeds and of other lines on the same port
-are ignored. A MSG event taken at cycle c gets its verdict on
-``m_vd_valid[L]`` and ``m_vd_data[2L+1:2L]`` at cycle c + ``ATK_SEQ_LAT`` (4),
-exactly. Non-MSG events get no verdict.
+are ignored. The MSG and END events of a packet whose PKT was taken are taken
+until its END, even after the feed or the line is disabled. A MSG event taken
+at cycle c gets its verdict on ``m_vd_valid[L]`` and ``m_vd_data[2L+1:2L]`` at
+cycle c + ``ATK_SEQ_LAT`` (4), exactly. Other events get no verdict.
 
-Decisions
-~~~~~~~~~
+A port sends a REFUSED event (``ATK_EV_REFUSED``) for a packet that matched the
+group table and was refused admission by the feed quota. It carries the fields
+of a PKT event with CELL zero and is followed by no MSG or END.
 
-The sequencer keeps the expected number E of the current session, an owner (the
-line whose packet is delivering, with the last number of that packet as its
-end), and for each line the packet it is in. Every cycle the events of the three
-lines are taken together in three steps.
+Terms
+~~~~~
 
-1. Messages are decided against the state at the start of the cycle. A message
-   with number s (first number of its packet plus its index) gets:
+The sequencer keeps, for the current session, the expected number E: every
+number below E is either delivered or inside a lost record. A packet with first
+number f and announced count n carries the numbers f to f + n - 1 while it is
+arriving, and f to f + v - 1 once its END has given v valid messages. A packet's
+start order is the cycle of its PKT event, and line A before B before R within
+a cycle.
 
-   - DROP when its packet is not of the current session (stale);
-   - DUP when another line owns an open packet and s is at or below the owner's
-     end (R5: the copy on the other line is a duplicate even if it reaches the
-     sequencer first);
-   - DUP when s is below E;
-   - DROP when another line owns an open packet and s is past the owner's end;
-   - otherwise the message is a candidate.
+Every admitted packet of the current session takes one of these roles when its
+PKT event is decided:
 
-   The owner is open while its packet has not ended and E is at or below its
-   end. Among the candidates, the lowest number wins (line A before B before R
-   on a tie). The winner is delivered and becomes the owner. If its number is
-   above E, the numbers from E to s - 1 are a hole and are declared lost at
-   once. E becomes s + 1. A losing candidate whose number is within the
-   winner's packet is a DUP, any other a DROP. At most one message is delivered
-   a cycle.
+.. list-table::
+   :header-rows: 1
 
-2. Packet ends close the line's packet. The owner's end also ends ownership,
-   so after a truncation the other line delivers again from E (R6: a truncated
-   owner leaves a hole at its first missing number, and expected only ever
-   advances by delivered messages).
+   * - role
+     - taken when
+     - its messages get
+   * - duplicate
+     - every number it carries is below E
+     - DUP
+   * - live
+     - it carries E (f at or below E)
+     - DUP below E, then DELIVER or DUP as below
+   * - held
+     - f is above E and the window has room
+     - HELD or DUP, against its covered number
+   * - reorder drop
+     - f is above E, the window is full and no room can be made
+     - DROP
+   * - stale
+     - its session is the previous session (see Sessions)
+     - DROP
 
-3. Packet starts are classified in line order (see Sessions).
+The owner is the live packet that is delivering at E. There is at most one, and
+it is open from its first DELIVER until its END.
 
-A heartbeat is a packet start with count 0. Its number H is kept on its line
-until the line's next packet arrives. In a cycle with no candidate message, the
-first line (A, B, R) with a pending heartbeat is looked at: if H is at or below
-E the heartbeat is dropped, and if no owner is open, the numbers E to H - 1 are
-a hole, declared lost, and E becomes H. With an owner open the heartbeat waits.
+The held index keeps the held packets of the feed, at most ``WINDOW`` of them
+(0 to 64, from the feed entry), sorted by session (the old session before the
+new one during a flush), then by first number, then by start order. The first
+entry is the head. Up to three packets a cycle enter the index through a
+three-entry insert stage in line order, which drains one entry a cycle. Entries
+in the insert stage count in the window and are searched by the coverage
+compare like entries of the index, so the stage changes no outcome. A held
+packet stays in the index until it is released or passed (see Delivery).
+
+Coverage
+~~~~~~~~
+
+When a packet is held, it gets a covered number c, the highest number that an
+earlier packet already carries at the held packet's start:
+
+- c starts at E - 1;
+- if the owner is open and carries f, c is raised to the owner's last number;
+- if entries that started before this one carry f, c is raised to the highest
+  last number among them.
+
+Only packets that carry f itself count, so coverage is always a prefix of the
+packet. The packet that set c is its coverer. A held packet claims the numbers
+from c + 1 to its last number. When the coverer ends truncated, c is lowered to
+the coverer's last valid number if it was above it, so the rest of the copy is
+claimed from then on (T1). A message of a held packet that was decided before
+that keeps its verdict.
+
+Message verdicts
+~~~~~~~~~~~~~~~~
+
+A message of number s (first number of its packet plus its index) gets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - packet
+     - case
+     - verdict
+   * - stale or reorder drop
+     - always
+     - DROP
+   * - duplicate
+     - always
+     - DUP
+   * - held
+     - s is above c
+     - HELD
+   * - held
+     - s is at or below c
+     - DUP
+   * - live
+     - s is below E
+     - DUP
+   * - live, another line owns
+     - s is at or below the owner's last number (R5)
+     - DUP
+   * - live, not the owner
+     - s is above E and an entry carries s
+     - DUP
+   * - live, another line owns
+     - s is above the owner's last number
+     - the packet is held from here (below)
+   * - live, no other line owns
+     - s equals E and a held packet claims s
+     - DUP, and s is delivered by this packet
+   * - live, no other line owns
+     - s equals E and no held packet claims s
+     - DELIVER
+
+The owner is open while it has not ended and E is at or below its last number.
+A live packet that is not the owner and gets a message above the owner's last
+number, which no entry carries, is held at that message: it takes an index
+entry (f as its key) with the owner as its coverer and c set to the owner's
+last number, and the message gets HELD. When the window is full it is not held:
+that message and the packet's later messages get DROP, and the packet is a
+reorder drop. A live message above E with no owner open and no entry carrying
+it cannot occur, because of the takeover below.
+
+At most one live message a cycle can be at E with no owner open. When messages
+of several lines are at E in one cycle, line A before B before R delivers and
+the others get DUP. A live message at E does not become the owner while the head
+carries E (head first number at or below E); it gets DUP.
+
+A message that gets DELIVER makes its packet the owner if no owner is open, and
+E becomes s + 1. A message of the owner that gets DUP because a held packet
+claims it is still delivered by the owner, and E becomes s + 1 as well. The
+verdicts tell the join path what to do: DELIVER and HELD on lines A and B are
+joined, DUP and DROP are not, and the recovery line is never joined.
+
+Packet ends
+~~~~~~~~~~~
+
+An END closes the packet's range at its valid messages. When the owner ends,
+ownership ends, and E is left after the owner's last delivered message, so a
+truncated owner leaves a hole at its first missing number (R6).
+
+Whenever no owner is open and no entry carries E, a live packet that is still
+arriving and has already received message E takes over: it becomes the owner,
+its received messages from E on are delivered at once (their verdicts stay
+DUP), and E moves past them. The first such line (A, B, R) is taken. This
+happens after a truncated owner and after a truncated head is released. A live
+packet that has not yet reached E delivers from E when its message E arrives. A
+live packet that ended while covered is freed at its end, so it cannot complete
+a later truncated owner.
+
+Delivery and release
+~~~~~~~~~~~~~~~~~~~~
+
+Every packet delivers one contiguous run, given in its outcome as the index of
+its first delivered message and the number delivered. The owner's run starts at
+the E of its first delivery and continues through the ranges of held packets
+above it (T4): their numbers are delivered by the owner, with DUP verdicts on
+the owner's messages that a held packet claims, and the held packets' own
+messages keep their verdicts.
+
+The release step looks at the head once a cycle, when no owner is open and the
+outcome path has room:
+
+- A head whose last number is below E has been passed. It leaves the index, and
+  its outcome has count 0 and is sent at its END (at once if it has ended).
+- A head that carries E and has ended is released: its outcome has first index
+  E - f and count f + v - E, and E becomes f + v. A truncated head is released
+  with its valid messages only, and the numbers after them become a new hole
+  (R6).
+- A head that carries E and is still arriving is not released. It waits for its
+  END, while other lines' copies of its numbers get DUP.
+- A head above E waits for the hole below it to be filled or declared lost.
+
+So at most one packet a feed is released or passed a cycle. The release path and
+live delivery never meet on E: while the head carries E, a live message at E is
+a DUP, and while an owner is open nothing is released.
+
+For example, with E = 153 and P3 (161-163) held and complete, a recovery packet
+of 153-170 is the owner and delivers 153-170 in one run. Its messages 161-163
+get DUP, P3 is passed and freed, and E becomes 171. Had P3 been 161-175, it
+would have been released from 171 with first index 10 and count 5.
+
+Holes and timeouts
+~~~~~~~~~~~~~~~~~~
+
+A hole is open when no owner is open, no live packet or entry carries E, and an
+entry or a pending heartbeat is above E. It runs from E to X - 1, where X is the
+lower of the head's first number and the highest pending heartbeat number (T2).
+
+Its age counts from T, the earliest packet time (``tq`` of the PKT event) among
+the entries and pending heartbeats above E. T belongs to the numbers missing
+below those arrivals, so it survives fills, releases and timeouts: a hole left
+after a release or a lost record has the earliest time of what is still above
+it. The item that gives T is the hole's revealing packet or heartbeat.
+
+Timeouts are taken on ``now`` (``now_tq = now_ts[53:14]``) in every cycle,
+whether or not any line is active. The age is ``(now_tq - T) mod 2^40`` read as
+signed, and a negative age counts as zero. The timeouts are in ns and compare as
+``4 * REORDER_TO`` and ``4 * (REORDER_TO + RECOVER_TO)`` in ``tq`` units.
+
+- When the age reaches ``4 * REORDER_TO`` and the hole has no gap record, a
+  gap record for E to X - 1 is sent. The hole keeps the reported state while E
+  stays at or below the last number of that record, so the parts of a reported
+  hole that a fill leaves get no second gap record.
+- When the age reaches ``4 * (REORDER_TO + RECOVER_TO)``, a lost record for E
+  to X - 1 with reason ``ATK_LR_TIMEOUT`` is sent (after its gap record, if
+  that is still due), and E becomes X. Heartbeats at or below the new E are
+  dropped, and a head that now starts at E is released as usual.
+
+Whatever lies between the new E and the head is the next hole, with the age of
+what is above it, so each hole is declared lost once, in one record, and every
+number below E is delivered or inside exactly one lost record. A hole that is
+filled (a live packet delivers at E) closes without a record, and a hole may
+exist and age again after the filling packet ends. With ``RECOVER_TO`` zero the
+lost record follows the gap record in the same step. With ``REORDER_TO`` zero the
+gap record is sent as soon as the hole opens.
+
+For example, a heartbeat 153 arrives at T0 with E = 100 and nothing held, and
+P3 (206-258) is held at T1 later. The hole is 100-152 with age from T0. The lost
+record is 100-152 and E becomes 153, and the next hole is 153-205 with age from
+T1.
+
+Heartbeats
+~~~~~~~~~~
+
+A heartbeat is a PKT with count 0. Its number H is the next number its line will
+send. With H at or below E it only refreshes liveness (the silence timer of its
+session). A higher H becomes the line's pending heartbeat, with its packet time.
+A later heartbeat of the same line with the same number keeps the pending time,
+and one with a higher number replaces both. A pending heartbeat is dropped when
+E reaches H and at a session change.
+
+Window full and quota refusals
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window is full when the entries in the index and the insert stage number
+``WINDOW``. A line starts at most one packet every three cycles (PKT, MSG and
+END), so the insert stage never holds more than three. A packet with f above E that finds it full is handled in this order:
+
+1. If an earlier packet carries f (the owner or an entry), it is not held. Its
+   messages up to c get DUP. If it carries numbers above c, its later messages
+   get DROP and it is a reorder drop.
+2. Else, when no owner is open and the packet starts below the head (or nothing
+   is held, which is the case with ``WINDOW`` 0): E to f - 1 are declared lost
+   at once with reason ``ATK_LR_WINDOW``, after a gap record for the same range
+   if the hole had none, and E becomes f. The packet is live and delivers from
+   E (T3). Nothing held is declared lost.
+3. Else, when no owner is open, the packet starts above the head and the head
+   has ended: E to the head's first number minus one are declared lost in the
+   same way with reason ``ATK_LR_WINDOW`` (nothing is declared when the head
+   already carries E), the head is released ahead of the packet, and the packet
+   takes the freed slot.
+4. Otherwise (an owner is open, or the head is still arriving) the packet is a
+   reorder drop.
+
+For example, with window 1, 102 is held and 101 arrives: 100 is declared lost
+and 101 delivers, then 102 is released. With window 1, 102 held and 103
+arriving: 100-101 are declared lost, 102 is released and 103 is held.
+
+A REFUSED event of the current session on a feed with held packets, while no
+owner is open and a hole is open below the head, declares E to the head's first
+number minus one lost at once with reason ``ATK_LR_QUOTA`` (after a gap record
+if the hole had none). The head is then released as usual, which frees cells.
+Otherwise the event is ignored. REFUSED events of other sessions are ignored.
+
+A reorder drop's messages get DROP, it is counted in ``ATK_CF_REORDER`` and a
+reorder-drop record goes to ring 3, and its outcome has count 0.
+
+Recovery line
+~~~~~~~~~~~~~
+
+The recovery line is sequenced like A and B. Its packets deliver at E, are held
+above it and are duplicates below it, and their verdicts follow the same table,
+but the join path never joins them. A recovery packet whose last number is below
+E when it starts is a late recovery: its messages get DUP and it is counted in
+``ATK_CF_LATE_RECOV``.
 
 Sessions
 ~~~~~~~~
 
 Each feed keeps a current and a previous session and the expected number of
-each. A packet (or heartbeat) whose session:
+each. A packet, heartbeat or REFUSED event whose session:
 
 - equals the current session is live and refreshes the silence timer;
 - equals the previous session is stale (DROP for its messages, counted in
@@ -1382,9 +1626,25 @@ each. A packet (or heartbeat) whose session:
 - equals neither, or equals the previous session after that silence, starts a
   session change.
 
-At a session change the current session becomes the previous one and keeps its
-expected number, the owner and every pending heartbeat are cleared, and every
-packet that is open on another line becomes stale. The new expected number is:
+A session change first cuts every packet of the old session that is still
+arriving on another line: its received messages are what it carries, and its
+later messages get DROP. The owner's run ends there. The old session is then
+flushed through the release step, one step a cycle (R7):
+
+- a hole at E (up to X - 1 as above) gets a gap record if it has none and one
+  lost record with reason ``ATK_LR_SESSION``, and E becomes X;
+- otherwise the head is released or passed as usual.
+
+The flush ends when no entry and no pending heartbeat of the old session is
+left, so it takes at most 2 * ``WINDOW`` + 1 steps, and a step that needs a
+record waits while the record queue is full. Packets of the new session that
+arrive during the flush are held behind the old session's entries when the
+window has room, and are reorder drops otherwise. Their messages get HELD, or
+DUP against their covered number among new-session entries. Heartbeats of the
+new session that arrive during the flush only refresh liveness.
+
+When the flush ends, the old session becomes the previous one with its final E,
+and the new session's E is set:
 
 .. list-table::
    :header-rows: 1
@@ -1398,38 +1658,84 @@ packet that is open on another line becomes stale. The new expected number is:
    * - any other new session
      - ``START_SEQ`` of the feed entry
 
-A new session therefore opens a normal hole from ``START_SEQ`` when its first
-packet to arrive does not start there. With both lines changing to a new
-session and line A losing the packet of numbers 1 to 53, A's next packet (54 to
-106) declares 1 to 53 lost at once, and B's late copy of 1 to 53 is a
-duplicate. With a reorder window (later) B's copy fills the hole instead.
+From there the held new-session packets follow the normal rules: entries below
+E are passed or released from E, and a hole below the head opens with the age of
+the new-session entries.
 
 The previous session is taken back so that one late packet of an old session
 cannot silence a feed. For example, after reset line A already sends S2 while
 line B still sends S1. S2 is taken first, then B's S1 packet starts a new
-session (its numbers below it are declared lost from ``START_SEQ``) and S2
-packets are stale. Once S1 has been silent for ``SILENCE_TO`` ns, the next S2
-packet takes S2 back at its old expected number, and S1 packets are stale from
-then on.
+session and S2 packets are stale. Once S1 has been silent for ``SILENCE_TO`` ns,
+the next S2 packet takes S2 back at its old expected number, and S1 packets are
+stale from then on.
 
 Silence is measured on ``now_ts`` two cycles before the decision, and is never
 seen within four cycles of the last live packet. With ``SILENCE_TO`` = 0 the
 previous session is taken back by its next packet. The skew history is cleared
 at every session change.
 
-While holes are declared at once a session change has nothing left to flush:
-no packet is held and no hole is open. When held packets are added, the old
-session is flushed before the new one starts (R7): every hole below or between
-its held packets gets a gap record if it had none and one lost record with
-reason ``ATK_LR_SESSION``, every held packet is released in order, and packets
-of the new session are held behind the flush.
+A packet whose first number is 2^31 or more above E (modulo 2^64) is a session
+fault. It is dropped like a stale packet and counted in ``ATK_CF_STALE``.
+
+Feed disable and enable
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Clearing ``ENABLE`` of a feed with traffic on its lines stops the sequencer
+taking new PKT, heartbeat and REFUSED events of the feed, and the ports stop
+admitting its packets. Every held packet and every packet still arriving gets an
+outcome of count 0, at once for a packet that has ended and at its END
+otherwise, so the buffer frees all their cells. An owner that has delivered
+messages sends its outcome with the run it delivered, and the lane streams it
+whole. Outcomes already sent are streamed as usual. Records already queued are
+sent, and no new hole, gap or lost record is made. Other feeds are not touched.
+
+Setting ``ENABLE`` again clears the sessions, E, the index and the pending
+heartbeats. Packets that started before the enable and are still arriving get
+DROP for their messages and an outcome of count 0. The first packet after the
+enable starts the first session at its own first number.
+
+Holes declared at once
+~~~~~~~~~~~~~~~~~~~~~~
+
+With ``REORDER_TO`` and ``RECOVER_TO`` both zero nothing is held, the window is
+not used, REFUSED events are ignored and every hole is declared when it is
+found, with a gap record and a lost record for the same range and reason
+``ATK_LR_IMMEDIATE``. Every cycle the events of the three lines are taken in
+three steps.
+
+1. Messages are decided against the state at the start of the cycle. A message
+   with number s gets:
+
+   - DROP when its packet is not of the current session (stale);
+   - DUP when another line owns an open packet and s is at or below the owner's
+     last number (R5);
+   - DUP when s is below E;
+   - DROP when another line owns an open packet and s is past the owner's last
+     number, and the packet counts once in ``ATK_CF_REORDER``, with no record;
+   - otherwise the message is a candidate.
+
+   Among the candidates the lowest number wins (A before B before R on a tie).
+   The winner is delivered and becomes the owner. If its number is above E,
+   the numbers from E to s - 1 are a hole, declared lost at once. E becomes
+   s + 1. A losing candidate whose number is within the winner's packet gets
+   DUP, any other DROP. At most one message is delivered a cycle.
+
+2. Packet ends close the line's packet. The owner's end also ends ownership,
+   so after a truncation the other line delivers again from E.
+
+3. Packet starts are classified in line order (see Sessions).
+
+A heartbeat's number H is kept on its line until the line's next packet
+arrives. In a cycle with no candidate message, the first line (A, B, R) with a
+pending heartbeat is looked at: if H is at or below E the heartbeat is dropped,
+and if no owner is open, E to H - 1 is a hole, declared lost, and E becomes H.
+With an owner open the heartbeat waits.
 
 Packet outcomes
 ~~~~~~~~~~~~~~~
 
 Every admitted packet (PKT without the heartbeat flag) gets exactly one outcome,
-stale and truncated packets included. It is sent at the packet's end and
-carries:
+stale, truncated and reorder-dropped packets included.
 
 .. list-table::
    :header-rows: 1
@@ -1443,43 +1749,91 @@ carries:
    * - ``ATK_PO_COUNT``
      - number of delivered messages; 0 frees the packet
    * - ``ATK_PO_GAP``
-     - a hole was declared by this packet's first delivery, or by a heartbeat
-       since the previous delivery
+     - a lost record of the feed was sent since the previous outcome with a
+       count above 0
    * - ``ATK_PO_RECOVERED``
      - the packet came on the recovery line
    * - ``ATK_PO_HELD``
-     - 0 in this version
+     - the outcome is a release from the held index
    * - ``ATK_PO_LINE``
      - line of the packet
+   * - ``ATK_PO_TRUNC``
+     - the packet ended before its count
 
-The messages a packet delivers are always consecutive. Outcomes leave in the
-order of their packets' first deliveries, so the buffer's delivery list follows
-the numbers. A packet that delivers nothing takes its place at its end.
-``m_po_ready`` may be held low, but the sequencer keeps only four finished
-outcomes per line, so the buffer must take outcomes at the rate packets end.
+The owner's outcome is sent at its END (or when a session change cuts it), and a
+released packet's outcome at its release. An outcome with count 0 is sent at the
+packet's END, or when a passed entry leaves the index if it has already ended.
+Outcomes with a count above 0 leave in the order of their runs, so the buffer's
+delivery list follows the numbers. The steps of one cycle are taken in this
+order, and outcomes made in one cycle leave in the same order: messages, ends
+(with takeovers), timeouts, the release step, then PKT, heartbeat and REFUSED
+events in line order. ``m_po_ready`` may be held low, but the sequencer keeps
+only four finished outcomes per line and stops releasing while the outcome path
+is full, so the buffer must take outcomes at the rate packets end.
 
-Gap and lost records
-~~~~~~~~~~~~~~~~~~~~
+Records
+~~~~~~~
 
-Every hole gives a gap record and then a lost record on ring 2, in the order
-the holes were declared. Both carry the feed in ``ATK_REC_FEED``, the line
-that revealed the hole in ``ATK_REC_FEED2``, the range in
-``ATK_REC_SEQ_FIRST`` and ``ATK_REC_SEQ_LAST`` (inclusive) and the packet time
-of the revealing packet or heartbeat in ``ATK_REC_TQ_EVENT``. The lost record
-has reason ``ATK_LR_IMMEDIATE``. A hole takes four cycles to format and four
-holes can wait, so holes must not come faster than one every four cycles on
-average. Every number of a session from its first expected number up to E is
-either delivered once or inside exactly one lost record.
+Gap and lost records go to ring 2 and reorder-drop records to ring 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - gap (``ATK_RK_GAP``)
+     - lost (``ATK_RK_LOST``)
+     - reorder drop (``ATK_RK_REORDER``)
+   * - ``ATK_REC_FEED``
+     - feed
+     - feed
+     - feed
+   * - ``ATK_REC_FEED2``
+     - line of the revealing packet or heartbeat
+     - as gap
+     - line of the packet
+   * - ``ATK_REC_PORT``
+     - 0
+     - 0
+     - the line's port from the feed entry
+   * - ``ATK_REC_SEQ_FIRST``
+     - E
+     - E
+     - first number of the packet
+   * - ``ATK_REC_SEQ_LAST``
+     - last number of the range, inclusive
+     - as gap
+     - message count in bits 143:128
+   * - ``ATK_RF_LOST_REASON``
+     - 0
+     - ``ATK_LR_TIMEOUT``, ``ATK_LR_WINDOW``, ``ATK_LR_QUOTA``,
+       ``ATK_LR_SESSION`` or ``ATK_LR_IMMEDIATE``
+     - 0
+   * - ``ATK_REC_TQ_EVENT``
+     - packet time of the revealing packet or heartbeat
+     - as gap
+     - packet time of the packet
+
+For a hole declared by a window-full packet, the packet is the revealing packet.
+Records of one feed leave in the order they are made. A record takes four cycles
+to format and four can wait, and a step that needs a record waits while four
+wait, so a timeout, a flush step or a window-full loss is delayed rather than
+lost. Holes must not come faster than one every four cycles on average.
 
 A/B skew
 ~~~~~~~~
 
-A packet on line A or B whose first message (index 0) is delivered enters a
-four-entry history of (first number, packet time, line). When a live packet on
-A or B gets DUP for its index-0 message, the history is searched for the same
-first number from the other line, and a hit gives one sample
-``tq(B) - tq(A)`` (A leading is positive), low 32 bits. Line A is looked up
-before B when both do so in one cycle, and only one sample a cycle is made.
+A packet on line A or B whose first message (index 0) gets DELIVER or HELD
+enters a four-entry history of (first number, packet time, line). When a packet
+on A or B gets DUP for its index-0 message, a sample ``tq(B) - tq(A)`` (A
+leading is positive, low 32 bits) is taken from the first of these that has the
+same first number on the other line:
+
+- the packet's coverer, when it is an entry of the other line (a copy covered by
+  a held packet);
+- the history.
+
+Line A is looked up before B when both do so in one cycle, and only one sample a
+cycle is made.
 
 Counters
 ~~~~~~~~
@@ -1489,77 +1843,62 @@ Counters
 
    * - counter
      - pulse
-   * - ``ATK_CF_DELIVERED``, ``ATK_CF_DUPLICATE``
-     - number of DELIVER and DUP verdicts in the cycle
+   * - ``ATK_CF_DELIVERED``
+     - number of DELIVER and HELD verdicts in the cycle
+   * - ``ATK_CF_DUPLICATE``
+     - number of DUP verdicts in the cycle
+   * - ``ATK_CF_HELD``
+     - per packet that takes an index entry
    * - ``ATK_CF_GAPS``, ``ATK_CF_LOST``
-     - one each per hole
+     - per gap record, per lost record
    * - ``ATK_CF_STALE``
-     - per stale packet or heartbeat
+     - per stale packet or heartbeat, per session fault
    * - ``ATK_CF_SESSIONS``
      - per session change, the first session included
    * - ``ATK_CF_REORDER``
-     - per live packet with at least one DROP verdict
+     - per reorder drop
    * - ``ATK_CF_LATE_RECOV``
-     - per recovery packet that delivered nothing
+     - per late recovery packet
    * - ``ATK_CF_SKEW``
      - per skew sample
-   * - ``ATK_CF_HELD``
-     - never in this version
 
 Stale, session and reorder pulses of one cycle that come from more than one line
 are spread over the following cycles.
 
-Limits while holes are declared at once
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Meeting requests
+~~~~~~~~~~~~~~~~
 
-- A copy that runs ahead of an open owner on another line is dropped. If it
-  is still ahead when the owner's packet ends, the number between is declared
-  lost although the dropped copy had it. With zero skew this needs a line to
-  overtake the owner by more than the gap between two packets.
-- A feed must be idle when it is disabled or enabled.
+- Three lines start packets in one cycle: they are decided in line order, each
+  against the state the lines before it left, and enter the insert stage in
+  that order. A's packet covers B's and R's when they carry its first number.
+- Messages of several lines at E with no owner open: A before B before R.
+- A release and a live message at E: cannot meet (see Delivery). A release and
+  the owner's END in one cycle: the END comes first and the release step may
+  release in the same cycle.
+- A timeout and a fill in one cycle: the message step goes first, so a hole that
+  a DELIVER closes gets no record in that cycle.
+- A timeout and a window-full or quota loss in one cycle: the timeout step comes
+  first, and the later loss covers what is left.
+- A session change and a release in one cycle: the release step comes first,
+  and the flush starts in the next cycle.
+- A coverer's truncating END and a message of its copy in one cycle: the
+  message is decided first, against the old c.
 
-Reorder window (next step)
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Limits
+~~~~~~
 
-The window, both timeouts and the release of held packets follow the
-architecture and are not built. The rules they must keep:
-
-- Packets ahead of E wait in the buffer. Each feed keeps one index of up to 64
-  held packets ordered by first number, and an early packet is inserted at its
-  place, so a packet that arrives below another held packet of its line is
-  held too and not dropped. The per-line arrival lists of the architecture are
-  replaced by this index.
-- A held head is released only when its packet is complete, and E advances by
-  its valid messages only. A truncated head leaves a new hole at its first
-  missing number (R6).
-- The outcome path already carries ``ATK_PO_HELD`` and orders outcomes by
-  delivery, so a held packet's outcome is sent when it is released.
-
-Findings of the protocol model
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The feed protocol was modelled in Murphi at message level (``make model``):
-three lines, two sessions of three numbers in two packets, losses and
-truncations on line A, one heartbeat, one retransmission on line R, a session
-switch on A with B starting in either session, and an abstract silence timer.
-It checks that each number is delivered at most once and in increasing order,
-that every number below expected is delivered or inside exactly one lost
-record, that nothing at or above expected is, and that an owner always has an
-open packet of the current session. A message that a line's state does not
-expect is an error.
-
-- The first runs found no violation of the properties. The only report was a
-  deadlock in the state where every source had finished, which is the end of
-  the run and not a fault of the rules.
-- What had to be decided: messages of one cycle are decided before packet ends
-  and packet starts; the lowest candidate number wins; a heartbeat takes its
-  hole only in a cycle without a candidate and only with no open owner; a
-  taken-back session resumes at its own expected number rather than at
-  ``START_SEQ``, because numbers it had delivered would otherwise be declared
-  lost.
-- The model leaves out the reorder window and both timeouts, because nothing is
-  held in this version, and it keeps losses and truncations on line A only to
-  finish within five minutes.
+- Coverage is taken at a held packet's first number only. When lines cut the
+  numbers into different packets, a number carried by a held packet that starts
+  above the copy's first number can be joined twice, and the bank then reports
+  the second copy as a duplicate.
+- A message decided DUP because a held packet or the owner announced its number
+  is not joined later when that packet is truncated before the number, so the
+  number is delivered but not joined.
+- A live copy that ended while the owner was open is freed. If the owner is then
+  truncated, the numbers it lacks are a hole, filled by another line or
+  declared lost.
+- Covered copies take window entries, so a feed with A and B both ahead by k
+  packets needs a window of 2k.
 
 Packet buffer and output streams
 --------------------------------
@@ -1708,8 +2047,10 @@ feeds, in round-robin order.
   of the packet, so the hold is short in practice.
 - An outcome with count above 0 puts the packet on the feed's delivery list. It
   is complete, and can be streamed, once its last payload beat has been stored.
-- ``ATK_PO_HELD`` must be 0. Held packets and their per-(feed, line) lists are
-  not built yet.
+- A held packet belongs to no list until its outcome arrives, which the
+  sequencer sends when it releases or frees the packet. ``ATK_PO_HELD`` marks a
+  release and is otherwise ignored. Nothing is read back from the buffer for
+  the join.
 
 Output streams
 ~~~~~~~~~~~~~~
@@ -1836,19 +2177,11 @@ Ports
    * - ``s_jop_valid``, ``s_jop_ready``
      - in, out
      - NUM_PORTS each
-     - live operations, one bus a port
+     - operations, one bus a port
    * - ``s_jop_data``
      - in
      - NUM_PORTS x ATK_JOP_W
      - operation, bank in ``ATK_JOP_BANK``
-   * - ``s_rjop_valid``, ``s_rjop_ready``
-     - in, out
-     - NUM_PORTS each
-     - replayed operations, taken only when the port has no live one
-   * - ``s_rjop_data``
-     - in
-     - NUM_PORTS x ATK_JOP_W
-     - operation
    * - ``m_jop_valid``, ``m_jop_ready``
      - out, in
      - NUM_BANKS each
@@ -1861,9 +2194,7 @@ Ports
 Behaviour
 ^^^^^^^^^
 
-- A port offers at most one operation a cycle. When both its inputs are valid
-  the live one is taken and ``s_rjop_ready`` stays low. Tying ``s_rjop_valid``
-  low leaves the live path unchanged.
+- A port offers at most one operation a cycle.
 - The bank is ``ATK_JOP_BANK`` modulo NUM_BANKS. Every bank has a queue of
   ``2 x NUM_PORTS`` entries (rounded up to a power of two) that accepts up to
   one operation from every port in the same cycle.
@@ -2002,7 +2333,6 @@ Rules that verification needs:
   (``tq - tq_entry`` of the operation, or ``now_tq - tq_entry`` for the
   sweeper) in the delay field.
 - A domain index at or above NUM_DOMAINS reads window 0 and no members.
-- A replayed operation is decided exactly as a live one.
 
 Stash and relocation
 ^^^^^^^^^^^^^^^^^^^^
@@ -2033,9 +2363,41 @@ tables and the stash, and ages the first entry (table 0, table 1, stash order)
 with ``age = (now_tq - tq_entry) mod 2^40`` not negative and
 ``age > window + cfg_aging_guard``. It reports it unmatched on ring 1 without
 the inline flag. A visit ages one entry. When another entry of the visit was
-also past its limit, the next sweep visits the same index again. The guard must
-cover the longest hold of a copy (reorder and recovery timeouts) plus the time
-for a sweeper pass over NUM_BUCKETS indices.
+also past its limit, the next sweep visits the same index again.
+
+Held messages are joined at their arrival, so the guard covers no hold. A
+message's time is that of its first byte, and it reaches the bank after its
+last byte, the live-path latency and the lag of ``now``, so a copy within the
+window always finds its entry when
+
+``AGING_GUARD >= 4 * (Lmax * byte_time + 32 * 2.604 + lag)``
+
+in ``tq`` units, with ``Lmax`` the longest message in bytes (length field
+included), ``byte_time`` in ns at the slowest port and ``lag`` the timebase
+latency in ns (9 cycles at eight ports, 7 at four). For 1,500-byte IP packets
+the longest message is 1,452 bytes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - slowest port
+     - wire time
+     - latency and lag
+     - minimum guard
+   * - large
+     - 25GbE, 0.32 ns a byte
+     - 464.6 ns
+     - 83.3 + 23.4 ns
+     - 571.4 ns (2,286 units)
+   * - small
+     - 10GbE, 0.8 ns a byte
+     - 1,161.6 ns
+     - 83.3 + 18.2 ns
+     - 1,263.1 ns (5,053 units)
+
+The reset value (4,096 units, 1,024 ns) covers the large build and, in the small
+build, messages up to 1,153 bytes.
 
 Reset and backpressure
 ^^^^^^^^^^^^^^^^^^^^^^
