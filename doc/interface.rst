@@ -1522,11 +1522,11 @@ Holes and timeouts
 ~~~~~~~~~~~~~~~~~~
 
 A hole is open when no owner is open, no live packet or entry carries E, and an
-entry or a pending heartbeat is above E. It runs from E to X - 1, where X is the
-lower of the head's first number and the highest pending heartbeat number (T2).
+entry or the heartbeat mark is above E. It runs from E to X - 1, where X is the
+lower of the head's first number and the heartbeat mark (T2).
 
 Its age counts from T, the earliest packet time (``tq`` of the PKT event) among
-the entries and pending heartbeats above E. T belongs to the numbers missing
+the entries above E and the heartbeat mark. T belongs to the numbers missing
 below those arrivals, so it survives fills, releases and timeouts: a hole left
 after a release or a lost record has the earliest time of what is still above
 it. The item that gives T is the hole's revealing packet or heartbeat.
@@ -1542,8 +1542,8 @@ signed, and a negative age counts as zero. The timeouts are in ns and compare as
   hole that a fill leaves get no second gap record.
 - When the age reaches ``4 * (REORDER_TO + RECOVER_TO)``, a lost record for E
   to X - 1 with reason ``ATK_LR_TIMEOUT`` is sent (after its gap record, if
-  that is still due), and E becomes X. Heartbeats at or below the new E are
-  dropped, and a head that now starts at E is released as usual.
+  that is still due), and E becomes X. The heartbeat mark is cleared if E has
+  reached it, and a head that now starts at E is released as usual.
 
 Whatever lies between the new E and the head is the next hole, with the age of
 what is above it, so each hole is declared lost once, in one record, and every
@@ -1563,10 +1563,10 @@ Heartbeats
 
 A heartbeat is a PKT with count 0. Its number H is the next number its line will
 send. With H at or below E it only refreshes liveness (the silence timer of its
-session). A higher H becomes the line's pending heartbeat, with its packet time.
-A later heartbeat of the same line with the same number keeps the pending time,
-and one with a higher number replaces both. A pending heartbeat is dropped when
-E reaches H and at a session change.
+session). A higher H sets the feed's heartbeat mark, a number and a time: the
+number becomes the higher of H and the mark, and the time the earlier of the
+heartbeat's packet time and the mark's. The mark is cleared when E reaches its
+number and at the end of a session flush.
 
 Window full and quota refusals
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1579,15 +1579,18 @@ END), so the insert stage never holds more than three. A packet with f above E t
    messages up to c get DUP. If it carries numbers above c, its later messages
    get DROP and it is a reorder drop.
 2. Else, when no owner is open and the packet starts below the head (or nothing
-   is held, which is the case with ``WINDOW`` 0): E to f - 1 are declared lost
-   at once with reason ``ATK_LR_WINDOW``, after a gap record for the same range
-   if the hole had none, and E becomes f. The packet is live and delivers from
-   E (T3). Nothing held is declared lost.
+   is held, which is the case with ``WINDOW`` 0): the holes from E up to f - 1
+   are declared lost at once with reason ``ATK_LR_WINDOW``, and E becomes f.
+   The packet is live and delivers from E (T3). Nothing held is declared lost.
 3. Else, when no owner is open, the packet starts above the head and the head
-   has ended: E to the head's first number minus one are declared lost in the
-   same way with reason ``ATK_LR_WINDOW`` (nothing is declared when the head
-   already carries E), the head is released ahead of the packet, and the packet
-   takes the freed slot.
+   has ended: the holes from E up to the head's first number minus one are
+   declared lost in the same way (nothing, when the head already carries E),
+   the head is released ahead of the packet, and the packet takes the freed
+   slot.
+
+Holes are declared one at a time, with the packet counted as a mark: each is E
+to X - 1 with X the lowest of the head's first number, the heartbeat mark and
+f, and gets a gap record if it has none and then its lost record.
 4. Otherwise (an owner is open, or the head is still arriving) the packet is a
    reorder drop.
 
@@ -1596,9 +1599,9 @@ and 101 delivers, then 102 is released. With window 1, 102 held and 103
 arriving: 100-101 are declared lost, 102 is released and 103 is held.
 
 A REFUSED event of the current session on a feed with held packets, while no
-owner is open and a hole is open below the head, declares E to the head's first
-number minus one lost at once with reason ``ATK_LR_QUOTA`` (after a gap record
-if the hole had none). The head is then released as usual, which frees cells.
+owner is open and a hole is open below the head, declares the holes from E up
+to the head's first number minus one lost at once, one at a time as above, with
+reason ``ATK_LR_QUOTA``. The head is then released as usual, which frees cells.
 Otherwise the event is ignored. REFUSED events of other sessions are ignored.
 
 A reorder drop's messages get DROP, it is counted in ``ATK_CF_REORDER`` and a
@@ -1635,8 +1638,8 @@ flushed through the release step, one step a cycle (R7):
   lost record with reason ``ATK_LR_SESSION``, and E becomes X;
 - otherwise the head is released or passed as usual.
 
-The flush ends when no entry and no pending heartbeat of the old session is
-left, so it takes at most 2 * ``WINDOW`` + 1 steps, and a step that needs a
+The flush ends when no entry of the old session is left and the heartbeat mark
+is not above E, so it takes at most 2 * ``WINDOW`` + 1 steps, and a step that needs a
 record waits while the record queue is full. Packets of the new session that
 arrive during the flush are held behind the old session's entries when the
 window has room, and are reorder drops otherwise. Their messages get HELD, or
@@ -1644,7 +1647,7 @@ DUP against their covered number among new-session entries. Heartbeats of the
 new session that arrive during the flush only refresh liveness.
 
 When the flush ends, the old session becomes the previous one with its final E,
-and the new session's E is set:
+the heartbeat mark is cleared, and the new session's E is set:
 
 .. list-table::
    :header-rows: 1
@@ -1689,8 +1692,8 @@ messages sends its outcome with the run it delivered, and the lane streams it
 whole. Outcomes already sent are streamed as usual. Records already queued are
 sent, and no new hole, gap or lost record is made. Other feeds are not touched.
 
-Setting ``ENABLE`` again clears the sessions, E, the index and the pending
-heartbeats. Packets that started before the enable and are still arriving get
+Setting ``ENABLE`` again clears the sessions, E, the index and the heartbeat
+mark. Packets that started before the enable and are still arriving get
 DROP for their messages and an outcome of count 0. The first packet after the
 enable starts the first session at its own first number.
 
@@ -1813,7 +1816,8 @@ Gap and lost records go to ring 2 and reorder-drop records to ring 3.
      - as gap
      - packet time of the packet
 
-For a hole declared by a window-full packet, the packet is the revealing packet.
+For a hole declared by a window-full packet, that packet counts among the items
+that can reveal it.
 Records of one feed leave in the order they are made. A record takes four cycles
 to format and four can wait, and a step that needs a record waits while four
 wait, so a timeout, a flush step or a window-full loss is delayed rather than
@@ -1868,6 +1872,8 @@ are spread over the following cycles.
 Meeting requests
 ~~~~~~~~~~~~~~~~
 
+- Heartbeats of several lines in one cycle: each raises the mark in turn, so
+  the order is free.
 - Three lines start packets in one cycle: they are decided in line order, each
   against the state the lines before it left, and enter the insert stage in
   that order. A's packet covers B's and R's when they carry its first number.
