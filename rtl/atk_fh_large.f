@@ -26,6 +26,8 @@ rtl/atk_record_writer.v
 rtl/atk_ring_dma.v
 rtl/atk_ring_dma_axi.v
 rtl/atk_rr_arb.v
+rtl/atk_seq_measure.v
+rtl/atk_seq_skew.v
 rtl/atk_seq_outcome.v
 rtl/atk_seq_records.v
 rtl/atk_sequencer.v

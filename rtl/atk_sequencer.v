@@ -20,8 +20,8 @@ module atk_sequencer #(
     output wire                           m_rec_valid,
     output wire [        `ATK_RING_W-1:0] m_rec_ring,
     output wire [         `ATK_REC_W-1:0] m_rec_data,
-    output reg                            m_sk_valid,
-    output reg  [          `ATK_SK_W-1:0] m_sk_data,
+    output wire                           m_sk_valid,
+    output wire [          `ATK_SK_W-1:0] m_sk_data,
     output reg  [          `ATK_CF_W-1:0] cnt_feed
 );
 
@@ -31,22 +31,15 @@ module atk_sequencer #(
   localparam integer CNT_W = `ATK_CNT16_W;
   localparam integer TQ_W = `ATK_TQ_W;
   localparam integer SESS_W = `ATK_SESSION_W;
-  localparam integer LO_W = SEQ_W / 2;
-  localparam integer HI_W = SEQ_W - LO_W;
-  localparam integer MEAS_W = SEQ_W + 2;
-  localparam integer DIFF_W = (MEAS_W > 21) ? MEAS_W : 21;
   localparam integer REL_W = 20;  // line distances, saturated
   localparam integer WIDE_W = 24;
   localparam integer REFS = 9;  // expected, start, previous, other lines new and old, own, first
-  localparam integer HIST_DEPTH = 4;
   localparam integer KEY_W = (SEQ_W < 32) ? SEQ_W : 32;
 
   localparam signed [REL_W-1:0] REL_MAX = {1'b0, {(REL_W - 1) {1'b1}}};
   localparam signed [REL_W-1:0] REL_MIN = -REL_MAX;
   localparam signed [WIDE_W-1:0] WIDE_MAX = {{(WIDE_W - REL_W) {1'b0}}, REL_MAX};
   localparam signed [WIDE_W-1:0] WIDE_MIN = {{(WIDE_W - REL_W) {1'b1}}, REL_MIN};
-  localparam signed [DIFF_W-1:0] DIFF_MAX = {{(DIFF_W - REL_W) {1'b0}}, REL_MAX};
-  localparam signed [DIFF_W-1:0] DIFF_MIN = {{(DIFF_W - REL_W) {1'b1}}, REL_MIN};
 
   // how expected moved in a cycle
   localparam [2:0] CHG_NONE = 3'd0;
@@ -65,15 +58,6 @@ module atk_sequencer #(
   localparam integer REF_FIRST = 8;
 
   // FUNCTIONS
-  function automatic signed [REL_W-1:0] clamp_diff;
-    input signed [DIFF_W-1:0] value;
-    begin
-      if (value > DIFF_MAX) clamp_diff = REL_MAX;
-      else if (value < DIFF_MIN) clamp_diff = REL_MIN;
-      else clamp_diff = value[REL_W-1:0];
-    end
-  endfunction
-
   function automatic signed [REL_W-1:0] clamp_wide;
     input signed [WIDE_W-1:0] value;
     begin
@@ -114,93 +98,31 @@ module atk_sequencer #(
       else line_ref = ((old != 0) ? REF_OLD : REF_LINE) + distance;
     end
   endfunction
-
   // CONFIGURATION
-  // The buffer and output fields of the feed entry, and the reorder window
-  // and timeouts, are not used while holes are declared at once.
+  // The feed entry is registered here, so table writes reach the decision a
+  // cycle later and the configuration inputs time from a flop.
+  reg [`ATK_FT_W-1:0] cfg_reg;
+
+  always @(posedge clk) begin
+    if (rst) cfg_reg <= {`ATK_FT_W{1'b0}};
+    else cfg_reg <= cfg_feed;
+  end
+
+  // The buffer and output fields of the feed entry are not used here.
   // verilator lint_off UNUSEDSIGNAL
-  wire [  `ATK_FT_W-1:0] cfg_unused = cfg_feed;
+  wire [`ATK_FT_W-1:0] cfg_unused = cfg_reg;
   // verilator lint_on UNUSEDSIGNAL
-  wire                   feed_enable = cfg_feed[`ATK_FT_ENABLE];
-  wire [            2:0] line_enable = cfg_feed[`ATK_FT_LINE_EN];
+  wire feed_enable = cfg_reg[`ATK_FT_ENABLE];
+  wire [2:0] line_enable = cfg_reg[`ATK_FT_LINE_EN];
   // Narrow builds keep only the low SEQ_W bits of a number.
   // verilator lint_off UNUSEDSIGNAL
-  wire [           63:0] start_full = cfg_feed[`ATK_FT_START_SEQ];
+  wire [63:0] start_full = cfg_reg[`ATK_FT_START_SEQ];
   // verilator lint_on UNUSEDSIGNAL
-  wire [      SEQ_W-1:0] start_seq = start_full[SEQ_W-1:0];
-  wire [           31:0] silence_to = cfg_feed[`ATK_FT_SILENCE_TO];
-
-  reg  [`ATK_PORT_W-1:0] line_port                                 [0:LINES-1];
-  always @(*) begin
-    line_port[0] = cfg_feed[`ATK_FT_PORT_A];
-    line_port[1] = cfg_feed[`ATK_FT_PORT_B];
-    line_port[2] = cfg_feed[`ATK_FT_PORT_R];
-  end
-
-  // LINE INPUT
-  reg            sel_valid[0:LINES-1];
-  reg [EV_W-1:0] sel_data [0:LINES-1];
-
-  always @(*) begin : select_lines
-    integer i, p;
-    for (i = 0; i < LINES; i = i + 1) begin
-      sel_valid[i] = 1'b0;
-      sel_data[i]  = {EV_W{1'b0}};
-      for (p = 0; p < NUM_PORTS; p = p + 1) begin
-        if ({29'd0, line_port[i]} == p) begin
-          sel_valid[i] = s_ev_valid[p];
-          sel_data[i]  = s_ev_data[p*EV_W+:EV_W];
-        end
-      end
-      sel_valid[i] = sel_valid[i] && feed_enable && line_enable[i]
-          && {27'd0, sel_data[i][`ATK_EV_FEED]} == FEED && {30'd0, sel_data[i][`ATK_EV_LINE]} == i;
-    end
-  end
-
-  reg            in1_valid_reg[0:LINES-1];
-  reg [EV_W-1:0] in1_data_reg [0:LINES-1];
-  reg            in2_valid_reg[0:LINES-1];
-  reg [EV_W-1:0] in2_data_reg [0:LINES-1];
-  reg            in3_valid_reg[0:LINES-1];
-  reg [EV_W-1:0] in3_data_reg [0:LINES-1];
-
-  always @(posedge clk) begin : event_pipe
-    integer i;
-    for (i = 0; i < LINES; i = i + 1) begin
-      in1_data_reg[i] <= sel_data[i];
-      in2_data_reg[i] <= in1_data_reg[i];
-      in3_data_reg[i] <= in2_data_reg[i];
-      if (rst) begin
-        in1_valid_reg[i] <= 1'b0;
-        in2_valid_reg[i] <= 1'b0;
-        in3_valid_reg[i] <= 1'b0;
-      end else begin
-        in1_valid_reg[i] <= sel_valid[i];
-        in2_valid_reg[i] <= in1_valid_reg[i];
-        in3_valid_reg[i] <= in2_valid_reg[i];
-      end
-    end
-  end
-
-  reg             in1_pkt      [0:LINES-1];
-  reg             in2_pkt      [0:LINES-1];
-  reg [SEQ_W-1:0] in1_seq      [0:LINES-1];
-  reg [CNT_W-1:0] in1_index    [0:LINES-1];
-  // Narrow builds keep only the low SEQ_W bits of a number.
-  // verilator lint_off UNUSEDSIGNAL
-  reg [     63:0] in1_seq_full;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always @(*) begin : stage_one_fields
-    integer i;
-    for (i = 0; i < LINES; i = i + 1) begin
-      in1_pkt[i]   = in1_valid_reg[i] && in1_data_reg[i][`ATK_EV_KIND] == `ATK_EV_PKT;
-      in2_pkt[i]   = in2_valid_reg[i] && in2_data_reg[i][`ATK_EV_KIND] == `ATK_EV_PKT;
-      in1_seq_full = in1_data_reg[i][`ATK_EV_SEQ];
-      in1_seq[i]   = in1_seq_full[SEQ_W-1:0];
-      in1_index[i] = in1_data_reg[i][`ATK_EV_INDEX];
-    end
-  end
+  wire [SEQ_W-1:0] start_seq = start_full[SEQ_W-1:0];
+  wire [31:0] silence_to = cfg_reg[`ATK_FT_SILENCE_TO];
+  wire [3*`ATK_PORT_W-1:0] line_ports = {
+    cfg_reg[`ATK_FT_PORT_R], cfg_reg[`ATK_FT_PORT_B], cfg_reg[`ATK_FT_PORT_A]
+  };
 
   // FEED STATE
   reg [SEQ_W-1:0] expected_reg;
@@ -220,7 +142,6 @@ module atk_sequencer #(
   reg [CNT_W:0] chg2_offset_reg;
 
   // LINE STATE
-  reg [SEQ_W-1:0] early_first_reg[0:LINES-1];  // loaded one cycle after the PKT event
   reg [SEQ_W-1:0] pkt_first_reg[0:LINES-1];  // loaded at the decision, heartbeat number too
   reg [CNT_W-1:0] pkt_count_reg[0:LINES-1];
   reg [TQ_W-1:0] pkt_tq_reg[0:LINES-1];
@@ -232,144 +153,62 @@ module atk_sequencer #(
   reg signed [REL_W-1:0] base_reg[0:LINES-1];  // first number minus expected
   reg signed [REL_W-1:0] dist_reg[0:LINES*LINES-1];  // first number of a line minus another's
 
-  always @(posedge clk) begin : early_first
-    integer i;
-    for (i = 0; i < LINES; i = i + 1) begin
-      if (in1_pkt[i]) early_first_reg[i] <= in1_seq[i];
-    end
-  end
+  // LINE INPUT AND MEASURES
+  wire [2:0] early_pkt;
+  wire [2:0] near_pkt;
+  wire [2:0] dec_valid;
+  wire [LINES*EV_W-1:0] dec_data;
+  wire [LINES*REFS*REL_W-1:0] dec_rel;
+  wire [LINES*SEQ_W-1:0] dec_seq;
+  wire [LINES*SEQ_W-1:0] dec_seq_next;
 
-  // PACKET MEASURE
-  // A packet start is measured against expected, the session start, the
-  // previous session and the other lines, in two stages of half width. The
-  // result is two cycles old when the packet reaches the decision, so the
-  // decision replays the changes of expected made in between.
-  reg [SEQ_W-1:0] measure_ref[0:LINES*REFS-1];
+  atk_seq_measure #(
+      .FEED     (FEED),
+      .NUM_PORTS(NUM_PORTS),
+      .SEQ_W    (SEQ_W),
+      .REFS     (REFS),
+      .REL_W    (REL_W)
+  ) u_measure (
+      .clk          (clk),
+      .rst          (rst),
+      .s_ev_valid   (s_ev_valid),
+      .s_ev_data    (s_ev_data),
+      .feed_enable  (feed_enable),
+      .line_enable  (line_enable),
+      .line_ports   (line_ports),
+      .expected     (expected_reg),
+      .prev_expected(prev_expected_reg),
+      .start_seq    (start_seq),
+      .early_pkt    (early_pkt),
+      .near_pkt     (near_pkt),
+      .dec_valid    (dec_valid),
+      .dec_data     (dec_data),
+      .dec_rel      (dec_rel),
+      .dec_seq      (dec_seq),
+      .dec_seq_next (dec_seq_next)
+  );
 
-  // Before the first session, the oldest packet start in the pipeline opens
-  // it at its own number, and a packet measured meanwhile is rebased on it.
-  reg [SEQ_W-1:0] session_first[0:LINES-1];
-  reg [63:0] in2_seq_full[0:LINES-1];
-  reg [63:0] in3_seq_full[0:LINES-1];
-
-  always @(*) begin : first_of_session
-    integer i, j;
-    for (i = 0; i < LINES; i = i + 1) begin
-      in2_seq_full[i] = in2_data_reg[i][`ATK_EV_SEQ];
-      in3_seq_full[i] = in3_data_reg[i][`ATK_EV_SEQ];
-    end
-    for (i = 0; i < LINES; i = i + 1) begin
-      session_first[i] = early_first_reg[i];
-      for (j = LINES - 1; j >= 0; j = j - 1) begin
-        if (j != i && in1_pkt[j]) session_first[i] = in1_seq[j];
-      end
-      for (j = LINES - 1; j >= 0; j = j - 1) begin
-        if (in2_pkt[j]) session_first[i] = in2_seq_full[j][SEQ_W-1:0];
-      end
-      for (j = LINES - 1; j >= 0; j = j - 1) begin
-        if (in3_valid_reg[j] && in3_data_reg[j][`ATK_EV_KIND] == `ATK_EV_PKT)
-          session_first[i] = in3_seq_full[j][SEQ_W-1:0];
-      end
-    end
-  end
-
-  always @(*) begin : measure_refs
-    integer i, j;
-    for (i = 0; i < LINES; i = i + 1) begin
-      measure_ref[i*REFS+REF_EXPECTED] = expected_reg;
-      measure_ref[i*REFS+REF_START] = start_seq;
-      measure_ref[i*REFS+REF_PREV] = prev_expected_reg;
-      for (j = 0; j < LINES - 1; j = j + 1) begin
-        measure_ref[i*REFS+REF_LINE+j] = in1_pkt[(i+1+j)%LINES] ? in1_seq[(i+1+j)%LINES]
-            : early_first_reg[(i+1+j)%LINES];
-        measure_ref[i*REFS+REF_OLD+j] = early_first_reg[(i+1+j)%LINES];
-      end
-      // the line's previous packet may still move expected while this one is measured
-      measure_ref[i*REFS+REF_SELF]  = early_first_reg[i];
-      measure_ref[i*REFS+REF_FIRST] = session_first[i];
-    end
-  end
-
-  reg [LO_W:0] pm1_lo_reg[0:LINES*REFS-1];
-  reg [HI_W-1:0] pm1_hi_ref_reg[0:LINES*REFS-1];
-  reg [HI_W-1:0] pm1_hi_reg[0:LINES-1];
-
-  always @(posedge clk) begin : measure_low
-    integer i, j;
-    for (i = 0; i < LINES; i = i + 1) begin
-      pm1_hi_reg[i] <= in1_seq[i][SEQ_W-1:LO_W];
-      for (j = 0; j < REFS; j = j + 1) begin
-        pm1_lo_reg[i*REFS+j] <= {1'b0, in1_seq[i][LO_W-1:0]} - {1'b0, measure_ref[i*REFS+j][LO_W-1:0]};
-        pm1_hi_ref_reg[i*REFS+j] <= measure_ref[i*REFS+j][SEQ_W-1:LO_W];
-      end
-    end
-  end
-
-  reg signed [DIFF_W-1:0] measure_diff[0:LINES*REFS-1];
-
-  always @(*) begin : measure_high
-    integer i;
-    reg signed [HI_W+1:0] high;
-    for (i = 0; i < LINES * REFS; i = i + 1) begin
-      high = $signed({2'b00, pm1_hi_reg[i/REFS]}) - $signed({2'b00, pm1_hi_ref_reg[i]}) -
-          $signed({{(HI_W + 1) {1'b0}}, pm1_lo_reg[i][LO_W]});
-      measure_diff[i] = {{(DIFF_W - MEAS_W) {high[HI_W+1]}}, high, pm1_lo_reg[i][LO_W-1:0]};
-    end
-  end
-
+  reg in1_pkt[0:LINES-1];
+  reg in2_pkt[0:LINES-1];
+  reg in3_valid_reg[0:LINES-1];
+  reg [EV_W-1:0] in3_data_reg[0:LINES-1];
+  reg [SEQ_W-1:0] ms2_seq_reg[0:LINES-1];
+  reg [SEQ_W-1:0] ms2_next_reg[0:LINES-1];
   reg signed [REL_W-1:0] pm2_rel_reg[0:LINES*REFS-1];
 
-  always @(posedge clk) begin : measure_clamp
-    integer i;
-    for (i = 0; i < LINES * REFS; i = i + 1) pm2_rel_reg[i] <= clamp_diff(measure_diff[i]);
-  end
-
-  // MESSAGE NUMBERS
-  reg [LO_W:0] ms1_lo_reg[0:LINES-1];
-  reg [LO_W:0] ms1_lo_next_reg[0:LINES-1];
-  reg [HI_W-1:0] ms1_hi_reg[0:LINES-1];
-  reg [CNT_W-1:0] ms1_up_reg[0:LINES-1];
-  reg [CNT_W+LO_W-1:0] index_wide[0:LINES-1];
-
-  always @(*) begin : message_index
-    integer i;
-    for (i = 0; i < LINES; i = i + 1) index_wide[i] = {{LO_W{1'b0}}, in1_index[i]};
-  end
-
-  always @(posedge clk) begin : message_low
+  always @(*) begin : unpack_measures
     integer i;
     for (i = 0; i < LINES; i = i + 1) begin
-      ms1_lo_reg[i] <= {1'b0, early_first_reg[i][LO_W-1:0]} + {1'b0, index_wide[i][LO_W-1:0]};
-      ms1_lo_next_reg[i] <= {1'b0, early_first_reg[i][LO_W-1:0]}
-          + {1'b0, index_wide[i][LO_W-1:0]} + {{LO_W{1'b0}}, 1'b1};
-      ms1_hi_reg[i] <= early_first_reg[i][SEQ_W-1:LO_W];
-      ms1_up_reg[i] <= index_wide[i][CNT_W+LO_W-1:LO_W];
+      in1_pkt[i] = early_pkt[i];
+      in2_pkt[i] = near_pkt[i];
+      in3_valid_reg[i] = dec_valid[i];
+      in3_data_reg[i] = dec_data[i*EV_W+:EV_W];
+      ms2_seq_reg[i] = dec_seq[i*SEQ_W+:SEQ_W];
+      ms2_next_reg[i] = dec_seq_next[i*SEQ_W+:SEQ_W];
     end
+    for (i = 0; i < LINES * REFS; i = i + 1) pm2_rel_reg[i] = dec_rel[i*REL_W+:REL_W];
   end
 
-  reg [HI_W+CNT_W-1:0] hi_sum[0:LINES-1];
-  reg [HI_W+CNT_W-1:0] hi_sum_next[0:LINES-1];
-
-  always @(*) begin : message_high
-    integer i;
-    for (i = 0; i < LINES; i = i + 1) begin
-      hi_sum[i] = {{CNT_W{1'b0}}, ms1_hi_reg[i]} + {{HI_W{1'b0}}, ms1_up_reg[i]}
-          + {{(HI_W + CNT_W - 1) {1'b0}}, ms1_lo_reg[i][LO_W]};
-      hi_sum_next[i] = {{CNT_W{1'b0}}, ms1_hi_reg[i]} + {{HI_W{1'b0}}, ms1_up_reg[i]}
-          + {{(HI_W + CNT_W - 1) {1'b0}}, ms1_lo_next_reg[i][LO_W]};
-    end
-  end
-
-  reg [SEQ_W-1:0] ms2_seq_reg [0:LINES-1];
-  reg [SEQ_W-1:0] ms2_next_reg[0:LINES-1];
-
-  always @(posedge clk) begin : message_full
-    integer i;
-    for (i = 0; i < LINES; i = i + 1) begin
-      ms2_seq_reg[i]  <= {hi_sum[i][HI_W-1:0], ms1_lo_reg[i][LO_W-1:0]};
-      ms2_next_reg[i] <= {hi_sum_next[i][HI_W-1:0], ms1_lo_next_reg[i][LO_W-1:0]};
-    end
-  end
 
   // SILENCE OF THE CURRENT SESSION
   reg [`ATK_TS_W-1:0] last_live_reg;
@@ -854,21 +693,9 @@ module atk_sequencer #(
   );
 
   // A/B SKEW
-  reg [KEY_W-1:0] hist_key_reg[0:HIST_DEPTH-1];
-  reg [TQ_W-1:0] hist_tq_reg[0:HIST_DEPTH-1];
-  reg hist_b_reg[0:HIST_DEPTH-1];
-  reg hist_valid_reg[0:HIST_DEPTH-1];
-  reg [1:0] hist_ptr_reg;
-  reg look_valid_reg;
-  reg [KEY_W-1:0] look_key_reg;
-  reg [TQ_W-1:0] look_tq_reg;
-  reg look_b_reg;
   reg look_valid;
   reg [1:0] look_line;
-  reg skew_hit;
-  // verilator lint_off UNUSEDSIGNAL
-  reg [TQ_W-1:0] skew_value;  // samples carry the low 32 bits
-  // verilator lint_on UNUSEDSIGNAL
+  wire skew_hit = m_sk_valid;
   wire hist_write = win_first && win_line != `ATK_LINE_R && index3[win_line] == {CNT_W{1'b0}};
 
   always @(*) begin : skew_lookup
@@ -881,46 +708,27 @@ module atk_sequencer #(
         look_line  = i[1:0];
       end
     end
-    skew_hit   = 1'b0;
-    skew_value = {TQ_W{1'b0}};
-    for (i = 0; i < HIST_DEPTH; i = i + 1) begin
-      if (look_valid_reg && hist_valid_reg[i] && hist_key_reg[i] == look_key_reg
-          && hist_b_reg[i] != look_b_reg) begin
-        skew_hit   = 1'b1;
-        skew_value = look_b_reg ? look_tq_reg - hist_tq_reg[i] : hist_tq_reg[i] - look_tq_reg;
-      end
-    end
   end
 
-  always @(posedge clk) begin : skew_state
-    integer i;
-    look_key_reg <= pkt_first_reg[look_line][KEY_W-1:0];
-    look_tq_reg <= pkt_tq_reg[look_line];
-    look_b_reg <= look_line[0];
-    m_sk_data <= {`ATK_SK_W{1'b0}};
-    m_sk_data[`ATK_SK_FEED] <= FEED[`ATK_FEED_W-1:0];
-    m_sk_data[`ATK_SK_SKEW] <= skew_value[31:0];
-    if (hist_write) begin
-      hist_key_reg[hist_ptr_reg] <= pkt_first_reg[win_line][KEY_W-1:0];
-      hist_tq_reg[hist_ptr_reg]  <= pkt_tq_reg[win_line];
-      hist_b_reg[hist_ptr_reg]   <= win_line[0];
-    end
-    if (rst) begin
-      look_valid_reg <= 1'b0;
-      m_sk_valid <= 1'b0;
-      hist_ptr_reg <= 2'd0;
-      for (i = 0; i < HIST_DEPTH; i = i + 1) hist_valid_reg[i] <= 1'b0;
-    end else begin
-      look_valid_reg <= look_valid;
-      m_sk_valid <= skew_hit;
-      if (session_change) begin
-        for (i = 0; i < HIST_DEPTH; i = i + 1) hist_valid_reg[i] <= 1'b0;
-      end else if (hist_write) begin
-        hist_valid_reg[hist_ptr_reg] <= 1'b1;
-        hist_ptr_reg <= hist_ptr_reg + 1'b1;
-      end
-    end
-  end
+  atk_seq_skew #(
+      .FEED (FEED),
+      .KEY_W(KEY_W)
+  ) u_skew (
+      .clk       (clk),
+      .rst       (rst),
+      .look_valid(look_valid),
+      .look_key  (pkt_first_reg[look_line][KEY_W-1:0]),
+      .look_tq   (pkt_tq_reg[look_line]),
+      .look_b    (look_line[0]),
+      .write     (hist_write),
+      .write_key (pkt_first_reg[win_line][KEY_W-1:0]),
+      .write_tq  (pkt_tq_reg[win_line]),
+      .write_b   (win_line[0]),
+      .clear     (session_change),
+      .m_sk_valid(m_sk_valid),
+      .m_sk_data (m_sk_data)
+  );
+
 
   // VERDICTS AND COUNTERS
   // Up to three packets a cycle can be stale, open a session or see a

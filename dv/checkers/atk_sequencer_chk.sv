@@ -82,9 +82,9 @@ bind atk_sequencer atk_sequencer_chk u_atk_sequencer_chk (
     .m_rec_valid(m_rec_valid),
     .m_rec_ring(m_rec_ring),
     .in1_msg({
-      in1_valid_reg[2] && in1_data_reg[2][`ATK_EV_KIND] == `ATK_EV_MSG,
-      in1_valid_reg[1] && in1_data_reg[1][`ATK_EV_KIND] == `ATK_EV_MSG,
-      in1_valid_reg[0] && in1_data_reg[0][`ATK_EV_KIND] == `ATK_EV_MSG
+      u_measure.in1_valid_reg[2] && u_measure.in1_data_reg[2][`ATK_EV_KIND] == `ATK_EV_MSG,
+      u_measure.in1_valid_reg[1] && u_measure.in1_data_reg[1][`ATK_EV_KIND] == `ATK_EV_MSG,
+      u_measure.in1_valid_reg[0] && u_measure.in1_data_reg[0][`ATK_EV_KIND] == `ATK_EV_MSG
     }),
     .line_open({pkt_open_reg[2], pkt_open_reg[1], pkt_open_reg[0]}),
     .owner_valid(owner_valid_reg),

@@ -1,4 +1,6 @@
 -Irtl
+rtl/atk_seq_measure.v
+rtl/atk_seq_skew.v
 rtl/atk_seq_outcome.v
 rtl/atk_seq_records.v
 rtl/atk_sequencer.v

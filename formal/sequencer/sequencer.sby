@@ -9,13 +9,15 @@ bmc: depth 12
 smtbmc yices
 
 [script]
-read_slang atk_seq_outcome.v atk_seq_records.v atk_sequencer.v seq_formal.sv --top seq_formal
+read_slang atk_seq_measure.v atk_seq_skew.v atk_seq_outcome.v atk_seq_records.v atk_sequencer.v seq_formal.sv --top seq_formal
 prep -top seq_formal
 memory_map
 opt -fast
 
 [files]
 rtl/atk_defs.vh
+rtl/atk_seq_measure.v
+rtl/atk_seq_skew.v
 rtl/atk_seq_outcome.v
 rtl/atk_seq_records.v
 rtl/atk_sequencer.v
