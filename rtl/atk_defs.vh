@@ -44,6 +44,7 @@
 `define ATK_EV_PKT 2'd0    // packet header accepted and admitted
 `define ATK_EV_MSG 2'd1    // one message complete
 `define ATK_EV_END 2'd2    // packet end, complete or truncated
+`define ATK_EV_REFUSED 2'd3    // packet refused by the feed's admission quota
 
 `define ATK_EV_KIND 1:0
 `define ATK_EV_FEED 6:2
@@ -51,11 +52,11 @@
 `define ATK_EV_HEARTBEAT 9     // PKT with count 0, no MSG or END follows
 `define ATK_EV_TRUNC 10    // END: packet ended early
 `define ATK_EV_CELL 20:11 // PKT: head cell
-`define ATK_EV_TQ 60:21 // PKT: sof time, MSG: message time
+`define ATK_EV_TQ 60:21 // PKT, REFUSED: sof time, MSG: message time
 `define ATK_EV_INDEX 76:61 // MSG: index in packet, END: valid messages
-`define ATK_EV_COUNT 92:77 // PKT: message count
-`define ATK_EV_SEQ 156:93 // PKT: first sequence number
-`define ATK_EV_SESSION 236:157 // PKT: session
+`define ATK_EV_COUNT 92:77 // PKT, REFUSED: message count
+`define ATK_EV_SEQ 156:93 // PKT, REFUSED: first sequence number
+`define ATK_EV_SESSION 236:157 // PKT, REFUSED: session
 `define ATK_EV_W 237
 
 // SEQUENCER VERDICTS (per feed and line, ATK_SEQ_LAT cycles after the MSG event)

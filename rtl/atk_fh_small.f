@@ -28,8 +28,10 @@ rtl/atk_ring_dma_axi.v
 rtl/atk_rr_arb.v
 rtl/atk_seq_measure.v
 rtl/atk_seq_skew.v
+rtl/atk_seq_verdicts.v
 rtl/atk_seq_outcome.v
 rtl/atk_seq_records.v
+rtl/atk_seq_hole_timer.v
 rtl/atk_sequencer.v
 rtl/atk_skid.v
 rtl/atk_stats_lane.v

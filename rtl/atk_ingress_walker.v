@@ -416,6 +416,14 @@ module atk_ingress_walker #(
       ev_now[`ATK_EV_COUNT]   = count_reg;
       ev_now[`ATK_EV_SEQ]     = seq_reg;
       ev_now[`ATK_EV_SESSION] = session_reg;
+    end else if (refuse && admr_quota) begin
+      ev_now_valid            = 1'b1;
+      ev_now[`ATK_EV_KIND]    = `ATK_EV_REFUSED;
+      ev_now[`ATK_EV_FEED]    = feed_reg;
+      ev_now[`ATK_EV_LINE]    = line_reg;
+      ev_now[`ATK_EV_COUNT]   = count_reg;
+      ev_now[`ATK_EV_SEQ]     = seq_reg;
+      ev_now[`ATK_EV_SESSION] = session_reg;
     end else if (act_msg) begin
       ev_now_valid          = 1'b1;
       ev_now[`ATK_EV_KIND]  = `ATK_EV_MSG;
@@ -434,7 +442,7 @@ module atk_ingress_walker #(
 
   // the heartbeat takes its time from the descriptor being loaded
   wire [53:0] ev_sof = heartbeat_emit ? desc_data[`ATK_ID_SOF] : sof_reg;
-  wire ev_timed = heartbeat_emit | pkt_emit | act_msg;
+  wire ev_timed = heartbeat_emit | adm_take | act_msg;
 
   reg t1_valid_reg;
   reg [`ATK_EV_W-1:0] t1_data_reg;

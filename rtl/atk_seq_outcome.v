@@ -8,7 +8,7 @@ module atk_seq_outcome (
     input  wire [              1:0] win_line,
     input  wire [ `ATK_CNT16_W-1:0] win_index,
     input  wire                     hole,
-    input  wire                     hb_take,
+    input  wire                     lost_take,
     input  wire [              2:0] pkt_start,
     input  wire [              2:0] pkt_end,
     input  wire [              2:0] pkt_trunc,
@@ -65,7 +65,7 @@ module atk_seq_outcome (
     gap_pending_next = gap_pending_reg;
     late_recovery = 1'b0;
     win_first = win_valid && !po_ticketed_reg[win_line];
-    if (hb_take) gap_pending_next = 1'b1;
+    if (lost_take) gap_pending_next = 1'b1;
     if (win_valid) gap_pending_next = 1'b0;
     if (win_valid && !po_ticketed_reg[win_line]) ticket_next = ticket_next + 1'b1;
 

@@ -48,6 +48,7 @@ module atk_sequencer #(
   localparam [2:0] CHG_START = 3'd3;
   localparam [2:0] CHG_PREV = 3'd4;
   localparam [2:0] CHG_FIRST = 3'd5;
+  localparam [2:0] CHG_ADVANCE = 3'd6;  // expected moved past a hole by its timer
 
   localparam integer REF_EXPECTED = 0;
   localparam integer REF_START = 1;
@@ -83,7 +84,7 @@ module atk_sequencer #(
 
   // Slot of the reference that measures line other_line from line
   // line_index. The new slot sees a packet start of the same cycle and serves
-  // the line distances. The old slot does not, and serves the replay of a
+  // the line distances. The old slot does not, and serves the rebase after a
   // delivery or heartbeat, which the other line made with its older packet.
   // The distance is taken modulo LINES by one conditional subtract, because it never reaches 2 * LINES.
   function automatic integer line_ref;
@@ -140,6 +141,18 @@ module atk_sequencer #(
   reg [2:0] chg2_kind_reg;  // change two cycles back
   reg [1:0] chg2_line_reg;
   reg [CNT_W:0] chg2_offset_reg;
+  reg signed [REL_W-1:0] chg1_step_reg;
+  reg signed [REL_W-1:0] chg2_step_reg;
+
+  // OPEN HOLE
+  // With a timeout set, a heartbeat above expected opens a hole that waits for
+  // its timer. Its end is kept as a number and as a distance from expected.
+  reg hole_open_reg;
+  reg hole_reported_reg;  // a gap record covers expected
+  reg signed [REL_W-1:0] hole_dist_reg;  // heartbeat mark minus expected
+  reg signed [REL_W-1:0] reported_dist_reg;  // end of the gap record plus one minus expected
+  reg [SEQ_W-1:0] hole_end_reg;  // heartbeat mark
+  reg [1:0] hole_line_reg;
 
   // LINE STATE
   reg [SEQ_W-1:0] pkt_first_reg[0:LINES-1];  // loaded at the decision, heartbeat number too
@@ -238,18 +251,43 @@ module atk_sequencer #(
   reg trunc3[0:LINES-1];
   reg [CNT_W-1:0] index3[0:LINES-1];
   reg signed [WIDE_W-1:0] seq_dist[0:LINES-1];  // message number minus expected
-  reg signed [WIDE_W-1:0] owner_margin[0:LINES-1];  // message number minus owner end
-  reg less_than[0:LINES*LINES-1];
-  reg owner_open;
-  reg cand[0:LINES-1];
   reg [1:0] verdict[0:LINES-1];
-  reg win_valid;
-  reg [1:0] win_line;
+  wire [5:0] verdict_bits;
+  wire [LINES*WIDE_W-1:0] seq_dist_bits;
+  wire owner_open;
+  wire win_valid;
+  wire [1:0] win_line;
+  wire live_at_expected;
   reg hb_win_valid;
   reg [1:0] hb_win_line;
-  reg hole;
-  reg [SEQ_W-1:0] hole_next;
-  reg [1:0] hole_line;
+  reg win_hole;
+  reg lost_take;
+  reg timer_load;
+  reg timer_raise;
+  wire [TQ_W-1:0] reveal_tq;
+  wire timer_immediate;
+  wire timer_gap_due;
+  wire timer_lost_due;
+  reg hole_open_next;
+  reg hole_reported_next;
+  reg signed [REL_W-1:0] hole_dist_next;
+  reg signed [REL_W-1:0] reported_dist_next;
+  reg [SEQ_W-1:0] hole_end_next;
+  reg [1:0] hole_line_next;
+  reg rec_push;
+  reg rec_gap;
+  reg rec_lost;
+  reg [2:0] rec_reason;
+  reg [SEQ_W-1:0] rec_next;
+  reg [1:0] rec_line;
+  reg [TQ_W-1:0] rec_tq;
+  reg more_push;
+  reg more_gap;
+  reg [2:0] more_reason;
+  reg [SEQ_W-1:0] more_first;
+  reg [SEQ_W-1:0] more_next;
+  reg [1:0] more_line;
+  reg [TQ_W-1:0] more_tq;
 
   reg [SEQ_W-1:0] expected_next;
   reg [SEQ_W-1:0] prev_expected_next;
@@ -267,6 +305,7 @@ module atk_sequencer #(
   reg [2:0] chg_kind;
   reg [1:0] chg_line;
   reg [CNT_W:0] chg_offset;
+  reg signed [REL_W-1:0] chg_step;
   reg session_change;
   reg [1:0] session_total;
   reg [1:0] stale_total;
@@ -281,6 +320,8 @@ module atk_sequencer #(
     input [2:0] kind;
     input [1:0] from_line;
     input [CNT_W:0] offset;
+    input signed [REL_W-1:0] step;
+    input signed [REL_W-1:0] previous;
     reg signed [REL_W-1:0] fresh;
     begin
       fresh = pm2_rel_reg[line_index*REFS+line_ref(line_index, {30'd0, from_line}, 1)];
@@ -290,10 +331,53 @@ module atk_sequencer #(
         CHG_FIRST: rebase = pm2_rel_reg[line_index*REFS+REF_FIRST];
         CHG_START: rebase = pm2_rel_reg[line_index*REFS+REF_START];
         CHG_PREV: rebase = pm2_rel_reg[line_index*REFS+REF_PREV];
+        CHG_ADVANCE: rebase = clamp_wide(widen(previous) - widen(step));
         default: rebase = pm2_rel_reg[line_index*REFS+REF_EXPECTED];
       endcase
     end
   endfunction
+
+  // MESSAGE VERDICTS
+  reg [LINES*CNT_W-1:0] index_bits;
+  reg [LINES*REL_W-1:0] base_bits;
+  reg [LINES*LINES*REL_W-1:0] dist_bits;
+  reg [LINES*CNT_W-1:0] count_bits;
+
+  always @(*) begin : pack_state
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      msg3[i] = in3_valid_reg[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_MSG;
+      pkt3[i] = in3_valid_reg[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_PKT;
+      end3[i] = in3_valid_reg[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_END;
+      trunc3[i] = in3_data_reg[i][`ATK_EV_TRUNC];
+      index3[i] = in3_data_reg[i][`ATK_EV_INDEX];
+      index_bits[i*CNT_W+:CNT_W] = in3_data_reg[i][`ATK_EV_INDEX];
+      base_bits[i*REL_W+:REL_W] = base_reg[i];
+      count_bits[i*CNT_W+:CNT_W] = pkt_count_reg[i];
+    end
+    for (i = 0; i < LINES * LINES; i = i + 1) dist_bits[i*REL_W+:REL_W] = dist_reg[i];
+  end
+
+  atk_seq_verdicts #(
+      .REL_W (REL_W),
+      .WIDE_W(WIDE_W)
+  ) u_verdicts (
+      .msg             ({msg3[2], msg3[1], msg3[0]}),
+      .index           (index_bits),
+      .base            (base_bits),
+      .distance        (dist_bits),
+      .current         ({pkt_current_reg[2], pkt_current_reg[1], pkt_current_reg[0]}),
+      .open            ({pkt_open_reg[2], pkt_open_reg[1], pkt_open_reg[0]}),
+      .count           (count_bits),
+      .owner_valid     (owner_valid_reg),
+      .owner_line      (owner_line_reg),
+      .verdict         (verdict_bits),
+      .win_valid       (win_valid),
+      .win_line        (win_line),
+      .owner_open      (owner_open),
+      .live_at_expected(live_at_expected),
+      .seq_dist        (seq_dist_bits)
+  );
 
   always @(*) begin : decide
     integer i, j;
@@ -314,68 +398,8 @@ module atk_sequencer #(
     reorder_total = 2'd0;
 
     for (i = 0; i < LINES; i = i + 1) begin
-      msg3[i] = in3_valid_reg[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_MSG;
-      pkt3[i] = in3_valid_reg[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_PKT;
-      end3[i] = in3_valid_reg[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_END;
-      trunc3[i] = in3_data_reg[i][`ATK_EV_TRUNC];
-      index3[i] = in3_data_reg[i][`ATK_EV_INDEX];
-      seq_dist[i] = widen(base_reg[i]) + widen_count({1'b0, index3[i]});
-    end
-
-    owner_open = owner_valid_reg &&
-        widen(base_reg[owner_line_reg]) + widen_count({1'b0, pkt_count_reg[owner_line_reg]}) > 0;
-
-    for (i = 0; i < LINES; i = i + 1) begin
-      owner_margin[i] = widen(dist_reg[i*LINES+{30'd0, owner_line_reg}]) +
-          widen_count({1'b0, index3[i]}) - widen_count({1'b0, pkt_count_reg[owner_line_reg]}) + 1;
-      for (j = 0; j < LINES; j = j + 1) begin
-        less_than[i*LINES+j] = (i != j) && widen(dist_reg[i*LINES+j]) +
-            widen_count({1'b0, index3[i]}) - widen_count({1'b0, index3[j]}) < 0;
-      end
-    end
-
-    // message verdicts against the state at the start of the cycle
-    for (i = 0; i < LINES; i = i + 1) begin
-      cand[i] = 1'b0;
-      verdict[i] = `ATK_VD_DROP;
-      if (msg3[i]) begin
-        if (!pkt_current_reg[i]) begin
-          verdict[i] = `ATK_VD_DROP;
-        end else if (owner_open && {30'd0, owner_line_reg} != i && owner_margin[i] <= 0) begin
-          verdict[i] = `ATK_VD_DUP;
-        end else if (seq_dist[i] < 0) begin
-          verdict[i] = `ATK_VD_DUP;
-        end else if (owner_open && {30'd0, owner_line_reg} != i) begin
-          verdict[i] = `ATK_VD_DROP;
-        end else begin
-          cand[i] = 1'b1;
-        end
-      end
-    end
-
-    // the lowest number wins, the lower line on a tie
-    win_valid = cand[0] || cand[1] || cand[2];
-    if (cand[0] && (!cand[1] || !less_than[1*LINES+0]) && (!cand[2] || !less_than[2*LINES+0]))
-      win_line = 2'd0;
-    else if (cand[1] && (!cand[2] || !less_than[2*LINES+1])) win_line = 2'd1;
-    else win_line = 2'd2;
-
-    for (i = 0; i < LINES; i = i + 1) begin
-      if (cand[i]) begin
-        if ({30'd0, win_line} == i) begin
-          verdict[i] = `ATK_VD_DELIVER;
-        end else if (widen(
-                dist_reg[i*LINES+{30'd0, win_line}]
-            ) + widen_count(
-                {1'b0, index3[i]}
-            ) - widen_count(
-                {1'b0, pkt_count_reg[win_line]}
-            ) + 1 <= 0) begin
-          verdict[i] = `ATK_VD_DUP;
-        end else begin
-          verdict[i] = `ATK_VD_DROP;
-        end
-      end
+      verdict[i] = verdict_bits[i*2+:2];
+      seq_dist[i] = seq_dist_bits[i*WIDE_W+:WIDE_W];
     end
 
     expected_next = expected_reg;
@@ -390,9 +414,31 @@ module atk_sequencer #(
     chg_kind = CHG_NONE;
     chg_line = 2'd0;
     chg_offset = {(CNT_W + 1) {1'b0}};
-    hole = 1'b0;
-    hole_next = expected_reg;
-    hole_line = 2'd0;
+    chg_step = {REL_W{1'b0}};
+    win_hole = 1'b0;
+    lost_take = 1'b0;
+    timer_load = 1'b0;
+    timer_raise = 1'b0;
+    hole_open_next = hole_open_reg;
+    hole_reported_next = hole_reported_reg;
+    hole_dist_next = hole_dist_reg;
+    reported_dist_next = reported_dist_reg;
+    hole_end_next = hole_end_reg;
+    hole_line_next = hole_line_reg;
+    rec_push = 1'b0;
+    rec_gap = 1'b0;
+    rec_lost = 1'b0;
+    rec_reason = `ATK_LR_IMMEDIATE;
+    rec_next = expected_reg;
+    rec_line = 2'd0;
+    rec_tq = {TQ_W{1'b0}};
+    more_push = 1'b0;
+    more_gap = 1'b1;
+    more_reason = `ATK_LR_WINDOW;
+    more_first = expected_reg;
+    more_next = expected_reg;
+    more_line = 2'd0;
+    more_tq = {TQ_W{1'b0}};
     hb_win_valid = 1'b0;
     hb_win_line = 2'd0;
     hb_stop = 1'b0;
@@ -407,21 +453,48 @@ module atk_sequencer #(
       base_next[i] = base_reg[i];
     end
 
-    // expected moves with the winner, or with a heartbeat in a quiet cycle
+    // expected moves with the winner, or in a quiet cycle with a heartbeat or the hole timer
     if (win_valid) begin
-      hole = seq_dist[win_line] > 0;
-      hole_next = ms2_seq_reg[win_line];
-      hole_line = win_line;
+      win_hole = seq_dist[win_line] > 0;
       expected_next = ms2_next_reg[win_line];
       owner_valid_next = 1'b1;
       owner_line_next = win_line;
       chg_kind = CHG_DELIVER;
       chg_line = win_line;
       chg_offset = {1'b0, index3[win_line]} + 1'b1;
+      // With the mark below the winner, the hole up to the mark and the rest
+      // up to the winner are declared one after the other.
+      if (win_hole) begin
+        rec_push = 1'b1;
+        rec_gap = !hole_reported_reg;
+        rec_lost = 1'b1;
+        rec_reason = timer_immediate ? `ATK_LR_IMMEDIATE : `ATK_LR_WINDOW;
+        rec_next = ms2_seq_reg[win_line];
+        rec_line = win_line;
+        rec_tq = pkt_tq_reg[win_line];
+        if (hole_open_reg) begin
+          rec_line = hole_line_reg;
+          rec_tq = reveal_tq;
+          if (seq_dist[win_line] >= widen(hole_dist_reg)) rec_next = hole_end_reg;
+          if (seq_dist[win_line] > widen(hole_dist_reg)) begin
+            more_push = 1'b1;
+            more_first = hole_end_reg;
+            more_next = ms2_seq_reg[win_line];
+            more_line = win_line;
+            more_tq = pkt_tq_reg[win_line];
+          end
+        end
+      end
+
+      // a fill shrinks the open hole and keeps its age
+      hole_dist_next = clamp_wide(widen(hole_dist_reg) - seq_dist[win_line] - 1);
+      reported_dist_next = clamp_wide(widen(reported_dist_reg) - seq_dist[win_line] - 1);
+      if (hole_dist_next <= 0) hole_open_next = 1'b0;
+      if (reported_dist_next <= 0) hole_reported_next = 1'b0;
     end else begin
       for (i = 0; i < LINES; i = i + 1) begin
         if (hb_pending_reg[i] && !hb_stop) begin
-          if (base_reg[i] <= 0) begin
+          if (base_reg[i] <= 0 || (hole_open_reg && base_reg[i] <= hole_dist_reg)) begin
             hb_pending_next[i] = 1'b0;
           end else if (!owner_open) begin
             hb_stop = 1'b1;
@@ -430,19 +503,63 @@ module atk_sequencer #(
           end
         end
       end
-      if (hb_win_valid) begin
-        hole = 1'b1;
-        hole_next = pkt_first_reg[hb_win_line];
-        hole_line = hb_win_line;
+      // A heartbeat too far above expected for the distance registers is
+      // declared at once even with a timeout set, because its hole could not
+      // be tracked.
+      if (hb_win_valid && (timer_immediate || base_reg[hb_win_line] == REL_MAX)) begin
+        rec_push = 1'b1;
+        rec_gap = !hole_reported_reg;
+        rec_lost = 1'b1;
+        rec_reason = `ATK_LR_IMMEDIATE;
+        rec_next = pkt_first_reg[hb_win_line];
+        rec_line = hb_win_line;
+        rec_tq = pkt_tq_reg[hb_win_line];
         expected_next = pkt_first_reg[hb_win_line];
         owner_valid_next = 1'b0;
         hb_pending_next[hb_win_line] = 1'b0;
+        lost_take = 1'b1;
+        hole_open_next = 1'b0;
+        hole_reported_next = 1'b0;
         chg_kind = CHG_HEARTBEAT;
         chg_line = hb_win_line;
+      end else if (hb_win_valid) begin
+        // the heartbeat opens the hole or raises its mark
+        hb_pending_next[hb_win_line] = 1'b0;
+        timer_load = !hole_open_reg;
+        timer_raise = hole_open_reg;
+        if (!hole_open_reg) hole_line_next = hb_win_line;
+        hole_open_next = 1'b1;
+        hole_dist_next = base_reg[hb_win_line];
+        hole_end_next = pkt_first_reg[hb_win_line];
+      end else if (hole_open_reg && timer_lost_due && !live_at_expected) begin
+        rec_push = 1'b1;
+        rec_gap = !hole_reported_reg;
+        rec_lost = 1'b1;
+        rec_reason = `ATK_LR_TIMEOUT;
+        rec_next = hole_end_reg;
+        rec_line = hole_line_reg;
+        rec_tq = reveal_tq;
+        expected_next = hole_end_reg;
+        owner_valid_next = 1'b0;
+        lost_take = 1'b1;
+        hole_open_next = 1'b0;
+        hole_reported_next = 1'b0;
+        chg_kind = CHG_ADVANCE;
+        chg_step = hole_dist_reg;
+      end else if (hole_open_reg && timer_gap_due && !hole_reported_reg && !live_at_expected) begin
+        rec_push = 1'b1;
+        rec_gap = 1'b1;
+        rec_next = hole_end_reg;
+        rec_line = hole_line_reg;
+        rec_tq = reveal_tq;
+        hole_reported_next = 1'b1;
+        reported_dist_next = hole_dist_reg;
       end
     end
 
-    if (chg_kind != CHG_NONE) begin
+    if (chg_kind == CHG_ADVANCE) begin
+      for (i = 0; i < LINES; i = i + 1) base_next[i] = clamp_wide(widen(base_reg[i]) - widen(chg_step));
+    end else if (chg_kind != CHG_NONE) begin
       for (i = 0; i < LINES; i = i + 1) begin
         if ({30'd0, chg_line} == i) begin
           base_next[i] = clamp_wide(-widen_count(chg_offset));
@@ -472,6 +589,17 @@ module atk_sequencer #(
           takeback = started_next && prev_valid_next && session == prev_session_next;
           session_change = 1'b1;
           session_total = session_total + 1'b1;
+          if (hole_open_next) begin
+            more_push = 1'b1;
+            more_gap = !hole_reported_next;
+            more_reason = `ATK_LR_SESSION;
+            more_first = expected_next;
+            more_next = hole_end_next;
+            more_line = hole_line_next;
+            more_tq = reveal_tq;
+            hole_open_next = 1'b0;
+            hole_reported_next = 1'b0;
+          end
           prev_session_next = cur_session_next;
           prev_valid_next = started_next;
           prev_expected_next = expected_next;
@@ -505,10 +633,11 @@ module atk_sequencer #(
           refresh = 1'b1;
           rebased = pm2_rel_reg[i*REFS+REF_EXPECTED];
           if (chg2_kind_reg != CHG_NONE)
-            rebased = rebase(i, chg2_kind_reg, chg2_line_reg, chg2_offset_reg);
+            rebased = rebase(i, chg2_kind_reg, chg2_line_reg, chg2_offset_reg, chg2_step_reg, rebased);
           if (chg1_kind_reg != CHG_NONE)
-            rebased = rebase(i, chg1_kind_reg, chg1_line_reg, chg1_offset_reg);
-          if (chg_kind != CHG_NONE) rebased = rebase(i, chg_kind, chg_line, chg_offset);
+            rebased = rebase(i, chg1_kind_reg, chg1_line_reg, chg1_offset_reg, chg1_step_reg, rebased);
+          if (chg_kind != CHG_NONE)
+            rebased = rebase(i, chg_kind, chg_line, chg_offset, chg_step, rebased);
           base_next[i] = rebased;
         end else begin
           pkt_current_next[i] = 1'b0;
@@ -523,8 +652,8 @@ module atk_sequencer #(
       end
     end
 
-    // A heartbeat waits only until the next packet of its line arrives, so a
-    // replay never meets a heartbeat number that has already been replaced.
+    // A heartbeat waits only until the next packet of its line arrives, so the
+    // distance it is taken with never belongs to a later packet of the line.
     for (i = 0; i < LINES; i = i + 1) begin
       if (in1_pkt[i]) hb_pending_next[i] = 1'b0;
     end
@@ -532,6 +661,8 @@ module atk_sequencer #(
     if (!feed_enable) begin
       started_next = 1'b0;
       owner_valid_next = 1'b0;
+      hole_open_next = 1'b0;
+      hole_reported_next = 1'b0;
     end
 
     if (holdoff_reg == 3'd0 && !refresh && started_reg && prev_valid_reg && silence_elapsed) begin
@@ -565,6 +696,14 @@ module atk_sequencer #(
       chg2_kind_reg <= CHG_NONE;
       chg2_line_reg <= 2'd0;
       chg2_offset_reg <= {(CNT_W + 1) {1'b0}};
+      chg1_step_reg <= {REL_W{1'b0}};
+      chg2_step_reg <= {REL_W{1'b0}};
+      hole_open_reg <= 1'b0;
+      hole_reported_reg <= 1'b0;
+      hole_dist_reg <= {REL_W{1'b0}};
+      reported_dist_reg <= {REL_W{1'b0}};
+      hole_end_reg <= {SEQ_W{1'b0}};
+      hole_line_reg <= 2'd0;
       last_live_reg <= {`ATK_TS_W{1'b0}};
       holdoff_reg <= 3'd0;
       for (i = 0; i < LINES; i = i + 1) begin
@@ -591,6 +730,14 @@ module atk_sequencer #(
       chg2_kind_reg <= chg1_kind_reg;
       chg2_line_reg <= chg1_line_reg;
       chg2_offset_reg <= chg1_offset_reg;
+      chg1_step_reg <= chg_step;
+      chg2_step_reg <= chg1_step_reg;
+      hole_open_reg <= hole_open_next;
+      hole_reported_reg <= hole_reported_next;
+      hole_dist_reg <= hole_dist_next;
+      reported_dist_reg <= reported_dist_next;
+      hole_end_reg <= hole_end_next;
+      hole_line_reg <= hole_line_next;
       if (refresh) begin
         last_live_reg <= now_ts;
         holdoff_reg   <= 3'd4;
@@ -661,8 +808,8 @@ module atk_sequencer #(
       .win_valid    (win_valid),
       .win_line     (win_line),
       .win_index    (index3[win_line]),
-      .hole         (hole),
-      .hb_take      (hb_win_valid),
+      .hole         (win_hole),
+      .lost_take    (lost_take),
       .pkt_start    ({pkt3[2], pkt3[1], pkt3[0]}),
       .pkt_end      ({end3[2], end3[1], end3[0]}),
       .pkt_trunc    ({trunc3[2], trunc3[1], trunc3[0]}),
@@ -676,20 +823,51 @@ module atk_sequencer #(
   );
 
   // GAP AND LOST RECORDS
+  wire cnt_gap;
+  wire cnt_lost;
+
   atk_seq_records #(
       .FEED (FEED),
       .SEQ_W(SEQ_W)
   ) u_records (
       .clk        (clk),
       .rst        (rst),
-      .hole       (hole),
+      .hole       (rec_push),
+      .hole_gap   (rec_gap),
+      .hole_lost  (rec_lost),
+      .hole_reason(rec_reason),
       .hole_first (expected_reg),
-      .hole_next  (hole_next),
-      .hole_line  (hole_line),
-      .hole_tq    (pkt_tq_reg[hole_line]),
+      .hole_next  (rec_next),
+      .hole_line  (rec_line),
+      .hole_tq    (rec_tq),
+      .more       (more_push),
+      .more_gap   (more_gap),
+      .more_reason(more_reason),
+      .more_first (more_first),
+      .more_next  (more_next),
+      .more_line  (more_line),
+      .more_tq    (more_tq),
       .m_rec_valid(m_rec_valid),
       .m_rec_ring (m_rec_ring),
-      .m_rec_data (m_rec_data)
+      .m_rec_data (m_rec_data),
+      .cnt_gap    (cnt_gap),
+      .cnt_lost   (cnt_lost)
+  );
+
+  // HOLE TIMER
+  atk_seq_hole_timer u_hole_timer (
+      .clk       (clk),
+      .rst       (rst),
+      .now_tq    (now_ts[`ATK_TQ_LSB+:TQ_W]),
+      .reorder_to(cfg_reg[`ATK_FT_REORDER_TO]),
+      .recover_to(cfg_reg[`ATK_FT_RECOVER_TO]),
+      .load      (timer_load),
+      .raise     (timer_raise),
+      .load_tq   (pkt_tq_reg[hb_win_line]),
+      .immediate (timer_immediate),
+      .reveal_tq (reveal_tq),
+      .gap_due   (timer_gap_due),
+      .lost_due  (timer_lost_due)
   );
 
   // A/B SKEW
@@ -764,8 +942,8 @@ module atk_sequencer #(
       cnt_feed <= {`ATK_CF_W{1'b0}};
       cnt_feed[`ATK_CF_DELIVERED] <= delivered_total;
       cnt_feed[`ATK_CF_DUPLICATE] <= dup_total;
-      cnt_feed[`ATK_CF_GAPS] <= hole;
-      cnt_feed[`ATK_CF_LOST] <= hole;
+      cnt_feed[`ATK_CF_GAPS] <= cnt_gap;
+      cnt_feed[`ATK_CF_LOST] <= cnt_lost;
       cnt_feed[`ATK_CF_STALE] <= stale_backlog_next != 3'd0;
       cnt_feed[`ATK_CF_SESSIONS] <= session_backlog_next != 3'd0;
       cnt_feed[`ATK_CF_REORDER] <= reorder_backlog_next != 3'd0;

@@ -120,7 +120,9 @@ module atk_verdict_delay #(
   wire verdict_valid = vd_valid_all[verdict_index];
   wire [1:0] verdict = vd_data_all[verdict_index*2+:2];
   wire live_line = (msg_line == `ATK_LINE_A) | (msg_line == `ATK_LINE_B);
-  wire join_push = msg_due & verdict_valid & (verdict == `ATK_VD_DELIVER) & live_line & key_ok;
+  // a held message is a first copy too and is joined at its arrival
+  wire first_copy = (verdict == `ATK_VD_DELIVER) | (verdict == `ATK_VD_HELD);
+  wire join_push = msg_due & verdict_valid & first_copy & live_line & key_ok;
   wire release_slot = msg_due & ~join_push;
 
   wire [`ATK_JOP_W-1:0] jop;

@@ -1,3 +1,5 @@
+`include "atk_defs.vh"
+
 module atk_ingress_parser_chk #(
     parameter integer DATA_W = 128
 ) (
@@ -16,6 +18,7 @@ module atk_ingress_parser_chk #(
     input logic                m_pl_last,
     input logic                m_ev_valid,
     input logic [         1:0] m_ev_kind,
+    input logic                m_ev_heartbeat,
     input logic [         4:0] beats_held_reg,
     input logic [         3:0] frames_held_reg,
     input logic                pl_push,
@@ -59,9 +62,10 @@ module atk_ingress_parser_chk #(
   assert property (@(posedge clk) disable iff (rst) pl_push |-> pl_count < 3'd6)
   else $error("atk_ingress_parser_chk: payload pushed into a full FIFO");
 
-  a_ev_kind :
-  assert property (@(posedge clk) disable iff (rst) m_ev_valid |-> m_ev_kind != 2'd3)
-  else $error("atk_ingress_parser_chk: unknown event kind");
+  a_ev_refused :
+  assert property (@(posedge clk) disable iff (rst)
+      m_ev_valid && m_ev_kind == `ATK_EV_REFUSED |-> !m_ev_heartbeat)
+  else $error("atk_ingress_parser_chk: heartbeat reported as refused");
 
 endmodule
 
@@ -83,6 +87,7 @@ bind atk_ingress_parser atk_ingress_parser_chk #(
     .m_pl_last      (m_pl_last),
     .m_ev_valid     (m_ev_valid),
     .m_ev_kind      (m_ev_data[1:0]),
+    .m_ev_heartbeat (m_ev_data[`ATK_EV_HEARTBEAT]),
     .beats_held_reg (beats_held_reg),
     .frames_held_reg(frames_held_reg),
     .pl_push        (pl_push),

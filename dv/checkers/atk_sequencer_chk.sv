@@ -1,6 +1,8 @@
 `include "atk_defs.vh"
 
-module atk_sequencer_chk (
+module atk_sequencer_chk #(
+    parameter int SEQ_W = 64
+) (
     input logic                 clk,
     input logic                 rst,
     input logic [          2:0] m_vd_valid,
@@ -16,7 +18,18 @@ module atk_sequencer_chk (
     input logic [          1:0] owner_line,
     input logic                 owner_open,
     input logic                 hole,
-    input logic                 win_valid
+    input logic                 win_valid,
+    input logic [    SEQ_W-1:0] win_number,
+    input logic [    SEQ_W-1:0] expected,
+    input logic [    SEQ_W-1:0] expected_next,
+    input logic                 session_change,
+    input logic                 rec_push,
+    input logic                 rec_lost,
+    input logic [    SEQ_W-1:0] rec_next,
+    input logic                 more_push,
+    input logic [    SEQ_W-1:0] more_first,
+    input logic [    SEQ_W-1:0] more_next,
+    input logic [          2:0] more_reason
 );
 
   // VERDICTS
@@ -56,6 +69,49 @@ module atk_sequencer_chk (
   assert property (@(posedge clk) disable iff (rst) hole && win_valid |-> !owner_open)
   else $error("hole declared past an open owner");
 
+  // NUMBERS
+  // Lost records start at expected by construction. With these properties
+  // every delivered number is at or above expected, expected only grows
+  // within a session and moves past a lost range in the cycle the range is
+  // recorded, so within a session each number is delivered at most once, in
+  // increasing order, and is never both delivered and lost or lost twice.
+  logic [SEQ_W-1:0] lost_end;  // one past the last number lost in this cycle
+  logic declared;
+  always_comb begin
+    declared = rec_push && rec_lost;
+    lost_end = (more_push && more_reason != `ATK_LR_SESSION) ? more_next : rec_next;
+  end
+
+  a_deliver_at_expected :
+  assert property (@(posedge clk) disable iff (rst) win_valid |-> win_number >= expected)
+  else $error("number delivered below expected");
+
+  a_deliver_after_loss :
+  assert property (@(posedge clk) disable iff (rst)
+      win_valid && win_number != expected |-> declared && lost_end == win_number)
+  else $error("numbers skipped by a delivery without one lost record");
+
+  a_expected_moves :
+  assert property (@(posedge clk) disable iff (rst)
+      !session_change && expected_next != expected |->
+      (win_valid && expected_next == win_number + 1'b1) || (!win_valid && declared && expected_next == lost_end))
+  else $error("expected moved without a delivery or a lost record");
+
+  a_loss_moves_expected :
+  assert property (@(posedge clk) disable iff (rst)
+      declared && !win_valid && !session_change |-> expected_next == lost_end && lost_end != expected)
+  else $error("lost record left expected inside its range");
+
+  a_second_record_follows :
+  assert property (@(posedge clk) disable iff (rst)
+      more_push && more_reason != `ATK_LR_SESSION |-> declared && more_first == rec_next)
+  else $error("second lost record does not follow the first");
+
+  a_expected_grows :
+  assert property (@(posedge clk) disable iff (rst)
+      !session_change |-> expected_next >= expected)
+  else $error("expected went back within a session");
+
   // OUTCOME STREAM
   a_po_stable :
   assert property (@(posedge clk) disable iff (rst)
@@ -71,7 +127,9 @@ module atk_sequencer_chk (
 
 endmodule
 
-bind atk_sequencer atk_sequencer_chk u_atk_sequencer_chk (
+bind atk_sequencer atk_sequencer_chk #(
+    .SEQ_W(SEQ_W)
+) u_atk_sequencer_chk (
     .clk(clk),
     .rst(rst),
     .m_vd_valid(m_vd_valid),
@@ -90,8 +148,19 @@ bind atk_sequencer atk_sequencer_chk u_atk_sequencer_chk (
     .owner_valid(owner_valid_reg),
     .owner_line(owner_line_reg),
     .owner_open(owner_open),
-    .hole(hole),
-    .win_valid(win_valid)
+    .hole(win_hole),
+    .win_valid(win_valid),
+    .win_number(ms2_seq_reg[win_line]),
+    .expected(expected_reg),
+    .expected_next(expected_next),
+    .session_change(session_change || !feed_enable),
+    .rec_push(rec_push),
+    .rec_lost(rec_lost),
+    .rec_next(rec_next),
+    .more_push(more_push),
+    .more_first(more_first),
+    .more_next(more_next),
+    .more_reason(more_reason)
 );
 
 module atk_seq_outcome_chk (
@@ -121,6 +190,8 @@ module atk_seq_records_chk (
     input logic       clk,
     input logic       rst,
     input logic       hole,
+    input logic       more,
+    input logic       pop,
     input logic [2:0] hq_count,
     input logic [1:0] fmt_step
 );
@@ -130,7 +201,8 @@ module atk_seq_records_chk (
   else $error("hole queue overflow");
 
   a_hole_full :
-  assert property (@(posedge clk) disable iff (rst) hq_count == 3'd4 && fmt_step != 2'd0 |-> !hole)
+  assert property (@(posedge clk) disable iff (rst)
+      {1'b0, hq_count} + hole + more <= 4'd4 + pop)
   else $error("hole pushed into a full queue");
 
 endmodule
@@ -139,6 +211,8 @@ bind atk_seq_records atk_seq_records_chk u_atk_seq_records_chk (
     .clk     (clk),
     .rst     (rst),
     .hole    (hole),
+    .more    (more),
+    .pop     (hq_pop),
     .hq_count(hq_count_reg),
     .fmt_step(fmt_step_reg)
 );

@@ -4,7 +4,7 @@ import os
 import random
 
 # EVENT AND RECORD LAYOUT
-EV_PKT, EV_MSG, EV_END = 0, 1, 2
+EV_PKT, EV_MSG, EV_END, EV_REFUSED = 0, 1, 2, 3
 VD_DELIVER, VD_DUP, VD_HELD = 0, 1, 2
 LINE_A, LINE_B, LINE_R = 0, 1, 2
 RK_REFUSED = 6
@@ -342,6 +342,10 @@ class Model:
             rec = RK_REFUSED | quota << 8 | feed << 16 | line << 24 | PORT << 48 | seq << 64 | count << 128
             rec |= tq_pkt << 192
             self.records.append(rec)
+            # a quota refusal also reaches the sequencers
+            if quota:
+                self.events.append(pack_event(EV_REFUSED, feed, line, tq=tq_pkt, count=count, seq=seq,
+                                              session=session))
             return
         self.events.append(pack_event(EV_PKT, feed, line, cell=cell, tq=tq_pkt, count=count, seq=seq,
                                       session=session))
@@ -377,7 +381,7 @@ class Model:
             key = self.key(feed, frame[ptr + 2:end])
             if key is None:
                 self.count("no_template")
-            elif line != LINE_R and verdict == VD_DELIVER:
+            elif line != LINE_R and verdict in (VD_DELIVER, VD_HELD):
                 fp, domain, slot, bank, b0, b1 = key
                 jop = (fp | domain << 48 | slot << 54 | tq << 56 | feed << 96 | b0 << 101 | b1 << 112 |
                        bank << 123)

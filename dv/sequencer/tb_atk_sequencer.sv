@@ -169,6 +169,19 @@ module tb;
     add(line, cycles, '0);
   endtask
 
+  // Pads every line's queue to the longest, so that lines stay in step.
+  task automatic align_lines();
+    int length[LINES];
+    int longest;
+    longest = 0;
+    for (int l = 0; l < LINES; l++) begin
+      length[l] = 0;
+      for (int i = 0; i < line_queue[l].size(); i++) length[l] += line_queue[l][i].gap + 1;
+      if (length[l] > longest) longest = length[l];
+    end
+    for (int l = 0; l < LINES; l++) if (length[l] < longest) idle_line(l, longest - length[l] - 1);
+  endtask
+
   // REFERENCE MODEL
   // Written from the sequencer rules: verdicts against the state at the start
   // of a cycle, the lowest candidate number wins, then packet ends, then
@@ -214,6 +227,9 @@ module tb;
   logic [1:0] m_verdicts[$];
   int m_vd_line[$];
   int m_delivered_total, m_dup_total, m_holes, m_sessions, m_stale, m_reorder, m_late, m_skew_total;
+  // end-to-end account of the DUT's deliveries, kept below
+  bit e2e_delivered[session_t][longint unsigned];
+  longint unsigned e2e_last[session_t];
   // scoreboard of deliveries per session, independent of the rules
   longint unsigned sb_last[session_t];
   bit sb_delivered[session_t][longint unsigned];
@@ -459,6 +475,8 @@ module tb;
           end
           // a session that comes back as new starts a fresh account
           if (!takeback) begin
+            e2e_delivered.delete(session);
+            e2e_last.delete(session);
             sb_delivered[session].delete();
             sb_lost[session].delete();
             sb_last.delete(session);
@@ -519,6 +537,8 @@ module tb;
   ev_t drive_ev[LINES];
   int po_ready_percent = 100;
   bit noise = 1'b0;
+  bit model_on = 1'b1;
+  bit stamp_tq = 1'b0;
   bit trace = 1'b0;
 
   always @(posedge clk) begin
@@ -540,6 +560,8 @@ module tb;
         end else begin
           item_t item;
           item = line_queue[l].pop_front();
+          // timed tests give packets and heartbeats the block time as their packet time
+          if (stamp_tq && item.ev[`ATK_EV_KIND] == `ATK_EV_PKT) item.ev[`ATK_EV_TQ] = now_ts[53:14];
           if (item.ev != '0) begin
             drive_valid[l] = 1;
             drive_ev[l] = item.ev;
@@ -599,7 +621,7 @@ module tb;
         end
       end
       for (int l = 0; l < LINES; l++) next_pkt[l] = valid[l] && evs[l][`ATK_EV_KIND] == `ATK_EV_PKT;
-      if (last_have) begin
+      if (last_have && model_on) begin
         model_cycle(last_evs, last_valid, next_pkt, last_now + 64'h0002_9AAB * 3, last_cycle + 3);
         if (trace)
           $display("cycle %0d model expected %0d owner %0d/%0d", last_cycle, m_expected, m_owner_valid,
@@ -613,6 +635,265 @@ module tb;
     end
   end
 
+  // END-TO-END CHECKS
+  // These follow the DUT's own outputs and hold for every window and timeout:
+  // a number is delivered at most once and in increasing order within its
+  // session, every admitted packet gets one outcome after its END that counts
+  // exactly its DELIVER verdicts as one run, and a lost record never covers a
+  // delivered number or one already lost. Record accounting is kept for the
+  // session named by e2e_account, whose numbers from its low number up to the
+  // highest one seen must each be delivered or lost exactly once at the end.
+  typedef struct {
+    longint unsigned number;
+    session_t session;
+    int pcell;
+    int index;
+  } e2e_msg_t;
+
+  typedef struct {
+    bit ended;
+    bit out;
+    bit gap;
+    int count;
+    int first_index;
+    int last_index;
+    int line;
+  } e2e_pkt_t;
+
+  typedef struct {
+    logic [7:0] kind;
+    longint unsigned first;
+    longint unsigned last;
+    logic [2:0] reason;
+    longint unsigned now;
+  } e2e_rec_t;
+
+  longint unsigned e2e_first[LINES];
+  session_t e2e_session_of[LINES];
+  int e2e_cell[LINES];
+  bit e2e_open[LINES];
+  e2e_msg_t e2e_msgs[LINES][$];
+  e2e_pkt_t e2e_pkts[int];
+  bit e2e_lost[longint unsigned];
+  e2e_rec_t e2e_records[$];
+  bit e2e_accounting;
+  session_t e2e_session;
+  longint unsigned e2e_low;
+  int e2e_verdicts, e2e_outcomes, e2e_gap_records, e2e_lost_records;
+  longint unsigned e2e_hb_now[$];  // block time of each heartbeat at the input
+
+  function automatic void e2e_reset();
+    for (int l = 0; l < LINES; l++) begin
+      e2e_msgs[l].delete();
+      e2e_open[l] = 0;
+    end
+    e2e_pkts.delete();
+    e2e_delivered.delete();
+    e2e_last.delete();
+    e2e_lost.delete();
+    e2e_records.delete();
+    e2e_hb_now.delete();
+    e2e_accounting = 0;
+    e2e_verdicts = 0;
+    e2e_outcomes = 0;
+    e2e_gap_records = 0;
+    e2e_lost_records = 0;
+  endfunction
+
+  function automatic void e2e_account(session_t session, longint unsigned low);
+    e2e_accounting = 1;
+    e2e_session = session;
+    e2e_low = low;
+  endfunction
+
+  function automatic void e2e_deliver(session_t session, longint unsigned n);
+    if (e2e_delivered.exists(session) && e2e_delivered[session].exists(n))
+      fail($sformatf("e2e: number %0d delivered twice", n));
+    if (e2e_last.exists(session) && n <= e2e_last[session])
+      fail($sformatf("e2e: number %0d delivered after %0d", n, e2e_last[session]));
+    if (e2e_accounting && session == e2e_session && e2e_lost.exists(n))
+      fail($sformatf("e2e: number %0d delivered after it was declared lost", n));
+    e2e_delivered[session][n] = 1;
+    e2e_last[session] = n;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int l = 0; l < LINES; l++) begin
+        ev_t ev;
+        ev = s_ev_data[PORT_OF_LINE[l]*`ATK_EV_W+:`ATK_EV_W];
+        if (s_ev_valid[PORT_OF_LINE[l]] && ev[`ATK_EV_FEED] == 5'(FEED) && ev[`ATK_EV_LINE] == 2'(l)) begin
+          case (ev[`ATK_EV_KIND])
+            `ATK_EV_PKT: begin
+              e2e_first[l] = ev[`ATK_EV_SEQ];
+              e2e_session_of[l] = ev[`ATK_EV_SESSION];
+              if (ev[`ATK_EV_HEARTBEAT]) begin
+                e2e_open[l] = 0;
+                e2e_hb_now.push_back(now_ts);
+              end else begin
+                e2e_pkt_t pkt;
+                e2e_cell[l] = int'(ev[`ATK_EV_CELL]);
+                e2e_open[l] = 1;
+                if (e2e_pkts.exists(e2e_cell[l]) && !e2e_pkts[e2e_cell[l]].out)
+                  fail($sformatf("e2e: cell %0d reused before its outcome", e2e_cell[l]));
+                pkt.ended = 0;
+                pkt.out = 0;
+                pkt.gap = 0;
+                pkt.count = 0;
+                pkt.first_index = 0;
+                pkt.last_index = -1;
+                pkt.line = l;
+                e2e_pkts[e2e_cell[l]] = pkt;
+              end
+            end
+            `ATK_EV_MSG: begin
+              e2e_msg_t msg;
+              msg.number = e2e_first[l] + 64'(ev[`ATK_EV_INDEX]);
+              msg.session = e2e_session_of[l];
+              msg.pcell = e2e_cell[l];
+              msg.index = int'(ev[`ATK_EV_INDEX]);
+              e2e_msgs[l].push_back(msg);
+            end
+            `ATK_EV_END: begin
+              if (e2e_open[l]) e2e_pkts[e2e_cell[l]].ended = 1;
+              e2e_open[l] = 0;
+            end
+            default: ;
+          endcase
+        end
+      end
+
+      for (int l = 0; l < LINES; l++) begin
+        if (m_vd_valid[l]) begin
+          e2e_verdicts++;
+          if (e2e_msgs[l].size() == 0) fail("e2e: verdict without a message");
+          else begin
+            e2e_msg_t msg;
+            msg = e2e_msgs[l].pop_front();
+            if (m_vd_data[l*2+:2] == `ATK_VD_DELIVER) begin
+              e2e_deliver(msg.session, msg.number);
+              if (e2e_pkts[msg.pcell].count == 0) e2e_pkts[msg.pcell].first_index = msg.index;
+              else if (msg.index != e2e_pkts[msg.pcell].last_index + 1)
+                fail($sformatf("e2e: cell %0d delivers index %0d after %0d", msg.pcell, msg.index,
+                               e2e_pkts[msg.pcell].last_index));
+              e2e_pkts[msg.pcell].count++;
+              e2e_pkts[msg.pcell].last_index = msg.index;
+            end
+          end
+        end
+      end
+
+      if (m_po_valid && m_po_ready) begin
+        int pcell;
+        e2e_outcomes++;
+        pcell = int'(m_po_data[`ATK_PO_CELL]);
+        if (!e2e_pkts.exists(pcell)) fail($sformatf("e2e: outcome for unknown cell %0d", pcell));
+        else begin
+          if (e2e_pkts[pcell].out) fail($sformatf("e2e: second outcome for cell %0d", pcell));
+          if (!e2e_pkts[pcell].ended) fail($sformatf("e2e: outcome for cell %0d before its END", pcell));
+          if (int'(m_po_data[`ATK_PO_COUNT]) != e2e_pkts[pcell].count
+              || (e2e_pkts[pcell].count != 0 && int'(m_po_data[`ATK_PO_FIRST]) != e2e_pkts[pcell].first_index))
+            fail($sformatf("e2e: outcome for cell %0d first %0d count %0d, delivered %0d from %0d", pcell,
+                           m_po_data[`ATK_PO_FIRST], m_po_data[`ATK_PO_COUNT], e2e_pkts[pcell].count,
+                           e2e_pkts[pcell].first_index));
+          e2e_pkts[pcell].out = 1;
+          e2e_pkts[pcell].gap = m_po_data[`ATK_PO_GAP];
+        end
+      end
+
+      if (m_rec_valid) begin
+        e2e_rec_t rec;
+        rec.kind = m_rec_data[`ATK_REC_KIND];
+        rec.first = m_rec_data[`ATK_REC_SEQ_FIRST];
+        rec.last = m_rec_data[`ATK_REC_SEQ_LAST];
+        rec.reason = m_rec_data[`ATK_RF_LOST_REASON];
+        rec.now = now_ts;
+        e2e_records.push_back(rec);
+        if (m_rec_ring != `ATK_RING_GAP || m_rec_data[`ATK_REC_FEED] != 8'(FEED))
+          fail("e2e: record on the wrong ring or feed");
+        if (rec.last < rec.first) fail($sformatf("e2e: record %0d..%0d is empty", rec.first, rec.last));
+        if (rec.kind == `ATK_RK_GAP) e2e_gap_records++;
+        else if (rec.kind == `ATK_RK_LOST) begin
+          e2e_lost_records++;
+          if (e2e_accounting) begin
+            for (longint unsigned n = rec.first; n <= rec.last && n < rec.first + 100000; n++) begin
+              if (e2e_lost.exists(n)) fail($sformatf("e2e: number %0d in two lost records", n));
+              if (e2e_delivered.exists(e2e_session) && e2e_delivered[e2e_session].exists(n))
+                fail($sformatf("e2e: number %0d lost after delivery", n));
+              e2e_lost[n] = 1;
+            end
+          end
+        end else fail($sformatf("e2e: record kind %0d", rec.kind));
+      end
+    end
+  end
+
+  function automatic void e2e_finish(string name);
+    foreach (e2e_pkts[pcell]) begin
+      if (!e2e_pkts[pcell].out) fail($sformatf("%s: cell %0d has no outcome", name, pcell));
+    end
+    for (int l = 0; l < LINES; l++) begin
+      if (e2e_msgs[l].size() != 0) fail($sformatf("%s: %0d messages on line %0d without a verdict", name,
+                                                 e2e_msgs[l].size(), l));
+    end
+    if (e2e_accounting) begin
+      longint unsigned top;
+      top = e2e_low;
+      if (e2e_last.exists(e2e_session)) top = e2e_last[e2e_session] + 1;
+      foreach (e2e_lost[n]) if (n + 1 > top) top = n + 1;
+      for (longint unsigned n = e2e_low; n < top; n++) begin
+        bit delivered;
+        delivered = e2e_delivered.exists(e2e_session) && e2e_delivered[e2e_session].exists(n);
+        if (delivered == e2e_lost.exists(n))
+          fail($sformatf("%s: number %0d neither delivered nor lost, or both", name, n));
+      end
+    end
+  endfunction
+
+  // Compares the records of a test with a list worked out by hand. Times are
+  // block times, and a record must come after its due time and within slack.
+  typedef struct {
+    logic [7:0] kind;
+    longint unsigned first;
+    longint unsigned last;
+    logic [2:0] reason;
+    longint unsigned due;
+  } want_rec_t;
+
+  want_rec_t want_records[$];
+  localparam longint unsigned RECORD_SLACK = 64'h0002_9AAB * 24;
+  localparam longint unsigned TQ_STEP = 64'd1 << 14;  // packet times are taken in tq units
+
+  function automatic void want_record(logic [7:0] kind, longint unsigned first, longint unsigned last,
+                                      logic [2:0] reason, longint unsigned due);
+    want_rec_t rec;
+    rec.kind = kind;
+    rec.first = first;
+    rec.last = last;
+    rec.reason = reason;
+    rec.due = due;
+    want_records.push_back(rec);
+  endfunction
+
+  function automatic void check_records(string name);
+    if (e2e_records.size() != want_records.size())
+      fail($sformatf("%s: %0d records, expected %0d", name, e2e_records.size(), want_records.size()));
+    for (int i = 0; i < e2e_records.size() && i < want_records.size(); i++) begin
+      e2e_rec_t got;
+      want_rec_t want;
+      got = e2e_records[i];
+      want = want_records[i];
+      if (got.kind != want.kind || got.first != want.first || got.last != want.last
+          || (got.kind == `ATK_RK_LOST && got.reason != want.reason))
+        fail($sformatf("%s: record %0d kind %0d %0d..%0d reason %0d, expected kind %0d %0d..%0d reason %0d",
+                       name, i, got.kind, got.first, got.last, got.reason, want.kind, want.first,
+                       want.last, want.reason));
+      if (want.due != 0 && (got.now + TQ_STEP < want.due || got.now > want.due + RECORD_SLACK))
+        fail($sformatf("%s: record %0d at %0d ns, due at %0d ns", name, i, got.now >> 16, want.due >> 16));
+    end
+    want_records.delete();
+  endfunction
+
   // MONITORS
   int seen_outcomes = 0;
   int seen_verdicts = 0;
@@ -620,11 +901,11 @@ module tb;
   int seen_skews = 0;
   int seen_trunc = 0;
   int dut_delivered = 0, dut_dup = 0, dut_holes = 0, dut_sessions = 0, dut_stale = 0;
-  int dut_reorder = 0, dut_late = 0, dut_skew_count = 0;
+  int dut_reorder = 0, dut_late = 0, dut_skew_count = 0, dut_gaps = 0;
   int verdict_cycle_valid[$];
 
   always @(posedge clk) begin
-    if (!rst) begin
+    if (!rst && model_on) begin
       for (int l = 0; l < LINES; l++) begin
         if (m_vd_valid[l]) begin
           if (m_verdicts.size() == 0) fail("verdict without a message");
@@ -672,15 +953,17 @@ module tb;
                          $signed(m_skews[seen_skews])));
         seen_skews++;
       end
+    end
+    if (!rst) begin
       dut_delivered += cnt_feed[`ATK_CF_DELIVERED];
       dut_dup += cnt_feed[`ATK_CF_DUPLICATE];
       dut_holes += cnt_feed[`ATK_CF_LOST];
+      dut_gaps += cnt_feed[`ATK_CF_GAPS];
       dut_sessions += cnt_feed[`ATK_CF_SESSIONS];
       dut_stale += cnt_feed[`ATK_CF_STALE];
       dut_reorder += cnt_feed[`ATK_CF_REORDER];
       dut_late += cnt_feed[`ATK_CF_LATE_RECOV];
       dut_skew_count += cnt_feed[`ATK_CF_SKEW];
-      if (cnt_feed[`ATK_CF_GAPS] != cnt_feed[`ATK_CF_LOST]) fail("gap and lost counts differ");
       if (cnt_feed[`ATK_CF_HELD]) fail("held packet in a feed with no reorder window");
     end
   end
@@ -722,6 +1005,15 @@ module tb;
     for (int i = 0; i < 40; i++) begin
       @(negedge clk);
       drive_cycle();
+    end
+    e2e_finish(name);
+    if (dut_gaps != e2e_gap_records || dut_holes != e2e_lost_records)
+      fail($sformatf("%s: gap and lost counters %0d %0d, records %0d %0d", name, dut_gaps, dut_holes,
+                     e2e_gap_records, e2e_lost_records));
+    if (!model_on) begin
+      $display("%s: %0d verdicts, %0d outcomes, %0d records, %0d errors", name, e2e_verdicts,
+               e2e_outcomes, e2e_gap_records + e2e_lost_records, errors - errors_at_start);
+      return;
     end
     if (m_verdicts.size() != 0) fail($sformatf("%s: %0d verdicts missing", name, m_verdicts.size()));
     if (seen_outcomes != m_outcomes.num())
@@ -790,6 +1082,8 @@ module tb;
     dut_reorder = 0;
     dut_late = 0;
     dut_skew_count = 0;
+    dut_gaps = 0;
+    e2e_reset();
     @(negedge clk);
     rst = 1'b0;
   endtask
@@ -1016,6 +1310,259 @@ module tb;
     over_count_percent = 0;
   endtask
 
+  // HOLE TIMEOUTS
+  // A feed with both timeouts set keeps a hole open until its timer runs out.
+  // The cycle model above declares every hole at once, so these tests run on
+  // the end-to-end checks and on records worked out by hand.
+  localparam longint unsigned NS = 64'd65536;
+  localparam int REORDER_NS = 400;
+  localparam int RECOVER_NS = 600;
+
+  function automatic logic [`ATK_FT_W-1:0] feed_entry_timed(int reorder_ns, int recover_ns);
+    logic [`ATK_FT_W-1:0] entry;
+    entry = feed_entry(1'b1);
+    entry[`ATK_FT_REORDER_TO] = 32'(reorder_ns);
+    entry[`ATK_FT_RECOVER_TO] = 32'(recover_ns);
+    return entry;
+  endfunction
+
+  task automatic timed_test(int reorder_ns, int recover_ns);
+    cfg_feed = feed_entry_timed(reorder_ns, recover_ns);
+    model_on = 1'b0;
+    stamp_tq = 1'b1;
+    new_test();
+  endtask
+
+  task automatic end_timed_test(string name);
+    check_records(name);
+    finish_test(name);
+    cfg_feed = feed_entry(1'b1);
+    model_on = 1'b1;
+    stamp_tq = 1'b0;
+  endtask
+
+  // A heartbeat shows the last packet before an idle time lost. The gap record
+  // comes at the reorder timeout and the lost record at the sum of both, and
+  // the next packet carries the gap marker.
+  task automatic test_timeout_idle();
+    int pcell;
+    longint unsigned t0;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    send_heartbeat(0, S1, 9, 5, 11);  // 5 to 8 missing
+    idle_line(0, 500);
+    pcell = next_cell;
+    send_packet(0, S1, 9, 2, 0, 0, 2, 13);
+    run_queues(20);
+    t0 = e2e_hb_now[0];
+    want_record(`ATK_RK_GAP, 5, 8, 0, t0 + REORDER_NS * NS);
+    want_record(`ATK_RK_LOST, 5, 8, `ATK_LR_TIMEOUT, t0 + (REORDER_NS + RECOVER_NS) * NS);
+    if (!e2e_pkts[pcell].gap) fail("timeout idle: packet after the lost range has no gap marker");
+    end_timed_test("timeout after an idle heartbeat");
+  endtask
+
+  // The other line fills the hole before the reorder timeout: no record.
+  task automatic test_timeout_filled();
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    send_heartbeat(0, S1, 9, 5, 11);
+    idle_line(0, 500);
+    send_packet(0, S1, 9, 2, 0, 0, 2, 13);
+    send_packet(1, S1, 5, 4, 40, 1, 4, 12);
+    run_queues(20);
+    end_timed_test("hole filled before its timeout");
+  endtask
+
+  // A fill after the gap record leaves the rest of the hole reported: only
+  // the lost record follows, at the original age.
+  task automatic test_timeout_fill_after_gap();
+    longint unsigned t0;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    send_heartbeat(0, S1, 13, 5, 11);  // 5 to 12 missing
+    idle_line(0, 600);
+    send_packet(0, S1, 13, 2, 0, 0, 2, 13);
+    send_packet(1, S1, 5, 4, 220, 0, 4, 12);  // about 570 ns after the heartbeat
+    run_queues(20);
+    t0 = e2e_hb_now[0];
+    want_record(`ATK_RK_GAP, 5, 12, 0, t0 + REORDER_NS * NS);
+    want_record(`ATK_RK_LOST, 9, 12, `ATK_LR_TIMEOUT, t0 + (REORDER_NS + RECOVER_NS) * NS);
+    end_timed_test("fill after the gap record");
+  endtask
+
+  // A fill before the gap record: the gap record covers what is left.
+  task automatic test_timeout_fill_before_gap();
+    longint unsigned t0;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    send_heartbeat(0, S1, 13, 5, 11);
+    idle_line(0, 600);
+    send_packet(0, S1, 13, 2, 0, 0, 2, 13);
+    send_packet(1, S1, 5, 4, 30, 0, 4, 12);
+    run_queues(20);
+    t0 = e2e_hb_now[0];
+    want_record(`ATK_RK_GAP, 9, 12, 0, t0 + REORDER_NS * NS);
+    want_record(`ATK_RK_LOST, 9, 12, `ATK_LR_TIMEOUT, t0 + (REORDER_NS + RECOVER_NS) * NS);
+    end_timed_test("fill before the gap record");
+  endtask
+
+  // With no reorder window an early packet declares everything below it lost
+  // at once, hole by hole with the heartbeat mark as a bound, and nothing is
+  // left for the timer.
+  task automatic test_timeout_window_jump();
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    send_heartbeat(0, S1, 9, 5, 11);
+    send_packet(0, S1, 15, 4, 40, 0, 4, 12);
+    idle_line(0, 500);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 5, 8, 0, 0);
+    want_record(`ATK_RK_LOST, 5, 8, `ATK_LR_WINDOW, 0);
+    want_record(`ATK_RK_GAP, 9, 14, 0, 0);
+    want_record(`ATK_RK_LOST, 9, 14, `ATK_LR_WINDOW, 0);
+    end_timed_test("early packet with an open hole");
+  endtask
+
+  // The same after the gap record: the hole up to the mark needs no second
+  // gap record, the rest gets its own.
+  task automatic test_timeout_window_after_gap();
+    longint unsigned t0;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    send_heartbeat(0, S1, 9, 5, 11);
+    send_packet(0, S1, 15, 4, 220, 0, 4, 12);
+    idle_line(0, 500);
+    run_queues(20);
+    t0 = e2e_hb_now[0];
+    want_record(`ATK_RK_GAP, 5, 8, 0, t0 + REORDER_NS * NS);
+    want_record(`ATK_RK_LOST, 5, 8, `ATK_LR_WINDOW, 0);
+    want_record(`ATK_RK_GAP, 9, 14, 0, 0);
+    want_record(`ATK_RK_LOST, 9, 14, `ATK_LR_WINDOW, 0);
+    end_timed_test("early packet after the gap record");
+  endtask
+
+  // A later heartbeat moves the end of the hole up and keeps its age.
+  task automatic test_timeout_heartbeat_extends();
+    longint unsigned t0;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    send_heartbeat(0, S1, 9, 5, 11);
+    send_heartbeat(1, S1, 13, 60, 12);
+    send_heartbeat(0, S1, 11, 100, 13);  // inside the hole, liveness only
+    idle_line(0, 500);
+    idle_line(1, 500);
+    run_queues(20);
+    t0 = e2e_hb_now[0];
+    want_record(`ATK_RK_GAP, 5, 12, 0, t0 + REORDER_NS * NS);
+    want_record(`ATK_RK_LOST, 5, 12, `ATK_LR_TIMEOUT, t0 + (REORDER_NS + RECOVER_NS) * NS);
+    end_timed_test("later heartbeat moves the hole end");
+  endtask
+
+  // A live packet that carries expected holds the lost timeout back, so a
+  // slow copy still fills the hole after the timeout has passed.
+  task automatic test_timeout_live_copy();
+    longint unsigned t0;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    send_heartbeat(0, S1, 9, 5, 11);
+    idle_line(0, 900);
+    send_packet(1, S1, 5, 4, 340, 100, 4, 12);  // starts about 880 ns after the heartbeat
+    idle_line(1, 300);
+    run_queues(20);
+    t0 = e2e_hb_now[0];
+    want_record(`ATK_RK_GAP, 5, 8, 0, t0 + REORDER_NS * NS);
+    end_timed_test("live copy holds the timeout back");
+  endtask
+
+  // A session change flushes the open hole with the session reason.
+  task automatic test_timeout_session_change();
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    send_heartbeat(0, S1, 9, 5, 11);
+    send_packet(0, S2, 1, 3, 50, 0, 3, 12);
+    idle_line(0, 500);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 5, 8, 0, 0);
+    want_record(`ATK_RK_LOST, 5, 8, `ATK_LR_SESSION, 0);
+    end_timed_test("session change with an open hole");
+  endtask
+
+  // A zero reorder timeout reports the gap at once and waits for the recovery
+  // timeout alone before the loss.
+  task automatic test_timeout_recovery_only();
+    longint unsigned t0;
+    timed_test(0, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    send_heartbeat(0, S1, 9, 5, 11);
+    idle_line(0, 400);
+    run_queues(20);
+    t0 = e2e_hb_now[0];
+    want_record(`ATK_RK_GAP, 5, 8, 0, t0);
+    want_record(`ATK_RK_LOST, 5, 8, `ATK_LR_TIMEOUT, t0 + RECOVER_NS * NS);
+    end_timed_test("recovery timeout alone");
+  endtask
+
+  // Random traffic of one session with both timeouts set: A and B lose and
+  // truncate packets on their own, heartbeats come before idle times longer
+  // or shorter than the timeouts, and the recovery line resends at random.
+  task automatic test_random_timeouts(int packets, int max_count, int skew);
+    longint unsigned first, low;
+    int timeouts_seen;
+    timed_test(REORDER_NS / 2, RECOVER_NS / 2);
+    noise = 1'b1;
+    first = 64'(pick(1, 1000));
+    low = first;
+    e2e_account(S1, low);
+    for (int p = 0; p < packets; p++) begin
+      int count;
+      int quiet;
+      count = pick(1, max_count);
+      quiet = chance(12) ? pick(100, 500) : 0;
+      // the first packet opens the session on both lines
+      for (int l = 0; l < 2; l++) begin
+        if (p != 0 && chance(10)) continue;
+        send_packet(l, S1, first, count, (p == 0) ? 0 : pick(0, skew), pick(0, 2),
+                    (p != 0 && chance(6)) ? pick(0, count - 1) : count, 64'(p * 64 + l));
+      end
+      if (chance(5) && first > low + 64'(3 * count))
+        send_packet(2, S1, first - 64'(pick(0, 3) * count), count, pick(0, skew), 0, count, 64'(p * 64 + 3));
+      first = first + 64'(count);
+      if (quiet != 0) begin
+        // the venue may skip numbers, which only the heartbeat shows
+        if (chance(40)) first = first + 64'(pick(1, 3));
+        for (int l = 0; l < 2; l++) begin
+          if (chance(80)) send_heartbeat(l, S1, first, pick(0, 4), 64'(p * 64 + 5));
+          idle_line(l, quiet);
+        end
+        if (chance(30)) send_packet(2, S1, first - 64'(count), count, quiet / 2, 0, count, 64'(p * 64 + 6));
+      end
+      align_lines();
+    end
+    for (int l = 0; l < 2; l++) send_heartbeat(l, S1, first, 2, 64'(packets * 64));
+    for (int l = 0; l < LINES; l++) idle_line(l, 600);
+    run_queues(20);
+    timeouts_seen = 0;
+    foreach (e2e_records[i]) begin
+      if (e2e_records[i].kind == `ATK_RK_LOST && e2e_records[i].reason == `ATK_LR_TIMEOUT) timeouts_seen++;
+    end
+    if (timeouts_seen == 0) fail("random timeouts: no hole timed out");
+    foreach (e2e_records[i]) want_record(e2e_records[i].kind, e2e_records[i].first, e2e_records[i].last,
+                                         e2e_records[i].reason, 0);
+    noise = 1'b0;
+    end_timed_test($sformatf("random with timeouts, packets %0d count %0d skew %0d, %0d timed out", packets,
+                             max_count, skew, timeouts_seen));
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -1050,6 +1597,18 @@ module tb;
     test_random(300, 2, 20, 70);
     test_random(200, 12, 40, 90);
     test_random(400, 3, 3, 100);
+    test_timeout_idle();
+    test_timeout_filled();
+    test_timeout_fill_after_gap();
+    test_timeout_fill_before_gap();
+    test_timeout_window_jump();
+    test_timeout_window_after_gap();
+    test_timeout_heartbeat_extends();
+    test_timeout_live_copy();
+    test_timeout_session_change();
+    test_timeout_recovery_only();
+    test_random_timeouts(300, 4, 6);
+    test_random_timeouts(200, 8, 30);
 
     if (errors == 0) $display("PASS");
     else begin

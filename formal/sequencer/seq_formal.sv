@@ -6,7 +6,8 @@ module seq_formal (
     input logic [       2*`ATK_EV_W-1:0] ev_data,
     input logic [                   63:0] now_ts,
     input logic                           po_ready,
-    input logic [                    1:0] session_pick
+    input logic [                    1:0] session_pick,
+    input logic [                    1:0] timeout_pick
 );
 
   localparam int SEQ_W = 8;
@@ -28,6 +29,13 @@ module seq_formal (
     cfg_feed[`ATK_FT_PORT_R] = 3'd0;
     cfg_feed[`ATK_FT_START_SEQ] = 64'd1;
     cfg_feed[`ATK_FT_SILENCE_TO] = 32'd0;
+    cfg_feed[`ATK_FT_REORDER_TO] = {31'd0, timeout_pick[0]};
+    cfg_feed[`ATK_FT_RECOVER_TO] = {31'd0, timeout_pick[1]};
+  end
+
+  // the timeouts are fixed for a run, and time is free
+  always_ff @(posedge clk) begin
+    if (!rst) assume (timeout_pick == $past(timeout_pick));
   end
 
   logic [2:0] vd_valid;
@@ -159,10 +167,11 @@ module seq_formal (
   logic [SEQ_W-1:0] change_expected_reg;
   logic account_valid_reg;
 
+  // a window loss past the heartbeat mark comes as two records, one after the other
   always_ff @(posedge clk) begin
-    hole_reg <= dut.hole;
+    hole_reg <= dut.rec_push && dut.rec_lost;
     hole_first_reg <= dut.expected_reg;
-    hole_next_reg <= dut.hole_next;
+    hole_next_reg <= (dut.more_push && dut.more_reason != `ATK_LR_SESSION) ? dut.more_next : dut.rec_next;
     change_reg <= dut.session_change;
     change_expected_reg <= dut.expected_next;
   end
