@@ -72,6 +72,7 @@ module atk_seq_measure #(
 
   // LINE INPUT
   reg            sel_valid[0:LINES-1];
+  reg            taken_open_reg[0:LINES-1];
   reg [EV_W-1:0] sel_data [0:LINES-1];
 
   always @(*) begin : select_lines
@@ -85,8 +86,22 @@ module atk_seq_measure #(
           sel_data[i]  = s_ev_data[p*EV_W+:EV_W];
         end
       end
-      sel_valid[i] = sel_valid[i] && feed_enable && line_enable[i]
-          && {27'd0, sel_data[i][`ATK_EV_FEED]} == FEED && {30'd0, sel_data[i][`ATK_EV_LINE]} == i;
+      sel_valid[i] = sel_valid[i] && {27'd0, sel_data[i][`ATK_EV_FEED]} == FEED
+          && {30'd0, sel_data[i][`ATK_EV_LINE]} == i && ((feed_enable && line_enable[i])
+          || (taken_open_reg[i] && (sel_data[i][`ATK_EV_KIND] == `ATK_EV_MSG
+          || sel_data[i][`ATK_EV_KIND] == `ATK_EV_END)));
+    end
+  end
+
+  // A packet that was taken is followed to its END after its line or feed is
+  // disabled, so that it still gets its outcome and its cells are freed.
+  always @(posedge clk) begin : taken_packets
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      if (rst) taken_open_reg[i] <= 1'b0;
+      else if (sel_valid[i] && sel_data[i][`ATK_EV_KIND] == `ATK_EV_PKT)
+        taken_open_reg[i] <= !sel_data[i][`ATK_EV_HEARTBEAT];
+      else if (sel_valid[i] && sel_data[i][`ATK_EV_KIND] == `ATK_EV_END) taken_open_reg[i] <= 1'b0;
     end
   end
 

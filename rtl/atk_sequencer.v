@@ -12,8 +12,8 @@ module atk_sequencer #(
     input  wire [NUM_PORTS*`ATK_EV_W-1:0] s_ev_data,
     input  wire [          `ATK_FT_W-1:0] cfg_feed,
     input  wire [          `ATK_TS_W-1:0] now_ts,
-    output reg  [                    2:0] m_vd_valid,
-    output reg  [                    5:0] m_vd_data,
+    output wire [                    2:0] m_vd_valid,
+    output wire [                    5:0] m_vd_data,
     output wire                           m_po_valid,
     input  wire                           m_po_ready,
     output wire [          `ATK_PO_W-1:0] m_po_data,
@@ -22,7 +22,7 @@ module atk_sequencer #(
     output wire [         `ATK_REC_W-1:0] m_rec_data,
     output wire                           m_sk_valid,
     output wire [          `ATK_SK_W-1:0] m_sk_data,
-    output reg  [          `ATK_CF_W-1:0] cnt_feed
+    output wire [          `ATK_CF_W-1:0] cnt_feed
 );
 
   // PARAMETERS
@@ -144,16 +144,6 @@ module atk_sequencer #(
   reg signed [REL_W-1:0] chg1_step_reg;
   reg signed [REL_W-1:0] chg2_step_reg;
 
-  // OPEN HOLE
-  // With a timeout set, a heartbeat above expected opens a hole that waits for
-  // its timer. Its end is kept as a number and as a distance from expected.
-  reg hole_open_reg;
-  reg hole_reported_reg;  // a gap record covers expected
-  reg signed [REL_W-1:0] hole_dist_reg;  // heartbeat mark minus expected
-  reg signed [REL_W-1:0] reported_dist_reg;  // end of the gap record plus one minus expected
-  reg [SEQ_W-1:0] hole_end_reg;  // heartbeat mark
-  reg [1:0] hole_line_reg;
-
   // LINE STATE
   reg [SEQ_W-1:0] pkt_first_reg[0:LINES-1];  // loaded at the decision, heartbeat number too
   reg [CNT_W-1:0] pkt_count_reg[0:LINES-1];
@@ -162,7 +152,6 @@ module atk_sequencer #(
   reg pkt_open_reg[0:LINES-1];
   reg pkt_current_reg[0:LINES-1];
   reg hb_pending_reg[0:LINES-1];
-  reg reorder_seen_reg[0:LINES-1];
   reg signed [REL_W-1:0] base_reg[0:LINES-1];  // first number minus expected
   reg signed [REL_W-1:0] dist_reg[0:LINES*LINES-1];  // first number of a line minus another's
 
@@ -262,32 +251,12 @@ module atk_sequencer #(
   reg [1:0] hb_win_line;
   reg win_hole;
   reg lost_take;
-  reg timer_load;
-  reg timer_raise;
-  wire [TQ_W-1:0] reveal_tq;
+  reg hb_at_once;
   wire timer_immediate;
-  wire timer_gap_due;
-  wire timer_lost_due;
-  reg hole_open_next;
-  reg hole_reported_next;
-  reg signed [REL_W-1:0] hole_dist_next;
-  reg signed [REL_W-1:0] reported_dist_next;
-  reg [SEQ_W-1:0] hole_end_next;
-  reg [1:0] hole_line_next;
-  reg rec_push;
-  reg rec_gap;
-  reg rec_lost;
-  reg [2:0] rec_reason;
-  reg [SEQ_W-1:0] rec_next;
-  reg [1:0] rec_line;
-  reg [TQ_W-1:0] rec_tq;
-  reg more_push;
-  reg more_gap;
-  reg [2:0] more_reason;
-  reg [SEQ_W-1:0] more_first;
-  reg [SEQ_W-1:0] more_next;
-  reg [1:0] more_line;
-  reg [TQ_W-1:0] more_tq;
+  wire hole_open;
+  wire signed [REL_W-1:0] hole_dist;
+  wire [SEQ_W-1:0] hole_mark;
+  wire lost_fire;
 
   reg [SEQ_W-1:0] expected_next;
   reg [SEQ_W-1:0] prev_expected_next;
@@ -310,9 +279,6 @@ module atk_sequencer #(
   reg [1:0] session_total;
   reg [1:0] stale_total;
   reg refresh;
-  reg [1:0] delivered_total;
-  reg [1:0] dup_total;
-  reg [1:0] reorder_total;
 
   // base of a packet under measure after one change of expected
   function automatic signed [REL_W-1:0] rebase;
@@ -393,9 +359,6 @@ module atk_sequencer #(
     session = {SESS_W{1'b0}};
     first_full = 64'd0;
     rebased = {REL_W{1'b0}};
-    delivered_total = 2'd0;
-    dup_total = 2'd0;
-    reorder_total = 2'd0;
 
     for (i = 0; i < LINES; i = i + 1) begin
       verdict[i] = verdict_bits[i*2+:2];
@@ -417,28 +380,7 @@ module atk_sequencer #(
     chg_step = {REL_W{1'b0}};
     win_hole = 1'b0;
     lost_take = 1'b0;
-    timer_load = 1'b0;
-    timer_raise = 1'b0;
-    hole_open_next = hole_open_reg;
-    hole_reported_next = hole_reported_reg;
-    hole_dist_next = hole_dist_reg;
-    reported_dist_next = reported_dist_reg;
-    hole_end_next = hole_end_reg;
-    hole_line_next = hole_line_reg;
-    rec_push = 1'b0;
-    rec_gap = 1'b0;
-    rec_lost = 1'b0;
-    rec_reason = `ATK_LR_IMMEDIATE;
-    rec_next = expected_reg;
-    rec_line = 2'd0;
-    rec_tq = {TQ_W{1'b0}};
-    more_push = 1'b0;
-    more_gap = 1'b1;
-    more_reason = `ATK_LR_WINDOW;
-    more_first = expected_reg;
-    more_next = expected_reg;
-    more_line = 2'd0;
-    more_tq = {TQ_W{1'b0}};
+    hb_at_once = 1'b0;
     hb_win_valid = 1'b0;
     hb_win_line = 2'd0;
     hb_stop = 1'b0;
@@ -462,39 +404,10 @@ module atk_sequencer #(
       chg_kind = CHG_DELIVER;
       chg_line = win_line;
       chg_offset = {1'b0, index3[win_line]} + 1'b1;
-      // With the mark below the winner, the hole up to the mark and the rest
-      // up to the winner are declared one after the other.
-      if (win_hole) begin
-        rec_push = 1'b1;
-        rec_gap = !hole_reported_reg;
-        rec_lost = 1'b1;
-        rec_reason = timer_immediate ? `ATK_LR_IMMEDIATE : `ATK_LR_WINDOW;
-        rec_next = ms2_seq_reg[win_line];
-        rec_line = win_line;
-        rec_tq = pkt_tq_reg[win_line];
-        if (hole_open_reg) begin
-          rec_line = hole_line_reg;
-          rec_tq = reveal_tq;
-          if (seq_dist[win_line] >= widen(hole_dist_reg)) rec_next = hole_end_reg;
-          if (seq_dist[win_line] > widen(hole_dist_reg)) begin
-            more_push = 1'b1;
-            more_first = hole_end_reg;
-            more_next = ms2_seq_reg[win_line];
-            more_line = win_line;
-            more_tq = pkt_tq_reg[win_line];
-          end
-        end
-      end
-
-      // a fill shrinks the open hole and keeps its age
-      hole_dist_next = clamp_wide(widen(hole_dist_reg) - seq_dist[win_line] - 1);
-      reported_dist_next = clamp_wide(widen(reported_dist_reg) - seq_dist[win_line] - 1);
-      if (hole_dist_next <= 0) hole_open_next = 1'b0;
-      if (reported_dist_next <= 0) hole_reported_next = 1'b0;
     end else begin
       for (i = 0; i < LINES; i = i + 1) begin
         if (hb_pending_reg[i] && !hb_stop) begin
-          if (base_reg[i] <= 0 || (hole_open_reg && base_reg[i] <= hole_dist_reg)) begin
+          if (base_reg[i] <= 0 || (hole_open && base_reg[i] <= hole_dist)) begin
             hb_pending_next[i] = 1'b0;
           end else if (!owner_open) begin
             hb_stop = 1'b1;
@@ -506,54 +419,20 @@ module atk_sequencer #(
       // A heartbeat too far above expected for the distance registers is
       // declared at once even with a timeout set, because its hole could not
       // be tracked.
-      if (hb_win_valid && (timer_immediate || base_reg[hb_win_line] == REL_MAX)) begin
-        rec_push = 1'b1;
-        rec_gap = !hole_reported_reg;
-        rec_lost = 1'b1;
-        rec_reason = `ATK_LR_IMMEDIATE;
-        rec_next = pkt_first_reg[hb_win_line];
-        rec_line = hb_win_line;
-        rec_tq = pkt_tq_reg[hb_win_line];
+      hb_at_once = hb_win_valid && (timer_immediate || base_reg[hb_win_line] == REL_MAX);
+      if (hb_win_valid) hb_pending_next[hb_win_line] = 1'b0;
+      if (hb_at_once) begin
         expected_next = pkt_first_reg[hb_win_line];
         owner_valid_next = 1'b0;
-        hb_pending_next[hb_win_line] = 1'b0;
         lost_take = 1'b1;
-        hole_open_next = 1'b0;
-        hole_reported_next = 1'b0;
         chg_kind = CHG_HEARTBEAT;
         chg_line = hb_win_line;
-      end else if (hb_win_valid) begin
-        // the heartbeat opens the hole or raises its mark
-        hb_pending_next[hb_win_line] = 1'b0;
-        timer_load = !hole_open_reg;
-        timer_raise = hole_open_reg;
-        if (!hole_open_reg) hole_line_next = hb_win_line;
-        hole_open_next = 1'b1;
-        hole_dist_next = base_reg[hb_win_line];
-        hole_end_next = pkt_first_reg[hb_win_line];
-      end else if (hole_open_reg && timer_lost_due && !live_at_expected) begin
-        rec_push = 1'b1;
-        rec_gap = !hole_reported_reg;
-        rec_lost = 1'b1;
-        rec_reason = `ATK_LR_TIMEOUT;
-        rec_next = hole_end_reg;
-        rec_line = hole_line_reg;
-        rec_tq = reveal_tq;
-        expected_next = hole_end_reg;
+      end else if (!hb_win_valid && lost_fire) begin
+        expected_next = hole_mark;
         owner_valid_next = 1'b0;
         lost_take = 1'b1;
-        hole_open_next = 1'b0;
-        hole_reported_next = 1'b0;
         chg_kind = CHG_ADVANCE;
-        chg_step = hole_dist_reg;
-      end else if (hole_open_reg && timer_gap_due && !hole_reported_reg && !live_at_expected) begin
-        rec_push = 1'b1;
-        rec_gap = 1'b1;
-        rec_next = hole_end_reg;
-        rec_line = hole_line_reg;
-        rec_tq = reveal_tq;
-        hole_reported_next = 1'b1;
-        reported_dist_next = hole_dist_reg;
+        chg_step = hole_dist;
       end
     end
 
@@ -589,17 +468,6 @@ module atk_sequencer #(
           takeback = started_next && prev_valid_next && session == prev_session_next;
           session_change = 1'b1;
           session_total = session_total + 1'b1;
-          if (hole_open_next) begin
-            more_push = 1'b1;
-            more_gap = !hole_reported_next;
-            more_reason = `ATK_LR_SESSION;
-            more_first = expected_next;
-            more_next = hole_end_next;
-            more_line = hole_line_next;
-            more_tq = reveal_tq;
-            hole_open_next = 1'b0;
-            hole_reported_next = 1'b0;
-          end
           prev_session_next = cur_session_next;
           prev_valid_next = started_next;
           prev_expected_next = expected_next;
@@ -658,22 +526,24 @@ module atk_sequencer #(
       if (in1_pkt[i]) hb_pending_next[i] = 1'b0;
     end
 
+    // A disabled feed forgets its sessions. Packets still arriving get DROP
+    // and their outcome at their END.
     if (!feed_enable) begin
       started_next = 1'b0;
+      prev_valid_next = 1'b0;
       owner_valid_next = 1'b0;
-      hole_open_next = 1'b0;
-      hole_reported_next = 1'b0;
+      session_change = 1'b0;
+      session_total = 2'd0;
+      stale_total = 2'd0;
+      refresh = 1'b0;
+      for (i = 0; i < LINES; i = i + 1) begin
+        pkt_current_next[i] = 1'b0;
+        hb_pending_next[i]  = 1'b0;
+      end
     end
 
     if (holdoff_reg == 3'd0 && !refresh && started_reg && prev_valid_reg && silence_elapsed) begin
       silent_next = 1'b1;
-    end
-
-    for (i = 0; i < LINES; i = i + 1) begin
-      if (msg3[i] && verdict[i] == `ATK_VD_DELIVER) delivered_total = delivered_total + 1'b1;
-      if (msg3[i] && verdict[i] == `ATK_VD_DUP) dup_total = dup_total + 1'b1;
-      if (msg3[i] && verdict[i] == `ATK_VD_DROP && pkt_current_reg[i] && !reorder_seen_reg[i])
-        reorder_total = reorder_total + 1'b1;
     end
   end
 
@@ -698,19 +568,12 @@ module atk_sequencer #(
       chg2_offset_reg <= {(CNT_W + 1) {1'b0}};
       chg1_step_reg <= {REL_W{1'b0}};
       chg2_step_reg <= {REL_W{1'b0}};
-      hole_open_reg <= 1'b0;
-      hole_reported_reg <= 1'b0;
-      hole_dist_reg <= {REL_W{1'b0}};
-      reported_dist_reg <= {REL_W{1'b0}};
-      hole_end_reg <= {SEQ_W{1'b0}};
-      hole_line_reg <= 2'd0;
-      last_live_reg <= {`ATK_TS_W{1'b0}};
+            last_live_reg <= {`ATK_TS_W{1'b0}};
       holdoff_reg <= 3'd0;
       for (i = 0; i < LINES; i = i + 1) begin
         pkt_open_reg[i] <= 1'b0;
         pkt_current_reg[i] <= 1'b0;
         hb_pending_reg[i] <= 1'b0;
-        reorder_seen_reg[i] <= 1'b0;
         base_reg[i] <= {REL_W{1'b0}};
       end
       for (i = 0; i < LINES * LINES; i = i + 1) dist_reg[i] <= {REL_W{1'b0}};
@@ -732,13 +595,7 @@ module atk_sequencer #(
       chg2_offset_reg <= chg1_offset_reg;
       chg1_step_reg <= chg_step;
       chg2_step_reg <= chg1_step_reg;
-      hole_open_reg <= hole_open_next;
-      hole_reported_reg <= hole_reported_next;
-      hole_dist_reg <= hole_dist_next;
-      reported_dist_reg <= reported_dist_next;
-      hole_end_reg <= hole_end_next;
-      hole_line_reg <= hole_line_next;
-      if (refresh) begin
+            if (refresh) begin
         last_live_reg <= now_ts;
         holdoff_reg   <= 3'd4;
       end else if (holdoff_reg != 3'd0) begin
@@ -749,9 +606,6 @@ module atk_sequencer #(
         pkt_current_reg[i] <= pkt_current_next[i];
         hb_pending_reg[i] <= hb_pending_next[i];
         base_reg[i] <= base_next[i];
-        if (pkt3[i]) reorder_seen_reg[i] <= 1'b0;
-        else if (msg3[i] && verdict[i] == `ATK_VD_DROP && pkt_current_reg[i])
-          reorder_seen_reg[i] <= 1'b1;
       end
       // line distances follow the packet that reaches the decision
       for (i = 0; i < LINES; i = i + 1) begin
@@ -822,52 +676,46 @@ module atk_sequencer #(
       .m_po_data    (m_po_data)
   );
 
-  // GAP AND LOST RECORDS
+  // HOLES, TIMEOUTS AND RECORDS
   wire cnt_gap;
   wire cnt_lost;
 
-  atk_seq_records #(
-      .FEED (FEED),
-      .SEQ_W(SEQ_W)
-  ) u_records (
-      .clk        (clk),
-      .rst        (rst),
-      .hole       (rec_push),
-      .hole_gap   (rec_gap),
-      .hole_lost  (rec_lost),
-      .hole_reason(rec_reason),
-      .hole_first (expected_reg),
-      .hole_next  (rec_next),
-      .hole_line  (rec_line),
-      .hole_tq    (rec_tq),
-      .more       (more_push),
-      .more_gap   (more_gap),
-      .more_reason(more_reason),
-      .more_first (more_first),
-      .more_next  (more_next),
-      .more_line  (more_line),
-      .more_tq    (more_tq),
-      .m_rec_valid(m_rec_valid),
-      .m_rec_ring (m_rec_ring),
-      .m_rec_data (m_rec_data),
-      .cnt_gap    (cnt_gap),
-      .cnt_lost   (cnt_lost)
-  );
-
-  // HOLE TIMER
-  atk_seq_hole_timer u_hole_timer (
-      .clk       (clk),
-      .rst       (rst),
-      .now_tq    (now_ts[`ATK_TQ_LSB+:TQ_W]),
-      .reorder_to(cfg_reg[`ATK_FT_REORDER_TO]),
-      .recover_to(cfg_reg[`ATK_FT_RECOVER_TO]),
-      .load      (timer_load),
-      .raise     (timer_raise),
-      .load_tq   (pkt_tq_reg[hb_win_line]),
-      .immediate (timer_immediate),
-      .reveal_tq (reveal_tq),
-      .gap_due   (timer_gap_due),
-      .lost_due  (timer_lost_due)
+  atk_seq_holes #(
+      .FEED  (FEED),
+      .SEQ_W (SEQ_W),
+      .REL_W (REL_W),
+      .WIDE_W(WIDE_W)
+  ) u_holes (
+      .clk             (clk),
+      .rst             (rst),
+      .now_tq          (now_ts[`ATK_TQ_LSB+:TQ_W]),
+      .reorder_to      (cfg_reg[`ATK_FT_REORDER_TO]),
+      .recover_to      (cfg_reg[`ATK_FT_RECOVER_TO]),
+      .expected        (expected_reg),
+      .live_at_expected(live_at_expected),
+      .win_valid       (win_valid),
+      .win_line        (win_line),
+      .win_dist        (seq_dist[win_line]),
+      .win_number      (ms2_seq_reg[win_line]),
+      .win_next        (ms2_next_reg[win_line]),
+      .win_tq          (pkt_tq_reg[win_line]),
+      .hb_valid        (hb_win_valid),
+      .hb_line         (hb_win_line),
+      .hb_dist         (base_reg[hb_win_line]),
+      .hb_number       (pkt_first_reg[hb_win_line]),
+      .hb_tq           (pkt_tq_reg[hb_win_line]),
+      .flush           (session_change),
+      .clear           (!feed_enable),
+      .immediate       (timer_immediate),
+      .hole_open       (hole_open),
+      .hole_dist       (hole_dist),
+      .mark            (hole_mark),
+      .lost_fire       (lost_fire),
+      .m_rec_valid     (m_rec_valid),
+      .m_rec_ring      (m_rec_ring),
+      .m_rec_data      (m_rec_data),
+      .cnt_gap         (cnt_gap),
+      .cnt_lost        (cnt_lost)
   );
 
   // A/B SKEW
@@ -909,47 +757,22 @@ module atk_sequencer #(
 
 
   // VERDICTS AND COUNTERS
-  // Up to three packets a cycle can be stale, open a session or see a
-  // reorder drop, and their counter bits pulse once a cycle, so the excess
-  // waits in small backlogs.
-  reg  [2:0] stale_backlog_reg;
-  reg  [2:0] session_backlog_reg;
-  reg  [2:0] reorder_backlog_reg;
-  wire [2:0] stale_backlog_next = stale_backlog_reg + {1'b0, stale_total};
-  wire [2:0] session_backlog_next = session_backlog_reg + {1'b0, session_total};
-  wire [2:0] reorder_backlog_next = reorder_backlog_reg + {1'b0, reorder_total};
-
-  always @(posedge clk) begin : backlogs
-    if (rst) begin
-      stale_backlog_reg   <= 3'd0;
-      session_backlog_reg <= 3'd0;
-      reorder_backlog_reg <= 3'd0;
-    end else begin
-      stale_backlog_reg   <= stale_backlog_next - {2'd0, stale_backlog_next != 3'd0};
-      session_backlog_reg <= session_backlog_next - {2'd0, session_backlog_next != 3'd0};
-      reorder_backlog_reg <= reorder_backlog_next - {2'd0, reorder_backlog_next != 3'd0};
-    end
-  end
-
-  always @(posedge clk) begin : verdict_out
-    integer i;
-    for (i = 0; i < LINES; i = i + 1) m_vd_data[i*2+:2] <= verdict[i];
-    if (rst) begin
-      m_vd_valid <= 3'b000;
-      cnt_feed   <= {`ATK_CF_W{1'b0}};
-    end else begin
-      m_vd_valid <= {msg3[2], msg3[1], msg3[0]};
-      cnt_feed <= {`ATK_CF_W{1'b0}};
-      cnt_feed[`ATK_CF_DELIVERED] <= delivered_total;
-      cnt_feed[`ATK_CF_DUPLICATE] <= dup_total;
-      cnt_feed[`ATK_CF_GAPS] <= cnt_gap;
-      cnt_feed[`ATK_CF_LOST] <= cnt_lost;
-      cnt_feed[`ATK_CF_STALE] <= stale_backlog_next != 3'd0;
-      cnt_feed[`ATK_CF_SESSIONS] <= session_backlog_next != 3'd0;
-      cnt_feed[`ATK_CF_REORDER] <= reorder_backlog_next != 3'd0;
-      cnt_feed[`ATK_CF_LATE_RECOV] <= late_recovery;
-      cnt_feed[`ATK_CF_SKEW] <= skew_hit;
-    end
-  end
+  atk_seq_counters u_counters (
+      .clk          (clk),
+      .rst          (rst),
+      .msg          ({msg3[2], msg3[1], msg3[0]}),
+      .pkt          ({pkt3[2], pkt3[1], pkt3[0]}),
+      .current      ({pkt_current_reg[2], pkt_current_reg[1], pkt_current_reg[0]}),
+      .verdict      (verdict_bits),
+      .stale_total  (stale_total),
+      .session_total(session_total),
+      .gap          (cnt_gap),
+      .lost         (cnt_lost),
+      .late_recovery(late_recovery),
+      .skew         (skew_hit),
+      .m_vd_valid   (m_vd_valid),
+      .m_vd_data    (m_vd_data),
+      .cnt_feed     (cnt_feed)
+  );
 
 endmodule

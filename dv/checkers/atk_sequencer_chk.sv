@@ -154,13 +154,13 @@ bind atk_sequencer atk_sequencer_chk #(
     .expected(expected_reg),
     .expected_next(expected_next),
     .session_change(session_change || !feed_enable),
-    .rec_push(rec_push),
-    .rec_lost(rec_lost),
-    .rec_next(rec_next),
-    .more_push(more_push),
-    .more_first(more_first),
-    .more_next(more_next),
-    .more_reason(more_reason)
+    .rec_push(u_holes.u_records.hole),
+    .rec_lost(u_holes.u_records.hole_lost),
+    .rec_next(u_holes.u_records.hole_next),
+    .more_push(u_holes.u_records.more),
+    .more_first(u_holes.u_records.more_first),
+    .more_next(u_holes.u_records.more_next),
+    .more_reason(u_holes.u_records.more_reason)
 );
 
 module atk_seq_outcome_chk (

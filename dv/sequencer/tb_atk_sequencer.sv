@@ -1563,6 +1563,46 @@ module tb;
                              max_count, skew, timeouts_seen));
   endtask
 
+  // FEED DISABLE AND ENABLE
+  // The feed is disabled while A owns a packet and B's copy is arriving, and
+  // enabled again once both have ended. Both packets still get one outcome
+  // each, A's with the run it delivered before the disable, nothing is
+  // delivered or declared while the feed is off, and the first packet after
+  // the enable starts the session afresh at its own number with no hole.
+  task automatic test_feed_disable();
+    int a_cell, b_cell;
+    cfg_feed = feed_entry(1'b1);
+    model_on = 1'b0;
+    new_test();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    a_cell = next_cell;
+    send_packet(0, S1, 5, 10, 2, 3, 10, 11);
+    b_cell = next_cell;
+    send_packet(1, S1, 5, 10, 20, 3, 10, 12);
+    idle_line(0, 150);
+    idle_line(1, 130);
+    send_packet(0, S1, 500, 3, 0, 0, 3, 13);
+    send_packet(1, S1, 500, 3, 2, 0, 3, 14);
+    fork
+      run_queues(20);
+      begin
+        repeat (25) @(negedge clk);
+        cfg_feed = feed_entry(1'b0);
+        repeat (80) @(negedge clk);
+        cfg_feed = feed_entry(1'b1);
+      end
+    join
+    if (!e2e_pkts.exists(a_cell) || e2e_pkts[a_cell].count == 0 || e2e_pkts[a_cell].count >= 10)
+      fail("feed disable: A's packet should keep the part it delivered before the disable");
+    if (!e2e_pkts.exists(b_cell) || e2e_pkts[b_cell].count != 0)
+      fail("feed disable: B's copy should deliver nothing");
+    if (!e2e_delivered.exists(S1) || !e2e_delivered[S1].exists(500) || !e2e_delivered[S1].exists(502))
+      fail("feed disable: the session did not start afresh at 500");
+    check_records("feed disable and enable");
+    finish_test("feed disable and enable");
+    model_on = 1'b1;
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -1608,6 +1648,7 @@ module tb;
     test_timeout_session_change();
     test_timeout_recovery_only();
     test_random_timeouts(300, 4, 6);
+    test_feed_disable();
     test_random_timeouts(200, 8, 30);
 
     if (errors == 0) $display("PASS");

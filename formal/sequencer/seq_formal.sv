@@ -169,9 +169,10 @@ module seq_formal (
 
   // a window loss past the heartbeat mark comes as two records, one after the other
   always_ff @(posedge clk) begin
-    hole_reg <= dut.rec_push && dut.rec_lost;
+    hole_reg <= dut.u_holes.u_records.hole && dut.u_holes.u_records.hole_lost;
     hole_first_reg <= dut.expected_reg;
-    hole_next_reg <= (dut.more_push && dut.more_reason != `ATK_LR_SESSION) ? dut.more_next : dut.rec_next;
+    hole_next_reg <= (dut.u_holes.u_records.more && dut.u_holes.u_records.more_reason != `ATK_LR_SESSION)
+        ? dut.u_holes.u_records.more_next : dut.u_holes.u_records.hole_next;
     change_reg <= dut.session_change;
     change_expected_reg <= dut.expected_next;
   end

@@ -1,0 +1,253 @@
+// Open hole, heartbeat mark, timeouts and gap and lost records of one feed.
+`include "atk_defs.vh"
+
+module atk_seq_holes #(
+    parameter integer FEED   = 0,
+    parameter integer SEQ_W  = 64,
+    parameter integer REL_W  = 20,
+    parameter integer WIDE_W = 24
+) (
+    input  wire                          clk,
+    input  wire                          rst,
+    input  wire [         `ATK_TQ_W-1:0] now_tq,
+    input  wire [                  31:0] reorder_to,
+    input  wire [                  31:0] recover_to,
+    input  wire [             SEQ_W-1:0] expected,
+    input  wire                          live_at_expected,
+    // the delivering message of the cycle
+    input  wire                          win_valid,
+    input  wire [                   1:0] win_line,
+    input  wire signed [     WIDE_W-1:0] win_dist,          // number minus expected
+    input  wire [             SEQ_W-1:0] win_number,
+    input  wire [             SEQ_W-1:0] win_next,
+    input  wire [         `ATK_TQ_W-1:0] win_tq,
+    // the heartbeat taken in a cycle with no delivery
+    input  wire                          hb_valid,
+    input  wire [                   1:0] hb_line,
+    input  wire signed [      REL_W-1:0] hb_dist,           // number minus expected
+    input  wire [             SEQ_W-1:0] hb_number,
+    input  wire [         `ATK_TQ_W-1:0] hb_tq,
+    input  wire                          flush,             // session change
+    input  wire                          clear,             // feed disabled
+    output wire                          immediate,
+    output reg                           hole_open,
+    output reg  signed [      REL_W-1:0] hole_dist,         // heartbeat mark minus expected
+    output reg  [             SEQ_W-1:0] mark,
+    output wire                          lost_fire,         // expected moves to the mark unless busy
+    output wire                          m_rec_valid,
+    output wire [       `ATK_RING_W-1:0] m_rec_ring,
+    output wire [        `ATK_REC_W-1:0] m_rec_data,
+    output wire                          cnt_gap,
+    output wire                          cnt_lost
+);
+
+  localparam integer TQ_W = `ATK_TQ_W;
+  localparam signed [REL_W-1:0] REL_MAX = {1'b0, {(REL_W - 1) {1'b1}}};
+  localparam signed [WIDE_W-1:0] WIDE_MAX = {{(WIDE_W - REL_W) {1'b0}}, REL_MAX};
+  localparam signed [WIDE_W-1:0] WIDE_MIN = {{(WIDE_W - REL_W) {1'b1}}, -REL_MAX};
+
+  function automatic signed [REL_W-1:0] clamp_wide;
+    input signed [WIDE_W-1:0] value;
+    begin
+      if (value > WIDE_MAX) clamp_wide = REL_MAX;
+      else if (value < WIDE_MIN) clamp_wide = -REL_MAX;
+      else clamp_wide = value[REL_W-1:0];
+    end
+  endfunction
+
+  function automatic signed [WIDE_W-1:0] widen;
+    input signed [REL_W-1:0] value;
+    begin
+      widen = {{(WIDE_W - REL_W) {value[REL_W-1]}}, value};
+    end
+  endfunction
+
+  // STATE
+  reg reported_reg;  // a gap record covers expected
+  reg signed [REL_W-1:0] reported_dist_reg;  // end of that gap record plus one minus expected
+  reg [1:0] mark_line_reg;
+  wire [TQ_W-1:0] reveal_tq;
+  wire gap_due;
+  wire lost_due;
+  reg timer_load;
+  reg timer_raise;
+  reg hb_at_once;
+
+  assign lost_fire = hole_open && lost_due && !live_at_expected;
+
+  // EVENTS
+  // A delivery goes first, then a heartbeat, then the timeouts.
+  reg rec_push;
+  reg rec_gap;
+  reg rec_lost;
+  reg [2:0] rec_reason;
+  reg [SEQ_W-1:0] rec_next;
+  reg [1:0] rec_line;
+  reg [TQ_W-1:0] rec_tq;
+  reg split_push;
+  reg open_mid;
+  reg reported_mid;
+  reg signed [REL_W-1:0] dist_mid;
+  reg signed [REL_W-1:0] reported_dist_mid;
+  reg [SEQ_W-1:0] expected_mid;
+  reg [SEQ_W-1:0] mark_mid;
+  reg [1:0] mark_line_mid;
+  reg [TQ_W-1:0] reveal_mid;
+
+  always @(*) begin : events
+    rec_push = 1'b0;
+    rec_gap = 1'b0;
+    rec_lost = 1'b1;
+    rec_reason = `ATK_LR_IMMEDIATE;
+    rec_next = expected;
+    rec_line = 2'd0;
+    rec_tq = {TQ_W{1'b0}};
+    split_push = 1'b0;
+    open_mid = hole_open;
+    reported_mid = reported_reg;
+    dist_mid = hole_dist;
+    reported_dist_mid = reported_dist_reg;
+    expected_mid = expected;
+    mark_mid = mark;
+    mark_line_mid = mark_line_reg;
+    reveal_mid = reveal_tq;
+    timer_load = 1'b0;
+    timer_raise = 1'b0;
+    hb_at_once = hb_valid && (immediate || hb_dist == REL_MAX);
+
+    if (win_valid) begin
+      // With the mark below the winner, the hole up to the mark and the rest
+      // up to the winner are declared one after the other.
+      expected_mid = win_next;
+      if (win_dist > 0) begin
+        rec_push = 1'b1;
+        rec_gap = !reported_reg;
+        rec_reason = immediate ? `ATK_LR_IMMEDIATE : `ATK_LR_WINDOW;
+        rec_next = win_number;
+        rec_line = win_line;
+        rec_tq = win_tq;
+        if (hole_open) begin
+          rec_line = mark_line_reg;
+          rec_tq = reveal_tq;
+          if (win_dist >= widen(hole_dist)) rec_next = mark;
+          split_push = win_dist > widen(hole_dist);
+        end
+      end
+      // a fill shrinks the hole and keeps its age
+      dist_mid = clamp_wide(widen(hole_dist) - win_dist - 1);
+      reported_dist_mid = clamp_wide(widen(reported_dist_reg) - win_dist - 1);
+      if (dist_mid <= 0) open_mid = 1'b0;
+      if (reported_dist_mid <= 0) reported_mid = 1'b0;
+    end else if (hb_at_once) begin
+      // A heartbeat too far above expected for the distance registers is
+      // declared at once even with a timeout set, because its hole could not
+      // be tracked.
+      rec_push = 1'b1;
+      rec_gap = !reported_reg;
+      rec_next = hb_number;
+      rec_line = hb_line;
+      rec_tq = hb_tq;
+      expected_mid = hb_number;
+      open_mid = 1'b0;
+      reported_mid = 1'b0;
+    end else if (hb_valid) begin
+      timer_load = !hole_open;
+      timer_raise = hole_open;
+      open_mid = 1'b1;
+      dist_mid = hb_dist;
+      mark_mid = hb_number;
+      if (!hole_open) begin
+        mark_line_mid = hb_line;
+        reveal_mid = hb_tq;
+      end
+    end else if (lost_fire) begin
+      rec_push = 1'b1;
+      rec_gap = !reported_reg;
+      rec_reason = `ATK_LR_TIMEOUT;
+      rec_next = mark;
+      rec_line = mark_line_reg;
+      rec_tq = reveal_tq;
+      expected_mid = mark;
+      open_mid = 1'b0;
+      reported_mid = 1'b0;
+    end else if (hole_open && gap_due && !reported_reg && !live_at_expected) begin
+      rec_push = 1'b1;
+      rec_gap = 1'b1;
+      rec_lost = 1'b0;
+      rec_next = mark;
+      rec_line = mark_line_reg;
+      rec_tq = reveal_tq;
+      reported_mid = 1'b1;
+      reported_dist_mid = hole_dist;
+    end
+  end
+
+  // SESSION FLUSH
+  // A session change closes the open hole with the session reason. It never
+  // meets a split window loss, because that closes the hole.
+  wire flush_push = flush && open_mid;
+  wire more_push = split_push || flush_push;
+
+  always @(posedge clk) begin : state
+    if (rst) begin
+      hole_open <= 1'b0;
+      reported_reg <= 1'b0;
+      hole_dist <= {REL_W{1'b0}};
+      reported_dist_reg <= {REL_W{1'b0}};
+      mark <= {SEQ_W{1'b0}};
+      mark_line_reg <= 2'd0;
+    end else begin
+      hole_open <= open_mid && !flush && !clear;
+      reported_reg <= reported_mid && !flush && !clear;
+      hole_dist <= dist_mid;
+      reported_dist_reg <= reported_dist_mid;
+      mark <= mark_mid;
+      mark_line_reg <= mark_line_mid;
+    end
+  end
+
+  atk_seq_hole_timer u_timer (
+      .clk       (clk),
+      .rst       (rst),
+      .now_tq    (now_tq),
+      .reorder_to(reorder_to),
+      .recover_to(recover_to),
+      .load      (timer_load),
+      .raise     (timer_raise),
+      .load_tq   (hb_tq),
+      .immediate (immediate),
+      .reveal_tq (reveal_tq),
+      .gap_due   (gap_due),
+      .lost_due  (lost_due)
+  );
+
+  // RECORDS
+  atk_seq_records #(
+      .FEED (FEED),
+      .SEQ_W(SEQ_W)
+  ) u_records (
+      .clk        (clk),
+      .rst        (rst),
+      .hole       (rec_push),
+      .hole_gap   (rec_gap),
+      .hole_lost  (rec_lost),
+      .hole_reason(rec_reason),
+      .hole_first (expected),
+      .hole_next  (rec_next),
+      .hole_line  (rec_line),
+      .hole_tq    (rec_tq),
+      .more       (more_push),
+      .more_gap   (split_push || !reported_mid),
+      .more_reason(split_push ? `ATK_LR_WINDOW : `ATK_LR_SESSION),
+      .more_first (split_push ? mark : expected_mid),
+      .more_next  (split_push ? win_number : mark_mid),
+      .more_line  (split_push ? win_line : mark_line_mid),
+      .more_tq    (split_push ? win_tq : reveal_mid),
+      .m_rec_valid(m_rec_valid),
+      .m_rec_ring (m_rec_ring),
+      .m_rec_data (m_rec_data),
+      .cnt_gap    (cnt_gap),
+      .cnt_lost   (cnt_lost)
+  );
+
+endmodule
