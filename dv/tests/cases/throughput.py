@@ -17,7 +17,8 @@ def build():
     for feed in range(8):
         groups.append({"port": feed, "ip": "239.10.0.%d" % (feed + 1), "udp": 40000,
                        "feed": feed, "line": "A"})
-        feeds[feed] = {"lines": ["A"], "port_a": feed}
+        feeds[feed] = {"lines": ["A"], "port_a": feed, "window": 64, "reorder_to_ns": 20000,
+                       "recover_to_ns": 100000}
         templates.append({"feed": feed, "type": 0x41, "domain": feed // 2, "slot": feed % 2,
                           "fields": [[1, 8]]})
     # Domain 3 reports every match; the others are filtered by threshold.

@@ -152,5 +152,5 @@ by reading the design.
   designers ran them (the large-build buffer testbench was not run there to the end) and the smoke scenarios
   of both builds pass at the top level; the other top-level scenarios ran there only on an earlier design,
   because a top-level Verilator build takes about ten minutes. Line and branch coverage is not yet collected.
-- `atk_sequencer.v` (964 lines) and `atk_out_lane.v` (757 lines) are longer than the house limit of about 600
-  lines of logic and are still to be split.
+- `atk_out_lane.v` (757 lines) is longer than the house limit of about 600 lines of logic and is still to be
+  split.
