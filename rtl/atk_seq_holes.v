@@ -34,6 +34,7 @@ module atk_seq_holes #(
     output reg  signed [      REL_W-1:0] hole_dist,         // heartbeat mark minus expected
     output reg  [             SEQ_W-1:0] mark,
     output wire                          lost_fire,         // expected moves to the mark unless busy
+    output wire                          flush_lost,        // the session change closed a hole
     output wire                          m_rec_valid,
     output wire [       `ATK_RING_W-1:0] m_rec_ring,
     output wire [        `ATK_REC_W-1:0] m_rec_data,
@@ -187,6 +188,8 @@ module atk_seq_holes #(
   // meets a split window loss, because that closes the hole.
   wire flush_push = flush && open_mid;
   wire more_push = split_push || flush_push;
+
+  assign flush_lost = flush_push;
 
   always @(posedge clk) begin : state
     if (rst) begin

@@ -257,6 +257,7 @@ module atk_sequencer #(
   wire signed [REL_W-1:0] hole_dist;
   wire [SEQ_W-1:0] hole_mark;
   wire lost_fire;
+  wire flush_lost;
 
   reg [SEQ_W-1:0] expected_next;
   reg [SEQ_W-1:0] prev_expected_next;
@@ -663,7 +664,7 @@ module atk_sequencer #(
       .win_line     (win_line),
       .win_index    (index3[win_line]),
       .hole         (win_hole),
-      .lost_take    (lost_take),
+      .lost_take    (lost_take || flush_lost),
       .pkt_start    ({pkt3[2], pkt3[1], pkt3[0]}),
       .pkt_end      ({end3[2], end3[1], end3[0]}),
       .pkt_trunc    ({trunc3[2], trunc3[1], trunc3[0]}),
@@ -711,6 +712,7 @@ module atk_sequencer #(
       .hole_dist       (hole_dist),
       .mark            (hole_mark),
       .lost_fire       (lost_fire),
+      .flush_lost      (flush_lost),
       .m_rec_valid     (m_rec_valid),
       .m_rec_ring      (m_rec_ring),
       .m_rec_data      (m_rec_data),

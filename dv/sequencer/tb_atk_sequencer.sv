@@ -1484,15 +1484,18 @@ module tb;
 
   // A session change flushes the open hole with the session reason.
   task automatic test_timeout_session_change();
+    int pcell;
     timed_test(REORDER_NS, RECOVER_NS);
     e2e_account(S1, 1);
     send_packet(0, S1, 1, 4, 0, 0, 4, 10);
     send_heartbeat(0, S1, 9, 5, 11);
+    pcell = next_cell;
     send_packet(0, S2, 1, 3, 50, 0, 3, 12);
     idle_line(0, 500);
     run_queues(20);
     want_record(`ATK_RK_GAP, 5, 8, 0, 0);
     want_record(`ATK_RK_LOST, 5, 8, `ATK_LR_SESSION, 0);
+    if (!e2e_pkts[pcell].gap) fail("session change: first packet after the flush has no gap marker");
     end_timed_test("session change with an open hole");
   endtask
 
