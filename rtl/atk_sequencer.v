@@ -287,8 +287,6 @@ module atk_sequencer #(
     input [2:0] kind;
     input [1:0] from_line;
     input [CNT_W:0] offset;
-    input signed [REL_W-1:0] step;
-    input signed [REL_W-1:0] previous;
     reg signed [REL_W-1:0] fresh;
     begin
       fresh = pm2_rel_reg[line_index*REFS+line_ref(line_index, {30'd0, from_line}, 1)];
@@ -298,7 +296,6 @@ module atk_sequencer #(
         CHG_FIRST: rebase = pm2_rel_reg[line_index*REFS+REF_FIRST];
         CHG_START: rebase = pm2_rel_reg[line_index*REFS+REF_START];
         CHG_PREV: rebase = pm2_rel_reg[line_index*REFS+REF_PREV];
-        CHG_ADVANCE: rebase = clamp_wide(widen(previous) - widen(step));
         default: rebase = pm2_rel_reg[line_index*REFS+REF_EXPECTED];
       endcase
     end
@@ -355,11 +352,13 @@ module atk_sequencer #(
     reg [63:0] first_full;
     // verilator lint_on UNUSEDSIGNAL
     reg signed [REL_W-1:0] rebased;
+    reg signed [REL_W-1:0] prior_step;
 
     takeback = 1'b0;
     session = {SESS_W{1'b0}};
     first_full = 64'd0;
     rebased = {REL_W{1'b0}};
+    prior_step = {REL_W{1'b0}};
 
     for (i = 0; i < LINES; i = i + 1) begin
       verdict[i] = verdict_bits[i*2+:2];
@@ -438,7 +437,7 @@ module atk_sequencer #(
     end
 
     if (chg_kind == CHG_ADVANCE) begin
-      for (i = 0; i < LINES; i = i + 1) base_next[i] = clamp_wide(widen(base_reg[i]) - widen(chg_step));
+      for (i = 0; i < LINES; i = i + 1) base_next[i] = clamp_wide(widen(base_reg[i]) - widen(hole_dist));
     end else if (chg_kind != CHG_NONE) begin
       for (i = 0; i < LINES; i = i + 1) begin
         if ({30'd0, chg_line} == i) begin
@@ -500,14 +499,23 @@ module atk_sequencer #(
           pkt_current_next[i] = 1'b1;
           silent_next = 1'b0;
           refresh = 1'b1;
+          // The hole timer moves expected at most once in three cycles, so
+          // its step is taken off once, after the last change that set
+          // expected afresh, and the subtract stays off the serial chain.
           rebased = pm2_rel_reg[i*REFS+REF_EXPECTED];
-          if (chg2_kind_reg != CHG_NONE)
-            rebased = rebase(i, chg2_kind_reg, chg2_line_reg, chg2_offset_reg, chg2_step_reg, rebased);
-          if (chg1_kind_reg != CHG_NONE)
-            rebased = rebase(i, chg1_kind_reg, chg1_line_reg, chg1_offset_reg, chg1_step_reg, rebased);
-          if (chg_kind != CHG_NONE)
-            rebased = rebase(i, chg_kind, chg_line, chg_offset, chg_step, rebased);
-          base_next[i] = rebased;
+          prior_step = {REL_W{1'b0}};
+          if (chg2_kind_reg == CHG_ADVANCE) prior_step = chg2_step_reg;
+          else if (chg2_kind_reg != CHG_NONE)
+            rebased = rebase(i, chg2_kind_reg, chg2_line_reg, chg2_offset_reg);
+          if (chg1_kind_reg == CHG_ADVANCE) begin
+            prior_step = chg1_step_reg;
+          end else if (chg1_kind_reg != CHG_NONE) begin
+            rebased = rebase(i, chg1_kind_reg, chg1_line_reg, chg1_offset_reg);
+            prior_step = {REL_W{1'b0}};
+          end
+          if (chg_kind == CHG_ADVANCE) base_next[i] = clamp_wide(widen(rebased) - widen(hole_dist));
+          else if (chg_kind != CHG_NONE) base_next[i] = rebase(i, chg_kind, chg_line, chg_offset);
+          else base_next[i] = clamp_wide(widen(rebased) - widen(prior_step));
         end else begin
           pkt_current_next[i] = 1'b0;
           stale_total = stale_total + 1'b1;

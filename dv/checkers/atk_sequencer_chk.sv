@@ -29,7 +29,8 @@ module atk_sequencer_chk #(
     input logic                 more_push,
     input logic [    SEQ_W-1:0] more_first,
     input logic [    SEQ_W-1:0] more_next,
-    input logic [          2:0] more_reason
+    input logic [          2:0] more_reason,
+    input logic                 advance
 );
 
   // VERDICTS
@@ -112,6 +113,12 @@ module atk_sequencer_chk #(
       !session_change |-> expected_next >= expected)
   else $error("expected went back within a session");
 
+  // The rebase of a packet under measure takes off the step of at most one
+  // timeout move in three cycles.
+  a_advance_spacing :
+  assert property (@(posedge clk) disable iff (rst) advance |=> !advance ##1 !advance)
+  else $error("expected moved by the hole timer twice within three cycles");
+
   // OUTCOME STREAM
   a_po_stable :
   assert property (@(posedge clk) disable iff (rst)
@@ -160,7 +167,8 @@ bind atk_sequencer atk_sequencer_chk #(
     .more_push(u_holes.u_records.more),
     .more_first(u_holes.u_records.more_first),
     .more_next(u_holes.u_records.more_next),
-    .more_reason(u_holes.u_records.more_reason)
+    .more_reason(u_holes.u_records.more_reason),
+    .advance(chg_kind == CHG_ADVANCE)
 );
 
 module atk_seq_outcome_chk (
