@@ -7,39 +7,39 @@ module atk_seq_holes #(
     parameter integer REL_W  = 20,
     parameter integer WIDE_W = 24
 ) (
-    input  wire                          clk,
-    input  wire                          rst,
-    input  wire [         `ATK_TQ_W-1:0] now_tq,
-    input  wire [                  31:0] reorder_to,
-    input  wire [                  31:0] recover_to,
-    input  wire [             SEQ_W-1:0] expected,
-    input  wire                          live_at_expected,
+    input wire clk,
+    input wire rst,
+    input wire [`ATK_TQ_W-1:0] now_tq,
+    input wire [31:0] reorder_to,
+    input wire [31:0] recover_to,
+    input wire [SEQ_W-1:0] expected,
+    input wire live_at_expected,
     // the delivering message of the cycle
-    input  wire                          win_valid,
-    input  wire [                   1:0] win_line,
-    input  wire signed [     WIDE_W-1:0] win_dist,          // number minus expected
-    input  wire [             SEQ_W-1:0] win_number,
-    input  wire [             SEQ_W-1:0] win_next,
-    input  wire [         `ATK_TQ_W-1:0] win_tq,
+    input wire win_valid,
+    input wire [1:0] win_line,
+    input wire signed [WIDE_W-1:0] win_dist,  // number minus expected
+    input wire [SEQ_W-1:0] win_number,
+    input wire [SEQ_W-1:0] win_next,
+    input wire [`ATK_TQ_W-1:0] win_tq,
     // the heartbeat taken in a cycle with no delivery
-    input  wire                          hb_valid,
-    input  wire [                   1:0] hb_line,
-    input  wire signed [      REL_W-1:0] hb_dist,           // number minus expected
-    input  wire [             SEQ_W-1:0] hb_number,
-    input  wire [         `ATK_TQ_W-1:0] hb_tq,
-    input  wire                          flush,             // session change
-    input  wire                          clear,             // feed disabled
-    output wire                          immediate,
-    output reg                           hole_open,
-    output reg  signed [      REL_W-1:0] hole_dist,         // heartbeat mark minus expected
-    output reg  [             SEQ_W-1:0] mark,
-    output wire                          lost_fire,         // expected moves to the mark unless busy
-    output wire                          flush_lost,        // the session change closed a hole
-    output wire                          m_rec_valid,
-    output wire [       `ATK_RING_W-1:0] m_rec_ring,
-    output wire [        `ATK_REC_W-1:0] m_rec_data,
-    output wire                          cnt_gap,
-    output wire                          cnt_lost
+    input wire hb_valid,
+    input wire [1:0] hb_line,
+    input wire signed [REL_W-1:0] hb_dist,  // number minus expected
+    input wire [SEQ_W-1:0] hb_number,
+    input wire [`ATK_TQ_W-1:0] hb_tq,
+    input wire flush,  // session change
+    input wire clear,  // feed disabled
+    output wire immediate,
+    output reg hole_open,
+    output reg signed [REL_W-1:0] hole_dist,  // heartbeat mark minus expected
+    output reg [SEQ_W-1:0] mark,
+    output wire lost_fire,  // expected moves to the mark unless busy
+    output wire flush_lost,  // the session change closed a hole
+    output wire m_rec_valid,
+    output wire [`ATK_RING_W-1:0] m_rec_ring,
+    output wire [`ATK_REC_W-1:0] m_rec_data,
+    output wire cnt_gap,
+    output wire cnt_lost
 );
 
   localparam integer TQ_W = `ATK_TQ_W;
@@ -129,7 +129,7 @@ module atk_seq_holes #(
         rec_tq = win_tq;
         if (hole_open) begin
           rec_line = mark_line_reg;
-          rec_tq = reveal_tq;
+          rec_tq   = reveal_tq;
           if (win_dist >= widen(hole_dist)) rec_next = mark;
           split_push = win_dist > widen(hole_dist);
         end

@@ -21,7 +21,7 @@ module atk_seq_measure #(
     output wire [                    2:0] early_pkt,
     output wire [                    2:0] near_pkt,
     output wire [                    2:0] dec_valid,
-    output wire [      3*`ATK_EV_W-1:0] dec_data,
+    output wire [        3*`ATK_EV_W-1:0] dec_data,
     output wire [       3*REFS*REL_W-1:0] dec_rel,
     output wire [            3*SEQ_W-1:0] dec_seq,
     output wire [            3*SEQ_W-1:0] dec_seq_next
@@ -60,20 +60,16 @@ module atk_seq_measure #(
   endfunction
 
   reg [`ATK_PORT_W-1:0] line_port[0:LINES-1];
-  reg [SEQ_W-1:0] expected_reg;
-  reg [SEQ_W-1:0] prev_expected_reg;
 
   always @(*) begin : unpack
     integer i;
     for (i = 0; i < LINES; i = i + 1) line_port[i] = line_ports[i*`ATK_PORT_W+:`ATK_PORT_W];
-    expected_reg = expected;
-    prev_expected_reg = prev_expected;
   end
 
   // LINE INPUT
-  reg            sel_valid[0:LINES-1];
+  reg            sel_valid     [0:LINES-1];
   reg            taken_open_reg[0:LINES-1];
-  reg [EV_W-1:0] sel_data [0:LINES-1];
+  reg [EV_W-1:0] sel_data      [0:LINES-1];
 
   always @(*) begin : select_lines
     integer i, p;
@@ -88,8 +84,9 @@ module atk_seq_measure #(
       end
       sel_valid[i] = sel_valid[i] && {27'd0, sel_data[i][`ATK_EV_FEED]} == FEED
           && {30'd0, sel_data[i][`ATK_EV_LINE]} == i && ((feed_enable && line_enable[i])
-          || (taken_open_reg[i] && (sel_data[i][`ATK_EV_KIND] == `ATK_EV_MSG
-          || sel_data[i][`ATK_EV_KIND] == `ATK_EV_END)));
+          || (taken_open_reg[i] && (sel_data[i][`ATK_EV_KIND] ==
+      `ATK_EV_MSG
+      || sel_data[i][`ATK_EV_KIND] == `ATK_EV_END)));
     end
   end
 
@@ -196,9 +193,9 @@ module atk_seq_measure #(
   always @(*) begin : measure_refs
     integer i, j;
     for (i = 0; i < LINES; i = i + 1) begin
-      measure_ref[i*REFS+REF_EXPECTED] = expected_reg;
+      measure_ref[i*REFS+REF_EXPECTED] = expected;
       measure_ref[i*REFS+REF_START] = start_seq;
-      measure_ref[i*REFS+REF_PREV] = prev_expected_reg;
+      measure_ref[i*REFS+REF_PREV] = prev_expected;
       for (j = 0; j < LINES - 1; j = j + 1) begin
         measure_ref[i*REFS+REF_LINE+j] = in1_pkt[(i+1+j)%LINES] ? in1_seq[(i+1+j)%LINES]
             : early_first_reg[(i+1+j)%LINES];

@@ -69,7 +69,7 @@ module atk_seq_records #(
 
   always @(posedge clk) begin : hole_queue
     if (hole) hq_data_reg[hq_wr_reg] <= hole_entry;
-    if (more) hq_data_reg[hole ? hq_wr_reg + 1'b1 : hq_wr_reg] <= more_entry;
+    if (more) hq_data_reg[hole?hq_wr_reg+1'b1 : hq_wr_reg] <= more_entry;
     if (hq_pop) begin
       {fmt_gap_reg, fmt_lost_reg, fmt_reason_reg, fmt_first_reg, fmt_next_reg, fmt_line_reg,
        fmt_tq_reg} <= hq_data_reg[hq_rd_reg];

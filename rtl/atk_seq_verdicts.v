@@ -5,21 +5,21 @@ module atk_seq_verdicts #(
     parameter integer REL_W  = 20,
     parameter integer WIDE_W = 24
 ) (
-    input  wire [                    2:0] msg,
-    input  wire [   3*`ATK_CNT16_W-1:0] index,
-    input  wire [            3*REL_W-1:0] base,         // first number minus expected, per line
-    input  wire [            9*REL_W-1:0] distance,       // first number of a line minus another's
-    input  wire [                    2:0] current,
-    input  wire [                    2:0] open,
-    input  wire [   3*`ATK_CNT16_W-1:0] count,
-    input  wire                           owner_valid,
-    input  wire [                    1:0] owner_line,
-    output reg  [                    5:0] verdict,
-    output reg                            win_valid,
-    output reg  [                    1:0] win_line,
-    output reg                            owner_open,
-    output reg                            live_at_expected,
-    output reg  [           3*WIDE_W-1:0] seq_dist      // message number minus expected
+    input  wire [               2:0] msg,
+    input  wire [3*`ATK_CNT16_W-1:0] index,
+    input  wire [       3*REL_W-1:0] base,              // first number minus expected, per line
+    input  wire [       9*REL_W-1:0] distance,          // first number of a line minus another's
+    input  wire [               2:0] current,
+    input  wire [               2:0] open,
+    input  wire [3*`ATK_CNT16_W-1:0] count,
+    input  wire                      owner_valid,
+    input  wire [               1:0] owner_line,
+    output reg  [               5:0] verdict,
+    output reg                       win_valid,
+    output reg  [               1:0] win_line,
+    output reg                       owner_open,
+    output reg                       live_at_expected,
+    output reg  [      3*WIDE_W-1:0] seq_dist           // message number minus expected
 );
 
   localparam integer LINES = 3;
@@ -67,8 +67,11 @@ module atk_seq_verdicts #(
     // a hole is not open while a live packet of the current session carries expected
     live_at_expected = 1'b0;
     for (i = 0; i < LINES; i = i + 1) begin
-      if (current[i] && open[i] && base_line[i] <= 0
-          && widen(base_line[i]) + widen_count({1'b0, count_line[i]}) > 0)
+      if (current[i] && open[i] && base_line[i] <= 0 && widen(
+              base_line[i]
+          ) + widen_count(
+              {1'b0, count_line[i]}
+          ) > 0)
         live_at_expected = 1'b1;
     end
 
@@ -111,8 +114,13 @@ module atk_seq_verdicts #(
       if (cand[i]) begin
         if ({30'd0, win_line} == i) begin
           line_verdict[i] = `ATK_VD_DELIVER;
-        end else if (widen(dist_line[i*LINES+{30'd0, win_line}]) + widen_count({1'b0, index_line[i]})
-            - widen_count({1'b0, count_line[win_line]}) + 1 <= 0) begin
+        end else if (widen(
+                dist_line[i*LINES+{30'd0, win_line}]
+            ) + widen_count(
+                {1'b0, index_line[i]}
+            ) - widen_count(
+                {1'b0, count_line[win_line]}
+            ) + 1 <= 0) begin
           line_verdict[i] = `ATK_VD_DUP;
         end else begin
           line_verdict[i] = `ATK_VD_DROP;

@@ -99,6 +99,7 @@ module atk_sequencer #(
       else line_ref = ((old != 0) ? REF_OLD : REF_LINE) + distance;
     end
   endfunction
+
   // CONFIGURATION
   // The feed entry is registered here, so table writes reach the decision a
   // cycle later and the configuration inputs time from a flop.
@@ -361,7 +362,7 @@ module atk_sequencer #(
     prior_step = {REL_W{1'b0}};
 
     for (i = 0; i < LINES; i = i + 1) begin
-      verdict[i] = verdict_bits[i*2+:2];
+      verdict[i]  = verdict_bits[i*2+:2];
       seq_dist[i] = seq_dist_bits[i*WIDE_W+:WIDE_W];
     end
 
@@ -437,7 +438,8 @@ module atk_sequencer #(
     end
 
     if (chg_kind == CHG_ADVANCE) begin
-      for (i = 0; i < LINES; i = i + 1) base_next[i] = clamp_wide(widen(base_reg[i]) - widen(hole_dist));
+      for (i = 0; i < LINES; i = i + 1)
+      base_next[i] = clamp_wide(widen(base_reg[i]) - widen(hole_dist));
     end else if (chg_kind != CHG_NONE) begin
       for (i = 0; i < LINES; i = i + 1) begin
         if ({30'd0, chg_line} == i) begin
@@ -577,7 +579,7 @@ module atk_sequencer #(
       chg2_offset_reg <= {(CNT_W + 1) {1'b0}};
       chg1_step_reg <= {REL_W{1'b0}};
       chg2_step_reg <= {REL_W{1'b0}};
-            last_live_reg <= {`ATK_TS_W{1'b0}};
+      last_live_reg <= {`ATK_TS_W{1'b0}};
       holdoff_reg <= 3'd0;
       for (i = 0; i < LINES; i = i + 1) begin
         pkt_open_reg[i] <= 1'b0;
@@ -604,7 +606,7 @@ module atk_sequencer #(
       chg2_offset_reg <= chg1_offset_reg;
       chg1_step_reg <= chg_step;
       chg2_step_reg <= chg1_step_reg;
-            if (refresh) begin
+      if (refresh) begin
         last_live_reg <= now_ts;
         holdoff_reg   <= 3'd4;
       end else if (holdoff_reg != 3'd0) begin
