@@ -160,7 +160,7 @@ module atk_seq_measure #(
   // A packet start is measured against expected, the session start, the
   // previous session and the other lines, in two stages of half width. The
   // result is two cycles old when the packet reaches the decision, so the
-  // decision replays the changes of expected made in between.
+  // decision applies again the changes of expected made in between.
   reg [SEQ_W-1:0] measure_ref[0:LINES*REFS-1];
 
   // Before the first session, the oldest packet start in the pipeline opens
