@@ -12,8 +12,8 @@ UNIT_F_records   := dv/records/rec.f
 UNIT_F_stats     := dv/records/stats.f
 UNIT_F_csr       := dv/csr/csr.f
 
-.PHONY: test test-unit test-top test-header test-ingress $(addprefix test-,$(UNIT_TESTS))
-test: test-header test-unit test-top test-throughput
+.PHONY: test test-unit test-top test-header test-ingress test-model $(addprefix test-,$(UNIT_TESTS))
+test: test-header test-model test-unit test-top test-throughput
 
 test-unit: $(addprefix test-,$(UNIT_TESTS)) test-ingress
 
@@ -21,6 +21,11 @@ test-unit: $(addprefix test-,$(UNIT_TESTS)) test-ingress
 test-header:
 	$(CC) -std=c11 -Wall -Wextra -Werror -pedantic -fsyntax-only -Isw dv/csr/regs_check.c
 	@echo "test header: PASS"
+
+# Hand-worked cases of the reference model.
+test-model:
+	$(PYTHON) dv/model/test_atk_model.py
+	$(PYTHON) dv/model/test_atk_seq_model.py
 
 # Each unit testbench runs with its fixed seed in the simulator, or in Verilator with SIMULATOR=verilator.
 # Its log must hold a PASS line and no FAIL line.

@@ -6,6 +6,8 @@ from collections import defaultdict
 import atk_config
 from atk_config import FIELDS, VALUES
 from atk_hash import key_hash
+from atk_seq_model import TQ_PER_CYCLE, ReorderSequencer, reorder_feed
+from atk_seq_model import Track as ReorderTrack
 
 MASK64 = (1 << 64) - 1
 MASK40 = (1 << 40) - 1
@@ -68,6 +70,7 @@ def schedule(cfg, frames):
             beats.append(-(-done // CLOCK_TENTH_PS))
         frame["beat_cycles"] = beats
         frame["start_tenth_ps"] = start
+        frame["base_sof"] = base
     return frames
 
 
@@ -89,6 +92,7 @@ class Parsed:
         self.decision_cycle = 0
         self.port = 0
         self.frame_index = 0
+        self.end_cycle = 0
 
 
 def parse_frame(cfg, frame):
@@ -100,6 +104,7 @@ def parse_frame(cfg, frame):
     result.port = port
     result.pkt_tq = tq_of(sof)
     beat_cycles = frame["beat_cycles"]
+    result.end_cycle = beat_cycles[-1]
 
     def cycle_of(end_byte):
         index = min(max(end_byte - 1, 0) // width, len(beat_cycles) - 1)
@@ -499,9 +504,33 @@ class Model:
                                   bucket1=bucket1, key=key))
 
     # RUN
-    def run(self, frames, drain_ns=None):
+    def admit(self, parsed, feed_cfg, in_use=0):
+        """Admission at header time: True when the packet gets cells."""
+        port = parsed.port
+        self.count_port(port, "PACKETS")
+        need = -(-parsed.payload_len // atk_config.CELL_BYTES)
+        if need + in_use > feed_cfg["adm_quota"] or need > self.cfg.num_cells:
+            self.count_port(port, "REFUSED")
+            quota = need + in_use > feed_cfg["adm_quota"]
+            self.record(3, dict(kind=VALUES["ATK_RK_REFUSED"],
+                                flags=flag_bit("ATK_RF_REFUSE_QUOTA") if quota else 0,
+                                feed=parsed.feed, feed2=parsed.line, port=port,
+                                seq_first=parsed.seq, count=parsed.count))
+            return False
+        self.count_port(port, "MESSAGES", len(parsed.msgs))
+        for msg in parsed.msgs:
+            if msg["key"] is None:
+                self.count_port(port, "NO_TEMPLATE")
+        if parsed.truncated:
+            self.count_port(port, "TRUNCATED")
+            self.count_port(port, "MALFORMED")
+        return True
+
+    def run(self, frames, drain_ns=None, control=()):
         cfg = self.cfg
         parsed_all = []
+        reorder_all = []
+        base_tq = tq_of(frames[0]["base_sof"]) if frames else 0
         for index, frame in enumerate(frames):
             parsed = parse_frame(cfg, frame)
             parsed.frame_index = index
@@ -528,29 +557,17 @@ class Model:
             if not feed_cfg["enable"] or not (feed_cfg["line_en"] >> parsed.line) & 1:
                 self.count_port(port, "IGNORED")
                 continue
+            for msg in parsed.msgs:
+                msg["key"] = self.message_key(parsed.feed, msg)
+            if reorder_feed(feed_cfg):
+                reorder_all.append(parsed)
+                continue
             if kind == "heartbeat":
                 self.count_port(port, "HEARTBEATS")
                 parsed_all.append(parsed)
                 continue
-            self.count_port(port, "PACKETS")
-            need = -(-parsed.payload_len // atk_config.CELL_BYTES)
-            if need > feed_cfg["adm_quota"] or need > cfg.num_cells:
-                self.count_port(port, "REFUSED")
-                quota = need > feed_cfg["adm_quota"]
-                self.record(3, dict(kind=VALUES["ATK_RK_REFUSED"],
-                                    flags=flag_bit("ATK_RF_REFUSE_QUOTA") if quota else 0,
-                                    feed=parsed.feed, feed2=parsed.line, port=port,
-                                    seq_first=parsed.seq, count=parsed.count))
-                continue
-            self.count_port(port, "MESSAGES", len(parsed.msgs))
-            for msg in parsed.msgs:
-                msg["key"] = self.message_key(parsed.feed, msg)
-                if msg["key"] is None:
-                    self.count_port(port, "NO_TEMPLATE")
-            if parsed.truncated:
-                self.count_port(port, "TRUNCATED")
-                self.count_port(port, "MALFORMED")
-            parsed_all.append(parsed)
+            if self.admit(parsed, feed_cfg):
+                parsed_all.append(parsed)
 
         # Sequencers see packets in the order of their first event. On a tie the copy whose
         # headers were decided first leads, because its walker started earlier.
@@ -569,6 +586,7 @@ class Model:
                 payload=parsed.payload, first=outcome["first"], count=outcome["count"],
                 gap=outcome["gap"], recovered=parsed.line == LINE_R,
                 truncated=parsed.truncated))
+        self.run_reorder(reorder_all, control, base_tq)
 
         # Banks take operations in arrival order, source order within a cycle.
         self.join_ops.sort(key=lambda op: (op["cycle"], op["port"]))
@@ -583,6 +601,72 @@ class Model:
             self.counters[("ring", ring, "WRITTEN")] = written
             self.counters[("ring", ring, "DROPPED")] = len(self.rings[ring]) - written
         return self
+
+    def run_reorder(self, parsed_all, control, base_tq):
+        """Feeds with timeouts run event by event: header, each message, packet end, control writes."""
+        cfg = self.cfg
+        events = []
+        for number, parsed in enumerate(parsed_all):
+            tie = (parsed.decision_cycle, parsed.line, parsed.port, number)
+            events.append(((parsed.pkt_cycle, 0, 0) + tie, "header", parsed, None))
+            for msg in parsed.msgs:
+                events.append(((msg["cycle"], 1, parsed.seq + msg["index"]) + tie, "message",
+                               parsed, msg))
+            if parsed.kind == "packet":
+                events.append(((parsed.end_cycle, 2, 0) + tie, "end", parsed, None))
+        for number, entry in enumerate(control):
+            events.append(((int(entry["cycle"]), -1, 0, 0, 0, 0, number), "control", entry, None))
+        events.sort(key=lambda event: event[0])
+
+        sequencers = {}
+        tracks = {}
+        for feed, feed_cfg in enumerate(cfg.feeds):
+            if feed_cfg["enable"] and reorder_feed(feed_cfg):
+                sequencers[feed] = self.sequencers[feed] = ReorderSequencer(self, feed)
+        for key, kind, item, msg in events:
+            now = base_tq + key[0] * TQ_PER_CYCLE
+            for sequencer in sequencers.values():
+                sequencer.advance(now)
+            if kind == "control":
+                sequencer = sequencers.get(int(item["feed"]))
+                if sequencer is None:
+                    continue
+                if int(item["ctrl"]) & 1:
+                    sequencer.enable()
+                else:
+                    sequencer.disable()
+                    for parsed_id in [p for p, t in tracks.items() if t[0] == sequencer]:
+                        tracks[parsed_id][1].state = "dead"
+                continue
+            parsed = item
+            sequencer = sequencers[parsed.feed]
+            if kind == "header":
+                if not sequencer.enabled:
+                    self.count_port(parsed.port, "IGNORED")
+                    continue
+                if parsed.kind == "heartbeat":
+                    self.count_port(parsed.port, "HEARTBEATS")
+                    sequencer.header(ReorderTrack(parsed), now)
+                    continue
+                feed_cfg = cfg.feeds[parsed.feed]
+                if not self.admit(parsed, feed_cfg, sequencer.cells_in_use()):
+                    need = -(-parsed.payload_len // atk_config.CELL_BYTES)
+                    sequencer.refused(parsed, need + sequencer.cells_in_use()
+                                      > feed_cfg["adm_quota"])
+                    continue
+                track = ReorderTrack(parsed)
+                tracks[id(parsed)] = (sequencer, track)
+                sequencer.header(track, now)
+                continue
+            entry = tracks.get(id(parsed))
+            if entry is None or entry[0] is not sequencer:
+                continue
+            if kind == "message":
+                sequencer.message(entry[1], msg, now)
+            else:
+                sequencer.end(entry[1], now)
+        for sequencer in sequencers.values():
+            sequencer.advance(float("inf"))
 
     # OUTPUT FORMS
     def stream_beats(self, feed):

@@ -192,12 +192,20 @@ def command_list(scenario, cfg, model, frames):
             add("wait", 0, int(reset.get("after_cycles", 2000)))
             add("reset_probe" if reset.get("probe", True) else "reset", 0,
                 int(reset.get("cycles", 4)))
+    # Feed CTRL writes at traffic cycles, each taking effect a few cycles after its wait.
+    position = 0
+    for entry in scenario.get("feed_control", []):
+        add("wait", 0, max(int(entry["cycle"]) - position, 1))
+        add("write", atk_regs.feed(int(entry["feed"]), 0x00), int(entry["ctrl"]))
+        position = int(entry["cycle"])
     for addr, data in scenario.get("late_writes", []):
         add("write", addr, data)
     add("wait_done", 0, 16)
 
     # Aging of every leftover entry must be over before the counters are read.
     longest = max([d["window"] for d in cfg.domains if d["enable"]] + [0]) + cfg.aging_guard
+    longest = max([longest] + [4 * (f["reorder_to"] + f["recover_to"]) for f in cfg.feeds
+                               if f["enable"]])
     age_cycles = int(longest / 4 / CLOCK_NS) + 2 * cfg.num_buckets * 2 + 500
     add("wait", 0, int(scenario.get("age_cycles", age_cycles)))
     add("drain", 0, 2000)
@@ -410,6 +418,8 @@ def compare_counters(cfg, scenario, model, csr_values, failures):
         names = COMPARED_COUNTERS[key[0]]
         if key[0] == "feed" and scenario.get("sink_holds"):
             names += ("OUT_DROP",)
+        if key[0] == "feed" and scenario.get("reorder_counters"):
+            names += ("HELD", "REORDER", "LATE_RECOV")
         if key[2] not in names or (key[0], key[2]) in skip:
             continue
         if key[0] == "ring" and scenario.get("axi_errors"):
@@ -607,7 +617,8 @@ def main():
 
     # MODEL
     final_phase = max([f["phase"] for f in frames] + [0])
-    model = atk_model.Model(cfg).run([f for f in frames if f["phase"] == final_phase])
+    model = atk_model.Model(cfg).run([f for f in frames if f["phase"] == final_phase],
+                                     control=scenario.get("feed_control", []))
     write_model_summary(model, outdir)
     print("model: %d frames, rings %s, %d stream packets, %d matches" % (
         len(frames), [len(r) for r in model.rings], sum(len(s) for s in model.streams),

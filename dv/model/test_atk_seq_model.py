@@ -1,0 +1,251 @@
+"""Reorder rules of the sequencer model on hand-worked cases."""
+
+import os
+import struct
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import atk_config  # noqa: E402
+import atk_model  # noqa: E402
+import atk_seq_model  # noqa: E402
+
+US = 1000.0
+GAP, LOST, REORDER = 4, 5, 7
+TIMEOUT, WINDOW, QUOTA, SESSION, IMMEDIATE = 0, 1, 2, 3, 4
+PORT = {"A": 0, "B": 1, "R": 2}
+IP = {"A": "239.1.1.1", "B": "239.1.1.2", "R": "239.1.1.3"}
+
+
+def config(window=4, reorder_ns=10000, recover_ns=10000, **feed):
+    entry = {"lines": ["A", "B", "R"], "port_a": 0, "port_b": 1, "port_r": 2,
+             "window": window, "reorder_to_ns": reorder_ns, "recover_to_ns": recover_ns}
+    entry.update(feed)
+    spec = {
+        "groups": [{"port": PORT[line], "ip": IP[line], "udp": 30001, "feed": 0, "line": line}
+                   for line in "ABR"],
+        "feeds": {0: entry},
+        "templates": [{"feed": 0, "type": 0x41, "domain": 0, "slot": 0, "fields": [[1, 8]]}],
+        "domains": {0: {"members": 3, "window_tq": 4000, "seed": 5}},
+    }
+    return atk_config.Config("large", spec)
+
+
+def frame(line, seq, msgs, t_ns, session=b"S" * 10, count=None, keep=None, length=24):
+    """A frame of msgs messages starting at seq; keep cuts the payload after that many messages."""
+    count = msgs if count is None else count
+    payload = session + struct.pack(">QH", seq, count)
+    for index in range(msgs):
+        body = bytes([0x41]) + (seq + index).to_bytes(8, "big") + bytes(length - 9)
+        chunk = struct.pack(">H", len(body)) + body
+        if keep is not None and index == keep:
+            payload += chunk[:5]
+            break
+        payload += chunk
+    udp = struct.pack(">HHHH", 40000, 30001, 8 + 20 + count * (length + 2), 0)
+    ip = bytearray(struct.pack(">BBHHHBBH4s4s", 0x45, 0, 20 + 8 + 20 + count * (length + 2), 1,
+                               0, 16, 17, 0, bytes([10, 0, 0, 1]),
+                               bytes(int(x) for x in IP[line].split("."))))
+    total = sum(struct.unpack(">10H", bytes(ip)))
+    while total >> 16:
+        total = (total & 0xFFFF) + (total >> 16)
+    ip[10:12] = struct.pack(">H", ~total & 0xFFFF)
+    raw = bytes(12) + b"\x08\x00" + bytes(ip) + udp + payload
+    return dict(port=PORT[line], sof=(int(t_ns) + 1000000) << 16, raw=raw + bytes(max(0, 60 - len(raw))))
+
+
+def heartbeat(line, seq, t_ns, session=b"S" * 10):
+    return frame(line, seq, 0, t_ns, session=session)
+
+
+def run(cfg, frames, control=()):
+    frames = sorted(frames, key=lambda f: f["sof"])
+    atk_model.schedule(cfg, frames)
+    return atk_model.Model(cfg).run(frames, control=control)
+
+
+def records(model):
+    return [(r["kind"], r["seq_first"], r["seq_last"],
+             (r["flags"] >> atk_seq_model.REASON_LSB) & 7 if r["kind"] == LOST else None) for r in model.rings[2]]
+
+
+def stream(model):
+    result = []
+    for packet in model.streams[0]:
+        first = struct.unpack(">Q", packet["payload"][10:18])[0]
+        result.append((first + packet["first"], packet["count"], packet["gap"]))
+    return result
+
+
+def joined(model):
+    return sorted((op["port"], int.from_bytes(op["key"][:8], "big")) for op in model.join_ops)
+
+
+def counter(model, name):
+    return model.counters.get(("feed", 0, name), 0)
+
+
+def test_fill_releases_held():
+    model = run(config(), [frame("A", 1, 1, 0), frame("A", 3, 1, 1 * US), frame("B", 2, 1, 2 * US)])
+    assert stream(model) == [(1, 1, False), (2, 1, False), (3, 1, False)]
+    assert records(model) == []
+    assert counter(model, "HELD") == 1 and counter(model, "DELIVERED") == 3
+
+
+def test_timeouts_declare_gap_then_lost():
+    model = run(config(), [frame("A", 1, 1, 0), frame("A", 3, 2, 1 * US)])
+    assert records(model) == [(GAP, 2, 2, None), (LOST, 2, 2, TIMEOUT)]
+    assert stream(model) == [(1, 1, False), (3, 2, True)]
+
+
+def test_fill_before_reorder_timeout_leaves_no_record():
+    model = run(config(), [frame("A", 1, 1, 0), frame("A", 3, 1, 1 * US),
+                           frame("B", 2, 1, 9 * US)])
+    assert records(model) == []
+
+
+def test_fill_between_timeouts_keeps_gap_record():
+    model = run(config(), [frame("A", 1, 1, 0), frame("A", 3, 1, 1 * US),
+                           frame("R", 2, 1, 15 * US)])
+    assert records(model) == [(GAP, 2, 2, None)]
+    assert stream(model) == [(1, 1, False), (2, 1, False), (3, 1, False)]
+    assert model.streams[0][1]["recovered"]
+    assert joined(model) == [(0, 1), (0, 3)]
+
+
+def test_window1_arrival_102_101_100():
+    cfg = config(window=1)
+    model = run(cfg, [frame("A", 99, 1, 0), frame("A", 102, 1, 1 * US),
+                      frame("A", 101, 1, 2 * US), frame("B", 100, 1, 3 * US)])
+    assert records(model) == [(GAP, 100, 100, None), (LOST, 100, 100, WINDOW)]
+    assert stream(model) == [(99, 1, False), (101, 1, True), (102, 1, False)]
+    assert counter(model, "DUPLICATE") == 1
+
+
+def test_window_full_above_head_forces_lowest_hole():
+    model = run(config(window=2), [frame("A", 1, 1, 0), frame("A", 3, 1, 1 * US),
+                                   frame("A", 5, 1, 2 * US), frame("A", 7, 1, 3 * US),
+                                   frame("B", 4, 1, 4 * US)])
+    assert records(model) == [(GAP, 2, 2, None), (LOST, 2, 2, WINDOW),
+                              (GAP, 6, 6, None), (LOST, 6, 6, TIMEOUT)]
+    assert stream(model) == [(1, 1, False), (3, 1, True), (4, 1, False), (5, 1, False),
+                             (7, 1, True)]
+
+
+def test_window_zero_declares_at_once_with_reason_window():
+    model = run(config(window=0), [frame("A", 1, 1, 0), frame("A", 3, 1, 1 * US)])
+    assert records(model) == [(GAP, 2, 2, None), (LOST, 2, 2, WINDOW)]
+
+
+def test_heartbeat_below_head_splits_hole():
+    # Heartbeat 110 at 1 us, head 120 at 6 us: 100-109 ages from 1 us, 110-119 from 6 us.
+    model = run(config(), [frame("A", 99, 1, 0), heartbeat("A", 110, 1 * US),
+                           frame("A", 120, 3, 6 * US)])
+    assert records(model) == [(GAP, 100, 109, None), (LOST, 100, 109, TIMEOUT),
+                              (GAP, 110, 119, None), (LOST, 110, 119, TIMEOUT)]
+    assert stream(model) == [(99, 1, False), (120, 3, True)]
+
+
+def test_heartbeat_reveals_lost_final_packet_in_idle_time():
+    model = run(config(), [frame("A", 1, 2, 0), heartbeat("A", 5, 2 * US)])
+    assert records(model) == [(GAP, 3, 4, None), (LOST, 3, 4, TIMEOUT)]
+
+
+def test_truncated_head_leaves_new_hole():
+    # A's held 10-19 ends after five messages; B's copy fills 15-19 later.
+    model = run(config(), [frame("A", 1, 9, 0), frame("A", 10, 10, 1 * US, keep=5),
+                           frame("B", 20, 1, 2 * US), frame("B", 10, 10, 3 * US)])
+    assert records(model) == []
+    assert stream(model) == [(1, 9, False), (10, 5, False), (15, 5, False), (20, 1, False)]
+    assert [p["truncated"] for p in model.streams[0]] == [False, True, False, False]
+
+
+def test_truncated_coverer_leaves_copy_partly_covered():
+    # B's copy starts while A's held copy arrives; A ends after 5 of 10 messages.
+    model = run(config(), [frame("A", 1, 8, 0), frame("A", 10, 10, 1 * US, keep=5),
+                           frame("B", 10, 10, 1 * US + 20), frame("B", 9, 1, 3 * US)])
+    assert records(model) == []
+    assert stream(model) == [(1, 8, False), (9, 1, False), (10, 5, False), (15, 5, False)]
+    assert [number for port, number in joined(model) if 10 <= number < 20] == list(range(10, 20))
+    assert [port for port, number in joined(model) if 15 <= number < 20] == [1] * 5
+    assert counter(model, "DUPLICATE") == 5
+
+
+def test_recovery_spanning_held_packet_delivers_through_it():
+    model = run(config(), [frame("A", 152, 1, 0), frame("A", 161, 3, 1 * US),
+                           frame("R", 153, 18, 2 * US)])
+    assert records(model) == []
+    assert stream(model) == [(152, 1, False), (153, 18, False)]
+    assert [number for _, number in joined(model)] == [152, 161, 162, 163]
+
+
+def test_early_packet_spanning_held_packet():
+    model = run(config(), [frame("A", 152, 1, 0), frame("A", 161, 3, 1 * US),
+                           frame("B", 158, 13, 2 * US), frame("A", 153, 5, 3 * US)])
+    assert records(model) == []
+    assert stream(model) == [(152, 1, False), (153, 5, False), (158, 13, False)]
+    assert counter(model, "DUPLICATE") == 3
+    assert sorted(number for _, number in joined(model)) == list(range(152, 171))
+
+
+def test_session_change_flushes_two_holes():
+    old, new = b"OLD-SESS-1", b"NEW-SESS-1"
+    model = run(config(), [frame("A", 100, 1, 0, session=old), frame("A", 104, 3, 1 * US, session=old),
+                           frame("A", 110, 3, 2 * US, session=old), frame("A", 1, 2, 3 * US, session=new)])
+    assert records(model) == [(GAP, 101, 103, None), (LOST, 101, 103, SESSION),
+                              (GAP, 107, 109, None), (LOST, 107, 109, SESSION)]
+    assert stream(model) == [(100, 1, False), (104, 3, True), (110, 3, True), (1, 2, False)]
+    assert counter(model, "SESSIONS") == 2
+
+
+def test_late_recovery_after_loss():
+    model = run(config(), [frame("A", 1, 1, 0), frame("A", 3, 1, 1 * US),
+                           frame("R", 2, 1, 30 * US)])
+    assert records(model) == [(GAP, 2, 2, None), (LOST, 2, 2, TIMEOUT)]
+    assert counter(model, "LATE_RECOV") == 1 and counter(model, "DUPLICATE") == 0
+    assert len(model.streams[0]) == 2
+
+
+def test_reorder_drop_when_head_still_arriving():
+    # Window 1: 3 to 42 is held and still arriving when 50 starts above it.
+    model = run(config(window=1), [frame("A", 1, 1, 0), frame("A", 3, 40, 1 * US),
+                                   frame("B", 50, 1, 1 * US + 100)])
+    assert [(r["kind"], r["seq_first"]) for r in model.rings[3]] == [(REORDER, 50)]
+    assert counter(model, "REORDER") == 1
+    assert records(model) == [(GAP, 2, 2, None), (LOST, 2, 2, TIMEOUT)]
+
+
+def test_quota_refusal_forces_lowest_hole():
+    model = run(config(adm_quota=2), [frame("A", 1, 1, 0), frame("A", 3, 1, 1 * US),
+                                      frame("A", 5, 1, 2 * US), frame("A", 6, 1, 3 * US)])
+    assert [r["kind"] for r in model.rings[3]] == [6]
+    assert records(model)[:2] == [(GAP, 2, 2, None), (LOST, 2, 2, QUOTA)]
+    assert stream(model)[:2] == [(1, 1, False), (3, 1, True)]
+
+
+def test_disable_frees_held_and_enable_starts_afresh():
+    cfg = config()
+    frames = [frame("A", 1, 1, 0), frame("A", 3, 1, 1 * US), frame("A", 50, 1, 20 * US)]
+    frames_sorted = sorted(frames, key=lambda f: f["sof"])
+    atk_model.schedule(cfg, frames_sorted)
+    control = [dict(cycle=2000, feed=0, ctrl=0), dict(cycle=4000, feed=0, ctrl=3)]
+    model = atk_model.Model(cfg).run(frames_sorted, control=control)
+    assert records(model) == []
+    assert stream(model) == [(1, 1, False), (50, 1, False)]
+    assert counter(model, "SESSIONS") == 2
+
+
+def test_both_timeouts_zero_keep_immediate_loss():
+    model = run(config(window=8, reorder_ns=0, recover_ns=0),
+                [frame("A", 1, 1, 0), frame("A", 3, 1, 1 * US), frame("B", 2, 1, 2 * US)])
+    assert records(model) == [(GAP, 2, 2, None), (LOST, 2, 2, IMMEDIATE)]
+    assert stream(model) == [(1, 1, False), (3, 1, True)]
+
+
+if __name__ == "__main__":
+    count = 0
+    for name, function in sorted(globals().items()):
+        if name.startswith("test_"):
+            function()
+            count += 1
+    print("%d passed, 0 failed" % count)
