@@ -608,12 +608,16 @@ class Model:
         events = []
         for number, parsed in enumerate(parsed_all):
             tie = (parsed.decision_cycle, parsed.line, parsed.port, number)
-            events.append(((parsed.pkt_cycle, 0, 0) + tie, "header", parsed, None))
+            # Within a cycle: messages, then ends, then packet starts. A packet's own
+            # messages follow its start by at least a cycle.
+            events.append(((parsed.pkt_cycle, 2, 0) + tie, "header", parsed, None))
             for msg in parsed.msgs:
-                events.append(((msg["cycle"], 1, parsed.seq + msg["index"]) + tie, "message",
-                               parsed, msg))
+                cycle = max(msg["cycle"], parsed.pkt_cycle + 1)
+                events.append(((cycle, 0, parsed.seq + msg["index"]) + tie, "message", parsed,
+                               msg))
             if parsed.kind == "packet":
-                events.append(((parsed.end_cycle, 2, 0) + tie, "end", parsed, None))
+                cycle = max(parsed.end_cycle, parsed.pkt_cycle + 1)
+                events.append(((cycle, 1, 0) + tie, "end", parsed, None))
         for number, entry in enumerate(control):
             events.append(((int(entry["cycle"]), -1, 0, 0, 0, 0, number), "control", entry, None))
         events.sort(key=lambda event: event[0])
@@ -625,8 +629,9 @@ class Model:
                 sequencers[feed] = self.sequencers[feed] = ReorderSequencer(self, feed)
         for key, kind, item, msg in events:
             now = base_tq + key[0] * TQ_PER_CYCLE
+            # Timeouts due in this cycle come after its messages and ends.
             for sequencer in sequencers.values():
-                sequencer.advance(now)
+                sequencer.advance(now - TQ_PER_CYCLE)
             if kind == "control":
                 sequencer = sequencers.get(int(item["feed"]))
                 if sequencer is None:

@@ -1,4 +1,4 @@
-"""Sequencer of a feed with a reorder window or timeouts: held packets, holes and their ages."""
+"""Sequencer of a feed with a reorder or recovery timeout: held index, coverage, holes and their ages."""
 
 from atk_config import CELL_BYTES, FIELDS, VALUES
 
@@ -20,7 +20,7 @@ def signed40(value):
 
 
 class Track:
-    """One admitted packet or heartbeat of the feed as the sequencer follows it."""
+    """One admitted packet or heartbeat of the feed, from its PKT event to its END."""
 
     def __init__(self, parsed):
         self.parsed = parsed
@@ -30,14 +30,22 @@ class Track:
         self.valid_end = parsed.seq + len(parsed.msgs)
         self.arrival = parsed.pkt_tq
         self.cells = -(-parsed.payload_len // CELL_BYTES)
+        self.received = 0
         self.ended = False
-        self.state = "new"          # new, live, held, dead
-        self.held_from = None       # first number of the index entry
+        self.role = None            # duplicate, live, held, reorder, stale
+        self.covered = None         # highest number an earlier packet carries (held, reorder)
+        self.coverer = None
         self.order = None
         self.stream = None
 
     def carry_end(self):
         return self.valid_end if self.ended else self.announced_end
+
+    def last(self):
+        return self.carry_end() - 1
+
+    def carries(self, number):
+        return self.first <= number < self.carry_end()
 
 
 class ReorderSequencer:
@@ -57,177 +65,270 @@ class ReorderSequencer:
         self.owner = None
         self.entries = []
         self.order = 0
-        self.heartbeat = None       # (number, earliest arrival)
-        self.heartbeat_line = LINE_A
-        self.reported = []
-        self.lost_ranges = []
-        self.history = []           # (first, line, tq) of recent first copies
-        self.joined = set()
-        self.tracks = []
+        self.mark = None            # heartbeat mark: (number, time, line)
+        self.reported_last = None
+        self.history = []           # (first, line, time) of first copies
+        self.tracks = []            # admitted packets still arriving or held
 
     # RECORDS AND COUNTERS
     def count(self, name, amount=1):
         self.model.count_feed(self.feed, name, amount)
 
-    def is_reported(self, number):
-        return any(first <= number <= last for first, last in self.reported)
-
-    def gap(self, first, last, line):
-        self.count("GAPS")
-        self.reported.append((first, last))
-        self.model.record(2, dict(kind=VALUES["ATK_RK_GAP"], flags=0, feed=self.feed, feed2=line,
-                                  seq_first=first, seq_last=last, tq_event=0))
-
-    def declare_lost(self, first, last, reason, line):
-        if not self.is_reported(first):
-            self.gap(first, last, line)
-        self.count("LOST")
-        self.lost_ranges.append((first, last))
-        self.model.record(2, dict(kind=VALUES["ATK_RK_LOST"],
-                                  flags=VALUES[reason] << REASON_LSB, feed=self.feed,
+    def record(self, kind, first, last, line, reason=0):
+        self.model.record(2, dict(kind=VALUES[kind], flags=reason << REASON_LSB, feed=self.feed,
                                   feed2=line, seq_first=first, seq_last=last, tq_event=0))
+
+    def reported(self):
+        return self.reported_last is not None and self.expected <= self.reported_last
+
+    def gap(self, last, line):
+        self.count("GAPS")
+        self.reported_last = last
+        self.record("ATK_RK_GAP", self.expected, last, line)
+
+    def declare_lost(self, last, reason, line):
+        if not self.reported():
+            self.gap(last, line)
+        self.count("LOST")
+        self.record("ATK_RK_LOST", self.expected, last, line, VALUES[reason])
         self.expected = last + 1
         self.model.pending_gap[self.feed] = True
-        self.drop_heartbeat()
+        self.clear_mark()
 
-    def drop_heartbeat(self):
-        if self.heartbeat is not None and self.heartbeat[0] <= self.expected:
-            self.heartbeat = None
+    def clear_mark(self):
+        if self.mark is not None and self.mark[0] <= self.expected:
+            self.mark = None
 
     # STATE QUERIES
     def owner_open(self):
         owner = self.owner
-        return owner is not None and not owner.ended and self.expected < owner.announced_end
+        return owner is not None and not owner.ended and self.expected <= owner.last()
 
     def head(self):
         if not self.entries:
             return None
-        return min(self.entries, key=lambda entry: (entry.held_from, entry.order))
+        return min(self.entries, key=lambda entry: (entry.first, entry.order))
 
-    def covered(self, number, track):
-        limit = track.order if track.order is not None else self.order + 1
-        return any(entry is not track and entry.order < limit
-                   and entry.held_from <= number < entry.carry_end() for entry in self.entries)
+    def window_full(self):
+        return len(self.entries) >= self.cfg["window"]
 
-    def hole(self):
-        """The hole at expected as (first, last, age, line), or None."""
-        if self.expected is None or self.owner_open():
-            return None
+    def claimed(self, number):
+        return any(max(entry.covered, entry.first - 1) < number <= entry.last()
+                   for entry in self.entries)
+
+    def entry_carries(self, number):
+        return any(entry.carries(number) for entry in self.entries)
+
+    def hole(self, extra=None):
+        """The hole at E as (last, time, line), or None; extra is a further mark (number, time, line)."""
         expected = self.expected
-        marks = []
-        for entry in self.entries:
-            if entry.held_from <= expected < entry.carry_end():
-                return None
-            if entry.held_from > expected:
-                marks.append((entry.held_from, entry.arrival, entry.line))
-        if self.heartbeat is not None and self.heartbeat[0] > expected:
-            marks.append(self.heartbeat + (self.heartbeat_line,))
+        if expected is None or self.owner_open() or self.entry_carries(expected):
+            return None
+        if any(track.role == "live" and not track.ended and track.carries(expected)
+               for track in self.tracks):
+            return None
+        marks = [(entry.first, entry.arrival, entry.line) for entry in self.entries
+                 if entry.first > expected]
+        if self.mark is not None and self.mark[0] > expected:
+            marks.append(self.mark)
+        if extra is not None and extra[0] > expected:
+            marks.append(extra)
         if not marks:
             return None
         end = min(mark[0] for mark in marks)
-        age = min(mark[1] for mark in marks)
-        line = min(marks)[2]
-        return expected, end - 1, age, line
+        revealing = min(marks, key=lambda mark: mark[1])
+        return end - 1, revealing[1], revealing[2]
 
     def cells_in_use(self):
-        return sum(track.cells for track in self.tracks
-                   if track.parsed.kind == "packet" and track.state != "dead"
-                   and (track.state == "held" or not track.ended))
+        return sum(track.cells for track in self.tracks if track.parsed.kind == "packet"
+                   and (track.role == "held" and track in self.entries or not track.ended))
+
+    # STREAM
+    def run(self, track, number, count):
+        """Add count numbers from number to the packet's delivered run."""
+        if track.stream is not None:
+            track.stream["count"] += count
+            return
+        self.count("OUT_PACKETS")
+        parsed = track.parsed
+        track.stream = dict(payload=parsed.payload, first=number - parsed.seq, count=count,
+                            gap=self.model.pending_gap.pop(self.feed, False),
+                            recovered=parsed.line == LINE_R, truncated=parsed.truncated)
+        if self.cfg["out_en"]:
+            self.model.streams[self.feed].append(track.stream)
+
+    # VERDICTS
+    def join(self, track, msg):
+        self.count("DELIVERED")
+        if track.line != LINE_R:
+            self.model.deliver(self.feed, track.parsed, msg)
+        if msg["index"] == 0 and track.line in (LINE_A, LINE_B):
+            self.history.append((track.first, track.line, track.arrival))
+            del self.history[:-HISTORY_DEPTH]
+
+    def duplicate(self, track, msg):
+        self.count("DUPLICATE")
+        if msg["index"] != 0 or track.line not in (LINE_A, LINE_B):
+            return
+        coverer = track.coverer
+        if coverer is not None and coverer in self.entries and coverer.line != track.line \
+                and coverer.first == track.first:
+            found = (coverer.line, coverer.arrival)
+        else:
+            found = next(((line, time) for first, line, time in self.history
+                          if first == track.first and line != track.line), None)
+        if found is None:
+            return
+        line, time = found
+        tq_a, tq_b = (time, track.arrival) if line == LINE_A else (track.arrival, time)
+        self.model.skew(self.feed, signed40(tq_b - tq_a))
 
     # TIMEOUTS
     def advance(self, now):
+        if not self.enabled:
+            return
         reorder = self.cfg["reorder_to"] * 4
         recover = self.cfg["recover_to"] * 4
         while True:
             hole = self.hole()
             if hole is None:
                 return
-            first, last, age, line = hole
-            if not self.is_reported(first) and now >= age + reorder:
-                self.gap(first, last, line)
-            if now < age + reorder + recover:
+            last, time, line = hole
+            if not self.reported() and now >= time + reorder:
+                self.gap(last, line)
+            if now < time + reorder + recover:
                 return
-            self.declare_lost(first, last, "ATK_LR_TIMEOUT", line)
-            self.release()
+            self.declare_lost(last, "ATK_LR_TIMEOUT", line)
+            self.settle()
 
-    # RELEASE
-    def emit(self, track, first_number, count, released):
-        model = self.model
-        self.count("DELIVERED", count)
-        if released:
-            self.entries.remove(track)
-        if track.stream is not None:
-            track.stream["count"] += count
-            return
-        self.count("OUT_PACKETS")
-        parsed = track.parsed
-        stream = dict(payload=parsed.payload, first=first_number - parsed.seq, count=count,
-                      gap=model.pending_gap.pop(self.feed, False), recovered=parsed.line == LINE_R,
-                      truncated=parsed.truncated)
-        track.stream = stream
-        if self.cfg["out_en"]:
-            model.streams[self.feed].append(stream)
-
-    def free_passed(self):
-        for entry in list(self.entries):
-            if entry.ended and entry.valid_end <= self.expected:
-                self.entries.remove(entry)
-                entry.state = "dead"
-
-    def release(self):
-        while self.expected is not None and not self.owner_open():
-            self.free_passed()
-            expected = self.expected
-            at = [entry for entry in self.entries
-                  if entry.held_from <= expected < entry.carry_end()]
-            if not at:
-                return
-            head = min(at, key=lambda entry: (entry.held_from, entry.order))
-            if not head.ended:
-                return
-            self.emit(head, expected, head.valid_end - expected, True)
-            head.state = "dead"
-            self.expected = head.valid_end
-            self.drop_heartbeat()
-
-    def force_head(self, reason, line):
-        """Declare the holes below the head lost and release it; False when the head is arriving."""
-        head = self.head()
-        if head is None or not head.ended or self.owner_open():
+    # RELEASE AND TAKEOVER
+    def release_step(self):
+        """Pass or release the head; True when something changed."""
+        if self.owner_open():
             return False
-        while self.expected < head.held_from:
-            hole = self.hole()
-            last = head.held_from - 1 if hole is None else min(hole[1], head.held_from - 1)
-            self.declare_lost(self.expected, last, reason, line)
-        self.release()
-        return True
+        head = self.head()
+        if head is None:
+            return False
+        if head.last() < self.expected:
+            self.entries.remove(head)
+            if head.ended:
+                self.tracks.remove(head)
+            return True
+        if head.first <= self.expected and head.ended:
+            self.run(head, self.expected, head.valid_end - self.expected)
+            self.entries.remove(head)
+            self.tracks.remove(head)
+            self.expected = head.valid_end
+            self.clear_mark()
+            return True
+        return False
+
+    def takeover(self):
+        if self.owner_open() or self.entry_carries(self.expected):
+            return False
+        for track in sorted(self.tracks, key=lambda t: t.line):
+            if track.role != "live" or track.ended:
+                continue
+            received_end = track.first + track.received
+            if track.first <= self.expected < received_end:
+                self.owner = track
+                self.run(track, self.expected, received_end - self.expected)
+                self.expected = received_end
+                self.clear_mark()
+                return True
+        return False
+
+    def settle(self):
+        while self.release_step() or self.takeover():
+            pass
+
+    # WINDOW FULL AND QUOTA
+    def declare_below(self, limit, reason, extra=None):
+        """Declare holes lost one at a time until E reaches limit."""
+        while self.expected < limit:
+            hole = self.hole(extra)
+            if hole is None:
+                return
+            last, _, line = hole
+            self.declare_lost(min(last, limit - 1), reason, line)
+
+    def window_full_start(self, track):
+        """The four cases of a packet above E that finds the window full."""
+        head = self.head()
+        mark = (track.first, track.arrival, track.line)
+        if track.coverer is not None:
+            if track.announced_end - 1 > track.covered:
+                self.reorder_drop(track)
+            else:
+                track.role = "duplicate"
+            return
+        if not self.owner_open() and (head is None or track.first < head.first):
+            self.declare_below(track.first, "ATK_LR_WINDOW", mark)
+            track.role = "live"
+            return
+        if not self.owner_open() and head is not None and track.first > head.first \
+                and head.ended:
+            self.declare_below(head.first, "ATK_LR_WINDOW", mark)
+            self.release_step()
+            self.hold(track)
+            self.settle()
+            return
+        self.reorder_drop(track)
+
+    def refused(self, parsed, quota):
+        """A quota refusal on a feed with held packets declares the holes below the head lost."""
+        if not quota or not self.entries or self.expected is None or not self.enabled:
+            return
+        if parsed.session != self.session or self.owner_open():
+            return
+        head = self.head()
+        if head.first > self.expected and self.hole() is not None:
+            self.declare_below(head.first, "ATK_LR_QUOTA")
+            self.settle()
+
+    def reorder_drop(self, track):
+        track.role = "reorder"
+        self.count("REORDER")
+        parsed = track.parsed
+        port = (self.cfg["port_a"], self.cfg["port_b"], self.cfg["port_r"])[parsed.line]
+        self.model.record(3, dict(kind=VALUES["ATK_RK_REORDER"], flags=0, feed=self.feed,
+                                  feed2=parsed.line, port=port, seq_first=parsed.seq,
+                                  seq_last=parsed.count, tq_event=0))
+
+    def hold(self, track):
+        track.role = "held"
+        self.entries.append(track)
+        self.count("HELD")
 
     # SESSIONS
-    def flush(self, line):
-        """Release every held packet of the old session and declare the holes between them lost."""
+    def flush(self):
+        """Cut the old session's arriving packets, then release and declare until nothing is left."""
+        for track in self.tracks:
+            if not track.ended:
+                track.ended = True
+                track.valid_end = track.first + track.received
+                if track.role != "held":
+                    track.role = "stale"
+        if self.owner is not None:
+            self.owner = None
         while True:
-            self.free_passed()
-            expected = self.expected
-            at = [entry for entry in self.entries
-                  if entry.held_from <= expected < entry.carry_end()]
-            if at:
-                head = min(at, key=lambda entry: (entry.held_from, entry.order))
-                self.emit(head, expected, head.valid_end - expected, True)
-                head.state = "dead"
-                self.expected = head.valid_end
+            if self.release_step():
                 continue
-            marks = [entry.held_from for entry in self.entries if entry.held_from > expected]
-            if self.heartbeat is not None and self.heartbeat[0] > expected:
-                marks.append(self.heartbeat[0])
-            if not marks:
+            hole = self.hole()
+            if hole is None:
                 break
-            self.declare_lost(expected, min(marks) - 1, "ATK_LR_SESSION", line)
+            last, _, line = hole
+            self.declare_lost(last, "ATK_LR_SESSION", line)
         self.entries = []
-        self.heartbeat = None
+        self.tracks = []
+        self.mark = None
 
-    def change_session(self, parsed):
+    def change_session(self, track):
+        parsed = track.parsed
+        busy = self.session is not None and (bool(self.entries) or (
+            self.mark is not None and self.mark[0] > self.expected))
         if self.session is not None:
-            self.flush(parsed.line)
+            self.flush()
         if self.session is None:
             new_expected = parsed.seq
         elif parsed.session == self.previous:
@@ -237,188 +338,132 @@ class ReorderSequencer:
         self.previous, self.previous_expected = self.session, self.expected
         self.session = parsed.session
         self.expected = new_expected
-        for track in self.tracks:
-            track.state = "dead"
-        self.tracks = []
         self.owner = None
-        self.reported = []
-        self.lost_ranges = []
+        self.reported_last = None
         self.history = []
-        self.joined = set()
         self.count("SESSIONS")
+        return busy
 
     # EVENTS
     def header(self, track, now):
         parsed = track.parsed
+        held_in_flush = False
         if parsed.session != self.session:
             silent_tq = (parsed.pkt_tq - self.last_tq) & MASK40
             if parsed.session == self.previous and silent_tq * 0.25 < self.cfg["silence_to"]:
                 self.count("STALE")
-                track.state = "dead"
+                track.role = "stale"
                 return
-            self.change_session(parsed)
+            # A packet that opens a session while the old one still flushes waits in the index.
+            held_in_flush = self.change_session(track)
         self.last_tq = parsed.pkt_tq
-        if parsed.kind == "heartbeat":
-            track.state = "dead"
-            if parsed.seq > self.expected:
-                if self.heartbeat is None:
-                    self.heartbeat = (parsed.seq, track.arrival)
-                    self.heartbeat_line = parsed.line
-                elif parsed.seq > self.heartbeat[0]:
-                    self.heartbeat = (parsed.seq, min(self.heartbeat[1], track.arrival))
-            return
-        self.tracks.append(track)
-
-    def join(self, track, msg, number):
-        if number in self.joined:
-            return
-        self.joined.add(number)
-        if track.line != LINE_R:
-            self.model.deliver(self.feed, track.parsed, msg)
-
-    def remember(self, track, msg):
-        if msg["index"] == 0 and track.line in (LINE_A, LINE_B):
-            self.history.append((track.first, track.line, track.arrival))
-            del self.history[:-HISTORY_DEPTH]
-
-    def duplicate(self, track, msg):
-        self.count("DUPLICATE")
-        if msg["index"] != 0 or track.line not in (LINE_A, LINE_B):
-            return
-        for first, line, arrival in self.history:
-            if first == track.first and line != track.line:
-                tq_a, tq_b = (arrival, track.arrival) if line == LINE_A \
-                    else (track.arrival, arrival)
-                self.model.skew(self.feed, signed40(tq_b - tq_a))
-                return
-
-    def deliver(self, track, msg, number):
-        self.count("DELIVERED")
-        self.owner = track
-        track.state = "live"
-        if track.stream is None:
-            self.count("OUT_PACKETS")
-            parsed = track.parsed
-            track.stream = dict(payload=parsed.payload, first=msg["index"], count=1,
-                                gap=self.model.pending_gap.pop(self.feed, False),
-                                recovered=parsed.line == LINE_R, truncated=parsed.truncated)
-            if self.cfg["out_en"]:
-                self.model.streams[self.feed].append(track.stream)
-        else:
-            track.stream["count"] += 1
-        self.expected = number + 1
-        self.drop_heartbeat()
-        self.join(track, msg, number)
-        self.remember(track, msg)
-        if not self.owner_open():
-            self.release()
-
-    def hold(self, track, number):
-        track.state = "held"
-        track.held_from = number
         self.order += 1
         track.order = self.order
-        self.entries.append(track)
-        self.count("HELD")
+        if parsed.kind == "heartbeat":
+            track.role = "stale"
+            if parsed.seq > self.expected:
+                if self.mark is None:
+                    self.mark = (parsed.seq, track.arrival, parsed.line)
+                else:
+                    number = max(self.mark[0], parsed.seq)
+                    time, line = min((self.mark[1], self.mark[2]), (track.arrival, parsed.line))
+                    self.mark = (number, time, line)
+            return
+        self.tracks.append(track)
+        if held_in_flush and not self.window_full():
+            track.covered = self.expected - 1
+            self.hold(track)
+            self.settle()
+            return
+        self.start(track)
 
-    def late_recovery(self, track):
-        if track.line != LINE_R or track.valid_end > self.expected:
-            return False
-        return any(first <= track.first <= last for first, last in self.lost_ranges)
+    def start(self, track):
+        expected = self.expected
+        if track.announced_end <= expected:
+            track.role = "duplicate"
+            if track.line == LINE_R:
+                self.count("LATE_RECOV")
+            return
+        if track.first <= expected:
+            track.role = "live"
+            return
+        track.covered = expected - 1
+        owner = self.owner if self.owner_open() else None
+        if owner is not None and owner.carries(track.first):
+            track.covered, track.coverer = owner.last(), owner
+        for entry in self.entries:
+            if entry.carries(track.first) and entry.last() > track.covered:
+                track.covered, track.coverer = entry.last(), entry
+        if self.window_full():
+            self.window_full_start(track)
+            return
+        self.hold(track)
 
     def message(self, track, msg, now):
-        if track.state == "dead" or not self.enabled:
+        if track not in self.tracks or not self.enabled:
             return
+        track.received = msg["index"] + 1
         number = track.first + msg["index"]
+        role = track.role
+
+        if role == "stale":
+            return
+        if role in ("held", "reorder"):
+            if number <= track.covered:
+                self.duplicate(track, msg)
+            elif role == "held":
+                self.join(track, msg)
+            return
+        if role == "duplicate":
+            self.duplicate(track, msg)
+            return
+
         expected = self.expected
-
-        if track.state == "held":
-            if number < expected or self.covered(number, track):
-                self.duplicate(track, msg)
-            else:
-                self.join(track, msg, number)
-                self.remember(track, msg)
-            return
-
-        if track.state == "new" and msg["index"] == 0 and self.late_recovery(track):
-            self.count("LATE_RECOV")
-            track.state = "dead"
-            return
-
         owner = self.owner if self.owner_open() else None
-        if owner is not None and owner is not track \
-                and owner.first <= number < owner.announced_end:
+        if number < expected:
             self.duplicate(track, msg)
-        elif number < expected:
+        elif owner is not None and owner is not track and number <= owner.last():
             self.duplicate(track, msg)
+        elif owner is not track and number > expected and self.entry_carries(number):
+            self.duplicate(track, msg)
+        elif owner is not None and owner is not track:
+            # A live copy that runs past the owner's last number is held from here.
+            if self.window_full():
+                self.reorder_drop(track)
+                track.covered = number - 1
+                return
+            track.covered, track.coverer = owner.last(), owner
+            self.hold(track)
+            self.join(track, msg)
         elif number == expected:
-            if owner is track or (owner is None and not self.covered(number, track)):
-                self.deliver(track, msg, number)
-            else:
+            head = self.head()
+            if owner is None and head is not None and head.first <= expected:
                 self.duplicate(track, msg)
+                return
+            if self.claimed(number):
+                self.duplicate(track, msg)
+            else:
+                self.join(track, msg)
+            self.owner = track
+            self.run(track, number, 1)
+            self.expected = number + 1
+            self.clear_mark()
+            if not self.owner_open():
+                self.settle()
         else:
-            self.early(track, msg, number)
-
-    def early(self, track, msg, number):
-        if self.covered(number, track):
-            self.hold(track, number)
             self.duplicate(track, msg)
-            return
-        if len(self.entries) < self.cfg["window"]:
-            self.hold(track, number)
-            self.join(track, msg, number)
-            self.remember(track, msg)
-            return
-
-        # WINDOW FULL
-        head = self.head()
-        if head is None or number < head.held_from:
-            self.declare_lost(self.expected, number - 1, "ATK_LR_WINDOW", track.line)
-            self.deliver(track, msg, number)
-            return
-        if not self.force_head("ATK_LR_WINDOW", track.line):
-            self.reorder_drop(track)
-            return
-        if number == self.expected and not self.owner_open():
-            self.deliver(track, msg, number)
-        elif number < self.expected:
-            self.duplicate(track, msg)
-        elif len(self.entries) < self.cfg["window"]:
-            self.hold(track, number)
-            self.join(track, msg, number)
-            self.remember(track, msg)
-        else:
-            self.reorder_drop(track)
-
-    def reorder_drop(self, track):
-        self.count("REORDER")
-        track.state = "dead"
-        parsed = track.parsed
-        self.model.record(3, dict(kind=VALUES["ATK_RK_REORDER"], flags=0, feed=self.feed,
-                                  feed2=parsed.line, port=parsed.port, seq_first=parsed.seq,
-                                  seq_last=parsed.count, tq_event=0))
 
     def end(self, track, now):
+        if track not in self.tracks:
+            return
         track.ended = True
-        if track in self.tracks and track.state != "held":
+        if track.parsed.truncated:
+            for entry in self.entries:
+                if entry.coverer is track and entry.covered > track.valid_end - 1:
+                    entry.covered = track.valid_end - 1
+        if track.role != "held" or track not in self.entries:
             self.tracks.remove(track)
-        if track.state == "held":
-            for entry in list(self.entries):
-                if entry is track or not entry.ended:
-                    continue
-                for copy, cover in ((entry, track), (track, entry)):
-                    if copy.order > cover.order and cover.held_from <= copy.held_from \
-                            and cover.valid_end >= copy.valid_end and copy in self.entries:
-                        self.entries.remove(copy)
-                        copy.state = "dead"
-        if track.state == "dead" and track in self.tracks:
-            self.tracks.remove(track)
-        self.release()
-
-    def refused(self, parsed, quota):
-        """A quota refusal on a feed with held packets declares the lowest hole lost."""
-        if quota and self.entries and self.expected is not None:
-            self.force_head("ATK_LR_QUOTA", parsed.line)
+        self.settle()
 
     def disable(self):
         self.enabled = False

@@ -119,7 +119,7 @@ def test_window1_arrival_102_101_100():
                       frame("A", 101, 1, 2 * US), frame("B", 100, 1, 3 * US)])
     assert records(model) == [(GAP, 100, 100, None), (LOST, 100, 100, WINDOW)]
     assert stream(model) == [(99, 1, False), (101, 1, True), (102, 1, False)]
-    assert counter(model, "DUPLICATE") == 1
+    assert counter(model, "DUPLICATE") == 1 and counter(model, "DELIVERED") == 3
 
 
 def test_window_full_above_head_forces_lowest_hole():
@@ -180,12 +180,22 @@ def test_recovery_spanning_held_packet_delivers_through_it():
 
 
 def test_early_packet_spanning_held_packet():
+    # Coverage is taken at 158 only, so 161-163 are claimed by both held packets.
     model = run(config(), [frame("A", 152, 1, 0), frame("A", 161, 3, 1 * US),
                            frame("B", 158, 13, 2 * US), frame("A", 153, 5, 3 * US)])
     assert records(model) == []
     assert stream(model) == [(152, 1, False), (153, 5, False), (158, 13, False)]
-    assert counter(model, "DUPLICATE") == 3
-    assert sorted(number for _, number in joined(model)) == list(range(152, 171))
+    assert counter(model, "DUPLICATE") == 0 and counter(model, "DELIVERED") == 22
+    assert sorted(number for _, number in joined(model)) == sorted(
+        list(range(152, 171)) + [161, 162, 163])
+
+
+def test_copy_covered_at_its_first_number():
+    model = run(config(), [frame("A", 152, 1, 0), frame("A", 161, 3, 1 * US),
+                           frame("B", 161, 3, 1 * US + 300), frame("A", 153, 8, 3 * US)])
+    assert stream(model) == [(152, 1, False), (153, 8, False), (161, 3, False)]
+    assert counter(model, "DUPLICATE") == 3 and counter(model, "HELD") == 2
+    assert counter(model, "SKEW") == 1
 
 
 def test_session_change_flushes_two_holes():
@@ -202,7 +212,7 @@ def test_late_recovery_after_loss():
     model = run(config(), [frame("A", 1, 1, 0), frame("A", 3, 1, 1 * US),
                            frame("R", 2, 1, 30 * US)])
     assert records(model) == [(GAP, 2, 2, None), (LOST, 2, 2, TIMEOUT)]
-    assert counter(model, "LATE_RECOV") == 1 and counter(model, "DUPLICATE") == 0
+    assert counter(model, "LATE_RECOV") == 1 and counter(model, "DUPLICATE") == 1
     assert len(model.streams[0]) == 2
 
 

@@ -1,5 +1,7 @@
 """Eight ports at 25GbE line rate: 53 messages of 24 bytes a packet, two joined copies each.
 
+Every feed runs with a reorder window of 64 and both timeouts at 50 us.
+
 ATK_TP_MESSAGES sets the message count (200,000 for the target run).
 """
 
@@ -8,6 +10,8 @@ import random
 
 FRAME_NS = (14 + 20 + 8 + 20 + 53 * 26 + 20) * 0.32
 SKEW_NS = (300.0, 700.0, 1100.0, 1500.0)
+REORDER_NS = 50000
+RECOVER_NS = 50000
 
 
 def build():
@@ -17,7 +21,8 @@ def build():
     for feed in range(8):
         groups.append({"port": feed, "ip": "239.10.0.%d" % (feed + 1), "udp": 40000,
                        "feed": feed, "line": "A"})
-        feeds[feed] = {"lines": ["A"], "port_a": feed}
+        feeds[feed] = {"lines": ["A"], "port_a": feed, "window": 64,
+                       "reorder_to_ns": REORDER_NS, "recover_to_ns": RECOVER_NS}
         templates.append({"feed": feed, "type": 0x41, "domain": feed // 2, "slot": feed % 2,
                           "fields": [[1, 8]]})
     # Domain 3 reports every match; the others are filtered by threshold.
