@@ -12,8 +12,8 @@ module atk_sequencer #(
     input  wire [NUM_PORTS*`ATK_EV_W-1:0] s_ev_data,
     input  wire [          `ATK_FT_W-1:0] cfg_feed,
     input  wire [          `ATK_TS_W-1:0] now_ts,
-    output reg  [                    2:0] m_vd_valid,
-    output reg  [                    5:0] m_vd_data,
+    output wire [                    2:0] m_vd_valid,
+    output wire [                    5:0] m_vd_data,
     output wire                           m_po_valid,
     input  wire                           m_po_ready,
     output wire [          `ATK_PO_W-1:0] m_po_data,
@@ -22,7 +22,7 @@ module atk_sequencer #(
     output wire [         `ATK_REC_W-1:0] m_rec_data,
     output wire                           m_sk_valid,
     output wire [          `ATK_SK_W-1:0] m_sk_data,
-    output reg  [          `ATK_CF_W-1:0] cnt_feed
+    output wire [          `ATK_CF_W-1:0] cnt_feed
 );
 
   // PARAMETERS
@@ -48,6 +48,7 @@ module atk_sequencer #(
   localparam [2:0] CHG_START = 3'd3;
   localparam [2:0] CHG_PREV = 3'd4;
   localparam [2:0] CHG_FIRST = 3'd5;
+  localparam [2:0] CHG_ADVANCE = 3'd6;  // expected moved past a hole by its timer
 
   localparam integer REF_EXPECTED = 0;
   localparam integer REF_START = 1;
@@ -83,7 +84,7 @@ module atk_sequencer #(
 
   // Slot of the reference that measures line other_line from line
   // line_index. The new slot sees a packet start of the same cycle and serves
-  // the line distances. The old slot does not, and serves the replay of a
+  // the line distances. The old slot does not, and serves the rebase after a
   // delivery or heartbeat, which the other line made with its older packet.
   // The distance is taken modulo LINES by one conditional subtract, because it never reaches 2 * LINES.
   function automatic integer line_ref;
@@ -140,6 +141,8 @@ module atk_sequencer #(
   reg [2:0] chg2_kind_reg;  // change two cycles back
   reg [1:0] chg2_line_reg;
   reg [CNT_W:0] chg2_offset_reg;
+  reg signed [REL_W-1:0] chg1_step_reg;
+  reg signed [REL_W-1:0] chg2_step_reg;
 
   // LINE STATE
   reg [SEQ_W-1:0] pkt_first_reg[0:LINES-1];  // loaded at the decision, heartbeat number too
@@ -149,7 +152,6 @@ module atk_sequencer #(
   reg pkt_open_reg[0:LINES-1];
   reg pkt_current_reg[0:LINES-1];
   reg hb_pending_reg[0:LINES-1];
-  reg reorder_seen_reg[0:LINES-1];
   reg signed [REL_W-1:0] base_reg[0:LINES-1];  // first number minus expected
   reg signed [REL_W-1:0] dist_reg[0:LINES*LINES-1];  // first number of a line minus another's
 
@@ -238,18 +240,24 @@ module atk_sequencer #(
   reg trunc3[0:LINES-1];
   reg [CNT_W-1:0] index3[0:LINES-1];
   reg signed [WIDE_W-1:0] seq_dist[0:LINES-1];  // message number minus expected
-  reg signed [WIDE_W-1:0] owner_margin[0:LINES-1];  // message number minus owner end
-  reg less_than[0:LINES*LINES-1];
-  reg owner_open;
-  reg cand[0:LINES-1];
   reg [1:0] verdict[0:LINES-1];
-  reg win_valid;
-  reg [1:0] win_line;
+  wire [5:0] verdict_bits;
+  wire [LINES*WIDE_W-1:0] seq_dist_bits;
+  wire owner_open;
+  wire win_valid;
+  wire [1:0] win_line;
+  wire live_at_expected;
   reg hb_win_valid;
   reg [1:0] hb_win_line;
-  reg hole;
-  reg [SEQ_W-1:0] hole_next;
-  reg [1:0] hole_line;
+  reg win_hole;
+  reg lost_take;
+  reg hb_at_once;
+  wire timer_immediate;
+  wire hole_open;
+  wire signed [REL_W-1:0] hole_dist;
+  wire [SEQ_W-1:0] hole_mark;
+  wire lost_fire;
+  wire flush_lost;
 
   reg [SEQ_W-1:0] expected_next;
   reg [SEQ_W-1:0] prev_expected_next;
@@ -267,13 +275,11 @@ module atk_sequencer #(
   reg [2:0] chg_kind;
   reg [1:0] chg_line;
   reg [CNT_W:0] chg_offset;
+  reg signed [REL_W-1:0] chg_step;
   reg session_change;
   reg [1:0] session_total;
   reg [1:0] stale_total;
   reg refresh;
-  reg [1:0] delivered_total;
-  reg [1:0] dup_total;
-  reg [1:0] reorder_total;
 
   // base of a packet under measure after one change of expected
   function automatic signed [REL_W-1:0] rebase;
@@ -281,6 +287,8 @@ module atk_sequencer #(
     input [2:0] kind;
     input [1:0] from_line;
     input [CNT_W:0] offset;
+    input signed [REL_W-1:0] step;
+    input signed [REL_W-1:0] previous;
     reg signed [REL_W-1:0] fresh;
     begin
       fresh = pm2_rel_reg[line_index*REFS+line_ref(line_index, {30'd0, from_line}, 1)];
@@ -290,10 +298,53 @@ module atk_sequencer #(
         CHG_FIRST: rebase = pm2_rel_reg[line_index*REFS+REF_FIRST];
         CHG_START: rebase = pm2_rel_reg[line_index*REFS+REF_START];
         CHG_PREV: rebase = pm2_rel_reg[line_index*REFS+REF_PREV];
+        CHG_ADVANCE: rebase = clamp_wide(widen(previous) - widen(step));
         default: rebase = pm2_rel_reg[line_index*REFS+REF_EXPECTED];
       endcase
     end
   endfunction
+
+  // MESSAGE VERDICTS
+  reg [LINES*CNT_W-1:0] index_bits;
+  reg [LINES*REL_W-1:0] base_bits;
+  reg [LINES*LINES*REL_W-1:0] dist_bits;
+  reg [LINES*CNT_W-1:0] count_bits;
+
+  always @(*) begin : pack_state
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      msg3[i] = in3_valid_reg[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_MSG;
+      pkt3[i] = in3_valid_reg[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_PKT;
+      end3[i] = in3_valid_reg[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_END;
+      trunc3[i] = in3_data_reg[i][`ATK_EV_TRUNC];
+      index3[i] = in3_data_reg[i][`ATK_EV_INDEX];
+      index_bits[i*CNT_W+:CNT_W] = in3_data_reg[i][`ATK_EV_INDEX];
+      base_bits[i*REL_W+:REL_W] = base_reg[i];
+      count_bits[i*CNT_W+:CNT_W] = pkt_count_reg[i];
+    end
+    for (i = 0; i < LINES * LINES; i = i + 1) dist_bits[i*REL_W+:REL_W] = dist_reg[i];
+  end
+
+  atk_seq_verdicts #(
+      .REL_W (REL_W),
+      .WIDE_W(WIDE_W)
+  ) u_verdicts (
+      .msg             ({msg3[2], msg3[1], msg3[0]}),
+      .index           (index_bits),
+      .base            (base_bits),
+      .distance        (dist_bits),
+      .current         ({pkt_current_reg[2], pkt_current_reg[1], pkt_current_reg[0]}),
+      .open            ({pkt_open_reg[2], pkt_open_reg[1], pkt_open_reg[0]}),
+      .count           (count_bits),
+      .owner_valid     (owner_valid_reg),
+      .owner_line      (owner_line_reg),
+      .verdict         (verdict_bits),
+      .win_valid       (win_valid),
+      .win_line        (win_line),
+      .owner_open      (owner_open),
+      .live_at_expected(live_at_expected),
+      .seq_dist        (seq_dist_bits)
+  );
 
   always @(*) begin : decide
     integer i, j;
@@ -309,73 +360,10 @@ module atk_sequencer #(
     session = {SESS_W{1'b0}};
     first_full = 64'd0;
     rebased = {REL_W{1'b0}};
-    delivered_total = 2'd0;
-    dup_total = 2'd0;
-    reorder_total = 2'd0;
 
     for (i = 0; i < LINES; i = i + 1) begin
-      msg3[i] = in3_valid_reg[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_MSG;
-      pkt3[i] = in3_valid_reg[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_PKT;
-      end3[i] = in3_valid_reg[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_END;
-      trunc3[i] = in3_data_reg[i][`ATK_EV_TRUNC];
-      index3[i] = in3_data_reg[i][`ATK_EV_INDEX];
-      seq_dist[i] = widen(base_reg[i]) + widen_count({1'b0, index3[i]});
-    end
-
-    owner_open = owner_valid_reg &&
-        widen(base_reg[owner_line_reg]) + widen_count({1'b0, pkt_count_reg[owner_line_reg]}) > 0;
-
-    for (i = 0; i < LINES; i = i + 1) begin
-      owner_margin[i] = widen(dist_reg[i*LINES+{30'd0, owner_line_reg}]) +
-          widen_count({1'b0, index3[i]}) - widen_count({1'b0, pkt_count_reg[owner_line_reg]}) + 1;
-      for (j = 0; j < LINES; j = j + 1) begin
-        less_than[i*LINES+j] = (i != j) && widen(dist_reg[i*LINES+j]) +
-            widen_count({1'b0, index3[i]}) - widen_count({1'b0, index3[j]}) < 0;
-      end
-    end
-
-    // message verdicts against the state at the start of the cycle
-    for (i = 0; i < LINES; i = i + 1) begin
-      cand[i] = 1'b0;
-      verdict[i] = `ATK_VD_DROP;
-      if (msg3[i]) begin
-        if (!pkt_current_reg[i]) begin
-          verdict[i] = `ATK_VD_DROP;
-        end else if (owner_open && {30'd0, owner_line_reg} != i && owner_margin[i] <= 0) begin
-          verdict[i] = `ATK_VD_DUP;
-        end else if (seq_dist[i] < 0) begin
-          verdict[i] = `ATK_VD_DUP;
-        end else if (owner_open && {30'd0, owner_line_reg} != i) begin
-          verdict[i] = `ATK_VD_DROP;
-        end else begin
-          cand[i] = 1'b1;
-        end
-      end
-    end
-
-    // the lowest number wins, the lower line on a tie
-    win_valid = cand[0] || cand[1] || cand[2];
-    if (cand[0] && (!cand[1] || !less_than[1*LINES+0]) && (!cand[2] || !less_than[2*LINES+0]))
-      win_line = 2'd0;
-    else if (cand[1] && (!cand[2] || !less_than[2*LINES+1])) win_line = 2'd1;
-    else win_line = 2'd2;
-
-    for (i = 0; i < LINES; i = i + 1) begin
-      if (cand[i]) begin
-        if ({30'd0, win_line} == i) begin
-          verdict[i] = `ATK_VD_DELIVER;
-        end else if (widen(
-                dist_reg[i*LINES+{30'd0, win_line}]
-            ) + widen_count(
-                {1'b0, index3[i]}
-            ) - widen_count(
-                {1'b0, pkt_count_reg[win_line]}
-            ) + 1 <= 0) begin
-          verdict[i] = `ATK_VD_DUP;
-        end else begin
-          verdict[i] = `ATK_VD_DROP;
-        end
-      end
+      verdict[i] = verdict_bits[i*2+:2];
+      seq_dist[i] = seq_dist_bits[i*WIDE_W+:WIDE_W];
     end
 
     expected_next = expected_reg;
@@ -390,9 +378,10 @@ module atk_sequencer #(
     chg_kind = CHG_NONE;
     chg_line = 2'd0;
     chg_offset = {(CNT_W + 1) {1'b0}};
-    hole = 1'b0;
-    hole_next = expected_reg;
-    hole_line = 2'd0;
+    chg_step = {REL_W{1'b0}};
+    win_hole = 1'b0;
+    lost_take = 1'b0;
+    hb_at_once = 1'b0;
     hb_win_valid = 1'b0;
     hb_win_line = 2'd0;
     hb_stop = 1'b0;
@@ -407,11 +396,9 @@ module atk_sequencer #(
       base_next[i] = base_reg[i];
     end
 
-    // expected moves with the winner, or with a heartbeat in a quiet cycle
+    // expected moves with the winner, or in a quiet cycle with a heartbeat or the hole timer
     if (win_valid) begin
-      hole = seq_dist[win_line] > 0;
-      hole_next = ms2_seq_reg[win_line];
-      hole_line = win_line;
+      win_hole = seq_dist[win_line] > 0;
       expected_next = ms2_next_reg[win_line];
       owner_valid_next = 1'b1;
       owner_line_next = win_line;
@@ -421,7 +408,7 @@ module atk_sequencer #(
     end else begin
       for (i = 0; i < LINES; i = i + 1) begin
         if (hb_pending_reg[i] && !hb_stop) begin
-          if (base_reg[i] <= 0) begin
+          if (base_reg[i] <= 0 || (hole_open && base_reg[i] <= hole_dist)) begin
             hb_pending_next[i] = 1'b0;
           end else if (!owner_open) begin
             hb_stop = 1'b1;
@@ -430,19 +417,29 @@ module atk_sequencer #(
           end
         end
       end
-      if (hb_win_valid) begin
-        hole = 1'b1;
-        hole_next = pkt_first_reg[hb_win_line];
-        hole_line = hb_win_line;
+      // A heartbeat too far above expected for the distance registers is
+      // declared at once even with a timeout set, because its hole could not
+      // be tracked.
+      hb_at_once = hb_win_valid && (timer_immediate || base_reg[hb_win_line] == REL_MAX);
+      if (hb_win_valid) hb_pending_next[hb_win_line] = 1'b0;
+      if (hb_at_once) begin
         expected_next = pkt_first_reg[hb_win_line];
         owner_valid_next = 1'b0;
-        hb_pending_next[hb_win_line] = 1'b0;
+        lost_take = 1'b1;
         chg_kind = CHG_HEARTBEAT;
         chg_line = hb_win_line;
+      end else if (!hb_win_valid && lost_fire) begin
+        expected_next = hole_mark;
+        owner_valid_next = 1'b0;
+        lost_take = 1'b1;
+        chg_kind = CHG_ADVANCE;
+        chg_step = hole_dist;
       end
     end
 
-    if (chg_kind != CHG_NONE) begin
+    if (chg_kind == CHG_ADVANCE) begin
+      for (i = 0; i < LINES; i = i + 1) base_next[i] = clamp_wide(widen(base_reg[i]) - widen(chg_step));
+    end else if (chg_kind != CHG_NONE) begin
       for (i = 0; i < LINES; i = i + 1) begin
         if ({30'd0, chg_line} == i) begin
           base_next[i] = clamp_wide(-widen_count(chg_offset));
@@ -505,10 +502,11 @@ module atk_sequencer #(
           refresh = 1'b1;
           rebased = pm2_rel_reg[i*REFS+REF_EXPECTED];
           if (chg2_kind_reg != CHG_NONE)
-            rebased = rebase(i, chg2_kind_reg, chg2_line_reg, chg2_offset_reg);
+            rebased = rebase(i, chg2_kind_reg, chg2_line_reg, chg2_offset_reg, chg2_step_reg, rebased);
           if (chg1_kind_reg != CHG_NONE)
-            rebased = rebase(i, chg1_kind_reg, chg1_line_reg, chg1_offset_reg);
-          if (chg_kind != CHG_NONE) rebased = rebase(i, chg_kind, chg_line, chg_offset);
+            rebased = rebase(i, chg1_kind_reg, chg1_line_reg, chg1_offset_reg, chg1_step_reg, rebased);
+          if (chg_kind != CHG_NONE)
+            rebased = rebase(i, chg_kind, chg_line, chg_offset, chg_step, rebased);
           base_next[i] = rebased;
         end else begin
           pkt_current_next[i] = 1'b0;
@@ -523,26 +521,30 @@ module atk_sequencer #(
       end
     end
 
-    // A heartbeat waits only until the next packet of its line arrives, so a
-    // replay never meets a heartbeat number that has already been replaced.
+    // A heartbeat waits only until the next packet of its line arrives, so the
+    // distance it is taken with never belongs to a later packet of the line.
     for (i = 0; i < LINES; i = i + 1) begin
       if (in1_pkt[i]) hb_pending_next[i] = 1'b0;
     end
 
+    // A disabled feed forgets its sessions. Packets still arriving get DROP
+    // and their outcome at their END.
     if (!feed_enable) begin
       started_next = 1'b0;
+      prev_valid_next = 1'b0;
       owner_valid_next = 1'b0;
+      session_change = 1'b0;
+      session_total = 2'd0;
+      stale_total = 2'd0;
+      refresh = 1'b0;
+      for (i = 0; i < LINES; i = i + 1) begin
+        pkt_current_next[i] = 1'b0;
+        hb_pending_next[i]  = 1'b0;
+      end
     end
 
     if (holdoff_reg == 3'd0 && !refresh && started_reg && prev_valid_reg && silence_elapsed) begin
       silent_next = 1'b1;
-    end
-
-    for (i = 0; i < LINES; i = i + 1) begin
-      if (msg3[i] && verdict[i] == `ATK_VD_DELIVER) delivered_total = delivered_total + 1'b1;
-      if (msg3[i] && verdict[i] == `ATK_VD_DUP) dup_total = dup_total + 1'b1;
-      if (msg3[i] && verdict[i] == `ATK_VD_DROP && pkt_current_reg[i] && !reorder_seen_reg[i])
-        reorder_total = reorder_total + 1'b1;
     end
   end
 
@@ -565,13 +567,14 @@ module atk_sequencer #(
       chg2_kind_reg <= CHG_NONE;
       chg2_line_reg <= 2'd0;
       chg2_offset_reg <= {(CNT_W + 1) {1'b0}};
-      last_live_reg <= {`ATK_TS_W{1'b0}};
+      chg1_step_reg <= {REL_W{1'b0}};
+      chg2_step_reg <= {REL_W{1'b0}};
+            last_live_reg <= {`ATK_TS_W{1'b0}};
       holdoff_reg <= 3'd0;
       for (i = 0; i < LINES; i = i + 1) begin
         pkt_open_reg[i] <= 1'b0;
         pkt_current_reg[i] <= 1'b0;
         hb_pending_reg[i] <= 1'b0;
-        reorder_seen_reg[i] <= 1'b0;
         base_reg[i] <= {REL_W{1'b0}};
       end
       for (i = 0; i < LINES * LINES; i = i + 1) dist_reg[i] <= {REL_W{1'b0}};
@@ -591,7 +594,9 @@ module atk_sequencer #(
       chg2_kind_reg <= chg1_kind_reg;
       chg2_line_reg <= chg1_line_reg;
       chg2_offset_reg <= chg1_offset_reg;
-      if (refresh) begin
+      chg1_step_reg <= chg_step;
+      chg2_step_reg <= chg1_step_reg;
+            if (refresh) begin
         last_live_reg <= now_ts;
         holdoff_reg   <= 3'd4;
       end else if (holdoff_reg != 3'd0) begin
@@ -602,9 +607,6 @@ module atk_sequencer #(
         pkt_current_reg[i] <= pkt_current_next[i];
         hb_pending_reg[i] <= hb_pending_next[i];
         base_reg[i] <= base_next[i];
-        if (pkt3[i]) reorder_seen_reg[i] <= 1'b0;
-        else if (msg3[i] && verdict[i] == `ATK_VD_DROP && pkt_current_reg[i])
-          reorder_seen_reg[i] <= 1'b1;
       end
       // line distances follow the packet that reaches the decision
       for (i = 0; i < LINES; i = i + 1) begin
@@ -661,8 +663,8 @@ module atk_sequencer #(
       .win_valid    (win_valid),
       .win_line     (win_line),
       .win_index    (index3[win_line]),
-      .hole         (hole),
-      .hb_take      (hb_win_valid),
+      .hole         (win_hole),
+      .lost_take    (lost_take || flush_lost),
       .pkt_start    ({pkt3[2], pkt3[1], pkt3[0]}),
       .pkt_end      ({end3[2], end3[1], end3[0]}),
       .pkt_trunc    ({trunc3[2], trunc3[1], trunc3[0]}),
@@ -675,21 +677,47 @@ module atk_sequencer #(
       .m_po_data    (m_po_data)
   );
 
-  // GAP AND LOST RECORDS
-  atk_seq_records #(
-      .FEED (FEED),
-      .SEQ_W(SEQ_W)
-  ) u_records (
-      .clk        (clk),
-      .rst        (rst),
-      .hole       (hole),
-      .hole_first (expected_reg),
-      .hole_next  (hole_next),
-      .hole_line  (hole_line),
-      .hole_tq    (pkt_tq_reg[hole_line]),
-      .m_rec_valid(m_rec_valid),
-      .m_rec_ring (m_rec_ring),
-      .m_rec_data (m_rec_data)
+  // HOLES, TIMEOUTS AND RECORDS
+  wire cnt_gap;
+  wire cnt_lost;
+
+  atk_seq_holes #(
+      .FEED  (FEED),
+      .SEQ_W (SEQ_W),
+      .REL_W (REL_W),
+      .WIDE_W(WIDE_W)
+  ) u_holes (
+      .clk             (clk),
+      .rst             (rst),
+      .now_tq          (now_ts[`ATK_TQ_LSB+:TQ_W]),
+      .reorder_to      (cfg_reg[`ATK_FT_REORDER_TO]),
+      .recover_to      (cfg_reg[`ATK_FT_RECOVER_TO]),
+      .expected        (expected_reg),
+      .live_at_expected(live_at_expected),
+      .win_valid       (win_valid),
+      .win_line        (win_line),
+      .win_dist        (seq_dist[win_line]),
+      .win_number      (ms2_seq_reg[win_line]),
+      .win_next        (ms2_next_reg[win_line]),
+      .win_tq          (pkt_tq_reg[win_line]),
+      .hb_valid        (hb_win_valid),
+      .hb_line         (hb_win_line),
+      .hb_dist         (base_reg[hb_win_line]),
+      .hb_number       (pkt_first_reg[hb_win_line]),
+      .hb_tq           (pkt_tq_reg[hb_win_line]),
+      .flush           (session_change),
+      .clear           (!feed_enable),
+      .immediate       (timer_immediate),
+      .hole_open       (hole_open),
+      .hole_dist       (hole_dist),
+      .mark            (hole_mark),
+      .lost_fire       (lost_fire),
+      .flush_lost      (flush_lost),
+      .m_rec_valid     (m_rec_valid),
+      .m_rec_ring      (m_rec_ring),
+      .m_rec_data      (m_rec_data),
+      .cnt_gap         (cnt_gap),
+      .cnt_lost        (cnt_lost)
   );
 
   // A/B SKEW
@@ -731,47 +759,22 @@ module atk_sequencer #(
 
 
   // VERDICTS AND COUNTERS
-  // Up to three packets a cycle can be stale, open a session or see a
-  // reorder drop, and their counter bits pulse once a cycle, so the excess
-  // waits in small backlogs.
-  reg  [2:0] stale_backlog_reg;
-  reg  [2:0] session_backlog_reg;
-  reg  [2:0] reorder_backlog_reg;
-  wire [2:0] stale_backlog_next = stale_backlog_reg + {1'b0, stale_total};
-  wire [2:0] session_backlog_next = session_backlog_reg + {1'b0, session_total};
-  wire [2:0] reorder_backlog_next = reorder_backlog_reg + {1'b0, reorder_total};
-
-  always @(posedge clk) begin : backlogs
-    if (rst) begin
-      stale_backlog_reg   <= 3'd0;
-      session_backlog_reg <= 3'd0;
-      reorder_backlog_reg <= 3'd0;
-    end else begin
-      stale_backlog_reg   <= stale_backlog_next - {2'd0, stale_backlog_next != 3'd0};
-      session_backlog_reg <= session_backlog_next - {2'd0, session_backlog_next != 3'd0};
-      reorder_backlog_reg <= reorder_backlog_next - {2'd0, reorder_backlog_next != 3'd0};
-    end
-  end
-
-  always @(posedge clk) begin : verdict_out
-    integer i;
-    for (i = 0; i < LINES; i = i + 1) m_vd_data[i*2+:2] <= verdict[i];
-    if (rst) begin
-      m_vd_valid <= 3'b000;
-      cnt_feed   <= {`ATK_CF_W{1'b0}};
-    end else begin
-      m_vd_valid <= {msg3[2], msg3[1], msg3[0]};
-      cnt_feed <= {`ATK_CF_W{1'b0}};
-      cnt_feed[`ATK_CF_DELIVERED] <= delivered_total;
-      cnt_feed[`ATK_CF_DUPLICATE] <= dup_total;
-      cnt_feed[`ATK_CF_GAPS] <= hole;
-      cnt_feed[`ATK_CF_LOST] <= hole;
-      cnt_feed[`ATK_CF_STALE] <= stale_backlog_next != 3'd0;
-      cnt_feed[`ATK_CF_SESSIONS] <= session_backlog_next != 3'd0;
-      cnt_feed[`ATK_CF_REORDER] <= reorder_backlog_next != 3'd0;
-      cnt_feed[`ATK_CF_LATE_RECOV] <= late_recovery;
-      cnt_feed[`ATK_CF_SKEW] <= skew_hit;
-    end
-  end
+  atk_seq_counters u_counters (
+      .clk          (clk),
+      .rst          (rst),
+      .msg          ({msg3[2], msg3[1], msg3[0]}),
+      .pkt          ({pkt3[2], pkt3[1], pkt3[0]}),
+      .current      ({pkt_current_reg[2], pkt_current_reg[1], pkt_current_reg[0]}),
+      .verdict      (verdict_bits),
+      .stale_total  (stale_total),
+      .session_total(session_total),
+      .gap          (cnt_gap),
+      .lost         (cnt_lost),
+      .late_recovery(late_recovery),
+      .skew         (skew_hit),
+      .m_vd_valid   (m_vd_valid),
+      .m_vd_data    (m_vd_data),
+      .cnt_feed     (cnt_feed)
+  );
 
 endmodule
