@@ -464,7 +464,7 @@ class Model:
         self.sampler[op["domain"]] = position + 1
         sampled = dom["sample_k"] != 31 and position % (1 << dom["sample_k"]) == 0
         if fields["delay"] >= dom["threshold"] or sampled:
-            self.record(0, fields)
+            self.record(0, dict(fields, cycle=op["cycle"]))
         else:
             self.counters[("ring", 0, "FILTERED")] += 1
 
@@ -570,8 +570,9 @@ class Model:
                 gap=outcome["gap"], recovered=parsed.line == LINE_R,
                 truncated=parsed.truncated))
 
-        # Banks take operations in arrival order, source order within a cycle.
-        self.join_ops.sort(key=lambda op: (op["cycle"], op["port"]))
+        # Banks take operations in arrival order, source order within a cycle. Operations of one
+        # cycle go in bank order, because the match filter numbers a cycle's records that way.
+        self.join_ops.sort(key=lambda op: (op["cycle"], op["bank"], op["port"]))
         for op in self.join_ops:
             self.banks[op["bank"]].operate(op)
         for bank in self.banks:

@@ -24,7 +24,8 @@ from scapy.utils import RawPcapReader  # noqa: E402
 
 OP = dict(end=0x00, write=0x01, read_check=0x02, read_log=0x03, wait=0x04, poll=0x05,
           go=0x06, drain=0x07, reset=0x08, axi_error=0x09, reset_probe=0x0A,
-          write_error=0x0B, wait_done=0x0C, init_seen=0x0D)
+          write_error=0x0B, wait_done=0x0C, init_seen=0x0D, wait_until=0x20, write_mark=0x21,
+          read_early=0x22, consume=0x23, first_access=0x24)
 
 CLOCK_NS = 2.6042
 
@@ -172,6 +173,8 @@ def command_list(scenario, cfg, model, frames):
         add("write", atk_regs.CONTROL, 1)
         add("init_seen")
 
+    if "first_access" in scenario:
+        add("first_access", *scenario["first_access"])
     for burst in scenario.get("axi_errors", []):
         add("axi_error", 0, int(burst))
     for addr, data in scenario.get("early_writes", []):
@@ -188,6 +191,8 @@ def command_list(scenario, cfg, model, frames):
             # Frames due at once are offered from the first cycle after reset.
             add("go")
             configure()
+        if phase == final_phase:
+            during_traffic(scenario, cfg, add)
         if phase != final_phase:
             add("wait", 0, int(reset.get("after_cycles", 2000)))
             add("reset_probe" if reset.get("probe", True) else "reset", 0,
@@ -217,6 +222,22 @@ def command_list(scenario, cfg, model, frames):
             add("read_log", atk_regs.HIST_DATA_LO)
             add("read_log", atk_regs.HIST_DATA_HI)
     return commands, final_phase
+
+
+def during_traffic(scenario, cfg, add):
+    """Host accesses at given traffic cycles: writes, snapshots with counter reads, a consumer."""
+    for step in scenario.get("during", []):
+        add("wait_until", 0, int(step["cycle"]))
+        if step["op"] == "snapshot":
+            add("write", atk_regs.SNAPSHOT, 1 | int(step.get("clear", False)) << 1)
+            for key in counter_keys(cfg, scenario):
+                addr = atk_regs.counter_addr(key[0], key[1], key[2])
+                add("read_early", addr)
+                add("read_early", addr + 4)
+        elif step["op"] == "consume":
+            add("consume", int(step["ring"]), int(step["until"]))
+        else:
+            add(step["op"], int(step["addr"]), int(step["data"]))
 
 
 def used_ports(cfg):
@@ -408,6 +429,7 @@ def compare_counters(cfg, scenario, model, csr_values, failures):
     for key, value in counters.items():
         # A held sink must cost no output drop, which the model never predicts.
         names = COMPARED_COUNTERS[key[0]]
+        names += tuple(name for block, name in scenario.get("extra_counters", []) if block == key[0])
         if key[0] == "feed" and scenario.get("sink_holds"):
             names += ("OUT_DROP",)
         if key[2] not in names or (key[0], key[2]) in skip:
@@ -567,6 +589,257 @@ def write_model_summary(model, outdir):
                        rings=[len(r) for r in model.rings]), handle, indent=1)
 
 
+# HOST VIEW OF THE RINGS
+RING_CTRL, RING_CONS = 0x0C, 0x10
+
+
+def ring_of(cfg, addr):
+    for ring, entry in enumerate(cfg.rings):
+        if entry["base"] <= addr < entry["base"] + (32 << entry["size_log2"]):
+            return ring
+    return None
+
+
+def settle_burst(cfg, burst, state, failures):
+    """Take the records of a burst answered OKAY at the ring's producer index."""
+    ring = burst["ring"]
+    base = cfg.rings[ring]["base"]
+    size = 1 << cfg.rings[ring]["size_log2"]
+    for slot in sorted({(addr - base) // 32 for addr in burst["beats"]}):
+        low = burst["beats"].get(base + 32 * slot)
+        high = burst["beats"].get(base + 32 * slot + 16)
+        if low is None or high is None:
+            failures.add("ring %d slot %d has only half a record" % (ring, slot))
+            continue
+        index = state["producer"]
+        if slot != index % size:
+            failures.add("ring %d: record %d written to slot %d, producer slot %d"
+                         % (ring, index, slot, index % size))
+        if index - burst["consumer"] >= size:
+            failures.add("ring %d: record %d overwrote slot %d while the host had read only up to %d"
+                         % (ring, index, slot, burst["consumer"]))
+        state["records"].append(low | high << 128)
+        state["producer"] = index + 1
+
+
+def ring_history(cfg, outdir, final_phase, failures):
+    """Replay the memory log in order: OKAY bursts move the producer, an error stops the ring until
+    its restart, and the consumer index is the last one the host wrote before a burst's data."""
+    states = [dict(producer=0, consumer=0, stopped=False, records=[], errors=0, ignored=0)
+              for _ in range(4)]
+    bursts = {}
+    with open(os.path.join(outdir, "mem.log")) as handle:
+        for line in handle:
+            parts = line.split()
+            if not parts or int(parts[1]) != final_phase:
+                continue
+            if parts[0] == "C":
+                addr, data = int(parts[2], 16), int(parts[3], 16)
+                ring, offset = (addr - 0x0100) // 0x40, (addr - 0x0100) % 0x40
+                if offset == RING_CONS:
+                    states[ring]["consumer"] = data
+                elif offset == RING_CTRL and data & 2:
+                    states[ring]["stopped"] = False
+            elif parts[0] == "W":
+                number, addr = int(parts[2]), int(parts[3], 16)
+                burst = bursts.setdefault(number, dict(beats={}, ring=None, consumer=0))
+                if burst["ring"] is None:
+                    burst["ring"] = ring_of(cfg, addr)
+                    if burst["ring"] is None:
+                        failures.add("m_axi write at %x is outside every ring" % addr)
+                        bursts.pop(number)
+                        continue
+                    burst["consumer"] = states[burst["ring"]]["consumer"]
+                burst["beats"][addr] = int(parts[4], 16)
+            elif parts[0] == "B":
+                burst = bursts.pop(int(parts[2]), None)
+                if burst is None:
+                    continue
+                state = states[burst["ring"]]
+                if state["stopped"]:
+                    state["ignored"] += 1
+                elif int(parts[3]) != 0:
+                    state["stopped"] = True
+                    state["errors"] += 1
+                else:
+                    settle_burst(cfg, burst, state, failures)
+    return states
+
+
+def ring_counts(cfg, rule, model, ring, state):
+    """WRITTEN and DROPPED of a ring under the scenario's rule for its consumer."""
+    total = len(model.rings[ring])
+    size = 1 << cfg.rings[ring]["size_log2"]
+    if rule.get("counts") == "history":
+        # After an error the split between written and dropped follows the failed burst, so the
+        # host view gives WRITTEN and every other record of the model must be dropped.
+        return state["producer"], total - state["producer"]
+    if rule.get("counts") == "all":
+        return total, 0
+    # The consumer moves only at quiet cycles, so each record meets a known consumer index.
+    moves = sorted(rule.get("moves", []))
+    consumer, reserve, dropped = 0, 0, 0
+    for record in sorted(model.rings[ring], key=lambda entry: entry.get("cycle", 0)):
+        while moves and moves[0][0] <= record.get("cycle", 0):
+            consumer = moves.pop(0)[1]
+        if reserve - consumer < size:
+            reserve += 1
+        else:
+            dropped += 1
+    return reserve, dropped
+
+
+def counter_values(cfg, scenario, csr_values):
+    values = {}
+    for position, key in enumerate(counter_keys(cfg, scenario)):
+        if 2 * position + 1 >= len(csr_values):
+            break
+        low, high = csr_values[2 * position][1], csr_values[2 * position + 1][1]
+        values[key] = low | (high & 0xFFFF) << 32
+    return values
+
+
+def check_ring_history(cfg, scenario, model, outdir, final_phase, counters, failures):
+    states = ring_history(cfg, outdir, final_phase, failures)
+    for ring in range(4):
+        rule = scenario["ring_history"].get(ring, scenario["ring_history"].get(str(ring), {}))
+        state = states[ring]
+        got = collections.Counter(atk_model.record_key(atk_model.decode_record(value))
+                                  for value in state["records"])
+        want = collections.Counter(atk_model.record_key(dict(
+            {name: 0 for name in atk_model.RECORD_FIELDS}, **rec)) for rec in model.rings[ring])
+        extra = got - want
+        for key in list(extra)[:4]:
+            failures.add("ring %d: record the model does not have or has fewer times: %s"
+                         % (ring, dict(key)))
+        if "complete_from" in rule:
+            required = collections.Counter(atk_model.record_key(dict(
+                {name: 0 for name in atk_model.RECORD_FIELDS}, **rec)) for rec in model.rings[ring]
+                if rec.get("cycle", 0) >= int(rule["complete_from"]))
+            missing = required - got
+            for key in list(missing)[:4]:
+                failures.add("ring %d: missing record %s" % (ring, dict(key)))
+            if missing:
+                failures.add("ring %d: %d of %d records from cycle %d missing"
+                             % (ring, sum(missing.values()), sum(required.values()),
+                                int(rule["complete_from"])))
+        written, dropped = ring_counts(cfg, rule, model, ring, state)
+        for name, want_value in (("WRITTEN", written), ("DROPPED", dropped)):
+            value = counters.get(("ring", ring, name))
+            if value != want_value:
+                failures.add("counter ring %d %s = %s, expected %d" % (ring, name, value, want_value))
+        if "prod" in rule and state["producer"] != rule["prod"]:
+            failures.add("ring %d: host view ends at producer %d, expected %d"
+                         % (ring, state["producer"], rule["prod"]))
+        if state["records"] or model.rings[ring]:
+            print("ring %d: host view %d records, model %d, written %d, dropped %d, %d error "
+                  "responses, %d bursts after a stop" % (ring, len(state["records"]),
+                                                          len(model.rings[ring]), written, dropped,
+                                                          state["errors"], state["ignored"]))
+
+
+# SNAPSHOTS UNDER TRAFFIC
+def check_snapshots(cfg, scenario, model, frames, outdir, final_phase, failures):
+    """Snapshots taken during traffic: totals never fall or pass the model's, and a snapshot in a
+    quiet gap equals the model run on the frames before the gap. Returns what the clearing
+    snapshots took away from the live counters."""
+    keys = counter_keys(cfg, scenario)
+    reads = []
+    with open(os.path.join(outdir, "csr.log")) as handle:
+        for line in handle:
+            parts = line.split()
+            if parts and parts[0] == "E" and int(parts[1]) == final_phase:
+                reads.append(int(parts[3], 16))
+    steps = [step for step in scenario.get("during", []) if step["op"] == "snapshot"]
+    if len(reads) != 2 * len(keys) * len(steps):
+        failures.add("snapshots: %d reads logged, %d expected" % (len(reads),
+                                                                 2 * len(keys) * len(steps)))
+        return {}
+    skip = set(tuple(k) for k in scenario.get("uncompared_counters", []))
+    compared = [key for key in keys if key[2] in COMPARED_COUNTERS[key[0]]
+                and (key[0], key[2]) not in skip]
+    cleared = collections.defaultdict(int)
+    previous = collections.defaultdict(int)
+    for number, step in enumerate(steps):
+        chunk = reads[number * 2 * len(keys): (number + 1) * 2 * len(keys)]
+        values = {key: chunk[2 * i] | (chunk[2 * i + 1] & 0xFFFF) << 32 for i, key in enumerate(keys)}
+        prefix = None
+        if step.get("quiet"):
+            before = [frame for frame in frames if frame["phase"] == final_phase
+                      and frame["beat_cycles"][-1] < int(step["cycle"])]
+            prefix = atk_model.Model(cfg).run(before).counters
+        wrong = 0
+        for key in compared:
+            total = cleared[key] + values[key]
+            problem = None
+            if total < previous[key]:
+                problem = "fell from %d" % previous[key]
+            elif total > model.counters.get(key, 0):
+                problem = "passes the model's final %d" % model.counters.get(key, 0)
+            elif prefix is not None and total != prefix.get(key, 0):
+                problem = "model %d for the traffic before the gap" % prefix.get(key, 0)
+            if problem:
+                wrong += 1
+                if wrong <= 4:
+                    failures.add("snapshot %d at cycle %d: %s %d %s = %d, %s"
+                                 % (number, step["cycle"], key[0], key[1], key[2], total, problem))
+            previous[key] = total
+            if step.get("clear"):
+                cleared[key] = total
+        print("snapshot %d at cycle %d%s%s: %d counters, %d wrong, %d events so far"
+              % (number, step["cycle"], " with clear" if step.get("clear") else "",
+                 ", quiet" if prefix is not None else "", len(compared), wrong,
+                 sum(previous.values())))
+    return cleared
+
+
+# FIRST CYCLE AFTER RESET
+def check_first_access(scenario, outdir, failures):
+    with open(os.path.join(outdir, "csr.log")) as handle:
+        lines = [line.split() for line in handle if line.startswith("F ")]
+    if len(lines) != 1:
+        failures.add("first access: %d results logged, 1 expected" % len(lines))
+        return
+    addr, data = int(lines[0][2], 16), int(lines[0][3], 16)
+    aw, w, b, bresp, ar, r, rresp = (int(value) for value in lines[0][4:11])
+    rdata = int(lines[0][11], 16)
+    print("first access to %04x: aw %d, w %d, b %d (resp %d), ar %d, r %d (resp %d), read %08x"
+          % (addr, aw, w, b, bresp, ar, r, rresp, rdata))
+    if aw != 0 or w != 0:
+        failures.add("first access: write address and data taken in cycles %d and %d, not in the "
+                     "first cycle after reset" % (aw, w))
+    if bresp != 0 or rresp != 0:
+        failures.add("first access: bresp %d, rresp %d" % (bresp, rresp))
+    if not 0 <= b < r:
+        failures.add("first access: read answered in cycle %d, write in cycle %d, but the write "
+                     "goes first after reset" % (r, b))
+    if rdata != data:
+        failures.add("first access: read %08x, written %08x" % (rdata, data))
+
+
+# BANKS DECIDING TOGETHER
+def check_coincidence(cfg, scenario, model, outdir, counters, failures):
+    """Coverage of the stimulus: cycles in which enough of the given banks decided a match."""
+    rule = scenario["coincidence"]
+    decided = collections.defaultdict(set)
+    for bank in range(cfg.num_banks):
+        path = os.path.join(outdir, "bank%d.log" % bank)
+        if not os.path.exists(path):
+            failures.add("coincidence: bank %d wrote no decision log" % bank)
+            return
+        with open(path) as handle:
+            for line in handle:
+                decided[int(line.split()[0])].add(bank)
+    banks, need = set(rule["banks"]), int(rule["need"])
+    cycles = sum(1 for group in decided.values() if len(group & banks) >= need)
+    holds = [counters.get(("bank", bank, "STATS_HOLD"), 0) for bank in range(cfg.num_banks)]
+    samples = sum(len(values) for values in model.join_hist.values())
+    print("banks %s: %d cycles with %d or more matches, STATS_HOLD per bank %s, %d join samples "
+          "in the model" % (sorted(banks), cycles, need, holds, samples))
+    if cycles < int(rule.get("min_cycles", 1)):
+        failures.add("banks %s: %d cycles with %d matches, the stimulus needs %d"
+                     % (sorted(banks), cycles, need, int(rule.get("min_cycles", 1))))
+
 # MAIN
 def main():
     parser = argparse.ArgumentParser()
@@ -642,9 +915,23 @@ def main():
         for line in tail:
             if line.startswith("port ") or line.startswith("cycles "):
                 print("sim: " + line)
-        hw_rings = read_rings(cfg, outdir, final_phase, failures)
-        compare_records(cfg, model, hw_rings, failures, bool(scenario.get("axi_errors")))
-        compare_counters(cfg, scenario, model, read_csr(outdir, final_phase), failures)
+        csr_values = read_csr(outdir, final_phase)
+        if scenario.get("ring_history"):
+            check_ring_history(cfg, scenario, model, outdir, final_phase,
+                               counter_values(cfg, scenario, csr_values), failures)
+        else:
+            hw_rings = read_rings(cfg, outdir, final_phase, failures)
+            compare_records(cfg, model, hw_rings, failures, bool(scenario.get("axi_errors")))
+        if scenario.get("during") and any(s["op"] == "snapshot" for s in scenario["during"]):
+            cleared = check_snapshots(cfg, scenario, model, frames, outdir, final_phase, failures)
+            for key, value in cleared.items():
+                model.counters[key] -= value
+        compare_counters(cfg, scenario, model, csr_values, failures)
+        if "first_access" in scenario:
+            check_first_access(scenario, outdir, failures)
+        if scenario.get("coincidence"):
+            check_coincidence(cfg, scenario, model, outdir,
+                              counter_values(cfg, scenario, csr_values), failures)
         if scenario.get("measure_latency"):
             latency_measure(cfg, model, outdir, text, failures)
         if scenario.get("sink_holds"):

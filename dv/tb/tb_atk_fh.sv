@@ -403,6 +403,11 @@ module tb;
   localparam logic [7:0] OP_WRITE_ERROR = 8'h0B;
   localparam logic [7:0] OP_WAIT_DONE = 8'h0C;
   localparam logic [7:0] OP_INIT_SEEN = 8'h0D;
+  localparam logic [7:0] OP_WAIT_UNTIL = 8'h20;
+  localparam logic [7:0] OP_WRITE_MARK = 8'h21;
+  localparam logic [7:0] OP_READ_EARLY = 8'h22;
+  localparam logic [7:0] OP_CONSUME = 8'h23;
+  localparam logic [7:0] OP_FIRST_ACCESS = 8'h24;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -752,6 +757,97 @@ module tb;
     end
   endtask
 
+  // HOST ACCESS DURING TRAFFIC
+  // Traffic cycles count as the MAC models count them, so scenario times line up with the schedule.
+  int traffic_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst) traffic_cycle <= 0;
+    else if (go) traffic_cycle <= traffic_cycle + 1;
+  end
+
+  // Consumer index writes go to the memory log, so their order against the write beats is kept.
+  task automatic write_mark(input logic [15:0] addr, input logic [31:0] data);
+    axil_write(addr, data, 2'b00);
+    $fdisplay(mem_fd, "C %0d %h %h %0d", phase, addr, data, traffic_cycle);
+  endtask
+
+  // Follow one ring's producer with its consumer index until the given traffic cycle.
+  task automatic consume(input logic [1:0] ring, input int last_cycle);
+    logic [15:0] base;
+    logic [31:0] producer;
+    logic [31:0] consumer;
+    base = 16'h0100 + 16'(ring) * 16'h0040;
+    consumer = '0;
+    while (traffic_cycle < last_cycle) begin
+      axil_read(base + 16'h0014, producer);
+      if (producer != consumer) begin
+        consumer = producer;
+        write_mark(base + 16'h0010, consumer);
+      end
+      repeat (8) @(posedge clk);
+    end
+  endtask
+
+  // Reset, then a write and a read of one register offered together in the first cycle after it.
+  // The write must go first, so the read returns the new value.
+  task automatic first_access(input logic [15:0] addr, input logic [31:0] data);
+    int step;
+    int aw_step, w_step, b_step, ar_step, r_step;
+    logic [1:0] bresp, rresp;
+    logic [31:0] rdata;
+    @(negedge clk);
+    rst = 1'b1;
+    go = 1'b0;
+    init_seen = 1'b0;
+    repeat (4) @(negedge clk);
+    rst = 1'b0;
+    s_axil_awaddr  = addr;
+    s_axil_awvalid = 1'b1;
+    s_axil_wdata   = data;
+    s_axil_wstrb   = 4'hF;
+    s_axil_wvalid  = 1'b1;
+    s_axil_bready  = 1'b1;
+    s_axil_araddr  = addr;
+    s_axil_arvalid = 1'b1;
+    s_axil_rready  = 1'b1;
+    {aw_step, w_step, b_step, ar_step, r_step} = {5{-1}};
+    step = 0;
+    while ((b_step < 0 || r_step < 0) && step < 1000) begin
+      #0.1;
+      if (s_axil_awvalid && s_axil_awready) aw_step = step;
+      if (s_axil_wvalid && s_axil_wready) w_step = step;
+      if (s_axil_arvalid && s_axil_arready) ar_step = step;
+      if (s_axil_bvalid && s_axil_bready && b_step < 0) begin
+        b_step = step;
+        bresp  = s_axil_bresp;
+      end
+      if (s_axil_rvalid && s_axil_rready && r_step < 0) begin
+        r_step = step;
+        rresp  = s_axil_rresp;
+        rdata  = s_axil_rdata;
+      end
+      @(negedge clk);
+      if (aw_step >= 0) s_axil_awvalid = 1'b0;
+      if (w_step >= 0) s_axil_wvalid = 1'b0;
+      if (ar_step >= 0) s_axil_arvalid = 1'b0;
+      if (b_step >= 0) s_axil_bready = 1'b0;
+      if (r_step >= 0) s_axil_rready = 1'b0;
+      step++;
+    end
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_bready  = 1'b0;
+    s_axil_rready  = 1'b0;
+    $fdisplay(csr_fd, "F %0d %h %h %0d %0d %0d %0d %0d %0d %0d %h", phase, addr, data, aw_step,
+              w_step, b_step, bresp, ar_step, r_step, rresp, rdata);
+    if (b_step < 0 || r_step < 0) begin
+      $error("s_axil: access in the first cycle after reset not answered");
+      errors = errors + 1;
+    end
+  endtask
+
   // COMMAND SEQUENCER
   logic [63:0] cmds[0:MAX_CMDS];
   int cmd_count;
@@ -856,6 +952,14 @@ module tb;
             end
           end
         end
+        OP_WAIT_UNTIL: wait (traffic_cycle >= int'(data));
+        OP_WRITE_MARK: write_mark(addr, data);
+        OP_READ_EARLY: begin
+          axil_read(addr, value);
+          $fdisplay(csr_fd, "E %0d %h %h %0d", phase, addr, value, traffic_cycle);
+        end
+        OP_CONSUME: consume(addr[1:0], int'(data));
+        OP_FIRST_ACCESS: first_access(addr, data);
         default: i = cmd_count;
       endcase
     end
