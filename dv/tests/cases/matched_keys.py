@@ -1,15 +1,22 @@
 """Shared builder: keys matched between feed 0 on port 0 and feed 1 on port 3."""
 
 
-def matches(name, seed, count):
-    keys = ["%016x" % (0x5000 + index) for index in range(count)]
-    packets = []
-    for start in range(0, count, 8):
-        chunk = [{"key": key, "len": 20} for key in keys[start:start + 8]]
-        packets.append({"feed": 0, "seq": 1 + start, "msgs": chunk,
-                        "copies": [{"line": "A", "t": start * 100}]})
-        packets.append({"feed": 1, "seq": 1 + start, "msgs": chunk,
-                        "copies": [{"line": "A", "t": start * 100 + 2000}]})
+def packets(count, first=0, per_packet=8, spacing_ns=100.0, start_ns=0.0):
+    """Keys first to first + count - 1 in packets of per_packet, feed 1's copy 2 us behind."""
+    result = []
+    for offset in range(0, count, per_packet):
+        index = first + offset
+        chunk = [{"key": "%016x" % (0x5000 + index + number), "len": 20}
+                 for number in range(min(per_packet, count - offset))]
+        time_ns = start_ns + offset * spacing_ns
+        result.append({"feed": 0, "seq": 1 + index, "msgs": chunk,
+                       "copies": [{"line": "A", "t": time_ns}]})
+        result.append({"feed": 1, "seq": 1 + index, "msgs": chunk,
+                       "copies": [{"line": "A", "t": time_ns + 2000}]})
+    return result
+
+
+def matches(name, seed, count, **layout):
     return {
         "name": name,
         "build": "large",
@@ -28,5 +35,5 @@ def matches(name, seed, count):
             "domains": {0: {"members": 3, "window_ns": 10000, "seed": 99}},
             "rings": {0: {"size_log2": 4}},
         },
-        "packets": packets,
+        "packets": packets(count, **layout),
     }
