@@ -76,12 +76,12 @@ column says so.
      - high
      - A reserve index advances on acceptance. The ring is full when ``reserve - consumer == size``. A restart
        sets it back to the producer index.
-     - full-ring case of ``test-records`` (slow responses, no overwrite, drops counted exactly), ``test-top-ring_full``
+     - full-ring case of ``test-records`` (slow responses, no overwrite, drops counted exactly), ``test-top-ring_full`` (slow handshakes and responses, slots freed between two bursts), ``test-top-ring_wrap`` (six passes of a 16-record ring while the host consumes)
    * - R10
      - A histogram read adds the two lanes' minimum and maximum.
      - medium
      - Counts, bins and sums add. The minimum and maximum are taken over the copies whose count is not zero.
-     - two-lane case of ``test-stats``
+     - two-lane case of ``test-stats``, ``test-top-hist_two_lanes`` (minimum and maximum from different lanes, one lane empty)
    * - R11
      - In a domain of three or more members the reported delays depend on the order in which copies reach the
        bank.
@@ -106,7 +106,7 @@ column says so.
      - Statistics lanes sized on the average rate overflow at the peak of four samples a cycle into one lane.
      - medium
      - A 4-entry FIFO per bank. A full FIFO holds its bank back for a cycle, counted, and never drops a sample.
-     - four-into-one-lane case of ``test-stats``, ``test-throughput`` (histogram totals equal the model)
+     - four-into-one-lane case of ``test-stats``, ``test-throughput`` (histogram totals equal the model), ``test-top-hist_peak_lane`` (banks 0, 2, 4 and 6 matching together, every histogram word equals the model)
    * - S1
      - Every port receives back-to-back packets of one 24-byte message (13.8 cycles a frame). A writer that
        always starts a cell in the same buffer bank reaches it once in 16 cycles, and the queue manager needs

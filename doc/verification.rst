@@ -104,13 +104,15 @@ Checks
      - The host memory model logs every write beat and response. Records in bursts answered OKAY are
        compared with the model as a multiset per ring, over the fields each kind defines. Ages and event
        times, which depend on the block clock, are left out. A slot written twice fails the run.
+       Scenarios whose host moves the consumer or restarts a ring replay the memory log instead (see
+       Host steps during traffic).
    * - counters
      - After a snapshot every port, feed, bank and ring counter is read. The model predicts the port
        counters, DELIVERED, DUPLICATE, GAPS, LOST, STALE, SESSIONS, SKEW and OUT_PACKETS per feed, the bank
-       counters except STATS_HOLD, and WRITTEN and DROPPED per ring.
+       counters except STATS_HOLD, and WRITTEN and DROPPED per ring. A scenario can add FILTERED of ring 0.
    * - histograms
-     - Count, minimum, maximum and sum of every mapped join histogram and of the skew histogram of every
-       enabled feed. Bins are not compared yet.
+     - All 68 words (bins, count, minimum, maximum, sum) of every mapped join histogram and of the skew
+       histogram of every enabled feed.
    * - interfaces
      - ``m_axis`` and ``m_axi`` write data hold while stalled, bursts are INCR of 16 bytes, at most 16 beats,
        ID 0, never across 4 KB, ``wlast`` on the last beat, AXI4-Lite responses OKAY unless a test expects an
@@ -178,12 +180,61 @@ Tests
      - SESSIONS, STALE, expected restarts at START_SEQ, lost range of a new session.
      - R7 (zero window only)
    * - ``ring_full``
-     - Forty matches into a match ring of sixteen records, consumer never moved, slow responses.
-     - No slot written twice, WRITTEN 16 and DROPPED 24.
+     - Forty matches into a match ring of sixteen records whose consumer stands still, with AW and W
+       ready 40% of cycles and responses up to 200 cycles late. In the quiet gap the host frees eight
+       slots, and sixteen more matches follow.
+     - No slot is written before the host has read it, WRITTEN 24 and DROPPED 32, and every record
+       written is one of the model's.
+     - R9
+   * - ``ring_wrap``
+     - A hundred matches, five a packet, through a match ring of sixteen records that starts 256
+       bytes below a 4 KB boundary. The host follows the producer with the consumer index.
+     - Every record lands in its producer slot and never over an unread one, all hundred equal the
+       model, WRITTEN 100 and DROPPED 0.
      - R9
    * - ``axi_error``
-     - An error response on the third burst.
-     - The ring stops, STATUS.ERROR and IRQ_CAUSE are set, no record outside the model's set.
+     - An error response on the third burst. In the quiet gap the host restarts the ring, and 24 more
+       matches follow.
+     - The ring stops, STATUS.ERROR and IRQ_CAUSE are set. After the restart the error bit is clear
+       and every later match lands from the producer on. WRITTEN equals the records in the host view
+       and WRITTEN plus DROPPED equals the model's records.
+     -
+   * - ``filter_threshold``
+     - Thresholds of 4000 tq (delays 2 and 1 tq below it, at it and 1 tq above), 0 and 0xFFFFFFFF.
+       Keys of the last domain that never match.
+     - Matches at or above the threshold pass, FILTERED counts the others, and unmatched records pass
+       unfiltered.
+     -
+   * - ``filter_sampling``
+     - SAMPLE_K 0, 2 and 31 with no match above the threshold, SAMPLE_K 1 with a threshold. In one
+       domain two ports send matches that banks 5 and 2 decide in the same cycles, with SAMPLE_K 1.
+     - Exactly the records the model samples pass and FILTERED is exact. Records of one cycle are
+       numbered in bank order, so only the bank-2 records pass. The bank logs must show all 16 pairs
+       in the same cycle.
+     -
+   * - ``snapshot_traffic``
+     - Two bursts of 480 matched keys 19 us apart, with malformed frames among them. Three snapshots
+       in each burst, some with CLEAR, and one with CLEAR in the gap.
+     - Totals never fall or pass the model's, the snapshot in the gap equals the model run on the
+       first burst, and the clearing snapshots plus the last one add up to the model's totals.
+     -
+   * - ``hist_two_lanes``
+     - Join samples of one histogram through both lanes, the smallest delay in lane 1 and the
+       largest in lane 0, the reverse in a second histogram, one lane only in two more. Skews of both
+       signs on a feed of each lane.
+     - Every word of every histogram equals the model.
+     - R10
+   * - ``hist_peak_lane``
+     - Four ports in lockstep whose keys hash to banks 0, 2, 4 and 6, 512 matches into two
+       histograms. The threshold filters every match, because four banks make more records than
+       the record writer merges.
+     - The bank logs show at least 16 cycles with four lane-0 matches. Every histogram word equals
+       the model, so no sample was lost, and FILTERED is 512.
+     - R14
+   * - ``csr_first_cycle``
+     - A reset, then a write and a read of SCRATCH offered together in the first cycle after it, then
+       the smoke traffic.
+     - The write is taken in that cycle and answered first, and the read returns the written value.
      -
    * - ``refusal``
      - A packet of three cells on a feed whose admission quota is two cells, between two small packets.
@@ -207,6 +258,45 @@ Tests
        the threshold) equals the model, and the histogram totals of all four domains equal the model's.
        The latency of every match (late copy's last beat to the bank's match record) is measured.
      - R4, R12, R14
+
+Host steps during traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some scenarios need the host to act while frames flow. ``during`` lists steps at traffic cycles,
+counted from traffic start as the MAC models count them:
+
+* ``snapshot`` writes SNAPSHOT (TAKE, and CLEAR when asked) and reads every counter shadow.
+* ``consume`` follows a ring's producer index with its consumer index until a given cycle.
+* Any other command takes an address and data. ``write_mark`` is a register write that is also
+  logged in the memory log, so its order against the write beats is kept.
+
+``ring_history`` replaces the multiset comparison of the rings. The runner replays the memory log in
+order as the host sees it. A burst answered OKAY takes its records at the producer index, an error
+response stops the ring, responses to later bursts of a stopped ring move nothing, and a RESTART
+write starts it again. Every record must land in the slot of its producer index, and never in a slot
+that the host had not read when the burst's first beat was written. WRITTEN and DROPPED follow one of
+three rules: every record is written (the consumer keeps up), the model's records are replayed
+against consumer moves made in quiet gaps, or after an error WRITTEN equals the records in the host
+view and DROPPED the rest of the model's records.
+
+The model places a message to the cycle of its last byte, and not a counter pulse to the cycle, so
+snapshots under traffic cannot be checked with the exact cycle rule. We check what the rule implies
+instead. Totals never fall and never pass the model's final count, a snapshot in a gap without traffic
+equals the model run on the frames before the gap, and the counts of the clearing snapshots plus the
+last snapshot add up to the model's totals.
+
+``first_access`` resets the block and offers a write and a read of one register together in the
+first cycle after reset. The write must be taken in that cycle and answered first, so the read
+returns the written value.
+
+``coincidence`` checks that the stimulus reached its point. The decision logs of the banks must show
+enough cycles in which a number of the named banks decided a match together. It is a coverage check
+and predicts no value.
+
+The model numbers the join operations of one cycle in bank order, as the match filter's samplers do.
+Two ports that are offered frames in the same cycle are admitted one after the other, so their first
+messages reach the banks a cycle apart. Cases that need matches in one cycle open each packet with a
+long message without a template, after which both walkers follow the arrival of the messages.
 
 Measured targets
 ~~~~~~~~~~~~~~~~
