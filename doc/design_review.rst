@@ -101,7 +101,7 @@ column says so.
        cycle.
      - medium
      - Sums are kept as 32-bit limbs with a registered carry, flushed before a read or a snapshot.
-     - back-to-back case of ``test-stats``; synthesis estimate of ``atk_delay_stats`` meets 2.60 ns before placement (run by hand)
+     - back-to-back case of ``test-stats``, ``test-top-hist_back_to_back`` (one histogram updated every cycle in lane 0, sum past 2^32); synthesis estimate of ``atk_delay_stats`` meets 2.60 ns before placement (run by hand)
    * - R14
      - Statistics lanes sized on the average rate overflow at the peak of four samples a cycle into one lane.
      - medium

@@ -224,6 +224,12 @@ Tests
        signs on a feed of each lane.
      - Every word of every histogram equals the model.
      - R10
+   * - ``hist_back_to_back``
+     - 2,400 late copies on four ports at line rate, all hashing to even banks, 600 us after their
+       first copies, into one histogram. The threshold filters every match.
+     - Lane 0 updates the histogram in back-to-back cycles and its sum passes 2^32. Every word equals
+       the model. ``tready`` may fall, because the banks are held back.
+     - R13
    * - ``hist_peak_lane``
      - Four ports in lockstep whose keys hash to banks 0, 2, 4 and 6, 512 matches into two
        histograms. The threshold filters every match, because four banks make more records than
