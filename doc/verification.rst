@@ -208,9 +208,11 @@ Tests
    * - ``filter_sampling``
      - SAMPLE_K 0, 2 and 31 with no match above the threshold, SAMPLE_K 1 with a threshold. In one
        domain two ports send matches that banks 5 and 2 decide in the same cycles, with SAMPLE_K 1.
+       In a quiet gap the host disables the SAMPLE_K 2 domain and enables it again, and six more
+       matches follow.
      - Exactly the records the model samples pass and FILTERED is exact. Records of one cycle are
        numbered in bank order, so only the bank-2 records pass. The bank logs must show all 16 pairs
-       in the same cycle.
+       in the same cycle. The restarted sampler takes the first and fifth of the six matches.
      -
    * - ``snapshot_traffic``
      - Two bursts of 480 matched keys 19 us apart, with malformed frames among them. Three snapshots

@@ -175,6 +175,10 @@ class Config:
                 threshold=int(entry.get("threshold_tq", 0)),
                 seed=int(entry.get("seed", 0))))
 
+        # Traffic cycles at which the host disables a domain and enables it again.
+        self.sampler_restarts = [(int(cycle), int(domain))
+                                 for cycle, domain in spec.get("sampler_restarts", [])]
+
         # PAIR MAP
         self.pairmap = {}
         for entry in spec.get("pairmap", []):

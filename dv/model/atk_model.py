@@ -436,6 +436,7 @@ class Model:
         self.skew_hist = defaultdict(list)
         self.matches = []
         self.sampler = defaultdict(int)
+        self.sampler_restarted = defaultdict(int)
 
     # COUNTERS AND RECORDS
     def count_port(self, port, name, amount=1):
@@ -460,6 +461,12 @@ class Model:
         hist = self.cfg.pairmap.get((op["domain"], op["slot"]))
         if hist is not None:
             self.join_hist[hist].append(fields["delay"])
+        # A domain's sampler is held at zero while the domain is disabled.
+        restarts = sum(1 for cycle, domain in self.cfg.sampler_restarts
+                       if domain == op["domain"] and cycle <= op["cycle"])
+        if restarts != self.sampler_restarted[op["domain"]]:
+            self.sampler_restarted[op["domain"]] = restarts
+            self.sampler[op["domain"]] = 0
         position = self.sampler[op["domain"]]
         self.sampler[op["domain"]] = position + 1
         sampled = dom["sample_k"] != 31 and position % (1 << dom["sample_k"]) == 0

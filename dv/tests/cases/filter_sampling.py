@@ -10,11 +10,15 @@ Admission takes the two ports one after the other, so a packet's first messages 
 cycle later than the other's. Each pair packet therefore opens with a 200-byte message without a
 template, and its keyed messages arrive after both walkers have caught up. The bank logs must show
 the pairs decided in the same cycle, or the case does not test the bank order.
+
+After a quiet gap the host disables domain 1 and enables it again, which restarts its sampler, and
+six more matches of the domain follow.
 """
 
 import bank_keys
 
 NEVER = 0xFFFFFFFF
+CLOCK_NS = 2.6042
 # domain: SAMPLE_K, threshold in tq, matches
 DOMAINS = {0: (0, NEVER, 9), 1: (2, NEVER, 18), 2: (31, NEVER, 7), 3: (1, 4000, 12)}
 PAIR_DOMAIN = 4
@@ -78,6 +82,19 @@ def build():
                             "msgs": filler + msgs,
                             "copies": [{"line": "A", "t": time_ns + 2000.0}]})
 
+    # SAMPLER RESTART
+    restart_ns = time_ns + 10000.0
+    keys = ["%04x%012x" % (0x7201, number) for number in range(DOMAINS[1][2], DOMAINS[1][2] + 6)]
+    for start in range(0, len(keys), 3):
+        msgs = [{"type": 0x42, "key": key, "len": 30} for key in keys[start:start + 3]]
+        time_ns = restart_ns + 10000.0 + start * 1000.0
+        packets.append({"feed": 0, "seq": seq[0], "msgs": msgs, "copies": [{"line": "A", "t": time_ns}]})
+        packets.append({"feed": 1, "seq": seq[1], "msgs": msgs,
+                        "copies": [{"line": "A", "t": time_ns + 500.0}]})
+        seq[0] += len(msgs)
+        seq[1] += len(msgs)
+    restart_cycle = int(restart_ns / CLOCK_NS)
+
     domains = {domain: {"members": 3, "window_ns": 4000, "seed": SEEDS[domain],
                         "sample_k": sample_k, "threshold_tq": threshold}
                for domain, (sample_k, threshold, _) in DOMAINS.items()}
@@ -90,7 +107,10 @@ def build():
         "config": {
             "groups": groups, "feeds": feeds, "templates": templates, "domains": domains,
             "rings": {0: {"size_log2": 8}},
+            "sampler_restarts": [[restart_cycle, 1]],
         },
+        "during": [{"cycle": restart_cycle, "op": "write", "addr": 0x4020, "data": 0},
+                   {"cycle": restart_cycle, "op": "write", "addr": 0x4020, "data": 1}],
         "packets": packets,
         "extra_counters": [["ring", "FILTERED"]],
         "coincidence": {"banks": [2, 5], "need": 2, "min_cycles": total},
