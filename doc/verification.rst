@@ -302,9 +302,16 @@ enough cycles in which a number of the named banks decided a match together. It 
 and predicts no value.
 
 The model numbers the join operations of one cycle in bank order, as the match filter's samplers do.
-Two ports that are offered frames in the same cycle are admitted one after the other, so their first
-messages reach the banks a cycle apart. Cases that need matches in one cycle open each packet with a
-long message without a template, after which both walkers follow the arrival of the messages.
+A domain that the host disables and enables again during traffic is listed with its traffic cycle in
+the configuration's ``sampler_restarts``, and the model restarts that domain's sampler there.
+
+The scenarios of this section ran in the simulator with seeds 1 and 2, except ``hist_back_to_back``
+(seed 1 only), and all passed.
+
+In simulation, two ports offered identical frames in the same cycle sent their first messages to the
+banks a cycle apart, because admission takes the ports one at a time. Cases that need matches in one
+cycle therefore open each packet with a long message without a template, after which both walkers
+follow the arrival of the messages.
 
 Measured targets
 ~~~~~~~~~~~~~~~~
