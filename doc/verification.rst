@@ -215,10 +215,14 @@ Tests
        in the same cycle. The restarted sampler takes the first and fifth of the six matches.
      -
    * - ``snapshot_traffic``
-     - Two bursts of 480 matched keys 19 us apart, with malformed frames among them. Three snapshots
-       in each burst, some with CLEAR, and one with CLEAR in the gap.
-     - Totals never fall or pass the model's, the snapshot in the gap equals the model run on the
-       first burst, and the clearing snapshots plus the last one add up to the model's totals.
+     - Two bursts of 480 matched keys 34 us apart, with malformed frames among them. Two snapshots in
+       each burst and one in the gap, three of them with CLEAR, each followed by reads of every
+       counter and every word of the join histogram. Snapshots are at least 7,000 cycles apart, so
+       no swap waits for a scrub.
+     - Counter totals never fall or pass the model's, the snapshot in the gap equals the model run on
+       the first burst, and the clearing snapshots plus the last one add up to the model's totals.
+       The histogram periods add up to the model's histogram, so no sample is lost or counted twice
+       across a swap.
      -
    * - ``hist_two_lanes``
      - Join samples of one histogram through both lanes, the smallest delay in lane 1 and the
@@ -273,7 +277,8 @@ Host steps during traffic
 Some scenarios need the host to act while frames flow. ``during`` lists steps at traffic cycles,
 counted from traffic start as the MAC models count them:
 
-* ``snapshot`` writes SNAPSHOT (TAKE, and CLEAR when asked) and reads every counter shadow.
+* ``snapshot`` writes SNAPSHOT (TAKE, and CLEAR when asked) and reads every counter shadow, and
+  with ``hists`` every word of every compared histogram.
 * ``consume`` follows a ring's producer index with its consumer index until a given cycle.
 * Any other command takes an address and data. ``write_mark`` is a register write that is also
   logged in the memory log, so its order against the write beats is kept.
@@ -291,7 +296,9 @@ The model places a message to the cycle of its last byte, and not a counter puls
 snapshots under traffic cannot be checked with the exact cycle rule. We check what the rule implies
 instead. Totals never fall and never pass the model's final count, a snapshot in a gap without traffic
 equals the model run on the frames before the gap, and the counts of the clearing snapshots plus the
-last snapshot add up to the model's totals.
+last snapshot add up to the model's totals. Each snapshot also swaps the histograms and so ends a
+period. The periods read after each snapshot and at the end must add up to the model's histogram:
+counts, bins and sums add, and the minimum and maximum are taken over the periods with samples.
 
 ``first_access`` resets the block and offers a write and a read of one register together in the
 first cycle after reset. The write must be taken in that cycle and answered first, so the read
@@ -305,8 +312,8 @@ The model numbers the join operations of one cycle in bank order, as the match f
 A domain that the host disables and enables again during traffic is listed with its traffic cycle in
 the configuration's ``sampler_restarts``, and the model restarts that domain's sampler there.
 
-The scenarios of this section ran in the simulator with seeds 1 and 2, except ``hist_back_to_back``
-(seed 1 only), and all passed.
+The scenarios from ``ring_full`` to ``csr_first_cycle`` in the table above ran in the simulator with
+seeds 1 and 2, and all passed.
 
 In simulation, two ports offered identical frames in the same cycle sent their first messages to the
 banks a cycle apart, because admission takes the ports one at a time. Cases that need matches in one

@@ -234,6 +234,11 @@ def during_traffic(scenario, cfg, add):
                 addr = atk_regs.counter_addr(key[0], key[1], key[2])
                 add("read_early", addr)
                 add("read_early", addr + 4)
+            for hist in hist_ids(cfg) if step.get("hists") else []:
+                for word in range(68):
+                    add("write", atk_regs.HIST_SELECT, word | hist << 8)
+                    add("read_early", atk_regs.HIST_DATA_LO)
+                    add("read_early", atk_regs.HIST_DATA_HI)
         elif step["op"] == "consume":
             add("consume", int(step["ring"]), int(step["until"]))
         else:
@@ -444,6 +449,9 @@ def compare_counters(cfg, scenario, model, csr_values, failures):
     print("counters: %d compared" % compared)
 
     hist_values = csr_values[position:]
+    if any(step.get("hists") for step in scenario.get("during", [])):
+        print("histograms: compared over the snapshot periods")
+        return
     for index, hist in enumerate(hist_ids(cfg)):
         words = []
         for word in range(68):
@@ -751,18 +759,25 @@ def check_snapshots(cfg, scenario, model, frames, outdir, final_phase, failures)
             if parts and parts[0] == "E" and int(parts[1]) == final_phase:
                 reads.append(int(parts[3], 16))
     steps = [step for step in scenario.get("during", []) if step["op"] == "snapshot"]
-    if len(reads) != 2 * len(keys) * len(steps):
-        failures.add("snapshots: %d reads logged, %d expected" % (len(reads),
-                                                                 2 * len(keys) * len(steps)))
+    hist_reads = 2 * 68 * len(hist_ids(cfg))
+    sizes = [2 * len(keys) + (hist_reads if step.get("hists") else 0) for step in steps]
+    if len(reads) != sum(sizes):
+        failures.add("snapshots: %d reads logged, %d expected" % (len(reads), sum(sizes)))
         return {}
     skip = set(tuple(k) for k in scenario.get("uncompared_counters", []))
     compared = [key for key in keys if key[2] in COMPARED_COUNTERS[key[0]]
                 and (key[0], key[2]) not in skip]
     cleared = collections.defaultdict(int)
     previous = collections.defaultdict(int)
+    periods = collections.defaultdict(list)
     for number, step in enumerate(steps):
-        chunk = reads[number * 2 * len(keys): (number + 1) * 2 * len(keys)]
+        chunk = reads[sum(sizes[:number]): sum(sizes[:number + 1])]
         values = {key: chunk[2 * i] | (chunk[2 * i + 1] & 0xFFFF) << 32 for i, key in enumerate(keys)}
+        if step.get("hists"):
+            words = chunk[2 * len(keys):]
+            for index, hist in enumerate(hist_ids(cfg)):
+                block = words[index * 136: (index + 1) * 136]
+                periods[hist].append([block[2 * n] | block[2 * n + 1] << 32 for n in range(68)])
         prefix = None
         if step.get("quiet"):
             before = [frame for frame in frames if frame["phase"] == final_phase
@@ -790,7 +805,46 @@ def check_snapshots(cfg, scenario, model, frames, outdir, final_phase, failures)
               % (number, step["cycle"], " with clear" if step.get("clear") else "",
                  ", quiet" if prefix is not None else "", len(compared), wrong,
                  sum(previous.values())))
+    if any(step.get("hists") for step in steps):
+        check_hist_periods(cfg, scenario, model, periods, outdir, final_phase, failures)
     return cleared
+
+
+def signed64(value):
+    return value - (1 << 64) if value >> 63 else value
+
+
+def check_hist_periods(cfg, scenario, model, periods, outdir, final_phase, failures):
+    """Every swap starts a period. Periods read after each snapshot and after the last one must
+    add up to the model's histogram: counts, bins and sums add, the minimum and maximum are taken
+    over the periods with samples."""
+    csr_values = read_csr(outdir, final_phase)
+    start = 2 * len(counter_keys(cfg, scenario))
+    for index, hist in enumerate(hist_ids(cfg)):
+        block = csr_values[start + index * 136: start + (index + 1) * 136]
+        if len(block) != 136:
+            failures.add("histogram %d: final reads missing" % hist)
+            return
+        final = [block[2 * n][1] | block[2 * n + 1][1] << 32 for n in range(68)]
+        skew = hist >= 64
+        convert = signed64 if skew else int
+        used = [words for words in periods[hist] + [final] if words[64]]
+        combined = [sum(words[n] for words in used) & ((1 << 64) - 1) for n in range(65)]
+        if used:
+            combined.append(min(convert(words[65]) for words in used) & ((1 << 64) - 1))
+            combined.append(max(convert(words[66]) for words in used) & ((1 << 64) - 1))
+            combined.append(sum(words[67] for words in used) & ((1 << 64) - 1))
+        else:
+            combined += [0, 0, 0]
+        samples = model.skew_hist[hist - 64] if skew else model.join_hist[hist]
+        want = atk_model.histogram_words(samples, skew)
+        names = ["bin %d" % n for n in range(64)] + ["count", "minimum", "maximum", "sum"]
+        wrong = [(names[n], combined[n], want[n]) for n in range(68) if combined[n] != want[n]]
+        print("histogram %d: %d periods with samples, counts %s, model %d" % (
+            hist, len(used), [words[64] for words in periods[hist] + [final]], want[64]))
+        if wrong:
+            failures.add("histogram %d over the periods: %d words differ, first %s = %d, model %d"
+                         % (hist, len(wrong), *wrong[0]))
 
 
 # FIRST CYCLE AFTER RESET
