@@ -806,7 +806,10 @@ def check_snapshots(cfg, scenario, model, frames, outdir, final_phase, failures)
                  ", quiet" if prefix is not None else "", len(compared), wrong,
                  sum(previous.values())))
     if any(step.get("hists") for step in steps):
-        check_hist_periods(cfg, scenario, model, periods, outdir, final_phase, failures)
+        if all(step.get("hists") for step in steps):
+            check_hist_periods(cfg, scenario, model, periods, outdir, final_phase, failures)
+        else:
+            failures.add("histogram periods: every snapshot must read the histograms")
     return cleared
 
 
