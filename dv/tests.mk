@@ -67,7 +67,9 @@ TOP_SCENARIOS  ?= smoke smoke_small ab_zero_skew_vlan three_feed window_edge wra
                   ro_t1_truncated_coverer ro_t2_heartbeat_below_head ro_t3_window1 ro_t3_window64 \
                   ro_t4_straddle ro_r6_truncated_head ro_quota_held ro_window_full_above \
                   ro_timeouts_zero ro_random_1 ro_random_2 ro_random_3 ro_feed_disable \
-                  ro_aging_boundary_long
+                  ro_aging_boundary_long \
+                  ring_wrap filter_threshold filter_sampling snapshot_traffic hist_two_lanes \
+                  hist_back_to_back hist_peak_lane csr_first_cycle
 TOP_KNOWN_FAIL ?=
 TOP_SIM_CMD    := $(SIM_RUN) $(INC) -f {flist} $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) {seed} \
                   $(call SIM_RANDOM_INIT,{seed},atk_fh_{build})

@@ -441,6 +441,7 @@ class Model:
         self.skew_hist = defaultdict(list)
         self.matches = []
         self.sampler = defaultdict(int)
+        self.sampler_restarted = defaultdict(int)
 
     # COUNTERS AND RECORDS
     def count_port(self, port, name, amount=1):
@@ -465,11 +466,17 @@ class Model:
         hist = self.cfg.pairmap.get((op["domain"], op["slot"]))
         if hist is not None:
             self.join_hist[hist].append(fields["delay"])
+        # A domain's sampler is held at zero while the domain is disabled.
+        restarts = sum(1 for cycle, domain in self.cfg.sampler_restarts
+                       if domain == op["domain"] and cycle <= op["cycle"])
+        if restarts != self.sampler_restarted[op["domain"]]:
+            self.sampler_restarted[op["domain"]] = restarts
+            self.sampler[op["domain"]] = 0
         position = self.sampler[op["domain"]]
         self.sampler[op["domain"]] = position + 1
         sampled = dom["sample_k"] != 31 and position % (1 << dom["sample_k"]) == 0
         if fields["delay"] >= dom["threshold"] or sampled:
-            self.record(0, fields)
+            self.record(0, dict(fields, cycle=op["cycle"]))
         else:
             self.counters[("ring", 0, "FILTERED")] += 1
 
@@ -588,8 +595,9 @@ class Model:
                 truncated=parsed.truncated))
         self.run_reorder(reorder_all, control, base_tq)
 
-        # Banks take operations in arrival order, source order within a cycle.
-        self.join_ops.sort(key=lambda op: (op["cycle"], op["port"]))
+        # Banks take operations in arrival order, source order within a cycle. Operations of one
+        # cycle go in bank order, because the match filter numbers a cycle's records that way.
+        self.join_ops.sort(key=lambda op: (op["cycle"], op["bank"], op["port"]))
         for op in self.join_ops:
             self.banks[op["bank"]].operate(op)
         for bank in self.banks:
