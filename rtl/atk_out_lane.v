@@ -87,7 +87,7 @@ NUM_BUF_BANKS
   // FEED CONFIGURATION
   // The lane field only changes while the feed is idle, so it is registered
   // here to take the table's fan-out off the fetch arbiter.
-  reg  [NUM_FEEDS-1:0] mine;
+  reg  [NUM_FEEDS-1:0] mine_reg;
   wire [NUM_FEEDS-1:0] mine_next;
   wire [NUM_FEEDS-1:0] out_en;
   wire [NUM_FEEDS-1:0] over_quota;
@@ -108,9 +108,9 @@ NUM_BUF_BANKS
 
   always @(posedge clk) begin
     if (rst) begin
-      mine <= {NUM_FEEDS{1'b0}};
+      mine_reg <= {NUM_FEEDS{1'b0}};
     end else begin
-      mine <= mine_next;
+      mine_reg <= mine_next;
     end
   end
 
@@ -146,7 +146,7 @@ NUM_BUF_BANKS
 
   generate
     for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_pop_elig
-      assign pop_elig[g] = mine[g] & head_ready[g] & ~(pop_busy & (pop_feed_reg == g)) &
+      assign pop_elig[g] = mine_reg[g] & head_ready[g] & ~(pop_busy & (pop_feed_reg == g)) &
           (~cur_active_reg[g] | head_zero[g] | over_quota[g] | ~out_en[g]);
     end
   endgenerate
@@ -233,7 +233,7 @@ NUM_BUF_BANKS
 
   generate
     for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_fetch_elig
-      assign fetch_elig[g] = mine[g] & cur_active_reg[g] & ~cur_wait_reg[g] & ~feed_full[g];
+      assign fetch_elig[g] = mine_reg[g] & cur_active_reg[g] & ~cur_wait_reg[g] & ~feed_full[g];
     end
   endgenerate
 
