@@ -707,13 +707,21 @@ packet in a second one.
 
 So one append and one pop are done every cycle, which covers the 0.58 of each a
 cycle that back-to-back minimum packets on eight ports need. Completion is a bit
-per cell, set by the drain and cleared by the pop. The head's completion is
-looked up with a bypass of the drain in the same cycle whenever the head
-changes, so no feed needs a lookup of its own every cycle.
+per cell, set by the drain and cleared in the cycle after the pop. The head's
+completion is looked up with a bypass of the drain in the same cycle whenever
+the head changes, so no feed needs a lookup of its own every cycle.
+
+The pop requests come from registers in the lanes, and the queue manager grants
+one without looking at the head again, because a lane only asks for a ready
+head and nothing but its own pop can take that head away. The cycle of a pop
+therefore holds only the arbiter over the lanes, the head select and the RAM
+addresses. The truncation bit of a cell is read in the response cycle, from the
+registered cell, next to the node.
 
 The output backlog counts, per feed, the reserved cells of complete packets on
-the list. A packet enters it at the later of its append and its completion and
-leaves it when popped.
+the list. A packet enters it one cycle after the later of its append and its
+completion, because the two additions are registered ahead of the adders, and
+leaves it in the cycle after its pop.
 
 Reader lane
 ~~~~~~~~~~~
@@ -723,7 +731,12 @@ Each lane serves the feeds whose lane field names it. It has five parts.
 - Pop: one feed at a time in round-robin order. A head is popped when the
   feed's stream is idle, or when the head delivers nothing, the output quota is
   exceeded or the output is disabled. A popped packet that is not streamed goes
-  to the drop walker.
+  to the drop walker. Eligibility and over-quota bits are formed a cycle ahead
+  and registered, and the request to the queue manager is registered too. The
+  feed of a request stays out of the eligibility until its response is in, and
+  a new request may go out in the response cycle unless the response needs the
+  walker. A lane can therefore pop every second cycle, and one feed every
+  fourth.
 - Drop walker: reads one link entry every second cycle and frees the cell.
 - Fetch: per feed the lane keeps the current cell of the packet being
   streamed. A feed with fewer than four output slots gets a free slot and a
@@ -739,7 +752,9 @@ Each lane serves the feeds whose lane field names it. It has five parts.
   from the output RAM for a feed whose head slot is ready and whose skid has
   room, in round-robin order. A feed's skid has four entries and the lane
   counts the beat it read in the cycle before, so a single feed can take a beat
-  every cycle.
+  every cycle. Each feed keeps a registered flag telling whether its next beat
+  ends its head slot, so after the arbiter the scheduler only selects
+  registered values.
 
 The output RAM has eight slots of one cell (2 KB in the large build). A stalled
 feed holds at most four slots and four skid entries, and the other feeds of the
@@ -759,6 +774,8 @@ Latencies
      - 2 (1 when a run is already going)
    * - last record queued to completion visible to the lanes
      - 3
+   * - head ready to pop, lane idle
+     - 2
    * - pop to first slot fetch
      - 2
    * - cell fetch to first stripe in the window
@@ -769,8 +786,9 @@ Latencies
      - 2
 
 Measured in the unit testbench with every consumer ready, a packet starts
-streaming 23 to 26 cycles after completion for back-to-back minimum packets,
-and at most about 110 cycles for line-rate traffic of mixed sizes.
+streaming 27 to 29 cycles after completion for back-to-back minimum packets
+(30 to 31 in the large build), and at most about 115 cycles for line-rate
+traffic of mixed sizes (145 in the large build).
 
 Storage
 ~~~~~~~
@@ -838,23 +856,32 @@ unreserved count and every feed's cell count.
    * - output disabled
      - discards counted, nothing streamed for the feed
      - pass
+   * - output disabled mid-packet, feed disabled mid-packet
+     - the last feed's consumer stalls after the first beat of a 4,000-byte
+       packet, then the feed's output enable falls, or its later packets get
+       count 0 outcomes straight after admission, while the other feeds run at
+       line rate
+     - pass, the started packet arrives whole, the later packets are freed
+       during the stall, no cell comes back while its payload arrives, the
+       next packet after the discards has no gap marker
    * - feed 0 ready, feed 0 stalled
      - line-rate traffic, output quota 48 cells, consumer of feed 0 ready, then
        stalled for the whole run
-     - pass, no drops when ready, 63 to 91 drops when stalled, other feeds
-       start within about 110 cycles in both runs
+     - pass, no drops when ready, 66 to 85 drops when stalled, other feeds
+       start within about 115 cycles in both runs
    * - minimum packets
      - 92-byte frames back to back on every port at line rate, one feed a port
        and A/B pairs with count 0 copies
      - pass, admission wait at most 4 cycles, no payload stall, start latency
-       23 to 26 cycles
+       27 to 29 cycles
    * - reset mid-traffic
      - reset during random traffic, ready checks in reset and straight after
      - pass
 
 The large build passed every phase with seed 1 (admission wait at most 8
-cycles and start latency 28 to 29 cycles for the minimum packets, at most 125
-cycles for the other feeds with feed 0 stalled).
+cycles and start latency 30 to 31 cycles for the minimum packets, at most 134
+cycles for the other feeds with feed 0 ready or stalled, and at most 143
+cycles for the other feeds in the mid-packet phases).
 
 Proofs
 ~~~~~~
@@ -880,8 +907,10 @@ Open points
   arriving holds back later packets of its feed.
 - Each lane keeps per-feed state for every feed (about 50 bits a feed), because
   the lane field can name any lane.
-- The read window's oldest-hit select and the bank mux are on one path and have
-  not been timed yet.
+- The fetch path, from the slot table through the fetch arbiter to the link RAM
+  address, is the longest path between registers of the buffer with an ideal
+  clock (see the synthesis results). Registering the free-slot search or the
+  fetch eligibility would shorten it.
 
 Join crossbar and bank microarchitecture
 ----------------------------------------

@@ -214,14 +214,14 @@ threads of a shared machine.
      - -307.2
      - 62.9
    * - ``atk_pkt_buffer``
-     - 448,340
-     - 103,088
+     - 459,344
+     - 104,178
      - 176
-     - 182,930
-     - -428.1
-     - -1349.4
-     - -693.9
-     - 203.7
+     - 184,370
+     - 24.2
+     - -214.5
+     - -196.7
+     - 128.6
    * - ``atk_record_writer``
      - 124,680
      - 33,329
@@ -271,24 +271,61 @@ threads of a shared machine.
 ``atk_join_xbar`` holds a flop array over 4,096 bits and is refused by default (see below). Its row was made with
 ``SYNTH_MEM_MAX_BITS=20000``.
 
+The ``atk_pkt_buffer`` row was measured again after the change of its pop path, with
+``make synth-unit-atk_pkt_buffer`` (the rule that ``make synth-units`` runs for the unit) at the default limit of
+4,096 bits, on four threads of a loaded machine. Like the other rows it covers the slow corner only. Hold was not
+timed and no layout was run.
+
 Units that miss 2600 ps
 -----------------------
 
-Four units and one sub-block show a negative layout estimate. Two units need an RTL change, two miss by a few
+In the first run four units and one sub-block showed a negative layout estimate. Two units need an RTL change, two miss by a few
 picoseconds on an input path, and the sub-block figure comes from timing it alone.
 
-``atk_pkt_buffer``, -428 ps
-    From ``cfg_feed`` (the lane, output enable and output quota fields) to ``u_queue.pop_rsp_trunc``, 52 cells of
-    control logic and no adder. In one cycle the output lane compares the feed backlog with the quota, builds the
-    pop eligibility, runs its 32-way round-robin arbiter and encodes the winner. The queue manager then checks
-    ``head_ready`` of that feed, runs its own 8-way arbiter over the lanes, selects the feed, reads
-    ``q_head_reg`` (32 to 1) and finally ``trunc_reg`` (1024 to 1) with the cell number. The ideal clock shows
-    the same end point at -1349 ps. A register on the pop request between the lane and the queue manager would
-    split the cycle, and the over-quota and eligibility terms can be formed a cycle ahead, because they depend
-    on configuration and backlog only. Reading the truncation flag from the node RAM with the rest of the
-    descriptor would also remove the 1024 to 1 select from the cycle. The worst path between registers
-    (``u_queue.ap_data_reg`` to ``u_queue.backlog_reg``, -694 ps with an ideal clock, 12 full adders) is the
-    backlog update and should be looked at in the same change.
+``atk_pkt_buffer``, -428 ps in the first run, now 24 ps
+    In the first run the worst path went from ``cfg_feed`` (the lane, output enable and output quota fields) to
+    ``u_queue.pop_rsp_trunc``, 52 cells of control logic. In one cycle the output lane compared the feed backlog
+    with the quota, built the pop eligibility and ran its 32-way arbiter, and the queue manager then ran its 8-way
+    arbiter over the lanes, selected the head cell and read the truncation bit with a 1024-to-1 select. The
+    worst path between registers (``u_queue.ap_data_reg`` to ``u_queue.backlog_reg``, -694 ps with an ideal
+    clock, 12 full adders) was the backlog update behind the completion lookup.
+
+    The lanes now register their eligibility, over-quota bits and pop requests, the queue manager grants a
+    request without a second head lookup, the truncation bit is read in the response cycle from the registered
+    cell, and the backlog additions are registered ahead of the adders. The first attempt left the stream
+    scheduler as the worst path between registers (``u_stream.out_feed`` to ``u_stream.sl_head_reg``, -296 ps
+    with an ideal clock), because the arbiter's pick went on through the head slot, the beat compare and the
+    slot list update. The second attempt keeps a per-feed flag for the final beat of the head slot and registers
+    the lane-field match. The figures of the three runs:
+
+    .. list-table::
+       :header-rows: 1
+
+       * - run
+         - layout estimate (ps)
+         - ideal clock (ps)
+         - register paths, ideal clock (ps)
+       * - first run
+         - -428.1
+         - -1349.4
+         - -693.9
+       * - first attempt
+         - 36.4
+         - -502.4
+         - -296.0
+       * - second attempt
+         - 0.4
+         - -246.1
+         - -246.1
+       * - second attempt with the held fields taken out of the node RAM (table row)
+         - 24.2
+         - -214.5
+         - -196.7
+
+    The unit meets 2600 ps under the estimate. Its worst estimated path runs from the input ``cfg_feed`` to the
+    output ``s_adm_ready`` of the allocator, which the constraints give 520 ps. Two paths between registers stay
+    below -100 ps with an ideal clock and are listed under paths to watch. The second attempt was the last one,
+    so neither has an RTL change yet.
 
 ``atk_join_bank``, -122 ps
     From ``dec_op`` (the operation's time, ``ATK_JOP_TQ``) to ``dec_within_b``, 43 cells of which 36 are full
@@ -341,6 +378,18 @@ leave no margin.
      - ``u_counters.g_counter[482].u_counter.count_reg``
      - -292
      - the carry chain of a 48-bit saturating counter, built as a ripple of OR and AND gates
+   * - ``atk_pkt_buffer``
+     - ``u_alloc.dec_feed_reg``
+     - ``u_alloc.used_reg``
+     - -197
+     - 50 cells, among them 13 full adders, the quota compare of stage B and then the feed's count update,
+       behind feed decodes that drive 33 and 22 loads without buffers
+   * - ``atk_pkt_buffer``
+     - ``u_stream.slot_busy_reg``
+     - ``link_ram`` read address
+     - -246 (second attempt)
+     - the free-slot search gates the 32-way fetch arbiter, whose pick selects the current cell onto the read
+       address of eight macro tiles, a net that drives them without buffers (318 ps in its last cell)
    * - ``atk_delay_stats``
      - ``g_skew_fifo[9].fifo.count_reg``
      - ``g_skew_fifo[31].fifo.tail_reg``
@@ -393,7 +442,8 @@ crossbar array below. Its row is the last of the table above.
 - With an ideal clock the worst path runs from the feed table registers of the CSR
   (``u_core.u_csr.u_tables.g_feed[1].entry_reg``) to ``u_core.u_buffer.u_queue.pop_rsp_trunc``. Here it starts
   at a register rather than at an input with a 1040 ps budget, and the estimate no longer lists it, but the pop
-  path of the packet buffer stays the longest logic of the chip.
+  path of the packet buffer stays the longest logic of the chip. That path has been split since (see
+  ``atk_pkt_buffer`` above), and the large build has not been run again.
 
 Flop arrays over 4,096 bits
 ---------------------------
@@ -445,10 +495,10 @@ error. The warnings are of two kinds.
      - Harmless. Rows come from histogram numbers below 96, and a host read is issued only after the range
        check (``hist_ok``).
    * - ``atk_pkt_buffer``
-     - ``atk_out_lane.v:303``
+     - ``atk_out_window.v:91``
      - ``exp_rots_reg`` at ``exp_stripe_reg*ROT_W``
      - Harmless. In the large build a cell has one stripe, and the stripe counter stands at 1 only while the
-       expander is idle. ``exp_rot`` is used only under ``exp_push``, which needs ``exp_busy_reg``.
+       expander is idle. ``exp_rot`` is used only under ``exp_push``, which needs ``busy``.
    * - ``atk_pkt_buffer`` (small build)
      - ``atk_buf_alloc.v:179``
      - ``cfg_feed`` at the feed of an admission request
