@@ -64,12 +64,13 @@ column says so.
        one lost record with the session-change reason.
      - session change with packets in flight in ``test-sequencer`` and ``test-top-session``, with holes declared at once; the form with held packets has no test yet
    * - R8
-     - A consumer holds ``m_axis_tready`` low for milliseconds. Replay waits behind the stream, copies age out,
-       and the buffer quota then refuses the feed's packets.
+     - A consumer holds ``m_axis_tready`` low for milliseconds. Its feed's packets fill the buffer, and the
+       buffer quota then refuses them.
      - medium
-     - Replay gets its own read pass ahead of streaming. The output backlog has its own quota, which drops the
-       oldest unstreamed packets with a gap marker and never refuses admission.
-     - output side: ``test-top-stalled_feed`` (one consumer held 20,000 cycles, other feeds start every packet within 42 cycles, joins equal the model) and the stalled-feed phase of ``test-buffer``; the replay side is not built and has no test
+     - The output backlog has its own quota, which drops the oldest unstreamed packets with a gap marker and
+       never refuses admission. Held packets are joined at their arrival, so nothing waits behind the stream
+       to be joined.
+     - ``test-top-stalled_feed`` (one consumer held 20,000 cycles, other feeds start every packet within 42 cycles, joins equal the model) and the stalled-feed phase of ``test-buffer``
    * - R9
      - The ring-full check reads a producer index that lags the records in flight, so unread slots are
        overwritten.

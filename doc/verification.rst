@@ -60,7 +60,6 @@ The tests below belong to features that are not built, and are kept in the plan.
   the other line filling the new hole (R6), and a session change with two holes between held packets (R7).
 * Packets of one line arriving out of order (102, 101, 100) inside the reorder window: all three delivered,
   nothing lost (S4).
-* Replay of held packets into the join while a consumer is stalled (R8, replay side).
 * Gap filled by the recovery line after the B line also delivers, and a session change while a gap is open
   with a non-zero window.
 
@@ -476,12 +475,15 @@ the usual scrub wait and reads histogram 39 twenty cycles later. The read must m
 M12, pop response cell
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``rs_cell_reg`` only drives the low bits of ``pop_rsp_data``. It is loaded from ``pop_cell`` on
-every cycle with ``pop_any``, and ``pop_rsp_valid`` is set in the same edge from
-``pop_arb_grant & pop_any``. So whenever any ``pop_rsp_valid`` bit is high the register holds the
-granted cell, whatever its reset value. The lanes take ``rsp_cell`` only through ``rsp_stream`` and
-``rsp_walk``, both of which contain ``pop_rsp_valid``. The fault therefore changes
-``pop_rsp_data`` only while it is not valid, and nothing at the buffer ports.
+``rs_cell_reg`` drives the low bits of ``pop_rsp_data``, the truncation select behind
+``pop_rsp_trunc`` and the clearing of the completion bit one cycle after a pop. It is loaded from
+``pop_cell`` on every cycle with ``pop_any``, and ``pop_rsp_valid`` and ``rs_pop_reg`` are set in the
+same edge. So whenever any ``pop_rsp_valid`` bit or ``rs_pop_reg`` is high the register holds the
+granted cell, whatever its reset value. The clearing is gated by ``rs_pop_reg``, and the lanes take
+``rsp_cell`` and ``pop_rsp_trunc`` only through ``rsp_stream`` and ``rsp_walk``, both of which contain
+``pop_rsp_valid``. The fault therefore changes the response only while it is not valid, and nothing
+at the buffer ports. The bounded run below was made before the truncation select and the clearing
+moved to this register, and it was not repeated.
 
 The bounded run compares every output of the original and the faulty queue, and
 ``pop_rsp_data`` while a ``pop_rsp_valid`` bit is set, with reset forced in the first cycle and
@@ -491,9 +493,9 @@ for the registers and RAM words that have no reset, which are the same in both c
 M14, expander rotations
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``exp_rots_reg`` is read only through ``exp_rot``, and ``exp_rot`` enters the read window only
-under ``exp_push``, which requires ``exp_busy_reg``. ``exp_busy_reg`` is reset to zero and is set
-only by ``f1_valid_reg``, in the same edge that loads ``exp_rots_reg`` from ``link_rots``. The reset
+``exp_rots_reg`` (in ``atk_out_window``) is read only through ``exp_rot``, and ``exp_rot`` enters the
+read window only under ``exp_push``, which requires ``busy``. ``busy`` is reset to zero and is set
+only by ``load_valid``, in the same edge that loads ``exp_rots_reg`` from ``load_rots``. The reset
 value is therefore overwritten before it can be used. We did not run a proof for this row because
 the lane has too many ports and unreset arrays for a miter in the time we had.
 
