@@ -894,8 +894,12 @@ consumers stall. Properties:
 - a cell is never handed out while owned and never returned unless owned, and
   free plus owned cells always equal 16 (task ``own``, bounded, depth 36);
 - after traffic stops and drains, a request for all 16 cells is admitted
-  (task ``drain``, bounded, depth 100). This task has not been run yet: the
-  ``own`` task already takes several minutes a step near depth 35.
+  (task ``drain``, bounded, depth 100).
+
+After the pop path change the ``own`` task passed again at depth 36, in about
+one minute. The ``drain`` task was started once and stopped after 20 minutes
+at step 43 of 100, when a step took more than four minutes, so it has no
+result.
 
 Small arrays are mapped to flops before the proof, because the prover reported
 a false logic loop through them when they were kept as memories.
