@@ -296,7 +296,8 @@ picoseconds on an input path, and the sub-block figure comes from timing it alon
     scheduler as the worst path between registers (``u_stream.out_feed`` to ``u_stream.sl_head_reg``, -296 ps
     with an ideal clock), because the arbiter's pick went on through the head slot, the beat compare and the
     slot list update. The second attempt keeps a per-feed flag for the final beat of the head slot and registers
-    the lane-field match. The figures of the three runs:
+    the lane-field match. A run of the unchanged RTL before the change gave the first run's figures again. The
+    figures of the runs:
 
     .. list-table::
        :header-rows: 1
