@@ -9,12 +9,17 @@ module atk_ram_1r1w_chk #(
     input logic [$clog2(DEPTH)-1:0] rd_addr
 );
 
+  // The wrapper has no reset, and its owner's pointers hold random values until the
+  // first reset edge, so the range checks start on the second edge.
+  logic [1:0] edges = 2'b00;
+  always @(posedge clk) edges <= {edges[0], 1'b1};
+
   a_wr_addr_range :
-  assert property (@(posedge clk) wr_en |-> 32'(wr_addr) < DEPTH)
+  assert property (@(posedge clk) disable iff (!edges[1]) wr_en |-> 32'(wr_addr) < DEPTH)
   else $error("atk_ram_1r1w_chk: write address %0d outside depth %0d", wr_addr, DEPTH);
 
   a_rd_addr_range :
-  assert property (@(posedge clk) rd_en |-> 32'(rd_addr) < DEPTH)
+  assert property (@(posedge clk) disable iff (!edges[1]) rd_en |-> 32'(rd_addr) < DEPTH)
   else $error("atk_ram_1r1w_chk: read address %0d outside depth %0d", rd_addr, DEPTH);
 
 endmodule
@@ -27,8 +32,11 @@ module atk_ram_1rw_chk #(
     input logic [$clog2(DEPTH)-1:0] addr
 );
 
+  logic [1:0] edges = 2'b00;
+  always @(posedge clk) edges <= {edges[0], 1'b1};
+
   a_addr_range :
-  assert property (@(posedge clk) en |-> 32'(addr) < DEPTH)
+  assert property (@(posedge clk) disable iff (!edges[1]) en |-> 32'(addr) < DEPTH)
   else $error("atk_ram_1rw_chk: address %0d outside depth %0d", addr, DEPTH);
 
 endmodule
