@@ -4,7 +4,8 @@ Interface specification
 atka-fh takes market-data feeds from its ports, decides for every message which copy came first, streams each
 feed's packets in sequence order, joins copies of one message seen on different feeds and reports each later
 copy's delay. Everything the block does is visible at the ports listed here and through the registers. The
-block runs on one clock (``clk``, 384 MHz) with one synchronous, active-high reset (``rst``).
+block runs on one clock (``clk``, 384 MHz) with two synchronous, active-high resets: ``rst`` for the block, and
+``axi_rst`` for the ring DMA's AXI write stage, which belongs with the host interconnect.
 
 Builds
 ------
@@ -57,6 +58,11 @@ Ports
      - in
      - 1
      - synchronous reset, active high
+   * - ``axi_rst``
+     - in
+     - 1
+     - synchronous reset of the ring DMA's AXI write stage, active high, asserted with the reset of the host
+       interconnect
    * - ``s_axis_tdata``
      - in
      - ``NUM_PORTS*DATA_W``
@@ -334,10 +340,11 @@ and the design follow them.
 Reset and initialization
 ------------------------
 
-``rst`` resets every control register of the block except the ring DMA's burst-completion stage, which follows
-``axi_rst`` (the reset of the host interconnect). RAM contents are not reset. While ``rst`` is high, no port
-accepts a transfer: ``s_axis_tready``, ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low,
-``m_axis_tvalid`` is low, and the DMA starts no burst.
+``rst`` resets every control register of the block except the ring DMA's AXI write stage, which follows
+``axi_rst`` (the reset of the host interconnect). RAM contents are not reset. The two can be asserted together,
+which is a plain reset of the whole block, or each alone. While ``rst`` is high, no port accepts a transfer:
+``s_axis_tready``, ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, ``m_axis_tvalid`` is
+low, and the DMA starts no burst.
 
 After ``rst`` falls, the CSR answers from the first cycle. The join banks clear their rows (one a cycle, ``2 *
 NUM_BUCKETS`` cycles), the buffer fills its free list (``NUM_CELLS`` cycles) and the statistics unit clears its
@@ -347,8 +354,39 @@ output streams are idle and the DMA issues nothing. Configuration written during
 A reset in the middle of traffic abandons everything in flight. A frame that was partly accepted is lost, and
 the MAC must start again at a frame boundary. Counters, histograms, rings and sequencer state restart from
 zero, so the host restarts its ring consumer indices at zero. A burst that the DMA had started on ``m_axi``
-when ``rst`` rose is finished by the burst-completion stage with write strobes low, and its response is
-absorbed, unless ``axi_rst`` is asserted as well.
+when ``rst`` rose is finished by the AXI write stage with write strobes low, and its response is absorbed,
+unless ``axi_rst`` is asserted as well.
+
+``axi_rst`` alone resets the AXI write stage and nothing else. The ports, the datapath and the record writer
+carry on, and the DMA core treats every burst the stage held as failed (see Reset during a burst).
+
+.. list-table:: Outcome of each reset alone
+   :header-rows: 1
+
+   * - port
+     - ``rst`` alone
+     - ``axi_rst`` alone
+   * - ``s_axis``
+     - ``tready`` low while ``rst`` is high and until ``STATUS.INIT_DONE``, a partly accepted frame is lost
+     - not affected, ``tready`` never falls for the reset
+   * - ``m_axis``
+     - ``tvalid`` low while ``rst`` is high, a packet partly sent is not finished, idle until a packet of the
+       new session is stored
+     - not affected
+   * - ``s_axil``
+     - ``awready``, ``wready`` and ``arready`` low while ``rst`` is high, no response in the cycle after
+       ``rst`` rises, an access in progress is abandoned, addresses and data accepted from the first cycle
+       after ``rst`` falls
+     - not affected
+   * - ``m_axi``
+     - every burst already started is completed with strobes low and its response absorbed, no new burst until
+       the last of those responses (Reset during a burst)
+     - ``awvalid``, ``wvalid`` and ``bready`` low while ``axi_rst`` is high, the bursts in flight are forgotten,
+       new bursts from the first cycle after ``axi_rst`` falls
+   * - ``irq`` and registers
+     - every register back to its reset value, ``irq`` low
+     - registers keep their values, each ring that had a burst in flight reports an error as for an error
+       response (``RING STATUS.ERROR``, ``IRQ_CAUSE.RING_ERROR``)
 
 Register map
 ------------
@@ -2169,13 +2207,32 @@ write stage (``atk_ring_dma_axi``) keeps its own state on a separate input, ``ax
 reset of the host interconnect. When ``rst`` is asserted alone:
 
 * an address already presented stays valid until it is accepted,
-* the beats still owed to every accepted address are sent with ``wstrb`` zero and ``wlast`` in place,
+* a beat already presented is held unchanged until it is accepted, as AXI requires,
+* the beats still owed to every accepted address are presented with ``wstrb`` zero and ``wlast`` in place,
 * responses to those bursts are accepted and not passed on,
 * the DMA issues no new burst until the last of those responses has been accepted.
 
 A late response therefore never advances a producer index of the new session, and the interconnect never sees a
 short burst. After ``rst`` the producer, reserve and queue of every ring are zero, so the host restarts its
 consumer indices at zero as well. With ``axi_rst`` tied to ``rst`` the stage behaves as a plain reset.
+
+When ``axi_rst`` is asserted alone, the interconnect is reset with the stage and forgets every transaction in
+flight:
+
+* While ``axi_rst`` is high, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` are low, and the stage
+  takes no address or beat from the DMA core. An address not yet accepted is withdrawn, and the beats still
+  owed are never sent.
+* The core treats every burst it had handed to the stage and not yet seen answered as answered with SLVERR, in
+  order. Each ring with such a burst stops as after an error response: ``ring_error[r]`` is set and
+  ``ring_error_set[r]`` pulses once, the producer stays at the first record of the oldest of those bursts,
+  records queued but not yet in a burst are discarded, and all these records are counted as dropped. The error
+  is set by the first cycle after ``axi_rst`` falls.
+* Rings without such a burst carry on. Their queued records go out after ``axi_rst`` falls.
+* The record writer goes on accepting and dropping records by the usual rules, so ingress never stalls. Every
+  record a ring accepts is counted exactly once, as written or as dropped.
+* From the first cycle after ``axi_rst`` falls the stage accepts addresses from the core again, and
+  ``m_axi_bready`` is high. The host restarts each stopped ring with ``CTRL.RESTART``, which then works as
+  after an error response.
 
 Counters
 ~~~~~~~~
