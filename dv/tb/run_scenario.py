@@ -24,7 +24,7 @@ from scapy.utils import RawPcapReader  # noqa: E402
 
 OP = dict(end=0x00, write=0x01, read_check=0x02, read_log=0x03, wait=0x04, poll=0x05,
           go=0x06, drain=0x07, reset=0x08, axi_error=0x09, reset_probe=0x0A,
-          write_error=0x0B, wait_done=0x0C, init_seen=0x0D)
+          write_error=0x0B, wait_done=0x0C, init_seen=0x0D, reset_core=0x20, reset_axi=0x21)
 
 CLOCK_NS = 2.6042
 
@@ -180,18 +180,32 @@ def command_list(scenario, cfg, model, frames):
     phases = sorted({frame.get("phase", 0) for frame in frames}) or [0]
     final_phase = phases[-1]
     reset = scenario.get("reset", {})
+    core_alone = reset.get("alone") == "core"
     for phase in phases:
         if phase == phases[0]:
             configure()
             add("go")
         else:
-            # Frames due at once are offered from the first cycle after reset.
-            add("go")
+            # Frames due at once are offered from the first cycle after reset. A reset of
+            # the core alone starts the MACs itself.
+            if not core_alone:
+                add("go")
             configure()
         if phase != final_phase:
             add("wait", 0, int(reset.get("after_cycles", 2000)))
-            add("reset_probe" if reset.get("probe", True) else "reset", 0,
-                int(reset.get("cycles", 4)))
+            if core_alone:
+                add("reset_core", 0, int(reset.get("cycles", 8)))
+            else:
+                add("reset_probe" if reset.get("probe", True) else "reset", 0,
+                    int(reset.get("cycles", 4)))
+
+    # A reset of the AXI stage alone, in the final phase while its traffic flows
+    axi_reset = scenario.get("axi_reset")
+    if axi_reset:
+        add("wait", 0, int(axi_reset.get("after_cycles", 2000)))
+        add("reset_axi", 0, int(axi_reset.get("cycles", 8)))
+        for op, addr, data in axi_reset.get("then", []):
+            add(op, addr, data)
     for addr, data in scenario.get("late_writes", []):
         add("write", addr, data)
     add("wait_done", 0, 16)
@@ -204,6 +218,9 @@ def command_list(scenario, cfg, model, frames):
 
     for addr, data in scenario.get("final_checks", []):
         add("read_check", addr, data)
+    if scenario.get("check_producers"):
+        for ring in range(4):
+            add("read_check", atk_regs.ring(ring, 0x14), model.counters[("ring", ring, "WRITTEN")])
 
     # COUNTERS AND HISTOGRAMS
     add("write", atk_regs.SNAPSHOT, 1)
@@ -216,6 +233,9 @@ def command_list(scenario, cfg, model, frames):
             add("write", atk_regs.HIST_SELECT, word | hist << 8)
             add("read_log", atk_regs.HIST_DATA_LO)
             add("read_log", atk_regs.HIST_DATA_HI)
+    if axi_reset:
+        for ring in range(4):
+            add("read_log", atk_regs.ring(ring, 0x14))
     return commands, final_phase
 
 
@@ -292,7 +312,8 @@ def sim_run(args, scenario, outdir, build, final_phase):
                 "+mem_ready=%d" % int(scenario.get("mem_ready", 70)),
                 "+mem_delay=%d" % int(scenario.get("mem_delay", 40)),
                 "+allow_stall=%d" % int(scenario.get("allow_stall", 0)),
-                "+final_phase=%d" % final_phase]
+                "+final_phase=%d" % final_phase,
+                "+reset_levels=%d" % int(scenario.get("reset_levels", 0))]
     if args.sim_cmd:
         flist = "dv/tb/tb_atk_fh_%s.f" % build
         command = shlex.split(args.sim_cmd.format(flist=flist, seed=seed, build=build))
@@ -312,6 +333,8 @@ def sim_run(args, scenario, outdir, build, final_phase):
     print("simulation took %.0f s, exit %d" % (time.time() - start, result.returncode))
     with open(os.path.join(outdir, "sim.log")) as log:
         text = log.read()
+    if result.returncode != 0:
+        text += "\nsimulator exit %d\n" % result.returncode
     return text, None
 
 
@@ -399,7 +422,7 @@ def compare_counters(cfg, scenario, model, csr_values, failures):
     for key in keys:
         if position + 1 >= len(csr_values):
             failures.add("counter reads missing from %s on" % (key,))
-            return
+            return None
         low, high = csr_values[position][1], csr_values[position + 1][1]
         counters[key] = low | (high & 0xFFFF) << 32
         position += 2
@@ -428,7 +451,7 @@ def compare_counters(cfg, scenario, model, csr_values, failures):
             slot = (index * 68 + word) * 2
             if slot + 1 >= len(hist_values):
                 failures.add("histogram reads missing")
-                return
+                return None
             words.append(hist_values[slot][1] | hist_values[slot + 1][1] << 32)
         skew = hist >= 64
         samples = model.skew_hist[hist - 64] if skew else model.join_hist[hist]
@@ -439,6 +462,29 @@ def compare_counters(cfg, scenario, model, csr_values, failures):
             failures.add("histogram %d: %d words differ, first %s = %d, model %d"
                          % (hist, len(wrong), *wrong[0]))
     print("histograms: %d compared" % len(hist_ids(cfg)))
+    return counters
+
+
+def axi_reset_check(model, hw_rings, counters, csr_values, failures):
+    """After a reset of the AXI stage alone every record of a ring is either written or dropped."""
+    if counters is None or len(csr_values) < 4:
+        failures.add("axi_rst check: counter or producer reads missing")
+        return
+    producers = [value for _, value in csr_values[-4:]]
+    for ring in range(4):
+        written = counters[("ring", ring, "WRITTEN")]
+        dropped = counters[("ring", ring, "DROPPED")]
+        total = len(model.rings[ring])
+        print("ring %d: %d written, %d dropped, producer %d, model %d records"
+              % (ring, written, dropped, producers[ring], total))
+        if written + dropped != total:
+            failures.add("ring %d: WRITTEN %d + DROPPED %d, model %d records"
+                         % (ring, written, dropped, total))
+        if len(hw_rings[ring]) != written:
+            failures.add("ring %d: %d records in memory, WRITTEN %d"
+                         % (ring, len(hw_rings[ring]), written))
+        if producers[ring] != written:
+            failures.add("ring %d: PROD %d, WRITTEN %d" % (ring, producers[ring], written))
 
 
 def latency_measure(cfg, model, outdir, sim_text, failures):
@@ -560,6 +606,19 @@ def stream_timing(scenario, cfg, model, frames, outdir, sim_text, final_phase, f
         failures.add("stream timing: no other feed streamed while a sink held")
 
 
+def first_cycle_response(outdir, failures):
+    """The host memory must have held a response for the first cycle after rst."""
+    with open(os.path.join(outdir, "mem.log")) as handle:
+        ends = [line.split() for line in handle if line.startswith("F ")]
+    if not ends:
+        failures.add("rst alone: the host memory saw no end of reset")
+    elif ends[-1][3] != "1":
+        failures.add("rst alone: no write response was offered in the first cycle after reset")
+    else:
+        print("rst alone: write response offered in the first cycle after reset, cycle %s"
+              % ends[-1][2])
+
+
 def write_model_summary(model, outdir):
     report = dict(matches=len(model.matches))
     with open(os.path.join(outdir, "model_summary.json"), "w") as handle:
@@ -632,9 +691,18 @@ def main():
     else:
         tail = [line for line in text.splitlines() if line.strip()]
         errors = [line for line in tail if "%Error" in line or "Error:" in line
-                  or line.startswith("MISMATCH")]
+                  or line.startswith("ERROR:") or line.startswith("MISMATCH")]
         for line in errors[:20]:
             print("sim: " + line)
+
+        # A bound checker or assertion that fires fails the run, whatever the testbench printed.
+        fired = [line for line in errors if not line.startswith("MISMATCH")]
+        if fired:
+            failures.add("%d simulator errors, %d from bound checkers, first: %s" % (
+                len(fired), sum("dv/checkers/" in line for line in fired), fired[0].strip()))
+        exits = [line for line in tail if line.startswith("simulator exit ")]
+        if exits:
+            failures.add(exits[-1])
         verdicts = [line.strip() for line in tail
                     if line.strip() == "PASS" or line.strip().startswith("FAIL")]
         if verdicts != ["PASS"]:
@@ -643,8 +711,14 @@ def main():
             if line.startswith("port ") or line.startswith("cycles "):
                 print("sim: " + line)
         hw_rings = read_rings(cfg, outdir, final_phase, failures)
-        compare_records(cfg, model, hw_rings, failures, bool(scenario.get("axi_errors")))
-        compare_counters(cfg, scenario, model, read_csr(outdir, final_phase), failures)
+        compare_records(cfg, model, hw_rings, failures,
+                        bool(scenario.get("axi_errors") or scenario.get("axi_reset")))
+        csr_values = read_csr(outdir, final_phase)
+        counters = compare_counters(cfg, scenario, model, csr_values, failures)
+        if scenario.get("axi_reset"):
+            axi_reset_check(model, hw_rings, counters, csr_values, failures)
+        if scenario.get("reset", {}).get("alone") == "core":
+            first_cycle_response(outdir, failures)
         if scenario.get("measure_latency"):
             latency_measure(cfg, model, outdir, text, failures)
         if scenario.get("sink_holds"):

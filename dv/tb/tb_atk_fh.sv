@@ -242,6 +242,9 @@ module tb_host_mem #(
 ) (
     input  logic         clk,
     input  logic         rst,
+    input  logic         core_rst,
+    input  logic         release_b,
+    input  int           cycle,
     input  logic [  7:0] phase,
     input  int           ready_pct,
     input  int           resp_delay,
@@ -266,27 +269,49 @@ module tb_host_mem #(
     input  logic         bready,
     output int           errors,
     output int           bursts,
-    output int           outstanding
+    output int           outstanding,
+    output logic         mid_burst
 );
   localparam int QUEUE = 64;
 
   logic err_map[0:MAX_ERR-1];
   logic [63:0] aw_addr_q[0:QUEUE-1];
   logic [7:0] aw_len_q[0:QUEUE-1];
+  logic [7:0] aw_phase_q[0:QUEUE-1];
   int aw_head, aw_tail;
   int beat;
   int b_due[0:QUEUE-1];
   logic [1:0] b_resp_q[0:QUEUE-1];
+  logic [7:0] b_phase_q[0:QUEUE-1];
+  int b_serial_q[0:QUEUE-1];
   int b_head, b_tail;
   int now;
-  int burst_index;
   logic [63:0] held_awaddr;
   logic held_aw;
+
+  // Serial numbers run on across resets of the memory, so every burst keeps its own
+  // number in the log. Bursts below old_end were issued before the last core reset.
+  int serial_base;
+  int answered;
+  int old_end;
+  logic core_rst_seen;
+  logic rst_seen;
+  logic held_w_old;
+  int b_serial;
+  logic [7:0] b_phase;
+  logic [15:0] strobe_want;
 
   initial begin
     for (int i = 0; i < MAX_ERR; i++) err_map[i] = 1'b0;
     errors = 0;
     bursts = 0;
+    now = 0;
+    serial_base = 0;
+    answered = 0;
+    old_end = 0;
+    core_rst_seen = 1'b0;
+    rst_seen = 1'b0;
+    held_w_old = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -294,12 +319,21 @@ module tb_host_mem #(
   end
 
   assign outstanding = aw_tail - b_head;
+  assign mid_burst = beat != 0;
 
   always @(posedge clk) begin
+    core_rst_seen <= core_rst;
+    rst_seen <= rst;
+    if (rst && !rst_seen)
+      $fdisplay(log_fd, "A %0d %0d %0d %0d", phase, cycle, serial_base + aw_tail, answered);
     if (rst) begin
       awready <= 1'b1;
       wready <= 1'b1;
       bvalid <= 1'b0;
+      serial_base = serial_base + aw_tail;
+      answered = serial_base;
+      old_end = 0;
+      held_w_old <= 1'b0;
       aw_head = 0;
       aw_tail = 0;
       b_head = 0;
@@ -309,7 +343,24 @@ module tb_host_mem #(
     end else begin
       now = now + 1;
 
+      // CORE RESET ALONE
+      // A beat held when rst rose keeps its strobes, later beats of old bursts carry none,
+      // no new address may appear before the last old response, and responses wait
+      // while rst is high, so that one is offered in the first cycle after it.
+      if (core_rst && !core_rst_seen) begin
+        old_end = serial_base + aw_tail + int'(awvalid && !awready);
+        held_w_old <= wvalid && !wready;
+        $fdisplay(log_fd, "R %0d %0d %0d %0d", phase, cycle, old_end, answered);
+      end
+      if (!core_rst && core_rst_seen)
+        $fdisplay(log_fd, "F %0d %0d %0d", phase, cycle, int'(bvalid));
+
       // ADDRESS
+      if (awvalid && serial_base + aw_tail >= old_end && answered < old_end) begin
+        $error("m_axi: burst %0d presented before the %0d bursts issued ahead of reset were answered",
+               serial_base + aw_tail, old_end);
+        errors <= errors + 1;
+      end
       if (awvalid && awready) begin
         if (awburst !== 2'b01 || awsize !== 3'd4 || awlen > 8'd15 || awid !== 4'd0) begin
           $error("m_axi: burst %0d has burst %0d size %0d len %0d id %0d", bursts, awburst,
@@ -322,6 +373,7 @@ module tb_host_mem #(
         end
         aw_addr_q[aw_tail%QUEUE] = awaddr;
         aw_len_q[aw_tail%QUEUE] = awlen;
+        aw_phase_q[aw_tail%QUEUE] = phase;
         aw_tail = aw_tail + 1;
         bursts <= bursts + 1;
       end
@@ -339,7 +391,15 @@ module tb_host_mem #(
           $error("m_axi: write data ahead of its address");
           errors <= errors + 1;
         end else begin
-          $fdisplay(log_fd, "W %0d %0d %h %h %h", phase, aw_head,
+          strobe_want = 16'hFFFF;
+          if (serial_base + aw_head < old_end && !held_w_old) strobe_want = 16'h0000;
+          held_w_old <= 1'b0;
+          if (wstrb !== strobe_want) begin
+            $error("m_axi: burst %0d beat %0d has strobes %h, expected %h", serial_base + aw_head,
+                   beat, wstrb, strobe_want);
+            errors <= errors + 1;
+          end
+          $fdisplay(log_fd, "W %0d %0d %h %h %h", aw_phase_q[aw_head%QUEUE], serial_base + aw_head,
                     aw_addr_q[aw_head%QUEUE] + 64'(beat * 16), wdata, wstrb);
           if (wlast !== (beat == int'(aw_len_q[aw_head%QUEUE]))) begin
             $error("m_axi: wlast %b on beat %0d of len %0d", wlast, beat,
@@ -349,6 +409,8 @@ module tb_host_mem #(
           if (beat == int'(aw_len_q[aw_head%QUEUE])) begin
             b_due[b_tail%QUEUE] = now + (resp_delay > 0 ? ($urandom % resp_delay) : 0);
             b_resp_q[b_tail%QUEUE] = (aw_head < MAX_ERR && err_map[aw_head]) ? 2'b10 : 2'b00;
+            b_phase_q[b_tail%QUEUE] = aw_phase_q[aw_head%QUEUE];
+            b_serial_q[b_tail%QUEUE] = serial_base + aw_head;
             b_tail = b_tail + 1;
             aw_head = aw_head + 1;
             beat = 0;
@@ -360,18 +422,23 @@ module tb_host_mem #(
       wready <= ($urandom % 100) < ready_pct;
 
       // RESPONSE
-      if (bvalid && bready) bvalid <= 1'b0;
-      if ((!bvalid || bready) && b_head < b_tail && now >= b_due[b_head%QUEUE]) begin
+      // A response counts once it is taken.
+      if (bvalid && bready) begin
+        bvalid <= 1'b0;
+        answered = answered + 1;
+        $fdisplay(log_fd, "B %0d %0d %0d", b_phase, b_serial, bresp);
+      end
+      if ((!bvalid || bready) && b_head < b_tail && (!core_rst || release_b) &&
+          (now >= b_due[b_head%QUEUE] || b_serial_q[b_head%QUEUE] < old_end)) begin
         bvalid <= 1'b1;
         bid <= 4'd0;
         bresp <= b_resp_q[b_head%QUEUE];
-        $fdisplay(log_fd, "B %0d %0d %0d", phase, b_head, b_resp_q[b_head%QUEUE]);
+        b_phase <= b_phase_q[b_head%QUEUE];
+        b_serial <= b_serial_q[b_head%QUEUE];
         b_head = b_head + 1;
       end
     end
   end
-
-  initial now = 0;
 endmodule
 
 // TOP
@@ -403,9 +470,14 @@ module tb;
   localparam logic [7:0] OP_WRITE_ERROR = 8'h0B;
   localparam logic [7:0] OP_WAIT_DONE = 8'h0C;
   localparam logic [7:0] OP_INIT_SEEN = 8'h0D;
+  localparam logic [7:0] OP_RESET_CORE = 8'h20;
+  localparam logic [7:0] OP_RESET_AXI = 8'h21;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
+  logic axi_rst = 1'b1;  // host interconnect and memory
+  logic mac_early = 1'b0;  // MACs leave reset ahead of the block
+  logic mem_release = 1'b0;  // host memory offers held responses
   always #1.3021 clk = ~clk;
 
   string dir;
@@ -416,6 +488,7 @@ module tb;
   int mem_delay;
   int allow_stall;
   int final_phase_arg;
+  int reset_levels;
   logic [7:0] final_phase;
   int cycle = 0;
   int errors = 0;
@@ -489,6 +562,7 @@ module tb;
     if (!$value$plusargs("mem_delay=%d", mem_delay)) mem_delay = 40;
     if (!$value$plusargs("allow_stall=%d", allow_stall)) allow_stall = 0;
     if (!$value$plusargs("final_phase=%d", final_phase_arg)) final_phase_arg = 0;
+    if (!$value$plusargs("reset_levels=%d", reset_levels)) reset_levels = 0;
     final_phase = 8'(final_phase_arg);
     void'($urandom(seed));
     mem_fd = $fopen($sformatf("%s/mem.log", dir), "w");
@@ -553,7 +627,7 @@ module tb;
       .m_axi_bresp   (m_axi_bresp),
       .m_axi_bvalid  (m_axi_bvalid),
       .m_axi_bready  (m_axi_bready),
-      .axi_rst       (rst),
+      .axi_rst       (axi_rst),
       .irq           (irq)
   );
 
@@ -568,7 +642,7 @@ module tb;
         .DATA_W(DATA_W)
     ) mac (
         .clk         (clk),
-        .rst         (rst),
+        .rst         (rst && !mac_early),
         .go          (go),
         .init_seen   (init_seen),
         .phase       (phase),
@@ -625,9 +699,14 @@ module tb;
   int mem_bursts;
   int mem_outstanding;
 
+  logic mem_mid_burst;
+
   tb_host_mem host_mem (
       .clk        (clk),
-      .rst        (rst),
+      .rst        (axi_rst),
+      .core_rst   (rst),
+      .release_b  (mem_release),
+      .cycle      (cycle),
       .phase      (phase),
       .ready_pct  (mem_ready),
       .resp_delay (mem_delay),
@@ -652,26 +731,45 @@ module tb;
       .bready     (m_axi_bready),
       .errors     (mem_errors),
       .bursts     (mem_bursts),
-      .outstanding(mem_outstanding)
+      .outstanding(mem_outstanding),
+      .mid_burst  (mem_mid_burst)
   );
 
   // INTERFACE CHECKS
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (axi_rst)
       m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(m_axi_wdata) &&
-      $stable(m_axi_wlast))
+      $stable(m_axi_wlast) && $stable(m_axi_wstrb))
   else $error("m_axi: write data changed while stalled");
 
-  assert property (@(posedge clk) disable iff (rst)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid)
-  else $error("s_axil: bvalid dropped before bready");
+  // No port takes a transfer while the logic behind it is in reset. The block's state is
+  // random until the first reset edge.
+  assert property (@(posedge clk) disable iff (cycle < 2)
+      rst |-> (s_axis_tvalid & s_axis_tready) == '0 && (m_axis_tvalid & m_axis_tready) == '0)
+  else $error("s_axis or m_axis transfer during rst");
 
-  assert property (@(posedge clk) disable iff (rst)
-      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata))
-  else $error("s_axil: read data changed while stalled");
+  assert property (@(posedge clk) disable iff (cycle < 2)
+      axi_rst |-> !(m_axi_awvalid && m_axi_awready) && !(m_axi_wvalid && m_axi_wready) &&
+      !(m_axi_bvalid && m_axi_bready))
+  else $error("m_axi: transfer during axi_rst");
+
+  // The ready and valid levels themselves, in scenarios that ask for them
+  assert property (@(posedge clk) disable iff (cycle < 2 || !reset_levels) rst |-> s_axis_tready == '0)
+  else $error("s_axis: tready %b during rst, tvalid %b", $sampled(s_axis_tready),
+              $sampled(s_axis_tvalid));
+
+  assert property (@(posedge clk) disable iff (cycle < 2 || !reset_levels) rst |-> m_axis_tvalid == '0)
+  else $error("m_axis: tvalid %b during rst", $sampled(m_axis_tvalid));
+
+  assert property (@(posedge clk) disable iff (cycle < 2 || !reset_levels)
+      axi_rst |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
+  else $error("m_axi: awvalid %b wvalid %b bready %b during axi_rst", $sampled(m_axi_awvalid),
+              $sampled(m_axi_wvalid), $sampled(m_axi_bready));
 
   // Nothing leaves the block before the first traffic of a phase.
+  logic reset_alone = 1'b0;
+
   always @(posedge clk) begin
-    if (!rst && !go && (|m_axis_tvalid || m_axi_awvalid || m_axi_wvalid)) begin
+    if (!rst && !go && (|m_axis_tvalid || (!reset_alone && (m_axi_awvalid || m_axi_wvalid)))) begin
       $error("output valid before traffic started");
       errors = errors + 1;
     end
@@ -752,6 +850,105 @@ module tb;
     end
   endtask
 
+  // FIRST CYCLE AFTER A RESET
+  // A write of SCRATCH and a read are offered together at the falling edge before the
+  // first cycle after the reset. After rst the write goes first and both its address and
+  // data are taken in that cycle, so the read returns the new value. After axi_rst alone
+  // the register slave was not reset and the read is of ID.
+  int probe_count = 0;
+
+  task automatic first_cycle_access(input logic core);
+    logic [31:0] value;
+    logic [31:0] want;
+    logic [1:0] bresp_seen;
+    logic [1:0] rresp_seen;
+    logic aw_fire, w_fire, b_fire, ar_fire, r_fire;
+    logic b_done, r_done;
+    int aw_cycle, w_cycle;
+    int waited;
+    probe_count++;
+    value = 32'h5C00_0000 | 32'(probe_count);
+    s_axil_awaddr  = 16'h0024;
+    s_axil_wdata   = value;
+    s_axil_wstrb   = 4'hF;
+    s_axil_awvalid = 1'b1;
+    s_axil_wvalid  = 1'b1;
+    s_axil_bready  = 1'b1;
+    s_axil_araddr  = core ? 16'h0024 : 16'h0000;
+    s_axil_arvalid = 1'b1;
+    s_axil_rready  = 1'b1;
+    want = core ? value : 32'h41544B46;
+    aw_cycle = -1;
+    w_cycle = -1;
+    b_done = 1'b0;
+    r_done = 1'b0;
+    waited = 0;
+    while (!(b_done && r_done) && waited < 1000) begin
+      #0.1;
+      aw_fire = s_axil_awvalid && s_axil_awready;
+      w_fire  = s_axil_wvalid && s_axil_wready;
+      b_fire  = s_axil_bvalid && s_axil_bready;
+      ar_fire = s_axil_arvalid && s_axil_arready;
+      r_fire  = s_axil_rvalid && s_axil_rready;
+      if (b_fire) bresp_seen = s_axil_bresp;
+      if (r_fire) begin
+        rresp_seen = s_axil_rresp;
+        value = s_axil_rdata;
+      end
+      @(negedge clk);
+      if (aw_fire) begin
+        s_axil_awvalid = 1'b0;
+        aw_cycle = waited;
+      end
+      if (w_fire) begin
+        s_axil_wvalid = 1'b0;
+        w_cycle = waited;
+      end
+      if (ar_fire) s_axil_arvalid = 1'b0;
+      if (b_fire) begin
+        s_axil_bready = 1'b0;
+        b_done = 1'b1;
+      end
+      if (r_fire) begin
+        s_axil_rready = 1'b0;
+        r_done = 1'b1;
+      end
+      waited++;
+    end
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_bready  = 1'b0;
+    s_axil_rready  = 1'b0;
+    $display("first cycle after %s: write taken in cycles %0d and %0d, read %h",
+             core ? "rst" : "axi_rst", aw_cycle, w_cycle, value);
+    if (!b_done || !r_done || bresp_seen !== 2'b00 || rresp_seen !== 2'b00) begin
+      $error("s_axil: access in the first cycle after reset did not complete with OKAY");
+      errors = errors + 1;
+    end else if (value !== want) begin
+      $error("s_axil: read in the first cycle after reset gave %h, expected %h", value, want);
+      errors = errors + 1;
+    end
+    if (core && (aw_cycle != 0 || w_cycle != 0)) begin
+      $error("s_axil: write offered in the first cycle after rst was not taken in that cycle");
+      errors = errors + 1;
+    end
+  endtask
+
+  // The reset of one domain alone is asserted inside a write burst.
+  task automatic wait_mid_burst();
+    int waited;
+    waited = 0;
+    while (!mem_mid_burst && waited < 200000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!mem_mid_burst) begin
+      $error("m_axi: no burst in progress to reset into");
+      errors = errors + 1;
+    end
+  endtask
+
   // COMMAND SEQUENCER
   logic [63:0] cmds[0:MAX_CMDS];
   int cmd_count;
@@ -768,6 +965,7 @@ module tb;
     cmd_count = int'(cmds[0][31:0]);
     repeat (8) @(posedge clk);
     rst <= 1'b0;
+    axi_rst <= 1'b0;
     @(posedge clk);
 
     for (int i = 1; i <= cmd_count; i++) begin
@@ -823,14 +1021,49 @@ module tb;
           @(posedge clk);
           err_set <= 1'b0;
         end
+        OP_RESET_CORE: begin
+          wait_mid_burst();
+          @(negedge clk);
+          rst = 1'b1;
+          reset_alone = 1'b1;
+          go = 1'b0;
+          init_seen = 1'b0;
+          repeat (data - 4) @(negedge clk);
+
+          // The MACs start four cycles early, so that a first beat waits on tready while rst
+          // is still high and is offered again in the first cycle after it. The memory
+          // offers its held responses in that cycle too.
+          phase = phase + 8'd1;
+          mac_early = 1'b1;
+          go = 1'b1;
+          $display("go at cycle %0d, phase %0d", cycle + 1, phase);
+          repeat (3) @(negedge clk);
+          mem_release = 1'b1;
+          @(negedge clk);
+          rst = 1'b0;
+          mac_early = 1'b0;
+          mem_release = 1'b0;
+          first_cycle_access(1'b1);
+        end
+        OP_RESET_AXI: begin
+          wait_mid_burst();
+          @(negedge clk);
+          axi_rst = 1'b1;
+          repeat (data) @(negedge clk);
+          axi_rst = 1'b0;
+          first_cycle_access(1'b0);
+        end
         OP_RESET, OP_RESET_PROBE: begin
           @(negedge clk);
           rst = 1'b1;
+          axi_rst = 1'b1;
+          reset_alone = 1'b0;
           go = 1'b0;
           init_seen = 1'b0;
           repeat (data) @(negedge clk);
           phase = phase + 8'd1;
           rst = 1'b0;
+          axi_rst = 1'b0;
           if (op == OP_RESET_PROBE) begin
             // The ID read is offered in the first cycle after reset.
             logic ar_fire, r_fire;

@@ -1,4 +1,21 @@
 +incdir+rtl
++define+ATK_TOP_CHECKERS
 -f rtl/atk_fh_large.f
 dv/tb/tb_atk_fh.sv
 dv/tb/tb_bank_monitor.sv
+dv/checkers/atk_csr_chk.sv
+dv/checkers/atk_delay_stats_chk.sv
+dv/checkers/atk_fifo_chk.sv
+dv/checkers/atk_ingress_parser_chk.sv
+dv/checkers/atk_ingress_walker_chk.sv
+dv/checkers/atk_join_bank_chk.sv
+dv/checkers/atk_join_xbar_chk.sv
+dv/checkers/atk_pkt_buffer_chk.sv
+dv/checkers/atk_ram_chk.sv
+dv/checkers/atk_record_writer_chk.sv
+dv/checkers/atk_ring_dma_chk.sv
+dv/checkers/atk_rr_arb_chk.sv
+dv/checkers/atk_sequencer_chk.sv
+dv/checkers/atk_skid_chk.sv
+dv/checkers/atk_timebase_chk.sv
+dv/checkers/atk_verdict_delay_chk.sv
