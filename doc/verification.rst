@@ -120,6 +120,13 @@ Checks
        scenario allows it. Cycles with ``tready`` low are also reported.
    * - progress
      - A cycle watchdog (2,000,000 cycles by default), and every MAC must have sent its last frame.
+   * - resets
+     - No transfer on ``s_axis`` or ``m_axis`` while ``rst`` is high, and none on ``m_axi`` while ``axi_rst``
+       is high. Scenarios with ``reset_levels`` also require the ready and valid levels of the specification
+       during each reset.
+   * - bound checkers
+     - Every checker of ``dv/checkers/`` is bound (below). A checker message or a non-zero simulator exit
+       fails the run, whatever the testbench printed.
 
 Tests
 ~~~~~
@@ -196,6 +203,19 @@ Tests
        traffic again.
      - Everything after the reset matches the model of the second run alone.
      -
+   * - ``reset_core_alone``
+     - Frames on all eight ports, matches of one domain into ring 0. ``rst`` alone for 32 cycles inside a
+       write burst, with ``axi_rst`` and the host memory running, then a heartbeat on every port from before
+       the end of reset and new traffic 40 us later.
+     - The rules of ``rst`` alone (below). After initialization streams, records, counters and ring
+       producers equal the model of the second run alone.
+     - S6
+   * - ``reset_axi_alone``
+     - The same traffic in one run, ``axi_rst`` alone for 8 cycles inside a write burst, then a restart of
+       ring 0 while traffic goes on.
+     - The rules of ``axi_rst`` alone (below). ``tready`` never falls, streams and all other counters equal
+       the model.
+     - S6
    * - ``smoke_small``
      - The smoke scenario on the small build.
      - As smoke, with 64-bit streams.
@@ -349,6 +369,53 @@ Test-plan row
      - Every stream equals the model, feed 2 after the release included. Join records equal the model.
        No refusal and no output drop. The other feeds start every packet within 324 cycles during the hold.
      - R8
+
+Resets of one domain
+--------------------
+
+The top-level testbench drives ``axi_rst`` on its own, and the host memory model is reset by ``axi_rst`` only,
+as a host interconnect would be. The MAC and sink models follow ``rst``. The older scenarios assert both
+resets together. A reset of one domain alone is asserted at a falling edge once the memory has taken the first
+beat of a burst and not its last, so it always falls inside a burst.
+
+After each reset a write of SCRATCH and a read are offered together in the first cycle after it. After ``rst``
+alone the read is of SCRATCH too. Both the write address and data must be taken in that cycle and the read must
+return the new value, because the write goes first after reset. After ``axi_rst`` alone the read is of ID.
+
+``rst`` alone (``reset_core_alone``):
+
+* The MACs leave reset four cycles ahead of the block, so a first beat waits on ``tready`` while ``rst`` is
+  still high and is offered in the first cycle after it.
+* The memory counts every burst accepted or presented before ``rst`` rose as old. A beat of an old burst
+  presented after that must have ``wstrb`` zero, the beat held when ``rst`` rose keeps its strobes, and every
+  other beat has all strobes set. No new address may be presented until every old burst is answered.
+* The memory holds its responses while ``rst`` is high and offers them in the first cycle after it. The run
+  fails if none was offered there.
+* PROD of every ring must equal the model's WRITTEN count, so a late response that moved a producer fails.
+
+``axi_rst`` alone (``reset_axi_alone``):
+
+* Only ring 0 carries records, so the burst cut by the reset is of ring 0. STATUS.ERROR of ring 0 must read 1
+  after the reset, and the ring is then restarted. At the end STATUS.ERROR is 0 and IRQ_CAUSE holds the ring
+  error.
+* For every ring, WRITTEN plus DROPPED must equal the model's records, the records in memory answered OKAY
+  must number WRITTEN and be a subset of the model's, and PROD must equal WRITTEN.
+
+Checkers at the top level
+-------------------------
+
+The file lists of the top-level testbench add every file of ``dv/checkers/``, so each checker is bound by module
+name in every scenario and in the throughput run. A changed checker on another branch replaces its file with no
+change to the testbench. Two changes were needed at the top level:
+
+* ``atk_rr_arb_chk`` leaves out its caller rule (advance only with a grant) when ``ATK_TOP_CHECKERS`` is
+  defined, which the top-level file lists do. The arbiters of the buffer (free list, drain, queue and lane
+  arbiters), the record writer (group and top arbiters) and the statistics unit (join and skew arbiters) hold
+  advance without a grant, which the architecture names a caller error with no effect. The rest of the checker
+  runs, and the rule stays in ``test-lib``.
+* ``atk_ram_1r1w_chk`` and ``atk_ram_1rw_chk`` start on the second clock edge. The wrappers have no reset, and
+  the top-level run starts the block from random state, so the FIFO pointers that address them are out of range
+  until the first reset edge.
 
 Planted faults
 --------------
