@@ -384,7 +384,7 @@ carry on, and the DMA core treats every burst the stage held as failed (see Rese
      - ``awvalid``, ``wvalid`` and ``bready`` low while ``axi_rst`` is high, the bursts in flight are forgotten,
        new bursts from the first cycle after ``axi_rst`` falls
    * - ``irq`` and registers
-     - every register back to its reset value, ``irq`` low
+     - every register back to its reset value, so ``irq`` falls
      - registers keep their values, each ring that had a burst in flight reports an error as for an error
        response (``RING STATUS.ERROR``, ``IRQ_CAUSE.RING_ERROR``)
 

@@ -381,6 +381,9 @@ beat of a burst and not its last, so it always falls inside a burst.
 After each reset a write of SCRATCH and a read are offered together in the first cycle after it. After ``rst``
 alone the read is of SCRATCH too. Both the write address and data must be taken in that cycle and the read must
 return the new value, because the write goes first after reset. After ``axi_rst`` alone the read is of ID.
+At least one port must offer a frame in that cycle too. A write response is offered in that cycle after
+``rst`` alone (below), and never after ``axi_rst`` alone, because the memory was reset with it and has nothing
+left to answer.
 
 ``rst`` alone (``reset_core_alone``):
 

@@ -866,6 +866,7 @@ module tb;
     logic b_done, r_done;
     int aw_cycle, w_cycle;
     int waited;
+    logic [NUM_PORTS-1:0] offered;
     probe_count++;
     value = 32'h5C00_0000 | 32'(probe_count);
     s_axil_awaddr  = 16'h0024;
@@ -885,6 +886,7 @@ module tb;
     waited = 0;
     while (!(b_done && r_done) && waited < 1000) begin
       #0.1;
+      if (waited == 0) offered = s_axis_tvalid;
       aw_fire = s_axil_awvalid && s_axil_awready;
       w_fire  = s_axil_wvalid && s_axil_wready;
       b_fire  = s_axil_bvalid && s_axil_bready;
@@ -920,8 +922,12 @@ module tb;
     s_axil_arvalid = 1'b0;
     s_axil_bready  = 1'b0;
     s_axil_rready  = 1'b0;
-    $display("first cycle after %s: write taken in cycles %0d and %0d, read %h",
-             core ? "rst" : "axi_rst", aw_cycle, w_cycle, value);
+    $display("first cycle after %s: write taken in cycles %0d and %0d, read %h, tvalid %b",
+             core ? "rst" : "axi_rst", aw_cycle, w_cycle, value, offered);
+    if (offered == '0) begin
+      $error("s_axis: no frame offered in the first cycle after reset");
+      errors = errors + 1;
+    end
     if (!b_done || !r_done || bresp_seen !== 2'b00 || rresp_seen !== 2'b00) begin
       $error("s_axil: access in the first cycle after reset did not complete with OKAY");
       errors = errors + 1;
