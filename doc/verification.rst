@@ -376,7 +376,8 @@ Resets of one domain
 The top-level testbench drives ``axi_rst`` on its own, and the host memory model is reset by ``axi_rst`` only,
 as a host interconnect would be. The MAC and sink models follow ``rst``. The older scenarios assert both
 resets together. A reset of one domain alone is asserted at a falling edge once the memory has taken the first
-beat of a burst and not its last, so it always falls inside a burst.
+beat of a burst and not its last, so it always falls inside a burst. ``axi_rst`` is held past its length until
+a port offers a beat.
 
 After each reset a write of SCRATCH and a read are offered together in the first cycle after it. After ``rst``
 alone the read is of SCRATCH too. Both the write address and data must be taken in that cycle and the read must

@@ -1056,6 +1056,14 @@ module tb;
           @(negedge clk);
           axi_rst = 1'b1;
           repeat (data) @(negedge clk);
+
+          // The reset ends where a port offers a beat, so that one is offered in the first
+          // cycle after it.
+          waited = 0;
+          while (!(|s_axis_tvalid) && waited < 1000) begin
+            @(negedge clk);
+            waited++;
+          end
           axi_rst = 1'b0;
           first_cycle_access(1'b0);
         end
