@@ -741,6 +741,14 @@ module tb;
       $stable(m_axi_wlast) && $stable(m_axi_wstrb))
   else $error("m_axi: write data changed while stalled");
 
+  assert property (@(posedge clk) disable iff (rst)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid)
+  else $error("s_axil: bvalid dropped before bready");
+
+  assert property (@(posedge clk) disable iff (rst)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata))
+  else $error("s_axil: read data changed while stalled");
+
   // No port takes a transfer while the logic behind it is in reset. The block's state is
   // random until the first reset edge.
   assert property (@(posedge clk) disable iff (cycle < 2)
