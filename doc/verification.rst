@@ -410,7 +410,8 @@ Checkers at the top level
 
 The file lists of the top-level testbench add every file of ``dv/checkers/``, so each checker is bound by module
 name in every scenario and in the throughput run. A changed checker on another branch replaces its file with no
-change to the testbench. Two changes were needed at the top level:
+change to the testbench, and a new checker file must be added to both lists. Two changes were needed at the top
+level:
 
 * ``atk_rr_arb_chk`` leaves out its caller rule (advance only with a grant) when ``ATK_TOP_CHECKERS`` is
   defined, which the top-level file lists do. The arbiters of the buffer (free list, drain, queue and lane
@@ -420,6 +421,10 @@ change to the testbench. Two changes were needed at the top level:
 * ``atk_ram_1r1w_chk`` and ``atk_ram_1rw_chk`` start on the second clock edge. The wrappers have no reset, and
   the top-level run starts the block from random state, so the FIFO pointers that address them are out of range
   until the first reset edge.
+
+With every checker bound, the simulation of the throughput run took 175 s in the team simulator on an
+eight-core machine, against 101 s without the checkers, and the whole ``make test-throughput`` took 3 min 48 s.
+The top-level scenarios have not been run in Verilator with the checkers bound.
 
 Planted faults
 --------------
