@@ -24,7 +24,7 @@ from scapy.utils import RawPcapReader  # noqa: E402
 
 OP = dict(end=0x00, write=0x01, read_check=0x02, read_log=0x03, wait=0x04, poll=0x05,
           go=0x06, drain=0x07, reset=0x08, axi_error=0x09, reset_probe=0x0A,
-          write_error=0x0B, wait_done=0x0C, init_seen=0x0D, reset_core=0x20, reset_axi=0x21)
+          write_error=0x0B, wait_done=0x0C, init_seen=0x0D, reset_core=0x30, reset_axi=0x31)
 
 CLOCK_NS = 2.6042
 

@@ -470,8 +470,8 @@ module tb;
   localparam logic [7:0] OP_WRITE_ERROR = 8'h0B;
   localparam logic [7:0] OP_WAIT_DONE = 8'h0C;
   localparam logic [7:0] OP_INIT_SEEN = 8'h0D;
-  localparam logic [7:0] OP_RESET_CORE = 8'h20;
-  localparam logic [7:0] OP_RESET_AXI = 8'h21;
+  localparam logic [7:0] OP_RESET_CORE = 8'h30;
+  localparam logic [7:0] OP_RESET_AXI = 8'h31;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
