@@ -422,8 +422,27 @@ level:
   the top-level run starts the block from random state, so the FIFO pointers that address them are out of range
   until the first reset edge.
 
-With every checker bound, the simulation of the throughput run took 175 s in the team simulator on an
-eight-core machine, against 101 s without the checkers, and the whole ``make test-throughput`` took 3 min 48 s.
+The checkers cost time. On an eight-core machine in the team simulator:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - checkers bound
+     - without checkers
+   * - simulation of the throughput run
+     - 175 s
+     - 101 s
+   * - ``make test-throughput``
+     - 3 min 48 s
+     - 3 min 38 s
+   * - simulations of the 15 passing scenarios, added up
+     - 1,795 s
+     - 975 s
+   * - ``make -j3 test-top``, wall clock
+     - 13 min 26 s (with the two known failures)
+     - 7 min 35 s (without them)
+
 The top-level scenarios have not been run in Verilator with the checkers bound.
 
 Planted faults
