@@ -115,32 +115,32 @@ threads of a shared machine.
      - register paths, ideal clock (ps)
      - run time (s)
    * - ``atk_timebase``
-     - 5,827
-     - 2,242
+     - 5,848
+     - 2,306
      - 0
-     - 952
-     - -1.1
-     - -152.7
-     - 47.4
-     - 2.0
+     - 966
+     - 12.9
+     - -76.9
+     - -76.9
+     - 1.3
    * - ``atk_port_ingress``
-     - 77,303
-     - 16,759
+     - 79,097
+     - 16,748
      - 0
-     - 11,529
-     - 9.6
-     - -288.2
-     - -200.4
-     - 34.4
+     - 11,635
+     - 2.2
+     - -286.9
+     - 63.8
+     - 24.2
    * - ``atk_ingress_parser``
-     - 45,630
-     - 12,012
+     - 45,967
+     - 12,001
      - 0
-     - 6,989
-     - 19.1
-     - -202.4
-     - -21.2
-     - 21.0
+     - 7,021
+     - 55.5
+     - -208.7
+     - 132.1
+     - 11.1
    * - ``atk_ingress_header``
      - 14,474
      - 2,665
@@ -151,14 +151,14 @@ threads of a shared machine.
      - 203.3
      - 4.5
    * - ``atk_ingress_walker``
-     - 8,816
-     - 2,109
+     - 8,528
+     - 2,098
      - 0
-     - 1,251
-     - -181.7
-     - -251.2
-     - -90.3
-     - 4.9
+     - 1,222
+     - -162.9
+     - -225.5
+     - 289.1
+     - 4.3
    * - ``atk_key_extract``
      - 18,406
      - 1,723
@@ -241,35 +241,39 @@ threads of a shared machine.
      - 543.6
      - 3.8
    * - ``atk_delay_stats``
-     - 29,701
-     - 6,357
+     - 30,830
+     - 6,388
      - 204
-     - 60,395
-     - 8.7
-     - -519.3
-     - -226.9
-     - 16.6
+     - 60,458
+     - 31.9
+     - -516.4
+     - -80.3
+     - 10.2
    * - ``atk_csr``
-     - 325,577
-     - 84,840
+     - 346,745
+     - 85,429
      - 0
-     - 47,019
-     - 16.2
-     - -292.2
-     - -292.2
-     - 97.3
+     - 49,482
+     - 29.2
+     - 307.2
+     - 334.9
+     - 90.5
    * - ``atk_fh_large``
-     - 3,242,619
-     - 699,597
+     - 3,278,942
+     - 701,732
      - 2432
-     - 1,219,702
-     - -179.5
-     - -1097.1
-     - -1097.1
-     - 1089.9
+     - 1,222,624
+     - -179.8
+     - -901.8
+     - -901.8
+     - 1253.2
 
 ``atk_join_xbar`` holds a flop array over 4,096 bits and is refused by default (see below). Its row was made with
 ``SYNTH_MEM_MAX_BITS=20000``.
+
+The rows of ``atk_timebase``, ``atk_port_ingress``, ``atk_ingress_parser``, ``atk_ingress_walker``,
+``atk_delay_stats`` and ``atk_csr`` were made again with ``make synth-unit UNIT=<unit>`` after the changes
+described under "Changed paths", with no override.
 
 Units that miss 2600 ps
 -----------------------
@@ -298,12 +302,13 @@ picoseconds on an input path, and the sub-block figure comes from timing it alon
     the worst path of the whole design. The subtraction has to move a stage earlier, where the two operations
     sit in the compare and load stages, so that the decision stage keeps only the compare with ``cmp_span``.
 
-``atk_timebase``, -1 ps
+``atk_timebase``, -1 ps, now 12.9 ps
     From the input ``cfg_tick`` to ``cmp_tick_lo_reg``, the 32-bit add of the candidate frame start and the
-    tick. The path starts at 1040 ps, the input budget of the constraints, so the add itself has about 1.5 ns.
-    All paths between registers, the timebase loop included (``now_lo`` plus tick with the carry registered
-    into ``now_hi``), have 47 ps or more with an ideal clock. A register on ``cfg_tick`` inside the unit would
-    take the input budget off the adder. The value is static in operation, so one cycle of delay costs nothing.
+    tick. The path started at 1040 ps, the input budget of the constraints. ``cfg_tick`` and
+    ``cfg_resync_step`` are now registered inside the unit, and the unit meets with 12.9 ps under the estimate
+    (``make synth-unit UNIT=atk_timebase``). A tick change therefore reaches ``now_ts`` three cycles after it is
+    written instead of two, as the interface specification now states under "Timebase". The tick is static in
+    operation, so the extra cycle costs nothing.
 
 ``atk_sequencer``, -3 ps
     From the input ``cfg_feed`` (``ATK_FT_START_SEQ``) through the reference select into the 32-bit subtraction
@@ -311,10 +316,11 @@ picoseconds on an input path, and the sub-block figure comes from timing it alon
     unit. The worst path between registers (``owner_line_reg`` to ``base_reg``, -47 ps with an ideal clock)
     meets under the estimate.
 
-``atk_ingress_walker``, -182 ps (sub-block)
-    From the input ``beat_keep`` to the output ``beat_ready``, a path straight through the block, which the
-    constraints give only 520 ps. Inside ``atk_ingress_parser`` and ``atk_port_ingress`` both ends are internal,
-    and both units meet (19 ps and 10 ps). No change is needed for it.
+``atk_ingress_walker``, -182 ps, now -163 ps (sub-block)
+    From an input of the beat (``beat_keep``, now ``beat_data``) to the output ``beat_ready``, a path straight
+    through the block, which the constraints give only 520 ps. Inside ``atk_ingress_parser`` and
+    ``atk_port_ingress`` both ends are internal, and both units meet (55.5 ps and 2.2 ps after the change to the
+    payload keep below). No change is needed for it.
 
 Paths to watch
 ~~~~~~~~~~~~~~
@@ -331,44 +337,69 @@ leave no margin.
      - end
      - ideal clock (ps)
      - logic
-   * - ``atk_port_ingress``
-     - ``u_parser.u_walker.cur_last_reg``
-     - ``u_parser.u_walker.pl_keep``
-     - -200
-     - 47 cells, among them 19 full adders, from the last-beat flag into the payload keep
-   * - ``atk_csr``
-     - ``u_counters.feed_pulse_reg``
-     - ``u_counters.g_counter[482].u_counter.count_reg``
-     - -292
-     - the carry chain of a 48-bit saturating counter, built as a ripple of OR and AND gates
-   * - ``atk_delay_stats``
-     - ``g_skew_fifo[9].fifo.count_reg``
-     - ``g_skew_fifo[31].fifo.tail_reg``
-     - -227
-     - the pop arbitration over the 32 skew FIFOs, whose select nets drive 39 loads each without buffers
    * - ``atk_join_xbar``
      - ``priority_reg``
      - ``queue_mem``
      - -140
      - 41 cells, rank of each admitted source from the priority pointer into the write select
 
+Changed paths
+~~~~~~~~~~~~~
+
+Three paths between registers that were negative by more than 100 ps with an ideal clock were changed in the
+RTL. The figures come from ``make synth-unit UNIT=<unit>`` at the slow corner, before layout, and hold was not
+timed.
+
+``atk_port_ingress``, walker last beat to payload keep, -200 ps, now 63.8 ps
+    The path ran from ``u_parser.u_walker.cur_last_reg`` to ``pl_keep`` through 47 cells, among them 19 full
+    adders: the popcount of the keep mask, the beat end, its compare with the payload end, and a subtraction
+    of the output beat's start after that compare. The walker now keeps the byte count of the current beat,
+    formed when the beat is loaded, in place of its keep mask. The bytes left in the output beat are formed for
+    both ends of the region beside the compare, and on the frame-end side the beat base cancels. The worst
+    path between registers of ``atk_port_ingress`` is now ``u_parser.u_walker.msg_ptr_reg`` to
+    ``u_parser.u_beat_fifo.head_reg`` at 63.8 ps, and the walker alone has 289.1 ps.
+
+``atk_csr``, counter carry, -292 ps, now 334.9 ps
+    The path was the carry of a 48-bit saturating counter (``u_counters.feed_pulse_reg`` to
+    ``g_counter[482].u_counter.count_reg``), built as a ripple of OR and AND gates. Each counter is now two
+    24-bit halves, and the carry out of the low half is added into the high half one cycle later. The shadow
+    takes the high half plus the carry in flight, so a snapshot still holds every pulse up to S - 2. Saturation
+    shows as a high half that passes its top, and the halves then hold still. The carries add 589 registers and
+    the unit grows by 5 % in area. The worst path between registers of ``atk_csr`` is now the SNAPSHOT count
+    (``access_addr_reg`` to ``snapshot_count_reg``) at 334.9 ps.
+
+``atk_delay_stats``, skew pop arbitration, -227 ps, now -80.3 ps
+    The path ran from ``g_skew_fifo[9].fifo.count_reg`` through a lane's 16-way skew arbiter into the pop of
+    ``g_skew_fifo[31]``, and the grant nets drove 39 loads each without buffers. The grant is now decided one
+    cycle ahead among the FIFOs that hold a sample and are not popped in that cycle, and it is registered. A
+    granted FIFO is therefore never empty, which a bound assertion checks. A skew sample waits one more cycle,
+    and a FIFO is popped at most every second cycle, still well above a feed's one sample per duplicate packet.
+    The worst path between registers is now the 32-bit high limb of a sum into the write data of a summary
+    macro (``g_lane[0].lane.w_hi_in_reg`` to ``summary_ram`` ``wdata_in``), -80.3 ps with an ideal clock. The
+    macro's input pin is timed from its Liberty file, and the unit has 31.9 ps under the estimate.
+
 Design-review evidence
 ~~~~~~~~~~~~~~~~~~~~~~
 
-- The timebase loop closes at the slow corner. Its paths between registers have 47 ps or more with an ideal
-  clock, and the only path under the estimate's zero is the ``cfg_tick`` input described above.
+- The timebase loop closes at the slow corner under the estimate (12.9 ps). With an ideal clock its worst
+  path is -76.9 ps, from ``load_reg`` to ``now_lo_reg``, where it had 47 ps in the first run. With time to
+  spare under the estimate, synthesis now shares one ripple adder (28 full adders) between the two relations
+  of the decision stage and puts the ``load_reg`` select in front of it. The ``load`` net that follows drives
+  137 loads unbuffered, which takes about 280 ps of the path and which the router will buffer.
 - The statistics sums close. The worst estimated path of ``atk_delay_stats`` is the 32-bit low limb
-  (``g_lane[0].lane.c_copy_reg`` to ``g_lane[0].lane.w_lo_reg``) at 9 ps. Its worst ideal-clock path (-519 ps)
-  is the host read select that drives the address pins of 48 register-file macros unbuffered, which the router
-  will buffer.
+  (``g_lane[0].lane.c_row_reg`` to ``g_lane[0].lane.w_lo_reg``) at 31.9 ps. Its worst ideal-clock path
+  (-516 ps) is the host read select that drives the address pins of 48 register-file macros unbuffered, which
+  the router will buffer.
 
 Large build
 -----------
 
-The whole large build was synthesized as one flat design in 18 minutes 10 seconds of wall time on two threads
-(23 minutes of processor time, 9.6 GB at the peak), so it fits in the machine's time. An earlier run on four threads
-took 20 minutes 50 seconds. Both runs needed ``SYNTH_MEM_MAX_BITS=20000`` because of the
-crossbar array below. Its row is the last of the table above.
+The whole large build was synthesized as one flat design with ``make synth SYNTH_MEM_MAX_BITS=20000``, after the
+changes under "Changed paths", in 20 minutes 53 seconds of wall time on two threads (21 minutes of processor
+time, 10.0 GB at the peak). The override is still needed here because the crossbar array below is not yet split
+in this run. Two earlier attempts of the same run were stopped when the machine ran out of memory beside other
+simulations, so the run needs about 10 GB free from start to end. Its row is the last of the table above. Only
+the slow corner was run, hold was not timed and no layout was run.
 
 .. list-table::
    :header-rows: 1
@@ -376,24 +407,31 @@ crossbar array below. Its row is the last of the table above.
    * - figure
      - value
    * - cells
-     - 3,242,619, of which 699,597 are registers
+     - 3,278,942, of which 701,732 are registers
    * - macros
      - 2,432
    * - area
-     - 1,219,702 um2
+     - 1,222,624 um2
    * - slack, layout estimate
-     - -179 ps
+     - -179.8 ps
    * - slack, ideal clock
-     - -1097 ps
+     - -901.8 ps
 
-- The worst estimated path is the window compare of a join bank (``u_core.g_bank[2].u_bank.cmp_low`` to
-  ``dec_within[15]``, 38 full adders), the same shape as in the unit run.
-- The next one, at -9 ps, runs from ``rst`` to the counter read data of the CSR. It is a reset fan-out that the
-  router buffers.
+- The only path that misses under the estimate is the window compare of a join bank
+  (``u_core.g_bank[7].u_bank.cmp_low`` to ``dec_within[13]``, 38 full adders in a plain ripple). This is what
+  differs from the units alone. ``make synth-unit UNIT=atk_join_bank`` misses by 122.3 ps on a compare of the
+  same shape, from ``dec_op`` to ``dec_within_b``, where synthesis mixes two majority cells into 36 full
+  adders. In the flat build of 3.3 million cells the compare is left as a plain ripple and loses another 57 ps.
+  The cure is the bank change described above (the subtraction one stage earlier), not a setting of the whole
+  build.
+- The next estimated path has 10.3 ps, from ``rst`` to ``u_core.u_ring_dma.open_reg``, a reset fan-out that the
+  router buffers. The reset path to the counter read data of the CSR, at -9 ps in the first run, no longer
+  misses. No path of the timebase, the counters, the statistics or the walker is among the failing paths.
 - With an ideal clock the worst path runs from the feed table registers of the CSR
-  (``u_core.u_csr.u_tables.g_feed[1].entry_reg``) to ``u_core.u_buffer.u_queue.pop_rsp_trunc``. Here it starts
-  at a register rather than at an input with a 1040 ps budget, and the estimate no longer lists it, but the pop
-  path of the packet buffer stays the longest logic of the chip.
+  (``u_core.u_csr.u_tables.g_feed[15].entry_reg``) to ``u_core.u_buffer.u_queue.done_reg``, -901.8 ps (-1097 ps
+  to ``pop_rsp_trunc`` in the first run). Here it starts at a register rather than at an input with a 1040 ps
+  budget, and the estimate does not list it, but the pop path of the packet buffer stays the longest logic of
+  the chip.
 
 Flop arrays over 4,096 bits
 ---------------------------
