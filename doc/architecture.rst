@@ -1107,7 +1107,7 @@ tagged operations: every operation reaches its own bank, each bank sees each
 port's operations in order with none doubled or skipped, and with every bank
 ready a port waits at most NUM_PORTS + 2 cycles for ``s_jop_ready``. It is a
 bounded check of 11 cycles from reset (``mode bmc``, depth 11), which takes
-about ten seconds. Eleven cycles fill a bank queue from both ports but do not
+under a minute. Eleven cycles fill a bank queue from both ports but do not
 reach a long wait under backpressure, and a loss of the last operations
 before the bound is not seen.
 

@@ -2023,8 +2023,10 @@ that has neither a lookup nor a relocation. It visits one bucket index in both
 tables and the stash, and ages the first entry (table 0, table 1, stash order)
 with ``age = (now_tq - tq_entry) mod 2^40`` not negative and
 ``age > window + cfg_aging_guard``. It reports it unmatched on ring 1 without
-the inline flag. A visit ages one entry. When another entry of the visit was
-also past its limit, the next sweep visits the same index again.
+the inline flag. A visit ages one entry. Indices are visited in turn, from 0
+after reset. When another entry of the visit was also past its limit, the
+first sweep issued five or more cycles after that visit goes to the same index
+again, and does not advance the turn. Sweeps in between keep to the turn.
 
 A message's time is that of its first byte, and its operation reaches the bank
 after the last beat and the 32-cycle latency of the live path. The guard must
