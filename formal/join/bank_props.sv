@@ -85,21 +85,21 @@ module bank_props (
   end
 
   // ONE-OPERATION MODEL
-  logic       ref_valid[3];
-  logic [1:0] ref_time [3];
-  logic [4:0] ref_feed [3];
-  logic [3:0] ref_mask [3];
-  logic [1:0] ref_slot [3];
+  logic                        ref_valid   [3];
+  logic        [          1:0] ref_time    [3];
+  logic        [          4:0] ref_feed    [3];
+  logic        [          3:0] ref_mask    [3];
+  logic        [          1:0] ref_slot    [3];
 
-  logic                 take;
-  logic                 rec_next;
-  logic [          1:0] ring_next;
-  logic [        255:0] data_next;
-  logic                 js_next;
-  logic [`ATK_JS_W-1:0] sample_next;
-  logic [          3:0] slot_bit;
-  logic [          3:0] mask;
-  logic signed [    2:0] delay;
+  logic                        take;
+  logic                        rec_next;
+  logic        [          1:0] ring_next;
+  logic        [        255:0] data_next;
+  logic                        js_next;
+  logic        [`ATK_JS_W-1:0] sample_next;
+  logic        [          3:0] slot_bit;
+  logic        [          3:0] mask;
+  logic signed [          2:0] delay;
 
   assign take = op_valid & s_jop_ready;
   assign slot_bit = 4'b0001 << op_slot;
@@ -155,10 +155,10 @@ module bank_props (
       end else if (take && key == 2'(k)) begin
         if (!ref_valid[k] || delay > WINDOW || delay < -WINDOW) begin
           ref_valid[k] <= 1'b1;
-          ref_time[k] <= op_time;
-          ref_feed[k] <= op_feed;
-          ref_mask[k] <= slot_bit;
-          ref_slot[k] <= 2'(op_slot);
+          ref_time[k]  <= op_time;
+          ref_feed[k]  <= op_feed;
+          ref_mask[k]  <= slot_bit;
+          ref_slot[k]  <= 2'(op_slot);
         end else if ((ref_mask[k] & slot_bit) == 4'd0) begin
           ref_valid[k] <= 1'b0;
         end
@@ -167,10 +167,10 @@ module bank_props (
   end
 
   // EXPECTED OUTPUTS
-  logic [LATENCY-1:0] exp_rec;
+  logic [  LATENCY-1:0] exp_rec;
   logic [          1:0] exp_ring  [LATENCY];
   logic [        255:0] exp_data  [LATENCY];
-  logic [LATENCY-1:0] exp_js;
+  logic [  LATENCY-1:0] exp_js;
   logic [`ATK_JS_W-1:0] exp_sample[LATENCY];
 
   always_ff @(posedge clk) begin
