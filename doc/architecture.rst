@@ -1126,6 +1126,7 @@ model's, six cycles after the lookup was taken. It is a bounded check of 22
 cycles from reset (``mode bmc``, depth 22), which took 7 minutes 42 seconds
 on the shared machine. The row clear takes the first nine cycles, so only
 about the first six cycles of lookups reach their outputs inside the bound.
+One run at depth 25 also passed, in 24 minutes.
 
 Command, from ``formal/join``::
 
