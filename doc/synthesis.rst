@@ -391,7 +391,7 @@ queues were then one array of 16,256 bits.
     and counts each source's queue position on its own, as a tree instead of a chain. The worst path between
     registers now runs from a slice's valid flag (``g_src[7].u_slice.m_valid_reg``) through the rank of the
     source, its admission and its queue position to the write of ``g_bank[4].queue_mem[0]``, 35 cells of which
-    9 are full adders, at -93 ps with an ideal clock and 5 ps under the estimate.
+    9 are full adders. It is -93 ps with an ideal clock and meets the estimate with 5 ps to spare.
 
 ``atk_join_bank``
     The compare stage used to subtract the window's lower end from every entry time and compare the offset with
@@ -400,7 +400,7 @@ queues were then one array of 16,256 bits.
     The aging test is one three-term add whose sign is the result, and the forward select from the write
     stage is registered a stage ahead. The worst estimated path is now the configuration input
     ``cfg_aging_guard`` into ``limit_reg`` (the sum of window and guard of every domain), a 32-bit add under
-    the 40 % input budget, at 3 ps. It is also the worst ideal-clock path (-302 ps), which is pessimistic for
+    the 40 % input budget, with 3 ps of slack. It is also the worst ideal-clock path (-302 ps), which is pessimistic for
     inputs as described above. Registering the guard and the 64 window fields inside the unit would remove it,
     at about 2,000 flops, and was not done. The worst path between registers runs from
     ``reloc_pointer_reg`` through the relocation search to the read enable of the 256 row macros, a wide net
