@@ -301,9 +301,9 @@ module atk_csr #(
     end
   end
 
-  assign s_axil_bvalid = bvalid_reg;
+  assign s_axil_bvalid = bvalid_reg && !rst;
   assign s_axil_bresp  = bresp_reg;
-  assign s_axil_rvalid = rvalid_reg;
+  assign s_axil_rvalid = rvalid_reg && !rst;
   assign s_axil_rdata  = data_reg;
   assign s_axil_rresp  = hit_reg ? RESP_OKAY : RESP_DECERR;
 

@@ -74,7 +74,8 @@ module atk_ingress_parser #(
   reg [BEAT_CW-1:0] beats_held_reg;
   reg [DESC_CW-1:0] frames_held_reg;
 
-  wire accept = s_axis_tvalid & tready_reg;
+  wire tready = tready_reg & ~rst;  // the register clears a cycle after rst rises
+  wire accept = s_axis_tvalid & tready;
   wire sof_accept = accept & first_reg;
   wire beat_pop;
   wire desc_pop;
@@ -108,7 +109,7 @@ module atk_ingress_parser #(
     end
   end
 
-  assign s_axis_tready = tready_reg;
+  assign s_axis_tready = tready;
 
   // HEADER CHECKS
   wire                 desc_push;

@@ -434,6 +434,7 @@ module atk_pkt_buffer #(
         lane_data[lane*DATA_W+:DATA_W]
       };
       wire [SKID_W-1:0] head;
+      wire skid_valid;
 
       // verilator lint_off PINCONNECTEMPTY
       // The lane never pushes without credit, so s_ready is not needed.
@@ -446,13 +447,15 @@ module atk_pkt_buffer #(
           .s_valid(push),
           .s_ready(),
           .s_data (beat),
-          .m_valid(m_axis_tvalid[g]),
-          .m_ready(m_axis_tready[g]),
+          .m_valid(skid_valid),
+          .m_ready(m_axis_tready[g] && !rst),
           .m_data (head),
           .count  (skid_count[g*3+:3])
       );
       // verilator lint_on PINCONNECTEMPTY
 
+      // The skid register clears a cycle after rst rises.
+      assign m_axis_tvalid[g]                   = skid_valid && !rst;
       assign m_axis_tdata[g*DATA_W+:DATA_W]     = head[0+:DATA_W];
       assign m_axis_tkeep[g*DATA_W/8+:DATA_W/8] = head[DATA_W+:DATA_W/8];
       assign m_axis_tlast[g]                    = head[DATA_W+DATA_W/8];

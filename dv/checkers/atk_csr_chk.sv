@@ -53,8 +53,8 @@ module atk_csr_chk (
   // RESET
   a_ready_low_in_reset :
   assert property (@(posedge clk) rst |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
-  a_response_idle_after_reset :
-  assert property (@(posedge clk) rst |=> !s_axil_bvalid && !s_axil_rvalid);
+  a_response_idle_in_reset :
+  assert property (@(posedge clk) rst |-> !s_axil_bvalid && !s_axil_rvalid);
 
   // SLAVE RESPONSES
   a_b_stable :

@@ -23,6 +23,10 @@ module atk_ingress_parser_chk #(
 );
 
   // INPUT
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) rst |-> !s_axis_tready)
+  else $error("atk_ingress_parser_chk: tready high during rst");
+
   a_ready_needs_enable :
   assert property (@(posedge clk) disable iff (rst) !$past(enable) |-> !s_axis_tready)
   else $error("atk_ingress_parser_chk: tready high before enable");

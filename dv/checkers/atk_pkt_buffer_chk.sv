@@ -119,6 +119,9 @@ module atk_pkt_buffer_chk #(
         s_adm_valid[p] && !s_adm_ready[p] |=> s_adm_valid[p]);
   end
 
+  a_axis_idle_in_reset :
+  assert property (@(posedge clk) rst |-> m_axis_tvalid == '0);
+
   for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_feed
     a_axis_stable :
     assert property (@(posedge clk) disable iff (rst)
