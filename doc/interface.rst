@@ -342,9 +342,10 @@ Reset and initialization
 
 ``rst`` resets every control register of the block except the ring DMA's AXI write stage, which follows
 ``axi_rst`` (the reset of the host interconnect). RAM contents are not reset. The two can be asserted together,
-which is a plain reset of the whole block, or each alone. While ``rst`` is high, no port accepts a transfer:
-``s_axis_tready``, ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, ``m_axis_tvalid`` is
-low, and the DMA starts no burst.
+which is a plain reset of the whole block, or each alone. While ``rst`` is high, no port accepts or offers a
+transfer: ``s_axis_tready``, ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low,
+``m_axis_tvalid``, ``s_axil_bvalid`` and ``s_axil_rvalid`` are low, and the DMA starts no burst. These outputs
+are gated with ``rst`` itself, so they are low from the first cycle of a reset.
 
 After ``rst`` falls, the CSR answers from the first cycle. The join banks clear their rows (one a cycle, ``2 *
 NUM_BUCKETS`` cycles), the buffer fills its free list (``NUM_CELLS`` cycles) and the statistics unit clears its
@@ -374,9 +375,9 @@ carry on, and the DMA core treats every burst the stage held as failed (see Rese
        new session is stored
      - not affected
    * - ``s_axil``
-     - ``awready``, ``wready`` and ``arready`` low while ``rst`` is high, no response in the cycle after
-       ``rst`` rises, an access in progress is abandoned, addresses and data accepted from the first cycle
-       after ``rst`` falls
+     - ``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid`` low while ``rst`` is high, an access
+       in progress is abandoned with its response, addresses and data accepted from the first cycle after
+       ``rst`` falls
      - not affected
    * - ``m_axi``
      - every burst already started is completed with strobes low and its response absorbed, no new burst until
