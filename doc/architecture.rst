@@ -1137,7 +1137,18 @@ Ring DMA
 The AXI stage holds the AW register, a list of the burst lengths it still owes on W, the W output register and
 a count of outstanding responses. It is reset only by ``axi_rst``. While ``rst`` is high, and afterwards until
 the outstanding count reaches zero, it sends the owed beats with zero strobes, absorbs responses and refuses new
-bursts from the core.
+bursts from the core. Its ``awvalid``, ``wvalid`` and ``bready`` are gated with ``axi_rst``, because the
+registers behind them clear only at the end of the first cycle of that reset.
+
+Outside a drain, the core's count of bursts handed to the stage equals the stage's outstanding count plus the
+response waiting in its output register, which the DMA checker asserts. This lets the core handle ``axi_rst``
+alone without a report from the stage:
+
+* In a cycle with ``axi_rst`` high the stage takes no address or beat and passes on no response.
+* Each ring counts the records of its bursts not yet answered. A ring with a nonzero count fails in that cycle
+  as for an error response, and its records in flight and in the queue are counted as dropped in one step.
+* ``axi_rst`` clears the job lists, the W reader and the counts, and moves each read pointer to the issue
+  pointer. A burst selected for a ring that carries on stays selected and goes out after the reset.
 
 Delay statistics
 ----------------

@@ -143,6 +143,8 @@ column says so.
        next burst's beats complete the old one and land at old addresses.
      - high
      - The DMA's AXI write stage runs on ``axi_rst``, the interconnect's reset. When ``rst`` alone is asserted, it finishes every issued burst with write strobes low and absorbs the responses before a new burst starts.
-     - reset-in-burst case of ``test-records`` (host memory kept running across the reset),
+       When ``axi_rst`` alone is asserted, the core fails every burst the stage held as for SLVERR and counts
+       their records as dropped.
+     - reset-in-burst and ``axi_rst`` alone cases of ``test-records``,
        ``test-top-reset_core_alone`` (``rst`` alone inside a burst with frames on every port),
        ``test-top-reset_axi_alone`` (``axi_rst`` alone inside a burst under traffic)

@@ -2224,7 +2224,8 @@ flight:
   takes no address or beat from the DMA core. An address not yet accepted is withdrawn, and the beats still
   owed are never sent.
 * The core treats every burst it had handed to the stage and not yet seen answered as answered with SLVERR, in
-  order. Each ring with such a burst stops as after an error response: ``ring_error[r]`` is set and
+  order. A response the stage took from the bus in the last cycle before ``axi_rst`` rose has not reached the
+  core yet, so its burst fails with the others. Each ring with such a burst stops as after an error response: ``ring_error[r]`` is set and
   ``ring_error_set[r]`` pulses once, the producer stays at the first record of the oldest of those bursts,
   records queued but not yet in a burst are discarded, and all these records are counted as dropped. The error
   is set by the first cycle after ``axi_rst`` falls.

@@ -57,6 +57,7 @@ module atk_ring_dma #(
   localparam [4:0] SIZE_MAX = 5'd20;
   localparam [3:0] BURST_RECORDS = 4'd8;
   localparam [1:0] SETTLE_CYCLES = 2'd3;
+  localparam integer FLIGHT_W = $clog2(MAX_BURSTS * BURST_RECORDS + 1);
 
   integer         r;
 
@@ -109,22 +110,22 @@ module atk_ring_dma #(
   );
 
   // RING STATE
-  reg [   PW-1:0] wr_ptr_reg   [0:3];  // next free queue entry
-  reg [   PW-1:0] issue_ptr_reg[0:3];  // first record not yet in a burst
-  reg [   PW-1:0] rd_ptr_reg   [0:3];  // next record to send on W
-  reg [     31:0] reserve_reg  [0:3];
-  reg [     31:0] prod_reg     [0:3];
-  reg [     31:0] issue_idx_reg[0:3];  // ring index of the first unissued record
-  reg [     31:0] cons_reg     [0:3];
-  reg [     31:0] mask_reg     [0:3];  // size - 1
-  reg [OUT_W-1:0] inflight_reg [0:3];
-  reg [      3:0] error_reg;
-  reg [      3:0] restart_reg;
-  reg [      3:0] open_reg;
-  reg [      1:0] settle_reg   [0:3];
+  reg [      PW-1:0] wr_ptr_reg   [0:3];  // next free queue entry
+  reg [      PW-1:0] issue_ptr_reg[0:3];  // first record not yet in a burst
+  reg [      PW-1:0] rd_ptr_reg   [0:3];  // next record to send on W
+  reg [        31:0] reserve_reg  [0:3];
+  reg [        31:0] prod_reg     [0:3];
+  reg [        31:0] issue_idx_reg[0:3];  // ring index of the first unissued record
+  reg [        31:0] cons_reg     [0:3];
+  reg [        31:0] mask_reg     [0:3];  // size - 1
+  reg [FLIGHT_W-1:0] inflight_reg [0:3];  // records in bursts not yet answered
+  reg [         3:0] error_reg;
+  reg [         3:0] restart_reg;
+  reg [         3:0] open_reg;
+  reg [         1:0] settle_reg   [0:3];
 
   // SIZE MASKS
-  reg [      4:0] size_log2    [0:3];
+  reg [         4:0] size_log2    [0:3];
   always @* begin
     for (r = 0; r < 4; r = r + 1) begin
       size_log2[r] = cfg_ring_size_log2[r*5+:5];
@@ -236,12 +237,12 @@ module atk_ring_dma #(
   wire [1:0] resp_ring = job_ring_mem[out_head_reg];
   wire [3:0] resp_n = job_n_mem[out_head_reg];
   wire resp_ok = (b_resp == 2'b00);
-  wire error_event = b_valid && !resp_ok && !error_reg[resp_ring];
+  reg [3:0] fail;
 
   // A burst chosen for a ring that fails in the same cycle is dropped before
   // it reaches the bus, because its records are discarded with the queue.
-  wire sel_cancel = sel_valid_reg && !aw_fire && error_event && (resp_ring == sel_ring_reg);
-  wire sel_blocked = error_event && (resp_ring == grant_index);
+  wire sel_cancel = sel_valid_reg && !aw_fire && fail[sel_ring_reg];
+  wire sel_blocked = fail[grant_index];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -284,7 +285,7 @@ module atk_ring_dma #(
   wire beat_fire = w_valid && w_ready;
   wire buf_pop = beat_fire && half_reg;
   wire              read_issue = (w_jobs_reg != {OUT_W{1'b0}}) &&
-      ({1'b0, buf_count_reg} + {2'b0, read_pending_reg} < 3'd2) && !rst;
+      ({1'b0, buf_count_reg} + {2'b0, read_pending_reg} < 3'd2) && !rst && !axi_rst;
   wire job_done = read_issue && (w_count_reg + 4'd1 == job_n);
 
   wire [`ATK_REC_W-1:0] queue_rd_data;
@@ -303,8 +304,10 @@ module atk_ring_dma #(
       .rd_data(queue_rd_data)
   );
 
+  // axi_rst empties the AXI stage, so every burst handed to it is forgotten
+  // here as well, and the beats still owed are never read.
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || axi_rst) begin
       w_head_reg       <= {JOB_AW{1'b0}};
       w_count_reg      <= 4'd0;
       buf_head_reg     <= 1'b0;
@@ -346,7 +349,7 @@ module atk_ring_dma #(
 
   // JOB LISTS AND OUTSTANDING COUNT
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || axi_rst) begin
       out_head_reg    <= {JOB_AW{1'b0}};
       out_tail_reg    <= {JOB_AW{1'b0}};
       outstanding_reg <= {OUT_W{1'b0}};
@@ -372,23 +375,25 @@ module atk_ring_dma #(
   end
 
   // RING UPDATE
-  reg [PW-1:0] wr_ptr_next     [0:3];
-  reg [PW-1:0] issue_ptr_next  [0:3];
-  reg [PW-1:0] rd_ptr_next     [0:3];
-  reg [   3:0] error_next;
-  reg [   3:0] restart_next;
-  reg [   3:0] restart_apply;
-  reg [   3:0] open_next;
-  reg [   7:0] discard         [0:3];
-  reg [   3:0] take_ring;
-  reg [   3:0] fire_ring;
-  reg [   3:0] resp_ring_hit;
-  reg [PW-1:0] queue_next;
-  reg [  31:0] fill;
-  reg [  31:0] high_mask;
-  reg          full_now;
-  reg          full_after_take;
-  reg          space_ok;
+  reg [      PW-1:0] wr_ptr_next     [0:3];
+  reg [      PW-1:0] issue_ptr_next  [0:3];
+  reg [      PW-1:0] rd_ptr_next     [0:3];
+  reg [         3:0] error_next;
+  reg [         3:0] restart_next;
+  reg [         3:0] restart_apply;
+  reg [         3:0] open_next;
+  reg [         7:0] discard         [0:3];
+  reg [         3:0] lost;
+  reg [FLIGHT_W-1:0] flight_drop;
+  reg [         3:0] take_ring;
+  reg [         3:0] fire_ring;
+  reg [         3:0] resp_ring_hit;
+  reg [      PW-1:0] queue_next;
+  reg [        31:0] fill;
+  reg [        31:0] high_mask;
+  reg                full_now;
+  reg                full_after_take;
+  reg                space_ok;
 
   always @* begin
     for (r = 0; r < 4; r = r + 1) begin
@@ -403,21 +408,31 @@ module atk_ring_dma #(
 
       // An error response stops the ring. Records not yet in a burst are
       // discarded at once, later responses of the ring are only counted.
+      // Bursts removed by axi_rst fail together. No response or burst
+      // reaches the core in an axi_rst cycle, so the two never meet.
+      lost[r] = axi_rst && (inflight_reg[r] != {FLIGHT_W{1'b0}});
+      fail[r] = !error_reg[r] && ((resp_ring_hit[r] && !resp_ok) || lost[r]);
+      flight_drop = {FLIGHT_W{1'b0}};
+      if (lost[r]) begin
+        flight_drop = inflight_reg[r];
+      end else if (resp_ring_hit[r] && (error_reg[r] || !resp_ok)) begin
+        flight_drop = {{(FLIGHT_W - 4) {1'b0}}, resp_n};
+      end
+      if (axi_rst) begin
+        rd_ptr_next[r] = issue_ptr_next[r];
+      end
+
       error_next[r] = error_reg[r];
-      discard[r] = 8'd0;
-      if (resp_ring_hit[r] && !error_reg[r]) begin
-        if (!resp_ok) begin
-          error_next[r] = 1'b1;
-          discard[r] = {4'd0, resp_n} + {{(8 - PW) {1'b0}}, wr_ptr_next[r] - issue_ptr_next[r]};
-          wr_ptr_next[r] = issue_ptr_next[r];
-        end
-      end else if (resp_ring_hit[r]) begin
-        discard[r] = {4'd0, resp_n};
+      discard[r] = {{(8 - FLIGHT_W) {1'b0}}, flight_drop};
+      if (fail[r]) begin
+        error_next[r] = 1'b1;
+        discard[r] = discard[r] + {{(8 - PW) {1'b0}}, wr_ptr_next[r] - issue_ptr_next[r]};
+        wr_ptr_next[r] = issue_ptr_next[r];
       end
 
       // A restart waits until the ring has nothing queued or in flight.
       restart_next[r] = restart_reg[r] || cfg_ring_restart[r];
-      restart_apply[r] = restart_reg[r] && (inflight_reg[r] == {OUT_W{1'b0}}) &&
+      restart_apply[r] = restart_reg[r] && (inflight_reg[r] == {FLIGHT_W{1'b0}}) &&
           (wr_ptr_reg[r] == issue_ptr_reg[r]) && !resp_ring_hit[r] && !fire_ring[r] &&
           !take_ring[r] && !(sel_valid_reg && (sel_ring_reg == r[1:0]));
       if (restart_apply[r]) begin
@@ -447,7 +462,7 @@ module atk_ring_dma #(
         reserve_reg[r]      <= 32'd0;
         prod_reg[r]         <= 32'd0;
         issue_idx_reg[r]    <= 32'd0;
-        inflight_reg[r]     <= {OUT_W{1'b0}};
+        inflight_reg[r]     <= {FLIGHT_W{1'b0}};
         settle_reg[r]       <= SETTLE_CYCLES;
         dma_written[r*4+:4] <= 4'd0;
         dma_dropped[r*8+:8] <= 8'd0;
@@ -455,8 +470,13 @@ module atk_ring_dma #(
         wr_ptr_reg[r] <= wr_ptr_next[r];
         issue_ptr_reg[r] <= issue_ptr_next[r];
         rd_ptr_reg[r] <= rd_ptr_next[r];
-        inflight_reg[r] <= inflight_reg[r] + {{(OUT_W - 1) {1'b0}}, fire_ring[r]} -
-            {{(OUT_W - 1) {1'b0}}, resp_ring_hit[r]};
+        if (axi_rst) begin
+          inflight_reg[r] <= {FLIGHT_W{1'b0}};
+        end else begin
+          inflight_reg[r] <= inflight_reg[r] +
+              (fire_ring[r] ? {{(FLIGHT_W - 4) {1'b0}}, sel_n_reg} : {FLIGHT_W{1'b0}}) -
+              (resp_ring_hit[r] ? {{(FLIGHT_W - 4) {1'b0}}, resp_n} : {FLIGHT_W{1'b0}});
+        end
         dma_written[r*4+:4] <= (resp_ring_hit[r] && resp_ok && !error_reg[r]) ? resp_n : 4'd0;
         dma_dropped[r*8+:8] <= discard[r];
 

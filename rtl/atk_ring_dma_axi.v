@@ -52,17 +52,26 @@ module atk_ring_dma_axi #(
   reg                  draining_reg;
   wire                 drain = rst || draining_reg;
 
-  // ADDRESS CHANNEL
+  // BUS OUTPUTS
+  // The channel registers clear at the end of the first axi_rst cycle, so the
+  // valids and bready are also gated here to keep that cycle quiet.
   reg                  aw_valid_reg;
+  reg                  w_valid_reg;
+  reg                  bready_reg;
+  wire                 aw_valid_out = aw_valid_reg && !axi_rst;
+  wire                 w_valid_out = w_valid_reg && !axi_rst;
+  wire                 bready_out = bready_reg && !axi_rst;
+
+  // ADDRESS CHANNEL
   reg  [         63:0] aw_addr_reg;
   reg  [          7:0] aw_len_reg;
   reg  [PENDING_W-1:0] pending_reg;  // bursts taken, response not yet seen
 
   reg  [   LEN_CW-1:0] len_count_reg;
-  wire                 aw_fire = aw_valid_reg && m_axi_awready;
+  wire                 aw_fire = aw_valid_out && m_axi_awready;
   wire                 aw_take = s_aw_valid && s_aw_ready;
 
-  assign s_aw_ready = !drain && !aw_valid_reg && (pending_reg < PENDING_LIMIT) &&
+  assign s_aw_ready = !axi_rst && !drain && !aw_valid_reg && (pending_reg < PENDING_LIMIT) &&
       (len_count_reg < LEN_FULL);
 
   always @(posedge clk) begin
@@ -91,7 +100,6 @@ module atk_ring_dma_axi #(
   wire              w_owed = (len_count_reg != {LEN_CW{1'b0}});
   wire [       7:0] head_len = len_mem[len_head_reg];
 
-  reg               w_valid_reg;
   reg  [     127:0] w_data_reg;
   reg               w_strb_reg;
   reg               w_last_reg;
@@ -102,7 +110,7 @@ module atk_ring_dma_axi #(
   wire              beat_loaded = core_beat || drain_beat;
   wire              beat_last = (beat_reg == head_len);
 
-  assign s_w_ready = !drain && w_owed && w_load;
+  assign s_w_ready = !axi_rst && !drain && w_owed && w_load;
 
   function [LEN_AW-1:0] next_slot;
     input [LEN_AW-1:0] slot;
@@ -162,11 +170,12 @@ module atk_ring_dma_axi #(
   end
 
   // RESPONSE CHANNEL
-  reg bready_reg;
-  wire b_fire = m_axi_bvalid && bready_reg;
+  wire b_fire = m_axi_bvalid && bready_out;
 
   // Responses reach the core a cycle late, registered. A response taken during
-  // a drain belongs to a burst the core has forgotten and stops here.
+  // a drain belongs to a burst the core has forgotten and stops here. One still
+  // in the register when axi_rst rises is withheld, and the core fails its
+  // burst with the others the reset removed.
   reg b_valid_reg;
   reg [1:0] b_resp_reg;
 
@@ -203,7 +212,7 @@ module atk_ring_dma_axi #(
     end
   end
 
-  assign m_b_valid     = b_valid_reg;
+  assign m_b_valid     = b_valid_reg && !axi_rst;
   assign m_b_resp      = b_resp_reg;
   assign draining      = draining_reg;
 
@@ -214,12 +223,12 @@ module atk_ring_dma_axi #(
   assign m_axi_awburst = 2'b01;  // INCR
   assign m_axi_awcache = 4'b0011;
   assign m_axi_awprot  = 3'b000;
-  assign m_axi_awvalid = aw_valid_reg;
+  assign m_axi_awvalid = aw_valid_out;
   assign m_axi_wdata   = w_data_reg;
   assign m_axi_wstrb   = {16{w_strb_reg}};
   assign m_axi_wlast   = w_last_reg;
-  assign m_axi_wvalid  = w_valid_reg;
-  assign m_axi_bready  = bready_reg;
+  assign m_axi_wvalid  = w_valid_out;
+  assign m_axi_bready  = bready_out;
 
   wire unused_bid = |m_axi_bid;
 

@@ -22,7 +22,10 @@ module atk_ring_dma_chk (
     input logic [ 31:0] cons_reg      [0:3],
     input logic [ 31:0] mask_reg      [0:3],
     input logic         draining,
-    input logic         aw_valid
+    input logic         aw_valid,
+    input logic         bursts_agree,
+    input logic         core_idle,
+    input logic [  5:0] inflight_reg  [0:3]
 );
 
   // HANDSHAKES
@@ -43,6 +46,19 @@ module atk_ring_dma_chk (
   ) && $stable(
       m_axi_wstrb
   ));
+
+  // QUIET IN AXI_RST
+  a_quiet_in_axi_rst :
+  assert property (@(posedge clk) axi_rst |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
+
+  // The core counts the bursts the stage holds, so it can fail exactly those
+  // when axi_rst removes them. The drain flag is a register, so it is sampled
+  // in the antecedent rather than used to disable.
+  a_bursts_agree :
+  assert property (@(posedge clk) !rst && !axi_rst && !draining |-> bursts_agree);
+
+  a_axi_rst_forgets :
+  assert property (@(posedge clk) disable iff (rst) axi_rst |=> core_idle);
 
   // BURST SHAPE
   a_burst_len :
@@ -107,6 +123,10 @@ module atk_ring_dma_chk (
       a_error_set_pulse :
       assert property (@(posedge clk) disable iff (rst) ring_error_set[r] |-> ring_error[r]);
 
+      a_lost_burst_error :
+      assert property (@(posedge clk) disable iff (rst)
+        axi_rst && (inflight_reg[r] != '0) |=> ring_error[r]);
+
       // The producer moves by at most one burst a cycle.
       always @(posedge clk) begin
         if (!rst) begin
@@ -143,5 +163,8 @@ bind atk_ring_dma atk_ring_dma_chk ring_dma_chk (
     .cons_reg      (cons_reg),
     .mask_reg      (mask_reg),
     .draining      (draining),
-    .aw_valid      (aw_valid)
+    .aw_valid      (aw_valid),
+    .bursts_agree  (outstanding_reg == axi.pending_reg + axi.b_valid_reg),
+    .core_idle     (outstanding_reg == 0 && w_jobs_reg == 0 && buf_count_reg == 0),
+    .inflight_reg  (inflight_reg)
 );
