@@ -41,7 +41,7 @@ Unit testbenches
    * - ``test-records``
      - record writer and ring DMA
      - host memory against a model: ring wrap, ring full with slow responses, filters, error and restart,
-       reset during a burst with the memory running
+       reset during a burst with the memory running, ``axi_rst`` alone during a burst and a restart
    * - ``test-stats``
      - delay statistics
      - histograms against a model: both lanes, back-to-back samples, four samples a cycle into one lane, skews,

@@ -92,9 +92,25 @@ module tb_axi_mem (
     w_hold = 1'b0;
   end
 
+  // The interconnect forgets every transaction in flight at its reset.
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (rst) begin
+      aw_q.delete();
+      b_q.delete();
+      beat = 0;
+      outstanding = 0;
+      bvalid  <= 1'b0;
+      aw_hold <= 1'b0;
+      w_hold  <= 1'b0;
+    end else begin
+      transfer();
+    end
+    awready <= ($urandom_range(99) < aw_ready_pct);
+    wready  <= ($urandom_range(99) < w_ready_pct);
+  end
 
+  task automatic transfer();
     // Valid must stay up with stable payload until taken.
     if (aw_hold && !(awvalid && awaddr == aw_addr_hold && awlen == aw_len_hold)) begin
       flag("AW changed or dropped before the handshake");
@@ -176,11 +192,6 @@ module tb_axi_mem (
         bvalid <= 1'b0;
       end
     end
-
-    awready <= ($urandom_range(99) < aw_ready_pct);
-    wready  <= ($urandom_range(99) < w_ready_pct);
-  end
-
-  wire unused_rst = rst;
+  endtask
 
 endmodule

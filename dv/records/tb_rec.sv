@@ -731,6 +731,136 @@ module tb #(
     check(sent_q[3].size() == 0, "reset: new records missing");
   endtask
 
+  // BUS MONITOR
+  // Records of every burst answered OKAY on the bus, by ring. The interconnect
+  // reset removes the bursts still open.
+  int bus_ok[4];
+  int open_ring_q[$];
+  int open_records_q[$];
+
+  always @(posedge clk) begin
+    if (axi_rst) begin
+      open_ring_q.delete();
+      open_records_q.delete();
+    end else begin
+      if (awvalid && awready) begin
+        open_ring_q.push_back(int'(awaddr[27:24]));
+        open_records_q.push_back((int'(awlen) + 1) / 2);
+      end
+      if (bvalid && bready && open_ring_q.size() > 0) begin
+        if (bresp == 2'b00) bus_ok[open_ring_q[0]] += open_records_q[0];
+        void'(open_ring_q.pop_front());
+        void'(open_records_q.pop_front());
+      end
+    end
+  end
+
+  // TEST: AXI RESET ALONE
+  // axi_rst alone while ring 2 has bursts on the bus. Those bursts fail as if
+  // answered SLVERR, so ring 2 stops with its producer after the records
+  // answered OKAY and every other record it took is dropped. Ring 1 has no
+  // burst open and carries on. A restart brings ring 2 back.
+  task automatic test_axi_reset_alone();
+    int sent[4];
+    int ok_before;
+    int stop_prod;
+    int beats;
+    reset_block(1);
+    host_reset();
+    mem.clear();
+    mem.aw_ready_pct = 100;
+    mem.w_ready_pct  = 50;
+    mem.b_delay_min  = 30;
+    mem.b_delay_max  = 60;
+    set_ring(1, 64'h0000_0000_7100_0000, 6);
+    set_ring(2, 64'h0000_0000_7200_0000, 6);
+    host_run[1] = 1'b1;
+    host_run[2] = 1'b1;
+    bus_ok = '{default: 0};
+    sent = '{default: 0};
+    for (int c = 0; c < 90; c++) begin
+      if (c % 3 == 0) begin
+        logic [255:0] value;
+        value = make_record(`ATK_RK_GAP, 8'd0, 32'd0, 48'(300 + c));
+        put_feed(1, `ATK_RING_GAP, value);
+        sent_q[2].push_back(value);
+        sent[2]++;
+      end
+      tick();
+    end
+
+    // Wait for a burst with a beat sent and its last beat not, and no response
+    // taken at this edge, so every response taken is already seen by the core.
+    beats = 0;
+    forever begin
+      @(posedge clk);
+      if (wvalid && wready) beats = wlast ? 0 : beats + 1;
+      if (beats >= 1 && !(bvalid && bready)) break;
+    end
+    #0.1;
+    ok_before = bus_ok[2];
+    axi_rst = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      if (i < 3) begin
+        logic [255:0] value;
+        value = make_record(`ATK_RK_UNMATCHED, 8'd0, 32'd0, 48'(400 + i));
+        put_bank(1, `ATK_RING_AGED, value);
+        sent_q[1].push_back(value);
+        sent[1]++;
+      end
+      #0.1;
+      check(!awvalid && !wvalid && !bready, $sformatf(
+            "axi reset: awvalid %b wvalid %b bready %b while axi_rst is high", awvalid, wvalid,
+            bready));
+      tick();
+    end
+    axi_rst = 1'b0;
+    #0.1;
+    check(ring_error[2], "axi reset: ring 2 not stopped in the first cycle after axi_rst");
+    check(!ring_error[1], "axi reset: ring 1 stopped");
+    wait_idle();
+    check(ok_before < sent[2], "axi reset: every record of ring 2 was answered before the reset");
+    check(bus_ok[2] == ok_before, $sformatf(
+          "axi reset: ring 2 written on the bus after the reset, %0d records", bus_ok[2] - ok_before
+          ));
+    check(prod(2) == ok_before, $sformatf(
+          "axi reset: ring 2 producer %0d, %0d records answered OKAY", prod(2), ok_before));
+    check(written[2] == ok_before, $sformatf(
+          "axi reset: ring 2 written %0d, expected %0d", written[2], ok_before));
+    check(dropped[2] == sent[2] - ok_before, $sformatf(
+          "axi reset: ring 2 dropped %0d, expected %0d", dropped[2], sent[2] - ok_before));
+    check(error_sets[2] == 1, $sformatf("axi reset: %0d error pulses", error_sets[2]));
+    check(prod(1) == 3 && written[1] == 3 && dropped[1] == 0, $sformatf(
+          "axi reset: ring 1 producer %0d, written %0d, dropped %0d, expected 3, 3, 0", prod(1),
+          written[1], dropped[1]));
+    check_accounting(1, sent[1], "axi reset");
+    check_accounting(2, sent[2], "axi reset");
+    $display("axi reset: ring 2 sent %0d, written %0d, dropped %0d", sent[2], written[2],
+             dropped[2]);
+
+    // Restart: new records continue at the producer index.
+    stop_prod = prod(2);
+    cfg_ring_restart[2] = 1'b1;
+    tick();
+    cfg_ring_restart[2] = 1'b0;
+    repeat (8) tick();
+    check(!ring_error[2], "axi reset: restart did not clear the error");
+    for (int i = 0; i < 10; i++) begin
+      logic [255:0] value;
+      value = make_record(`ATK_RK_GAP, 8'd0, 32'd0, 48'(500 + i));
+      put_feed(1, `ATK_RING_GAP, value);
+      sent_q[2].push_back(value);
+      sent[2]++;
+      repeat (3) tick();
+    end
+    wait_idle();
+    check(prod(2) == stop_prod + 10, $sformatf(
+          "axi reset: producer %0d after restart, expected %0d", prod(2), stop_prod + 10));
+    check(error_sets[2] == 1, "axi reset: extra error pulse after restart");
+    check_accounting(2, sent[2], "axi reset restart");
+    check(mem.protocol_errors == 0, "axi reset: AXI protocol broken");
+  endtask
+
   // SEQUENCE
   initial begin
     int seed;
@@ -765,6 +895,8 @@ module tb #(
     test_error();
     $display("test reset in burst");
     test_reset_in_burst();
+    $display("test axi reset alone");
+    test_axi_reset_alone();
 
     check(mem.protocol_errors == 0, "AXI protocol errors seen");
     if (errors == 0) begin
