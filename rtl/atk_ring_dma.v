@@ -285,7 +285,7 @@ module atk_ring_dma #(
   wire beat_fire = w_valid && w_ready;
   wire buf_pop = beat_fire && half_reg;
   wire              read_issue = (w_jobs_reg != {OUT_W{1'b0}}) &&
-      ({1'b0, buf_count_reg} + {2'b0, read_pending_reg} < 3'd2) && !rst && !axi_rst;
+      ({1'b0, buf_count_reg} + {2'b0, read_pending_reg} < 3'd2) && !rst;
   wire job_done = read_issue && (w_count_reg + 4'd1 == job_n);
 
   wire [`ATK_REC_W-1:0] queue_rd_data;
@@ -304,19 +304,34 @@ module atk_ring_dma #(
       .rd_data(queue_rd_data)
   );
 
+  // A read issued in an axi_rst cycle returns after the W state is cleared and
+  // is dropped there. read_issue itself is left ungated so that
+  // read_pending_reg stays equal to the RAM's read-valid flop, which lets
+  // synthesis remove the RAM's 256-bit hold register.
+  reg  read_stale_reg;
+  wire read_arrive = read_pending_reg && !read_stale_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_pending_reg <= 1'b0;
+      read_stale_reg   <= 1'b0;
+    end else begin
+      read_pending_reg <= read_issue;
+      read_stale_reg   <= axi_rst;
+    end
+  end
+
   // axi_rst empties the AXI stage, so every burst handed to it is forgotten
   // here as well, and the beats still owed are never read.
   always @(posedge clk) begin
     if (rst || axi_rst) begin
-      w_head_reg       <= {JOB_AW{1'b0}};
-      w_count_reg      <= 4'd0;
-      buf_head_reg     <= 1'b0;
-      buf_tail_reg     <= 1'b0;
-      buf_count_reg    <= 2'd0;
-      half_reg         <= 1'b0;
-      read_pending_reg <= 1'b0;
+      w_head_reg    <= {JOB_AW{1'b0}};
+      w_count_reg   <= 4'd0;
+      buf_head_reg  <= 1'b0;
+      buf_tail_reg  <= 1'b0;
+      buf_count_reg <= 2'd0;
+      half_reg      <= 1'b0;
     end else begin
-      read_pending_reg <= read_issue;
       if (read_issue) begin
         if (job_done) begin
           w_count_reg <= 4'd0;
@@ -325,13 +340,13 @@ module atk_ring_dma #(
           w_count_reg <= w_count_reg + 4'd1;
         end
       end
-      if (read_pending_reg) begin
+      if (read_arrive) begin
         buf_tail_reg <= ~buf_tail_reg;
       end
       if (buf_pop) begin
         buf_head_reg <= ~buf_head_reg;
       end
-      buf_count_reg <= buf_count_reg + {1'b0, read_pending_reg} - {1'b0, buf_pop};
+      buf_count_reg <= buf_count_reg + {1'b0, read_arrive} - {1'b0, buf_pop};
       if (beat_fire) begin
         half_reg <= ~half_reg;
       end
@@ -339,7 +354,7 @@ module atk_ring_dma #(
   end
 
   always @(posedge clk) begin
-    if (read_pending_reg) begin
+    if (read_arrive) begin
       buf_mem[buf_tail_reg] <= queue_rd_data;
     end
   end

@@ -482,9 +482,9 @@ module tb #(
     host_reset();
     mem.clear();
     mem.aw_ready_pct = 90;
-    mem.w_ready_pct = 90;
-    mem.b_delay_min = 1;
-    mem.b_delay_max = 8;
+    mem.w_ready_pct  = 90;
+    mem.b_delay_min  = 1;
+    mem.b_delay_max  = 8;
     set_ring(1, 64'h0000_0000_9000_0000, 8);
     set_ring(2, 64'h0000_0000_9100_0000, 8);
     host_run[1] = 1'b1;
@@ -759,12 +759,104 @@ module tb #(
   // axi_rst alone while ring 2 has bursts on the bus. Those bursts fail as if
   // answered SLVERR, so ring 2 stops with its producer after the records
   // answered OKAY and every other record it took is dropped. Ring 1 has no
-  // burst open and carries on. A restart brings ring 2 back.
-  task automatic test_axi_reset_alone();
-    int sent[4];
-    int ok_before;
-    int stop_prod;
+  // burst open and carries on. A restart brings ring 2 back. The second reset
+  // lasts a single cycle.
+  int axi_sent[4];
+
+  task automatic send_gap_records(int count, int spacing, int first_id);
+    tick();  // off the clock edge where wait_idle returns
+    for (int i = 0; i < count; i++) begin
+      logic [255:0] value;
+      value = make_record(`ATK_RK_GAP, 8'd0, 32'd0, 48'(first_id + i));
+      put_feed(1, `ATK_RING_GAP, value);
+      sent_q[2].push_back(value);
+      axi_sent[2]++;
+      repeat (spacing) tick();
+    end
+  endtask
+
+  // Starts at a burst with a beat sent and its last beat not, and no response
+  // taken at the edge before, so every response taken is already seen by the
+  // core. With_read also waits for a cycle in which the W reader fetches a
+  // record from the queue.
+  task automatic cut_burst(int cycles, bit with_read, int ring1_records, int first_id,
+                           output int ok_at_reset);
     int beats;
+    int open_bursts;
+    bit b_taken;
+    beats = 0;
+    forever begin
+      @(posedge clk);
+      if (wvalid && wready) beats = wlast ? 0 : beats + 1;
+      b_taken = bvalid && bready;
+      #0.1;
+      if (beats >= 1 && !b_taken && (!with_read || dma.read_issue)) break;
+    end
+    ok_at_reset = bus_ok[2];
+    open_bursts = 0;
+    foreach (open_ring_q[i]) if (open_ring_q[i] == 2) open_bursts++;
+    check(open_bursts > 0, "axi reset: no burst of ring 2 open on the bus");
+    axi_rst = 1'b1;
+    for (int i = 0; i < cycles; i++) begin
+      if (i < ring1_records) begin
+        logic [255:0] value;
+        value = make_record(`ATK_RK_UNMATCHED, 8'd0, 32'd0, 48'(first_id + i));
+        put_bank(1, `ATK_RING_AGED, value);
+        sent_q[1].push_back(value);
+        axi_sent[1]++;
+      end
+      #0.1;
+      check(
+          !awvalid && !wvalid && !bready, $sformatf(
+          "axi reset: awvalid %b wvalid %b bready %b while axi_rst is high", awvalid, wvalid, bready
+          ));
+      tick();
+    end
+    axi_rst = 1'b0;
+    #0.1;
+    check(ring_error[2], "axi reset: ring 2 not stopped in the first cycle after axi_rst");
+    check(!ring_error[1], "axi reset: ring 1 stopped");
+  endtask
+
+  task automatic check_stopped(int ok_before, int pulses, string name);
+    check(bus_ok[2] == ok_before, $sformatf(
+          "%s: ring 2 written on the bus after the reset, %0d records", name, bus_ok[2] - ok_before
+          ));
+    check(prod(2) == bus_ok[2], $sformatf(
+          "%s: ring 2 producer %0d, %0d records answered OKAY", name, prod(2), bus_ok[2]));
+    check(written[2] == bus_ok[2], $sformatf(
+          "%s: ring 2 written %0d, expected %0d", name, written[2], bus_ok[2]));
+    check(dropped[2] == axi_sent[2] - bus_ok[2], $sformatf(
+          "%s: ring 2 dropped %0d, expected %0d", name, dropped[2], axi_sent[2] - bus_ok[2]));
+    check(error_sets[2] == pulses, $sformatf("%s: %0d error pulses", name, error_sets[2]));
+    check_accounting(2, axi_sent[2], name);
+    $display("%s: ring 2 sent %0d, written %0d, dropped %0d", name, axi_sent[2], written[2],
+             dropped[2]);
+  endtask
+
+  task automatic restart_ring2(int pulses, string name);
+    int stop_prod;
+    stop_prod = prod(2);
+    cfg_ring_restart[2] = 1'b1;
+    tick();
+    cfg_ring_restart[2] = 1'b0;
+    repeat (8) tick();
+    check(!ring_error[2], $sformatf("%s: restart did not clear the error", name));
+
+    // Records left in the host queue were dropped, and none may show up later.
+    sent_q[2].delete();
+    send_gap_records(10, 3, 1500 + 1000 * pulses);
+    wait_idle();
+    check(sent_q[2].size() == 0, $sformatf(
+          "%s: %0d records after restart missing", name, sent_q[2].size()));
+    check(prod(2) == stop_prod + 10, $sformatf(
+          "%s: producer %0d after restart, expected %0d", name, prod(2), stop_prod + 10));
+    check(error_sets[2] == pulses, $sformatf("%s: extra error pulse after restart", name));
+    check_accounting(2, axi_sent[2], $sformatf("%s restart", name));
+  endtask
+
+  task automatic test_axi_reset_alone();
+    int ok_before;
     reset_block(1);
     host_reset();
     mem.clear();
@@ -777,87 +869,28 @@ module tb #(
     host_run[1] = 1'b1;
     host_run[2] = 1'b1;
     bus_ok = '{default: 0};
-    sent = '{default: 0};
-    for (int c = 0; c < 90; c++) begin
-      if (c % 3 == 0) begin
-        logic [255:0] value;
-        value = make_record(`ATK_RK_GAP, 8'd0, 32'd0, 48'(300 + c));
-        put_feed(1, `ATK_RING_GAP, value);
-        sent_q[2].push_back(value);
-        sent[2]++;
-      end
-      tick();
-    end
+    axi_sent = '{default: 0};
 
-    // Wait for a burst with a beat sent and its last beat not, and no response
-    // taken at this edge, so every response taken is already seen by the core.
-    beats = 0;
-    forever begin
-      @(posedge clk);
-      if (wvalid && wready) beats = wlast ? 0 : beats + 1;
-      if (beats >= 1 && !(bvalid && bready)) break;
-    end
-    #0.1;
-    ok_before = bus_ok[2];
-    axi_rst = 1'b1;
-    for (int i = 0; i < 6; i++) begin
-      if (i < 3) begin
-        logic [255:0] value;
-        value = make_record(`ATK_RK_UNMATCHED, 8'd0, 32'd0, 48'(400 + i));
-        put_bank(1, `ATK_RING_AGED, value);
-        sent_q[1].push_back(value);
-        sent[1]++;
-      end
-      #0.1;
-      check(!awvalid && !wvalid && !bready, $sformatf(
-            "axi reset: awvalid %b wvalid %b bready %b while axi_rst is high", awvalid, wvalid,
-            bready));
-      tick();
-    end
-    axi_rst = 1'b0;
-    #0.1;
-    check(ring_error[2], "axi reset: ring 2 not stopped in the first cycle after axi_rst");
-    check(!ring_error[1], "axi reset: ring 1 stopped");
+    send_gap_records(30, 3, 300);
+    cut_burst(6, 1'b0, 3, 400, ok_before);
     wait_idle();
-    check(ok_before < sent[2], "axi reset: every record of ring 2 was answered before the reset");
-    check(bus_ok[2] == ok_before, $sformatf(
-          "axi reset: ring 2 written on the bus after the reset, %0d records", bus_ok[2] - ok_before
-          ));
-    check(prod(2) == ok_before, $sformatf(
-          "axi reset: ring 2 producer %0d, %0d records answered OKAY", prod(2), ok_before));
-    check(written[2] == ok_before, $sformatf(
-          "axi reset: ring 2 written %0d, expected %0d", written[2], ok_before));
-    check(dropped[2] == sent[2] - ok_before, $sformatf(
-          "axi reset: ring 2 dropped %0d, expected %0d", dropped[2], sent[2] - ok_before));
-    check(error_sets[2] == 1, $sformatf("axi reset: %0d error pulses", error_sets[2]));
+    check_stopped(ok_before, 1, "axi reset");
     check(prod(1) == 3 && written[1] == 3 && dropped[1] == 0, $sformatf(
-          "axi reset: ring 1 producer %0d, written %0d, dropped %0d, expected 3, 3, 0", prod(1),
-          written[1], dropped[1]));
-    check_accounting(1, sent[1], "axi reset");
-    check_accounting(2, sent[2], "axi reset");
-    $display("axi reset: ring 2 sent %0d, written %0d, dropped %0d", sent[2], written[2],
-             dropped[2]);
+          "axi reset: ring 1 producer %0d, written %0d, dropped %0d, expected 3, 3, 0",
+          prod(
+              1
+          ),
+          written[1],
+          dropped[1]
+          ));
+    check_accounting(1, axi_sent[1], "axi reset");
+    restart_ring2(1, "axi reset");
 
-    // Restart: new records continue at the producer index.
-    stop_prod = prod(2);
-    cfg_ring_restart[2] = 1'b1;
-    tick();
-    cfg_ring_restart[2] = 1'b0;
-    repeat (8) tick();
-    check(!ring_error[2], "axi reset: restart did not clear the error");
-    for (int i = 0; i < 10; i++) begin
-      logic [255:0] value;
-      value = make_record(`ATK_RK_GAP, 8'd0, 32'd0, 48'(500 + i));
-      put_feed(1, `ATK_RING_GAP, value);
-      sent_q[2].push_back(value);
-      sent[2]++;
-      repeat (3) tick();
-    end
+    send_gap_records(30, 3, 700);
+    cut_burst(1, 1'b1, 0, 0, ok_before);
     wait_idle();
-    check(prod(2) == stop_prod + 10, $sformatf(
-          "axi reset: producer %0d after restart, expected %0d", prod(2), stop_prod + 10));
-    check(error_sets[2] == 1, "axi reset: extra error pulse after restart");
-    check_accounting(2, sent[2], "axi reset restart");
+    check_stopped(ok_before, 2, "axi reset, one cycle");
+    restart_ring2(2, "axi reset, one cycle");
     check(mem.protocol_errors == 0, "axi reset: AXI protocol broken");
   endtask
 
