@@ -1239,7 +1239,8 @@ Two testbenches cover these units, both self-checking against models written fro
      - ring wrap on all four rings with a 4 KB crossing, ring full with slow responses (16 kept, 8 dropped, no
        slot overwritten), eight sources of one group every cycle, threshold and sampling filters, error response and restart, block reset in the
        middle of a burst with the memory model left running, interconnect reset alone in the middle of a burst
-       with one ring stopped, one carrying on and a restart
+       with one ring stopped, one carrying on and a restart, then a single-cycle interconnect reset that cuts
+       a queue read
    * - ``dv/records/tb_stats.sv``
      - one histogram in both lanes, 400 back-to-back samples with carries, four banks of one lane every cycle,
        skews of every sign, two snapshots under traffic with totals over the periods, a snapshot held by the scrub

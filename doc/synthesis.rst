@@ -232,13 +232,13 @@ threads of a shared machine.
      - 209.1
      - 26.0
    * - ``atk_ring_dma``
-     - 7,654
-     - 1,961
+     - 7,799
+     - 1,978
      - 4
-     - 2,011
-     - 6.7
-     - -154.4
-     - 543.6
+     - 2,029
+     - 2.5
+     - -202.9
+     - 545.1
      - 3.8
    * - ``atk_delay_stats``
      - 29,701
