@@ -440,7 +440,7 @@ The checkers cost time. On an eight-core machine in the team simulator:
      - 1,795 s
      - 975 s
    * - ``make -j3 test-top``, wall clock
-     - 13 min 26 s (with the two known failures)
+     - 13 min 26 s (with ``reset_core_alone`` and ``reset_axi_alone``)
      - 7 min 35 s (without them)
 
 The top-level scenarios have not been run in Verilator with the checkers bound.

@@ -56,8 +56,9 @@ endif
 # TOP_KNOWN_FAIL fail for a reason listed in the README's known issues; they run and report, and do not stop
 # the build.
 TOP_SCENARIOS  ?= smoke smoke_small ab_zero_skew_vlan three_feed window_edge wrap tick_fast heartbeat \
-                  session refusal ring_full axi_error reset_mid headers stalled_feed
-TOP_KNOWN_FAIL ?= reset_core_alone reset_axi_alone
+                  session refusal ring_full axi_error reset_mid headers stalled_feed reset_core_alone \
+                  reset_axi_alone
+TOP_KNOWN_FAIL ?=
 TOP_SIM_CMD    := $(SIM_RUN) $(INC) -f {flist} $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) {seed} \
                   $(call SIM_RANDOM_INIT,{seed},atk_fh_{build})
 TOP_RUN         = $(PYTHON) dv/tb/run_scenario.py --out $(BUILD)/top/$(1) --seed $(SEED) \

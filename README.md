@@ -145,11 +145,6 @@ by reading the design.
 - The Murphi model of the bank pipeline finishes only at three keys, two buckets a table, two ways and a single
   time value, so it leaves out the window, the earlier-copy shift, eviction, the stash and relocation, domains
   and masks; no bank proof exists.
-- `reset_core_alone` and `reset_axi_alone` are in `TOP_KNOWN_FAIL`. In the first cycle with `rst` high,
-  `s_axis_tready` and `m_axis_tvalid` are still high, so beats are taken and delivered in reset. In the first
-  cycle with `axi_rst` high, `m_axi_awvalid`, `m_axi_wvalid` and `m_axi_bready` are still high. After `axi_rst`
-  alone the ring DMA issues no further burst, does not stop the ring of the bursts it lost and leaves their
-  records out of both WRITTEN and DROPPED. The rest of `reset_core_alone` passes.
 - At the top level the round-robin arbiter checker leaves out its rule that `advance` comes only with a
   grant, because arbiters of the buffer, the record writer and the statistics unit break it (harmlessly, the
   pointer stays). The rule is still checked in `test-lib`.
