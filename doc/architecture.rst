@@ -1198,7 +1198,18 @@ Ring DMA
 The AXI stage holds the AW register, a list of the burst lengths it still owes on W, the W output register and
 a count of outstanding responses. It is reset only by ``axi_rst``. While ``rst`` is high, and afterwards until
 the outstanding count reaches zero, it sends the owed beats with zero strobes, absorbs responses and refuses new
-bursts from the core.
+bursts from the core. Its ``awvalid``, ``wvalid`` and ``bready`` are gated with ``axi_rst``, because the
+registers behind them clear only at the end of the first cycle of that reset.
+
+Outside a drain, the core's count of bursts handed to the stage equals the stage's outstanding count plus the
+response waiting in its output register, which the DMA checker asserts. This lets the core handle ``axi_rst``
+alone without a report from the stage:
+
+* In a cycle with ``axi_rst`` high the stage takes no address or beat and passes on no response.
+* Each ring counts the records of its bursts not yet answered. A ring with a nonzero count fails in that cycle
+  as for an error response, and its records in flight and in the queue are counted as dropped in one step.
+* ``axi_rst`` clears the job lists, the W reader and the counts, and moves each read pointer to the issue
+  pointer. A burst selected for a ring that carries on stays selected and goes out after the reset.
 
 Delay statistics
 ----------------
@@ -1288,7 +1299,9 @@ Two testbenches cover these units, both self-checking against models written fro
    * - ``dv/records/tb_rec.sv``
      - ring wrap on all four rings with a 4 KB crossing, ring full with slow responses (16 kept, 8 dropped, no
        slot overwritten), eight sources of one group every cycle, threshold and sampling filters, error response and restart, block reset in the
-       middle of a burst with the memory model left running
+       middle of a burst with the memory model left running, interconnect reset alone in the middle of a burst
+       with one ring stopped, one carrying on and a restart, then a single-cycle interconnect reset that cuts
+       a queue read
    * - ``dv/records/tb_stats.sv``
      - one histogram in both lanes, 400 back-to-back samples with carries, four banks of one lane every cycle,
        skews of every sign, two snapshots under traffic with totals over the periods, a snapshot held by the scrub

@@ -48,7 +48,7 @@ Unit testbenches
    * - ``test-records``
      - record writer and ring DMA
      - host memory against a model: ring wrap, ring full with slow responses, filters, error and restart,
-       reset during a burst with the memory running
+       reset during a burst with the memory running, ``axi_rst`` alone during a burst and a restart
    * - ``test-stats``
      - delay statistics
      - histograms against a model: both lanes, back-to-back samples, four samples a cycle into one lane, skews,
@@ -558,7 +558,7 @@ The checkers cost time. On an eight-core machine in the team simulator:
      - 1,795 s
      - 975 s
    * - ``make -j3 test-top``, wall clock
-     - 13 min 26 s (with the two known failures)
+     - 13 min 26 s (with ``reset_core_alone`` and ``reset_axi_alone``)
      - 7 min 35 s (without them)
 
 The top-level scenarios have not been run in Verilator with the checkers bound.
