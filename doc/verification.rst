@@ -56,13 +56,7 @@ Tests not written yet
 
 The tests below belong to features that are not built, and are kept in the plan.
 
-* Held packets released in order when the hole before them fills, a held head truncated after the fill with
-  the other line filling the new hole (R6), and a session change with two holes between held packets (R7).
-* Packets of one line arriving out of order (102, 101, 100) inside the reorder window: all three delivered,
-  nothing lost (S4).
 * Replay of held packets into the join while a consumer is stalled (R8, replay side).
-* Gap filled by the recovery line after the B line also delivers, and a session change while a gap is open
-  with a non-zero window.
 
 Top-level verification
 ----------------------
@@ -207,6 +201,84 @@ Tests
        the threshold) equals the model, and the histogram totals of all four domains equal the model's.
        The latency of every match (late copy's last beat to the bank's match record) is measured.
      - R4, R12, R14
+
+Reorder and gap recovery scenarios
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These scenarios run feed 0 with lines A, B and recovery on ports 0, 1 and 2 and a reorder or recovery
+timeout set, so the model takes the rules of the held index, coverage, release, holes and both timeouts.
+Every message carries a key of its own, so each joined copy leaves an unmatched record with its time on
+ring 1, and the records show which copy of a number was joined. They also compare HELD, REORDER and
+LATE_RECOV, which the other scenarios leave out. The model runs these feeds event by event (PKT, every
+message, END and CTRL writes during traffic), and its timeouts fire on the block time between events, so
+holes are declared during idle time as well. The shared builders are ``reorder_feed.py`` and
+``reorder_random.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - test
+     - stimulus
+     - review finding or case
+   * - ``ro_recovery_after_b``
+     - A loses one packet in four rounds. B fills the hole after the gap record in two rounds and before it
+       in two, and the recovery copy comes later.
+     - gap filled by recovery after B; late recovery
+   * - ``ro_recovery_before_b``
+     - As above with the recovery line filling first and B's copy later.
+     - gap filled by recovery before B
+   * - ``ro_heartbeat_idle``
+     - The last packet is lost on both lines and a heartbeat reveals it. Both timeouts are 10 us, and the
+       lost record falls in 57 us of idle time.
+     - heartbeat before idle, T2
+   * - ``ro_session_two_holes``
+     - 100-109 and 120-129 missing, 110-119 and 130-139 held on both lines, then a new session.
+     - R7
+   * - ``ro_t1_truncated_coverer``
+     - A's held copy of 107-159 is truncated after 30 messages while B's copy, started 100 ns later, is
+       arriving.
+     - T1
+   * - ``ro_t2_heartbeat_below_head``
+     - Heartbeat 153, then 206-258 held 3 us later, both lines losing 100-205.
+     - T2
+   * - ``ro_t3_window1``
+     - Window 1, line A sends 102, 101, 100 after 99.
+     - T3, S4
+   * - ``ro_t3_window64``
+     - Window 64 filled with 102 to 165 in reverse order, then 101 and 100.
+     - T3, S4
+   * - ``ro_t4_straddle``
+     - A recovery packet 153-170 over a held 161-163, and B's early 177-190 over a held 180-182.
+     - T4
+   * - ``ro_r6_truncated_head``
+     - B fills 100-109 while A's held 110-162 still arrives, then A's copy ends after 30 messages and B's
+       copy fills the new hole.
+     - R6
+   * - ``ro_quota_held``
+     - Admission quota of three cells taken by three held packets, then a refused packet.
+     - quota loss with held packets
+   * - ``ro_window_full_above``
+     - Window 2 with a packet above the head, then a packet above a head that is still arriving.
+     - window full above the head, reorder drop
+   * - ``ro_timeouts_zero``
+     - Window 8 with both timeouts zero, losses and reordering on A.
+     - holes declared at once whatever the window
+   * - ``ro_random_1`` to ``ro_random_3``
+     - 130 packets of 1 to 6 messages on fixed seeds: independent losses on A and B, one or two packets of
+       reordering, truncations, heartbeats, recovery copies before the gap record, between the timeouts and
+       after the loss, and a session change with holes open. Feed 1 carries every message again 1.5 us later
+       in the same domain. A draw whose results change with both timeouts 3% shorter or longer is replaced
+       by the next, so no outcome hangs on a few cycles.
+     - every stream, record, counter and histogram against the model
+   * - ``ro_feed_disable``
+     - Feed 0 holds eight packets behind a loss when its CTRL is cleared, its lines keep sending for 10 us,
+       then it is enabled again. Feed 1 streams throughout.
+     - feed disable and enable under traffic
+   * - ``ro_aging_boundary_long``
+     - Small build, 1,452-byte messages at 10GbE, copies at exactly the domain window (and two just past
+       it), AGING_GUARD at the specification's minimum for that build, sweeper slot every cycle.
+     - T7
 
 Measured targets
 ~~~~~~~~~~~~~~~~

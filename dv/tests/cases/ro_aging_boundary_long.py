@@ -1,11 +1,11 @@
 """Copies at exactly the domain window with the longest message, small build at 10GbE."""
 
 BYTE_NS = 0.8
-CLOCK_NS = 2.6042
 LENGTH = 1450                     # 1514-byte frame, one message
 WINDOW_TQ = 12000
-# Longest message wire time at the slowest port, the 32-cycle latency and eight cycles of lag of now.
-GUARD_TQ = int(4 * ((LENGTH + 2) * BYTE_NS + (32 + 8) * CLOCK_NS)) + 1
+# Minimum guard: longest message at the slowest port, the 32-cycle latency and the lag of now (7 cycles at
+# four ports), rounded up to a whole unit.
+GUARD_TQ = -int(-4 * ((LENGTH + 2) * BYTE_NS + (32 + 7) * 2.604) // 1)
 
 
 def pair(index, first_feed, delay_tq):
