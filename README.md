@@ -105,6 +105,9 @@ by reading the design.
   lost record with the reason "immediate"), so a packet that arrives ahead of the expected number makes the
   numbers before it lost even when another line or a retransmission would have filled them. The registers for
   the window and timeouts exist and are not acted on. Reorder-drop records on ring 3 are not emitted.
+- The reorder scenarios that need a held packet fail for that reason and are listed in `TOP_KNOWN_FAIL`
+  (`dv/tests.mk`): each early packet is declared a window-full loss at its arrival instead of being held.
+  `ro_heartbeat_idle`, `ro_timeouts_zero` and `ro_aging_boundary_long` pass.
 - The sequencer can declare one number lost at a handover when one line overtakes the current owner across a
   packet boundary, although the overtaking copy carried it. It follows from declaring holes at once.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
