@@ -370,7 +370,11 @@ class ReorderSequencer:
                     self.mark = (number, time, line)
             return
         self.tracks.append(track)
-        if held_in_flush and not self.window_full():
+        if held_in_flush and track.announced_end > self.expected:
+            if self.window_full():
+                self.reorder_drop(track)
+                track.covered = self.expected - 1
+                return
             track.covered = self.expected - 1
             self.hold(track)
             self.settle()
@@ -420,26 +424,28 @@ class ReorderSequencer:
 
         expected = self.expected
         owner = self.owner if self.owner_open() else None
+        other_owner = owner is not None and owner is not track
+        at_expected = [entry for entry in self.entries if entry.carries(expected)]
         if number < expected:
             self.duplicate(track, msg)
-        elif owner is not None and owner is not track and number <= owner.last():
+        elif other_owner and number <= owner.last():
             self.duplicate(track, msg)
         elif owner is not track and number > expected and self.entry_carries(number):
             self.duplicate(track, msg)
-        elif owner is not None and owner is not track:
-            # A live copy that runs past the owner's last number is held from here.
+        elif owner is not track and number > expected and (other_owner or at_expected):
+            # A live copy that runs past the packet carrying E is held from here.
             if self.window_full():
                 self.reorder_drop(track)
                 track.covered = number - 1
                 return
-            track.covered, track.coverer = owner.last(), owner
+            coverers = at_expected + ([owner] if other_owner else [])
+            track.coverer = max(coverers, key=lambda packet: packet.last())
+            track.covered = track.coverer.last()
             self.hold(track)
             self.join(track, msg)
+        elif owner is not track and number == expected and at_expected:
+            self.duplicate(track, msg)
         elif number == expected:
-            head = self.head()
-            if owner is None and head is not None and head.first <= expected:
-                self.duplicate(track, msg)
-                return
             if self.claimed(number):
                 self.duplicate(track, msg)
             else:
