@@ -22,7 +22,11 @@ module atk_seq_counters (
   localparam integer LINES = 3;
 
   // REORDER DROPS
-  // A live packet counts once, at its first DROP verdict.
+  // A live packet counts once, at its first DROP verdict. The counts are
+  // taken from the registered verdicts, a cycle after the decision, to keep
+  // them off the decision's path.
+  reg [2:0] pkt_reg;
+  reg [2:0] current_reg;
   reg [2:0] dropped_reg;
   reg [2:0] drop;
   reg [1:0] delivered_total;
@@ -35,20 +39,24 @@ module atk_seq_counters (
     dup_total = 2'd0;
     reorder_total = 2'd0;
     for (i = 0; i < LINES; i = i + 1) begin
-      drop[i] = msg[i] && verdict[i*2+:2] == `ATK_VD_DROP && current[i];
-      if (msg[i] && verdict[i*2+:2] == `ATK_VD_DELIVER) delivered_total = delivered_total + 1'b1;
-      if (msg[i] && verdict[i*2+:2] == `ATK_VD_DUP) dup_total = dup_total + 1'b1;
+      drop[i] = m_vd_valid[i] && m_vd_data[i*2+:2] == `ATK_VD_DROP && current_reg[i];
+      if (m_vd_valid[i] && m_vd_data[i*2+:2] == `ATK_VD_DELIVER)
+        delivered_total = delivered_total + 1'b1;
+      if (m_vd_valid[i] && m_vd_data[i*2+:2] == `ATK_VD_DUP) dup_total = dup_total + 1'b1;
       if (drop[i] && !dropped_reg[i]) reorder_total = reorder_total + 1'b1;
     end
   end
 
   always @(posedge clk) begin : reorder_seen
     integer i;
+    current_reg <= current;
     if (rst) begin
+      pkt_reg <= 3'b000;
       dropped_reg <= 3'b000;
     end else begin
+      pkt_reg <= pkt;
       for (i = 0; i < LINES; i = i + 1) begin
-        if (pkt[i]) dropped_reg[i] <= 1'b0;
+        if (pkt_reg[i]) dropped_reg[i] <= 1'b0;
         else if (drop[i]) dropped_reg[i] <= 1'b1;
       end
     end

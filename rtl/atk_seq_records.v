@@ -59,8 +59,28 @@ module atk_seq_records #(
   wire [HQ_W-1:0] more_entry = {
     more_gap, 1'b1, more_reason, more_first, more_next, more_line, more_tq
   };
+
+  // The entries are registered before the queue, so the decision's path ends
+  // at a flop and not at the queue's write mux.
+  reg hole_push_reg;
+  reg more_push_reg;
+  reg [HQ_W-1:0] hole_entry_reg;
+  reg [HQ_W-1:0] more_entry_reg;
+
+  always @(posedge clk) begin : entries
+    hole_entry_reg <= hole_entry;
+    more_entry_reg <= more_entry;
+    if (rst) begin
+      hole_push_reg <= 1'b0;
+      more_push_reg <= 1'b0;
+    end else begin
+      hole_push_reg <= hole;
+      more_push_reg <= more;
+    end
+  end
+
   wire hq_pop = fmt_step_reg == 2'd0 && hq_count_reg != 3'd0;
-  wire [1:0] hq_pushes = {1'b0, hole} + {1'b0, more};
+  wire [1:0] hq_pushes = {1'b0, hole_push_reg} + {1'b0, more_push_reg};
   wire [SEQ_W-1:0] fmt_last = {
     fmt_next_reg[SEQ_W-1:LO_W] - {{(HI_W - 1) {1'b0}}, fmt_lo_reg[LO_W]}, fmt_lo_reg[LO_W-1:0]
   };
@@ -68,8 +88,8 @@ module atk_seq_records #(
   wire [63:0] fmt_last_full = {{(64 - SEQ_W) {1'b0}}, fmt_last};
 
   always @(posedge clk) begin : hole_queue
-    if (hole) hq_data_reg[hq_wr_reg] <= hole_entry;
-    if (more) hq_data_reg[hole?hq_wr_reg+1'b1 : hq_wr_reg] <= more_entry;
+    if (hole_push_reg) hq_data_reg[hq_wr_reg] <= hole_entry_reg;
+    if (more_push_reg) hq_data_reg[hole_push_reg?hq_wr_reg+1'b1 : hq_wr_reg] <= more_entry_reg;
     if (hq_pop) begin
       {fmt_gap_reg, fmt_lost_reg, fmt_reason_reg, fmt_first_reg, fmt_next_reg, fmt_line_reg,
        fmt_tq_reg} <= hq_data_reg[hq_rd_reg];

@@ -218,8 +218,8 @@ endmodule
 bind atk_seq_records atk_seq_records_chk u_atk_seq_records_chk (
     .clk     (clk),
     .rst     (rst),
-    .hole    (hole),
-    .more    (more),
+    .hole    (hole_push_reg),
+    .more    (more_push_reg),
     .pop     (hq_pop),
     .hq_count(hq_count_reg),
     .fmt_step(fmt_step_reg)
