@@ -1518,10 +1518,11 @@ module tb;
   // Random traffic of one session with both timeouts set: A and B lose and
   // truncate packets on their own, heartbeats come before idle times longer
   // or shorter than the timeouts, and the recovery line resends at random.
-  task automatic test_random_timeouts(int packets, int max_count, int skew);
+  task automatic test_random_timeouts(int packets, int max_count, int skew, int window);
     longint unsigned first, low;
     int timeouts_seen;
     timed_test(REORDER_NS / 2, RECOVER_NS / 2);
+    cfg_feed[`ATK_FT_WINDOW] = 7'(window);
     noise = 1'b1;
     first = 64'(pick(1, 1000));
     low = first;
@@ -1562,8 +1563,8 @@ module tb;
     foreach (e2e_records[i]) want_record(e2e_records[i].kind, e2e_records[i].first, e2e_records[i].last,
                                          e2e_records[i].reason, 0);
     noise = 1'b0;
-    end_timed_test($sformatf("random with timeouts, packets %0d count %0d skew %0d, %0d timed out", packets,
-                             max_count, skew, timeouts_seen));
+    end_timed_test($sformatf("random with timeouts, window %0d, packets %0d count %0d skew %0d, %0d timed out",
+                             window, packets, max_count, skew, timeouts_seen));
   endtask
 
   // FEED DISABLE AND ENABLE
@@ -1650,9 +1651,11 @@ module tb;
     test_timeout_live_copy();
     test_timeout_session_change();
     test_timeout_recovery_only();
-    test_random_timeouts(300, 4, 6);
+    test_random_timeouts(300, 4, 6, 0);
     test_feed_disable();
-    test_random_timeouts(200, 8, 30);
+    test_random_timeouts(200, 8, 30, 1);
+    test_random_timeouts(200, 3, 10, 2);
+    test_random_timeouts(200, 6, 20, 64);
 
     if (errors == 0) $display("PASS");
     else begin
