@@ -18,7 +18,7 @@ module atk_seq_hole_timer (
 
   localparam integer TQ_W = `ATK_TQ_W;
   localparam integer HALF_W = TQ_W / 2;
-  localparam [2:0] SETTLE = 3'd5;
+  localparam [2:0] SETTLE = 3'd2;
 
   // LIMITS
   // The timeouts are in ns and are compared in tq units of 0.25 ns.

@@ -214,4 +214,18 @@ module seq_formal (
     if (!rst) assert ((deliver_bits & (deliver_bits - 3'd1)) == 3'd0);
   end
 
+  // REACHABILITY
+  // The cover task shows that the depth of the proof reaches a hole opened by
+  // a heartbeat and closed by each of its timeouts.
+  logic [2:0] lost_reason;
+  assign lost_reason = dut.u_holes.u_records.hole_reason;
+
+  always_ff @(posedge clk) begin
+    if (!rst) begin
+      cover (dut.u_holes.u_records.hole && !dut.u_holes.u_records.hole_lost);
+      cover (dut.u_holes.u_records.hole && dut.u_holes.u_records.hole_lost
+             && lost_reason == `ATK_LR_TIMEOUT);
+    end
+  end
+
 endmodule

@@ -1,9 +1,12 @@
 [tasks]
 bmc
+cover
 
 [options]
 bmc: mode bmc
 bmc: depth 12
+cover: mode cover
+cover: depth 16
 
 [engines]
 smtbmc yices
