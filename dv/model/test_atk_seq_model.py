@@ -132,6 +132,32 @@ def test_window_full_above_head_forces_lowest_hole():
                              (7, 1, True)]
 
 
+def test_window_full_covered_copy_is_not_held():
+    model = run(config(window=1), [frame("A", 99, 1, 0), frame("A", 101, 1, 1 * US),
+                                   frame("B", 101, 1, 2 * US), frame("B", 100, 1, 3 * US)])
+    assert records(model) == [] and model.rings[3] == []
+    assert stream(model) == [(99, 1, False), (100, 1, False), (101, 1, False)]
+    assert counter(model, "HELD") == 1 and counter(model, "DUPLICATE") == 1
+
+
+def test_window_full_longer_copy_is_reorder_drop():
+    model = run(config(window=1), [frame("A", 99, 1, 0), frame("A", 101, 1, 1 * US),
+                                   frame("B", 101, 2, 2 * US), frame("B", 100, 1, 3 * US),
+                                   frame("A", 102, 1, 4 * US)])
+    assert [(r["kind"], r["seq_first"]) for r in model.rings[3]] == [(REORDER, 101)]
+    assert records(model) == []
+    assert stream(model) == [(99, 1, False), (100, 1, False), (101, 1, False), (102, 1, False)]
+    assert counter(model, "REORDER") == 1 and counter(model, "DUPLICATE") == 1
+
+
+def test_window_loss_split_at_heartbeat_mark():
+    model = run(config(window=0), [frame("A", 1, 2, 0), heartbeat("A", 5, 1 * US),
+                                   frame("A", 8, 1, 2 * US)])
+    assert records(model) == [(GAP, 3, 4, None), (LOST, 3, 4, WINDOW),
+                              (GAP, 5, 7, None), (LOST, 5, 7, WINDOW)]
+    assert stream(model) == [(1, 2, False), (8, 1, True)]
+
+
 def test_window_zero_declares_at_once_with_reason_window():
     model = run(config(window=0), [frame("A", 1, 1, 0), frame("A", 3, 1, 1 * US)])
     assert records(model) == [(GAP, 2, 2, None), (LOST, 2, 2, WINDOW)]
