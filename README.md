@@ -71,7 +71,8 @@ builds: no latch, combinational loop, undriven or multiply driven net) and `make
 rows of the units that have no survivor). `.ci/run` installs what these use and
 then runs `make ci`.
 
-`make test` runs the register-header compile check, the unit testbenches (`test-lib`, `test-ingress`,
+`make test` runs the register-header compile check, the hand-worked cases of the Python reference model
+(`test-model`), the unit testbenches (`test-lib`, `test-ingress`,
 `test-sequencer`, `test-xbar`, `test-bank`, `test-buffer`, `test-buffer_large`, `test-records`, `test-stats`,
 `test-csr`), the top-level scenarios of `dv/tests/cases/` against the Python reference model (`test-top`) and
 the throughput run (`test-throughput`). All run in the team simulator with fixed seeds. The unit testbenches
