@@ -56,13 +56,13 @@ column says so.
      - high
      - A held head is released only when complete, expected advances by valid messages, and a truncated head
        leaves a new hole.
-     - truncation case of ``test-sequencer`` with holes declared at once; the held-packet form needs the reorder window, which is not built, so no test exists for it yet
+     - truncation case of ``test-sequencer`` with holes declared at once; held form in ``test-top-ro_r6_truncated_head`` and ``test-top-ro_t1_truncated_coverer`` (known failures until the held index is built)
    * - R7
      - A session change with two holes open declares only the first one lost.
      - high
      - The old session is flushed through the release step. Every hole gets a gap record if it had none and
        one lost record with the session-change reason.
-     - session change with packets in flight in ``test-sequencer`` and ``test-top-session``, with holes declared at once; the form with held packets has no test yet
+     - session change with packets in flight in ``test-sequencer`` and ``test-top-session``, with holes declared at once; held form in ``test-top-ro_session_two_holes`` (known failure until the held index is built)
    * - R8
      - A consumer holds ``m_axis_tready`` low for milliseconds. Replay waits behind the stream, copies age out,
        and the buffer quota then refuses the feed's packets.
@@ -131,7 +131,7 @@ column says so.
        last held packet and is dropped, although it arrived intact.
      - medium
      - Rule in the specification: held packets of a feed sit in one 64-entry index ordered by first sequence number, so an early packet is inserted at its place. Not built, because the reorder window is not built.
-     - no test yet (in the test plan with the reorder window)
+     - ``test-top-ro_t3_window1`` and ``test-top-ro_t3_window64`` (known failures until the held index is built)
    * - S5
      - A new session's first packet is lost on A. Setting expected to the first packet seen skips the
        numbers before it, and B's intact copy of them is dropped as a duplicate without any gap record.
