@@ -32,7 +32,7 @@ class Track:
         self.cells = -(-parsed.payload_len // CELL_BYTES)
         self.received = 0
         self.ended = False
-        self.role = None            # duplicate, live, held, reorder, stale
+        self.role = None            # duplicate, live, held, reorder, stale, heartbeat
         self.covered = None         # highest number an earlier packet carries (held, reorder)
         self.coverer = None
         self.order = None
@@ -360,7 +360,7 @@ class ReorderSequencer:
         self.order += 1
         track.order = self.order
         if parsed.kind == "heartbeat":
-            track.role = "stale"
+            track.role = "heartbeat"
             if parsed.seq > self.expected:
                 if self.mark is None:
                     self.mark = (parsed.seq, track.arrival, parsed.line)
