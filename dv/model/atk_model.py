@@ -344,6 +344,13 @@ class Sequencer:
         self.history = {}           # first seq -> (line, tq) of first-copy packets
         self.last_tq = 0
 
+    def reason(self):
+        """Holes declared at once: reason window when a timeout is set but the window is 0."""
+        feed_cfg = self.model.cfg.feeds[self.feed]
+        if feed_cfg["reorder_to"] or feed_cfg["recover_to"]:
+            return VALUES["ATK_LR_WINDOW"]
+        return VALUES["ATK_LR_IMMEDIATE"]
+
     def lost(self, first, last, line, reason, tq_event):
         reason_lsb = FIELDS["ATK_RF_LOST_REASON"][1] - FIELDS["ATK_REC_FLAGS"][1]
         model = self.model
@@ -385,7 +392,7 @@ class Sequencer:
         if parsed.kind == "heartbeat":
             if parsed.seq > self.expected:
                 self.lost(self.expected, parsed.seq - 1, parsed.line,
-                          VALUES["ATK_LR_IMMEDIATE"], parsed.pkt_tq)
+                          self.reason(), parsed.pkt_tq)
                 self.expected = parsed.seq
                 model.pending_gap[self.feed] = True
             return None
@@ -397,7 +404,7 @@ class Sequencer:
             return dict(first=0, count=0, gap=False)
 
         if first > self.expected:
-            self.lost(self.expected, first - 1, parsed.line, VALUES["ATK_LR_IMMEDIATE"],
+            self.lost(self.expected, first - 1, parsed.line, self.reason(),
                       parsed.pkt_tq)
             self.expected = first
             model.pending_gap[self.feed] = True

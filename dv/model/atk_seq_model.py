@@ -10,8 +10,8 @@ REASON_LSB = FIELDS["ATK_RF_LOST_REASON"][1] - FIELDS["ATK_REC_FLAGS"][1]
 
 
 def reorder_feed(feed_cfg):
-    """Feeds with both timeouts at zero keep the sequencer that declares every hole at once."""
-    return bool(feed_cfg["reorder_to"] or feed_cfg["recover_to"])
+    """Feeds with window 0 or both timeouts zero keep the sequencer that declares every hole at once."""
+    return bool(feed_cfg["window"] and (feed_cfg["reorder_to"] or feed_cfg["recover_to"]))
 
 
 def signed40(value):
