@@ -1,26 +1,33 @@
-"""Feed 0 is disabled while its lines carry traffic and it holds packets, then enabled; feed 1 streams on."""
+"""Feed 0 is disabled twice while its lines carry traffic, first with packets held, then in the middle of a
+packet it is delivering; feed 1 streams on."""
 
 from reorder_feed import copy, packet, scenario
 
 CLOCK_NS = 2.6042
-DISABLE_NS = 9650.0
-ENABLE_NS = 19650.0
+LONG_SLOT = 22
+# Each write lands between frames of feed 0, or inside the long packet's second message.
+CONTROL_NS = ((9650.0, 0), (19650.0, 3), (22308.0, 0), (24650.0, 3))
 
 
 def build():
     packets = []
+    seq = 1
     for index in range(30):
         base = 1000.0 * index
-        seq = 1 + 5 * index
-        # Slot 5 is lost on both lines, so feed 0 holds every later packet until the disable.
+        # Slot 5 is lost on both lines, so feed 0 holds every later packet until the first disable.
         copies = [] if index == 5 else [copy("A", base), copy("B", base + 300)]
-        if index in (12, 24):
+        if index in (12, 27):
             copies.append(copy("R", base + 500))
-        first = packet(seq, 5, copies)
+        if index == LONG_SLOT:
+            copies = [copy("A", base, length=600), copy("B", base + 600, length=600)]
+            first = packet(seq, 2, copies, length=600)
+        else:
+            first = packet(seq, 5, copies)
         if copies:
             packets.append(first)
         packets.append({"feed": 1, "session": "FEED1-S1", "seq": seq, "msgs": first["msgs"],
-                        "copies": [{"line": "A", "t": base + 600}]})
+                        "copies": [{"line": "A", "t": base + 700}]})
+        seq += len(first["msgs"])
     result = scenario("ro_feed_disable", 34, packets, window=16, reorder_ns=20000,
                       recover_ns=20000)
     config = result["config"]
@@ -29,8 +36,6 @@ def build():
     config["templates"].append({"feed": 1, "type": 0x41, "domain": 0, "slot": 1,
                                 "fields": [[1, 8]]})
     config["pairmap"] = [{"domain": 0, "slot": 1, "hist": 0}]
-    result["feed_control"] = [
-        {"cycle": int(DISABLE_NS / CLOCK_NS), "feed": 0, "ctrl": 0},
-        {"cycle": int(ENABLE_NS / CLOCK_NS), "feed": 0, "ctrl": 3},
-    ]
+    result["feed_control"] = [{"cycle": int(at / CLOCK_NS), "feed": 0, "ctrl": ctrl}
+                              for at, ctrl in CONTROL_NS]
     return result
