@@ -265,11 +265,12 @@ holes are declared during idle time as well. The shared builders are ``reorder_f
      - Window 8 with both timeouts zero, losses and reordering on A.
      - holes declared at once whatever the window
    * - ``ro_random_1`` to ``ro_random_3``
-     - 130 packets of 1 to 6 messages on fixed seeds: independent losses on A and B, one or two packets of
+     - 92 packets of 1 to 6 messages on fixed seeds, window 10, in bursts of four every 8 us so that every
+       gap and lost time falls where no frame arrives: independent losses on A and B, one or two packets of
        reordering, truncations, heartbeats, recovery copies before the gap record, between the timeouts and
        after the loss, and a session change with holes open. Feed 1 carries every message again 1.5 us later
-       in the same domain. A draw whose results change with both timeouts 3% shorter or longer is replaced
-       by the next, so no outcome hangs on a few cycles.
+       in the same domain. A draw whose feed 0 results change with both timeouts 3% off or with any port's
+       frames 25 ns early or late is replaced by the next, so no outcome hangs on a few cycles.
      - every stream, record, counter and histogram against the model
    * - ``ro_feed_disable``
      - Feed 0 holds eight packets behind a loss when its CTRL is cleared, its lines keep sending for 10 us,

@@ -10,11 +10,21 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "gen"))
 
-SLOT_NS = 700.0
+# Packets come in bursts of four, 500 ns apart, every 8 us. Every hole is revealed inside a burst,
+# so its gap and lost times fall 3 to 6 us after a burst start, where no frame arrives.
+SLOT_NS = 500.0
+BURST = 4
+PERIOD_NS = 8000.0
 REORDER_NS = 3000
-RECOVER_NS = 3000
+RECOVER_NS = 8000
+WINDOW = 10
 FEED1_DELAY_NS = 1500.0
-SESSIONS = (("RANDOM-S1", 1000, 90), ("RANDOM-S2", 1, 40))
+SESSIONS = (("RANDOM-S1", 1000, 60), ("RANDOM-S2", 1, 32))
+RECOVERY_NS = ((0.4, 800.0), (0.6, 6200.0), (0.75, 14500.0))
+
+
+def slot_time(start_ns, index):
+    return start_ns + (index // BURST) * PERIOD_NS + (index % BURST) * SLOT_NS
 
 
 def session_packets(rng, session, first_seq, count, start_ns, final):
@@ -23,7 +33,7 @@ def session_packets(rng, session, first_seq, count, start_ns, final):
     seq = first_seq
     for index in range(count):
         msgs = rng.randint(1, 6)
-        base = start_ns + index * SLOT_NS
+        base = slot_time(start_ns, index)
         tail = not final and index >= count - 4
         lost_a = rng.random() < (0.5 if tail else 0.25)
         lost_b = rng.random() < (0.5 if tail else 0.25) or (tail and index == count - 3)
@@ -40,19 +50,16 @@ def session_packets(rng, session, first_seq, count, start_ns, final):
             copies.append(copy(line, base + skew + delay + rng.random() * 40, keep=keep))
         if not tail:
             draw = rng.random()
-            if lost_a and lost_b and draw < 0.4:
-                copies.append(copy("R", base + 2500 + rng.random() * 600))
-            elif lost_a and lost_b and draw < 0.6:
-                copies.append(copy("R", base + 5000 + rng.random() * 600))
-            elif lost_a and lost_b and draw < 0.75:
-                copies.append(copy("R", base + 11000 + rng.random() * 600))
+            later = [at for limit, at in RECOVERY_NS if draw < limit]
+            if lost_a and lost_b and later:
+                copies.append(copy("R", base + later[0] + rng.random() * 500))
             elif rng.random() < 0.04:
-                copies.append(copy("R", base + 2000 + rng.random() * 600))
+                copies.append(copy("R", base + 800.0 + rng.random() * 500))
         if copies:
             packets.append(dict(packet(seq, msgs, copies, session=session), nominal=base))
         seq += msgs
         if rng.random() < 0.08:
-            at = base + SLOT_NS / 2
+            at = base + 250.0
             packets.append(heartbeat(seq, [copy("A", at), copy("B", at + 300)], session=session))
     return packets, seq
 
@@ -78,8 +85,9 @@ def draw(seed):
     for number, (session, first_seq, count) in enumerate(SESSIONS):
         final = number == len(SESSIONS) - 1
         new, _ = session_packets(rng, session, first_seq, count, start, final)
-        # Copies of a session that is left stay ahead of the next session's first frame.
-        barrier = start + count * SLOT_NS + 1500
+        # Copies of a session that is left stay ahead of the next session's first frame, which
+        # comes before any hole of the last burst reaches its gap time.
+        barrier = slot_time(start, count - 1) - (BURST - 1) * SLOT_NS + 2600
         for entry in new:
             entry["copies"] = [c for c in entry["copies"] if final or c["t"] < barrier - 300]
         packets += [entry for entry in new if entry["copies"]]
@@ -89,8 +97,8 @@ def draw(seed):
     return packets + feed1_packets(joined)
 
 
-def outcome(result, scale):
-    """Model results with both timeouts scaled, to find draws that sit close to a timeout."""
+def outcome(result, scale, shift=(0.0, 0.0, 0.0)):
+    """Feed 0's streams, records and counters with both timeouts scaled and each port's frames moved."""
     import atk_config
     import atk_model
     import atk_pcap_gen
@@ -107,19 +115,31 @@ def outcome(result, scale):
     for entry in result["packets"]:
         for item in entry["copies"]:
             raw, _, port = atk_pcap_gen.build_frame(cfg, entry, item)
-            frames.append(dict(port=port, sof=base + atk_config.ns_to_q16(item["t"]), raw=raw,
+            at = item["t"] + (shift[port] if port < len(shift) else 0.0)
+            frames.append(dict(port=port, sof=base + atk_config.ns_to_q16(at), raw=raw,
                                order=item["t"]))
     frames.sort(key=lambda f: f["order"])
     atk_model.schedule(cfg, frames)
     model = atk_model.Model(cfg).run(frames)
-    return repr((sorted(model.counters.items()), model.rings, model.streams))
+    streams = [(p["first"], p["count"], p["gap"], p["payload"][10:18]) for p in model.streams[0]]
+    counters = sorted((k, v) for k, v in model.counters.items() if k[:2] == ("feed", 0))
+    records = [(r["kind"], r["seq_first"], r.get("seq_last"), r["flags"])
+               for ring in (2, 3) for r in model.rings[ring] if r["feed"] == 0]
+    return repr((streams, counters, records))
+
+
+# Releases go one a cycle and the pipelines differ from the model by a few cycles, so a draw
+# must give the same results with each port 25 ns early or late and both timeouts 3% off.
+VARIANTS = ((0.97, (0.0, 0.0, 0.0)), (1.03, (0.0, 0.0, 0.0)), (1.0, (25.0, 0.0, 0.0)),
+            (1.0, (-25.0, 0.0, 0.0)), (1.0, (0.0, 25.0, 0.0)), (1.0, (0.0, -25.0, 0.0)),
+            (1.0, (0.0, 0.0, 25.0)), (1.0, (0.0, 0.0, -25.0)))
 
 
 def build_random(name, seed):
-    """Draw until the model's results stay the same with both timeouts 3% shorter and longer."""
+    """Draw until the model's results stay the same under every variant."""
     for attempt in range(20):
         packets = draw(seed * 100 + attempt)
-        result = scenario(name, seed, packets, window=8, reorder_ns=REORDER_NS,
+        result = scenario(name, seed, packets, window=WINDOW, reorder_ns=REORDER_NS,
                           recover_ns=RECOVER_NS, max_cycles=3000000)
         config = result["config"]
         config["groups"].append({"port": 3, "ip": "239.2.1.1", "udp": 30002, "feed": 1,
@@ -130,7 +150,8 @@ def build_random(name, seed):
         config["domains"][0] = {"members": 3, "window_ns": 4000, "seed": 11}
         config["pairmap"] = [{"domain": 0, "slot": 1, "hist": 0}]
         config["rings"][0] = {"size_log2": 12}
-        if outcome(result, 0.97) == outcome(result, 1.03):
+        nominal = outcome(result, 1.0)
+        if all(outcome(result, scale, shift) == nominal for scale, shift in VARIANTS):
             result["draw"] = attempt
             return result
-    raise RuntimeError("no draw of seed %d keeps clear of the timeouts" % seed)
+    raise RuntimeError("no draw of seed %d keeps clear of timing races" % seed)
