@@ -1440,9 +1440,13 @@ A message of number s (first number of its packet plus its index) gets:
    * - live, not the owner
      - s is above E and an entry carries s
      - DUP
-   * - live, another line owns
-     - s is above the owner's last number
+   * - live, not the owner
+     - s is above E, no entry carries s, and another line's owner or an entry
+       carries E
      - the packet is held from here (below)
+   * - live, not the owner
+     - s equals E and an entry carries E
+     - DUP
    * - live, no other line owns
      - s equals E and a held packet claims s
      - DUP, and s is delivered by this packet
@@ -1450,19 +1454,20 @@ A message of number s (first number of its packet plus its index) gets:
      - s equals E and no held packet claims s
      - DELIVER
 
-The owner is open while it has not ended and E is at or below its last number.
-A live packet that is not the owner and gets a message above the owner's last
-number, which no entry carries, is held at that message: it takes an index
-entry (f as its key) with the owner as its coverer and c set to the owner's
-last number, and the message gets HELD. When the window is full it is not held:
-that message and the packet's later messages get DROP, and the packet is a
-reorder drop. A live message above E with no owner open and no entry carrying
-it cannot occur, because of the takeover below.
+The rows are taken in order. The owner is open while it has not ended and E is
+at or below its last number.
 
-At most one live message a cycle can be at E with no owner open. When messages
-of several lines are at E in one cycle, line A before B before R delivers and
-the others get DUP. A live message at E does not become the owner while the head
-carries E (head first number at or below E); it gets DUP.
+A live copy that runs past the packet carrying E is held at that message. This
+happens when the copy is longer than the owner, or than a held head that is
+still arriving at E. The copy takes an index entry (f as its key), its covered
+number c is the highest last number among the owner and the entries that carry
+E, the packet that gave it is its coverer, and the message gets HELD. When the
+window is full it is not held: that message and the packet's later messages get
+DROP, and the packet is a reorder drop. A live message above E with nothing
+carrying E cannot occur, because of the takeover below.
+
+When messages of several lines are at E in one cycle with no owner open, line A
+before B before R delivers and the others get DUP.
 
 A message that gets DELIVER makes its packet the owner if no owner is open, and
 E becomes s + 1. A message of the owner that gets DUP because a held packet
@@ -1642,8 +1647,10 @@ The flush ends when no entry of the old session is left and the heartbeat mark
 is not above E, so it takes at most 2 * ``WINDOW`` + 1 steps, and a step that needs a
 record waits while the record queue is full. Packets of the new session that
 arrive during the flush are held behind the old session's entries when the
-window has room, and are reorder drops otherwise. Their messages get HELD, or
-DUP against their covered number among new-session entries. Heartbeats of the
+window has room, and are reorder drops otherwise. Their covered number starts
+at the new session's E minus one (``START_SEQ``, or the expected number of a
+session taken back) and is raised by earlier new-session entries, and a packet
+wholly below that E is a duplicate. Heartbeats of the
 new session that arrive during the flush only refresh liveness.
 
 When the flush ends, the old session becomes the previous one with its final E,

@@ -2,26 +2,37 @@
 
 const
   NUM_SEQ: 3;           -- numbers 1 to NUM_SEQ in every session
-  NUM_PKT: 2;           -- packets (1,2) (3)
+  NUM_PKT: 2;           -- packets (1) and (2,3) on lines A and B
+  WINDOW: 2;            -- held packets, insert stage included
+  STAGE: 3;
   START_SEQ: 1;         -- first number of a new session
   NUM_SESS: 2;
   LINE_A: 0;
   LINE_B: 1;
   LINE_R: 2;
+  NO_LINE: 3;
+  NONE: NUM_SEQ + 2;    -- no hole mark
 
 type
-  seq_t: 0..NUM_SEQ + 1;
-  idx_t: 0..2;
-  pkt_t: 0..NUM_PKT;    -- NUM_PKT: source finished
-  sess_t: 0..NUM_SESS;  -- 0: none
+  seq_t: 0..NUM_SEQ + 2;
+  idx_t: 0..NUM_SEQ;
+  pkt_t: 0..NUM_PKT;
+  sess_t: 0..NUM_SESS;
   line_t: 0..2;
+  lref_t: 0..3;
+  slot_t: 0..WINDOW - 1;
+  fill_t: 0..WINDOW;
+  spos_t: 0..STAGE - 1;
+  tally_t: 0..15;
   kind_t: enum {EV_NONE, EV_PKT, EV_HB, EV_MSG, EV_END};
-  verdict_t: enum {VD_DELIVER, VD_DUP, VD_DROP};
+  verdict_t: enum {VD_DELIVER, VD_DUP, VD_HELD, VD_DROP};
+  role_t: enum {RO_LIVE, RO_HELD, RO_COPY, RO_DROP};
 
   -- one line of the venue
   source_t: record
     sess: sess_t;
-    pkt: pkt_t;
+    pos: pkt_t;         -- packets sent or lost in the current order
+    swapped: boolean;   -- packet (2,3) goes before (1)
     open: boolean;
     idx: idx_t;
     trunc: boolean;
@@ -29,14 +40,31 @@ type
     switch_left: 0..1;
   end;
 
-  -- what the sequencer keeps for each line
+  -- what the sequencer keeps for the packet a line is in
   line_state_t: record
     open: boolean;
     sess: sess_t;
     first: seq_t;
     count: idx_t;
-    hb_pending: boolean;
-    hb_seq: seq_t;
+    rcvd: idx_t;
+    role: role_t;
+    cov: seq_t;         -- held or copy: covered number
+    cov_line: lref_t;   -- coverer still arriving on this line
+    out_at_end: boolean;
+  end;
+
+  -- held index and insert stage, sorted by session, first number and start
+  entry_t: record
+    sess: sess_t;
+    first: seq_t;
+    last: seq_t;
+    line: line_t;
+    done: boolean;      -- range final (ended or cut)
+    ended: boolean;     -- END taken, payload complete
+    cov: seq_t;
+    cov_line: lref_t;
+    staged: boolean;
+    spos: spos_t;
   end;
 
   event_t: record
@@ -44,12 +72,16 @@ type
     sess: sess_t;
     first: seq_t;
     count: idx_t;
-    idx: idx_t;
   end;
 
 var
   src: array [line_t] of source_t;
   recov_left: 0..1;
+  recov_phase: 0..1;
+  recov_first: seq_t;
+  recov_count: idx_t;
+  recov_sess: sess_t;
+  finished_tick: boolean;
 
   -- sequencer
   started: boolean;
@@ -58,35 +90,46 @@ var
   prev: sess_t;
   prev_expected: seq_t;
   silent: boolean;
-  owner_valid: boolean;
-  owner_line: line_t;
+  owner_line: lref_t;
   owner_end: seq_t;
   ln: array [line_t] of line_state_t;
+  ent: array [slot_t] of entry_t;
+  ent_n: fill_t;
+  stage_n: 0..STAGE;
+  hb_mark: seq_t;       -- NONE when clear
+  gap_end: seq_t;       -- hole reported while expected <= gap_end
+  flush_to: sess_t;     -- 0: no flush
+  flush_back: boolean;
+  flush_expected: seq_t; -- E of the new session
 
   -- scoreboard
   delivered: array [sess_t] of array [seq_t] of boolean;
   lost: array [sess_t] of array [seq_t] of 0..2;
+  joined: array [sess_t] of array [seq_t] of 0..2;
   low: array [sess_t] of seq_t;       -- numbers below are outside the check
+  pkts_started: tally_t;
+  outcomes_sent: tally_t;
 
 -- PACKET LAYOUT
 function pkt_first(p: pkt_t): seq_t;
 begin
-  if p = 0 then return 1; else return 3; endif;
+  if p = 0 then return 1; else return 2; endif;
 end;
 
 function pkt_count(p: pkt_t): idx_t;
 begin
-  if p = 0 then return 2; else return 1; endif;
+  if p = 0 then return 1; else return 2; endif;
 end;
 
-function next_first(p: pkt_t): seq_t;
+function order_pkt(l: line_t): pkt_t;
 begin
-  if p = NUM_PKT then return NUM_SEQ + 1; else return pkt_first(p); endif;
+  if src[l].swapped then return 1 - src[l].pos; else return src[l].pos; endif;
 end;
 
 -- SCOREBOARD
 procedure declare_lost(s: sess_t; lo: seq_t; hi: seq_t);
 begin
+  assert lo <= hi "empty lost record";
   for n: seq_t do
     if n >= lo & n <= hi then
       assert !delivered[s][n] "lost number was delivered";
@@ -106,68 +149,467 @@ begin
   delivered[s][n] := true;
 end;
 
--- SEQUENCER STEPS
--- The session change is taken in the PKT step, after the cycle's message decisions.
-procedure session_change(s: sess_t; first: seq_t);
-var takeback: boolean;
-var old_prev_expected: seq_t;
+procedure join(s: sess_t; n: seq_t);
 begin
-  takeback := (s = prev);
-  old_prev_expected := prev_expected;
-  prev := cur;
-  prev_expected := expected;
-  cur := s;
-  if takeback then
-    expected := old_prev_expected;
-  elsif !started then
-    expected := first;
-    low[s] := first;
-  else
-    expected := START_SEQ;
-    low[s] := START_SEQ;
+  assert joined[s][n] = 0 "number joined twice";
+  joined[s][n] := joined[s][n] + 1;
+end;
+
+procedure send_outcome(count_zero: boolean; ended: boolean);
+begin
+  assert !(count_zero & !ended) "cells freed before the packet ended";
+  assert outcomes_sent < pkts_started "more outcomes than packets";
+  outcomes_sent := outcomes_sent + 1;
+end;
+
+-- INDEX
+function carries(e: entry_t; n: seq_t): boolean;
+begin
+  return e.first <= n & n <= e.last;
+end;
+
+function entry_carries(s: sess_t; n: seq_t): boolean;
+begin
+  for i: slot_t do
+    if i < ent_n then
+      if ent[i].sess = s & carries(ent[i], n) then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+function entry_claims(s: sess_t; n: seq_t): boolean;
+begin
+  for i: slot_t do
+    if i < ent_n then
+      if ent[i].sess = s & carries(ent[i], n) & n > ent[i].cov then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+function head_first(s: sess_t): seq_t;
+begin
+  for i: slot_t do
+    if i < ent_n then
+      if ent[i].sess = s then return ent[i].first; endif;
+    endif;
+  endfor;
+  return NONE;
+end;
+
+function has_entries(s: sess_t): boolean;
+begin
+  return head_first(s) != NONE;
+end;
+
+function find_entry(l: line_t): fill_t;
+begin
+  for i: slot_t do
+    if i < ent_n then
+      if ent[i].line = l & !ent[i].ended then return i; endif;
+    endif;
+  endfor;
+  return WINDOW;
+end;
+
+procedure remove_entry(k: slot_t);
+var staged: boolean;
+var spos: spos_t;
+begin
+  staged := ent[k].staged;
+  if staged then spos := ent[k].spos; endif;
+  for i: slot_t do
+    if i >= k & i + 1 < ent_n then
+      ent[i] := ent[i + 1];
+    endif;
+  endfor;
+  ent_n := ent_n - 1;
+  undefine ent[ent_n];
+  if staged then
+    stage_n := stage_n - 1;
+    for i: slot_t do
+      if i < ent_n then
+        if ent[i].staged & ent[i].spos > spos then ent[i].spos := ent[i].spos - 1; endif;
+      endif;
+    endfor;
   endif;
-  started := true;
-  silent := false;
-  owner_valid := false;
-  undefine owner_line;
-  undefine owner_end;
-  for l: line_t do
-    if ln[l].hb_pending then
-      ln[l].hb_pending := false;
-      undefine ln[l].hb_seq;
+end;
+
+-- Old session before new, then first number; a tie goes behind, so start order holds.
+function goes_before(a: entry_t; b: entry_t): boolean;
+begin
+  if a.sess != b.sess then return a.sess = cur; endif;
+  return a.first < b.first;
+end;
+
+procedure insert_entry(e: entry_t);
+var k: fill_t;
+begin
+  assert ent_n < WINDOW "window exceeded";
+  assert stage_n < STAGE "insert stage overflow";
+  k := ent_n;
+  for i: slot_t do
+    if i < ent_n & k = ent_n then
+      if goes_before(e, ent[i]) then k := i; endif;
+    endif;
+  endfor;
+  for j: slot_t do
+    if WINDOW - 1 - j > k & WINDOW - 1 - j <= ent_n then
+      ent[WINDOW - 1 - j] := ent[WINDOW - 2 - j];
+    endif;
+  endfor;
+  ent[k] := e;
+  ent[k].staged := true;
+  ent[k].spos := stage_n;
+  ent_n := ent_n + 1;
+  stage_n := stage_n + 1;
+end;
+
+procedure drain_stage();
+begin
+  if stage_n > 0 then
+    for i: slot_t do
+      if i < ent_n then
+        if ent[i].staged then
+          if ent[i].spos = 0 then
+            ent[i].staged := false;
+            undefine ent[i].spos;
+          else
+            ent[i].spos := ent[i].spos - 1;
+          endif;
+        endif;
+      endif;
+    endfor;
+    stage_n := stage_n - 1;
+  endif;
+end;
+
+-- Covered number of a new held packet: the owner and earlier entries that carry f.
+procedure coverage(s: sess_t; f: seq_t; base: seq_t; var c: seq_t; var cl: lref_t);
+begin
+  c := base;
+  cl := NO_LINE;
+  if s = cur & owner_line != NO_LINE & expected <= owner_end & flush_to = 0 then
+    if ln[owner_line].first <= f & f <= owner_end & owner_end > c then
+      c := owner_end;
+      cl := owner_line;
+    endif;
+  endif;
+  for i: slot_t do
+    if i < ent_n then
+      if ent[i].sess = s & carries(ent[i], f) & ent[i].last > c then
+        c := ent[i].last;
+        if ent[i].done then cl := NO_LINE; else cl := ent[i].line; endif;
+      endif;
     endif;
   endfor;
 end;
 
--- returns true when the packet belongs to the current session after the step
-function classify(s: sess_t; first: seq_t): boolean;
+-- SEQUENCER STATE
+function owner_open(): boolean;
 begin
-  if !started | s != cur & (s != prev | silent) then
-    session_change(s, first);
-    return true;
-  endif;
-  if s = cur then
-    silent := false;
-    return true;
-  endif;
+  return owner_line != NO_LINE & expected <= owner_end;
+end;
+
+function live_carries_expected(): boolean;
+begin
+  for l: line_t do
+    if ln[l].open & ln[l].role = RO_LIVE & ln[l].sess = cur then
+      if ln[l].first <= expected & expected < ln[l].first + ln[l].count then return true; endif;
+    endif;
+  endfor;
   return false;
 end;
 
-function owner_open(): boolean;
+function hole_end_mark(): seq_t;
+var x: seq_t;
 begin
-  return owner_valid & expected <= owner_end;
+  x := head_first(cur);
+  if hb_mark != NONE & hb_mark < x then x := hb_mark; endif;
+  return x;
+end;
+
+function hole_open(): boolean;
+var x: seq_t;
+begin
+  x := hole_end_mark();
+  return started & !owner_open() & !live_carries_expected() & !entry_carries(cur, expected)
+         & x != NONE & x > expected;
+end;
+
+procedure set_expected(n: seq_t);
+begin
+  expected := n;
+  if hb_mark != NONE & hb_mark <= expected then hb_mark := NONE; endif;
+end;
+
+-- One hole, E to x - 1: a gap record unless reported, then its lost record.
+procedure declare_hole(x: seq_t);
+begin
+  declare_lost(cur, expected, x - 1);
+  gap_end := x - 1;
+  set_expected(x);
+end;
+
+-- Holes from E up to limit - 1, one at a time, split at the heartbeat mark.
+procedure declare_upto(limit: seq_t);
+var x: seq_t;
+begin
+  while expected < limit do
+    x := limit;
+    if hb_mark != NONE & hb_mark > expected & hb_mark < x then x := hb_mark; endif;
+    declare_hole(x);
+  end;
+end;
+
+-- A live packet that already received E delivers from it when nothing else carries E.
+procedure takeover();
+var done: boolean;
+begin
+  done := false;
+  if started & flush_to = 0 & !owner_open() & !entry_carries(cur, expected) then
+    for l: line_t do
+      if !done & ln[l].open & ln[l].role = RO_LIVE & ln[l].sess = cur then
+        if ln[l].first <= expected & expected < ln[l].first + ln[l].rcvd then
+          for n: seq_t do
+            if n >= expected & n < ln[l].first + ln[l].rcvd then deliver(cur, n); endif;
+          endfor;
+          owner_line := l;
+          owner_end := ln[l].first + ln[l].count - 1;
+          set_expected(ln[l].first + ln[l].rcvd);
+          done := true;
+        endif;
+      endif;
+    endfor;
+  endif;
+end;
+
+-- A coverer's range is final: copies it covered are claimed past its valid end.
+procedure coverer_final(l: line_t; valid_last: seq_t);
+begin
+  for k: line_t do
+    if ln[k].open & ln[k].cov_line = l then
+      if ln[k].cov > valid_last then ln[k].cov := valid_last; endif;
+      ln[k].cov_line := NO_LINE;
+    endif;
+  endfor;
+  for i: slot_t do
+    if i < ent_n then
+      if ent[i].cov_line = l then
+        if ent[i].cov > valid_last then ent[i].cov := valid_last; endif;
+        ent[i].cov_line := NO_LINE;
+      endif;
+    endif;
+  endfor;
+end;
+
+-- Release step: the head is passed, or released when it carries E and is final.
+procedure release_step();
+var h: entry_t;
+begin
+  if ent_n > 0 & !owner_open() then
+    h := ent[0];
+    if h.sess = cur & !h.staged then
+      if h.last < expected then
+        if h.ended then
+          send_outcome(true, true);
+        else
+          ln[h.line].out_at_end := true;
+        endif;
+        remove_entry(0);
+      elsif h.first <= expected & h.done then
+        for n: seq_t do
+          if n >= expected & n <= h.last then deliver(cur, n); endif;
+        endfor;
+        send_outcome(false, h.ended);
+        set_expected(h.last + 1);
+        remove_entry(0);
+      endif;
+    endif;
+  endif;
+end;
+
+-- Session flush, one step a cycle, then the switch.
+procedure flush_step();
+begin
+  if hole_open() then
+    declare_hole(hole_end_mark());
+  elsif has_entries(cur) then
+    release_step();
+  else
+    prev := cur;
+    prev_expected := expected;
+    cur := flush_to;
+    expected := flush_expected;
+    if !flush_back then low[cur] := START_SEQ; endif;
+    hb_mark := NONE;
+    gap_end := 0;
+    silent := false;
+    flush_to := 0;
+    flush_back := false;
+    undefine flush_expected;
+  endif;
+end;
+
+-- A session change cuts the old session's packets on the other lines.
+procedure session_change(l: line_t; s: sess_t);
+var k: fill_t;
+var valid_last: seq_t;
+begin
+  for o: line_t do
+    if o != l & ln[o].open & ln[o].sess = cur then
+      valid_last := ln[o].first + ln[o].rcvd - 1;
+      if ln[o].role = RO_HELD then
+        k := find_entry(o);
+        if k != WINDOW then
+          ent[k].last := valid_last;
+          ent[k].done := true;
+        endif;
+      endif;
+      coverer_final(o, valid_last);
+      if owner_line = o then
+        send_outcome(false, false);
+        ln[o].out_at_end := false;
+      endif;
+      ln[o].role := RO_DROP;
+    endif;
+  endfor;
+  owner_line := NO_LINE;
+  undefine owner_end;
+  flush_to := s;
+  flush_back := (s = prev);
+  if flush_back then flush_expected := prev_expected; else flush_expected := START_SEQ; endif;
+end;
+
+procedure first_session(s: sess_t; first: seq_t);
+begin
+  cur := s;
+  started := true;
+  expected := first;
+  low[s] := first;
+  silent := false;
+end;
+
+-- Returns the role class of a start: 0 current, 1 stale, 2 new session held
+function classify(l: line_t; s: sess_t; first: seq_t): 0..2;
+begin
+  if !started then
+    first_session(s, first);
+    return 0;
+  endif;
+  if flush_to != 0 then
+    if s = flush_to then return 2; else return 1; endif;
+  endif;
+  if s = cur then
+    silent := false;
+    return 0;
+  endif;
+  if s = prev & !silent then return 1; endif;
+  session_change(l, s);
+  return 2;
+end;
+
+procedure new_entry(l: line_t; s: sess_t; c: seq_t; cl: lref_t);
+var e: entry_t;
+begin
+  undefine e;
+  e.sess := s;
+  e.first := ln[l].first;
+  e.last := ln[l].first + ln[l].count - 1;
+  e.line := l;
+  e.done := false;
+  e.ended := false;
+  e.cov := c;
+  e.cov_line := cl;
+  insert_entry(e);
+  ln[l].role := RO_HELD;
+  ln[l].cov := c;
+  ln[l].cov_line := cl;
+  ln[l].out_at_end := false;
+end;
+
+procedure packet_start(l: line_t; ev: event_t);
+var class: 0..2;
+var f: seq_t;
+var last: seq_t;
+var c: seq_t;
+var cl: lref_t;
+var h: seq_t;
+begin
+  pkts_started := pkts_started + 1;
+  class := classify(l, ev.sess, ev.first);
+  f := ev.first;
+  last := ev.first + ev.count - 1;
+  ln[l].open := true;
+  ln[l].sess := ev.sess;
+  ln[l].first := f;
+  ln[l].count := ev.count;
+  ln[l].rcvd := 0;
+  ln[l].cov_line := NO_LINE;
+  ln[l].out_at_end := true;
+  undefine ln[l].cov;
+  if class = 1 then
+    ln[l].role := RO_DROP;
+  elsif class = 2 & last < flush_expected then
+    ln[l].role := RO_COPY;
+    ln[l].cov := last;
+  elsif class = 2 then
+    if ent_n < WINDOW then
+      coverage(ev.sess, f, flush_expected - 1, c, cl);
+      new_entry(l, ev.sess, c, cl);
+    else
+      ln[l].role := RO_DROP;
+    endif;
+  elsif last < expected then
+    ln[l].role := RO_COPY;
+    ln[l].cov := last;
+  elsif f <= expected then
+    ln[l].role := RO_LIVE;
+  else
+    coverage(cur, f, expected - 1, c, cl);
+    h := head_first(cur);
+    if ent_n < WINDOW then
+      new_entry(l, cur, c, cl);
+    elsif c >= f then
+      ln[l].role := RO_COPY;
+      ln[l].cov := c;
+      ln[l].cov_line := cl;
+    elsif !owner_open() & f < h then
+      declare_upto(f);
+      ln[l].role := RO_LIVE;
+    elsif !owner_open() & ent[0].done & !ent[0].staged then
+      declare_upto(h);
+      release_step();
+      assert ent_n < WINDOW "window-full release freed no slot";
+      new_entry(l, cur, c, cl);
+    else
+      ln[l].role := RO_DROP;
+    endif;
+  endif;
+end;
+
+procedure heartbeat(l: line_t; ev: event_t);
+var class: 0..2;
+begin
+  class := classify(l, ev.sess, ev.first);
+  if class = 0 & ev.first > expected then
+    if hb_mark = NONE | ev.first > hb_mark then hb_mark := ev.first; endif;
+  endif;
 end;
 
 procedure cycle(ev: array [line_t] of event_t);
 var
   seq: array [line_t] of seq_t;
-  cand: array [line_t] of boolean;
   vd: array [line_t] of verdict_t;
-  win: 0..3;
-  win_seq: seq_t;
-  win_end: seq_t;
-  hb_win: 0..3;
-  cur_pkt: boolean;
+  cand: array [line_t] of boolean;
+  conv: array [line_t] of boolean;
+  conv_c: array [line_t] of seq_t;
+  conv_cl: array [line_t] of lref_t;
+  win: lref_t;
+  k: fill_t;
+  valid_last: seq_t;
+  was_owner: boolean;
 begin
   -- protocol order on every line
   for l: line_t do
@@ -181,137 +623,151 @@ begin
   endfor;
 
   -- message decisions on the state at the start of the cycle
-  win := 3;
+  win := NO_LINE;
   for l: line_t do
     cand[l] := false;
+    conv[l] := false;
+    undefine conv_c[l];
+    undefine conv_cl[l];
     undefine seq[l];
     undefine vd[l];
     if ev[l].kind = EV_MSG then
-      seq[l] := ln[l].first + ev[l].idx;
-      if ln[l].sess != cur then
+      seq[l] := ln[l].first + ln[l].rcvd;
+      switch ln[l].role
+      case RO_DROP:
         vd[l] := VD_DROP;
-      elsif owner_open() & owner_line != l & seq[l] <= owner_end then
-        vd[l] := VD_DUP;
-      elsif seq[l] < expected then
-        vd[l] := VD_DUP;
-      elsif owner_open() & owner_line != l then
-        vd[l] := VD_DROP;
-      else
-        cand[l] := true;
-        if win = 3 then
-          win := l;
-        elsif seq[l] < seq[win] then
-          win := l;
+      case RO_COPY:
+        if seq[l] <= ln[l].cov then vd[l] := VD_DUP; else vd[l] := VD_DROP; endif;
+      case RO_HELD:
+        if seq[l] > ln[l].cov then vd[l] := VD_HELD; else vd[l] := VD_DUP; endif;
+      case RO_LIVE:
+        if seq[l] < expected then
+          vd[l] := VD_DUP;
+        elsif owner_open() & owner_line != l & seq[l] <= owner_end then
+          vd[l] := VD_DUP;
+        elsif seq[l] > expected & entry_carries(cur, seq[l]) then
+          vd[l] := VD_DUP;
+        elsif seq[l] > expected & (owner_open() & owner_line != l | entry_carries(cur, expected)) then
+          conv[l] := true;
+          coverage(cur, expected, expected - 1, conv_c[l], conv_cl[l]);
+        elsif seq[l] = expected & owner_line != l & entry_carries(cur, expected) then
+          vd[l] := VD_DUP;
+        else
+          assert seq[l] = expected "live message ahead of expected with nothing carrying it";
+          cand[l] := true;
+          if win = NO_LINE then win := l; endif;
         endif;
+      endswitch;
+    endif;
+  endfor;
+
+  -- one delivery at E, through held ranges
+  if win != NO_LINE then
+    deliver(cur, seq[win]);
+    if entry_claims(cur, seq[win]) then vd[win] := VD_DUP; else vd[win] := VD_DELIVER; endif;
+    if !owner_open() then
+      owner_line := win;
+      owner_end := ln[win].first + ln[win].count - 1;
+    endif;
+    set_expected(seq[win] + 1);
+    for l: line_t do
+      if cand[l] & l != win then vd[l] := VD_DUP; endif;
+    endfor;
+  endif;
+
+  -- live copies that run past the owner are held there
+  for l: line_t do
+    if conv[l] then
+      if ent_n < WINDOW then
+        new_entry(l, cur, conv_c[l], conv_cl[l]);
+        vd[l] := VD_HELD;
+      else
+        ln[l].role := RO_DROP;
+        vd[l] := VD_DROP;
       endif;
     endif;
   endfor;
 
-  if win != 3 then
-    win_seq := seq[win];
-    win_end := ln[win].first + ln[win].count - 1;
-    if win_seq > expected then
-      declare_lost(cur, expected, win_seq - 1);
-    endif;
-    deliver(cur, win_seq);
-    vd[win] := VD_DELIVER;
-    expected := win_seq + 1;
-    owner_valid := true;
-    owner_line := win;
-    owner_end := win_end;
-    for l: line_t do
-      if cand[l] & l != win then
-        if seq[l] <= win_end then
-          vd[l] := VD_DUP;
-        else
-          vd[l] := VD_DROP;
-        endif;
+  for l: line_t do
+    if ev[l].kind = EV_MSG then
+      if (vd[l] = VD_DELIVER | vd[l] = VD_HELD) & l != LINE_R then
+        join(ln[l].sess, seq[l]);
       endif;
-    endfor;
-  else
-    -- a heartbeat takes its hole only in a cycle without a message candidate
-    hb_win := 3;
-    for l: line_t do
-      if ln[l].hb_pending & hb_win = 3 then
-        if ln[l].hb_seq <= expected then
-          ln[l].hb_pending := false;
-          undefine ln[l].hb_seq;
-        elsif !owner_open() then
-          hb_win := l;
-        endif;
-      endif;
-    endfor;
-    if hb_win != 3 then
-      declare_lost(cur, expected, ln[hb_win].hb_seq - 1);
-      expected := ln[hb_win].hb_seq;
-      owner_valid := false;
-      undefine owner_line;
-      undefine owner_end;
-      ln[hb_win].hb_pending := false;
-      undefine ln[hb_win].hb_seq;
+      ln[l].rcvd := ln[l].rcvd + 1;
     endif;
-  endif;
+  endfor;
 
   -- packet ends
   for l: line_t do
     if ev[l].kind = EV_END then
-      if owner_valid & owner_line = l then
-        owner_valid := false;
-        undefine owner_line;
+      valid_last := ln[l].first + ln[l].rcvd - 1;
+      k := find_entry(l);
+      if k != WINDOW then
+        if !ent[k].done then ent[k].last := valid_last; endif;
+        ent[k].done := true;
+        ent[k].ended := true;
+      endif;
+      was_owner := (owner_line = l);
+      if was_owner then
+        owner_line := NO_LINE;
         undefine owner_end;
       endif;
+      coverer_final(l, valid_last);
+      if ln[l].out_at_end then send_outcome(!was_owner, true); endif;
+      undefine ln[l];
       ln[l].open := false;
-      undefine ln[l].sess;
-      undefine ln[l].first;
-      undefine ln[l].count;
+      ln[l].cov_line := NO_LINE;
+      ln[l].out_at_end := false;
     endif;
   endfor;
+  takeover();
 
-  -- packet starts, sessions
+  -- release or flush, then the insert stage
+  if flush_to != 0 then
+    flush_step();
+  else
+    release_step();
+    takeover();
+  endif;
+  drain_stage();
+
+  -- packet starts and heartbeats, in line order
   for l: line_t do
-    if ev[l].kind = EV_PKT | ev[l].kind = EV_HB then
-      ln[l].hb_pending := false;
-      undefine ln[l].hb_seq;
-      cur_pkt := classify(ev[l].sess, ev[l].first);
-      if ev[l].kind = EV_PKT then
-        ln[l].open := true;
-        ln[l].sess := ev[l].sess;
-        ln[l].first := ev[l].first;
-        ln[l].count := ev[l].count;
-      elsif cur_pkt then
-        ln[l].hb_pending := true;
-        ln[l].hb_seq := ev[l].first;
-      endif;
+    if ev[l].kind = EV_PKT then
+      packet_start(l, ev[l]);
+    elsif ev[l].kind = EV_HB then
+      heartbeat(l, ev[l]);
     endif;
   endfor;
-
 end;
 
 -- SOURCES
 function next_event(l: line_t; want_hb: boolean): event_t;
 var ev: event_t;
+var p: pkt_t;
 begin
   undefine ev;
   ev.kind := EV_NONE;
-  if l = LINE_R then
-    return ev;
-  endif;
   if !src[l].open then
     if want_hb then
       if src[l].hb_left > 0 then
         ev.kind := EV_HB;
         ev.sess := src[l].sess;
-        ev.first := next_first(src[l].pkt);
+        if src[l].pos = NUM_PKT then
+          ev.first := NUM_SEQ + 1;
+        else
+          ev.first := pkt_first(order_pkt(l));
+        endif;
       endif;
-    elsif src[l].pkt < NUM_PKT then
+    elsif src[l].pos < NUM_PKT then
+      p := order_pkt(l);
       ev.kind := EV_PKT;
       ev.sess := src[l].sess;
-      ev.first := pkt_first(src[l].pkt);
-      ev.count := pkt_count(src[l].pkt);
+      ev.first := pkt_first(p);
+      ev.count := pkt_count(p);
     endif;
-  elsif !src[l].trunc & src[l].idx < pkt_count(src[l].pkt) then
+  elsif !src[l].trunc & src[l].idx < pkt_count(order_pkt(l)) then
     ev.kind := EV_MSG;
-    ev.idx := src[l].idx;
   else
     ev.kind := EV_END;
   endif;
@@ -331,44 +787,43 @@ begin
     src[l].idx := src[l].idx + 1;
   case EV_END:
     src[l].open := false;
-    src[l].pkt := src[l].pkt + 1;
+    src[l].pos := src[l].pos + 1;
     undefine src[l].idx;
     undefine src[l].trunc;
   else
   endswitch;
 end;
 
--- RECOVERY LINE
--- Line R retransmits the first packet of the current session once.
-var recov_pkt: pkt_t;
-var recov_phase: 0..3;
-var finished_tick: boolean;
-
+-- Line R sends one retransmission: (1), (2,3) or (1,2,3).
 function recov_event(): event_t;
 var ev: event_t;
 begin
   undefine ev;
   ev.kind := EV_NONE;
-  switch recov_phase
-  case 1:
-    ev.kind := EV_PKT;
-    ev.sess := cur;
-    ev.first := pkt_first(recov_pkt);
-    ev.count := pkt_count(recov_pkt);
-  case 2:
-    ev.kind := EV_MSG;
-    ev.idx := 0;
-  case 3:
-    ev.kind := EV_END;
-  else
-  endswitch;
+  if recov_phase = 1 then
+    if !ln[LINE_R].open then
+      ev.kind := EV_PKT;
+      ev.sess := recov_sess;
+      ev.first := recov_first;
+      ev.count := recov_count;
+    elsif ln[LINE_R].rcvd < recov_count then
+      ev.kind := EV_MSG;
+    else
+      ev.kind := EV_END;
+    endif;
+  endif;
   return ev;
+end;
+
+function pending_work(): boolean;
+begin
+  return ent_n > 0 | flush_to != 0;
 end;
 
 -- RULES
 ruleset oa: boolean; ob: boolean; orr: boolean; ha: boolean do
   rule "cycle"
-    (oa | ob | orr | ln[LINE_A].hb_pending)
+    (oa | ob | orr | ha | pending_work()) & !(ha & !oa)
   ==>
   var ev: array [line_t] of event_t;
   begin
@@ -379,32 +834,35 @@ ruleset oa: boolean; ob: boolean; orr: boolean; ha: boolean do
     if oa then ev[LINE_A] := next_event(LINE_A, ha); endif;
     if ob then ev[LINE_B] := next_event(LINE_B, false); endif;
     if orr then ev[LINE_R] := recov_event(); endif;
-    -- an offered line with nothing to send idles
     cycle(ev);
     if oa then advance(LINE_A, ev[LINE_A]); endif;
     if ob then advance(LINE_B, ev[LINE_B]); endif;
-    if orr then
-      switch recov_phase
-      case 1: recov_phase := 2;
-      case 2: recov_phase := 3;
-      case 3: recov_phase := 0; undefine recov_pkt;
-      else
-      endswitch;
+    if orr & ev[LINE_R].kind = EV_END then
+      recov_phase := 0;
+      undefine recov_first;
+      undefine recov_count;
+      undefine recov_sess;
     endif;
   endrule;
 endruleset;
 
--- Losses and truncations are taken on line A only, to keep the run short.
+-- Losses, truncations and the swap are taken on line A only, to keep the run short.
 rule "packet lost on line A"
-  !src[LINE_A].open & src[LINE_A].pkt < NUM_PKT
+  !src[LINE_A].open & src[LINE_A].pos < NUM_PKT
 ==>
-  src[LINE_A].pkt := src[LINE_A].pkt + 1;
+  src[LINE_A].pos := src[LINE_A].pos + 1;
 endrule;
 
 rule "packet truncated on line A"
-  src[LINE_A].open & !src[LINE_A].trunc & src[LINE_A].idx < pkt_count(src[LINE_A].pkt)
+  src[LINE_A].open & !src[LINE_A].trunc & src[LINE_A].idx < pkt_count(order_pkt(LINE_A))
 ==>
   src[LINE_A].trunc := true;
+endrule;
+
+rule "line A sends its packets out of order"
+  !src[LINE_A].open & src[LINE_A].pos = 0 & !src[LINE_A].swapped & src[LINE_A].switch_left > 0
+==>
+  src[LINE_A].swapped := true;
 endrule;
 
 -- Line B keeps the session it starts with, which may differ from A's.
@@ -412,32 +870,57 @@ rule "venue changes session on line A"
   !src[LINE_A].open & src[LINE_A].switch_left > 0
 ==>
   src[LINE_A].sess := NUM_SESS + 1 - src[LINE_A].sess;
-  src[LINE_A].pkt := 0;
+  src[LINE_A].pos := 0;
+  src[LINE_A].swapped := false;
   src[LINE_A].switch_left := 0;
 endrule;
 
-rule "retransmission requested"
-  recov_left > 0 & recov_phase = 0 & started & !ln[LINE_R].open
-==>
-  recov_left := 0;
-  recov_phase := 1;
-  recov_pkt := 0;
-endrule;
+ruleset r: 0..2 do
+  rule "retransmission requested"
+    recov_left > 0 & recov_phase = 0 & started & flush_to = 0 & !ln[LINE_R].open
+  ==>
+    recov_left := 0;
+    recov_phase := 1;
+    recov_sess := cur;
+    if r = 1 then recov_first := 2; else recov_first := 1; endif;
+    if r = 0 then recov_count := 1; elsif r = 1 then recov_count := 2; else recov_count := 3; endif;
+  endrule;
+endruleset;
 
 rule "current session silent"
-  prev != 0 & !silent
+  prev != 0 & !silent & flush_to = 0
 ==>
   silent := true;
 endrule;
 
--- Both sources ran out and nothing is pending. The toggle keeps this state
--- from being reported as a deadlock, so any other stuttering state is one.
+-- Timeouts are free events: any open hole may reach either age at any time.
+rule "reorder timeout"
+  flush_to = 0 & hole_open() & !(gap_end >= expected)
+==>
+  gap_end := hole_end_mark() - 1;
+endrule;
+
+rule "recovery timeout"
+  flush_to = 0 & hole_open() & gap_end >= expected
+==>
+  declare_hole(hole_end_mark());
+endrule;
+
+rule "quota refusal with held packets"
+  flush_to = 0 & has_entries(cur) & hole_open() & hole_end_mark() <= head_first(cur)
+==>
+  declare_upto(head_first(cur));
+endrule;
+
+-- Every source ran out and nothing is held or open. The toggle keeps this
+-- state from being reported as a deadlock, so any other stuttering state is one.
 rule "sources finished"
   forall l: line_t do
-    !src[l].open & (l = LINE_R | src[l].pkt = NUM_PKT) & !ln[l].open & !ln[l].hb_pending
+    !src[l].open & (l = LINE_R | src[l].pos = NUM_PKT) & !ln[l].open
   endforall
-  & recov_phase = 0
+  & recov_phase = 0 & ent_n = 0 & flush_to = 0 & !hole_open()
 ==>
+  assert outcomes_sent = pkts_started "packet without an outcome";
   finished_tick := !finished_tick;
 endrule;
 
@@ -450,21 +933,24 @@ ruleset sa: 1..NUM_SESS; sb: 1..NUM_SESS do
       src[l].open := false;
       src[l].hb_left := 0;
       src[l].switch_left := 0;
+      src[l].swapped := false;
+      src[l].pos := NUM_PKT;
+      undefine ln[l];
       ln[l].open := false;
-      ln[l].hb_pending := false;
+      ln[l].cov_line := NO_LINE;
+      ln[l].out_at_end := false;
     endfor;
     src[LINE_A].hb_left := 1;
     src[LINE_A].switch_left := 1;
     src[LINE_A].sess := sa;
-    src[LINE_A].pkt := 0;
+    src[LINE_A].pos := 0;
     src[LINE_B].sess := sb;
-    src[LINE_B].pkt := 0;
-    src[LINE_R].sess := 1;
-    src[LINE_R].pkt := NUM_PKT;
-    src[LINE_R].hb_left := 0;
-    src[LINE_R].switch_left := 0;
+    src[LINE_B].pos := 0;
     recov_left := 1;
     recov_phase := 0;
+    undefine recov_first;
+    undefine recov_count;
+    undefine recov_sess;
     finished_tick := false;
     started := false;
     expected := 0;
@@ -472,14 +958,26 @@ ruleset sa: 1..NUM_SESS; sb: 1..NUM_SESS do
     prev := 0;
     prev_expected := 0;
     silent := false;
-    owner_valid := false;
+    owner_line := NO_LINE;
+    undefine owner_end;
+    undefine ent;
+    ent_n := 0;
+    stage_n := 0;
+    hb_mark := NONE;
+    gap_end := 0;
+    flush_to := 0;
+    flush_back := false;
+    undefine flush_expected;
     for s: sess_t do
       for n: seq_t do
         delivered[s][n] := false;
         lost[s][n] := 0;
+        joined[s][n] := 0;
       endfor;
       low[s] := 0;
     endfor;
+    pkts_started := 0;
+    outcomes_sent := 0;
   end;
 endruleset;
 
@@ -497,5 +995,8 @@ invariant "nothing at or above expected is delivered or lost"
     (started & n >= expected) -> (!delivered[cur][n] & lost[cur][n] = 0)
   endforall;
 
-invariant "an open owner is a line with an open packet of the current session"
-  owner_valid -> (ln[owner_line].open & ln[owner_line].sess = cur);
+invariant "an open owner is a live packet of the current session"
+  owner_line != NO_LINE -> (ln[owner_line].open & ln[owner_line].sess = cur & ln[owner_line].role = RO_LIVE);
+
+invariant "the window counts the insert stage"
+  ent_n <= WINDOW & stage_n <= ent_n;
