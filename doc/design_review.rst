@@ -1,11 +1,12 @@
 Design review
 =============
 
-The plan was reviewed twice by reading, before and during the design work. Each row below is a fault that the
+The plan was reviewed by reading, twice before and during the design work and once more when the reorder design
+changed. Each row below is a fault that the
 reviewers showed with a concrete case, restated in the project's terms, with the fix that the design carries and
-the test or run that covers it. Rows R1 to R14 come from the first review, rows S1 to S6 from the second. The
-test column names make targets and top-level scenarios (``dv/tests/cases/``). Where no test exists yet, the
-column says so.
+the test or run that covers it. Rows R1 to R14 come from the first review, rows S1 to S6 from the second and rows T1 to T7 from the review of
+the reorder change. The test column names make targets and top-level scenarios (``dv/tests/cases/``). Where a
+test is planned and not yet written, the column says so.
 
 .. list-table::
    :header-rows: 1
@@ -56,20 +57,21 @@ column says so.
      - high
      - A held head is released only when complete, expected advances by valid messages, and a truncated head
        leaves a new hole.
-     - truncation case of ``test-sequencer`` with holes declared at once; the held-packet form needs the reorder window, which is not built, so no test exists for it yet
+     - truncation case of ``test-sequencer`` with holes declared at once; held form planned as ``test-top-ro_r6_truncated_head``
    * - R7
      - A session change with two holes open declares only the first one lost.
      - high
      - The old session is flushed through the release step. Every hole gets a gap record if it had none and
        one lost record with the session-change reason.
-     - session change with packets in flight in ``test-sequencer`` and ``test-top-session``, with holes declared at once; the form with held packets has no test yet
+     - session change with packets in flight in ``test-sequencer`` and ``test-top-session``, with holes declared at once; held form planned as ``test-top-ro_session_two_holes``, and the session change in the feed-protocol model
    * - R8
      - A consumer holds ``m_axis_tready`` low for milliseconds. Replay waits behind the stream, copies age out,
        and the buffer quota then refuses the feed's packets.
      - medium
-     - Replay gets its own read pass ahead of streaming. The output backlog has its own quota, which drops the
-       oldest unstreamed packets with a gap marker and never refuses admission.
-     - output side: ``test-top-stalled_feed`` (one consumer held 20,000 cycles, other feeds start every packet within 42 cycles, joins equal the model) and the stalled-feed phase of ``test-buffer``; the replay side is not built and has no test
+     - Held messages are joined at their arrival, so nothing is read back for the join and no copy waits behind
+       the stream. The output backlog has its own quota, which drops the oldest unstreamed packets with a gap
+       marker and never refuses admission.
+     - ``test-top-stalled_feed`` (one consumer held 20,000 cycles, other feeds start every packet within 42 cycles, joins equal the model) and the stalled-feed phase of ``test-buffer``
    * - R9
      - The ring-full check reads a producer index that lags the records in flight, so unread slots are
        overwritten.
@@ -130,8 +132,8 @@ column says so.
      - Line A delivers packets 102, 101, 100 in that order. With per-line arrival lists, 101 is below the line's
        last held packet and is dropped, although it arrived intact.
      - medium
-     - Rule in the specification: held packets of a feed sit in one 64-entry index ordered by first sequence number, so an early packet is inserted at its place. Not built, because the reorder window is not built.
-     - no test yet (in the test plan with the reorder window)
+     - Held packets of a feed sit in one index of up to 64 entries ordered by session and first number, so an early packet is inserted at its place.
+     - planned: ``test-top-ro_t3_window1`` (arrival 102, 101, 100) and the random arrival orders of ``test-sequencer``
    * - S5
      - A new session's first packet is lost on A. Setting expected to the first packet seen skips the
        numbers before it, and B's intact copy of them is dropped as a duplicate without any gap record.
@@ -144,3 +146,64 @@ column says so.
      - high
      - The DMA's AXI write stage runs on ``axi_rst``, the interconnect's reset. When ``rst`` alone is asserted, it finishes every issued burst with write strobes low and absorbs the responses before a new burst starts.
      - reset-in-burst case of ``test-records`` (host memory kept running across the reset)
+   * - T1
+     - A loses P2. A's P3 (206-258) is held and still arriving when B's copy of P3 arrives, is judged wholly
+       covered and freed. A's P3 then truncates after 235, so 236-258 are lost or delivered with no payload
+       behind them.
+     - high
+     - A covered copy keeps its cells and its index entry until both it and its coverer have ended. When the
+       coverer truncates, the copy's covered number drops to the coverer's last valid message, and its later
+       messages are held and joined. An entry is freed only when expected has passed it.
+     - planned: ``test-top-ro_t1_truncated_coverer`` (every number delivered once, stream equal to the model,
+       no cell left after the drain); covered-copy truncation in the feed-protocol model
+   * - T2
+     - Heartbeat 153 at T0, P3 (206-258) held, P1 and P2 lost on both lines. The lost timeout reports 100-152
+       and moves expected to the head, so 153-205 are neither delivered nor lost.
+     - high
+     - The hole ends below the lower of the head and the heartbeat mark. The lost timeout moves expected to the
+       hole's end plus one, and what lies above is the next hole with the age of the entries above it.
+     - planned: ``test-top-ro_t2_heartbeat_below_head`` (both timeouts non-zero) and ``test-top-ro_heartbeat_idle``
+       (nothing held, loss declared during idle time)
+   * - T3
+     - Window 1, 102 held, 101 arrives. The hole 100-101 is declared lost, and 101 is then a duplicate of a lost
+       number.
+     - medium
+     - A packet below the head that finds the window full declares only the holes below it lost (reason
+       window) and delivers at expected. A packet above the head forces the holes below the head lost, the
+       head is released and the packet takes its slot.
+     - planned: ``test-top-ro_t3_window1`` (arrival 102, 101, 100), ``test-top-ro_t3_window64`` (64 held) and
+       ``test-top-ro_window_full_above``
+   * - T4
+     - P3 (161-163) held, recovery sends 153-170 in one packet. It delivers 153-160 and stops at the head, and
+       its rest would need a second run, so the stream goes out of order or drops it.
+     - high
+     - A packet delivering at expected delivers through the held ranges above it. The messages a held packet
+       claims get DUP and are not joined again, and a held packet that expected passes is freed or released from
+       the first number it still adds. Every outcome carries one run.
+     - planned: ``test-top-ro_t4_straddle`` (recovery packet spanning a held packet, and an early packet
+       spanning one); recovery span over a held packet in the feed-protocol model
+   * - T5
+     - A's P6 and B's P5 are both early and uncovered, and their first messages arrive in the same cycle. One
+       insert a cycle misses one of them, its cells leak and its numbers are joined and later declared lost.
+     - high
+     - A three-entry insert stage in line order, searched by the coverage compare and counted in the window,
+       drains one entry a cycle. A line starts at most one packet every three cycles, so the stage never
+       overflows.
+     - planned: same-cycle early packets on A, B and recovery in ``test-sequencer``, and the buffer's
+       no-leak check after the drain; same-cycle starts in the feed-protocol model
+   * - T6
+     - Entries of 91 to 113 bits give 190 to 230 Kbit of flops and a flop array over 4,096 bits a feed, and
+       three compare ports a feed need over 10K comparators of 32 bits.
+     - medium
+     - Only the keys (under 64 bits an entry) sit in flops, the rest in a per-feed slot table. One compare port
+       a feed sits behind the insert stage.
+     - planned: synthesis of the sequencer at the large build, with area, registers and the largest flop array
+       in the synthesis notes
+   * - T7
+     - A 1,000-byte message at 10GbE reaches the bank about 880 ns after its time, so a copy at a delay equal to
+       the window finds its entry already aged.
+     - medium
+     - The specification states the minimum aging guard: the longest message's wire time at the slowest port,
+       plus the 32-cycle latency, plus the lag of ``now`` (2,286 units in the large build and 5,053 in the small
+       build for 1,452-byte messages).
+     - planned: ``test-top-ro_aging_boundary_long`` (longest message at the slowest port, copy at the window)

@@ -1593,11 +1593,12 @@ END), so the insert stage never holds more than three. A packet with f above E t
    the head is released ahead of the packet, and the packet takes the freed
    slot.
 
+4. Otherwise (an owner is open, or the head is still arriving) the packet is a
+   reorder drop.
+
 Holes are declared one at a time, with the packet counted as a mark: each is E
 to X - 1 with X the lowest of the head's first number, the heartbeat mark and
 f, and gets a gap record if it has none and then its lost record.
-4. Otherwise (an owner is open, or the head is still arriving) the packet is a
-   reorder drop.
 
 For example, with window 1, 102 is held and 101 arrives: 100 is declared lost
 and 101 delivers, then 102 is released. With window 1, 102 held and 103

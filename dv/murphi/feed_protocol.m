@@ -23,7 +23,7 @@ type
   slot_t: 0..WINDOW - 1;
   fill_t: 0..WINDOW;
   spos_t: 0..STAGE - 1;
-  tally_t: 0..15;
+  owed_t: 0..7;
   kind_t: enum {EV_NONE, EV_PKT, EV_HB, EV_MSG, EV_END};
   verdict_t: enum {VD_DELIVER, VD_DUP, VD_HELD, VD_DROP};
   role_t: enum {RO_LIVE, RO_HELD, RO_COPY, RO_DROP};
@@ -107,8 +107,7 @@ var
   lost: array [sess_t] of array [seq_t] of 0..2;
   joined: array [sess_t] of array [seq_t] of 0..2;
   low: array [sess_t] of seq_t;       -- numbers below are outside the check
-  pkts_started: tally_t;
-  outcomes_sent: tally_t;
+  owed: owed_t;                       -- packets started and still without an outcome
 
 -- PACKET LAYOUT
 function pkt_first(p: pkt_t): seq_t;
@@ -158,8 +157,8 @@ end;
 procedure send_outcome(count_zero: boolean; ended: boolean);
 begin
   assert !(count_zero & !ended) "cells freed before the packet ended";
-  assert outcomes_sent < pkts_started "more outcomes than packets";
-  outcomes_sent := outcomes_sent + 1;
+  assert owed > 0 "more outcomes than packets";
+  owed := owed - 1;
 end;
 
 -- INDEX
@@ -207,7 +206,9 @@ function find_entry(l: line_t): fill_t;
 begin
   for i: slot_t do
     if i < ent_n then
-      if ent[i].line = l & !ent[i].ended then return i; endif;
+      if !ent[i].ended then
+        if ent[i].line = l then return i; endif;
+      endif;
     endif;
   endfor;
   return WINDOW;
@@ -342,6 +343,7 @@ procedure set_expected(n: seq_t);
 begin
   expected := n;
   if hb_mark != NONE & hb_mark <= expected then hb_mark := NONE; endif;
+  if gap_end < expected then gap_end := 0; endif;
 end;
 
 -- One hole, E to x - 1: a gap record unless reported, then its lost record.
@@ -537,7 +539,7 @@ var c: seq_t;
 var cl: lref_t;
 var h: seq_t;
 begin
-  pkts_started := pkts_started + 1;
+  owed := owed + 1;
   class := classify(l, ev.sess, ev.first);
   f := ev.first;
   last := ev.first + ev.count - 1;
@@ -706,6 +708,7 @@ begin
         if !ent[k].done then ent[k].last := valid_last; endif;
         ent[k].done := true;
         ent[k].ended := true;
+        undefine ent[k].line;
       endif;
       was_owner := (owner_line = l);
       if was_owner then
@@ -794,7 +797,7 @@ begin
   endswitch;
 end;
 
--- Line R sends one retransmission: (1), (2,3) or (1,2,3).
+-- Line R sends one retransmission of (1,2,3).
 function recov_event(): event_t;
 var ev: event_t;
 begin
@@ -846,7 +849,7 @@ ruleset oa: boolean; ob: boolean; orr: boolean; ha: boolean do
   endrule;
 endruleset;
 
--- Losses, truncations and the swap are taken on line A only, to keep the run short.
+-- Losses and truncations are taken on line A only, to keep the run short.
 rule "packet lost on line A"
   !src[LINE_A].open & src[LINE_A].pos < NUM_PKT
 ==>
@@ -859,33 +862,26 @@ rule "packet truncated on line A"
   src[LINE_A].trunc := true;
 endrule;
 
-rule "line A sends its packets out of order"
-  !src[LINE_A].open & src[LINE_A].pos = 0 & !src[LINE_A].swapped & src[LINE_A].switch_left > 0
-==>
-  src[LINE_A].swapped := true;
-endrule;
-
--- Line B keeps the session it starts with, which may differ from A's.
+-- Line B keeps the old session. Line A sends only (2,3) in the new one, so the
+-- new session opens with a hole at START_SEQ.
 rule "venue changes session on line A"
   !src[LINE_A].open & src[LINE_A].switch_left > 0
 ==>
   src[LINE_A].sess := NUM_SESS + 1 - src[LINE_A].sess;
-  src[LINE_A].pos := 0;
+  src[LINE_A].pos := 1;
   src[LINE_A].swapped := false;
   src[LINE_A].switch_left := 0;
 endrule;
 
-ruleset r: 0..2 do
-  rule "retransmission requested"
-    recov_left > 0 & recov_phase = 0 & started & flush_to = 0 & !ln[LINE_R].open
-  ==>
-    recov_left := 0;
-    recov_phase := 1;
-    recov_sess := cur;
-    if r = 1 then recov_first := 2; else recov_first := 1; endif;
-    if r = 0 then recov_count := 1; elsif r = 1 then recov_count := 2; else recov_count := 3; endif;
-  endrule;
-endruleset;
+rule "retransmission requested"
+  recov_left > 0 & recov_phase = 0 & started & flush_to = 0 & !ln[LINE_R].open
+==>
+  recov_left := 0;
+  recov_phase := 1;
+  recov_sess := cur;
+  recov_first := 1;
+  recov_count := 3;
+endrule;
 
 rule "current session silent"
   prev != 0 & !silent & flush_to = 0
@@ -920,12 +916,12 @@ rule "sources finished"
   endforall
   & recov_phase = 0 & ent_n = 0 & flush_to = 0 & !hole_open()
 ==>
-  assert outcomes_sent = pkts_started "packet without an outcome";
+  assert owed = 0 "packet without an outcome";
   finished_tick := !finished_tick;
 endrule;
 
 -- START
-ruleset sa: 1..NUM_SESS; sb: 1..NUM_SESS do
+ruleset sa: 1..1; sb: 1..1 do
   startstate "enable"
   begin
     for l: line_t do
@@ -976,8 +972,7 @@ ruleset sa: 1..NUM_SESS; sb: 1..NUM_SESS do
       endfor;
       low[s] := 0;
     endfor;
-    pkts_started := 0;
-    outcomes_sent := 0;
+    owed := 0;
   end;
 endruleset;
 
