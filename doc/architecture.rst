@@ -873,12 +873,9 @@ a false logic loop through them when they were kept as memories.
 Open points
 ~~~~~~~~~~~
 
-- Held packets (``ATK_PO_HELD``) and their per-(feed, line) lists are not built.
-  The node RAM and the list state leave room for them, and a held list would use
-  the same append and pop ports.
-- The replay pass is not built. It would be a second read path in the lane with
-  its own window, ahead of streaming, and a cell would be freed after both
-  passes.
+- A held packet is on no list until the sequencer releases or frees it, so the
+  buffer needs no held list. Its cells stay allocated meanwhile and count
+  against the feed's admission quota.
 - Count 0 packets stay on the delivery list, so one whose payload is still
   arriving holds back later packets of its feed.
 - Each lane keeps per-feed state for every feed (about 50 bits a feed), because
@@ -892,8 +889,7 @@ Join crossbar and bank microarchitecture
 Crossbar
 ~~~~~~~~
 
-Each port's live and replay inputs are merged in front of a register slice
-(``atk_skid``), so ``s_jop_ready`` is a register output and the admission logic
+Each port's input passes a register slice (``atk_skid``), so ``s_jop_ready`` is a register output and the admission logic
 only sees registered operations. Each bank queue is a flop array with a write
 pointer, a read pointer and a count. An admitted operation is written at the
 write pointer plus the number of lower-numbered ports admitted to the same bank
@@ -1093,9 +1089,8 @@ Crossbar proof
 
 ``formal/join/xbar.sby`` checks the crossbar at two ports and two banks with
 tagged operations: every operation reaches its own bank, each bank sees each
-port's live and replayed operations in order with none doubled or skipped,
-replay is never taken beside a live operation, and with every bank ready a
-port waits at most NUM_PORTS + 2 cycles for ``s_jop_ready``. It is a bounded
+port's operations in order with none doubled or skipped, and with every bank
+ready a port waits at most NUM_PORTS + 2 cycles for ``s_jop_ready``. It is a bounded
 check of 11 cycles from reset (``mode bmc``, depth 11), which takes about four
 minutes. Eleven cycles fill a bank queue from both ports but do not reach a
 long wait under backpressure, and a loss of the last operations before the

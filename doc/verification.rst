@@ -51,18 +51,110 @@ Unit testbenches
      - every register against a model of the register map, refused writes, counter saturation and snapshot,
        access in the first cycle after reset
 
-Tests not written yet
----------------------
+Reorder tests (planned)
+-----------------------
 
-The tests below belong to features that are not built, and are kept in the plan.
+The held index, the release, both timeouts and gap recovery are checked in three places. None of the tests
+below is written yet, and their names are the planned ones.
 
-* Held packets released in order when the hole before them fills, a held head truncated after the fill with
-  the other line filling the new hole (R6), and a session change with two holes between held packets (R7).
-* Packets of one line arriving out of order (102, 101, 100) inside the reorder window: all three delivered,
-  nothing lost (S4).
-* Replay of held packets into the join while a consumer is stalled (R8, replay side).
-* Gap filled by the recovery line after the B line also delivers, and a session change while a gap is open
-  with a non-zero window.
+* The feed-protocol model (``make model``) checks the rules at message level with a window of two. Each of
+  its counterexamples becomes a directed case of ``test-sequencer``.
+* ``test-sequencer`` adds random arrival orders within the window, losses on each line, truncations,
+  heartbeats, both timeouts, session changes with held packets, three lines starting early packets in one
+  cycle (T5) and a feed disabled under traffic, against its rule model. After every drain the index is empty
+  and every admitted packet has had exactly one outcome.
+* The sequencer proof runs with two lines and recovery, 8-bit numbers and a window of 2 to 4: each number is
+  delivered at most once and in increasing order, and every number is delivered or inside exactly one lost
+  record. Each property is also a concurrent assertion in the sequencer's bound checker.
+
+The top-level scenarios run against the Python model with both timeouts non-zero unless the row says
+otherwise. Each compares every stream, record, counter and histogram with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - what it checks
+     - review finding
+   * - ``ro_recovery_after_b``
+     - P2 lost on A and B, later packets held from both lines, recovery sends P2 after the gap record and
+       before the lost timeout.
+     - One gap record and no lost record, held packets released in order behind P2, held messages joined
+       at their arrival, recovery messages never joined.
+     -
+   * - ``ro_recovery_before_b``
+     - P2 lost on A, recovery sends P2 before B's late copy arrives.
+     - Recovery fills the hole, B's copy is a duplicate, no gap or lost record.
+     -
+   * - ``ro_heartbeat_idle``
+     - The last packet is lost on both lines, a heartbeat names the next number, then the lines are idle
+       past both timeouts.
+     - Gap and lost records made during the idle time, on ``now``, with the heartbeat's line and time.
+     - T2
+   * - ``ro_session_two_holes``
+     - Packets held on both sides of two holes when a new session starts, with new-session packets
+       arriving during the flush.
+     - Each hole gets one gap record (if it had none) and one lost record with the session reason, held
+       packets released in order, new-session packets streamed after the old session.
+     - R7
+   * - ``ro_t1_truncated_coverer``
+     - A's held packet truncated while B's covered copy of it is still streaming.
+     - Every number delivered once, the copy's rest delivered from B, no cell left after the drain.
+     - T1
+   * - ``ro_t2_heartbeat_below_head``
+     - Heartbeat below a held head, the numbers between lost on both lines.
+     - Two holes split at the heartbeat, each with its own age and records, expected never jumps to the head.
+     - T2
+   * - ``ro_t3_window1``
+     - Window 1, arrival 102, 101, 100 on one line.
+     - 100 declared lost with the window reason, 101 delivered, 102 released, nothing else lost.
+     - T3, S4
+   * - ``ro_t3_window64``
+     - Window 64 with 64 packets held, then a packet below the head.
+     - Only the numbers below it declared lost, the packet delivered at expected, the held packets released.
+     - T3
+   * - ``ro_window_full_above``
+     - Window full and a packet above the head, with the head complete and then with the head still
+       arriving.
+     - Holes below the head lost with the window reason and the head released; then a reorder drop with
+       its ring 3 record and counter.
+     - T3
+   * - ``ro_t4_straddle``
+     - A recovery packet spanning a held packet, and an early packet spanning another held packet.
+     - One run a packet, messages a held packet claims are not joined again, the passed packet freed or
+       released from the first number it adds.
+     - T4
+   * - ``ro_r6_truncated_head``
+     - A held head truncated after the hole below it fills, B's copy filling the new hole.
+     - Expected advances by valid messages only, the new hole filled from B.
+     - R6
+   * - ``ro_quota_held``
+     - A feed with held packets whose admission quota refuses a packet.
+     - Holes below the head declared lost with the quota reason, the head released, the refusal record.
+     -
+   * - ``ro_timeouts_zero``
+     - Losses and reordering with both timeouts zero and a non-zero window.
+     - Holes declared at once with the immediate reason, nothing held.
+     -
+   * - ``ro_feed_disable``
+     - A feed disabled while its lines carry traffic and packets are held, then enabled again.
+     - Held and arriving packets freed, no partial packet on its stream, other feeds unchanged, the first
+       session restarted at its first packet.
+     -
+   * - ``ro_aging_boundary_long``
+     - The longest message at the slowest port, its copy at a delay equal to the window, with the minimum
+       aging guard.
+     - The copy matches.
+     - T7
+   * - ``ro_random_1``, ``ro_random_2``, ``ro_random_3``
+     - A, B and recovery with independent losses, reordering within the window, truncations, heartbeats
+       and a session change, on three fixed seeds.
+     - Everything the model predicts.
+     -
+
+The throughput test (``test-throughput``) is run again with a window of 64 and non-zero timeouts: no drop and
+every live match within 32 cycles.
 
 Top-level verification
 ----------------------
