@@ -1281,9 +1281,9 @@ expected number until the numbers below them are filled or declared lost, and
 emits one packet outcome per admitted packet, the gap, lost and reorder-drop
 records of the feed and the A/B skew samples.
 
-The rules below are given for a feed whose reorder timeout or recovery timeout
-is non-zero. A feed with both timeouts zero holds nothing and keeps the rules
-of "Holes declared at once", whatever its window.
+The rules below are given for a feed whose window is non-zero and whose reorder
+timeout or recovery timeout is non-zero. A feed with both timeouts zero, or with
+``WINDOW`` 0, holds nothing and keeps the rules of "Holes declared at once".
 
 Ports
 ~~~~~
@@ -1571,7 +1571,9 @@ send. With H at or below E it only refreshes liveness (the silence timer of its
 session). A higher H sets the feed's heartbeat mark, a number and a time: the
 number becomes the higher of H and the mark, and the time the earlier of the
 heartbeat's packet time and the mark's. The mark is cleared when E reaches its
-number and at the end of a session flush.
+number and at the end of a session flush. The mark may be set later than the
+heartbeat, in the first cycle with no owner open and no delivery, because no
+hole is open before that and its time is the heartbeat's either way.
 
 Window full and quota refusals
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1584,7 +1586,7 @@ END), so the insert stage never holds more than three. A packet with f above E t
    messages up to c get DUP. If it carries numbers above c, its later messages
    get DROP and it is a reorder drop.
 2. Else, when no owner is open and the packet starts below the head (or nothing
-   is held, which is the case with ``WINDOW`` 0): the holes from E up to f - 1
+   is held): the holes from E up to f - 1
    are declared lost at once with reason ``ATK_LR_WINDOW``, and E becomes f.
    The packet is live and delivers from E (T3). Nothing held is declared lost.
 3. Else, when no owner is open, the packet starts above the head and the head
@@ -1708,10 +1710,11 @@ enable starts the first session at its own first number.
 Holes declared at once
 ~~~~~~~~~~~~~~~~~~~~~~
 
-With ``REORDER_TO`` and ``RECOVER_TO`` both zero nothing is held, the window is
-not used, REFUSED events are ignored and every hole is declared when it is
-found, with a gap record and a lost record for the same range and reason
-``ATK_LR_IMMEDIATE``. Every cycle the events of the three lines are taken in
+With ``REORDER_TO`` and ``RECOVER_TO`` both zero, or with ``WINDOW`` 0, nothing is
+held, the timeouts are not used, REFUSED events are ignored and every hole is
+declared when it is found, with a gap record and a lost record for the same
+range. The reason is ``ATK_LR_IMMEDIATE`` when both timeouts are zero and
+``ATK_LR_WINDOW`` otherwise. Every cycle the events of the three lines are taken in
 three steps.
 
 1. Messages are decided against the state at the start of the cycle. A message
@@ -2459,7 +2462,9 @@ Match filter
 
 A record on ring 0 of kind match, from a domain below ``NUM_DOMAINS``, passes when its delay field is greater
 than or equal to the domain's ``ATK_DT_THRESHOLD`` (32-bit unsigned compare) or when the domain's sampler fires.
-Every other record passes unfiltered. A filtered record is counted as filtered on ring 0, never as dropped.
+Every other record passes unfiltered. A filtered record is counted as filtered on ring 0, never as dropped. The
+filter sits at each bank's output, ahead of the bank's FIFO, so a filtered record never takes a FIFO slot and
+the sampler numbers every match record that its bank makes.
 
 The sampler of a domain is a 30-bit position counter ``n``:
 

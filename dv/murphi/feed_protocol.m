@@ -377,6 +377,7 @@ begin
           for n: seq_t do
             if n >= expected & n < ln[l].first + ln[l].rcvd then deliver(cur, n); endif;
           endfor;
+          cover true "live copy takes over at expected";
           owner_line := l;
           owner_end := ln[l].first + ln[l].count - 1;
           set_expected(ln[l].first + ln[l].rcvd);
@@ -392,6 +393,7 @@ procedure coverer_final(l: line_t; valid_last: seq_t);
 begin
   for k: line_t do
     if ln[k].open & ln[k].cov_line = l then
+      cover ln[k].cov > valid_last & ln[k].role = RO_HELD "arriving copy claims the rest of a truncated coverer";
       if ln[k].cov > valid_last then ln[k].cov := valid_last; endif;
       ln[k].cov_line := NO_LINE;
     endif;
@@ -399,6 +401,7 @@ begin
   for i: slot_t do
     if i < ent_n then
       if ent[i].cov_line = l then
+        cover ent[i].cov > valid_last & ent[i].ended "ended copy claims the rest of a truncated coverer";
         if ent[i].cov > valid_last then ent[i].cov := valid_last; endif;
         ent[i].cov_line := NO_LINE;
       endif;
@@ -414,6 +417,7 @@ begin
     h := ent[0];
     if h.sess = cur & !h.staged then
       if h.last < expected then
+        cover !h.ended "arriving held packet passed";
         if h.ended then
           send_outcome(true, true);
         else
@@ -421,6 +425,8 @@ begin
         endif;
         remove_entry(0);
       elsif h.first <= expected & h.done then
+        cover h.first < expected "held packet released from inside its range";
+        cover h.last < h.first + 1 & h.first = expected & h.ended "held packet released";
         for n: seq_t do
           if n >= expected & n <= h.last then deliver(cur, n); endif;
         endfor;
@@ -436,10 +442,14 @@ end;
 procedure flush_step();
 begin
   if hole_open() then
+    cover true "session flush declares a hole";
     declare_hole(hole_end_mark());
   elsif has_entries(cur) then
+    cover true "session flush releases or passes a held packet";
     release_step();
   else
+    cover has_entries(flush_to) "new-session packets held behind the flush";
+    cover flush_back "previous session taken back";
     prev := cur;
     prev_expected := expected;
     cur := flush_to;
@@ -464,6 +474,7 @@ begin
       valid_last := ln[o].first + ln[o].rcvd - 1;
       if ln[o].role = RO_HELD then
         k := find_entry(o);
+        cover k != WINDOW "session change cuts an arriving held packet";
         if k != WINDOW then
           ent[k].last := valid_last;
           ent[k].done := true;
@@ -572,20 +583,25 @@ begin
     coverage(cur, f, expected - 1, c, cl);
     h := head_first(cur);
     if ent_n < WINDOW then
+      cover c >= last "wholly covered copy held";
       new_entry(l, cur, c, cl);
     elsif c >= f then
+      cover true "window full, covered copy not held";
       ln[l].role := RO_COPY;
       ln[l].cov := c;
       ln[l].cov_line := cl;
     elsif !owner_open() & f < h then
+      cover h != NONE "window full, packet below the head";
       declare_upto(f);
       ln[l].role := RO_LIVE;
     elsif !owner_open() & ent[0].done & !ent[0].staged then
+      cover true "window full, packet above the head";
       declare_upto(h);
       release_step();
       assert ent_n < WINDOW "window-full release freed no slot";
       new_entry(l, cur, c, cl);
     else
+      cover true "window full, reorder drop";
       ln[l].role := RO_DROP;
     endif;
   endif;
@@ -665,6 +681,7 @@ begin
 
   -- one delivery at E, through held ranges
   if win != NO_LINE then
+    cover entry_claims(cur, seq[win]) "owner delivers through a held range";
     deliver(cur, seq[win]);
     if entry_claims(cur, seq[win]) then vd[win] := VD_DUP; else vd[win] := VD_DELIVER; endif;
     if !owner_open() then
@@ -680,6 +697,8 @@ begin
   -- live copies that run past the owner are held there
   for l: line_t do
     if conv[l] then
+      cover owner_line = NO_LINE "live copy held past an arriving held head";
+      cover owner_line != NO_LINE "live copy held past the owner";
       if ent_n < WINDOW then
         new_entry(l, cur, conv_c[l], conv_cl[l]);
         vd[l] := VD_HELD;
@@ -735,6 +754,8 @@ begin
   drain_stage();
 
   -- packet starts and heartbeats, in line order
+  cover forall l: line_t do ev[l].kind = EV_PKT endforall "three lines start packets in one cycle";
+  cover ev[LINE_A].kind = EV_PKT & ev[LINE_B].kind = EV_PKT & stage_n = 0 & ent_n = 0 & expected = 1 & started "two starts in one cycle on an empty index";
   for l: line_t do
     if ev[l].kind = EV_PKT then
       packet_start(l, ev[l]);
@@ -823,10 +844,23 @@ begin
   return ent_n > 0 | flush_to != 0;
 end;
 
+-- An offered line must have something to send, so no two rules give one step.
+function offer_ok(oa: boolean; ob: boolean; orr: boolean; ha: boolean): boolean;
+begin
+  if ha & !(oa & !src[LINE_A].open & src[LINE_A].hb_left > 0) then return false; endif;
+  for l: line_t do
+    if (l = LINE_A & oa | l = LINE_B & ob) & !src[l].open & src[l].pos = NUM_PKT & !(l = LINE_A & ha) then
+      return false;
+    endif;
+  endfor;
+  if orr & recov_phase = 0 then return false; endif;
+  return oa | ob | orr | pending_work();
+end;
+
 -- RULES
 ruleset oa: boolean; ob: boolean; orr: boolean; ha: boolean do
   rule "cycle"
-    (oa | ob | orr | ha | pending_work()) & !(ha & !oa)
+    offer_ok(oa, ob, orr, ha)
   ==>
   var ev: array [line_t] of event_t;
   begin
@@ -893,12 +927,14 @@ endrule;
 rule "reorder timeout"
   flush_to = 0 & hole_open() & !(gap_end >= expected)
 ==>
+  cover hb_mark != NONE & hb_mark < head_first(cur) "hole ends below a heartbeat under the head";
   gap_end := hole_end_mark() - 1;
 endrule;
 
 rule "recovery timeout"
   flush_to = 0 & hole_open() & gap_end >= expected
 ==>
+  cover has_entries(cur) "lost timeout below a held head";
   declare_hole(hole_end_mark());
 endrule;
 
