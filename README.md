@@ -86,7 +86,7 @@ not part of CI.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
-| throughput, large build | eight ports at 25GbE line rate, 200,000 messages of 24 bytes, 53 a 1,400-byte payload, random keys, two joined copies: no drop, `tready` never falls | 7,548 frames at line rate, `tready` never fell on any port, nothing dropped, every stream, counter and histogram equal to the model | `make test-throughput` |
+| throughput, large build | eight ports at 25GbE line rate, 200,000 messages of 24 bytes, 53 a 1,400-byte payload, random keys, two joined copies: no drop, `tready` never falls | 7,548 frames at line rate with a reorder window of 64 and both timeouts set on every feed, `tready` never fell on any port, nothing dropped, every stream, counter and histogram equal to the model | `make test-throughput` |
 | delay accuracy | every match inside the window reports the model's delay | all 49,979 match records that pass the filter equal the model | `make test-throughput` |
 | latency | a match decided within 32 cycles of the message's last beat | 200,000 matches, median 16, maximum 27 cycles | `make test-throughput` |
 | join eviction near 75% occupancy | every match inside the window reports its delay | one large-build bank at 74% (12,124 live of 16,384 entries), random keys: 49,157 inserts, 5,540 stashed and relocated, 0 evicted, every second copy found its entry | `make test-bank` |
