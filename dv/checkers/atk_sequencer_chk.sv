@@ -59,7 +59,7 @@ module atk_sequencer_chk #(
       !(m_vd_valid[0] && m_vd_data[1:0] == `ATK_VD_HELD)
       && !(m_vd_valid[1] && m_vd_data[3:2] == `ATK_VD_HELD)
       && !(m_vd_valid[2] && m_vd_data[5:4] == `ATK_VD_HELD))
-  else $error("held verdict while holes are declared at once");
+  else $error("held verdict, but the sequencer holds no packet");
 
   // OWNERSHIP
   a_owner_has_packet :
@@ -200,8 +200,7 @@ module atk_seq_records_chk (
     input logic       hole,
     input logic       more,
     input logic       pop,
-    input logic [2:0] hq_count,
-    input logic [1:0] fmt_step
+    input logic [2:0] hq_count
 );
 
   a_hole_queue :
@@ -221,6 +220,5 @@ bind atk_seq_records atk_seq_records_chk u_atk_seq_records_chk (
     .hole    (hole_push_reg),
     .more    (more_push_reg),
     .pop     (hq_pop),
-    .hq_count(hq_count_reg),
-    .fmt_step(fmt_step_reg)
+    .hq_count(hq_count_reg)
 );
