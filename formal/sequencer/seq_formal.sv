@@ -38,6 +38,11 @@ module seq_formal (
     if (!rst) assume (timeout_pick == $past(timeout_pick));
   end
 
+`ifdef ATK_FORMAL_IMMEDIATE
+  // holes declared at once only
+  always_comb assume (timeout_pick == 2'd0);
+`endif
+
   logic [2:0] vd_valid;
   logic [5:0] vd_data;
   logic po_valid;

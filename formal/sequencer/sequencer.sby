@@ -1,10 +1,13 @@
 [tasks]
 bmc
+immediate
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 12
+immediate: mode bmc
+immediate: depth 12
 cover: mode cover
 cover: depth 16
 
@@ -12,7 +15,8 @@ cover: depth 16
 smtbmc yices
 
 [script]
-read_slang atk_seq_measure.v atk_seq_skew.v atk_seq_verdicts.v atk_seq_counters.v atk_seq_outcome.v atk_seq_records.v atk_seq_hole_timer.v atk_seq_holes.v atk_sequencer.v seq_formal.sv --top seq_formal
+immediate: read_slang -D ATK_FORMAL_IMMEDIATE atk_seq_measure.v atk_seq_skew.v atk_seq_verdicts.v atk_seq_counters.v atk_seq_outcome.v atk_seq_records.v atk_seq_hole_timer.v atk_seq_holes.v atk_sequencer.v seq_formal.sv --top seq_formal
+~immediate: read_slang atk_seq_measure.v atk_seq_skew.v atk_seq_verdicts.v atk_seq_counters.v atk_seq_outcome.v atk_seq_records.v atk_seq_hole_timer.v atk_seq_holes.v atk_sequencer.v seq_formal.sv --top seq_formal
 prep -top seq_formal
 memory_map
 opt -fast
