@@ -7,10 +7,12 @@ module atk_seq_hole_timer (
     input  wire [`ATK_TQ_W-1:0] now_tq,
     input  wire [         31:0] reorder_to,
     input  wire [         31:0] recover_to,
-    input  wire                 load,        // a hole opens, revealed at load_tq
-    input  wire                 raise,       // a heartbeat raises the mark, seen at load_tq
+    input  wire                 load,           // a hole opens, revealed at load_tq
+    input  wire                 raise,          // a heartbeat raises the mark, seen at load_tq
     input  wire [`ATK_TQ_W-1:0] load_tq,
-    output reg                  immediate,
+    input  wire [          6:0] window,
+    output reg                  immediate,      // holes are declared at once
+    output reg                  zero_timeouts,
     output reg  [`ATK_TQ_W-1:0] reveal_tq,
     output reg                  gap_due,
     output reg                  lost_due
@@ -28,8 +30,13 @@ module atk_seq_hole_timer (
   always @(posedge clk) begin
     gap_limit_reg  <= {reorder_to, 2'b00};
     lost_limit_reg <= {({1'b0, reorder_to} + {1'b0, recover_to}), 2'b00};
-    if (rst) immediate <= 1'b1;
-    else immediate <= reorder_to == 32'd0 && recover_to == 32'd0;
+    if (rst) begin
+      immediate <= 1'b1;
+      zero_timeouts <= 1'b1;
+    end else begin
+      immediate <= window == 7'd0 || (reorder_to == 32'd0 && recover_to == 32'd0);
+      zero_timeouts <= reorder_to == 32'd0 && recover_to == 32'd0;
+    end
   end
 
   // REVEALING TIME

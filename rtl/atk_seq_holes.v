@@ -12,6 +12,7 @@ module atk_seq_holes #(
     input wire [`ATK_TQ_W-1:0] now_tq,
     input wire [31:0] reorder_to,
     input wire [31:0] recover_to,
+    input wire [6:0] window,
     input wire [SEQ_W-1:0] expected,
     input wire live_at_expected,
     // the delivering message of the cycle
@@ -73,6 +74,8 @@ module atk_seq_holes #(
   reg timer_load;
   reg timer_raise;
   reg hb_at_once;
+  wire zero_timeouts;
+  wire [2:0] loss_reason = zero_timeouts ? `ATK_LR_IMMEDIATE : `ATK_LR_WINDOW;
 
   assign lost_fire = hole_open && lost_due && !live_at_expected;
 
@@ -123,7 +126,7 @@ module atk_seq_holes #(
       if (win_dist > 0) begin
         rec_push = 1'b1;
         rec_gap = !reported_reg;
-        rec_reason = immediate ? `ATK_LR_IMMEDIATE : `ATK_LR_WINDOW;
+        rec_reason = loss_reason;
         rec_next = win_number;
         rec_line = win_line;
         rec_tq = win_tq;
@@ -145,6 +148,7 @@ module atk_seq_holes #(
       // be tracked.
       rec_push = 1'b1;
       rec_gap = !reported_reg;
+      rec_reason = loss_reason;
       rec_next = hb_number;
       rec_line = hb_line;
       rec_tq = hb_tq;
@@ -210,18 +214,20 @@ module atk_seq_holes #(
   end
 
   atk_seq_hole_timer u_timer (
-      .clk       (clk),
-      .rst       (rst),
-      .now_tq    (now_tq),
-      .reorder_to(reorder_to),
-      .recover_to(recover_to),
-      .load      (timer_load),
-      .raise     (timer_raise),
-      .load_tq   (hb_tq),
-      .immediate (immediate),
-      .reveal_tq (reveal_tq),
-      .gap_due   (gap_due),
-      .lost_due  (lost_due)
+      .clk          (clk),
+      .rst          (rst),
+      .now_tq       (now_tq),
+      .reorder_to   (reorder_to),
+      .recover_to   (recover_to),
+      .load         (timer_load),
+      .raise        (timer_raise),
+      .load_tq      (hb_tq),
+      .window       (window),
+      .immediate    (immediate),
+      .zero_timeouts(zero_timeouts),
+      .reveal_tq    (reveal_tq),
+      .gap_due      (gap_due),
+      .lost_due     (lost_due)
   );
 
   // RECORDS

@@ -702,6 +702,7 @@ module atk_sequencer #(
       .now_tq          (now_ts[`ATK_TQ_LSB+:TQ_W]),
       .reorder_to      (cfg_reg[`ATK_FT_REORDER_TO]),
       .recover_to      (cfg_reg[`ATK_FT_RECOVER_TO]),
+      .window          (cfg_reg[`ATK_FT_WINDOW]),
       .expected        (expected_reg),
       .live_at_expected(live_at_expected),
       .win_valid       (win_valid),

@@ -1311,7 +1311,8 @@ module tb;
   endtask
 
   // HOLE TIMEOUTS
-  // A feed with both timeouts set keeps a hole open until its timer runs out.
+  // A feed with a window and a timeout set keeps a hole open until its timer
+  // runs out.
   // The cycle model above declares every hole at once, so these tests run on
   // the end-to-end checks and on records worked out by hand.
   localparam longint unsigned NS = 64'd65536;
@@ -1323,6 +1324,7 @@ module tb;
     entry = feed_entry(1'b1);
     entry[`ATK_FT_REORDER_TO] = 32'(reorder_ns);
     entry[`ATK_FT_RECOVER_TO] = 32'(recover_ns);
+    entry[`ATK_FT_WINDOW] = 7'd8;
     return entry;
   endfunction
 
@@ -1465,6 +1467,23 @@ module tb;
     end_timed_test("later heartbeat moves the hole end");
   endtask
 
+  // With no window the timeouts are not used: the heartbeat's hole is declared
+  // at once, with the window reason because a timeout is set.
+  task automatic test_timeout_no_window();
+    longint unsigned t0;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd0;
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    send_heartbeat(0, S1, 9, 5, 11);
+    idle_line(0, 500);
+    run_queues(20);
+    t0 = e2e_hb_now[0];
+    want_record(`ATK_RK_GAP, 5, 8, 0, t0);
+    want_record(`ATK_RK_LOST, 5, 8, `ATK_LR_WINDOW, t0);
+    end_timed_test("no window with timeouts set");
+  endtask
+
   // A live packet that carries expected holds the lost timeout back, so a
   // slow copy still fills the hole after the timeout has passed.
   task automatic test_timeout_live_copy();
@@ -1559,7 +1578,16 @@ module tb;
     foreach (e2e_records[i]) begin
       if (e2e_records[i].kind == `ATK_RK_LOST && e2e_records[i].reason == `ATK_LR_TIMEOUT) timeouts_seen++;
     end
-    if (timeouts_seen == 0) fail("random timeouts: no hole timed out");
+    // with no window every hole is declared at once, with the window reason
+    if (window != 0 && timeouts_seen == 0) fail("random timeouts: no hole timed out");
+    if (window == 0) begin
+      if (timeouts_seen != 0) fail("random timeouts: a hole timed out with no window");
+      foreach (e2e_records[i]) begin
+        if (e2e_records[i].kind == `ATK_RK_LOST && e2e_records[i].reason != `ATK_LR_WINDOW)
+          fail($sformatf("random timeouts: lost record %0d with reason %0d, no window", i,
+                         e2e_records[i].reason));
+      end
+    end
     foreach (e2e_records[i]) want_record(e2e_records[i].kind, e2e_records[i].first, e2e_records[i].last,
                                          e2e_records[i].reason, 0);
     noise = 1'b0;
@@ -1649,6 +1677,7 @@ module tb;
     test_timeout_window_after_gap();
     test_timeout_heartbeat_extends();
     test_timeout_live_copy();
+    test_timeout_no_window();
     test_timeout_session_change();
     test_timeout_recovery_only();
     test_random_timeouts(300, 4, 6, 0);

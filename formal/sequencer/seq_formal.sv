@@ -7,7 +7,8 @@ module seq_formal (
     input logic [                   63:0] now_ts,
     input logic                           po_ready,
     input logic [                    1:0] session_pick,
-    input logic [                    1:0] timeout_pick
+    input logic [                    1:0] timeout_pick,
+    input logic [                    1:0] window_pick
 );
 
   localparam int SEQ_W = 8;
@@ -31,11 +32,12 @@ module seq_formal (
     cfg_feed[`ATK_FT_SILENCE_TO] = 32'd0;
     cfg_feed[`ATK_FT_REORDER_TO] = {31'd0, timeout_pick[0]};
     cfg_feed[`ATK_FT_RECOVER_TO] = {31'd0, timeout_pick[1]};
+    cfg_feed[`ATK_FT_WINDOW] = (window_pick == 2'd0) ? 7'd0 : {5'd0, window_pick} + 7'd1;
   end
 
-  // the timeouts are fixed for a run, and time is free
+  // the timeouts and the window (0, 2, 3 or 4) are fixed for a run, and time is free
   always_ff @(posedge clk) begin
-    if (!rst) assume (timeout_pick == $past(timeout_pick));
+    if (!rst) assume (timeout_pick == $past(timeout_pick) && window_pick == $past(window_pick));
   end
 
 `ifdef ATK_FORMAL_IMMEDIATE
