@@ -907,6 +907,9 @@ a false logic loop through them when they were kept as memories.
 Open points
 ~~~~~~~~~~~
 
+- A held packet is on no list until the sequencer releases or frees it, so the
+  buffer needs no held list. Its cells stay allocated meanwhile and count
+  against the feed's admission quota.
 - Count 0 packets stay on the delivery list, so one whose payload is still
   arriving holds back later packets of its feed.
 - Each lane keeps per-feed state for every feed (about 50 bits a feed), because

@@ -1320,9 +1320,9 @@ expected number until the numbers below them are filled or declared lost, and
 emits one packet outcome per admitted packet, the gap, lost and reorder-drop
 records of the feed and the A/B skew samples.
 
-The rules below are given for a feed whose reorder timeout or recovery timeout
-is non-zero. A feed with both timeouts zero holds nothing and keeps the rules
-of "Holes declared at once", whatever its window.
+The rules below are given for a feed whose window is non-zero and whose reorder
+timeout or recovery timeout is non-zero. A feed with both timeouts zero, or with
+``WINDOW`` 0, holds nothing and keeps the rules of "Holes declared at once".
 
 Ports
 ~~~~~
@@ -1479,9 +1479,13 @@ A message of number s (first number of its packet plus its index) gets:
    * - live, not the owner
      - s is above E and an entry carries s
      - DUP
-   * - live, another line owns
-     - s is above the owner's last number
+   * - live, not the owner
+     - s is above E, no entry carries s, and another line's owner or an entry
+       carries E
      - the packet is held from here (below)
+   * - live, not the owner
+     - s equals E and an entry carries E
+     - DUP
    * - live, no other line owns
      - s equals E and a held packet claims s
      - DUP, and s is delivered by this packet
@@ -1489,19 +1493,20 @@ A message of number s (first number of its packet plus its index) gets:
      - s equals E and no held packet claims s
      - DELIVER
 
-The owner is open while it has not ended and E is at or below its last number.
-A live packet that is not the owner and gets a message above the owner's last
-number, which no entry carries, is held at that message: it takes an index
-entry (f as its key) with the owner as its coverer and c set to the owner's
-last number, and the message gets HELD. When the window is full it is not held:
-that message and the packet's later messages get DROP, and the packet is a
-reorder drop. A live message above E with no owner open and no entry carrying
-it cannot occur, because of the takeover below.
+The rows are taken in order. The owner is open while it has not ended and E is
+at or below its last number.
 
-At most one live message a cycle can be at E with no owner open. When messages
-of several lines are at E in one cycle, line A before B before R delivers and
-the others get DUP. A live message at E does not become the owner while the head
-carries E (head first number at or below E); it gets DUP.
+A live copy that runs past the packet carrying E is held at that message. This
+happens when the copy is longer than the owner, or than a held head that is
+still arriving at E. The copy takes an index entry (f as its key), its covered
+number c is the highest last number among the owner and the entries that carry
+E, the packet that gave it is its coverer, and the message gets HELD. When the
+window is full it is not held: that message and the packet's later messages get
+DROP, and the packet is a reorder drop. A live message above E with nothing
+carrying E cannot occur, because of the takeover below.
+
+When messages of several lines are at E in one cycle with no owner open, line A
+before B before R delivers and the others get DUP.
 
 A message that gets DELIVER makes its packet the owner if no owner is open, and
 E becomes s + 1. A message of the owner that gets DUP because a held packet
@@ -1605,7 +1610,9 @@ send. With H at or below E it only refreshes liveness (the silence timer of its
 session). A higher H sets the feed's heartbeat mark, a number and a time: the
 number becomes the higher of H and the mark, and the time the earlier of the
 heartbeat's packet time and the mark's. The mark is cleared when E reaches its
-number and at the end of a session flush.
+number and at the end of a session flush. The mark may be set later than the
+heartbeat, in the first cycle with no owner open and no delivery, because no
+hole is open before that and its time is the heartbeat's either way.
 
 Window full and quota refusals
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1618,7 +1625,7 @@ END), so the insert stage never holds more than three. A packet with f above E t
    messages up to c get DUP. If it carries numbers above c, its later messages
    get DROP and it is a reorder drop.
 2. Else, when no owner is open and the packet starts below the head (or nothing
-   is held, which is the case with ``WINDOW`` 0): the holes from E up to f - 1
+   is held): the holes from E up to f - 1
    are declared lost at once with reason ``ATK_LR_WINDOW``, and E becomes f.
    The packet is live and delivers from E (T3). Nothing held is declared lost.
 3. Else, when no owner is open, the packet starts above the head and the head
@@ -1627,11 +1634,12 @@ END), so the insert stage never holds more than three. A packet with f above E t
    the head is released ahead of the packet, and the packet takes the freed
    slot.
 
+4. Otherwise (an owner is open, or the head is still arriving) the packet is a
+   reorder drop.
+
 Holes are declared one at a time, with the packet counted as a mark: each is E
 to X - 1 with X the lowest of the head's first number, the heartbeat mark and
 f, and gets a gap record if it has none and then its lost record.
-4. Otherwise (an owner is open, or the head is still arriving) the packet is a
-   reorder drop.
 
 For example, with window 1, 102 is held and 101 arrives: 100 is declared lost
 and 101 delivers, then 102 is released. With window 1, 102 held and 103
@@ -1681,8 +1689,10 @@ The flush ends when no entry of the old session is left and the heartbeat mark
 is not above E, so it takes at most 2 * ``WINDOW`` + 1 steps, and a step that needs a
 record waits while the record queue is full. Packets of the new session that
 arrive during the flush are held behind the old session's entries when the
-window has room, and are reorder drops otherwise. Their messages get HELD, or
-DUP against their covered number among new-session entries. Heartbeats of the
+window has room, and are reorder drops otherwise. Their covered number starts
+at the new session's E minus one (``START_SEQ``, or the expected number of a
+session taken back) and is raised by earlier new-session entries, and a packet
+wholly below that E is a duplicate. Heartbeats of the
 new session that arrive during the flush only refresh liveness.
 
 When the flush ends, the old session becomes the previous one with its final E,
@@ -1739,10 +1749,11 @@ enable starts the first session at its own first number.
 Holes declared at once
 ~~~~~~~~~~~~~~~~~~~~~~
 
-With ``REORDER_TO`` and ``RECOVER_TO`` both zero nothing is held, the window is
-not used, REFUSED events are ignored and every hole is declared when it is
-found, with a gap record and a lost record for the same range and reason
-``ATK_LR_IMMEDIATE``. Every cycle the events of the three lines are taken in
+With ``REORDER_TO`` and ``RECOVER_TO`` both zero, or with ``WINDOW`` 0, nothing is
+held, the timeouts are not used, REFUSED events are ignored and every hole is
+declared when it is found, with a gap record and a lost record for the same
+range. The reason is ``ATK_LR_IMMEDIATE`` when both timeouts are zero and
+``ATK_LR_WINDOW`` otherwise. Every cycle the events of the three lines are taken in
 three steps.
 
 1. Messages are decided against the state at the start of the cycle. A message
@@ -2508,7 +2519,9 @@ Match filter
 
 A record on ring 0 of kind match, from a domain below ``NUM_DOMAINS``, passes when its delay field is greater
 than or equal to the domain's ``ATK_DT_THRESHOLD`` (32-bit unsigned compare) or when the domain's sampler fires.
-Every other record passes unfiltered. A filtered record is counted as filtered on ring 0, never as dropped.
+Every other record passes unfiltered. A filtered record is counted as filtered on ring 0, never as dropped. The
+filter sits at each bank's output, ahead of the bank's FIFO, so a filtered record never takes a FIFO slot and
+the sampler numbers every match record that its bank makes.
 
 The sampler of a domain is a 30-bit position counter ``n``:
 

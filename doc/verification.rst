@@ -58,17 +58,123 @@ Unit testbenches
      - every register against a model of the register map, refused writes, counter saturation and snapshot,
        access in the first cycle after reset
 
-Tests not written yet
----------------------
+Reorder tests
+-------------
 
-The tests below belong to features that are not built, and are kept in the plan.
+The held index, the release, both timeouts and gap recovery are checked in three places.
 
-* Held packets released in order when the hole before them fills, a held head truncated after the fill with
-  the other line filling the new hole (R6), and a session change with two holes between held packets (R7).
-* Packets of one line arriving out of order (102, 101, 100) inside the reorder window: all three delivered,
-  nothing lost (S4).
-* Gap filled by the recovery line after the B line also delivers, and a session change while a gap is open
-  with a non-zero window.
+* The feed-protocol model (``make model``) checks the rules at message level with a window of two. Each of
+  its counterexamples becomes a directed case of ``test-sequencer``.
+* ``test-sequencer`` adds random arrival orders within the window, losses on each line, truncations,
+  heartbeats, both timeouts, session changes with held packets, three lines starting early packets in one
+  cycle (T5) and a feed disabled under traffic, against its rule model. After every drain the index is empty
+  and every admitted packet has had exactly one outcome.
+* The sequencer proof runs with two lines and recovery, 8-bit numbers and a window of 2 to 4: each number is
+  delivered at most once and in increasing order, and every number is delivered or inside exactly one lost
+  record. Each property is also a concurrent assertion in the sequencer's bound checker.
+
+The top-level scenarios below are written and run against the Python model with both timeouts non-zero
+unless the row says otherwise. Feed 0 has lines A, B and recovery on ports 0, 1 and 2. Every message
+carries a key of its own, so each joined copy leaves an unmatched record with its time on ring 1, and the
+records show which copy of a number was joined. The scenarios also compare HELD, REORDER and LATE_RECOV,
+which the other scenarios leave out. The model runs such a feed event by event (PKT, every message, END and
+CTRL writes during traffic) and fires its timeouts on the block time between events, so holes are also
+declared during idle time. The builders shared by the cases are ``reorder_feed.py`` and
+``reorder_random.py``. The scenarios that need a held packet are known failures (``TOP_KNOWN_FAIL``) while
+the held index is not built: each early packet is then declared a window-full loss at its arrival.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - what it checks
+     - review finding
+   * - ``ro_recovery_after_b``
+     - A loses one packet in each of four rounds and its next packets are held. B fills the hole after the
+       gap record in two rounds and before it in two, and the recovery copy comes later still.
+     - One gap record in two rounds and no lost record, held packets released in order behind the fill,
+       the recovery copies counted as late recoveries and never joined.
+     -
+   * - ``ro_recovery_before_b``
+     - As above, with the recovery line filling the hole and B's copy later.
+     - Recovery fills the hole (recovered flag on the stream, not joined), B's copy is a duplicate.
+     -
+   * - ``ro_heartbeat_idle``
+     - The last packet is lost on both lines, a heartbeat names the next number, then the lines are idle
+       for 57 us with timeouts of 10 us each.
+     - Gap and lost records made during the idle time, on ``now``, and the gap marker on the next packet.
+     - T2
+   * - ``ro_session_two_holes``
+     - 100-109 and 120-129 missing, 110-119 and 130-139 held on both lines, then a new session.
+     - Each hole gets one gap record and one lost record with the session reason, held packets released in
+       order, the new session's first packet held behind the flush and streamed after the old session.
+     - R7
+   * - ``ro_t1_truncated_coverer``
+     - A's held copy of 107-159 is truncated after 30 messages while B's copy, started 100 ns later, is
+       arriving.
+     - Every number delivered once, B's copy released from 137, its messages from 137 on joined.
+     - T1
+   * - ``ro_t2_heartbeat_below_head``
+     - Heartbeat 153, then 206-258 held 3 us later, both lines losing 100-205.
+     - Two holes split at the heartbeat, each with its own age and records, expected never jumps to the head.
+     - T2
+   * - ``ro_t3_window1``
+     - Window 1, arrival 102, 101, 100 on one line after 99.
+     - 100 declared lost with the window reason, 101 delivered, 102 released, 100 a duplicate.
+     - T3, S4
+   * - ``ro_t3_window64``
+     - Window 64 filled with 102 to 165 in reverse order, then 101 and 100.
+     - Only 100 declared lost, 101 delivered at expected, the 64 held packets released in order.
+     - T3, S4
+   * - ``ro_window_full_above``
+     - Window 2 and a packet above the head, with the head complete and then with the head still arriving.
+     - Holes below the head lost with the window reason and the head released; then a reorder drop with its
+       ring 3 record and counter.
+     - T3
+   * - ``ro_t4_straddle``
+     - A recovery packet 153-170 over a held 161-163, and B's early 177-190 over a held 180-182.
+     - One run a packet, the passed packet freed, numbers claimed by both held packets joined twice as the
+       specification's limits allow.
+     - T4
+   * - ``ro_r6_truncated_head``
+     - B fills 100-109 while A's held 110-162 still arrives, then A's copy ends after 30 messages.
+     - The head released with its valid messages only, B's copy delivering the new hole from 140.
+     - R6
+   * - ``ro_quota_held``
+     - Admission quota of three cells taken by three held packets, then a packet that needs a fourth.
+     - The refusal record, the hole below the head lost with the quota reason, the head released.
+     -
+   * - ``ro_timeouts_zero``
+     - Losses and reordering with both timeouts zero and a window of 8.
+     - Holes declared at once with the immediate reason, nothing held.
+     -
+   * - ``ro_feed_disable``
+     - Feed 0 holds eight packets behind a loss when its CTRL is cleared, its lines keep sending for 10 us,
+       and it is enabled again. Later it is disabled in the middle of the second message of a packet it is
+       delivering, and enabled again. Feed 1 carries the same keys throughout.
+     - Held packets freed with no stream and no record, the interrupted packet streamed whole with the one
+       message it delivered, frames of the disabled feed counted as ignored, each enable starting a session
+       at its first packet, feed 1 unchanged.
+     -
+   * - ``ro_aging_boundary_long``
+     - Small build, 1,452-byte messages at 10GbE, copies at exactly the domain window (and two just past it),
+       AGING_GUARD at its minimum of 5,053 units, a sweeper slot every cycle.
+     - Every copy at the window matches.
+     - T7
+   * - ``ro_random_1``, ``ro_random_2``, ``ro_random_3``
+     - 92 packets of 1 to 6 messages on fixed seeds, window 10, in bursts of four every 8 us so that every
+       gap and lost time falls where no frame arrives: independent losses on A and B, reordering of one or
+       two packets, truncations, heartbeats, recovery copies before the gap record, between the timeouts and
+       after the loss, and a session change with holes open. Feed 1 carries every message again 1.5 us
+       later. A draw whose feed 0 results change with both timeouts 3% off, or with any port's frames 25 ns
+       early or late, is replaced by the next.
+     - Every stream, record, counter and histogram against the model.
+     -
+
+The throughput test (``test-throughput``) runs with a window of 64 on every feed, ``REORDER_TO`` 20 us and
+``RECOVER_TO`` 100 us. It passed on the sequencer without the held index, with the figures of the next
+section.
 
 Top-level verification
 ----------------------

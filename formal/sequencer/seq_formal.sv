@@ -7,7 +7,8 @@ module seq_formal (
     input logic [                   63:0] now_ts,
     input logic                           po_ready,
     input logic [                    1:0] session_pick,
-    input logic [                    1:0] timeout_pick
+    input logic [                    1:0] timeout_pick,
+    input logic [                    1:0] window_pick
 );
 
   localparam int SEQ_W = 8;
@@ -31,12 +32,18 @@ module seq_formal (
     cfg_feed[`ATK_FT_SILENCE_TO] = 32'd0;
     cfg_feed[`ATK_FT_REORDER_TO] = {31'd0, timeout_pick[0]};
     cfg_feed[`ATK_FT_RECOVER_TO] = {31'd0, timeout_pick[1]};
+    cfg_feed[`ATK_FT_WINDOW] = (window_pick == 2'd0) ? 7'd0 : {5'd0, window_pick} + 7'd1;
   end
 
-  // the timeouts are fixed for a run, and time is free
+  // the timeouts and the window (0, 2, 3 or 4) are fixed for a run, and time is free
   always_ff @(posedge clk) begin
-    if (!rst) assume (timeout_pick == $past(timeout_pick));
+    if (!rst) assume (timeout_pick == $past(timeout_pick) && window_pick == $past(window_pick));
   end
+
+`ifdef ATK_FORMAL_IMMEDIATE
+  // holes declared at once only
+  always_comb assume (timeout_pick == 2'd0);
+`endif
 
   logic [2:0] vd_valid;
   logic [5:0] vd_data;
@@ -212,6 +219,20 @@ module seq_formal (
 
   always_ff @(posedge clk) begin
     if (!rst) assert ((deliver_bits & (deliver_bits - 3'd1)) == 3'd0);
+  end
+
+  // REACHABILITY
+  // The cover task shows that the depth of the proof reaches a hole opened by
+  // a heartbeat and closed by each of its timeouts.
+  logic [2:0] lost_reason;
+  assign lost_reason = dut.u_holes.u_records.hole_reason;
+
+  always_ff @(posedge clk) begin
+    if (!rst) begin
+      cover (dut.u_holes.u_records.hole && !dut.u_holes.u_records.hole_lost);
+      cover (dut.u_holes.u_records.hole && dut.u_holes.u_records.hole_lost
+             && lost_reason == `ATK_LR_TIMEOUT);
+    end
   end
 
 endmodule
