@@ -1378,8 +1378,9 @@ PKT event is decided:
      - its session is the previous session (see Sessions)
      - DROP
 
-The owner is the live packet that is delivering at E. There is at most one, and
-it is open from its first DELIVER until its END.
+The owner is the live packet that is delivering at E. There is at most one. It
+is open from its first delivered message until its END, or until E passes its
+last number.
 
 The held index keeps the held packets of the feed, at most ``WINDOW`` of them
 (0 to 64, from the feed entry), sorted by session (the old session before the
@@ -1454,8 +1455,7 @@ A message of number s (first number of its packet plus its index) gets:
      - s equals E and no held packet claims s
      - DELIVER
 
-The rows are taken in order. The owner is open while it has not ended and E is
-at or below its last number.
+The rows are taken in order.
 
 A live copy that runs past the packet carrying E is held at that message. This
 happens when the copy is longer than the owner, or than a held head that is
@@ -1469,9 +1469,8 @@ carrying E cannot occur, because of the takeover below.
 When messages of several lines are at E in one cycle with no owner open, line A
 before B before R delivers and the others get DUP.
 
-A message that gets DELIVER makes its packet the owner if no owner is open, and
-E becomes s + 1. A message of the owner that gets DUP because a held packet
-claims it is still delivered by the owner, and E becomes s + 1 as well. The
+A message delivered at E, with DELIVER or with DUP because a held packet claims
+it, makes its packet the owner if no owner is open, and E becomes s + 1. The
 verdicts tell the join path what to do: DELIVER and HELD on lines A and B are
 joined, DUP and DROP are not, and the recovery line is never joined.
 
@@ -1916,6 +1915,99 @@ Limits
   declared lost.
 - Covered copies take window entries, so a feed with A and B both ahead by k
   packets needs a window of 2k.
+- With a full window, an early packet that arrives while an owner is open or
+  the head is still arriving is a reorder drop, even when the owner's end would
+  have made room.
+
+Findings of the protocol model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The feed protocol is modelled in Murphi at message level (``make model``), one
+rule a clock cycle, in which any subset of the three lines sends an event. One
+run explores three set-ups, all with numbers 1 to 3 and one retransmission on
+line R in the current session:
+
+.. list-table::
+   :header-rows: 1
+
+   * - window
+     - packets on A and B
+     - R sends
+     - also
+   * - 2
+     - (1) (2,3)
+     - (1,2,3)
+     - losses and truncations on A, one heartbeat on A, a session change on A
+       after which A sends only (2,3), B staying in the old session, and one
+       silence that lets the previous session be taken back
+   * - 1
+     - (1) (2) (3)
+     - (2)
+     - losses on A and B
+   * - 2
+     - (1,2) (3)
+     - (2,3)
+     - losses and truncations on A
+
+Both timeouts and a quota refusal are free events that may fire whenever their
+hole is open. The model holds the index with its insert stage, coverage and the
+coverer's truncation, release and passing, the takeover, the heartbeat mark, the
+reported state of a hole, the window-full cases and the session flush. It
+checks that each number is delivered at most once, in increasing order and only
+after a kept packet received its message, that every number below E is
+delivered or inside exactly one lost record and nothing at or above E is, that
+each number is joined at most once on lines A and B, that
+no count-0 outcome is sent before its packet's END and every admitted packet has
+exactly one outcome when the sources end, that the window is never exceeded, and
+that no state other than the end (sources finished, index empty, no hole) is
+stuck. Each rule case is also a cover statement, and a case that is never
+reached fails the run.
+
+The run explores STATES states and fires RULES rules in SECONDS s. These were
+found and fixed in the rules above:
+
+- A taken-back session joined a number twice. A new-session packet that arrived
+  during the flush was covered from its own first number, so its copy of a
+  number that the session had delivered before it was left got HELD. New-session
+  packets are now covered from the new session's E.
+- A live copy that is longer than a held head still arriving at E ran ahead of
+  E with nothing carrying E, which no rule covered. Such a copy is now held at
+  that message, like a copy that runs past the owner.
+- The deadlock check found no stuck state other than the end.
+
+Two rule faults planted by hand were both caught: releasing a head that is
+still arriving (a number delivered with no message behind it) and coverage that
+ignores held entries (a number joined twice).
+
+What had to be decided:
+
+- The steps of a cycle run in a fixed order (messages, ends, takeover, one
+  release or flush step, the insert stage's drain, starts), and all messages of
+  a cycle are decided on the state at its start.
+- A live message above E can only appear while the owner or a held head carries
+  E, because a copy that has already received E takes over as soon as nothing
+  carries E. The model asserts it.
+- The owner closes when E passes its last number, before its END, as in the
+  rules of "Holes declared at once".
+- A session change cuts the old session's arriving packets at their received
+  messages, so the flush never waits for a packet to end.
+- A covered copy and a window-full packet are told apart before the window is
+  looked at, so a covered copy never forces a loss.
+
+What it leaves out:
+
+- The rules of "Holes declared at once" (both timeouts zero or ``WINDOW`` 0),
+  which this model checked before the held index was added and which did not
+  change.
+- Packet times, ages and timeout values: timeouts fire at any time, so the model
+  checks that records and E stay consistent whenever they fire, and not when
+  they fire.
+- Windows above 2, more than three numbers, number wrap, session faults, a
+  third session, feed disable and enable, A/B skew samples, counters, the pace
+  of the record queue and backpressure on the outcome path.
+- Reordering inside one line, losses on B with two-message packets, and
+  truncation on B or R, to finish within five minutes. The insert stage never
+  holds three entries, because the window is at most 2.
 
 Packet buffer and output streams
 --------------------------------

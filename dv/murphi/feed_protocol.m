@@ -2,8 +2,8 @@
 
 const
   NUM_SEQ: 3;           -- numbers 1 to NUM_SEQ in every session
-  NUM_PKT: 2;           -- packets (1) and (2,3) on lines A and B
-  WINDOW: 2;            -- held packets, insert stage included
+  NUM_PKT: 3;           -- most packets a line sends in a session
+  WINDOW: 2;            -- largest window, insert stage included
   STAGE: 3;
   START_SEQ: 1;         -- first number of a new session
   NUM_SESS: 2;
@@ -31,8 +31,7 @@ type
   -- one line of the venue
   source_t: record
     sess: sess_t;
-    pos: pkt_t;         -- packets sent or lost in the current order
-    swapped: boolean;   -- packet (2,3) goes before (1)
+    pos: pkt_t;         -- packets sent or lost
     open: boolean;
     idx: idx_t;
     trunc: boolean;
@@ -76,6 +75,8 @@ type
 
 var
   src: array [line_t] of source_t;
+  window: 1..WINDOW;
+  layout: 0..2;         -- packets (1) (2,3), (1) (2) (3) or (1,2) (3)
   recov_left: 0..1;
   recov_phase: 0..1;
   recov_first: seq_t;
@@ -90,6 +91,7 @@ var
   prev: sess_t;
   prev_expected: seq_t;
   silent: boolean;
+  silence_left: 0..1;   -- the current session falls silent once in a run
   owner_line: lref_t;
   owner_end: seq_t;
   ln: array [line_t] of line_state_t;
@@ -106,23 +108,32 @@ var
   delivered: array [sess_t] of array [seq_t] of boolean;
   lost: array [sess_t] of array [seq_t] of 0..2;
   joined: array [sess_t] of array [seq_t] of 0..2;
+  received: array [sess_t] of array [seq_t] of boolean;   -- a kept packet has the message
   low: array [sess_t] of seq_t;       -- numbers below are outside the check
   owed: owed_t;                       -- packets started and still without an outcome
 
 -- PACKET LAYOUT
+function num_pkt(): pkt_t;
+begin
+  if layout = 1 then return 3; else return 2; endif;
+end;
+
 function pkt_first(p: pkt_t): seq_t;
 begin
-  if p = 0 then return 1; else return 2; endif;
+  switch layout
+  case 0: if p = 0 then return 1; else return 2; endif;
+  case 1: return p + 1;
+  else if p = 0 then return 1; else return 3; endif;
+  endswitch;
 end;
 
 function pkt_count(p: pkt_t): idx_t;
 begin
-  if p = 0 then return 1; else return 2; endif;
-end;
-
-function order_pkt(l: line_t): pkt_t;
-begin
-  if src[l].swapped then return 1 - src[l].pos; else return src[l].pos; endif;
+  switch layout
+  case 0: if p = 0 then return 1; else return 2; endif;
+  case 1: return 1;
+  else if p = 0 then return 2; else return 1; endif;
+  endswitch;
 end;
 
 -- SCOREBOARD
@@ -141,6 +152,7 @@ end;
 procedure deliver(s: sess_t; n: seq_t);
 begin
   assert !delivered[s][n] "number delivered twice";
+  assert received[s][n] "number delivered with no message behind it";
   assert lost[s][n] = 0 "lost number delivered";
   for m: seq_t do
     assert !(m > n & delivered[s][m]) "delivery out of order";
@@ -247,7 +259,7 @@ end;
 procedure insert_entry(e: entry_t);
 var k: fill_t;
 begin
-  assert ent_n < WINDOW "window exceeded";
+  assert ent_n < window "window exceeded";
   assert stage_n < STAGE "insert stage overflow";
   k := ent_n;
   for i: slot_t do
@@ -265,6 +277,7 @@ begin
   ent[k].spos := stage_n;
   ent_n := ent_n + 1;
   stage_n := stage_n + 1;
+  cover stage_n = 2 "two packets in the insert stage";
 end;
 
 procedure drain_stage();
@@ -339,9 +352,13 @@ begin
          & x != NONE & x > expected;
 end;
 
+-- Marks below E are of no further use and are cleared to keep states few.
 procedure set_expected(n: seq_t);
 begin
   expected := n;
+  for m: seq_t do
+    if m < expected then received[cur][m] := false; endif;
+  endfor;
   if hb_mark != NONE & hb_mark <= expected then hb_mark := NONE; endif;
   if gap_end < expected then gap_end := 0; endif;
 end;
@@ -450,10 +467,13 @@ begin
   else
     cover has_entries(flush_to) "new-session packets held behind the flush";
     cover flush_back "previous session taken back";
+    for m: seq_t do
+      received[cur][m] := false;
+    endfor;
     prev := cur;
     prev_expected := expected;
     cur := flush_to;
-    expected := flush_expected;
+    set_expected(flush_expected);
     if !flush_back then low[cur] := START_SEQ; endif;
     hb_mark := NONE;
     gap_end := 0;
@@ -568,7 +588,7 @@ begin
     ln[l].role := RO_COPY;
     ln[l].cov := last;
   elsif class = 2 then
-    if ent_n < WINDOW then
+    if ent_n < window then
       coverage(ev.sess, f, flush_expected - 1, c, cl);
       new_entry(l, ev.sess, c, cl);
     else
@@ -582,7 +602,7 @@ begin
   else
     coverage(cur, f, expected - 1, c, cl);
     h := head_first(cur);
-    if ent_n < WINDOW then
+    if ent_n < window then
       cover c >= last "wholly covered copy held";
       new_entry(l, cur, c, cl);
     elsif c >= f then
@@ -598,7 +618,7 @@ begin
       cover true "window full, packet above the head";
       declare_upto(h);
       release_step();
-      assert ent_n < WINDOW "window-full release freed no slot";
+      assert ent_n < window "window-full release freed no slot";
       new_entry(l, cur, c, cl);
     else
       cover true "window full, reorder drop";
@@ -651,6 +671,7 @@ begin
     undefine vd[l];
     if ev[l].kind = EV_MSG then
       seq[l] := ln[l].first + ln[l].rcvd;
+      if ln[l].role != RO_DROP then received[ln[l].sess][seq[l]] := true; endif;
       switch ln[l].role
       case RO_DROP:
         vd[l] := VD_DROP;
@@ -699,7 +720,7 @@ begin
     if conv[l] then
       cover owner_line = NO_LINE "live copy held past an arriving held head";
       cover owner_line != NO_LINE "live copy held past the owner";
-      if ent_n < WINDOW then
+      if ent_n < window then
         new_entry(l, cur, conv_c[l], conv_cl[l]);
         vd[l] := VD_HELD;
       else
@@ -777,20 +798,20 @@ begin
       if src[l].hb_left > 0 then
         ev.kind := EV_HB;
         ev.sess := src[l].sess;
-        if src[l].pos = NUM_PKT then
+        if src[l].pos = num_pkt() then
           ev.first := NUM_SEQ + 1;
         else
-          ev.first := pkt_first(order_pkt(l));
+          ev.first := pkt_first(src[l].pos);
         endif;
       endif;
-    elsif src[l].pos < NUM_PKT then
-      p := order_pkt(l);
+    elsif src[l].pos < num_pkt() then
+      p := src[l].pos;
       ev.kind := EV_PKT;
       ev.sess := src[l].sess;
       ev.first := pkt_first(p);
       ev.count := pkt_count(p);
     endif;
-  elsif !src[l].trunc & src[l].idx < pkt_count(order_pkt(l)) then
+  elsif !src[l].trunc & src[l].idx < pkt_count(src[l].pos) then
     ev.kind := EV_MSG;
   else
     ev.kind := EV_END;
@@ -818,7 +839,7 @@ begin
   endswitch;
 end;
 
--- Line R sends one retransmission of (1,2,3).
+-- Line R sends one retransmission: (1,2,3), (2) or (2,3) by set-up.
 function recov_event(): event_t;
 var ev: event_t;
 begin
@@ -849,7 +870,7 @@ function offer_ok(oa: boolean; ob: boolean; orr: boolean; ha: boolean): boolean;
 begin
   if ha & !(oa & !src[LINE_A].open & src[LINE_A].hb_left > 0) then return false; endif;
   for l: line_t do
-    if (l = LINE_A & oa | l = LINE_B & ob) & !src[l].open & src[l].pos = NUM_PKT & !(l = LINE_A & ha) then
+    if (l = LINE_A & oa | l = LINE_B & ob) & !src[l].open & src[l].pos = num_pkt() & !(l = LINE_A & ha) then
       return false;
     endif;
   endfor;
@@ -883,15 +904,17 @@ ruleset oa: boolean; ob: boolean; orr: boolean; ha: boolean do
   endrule;
 endruleset;
 
--- Losses and truncations are taken on line A only, to keep the run short.
-rule "packet lost on line A"
-  !src[LINE_A].open & src[LINE_A].pos < NUM_PKT
-==>
-  src[LINE_A].pos := src[LINE_A].pos + 1;
-endrule;
+-- Line B loses packets only with one-message packets, to keep the run short.
+ruleset l: 0..1 do
+  rule "packet lost"
+    !src[l].open & src[l].pos < num_pkt() & (l = LINE_A | layout = 1)
+  ==>
+    src[l].pos := src[l].pos + 1;
+  endrule;
+endruleset;
 
 rule "packet truncated on line A"
-  src[LINE_A].open & !src[LINE_A].trunc & src[LINE_A].idx < pkt_count(order_pkt(LINE_A))
+  layout != 1 & src[LINE_A].open & !src[LINE_A].trunc & src[LINE_A].idx < pkt_count(src[LINE_A].pos)
 ==>
   src[LINE_A].trunc := true;
 endrule;
@@ -903,7 +926,6 @@ rule "venue changes session on line A"
 ==>
   src[LINE_A].sess := NUM_SESS + 1 - src[LINE_A].sess;
   src[LINE_A].pos := 1;
-  src[LINE_A].swapped := false;
   src[LINE_A].switch_left := 0;
 endrule;
 
@@ -913,14 +935,24 @@ rule "retransmission requested"
   recov_left := 0;
   recov_phase := 1;
   recov_sess := cur;
-  recov_first := 1;
-  recov_count := 3;
+  switch layout
+  case 0:
+    recov_first := 1;
+    recov_count := 3;
+  case 1:
+    recov_first := 2;
+    recov_count := 1;
+  else
+    recov_first := 2;
+    recov_count := 2;
+  endswitch;
 endrule;
 
 rule "current session silent"
-  prev != 0 & !silent & flush_to = 0
+  prev != 0 & !silent & flush_to = 0 & silence_left > 0
 ==>
   silent := true;
+  silence_left := 0;
 endrule;
 
 -- Timeouts are free events: any open hole may reach either age at any time.
@@ -948,7 +980,7 @@ endrule;
 -- state from being reported as a deadlock, so any other stuttering state is one.
 rule "sources finished"
   forall l: line_t do
-    !src[l].open & (l = LINE_R | src[l].pos = NUM_PKT) & !ln[l].open
+    !src[l].open & (l = LINE_R | src[l].pos = num_pkt()) & !ln[l].open
   endforall
   & recov_phase = 0 & ent_n = 0 & flush_to = 0 & !hole_open()
 ==>
@@ -957,26 +989,33 @@ rule "sources finished"
 endrule;
 
 -- START
-ruleset sa: 1..1; sb: 1..1 do
+-- Three set-ups: window 2 with packets (1) (2,3), truncation, a heartbeat and a
+-- session change on A, retransmission (1,2,3); window 1 with packets (1) (2) (3),
+-- losses on A and B, retransmission (2); window 2 with packets (1,2) (3),
+-- truncation on A, retransmission (2,3).
+ruleset c: 0..2 do
   startstate "enable"
   begin
+    layout := c;
+    if c = 1 then window := 1; else window := 2; endif;
     for l: line_t do
       undefine src[l];
       src[l].open := false;
       src[l].hb_left := 0;
       src[l].switch_left := 0;
-      src[l].swapped := false;
       src[l].pos := NUM_PKT;
       undefine ln[l];
       ln[l].open := false;
       ln[l].cov_line := NO_LINE;
       ln[l].out_at_end := false;
     endfor;
-    src[LINE_A].hb_left := 1;
-    src[LINE_A].switch_left := 1;
-    src[LINE_A].sess := sa;
+    if c = 0 then
+      src[LINE_A].hb_left := 1;
+      src[LINE_A].switch_left := 1;
+    endif;
+    src[LINE_A].sess := 1;
     src[LINE_A].pos := 0;
-    src[LINE_B].sess := sb;
+    src[LINE_B].sess := 1;
     src[LINE_B].pos := 0;
     recov_left := 1;
     recov_phase := 0;
@@ -990,6 +1029,7 @@ ruleset sa: 1..1; sb: 1..1 do
     prev := 0;
     prev_expected := 0;
     silent := false;
+    silence_left := 1;
     owner_line := NO_LINE;
     undefine owner_end;
     undefine ent;
@@ -1005,6 +1045,7 @@ ruleset sa: 1..1; sb: 1..1 do
         delivered[s][n] := false;
         lost[s][n] := 0;
         joined[s][n] := 0;
+        received[s][n] := false;
       endfor;
       low[s] := 0;
     endfor;
@@ -1030,4 +1071,4 @@ invariant "an open owner is a live packet of the current session"
   owner_line != NO_LINE -> (ln[owner_line].open & ln[owner_line].sess = cur & ln[owner_line].role = RO_LIVE);
 
 invariant "the window counts the insert stage"
-  ent_n <= WINDOW & stage_n <= ent_n;
+  ent_n <= window & stage_n <= ent_n;
