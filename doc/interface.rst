@@ -1636,24 +1636,30 @@ each. A packet, heartbeat or REFUSED event whose session:
 - equals neither, or equals the previous session after that silence, starts a
   session change.
 
-A session change first cuts every packet of the old session that is still
-arriving on another line: its received messages are what it carries, and its
-later messages get DROP. The owner's run ends there. The old session is then
-flushed through the release step, one step a cycle (R7):
+The first session after the feed is enabled has nothing to flush and starts at
+once. Any later session change first cuts every packet of the old session that
+is still arriving on another line: its received messages are what it carries,
+and its later messages get DROP. An owner's run ends there and its outcome is
+sent. The old session is then flushed through the release step, one step a
+cycle (R7):
 
 - a hole at E (up to X - 1 as above) gets a gap record if it has none and one
   lost record with reason ``ATK_LR_SESSION``, and E becomes X;
 - otherwise the head is released or passed as usual.
 
 The flush ends when no entry of the old session is left and the heartbeat mark
-is not above E, so it takes at most 2 * ``WINDOW`` + 1 steps, and a step that needs a
-record waits while the record queue is full. Packets of the new session that
-arrive during the flush are held behind the old session's entries when the
-window has room, and are reorder drops otherwise. Their covered number starts
-at the new session's E minus one (``START_SEQ``, or the expected number of a
-session taken back) and is raised by earlier new-session entries, and a packet
-wholly below that E is a duplicate. Heartbeats of the
-new session that arrive during the flush only refresh liveness.
+is not above E, so it takes at most 2 * ``WINDOW`` + 1 steps. A step that needs
+a record waits while the record queue is full. The timeouts and REFUSED events
+do not act during the flush.
+
+Packets of the new session that arrive during the flush are held behind the old
+session's entries when the window has room, and are reorder drops otherwise.
+Their covered number starts at the new session's E minus one (``START_SEQ``, or
+the expected number of a session taken back) and is raised by earlier
+new-session entries, and a packet wholly below that E is a duplicate.
+Heartbeats of the new session only refresh liveness during the flush, and
+packets and heartbeats of any other session are stale, so no second session
+change starts before the flush ends.
 
 When the flush ends, the old session becomes the previous one with its final E,
 the heartbeat mark is cleared, and the new session's E is set:
@@ -1694,11 +1700,11 @@ Feed disable and enable
 
 Clearing ``ENABLE`` of a feed with traffic on its lines stops the sequencer
 taking new PKT, heartbeat and REFUSED events of the feed, and the ports stop
-admitting its packets. Every held packet and every packet still arriving gets an
-outcome of count 0, at once for a packet that has ended and at its END
-otherwise, so the buffer frees all their cells. An owner that has delivered
-messages sends its outcome with the run it delivered, and the lane streams it
-whole. Outcomes already sent are streamed as usual. Records already queued are
+admitting its packets. Messages of packets still arriving get DROP from the
+next cycle on. Every held packet and every packet still arriving gets an outcome
+of count 0, at once for a packet that has ended and at its END otherwise, so the
+buffer frees all their cells. An open owner instead sends its outcome at once
+with the run it has delivered, and the lane streams that packet whole. Outcomes already sent are streamed as usual. Records already queued are
 sent, and no new hole, gap or lost record is made. Other feeds are not touched.
 
 Setting ``ENABLE`` again clears the sessions, E, the index and the heartbeat
