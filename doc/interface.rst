@@ -1962,14 +1962,14 @@ reported state of a hole, the window-full cases and the session flush. It
 checks that each number is delivered at most once, in increasing order and only
 after a kept packet received its message, that every number below E is
 delivered or inside exactly one lost record and nothing at or above E is, that
-each number is joined at most once on lines A and B, that
-no count-0 outcome is sent before its packet's END and every admitted packet has
-exactly one outcome when the sources end, that the window is never exceeded, and
-that no state other than the end (sources finished, index empty, no hole) is
-stuck. Each rule case is also a cover statement, and a case that is never
+each number is joined at most once on lines A and B, that no count-0 outcome is
+sent before its packet's END and every admitted packet has exactly one outcome
+when the sources end, that the window is never exceeded, and that no state other
+than the end (sources finished, index empty, no hole) is stuck. Each rule case is also a cover statement, and a case that is never
 reached fails the run.
 
-The run explores STATES states and fires RULES rules in SECONDS s. These were
+The run explores 1,284,436 states and fires 7,720,627 rules in 133 s, and
+``make model`` with the bank model took 3 min 8 s on a shared machine. These were
 found and fixed in the rules above:
 
 - A taken-back session joined a number twice. A new-session packet that arrived
@@ -1997,14 +1997,14 @@ What had to be decided:
   rules of "Holes declared at once".
 - A session change cuts the old session's arriving packets at their received
   messages, so the flush never waits for a packet to end.
-- A covered copy and a window-full packet are told apart before the window is
-  looked at, so a covered copy never forces a loss.
+- With a full window, a packet that an earlier packet covers at its first
+  number is tested first, so it is not held and never forces a loss.
+- Timeouts and quota refusals are taken between cycles, so each one sees a
+  whole cycle's steps done.
 
 What it leaves out:
 
-- The rules of "Holes declared at once" (both timeouts zero or ``WINDOW`` 0),
-  which this model checked before the held index was added and which did not
-  change.
+- The rules of "Holes declared at once" (both timeouts zero or ``WINDOW`` 0).
 - Packet times, ages and timeout values: timeouts fire at any time, so the model
   checks that records and E stay consistent whenever they fire, and not when
   they fire.
