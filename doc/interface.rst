@@ -1834,10 +1834,12 @@ Gap and lost records go to ring 2 and reorder-drop records to ring 3.
 
 For a hole declared by a window-full packet, that packet counts among the items
 that can reveal it.
-Records of one feed leave in the order they are made. A record takes four cycles
-to format and four can wait, and a step that needs a record waits while four
-wait, so a timeout, a flush step or a window-full loss is delayed rather than
-lost. Holes must not come faster than one every four cycles on average.
+Records of one feed leave in the order they are made. A hole's records take four
+cycles to format, and four holes can wait. A timeout or a flush step waits while
+the hole queue is full. A window-full or quota loss cannot wait, because the
+packet is decided in its PKT cycle, so it needs room for two holes: without it,
+the packet is a reorder drop and a REFUSED event is ignored. Holes must not come
+faster than one every four cycles on average.
 
 A/B skew
 ~~~~~~~~
