@@ -1579,21 +1579,21 @@ Window full and quota refusals
 
 The window is full when the entries in the index and the insert stage number
 ``WINDOW``. A line starts at most one packet every three cycles (PKT, MSG and
-END), so the insert stage never holds more than three. A packet with f above E that finds it full is handled in this order:
+END), so the insert stage never holds more than three. A packet with f above E
+that finds the window full is handled in this order:
 
 1. If an earlier packet carries f (the owner or an entry), it is not held. Its
    messages up to c get DUP. If it carries numbers above c, its later messages
    get DROP and it is a reorder drop.
 2. Else, when no owner is open and the packet starts below the head (or nothing
-   is held): the holes from E up to f - 1
-   are declared lost at once with reason ``ATK_LR_WINDOW``, and E becomes f.
-   The packet is live and delivers from E (T3). Nothing held is declared lost.
+   is held): the holes from E up to f - 1 are declared lost at once with reason
+   ``ATK_LR_WINDOW``, and E becomes f. The packet is live and delivers from E
+   (T3). Nothing held is declared lost.
 3. Else, when no owner is open, the packet starts above the head and the head
    has ended: the holes from E up to the head's first number minus one are
    declared lost in the same way (nothing, when the head already carries E),
    the head is released ahead of the packet, and the packet takes the freed
    slot.
-
 4. Otherwise (an owner is open, or the head is still arriving) the packet is a
    reorder drop.
 
@@ -1779,8 +1779,8 @@ stale, truncated and reorder-dropped packets included.
    * - ``ATK_PO_TRUNC``
      - the packet ended before its count
 
-The owner's outcome is sent at its END (or when a session change cuts it), and a
-released packet's outcome at its release. An outcome with count 0 is sent at the
+The owner's outcome is sent at its END, or earlier when a session change cuts it
+or the feed is disabled, and a released packet's outcome at its release. An outcome with count 0 is sent at the
 packet's END, or when a passed entry leaves the index if it has already ended.
 Outcomes with a count above 0 leave in the order of their runs, so the buffer's
 delivery list follows the numbers. The steps of one cycle are taken in this
