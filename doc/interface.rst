@@ -1586,9 +1586,10 @@ that finds the window full is handled in this order:
    messages up to c get DUP. If it carries numbers above c, its later messages
    get DROP and it is a reorder drop.
 2. Else, when no owner is open and the packet starts below the head (or nothing
-   is held): the holes from E up to f - 1 are declared lost at once with reason
-   ``ATK_LR_WINDOW``, and E becomes f. The packet is live and delivers from E
-   (T3). Nothing held is declared lost.
+   is held): the numbers from E up to f - 1 are declared lost at once with
+   reason ``ATK_LR_WINDOW``, and E becomes f. The packet is live and delivers
+   from E (T3). Nothing held is declared lost, but a live copy that carries E
+   and has not delivered yet does not prevent the loss.
 3. Else, when no owner is open, the packet starts above the head and the head
    has ended: the holes from E up to the head's first number minus one are
    declared lost in the same way (nothing, when the head already carries E),
@@ -1597,9 +1598,10 @@ that finds the window full is handled in this order:
 4. Otherwise (an owner is open, or the head is still arriving) the packet is a
    reorder drop.
 
-Holes are declared one at a time, with the packet counted as a mark: each is E
-to X - 1 with X the lowest of the head's first number, the heartbeat mark and
-f, and gets a gap record if it has none and then its lost record.
+These numbers are declared as holes, one at a time, with the packet counted as
+a mark: each is E to X - 1 with X the lowest of the head's first number, the
+heartbeat mark and f, and gets a gap record if it has none and then its lost
+record.
 
 For example, with window 1, 102 is held and 101 arrives: 100 is declared lost
 and 101 delivers, then 102 is released. With window 1, 102 held and 103
