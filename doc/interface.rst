@@ -1417,8 +1417,9 @@ PKT event is decided:
      - its session is the previous session (see Sessions)
      - DROP
 
-The owner is the live packet that is delivering at E. There is at most one, and
-it is open from its first DELIVER until its END.
+The owner is the live packet that is delivering at E. There is at most one. It
+is open from its first delivered message until its END, or until E passes its
+last number.
 
 The held index keeps the held packets of the feed, at most ``WINDOW`` of them
 (0 to 64, from the feed entry), sorted by session (the old session before the
@@ -1493,8 +1494,7 @@ A message of number s (first number of its packet plus its index) gets:
      - s equals E and no held packet claims s
      - DELIVER
 
-The rows are taken in order. The owner is open while it has not ended and E is
-at or below its last number.
+The rows are taken in order.
 
 A live copy that runs past the packet carrying E is held at that message. This
 happens when the copy is longer than the owner, or than a held head that is
@@ -1508,9 +1508,8 @@ carrying E cannot occur, because of the takeover below.
 When messages of several lines are at E in one cycle with no owner open, line A
 before B before R delivers and the others get DUP.
 
-A message that gets DELIVER makes its packet the owner if no owner is open, and
-E becomes s + 1. A message of the owner that gets DUP because a held packet
-claims it is still delivered by the owner, and E becomes s + 1 as well. The
+A message delivered at E, with DELIVER or with DUP because a held packet claims
+it, makes its packet the owner if no owner is open, and E becomes s + 1. The
 verdicts tell the join path what to do: DELIVER and HELD on lines A and B are
 joined, DUP and DROP are not, and the recovery line is never joined.
 
@@ -1619,27 +1618,29 @@ Window full and quota refusals
 
 The window is full when the entries in the index and the insert stage number
 ``WINDOW``. A line starts at most one packet every three cycles (PKT, MSG and
-END), so the insert stage never holds more than three. A packet with f above E that finds it full is handled in this order:
+END), so the insert stage never holds more than three. A packet with f above E
+that finds the window full is handled in this order:
 
 1. If an earlier packet carries f (the owner or an entry), it is not held. Its
    messages up to c get DUP. If it carries numbers above c, its later messages
    get DROP and it is a reorder drop.
 2. Else, when no owner is open and the packet starts below the head (or nothing
-   is held): the holes from E up to f - 1
-   are declared lost at once with reason ``ATK_LR_WINDOW``, and E becomes f.
-   The packet is live and delivers from E (T3). Nothing held is declared lost.
+   is held): the numbers from E up to f - 1 are declared lost at once with
+   reason ``ATK_LR_WINDOW``, and E becomes f. The packet is live and delivers
+   from E (T3). Nothing held is declared lost, but a live copy that carries E
+   and has not delivered yet does not prevent the loss.
 3. Else, when no owner is open, the packet starts above the head and the head
    has ended: the holes from E up to the head's first number minus one are
    declared lost in the same way (nothing, when the head already carries E),
    the head is released ahead of the packet, and the packet takes the freed
    slot.
-
 4. Otherwise (an owner is open, or the head is still arriving) the packet is a
    reorder drop.
 
-Holes are declared one at a time, with the packet counted as a mark: each is E
-to X - 1 with X the lowest of the head's first number, the heartbeat mark and
-f, and gets a gap record if it has none and then its lost record.
+These numbers are declared as holes, one at a time, with the packet counted as
+a mark: each is E to X - 1 with X the lowest of the head's first number, the
+heartbeat mark and f, and gets a gap record if it has none and then its lost
+record.
 
 For example, with window 1, 102 is held and 101 arrives: 100 is declared lost
 and 101 delivers, then 102 is released. With window 1, 102 held and 103
@@ -1676,24 +1677,30 @@ each. A packet, heartbeat or REFUSED event whose session:
 - equals neither, or equals the previous session after that silence, starts a
   session change.
 
-A session change first cuts every packet of the old session that is still
-arriving on another line: its received messages are what it carries, and its
-later messages get DROP. The owner's run ends there. The old session is then
-flushed through the release step, one step a cycle (R7):
+The first session after the feed is enabled has nothing to flush and starts at
+once. Any later session change first cuts every packet of the old session that
+is still arriving on another line: its received messages are what it carries,
+and its later messages get DROP. An owner's run ends there and its outcome is
+sent. The old session is then flushed through the release step, one step a
+cycle (R7):
 
 - a hole at E (up to X - 1 as above) gets a gap record if it has none and one
   lost record with reason ``ATK_LR_SESSION``, and E becomes X;
 - otherwise the head is released or passed as usual.
 
 The flush ends when no entry of the old session is left and the heartbeat mark
-is not above E, so it takes at most 2 * ``WINDOW`` + 1 steps, and a step that needs a
-record waits while the record queue is full. Packets of the new session that
-arrive during the flush are held behind the old session's entries when the
-window has room, and are reorder drops otherwise. Their covered number starts
-at the new session's E minus one (``START_SEQ``, or the expected number of a
-session taken back) and is raised by earlier new-session entries, and a packet
-wholly below that E is a duplicate. Heartbeats of the
-new session that arrive during the flush only refresh liveness.
+is not above E, so it takes at most 2 * ``WINDOW`` + 1 steps. A step that needs
+a record waits while the record queue is full. The timeouts and REFUSED events
+do not act during the flush.
+
+Packets of the new session that arrive during the flush are held behind the old
+session's entries when the window has room, and are reorder drops otherwise.
+Their covered number starts at the new session's E minus one (``START_SEQ``, or
+the expected number of a session taken back) and is raised by earlier
+new-session entries, and a packet wholly below that E is a duplicate.
+Heartbeats of the new session only refresh liveness during the flush, and
+packets and heartbeats of any other session are stale, so no second session
+change starts before the flush ends.
 
 When the flush ends, the old session becomes the previous one with its final E,
 the heartbeat mark is cleared, and the new session's E is set:
@@ -1734,11 +1741,11 @@ Feed disable and enable
 
 Clearing ``ENABLE`` of a feed with traffic on its lines stops the sequencer
 taking new PKT, heartbeat and REFUSED events of the feed, and the ports stop
-admitting its packets. Every held packet and every packet still arriving gets an
-outcome of count 0, at once for a packet that has ended and at its END
-otherwise, so the buffer frees all their cells. An owner that has delivered
-messages sends its outcome with the run it delivered, and the lane streams it
-whole. Outcomes already sent are streamed as usual. Records already queued are
+admitting its packets. Messages of packets still arriving get DROP from the
+next cycle on. Every held packet and every packet still arriving gets an outcome
+of count 0, at once for a packet that has ended and at its END otherwise, so the
+buffer frees all their cells. An open owner instead sends its outcome at once
+with the run it has delivered, and the lane streams that packet whole. Outcomes already sent are streamed as usual. Records already queued are
 sent, and no new hole, gap or lost record is made. Other feeds are not touched.
 
 Setting ``ENABLE`` again clears the sessions, E, the index and the heartbeat
@@ -1813,8 +1820,8 @@ stale, truncated and reorder-dropped packets included.
    * - ``ATK_PO_TRUNC``
      - the packet ended before its count
 
-The owner's outcome is sent at its END (or when a session change cuts it), and a
-released packet's outcome at its release. An outcome with count 0 is sent at the
+The owner's outcome is sent at its END, or earlier when a session change cuts it
+or the feed is disabled, and a released packet's outcome at its release. An outcome with count 0 is sent at the
 packet's END, or when a passed entry leaves the index if it has already ended.
 Outcomes with a count above 0 leave in the order of their runs, so the buffer's
 delivery list follows the numbers. The steps of one cycle are taken in this
@@ -1868,10 +1875,12 @@ Gap and lost records go to ring 2 and reorder-drop records to ring 3.
 
 For a hole declared by a window-full packet, that packet counts among the items
 that can reveal it.
-Records of one feed leave in the order they are made. A record takes four cycles
-to format and four can wait, and a step that needs a record waits while four
-wait, so a timeout, a flush step or a window-full loss is delayed rather than
-lost. Holes must not come faster than one every four cycles on average.
+Records of one feed leave in the order they are made. A hole's records take four
+cycles to format, and four holes can wait. A timeout or a flush step waits while
+the hole queue is full. A window-full or quota loss cannot wait, because the
+packet is decided in its PKT cycle, so it needs room for two holes: without it,
+the packet is a reorder drop and a REFUSED event is ignored. Holes must not come
+faster than one every four cycles on average.
 
 A/B skew
 ~~~~~~~~
@@ -1955,6 +1964,99 @@ Limits
   declared lost.
 - Covered copies take window entries, so a feed with A and B both ahead by k
   packets needs a window of 2k.
+- With a full window, an early packet that arrives while an owner is open or
+  the head is still arriving is a reorder drop, even when the owner's end would
+  have made room.
+
+Findings of the protocol model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The feed protocol is modelled in Murphi at message level (``make model``), one
+rule a clock cycle, in which any subset of the three lines sends an event. One
+run explores three set-ups, all with numbers 1 to 3 and one retransmission on
+line R in the current session:
+
+.. list-table::
+   :header-rows: 1
+
+   * - window
+     - packets on A and B
+     - R sends
+     - also
+   * - 2
+     - (1) (2,3)
+     - (1,2,3)
+     - losses and truncations on A, one heartbeat on A, a session change on A
+       after which A sends only (2,3), B staying in the old session, and one
+       silence that lets the previous session be taken back
+   * - 1
+     - (1) (2) (3)
+     - (2)
+     - losses on A and B
+   * - 2
+     - (1,2) (3)
+     - (2,3)
+     - losses and truncations on A
+
+Both timeouts and a quota refusal are free events that may fire whenever their
+hole is open. The model holds the index with its insert stage, coverage and the
+coverer's truncation, release and passing, the takeover, the heartbeat mark, the
+reported state of a hole, the window-full cases and the session flush. It
+checks that each number is delivered at most once, in increasing order and only
+after a kept packet received its message, that every number below E is
+delivered or inside exactly one lost record and nothing at or above E is, that
+each number is joined at most once on lines A and B, that no count-0 outcome is
+sent before its packet's END and every admitted packet has exactly one outcome
+when the sources end, that the window is never exceeded, and that no state other
+than the end (sources finished, index empty, no hole) is stuck. Each rule case is also a cover statement, and a case that is never
+reached fails the run.
+
+The run explores 1,284,436 states and fires 7,720,627 rules in 133 s, and
+``make model`` with the bank model took 3 min 8 s on a shared machine. These were
+found and fixed in the rules above:
+
+- A taken-back session joined a number twice. A new-session packet that arrived
+  during the flush was covered from its own first number, so its copy of a
+  number that the session had delivered before it was left got HELD. New-session
+  packets are now covered from the new session's E.
+- A live copy that is longer than a held head still arriving at E ran ahead of
+  E with nothing carrying E, which no rule covered. Such a copy is now held at
+  that message, like a copy that runs past the owner.
+- The deadlock check found no stuck state other than the end.
+
+Two rule faults planted by hand were both caught: releasing a head that is
+still arriving (a number delivered with no message behind it) and coverage that
+ignores held entries (a number joined twice).
+
+What had to be decided:
+
+- The steps of a cycle run in a fixed order (messages, ends, takeover, one
+  release or flush step, the insert stage's drain, starts), and all messages of
+  a cycle are decided on the state at its start.
+- A live message above E can only appear while the owner or a held head carries
+  E, because a copy that has already received E takes over as soon as nothing
+  carries E. The model asserts it.
+- The owner closes when E passes its last number, before its END, as in the
+  rules of "Holes declared at once".
+- A session change cuts the old session's arriving packets at their received
+  messages, so the flush never waits for a packet to end.
+- With a full window, a packet that an earlier packet covers at its first
+  number is tested first, so it is not held and never forces a loss.
+- Timeouts and quota refusals are taken between cycles, so each one sees a
+  whole cycle's steps done.
+
+What it leaves out:
+
+- The rules of "Holes declared at once" (both timeouts zero or ``WINDOW`` 0).
+- Packet times, ages and timeout values: timeouts fire at any time, so the model
+  checks that records and E stay consistent whenever they fire, and not when
+  they fire.
+- Windows above 2, more than three numbers, number wrap, session faults, a
+  third session, feed disable and enable, A/B skew samples, counters, the pace
+  of the record queue and backpressure on the outcome path.
+- Reordering inside one line, losses on B with two-message packets, and
+  truncation on B or R, to finish within five minutes. The insert stage never
+  holds three entries, because the window is at most 2.
 
 Packet buffer and output streams
 --------------------------------
