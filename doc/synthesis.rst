@@ -481,44 +481,50 @@ Design-review evidence
 Large build
 -----------
 
-The whole large build was synthesized as one flat design with ``make synth SYNTH_MEM_MAX_BITS=20000``, after the
-changes under "Changed paths", in 20 minutes 53 seconds of wall time on two threads (21 minutes of processor
-time, 10.0 GB at the peak). The override is still needed here because the crossbar array below is not yet split
-in this run. Two earlier attempts of the same run were stopped when the machine ran out of memory beside other
-simulations, so the run needs about 10 GB free from start to end. Its row is the last of the table above. Only
-the slow corner was run, hold was not timed and no layout was run.
+We synthesized the whole large build three times as one flat design. The first run gave -179.5 ps under the
+layout estimate. The second, after the changes under "Changed paths" but before the crossbar and bank changes,
+gave -179.8 ps and still needed the flop-array limit raised to 20,000 bits. The third run, ``make synth`` with
+the limit at its default of 4,096 bits, took the design with the crossbar split per bank, the bank's window
+bounds a stage earlier, the buffer's pop path taken apart and the sequencer split, but without the held index
+of the sequencer and without the output gates added for reset. It took 19 minutes 38 seconds of wall time on
+four threads (25 minutes of processor time). Only the slow corner was run, hold was not timed and no layout
+was run.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
-     - value
+     - second run
+     - third run
    * - cells
-     - 3,278,942, of which 701,732 are registers
+     - 3,278,942
+     - 3,429,523
+   * - registers
+     - 701,732
+     - 720,264
    * - macros
+     - 2,432
      - 2,432
    * - area
      - 1,222,624 um2
+     - 1,242,124 um2
    * - slack, layout estimate
      - -179.8 ps
+     - -104.5 ps
    * - slack, ideal clock
      - -901.8 ps
+     - -588.7 ps
 
-- The only path that misses under the estimate is the window compare of a join bank
-  (``u_core.g_bank[7].u_bank.cmp_low`` to ``dec_within[13]``, 38 full adders in a plain ripple). This is what
-  differs from the units alone. ``make synth-unit UNIT=atk_join_bank`` misses by 122.3 ps on a compare of the
-  same shape, from ``dec_op`` to ``dec_within_b``, where synthesis mixes two majority cells into 36 full
-  adders. In the flat build of 3.3 million cells the compare is left as a plain ripple and loses another 57 ps.
-  The cure is the bank change described above (the subtraction one stage earlier), not a setting of the whole
-  build.
-- The next estimated path has 10.3 ps, from ``rst`` to ``u_core.u_ring_dma.open_reg``, a reset fan-out that the
-  router buffers. The reset path to the counter read data of the CSR, at -9 ps in the first run, no longer
-  misses. No path of the timebase, the counters, the statistics or the walker is among the failing paths.
-- With an ideal clock the worst path runs from the feed table registers of the CSR
-  (``u_core.u_csr.u_tables.g_feed[15].entry_reg``) to ``u_core.u_buffer.u_queue.done_reg``, -901.8 ps (-1097 ps
-  to ``pop_rsp_trunc`` in the first run). Here it starts at a register rather than at an input with a 1040 ps
-  budget, and the estimate does not list it, but the pop path of the packet buffer stays the longest logic of
-  the chip. That path has been split since (see ``atk_pkt_buffer`` above).
+- In the third run the only path reported under the estimate runs from the write-stage forward of a join
+  bank to its aging test (``u_core.g_bank[2].u_bank.cmp_wr_fwd[1]`` to ``dec_expired[7]``, 46 cells, 31 of
+  them full adders). The bank alone meets with 3.1 ps on the same test, where synthesis mixes in faster cells.
+  In the flat build the three-term add of the aging test is left as a plain ripple. The second run missed on
+  the window compare of the bank, which the change to the load stage has removed.
+- With an ideal clock the worst path of the third run runs inside a sequencer, from the event pipeline of
+  ``u_measure`` (``in3_data_reg``) to ``base_reg``, -588.7 ps over 53 cells. The sequencer alone misses by
+  26.3 ps with an ideal clock on the same rebase path. The estimate does not list it.
+- The buffer's pop path, the worst path with an ideal clock in the first two runs (-901.8 ps to
+  ``done_reg``), is no longer the worst.
 
 Flop arrays over 4,096 bits
 ---------------------------
