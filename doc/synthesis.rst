@@ -258,18 +258,18 @@ threads of a shared machine.
      - 334.9
      - 90.5
    * - ``atk_fh_large``
-     - 3,278,942
-     - 701,732
+     - 3,429,523
+     - 720,264
      - 2432
-     - 1,222,624
-     - -179.8
-     - -901.8
-     - -901.8
-     - 1253.2
+     - 1,242,124
+     - -104.5
+     - -588.7
+     - -588.7
+     - 1177.7
 
 The rows of ``atk_join_xbar`` and ``atk_join_bank`` come from a later run,
 ``make synth-units SYNTH_UNITS="atk_join_xbar atk_join_bank"``, after the changes described under "Crossbar
-and bank changes" below. Every other row is from the first run. The run times of the later run were taken on a
+and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
 machine under heavy load.
 
 The ``atk_pkt_buffer`` row was measured again after the change of its pop path, with
