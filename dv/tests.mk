@@ -83,12 +83,13 @@ test-top-%:
 	$(call TOP_RUN,$*) || { tail -40 $(BUILD)/top/$*.log; exit 1; }
 	tail -1 $(BUILD)/top/$*.log
 
-test-known-fail:
+test-known-fail: $(addprefix known-top-,$(TOP_KNOWN_FAIL))
+
+# A known failure runs and reports like any scenario, and does not stop the build.
+known-top-%:
 	mkdir -p $(BUILD)/top
-	@for case in $(TOP_KNOWN_FAIL); do \
-	  if $(call TOP_RUN,$$case); then echo "$$case: PASS (listed as a known failure)"; \
-	  else echo "$$case: FAIL (known issue)"; fi; \
-	done
+	@if $(call TOP_RUN,$*); then echo "$*: PASS (listed as a known failure)"; \
+	else echo "$*: FAIL (known issue)"; fi
 
 # Throughput, delay accuracy and latency targets: eight ports at line rate, 200,000 messages.
 test-throughput:
