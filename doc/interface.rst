@@ -1652,7 +1652,11 @@ cycle (R7):
 The flush ends when no entry of the old session is left and the heartbeat mark
 is not above E, so it takes at most 2 * ``WINDOW`` + 1 steps. A step that needs
 a record waits while the record queue is full. The timeouts and REFUSED events
-do not act during the flush.
+do not act during the flush. When the old session has nothing to flush at the
+change (no entry left after the cut and the mark not above E), the new session
+starts in the same cycle, and the packet or heartbeat that started it is
+decided under the new session's E like any later one. Otherwise that packet is
+the first new-session packet of the flush.
 
 Packets of the new session that arrive during the flush are held behind the old
 session's entries when the window has room, and are reorder drops otherwise.
@@ -1972,8 +1976,8 @@ when the sources end, that the window is never exceeded, and that no state other
 than the end (sources finished, index empty, no hole) is stuck. Each rule case is also a cover statement, and a case that is never
 reached fails the run.
 
-The run explores 1,284,436 states and fires 7,720,627 rules in 133 s, and
-``make model`` with the bank model took 3 min 8 s on a shared machine. These were
+The run explores 1,492,202 states and fires 9,175,656 rules in 61 s, and
+``make model`` with the bank model took 1 min 58 s on a shared machine. These were
 found and fixed in the rules above:
 
 - A taken-back session joined a number twice. A new-session packet that arrived
@@ -2000,7 +2004,9 @@ What had to be decided:
 - The owner closes when E passes its last number, before its END, as in the
   rules of "Holes declared at once".
 - A session change cuts the old session's arriving packets at their received
-  messages, so the flush never waits for a packet to end.
+  messages, so the flush never waits for a packet to end. A change with nothing
+  to flush switches in the same cycle, and the packet that started it is then
+  an ordinary packet of the new session.
 - With a full window, a packet that an earlier packet covers at its first
   number is tested first, so it is not held and never forces a loss.
 - Timeouts and quota refusals are taken between cycles, so each one sees a

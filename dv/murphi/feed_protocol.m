@@ -455,6 +455,32 @@ begin
   endif;
 end;
 
+-- The old session becomes the previous one and the new one starts.
+procedure session_switch();
+begin
+  cover has_entries(flush_to) "new-session packets held behind the flush";
+  cover flush_back "previous session taken back";
+  for m: seq_t do
+    received[cur][m] := false;
+  endfor;
+  prev := cur;
+  prev_expected := expected;
+  cur := flush_to;
+  set_expected(flush_expected);
+  if !flush_back then low[cur] := START_SEQ; endif;
+  hb_mark := NONE;
+  gap_end := 0;
+  silent := false;
+  flush_to := 0;
+  flush_back := false;
+  undefine flush_expected;
+end;
+
+function flush_done(): boolean;
+begin
+  return !has_entries(cur) & (hb_mark = NONE | hb_mark <= expected);
+end;
+
 -- Session flush, one step a cycle, then the switch.
 procedure flush_step();
 begin
@@ -465,22 +491,7 @@ begin
     cover true "session flush releases or passes a held packet";
     release_step();
   else
-    cover has_entries(flush_to) "new-session packets held behind the flush";
-    cover flush_back "previous session taken back";
-    for m: seq_t do
-      received[cur][m] := false;
-    endfor;
-    prev := cur;
-    prev_expected := expected;
-    cur := flush_to;
-    set_expected(flush_expected);
-    if !flush_back then low[cur] := START_SEQ; endif;
-    hb_mark := NONE;
-    gap_end := 0;
-    silent := false;
-    flush_to := 0;
-    flush_back := false;
-    undefine flush_expected;
+    session_switch();
   endif;
 end;
 
@@ -540,6 +551,10 @@ begin
   endif;
   if s = prev & !silent then return 1; endif;
   session_change(l, s);
+  if flush_done() then
+    session_switch();
+    return 0;
+  endif;
   return 2;
 end;
 
