@@ -186,14 +186,14 @@ threads of a shared machine.
      - 858.3
      - 1.6
    * - ``atk_sequencer``
-     - 32,877
-     - 7,906
+     - 37,014
+     - 8,815
      - 0
-     - 4,991
-     - -2.8
-     - -204.0
-     - -46.5
-     - 12.3
+     - 5,590
+     - 25.0
+     - -26.3
+     - -26.3
+     - 72.8
    * - ``atk_join_xbar``
      - 129,017
      - 18,632
@@ -269,7 +269,7 @@ threads of a shared machine.
 
 The rows of ``atk_join_xbar`` and ``atk_join_bank`` come from a later run,
 ``make synth-units SYNTH_UNITS="atk_join_xbar atk_join_bank"``, after the changes described under "Crossbar
-and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
+and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). The ``atk_sequencer`` row was measured again with ``make synth-unit UNIT=atk_sequencer`` after the sequencer was split and its feed entry registered inside the unit, without the held index. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
 machine under heavy load.
 
 The ``atk_pkt_buffer`` row was measured again after the change of its pop path, with

@@ -42,17 +42,20 @@ What is built and runs in the tests today:
   and CRC-32C with the domain seed, bank, two buckets and a 48-bit fingerprint.
 - Timebase anchored to the frame starts, with time-step detection and a loop that is only a split add.
 - Sequencer per feed: A, B and recovery lines with a fixed verdict latency, first copy wins, line ownership of a
-  packet, A/B skew samples, heartbeat holes, session change with a start number, stale-session drop and taking
-  the previous session back after a silence, gap and lost records. Holes are declared at once (see known
-  issues).
+  packet, A/B skew samples, session change with a start number, stale-session drop and taking the previous
+  session back after a silence. With a reorder window and a timeout set, a hole revealed by a heartbeat ages on
+  the block time and gets its gap record at the reorder timeout and its lost record at the sum of both
+  timeouts, also while every line is idle. Quota refusals reach the sequencer as events. A feed can be disabled
+  and enabled while its lines carry traffic. Held packets are not built yet (see known issues).
 - Shared packet buffer: 256-byte cells over single-port banks with rotating cell starts, free list, per-feed
   admission quota, delivery lists, and one output lane per port with a per-feed skid, output enable and an
   output quota that drops the oldest unstreamed packets with a gap marker.
-- Join crossbar with exact per-bank arrival order, and hash join banks with two tables, eight ways compared per
+- Join crossbar with exact per-bank arrival order and one queue per bank, and hash join banks with two tables, eight ways compared per
   operation, full forwarding, a stash with relocation before any eviction, window and completion rules, the
   earlier-copy shift, and a sweeper.
 - Record writer with per-domain threshold and sampling filters and reserve indices, ring DMA with 4 KB-safe
-  bursts, error stop and restart, and a burst-completion stage on the interconnect's reset.
+  bursts, error stop and restart, a burst-completion stage on the interconnect's reset, and a reset of either
+  domain alone in mid-burst (no port takes or offers a transfer while the logic behind it is in reset).
 - Delay statistics: 64 join histograms and one skew histogram per feed in two update lanes, merged reads and
   snapshot swap.
 - CSR with every table, 48-bit saturating counters with atomic snapshot, interrupts and initialization status.
@@ -68,32 +71,37 @@ make ci
 which runs `make lint` (Verilator -Wall and slang on both builds, waivers with reasons in
 `rtl/atk_lint.vlt` and on the lines they cover), `make test`, `make elab` (synthesis-tool read of both
 builds: no latch, combinational loop, undriven or multiply driven net) and `make mutants-ci` (the planted-fault
-rows of the units that have no survivor). `.ci/run` installs what these use and
-then runs `make ci`.
+rows of the units that have no survivor). `.ci/run` installs what these use and then runs `make ci` with up to
+six jobs side by side.
 
 `make test` runs the register-header compile check, the hand-worked cases of the Python reference model
-(`test-model`), the unit testbenches (`test-lib`, `test-ingress`,
-`test-sequencer`, `test-xbar`, `test-bank`, `test-join`, `test-buffer`, `test-buffer_large`, `test-records`, `test-stats`,
-`test-csr`), the top-level scenarios of `dv/tests/cases/` against the Python reference model (`test-top`) and
-the throughput run (`test-throughput`). All run in the team simulator with fixed seeds. The unit testbenches
-and the top-level testbench bind the checkers of `dv/checkers/`, and a checker that fires fails the test.
-The same testbenches build in Verilator with `make test SIMULATOR=verilator` (unit tests) and
-`dv/tb/run_scenario.py` without `--sim-cmd` (top level); CI does not run them there because the top-level
-Verilator build takes about ten minutes. `make model` runs the Murphi models (Debian package `rumur`) and is
-not part of CI.
+(`test-model`), the unit testbenches (`test-lib`, `test-ingress`, `test-sequencer`, `test-xbar`, `test-bank`,
+`test-join`, `test-buffer`, `test-buffer_large`, `test-records`, `test-stats`, `test-csr`), the top-level
+scenarios of `dv/tests/cases/` against the Python reference model (`test-top`) and the throughput run
+(`test-throughput`). All run in the team simulator with fixed seeds, the top-level ones from a random state of
+every flop. The unit testbenches and the top-level testbench bind the checkers of `dv/checkers/`, and a checker
+that fires fails the test. Scenarios listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`) run and report but do not stop
+the build; each is in the known issues below.
+
+The unit testbenches also build in Verilator with `make test SIMULATOR=verilator`, and a top-level scenario
+with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model` runs the Murphi
+models of the feed protocol and of the bank pipeline (Debian package `rumur`), and the proofs run by hand with
+SymbiYosys from `formal/`; neither is part of CI. Synthesis runs with `make synth` and `make synth-units`
+(figures in `doc/synthesis.rst`).
 
 ## Measured results
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
-| throughput, large build | eight ports at 25GbE line rate, 200,000 messages of 24 bytes, 53 a 1,400-byte payload, random keys, two joined copies: no drop, `tready` never falls | 7,548 frames at line rate with a reorder window of 64 and both timeouts set on every feed, `tready` never fell on any port, nothing dropped, every stream, counter and histogram equal to the model | `make test-throughput` |
+| throughput, large build | eight ports at 25GbE line rate, 200,000 messages of 24 bytes, 53 a 1,400-byte payload, random keys, two joined copies: no drop, `tready` never falls | 7,548 frames at line rate with a reorder window of 64 and both timeouts set on every feed and every checker bound, `tready` never fell on any port, nothing dropped, every stream, counter and histogram equal to the model | `make test-throughput` |
 | delay accuracy | every match inside the window reports the model's delay | all 49,979 match records that pass the filter equal the model | `make test-throughput` |
 | latency | a match decided within 32 cycles of the message's last beat | 200,000 matches, median 16, maximum 27 cycles | `make test-throughput` |
-| join eviction near 75% occupancy | every match inside the window reports its delay | one large-build bank at 74% (12,124 live of 16,384 entries), random keys: 49,157 inserts, 5,540 stashed and relocated, 0 evicted, every second copy found its entry | `make test-bank` |
+| join eviction near 75% occupancy | every match inside the window reports its delay | one large-build bank at 74% (12,124 live of 16,384 entries), random keys: 49,157 inserts, 5,540 stashed, 5,536 relocated, 0 evicted, every second copy found its entry | `make test-bank` |
 | short packets at line rate | no input stall | back-to-back 92-byte frames on every port with no stall, both builds | `make test-buffer`, `make test-buffer_large` |
+| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit meets under the layout estimate at the slow corner; the whole large build misses by 104.5 ps (see known issues) | `make synth-units`, `make synth` |
 
 The latency figure comes from a monitor on the banks' records and the MAC model's schedule, so it can be off by
-one cycle.
+one cycle. Synthesis covers the slow corner only, without hold timing or layout.
 
 ## Known issues
 
