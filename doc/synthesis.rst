@@ -285,8 +285,8 @@ Units that miss 2600 ps
 -----------------------
 
 In the first run four units and one sub-block showed a negative layout estimate. Two units needed an RTL
-change, two miss by a few picoseconds on an input path, and the sub-block figure comes from timing it alone.
-The join bank and the packet buffer now meet (see "Crossbar and bank changes" and the buffer's section).
+change, two missed by a few picoseconds on an input path, and the sub-block figure comes from timing it alone.
+All four units now meet (see "Crossbar and bank changes" for the join bank).
 
 ``atk_pkt_buffer``, -428 ps in the first run, now 24 ps
     In the first run the worst path went from ``cfg_feed`` (the lane, output enable and output quota fields) to
@@ -342,11 +342,11 @@ The join bank and the packet buffer now meet (see "Crossbar and bank changes" an
     written instead of two, as the interface specification now states under "Timebase". The tick is static in
     operation, so the extra cycle costs nothing.
 
-``atk_sequencer``, -3 ps
+``atk_sequencer``, -3 ps, now 25.0 ps
     From the input ``cfg_feed`` (``ATK_FT_START_SEQ``) through the reference select into the 32-bit subtraction
-    that loads ``pm1_lo_reg``. The same remedy applies: register the start number of the feed entry inside the
-    unit. The worst path between registers (``owner_line_reg`` to ``base_reg``, -47 ps with an ideal clock)
-    meets under the estimate.
+    that loads ``pm1_lo_reg``. The feed entry is now registered inside the unit, and the unit meets with 25.0 ps
+    under the estimate (``make synth-unit UNIT=atk_sequencer``, without the held index). The worst path with an
+    ideal clock is the rebase between registers (``chg1_line_reg`` to ``base_reg``, -26.3 ps).
 
 ``atk_ingress_walker``, -182 ps, now -163 ps (sub-block)
     From an input of the beat (``beat_keep``, now ``beat_data``) to the output ``beat_ready``, a path straight
