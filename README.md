@@ -108,63 +108,78 @@ one cycle. Synthesis covers the slow corner only, without hold timing or layout.
 Each item is a test that fails, a target missed, a feature not yet built or a weakness found by a test or
 by reading the design.
 
-- Not built yet: the reorder window, both timeouts, held packets and their release, gap recovery from the
-  recovery line, and the replay pass into the crossbar. Every hole is declared lost at once (a gap record and a
-  lost record with the reason "immediate"), so a packet that arrives ahead of the expected number makes the
-  numbers before it lost even when another line or a retransmission would have filled them. The registers for
-  the window and timeouts exist and are not acted on. Reorder-drop records on ring 3 are not emitted.
-- The reorder scenarios that need a held packet fail for that reason and are listed in `TOP_KNOWN_FAIL`
-  (`dv/tests.mk`): each early packet is declared a window-full loss at its arrival instead of being held.
-  `ro_heartbeat_idle`, `ro_timeouts_zero` and `ro_aging_boundary_long` pass.
-- The sequencer can declare one number lost at a handover when one line overtakes the current owner across a
-  packet boundary, although the overtaking copy carried it. It follows from declaring holes at once.
+- Not built yet: held packets. The sequencer has no held index, insert stage, coverage among held packets,
+  release, delivery through held ranges, window-full and quota rules, reorder drops (no record on ring 3) or
+  flush of held packets at a session change. An early packet therefore declares the numbers below it lost at
+  once (reason window when a timeout is set, immediate when both are zero) even when another line or a
+  retransmission would fill them. Refusal events reach the sequencer and are ignored. Only heartbeat-revealed
+  holes wait for the timeouts.
+- For that reason 15 reorder scenarios fail and are listed in `TOP_KNOWN_FAIL`: `ro_recovery_after_b`,
+  `ro_recovery_before_b`, `ro_session_two_holes`, `ro_t1_truncated_coverer`, `ro_t2_heartbeat_below_head`,
+  `ro_t3_window1`, `ro_t3_window64`, `ro_t4_straddle`, `ro_r6_truncated_head`, `ro_quota_held`,
+  `ro_window_full_above`, `ro_random_1`, `ro_random_2`, `ro_random_3` and `ro_feed_disable` (its held-packet
+  part; its counters and the mid-packet disable match the model). Each shows extra lost records with reason
+  window and HELD at 0. `ro_heartbeat_idle`, `ro_timeouts_zero` and `ro_aging_boundary_long` pass.
+- The sequencer leaves out the session-fault rule (a packet 2^31 or more ahead of expected), declares a
+  heartbeat hole of 2^19 numbers or more at once because its distance registers are 20 bits, and keeps the
+  line of the first heartbeat in a record when a later heartbeat with an earlier time moves the mark. A step
+  that needs a record does not wait when the record queue is full; an assertion checks that it never
+  overflows and has not fired.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
-  as packets end, and holes must average no more than one every four cycles. A bound assertion fires when
-  either limit is passed. Neither happens in the tests.
-- A feed's tables may only change while it is disabled and idle. Enabling or disabling a feed while its lines
-  carry traffic, and changing a feed's lane while its output is not drained, are not handled or tested.
+  as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
+- A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
+  its output is disabled and its delivery list empty.
+- The reset value of `AGING_GUARD` (4,096 units) covers the minimum guard of the large build (2,286 units) but
+  not that of the small build (5,053 units for 1,452-byte messages at 10GbE), where it covers messages up to
+  1,153 bytes. Software must set it for longer messages.
 - Ring counters (written, dropped, filtered) are paid out at one pulse a cycle, so after a burst a snapshot can
-  lag the events by a few cycles. The totals are exact once traffic stops.
+  lag the events by a few cycles. The totals are exact once traffic stops, and `snapshot_traffic` checks the
+  counters under traffic only against that rule.
 - When a snapshot arrives while the statistics unit is still scrubbing the frozen copy (6,144 cycles after the
   previous one in the large build), the histogram swap lands after the counter snapshot, not in the same cycle.
+  No scenario takes a snapshot during a scrub.
 - Output quota drops keep the admission quota from ever being reached only while the admission quota is at
   least the output quota plus (2 x NUM_PORTS + 2) times the largest packet in cells.
-- The proofs are not in CI: a bounded crossbar proof (11 cycles), a bounded sequencer proof at 8-bit sequence
-  numbers and a bounded buffer ownership proof (36 cycles) were run by hand; there is no bank proof, and the
-  buffer's no-leak proof was written but not run. Coverage and planted-fault runs are not in CI yet.
-- The top-level reference model orders events by the estimated beat cycle, so it is exact only when copies of
-  one key or one sequence number are a few cycles apart. The one-in-2^k sampler is not exercised at the top
-  level.
-- The live path from a message's last beat to the join operation leaving its port takes 9 cycles, one more than
-  that step's share of the budget. The whole path stays within 32 cycles (measured maximum 27).
-- Timing misses 2.60 ns in the synthesis estimate at the slow corner before placement (`make synth`, first
-  attempt): the large build by 179 ps and `atk_pkt_buffer` by 428 ps (configuration to the output lane's
-  truncated flag through two arbiters and a 1024-way read in one cycle). `atk_join_bank` missed by 122 ps and
-  meets since its window bounds moved a stage earlier, and the crossbar's worst path between registers is
-  -93 ps with an ideal clock. `atk_timebase` and `atk_sequencer` miss by 1 and 3 ps on paths
-  from configuration inputs under the 40% input budget. The other units meet the estimate. Only the slow corner
-  was run, hold was not timed, and no layout was run. Figures per unit are in `doc/synthesis.rst`.
-- The large build has not been synthesized since the crossbar's queues were split per bank. Its figures come
-  from runs with the flop-array limit raised.
+- Timing at 2.60 ns (slow corner only, no hold, no layout): every unit meets under the layout estimate, but the
+  whole large build misses by 104.5 ps after three runs of `make synth` (-179.5, -179.8 and -104.5 ps), on a
+  join bank's path from the write-stage forward to the aging test (31 full adders left as a ripple in the
+  flat build; the bank alone meets by 3.1 ps). With an ideal clock the whole build's worst path is -588.7 ps in
+  a sequencer's rebase (`u_measure.in3_data_reg` to `base_reg`), and in the units alone the buffer's
+  allocator (-197 ps) and fetch path (-246 ps) stay below -100 ps between registers, with their reasons in
+  `doc/synthesis.rst`. The third run had neither the output gates added for reset nor anything of a held index.
 - Planted faults (`make mutants`, table `dv/mutants/mutants.tsv`): of the 30 rows, 26 are killed and 4
-  survive. Two rows of the first draw left the table because the bank split moved their lines, and two rows
-  drawn with a second seed replaced them. The survivors are M12 and M14 (buffer: reset values that are
-  overwritten before use; M12 passed a bounded equivalence run of 13 cycles, M14 has only a written
-  argument), M31 (buffer: the reset value of the bank time slot, not yet analysed) and M26 (ingress header: a reset value that cannot reach a port, with a bounded equivalence run of
-  24 cycles in `dv/ingress/formal/`). None is waived and none has an unbounded proof, so the rows of the buffer
-  and ingress units are not in `make mutants-ci`.
-- The Murphi model of the bank pipeline finishes only at three keys, two buckets a table, two ways and a single
-  time value, so it leaves out the window, the earlier-copy shift, eviction, the stash and relocation, domains
-  and masks. Two keys with three time values and a window of 1 did not finish in five minutes either. The
-  bounded bank proof (`formal/join/bank.sby`, depth 22, eight buckets of two ways) covers the window, the
-  shift and forwarding on shared rows for the first lookups after the row clear, but not the sweeper, the
-  stash, relocation or eviction.
+  survive: M12 and M14 (buffer: reset values that are overwritten before use; M12 passed a bounded equivalence
+  run of 13 cycles, M14 has only a written argument), M31 (buffer: the reset value of the bank time slot, not
+  yet analysed) and M26 (ingress header: a reset value that cannot reach a port, with a bounded equivalence run
+  of 24 cycles in `dv/ingress/formal/`). None is waived and none has an unbounded proof, so the rows of the
+  buffer and ingress units are not in `make mutants-ci`.
+- Proofs and coverage are not in CI. Run by hand: the crossbar proof (bounded, depth 11), the bank proof
+  against a one-operation model (bounded, depth 22 and once 25; eight buckets of two ways, three keys, window
+  1; it leaves out the sweeper, the stash, relocation and eviction), the buffer's ownership proof (depth 36),
+  and the sequencer proof at 8-bit numbers, which passes at depth 12 with both timeouts zero and was decided
+  only to depth 11 with free timeouts (step 12 was undecided after 45 minutes, and the task in
+  `formal/sequencer` asks for depth 12, so it does not pass as committed). The buffer's no-leak task was
+  stopped at step 43 without a result. Line and branch coverage is not collected.
+- The Murphi feed-protocol model (`make model`, about two minutes) runs numbers 1 to 3 with windows of 1 and 2
+  and leaves out reordering inside one line, truncation on B and R, windows above 2, disable and enable, skew,
+  counters, backpressure and the at-once mode. The bank pipeline model finishes only at three keys and a single
+  time value, so it leaves out the window, the earlier-copy shift, eviction, the stash and relocation.
+- `tb_bank` takes the timing of sweeps and the choice of the stash entry and way to relocate from the design;
+  only the outcomes are checked against its model. The model of `tb_join` tracks keys but not where they sit,
+  so it never covers eviction or aging.
+- The top-level runner does not check that no cell is left after the drain, because no register reports free
+  cells. The random reorder scenarios keep only draws whose results do not move with small timing shifts, so
+  they avoid same-cycle races. No record of rings 1 to 3 is checked in the ring scenarios.
+- The top-level reference model orders events by the estimated beat cycle, so it is exact only when copies of
+  one key or one sequence number are a few cycles apart.
 - At the top level the round-robin arbiter checker leaves out its rule that `advance` comes only with a
   grant, because arbiters of the buffer, the record writer and the statistics unit break it (harmlessly, the
   pointer stays). The rule is still checked in `test-lib`.
-- CI runs the testbenches in the team simulator only. In Verilator, the unit testbenches passed when their
-  designers ran them (the large-build buffer testbench was not run there to the end) and the smoke scenarios
-  of both builds pass at the top level; the other top-level scenarios ran there only on an earlier design,
-  because a top-level Verilator build takes about ten minutes. Line and branch coverage is not yet collected.
-- `atk_out_lane.v` (757 lines) is longer than the house limit of about 600 lines of logic and is still to be
-  split.
+- After `axi_rst` alone the testbench cannot offer a write response in the first cycle, because its memory
+  model is reset with it and has nothing left to answer.
+- The live path from a message's last beat to the join operation leaving its port takes 9 cycles, one more than
+  that step's share of the budget. The whole path stays within 32 cycles (measured maximum 27).
+- The packet buffer pops one feed at most every 4 cycles (a lane every 2) since its pop path was registered.
+  The throughput run and the minimum-packet phases still pass.
+- CI runs the testbenches in the team simulator only. The top-level scenarios were not run in Verilator with
+  the checkers bound. The checkers about double the simulation time of `test-top`.
