@@ -61,17 +61,23 @@ Unit testbenches
 Reorder tests
 -------------
 
-The held index, the release, both timeouts and gap recovery are checked in three places.
+The reorder rules are checked in three places besides the top-level scenarios.
 
-* The feed-protocol model (``make model``) checks the rules at message level with a window of two. Each of
-  its counterexamples becomes a directed case of ``test-sequencer``.
-* ``test-sequencer`` adds random arrival orders within the window, losses on each line, truncations,
-  heartbeats, both timeouts, session changes with held packets, three lines starting early packets in one
-  cycle (T5) and a feed disabled under traffic, against its rule model. After every drain the index is empty
-  and every admitted packet has had exactly one outcome.
-* The sequencer proof runs with two lines and recovery, 8-bit numbers and a window of 2 to 4: each number is
-  delivered at most once and in increasing order, and every number is delivered or inside exactly one lost
-  record. Each property is also a concurrent assertion in the sequencer's bound checker.
+* The feed-protocol model (``make model``) checks the rules at message level with windows of one and two. Its
+  two counterexamples changed the specification (new-session packets covered from the new session's expected
+  number, and a live copy that runs past a held head still arriving is held). They are not yet directed cases
+  of ``test-sequencer``, because both need the held index.
+* ``test-sequencer`` runs directed timeout cases (heartbeat holes, gap and lost records at both timeouts,
+  fills that shrink a hole, session change with an open hole), a feed disabled under traffic, and random runs
+  with both timeouts at windows of 0, 1, 2 and 64. Its end-to-end checks hold for any window: each number is
+  delivered at most once and in increasing order, every number is delivered or inside exactly one lost record,
+  and every admitted packet gets one outcome after its END. Cases with held packets (including T5) wait for the
+  held index.
+* The sequencer proof (``formal/sequencer``) runs with A, B and recovery, 8-bit numbers and a window of 0, 2, 3
+  or 4: each number is delivered at most once and in increasing order, and every number is delivered or inside
+  exactly one lost record. It passes at depth 12 with both timeouts zero. With free timeouts it was decided only
+  to depth 11, and a cover task reaches both records at step 11. The same properties are concurrent assertions
+  in the sequencer's bound checker, which runs in the simulator.
 
 The top-level scenarios below are written and run against the Python model with both timeouts non-zero
 unless the row says otherwise. Feed 0 has lines A, B and recovery on ports 0, 1 and 2. Every message
