@@ -1,8 +1,9 @@
 # Unit testbenches: name, file list and defines; every testbench top is tb.
-UNIT_TESTS := lib sequencer xbar bank buffer buffer_large records stats csr
+UNIT_TESTS := lib sequencer seq_index xbar bank buffer buffer_large records stats csr
 
 UNIT_F_lib       := dv/lib/lib.f
 UNIT_F_sequencer := dv/sequencer/sequencer.f
+UNIT_F_seq_index := dv/sequencer/seq_index.f
 UNIT_F_xbar      := dv/join/xbar.f
 UNIT_F_bank      := dv/join/bank.f
 UNIT_F_buffer    := dv/buffer/buffer.f

@@ -1,0 +1,418 @@
+// Held packets of one feed, sorted by session, first number and start order.
+`include "atk_defs.vh"
+
+module atk_seq_index #(
+    parameter integer DEPTH  = 64,
+    parameter integer KEY_W  = 32,
+    parameter integer SLOT_W = 6
+) (
+    input wire clk,
+    input wire rst,
+    input wire clear,  // feed disabled
+    input wire age,  // session change, every entry becomes old
+    // insert stage, up to one packet per line
+    input wire [2:0] ins_valid,
+    input wire [3*KEY_W-1:0] ins_key,  // first number minus the session base
+    input wire [3*`ATK_CNT16_W-1:0] ins_count,
+    input wire [3*`ATK_CELL_W-1:0] ins_cell,
+    input wire [3*`ATK_TQ_W-1:0] ins_tq,
+    // end of a line's held packet
+    input wire [2:0] end_valid,
+    input wire [3*`ATK_CNT16_W-1:0] end_count,  // valid messages
+    input wire [2:0] end_trunc,
+    // head leaves the index
+    input wire pop,
+    // coverage port, result two cycles later
+    input wire query_valid,
+    input wire [KEY_W-1:0] query_key,
+    output reg cover_hit,
+    output reg [`ATK_CNT16_W-1:0] cover_extent,  // numbers carried from the query key on
+    // head
+    output wire head_valid,
+    output wire head_old,
+    output wire [KEY_W-1:0] head_key,
+    output wire [`ATK_CNT16_W-1:0] head_count,
+    output wire [`ATK_CELL_W-1:0] head_cell,
+    output wire [`ATK_TQ_W-1:0] head_tq,
+    output wire [1:0] head_line,
+    output wire head_arriving,
+    output wire head_trunc,
+    output wire stage_empty,
+    output wire [6:0] used  // entries in the index and the stage
+);
+
+  localparam integer LINES = 3;
+  localparam integer CNT_W = `ATK_CNT16_W;
+  localparam integer CELL_W = `ATK_CELL_W;
+  localparam integer TQ_W = `ATK_TQ_W;
+  localparam integer STAGE = 3;
+  localparam integer GROUP = 8;
+  localparam integer GROUPS = (DEPTH + STAGE + GROUP - 1) / GROUP;
+
+  // SORTED KEYS
+  reg entry_valid_reg[0:DEPTH-1];
+  reg entry_old_reg[0:DEPTH-1];
+  reg [KEY_W-1:0] entry_key_reg[0:DEPTH-1];
+  reg [CNT_W-1:0] entry_count_reg[0:DEPTH-1];
+  reg [SLOT_W-1:0] entry_slot_reg[0:DEPTH-1];
+  reg [6:0] entry_total_reg;
+  wire [SLOT_W-1:0] head_slot = entry_slot_reg[0];
+
+  // SLOT TABLE
+  reg [CELL_W-1:0] slot_cell_reg[0:DEPTH-1];
+  reg [TQ_W-1:0] slot_tq_reg[0:DEPTH-1];
+  reg [1:0] slot_line_reg[0:DEPTH-1];
+  reg slot_arriving_reg[0:DEPTH-1];
+  reg slot_trunc_reg[0:DEPTH-1];
+  reg [DEPTH-1:0] slot_free_reg;
+  reg [SLOT_W-1:0] free_slot_reg;  // lowest free slot
+
+  // INSERT STAGE
+  reg stage_valid_reg[0:STAGE-1];
+  reg stage_old_reg[0:STAGE-1];
+  reg [KEY_W-1:0] stage_key_reg[0:STAGE-1];
+  reg [CNT_W-1:0] stage_count_reg[0:STAGE-1];
+  reg [CELL_W-1:0] stage_cell_reg[0:STAGE-1];
+  reg [TQ_W-1:0] stage_tq_reg[0:STAGE-1];
+  reg [1:0] stage_line_reg[0:STAGE-1];
+  reg stage_arriving_reg[0:STAGE-1];
+  reg stage_trunc_reg[0:STAGE-1];
+
+  // arriving packets that left the stage, by line
+  reg line_held_reg[0:LINES-1];
+  reg [SLOT_W-1:0] line_slot_reg[0:LINES-1];
+
+  // DRAIN AND SHIFT INSERT
+  wire drain = stage_valid_reg[0] && (entry_total_reg != DEPTH[6:0] || pop);
+  reg ahead[0:DEPTH];  // entry sorts before the drained packet
+  reg shift_ahead[0:DEPTH-1];
+  reg shift_valid[0:DEPTH-1];
+  reg shift_old[0:DEPTH-1];
+  reg [KEY_W-1:0] shift_key[0:DEPTH-1];
+  reg [CNT_W-1:0] shift_count[0:DEPTH-1];
+  reg [SLOT_W-1:0] shift_slot[0:DEPTH-1];
+
+  always @(*) begin : position
+    integer i;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      ahead[i] = entry_valid_reg[i] && (
+          (entry_old_reg[i] && !stage_old_reg[0]) ||
+          (entry_old_reg[i] == stage_old_reg[0] && entry_key_reg[i] <= stage_key_reg[0]));
+    end
+    ahead[DEPTH] = 1'b0;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (pop && i + 1 < DEPTH) begin
+        shift_ahead[i] = ahead[i+1];
+        shift_valid[i] = entry_valid_reg[i+1];
+        shift_old[i]   = entry_old_reg[i+1];
+        shift_key[i]   = entry_key_reg[i+1];
+        shift_count[i] = entry_count_reg[i+1];
+        shift_slot[i]  = entry_slot_reg[i+1];
+      end else if (pop) begin
+        shift_ahead[i] = 1'b0;
+        shift_valid[i] = 1'b0;
+        shift_old[i]   = 1'b0;
+        shift_key[i]   = {KEY_W{1'b0}};
+        shift_count[i] = {CNT_W{1'b0}};
+        shift_slot[i]  = {SLOT_W{1'b0}};
+      end else begin
+        shift_ahead[i] = ahead[i];
+        shift_valid[i] = entry_valid_reg[i];
+        shift_old[i]   = entry_old_reg[i];
+        shift_key[i]   = entry_key_reg[i];
+        shift_count[i] = entry_count_reg[i];
+        shift_slot[i]  = entry_slot_reg[i];
+      end
+    end
+  end
+
+  // END OF A HELD PACKET
+  // A packet that ends while in the stage is updated there, otherwise its
+  // entry is found by slot.
+  reg stage_end[0:STAGE-1];
+  reg [CNT_W-1:0] stage_end_count[0:STAGE-1];
+  reg stage_end_trunc[0:STAGE-1];
+  reg slot_end[0:DEPTH-1];
+  reg [CNT_W-1:0] slot_end_count[0:DEPTH-1];
+
+  always @(*) begin : ends
+    integer i, l;
+    for (i = 0; i < STAGE; i = i + 1) begin
+      stage_end[i] = 1'b0;
+      stage_end_count[i] = stage_count_reg[i];
+      stage_end_trunc[i] = stage_trunc_reg[i];
+      for (l = 0; l < LINES; l = l + 1) begin
+        if (end_valid[l] && stage_valid_reg[i] && stage_arriving_reg[i] &&
+            stage_line_reg[i] == l[1:0]) begin
+          stage_end[i] = 1'b1;
+          stage_end_count[i] = end_count[l*CNT_W+:CNT_W];
+          stage_end_trunc[i] = end_trunc[l];
+        end
+      end
+    end
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      slot_end[i] = 1'b0;
+      slot_end_count[i] = {CNT_W{1'b0}};
+      for (l = 0; l < LINES; l = l + 1) begin
+        if (end_valid[l] && line_held_reg[l] && line_slot_reg[l] == i[SLOT_W-1:0]) begin
+          slot_end[i] = 1'b1;
+          slot_end_count[i] = end_count[l*CNT_W+:CNT_W];
+        end
+      end
+    end
+  end
+
+  // STAGE PUSH AND DRAIN
+  reg stage_valid_next[0:STAGE-1];
+  reg stage_old_next[0:STAGE-1];
+  reg [KEY_W-1:0] stage_key_next[0:STAGE-1];
+  reg [CNT_W-1:0] stage_count_next[0:STAGE-1];
+  reg [CELL_W-1:0] stage_cell_next[0:STAGE-1];
+  reg [TQ_W-1:0] stage_tq_next[0:STAGE-1];
+  reg [1:0] stage_line_next[0:STAGE-1];
+  reg stage_arriving_next[0:STAGE-1];
+  reg stage_trunc_next[0:STAGE-1];
+  reg [2:0] stage_total;
+
+  always @(*) begin : stage_update
+    integer i, l;
+    stage_total = 3'd0;
+    for (i = 0; i < STAGE; i = i + 1) begin
+      stage_valid_next[i] = 1'b0;
+      stage_old_next[i] = 1'b0;
+      stage_key_next[i] = {KEY_W{1'b0}};
+      stage_count_next[i] = {CNT_W{1'b0}};
+      stage_cell_next[i] = {CELL_W{1'b0}};
+      stage_tq_next[i] = {TQ_W{1'b0}};
+      stage_line_next[i] = 2'd0;
+      stage_arriving_next[i] = 1'b0;
+      stage_trunc_next[i] = 1'b0;
+    end
+
+    // what stays, moved down past the drained entry
+    for (i = 0; i < STAGE; i = i + 1) begin
+      if (stage_valid_reg[i] && !(drain && i == 0)) begin
+        stage_valid_next[stage_total[1:0]] = 1'b1;
+        stage_old_next[stage_total[1:0]] = stage_old_reg[i] || age;
+        stage_key_next[stage_total[1:0]] = stage_key_reg[i];
+        stage_count_next[stage_total[1:0]] = stage_end_count[i];
+        stage_cell_next[stage_total[1:0]] = stage_cell_reg[i];
+        stage_tq_next[stage_total[1:0]] = stage_tq_reg[i];
+        stage_line_next[stage_total[1:0]] = stage_line_reg[i];
+        stage_arriving_next[stage_total[1:0]] = stage_arriving_reg[i] && !stage_end[i];
+        stage_trunc_next[stage_total[1:0]] = stage_end_trunc[i];
+        stage_total = stage_total + 1'b1;
+      end
+    end
+
+    // new packets in line order
+    for (l = 0; l < LINES; l = l + 1) begin
+      if (ins_valid[l]) begin
+        // a line starts at most one packet in three cycles, so the stage never overflows
+        if (stage_total != STAGE[2:0]) begin
+          stage_valid_next[stage_total[1:0]] = 1'b1;
+          stage_old_next[stage_total[1:0]] = 1'b0;
+          stage_key_next[stage_total[1:0]] = ins_key[l*KEY_W+:KEY_W];
+          stage_count_next[stage_total[1:0]] = ins_count[l*CNT_W+:CNT_W];
+          stage_cell_next[stage_total[1:0]] = ins_cell[l*CELL_W+:CELL_W];
+          stage_tq_next[stage_total[1:0]] = ins_tq[l*TQ_W+:TQ_W];
+          stage_line_next[stage_total[1:0]] = l[1:0];
+          stage_arriving_next[stage_total[1:0]] = 1'b1;
+          stage_trunc_next[stage_total[1:0]] = 1'b0;
+          stage_total = stage_total + 1'b1;
+        end
+      end
+    end
+  end
+
+  // LOWEST FREE SLOT
+  reg [ DEPTH-1:0] slot_free_next;
+  reg [SLOT_W-1:0] free_slot_next;
+
+  always @(*) begin : free_slots
+    integer i;
+    slot_free_next = slot_free_reg;
+    if (pop) slot_free_next[entry_slot_reg[0]] = 1'b1;
+    if (drain) slot_free_next[free_slot_reg] = 1'b0;
+    free_slot_next = {SLOT_W{1'b0}};
+    for (i = DEPTH - 1; i >= 0; i = i - 1) begin
+      if (slot_free_next[i]) free_slot_next = i[SLOT_W-1:0];
+    end
+  end
+
+  // ARRAY UPDATE
+  always @(posedge clk) begin : array_update
+    integer i, l;
+    if (rst || clear) begin
+      entry_total_reg <= 7'd0;
+      slot_free_reg   <= {DEPTH{1'b1}};
+      free_slot_reg   <= {SLOT_W{1'b0}};
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        entry_valid_reg[i] <= 1'b0;
+        entry_old_reg[i] <= 1'b0;
+        entry_key_reg[i] <= {KEY_W{1'b0}};
+        entry_count_reg[i] <= {CNT_W{1'b0}};
+        entry_slot_reg[i] <= {SLOT_W{1'b0}};
+        slot_arriving_reg[i] <= 1'b0;
+        slot_trunc_reg[i] <= 1'b0;
+      end
+      for (i = 0; i < STAGE; i = i + 1) stage_valid_reg[i] <= 1'b0;
+      for (l = 0; l < LINES; l = l + 1) begin
+        line_held_reg[l] <= 1'b0;
+        line_slot_reg[l] <= {SLOT_W{1'b0}};
+      end
+    end else begin
+      entry_total_reg <= entry_total_reg + {6'd0, drain} - {6'd0, pop};
+      slot_free_reg   <= slot_free_next;
+      free_slot_reg   <= free_slot_next;
+
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        if (shift_ahead[i] || !drain) begin
+          entry_valid_reg[i] <= shift_valid[i];
+          entry_old_reg[i] <= shift_old[i] || age;
+          entry_key_reg[i] <= shift_key[i];
+          entry_count_reg[i] <= slot_end[shift_slot[i]] ? slot_end_count[shift_slot[i]] : shift_count[i];
+          entry_slot_reg[i] <= shift_slot[i];
+        end else if (i == 0 || shift_ahead[i-1]) begin
+          entry_valid_reg[i] <= 1'b1;
+          entry_old_reg[i]   <= stage_old_reg[0] || age;
+          entry_key_reg[i]   <= stage_key_reg[0];
+          entry_count_reg[i] <= stage_end_count[0];
+          entry_slot_reg[i]  <= free_slot_reg;
+        end else begin
+          entry_valid_reg[i] <= shift_valid[i-1];
+          entry_old_reg[i] <= shift_old[i-1] || age;
+          entry_key_reg[i] <= shift_key[i-1];
+          entry_count_reg[i] <= slot_end[shift_slot[i-1]] ? slot_end_count[shift_slot[i-1]] : shift_count[i-1];
+          entry_slot_reg[i] <= shift_slot[i-1];
+        end
+      end
+
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        if (slot_end[i]) begin
+          slot_arriving_reg[i] <= 1'b0;
+          slot_trunc_reg[i] <= end_trunc[slot_line_reg[i]];
+        end
+      end
+      if (drain) begin
+        slot_arriving_reg[free_slot_reg] <= stage_arriving_reg[0] && !stage_end[0];
+        slot_trunc_reg[free_slot_reg] <= stage_end_trunc[0];
+      end
+
+      for (i = 0; i < STAGE; i = i + 1) stage_valid_reg[i] <= stage_valid_next[i];
+
+      for (l = 0; l < LINES; l = l + 1) begin
+        if (end_valid[l]) line_held_reg[l] <= 1'b0;
+      end
+      // a passed head can leave before its end
+      if (pop && slot_arriving_reg[head_slot]) line_held_reg[slot_line_reg[head_slot]] <= 1'b0;
+      if (drain && stage_arriving_reg[0] && !stage_end[0]) begin
+        line_held_reg[stage_line_reg[0]] <= 1'b1;
+        line_slot_reg[stage_line_reg[0]] <= free_slot_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : table_data
+    integer i;
+    for (i = 0; i < STAGE; i = i + 1) begin
+      stage_old_reg[i] <= stage_old_next[i];
+      stage_key_reg[i] <= stage_key_next[i];
+      stage_count_reg[i] <= stage_count_next[i];
+      stage_cell_reg[i] <= stage_cell_next[i];
+      stage_tq_reg[i] <= stage_tq_next[i];
+      stage_line_reg[i] <= stage_line_next[i];
+      stage_arriving_reg[i] <= stage_arriving_next[i];
+      stage_trunc_reg[i] <= stage_trunc_next[i];
+    end
+    if (drain) begin
+      slot_cell_reg[free_slot_reg] <= stage_cell_reg[0];
+      slot_tq_reg[free_slot_reg]   <= stage_tq_reg[0];
+      slot_line_reg[free_slot_reg] <= stage_line_reg[0];
+    end
+  end
+
+  // HEAD
+  assign head_valid = entry_valid_reg[0];
+  assign head_old = entry_old_reg[0];
+  assign head_key = entry_key_reg[0];
+  assign head_count = entry_count_reg[0];
+  assign head_cell = slot_cell_reg[head_slot];
+  assign head_tq = slot_tq_reg[head_slot];
+  assign head_line = slot_line_reg[head_slot];
+  assign head_arriving = slot_arriving_reg[head_slot];
+  assign head_trunc = slot_trunc_reg[head_slot];
+  assign stage_empty = !stage_valid_reg[0];
+  assign used = entry_total_reg + {6'd0, stage_valid_reg[0]} + {6'd0, stage_valid_reg[1]} +
+      {6'd0, stage_valid_reg[2]};
+
+  // COVERAGE
+  // New-session entries that carry the query number give the numbers they
+  // carry from it on. The highest is taken in groups of eight, registered,
+  // then across the groups.
+  reg [CNT_W-1:0] group_extent_reg[0:GROUPS-1];
+  reg group_hit_reg[0:GROUPS-1];
+
+  reg [CNT_W-1:0] group_extent[0:GROUPS-1];
+  reg group_hit[0:GROUPS-1];
+  reg [CNT_W-1:0] best_extent;
+  reg best_hit;
+
+  always @(*) begin : cover_compare
+    integer g, k, n;
+    reg [KEY_W-1:0] offset;
+    reg [CNT_W-1:0] extent;
+    reg carries;
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      group_extent[g] = {CNT_W{1'b0}};
+      group_hit[g] = 1'b0;
+      for (k = 0; k < GROUP; k = k + 1) begin
+        n = g * GROUP + k;
+        carries = 1'b0;
+        offset = {KEY_W{1'b0}};
+        extent = {CNT_W{1'b0}};
+        if (n < DEPTH) begin
+          offset = query_key - entry_key_reg[n];
+          carries = entry_valid_reg[n] && !entry_old_reg[n] && offset[KEY_W-1:CNT_W] == 0 &&
+              offset[CNT_W-1:0] < entry_count_reg[n];
+          extent = entry_count_reg[n] - offset[CNT_W-1:0];
+        end else if (n < DEPTH + STAGE) begin
+          offset = query_key - stage_key_reg[n-DEPTH];
+          carries = stage_valid_reg[n-DEPTH] && !stage_old_reg[n-DEPTH] &&
+              offset[KEY_W-1:CNT_W] == 0 && offset[CNT_W-1:0] < stage_count_reg[n-DEPTH];
+          extent = stage_count_reg[n-DEPTH] - offset[CNT_W-1:0];
+        end
+        if (carries) begin
+          group_hit[g] = 1'b1;
+          if (extent > group_extent[g]) group_extent[g] = extent;
+        end
+      end
+    end
+    best_hit = 1'b0;
+    best_extent = {CNT_W{1'b0}};
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      if (group_hit_reg[g]) best_hit = 1'b1;
+      if (group_hit_reg[g] && group_extent_reg[g] > best_extent) best_extent = group_extent_reg[g];
+    end
+  end
+
+  always @(posedge clk) begin : cover_pipe
+    integer g;
+    if (rst) begin
+      cover_hit <= 1'b0;
+      cover_extent <= {CNT_W{1'b0}};
+      for (g = 0; g < GROUPS; g = g + 1) begin
+        group_hit_reg[g] <= 1'b0;
+        group_extent_reg[g] <= {CNT_W{1'b0}};
+      end
+    end else begin
+      cover_hit <= best_hit;
+      cover_extent <= best_extent;
+      for (g = 0; g < GROUPS; g = g + 1) begin
+        group_hit_reg[g] <= query_valid && group_hit[g];
+        group_extent_reg[g] <= group_extent[g];
+      end
+    end
+  end
+
+endmodule
