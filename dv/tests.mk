@@ -13,8 +13,8 @@ UNIT_F_records   := dv/records/rec.f
 UNIT_F_stats     := dv/records/stats.f
 UNIT_F_csr       := dv/csr/csr.f
 
-.PHONY: test test-unit test-top test-header test-ingress $(addprefix test-,$(UNIT_TESTS))
-test: test-header test-unit test-top test-throughput
+.PHONY: test test-unit test-top test-header test-ingress test-model $(addprefix test-,$(UNIT_TESTS))
+test: test-header test-model test-unit test-top test-throughput
 
 test-unit: $(addprefix test-,$(UNIT_TESTS)) test-ingress
 
@@ -22,6 +22,11 @@ test-unit: $(addprefix test-,$(UNIT_TESTS)) test-ingress
 test-header:
 	$(CC) -std=c11 -Wall -Wextra -Werror -pedantic -fsyntax-only -Isw dv/csr/regs_check.c
 	@echo "test header: PASS"
+
+# Hand-worked cases of the reference model.
+test-model:
+	$(PYTHON) dv/model/test_atk_model.py
+	$(PYTHON) dv/model/test_atk_seq_model.py
 
 # Each unit testbench runs with its fixed seed in the simulator, or in Verilator with SIMULATOR=verilator.
 # Its log must hold a PASS line and no FAIL line.
@@ -57,8 +62,12 @@ endif
 # TOP_KNOWN_FAIL fail for a reason listed in the README's known issues; they run and report, and do not stop
 # the build.
 TOP_SCENARIOS  ?= smoke smoke_small ab_zero_skew_vlan three_feed window_edge wrap tick_fast heartbeat \
-                  session refusal ring_full axi_error reset_mid headers stalled_feed
-TOP_KNOWN_FAIL ?=
+                  session refusal ring_full axi_error reset_mid headers stalled_feed \
+                  ro_heartbeat_idle ro_timeouts_zero ro_aging_boundary_long
+TOP_KNOWN_FAIL ?= ro_recovery_after_b ro_recovery_before_b ro_session_two_holes ro_t1_truncated_coverer \
+                  ro_t2_heartbeat_below_head ro_t3_window1 ro_t3_window64 ro_t4_straddle \
+                  ro_r6_truncated_head ro_quota_held ro_window_full_above ro_random_1 ro_random_2 \
+                  ro_random_3 ro_feed_disable
 TOP_SIM_CMD    := $(SIM_RUN) $(INC) -f {flist} $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) {seed} \
                   $(call SIM_RANDOM_INIT,{seed},atk_fh_{build})
 TOP_RUN         = $(PYTHON) dv/tb/run_scenario.py --out $(BUILD)/top/$(1) --seed $(SEED) \

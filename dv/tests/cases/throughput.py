@@ -1,5 +1,7 @@
 """Eight ports at 25GbE line rate: 53 messages of 24 bytes a packet, two joined copies each.
 
+Every feed runs with a reorder window of 64, a reorder timeout of 20 us and a recovery timeout of 100 us.
+
 ATK_TP_MESSAGES sets the message count (200,000 for the target run).
 """
 
