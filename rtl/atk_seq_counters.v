@@ -10,6 +10,7 @@ module atk_seq_counters (
     input  wire [          5:0] verdict,
     input  wire [          1:0] stale_total,
     input  wire [          1:0] session_total,
+    input  wire [          1:0] held_total,
     input  wire                 gap,
     input  wire                 lost,
     input  wire                 late_recovery,
@@ -40,7 +41,8 @@ module atk_seq_counters (
     reorder_total = 2'd0;
     for (i = 0; i < LINES; i = i + 1) begin
       drop[i] = m_vd_valid[i] && m_vd_data[i*2+:2] == `ATK_VD_DROP && current_reg[i];
-      if (m_vd_valid[i] && m_vd_data[i*2+:2] == `ATK_VD_DELIVER)
+      if (m_vd_valid[i] &&
+          (m_vd_data[i*2+:2] == `ATK_VD_DELIVER || m_vd_data[i*2+:2] == `ATK_VD_HELD))
         delivered_total = delivered_total + 1'b1;
       if (m_vd_valid[i] && m_vd_data[i*2+:2] == `ATK_VD_DUP) dup_total = dup_total + 1'b1;
       if (drop[i] && !dropped_reg[i]) reorder_total = reorder_total + 1'b1;
@@ -69,17 +71,21 @@ module atk_seq_counters (
   reg  [2:0] stale_backlog_reg;
   reg  [2:0] session_backlog_reg;
   reg  [2:0] reorder_backlog_reg;
+  reg  [2:0] held_backlog_reg;
+  wire [2:0] held_backlog_next = held_backlog_reg + {1'b0, held_total};
   wire [2:0] stale_backlog_next = stale_backlog_reg + {1'b0, stale_total};
   wire [2:0] session_backlog_next = session_backlog_reg + {1'b0, session_total};
   wire [2:0] reorder_backlog_next = reorder_backlog_reg + {1'b0, reorder_total};
 
   always @(posedge clk) begin : backlogs
     if (rst) begin
-      stale_backlog_reg   <= 3'd0;
+      stale_backlog_reg <= 3'd0;
       session_backlog_reg <= 3'd0;
       reorder_backlog_reg <= 3'd0;
+      held_backlog_reg <= 3'd0;
     end else begin
-      stale_backlog_reg   <= stale_backlog_next - {2'd0, stale_backlog_next != 3'd0};
+      held_backlog_reg <= held_backlog_next - {2'd0, held_backlog_next != 3'd0};
+      stale_backlog_reg <= stale_backlog_next - {2'd0, stale_backlog_next != 3'd0};
       session_backlog_reg <= session_backlog_next - {2'd0, session_backlog_next != 3'd0};
       reorder_backlog_reg <= reorder_backlog_next - {2'd0, reorder_backlog_next != 3'd0};
     end
@@ -101,6 +107,7 @@ module atk_seq_counters (
       cnt_feed[`ATK_CF_STALE] <= stale_backlog_next != 3'd0;
       cnt_feed[`ATK_CF_SESSIONS] <= session_backlog_next != 3'd0;
       cnt_feed[`ATK_CF_REORDER] <= reorder_backlog_next != 3'd0;
+      cnt_feed[`ATK_CF_HELD] <= held_backlog_next != 3'd0;
       cnt_feed[`ATK_CF_LATE_RECOV] <= late_recovery;
       cnt_feed[`ATK_CF_SKEW] <= skew;
     end

@@ -27,13 +27,23 @@ module atk_seq_holes #(
     input wire signed [REL_W-1:0] hb_dist,  // number minus expected
     input wire [SEQ_W-1:0] hb_number,
     input wire [`ATK_TQ_W-1:0] hb_tq,
+    // head of the held index, registered from the state a cycle back
+    input wire held_valid,  // head above expected
+    input wire signed [REL_W-1:0] held_dist,  // head first number minus expected
+    input wire [SEQ_W-1:0] held_number,
+    input wire [1:0] held_line,
+    input wire [`ATK_TQ_W-1:0] held_tq,
+    input wire hold,  // no timeout step this cycle
+    input wire advance_valid,  // a release moved expected
+    input wire signed [REL_W-1:0] advance_step,
     input wire flush,  // session change
     input wire clear,  // feed disabled
     output wire immediate,
     output reg hole_open,
     output reg signed [REL_W-1:0] hole_dist,  // heartbeat mark minus expected
-    output reg [SEQ_W-1:0] mark,
-    output wire lost_fire,  // expected moves to the mark unless busy
+    output wire [SEQ_W-1:0] lost_mark,  // end of the hole plus one
+    output wire signed [REL_W-1:0] lost_dist,  // lost_mark minus expected
+    output wire lost_fire,  // expected moves to lost_mark unless busy
     output wire flush_lost,  // the session change closed a hole
     output wire m_rec_valid,
     output wire [`ATK_RING_W-1:0] m_rec_ring,
@@ -64,6 +74,7 @@ module atk_seq_holes #(
   endfunction
 
   // STATE
+  reg [SEQ_W-1:0] mark;  // heartbeat mark
   reg reported_reg;  // a gap record covers expected
   reg signed [REL_W-1:0] reported_dist_reg;  // end of that gap record plus one minus expected
   reg [1:0] mark_line_reg;
@@ -74,7 +85,18 @@ module atk_seq_holes #(
   reg timer_raise;
   reg hb_at_once;
 
-  assign lost_fire = hole_open && lost_due && !live_at_expected;
+  // HOLE END
+  // The hole ends below the lower of the heartbeat mark and the held head.
+  reg timed_reg;  // the timer holds the revealing time of the open hole
+  wire head_below = held_valid && (!hole_open || held_dist < hole_dist);
+  wire eff_open = hole_open || held_valid;
+  wire signed [REL_W-1:0] eff_dist = head_below ? held_dist : hole_dist;
+  wire [SEQ_W-1:0] eff_mark = head_below ? held_number : mark;
+  wire [1:0] eff_line = (head_below && !hole_open) ? held_line : mark_line_reg;
+
+  assign lost_fire = eff_open && lost_due && !live_at_expected && !hold;
+  assign lost_mark = eff_mark;
+  assign lost_dist = eff_dist;
 
   // EVENTS
   // A delivery goes first, then a heartbeat, then the timeouts.
@@ -94,6 +116,8 @@ module atk_seq_holes #(
   reg [SEQ_W-1:0] mark_mid;
   reg [1:0] mark_line_mid;
   reg [TQ_W-1:0] reveal_mid;
+  reg timed_mid;
+  reg [TQ_W-1:0] load_tq;
 
   always @(*) begin : events
     rec_push = 1'b0;
@@ -114,6 +138,8 @@ module atk_seq_holes #(
     reveal_mid = reveal_tq;
     timer_load = 1'b0;
     timer_raise = 1'b0;
+    timed_mid = timed_reg;
+    load_tq = hb_tq;
     hb_at_once = hb_valid && (immediate || hb_dist == REL_MAX);
 
     if (win_valid) begin
@@ -127,11 +153,11 @@ module atk_seq_holes #(
         rec_next = win_number;
         rec_line = win_line;
         rec_tq = win_tq;
-        if (hole_open) begin
-          rec_line = mark_line_reg;
+        if (eff_open && timed_reg) begin
+          rec_line = eff_line;
           rec_tq   = reveal_tq;
-          if (win_dist >= widen(hole_dist)) rec_next = mark;
-          split_push = win_dist > widen(hole_dist);
+          if (win_dist >= widen(eff_dist)) rec_next = eff_mark;
+          split_push = win_dist > widen(eff_dist);
         end
       end
       // a fill shrinks the hole and keeps its age
@@ -139,6 +165,13 @@ module atk_seq_holes #(
       reported_dist_mid = clamp_wide(widen(reported_dist_reg) - win_dist - 1);
       if (dist_mid <= 0) open_mid = 1'b0;
       if (reported_dist_mid <= 0) reported_mid = 1'b0;
+      timed_mid = (open_mid && hole_open) || (held_valid && widen(held_dist) - win_dist - 1 > 0);
+    end else if (advance_valid) begin
+      dist_mid = clamp_wide(widen(hole_dist) - widen(advance_step));
+      reported_dist_mid = clamp_wide(widen(reported_dist_reg) - widen(advance_step));
+      if (dist_mid <= 0) open_mid = 1'b0;
+      if (reported_dist_mid <= 0) reported_mid = 1'b0;
+      timed_mid = open_mid && hole_open;
     end else if (hb_at_once) begin
       // A heartbeat too far above expected for the distance registers is
       // declared at once even with a timeout set, because its hole could not
@@ -151,9 +184,11 @@ module atk_seq_holes #(
       expected_mid = hb_number;
       open_mid = 1'b0;
       reported_mid = 1'b0;
+      timed_mid = 1'b0;
     end else if (hb_valid) begin
-      timer_load = !hole_open;
-      timer_raise = hole_open;
+      timer_load = !timed_reg;
+      timer_raise = timed_reg;
+      timed_mid = 1'b1;
       open_mid = 1'b1;
       dist_mid = hb_dist;
       mark_mid = hb_number;
@@ -165,21 +200,28 @@ module atk_seq_holes #(
       rec_push = 1'b1;
       rec_gap = !reported_reg;
       rec_reason = `ATK_LR_TIMEOUT;
-      rec_next = mark;
-      rec_line = mark_line_reg;
+      rec_next = eff_mark;
+      rec_line = eff_line;
       rec_tq = reveal_tq;
-      expected_mid = mark;
-      open_mid = 1'b0;
+      expected_mid = eff_mark;
+      dist_mid = clamp_wide(widen(hole_dist) - widen(eff_dist));
+      open_mid = hole_open && dist_mid > 0;
       reported_mid = 1'b0;
-    end else if (hole_open && gap_due && !reported_reg && !live_at_expected) begin
+      timed_mid = open_mid;
+    end else if (eff_open && timed_reg && gap_due && !reported_reg && !live_at_expected && !hold) begin
       rec_push = 1'b1;
       rec_gap = 1'b1;
       rec_lost = 1'b0;
-      rec_next = mark;
-      rec_line = mark_line_reg;
+      rec_next = eff_mark;
+      rec_line = eff_line;
       rec_tq = reveal_tq;
       reported_mid = 1'b1;
-      reported_dist_mid = hole_dist;
+      reported_dist_mid = eff_dist;
+    end else if (held_valid && !timed_reg) begin
+      // a held head opens the hole with its own arrival time
+      timer_load = 1'b1;
+      load_tq = held_tq;
+      timed_mid = 1'b1;
     end
   end
 
@@ -199,7 +241,9 @@ module atk_seq_holes #(
       reported_dist_reg <= {REL_W{1'b0}};
       mark <= {SEQ_W{1'b0}};
       mark_line_reg <= 2'd0;
+      timed_reg <= 1'b0;
     end else begin
+      timed_reg <= timed_mid && !flush && !clear;
       hole_open <= open_mid && !flush && !clear;
       reported_reg <= reported_mid && !flush && !clear;
       hole_dist <= dist_mid;
@@ -217,7 +261,7 @@ module atk_seq_holes #(
       .recover_to(recover_to),
       .load      (timer_load),
       .raise     (timer_raise),
-      .load_tq   (hb_tq),
+      .load_tq   (load_tq),
       .immediate (immediate),
       .reveal_tq (reveal_tq),
       .gap_due   (gap_due),
@@ -242,7 +286,7 @@ module atk_seq_holes #(
       .more       (more_push),
       .more_gap   (split_push || !reported_mid),
       .more_reason(split_push ? `ATK_LR_WINDOW : `ATK_LR_SESSION),
-      .more_first (split_push ? mark : expected_mid),
+      .more_first (split_push ? eff_mark : expected_mid),
       .more_next  (split_push ? win_number : mark_mid),
       .more_line  (split_push ? win_line : mark_line_mid),
       .more_tq    (split_push ? win_tq : reveal_mid),

@@ -38,6 +38,7 @@ module atk_seq_index #(
     output wire head_arriving,
     output wire head_trunc,
     output wire stage_empty,
+    output wire moved,  // the array changed in this cycle
     output wire [6:0] used  // entries in the index and the stage
 );
 
@@ -343,8 +344,26 @@ module atk_seq_index #(
   assign head_arriving = slot_arriving_reg[head_slot];
   assign head_trunc = slot_trunc_reg[head_slot];
   assign stage_empty = !stage_valid_reg[0];
+  assign moved = drain || pop || age || end_valid != 3'b000;
   assign used = entry_total_reg + {6'd0, stage_valid_reg[0]} + {6'd0, stage_valid_reg[1]} +
       {6'd0, stage_valid_reg[2]};
+
+  // ORDER FOR THE BOUND CHECKER
+  // verilator lint_off UNUSEDSIGNAL
+  reg [DEPTH-1:0] chk_valid;
+  reg [DEPTH-1:0] chk_order;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(*) begin : order_flags
+    integer i;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      chk_valid[i] = entry_valid_reg[i];
+      chk_order[i] = 1'b1;
+      if (i > 0 && entry_valid_reg[i])
+        chk_order[i] = (entry_old_reg[i-1] && !entry_old_reg[i]) ||
+            (entry_old_reg[i-1] == entry_old_reg[i] && entry_key_reg[i-1] <= entry_key_reg[i]);
+    end
+  end
 
   // COVERAGE
   // New-session entries that carry the query number give the numbers they

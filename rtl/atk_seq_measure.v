@@ -19,6 +19,7 @@ module atk_seq_measure #(
     input  wire [              SEQ_W-1:0] prev_expected,
     input  wire [              SEQ_W-1:0] start_seq,
     output wire [                    2:0] early_pkt,
+    output wire [            3*SEQ_W-1:0] early_seq,
     output wire [                    2:0] near_pkt,
     output wire [                    2:0] dec_valid,
     output wire [        3*`ATK_EV_W-1:0] dec_data,
@@ -293,6 +294,7 @@ module atk_seq_measure #(
   generate
     for (g = 0; g < LINES; g = g + 1) begin : g_out
       assign early_pkt[g] = in1_pkt[g];
+      assign early_seq[g*SEQ_W+:SEQ_W] = in1_seq[g];
       assign near_pkt[g] = in2_pkt[g];
       assign dec_valid[g] = in3_valid_reg[g];
       assign dec_data[g*EV_W+:EV_W] = in3_data_reg[g];

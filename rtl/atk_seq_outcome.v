@@ -14,6 +14,12 @@ module atk_seq_outcome (
     input  wire [              2:0] pkt_trunc,
     input  wire [              2:0] line_open,
     input  wire [3*`ATK_CELL_W-1:0] pkt_cell,
+    // release or pass of the held head
+    input  wire                     rel_valid,
+    input  wire [              1:0] rel_line,
+    input  wire [    `ATK_PO_W-1:0] rel_data,
+    output reg  [              2:0] line_room,      // the line queue can take a release
+    output reg  [              2:0] line_ticketed,  // the line's packet holds a ticket
     output reg                      win_first,
     output reg                      late_recovery,
     output wire                     m_po_valid,
@@ -67,6 +73,10 @@ module atk_seq_outcome (
     win_first = win_valid && !po_ticketed_reg[win_line];
     if (lost_take) gap_pending_next = 1'b1;
     if (win_valid) gap_pending_next = 1'b0;
+    for (i = 0; i < LINES; i = i + 1) begin
+      line_room[i] = oq_count_reg[i] < 3'd3;
+      line_ticketed[i] = po_ticketed_reg[i];
+    end
     if (win_valid && !po_ticketed_reg[win_line]) ticket_next = ticket_next + 1'b1;
 
     // a line never ends a packet in the cycle it delivers
@@ -91,6 +101,16 @@ module atk_seq_outcome (
         oq_push[i] = 1'b1;
         oq_push_data[i] = {ticket, outcome};
       end
+    end
+
+    // the release step comes after the ends of the cycle
+    if (rel_valid) begin
+      outcome = rel_data;
+      outcome[`ATK_PO_GAP] = gap_pending_reg || lost_take;
+      if (rel_data[`ATK_PO_COUNT] != {CNT_W{1'b0}}) gap_pending_next = 1'b0;
+      oq_push[rel_line] = 1'b1;
+      oq_push_data[rel_line] = {ticket_next, outcome};
+      ticket_next = ticket_next + 1'b1;
     end
 
     emit_valid = 1'b0;

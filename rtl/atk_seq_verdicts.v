@@ -5,21 +5,22 @@ module atk_seq_verdicts #(
     parameter integer REL_W  = 20,
     parameter integer WIDE_W = 24
 ) (
-    input  wire [               2:0] msg,
-    input  wire [3*`ATK_CNT16_W-1:0] index,
-    input  wire [       3*REL_W-1:0] base,              // first number minus expected, per line
-    input  wire [       9*REL_W-1:0] distance,          // first number of a line minus another's
-    input  wire [               2:0] current,
-    input  wire [               2:0] open,
-    input  wire [3*`ATK_CNT16_W-1:0] count,
-    input  wire                      owner_valid,
-    input  wire [               1:0] owner_line,
-    output reg  [               5:0] verdict,
-    output reg                       win_valid,
-    output reg  [               1:0] win_line,
-    output reg                       owner_open,
-    output reg                       live_at_expected,
-    output reg  [      3*WIDE_W-1:0] seq_dist           // message number minus expected
+    input wire [2:0] msg,
+    input wire [3*`ATK_CNT16_W-1:0] index,
+    input wire [3*REL_W-1:0] base,  // first number minus expected, per line
+    input wire [9*REL_W-1:0] distance,  // first number of a line minus another's
+    input wire [2:0] current,
+    input wire [2:0] open,
+    input wire [3*`ATK_CNT16_W-1:0] count,
+    input wire owner_valid,
+    input wire [1:0] owner_line,
+    input wire [REL_W-1:0] held_span,  // numbers from expected carried by the held head
+    output reg [5:0] verdict,
+    output reg win_valid,
+    output reg [1:0] win_line,
+    output reg owner_open,
+    output reg live_at_expected,
+    output reg [3*WIDE_W-1:0] seq_dist  // message number minus expected
 );
 
   localparam integer LINES = 3;
@@ -94,6 +95,8 @@ module atk_seq_verdicts #(
         end else if (owner_open && {30'd0, owner_line} != i && owner_margin[i] <= 0) begin
           line_verdict[i] = `ATK_VD_DUP;
         end else if (number[i] < 0) begin
+          line_verdict[i] = `ATK_VD_DUP;
+        end else if (number[i] < widen(held_span)) begin
           line_verdict[i] = `ATK_VD_DUP;
         end else if (owner_open && {30'd0, owner_line} != i) begin
           line_verdict[i] = `ATK_VD_DROP;

@@ -122,6 +122,10 @@ module atk_sequencer #(
   // verilator lint_on UNUSEDSIGNAL
   wire [SEQ_W-1:0] start_seq = start_full[SEQ_W-1:0];
   wire [31:0] silence_to = cfg_reg[`ATK_FT_SILENCE_TO];
+  wire [6:0] window = cfg_reg[`ATK_FT_WINDOW];
+  // With both timeouts zero the old rules hold whatever the window.
+  wire reorder_on = window != 7'd0 &&
+      (cfg_reg[`ATK_FT_REORDER_TO] != 32'd0 || cfg_reg[`ATK_FT_RECOVER_TO] != 32'd0);
   wire [3*`ATK_PORT_W-1:0] line_ports = {
     cfg_reg[`ATK_FT_PORT_R], cfg_reg[`ATK_FT_PORT_B], cfg_reg[`ATK_FT_PORT_A]
   };
@@ -144,6 +148,10 @@ module atk_sequencer #(
   reg [CNT_W:0] chg2_offset_reg;
   reg signed [REL_W-1:0] chg1_step_reg;
   reg signed [REL_W-1:0] chg2_step_reg;
+  reg [SEQ_W-1:0] key_base_reg;  // index keys count from here
+  reg fresh_reg;  // expected and the index did not move in the last cycle
+  reg signed [KEY_W-1:0] head_ahead_reg;  // head first number minus expected
+  reg [SEQ_W-1:0] head_number_reg;
 
   // LINE STATE
   reg [SEQ_W-1:0] pkt_first_reg[0:LINES-1];  // loaded at the decision, heartbeat number too
@@ -155,9 +163,14 @@ module atk_sequencer #(
   reg hb_pending_reg[0:LINES-1];
   reg signed [REL_W-1:0] base_reg[0:LINES-1];  // first number minus expected
   reg signed [REL_W-1:0] dist_reg[0:LINES*LINES-1];  // first number of a line minus another's
+  reg held_reg[0:LINES-1];  // the line's packet takes HELD and DUP verdicts
+  reg indexed_reg[0:LINES-1];  // its entry is still in the index
+  reg dropped_reg[0:LINES-1];  // reorder drop
+  reg [CNT_W-1:0] cover_reg[0:LINES-1];  // messages covered by an earlier packet
 
   // LINE INPUT AND MEASURES
   wire [2:0] early_pkt;
+  wire [LINES*SEQ_W-1:0] early_seq;
   wire [2:0] near_pkt;
   wire [2:0] dec_valid;
   wire [LINES*EV_W-1:0] dec_data;
@@ -183,6 +196,7 @@ module atk_sequencer #(
       .prev_expected(prev_expected_reg),
       .start_seq    (start_seq),
       .early_pkt    (early_pkt),
+      .early_seq    (early_seq),
       .near_pkt     (near_pkt),
       .dec_valid    (dec_valid),
       .dec_data     (dec_data),
@@ -256,9 +270,46 @@ module atk_sequencer #(
   wire timer_immediate;
   wire hole_open;
   wire signed [REL_W-1:0] hole_dist;
-  wire [SEQ_W-1:0] hole_mark;
   wire lost_fire;
   wire flush_lost;
+  wire [SEQ_W-1:0] lost_mark;
+  wire signed [REL_W-1:0] lost_dist;
+
+  // held index
+  wire head_valid;
+  wire head_old;
+  wire [KEY_W-1:0] head_key;
+  wire [CNT_W-1:0] head_count;
+  wire [`ATK_CELL_W-1:0] head_cell;
+  wire [TQ_W-1:0] head_tq;
+  wire [1:0] head_line;
+  wire head_arriving;
+  wire head_trunc;
+  wire stage_empty;
+  wire [6:0] index_used;
+  wire index_moved;
+  wire [2:0] line_room;
+  wire [2:0] line_ticketed;
+  reg [2:0] ins_valid;
+  reg [3*KEY_W-1:0] ins_key;
+  reg [3*CNT_W-1:0] ins_count;
+  reg [3*`ATK_CELL_W-1:0] ins_cell;
+  reg [3*TQ_W-1:0] ins_tq;
+  reg [2:0] idx_end;
+  reg [3*CNT_W-1:0] idx_end_count;
+  reg idx_pop;
+  reg rel_valid;
+  reg release_take;
+  reg [`ATK_PO_W-1:0] rel_data;
+  reg [1:0] held_total;
+  reg [SEQ_W-1:0] key_base_next;
+  reg held_next[0:LINES-1];
+  reg indexed_next[0:LINES-1];
+  reg dropped_next[0:LINES-1];
+  reg [CNT_W-1:0] cover_next[0:LINES-1];
+  reg [REL_W-1:0] held_span;
+  reg [2:0] verdict_current;
+  reg [5:0] final_verdicts;
 
   reg [SEQ_W-1:0] expected_next;
   reg [SEQ_W-1:0] prev_expected_next;
@@ -308,6 +359,27 @@ module atk_sequencer #(
   reg [LINES*LINES*REL_W-1:0] dist_bits;
   reg [LINES*CNT_W-1:0] count_bits;
 
+  // HELD VERDICTS
+  // A held line is no candidate. Its messages are DUP up to the covered
+  // number and HELD above it.
+  always @(*) begin : held_verdicts
+    integer i;
+    reg signed [KEY_W-1:0] span;
+    for (i = 0; i < LINES; i = i + 1) begin
+      verdict_current[i] = pkt_current_reg[i] && !held_reg[i] && !dropped_reg[i];
+      final_verdicts[i*2+:2] = verdict_bits[i*2+:2];
+      if (msg3[i] && pkt_current_reg[i] && held_reg[i]) begin
+        final_verdicts[i*2+:2] = (index3[i] < cover_reg[i]) ? `ATK_VD_DUP : `ATK_VD_HELD;
+      end
+    end
+    span = $signed({16'd0, head_count}) + head_ahead_reg;
+    held_span = {REL_W{1'b0}};
+    if (reorder_on && head_valid && !head_old && head_ahead_reg <= 0 && span > 0)
+      held_span = (span > $signed(
+          {{(KEY_W - REL_W + 1) {1'b0}}, REL_MAX[REL_W-2:0]}
+      )) ? REL_MAX : span[REL_W-1:0];
+  end
+
   always @(*) begin : pack_state
     integer i;
     for (i = 0; i < LINES; i = i + 1) begin
@@ -331,11 +403,12 @@ module atk_sequencer #(
       .index           (index_bits),
       .base            (base_bits),
       .distance        (dist_bits),
-      .current         ({pkt_current_reg[2], pkt_current_reg[1], pkt_current_reg[0]}),
+      .current         (verdict_current),
       .open            ({pkt_open_reg[2], pkt_open_reg[1], pkt_open_reg[0]}),
       .count           (count_bits),
       .owner_valid     (owner_valid_reg),
       .owner_line      (owner_line_reg),
+      .held_span       (held_span),
       .verdict         (verdict_bits),
       .win_valid       (win_valid),
       .win_line        (win_line),
@@ -354,6 +427,14 @@ module atk_sequencer #(
     // verilator lint_on UNUSEDSIGNAL
     reg signed [REL_W-1:0] rebased;
     reg signed [REL_W-1:0] prior_step;
+    reg signed [KEY_W-1:0] head_offset;
+    reg [CNT_W:0] release_step;
+    reg [6:0] room_used;
+    reg [CNT_W:0] extent;
+    reg [CNT_W:0] covered;
+    reg signed [REL_W-1:0] line_gap;
+    reg [CNT_W-1:0] other_count;
+    reg other_open;
 
     takeback = 1'b0;
     session = {SESS_W{1'b0}};
@@ -362,7 +443,7 @@ module atk_sequencer #(
     prior_step = {REL_W{1'b0}};
 
     for (i = 0; i < LINES; i = i + 1) begin
-      verdict[i]  = verdict_bits[i*2+:2];
+      verdict[i]  = final_verdicts[i*2+:2];
       seq_dist[i] = seq_dist_bits[i*WIDE_W+:WIDE_W];
     end
 
@@ -389,11 +470,36 @@ module atk_sequencer #(
     session_total = 2'd0;
     stale_total = 2'd0;
     refresh = 1'b0;
+    head_offset = {KEY_W{1'b0}};
+    release_step = {(CNT_W + 1) {1'b0}};
+    room_used = index_used;
+    extent = {(CNT_W + 1) {1'b0}};
+    covered = {(CNT_W + 1) {1'b0}};
+    line_gap = {REL_W{1'b0}};
+    other_count = {CNT_W{1'b0}};
+    other_open = 1'b0;
+    key_base_next = key_base_reg;
+    ins_valid = 3'b000;
+    ins_key = {(3 * KEY_W) {1'b0}};
+    ins_count = {(3 * CNT_W) {1'b0}};
+    ins_cell = {(3 * `ATK_CELL_W) {1'b0}};
+    ins_tq = {(3 * TQ_W) {1'b0}};
+    idx_end = 3'b000;
+    idx_end_count = {(3 * CNT_W) {1'b0}};
+    idx_pop = 1'b0;
+    rel_valid = 1'b0;
+    release_take = 1'b0;
+    rel_data = {`ATK_PO_W{1'b0}};
+    held_total = 2'd0;
     for (i = 0; i < LINES; i = i + 1) begin
       pkt_open_next[i] = pkt_open_reg[i];
       pkt_current_next[i] = pkt_current_reg[i];
       hb_pending_next[i] = hb_pending_reg[i];
       base_next[i] = base_reg[i];
+      held_next[i] = held_reg[i];
+      indexed_next[i] = indexed_reg[i];
+      dropped_next[i] = dropped_reg[i];
+      cover_next[i] = cover_reg[i];
     end
 
     // expected moves with the winner, or in a quiet cycle with a heartbeat or the hole timer
@@ -429,17 +535,17 @@ module atk_sequencer #(
         chg_kind = CHG_HEARTBEAT;
         chg_line = hb_win_line;
       end else if (!hb_win_valid && lost_fire) begin
-        expected_next = hole_mark;
+        expected_next = lost_mark;
         owner_valid_next = 1'b0;
         lost_take = 1'b1;
         chg_kind = CHG_ADVANCE;
-        chg_step = hole_dist;
+        chg_step = lost_dist;
       end
     end
 
     if (chg_kind == CHG_ADVANCE) begin
       for (i = 0; i < LINES; i = i + 1)
-      base_next[i] = clamp_wide(widen(base_reg[i]) - widen(hole_dist));
+      base_next[i] = clamp_wide(widen(base_reg[i]) - widen(chg_step));
     end else if (chg_kind != CHG_NONE) begin
       for (i = 0; i < LINES; i = i + 1) begin
         if ({30'd0, chg_line} == i) begin
@@ -456,12 +562,54 @@ module atk_sequencer #(
       if (end3[i]) begin
         pkt_open_next[i] = 1'b0;
         if (owner_valid_next && {30'd0, owner_line_next} == i) owner_valid_next = 1'b0;
+        idx_end[i] = indexed_reg[i];
+        idx_end_count[i*CNT_W+:CNT_W] = index3[i];
+        held_next[i] = 1'b0;
+        indexed_next[i] = 1'b0;
+        dropped_next[i] = 1'b0;
+      end
+    end
+
+    // RELEASE STEP
+    // One head a cycle leaves the index in a quiet cycle, when the head and
+    // expected have been still for a cycle, so the registered head distance
+    // holds. Expected moves by an advance, which the line bases take at most
+    // once in three cycles.
+    if (head_valid && stage_empty && fresh_reg && !owner_open && !win_valid &&
+        chg_kind == CHG_NONE && chg1_kind_reg != CHG_ADVANCE && chg2_kind_reg != CHG_ADVANCE &&
+        line_room[head_line] && !end3[head_line] && !line_ticketed[head_line]) begin
+      head_offset = -head_ahead_reg;
+      rel_data[`ATK_PO_CELL] = head_cell;
+      rel_data[`ATK_PO_RECOVERED] = head_line == `ATK_LINE_R;
+      rel_data[`ATK_PO_LINE] = head_line;
+      rel_data[`ATK_PO_TRUNC] = head_trunc;
+      if (!feed_enable || !reorder_on || head_old || (head_ahead_reg <= 0 && head_offset >= $signed(
+              {16'd0, head_count}
+          ))) begin
+        // passed, the outcome frees the packet now or at its end
+        idx_pop   = 1'b1;
+        rel_valid = !head_arriving;
+        if (head_arriving) indexed_next[head_line] = 1'b0;
+      end else if (head_ahead_reg <= 0 && !head_arriving) begin
+        release_take = 1'b1;
+        idx_pop = 1'b1;
+        rel_valid = 1'b1;
+        release_step = {1'b0, head_count} - {1'b0, head_offset[CNT_W-1:0]};
+        rel_data[`ATK_PO_FIRST] = head_offset[CNT_W-1:0];
+        rel_data[`ATK_PO_COUNT] = release_step[CNT_W-1:0];
+        rel_data[`ATK_PO_HELD] = 1'b1;
+        expected_next = expected_reg + {{(SEQ_W - CNT_W - 1) {1'b0}}, release_step};
+        chg_kind = CHG_ADVANCE;
+        chg_step = clamp_wide(widen_count(release_step));
       end
     end
 
     // packet starts and sessions, in line order
     for (i = 0; i < LINES; i = i + 1) begin
       if (pkt3[i]) begin
+        held_next[i] = 1'b0;
+        indexed_next[i] = 1'b0;
+        dropped_next[i] = 1'b0;
         session = in3_data_reg[i][`ATK_EV_SESSION];
         first_full = in3_data_reg[i][`ATK_EV_SEQ];
         hb_pending_next[i] = 1'b0;
@@ -488,13 +636,16 @@ module atk_sequencer #(
             chg_kind = CHG_START;
           end
           chg_line = i[1:0];
+          key_base_next = expected_next;
           started_next = 1'b1;
           silent_next = 1'b0;
           refresh = 1'b1;
           owner_valid_next = 1'b0;
           for (j = 0; j < LINES; j = j + 1) begin
-            hb_pending_next[j]  = 1'b0;
+            hb_pending_next[j] = 1'b0;
             pkt_current_next[j] = 1'b0;
+            held_next[j] = 1'b0;
+            dropped_next[j] = 1'b0;
           end
           pkt_current_next[i] = 1'b1;
         end else if (session == cur_session_next) begin
@@ -515,13 +666,56 @@ module atk_sequencer #(
             rebased = rebase(i, chg1_kind_reg, chg1_line_reg, chg1_offset_reg);
             prior_step = {REL_W{1'b0}};
           end
-          if (chg_kind == CHG_ADVANCE) base_next[i] = clamp_wide(widen(rebased) - widen(hole_dist));
+          if (chg_kind == CHG_ADVANCE) base_next[i] = clamp_wide(widen(rebased) - widen(chg_step));
           else if (chg_kind != CHG_NONE) base_next[i] = rebase(i, chg_kind, chg_line, chg_offset);
           else base_next[i] = clamp_wide(widen(rebased) - widen(prior_step));
+
+          // An early packet is held when the window has room. Its covered
+          // prefix comes from the other lines' packets that carry its first
+          // number, the owner among them.
+          if (reorder_on && !in3_data_reg[i][`ATK_EV_HEARTBEAT] && base_next[i] > 0) begin
+            covered = {(CNT_W + 1) {1'b0}};
+            if (query2_valid_reg && {30'd0, query2_line_reg} == i && cover_hit)
+              covered = {1'b0, cover_extent};
+            for (j = 0; j < LINES; j = j + 1) begin
+              if (j < i && pkt3[j]) begin
+                other_open  = pkt_open_next[j] && pkt_current_next[j] && !dropped_next[j];
+                other_count = in3_data_reg[j][`ATK_EV_COUNT];
+              end else begin
+                other_open  = pkt_open_reg[j] && pkt_current_reg[j] && !dropped_reg[j] && !pkt3[j];
+                other_count = pkt_count_reg[j];
+              end
+              line_gap = pm2_rel_reg[i*REFS+line_ref(i, j, 0)];
+              extent   = {1'b0, other_count} - line_gap[CNT_W:0];
+              if (j != i && other_open && line_gap >= 0 && widen(
+                      line_gap
+                  ) < widen_count(
+                      {1'b0, other_count}
+                  ) && extent > covered)
+                covered = extent;
+            end
+            if (room_used < window) begin
+              room_used = room_used + 1'b1;
+              held_total = held_total + 1'b1;
+              held_next[i] = 1'b1;
+              indexed_next[i] = 1'b1;
+              cover_next[i] = covered[CNT_W-1:0];
+              ins_valid[i] = 1'b1;
+              ins_key[i*KEY_W+:KEY_W] = in3_first[i][KEY_W-1:0] - key_base_next[KEY_W-1:0];
+              ins_count[i*CNT_W+:CNT_W] = in3_data_reg[i][`ATK_EV_COUNT];
+              ins_cell[i*`ATK_CELL_W+:`ATK_CELL_W] = in3_data_reg[i][`ATK_EV_CELL];
+              ins_tq[i*TQ_W+:TQ_W] = in3_data_reg[i][`ATK_EV_TQ];
+            end else if (head_valid && !head_old && $signed(
+                    {{(KEY_W - REL_W) {base_next[i][REL_W-1]}}, base_next[i]}
+                ) > head_ahead_reg) begin
+              dropped_next[i] = 1'b1;
+            end
+          end
         end else begin
           pkt_current_next[i] = 1'b0;
           stale_total = stale_total + 1'b1;
         end
+
         if (in3_data_reg[i][`ATK_EV_HEARTBEAT]) begin
           pkt_open_next[i]   = 1'b0;
           hb_pending_next[i] = pkt_current_next[i] && !in2_pkt[i];
@@ -579,6 +773,8 @@ module atk_sequencer #(
       chg2_offset_reg <= {(CNT_W + 1) {1'b0}};
       chg1_step_reg <= {REL_W{1'b0}};
       chg2_step_reg <= {REL_W{1'b0}};
+      key_base_reg <= {SEQ_W{1'b0}};
+      fresh_reg <= 1'b0;
       last_live_reg <= {`ATK_TS_W{1'b0}};
       holdoff_reg <= 3'd0;
       for (i = 0; i < LINES; i = i + 1) begin
@@ -586,9 +782,16 @@ module atk_sequencer #(
         pkt_current_reg[i] <= 1'b0;
         hb_pending_reg[i] <= 1'b0;
         base_reg[i] <= {REL_W{1'b0}};
+        held_reg[i] <= 1'b0;
+        indexed_reg[i] <= 1'b0;
+        dropped_reg[i] <= 1'b0;
+        cover_reg[i] <= {CNT_W{1'b0}};
       end
       for (i = 0; i < LINES * LINES; i = i + 1) dist_reg[i] <= {REL_W{1'b0}};
     end else begin
+      key_base_reg <= key_base_next;
+      fresh_reg <= chg_kind == CHG_NONE && !index_moved && !idx_pop && ins_valid == 3'b000 &&
+          idx_end == 3'b000 && !session_change;
       expected_reg <= expected_next;
       prev_expected_reg <= prev_expected_next;
       cur_session_reg <= cur_session_next;
@@ -617,6 +820,10 @@ module atk_sequencer #(
         pkt_current_reg[i] <= pkt_current_next[i];
         hb_pending_reg[i] <= hb_pending_next[i];
         base_reg[i] <= base_next[i];
+        held_reg[i] <= held_next[i];
+        indexed_reg[i] <= indexed_next[i];
+        dropped_reg[i] <= dropped_next[i];
+        cover_reg[i] <= cover_next[i];
       end
       // line distances follow the packet that reaches the decision
       for (i = 0; i < LINES; i = i + 1) begin
@@ -657,6 +864,90 @@ module atk_sequencer #(
     end
   end
 
+  // HELD INDEX
+  // The head's distance to expected and its full number are registered from
+  // the state of the cycle, and used only after a cycle in which neither moved.
+  always @(posedge clk) begin : head_distance
+    head_ahead_reg  <= head_key - (expected_reg[KEY_W-1:0] - key_base_reg[KEY_W-1:0]);
+    head_number_reg <= key_base_reg + {{(SEQ_W - KEY_W) {1'b0}}, head_key};
+  end
+
+  // COVERAGE QUERY
+  // The first line with a packet two stages before the decision asks the
+  // index, so the answer comes with the decision. Other lines of that cycle
+  // are covered by the packets open on the lines only.
+  wire cover_hit;
+  wire [CNT_W-1:0] cover_extent;
+  reg query_valid;
+  reg [1:0] query_line;
+  reg [KEY_W-1:0] query_key;
+  reg query1_valid_reg;
+  reg [1:0] query1_line_reg;
+  reg query2_valid_reg;
+  reg [1:0] query2_line_reg;
+
+  always @(*) begin : query_pick
+    integer i;
+    query_valid = 1'b0;
+    query_line  = 2'd0;
+    for (i = LINES - 1; i >= 0; i = i - 1) begin
+      if (early_pkt[i]) begin
+        query_valid = 1'b1;
+        query_line  = i[1:0];
+      end
+    end
+    query_key = early_seq[{30'd0, query_line}*SEQ_W+:KEY_W] - key_base_reg[KEY_W-1:0];
+  end
+
+  always @(posedge clk) begin : query_pipe
+    if (rst) begin
+      query1_valid_reg <= 1'b0;
+      query2_valid_reg <= 1'b0;
+      query1_line_reg  <= 2'd0;
+      query2_line_reg  <= 2'd0;
+    end else begin
+      query1_valid_reg <= query_valid;
+      query1_line_reg  <= query_line;
+      query2_valid_reg <= query1_valid_reg;
+      query2_line_reg  <= query1_line_reg;
+    end
+  end
+
+  atk_seq_index #(
+      .DEPTH(64),
+      .KEY_W(KEY_W)
+  ) u_index (
+      .clk          (clk),
+      .rst          (rst),
+      .clear        (1'b0),
+      .age          (session_change),
+      .ins_valid    (ins_valid),
+      .ins_key      (ins_key),
+      .ins_count    (ins_count),
+      .ins_cell     (ins_cell),
+      .ins_tq       (ins_tq),
+      .end_valid    (idx_end),
+      .end_count    (idx_end_count),
+      .end_trunc    ({trunc3[2], trunc3[1], trunc3[0]}),
+      .pop          (idx_pop),
+      .query_valid  (query_valid),
+      .query_key    (query_key),
+      .cover_hit    (cover_hit),
+      .cover_extent (cover_extent),
+      .head_valid   (head_valid),
+      .head_old     (head_old),
+      .head_key     (head_key),
+      .head_count   (head_count),
+      .head_cell    (head_cell),
+      .head_tq      (head_tq),
+      .head_line    (head_line),
+      .head_arriving(head_arriving),
+      .head_trunc   (head_trunc),
+      .stage_empty  (stage_empty),
+      .moved        (index_moved),
+      .used         (index_used)
+  );
+
   // PACKET OUTCOMES
   reg late_recovery;
   reg win_first;
@@ -668,28 +959,38 @@ module atk_sequencer #(
   end
 
   atk_seq_outcome u_outcome (
-      .clk          (clk),
-      .rst          (rst),
-      .win_valid    (win_valid),
-      .win_line     (win_line),
-      .win_index    (index3[win_line]),
-      .hole         (win_hole),
-      .lost_take    (lost_take || flush_lost),
-      .pkt_start    ({pkt3[2], pkt3[1], pkt3[0]}),
-      .pkt_end      ({end3[2], end3[1], end3[0]}),
-      .pkt_trunc    ({trunc3[2], trunc3[1], trunc3[0]}),
-      .line_open    ({pkt_open_reg[2], pkt_open_reg[1], pkt_open_reg[0]}),
-      .pkt_cell     (pkt_cells),
-      .win_first    (win_first),
+      .clk(clk),
+      .rst(rst),
+      .win_valid(win_valid),
+      .win_line(win_line),
+      .win_index(index3[win_line]),
+      .hole(win_hole),
+      .lost_take(lost_take || flush_lost),
+      .pkt_start({pkt3[2], pkt3[1], pkt3[0]}),
+      .pkt_end({
+        end3[2] && !indexed_reg[2], end3[1] && !indexed_reg[1], end3[0] && !indexed_reg[0]
+      }),
+      .pkt_trunc({trunc3[2], trunc3[1], trunc3[0]}),
+      .line_open({pkt_open_reg[2], pkt_open_reg[1], pkt_open_reg[0]}),
+      .pkt_cell(pkt_cells),
+      .rel_valid(rel_valid),
+      .rel_line(head_line),
+      .rel_data(rel_data),
+      .line_room(line_room),
+      .line_ticketed(line_ticketed),
+      .win_first(win_first),
       .late_recovery(late_recovery),
-      .m_po_valid   (m_po_valid),
-      .m_po_ready   (m_po_ready),
-      .m_po_data    (m_po_data)
+      .m_po_valid(m_po_valid),
+      .m_po_ready(m_po_ready),
+      .m_po_data(m_po_data)
   );
 
   // HOLES, TIMEOUTS AND RECORDS
   wire cnt_gap;
   wire cnt_lost;
+  wire signed [REL_W-1:0] held_dist = (head_ahead_reg > $signed(
+      {{(KEY_W - REL_W + 1) {1'b0}}, REL_MAX[REL_W-2:0]}
+  )) ? REL_MAX : head_ahead_reg[REL_W-1:0];
 
   atk_seq_holes #(
       .FEED  (FEED),
@@ -697,44 +998,73 @@ module atk_sequencer #(
       .REL_W (REL_W),
       .WIDE_W(WIDE_W)
   ) u_holes (
-      .clk             (clk),
-      .rst             (rst),
-      .now_tq          (now_ts[`ATK_TQ_LSB+:TQ_W]),
-      .reorder_to      (cfg_reg[`ATK_FT_REORDER_TO]),
-      .recover_to      (cfg_reg[`ATK_FT_RECOVER_TO]),
-      .expected        (expected_reg),
-      .live_at_expected(live_at_expected),
-      .win_valid       (win_valid),
-      .win_line        (win_line),
-      .win_dist        (seq_dist[win_line]),
-      .win_number      (ms2_seq_reg[win_line]),
-      .win_next        (ms2_next_reg[win_line]),
-      .win_tq          (pkt_tq_reg[win_line]),
-      .hb_valid        (hb_win_valid),
-      .hb_line         (hb_win_line),
-      .hb_dist         (base_reg[hb_win_line]),
-      .hb_number       (pkt_first_reg[hb_win_line]),
-      .hb_tq           (pkt_tq_reg[hb_win_line]),
-      .flush           (session_change),
-      .clear           (!feed_enable),
-      .immediate       (timer_immediate),
-      .hole_open       (hole_open),
-      .hole_dist       (hole_dist),
-      .mark            (hole_mark),
-      .lost_fire       (lost_fire),
-      .flush_lost      (flush_lost),
-      .m_rec_valid     (m_rec_valid),
-      .m_rec_ring      (m_rec_ring),
-      .m_rec_data      (m_rec_data),
-      .cnt_gap         (cnt_gap),
-      .cnt_lost        (cnt_lost)
+      .clk(clk),
+      .rst(rst),
+      .now_tq(now_ts[`ATK_TQ_LSB+:TQ_W]),
+      .reorder_to(cfg_reg[`ATK_FT_REORDER_TO]),
+      .recover_to(cfg_reg[`ATK_FT_RECOVER_TO]),
+      .expected(expected_reg),
+      .live_at_expected(live_at_expected || held_span != {REL_W{1'b0}}),
+      .win_valid(win_valid),
+      .win_line(win_line),
+      .win_dist(seq_dist[win_line]),
+      .win_number(ms2_seq_reg[win_line]),
+      .win_next(ms2_next_reg[win_line]),
+      .win_tq(pkt_tq_reg[win_line]),
+      .hb_valid(hb_win_valid),
+      .hb_line(hb_win_line),
+      .hb_dist(base_reg[hb_win_line]),
+      .hb_number(pkt_first_reg[hb_win_line]),
+      .hb_tq(pkt_tq_reg[hb_win_line]),
+      .held_valid(reorder_on && head_valid && !head_old && head_ahead_reg > 0),
+      .held_dist(held_dist),
+      .held_number(head_number_reg),
+      .held_line(head_line),
+      .held_tq(head_tq),
+      .hold            (reorder_on && (!fresh_reg || chg1_kind_reg == CHG_ADVANCE ||
+                        chg2_kind_reg == CHG_ADVANCE)),
+      .advance_valid(release_take),
+      .advance_step(chg_step),
+      .flush(session_change),
+      .clear(!feed_enable),
+      .immediate(timer_immediate),
+      .hole_open(hole_open),
+      .hole_dist(hole_dist),
+      .lost_mark(lost_mark),
+      .lost_dist(lost_dist),
+      .lost_fire(lost_fire),
+      .flush_lost(flush_lost),
+      .m_rec_valid(m_rec_valid),
+      .m_rec_ring(m_rec_ring),
+      .m_rec_data(m_rec_data),
+      .cnt_gap(cnt_gap),
+      .cnt_lost(cnt_lost)
   );
 
   // A/B SKEW
   reg look_valid;
   reg [1:0] look_line;
   wire skew_hit = m_sk_valid;
-  wire hist_write = win_first && win_line != `ATK_LINE_R && index3[win_line] == {CNT_W{1'b0}};
+  wire win_write = win_first && win_line != `ATK_LINE_R && index3[win_line] == {CNT_W{1'b0}};
+  reg held_write;
+  reg [1:0] held_write_line;
+
+  // a held first message enters the history like a delivered one
+  always @(*) begin : held_history
+    integer i;
+    held_write = 1'b0;
+    held_write_line = 2'd0;
+    for (i = LINES - 2; i >= 0; i = i - 1) begin
+      if (msg3[i] && pkt_current_reg[i] && held_reg[i] && verdict[i] == `ATK_VD_HELD &&
+          index3[i] == {CNT_W{1'b0}}) begin
+        held_write = 1'b1;
+        held_write_line = i[1:0];
+      end
+    end
+  end
+
+  wire hist_write = win_write || held_write;
+  wire [1:0] hist_line = win_write ? win_line : held_write_line;
 
   always @(*) begin : skew_lookup
     integer i;
@@ -759,9 +1089,9 @@ module atk_sequencer #(
       .look_tq   (pkt_tq_reg[look_line]),
       .look_b    (look_line[0]),
       .write     (hist_write),
-      .write_key (pkt_first_reg[win_line][KEY_W-1:0]),
-      .write_tq  (pkt_tq_reg[win_line]),
-      .write_b   (win_line[0]),
+      .write_key (pkt_first_reg[hist_line][KEY_W-1:0]),
+      .write_tq  (pkt_tq_reg[hist_line]),
+      .write_b   (hist_line[0]),
       .clear     (session_change),
       .m_sk_valid(m_sk_valid),
       .m_sk_data (m_sk_data)
@@ -775,9 +1105,10 @@ module atk_sequencer #(
       .msg          ({msg3[2], msg3[1], msg3[0]}),
       .pkt          ({pkt3[2], pkt3[1], pkt3[0]}),
       .current      ({pkt_current_reg[2], pkt_current_reg[1], pkt_current_reg[0]}),
-      .verdict      (verdict_bits),
+      .verdict      (final_verdicts),
       .stale_total  (stale_total),
       .session_total(session_total),
+      .held_total   (held_total),
       .gap          (cnt_gap),
       .lost         (cnt_lost),
       .late_recovery(late_recovery),

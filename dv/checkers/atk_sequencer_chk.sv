@@ -30,7 +30,9 @@ module atk_sequencer_chk #(
     input logic [    SEQ_W-1:0] more_first,
     input logic [    SEQ_W-1:0] more_next,
     input logic [          2:0] more_reason,
-    input logic                 advance
+    input logic                 advance,
+    input logic                 reorder_on,
+    input logic                 released
 );
 
   // VERDICTS
@@ -56,7 +58,7 @@ module atk_sequencer_chk #(
 
   a_no_held :
   assert property (@(posedge clk) disable iff (rst)
-      !(m_vd_valid[0] && m_vd_data[1:0] == `ATK_VD_HELD)
+      !$past(reorder_on, `ATK_SEQ_LAT) |-> !(m_vd_valid[0] && m_vd_data[1:0] == `ATK_VD_HELD)
       && !(m_vd_valid[1] && m_vd_data[3:2] == `ATK_VD_HELD)
       && !(m_vd_valid[2] && m_vd_data[5:4] == `ATK_VD_HELD))
   else $error("held verdict while holes are declared at once");
@@ -95,7 +97,8 @@ module atk_sequencer_chk #(
   a_expected_moves :
   assert property (@(posedge clk) disable iff (rst)
       !session_change && expected_next != expected |->
-      (win_valid && expected_next == win_number + 1'b1) || (!win_valid && declared && expected_next == lost_end))
+      (win_valid && expected_next == win_number + 1'b1) || (!win_valid && declared && expected_next == lost_end)
+      || (!win_valid && released && expected_next > expected))
   else $error("expected moved without a delivery or a lost record");
 
   a_loss_moves_expected :
@@ -168,7 +171,53 @@ bind atk_sequencer atk_sequencer_chk #(
     .more_first(u_holes.u_records.more_first),
     .more_next(u_holes.u_records.more_next),
     .more_reason(u_holes.u_records.more_reason),
-    .advance(chg_kind == CHG_ADVANCE)
+    .advance(chg_kind == CHG_ADVANCE),
+    .reorder_on(reorder_on),
+    .released(release_take)
+);
+
+module atk_seq_index_chk #(
+    parameter int DEPTH = 64,
+    parameter int KEY_W = 32
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic [      2:0] ins_valid,
+    input logic [      2:0] stage_valid,
+    input logic             drain,
+    input logic [      6:0] entry_total,
+    input logic [DEPTH-1:0] entry_valid,
+    input logic [DEPTH-1:0] entry_order  // entry sorts at or after the one before it
+);
+
+  a_stage_room :
+  assert property (@(posedge clk) disable iff (rst)
+      $countones(ins_valid) + $countones(stage_valid) - drain <= 3)
+  else $error("insert stage overflow");
+
+  a_entries_packed :
+  assert property (@(posedge clk) disable iff (rst)
+      entry_valid == (DEPTH'(1) << entry_total) - DEPTH'(1) || entry_total == 7'(DEPTH) && &entry_valid)
+  else $error("index entries not packed from the head");
+
+  a_entries_sorted :
+  assert property (@(posedge clk) disable iff (rst) &entry_order)
+  else $error("index out of order");
+
+endmodule
+
+bind atk_seq_index atk_seq_index_chk #(
+    .DEPTH(DEPTH),
+    .KEY_W(KEY_W)
+) u_atk_seq_index_chk (
+    .clk(clk),
+    .rst(rst),
+    .ins_valid(ins_valid),
+    .stage_valid({stage_valid_reg[2], stage_valid_reg[1], stage_valid_reg[0]}),
+    .drain(drain),
+    .entry_total(entry_total_reg),
+    .entry_valid(chk_valid),
+    .entry_order(chk_order)
 );
 
 module atk_seq_outcome_chk (

@@ -658,6 +658,12 @@ module tb;
     int first_index;
     int last_index;
     int line;
+    longint unsigned first;
+    session_t session;
+    int held_verdicts;
+    int out_first;
+    int out_count;
+    bit out_held;
   } e2e_pkt_t;
 
   typedef struct {
@@ -743,6 +749,9 @@ module tb;
                 pkt.first_index = 0;
                 pkt.last_index = -1;
                 pkt.line = l;
+                pkt.first = ev[`ATK_EV_SEQ];
+                pkt.session = ev[`ATK_EV_SESSION];
+                pkt.held_verdicts = 0;
                 e2e_pkts[e2e_cell[l]] = pkt;
               end
             end
@@ -778,6 +787,8 @@ module tb;
                                e2e_pkts[msg.pcell].last_index));
               e2e_pkts[msg.pcell].count++;
               e2e_pkts[msg.pcell].last_index = msg.index;
+            end else if (m_vd_data[l*2+:2] == `ATK_VD_HELD) begin
+              e2e_pkts[msg.pcell].held_verdicts++;
             end
           end
         end
@@ -791,13 +802,22 @@ module tb;
         else begin
           if (e2e_pkts[pcell].out) fail($sformatf("e2e: second outcome for cell %0d", pcell));
           if (!e2e_pkts[pcell].ended) fail($sformatf("e2e: outcome for cell %0d before its END", pcell));
-          if (int'(m_po_data[`ATK_PO_COUNT]) != e2e_pkts[pcell].count
+          // a release delivers its run when it leaves the index
+          if (m_po_data[`ATK_PO_HELD]) begin
+            if (e2e_pkts[pcell].count != 0) fail($sformatf("e2e: released cell %0d also delivered", pcell));
+            for (int k = 0; k < int'(m_po_data[`ATK_PO_COUNT]); k++)
+              e2e_deliver(e2e_pkts[pcell].session,
+                          e2e_pkts[pcell].first + 64'(m_po_data[`ATK_PO_FIRST]) + 64'(k));
+          end else if (int'(m_po_data[`ATK_PO_COUNT]) != e2e_pkts[pcell].count
               || (e2e_pkts[pcell].count != 0 && int'(m_po_data[`ATK_PO_FIRST]) != e2e_pkts[pcell].first_index))
             fail($sformatf("e2e: outcome for cell %0d first %0d count %0d, delivered %0d from %0d", pcell,
                            m_po_data[`ATK_PO_FIRST], m_po_data[`ATK_PO_COUNT], e2e_pkts[pcell].count,
                            e2e_pkts[pcell].first_index));
           e2e_pkts[pcell].out = 1;
           e2e_pkts[pcell].gap = m_po_data[`ATK_PO_GAP];
+          e2e_pkts[pcell].out_first = int'(m_po_data[`ATK_PO_FIRST]);
+          e2e_pkts[pcell].out_count = int'(m_po_data[`ATK_PO_COUNT]);
+          e2e_pkts[pcell].out_held = m_po_data[`ATK_PO_HELD];
         end
       end
 
@@ -964,7 +984,9 @@ module tb;
       dut_reorder += cnt_feed[`ATK_CF_REORDER];
       dut_late += cnt_feed[`ATK_CF_LATE_RECOV];
       dut_skew_count += cnt_feed[`ATK_CF_SKEW];
-      if (cnt_feed[`ATK_CF_HELD]) fail("held packet in a feed with no reorder window");
+      if (cnt_feed[`ATK_CF_HELD] && (cfg_feed[`ATK_FT_WINDOW] == 0 ||
+          (cfg_feed[`ATK_FT_REORDER_TO] == 0 && cfg_feed[`ATK_FT_RECOVER_TO] == 0)))
+        fail("held packet in a feed with no reorder window");
     end
   end
 
@@ -1567,6 +1589,79 @@ module tb;
                              window, packets, max_count, skew, timeouts_seen));
   endtask
 
+  // HELD PACKETS
+  // Expected outcomes below are worked from the reorder rules by hand.
+  function automatic void want_packet(string name, int pcell, int held_verdicts, int first, int count,
+                                      bit held, bit gap);
+    if (!e2e_pkts.exists(pcell) || !e2e_pkts[pcell].out) begin
+      fail($sformatf("%s: cell %0d has no outcome", name, pcell));
+      return;
+    end
+    if (e2e_pkts[pcell].held_verdicts != held_verdicts)
+      fail($sformatf("%s: cell %0d has %0d HELD verdicts, expected %0d", name, pcell,
+                     e2e_pkts[pcell].held_verdicts, held_verdicts));
+    if (e2e_pkts[pcell].out_count != count || (count != 0 && e2e_pkts[pcell].out_first != first) ||
+        e2e_pkts[pcell].out_held != held || e2e_pkts[pcell].gap != gap)
+      fail($sformatf("%s: cell %0d outcome first %0d count %0d held %0d gap %0d, expected %0d %0d %0d %0d",
+                     name, pcell, e2e_pkts[pcell].out_first, e2e_pkts[pcell].out_count,
+                     e2e_pkts[pcell].out_held, e2e_pkts[pcell].gap, first, count, held, gap));
+  endfunction
+
+  // Window of one on line A, arrival 102, 101, 100 after 99. 102 is held.
+  // 101 finds the window full below the head, so only 100 is declared lost
+  // and 101 delivers, then 102 is released and 100 is a duplicate.
+  task automatic test_held_window_one();
+    int cell_102, cell_101, cell_100, cell_103;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd1;
+    e2e_account(S1, 99);
+    send_packet(0, S1, 99, 1, 0, 0, 1, 10);
+    cell_102 = next_cell;
+    send_packet(0, S1, 102, 1, 20, 0, 1, 11);
+    cell_101 = next_cell;
+    send_packet(0, S1, 101, 1, 20, 0, 1, 12);
+    cell_100 = next_cell;
+    send_packet(0, S1, 100, 1, 20, 0, 1, 13);
+    cell_103 = next_cell;
+    send_packet(0, S1, 103, 1, 20, 0, 1, 14);
+    idle_line(0, 100);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 100, 100, 0, 0);
+    want_record(`ATK_RK_LOST, 100, 100, `ATK_LR_WINDOW, 0);
+    want_packet("held window one", cell_102, 1, 0, 1, 1, 0);
+    want_packet("held window one", cell_101, 0, 0, 1, 0, 1);
+    want_packet("held window one", cell_100, 0, 0, 0, 0, 0);
+    want_packet("held window one", cell_103, 0, 0, 1, 0, 0);
+    end_timed_test("held packets, window of one");
+  endtask
+
+  // Early packets start on A, B and the recovery line in one cycle and enter
+  // the insert stage together. A's packet at expected then delivers, and the
+  // three are released in number order with no record.
+  task automatic test_held_same_cycle();
+    int cell_a, cell_b, cell_r, cell_fill;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd8;
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 2, 0, 0, 2, 10);
+    align_lines();
+    cell_a = next_cell;
+    send_packet(0, S1, 7, 2, 10, 0, 2, 20);
+    cell_b = next_cell;
+    send_packet(1, S1, 5, 2, 10, 0, 2, 21);
+    cell_r = next_cell;
+    send_packet(2, S1, 9, 2, 10, 0, 2, 22);
+    cell_fill = next_cell;
+    send_packet(0, S1, 3, 2, 10, 0, 2, 30);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet("held same cycle", cell_fill, 0, 0, 2, 0, 0);
+    want_packet("held same cycle", cell_b, 2, 0, 2, 1, 0);
+    want_packet("held same cycle", cell_a, 2, 0, 2, 1, 0);
+    want_packet("held same cycle", cell_r, 2, 0, 2, 1, 0);
+    end_timed_test("held packets started on three lines in one cycle");
+  endtask
+
   // FEED DISABLE AND ENABLE
   // The feed is disabled while A owns a packet and B's copy is arriving, and
   // enabled again once both have ended. Both packets still get one outcome
@@ -1656,6 +1751,8 @@ module tb;
     test_random_timeouts(200, 8, 30, 1);
     test_random_timeouts(200, 3, 10, 2);
     test_random_timeouts(200, 6, 20, 64);
+    test_held_window_one();
+    test_held_same_cycle();
 
     if (errors == 0) $display("PASS");
     else begin
