@@ -34,6 +34,8 @@ module atk_seq_holes #(
     input wire [1:0] held_line,
     input wire [`ATK_TQ_W-1:0] held_tq,
     input wire hold,  // no timeout step this cycle
+    input wire force_loss,  // declare the hole lost now
+    input wire [2:0] force_reason,
     input wire advance_valid,  // a release moved expected
     input wire signed [REL_W-1:0] advance_step,
     input wire flush,  // session change
@@ -94,7 +96,7 @@ module atk_seq_holes #(
   wire [SEQ_W-1:0] eff_mark = head_below ? held_number : mark;
   wire [1:0] eff_line = (head_below && !hole_open) ? held_line : mark_line_reg;
 
-  assign lost_fire = eff_open && lost_due && !live_at_expected && !hold;
+  assign lost_fire = eff_open && (lost_due || force_loss) && !live_at_expected && !hold;
   assign lost_mark = eff_mark;
   assign lost_dist = eff_dist;
 
@@ -199,7 +201,7 @@ module atk_seq_holes #(
     end else if (lost_fire) begin
       rec_push = 1'b1;
       rec_gap = !reported_reg;
-      rec_reason = `ATK_LR_TIMEOUT;
+      rec_reason = lost_due ? `ATK_LR_TIMEOUT : force_reason;
       rec_next = eff_mark;
       rec_line = eff_line;
       rec_tq = reveal_tq;

@@ -152,6 +152,8 @@ module atk_sequencer #(
   reg fresh_reg;  // expected and the index did not move in the last cycle
   reg signed [KEY_W-1:0] head_ahead_reg;  // head first number minus expected
   reg [SEQ_W-1:0] head_number_reg;
+  reg force_reg;  // holes below the head are declared lost one after the other
+  reg [2:0] force_reason_reg;
 
   // LINE STATE
   reg [SEQ_W-1:0] pkt_first_reg[0:LINES-1];  // loaded at the decision, heartbeat number too
@@ -303,6 +305,8 @@ module atk_sequencer #(
   reg [`ATK_PO_W-1:0] rel_data;
   reg [1:0] held_total;
   reg [SEQ_W-1:0] key_base_next;
+  reg force_next;
+  reg [2:0] force_reason_next;
   reg held_next[0:LINES-1];
   reg indexed_next[0:LINES-1];
   reg dropped_next[0:LINES-1];
@@ -417,6 +421,14 @@ module atk_sequencer #(
       .seq_dist        (seq_dist_bits)
   );
 
+  // packet start above the held head
+  function automatic above_head;
+    input signed [REL_W-1:0] base;
+    begin
+      above_head = $signed({{(KEY_W - REL_W) {base[REL_W-1]}}, base}) > head_ahead_reg;
+    end
+  endfunction
+
   always @(*) begin : decide
     integer i, j;
     reg hb_stop;
@@ -479,6 +491,9 @@ module atk_sequencer #(
     other_count = {CNT_W{1'b0}};
     other_open = 1'b0;
     key_base_next = key_base_reg;
+    force_next = force_reg;
+    force_reason_next = force_reason_reg;
+    if (fresh_reg && (!head_valid || head_old || head_ahead_reg <= 0)) force_next = 1'b0;
     ins_valid = 3'b000;
     ins_key = {(3 * KEY_W) {1'b0}};
     ins_count = {(3 * CNT_W) {1'b0}};
@@ -705,9 +720,23 @@ module atk_sequencer #(
               ins_count[i*CNT_W+:CNT_W] = in3_data_reg[i][`ATK_EV_COUNT];
               ins_cell[i*`ATK_CELL_W+:`ATK_CELL_W] = in3_data_reg[i][`ATK_EV_CELL];
               ins_tq[i*TQ_W+:TQ_W] = in3_data_reg[i][`ATK_EV_TQ];
-            end else if (head_valid && !head_old && $signed(
-                    {{(KEY_W - REL_W) {base_next[i][REL_W-1]}}, base_next[i]}
-                ) > head_ahead_reg) begin
+            end else if (head_valid && !head_old && !head_arriving && !owner_open && above_head(
+                    base_next[i]
+                )) begin
+              // Above an ended head the holes below the head are declared
+              // lost and the head released, and the packet takes its slot.
+              force_next = 1'b1;
+              force_reason_next = `ATK_LR_WINDOW;
+              held_total = held_total + 1'b1;
+              held_next[i] = 1'b1;
+              indexed_next[i] = 1'b1;
+              cover_next[i] = covered[CNT_W-1:0];
+              ins_valid[i] = 1'b1;
+              ins_key[i*KEY_W+:KEY_W] = in3_first[i][KEY_W-1:0] - key_base_next[KEY_W-1:0];
+              ins_count[i*CNT_W+:CNT_W] = in3_data_reg[i][`ATK_EV_COUNT];
+              ins_cell[i*`ATK_CELL_W+:`ATK_CELL_W] = in3_data_reg[i][`ATK_EV_CELL];
+              ins_tq[i*TQ_W+:TQ_W] = in3_data_reg[i][`ATK_EV_TQ];
+            end else if (head_valid && !head_old && above_head(base_next[i])) begin
               dropped_next[i] = 1'b1;
             end
           end
@@ -725,6 +754,16 @@ module atk_sequencer #(
       end
     end
 
+    // A quota refusal of the session declares the holes below the head lost.
+    for (i = 0; i < LINES; i = i + 1) begin
+      if (in3_valid_reg[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_REFUSED &&
+          started_next && in3_data_reg[i][`ATK_EV_SESSION] == cur_session_next && reorder_on &&
+          head_valid && !head_old && !owner_open && head_ahead_reg > 0 && !force_next) begin
+        force_next = 1'b1;
+        force_reason_next = `ATK_LR_QUOTA;
+      end
+    end
+
     // A heartbeat waits only until the next packet of its line arrives, so the
     // distance it is taken with never belongs to a later packet of the line.
     for (i = 0; i < LINES; i = i + 1) begin
@@ -733,6 +772,7 @@ module atk_sequencer #(
 
     // A disabled feed forgets its sessions. Packets still arriving get DROP
     // and their outcome at their END.
+    if (!feed_enable || session_change) force_next = 1'b0;
     if (!feed_enable) begin
       started_next = 1'b0;
       prev_valid_next = 1'b0;
@@ -775,6 +815,8 @@ module atk_sequencer #(
       chg2_step_reg <= {REL_W{1'b0}};
       key_base_reg <= {SEQ_W{1'b0}};
       fresh_reg <= 1'b0;
+      force_reg <= 1'b0;
+      force_reason_reg <= `ATK_LR_WINDOW;
       last_live_reg <= {`ATK_TS_W{1'b0}};
       holdoff_reg <= 3'd0;
       for (i = 0; i < LINES; i = i + 1) begin
@@ -790,6 +832,8 @@ module atk_sequencer #(
       for (i = 0; i < LINES * LINES; i = i + 1) dist_reg[i] <= {REL_W{1'b0}};
     end else begin
       key_base_reg <= key_base_next;
+      force_reg <= force_next;
+      force_reason_reg <= force_reason_next;
       fresh_reg <= chg_kind == CHG_NONE && !index_moved && !idx_pop && ins_valid == 3'b000 &&
           idx_end == 3'b000 && !session_change;
       expected_reg <= expected_next;
@@ -1023,6 +1067,8 @@ module atk_sequencer #(
       .held_tq(head_tq),
       .hold            (reorder_on && (!fresh_reg || chg1_kind_reg == CHG_ADVANCE ||
                         chg2_kind_reg == CHG_ADVANCE)),
+      .force_loss(force_reg),
+      .force_reason(force_reason_reg),
       .advance_valid(release_take),
       .advance_step(chg_step),
       .flush(session_change),
