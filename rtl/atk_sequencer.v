@@ -250,7 +250,29 @@ module atk_sequencer #(
 
   wire silence_elapsed = elapsed_reg[63:48] != 16'd0 || elapsed_reg[47:16] >= silence_to;
 
+  reg [SEQ_W-1:0] in3_first      [0:LINES-1];
+  // Narrow builds keep only the low SEQ_W bits of a number.
+  // verilator lint_off UNUSEDSIGNAL
+  reg [     63:0] in3_first_full;
+  // verilator lint_on UNUSEDSIGNAL
+  always @(*) begin : stage_three_first
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      in3_first_full = in3_data_reg[i][`ATK_EV_SEQ];
+      in3_first[i]   = in3_first_full[SEQ_W-1:0];
+    end
+  end
+
   // DECISION
+  wire cover_hit;
+  wire [CNT_W-1:0] cover_extent;
+  reg query_valid;
+  reg [1:0] query_line;
+  reg [KEY_W-1:0] query_key;
+  reg query1_valid_reg;
+  reg [1:0] query1_line_reg;
+  reg query2_valid_reg;
+  reg [1:0] query2_line_reg;
   reg msg3[0:LINES-1];
   reg pkt3[0:LINES-1];
   reg end3[0:LINES-1];
@@ -616,6 +638,8 @@ module atk_sequencer #(
         expected_next = expected_reg + {{(SEQ_W - CNT_W - 1) {1'b0}}, release_step};
         chg_kind = CHG_ADVANCE;
         chg_step = clamp_wide(widen_count(release_step));
+        for (j = 0; j < LINES; j = j + 1)
+        base_next[j] = clamp_wide(widen(base_reg[j]) - widen_count(release_step));
       end
     end
 
@@ -883,19 +907,6 @@ module atk_sequencer #(
     end
   end
 
-  reg [SEQ_W-1:0] in3_first      [0:LINES-1];
-  // Narrow builds keep only the low SEQ_W bits of a number.
-  // verilator lint_off UNUSEDSIGNAL
-  reg [     63:0] in3_first_full;
-  // verilator lint_on UNUSEDSIGNAL
-  always @(*) begin : stage_three_first
-    integer i;
-    for (i = 0; i < LINES; i = i + 1) begin
-      in3_first_full = in3_data_reg[i][`ATK_EV_SEQ];
-      in3_first[i]   = in3_first_full[SEQ_W-1:0];
-    end
-  end
-
   always @(posedge clk) begin : packet_fields
     integer i;
     for (i = 0; i < LINES; i = i + 1) begin
@@ -920,15 +931,6 @@ module atk_sequencer #(
   // The first line with a packet two stages before the decision asks the
   // index, so the answer comes with the decision. Other lines of that cycle
   // are covered by the packets open on the lines only.
-  wire cover_hit;
-  wire [CNT_W-1:0] cover_extent;
-  reg query_valid;
-  reg [1:0] query_line;
-  reg [KEY_W-1:0] query_key;
-  reg query1_valid_reg;
-  reg [1:0] query1_line_reg;
-  reg query2_valid_reg;
-  reg [1:0] query2_line_reg;
 
   always @(*) begin : query_pick
     integer i;
@@ -1046,6 +1048,7 @@ module atk_sequencer #(
       .rst(rst),
       .now_tq(now_ts[`ATK_TQ_LSB+:TQ_W]),
       .reorder_to(cfg_reg[`ATK_FT_REORDER_TO]),
+      .window(cfg_reg[`ATK_FT_WINDOW]),
       .recover_to(cfg_reg[`ATK_FT_RECOVER_TO]),
       .expected(expected_reg),
       .live_at_expected(live_at_expected || held_span != {REL_W{1'b0}}),

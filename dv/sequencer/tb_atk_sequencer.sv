@@ -712,9 +712,18 @@ module tb;
     e2e_low = low;
   endfunction
 
-  function automatic void e2e_deliver(session_t session, longint unsigned n);
+  // A release reaches the outcome port a few cycles after its decision, so
+  // a verdict that delivers the next numbers can come first. Released numbers
+  // are checked for uniqueness only.
+  function automatic void e2e_deliver(session_t session, longint unsigned n, bit released = 0);
     if (e2e_delivered.exists(session) && e2e_delivered[session].exists(n))
       fail($sformatf("e2e: number %0d delivered twice", n));
+    if (released) begin
+      if (e2e_accounting && session == e2e_session && e2e_lost.exists(n))
+        fail($sformatf("e2e: number %0d released after it was declared lost", n));
+      e2e_delivered[session][n] = 1;
+      return;
+    end
     if (e2e_last.exists(session) && n <= e2e_last[session])
       fail($sformatf("e2e: number %0d delivered after %0d", n, e2e_last[session]));
     if (e2e_accounting && session == e2e_session && e2e_lost.exists(n))
@@ -807,7 +816,7 @@ module tb;
             if (e2e_pkts[pcell].count != 0) fail($sformatf("e2e: released cell %0d also delivered", pcell));
             for (int k = 0; k < int'(m_po_data[`ATK_PO_COUNT]); k++)
               e2e_deliver(e2e_pkts[pcell].session,
-                          e2e_pkts[pcell].first + 64'(m_po_data[`ATK_PO_FIRST]) + 64'(k));
+                          e2e_pkts[pcell].first + 64'(m_po_data[`ATK_PO_FIRST]) + 64'(k), 1);
           end else if (int'(m_po_data[`ATK_PO_COUNT]) != e2e_pkts[pcell].count
               || (e2e_pkts[pcell].count != 0 && int'(m_po_data[`ATK_PO_FIRST]) != e2e_pkts[pcell].first_index))
             fail($sformatf("e2e: outcome for cell %0d first %0d count %0d, delivered %0d from %0d", pcell,
@@ -860,6 +869,7 @@ module tb;
       longint unsigned top;
       top = e2e_low;
       if (e2e_last.exists(e2e_session)) top = e2e_last[e2e_session] + 1;
+      if (e2e_delivered.exists(e2e_session)) foreach (e2e_delivered[e2e_session][n]) if (n + 1 > top) top = n + 1;
       foreach (e2e_lost[n]) if (n + 1 > top) top = n + 1;
       for (longint unsigned n = e2e_low; n < top; n++) begin
         bit delivered;
@@ -1333,7 +1343,8 @@ module tb;
   endtask
 
   // HOLE TIMEOUTS
-  // A feed with both timeouts set keeps a hole open until its timer runs out.
+  // A feed with a window and a timeout set keeps a hole open until its timer
+  // runs out.
   // The cycle model above declares every hole at once, so these tests run on
   // the end-to-end checks and on records worked out by hand.
   localparam longint unsigned NS = 64'd65536;
@@ -1345,6 +1356,7 @@ module tb;
     entry = feed_entry(1'b1);
     entry[`ATK_FT_REORDER_TO] = 32'(reorder_ns);
     entry[`ATK_FT_RECOVER_TO] = 32'(recover_ns);
+    entry[`ATK_FT_WINDOW] = 7'd8;
     return entry;
   endfunction
 
@@ -1437,6 +1449,7 @@ module tb;
   // left for the timer.
   task automatic test_timeout_window_jump();
     timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd0;
     e2e_account(S1, 1);
     send_packet(0, S1, 1, 4, 0, 0, 4, 10);
     send_heartbeat(0, S1, 9, 5, 11);
@@ -1450,8 +1463,9 @@ module tb;
     end_timed_test("early packet with an open hole");
   endtask
 
-  // The same after the gap record: the hole up to the mark needs no second
-  // gap record, the rest gets its own.
+  // With a window the early packet after the gap record is held. The hole up
+  // to the mark times out with no second gap record, and the rest up to the
+  // held packet is the next hole, timed from that packet's arrival.
   task automatic test_timeout_window_after_gap();
     longint unsigned t0;
     timed_test(REORDER_NS, RECOVER_NS);
@@ -1463,9 +1477,9 @@ module tb;
     run_queues(20);
     t0 = e2e_hb_now[0];
     want_record(`ATK_RK_GAP, 5, 8, 0, t0 + REORDER_NS * NS);
-    want_record(`ATK_RK_LOST, 5, 8, `ATK_LR_WINDOW, 0);
+    want_record(`ATK_RK_LOST, 5, 8, `ATK_LR_TIMEOUT, t0 + (REORDER_NS + RECOVER_NS) * NS);
     want_record(`ATK_RK_GAP, 9, 14, 0, 0);
-    want_record(`ATK_RK_LOST, 9, 14, `ATK_LR_WINDOW, 0);
+    want_record(`ATK_RK_LOST, 9, 14, `ATK_LR_TIMEOUT, 0);
     end_timed_test("early packet after the gap record");
   endtask
 
@@ -1485,6 +1499,23 @@ module tb;
     want_record(`ATK_RK_GAP, 5, 12, 0, t0 + REORDER_NS * NS);
     want_record(`ATK_RK_LOST, 5, 12, `ATK_LR_TIMEOUT, t0 + (REORDER_NS + RECOVER_NS) * NS);
     end_timed_test("later heartbeat moves the hole end");
+  endtask
+
+  // With no window the timeouts are not used: the heartbeat's hole is declared
+  // at once, with the window reason because a timeout is set.
+  task automatic test_timeout_no_window();
+    longint unsigned t0;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd0;
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    send_heartbeat(0, S1, 9, 5, 11);
+    idle_line(0, 500);
+    run_queues(20);
+    t0 = e2e_hb_now[0];
+    want_record(`ATK_RK_GAP, 5, 8, 0, t0);
+    want_record(`ATK_RK_LOST, 5, 8, `ATK_LR_WINDOW, t0);
+    end_timed_test("no window with timeouts set");
   endtask
 
   // A live packet that carries expected holds the lost timeout back, so a
@@ -1581,7 +1612,16 @@ module tb;
     foreach (e2e_records[i]) begin
       if (e2e_records[i].kind == `ATK_RK_LOST && e2e_records[i].reason == `ATK_LR_TIMEOUT) timeouts_seen++;
     end
-    if (timeouts_seen == 0) fail("random timeouts: no hole timed out");
+    // with no window every hole is declared at once, with the window reason
+    if (window != 0 && timeouts_seen == 0) fail("random timeouts: no hole timed out");
+    if (window == 0) begin
+      if (timeouts_seen != 0) fail("random timeouts: a hole timed out with no window");
+      foreach (e2e_records[i]) begin
+        if (e2e_records[i].kind == `ATK_RK_LOST && e2e_records[i].reason != `ATK_LR_WINDOW)
+          fail($sformatf("random timeouts: lost record %0d with reason %0d, no window", i,
+                         e2e_records[i].reason));
+      end
+    end
     foreach (e2e_records[i]) want_record(e2e_records[i].kind, e2e_records[i].first, e2e_records[i].last,
                                          e2e_records[i].reason, 0);
     noise = 1'b0;
@@ -1744,6 +1784,7 @@ module tb;
     test_timeout_window_after_gap();
     test_timeout_heartbeat_extends();
     test_timeout_live_copy();
+    test_timeout_no_window();
     test_timeout_session_change();
     test_timeout_recovery_only();
     test_random_timeouts(300, 4, 6, 0);
