@@ -250,10 +250,10 @@ module atk_sequencer #(
 
   wire silence_elapsed = elapsed_reg[63:48] != 16'd0 || elapsed_reg[47:16] >= silence_to;
 
-  reg [SEQ_W-1:0] in3_first      [0:LINES-1];
+  reg [SEQ_W-1:0] in3_first[0:LINES-1];
   // Narrow builds keep only the low SEQ_W bits of a number.
   // verilator lint_off UNUSEDSIGNAL
-  reg [     63:0] in3_first_full;
+  reg [63:0] in3_first_full;
   // verilator lint_on UNUSEDSIGNAL
   always @(*) begin : stage_three_first
     integer i;
@@ -328,6 +328,8 @@ module atk_sequencer #(
   reg [1:0] held_total;
   reg [SEQ_W-1:0] key_base_next;
   reg force_next;
+  reg drop_valid;
+  reg [1:0] drop_line;
   reg [2:0] force_reason_next;
   reg held_next[0:LINES-1];
   reg indexed_next[0:LINES-1];
@@ -514,6 +516,8 @@ module atk_sequencer #(
     other_open = 1'b0;
     key_base_next = key_base_reg;
     force_next = force_reg;
+    drop_valid = 1'b0;
+    drop_line = 2'd0;
     force_reason_next = force_reason_reg;
     if (fresh_reg && (!head_valid || head_old || head_ahead_reg <= 0)) force_next = 1'b0;
     ins_valid = 3'b000;
@@ -762,6 +766,10 @@ module atk_sequencer #(
               ins_tq[i*TQ_W+:TQ_W] = in3_data_reg[i][`ATK_EV_TQ];
             end else if (head_valid && !head_old && above_head(base_next[i])) begin
               dropped_next[i] = 1'b1;
+              if (!drop_valid) begin
+                drop_valid = 1'b1;
+                drop_line  = i[1:0];
+              end
             end
           end
         end else begin
@@ -1074,6 +1082,12 @@ module atk_sequencer #(
       .force_reason(force_reason_reg),
       .advance_valid(release_take),
       .advance_step(chg_step),
+      .drop(drop_valid),
+      .drop_first(in3_first[drop_line]),
+      .drop_count(in3_data_reg[drop_line][`ATK_EV_COUNT]),
+      .drop_line(drop_line),
+      .drop_port(line_ports[{30'd0, drop_line}*`ATK_PORT_W+:`ATK_PORT_W]),
+      .drop_tq(in3_data_reg[drop_line][`ATK_EV_TQ]),
       .flush(session_change),
       .clear(!feed_enable),
       .immediate(timer_immediate),

@@ -132,8 +132,9 @@ module atk_sequencer_chk #(
 
   // RECORDS
   a_record_ring :
-  assert property (@(posedge clk) disable iff (rst) m_rec_valid |-> m_rec_ring == `ATK_RING_GAP)
-  else $error("sequencer record outside the gap ring");
+  assert property (@(posedge clk) disable iff (rst)
+      m_rec_valid |-> m_rec_ring == `ATK_RING_GAP || m_rec_ring == `ATK_RING_OVERFLOW)
+  else $error("sequencer record outside the gap and overflow rings");
 
 endmodule
 

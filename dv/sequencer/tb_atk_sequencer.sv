@@ -837,22 +837,27 @@ module tb;
         rec.last = m_rec_data[`ATK_REC_SEQ_LAST];
         rec.reason = m_rec_data[`ATK_RF_LOST_REASON];
         rec.now = now_ts;
-        e2e_records.push_back(rec);
-        if (m_rec_ring != `ATK_RING_GAP || m_rec_data[`ATK_REC_FEED] != 8'(FEED))
-          fail("e2e: record on the wrong ring or feed");
-        if (rec.last < rec.first) fail($sformatf("e2e: record %0d..%0d is empty", rec.first, rec.last));
-        if (rec.kind == `ATK_RK_GAP) e2e_gap_records++;
-        else if (rec.kind == `ATK_RK_LOST) begin
-          e2e_lost_records++;
-          if (e2e_accounting) begin
-            for (longint unsigned n = rec.first; n <= rec.last && n < rec.first + 100000; n++) begin
-              if (e2e_lost.exists(n)) fail($sformatf("e2e: number %0d in two lost records", n));
-              if (e2e_delivered.exists(e2e_session) && e2e_delivered[e2e_session].exists(n))
-                fail($sformatf("e2e: number %0d lost after delivery", n));
-              e2e_lost[n] = 1;
+        if (rec.kind == `ATK_RK_REORDER) begin
+          if (m_rec_ring != `ATK_RING_OVERFLOW || m_rec_data[`ATK_REC_FEED] != 8'(FEED))
+            fail("e2e: reorder-drop record on the wrong ring or feed");
+        end else begin
+          e2e_records.push_back(rec);
+          if (m_rec_ring != `ATK_RING_GAP || m_rec_data[`ATK_REC_FEED] != 8'(FEED))
+            fail("e2e: record on the wrong ring or feed");
+          if (rec.last < rec.first) fail($sformatf("e2e: record %0d..%0d is empty", rec.first, rec.last));
+          if (rec.kind == `ATK_RK_GAP) e2e_gap_records++;
+          else if (rec.kind == `ATK_RK_LOST) begin
+            e2e_lost_records++;
+            if (e2e_accounting) begin
+              for (longint unsigned n = rec.first; n <= rec.last && n < rec.first + 100000; n++) begin
+                if (e2e_lost.exists(n)) fail($sformatf("e2e: number %0d in two lost records", n));
+                if (e2e_delivered.exists(e2e_session) && e2e_delivered[e2e_session].exists(n))
+                  fail($sformatf("e2e: number %0d lost after delivery", n));
+                e2e_lost[n] = 1;
+              end
             end
-          end
-        end else fail($sformatf("e2e: record kind %0d", rec.kind));
+          end else fail($sformatf("e2e: record kind %0d", rec.kind));
+        end
       end
     end
   end
