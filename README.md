@@ -101,14 +101,18 @@ one cycle.
 Each item is a test that fails, a target missed, a feature not yet built or a weakness found by a test or
 by reading the design.
 
-- Not built yet: the reorder window, both timeouts, held packets and their release, gap recovery from the
-  recovery line, and the replay pass into the crossbar. Every hole is declared lost at once (a gap record and a
-  lost record with the reason "immediate"), so a packet that arrives ahead of the expected number makes the
-  numbers before it lost even when another line or a retransmission would have filled them. The registers for
-  the window and timeouts exist and are not acted on. Reorder-drop records on ring 3 are not emitted.
-- The reorder scenarios that need a held packet fail for that reason and are listed in `TOP_KNOWN_FAIL`
-  (`dv/tests.mk`): each early packet is declared a window-full loss at its arrival instead of being held.
-  `ro_heartbeat_idle`, `ro_timeouts_zero` and `ro_aging_boundary_long` pass.
+- The held index is built and used when a feed has a window and a timeout. Not yet built: a packet that
+  delivers at expected does not deliver through the range of a held packet above it (T4), so it stops at the
+  held packet and its copies of those numbers are DUP; a truncated coverer does not hand the rest of the copy
+  back to the covered entry (T1); a live copy is not held from the message where it runs past the head, and
+  no takeover follows a truncated head; the session flush passes the old session's held packets with count 0
+  instead of releasing them with session losses between them; and a feed disable passes the held packets one
+  a cycle. Coverage by the index is asked for one line a cycle, so when two lines start packets in one cycle
+  the second is covered only by the packets open on the lines. A reorder-drop record that meets a second hole
+  record in the same cycle is not sent. Releases are spaced three cycles apart, not one a cycle.
+- The reorder scenarios that need these fail and are listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`):
+  `ro_t1_truncated_coverer`, `ro_t4_straddle`, `ro_session_two_holes`, `ro_feed_disable` and the three random
+  ones.
 - The sequencer can declare one number lost at a handover when one line overtakes the current owner across a
   packet boundary, although the overtaking copy carried it. It follows from declaring holes at once.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
