@@ -64,17 +64,14 @@ module atk_seq_records #(
   wire [HQ_W-1:0] hole_entry = {
     1'b0, hole_gap, hole_lost, hole_reason, hole_first, hole_next, hole_line, hole_tq
   };
+  // verilator lint_off UNUSEDSIGNAL
+  wire [SEQ_W+`ATK_CNT16_W-1:0] drop_count_wide = {{SEQ_W{1'b0}}, drop_count};
+  // verilator lint_on UNUSEDSIGNAL
+
   // A reorder drop goes out in the gap step. It carries its port in the
   // reason field and its message count in the next field.
   wire [HQ_W-1:0] drop_entry = {
-    1'b1,
-    1'b1,
-    1'b0,
-    drop_port,
-    drop_first,
-    {{(SEQ_W - `ATK_CNT16_W) {1'b0}}, drop_count},
-    drop_line,
-    drop_tq
+    1'b1, 1'b1, 1'b0, drop_port, drop_first, drop_count_wide[SEQ_W-1:0], drop_line, drop_tq
   };
   wire [HQ_W-1:0] more_entry = more ? {
     1'b0,

@@ -35,6 +35,7 @@ module atk_sequencer #(
   localparam integer WIDE_W = 24;
   localparam integer REFS = 9;  // expected, start, previous, other lines new and old, own, first
   localparam integer KEY_W = (SEQ_W < 32) ? SEQ_W : 32;
+  localparam integer IDX_W = 32;  // index keys, numbers modulo 2^SEQ_W above the session base
 
   localparam signed [REL_W-1:0] REL_MAX = {1'b0, {(REL_W - 1) {1'b1}}};
   localparam signed [REL_W-1:0] REL_MIN = -REL_MAX;
@@ -79,6 +80,31 @@ module atk_sequencer #(
     input [CNT_W:0] value;
     begin
       widen_count = {{(WIDE_W - CNT_W - 1) {1'b0}}, value};
+    end
+  endfunction
+
+  // number difference to index key and back, for any SEQ_W
+  function automatic [IDX_W-1:0] index_key;
+    input [SEQ_W-1:0] difference;
+    integer b;
+    begin
+      for (b = 0; b < IDX_W; b = b + 1) index_key[b] = (b < SEQ_W) ? difference[b%SEQ_W] : 1'b0;
+    end
+  endfunction
+
+  function automatic [SEQ_W-1:0] key_number;
+    input [IDX_W-1:0] key;
+    integer b;
+    begin
+      for (b = 0; b < SEQ_W; b = b + 1) key_number[b] = (b < IDX_W) ? key[b%IDX_W] : 1'b0;
+    end
+  endfunction
+
+  function automatic [SEQ_W-1:0] step_number;
+    input [CNT_W:0] step;
+    integer b;
+    begin
+      for (b = 0; b < SEQ_W; b = b + 1) step_number[b] = (b <= CNT_W) ? step[b%(CNT_W+1)] : 1'b0;
     end
   endfunction
 
@@ -150,7 +176,7 @@ module atk_sequencer #(
   reg signed [REL_W-1:0] chg2_step_reg;
   reg [SEQ_W-1:0] key_base_reg;  // index keys count from here
   reg fresh_reg;  // expected and the index did not move in the last cycle
-  reg signed [KEY_W-1:0] head_ahead_reg;  // head first number minus expected
+  reg signed [IDX_W-1:0] head_ahead_reg;  // head first number minus expected
   reg [SEQ_W-1:0] head_number_reg;
   reg force_reg;  // holes below the head are declared lost one after the other
   reg [2:0] force_reason_reg;
@@ -268,7 +294,7 @@ module atk_sequencer #(
   wire [CNT_W-1:0] cover_extent;
   reg query_valid;
   reg [1:0] query_line;
-  reg [KEY_W-1:0] query_key;
+  reg [IDX_W-1:0] query_key;
   reg query1_valid_reg;
   reg [1:0] query1_line_reg;
   reg query2_valid_reg;
@@ -302,7 +328,7 @@ module atk_sequencer #(
   // held index
   wire head_valid;
   wire head_old;
-  wire [KEY_W-1:0] head_key;
+  wire [IDX_W-1:0] head_key;
   wire [CNT_W-1:0] head_count;
   wire [`ATK_CELL_W-1:0] head_cell;
   wire [TQ_W-1:0] head_tq;
@@ -315,7 +341,7 @@ module atk_sequencer #(
   wire [2:0] line_room;
   wire [2:0] line_ticketed;
   reg [2:0] ins_valid;
-  reg [3*KEY_W-1:0] ins_key;
+  reg [3*IDX_W-1:0] ins_key;
   reg [3*CNT_W-1:0] ins_count;
   reg [3*`ATK_CELL_W-1:0] ins_cell;
   reg [3*TQ_W-1:0] ins_tq;
@@ -392,7 +418,7 @@ module atk_sequencer #(
   // number and HELD above it.
   always @(*) begin : held_verdicts
     integer i;
-    reg signed [KEY_W-1:0] span;
+    reg signed [IDX_W-1:0] span;
     for (i = 0; i < LINES; i = i + 1) begin
       verdict_current[i] = pkt_current_reg[i] && !held_reg[i] && !dropped_reg[i];
       final_verdicts[i*2+:2] = verdict_bits[i*2+:2];
@@ -404,7 +430,7 @@ module atk_sequencer #(
     held_span = {REL_W{1'b0}};
     if (reorder_on && head_valid && !head_old && head_ahead_reg <= 0 && span > 0)
       held_span = (span > $signed(
-          {{(KEY_W - REL_W + 1) {1'b0}}, REL_MAX[REL_W-2:0]}
+          {{(IDX_W - REL_W + 1) {1'b0}}, REL_MAX[REL_W-2:0]}
       )) ? REL_MAX : span[REL_W-1:0];
   end
 
@@ -449,7 +475,7 @@ module atk_sequencer #(
   function automatic above_head;
     input signed [REL_W-1:0] base;
     begin
-      above_head = $signed({{(KEY_W - REL_W) {base[REL_W-1]}}, base}) > head_ahead_reg;
+      above_head = $signed({{(IDX_W - REL_W) {base[REL_W-1]}}, base}) > head_ahead_reg;
     end
   endfunction
 
@@ -463,7 +489,7 @@ module atk_sequencer #(
     // verilator lint_on UNUSEDSIGNAL
     reg signed [REL_W-1:0] rebased;
     reg signed [REL_W-1:0] prior_step;
-    reg signed [KEY_W-1:0] head_offset;
+    reg signed [IDX_W-1:0] head_offset;
     reg [CNT_W:0] release_step;
     reg [6:0] room_used;
     reg [CNT_W:0] extent;
@@ -506,7 +532,7 @@ module atk_sequencer #(
     session_total = 2'd0;
     stale_total = 2'd0;
     refresh = 1'b0;
-    head_offset = {KEY_W{1'b0}};
+    head_offset = {IDX_W{1'b0}};
     release_step = {(CNT_W + 1) {1'b0}};
     room_used = index_used;
     extent = {(CNT_W + 1) {1'b0}};
@@ -521,7 +547,7 @@ module atk_sequencer #(
     force_reason_next = force_reason_reg;
     if (fresh_reg && (!head_valid || head_old || head_ahead_reg <= 0)) force_next = 1'b0;
     ins_valid = 3'b000;
-    ins_key = {(3 * KEY_W) {1'b0}};
+    ins_key = {(3 * IDX_W) {1'b0}};
     ins_count = {(3 * CNT_W) {1'b0}};
     ins_cell = {(3 * `ATK_CELL_W) {1'b0}};
     ins_tq = {(3 * TQ_W) {1'b0}};
@@ -639,7 +665,7 @@ module atk_sequencer #(
         rel_data[`ATK_PO_FIRST] = head_offset[CNT_W-1:0];
         rel_data[`ATK_PO_COUNT] = release_step[CNT_W-1:0];
         rel_data[`ATK_PO_HELD] = 1'b1;
-        expected_next = expected_reg + {{(SEQ_W - CNT_W - 1) {1'b0}}, release_step};
+        expected_next = expected_reg + step_number(release_step);
         chg_kind = CHG_ADVANCE;
         chg_step = clamp_wide(widen_count(release_step));
         for (j = 0; j < LINES; j = j + 1)
@@ -744,7 +770,7 @@ module atk_sequencer #(
               indexed_next[i] = 1'b1;
               cover_next[i] = covered[CNT_W-1:0];
               ins_valid[i] = 1'b1;
-              ins_key[i*KEY_W+:KEY_W] = in3_first[i][KEY_W-1:0] - key_base_next[KEY_W-1:0];
+              ins_key[i*IDX_W+:IDX_W] = index_key(in3_first[i] - key_base_next);
               ins_count[i*CNT_W+:CNT_W] = in3_data_reg[i][`ATK_EV_COUNT];
               ins_cell[i*`ATK_CELL_W+:`ATK_CELL_W] = in3_data_reg[i][`ATK_EV_CELL];
               ins_tq[i*TQ_W+:TQ_W] = in3_data_reg[i][`ATK_EV_TQ];
@@ -760,7 +786,7 @@ module atk_sequencer #(
               indexed_next[i] = 1'b1;
               cover_next[i] = covered[CNT_W-1:0];
               ins_valid[i] = 1'b1;
-              ins_key[i*KEY_W+:KEY_W] = in3_first[i][KEY_W-1:0] - key_base_next[KEY_W-1:0];
+              ins_key[i*IDX_W+:IDX_W] = index_key(in3_first[i] - key_base_next);
               ins_count[i*CNT_W+:CNT_W] = in3_data_reg[i][`ATK_EV_COUNT];
               ins_cell[i*`ATK_CELL_W+:`ATK_CELL_W] = in3_data_reg[i][`ATK_EV_CELL];
               ins_tq[i*TQ_W+:TQ_W] = in3_data_reg[i][`ATK_EV_TQ];
@@ -931,8 +957,8 @@ module atk_sequencer #(
   // The head's distance to expected and its full number are registered from
   // the state of the cycle, and used only after a cycle in which neither moved.
   always @(posedge clk) begin : head_distance
-    head_ahead_reg  <= head_key - (expected_reg[KEY_W-1:0] - key_base_reg[KEY_W-1:0]);
-    head_number_reg <= key_base_reg + {{(SEQ_W - KEY_W) {1'b0}}, head_key};
+    head_ahead_reg  <= head_key - index_key(expected_reg - key_base_reg);
+    head_number_reg <= key_base_reg + key_number(head_key);
   end
 
   // COVERAGE QUERY
@@ -950,7 +976,7 @@ module atk_sequencer #(
         query_line  = i[1:0];
       end
     end
-    query_key = early_seq[{30'd0, query_line}*SEQ_W+:KEY_W] - key_base_reg[KEY_W-1:0];
+    query_key = index_key(early_seq[{30'd0, query_line}*SEQ_W+:SEQ_W] - key_base_reg);
   end
 
   always @(posedge clk) begin : query_pipe
@@ -969,7 +995,7 @@ module atk_sequencer #(
 
   atk_seq_index #(
       .DEPTH(64),
-      .KEY_W(KEY_W)
+      .KEY_W(IDX_W)
   ) u_index (
       .clk          (clk),
       .rst          (rst),
@@ -1043,7 +1069,7 @@ module atk_sequencer #(
   wire cnt_gap;
   wire cnt_lost;
   wire signed [REL_W-1:0] held_dist = (head_ahead_reg > $signed(
-      {{(KEY_W - REL_W + 1) {1'b0}}, REL_MAX[REL_W-2:0]}
+      {{(IDX_W - REL_W + 1) {1'b0}}, REL_MAX[REL_W-2:0]}
   )) ? REL_MAX : head_ahead_reg[REL_W-1:0];
 
   atk_seq_holes #(
