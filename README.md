@@ -110,6 +110,9 @@ by reading the design.
   a cycle. Coverage by the index is asked for one line a cycle, so when two lines start packets in one cycle
   the second is covered only by the packets open on the lines. A reorder-drop record that meets a second hole
   record in the same cycle is not sent. Releases are spaced three cycles apart, not one a cycle.
+- The sequencer proof's `bmc` task fails at step 11: its delivery accounting follows DELIVER verdicts only,
+  and a release delivers its numbers through an outcome, so the proof needs to count releases before it holds
+  with a window. The `immediate` task passes.
 - The reorder scenarios that need these fail and are listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`):
   `ro_t1_truncated_coverer`, `ro_t4_straddle`, `ro_session_two_holes`, `ro_feed_disable` and the three random
   ones.
