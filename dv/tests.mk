@@ -1,8 +1,9 @@
 # Unit testbenches: name, file list and defines; every testbench top is tb.
-UNIT_TESTS := lib sequencer xbar bank join buffer buffer_large records stats csr
+UNIT_TESTS := lib sequencer seq_index xbar bank join buffer buffer_large records stats csr
 
 UNIT_F_lib       := dv/lib/lib.f
 UNIT_F_sequencer := dv/sequencer/sequencer.f
+UNIT_F_seq_index := dv/sequencer/seq_index.f
 UNIT_F_xbar      := dv/join/xbar.f
 UNIT_F_bank      := dv/join/bank.f
 UNIT_F_join      := dv/join/join.f
@@ -64,11 +65,11 @@ endif
 TOP_SCENARIOS  ?= smoke smoke_small ab_zero_skew_vlan three_feed window_edge wrap tick_fast heartbeat \
                   session refusal ring_full axi_error reset_mid headers stalled_feed reset_core_alone \
                   reset_axi_alone ro_heartbeat_idle ro_timeouts_zero ro_aging_boundary_long \
+                  ro_t3_window1 ro_t3_window64 ro_t2_heartbeat_below_head ro_r6_truncated_head \
+                  ro_recovery_after_b ro_recovery_before_b ro_quota_held ro_window_full_above \
                   ring_wrap filter_threshold filter_sampling snapshot_traffic hist_two_lanes \
                   hist_back_to_back hist_peak_lane csr_first_cycle
-TOP_KNOWN_FAIL ?= ro_recovery_after_b ro_recovery_before_b ro_session_two_holes ro_t1_truncated_coverer \
-                  ro_t2_heartbeat_below_head ro_t3_window1 ro_t3_window64 ro_t4_straddle \
-                  ro_r6_truncated_head ro_quota_held ro_window_full_above ro_random_1 ro_random_2 \
+TOP_KNOWN_FAIL ?= ro_session_two_holes ro_t1_truncated_coverer ro_t4_straddle ro_random_1 ro_random_2 \
                   ro_random_3 ro_feed_disable
 TOP_SIM_CMD    := $(SIM_RUN) $(INC) -f {flist} $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) {seed} \
                   $(call SIM_RANDOM_INIT,{seed},atk_fh_{build})

@@ -658,6 +658,12 @@ module tb;
     int first_index;
     int last_index;
     int line;
+    longint unsigned first;
+    session_t session;
+    int held_verdicts;
+    int out_first;
+    int out_count;
+    bit out_held;
   } e2e_pkt_t;
 
   typedef struct {
@@ -706,9 +712,18 @@ module tb;
     e2e_low = low;
   endfunction
 
-  function automatic void e2e_deliver(session_t session, longint unsigned n);
+  // A release reaches the outcome port a few cycles after its decision, so
+  // a verdict that delivers the next numbers can come first. Released numbers
+  // are checked for uniqueness only.
+  function automatic void e2e_deliver(session_t session, longint unsigned n, bit released = 0);
     if (e2e_delivered.exists(session) && e2e_delivered[session].exists(n))
       fail($sformatf("e2e: number %0d delivered twice", n));
+    if (released) begin
+      if (e2e_accounting && session == e2e_session && e2e_lost.exists(n))
+        fail($sformatf("e2e: number %0d released after it was declared lost", n));
+      e2e_delivered[session][n] = 1;
+      return;
+    end
     if (e2e_last.exists(session) && n <= e2e_last[session])
       fail($sformatf("e2e: number %0d delivered after %0d", n, e2e_last[session]));
     if (e2e_accounting && session == e2e_session && e2e_lost.exists(n))
@@ -743,6 +758,9 @@ module tb;
                 pkt.first_index = 0;
                 pkt.last_index = -1;
                 pkt.line = l;
+                pkt.first = ev[`ATK_EV_SEQ];
+                pkt.session = ev[`ATK_EV_SESSION];
+                pkt.held_verdicts = 0;
                 e2e_pkts[e2e_cell[l]] = pkt;
               end
             end
@@ -778,6 +796,8 @@ module tb;
                                e2e_pkts[msg.pcell].last_index));
               e2e_pkts[msg.pcell].count++;
               e2e_pkts[msg.pcell].last_index = msg.index;
+            end else if (m_vd_data[l*2+:2] == `ATK_VD_HELD) begin
+              e2e_pkts[msg.pcell].held_verdicts++;
             end
           end
         end
@@ -791,13 +811,22 @@ module tb;
         else begin
           if (e2e_pkts[pcell].out) fail($sformatf("e2e: second outcome for cell %0d", pcell));
           if (!e2e_pkts[pcell].ended) fail($sformatf("e2e: outcome for cell %0d before its END", pcell));
-          if (int'(m_po_data[`ATK_PO_COUNT]) != e2e_pkts[pcell].count
+          // a release delivers its run when it leaves the index
+          if (m_po_data[`ATK_PO_HELD]) begin
+            if (e2e_pkts[pcell].count != 0) fail($sformatf("e2e: released cell %0d also delivered", pcell));
+            for (int k = 0; k < int'(m_po_data[`ATK_PO_COUNT]); k++)
+              e2e_deliver(e2e_pkts[pcell].session,
+                          e2e_pkts[pcell].first + 64'(m_po_data[`ATK_PO_FIRST]) + 64'(k), 1);
+          end else if (int'(m_po_data[`ATK_PO_COUNT]) != e2e_pkts[pcell].count
               || (e2e_pkts[pcell].count != 0 && int'(m_po_data[`ATK_PO_FIRST]) != e2e_pkts[pcell].first_index))
             fail($sformatf("e2e: outcome for cell %0d first %0d count %0d, delivered %0d from %0d", pcell,
                            m_po_data[`ATK_PO_FIRST], m_po_data[`ATK_PO_COUNT], e2e_pkts[pcell].count,
                            e2e_pkts[pcell].first_index));
           e2e_pkts[pcell].out = 1;
           e2e_pkts[pcell].gap = m_po_data[`ATK_PO_GAP];
+          e2e_pkts[pcell].out_first = int'(m_po_data[`ATK_PO_FIRST]);
+          e2e_pkts[pcell].out_count = int'(m_po_data[`ATK_PO_COUNT]);
+          e2e_pkts[pcell].out_held = m_po_data[`ATK_PO_HELD];
         end
       end
 
@@ -808,22 +837,27 @@ module tb;
         rec.last = m_rec_data[`ATK_REC_SEQ_LAST];
         rec.reason = m_rec_data[`ATK_RF_LOST_REASON];
         rec.now = now_ts;
-        e2e_records.push_back(rec);
-        if (m_rec_ring != `ATK_RING_GAP || m_rec_data[`ATK_REC_FEED] != 8'(FEED))
-          fail("e2e: record on the wrong ring or feed");
-        if (rec.last < rec.first) fail($sformatf("e2e: record %0d..%0d is empty", rec.first, rec.last));
-        if (rec.kind == `ATK_RK_GAP) e2e_gap_records++;
-        else if (rec.kind == `ATK_RK_LOST) begin
-          e2e_lost_records++;
-          if (e2e_accounting) begin
-            for (longint unsigned n = rec.first; n <= rec.last && n < rec.first + 100000; n++) begin
-              if (e2e_lost.exists(n)) fail($sformatf("e2e: number %0d in two lost records", n));
-              if (e2e_delivered.exists(e2e_session) && e2e_delivered[e2e_session].exists(n))
-                fail($sformatf("e2e: number %0d lost after delivery", n));
-              e2e_lost[n] = 1;
+        if (rec.kind == `ATK_RK_REORDER) begin
+          if (m_rec_ring != `ATK_RING_OVERFLOW || m_rec_data[`ATK_REC_FEED] != 8'(FEED))
+            fail("e2e: reorder-drop record on the wrong ring or feed");
+        end else begin
+          e2e_records.push_back(rec);
+          if (m_rec_ring != `ATK_RING_GAP || m_rec_data[`ATK_REC_FEED] != 8'(FEED))
+            fail("e2e: record on the wrong ring or feed");
+          if (rec.last < rec.first) fail($sformatf("e2e: record %0d..%0d is empty", rec.first, rec.last));
+          if (rec.kind == `ATK_RK_GAP) e2e_gap_records++;
+          else if (rec.kind == `ATK_RK_LOST) begin
+            e2e_lost_records++;
+            if (e2e_accounting) begin
+              for (longint unsigned n = rec.first; n <= rec.last && n < rec.first + 100000; n++) begin
+                if (e2e_lost.exists(n)) fail($sformatf("e2e: number %0d in two lost records", n));
+                if (e2e_delivered.exists(e2e_session) && e2e_delivered[e2e_session].exists(n))
+                  fail($sformatf("e2e: number %0d lost after delivery", n));
+                e2e_lost[n] = 1;
+              end
             end
-          end
-        end else fail($sformatf("e2e: record kind %0d", rec.kind));
+          end else fail($sformatf("e2e: record kind %0d", rec.kind));
+        end
       end
     end
   end
@@ -840,6 +874,7 @@ module tb;
       longint unsigned top;
       top = e2e_low;
       if (e2e_last.exists(e2e_session)) top = e2e_last[e2e_session] + 1;
+      if (e2e_delivered.exists(e2e_session)) foreach (e2e_delivered[e2e_session][n]) if (n + 1 > top) top = n + 1;
       foreach (e2e_lost[n]) if (n + 1 > top) top = n + 1;
       for (longint unsigned n = e2e_low; n < top; n++) begin
         bit delivered;
@@ -964,7 +999,9 @@ module tb;
       dut_reorder += cnt_feed[`ATK_CF_REORDER];
       dut_late += cnt_feed[`ATK_CF_LATE_RECOV];
       dut_skew_count += cnt_feed[`ATK_CF_SKEW];
-      if (cnt_feed[`ATK_CF_HELD]) fail("held packet in a feed with no reorder window");
+      if (cnt_feed[`ATK_CF_HELD] && (cfg_feed[`ATK_FT_WINDOW] == 0 ||
+          (cfg_feed[`ATK_FT_REORDER_TO] == 0 && cfg_feed[`ATK_FT_RECOVER_TO] == 0)))
+        fail("held packet in a feed with no reorder window");
     end
   end
 
@@ -1417,6 +1454,7 @@ module tb;
   // left for the timer.
   task automatic test_timeout_window_jump();
     timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd0;
     e2e_account(S1, 1);
     send_packet(0, S1, 1, 4, 0, 0, 4, 10);
     send_heartbeat(0, S1, 9, 5, 11);
@@ -1430,8 +1468,9 @@ module tb;
     end_timed_test("early packet with an open hole");
   endtask
 
-  // The same after the gap record: the hole up to the mark needs no second
-  // gap record, the rest gets its own.
+  // With a window the early packet after the gap record is held. The hole up
+  // to the mark times out with no second gap record, and the rest up to the
+  // held packet is the next hole, timed from that packet's arrival.
   task automatic test_timeout_window_after_gap();
     longint unsigned t0;
     timed_test(REORDER_NS, RECOVER_NS);
@@ -1443,9 +1482,9 @@ module tb;
     run_queues(20);
     t0 = e2e_hb_now[0];
     want_record(`ATK_RK_GAP, 5, 8, 0, t0 + REORDER_NS * NS);
-    want_record(`ATK_RK_LOST, 5, 8, `ATK_LR_WINDOW, 0);
+    want_record(`ATK_RK_LOST, 5, 8, `ATK_LR_TIMEOUT, t0 + (REORDER_NS + RECOVER_NS) * NS);
     want_record(`ATK_RK_GAP, 9, 14, 0, 0);
-    want_record(`ATK_RK_LOST, 9, 14, `ATK_LR_WINDOW, 0);
+    want_record(`ATK_RK_LOST, 9, 14, `ATK_LR_TIMEOUT, 0);
     end_timed_test("early packet after the gap record");
   endtask
 
@@ -1595,6 +1634,79 @@ module tb;
                              window, packets, max_count, skew, timeouts_seen));
   endtask
 
+  // HELD PACKETS
+  // Expected outcomes below are worked from the reorder rules by hand.
+  function automatic void want_packet(string name, int pcell, int held_verdicts, int first, int count,
+                                      bit held, bit gap);
+    if (!e2e_pkts.exists(pcell) || !e2e_pkts[pcell].out) begin
+      fail($sformatf("%s: cell %0d has no outcome", name, pcell));
+      return;
+    end
+    if (e2e_pkts[pcell].held_verdicts != held_verdicts)
+      fail($sformatf("%s: cell %0d has %0d HELD verdicts, expected %0d", name, pcell,
+                     e2e_pkts[pcell].held_verdicts, held_verdicts));
+    if (e2e_pkts[pcell].out_count != count || (count != 0 && e2e_pkts[pcell].out_first != first) ||
+        e2e_pkts[pcell].out_held != held || e2e_pkts[pcell].gap != gap)
+      fail($sformatf("%s: cell %0d outcome first %0d count %0d held %0d gap %0d, expected %0d %0d %0d %0d",
+                     name, pcell, e2e_pkts[pcell].out_first, e2e_pkts[pcell].out_count,
+                     e2e_pkts[pcell].out_held, e2e_pkts[pcell].gap, first, count, held, gap));
+  endfunction
+
+  // Window of one on line A, arrival 102, 101, 100 after 99. 102 is held.
+  // 101 finds the window full below the head, so only 100 is declared lost
+  // and 101 delivers, then 102 is released and 100 is a duplicate.
+  task automatic test_held_window_one();
+    int cell_102, cell_101, cell_100, cell_103;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd1;
+    e2e_account(S1, 99);
+    send_packet(0, S1, 99, 1, 0, 0, 1, 10);
+    cell_102 = next_cell;
+    send_packet(0, S1, 102, 1, 20, 0, 1, 11);
+    cell_101 = next_cell;
+    send_packet(0, S1, 101, 1, 20, 0, 1, 12);
+    cell_100 = next_cell;
+    send_packet(0, S1, 100, 1, 20, 0, 1, 13);
+    cell_103 = next_cell;
+    send_packet(0, S1, 103, 1, 20, 0, 1, 14);
+    idle_line(0, 100);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 100, 100, 0, 0);
+    want_record(`ATK_RK_LOST, 100, 100, `ATK_LR_WINDOW, 0);
+    want_packet("held window one", cell_102, 1, 0, 1, 1, 0);
+    want_packet("held window one", cell_101, 0, 0, 1, 0, 1);
+    want_packet("held window one", cell_100, 0, 0, 0, 0, 0);
+    want_packet("held window one", cell_103, 0, 0, 1, 0, 0);
+    end_timed_test("held packets, window of one");
+  endtask
+
+  // Early packets start on A, B and the recovery line in one cycle and enter
+  // the insert stage together. A's packet at expected then delivers, and the
+  // three are released in number order with no record.
+  task automatic test_held_same_cycle();
+    int cell_a, cell_b, cell_r, cell_fill;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd8;
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 2, 0, 0, 2, 10);
+    align_lines();
+    cell_a = next_cell;
+    send_packet(0, S1, 7, 2, 10, 0, 2, 20);
+    cell_b = next_cell;
+    send_packet(1, S1, 5, 2, 10, 0, 2, 21);
+    cell_r = next_cell;
+    send_packet(2, S1, 9, 2, 10, 0, 2, 22);
+    cell_fill = next_cell;
+    send_packet(0, S1, 3, 2, 10, 0, 2, 30);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet("held same cycle", cell_fill, 0, 0, 2, 0, 0);
+    want_packet("held same cycle", cell_b, 2, 0, 2, 1, 0);
+    want_packet("held same cycle", cell_a, 2, 0, 2, 1, 0);
+    want_packet("held same cycle", cell_r, 2, 0, 2, 1, 0);
+    end_timed_test("held packets started on three lines in one cycle");
+  endtask
+
   // FEED DISABLE AND ENABLE
   // The feed is disabled while A owns a packet and B's copy is arriving, and
   // enabled again once both have ended. Both packets still get one outcome
@@ -1685,6 +1797,8 @@ module tb;
     test_random_timeouts(200, 8, 30, 1);
     test_random_timeouts(200, 3, 10, 2);
     test_random_timeouts(200, 6, 20, 64);
+    test_held_window_one();
+    test_held_same_cycle();
 
     if (errors == 0) $display("PASS");
     else begin

@@ -93,7 +93,7 @@ SymbiYosys from `formal/`; neither is part of CI. Synthesis runs with `make synt
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
-| throughput, large build | eight ports at 25GbE line rate, 200,000 messages of 24 bytes, 53 a 1,400-byte payload, random keys, two joined copies: no drop, `tready` never falls | 7,548 frames at line rate with a reorder window of 64 and both timeouts set on every feed and every checker bound, `tready` never fell on any port, nothing dropped, every stream, counter and histogram equal to the model | `make test-throughput` |
+| throughput, large build | eight ports at 25GbE line rate, 200,000 messages of 24 bytes, 53 a 1,400-byte payload, random keys, two joined copies, every feed with a reorder window of 64, REORDER_TO 20 us and RECOVER_TO 100 us: no drop, `tready` never falls | 7,548 frames at line rate, every checker bound, `tready` never fell on any port, nothing dropped, every stream, counter and histogram equal to the model | `make test-throughput` |
 | delay accuracy | every match inside the window reports the model's delay | all 49,979 match records that pass the filter equal the model | `make test-throughput` |
 | latency | a match decided within 32 cycles of the message's last beat | 200,000 matches, median 16, maximum 27 cycles | `make test-throughput` |
 | join eviction near 75% occupancy | every match inside the window reports its delay | one large-build bank at 74% (12,124 live of 16,384 entries), random keys: 49,157 inserts, 5,540 stashed, 5,536 relocated, 0 evicted, every second copy found its entry | `make test-bank` |
@@ -108,18 +108,21 @@ one cycle. Synthesis covers the slow corner only, without hold timing or layout.
 Each item is a test that fails, a target missed, a feature not yet built or a weakness found by a test or
 by reading the design.
 
-- Not built yet: held packets. The sequencer has no held index, insert stage, coverage among held packets,
-  release, delivery through held ranges, window-full and quota rules, reorder drops (no record on ring 3) or
-  flush of held packets at a session change. An early packet therefore declares the numbers below it lost at
-  once (reason window when a timeout is set, immediate when both are zero) even when another line or a
-  retransmission would fill them. Refusal events reach the sequencer and are ignored. Only heartbeat-revealed
-  holes wait for the timeouts.
-- For that reason 15 reorder scenarios fail and are listed in `TOP_KNOWN_FAIL`: `ro_recovery_after_b`,
-  `ro_recovery_before_b`, `ro_session_two_holes`, `ro_t1_truncated_coverer`, `ro_t2_heartbeat_below_head`,
-  `ro_t3_window1`, `ro_t3_window64`, `ro_t4_straddle`, `ro_r6_truncated_head`, `ro_quota_held`,
-  `ro_window_full_above`, `ro_random_1`, `ro_random_2`, `ro_random_3` and `ro_feed_disable` (its held-packet
-  part; its counters and the mid-packet disable match the model). Each shows extra lost records with reason
-  window and HELD at 0. `ro_heartbeat_idle`, `ro_timeouts_zero` and `ro_aging_boundary_long` pass.
+- The held index is built and used when a feed has a window and a timeout. Not yet built: a packet that
+  delivers at expected does not deliver through the range of a held packet above it (T4), so it stops at the
+  held packet and its copies of those numbers are DUP; a truncated coverer does not hand the rest of the copy
+  back to the covered entry (T1); a live copy is not held from the message where it runs past the head, and
+  no takeover follows a truncated head; the session flush passes the old session's held packets with count 0
+  instead of releasing them with session losses between them; and a feed disable passes the held packets one
+  a cycle. Coverage by the index is asked for one line a cycle, so when two lines start packets in one cycle
+  the second is covered only by the packets open on the lines. A reorder-drop record that meets a second hole
+  record in the same cycle is not sent. Releases are spaced three cycles apart, not one a cycle.
+- The sequencer proof's `bmc` task fails at step 11: its delivery accounting follows DELIVER verdicts only,
+  and a release delivers its numbers through an outcome, so the proof needs to count releases before it holds
+  with a window. The `immediate` task passes.
+- The reorder scenarios that need these fail and are listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`):
+  `ro_t1_truncated_coverer`, `ro_t4_straddle`, `ro_session_two_holes`, `ro_feed_disable` and the three random
+  ones.
 - The sequencer leaves out the session-fault rule (a packet 2^31 or more ahead of expected), declares a
   heartbeat hole of 2^19 numbers or more at once because its distance registers are 20 bits, and keeps the
   line of the first heartbeat in a record when a later heartbeat with an earlier time moves the mark. A step
