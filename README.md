@@ -43,10 +43,12 @@ What is built and runs in the tests today:
 - Timebase anchored to the frame starts, with time-step detection and a loop that is only a split add.
 - Sequencer per feed: A, B and recovery lines with a fixed verdict latency, first copy wins, line ownership of a
   packet, A/B skew samples, session change with a start number, stale-session drop and taking the previous
-  session back after a silence. With a reorder window and a timeout set, a hole revealed by a heartbeat ages on
-  the block time and gets its gap record at the reorder timeout and its lost record at the sum of both
-  timeouts, also while every line is idle. Quota refusals reach the sequencer as events. A feed can be disabled
-  and enabled while its lines carry traffic. Held packets are not built yet (see known issues).
+  session back after a silence. With a reorder window and a timeout set, packets that arrive ahead of the
+  expected number wait in a per-feed held index of up to 64 entries (three-entry insert stage, coverage of
+  later copies, release of the head at expected, truncated head shrinking), holes age on the block time and
+  get their gap record at the reorder timeout and their lost record at the sum of both timeouts, also while
+  every line is idle, and the window-full, quota and reorder-drop rules apply. A feed can be disabled and
+  enabled while its lines carry traffic. Parts of the reorder design are still missing (see known issues).
 - Shared packet buffer: 256-byte cells over single-port banks with rotating cell starts, free list, per-feed
   admission quota, delivery lists, and one output lane per port with a per-feed skid, output enable and an
   output quota that drops the oldest unstreamed packets with a gap marker.
@@ -75,7 +77,7 @@ rows of the units that have no survivor). `.ci/run` installs what these use and 
 six jobs side by side.
 
 `make test` runs the register-header compile check, the hand-worked cases of the Python reference model
-(`test-model`), the unit testbenches (`test-lib`, `test-ingress`, `test-sequencer`, `test-xbar`, `test-bank`,
+(`test-model`), the unit testbenches (`test-lib`, `test-ingress`, `test-sequencer`, `test-seq_index`, `test-xbar`, `test-bank`,
 `test-join`, `test-buffer`, `test-buffer_large`, `test-records`, `test-stats`, `test-csr`), the top-level
 scenarios of `dv/tests/cases/` against the Python reference model (`test-top`) and the throughput run
 (`test-throughput`). All run in the team simulator with fixed seeds, the top-level ones from a random state of
@@ -123,6 +125,11 @@ by reading the design.
 - The reorder scenarios that need these fail and are listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`):
   `ro_t1_truncated_coverer`, `ro_t4_straddle`, `ro_session_two_holes`, `ro_feed_disable` and the three random
   ones.
+- `atk_sequencer.v` is 1,210 lines, over the house limit of about 600 lines of logic, since the held index
+  was wired in, and is still to be split further.
+- With both timeouts zero (or a window of 0) holes are declared at once, and the sequencer can then declare one
+  number lost at a handover when one line overtakes the current owner across a packet boundary, although the
+  overtaking copy carried it.
 - The sequencer leaves out the session-fault rule (a packet 2^31 or more ahead of expected), declares a
   heartbeat hole of 2^19 numbers or more at once because its distance registers are 20 bits, and keeps the
   line of the first heartbeat in a record when a later heartbeat with an earlier time moves the mark. A step
