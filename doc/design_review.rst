@@ -57,13 +57,13 @@ test is planned and not yet written, the column says so.
      - high
      - A held head is released only when complete, expected advances by valid messages, and a truncated head
        leaves a new hole.
-     - truncation case of ``test-sequencer`` with holes declared at once; held form in ``test-top-ro_r6_truncated_head`` (known failure until the held index is built)
+     - truncation case of ``test-sequencer`` with holes declared at once; held form in ``test-top-ro_r6_truncated_head``
    * - R7
      - A session change with two holes open declares only the first one lost.
      - high
      - The old session is flushed through the release step. Every hole gets a gap record if it had none and
        one lost record with the session-change reason.
-     - session change with packets in flight in ``test-sequencer`` and ``test-top-session``, with holes declared at once; held form in ``test-top-ro_session_two_holes`` (known failure until the held index is built), and the session change in the feed-protocol model
+     - session change with packets in flight in ``test-sequencer`` and ``test-top-session``, with holes declared at once; held form in ``test-top-ro_session_two_holes`` (known failure: the flush passes the old session's held packets with count 0 instead of releasing them), and the session change in the feed-protocol model
    * - R8
      - A consumer holds ``m_axis_tready`` low for milliseconds. Its feed's packets fill the buffer, and the
        buffer quota then refuses them.
@@ -133,7 +133,7 @@ test is planned and not yet written, the column says so.
        last held packet and is dropped, although it arrived intact.
      - medium
      - Held packets of a feed sit in one index of up to 64 entries ordered by session and first number, so an early packet is inserted at its place.
-     - ``test-top-ro_t3_window1`` (arrival 102, 101, 100, known failure until the held index is built); planned: the random arrival orders of ``test-sequencer``
+     - ``test-top-ro_t3_window1`` (arrival 102, 101, 100) and the same arrival with window 1 in ``test-sequencer``
    * - S5
      - A new session's first packet is lost on A. Setting expected to the first packet seen skips the
        numbers before it, and B's intact copy of them is dropped as a duplicate without any gap record.
@@ -158,7 +158,7 @@ test is planned and not yet written, the column says so.
      - A covered copy keeps its cells and its index entry until both it and its coverer have ended. When the
        coverer truncates, the copy's covered number drops to the coverer's last valid message, and its later
        messages are held and joined. An entry is freed only when expected has passed it.
-     - ``test-top-ro_t1_truncated_coverer`` (every number delivered once, stream equal to the model, known failure until the held index is built);
+     - ``test-top-ro_t1_truncated_coverer`` (every number delivered once, stream equal to the model; known failure, because a truncated coverer does not yet hand the rest of the copy back);
        covered-copy truncation in the feed-protocol model
    * - T2
      - Heartbeat 153 at T0, P3 (206-258) held, P1 and P2 lost on both lines. The lost timeout reports 100-152
@@ -166,7 +166,7 @@ test is planned and not yet written, the column says so.
      - high
      - The hole ends below the lower of the head and the heartbeat mark. The lost timeout moves expected to the
        hole's end plus one, and what lies above is the next hole with the age of the entries above it.
-     - ``test-top-ro_t2_heartbeat_below_head`` (both timeouts non-zero, known failure until the held index is built) and ``test-top-ro_heartbeat_idle``
+     - ``test-top-ro_t2_heartbeat_below_head`` (both timeouts non-zero) and ``test-top-ro_heartbeat_idle``
        (nothing held, loss declared during idle time, passes)
    * - T3
      - Window 1, 102 held, 101 arrives. The hole 100-101 is declared lost, and 101 is then a duplicate of a lost
@@ -176,7 +176,7 @@ test is planned and not yet written, the column says so.
        window) and delivers at expected. A packet above the head forces the holes below the head lost, the
        head is released and the packet takes its slot.
      - ``test-top-ro_t3_window1`` (arrival 102, 101, 100), ``test-top-ro_t3_window64`` (64 held) and
-       ``test-top-ro_window_full_above``, all three known failures until the held index is built
+       ``test-top-ro_window_full_above``
    * - T4
      - P3 (161-163) held, recovery sends 153-170 in one packet. It delivers 153-160 and stops at the head, and
        its rest would need a second run, so the stream goes out of order or drops it.
@@ -184,8 +184,8 @@ test is planned and not yet written, the column says so.
      - A packet delivering at expected delivers through the held ranges above it. The messages a held packet
        claims get DUP and are not joined again, and a held packet that expected passes is freed or released from
        the first number it still adds. Every outcome carries one run.
-     - ``test-top-ro_t4_straddle`` (recovery packet spanning a held packet, and an early packet spanning one,
-       known failure until the held index is built); recovery span over a held packet in the feed-protocol model
+     - ``test-top-ro_t4_straddle`` (recovery packet spanning a held packet, and an early packet spanning one;
+       known failure, because delivery through held ranges is not built yet); recovery span over a held packet in the feed-protocol model
    * - T5
      - A's P6 and B's P5 are both early and uncovered, and their first messages arrive in the same cycle. One
        insert a cycle misses one of them, its cells leak and its numbers are joined and later declared lost.
@@ -193,8 +193,9 @@ test is planned and not yet written, the column says so.
      - A three-entry insert stage in line order, searched by the coverage compare and counted in the window,
        drains one entry a cycle. A line starts at most one packet every three cycles, so the stage never
        overflows.
-     - planned: same-cycle early packets on A, B and recovery in ``test-sequencer``, and the buffer's
-       no-leak check after the drain; same-cycle starts in the feed-protocol model
+     - same-cycle early packets on A, B and recovery in ``test-sequencer``; planned: the buffer's no-leak check
+       after the drain and same-cycle starts in the feed-protocol model, whose insert stage never holds three
+       entries
    * - T6
      - Entries of 91 to 113 bits give 190 to 230 Kbit of flops and a flop array over 4,096 bits a feed, and
        three compare ports a feed need over 10K comparators of 32 bits.

@@ -156,7 +156,7 @@ by reading the design.
   flat build; the bank alone meets by 3.1 ps). With an ideal clock the whole build's worst path is -588.7 ps in
   a sequencer's rebase (`u_measure.in3_data_reg` to `base_reg`), and in the units alone the buffer's
   allocator (-197 ps) and fetch path (-246 ps) stay below -100 ps between registers, with their reasons in
-  `doc/synthesis.rst`. The third run had neither the output gates added for reset nor anything of a held index.
+  `doc/synthesis.rst`. The third run had neither the output gates added for reset nor the held index, which adds a one-cycle compare of a 32-bit key against 64 entries a feed and has not been synthesized.
 - Planted faults (`make mutants`, table `dv/mutants/mutants.tsv`): of the 30 rows, 26 are killed and 4
   survive: M12 and M14 (buffer: reset values that are overwritten before use; M12 passed a bounded equivalence
   run of 13 cycles, M14 has only a written argument), M31 (buffer: the reset value of the bank time slot, not
@@ -166,9 +166,9 @@ by reading the design.
 - Proofs and coverage are not in CI. Run by hand: the crossbar proof (bounded, depth 11), the bank proof
   against a one-operation model (bounded, depth 22 and once 25; eight buckets of two ways, three keys, window
   1; it leaves out the sweeper, the stash, relocation and eviction), the buffer's ownership proof (depth 36),
-  and the sequencer proof at 8-bit numbers, which passes at depth 12 with both timeouts zero and was decided
-  only to depth 11 with free timeouts (step 12 was undecided after 45 minutes, and the task in
-  `formal/sequencer` asks for depth 12, so it does not pass as committed). The buffer's no-leak task was
+  and the sequencer proof at 8-bit numbers (its `immediate` task passes at depth 12; its `bmc` task with a
+  window fails as the item above says, and before the held index it was decided only to depth 11 with free
+  timeouts). The buffer's no-leak task was
   stopped at step 43 without a result. Line and branch coverage is not collected.
 - The Murphi feed-protocol model (`make model`, about two minutes) runs numbers 1 to 3 with windows of 1 and 2
   and leaves out reordering inside one line, truncation on B and R, windows above 2, disable and enable, skew,
