@@ -66,17 +66,20 @@ The reorder rules are checked in three places besides the top-level scenarios.
 * The feed-protocol model (``make model``) checks the rules at message level with windows of one and two. Its
   two counterexamples changed the specification (new-session packets covered from the new session's expected
   number, and a live copy that runs past a held head still arriving is held). They are not yet directed cases
-  of ``test-sequencer``, because both need the held index.
+  of ``test-sequencer``.
 * ``test-sequencer`` runs directed timeout cases (heartbeat holes, gap and lost records at both timeouts,
   fills that shrink a hole, session change with an open hole), a feed disabled under traffic, and random runs
   with both timeouts at windows of 0, 1, 2 and 64. Its end-to-end checks hold for any window: each number is
   delivered at most once and in increasing order, every number is delivered or inside exactly one lost record,
-  and every admitted packet gets one outcome after its END. Cases with held packets (including T5) wait for the
-  held index.
+  and every admitted packet gets one outcome after its END. Two directed cases hold packets: arrival 102, 101,
+  100 with a window of 1, and early packets starting on A, B and recovery in one cycle (T5). The held index
+  also has a testbench of its own (``test-seq_index``).
 * The sequencer proof (``formal/sequencer``) runs with A, B and recovery, 8-bit numbers and a window of 0, 2, 3
   or 4: each number is delivered at most once and in increasing order, and every number is delivered or inside
-  exactly one lost record. It passes at depth 12 with both timeouts zero. With free timeouts it was decided only
-  to depth 11, and a cover task reaches both records at step 11. The same properties are concurrent assertions
+  exactly one lost record. Its task with both timeouts zero passes at depth 12. Its task with a window fails at
+  step 11 since the held index went in, because its delivery accounting follows DELIVER verdicts and not the
+  releases. Before the index it was decided only to depth 11 with free timeouts, and a cover task reaches both
+  records at step 11. The same properties are concurrent assertions
   in the sequencer's bound checker, which runs in the simulator.
 
 The top-level scenarios below are written and run against the Python model with both timeouts non-zero
