@@ -100,7 +100,7 @@ SymbiYosys from `formal/`; neither is part of CI. Synthesis runs with `make synt
 | latency | a match decided within 32 cycles of the message's last beat | 200,000 matches, median 16, maximum 27 cycles | `make test-throughput` |
 | join eviction near 75% occupancy | every match inside the window reports its delay | one large-build bank at 74% (12,124 live of 16,384 entries), random keys: 49,157 inserts, 5,540 stashed, 5,536 relocated, 0 evicted, every second copy found its entry | `make test-bank` |
 | short packets at line rate | no input stall | back-to-back 92-byte frames on every port with no stall, both builds | `make test-buffer`, `make test-buffer_large` |
-| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit meets under the layout estimate at the slow corner; the whole large build misses by 104.5 ps (see known issues) | `make synth-units`, `make synth` |
+| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units); the whole large build misses by 104.5 ps (see known issues) | `make synth-units`, `make synth` |
 
 The latency figure comes from a monitor on the banks' records and the MAC model's schedule, so it can be off by
 one cycle. Synthesis covers the slow corner only, without hold timing or layout.
