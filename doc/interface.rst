@@ -1680,8 +1680,8 @@ each. A packet, heartbeat or REFUSED event whose session:
 The first session after the feed is enabled has nothing to flush and starts at
 once. Any later session change first cuts every packet of the old session that
 is still arriving on another line: its received messages are what it carries,
-and its later messages get DROP. An owner's run ends there and its outcome is
-sent. The old session is then flushed through the release step, one step a
+and its later messages get DROP. An owner's run ends there, and its outcome is
+sent at its END. The old session is then flushed through the release step, one step a
 cycle (R7):
 
 - a hole at E (up to X - 1 as above) gets a gap record if it has none and one
@@ -1746,11 +1746,14 @@ Feed disable and enable
 Clearing ``ENABLE`` of a feed with traffic on its lines stops the sequencer
 taking new PKT, heartbeat and REFUSED events of the feed, and the ports stop
 admitting its packets. Messages of packets still arriving get DROP from the
-next cycle on. Every held packet and every packet still arriving gets an outcome
-of count 0, at once for a packet that has ended and at its END otherwise, so the
-buffer frees all their cells. An open owner instead sends its outcome at once
-with the run it has delivered, and the lane streams that packet whole. Outcomes already sent are streamed as usual. Records already queued are
-sent, and no new hole, gap or lost record is made. Other feeds are not touched.
+next cycle on. Every held packet is passed through the release step, one a
+cycle, and every packet still arriving gets an outcome of count 0 at its END, so
+the buffer frees all their cells. An open owner instead sends its outcome at its
+END with the run it delivered before the disable. While ``OUT_EN`` stays set the
+lane streams that packet whole, and a write that also clears ``OUT_EN`` discards
+it (see Output enable and output quota). Outcomes already sent are streamed as
+usual. Records already queued are sent, and no new hole, gap or lost record is
+made. Other feeds are not touched.
 
 Setting ``ENABLE`` again clears the sessions, E, the index and the heartbeat
 mark. Packets that started before the enable and are still arriving get
@@ -1818,14 +1821,14 @@ stale, truncated and reorder-dropped packets included.
    * - ``ATK_PO_RECOVERED``
      - the packet came on the recovery line
    * - ``ATK_PO_HELD``
-     - the outcome is a release from the held index
+     - the outcome is a release from the held index (no meaning with count 0)
    * - ``ATK_PO_LINE``
      - line of the packet
    * - ``ATK_PO_TRUNC``
      - the packet ended before its count
 
-The owner's outcome is sent at its END, or earlier when a session change cuts it
-or the feed is disabled, and a released packet's outcome at its release. An outcome with count 0 is sent at the
+The owner's outcome is sent at its END, with the run it delivered before a
+session change or a feed disable cut it, and a released packet's outcome at its release. An outcome with count 0 is sent at the
 packet's END, or when a passed entry leaves the index if it has already ended.
 Outcomes with a count above 0 leave in the order of their runs, so the buffer's
 delivery list follows the numbers. The steps of one cycle are taken in this
@@ -1942,8 +1945,10 @@ Meeting requests
   that order. A's packet covers B's and R's when they carry its first number.
 - Messages of several lines at E with no owner open: A before B before R.
 - A release and a live message at E: cannot meet (see Delivery). A release and
-  the owner's END in one cycle: the END comes first and the release step may
-  release in the same cycle.
+  the owner's END in one cycle: the END comes first, and the release step may
+  release in the same cycle or a later one. A packet start decided in between
+  sees E before the release, so an early packet there is held and released in
+  its turn. Either way each number is delivered once.
 - A timeout and a fill in one cycle: the message step goes first, so a hole that
   a DELIVER closes gets no record in that cycle.
 - A timeout and a window-full or quota loss in one cycle: the timeout step comes
