@@ -1502,7 +1502,8 @@ still arriving at E. The copy takes an index entry (f as its key), its covered
 number c is the highest last number among the owner and the entries that carry
 E, the packet that gave it is its coverer, and the message gets HELD. When the
 window is full it is not held: that message and the packet's later messages get
-DROP, and the packet is a reorder drop. A live message above E with nothing
+DROP, and the packet is a reorder drop. Its reorder-drop record gives the number
+of the first dropped message and the rest of the announced count. A live message above E with nothing
 carrying E cannot occur, because of the takeover below.
 
 When messages of several lines are at E in one cycle with no owner open, line A
@@ -1539,8 +1540,9 @@ above it (T4): their numbers are delivered by the owner, with DUP verdicts on
 the owner's messages that a held packet claims, and the held packets' own
 messages keep their verdicts.
 
-The release step looks at the head once a cycle, when no owner is open and the
-outcome path has room:
+The release step looks at the head once a cycle, when the outcome path has room.
+While an owner is open it only passes a head whose last number is below E, so
+that the next entry in the owner's range becomes the head. Otherwise:
 
 - A head whose last number is below E has been passed. It leaves the index, and
   its outcome has count 0 and is sent at its END (at once if it has ended).
@@ -1627,8 +1629,7 @@ that finds the window full is handled in this order:
 2. Else, when no owner is open and the packet starts below the head (or nothing
    is held): the numbers from E up to f - 1 are declared lost at once with
    reason ``ATK_LR_WINDOW``, and E becomes f. The packet is live and delivers
-   from E (T3). Nothing held is declared lost, but a live copy that carries E
-   and has not delivered yet does not prevent the loss.
+   from E (T3). Nothing held is declared lost.
 3. Else, when no owner is open, the packet starts above the head and the head
    has ended: the holes from E up to the head's first number minus one are
    declared lost in the same way (nothing, when the head already carries E),
@@ -1637,8 +1638,9 @@ that finds the window full is handled in this order:
 4. Otherwise (an owner is open, or the head is still arriving) the packet is a
    reorder drop.
 
-These numbers are declared as holes, one at a time, with the packet counted as
-a mark: each is E to X - 1 with X the lowest of the head's first number, the
+In cases 2 and 3 and in the quota rule below, a live copy that carries E and
+has not delivered yet does not prevent the loss. These numbers are declared as
+holes, one at a time, with the packet counted as a mark: each is E to X - 1 with X the lowest of the head's first number, the
 heartbeat mark and f, and gets a gap record if it has none and then its lost
 record.
 
