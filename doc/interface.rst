@@ -1596,7 +1596,14 @@ number below E is delivered or inside exactly one lost record. A hole that is
 filled (a live packet delivers at E) closes without a record, and a hole may
 exist and age again after the filling packet ends. With ``RECOVER_TO`` zero the
 lost record follows the gap record in the same step. With ``REORDER_TO`` zero the
-gap record is sent as soon as the hole opens.
+gap record is sent as soon as the hole timer sees the hole open.
+
+The hole timer sees E, the index and the heartbeat mark up to 8 cycles late
+(from a packet start or a move of E), so a hole that opens and closes within 8
+cycles may get no record. A timeout fires at most 24 cycles after it is due,
+which covers the timer's own 4 cycles, the two cycles it waits after a move of E
+and a full hole queue (four holes of four cycles each). The records carry the
+hole's own T, not the cycle they leave.
 
 For example, a heartbeat 153 arrives at T0 with E = 100 and nothing held, and
 P3 (206-258) is held at T1 later. The hole is 100-152 with age from T0. The lost
@@ -1959,6 +1966,9 @@ Meeting requests
   and the flush starts in the next cycle.
 - A coverer's truncating END and a message of its copy in one cycle: the
   message is decided first, against the old c.
+- A coverer's truncating END and the start of a packet it covers in one cycle:
+  the start is decided against the range the coverer carried at the start of
+  the cycle, and the END then lowers c as in Coverage (T1).
 
 Limits
 ~~~~~~
