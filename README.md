@@ -125,8 +125,9 @@ by reading the design.
 - The reorder scenarios that need these fail and are listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`):
   `ro_t1_truncated_coverer`, `ro_t4_straddle`, `ro_session_two_holes`, `ro_feed_disable` and the three random
   ones.
-- `atk_sequencer.v` is 1,210 lines, over the house limit of about 600 lines of logic, since the held index
-  was wired in, and is still to be split further.
+- The message decision and the release step are split out of `atk_sequencer.v` (into `atk_seq_decide.v` and
+  `atk_seq_release.v`), which keeps the feed state and the wiring of the units. It is 848 lines, 459 of them
+  logic other than port connections, and still over the house limit when its port connections are counted.
 - With both timeouts zero (or a window of 0) holes are declared at once, and the sequencer can then declare one
   number lost at a handover when one line overtakes the current owner across a packet boundary, although the
   overtaking copy carried it.
