@@ -8,129 +8,134 @@ module atk_seq_decide #(
     parameter integer WIDE_W = 24,
     parameter integer IDX_W  = 32
 ) (
-    input  wire                             feed_enable,
-    input  wire                             reorder_on,
-    input  wire        [         SEQ_W-1:0] start_seq,
-    input  wire                             silence_due,
-    input  wire        [         SEQ_W-1:0] expected,
-    input  wire        [         SEQ_W-1:0] prev_expected,
-    input  wire        [`ATK_SESSION_W-1:0] cur_session,
-    input  wire        [`ATK_SESSION_W-1:0] prev_session,
-    input  wire                             prev_valid,
-    input  wire                             started,
-    input  wire                             silent,
-    input  wire                             owner_valid,
-    input  wire        [               1:0] owner_line,
-    input  wire        [               2:0] chg1_kind,
-    input  wire        [               1:0] chg1_line,
-    input  wire        [    `ATK_CNT16_W:0] chg1_offset,
-    input  wire signed [         REL_W-1:0] chg1_step,
-    input  wire        [               2:0] chg2_kind,
-    input  wire        [               1:0] chg2_line,
-    input  wire        [    `ATK_CNT16_W:0] chg2_offset,
-    input  wire signed [         REL_W-1:0] chg2_step,
-    input  wire        [         SEQ_W-1:0] key_base,
-    input  wire signed [         IDX_W-1:0] head_ahead,          // head first number minus expected
-    input  wire                             head_valid,
-    input  wire                             head_old,
-    input  wire        [  `ATK_CNT16_W-1:0] head_count,
-    input  wire        [               1:0] head_line,
+    input wire feed_enable,
+    input wire reorder_on,
+    input wire [SEQ_W-1:0] start_seq,
+    input wire silence_due,
+    input wire [SEQ_W-1:0] expected,
+    input wire [SEQ_W-1:0] prev_expected,
+    input wire [`ATK_SESSION_W-1:0] cur_session,
+    input wire [`ATK_SESSION_W-1:0] prev_session,
+    input wire prev_valid,
+    input wire started,
+    input wire silent,
+    input wire owner_valid,
+    input wire [1:0] owner_line,
+    input wire [2:0] chg1_kind,
+    input wire [1:0] chg1_line,
+    input wire [`ATK_CNT16_W:0] chg1_offset,
+    input wire signed [REL_W-1:0] chg1_step,
+    input wire [2:0] chg2_kind,
+    input wire [1:0] chg2_line,
+    input wire [`ATK_CNT16_W:0] chg2_offset,
+    input wire signed [REL_W-1:0] chg2_step,
+    input wire [SEQ_W-1:0] key_base,
+    input wire signed [IDX_W-1:0] head_ahead,  // head first number minus expected
+    input wire head_valid,
+    input wire head_old,
+    input wire [`ATK_CNT16_W-1:0] head_count,
+    input wire [1:0] head_line,
+    input wire claim_valid,  // a held head of the session claims its range
+    input wire [`ATK_CNT16_W-1:0] claim_count,
+    input wire [3*IDX_W-1:0] head_rel,  // head first number minus each line's first number
+    input wire [2:0] head_before,  // the head started before the line's packet
     // line state
-    input  wire        [               2:0] pkt_open,
-    input  wire        [               2:0] pkt_current,
-    input  wire        [               2:0] hb_pending,
-    input  wire        [               2:0] held,
-    input  wire        [               2:0] indexed,
-    input  wire        [               2:0] dropped,
-    input  wire        [       3*SEQ_W-1:0] line_first,
-    input  wire        [3*`ATK_CNT16_W-1:0] line_count,
-    input  wire        [       3*REL_W-1:0] line_base,
-    input  wire        [       9*REL_W-1:0] line_dist,
-    input  wire        [3*`ATK_CNT16_W-1:0] line_cover,
+    input wire [2:0] pkt_open,
+    input wire [2:0] pkt_current,
+    input wire [2:0] hb_pending,
+    input wire [2:0] held,
+    input wire [2:0] indexed,
+    input wire [2:0] dropped,
+    input wire [3*SEQ_W-1:0] line_first,
+    input wire [3*`ATK_CNT16_W-1:0] line_count,
+    input wire [3*REL_W-1:0] line_base,
+    input wire [9*REL_W-1:0] line_dist,
+    input wire [3*`ATK_CNT16_W-1:0] line_cover,
     // events and measures
-    input  wire        [               2:0] early_pkt,
-    input  wire        [               2:0] near_pkt,
-    input  wire        [               2:0] dec_valid,
-    input  wire        [   3*`ATK_EV_W-1:0] dec_data,
-    input  wire        [  3*REFS*REL_W-1:0] dec_rel,
-    input  wire        [       3*SEQ_W-1:0] dec_seq_next,
-    input  wire        [               2:0] msg3,
-    input  wire        [               2:0] pkt3,
-    input  wire        [               2:0] end3,
+    input wire [2:0] early_pkt,
+    input wire [2:0] near_pkt,
+    input wire [2:0] dec_valid,
+    input wire [3*`ATK_EV_W-1:0] dec_data,
+    input wire [3*REFS*REL_W-1:0] dec_rel,
+    input wire [3*SEQ_W-1:0] dec_seq_next,
+    input wire [2:0] msg3,
+    input wire [2:0] pkt3,
+    input wire [2:0] end3,
     // coverage answer for the line that asked
-    input  wire                             query_valid,
-    input  wire        [               1:0] query_line,
-    input  wire                             cover_hit,
-    input  wire        [  `ATK_CNT16_W-1:0] cover_extent,
+    input wire query_valid,
+    input wire [1:0] query_line,
+    input wire cover_hit,
+    input wire [`ATK_CNT16_W-1:0] cover_extent,
     // hole timer
-    input  wire                             timer_immediate,
-    input  wire                             hole_open,
-    input  wire signed [         REL_W-1:0] hole_dist,
-    input  wire                             lost_fire,
-    input  wire        [         SEQ_W-1:0] lost_mark,
-    input  wire signed [         REL_W-1:0] lost_dist,
+    input wire timer_immediate,
+    input wire hole_open,
+    input wire signed [REL_W-1:0] hole_dist,
+    input wire lost_fire,
+    input wire [SEQ_W-1:0] lost_mark,
+    input wire signed [REL_W-1:0] lost_dist,
     // release step and window
-    input  wire                             release_take,
-    input  wire        [    `ATK_CNT16_W:0] release_step,
-    input  wire                             release_unindex,
-    input  wire        [               2:0] admit,
-    input  wire        [               2:0] drop_mark,
+    input wire release_take,
+    input wire [`ATK_CNT16_W:0] release_step,
+    input wire release_unindex,
+    input wire [2:0] admit,
+    input wire [2:0] drop_mark,
     // verdicts
-    output reg         [               5:0] final_verdicts,
-    output wire                             win_valid,
-    output wire        [               1:0] win_line,
-    output wire        [  `ATK_CNT16_W-1:0] win_index,
-    output wire signed [        WIDE_W-1:0] win_dist,
-    output reg                              win_hole,
-    output wire                             owner_open,
-    output wire                             live_at_expected,
-    output reg         [         REL_W-1:0] held_span,
-    output reg                              look_valid,
-    output reg         [               1:0] look_line,
-    output reg                              held_write,
-    output reg         [               1:0] held_write_line,
+    output reg [5:0] final_verdicts,
+    output wire win_valid,
+    output wire [1:0] win_line,
+    output wire [`ATK_CNT16_W-1:0] win_index,
+    output wire signed [WIDE_W-1:0] win_dist,
+    output reg win_hole,
+    output wire owner_open,
+    output wire live_at_expected,
+    output reg [REL_W-1:0] held_span,
+    output reg look_valid,
+    output reg [1:0] look_line,
+    output reg held_write,
+    output reg [1:0] held_write_line,
     // next state
-    output reg         [         SEQ_W-1:0] expected_next,
-    output reg         [         SEQ_W-1:0] prev_expected_next,
-    output reg         [`ATK_SESSION_W-1:0] cur_session_next,
-    output reg         [`ATK_SESSION_W-1:0] prev_session_next,
-    output reg                              prev_valid_next,
-    output reg                              started_next,
-    output reg                              silent_next,
-    output reg                              owner_valid_next,
-    output reg         [               1:0] owner_line_next,
-    output reg         [               2:0] pkt_open_next,
-    output reg         [               2:0] pkt_current_next,
-    output reg         [               2:0] hb_pending_next,
-    output reg         [               2:0] held_next,
-    output reg         [               2:0] indexed_next,
-    output reg         [               2:0] dropped_next,
-    output reg         [       3*REL_W-1:0] line_base_next,
-    output reg         [3*`ATK_CNT16_W-1:0] line_cover_next,
-    output reg         [         SEQ_W-1:0] key_base_next,
-    output reg         [               2:0] chg_kind,
-    output reg         [               1:0] chg_line,
-    output reg         [    `ATK_CNT16_W:0] chg_offset,
-    output reg signed  [         REL_W-1:0] chg_step,
-    output reg                              session_change,
-    output reg         [               1:0] session_total,
-    output reg         [               1:0] stale_total,
-    output reg                              refresh,
-    output reg                              lost_take,
-    output reg                              hb_win_valid,
-    output reg         [               1:0] hb_win_line,
-    output wire                             quiet,               // expected stays put before the release step
-    output reg         [               2:0] hold_request,
-    output reg         [       3*REL_W-1:0] hold_base,
-    output reg         [               2:0] refused,
+    output reg [SEQ_W-1:0] expected_next,
+    output reg [SEQ_W-1:0] prev_expected_next,
+    output reg [`ATK_SESSION_W-1:0] cur_session_next,
+    output reg [`ATK_SESSION_W-1:0] prev_session_next,
+    output reg prev_valid_next,
+    output reg started_next,
+    output reg silent_next,
+    output reg owner_valid_next,
+    output reg [1:0] owner_line_next,
+    output reg [2:0] pkt_open_next,
+    output reg [2:0] pkt_current_next,
+    output reg [2:0] hb_pending_next,
+    output reg [2:0] held_next,
+    output reg [2:0] indexed_next,
+    output reg [2:0] dropped_next,
+    output reg [3*REL_W-1:0] line_base_next,
+    output reg [3*`ATK_CNT16_W-1:0] line_cover_next,
+    output reg [SEQ_W-1:0] key_base_next,
+    output reg [2:0] chg_kind,
+    output reg [1:0] chg_line,
+    output reg [`ATK_CNT16_W:0] chg_offset,
+    output reg signed [REL_W-1:0] chg_step,
+    output reg session_change,
+    output reg [1:0] session_total,
+    output reg [1:0] stale_total,
+    output reg refresh,
+    output reg lost_take,
+    output reg hb_win_valid,
+    output reg [1:0] hb_win_line,
+    output wire quiet,  // expected stays put before the release step
+    output reg [2:0] hold_request,
+    output reg [3*REL_W-1:0] hold_base,
+    output reg [2:0] refused,
+    output reg [3*IDX_W-1:0] start_keys,
     // index updates
-    output reg         [               2:0] ins_valid,
-    output reg         [       3*IDX_W-1:0] ins_key,
-    output reg         [3*`ATK_CNT16_W-1:0] ins_count,
-    output reg         [ 3*`ATK_CELL_W-1:0] ins_cell,
-    output reg         [   3*`ATK_TQ_W-1:0] ins_tq,
-    output reg         [               2:0] idx_end,
-    output reg         [3*`ATK_CNT16_W-1:0] idx_end_count
+    output reg [2:0] ins_valid,
+    output reg [3*IDX_W-1:0] ins_key,
+    output reg [3*`ATK_CNT16_W-1:0] ins_count,
+    output reg [3*`ATK_CELL_W-1:0] ins_cell,
+    output reg [3*`ATK_TQ_W-1:0] ins_tq,
+    output reg [2:0] idx_end,
+    output reg [3*`ATK_CNT16_W-1:0] idx_end_count
 );
 
   // PARAMETERS
@@ -273,6 +278,21 @@ module atk_seq_decide #(
     end
   endfunction
 
+  // HEAD CLAIM
+  // The owner delivers through the range of a held head that started before
+  // it, and its messages there are DUP because the head's copies were joined.
+  reg [2:0] claim;
+
+  always @(*) begin : head_claim
+    integer i;
+    reg [IDX_W-1:0] offset;
+    for (i = 0; i < LINES; i = i + 1) begin
+      offset = {{(IDX_W - CNT_W) {1'b0}}, index3[i]} - head_rel[i*IDX_W+:IDX_W];
+      claim[i] = claim_valid && head_before[i] && owner_valid && {30'd0, owner_line} == i &&
+          !offset[IDX_W-1] && offset < {{(IDX_W - CNT_W) {1'b0}}, claim_count};
+    end
+  end
+
   // MESSAGE VERDICTS
   wire [5:0] verdict_bits;
   wire [LINES*WIDE_W-1:0] seq_dist_bits;
@@ -317,6 +337,7 @@ module atk_seq_decide #(
       .owner_valid     (owner_valid),
       .owner_line      (owner_line),
       .held_span       (held_span),
+      .claim           (claim),
       .verdict         (verdict_bits),
       .win_valid       (win_valid),
       .win_line        (win_line),
@@ -390,7 +411,6 @@ module atk_seq_decide #(
   reg [2:0] dropped_start;
   reg [2:0] change_at;  // line whose packet changed the session
   reg [LINES*LINES-1:0] open_seen;  // earlier line open when a line asked to hold
-  reg [IDX_W-1:0] start_key[0:LINES-1];
 
   always @(*) begin : decide
     integer i, j;
@@ -431,6 +451,7 @@ module atk_seq_decide #(
     hold_request = 3'b000;
     hold_base = {(3 * REL_W) {1'b0}};
     refused = 3'b000;
+    start_keys = {(3 * IDX_W) {1'b0}};
     change_at = 3'b000;
     open_seen = {(LINES * LINES) {1'b0}};
     idx_end = 3'b000;
@@ -443,7 +464,6 @@ module atk_seq_decide #(
     dropped_start = dropped;
     for (i = 0; i < LINES; i = i + 1) begin
       base_next[i] = base[i];
-      start_key[i] = {IDX_W{1'b0}};
     end
 
     // expected moves with the winner, or in a quiet cycle with a heartbeat or the hole timer
@@ -505,7 +525,8 @@ module atk_seq_decide #(
       expected_next = expected + step_number(release_step);
       chg_kind = CHG_ADVANCE;
       chg_step = clamp_wide(widen_count(release_step));
-      for (j = 0; j < LINES; j = j + 1) base_next[j] = clamp_wide(widen(base[j]) - widen_count(release_step));
+      for (j = 0; j < LINES; j = j + 1)
+      base_next[j] = clamp_wide(widen(base[j]) - widen_count(release_step));
     end
 
     // packet starts and sessions, in line order
@@ -576,7 +597,6 @@ module atk_seq_decide #(
           if (reorder_on && !in3_data[i][`ATK_EV_HEARTBEAT] && base_next[i] > 0) begin
             hold_request[i] = 1'b1;
             hold_base[i*REL_W+:REL_W] = base_next[i];
-            start_key[i] = index_key(in3_first[i] - key_base_next);
             for (j = 0; j < i; j = j + 1)
             open_seen[i*LINES+j] = pkt3[j] && pkt_open_next[j] && pkt_current_next[j];
           end
@@ -585,6 +605,7 @@ module atk_seq_decide #(
           stale_total = stale_total + 1'b1;
         end
 
+        start_keys[i*IDX_W+:IDX_W] = index_key(in3_first[i] - key_base_next);
         if (in3_data[i][`ATK_EV_HEARTBEAT]) begin
           pkt_open_next[i]   = 1'b0;
           hb_pending_next[i] = pkt_current_next[i] && !near_pkt[i];
@@ -674,7 +695,7 @@ module atk_seq_decide #(
         indexed_next[i] = 1'b1;
         line_cover_next[i*CNT_W+:CNT_W] = covered[CNT_W-1:0];
         ins_valid[i] = 1'b1;
-        ins_key[i*IDX_W+:IDX_W] = start_key[i];
+        ins_key[i*IDX_W+:IDX_W] = start_keys[i*IDX_W+:IDX_W];
         ins_count[i*CNT_W+:CNT_W] = in3_data[i][`ATK_EV_COUNT];
         ins_cell[i*`ATK_CELL_W+:`ATK_CELL_W] = in3_data[i][`ATK_EV_CELL];
         ins_tq[i*TQ_W+:TQ_W] = in3_data[i][`ATK_EV_TQ];

@@ -126,7 +126,9 @@ module atk_seq_release #(
           room_used  = room_used + 1'b1;
           held_total = held_total + 1'b1;
           admit[i]   = 1'b1;
-        end else if (head_valid && !head_old && !head_arriving && !owner_open && above_head(start_base)) begin
+        end else if (head_valid && !head_old && !head_arriving && !owner_open && above_head(
+                start_base
+            )) begin
           force_window = 1'b1;
           held_total = held_total + 1'b1;
           admit[i] = 1'b1;

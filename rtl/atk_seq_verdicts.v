@@ -15,6 +15,7 @@ module atk_seq_verdicts #(
     input wire owner_valid,
     input wire [1:0] owner_line,
     input wire [REL_W-1:0] held_span,  // numbers from expected carried by the held head
+    input wire [2:0] claim,  // the owner's message is in the range the held head claims
     output reg [5:0] verdict,
     output reg win_valid,
     output reg [1:0] win_line,
@@ -96,7 +97,9 @@ module atk_seq_verdicts #(
           line_verdict[i] = `ATK_VD_DUP;
         end else if (number[i] < 0) begin
           line_verdict[i] = `ATK_VD_DUP;
-        end else if (number[i] < widen(held_span)) begin
+        end else if (!(owner_open && {30'd0, owner_line} == i) && number[i] < widen(
+                held_span
+            )) begin
           line_verdict[i] = `ATK_VD_DUP;
         end else if (owner_open && {30'd0, owner_line} != i) begin
           line_verdict[i] = `ATK_VD_DROP;
@@ -116,7 +119,7 @@ module atk_seq_verdicts #(
     for (i = 0; i < LINES; i = i + 1) begin
       if (cand[i]) begin
         if ({30'd0, win_line} == i) begin
-          line_verdict[i] = `ATK_VD_DELIVER;
+          line_verdict[i] = claim[i] ? `ATK_VD_DUP : `ATK_VD_DELIVER;
         end else if (widen(
                 dist_line[i*LINES+{30'd0, win_line}]
             ) + widen_count(

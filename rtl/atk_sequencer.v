@@ -135,6 +135,11 @@ module atk_sequencer #(
   reg fresh_reg;  // expected and the index did not move in the last cycle
   reg signed [IDX_W-1:0] head_ahead_reg;  // head first number minus expected
   reg [SEQ_W-1:0] head_number_reg;
+  reg [IDX_W-1:0] line_key_reg[0:LINES-1];  // the line's first number as an index key
+  reg [3*IDX_W-1:0] head_rel_reg;  // head first number minus each line's
+  reg [LINES-1:0] head_before_reg;
+  reg [`ATK_CNT16_W-1:0] claim_count_reg;
+  reg claim_valid_reg;
 
   // LINE STATE
   reg [SEQ_W-1:0] pkt_first_reg[0:LINES-1];  // loaded at the decision, heartbeat number too
@@ -285,6 +290,7 @@ module atk_sequencer #(
   wire [2:0] hold_request;
   wire [LINES*REL_W-1:0] hold_base;
   wire [2:0] refused;
+  wire [3*IDX_W-1:0] start_keys;
   wire [2:0] ins_valid;
   wire [3*IDX_W-1:0] ins_key;
   wire [3*CNT_W-1:0] ins_count;
@@ -391,6 +397,10 @@ module atk_sequencer #(
       .head_old          (head_old),
       .head_count        (head_count),
       .head_line         (head_line),
+      .claim_valid       (claim_valid_reg),
+      .claim_count       (claim_count_reg),
+      .head_rel          (head_rel_reg),
+      .head_before       (head_before_reg),
       .pkt_open          (pkt_open_reg),
       .pkt_current       (pkt_current_reg),
       .hb_pending        (hb_pending_reg),
@@ -472,6 +482,7 @@ module atk_sequencer #(
       .hold_request      (hold_request),
       .hold_base         (hold_base),
       .refused           (refused),
+      .start_keys        (start_keys),
       .ins_valid         (ins_valid),
       .ins_key           (ins_key),
       .ins_count         (ins_count),
@@ -632,6 +643,28 @@ module atk_sequencer #(
   always @(posedge clk) begin : head_distance
     head_ahead_reg  <= head_key - index_key(expected_reg - key_base_reg);
     head_number_reg <= key_base_reg + key_number(head_key);
+  end
+
+  // The head's first number is kept relative to each line's packet, which
+  // holds while an owner delivers, so the owner finds the head's range by
+  // message index. The terms are a cycle late after the head changes.
+  reg [LINES*TQ_W-1:0] head_started;  // head packet time minus the line's, modulo 2^40
+
+  always @(*) begin : head_age
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) head_started[i*TQ_W+:TQ_W] = head_tq - pkt_tq_reg[i];
+  end
+
+  always @(posedge clk) begin : head_relative
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      if (pkt3[i]) line_key_reg[i] <= start_keys[i*IDX_W+:IDX_W];
+      head_rel_reg[i*IDX_W+:IDX_W] <= head_key - line_key_reg[i];
+      head_before_reg[i] <= head_started[i*TQ_W+TQ_W-1] || head_started[i*TQ_W+:TQ_W] == {TQ_W{1'b0}};
+    end
+    claim_count_reg <= head_count;
+    if (rst) claim_valid_reg <= 1'b0;
+    else claim_valid_reg <= reorder_on && head_valid && !head_old;
   end
 
   // COVERAGE QUERY

@@ -638,9 +638,11 @@ module tb;
   // END-TO-END CHECKS
   // These follow the DUT's own outputs and hold for every window and timeout:
   // a number is delivered at most once and in increasing order within its
-  // session, every admitted packet gets one outcome after its END that counts
-  // exactly its DELIVER verdicts as one run, and a lost record never covers a
-  // delivered number or one already lost. Record accounting is kept for the
+  // session, every admitted packet gets one outcome after its END whose run
+  // holds all its DELIVER verdicts, and a lost record never covers a
+  // delivered number or one already lost. A run may also pass through
+  // numbers that a held packet claims, whose messages there are DUP. Those
+  // numbers must have had a HELD verdict by the end of the test. Record accounting is kept for the
   // session named by e2e_account, whose numbers from its low number up to the
   // highest one seen must each be delivered or lost exactly once at the end.
   typedef struct {
@@ -680,6 +682,10 @@ module tb;
   bit e2e_open[LINES];
   e2e_msg_t e2e_msgs[LINES][$];
   e2e_pkt_t e2e_pkts[int];
+  bit e2e_dlv_index[int][int];  // DELIVER indices per cell
+  bit e2e_held_numbers[session_t][longint unsigned];
+  longint unsigned e2e_run_claims[$];  // numbers a run delivered under DUP verdicts
+  session_t e2e_run_claim_sessions[$];
   bit e2e_lost[longint unsigned];
   e2e_rec_t e2e_records[$];
   bit e2e_accounting;
@@ -694,6 +700,10 @@ module tb;
       e2e_open[l] = 0;
     end
     e2e_pkts.delete();
+    e2e_dlv_index.delete();
+    e2e_held_numbers.delete();
+    e2e_run_claims.delete();
+    e2e_run_claim_sessions.delete();
     e2e_delivered.delete();
     e2e_last.delete();
     e2e_lost.delete();
@@ -762,6 +772,7 @@ module tb;
                 pkt.session = ev[`ATK_EV_SESSION];
                 pkt.held_verdicts = 0;
                 e2e_pkts[e2e_cell[l]] = pkt;
+                e2e_dlv_index.delete(e2e_cell[l]);
               end
             end
             `ATK_EV_MSG: begin
@@ -791,13 +802,15 @@ module tb;
             if (m_vd_data[l*2+:2] == `ATK_VD_DELIVER) begin
               e2e_deliver(msg.session, msg.number);
               if (e2e_pkts[msg.pcell].count == 0) e2e_pkts[msg.pcell].first_index = msg.index;
-              else if (msg.index != e2e_pkts[msg.pcell].last_index + 1)
+              else if (msg.index <= e2e_pkts[msg.pcell].last_index)
                 fail($sformatf("e2e: cell %0d delivers index %0d after %0d", msg.pcell, msg.index,
                                e2e_pkts[msg.pcell].last_index));
               e2e_pkts[msg.pcell].count++;
               e2e_pkts[msg.pcell].last_index = msg.index;
+              e2e_dlv_index[msg.pcell][msg.index] = 1;
             end else if (m_vd_data[l*2+:2] == `ATK_VD_HELD) begin
               e2e_pkts[msg.pcell].held_verdicts++;
+              e2e_held_numbers[msg.session][msg.number] = 1;
             end
           end
         end
@@ -817,11 +830,24 @@ module tb;
             for (int k = 0; k < int'(m_po_data[`ATK_PO_COUNT]); k++)
               e2e_deliver(e2e_pkts[pcell].session,
                           e2e_pkts[pcell].first + 64'(m_po_data[`ATK_PO_FIRST]) + 64'(k), 1);
-          end else if (int'(m_po_data[`ATK_PO_COUNT]) != e2e_pkts[pcell].count
-              || (e2e_pkts[pcell].count != 0 && int'(m_po_data[`ATK_PO_FIRST]) != e2e_pkts[pcell].first_index))
-            fail($sformatf("e2e: outcome for cell %0d first %0d count %0d, delivered %0d from %0d", pcell,
-                           m_po_data[`ATK_PO_FIRST], m_po_data[`ATK_PO_COUNT], e2e_pkts[pcell].count,
-                           e2e_pkts[pcell].first_index));
+          end else begin
+            int run_first, run_count;
+            run_first = int'(m_po_data[`ATK_PO_FIRST]);
+            run_count = int'(m_po_data[`ATK_PO_COUNT]);
+            if (e2e_pkts[pcell].count != 0 && (e2e_pkts[pcell].first_index < run_first ||
+                e2e_pkts[pcell].last_index >= run_first + run_count))
+              fail($sformatf("e2e: outcome for cell %0d first %0d count %0d, delivered %0d from %0d to %0d",
+                             pcell, run_first, run_count, e2e_pkts[pcell].count,
+                             e2e_pkts[pcell].first_index, e2e_pkts[pcell].last_index));
+            // numbers of the run without a DELIVER verdict were claimed by a held packet
+            for (int k = run_first; k < run_first + run_count; k++) begin
+              if (!(e2e_dlv_index.exists(pcell) && e2e_dlv_index[pcell].exists(k))) begin
+                e2e_deliver(e2e_pkts[pcell].session, e2e_pkts[pcell].first + 64'(k), 1);
+                e2e_run_claims.push_back(e2e_pkts[pcell].first + 64'(k));
+                e2e_run_claim_sessions.push_back(e2e_pkts[pcell].session);
+              end
+            end
+          end
           e2e_pkts[pcell].out = 1;
           e2e_pkts[pcell].gap = m_po_data[`ATK_PO_GAP];
           e2e_pkts[pcell].out_first = int'(m_po_data[`ATK_PO_FIRST]);
@@ -865,6 +891,12 @@ module tb;
   function automatic void e2e_finish(string name);
     foreach (e2e_pkts[pcell]) begin
       if (!e2e_pkts[pcell].out) fail($sformatf("%s: cell %0d has no outcome", name, pcell));
+    end
+    foreach (e2e_run_claims[i]) begin
+      if (!(e2e_held_numbers.exists(e2e_run_claim_sessions[i]) &&
+            e2e_held_numbers[e2e_run_claim_sessions[i]].exists(e2e_run_claims[i])))
+        fail($sformatf("%s: number %0d delivered in a run under DUP, and no held packet claimed it", name,
+                       e2e_run_claims[i]));
     end
     for (int l = 0; l < LINES; l++) begin
       if (e2e_msgs[l].size() != 0) fail($sformatf("%s: %0d messages on line %0d without a verdict", name,
@@ -1707,6 +1739,64 @@ module tb;
     end_timed_test("held packets started on three lines in one cycle");
   endtask
 
+  function automatic void want_delivers(string name, int pcell, int count);
+    if (!e2e_pkts.exists(pcell)) fail($sformatf("%s: cell %0d never started", name, pcell));
+    else if (e2e_pkts[pcell].count != count)
+      fail($sformatf("%s: cell %0d has %0d DELIVER verdicts, expected %0d", name, pcell,
+                     e2e_pkts[pcell].count, count));
+  endfunction
+
+  // Expected is 153 and A's 161-163 is held and complete when B's 153-170
+  // starts. B owns from 153 and delivers through A's range in one run: its
+  // 161-163 get DUP, A's packet is passed with count 0, and expected goes to
+  // 171, where A's next packet delivers.
+  task automatic test_held_straddle();
+    int cell_held, cell_owner, cell_next;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 152);
+    send_packet(0, S1, 152, 1, 0, 0, 1, 10);
+    cell_held = next_cell;
+    send_packet(0, S1, 161, 3, 10, 0, 3, 11);
+    align_lines();
+    cell_owner = next_cell;
+    send_packet(1, S1, 153, 18, 10, 0, 18, 12);
+    align_lines();
+    cell_next = next_cell;
+    send_packet(0, S1, 171, 1, 10, 0, 1, 13);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet("held straddle", cell_held, 3, 0, 0, 0, 0);
+    want_packet("held straddle", cell_owner, 0, 0, 18, 0, 0);
+    want_delivers("held straddle", cell_owner, 15);
+    want_packet("held straddle", cell_next, 0, 0, 1, 0, 0);
+    end_timed_test("owner through a held range");
+  endtask
+
+  // As above with A's packet 161-175. B's run ends at 170 and A's packet is
+  // then released from 171 with first index 10 and count 5, after which A's
+  // 176 delivers.
+  task automatic test_held_straddle_release();
+    int cell_held, cell_owner, cell_next;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 152);
+    send_packet(0, S1, 152, 1, 0, 0, 1, 10);
+    cell_held = next_cell;
+    send_packet(0, S1, 161, 15, 10, 0, 15, 11);
+    align_lines();
+    cell_owner = next_cell;
+    send_packet(1, S1, 153, 18, 10, 0, 18, 12);
+    align_lines();
+    cell_next = next_cell;
+    send_packet(0, S1, 176, 1, 10, 0, 1, 13);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet("held straddle release", cell_held, 15, 10, 5, 1, 0);
+    want_packet("held straddle release", cell_owner, 0, 0, 18, 0, 0);
+    want_delivers("held straddle release", cell_owner, 8);
+    want_packet("held straddle release", cell_next, 0, 0, 1, 0, 0);
+    end_timed_test("owner through a held range, rest released");
+  endtask
+
   // FEED DISABLE AND ENABLE
   // The feed is disabled while A owns a packet and B's copy is arriving, and
   // enabled again once both have ended. Both packets still get one outcome
@@ -1799,6 +1889,8 @@ module tb;
     test_random_timeouts(200, 6, 20, 64);
     test_held_window_one();
     test_held_same_cycle();
+    test_held_straddle();
+    test_held_straddle_release();
 
     if (errors == 0) $display("PASS");
     else begin
