@@ -51,6 +51,8 @@ module atk_seq_decide #(
     input wire [3*REL_W-1:0] line_base,
     input wire [9*REL_W-1:0] line_dist,
     input wire [3*`ATK_CNT16_W-1:0] line_cover,
+    input wire [5:0] coverer,  // line whose open packet set the cover
+    input wire [2:0] coverer_valid,
     // events and measures
     input wire [2:0] early_pkt,
     input wire [2:0] near_pkt,
@@ -111,6 +113,8 @@ module atk_seq_decide #(
     output reg [2:0] dropped_next,
     output reg [3*REL_W-1:0] line_base_next,
     output reg [3*`ATK_CNT16_W-1:0] line_cover_next,
+    output reg [5:0] coverer_next,
+    output reg [2:0] coverer_valid_next,
     output reg [SEQ_W-1:0] key_base_next,
     output reg [2:0] chg_kind,
     output reg [1:0] chg_line,
@@ -656,8 +660,14 @@ module atk_seq_decide #(
     reg signed [REL_W-1:0] line_gap;
     reg [CNT_W:0] extent;
     reg [CNT_W:0] covered;
+    reg coverer_found;
+    reg [1:0] coverer_line;
+    reg [1:0] ended_line;
+    reg signed [WIDE_W-1:0] lowered;
 
     held_next = held_start;
+    coverer_next = coverer;
+    coverer_valid_next = coverer_valid;
     indexed_next = indexed_start;
     dropped_next = dropped_start;
     line_cover_next = line_cover;
@@ -671,6 +681,8 @@ module atk_seq_decide #(
       for (j = i + 1; j < LINES; j = j + 1) if (change_at[j]) later_change = 1'b1;
 
       covered = {(CNT_W + 1) {1'b0}};
+      coverer_found = 1'b0;
+      coverer_line = 2'd0;
       if (query_valid && {30'd0, query_line} == i && cover_hit) covered = {1'b0, cover_extent};
       for (j = 0; j < LINES; j = j + 1) begin
         if (j < i && pkt3[j]) begin
@@ -686,19 +698,34 @@ module atk_seq_decide #(
                 line_gap
             ) < widen_count(
                 {1'b0, other_count}
-            ) && extent > covered)
+            ) && extent >= covered) begin
           covered = extent;
+          coverer_found = 1'b1;
+          coverer_line = j[1:0];
+        end
       end
+
+      // When the coverer ends, the cover drops to its last valid message, and
+      // the rest of a copy that was covered is held from then on.
+      ended_line = coverer[i*2+:2];
+      lowered = widen_count({1'b0, index3[ended_line]}) -
+          widen(line_distance[i*LINES+{30'd0, ended_line}]);
 
       if (admit[i]) begin
         if (!later_change) held_next[i] = 1'b1;
         indexed_next[i] = 1'b1;
         line_cover_next[i*CNT_W+:CNT_W] = covered[CNT_W-1:0];
+        coverer_next[i*2+:2] = coverer_line;
+        coverer_valid_next[i] = coverer_found;
         ins_valid[i] = 1'b1;
         ins_key[i*IDX_W+:IDX_W] = start_keys[i*IDX_W+:IDX_W];
         ins_count[i*CNT_W+:CNT_W] = in3_data[i][`ATK_EV_COUNT];
         ins_cell[i*`ATK_CELL_W+:`ATK_CELL_W] = in3_data[i][`ATK_EV_CELL];
         ins_tq[i*TQ_W+:TQ_W] = in3_data[i][`ATK_EV_TQ];
+      end else if (held[i] && coverer_valid[i] && end3[ended_line]) begin
+        coverer_valid_next[i] = 1'b0;
+        if (lowered < widen_count({1'b0, cover_count[i]}))
+          line_cover_next[i*CNT_W+:CNT_W] = (lowered < 0) ? {CNT_W{1'b0}} : lowered[CNT_W-1:0];
       end
       if (drop_mark[i] && !later_change) dropped_next[i] = 1'b1;
     end

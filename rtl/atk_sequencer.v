@@ -155,6 +155,8 @@ module atk_sequencer #(
   reg [LINES-1:0] indexed_reg;  // its entry is still in the index
   reg [LINES-1:0] dropped_reg;  // reorder drop
   reg [CNT_W-1:0] cover_reg[0:LINES-1];  // messages covered by an earlier packet
+  reg [2*LINES-1:0] coverer_reg;  // line whose open packet set the cover
+  reg [LINES-1:0] coverer_valid_reg;
 
   // LINE INPUT AND MEASURES
   wire [2:0] early_pkt;
@@ -274,6 +276,8 @@ module atk_sequencer #(
   wire [LINES-1:0] dropped_next;
   wire [LINES*REL_W-1:0] base_next;
   wire [LINES*CNT_W-1:0] cover_next;
+  wire [2*LINES-1:0] coverer_next;
+  wire [LINES-1:0] coverer_valid_next;
   wire [SEQ_W-1:0] key_base_next;
   wire [2:0] chg_kind;
   wire [1:0] chg_line;
@@ -412,6 +416,8 @@ module atk_sequencer #(
       .line_base         (line_base),
       .line_dist         (line_dist),
       .line_cover        (line_cover),
+      .coverer           (coverer_reg),
+      .coverer_valid     (coverer_valid_reg),
       .early_pkt         (early_pkt),
       .near_pkt          (near_pkt),
       .dec_valid         (dec_valid),
@@ -466,6 +472,8 @@ module atk_sequencer #(
       .dropped_next      (dropped_next),
       .line_base_next    (base_next),
       .line_cover_next   (cover_next),
+      .coverer_next      (coverer_next),
+      .coverer_valid_next(coverer_valid_next),
       .key_base_next     (key_base_next),
       .chg_kind          (chg_kind),
       .chg_line          (chg_line),
@@ -569,6 +577,8 @@ module atk_sequencer #(
       held_reg <= {LINES{1'b0}};
       indexed_reg <= {LINES{1'b0}};
       dropped_reg <= {LINES{1'b0}};
+      coverer_reg <= {(2 * LINES) {1'b0}};
+      coverer_valid_reg <= {LINES{1'b0}};
       for (i = 0; i < LINES; i = i + 1) begin
         base_reg[i]  <= {REL_W{1'b0}};
         cover_reg[i] <= {CNT_W{1'b0}};
@@ -607,6 +617,8 @@ module atk_sequencer #(
       held_reg <= held_next;
       indexed_reg <= indexed_next;
       dropped_reg <= dropped_next;
+      coverer_reg <= coverer_next;
+      coverer_valid_reg <= coverer_valid_next;
       for (i = 0; i < LINES; i = i + 1) begin
         base_reg[i]  <= base_next[i*REL_W+:REL_W];
         cover_reg[i] <= cover_next[i*CNT_W+:CNT_W];

@@ -1797,6 +1797,36 @@ module tb;
     end_timed_test("owner through a held range, rest released");
   endtask
 
+  // Expected is 13. A's 20-39 is held and B's copy starts while A's is
+  // arriving, so B's copy is covered up to 39 and its messages are DUP. A's
+  // copy ends after 20-27, which drops B's cover to 27, and B's 28-39 are
+  // HELD from then on. The recovery line fills 13-19, A's 20-27 is released
+  // and then B's copy from 28 with first index 8 and count 12.
+  task automatic test_held_truncated_coverer();
+    int cell_a, cell_b, cell_fill, cell_next;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 10);
+    send_packet(0, S1, 10, 3, 0, 0, 3, 10);
+    align_lines();
+    cell_a = next_cell;
+    send_packet(0, S1, 20, 20, 10, 1, 8, 11);
+    cell_b = next_cell;
+    send_packet(1, S1, 20, 20, 14, 2, 20, 12);
+    align_lines();
+    cell_fill = next_cell;
+    send_packet(2, S1, 13, 7, 10, 0, 7, 13);
+    align_lines();
+    cell_next = next_cell;
+    send_packet(0, S1, 40, 1, 10, 0, 1, 14);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet("truncated coverer", cell_a, 8, 0, 8, 1, 0);
+    want_packet("truncated coverer", cell_b, 12, 8, 12, 1, 0);
+    want_packet("truncated coverer", cell_fill, 0, 0, 7, 0, 0);
+    want_packet("truncated coverer", cell_next, 0, 0, 1, 0, 0);
+    end_timed_test("held copy handed back by a truncated coverer");
+  endtask
+
   // FEED DISABLE AND ENABLE
   // The feed is disabled while A owns a packet and B's copy is arriving, and
   // enabled again once both have ended. Both packets still get one outcome
@@ -1891,6 +1921,7 @@ module tb;
     test_held_same_cycle();
     test_held_straddle();
     test_held_straddle_release();
+    test_held_truncated_coverer();
 
     if (errors == 0) $display("PASS");
     else begin
