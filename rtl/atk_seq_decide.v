@@ -35,6 +35,9 @@ module atk_seq_decide #(
     input wire head_old,
     input wire [`ATK_CNT16_W-1:0] head_count,
     input wire [1:0] head_line,
+    input wire head_arriving,
+    input wire [6:0] index_used,
+    input wire [6:0] window,
     input wire claim_valid,  // a held head of the session claims its range
     input wire [`ATK_CNT16_W-1:0] claim_count,
     input wire [3*IDX_W-1:0] head_rel,  // head first number minus each line's first number
@@ -51,6 +54,9 @@ module atk_seq_decide #(
     input wire [3*REL_W-1:0] line_base,
     input wire [9*REL_W-1:0] line_dist,
     input wire [3*`ATK_CNT16_W-1:0] line_cover,
+    input wire [3*IDX_W-1:0] line_keys,  // first numbers as index keys
+    input wire [3*`ATK_CELL_W-1:0] line_cells,
+    input wire [3*`ATK_TQ_W-1:0] line_times,
     input wire [5:0] coverer,  // line whose open packet set the cover
     input wire [2:0] coverer_valid,
     // events and measures
@@ -132,6 +138,7 @@ module atk_seq_decide #(
     output reg [3*REL_W-1:0] hold_base,
     output reg [2:0] refused,
     output reg [3*IDX_W-1:0] start_keys,
+    output reg [2:0] past_held,  // a live copy held from its message past E's carrier
     // index updates
     output reg [2:0] ins_valid,
     output reg [3*IDX_W-1:0] ins_key,
@@ -303,6 +310,8 @@ module atk_seq_decide #(
   reg [2:0] verdict_current;
   reg [LINES*CNT_W-1:0] index_bits;
   reg [1:0] verdict[0:LINES-1];
+  reg [5:0] base_verdicts;
+  wire [2:0] past;
 
   // HELD VERDICTS
   // A held line is no candidate. Its messages are DUP up to the covered
@@ -313,11 +322,10 @@ module atk_seq_decide #(
     for (i = 0; i < LINES; i = i + 1) begin
       index_bits[i*CNT_W+:CNT_W] = index3[i];
       verdict_current[i] = pkt_current[i] && !held[i] && !dropped[i];
-      final_verdicts[i*2+:2] = verdict_bits[i*2+:2];
+      base_verdicts[i*2+:2] = verdict_bits[i*2+:2];
       if (msg3[i] && pkt_current[i] && held[i]) begin
-        final_verdicts[i*2+:2] = (index3[i] < cover_count[i]) ? `ATK_VD_DUP : `ATK_VD_HELD;
+        base_verdicts[i*2+:2] = (index3[i] < cover_count[i]) ? `ATK_VD_DUP : `ATK_VD_HELD;
       end
-      verdict[i] = final_verdicts[i*2+:2];
     end
     span = $signed({16'd0, head_count}) + head_ahead;
     held_span = {REL_W{1'b0}};
@@ -347,11 +355,44 @@ module atk_seq_decide #(
       .win_line        (win_line),
       .owner_open      (owner_open),
       .live_at_expected(live_at_expected),
+      .past            (past),
       .seq_dist        (seq_dist_bits)
   );
 
   assign win_index = index3[win_line];
   assign win_dist  = seq_dist_bits[{30'd0, win_line}*WIDE_W+:WIDE_W];
+
+  // LIVE COPY PAST THE CARRIER OF E
+  // A live copy that runs past the owner, or past a held head at E, is held
+  // from that message when the window has room, and dropped from it when not.
+  // The starts of the cycle take their slots first.
+  reg [2:0] past_drop;
+
+  always @(*) begin : past_hold
+    integer i;
+    reg [6:0] room_used;
+    room_used = index_used + {6'd0, admit[0]} + {6'd0, admit[1]} + {6'd0, admit[2]};
+    past_held = 3'b000;
+    past_drop = 3'b000;
+    for (i = 0; i < LINES; i = i + 1) begin
+      if (reorder_on && msg3[i] && past[i]) begin
+        if (room_used < window) begin
+          room_used = room_used + 1'b1;
+          past_held[i] = 1'b1;
+        end else begin
+          past_drop[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(*) begin : past_verdicts
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      final_verdicts[i*2+:2] = past_held[i] ? `ATK_VD_HELD : base_verdicts[i*2+:2];
+      verdict[i] = final_verdicts[i*2+:2];
+    end
+  end
 
   // SKEW AND HISTORY
   // A held first message enters the history like a delivered one.
@@ -722,12 +763,23 @@ module atk_seq_decide #(
         ins_count[i*CNT_W+:CNT_W] = in3_data[i][`ATK_EV_COUNT];
         ins_cell[i*`ATK_CELL_W+:`ATK_CELL_W] = in3_data[i][`ATK_EV_CELL];
         ins_tq[i*TQ_W+:TQ_W] = in3_data[i][`ATK_EV_TQ];
+      end else if (past_held[i]) begin
+        if (!session_change) held_next[i] = 1'b1;
+        indexed_next[i] = 1'b1;
+        line_cover_next[i*CNT_W+:CNT_W] = index3[i];
+        coverer_next[i*2+:2] = owner_open ? owner_line : head_line;
+        coverer_valid_next[i] = owner_open || head_arriving;
+        ins_valid[i] = 1'b1;
+        ins_key[i*IDX_W+:IDX_W] = line_keys[i*IDX_W+:IDX_W];
+        ins_count[i*CNT_W+:CNT_W] = pkt_count[i];
+        ins_cell[i*`ATK_CELL_W+:`ATK_CELL_W] = line_cells[i*`ATK_CELL_W+:`ATK_CELL_W];
+        ins_tq[i*TQ_W+:TQ_W] = line_times[i*TQ_W+:TQ_W];
       end else if (held[i] && coverer_valid[i] && end3[ended_line]) begin
         coverer_valid_next[i] = 1'b0;
         if (lowered < widen_count({1'b0, cover_count[i]}))
           line_cover_next[i*CNT_W+:CNT_W] = (lowered < 0) ? {CNT_W{1'b0}} : lowered[CNT_W-1:0];
       end
-      if (drop_mark[i] && !later_change) dropped_next[i] = 1'b1;
+      if (drop_mark[i] && !later_change || past_drop[i] && !session_change) dropped_next[i] = 1'b1;
     end
   end
 

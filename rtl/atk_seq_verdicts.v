@@ -21,6 +21,7 @@ module atk_seq_verdicts #(
     output reg [1:0] win_line,
     output reg owner_open,
     output reg live_at_expected,
+    output reg [2:0] past,  // a live copy runs past the owner or the held head at E
     output reg [3*WIDE_W-1:0] seq_dist  // message number minus expected
 );
 
@@ -87,6 +88,7 @@ module atk_seq_verdicts #(
     end
 
     // candidates
+    past = 3'b000;
     for (i = 0; i < LINES; i = i + 1) begin
       cand[i] = 1'b0;
       line_verdict[i] = `ATK_VD_DROP;
@@ -103,6 +105,10 @@ module atk_seq_verdicts #(
           line_verdict[i] = `ATK_VD_DUP;
         end else if (owner_open && {30'd0, owner_line} != i) begin
           line_verdict[i] = `ATK_VD_DROP;
+          past[i] = 1'b1;
+        end else if (!owner_open && held_span != {REL_W{1'b0}}) begin
+          line_verdict[i] = `ATK_VD_DROP;
+          past[i] = 1'b1;
         end else begin
           cand[i] = 1'b1;
         end

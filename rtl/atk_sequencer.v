@@ -295,6 +295,7 @@ module atk_sequencer #(
   wire [LINES*REL_W-1:0] hold_base;
   wire [2:0] refused;
   wire [3*IDX_W-1:0] start_keys;
+  wire [2:0] past_held;
   wire [2:0] ins_valid;
   wire [3*IDX_W-1:0] ins_key;
   wire [3*CNT_W-1:0] ins_count;
@@ -355,14 +356,20 @@ module atk_sequencer #(
   reg [LINES*REL_W-1:0] line_base;
   reg [LINES*LINES*REL_W-1:0] line_dist;
   reg [LINES*CNT_W-1:0] line_cover;
+  reg [LINES*IDX_W-1:0] line_keys;
+  reg [LINES*`ATK_CELL_W-1:0] line_cells;
+  reg [LINES*TQ_W-1:0] line_times;
 
   always @(*) begin : pack_lines
     integer i;
     for (i = 0; i < LINES; i = i + 1) begin
       line_first[i*SEQ_W+:SEQ_W] = pkt_first_reg[i];
       line_count[i*CNT_W+:CNT_W] = pkt_count_reg[i];
-      line_base[i*REL_W+:REL_W]  = base_reg[i];
+      line_base[i*REL_W+:REL_W] = base_reg[i];
       line_cover[i*CNT_W+:CNT_W] = cover_reg[i];
+      line_keys[i*IDX_W+:IDX_W] = line_key_reg[i];
+      line_cells[i*`ATK_CELL_W+:`ATK_CELL_W] = pkt_cell_reg[i];
+      line_times[i*TQ_W+:TQ_W] = pkt_tq_reg[i];
     end
     for (i = 0; i < LINES * LINES; i = i + 1) line_dist[i*REL_W+:REL_W] = dist_reg[i];
   end
@@ -401,6 +408,9 @@ module atk_sequencer #(
       .head_old          (head_old),
       .head_count        (head_count),
       .head_line         (head_line),
+      .head_arriving     (head_arriving),
+      .index_used        (index_used),
+      .window            (window),
       .claim_valid       (claim_valid_reg),
       .claim_count       (claim_count_reg),
       .head_rel          (head_rel_reg),
@@ -417,6 +427,9 @@ module atk_sequencer #(
       .line_dist         (line_dist),
       .line_cover        (line_cover),
       .coverer           (coverer_reg),
+      .line_keys         (line_keys),
+      .line_cells        (line_cells),
+      .line_times        (line_times),
       .coverer_valid     (coverer_valid_reg),
       .early_pkt         (early_pkt),
       .near_pkt          (near_pkt),
@@ -491,6 +504,7 @@ module atk_sequencer #(
       .hold_base         (hold_base),
       .refused           (refused),
       .start_keys        (start_keys),
+      .past_held         (past_held),
       .ins_valid         (ins_valid),
       .ins_key           (ins_key),
       .ins_count         (ins_count),
@@ -505,45 +519,45 @@ module atk_sequencer #(
       .REL_W(REL_W),
       .IDX_W(IDX_W)
   ) u_release (
-      .clk            (clk),
-      .rst            (rst),
-      .feed_enable    (feed_enable),
-      .reorder_on     (reorder_on),
-      .window         (window),
-      .head_valid     (head_valid),
-      .head_old       (head_old),
-      .head_ahead     (head_ahead_reg),
-      .head_count     (head_count),
-      .head_cell      (head_cell),
-      .head_line      (head_line),
-      .head_arriving  (head_arriving),
-      .head_trunc     (head_trunc),
-      .stage_empty    (stage_empty),
-      .index_used     (index_used),
-      .fresh          (fresh_reg),
-      .recent_advance (chg1_kind_reg == CHG_ADVANCE || chg2_kind_reg == CHG_ADVANCE),
-      .quiet          (quiet),
-      .owner_open     (owner_open),
-      .end3           (end3),
-      .line_room      (line_room),
-      .line_ticketed  (line_ticketed),
-      .hold_request   (hold_request),
-      .hold_base      (hold_base),
-      .refused        (refused),
-      .session_change (session_change),
-      .idx_pop        (idx_pop),
-      .rel_valid      (rel_valid),
-      .rel_data       (rel_data),
-      .release_take   (release_take),
-      .release_step   (release_step),
+      .clk(clk),
+      .rst(rst),
+      .feed_enable(feed_enable),
+      .reorder_on(reorder_on),
+      .window(window),
+      .head_valid(head_valid),
+      .head_old(head_old),
+      .head_ahead(head_ahead_reg),
+      .head_count(head_count),
+      .head_cell(head_cell),
+      .head_line(head_line),
+      .head_arriving(head_arriving),
+      .head_trunc(head_trunc),
+      .stage_empty(stage_empty),
+      .index_used(index_used),
+      .fresh(fresh_reg),
+      .recent_advance(chg1_kind_reg == CHG_ADVANCE || chg2_kind_reg == CHG_ADVANCE),
+      .quiet(quiet),
+      .owner_open(owner_open),
+      .end3(end3),
+      .line_room(line_room),
+      .line_ticketed(line_ticketed),
+      .hold_request(hold_request),
+      .hold_base(hold_base),
+      .refused(refused),
+      .session_change(session_change),
+      .idx_pop(idx_pop),
+      .rel_valid(rel_valid),
+      .rel_data(rel_data),
+      .release_take(release_take),
+      .release_step(release_step),
       .release_unindex(release_unindex),
-      .admit          (admit),
-      .drop_mark      (drop_mark),
-      .drop_valid     (drop_valid),
-      .drop_line      (drop_line),
-      .held_total     (held_total),
-      .force_loss     (force_loss),
-      .force_reason   (force_reason)
+      .admit(admit),
+      .drop_mark(drop_mark),
+      .drop_valid(drop_valid),
+      .drop_line(drop_line),
+      .held_total(held_total),
+      .force_loss(force_loss),
+      .force_reason(force_reason)
   );
 
   // STATE UPDATE
@@ -749,13 +763,6 @@ module atk_sequencer #(
   // PACKET OUTCOMES
   wire late_recovery;
   wire win_first;
-  reg [`ATK_CELL_W*LINES-1:0] pkt_cells;
-
-  always @(*) begin : cells
-    integer i;
-    for (i = 0; i < LINES; i = i + 1) pkt_cells[i*`ATK_CELL_W+:`ATK_CELL_W] = pkt_cell_reg[i];
-  end
-
   atk_seq_outcome u_outcome (
       .clk(clk),
       .rst(rst),
@@ -768,7 +775,7 @@ module atk_sequencer #(
       .pkt_end(end3 & ~indexed_reg),
       .pkt_trunc(trunc3),
       .line_open(pkt_open_reg),
-      .pkt_cell(pkt_cells),
+      .pkt_cell(line_cells),
       .rel_valid(rel_valid),
       .rel_line(head_line),
       .rel_data(rel_data),
@@ -872,22 +879,22 @@ module atk_sequencer #(
 
   // VERDICTS AND COUNTERS
   atk_seq_counters u_counters (
-      .clk          (clk),
-      .rst          (rst),
-      .msg          (msg3),
-      .pkt          (pkt3),
-      .current      (pkt_current_reg),
-      .verdict      (final_verdicts),
-      .stale_total  (stale_total),
+      .clk(clk),
+      .rst(rst),
+      .msg(msg3),
+      .pkt(pkt3),
+      .current(pkt_current_reg),
+      .verdict(final_verdicts),
+      .stale_total(stale_total),
       .session_total(session_total),
-      .held_total   (held_total),
-      .gap          (cnt_gap),
-      .lost         (cnt_lost),
+      .held_total(held_total + {1'b0, past_held[0]} + {1'b0, past_held[1]} + {1'b0, past_held[2]}),
+      .gap(cnt_gap),
+      .lost(cnt_lost),
       .late_recovery(late_recovery),
-      .skew         (skew_hit),
-      .m_vd_valid   (m_vd_valid),
-      .m_vd_data    (m_vd_data),
-      .cnt_feed     (cnt_feed)
+      .skew(skew_hit),
+      .m_vd_valid(m_vd_valid),
+      .m_vd_data(m_vd_data),
+      .cnt_feed(cnt_feed)
   );
 
 endmodule

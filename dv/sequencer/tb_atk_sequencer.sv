@@ -1827,6 +1827,36 @@ module tb;
     end_timed_test("held copy handed back by a truncated coverer");
   endtask
 
+  // A's 3 and 4-6 are held, B's 2 fills the hole and 3 is released, so the
+  // head 4-6 carries expected 4 while its messages still arrive. R's 4-8 is
+  // DUP up to 6 and held from 7, covered by the head. The head is released
+  // at its END and R's copy after it from index 3 with count 2.
+  task automatic test_held_live_past_head();
+    int cell_3, cell_head, cell_fill, cell_copy, cell_next;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 1, 0, 0, 1, 10);
+    cell_3 = next_cell;
+    send_packet(0, S1, 3, 1, 5, 0, 1, 11);
+    cell_head = next_cell;
+    send_packet(0, S1, 4, 3, 5, 30, 3, 12);
+    cell_fill = next_cell;
+    send_packet(1, S1, 2, 1, 30, 0, 1, 13);
+    cell_copy = next_cell;
+    send_packet(2, S1, 4, 5, 45, 0, 5, 14);
+    align_lines();
+    cell_next = next_cell;
+    send_packet(0, S1, 9, 1, 10, 0, 1, 15);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet("live copy past the head", cell_3, 1, 0, 1, 1, 0);
+    want_packet("live copy past the head", cell_head, 3, 0, 3, 1, 0);
+    want_packet("live copy past the head", cell_fill, 0, 0, 1, 0, 0);
+    want_packet("live copy past the head", cell_copy, 2, 3, 2, 1, 0);
+    want_packet("live copy past the head", cell_next, 0, 0, 1, 0, 0);
+    end_timed_test("live copy held where it runs past a head still arriving");
+  endtask
+
   // FEED DISABLE AND ENABLE
   // The feed is disabled while A owns a packet and B's copy is arriving, and
   // enabled again once both have ended. Both packets still get one outcome
@@ -1922,6 +1952,7 @@ module tb;
     test_held_straddle();
     test_held_straddle_release();
     test_held_truncated_coverer();
+    test_held_live_past_head();
 
     if (errors == 0) $display("PASS");
     else begin
