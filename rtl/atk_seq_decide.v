@@ -93,7 +93,7 @@ module atk_seq_decide #(
     output wire [1:0] win_line,
     output wire [`ATK_CNT16_W-1:0] win_index,
     output wire signed [WIDE_W-1:0] win_dist,
-    output reg win_hole,
+    output wire win_hole,
     output wire owner_open,
     output wire live_at_expected,
     output reg [REL_W-1:0] held_span,
@@ -130,7 +130,7 @@ module atk_seq_decide #(
     output reg [1:0] session_total,
     output reg [1:0] stale_total,
     output reg refresh,
-    output reg lost_take,
+    output wire lost_take,
     output reg hb_win_valid,
     output reg [1:0] hb_win_line,
     output wire quiet,  // expected stays put before the release step
@@ -316,16 +316,24 @@ module atk_seq_decide #(
   // HELD VERDICTS
   // A held line is no candidate. Its messages are DUP up to the covered
   // number and HELD above it.
+  // Inputs and results of the verdicts stay in blocks of their own, so that
+  // no block reads what it feeds, which the simulator schedules poorly.
   always @(*) begin : held_verdicts
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      base_verdicts[i*2+:2] = verdict_bits[i*2+:2];
+      if (msg3[i] && pkt_current[i] && held[i]) begin
+        base_verdicts[i*2+:2] = (index3[i] < cover_count[i]) ? `ATK_VD_DUP : `ATK_VD_HELD;
+      end
+    end
+  end
+
+  always @(*) begin : verdict_terms
     integer i;
     reg signed [IDX_W-1:0] span;
     for (i = 0; i < LINES; i = i + 1) begin
       index_bits[i*CNT_W+:CNT_W] = index3[i];
       verdict_current[i] = pkt_current[i] && !held[i] && !dropped[i];
-      base_verdicts[i*2+:2] = verdict_bits[i*2+:2];
-      if (msg3[i] && pkt_current[i] && held[i]) begin
-        base_verdicts[i*2+:2] = (index3[i] < cover_count[i]) ? `ATK_VD_DUP : `ATK_VD_HELD;
-      end
     end
     span = $signed({16'd0, head_count}) + head_ahead;
     held_span = {REL_W{1'b0}};
@@ -447,6 +455,8 @@ module atk_seq_decide #(
     hb_at_once = hb_win_valid && (timer_immediate || base[hb_win_line] == REL_MAX);
   end
 
+  assign win_hole = win_valid && win_dist > 0;
+  assign lost_take = !win_valid && (hb_at_once || !hb_win_valid && lost_fire);
   assign quiet = !win_valid && !hb_at_once && (hb_win_valid || !lost_fire);
 
   // DECISION
@@ -486,8 +496,6 @@ module atk_seq_decide #(
     chg_line = 2'd0;
     chg_offset = {(CNT_W + 1) {1'b0}};
     chg_step = {REL_W{1'b0}};
-    win_hole = 1'b0;
-    lost_take = 1'b0;
     session_change = 1'b0;
     session_total = 2'd0;
     stale_total = 2'd0;
@@ -513,7 +521,6 @@ module atk_seq_decide #(
 
     // expected moves with the winner, or in a quiet cycle with a heartbeat or the hole timer
     if (win_valid) begin
-      win_hole = win_dist > 0;
       expected_next = ms2_next[win_line];
       owner_valid_next = 1'b1;
       owner_line_next = win_line;
@@ -526,13 +533,11 @@ module atk_seq_decide #(
       if (hb_at_once) begin
         expected_next = pkt_first[hb_win_line];
         owner_valid_next = 1'b0;
-        lost_take = 1'b1;
         chg_kind = CHG_HEARTBEAT;
         chg_line = hb_win_line;
       end else if (!hb_win_valid && lost_fire) begin
         expected_next = lost_mark;
         owner_valid_next = 1'b0;
-        lost_take = 1'b1;
         chg_kind = CHG_ADVANCE;
         chg_step = lost_dist;
       end

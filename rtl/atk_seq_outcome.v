@@ -60,6 +60,15 @@ module atk_seq_outcome (
   reg gap_pending_next;
   reg po_load;
 
+  // The release step reads these, so they come from a block of their own.
+  always @(*) begin : room
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      line_room[i] = oq_count_reg[i] < 3'd3;
+      line_ticketed[i] = po_ticketed_reg[i];
+    end
+  end
+
   always @(*) begin : outcomes
     integer i;
     reg [`ATK_PO_W-1:0] outcome;
@@ -73,10 +82,6 @@ module atk_seq_outcome (
     win_first = win_valid && !po_ticketed_reg[win_line];
     if (lost_take) gap_pending_next = 1'b1;
     if (win_valid) gap_pending_next = 1'b0;
-    for (i = 0; i < LINES; i = i + 1) begin
-      line_room[i] = oq_count_reg[i] < 3'd3;
-      line_ticketed[i] = po_ticketed_reg[i];
-    end
     if (win_valid && !po_ticketed_reg[win_line]) ticket_next = ticket_next + 1'b1;
 
     // a line never ends a packet in the cycle it delivers
