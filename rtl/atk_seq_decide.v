@@ -324,6 +324,8 @@ module atk_seq_decide #(
       base_verdicts[i*2+:2] = verdict_bits[i*2+:2];
       if (msg3[i] && pkt_current[i] && held[i]) begin
         base_verdicts[i*2+:2] = (index3[i] < cover_count[i]) ? `ATK_VD_DUP : `ATK_VD_HELD;
+      end else if (msg3[i] && pkt_current[i] && dropped[i] && index3[i] < cover_count[i]) begin
+        base_verdicts[i*2+:2] = `ATK_VD_DUP;
       end
     end
   end
@@ -466,6 +468,7 @@ module atk_seq_decide #(
   reg [2:0] dropped_start;
   reg [2:0] change_at;  // line whose packet changed the session
   reg [LINES*LINES-1:0] open_seen;  // earlier line open when a line asked to hold
+  reg [2:0] cover_skip;  // window full and the packet carried at its first number
 
   always @(*) begin : decide
     integer i, j;
@@ -476,6 +479,11 @@ module atk_seq_decide #(
     // verilator lint_on UNUSEDSIGNAL
     reg signed [REL_W-1:0] rebased;
     reg signed [REL_W-1:0] prior_step;
+    reg signed [7:0] room_left;
+    reg carried;
+    reg other_open;
+    reg [CNT_W-1:0] other_count;
+    reg signed [REL_W-1:0] line_gap;
 
     takeback = 1'b0;
     session = {SESS_W{1'b0}};
@@ -506,6 +514,12 @@ module atk_seq_decide #(
     refused = 3'b000;
     start_keys = {(3 * IDX_W) {1'b0}};
     change_at = 3'b000;
+    cover_skip = 3'b000;
+    carried = 1'b0;
+    other_open = 1'b0;
+    other_count = {CNT_W{1'b0}};
+    line_gap = {REL_W{1'b0}};
+    room_left = $signed({1'b0, window}) - $signed({1'b0, index_used});
     open_seen = {(LINES * LINES) {1'b0}};
     idx_end = 3'b000;
     idx_end_count = {(3 * CNT_W) {1'b0}};
@@ -643,12 +657,36 @@ module atk_seq_decide #(
           else if (chg_kind != CHG_NONE) base_next[i] = rebase(i, chg_kind, chg_line, chg_offset);
           else base_next[i] = clamp_wide(widen(rebased) - widen(prior_step));
 
-          // An early packet asks the window for a slot.
+          // An early packet asks the window for a slot. With the window full,
+          // a packet that an earlier one carries at its first number is not
+          // held, and asks for nothing, so it never forces a loss.
           if (reorder_on && !in3_data[i][`ATK_EV_HEARTBEAT] && base_next[i] > 0) begin
-            hold_request[i] = 1'b1;
-            hold_base[i*REL_W+:REL_W] = base_next[i];
+            carried = query_valid && {30'd0, query_line} == i && cover_hit;
+            for (j = 0; j < LINES; j = j + 1) begin
+              if (j < i && pkt3[j]) begin
+                other_open  = pkt_open_next[j] && pkt_current_next[j];
+                other_count = in3_data[j][`ATK_EV_COUNT];
+              end else begin
+                other_open  = pkt_open[j] && pkt_current[j] && !dropped[j] && !pkt3[j];
+                other_count = pkt_count[j];
+              end
+              line_gap = pm2_rel[i*REFS+line_ref(i, j, 0)];
+              if (j != i && other_open && line_gap >= 0 && widen(
+                      line_gap
+                  ) < widen_count(
+                      {1'b0, other_count}
+                  ))
+                carried = 1'b1;
+            end
             for (j = 0; j < i; j = j + 1)
             open_seen[i*LINES+j] = pkt3[j] && pkt_open_next[j] && pkt_current_next[j];
+            if (room_left > 8'sd0 || !carried) begin
+              hold_request[i] = 1'b1;
+              hold_base[i*REL_W+:REL_W] = base_next[i];
+              if (room_left > 8'sd0) room_left = room_left - 8'sd1;
+            end else begin
+              cover_skip[i] = 1'b1;
+            end
           end
         end else begin
           pkt_current_next[i] = 1'b0;
@@ -779,12 +817,18 @@ module atk_seq_decide #(
         ins_count[i*CNT_W+:CNT_W] = pkt_count[i];
         ins_cell[i*`ATK_CELL_W+:`ATK_CELL_W] = line_cells[i*`ATK_CELL_W+:`ATK_CELL_W];
         ins_tq[i*TQ_W+:TQ_W] = line_times[i*TQ_W+:TQ_W];
+      end else if (cover_skip[i]) begin
+        if (!later_change) dropped_next[i] = 1'b1;
+        line_cover_next[i*CNT_W+:CNT_W] = covered[CNT_W-1:0];
       end else if (held[i] && coverer_valid[i] && end3[ended_line]) begin
         coverer_valid_next[i] = 1'b0;
         if (lowered < widen_count({1'b0, cover_count[i]}))
           line_cover_next[i*CNT_W+:CNT_W] = (lowered < 0) ? {CNT_W{1'b0}} : lowered[CNT_W-1:0];
       end
-      if (drop_mark[i] && !later_change || past_drop[i] && !session_change) dropped_next[i] = 1'b1;
+      if (drop_mark[i] && !later_change || past_drop[i] && !session_change) begin
+        dropped_next[i] = 1'b1;
+        line_cover_next[i*CNT_W+:CNT_W] = {CNT_W{1'b0}};
+      end
     end
   end
 

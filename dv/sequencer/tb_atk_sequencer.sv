@@ -1857,6 +1857,34 @@ module tb;
     end_timed_test("live copy held where it runs past a head still arriving");
   endtask
 
+  // Window of one. B's 3-4 is held and fills the window, then A's copy
+  // starts. The entry carries 3, so A's copy is not held and forces no loss:
+  // its messages are DUP and its outcome has count 0. R's 2 fills the hole
+  // and B's entry is released.
+  task automatic test_held_window_full_covered();
+    int cell_b, cell_a, cell_fill;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd1;
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 1, 0, 0, 1, 10);
+    align_lines();
+    cell_b = next_cell;
+    send_packet(1, S1, 3, 2, 8, 0, 2, 11);
+    align_lines();
+    cell_a = next_cell;
+    send_packet(0, S1, 3, 2, 6, 0, 2, 12);
+    align_lines();
+    cell_fill = next_cell;
+    send_packet(2, S1, 2, 1, 14, 0, 1, 13);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet("window full, covered packet", cell_b, 2, 0, 2, 1, 0);
+    want_packet("window full, covered packet", cell_a, 0, 0, 0, 0, 0);
+    want_delivers("window full, covered packet", cell_a, 0);
+    want_packet("window full, covered packet", cell_fill, 0, 0, 1, 0, 0);
+    end_timed_test("window full, packet carried at its first number");
+  endtask
+
   // FEED DISABLE AND ENABLE
   // The feed is disabled while A owns a packet and B's copy is arriving, and
   // enabled again once both have ended. Both packets still get one outcome
@@ -1953,6 +1981,7 @@ module tb;
     test_held_straddle_release();
     test_held_truncated_coverer();
     test_held_live_past_head();
+    test_held_window_full_covered();
 
     if (errors == 0) $display("PASS");
     else begin
