@@ -315,9 +315,7 @@ module atk_seq_decide #(
 
   // HELD VERDICTS
   // A held line is no candidate. Its messages are DUP up to the covered
-  // number and HELD above it.
-  // Inputs and results of the verdicts stay in blocks of their own, so that
-  // no block reads what it feeds, which the simulator schedules poorly.
+  // number and HELD above it. A dropped line keeps DUP up to its cover too.
   always @(*) begin : held_verdicts
     integer i;
     for (i = 0; i < LINES; i = i + 1) begin
@@ -330,6 +328,8 @@ module atk_seq_decide #(
     end
   end
 
+  // The inputs of the verdicts come from a block of their own, so no block
+  // reads a signal that it feeds through the verdicts unit.
   always @(*) begin : verdict_terms
     integer i;
     reg signed [IDX_W-1:0] span;
