@@ -158,8 +158,9 @@ test is planned and not yet written, the column says so.
      - A covered copy keeps its cells and its index entry until both it and its coverer have ended. When the
        coverer truncates, the copy's covered number drops to the coverer's last valid message, and its later
        messages are held and joined. An entry is freed only when expected has passed it.
-     - ``test-top-ro_t1_truncated_coverer`` (every number delivered once, stream equal to the model; known failure, because a truncated coverer does not yet hand the rest of the copy back);
-       covered-copy truncation in the feed-protocol model
+     - ``test-top-ro_t1_truncated_coverer`` (every number delivered once, streams, records and counters equal to
+       the model) and the truncated-coverer case of ``test-sequencer``; covered-copy truncation in the
+       feed-protocol model
    * - T2
      - Heartbeat 153 at T0, P3 (206-258) held, P1 and P2 lost on both lines. The lost timeout reports 100-152
        and moves expected to the head, so 153-205 are neither delivered nor lost.
@@ -184,8 +185,9 @@ test is planned and not yet written, the column says so.
      - A packet delivering at expected delivers through the held ranges above it. The messages a held packet
        claims get DUP and are not joined again, and a held packet that expected passes is freed or released from
        the first number it still adds. Every outcome carries one run.
-     - ``test-top-ro_t4_straddle`` (recovery packet spanning a held packet, and an early packet spanning one;
-       known failure, because delivery through held ranges is not built yet); recovery span over a held packet in the feed-protocol model
+     - ``test-top-ro_t4_straddle`` (recovery packet spanning a held packet, and an early packet spanning one)
+       and the two owner-through-a-held-range cases of ``test-sequencer``, where the run passes through the
+       head's range only (README known issues); recovery span over a held packet in the feed-protocol model
    * - T5
      - A's P6 and B's P5 are both early and uncovered, and their first messages arrive in the same cycle. One
        insert a cycle misses one of them, its cells leak and its numbers are joined and later declared lost.

@@ -110,24 +110,30 @@ one cycle. Synthesis covers the slow corner only, without hold timing or layout.
 Each item is a test that fails, a target missed, a feature not yet built or a weakness found by a test or
 by reading the design.
 
-- The held index is built and used when a feed has a window and a timeout. Not yet built: a packet that
-  delivers at expected does not deliver through the range of a held packet above it (T4), so it stops at the
-  held packet and its copies of those numbers are DUP; a truncated coverer does not hand the rest of the copy
-  back to the covered entry (T1); a live copy is not held from the message where it runs past the head, and
-  no takeover follows a truncated head; the session flush passes the old session's held packets with count 0
-  instead of releasing them with session losses between them; and a feed disable passes the held packets one
-  a cycle. Coverage by the index is asked for one line a cycle, so when two lines start packets in one cycle
-  the second is covered only by the packets open on the lines. A reorder-drop record that meets a second hole
-  record in the same cycle is not sent. Releases are spaced three cycles apart, not one a cycle.
+- The held index is built and used when a feed has a window and a timeout. Not yet built: no takeover follows
+  a truncated owner or a truncated head, so a live copy that has already received expected does not deliver
+  it at once; the session flush passes the old session's held packets with count 0 instead of releasing them
+  with session losses between them; and a feed disable passes the held packets one a cycle. Coverage by the
+  index is asked for one line a cycle, so when two lines start packets in one cycle the second is covered only
+  by the packets open on the lines. A reorder-drop record that meets a second hole record in the same cycle is
+  not sent. Releases are spaced three cycles apart, not one a cycle.
+- An owner delivers through the range of the held head only (T4), and only when the head started before the
+  owner's packet. When one run spans two held packets, the owner delivers the second one's numbers with DELIVER,
+  so they are joined twice, although each is still delivered once.
+- A live copy that runs past the owner or a held head is held from that message (protocol model case M2).
+  With the window full it is dropped from that message, and a packet that an earlier one carries at its first
+  number is not held (DUP up to the covered number, DROP above), but neither sends a reorder-drop record. A
+  live copy past the head is held even when another entry carries that message, and its copy of those numbers
+  is then joined twice.
 - The sequencer proof's `bmc` task fails at step 11: its delivery accounting follows DELIVER verdicts only,
   and a release delivers its numbers through an outcome, so the proof needs to count releases before it holds
   with a window. The `immediate` task passes.
 - The reorder scenarios that need these fail and are listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`):
-  `ro_t1_truncated_coverer`, `ro_t4_straddle`, `ro_session_two_holes`, `ro_feed_disable` and the three random
-  ones.
+  `ro_session_two_holes`, `ro_feed_disable` and the three random ones.
 - The message decision and the release step are split out of `atk_sequencer.v` (into `atk_seq_decide.v` and
-  `atk_seq_release.v`), which keeps the feed state and the wiring of the units. It is 848 lines, 459 of them
-  logic other than port connections, and still over the house limit when its port connections are counted.
+  `atk_seq_release.v`), which keeps the feed state and the wiring of the units. `atk_sequencer.v` is 900 lines
+  (491 of logic other than port connections) and `atk_seq_decide.v` 835 lines (700), so the decision is over
+  the house limit of about 600 lines of logic, and its held-packet part is still to be split out.
 - With both timeouts zero (or a window of 0) holes are declared at once, and the sequencer can then declare one
   number lost at a handover when one line overtakes the current owner across a packet boundary, although the
   overtaking copy carried it.
