@@ -1885,6 +1885,28 @@ module tb;
     end_timed_test("window full, packet carried at its first number");
   endtask
 
+  // A's 2-3 and B's 4-7 start in one cycle with expected 2. A owns from 2 and
+  // its 3 is DELIVER, because the held packet claims only 4-7. B's entry
+  // then carries expected and is released whole.
+  task automatic test_held_same_cycle_owner();
+    int cell_a, cell_b;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd2;
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 1, 0, 0, 1, 10);
+    align_lines();
+    cell_a = next_cell;
+    send_packet(0, S1, 2, 2, 6, 0, 2, 11);
+    cell_b = next_cell;
+    send_packet(1, S1, 4, 4, 6, 0, 4, 11);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet("owner after same-cycle starts", cell_a, 0, 0, 2, 0, 0);
+    want_delivers("owner after same-cycle starts", cell_a, 2);
+    want_packet("owner after same-cycle starts", cell_b, 4, 0, 4, 1, 0);
+    end_timed_test("owner next to a packet held in the same cycle");
+  endtask
+
   // FEED DISABLE AND ENABLE
   // The feed is disabled while A owns a packet and B's copy is arriving, and
   // enabled again once both have ended. Both packets still get one outcome
@@ -1982,6 +2004,7 @@ module tb;
     test_held_truncated_coverer();
     test_held_live_past_head();
     test_held_window_full_covered();
+    test_held_same_cycle_owner();
 
     if (errors == 0) $display("PASS");
     else begin
