@@ -42,7 +42,6 @@ module atk_seq_decide #(
     input wire [`ATK_CNT16_W-1:0] claim_count,
     input wire [3*IDX_W-1:0] head_rel,  // head first number minus each line's first number
     input wire [2:0] head_before,  // the head started before the line's packet
-    input wire [2:0] head_rel_ok,  // head_rel is formed from the line's current packet
     // line state
     input wire [2:0] pkt_open,
     input wire [2:0] pkt_current,
@@ -305,33 +304,6 @@ module atk_seq_decide #(
     end
   end
 
-  // HEAD CARRY
-  // The head's range is found through each line's packet, which does not
-  // depend on expected. Before the relative first number is formed for a
-  // new packet, the distance registered against expected stands in for it.
-  reg [2:0] head_dup;
-  reg [2:0] head_past;
-
-  always @(*) begin : head_carry
-    integer i;
-    reg [IDX_W-1:0] offset;
-    reg signed [IDX_W-1:0] ahead;
-    reg signed [WIDE_W-1:0] number;
-    for (i = 0; i < LINES; i = i + 1) begin
-      offset = {{(IDX_W - CNT_W) {1'b0}}, index3[i]} - head_rel[i*IDX_W+:IDX_W];
-      ahead  = $signed(head_rel[i*IDX_W+:IDX_W]) + {{(IDX_W - REL_W) {base[i][REL_W-1]}}, base[i]};
-      number = widen(base[i]) + widen_count({1'b0, index3[i]});
-      if (head_rel_ok[i]) begin
-        head_dup[i] = claim_valid && !offset[IDX_W-1] && offset < {{(IDX_W - CNT_W) {1'b0}}, claim_count};
-        head_past[i] = claim_valid && ahead <= 0 &&
-            ahead + $signed({{(IDX_W - CNT_W) {1'b0}}, claim_count}) > 0;
-      end else begin
-        head_dup[i]  = number < widen(held_span);
-        head_past[i] = held_span != {REL_W{1'b0}};
-      end
-    end
-  end
-
   // MESSAGE VERDICTS
   wire [5:0] verdict_bits;
   wire [LINES*WIDE_W-1:0] seq_dist_bits;
@@ -386,8 +358,7 @@ module atk_seq_decide #(
       .count           (line_count),
       .owner_valid     (owner_valid),
       .owner_line      (owner_line),
-      .head_dup        (head_dup),
-      .head_past       (head_past),
+      .held_span       (held_span),
       .claim           (claim),
       .verdict         (verdict_bits),
       .win_valid       (win_valid),

@@ -14,8 +14,7 @@ module atk_seq_verdicts #(
     input wire [3*`ATK_CNT16_W-1:0] count,
     input wire owner_valid,
     input wire [1:0] owner_line,
-    input wire [2:0] head_dup,  // the held head carries the line's message
-    input wire [2:0] head_past,  // the held head carries expected, and the message is past it
+    input wire [REL_W-1:0] held_span,  // numbers from expected carried by the held head
     input wire [2:0] claim,  // the owner's message is in the range the held head claims
     output reg [5:0] verdict,
     output reg win_valid,
@@ -100,12 +99,14 @@ module atk_seq_verdicts #(
           line_verdict[i] = `ATK_VD_DUP;
         end else if (number[i] < 0) begin
           line_verdict[i] = `ATK_VD_DUP;
-        end else if (!(owner_open && {30'd0, owner_line} == i) && head_dup[i]) begin
+        end else if (!(owner_open && {30'd0, owner_line} == i) && number[i] < widen(
+                held_span
+            )) begin
           line_verdict[i] = `ATK_VD_DUP;
         end else if (owner_open && {30'd0, owner_line} != i) begin
           line_verdict[i] = `ATK_VD_DROP;
           past[i] = 1'b1;
-        end else if (!owner_open && head_past[i]) begin
+        end else if (!owner_open && held_span != {REL_W{1'b0}}) begin
           line_verdict[i] = `ATK_VD_DROP;
           past[i] = 1'b1;
         end else begin

@@ -138,7 +138,6 @@ module atk_sequencer #(
   reg [IDX_W-1:0] line_key_reg[0:LINES-1];  // the line's first number as an index key
   reg [3*IDX_W-1:0] head_rel_reg;  // head first number minus each line's
   reg [LINES-1:0] head_before_reg;
-  reg [LINES-1:0] head_rel_ok_reg;
   reg [`ATK_CNT16_W-1:0] claim_count_reg;
   reg claim_valid_reg;
 
@@ -416,7 +415,6 @@ module atk_sequencer #(
       .claim_count       (claim_count_reg),
       .head_rel          (head_rel_reg),
       .head_before       (head_before_reg),
-      .head_rel_ok       (head_rel_ok_reg),
       .pkt_open          (pkt_open_reg),
       .pkt_current       (pkt_current_reg),
       .hb_pending        (hb_pending_reg),
@@ -691,13 +689,8 @@ module atk_sequencer #(
       head_before_reg[i] <= head_started[i*TQ_W+TQ_W-1] || head_started[i*TQ_W+:TQ_W] == {TQ_W{1'b0}};
     end
     claim_count_reg <= head_count;
-    if (rst) begin
-      claim_valid_reg <= 1'b0;
-      head_rel_ok_reg <= {LINES{1'b0}};
-    end else begin
-      claim_valid_reg <= reorder_on && head_valid && !head_old;
-      head_rel_ok_reg <= ~pkt3;
-    end
+    if (rst) claim_valid_reg <= 1'b0;
+    else claim_valid_reg <= reorder_on && head_valid && !head_old;
   end
 
   // COVERAGE QUERY
