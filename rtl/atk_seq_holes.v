@@ -39,12 +39,11 @@ module atk_seq_holes #(
     input wire [2:0] force_reason,
     input wire advance_valid,  // a release moved expected
     input wire signed [REL_W-1:0] advance_step,
-    input wire drop,  // reorder drop of a packet start
-    input wire [SEQ_W-1:0] drop_first,
-    input wire [`ATK_CNT16_W-1:0] drop_count,
-    input wire [1:0] drop_line,
-    input wire [`ATK_PORT_W-1:0] drop_port,
-    input wire [`ATK_TQ_W-1:0] drop_tq,
+    input wire [2:0] drop,  // reorder drops of packet starts, by line
+    input wire [3*SEQ_W-1:0] drop_first,
+    input wire [3*`ATK_CNT16_W-1:0] drop_count,
+    input wire [3*`ATK_PORT_W-1:0] drop_port,
+    input wire [3*`ATK_TQ_W-1:0] drop_tq,
     input wire flush,  // session change
     input wire clear,  // feed disabled
     output wire immediate,
@@ -307,7 +306,6 @@ module atk_seq_holes #(
       .drop       (drop),
       .drop_first (drop_first),
       .drop_count (drop_count),
-      .drop_line  (drop_line),
       .drop_port  (drop_port),
       .drop_tq    (drop_tq),
       .m_rec_valid(m_rec_valid),

@@ -1068,6 +1068,19 @@ module atk_sequencer #(
   // HOLES, TIMEOUTS AND RECORDS
   wire cnt_gap;
   wire cnt_lost;
+  wire [2:0] drop_lines = {2'd0, drop_valid} << drop_line;
+  reg [3*SEQ_W-1:0] drop_first;
+  reg [3*CNT_W-1:0] drop_count;
+  reg [3*TQ_W-1:0] drop_tq;
+
+  always @(*) begin : drop_fields
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      drop_first[i*SEQ_W+:SEQ_W] = in3_first[i];
+      drop_count[i*CNT_W+:CNT_W] = in3_data_reg[i][`ATK_EV_COUNT];
+      drop_tq[i*TQ_W+:TQ_W] = in3_data_reg[i][`ATK_EV_TQ];
+    end
+  end
   wire signed [REL_W-1:0] held_dist = (head_ahead_reg > $signed(
       {{(IDX_W - REL_W + 1) {1'b0}}, REL_MAX[REL_W-2:0]}
   )) ? REL_MAX : head_ahead_reg[REL_W-1:0];
@@ -1108,12 +1121,11 @@ module atk_sequencer #(
       .force_reason(force_reason_reg),
       .advance_valid(release_take),
       .advance_step(chg_step),
-      .drop(drop_valid),
-      .drop_first(in3_first[drop_line]),
-      .drop_count(in3_data_reg[drop_line][`ATK_EV_COUNT]),
-      .drop_line(drop_line),
-      .drop_port(line_ports[{30'd0, drop_line}*`ATK_PORT_W+:`ATK_PORT_W]),
-      .drop_tq(in3_data_reg[drop_line][`ATK_EV_TQ]),
+      .drop(drop_lines),
+      .drop_first(drop_first),
+      .drop_count(drop_count),
+      .drop_port(line_ports),
+      .drop_tq(drop_tq),
       .flush(session_change),
       .clear(!feed_enable),
       .immediate(timer_immediate),

@@ -1747,6 +1747,71 @@ module tb;
     model_on = 1'b1;
   endtask
 
+  // RELEASE STEP, HOLES AND RECORDS
+  // Reorder-drop records on ring 3, kept apart from the hole records.
+  typedef struct {
+    longint unsigned first;
+    int count;
+    int line;
+  } drop_rec_t;
+
+  drop_rec_t drop_records[$];
+
+  always @(posedge clk) begin
+    if (!rst && m_rec_valid && m_rec_data[`ATK_REC_KIND] == `ATK_RK_REORDER) begin
+      drop_rec_t rec;
+      rec.first = m_rec_data[`ATK_REC_SEQ_FIRST];
+      rec.count = int'(m_rec_data[143:128]);
+      rec.line = int'(m_rec_data[`ATK_REC_FEED2]);
+      drop_records.push_back(rec);
+    end
+  end
+
+  function automatic void want_drops(string name, longint unsigned first[$], int line[$]);
+    if (drop_records.size() != first.size())
+      fail($sformatf("%s: %0d reorder-drop records, expected %0d", name, drop_records.size(), first.size()));
+    for (int i = 0; i < drop_records.size() && i < first.size(); i++) begin
+      if (drop_records[i].first != first[i] || drop_records[i].line != line[i])
+        fail($sformatf("%s: reorder-drop record %0d first %0d line %0d, expected %0d line %0d", name, i,
+                       drop_records[i].first, drop_records[i].line, first[i], line[i]));
+    end
+    drop_records.delete();
+  endfunction
+
+  // Window 1 with a heartbeat mark at 9 and the head 20-29 still arriving on
+  // B. Packet 12-13 on A starts below the head, so 5-8 and 9-11 are declared
+  // lost with the window reason when its first message delivers, and in that
+  // cycle the recovery line starts 30-31 above the arriving head, which is a
+  // reorder drop. Both hole records and the drop record must come out. The
+  // hole 14-19 then times out and the head is released.
+  task automatic test_drop_meets_split_hole();
+    int cell_head, cell_drop;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd1;
+    e2e_account(S1, 1);
+    drop_records.delete();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    align_lines();
+    send_heartbeat(1, S1, 9, 2, 11);
+    cell_head = next_cell;
+    send_packet(1, S1, 20, 10, 4, 60, 10, 12);
+    send_packet(0, S1, 12, 2, 10, 0, 2, 13);
+    cell_drop = next_cell;
+    send_packet(2, S1, 30, 2, 11, 0, 2, 14);
+    for (int l = 0; l < LINES; l++) idle_line(l, 900);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 5, 8, 0, 0);
+    want_record(`ATK_RK_LOST, 5, 8, `ATK_LR_WINDOW, 0);
+    want_record(`ATK_RK_GAP, 9, 11, 0, 0);
+    want_record(`ATK_RK_LOST, 9, 11, `ATK_LR_WINDOW, 0);
+    want_record(`ATK_RK_GAP, 14, 19, 0, 0);
+    want_record(`ATK_RK_LOST, 14, 19, `ATK_LR_TIMEOUT, 0);
+    want_drops("drop meets a split hole", '{64'd30}, '{2});
+    want_packet("drop meets a split hole", cell_head, 10, 0, 10, 1, 1);
+    want_packet("drop meets a split hole", cell_drop, 0, 0, 0, 0, 0);
+    end_timed_test("reorder drop in the cycle of a split hole");
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -1799,6 +1864,7 @@ module tb;
     test_random_timeouts(200, 6, 20, 64);
     test_held_window_one();
     test_held_same_cycle();
+    test_drop_meets_split_hole();
 
     if (errors == 0) $display("PASS");
     else begin
