@@ -5,7 +5,8 @@ module atk_seq_holes #(
     parameter integer FEED   = 0,
     parameter integer SEQ_W  = 64,
     parameter integer REL_W  = 20,
-    parameter integer WIDE_W = 24
+    parameter integer WIDE_W = 24,
+    parameter integer KEY_W  = 32
 ) (
     input wire clk,
     input wire rst,
@@ -34,6 +35,10 @@ module atk_seq_holes #(
     input wire [SEQ_W-1:0] held_number,
     input wire [1:0] held_line,
     input wire [`ATK_TQ_W-1:0] held_tq,
+    input wire [2:0] ins_valid,  // packets entering the held index
+    input wire [3*KEY_W-1:0] ins_key,
+    input wire [3*`ATK_TQ_W-1:0] ins_tq,
+    input wire [KEY_W-1:0] expected_key,  // expected in index keys
     input wire hold,  // no timeout step this cycle
     input wire force_loss,  // declare the hole lost now
     input wire [2:0] force_reason,
@@ -85,26 +90,25 @@ module atk_seq_holes #(
   reg [SEQ_W-1:0] mark;  // heartbeat mark
   reg reported_reg;  // a gap record covers expected
   reg signed [REL_W-1:0] reported_dist_reg;  // end of that gap record plus one minus expected
-  reg [1:0] mark_line_reg;
+  wire reveal_valid;  // the timer holds the revealing time of the open hole
   wire [TQ_W-1:0] reveal_tq;
+  wire [1:0] reveal_line;
   wire gap_due;
   wire lost_due;
-  reg timer_load;
-  reg timer_raise;
+  reg mark_load;
+  reg mark_raise;
   reg hb_at_once;
   wire zero_timeouts;
   wire [2:0] loss_reason = zero_timeouts ? `ATK_LR_IMMEDIATE : `ATK_LR_WINDOW;
 
   // HOLE END
   // The hole ends below the lower of the heartbeat mark and the held head.
-  reg timed_reg;  // the timer holds the revealing time of the open hole
   wire head_below = held_valid && (!hole_open || held_dist < hole_dist);
   wire eff_open = hole_open || held_valid;
   wire signed [REL_W-1:0] eff_dist = head_below ? held_dist : hole_dist;
   wire [SEQ_W-1:0] eff_mark = head_below ? held_number : mark;
-  wire [1:0] eff_line = (head_below && !hole_open) ? held_line : mark_line_reg;
 
-  assign lost_fire = eff_open && timed_reg && (lost_due || force_loss) && !live_at_expected && !hold;
+  assign lost_fire = eff_open && reveal_valid && (lost_due || force_loss) && !live_at_expected && !hold;
   assign lost_mark = eff_mark;
   assign lost_dist = eff_dist;
 
@@ -124,10 +128,6 @@ module atk_seq_holes #(
   reg signed [REL_W-1:0] reported_dist_mid;
   reg [SEQ_W-1:0] expected_mid;
   reg [SEQ_W-1:0] mark_mid;
-  reg [1:0] mark_line_mid;
-  reg [TQ_W-1:0] reveal_mid;
-  reg timed_mid;
-  reg [TQ_W-1:0] load_tq;
 
   always @(*) begin : events
     rec_push = 1'b0;
@@ -144,12 +144,8 @@ module atk_seq_holes #(
     reported_dist_mid = reported_dist_reg;
     expected_mid = expected;
     mark_mid = mark;
-    mark_line_mid = mark_line_reg;
-    reveal_mid = reveal_tq;
-    timer_load = 1'b0;
-    timer_raise = 1'b0;
-    timed_mid = timed_reg;
-    load_tq = hb_tq;
+    mark_load = 1'b0;
+    mark_raise = 1'b0;
     hb_at_once = hb_valid && (immediate || hb_dist == REL_MAX);
 
     if (win_valid) begin
@@ -163,8 +159,8 @@ module atk_seq_holes #(
         rec_next = win_number;
         rec_line = win_line;
         rec_tq = win_tq;
-        if (eff_open && timed_reg) begin
-          rec_line = eff_line;
+        if (eff_open && reveal_valid) begin
+          rec_line = reveal_line;
           rec_tq   = reveal_tq;
           if (win_dist >= widen(eff_dist)) rec_next = eff_mark;
           split_push = win_dist > widen(eff_dist);
@@ -175,13 +171,11 @@ module atk_seq_holes #(
       reported_dist_mid = clamp_wide(widen(reported_dist_reg) - win_dist - 1);
       if (dist_mid <= 0) open_mid = 1'b0;
       if (reported_dist_mid <= 0) reported_mid = 1'b0;
-      timed_mid = (open_mid && hole_open) || (held_valid && widen(held_dist) - win_dist - 1 > 0);
     end else if (advance_valid) begin
       dist_mid = clamp_wide(widen(hole_dist) - widen(advance_step));
       reported_dist_mid = clamp_wide(widen(reported_dist_reg) - widen(advance_step));
       if (dist_mid <= 0) open_mid = 1'b0;
       if (reported_dist_mid <= 0) reported_mid = 1'b0;
-      timed_mid = open_mid && hole_open;
     end else if (hb_at_once) begin
       // A heartbeat too far above expected for the distance registers is
       // declared at once even with a timeout set, because its hole could not
@@ -195,44 +189,32 @@ module atk_seq_holes #(
       expected_mid = hb_number;
       open_mid = 1'b0;
       reported_mid = 1'b0;
-      timed_mid = 1'b0;
     end else if (hb_valid) begin
-      timer_load = !timed_reg;
-      timer_raise = timed_reg;
-      timed_mid = 1'b1;
+      mark_load = !hole_open;
+      mark_raise = hole_open;
       open_mid = 1'b1;
       dist_mid = hb_dist;
       mark_mid = hb_number;
-      if (!hole_open) begin
-        mark_line_mid = hb_line;
-        reveal_mid = hb_tq;
-      end
     end else if (lost_fire) begin
       rec_push = 1'b1;
       rec_gap = !reported_reg;
       rec_reason = lost_due ? `ATK_LR_TIMEOUT : force_reason;
       rec_next = eff_mark;
-      rec_line = eff_line;
+      rec_line = reveal_line;
       rec_tq = reveal_tq;
       expected_mid = eff_mark;
       dist_mid = clamp_wide(widen(hole_dist) - widen(eff_dist));
       open_mid = hole_open && dist_mid > 0;
       reported_mid = 1'b0;
-      timed_mid = open_mid;
-    end else if (eff_open && timed_reg && gap_due && !reported_reg && !live_at_expected && !hold) begin
+    end else if (eff_open && reveal_valid && gap_due && !reported_reg && !live_at_expected && !hold) begin
       rec_push = 1'b1;
       rec_gap = 1'b1;
       rec_lost = 1'b0;
       rec_next = eff_mark;
-      rec_line = eff_line;
+      rec_line = reveal_line;
       rec_tq = reveal_tq;
       reported_mid = 1'b1;
       reported_dist_mid = eff_dist;
-    end else if (held_valid && !timed_reg) begin
-      // a held head opens the hole with its own arrival time
-      timer_load = 1'b1;
-      load_tq = held_tq;
-      timed_mid = 1'b1;
     end
   end
 
@@ -251,32 +233,43 @@ module atk_seq_holes #(
       hole_dist <= {REL_W{1'b0}};
       reported_dist_reg <= {REL_W{1'b0}};
       mark <= {SEQ_W{1'b0}};
-      mark_line_reg <= 2'd0;
-      timed_reg <= 1'b0;
     end else begin
-      timed_reg <= timed_mid && !flush && !clear;
       hole_open <= open_mid && !flush && !clear;
       reported_reg <= reported_mid && !flush && !clear;
       hole_dist <= dist_mid;
       reported_dist_reg <= reported_dist_mid;
       mark <= mark_mid;
-      mark_line_reg <= mark_line_mid;
     end
   end
 
-  atk_seq_hole_timer u_timer (
+  atk_seq_hole_timer #(
+      .KEY_W(KEY_W)
+  ) u_timer (
       .clk          (clk),
       .rst          (rst),
       .now_tq       (now_tq),
       .reorder_to   (reorder_to),
       .recover_to   (recover_to),
-      .load         (timer_load),
-      .raise        (timer_raise),
-      .load_tq      (load_tq),
       .window       (window),
+      .mark_load    (mark_load),
+      .mark_raise   (mark_raise),
+      .mark_tq      (hb_tq),
+      .mark_line    (hb_line),
+      .mark_open    (hole_open),
+      .ins_valid    (ins_valid),
+      .ins_key      (ins_key),
+      .ins_tq       (ins_tq),
+      .expected_key (expected_key),
+      .head_above   (held_valid),
+      .head_tq      (held_tq),
+      .head_line    (held_line),
+      .flush        (flush),
+      .clear        (clear),
       .immediate    (immediate),
       .zero_timeouts(zero_timeouts),
+      .reveal_valid (reveal_valid),
       .reveal_tq    (reveal_tq),
+      .reveal_line  (reveal_line),
       .gap_due      (gap_due),
       .lost_due     (lost_due)
   );
@@ -301,8 +294,8 @@ module atk_seq_holes #(
       .more_reason(split_push ? `ATK_LR_WINDOW : `ATK_LR_SESSION),
       .more_first (split_push ? eff_mark : expected_mid),
       .more_next  (split_push ? win_number : mark_mid),
-      .more_line  (split_push ? win_line : mark_line_mid),
-      .more_tq    (split_push ? win_tq : reveal_mid),
+      .more_line  (split_push ? win_line : reveal_line),
+      .more_tq    (split_push ? win_tq : reveal_tq),
       .drop       (drop),
       .drop_first (drop_first),
       .drop_count (drop_count),

@@ -1089,7 +1089,8 @@ module atk_sequencer #(
       .FEED  (FEED),
       .SEQ_W (SEQ_W),
       .REL_W (REL_W),
-      .WIDE_W(WIDE_W)
+      .WIDE_W(WIDE_W),
+      .KEY_W (IDX_W)
   ) u_holes (
       .clk(clk),
       .rst(rst),
@@ -1115,6 +1116,10 @@ module atk_sequencer #(
       .held_number(head_number_reg),
       .held_line(head_line),
       .held_tq(head_tq),
+      .ins_valid(ins_valid),
+      .ins_key(ins_key),
+      .ins_tq(ins_tq),
+      .expected_key(index_key(expected_reg - key_base_reg)),
       .hold            (reorder_on && (!fresh_reg || chg1_kind_reg == CHG_ADVANCE ||
                         chg2_kind_reg == CHG_ADVANCE)),
       .force_loss(force_reg),

@@ -5,6 +5,7 @@ rtl/atk_seq_verdicts.v
 rtl/atk_seq_counters.v
 rtl/atk_seq_outcome.v
 rtl/atk_seq_records.v
+rtl/atk_ram_1r1w.v
 rtl/atk_seq_hole_timer.v
 rtl/atk_seq_holes.v
 rtl/atk_seq_index.v

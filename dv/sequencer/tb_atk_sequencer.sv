@@ -1812,6 +1812,54 @@ module tb;
     end_timed_test("reorder drop in the cycle of a split hole");
   endtask
 
+  // Block time of every packet start of the feed at the input.
+  longint unsigned pkt_now[$];
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int l = 0; l < LINES; l++) begin
+        ev_t ev;
+        ev = s_ev_data[PORT_OF_LINE[l]*`ATK_EV_W+:`ATK_EV_W];
+        if (s_ev_valid[PORT_OF_LINE[l]] && ev[`ATK_EV_FEED] == 5'(FEED) && ev[`ATK_EV_LINE] == 2'(l) &&
+            ev[`ATK_EV_KIND] == `ATK_EV_PKT && !ev[`ATK_EV_HEARTBEAT])
+          pkt_now.push_back(now_ts);
+      end
+    end
+  end
+
+  // Held packets arrive in falling order, 40 at T1, 30 at T1 + 50 cycles and
+  // 20 at T1 + 100 cycles, and B fills 5-19. 20 is released and leaves the
+  // hole 22-29, whose age counts from T1, the arrival of 40, and not from
+  // 30, its head. After its lost record and the release of 30 the hole 32-39
+  // has the same age, so it is declared at once.
+  task automatic test_hole_age_earliest();
+    longint unsigned t1;
+    int cell_20, cell_30, cell_40;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    pkt_now.delete();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    align_lines();
+    cell_40 = next_cell;
+    send_packet(0, S1, 40, 2, 2, 0, 2, 11);
+    cell_30 = next_cell;
+    send_packet(0, S1, 30, 2, 46, 0, 2, 12);
+    cell_20 = next_cell;
+    send_packet(0, S1, 20, 2, 46, 0, 2, 13);
+    send_packet(1, S1, 5, 15, 112, 0, 15, 14);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    run_queues(20);
+    t1 = pkt_now[1];
+    want_record(`ATK_RK_GAP, 22, 29, 0, t1 + REORDER_NS * NS);
+    want_record(`ATK_RK_LOST, 22, 29, `ATK_LR_TIMEOUT, t1 + (REORDER_NS + RECOVER_NS) * NS);
+    want_record(`ATK_RK_GAP, 32, 39, 0, t1 + (REORDER_NS + RECOVER_NS) * NS);
+    want_record(`ATK_RK_LOST, 32, 39, `ATK_LR_TIMEOUT, t1 + (REORDER_NS + RECOVER_NS) * NS);
+    want_packet("hole age", cell_20, 2, 0, 2, 1, 0);
+    want_packet("hole age", cell_30, 2, 0, 2, 1, 1);
+    want_packet("hole age", cell_40, 2, 0, 2, 1, 1);
+    end_timed_test("hole age from the earliest held packet");
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -1865,6 +1913,7 @@ module tb;
     test_held_window_one();
     test_held_same_cycle();
     test_drop_meets_split_hole();
+    test_hole_age_earliest();
 
     if (errors == 0) $display("PASS");
     else begin
