@@ -28,7 +28,7 @@ module atk_seq_decide #(
     input  wire        [               2:0] chg2_kind,
     input  wire        [               1:0] chg2_line,
     input  wire        [    `ATK_CNT16_W:0] chg2_offset,
-    input  wire signed [         REL_W-1:0] chg2_step,
+    input  wire signed [        WIDE_W-1:0] pair_step,           // advances one and two cycles back
     input  wire        [         SEQ_W-1:0] key_base,
     input  wire signed [         IDX_W-1:0] head_ahead,          // head first number minus expected
     input  wire                             head_valid,
@@ -73,6 +73,18 @@ module atk_seq_decide #(
     input  wire                             release_take,
     input  wire        [    `ATK_CNT16_W:0] release_step,
     input  wire                             release_unindex,
+    input  wire        [               6:0] index_used,
+    input  wire                             idx_pop,
+    // session flush
+    input  wire                             flush,
+    input  wire                             flush_ready,
+    input  wire                             flush_prev,
+    input  wire        [         SEQ_W-1:0] flush_expected,
+    output reg                              flush_start,
+    output reg                              flush_takeback,
+    output reg         [         SEQ_W-1:0] flush_target,
+    output reg                              flush_end,
+    output reg                              restart,             // expected switches to a new session
     input  wire        [               2:0] admit,
     input  wire        [               2:0] drop_mark,
     // verdicts
@@ -297,7 +309,7 @@ module atk_seq_decide #(
     end
     span = $signed({16'd0, head_count}) + head_ahead;
     held_span = {REL_W{1'b0}};
-    if (reorder_on && head_valid && !head_old && head_ahead <= 0 && span > 0)
+    if (reorder_on && head_valid && head_old == flush && head_ahead <= 0 && span > 0)
       held_span = (span > $signed(
           {{(IDX_W - REL_W + 1) {1'b0}}, REL_MAX[REL_W-2:0]}
       )) ? REL_MAX : span[REL_W-1:0];
@@ -391,6 +403,7 @@ module atk_seq_decide #(
   reg [2:0] change_at;  // line whose packet changed the session
   reg [LINES*LINES-1:0] open_seen;  // earlier line open when a line asked to hold
   reg [IDX_W-1:0] start_key[0:LINES-1];
+  reg flush_cycle;  // packet starts of the cycle belong to a flush
 
   always @(*) begin : decide
     integer i, j;
@@ -400,13 +413,22 @@ module atk_seq_decide #(
     reg [63:0] first_full;
     // verilator lint_on UNUSEDSIGNAL
     reg signed [REL_W-1:0] rebased;
-    reg signed [REL_W-1:0] prior_step;
+    reg signed [WIDE_W-1:0] prior_step;
+    reg flush_hold;
+    reg flush_class;
 
     takeback = 1'b0;
+    flush_hold = flush;
+    flush_class = 1'b0;
     session = {SESS_W{1'b0}};
     first_full = 64'd0;
     rebased = {REL_W{1'b0}};
-    prior_step = {REL_W{1'b0}};
+    prior_step = {WIDE_W{1'b0}};
+    flush_start = 1'b0;
+    flush_takeback = 1'b0;
+    flush_target = start_seq;
+    flush_end = 1'b0;
+    restart = 1'b0;
 
     expected_next = expected;
     prev_expected_next = prev_expected;
@@ -470,12 +492,23 @@ module atk_seq_decide #(
         lost_take = 1'b1;
         chg_kind = CHG_ADVANCE;
         chg_step = lost_dist;
+      end else if (!hb_win_valid && flush_ready) begin
+        // The old session keeps its final expected number as the previous
+        // one, and the new session starts from the number kept at the change.
+        flush_end = 1'b1;
+        restart = 1'b1;
+        prev_expected_next = expected;
+        expected_next = flush_expected;
+        key_base_next = flush_expected;
+        chg_kind = flush_prev ? CHG_PREV : CHG_START;
       end
     end
 
-    if (chg_kind == CHG_ADVANCE) begin
+    // During a flush the lines carry only packets of the new session, whose
+    // distances already count from its expected number.
+    if (!flush && chg_kind == CHG_ADVANCE) begin
       for (i = 0; i < LINES; i = i + 1) base_next[i] = clamp_wide(widen(base[i]) - widen(chg_step));
-    end else if (chg_kind != CHG_NONE) begin
+    end else if (!flush && chg_kind != CHG_NONE) begin
       for (i = 0; i < LINES; i = i + 1) begin
         if ({30'd0, chg_line} == i) begin
           base_next[i] = clamp_wide(-widen_count(chg_offset));
@@ -505,7 +538,9 @@ module atk_seq_decide #(
       expected_next = expected + step_number(release_step);
       chg_kind = CHG_ADVANCE;
       chg_step = clamp_wide(widen_count(release_step));
-      for (j = 0; j < LINES; j = j + 1) base_next[j] = clamp_wide(widen(base[j]) - widen_count(release_step));
+      if (!flush)
+        for (j = 0; j < LINES; j = j + 1)
+        base_next[j] = clamp_wide(widen(base[j]) - widen_count(release_step));
     end
 
     // packet starts and sessions, in line order
@@ -517,7 +552,8 @@ module atk_seq_decide #(
         session = in3_data[i][`ATK_EV_SESSION];
         first_full = in3_data[i][`ATK_EV_SEQ];
         hb_pending_next[i] = 1'b0;
-        if (!started_next || (session != cur_session_next
+        flush_class = 1'b0;
+        if (!started_next || (session != cur_session_next && !flush_hold
             && (!prev_valid_next || session != prev_session_next || silent_next))) begin
           takeback = started_next && prev_valid_next && session == prev_session_next;
           session_change = 1'b1;
@@ -525,9 +561,18 @@ module atk_seq_decide #(
           change_at[i] = 1'b1;
           prev_session_next = cur_session_next;
           prev_valid_next = started_next;
-          prev_expected_next = expected_next;
           cur_session_next = session;
-          if (takeback) begin
+          // With held packets or a mark above expected, the old session keeps
+          // expected until its flush ends, and the new number waits.
+          flush_hold = reorder_on && started_next && (index_used > {6'd0, idx_pop} || hole_open);
+          flush_start = flush_hold;
+          flush_takeback = takeback;
+          flush_target = takeback ? prev_expected : start_seq;
+          restart = !flush_hold;
+          if (!flush_hold) prev_expected_next = expected_next;
+          if (flush_hold) begin
+            base_next[i] = pm2_rel[i*REFS+(takeback ? REF_PREV : REF_START)];
+          end else if (takeback) begin
             expected_next = prev_expected;
             base_next[i] = pm2_rel[i*REFS+REF_PREV];
             chg_kind = CHG_PREV;
@@ -540,8 +585,10 @@ module atk_seq_decide #(
             base_next[i] = pm2_rel[i*REFS+REF_START];
             chg_kind = CHG_START;
           end
-          chg_line = i[1:0];
-          key_base_next = expected_next;
+          if (!flush_hold) begin
+            chg_line = i[1:0];
+            key_base_next = expected_next;
+          end
           started_next = 1'b1;
           silent_next = 1'b0;
           refresh = 1'b1;
@@ -551,29 +598,33 @@ module atk_seq_decide #(
           held_start = 3'b000;
           dropped_start = 3'b000;
           pkt_current_next[i] = 1'b1;
+          flush_class = flush_hold;
         end else if (session == cur_session_next) begin
           pkt_current_next[i] = 1'b1;
           silent_next = 1'b0;
           refresh = 1'b1;
-          // The hole timer moves expected at most once in three cycles, so
-          // its step is taken off once, after the last change that set
-          // expected afresh, and the subtract stays off the serial chain.
+          // Advances since the measure are taken off after the last change
+          // that set expected afresh. The sum of the last two is registered,
+          // so one three-input subtract stays on the serial chain.
           rebased = pm2_rel[i*REFS+REF_EXPECTED];
-          prior_step = {REL_W{1'b0}};
-          if (chg2_kind == CHG_ADVANCE) prior_step = chg2_step;
-          else if (chg2_kind != CHG_NONE) rebased = rebase(i, chg2_kind, chg2_line, chg2_offset);
-          if (chg1_kind == CHG_ADVANCE) begin
-            prior_step = chg1_step;
-          end else if (chg1_kind != CHG_NONE) begin
+          prior_step = pair_step;
+          if (chg1_kind != CHG_NONE && chg1_kind != CHG_ADVANCE) begin
             rebased = rebase(i, chg1_kind, chg1_line, chg1_offset);
-            prior_step = {REL_W{1'b0}};
+            prior_step = {WIDE_W{1'b0}};
+          end else if (chg2_kind != CHG_NONE && chg2_kind != CHG_ADVANCE) begin
+            rebased = rebase(i, chg2_kind, chg2_line, chg2_offset);
+            prior_step = widen(chg1_step);
           end
-          if (chg_kind == CHG_ADVANCE) base_next[i] = clamp_wide(widen(rebased) - widen(chg_step));
+          if (chg_kind == CHG_ADVANCE)
+            base_next[i] = clamp_wide(widen(rebased) - prior_step - widen(chg_step));
           else if (chg_kind != CHG_NONE) base_next[i] = rebase(i, chg_kind, chg_line, chg_offset);
-          else base_next[i] = clamp_wide(widen(rebased) - widen(prior_step));
+          else base_next[i] = clamp_wide(widen(rebased) - prior_step);
 
           // An early packet asks the window for a slot.
-          if (reorder_on && !in3_data[i][`ATK_EV_HEARTBEAT] && base_next[i] > 0) begin
+          if (flush_hold) begin
+            base_next[i] = pm2_rel[i*REFS+(flush_prev ? REF_PREV : REF_START)];
+            flush_class = 1'b1;
+          end else if (reorder_on && !in3_data[i][`ATK_EV_HEARTBEAT] && base_next[i] > 0) begin
             hold_request[i] = 1'b1;
             hold_base[i*REL_W+:REL_W] = base_next[i];
             start_key[i] = index_key(in3_first[i] - key_base_next);
@@ -585,9 +636,20 @@ module atk_seq_decide #(
           stale_total = stale_total + 1'b1;
         end
 
+        // During a flush a new-session packet asks for a slot unless it lies
+        // wholly below the new session's expected number.
+        if (flush_class && !in3_data[i][`ATK_EV_HEARTBEAT] &&
+            widen(base_next[i]) + widen_count({1'b0, in3_data[i][`ATK_EV_COUNT]}) > 0) begin
+          hold_request[i] = 1'b1;
+          hold_base[i*REL_W+:REL_W] = base_next[i];
+          start_key[i] = index_key(in3_first[i] - (flush ? flush_expected : flush_target));
+          for (j = 0; j < i; j = j + 1)
+          open_seen[i*LINES+j] = pkt3[j] && pkt_open_next[j] && pkt_current_next[j];
+        end
+
         if (in3_data[i][`ATK_EV_HEARTBEAT]) begin
           pkt_open_next[i]   = 1'b0;
-          hb_pending_next[i] = pkt_current_next[i] && !near_pkt[i];
+          hb_pending_next[i] = pkt_current_next[i] && !near_pkt[i] && !flush_hold;
         end else begin
           pkt_open_next[i] = 1'b1;
         end
@@ -597,7 +659,7 @@ module atk_seq_decide #(
     // quota refusals of the session
     for (i = 0; i < LINES; i = i + 1) begin
       refused[i] = dec_valid[i] && in3_data[i][`ATK_EV_KIND] == `ATK_EV_REFUSED && started_next &&
-          in3_data[i][`ATK_EV_SESSION] == cur_session_next;
+          in3_data[i][`ATK_EV_SESSION] == cur_session_next && !flush_hold;
     end
 
     // A heartbeat waits only until the next packet of its line arrives, so the
@@ -607,6 +669,7 @@ module atk_seq_decide #(
     // A disabled feed forgets its sessions. Packets still arriving get DROP
     // and their outcome at their END.
     if (!feed_enable) begin
+      flush_start = 1'b0;
       started_next = 1'b0;
       prev_valid_next = 1'b0;
       owner_valid_next = 1'b0;
@@ -621,6 +684,7 @@ module atk_seq_decide #(
     if (silence_due && !refresh && started && prev_valid) silent_next = 1'b1;
 
     for (i = 0; i < LINES; i = i + 1) line_base_next[i*REL_W+:REL_W] = base_next[i];
+    flush_cycle = flush_hold;
   end
 
   // HELD PACKETS
@@ -649,8 +713,14 @@ module atk_seq_decide #(
       later_change = 1'b0;
       for (j = i + 1; j < LINES; j = j + 1) if (change_at[j]) later_change = 1'b1;
 
+      // During a flush the covered prefix starts at the new session's
+      // expected number, and the index answers in the old session's keys, so
+      // only the lines cover the packet.
       covered = {(CNT_W + 1) {1'b0}};
-      if (query_valid && {30'd0, query_line} == i && cover_hit) covered = {1'b0, cover_extent};
+      if (flush_cycle && hold_base[i*REL_W+REL_W-1])
+        covered = {(CNT_W + 1) {1'b0}} - hold_base[i*REL_W+:CNT_W+1];
+      if (query_valid && {30'd0, query_line} == i && cover_hit && !flush_cycle)
+        covered = {1'b0, cover_extent};
       for (j = 0; j < LINES; j = j + 1) begin
         if (j < i && pkt3[j]) begin
           other_open  = open_seen[i*LINES+j] && !drop_mark[j];

@@ -21,7 +21,6 @@ module atk_seq_holes #(
     input wire [1:0] win_line,
     input wire signed [WIDE_W-1:0] win_dist,  // number minus expected
     input wire [SEQ_W-1:0] win_number,
-    input wire [SEQ_W-1:0] win_next,
     input wire [`ATK_TQ_W-1:0] win_tq,
     // the heartbeat taken in a cycle with no delivery
     input wire hb_valid,
@@ -49,7 +48,8 @@ module atk_seq_holes #(
     input wire [3*`ATK_CNT16_W-1:0] drop_count,
     input wire [3*`ATK_PORT_W-1:0] drop_port,
     input wire [3*`ATK_TQ_W-1:0] drop_tq,
-    input wire flush,  // session change
+    input wire restart,  // a session starts
+    input wire flushing,  // the old session is flushed, with the session reason
     input wire clear,  // feed disabled
     output wire immediate,
     output reg hole_open,
@@ -57,7 +57,6 @@ module atk_seq_holes #(
     output wire [SEQ_W-1:0] lost_mark,  // end of the hole plus one
     output wire signed [REL_W-1:0] lost_dist,  // lost_mark minus expected
     output wire lost_fire,  // expected moves to lost_mark unless busy
-    output wire flush_lost,  // the session change closed a hole
     output wire m_rec_valid,
     output wire [`ATK_RING_W-1:0] m_rec_ring,
     output wire [`ATK_REC_W-1:0] m_rec_data,
@@ -108,7 +107,12 @@ module atk_seq_holes #(
   wire signed [REL_W-1:0] eff_dist = head_below ? held_dist : hole_dist;
   wire [SEQ_W-1:0] eff_mark = head_below ? held_number : mark;
 
-  assign lost_fire = eff_open && reveal_valid && (lost_due || force_loss) && !live_at_expected && !hold;
+  // Timeouts do not act during a flush. A timeout or flush step waits for
+  // room in the hole queue, and a window or quota loss does not.
+  wire hole_busy;
+  wire timed_loss = (lost_due && !flushing) || (force_loss && flushing);
+  assign lost_fire = eff_open && reveal_valid && (timed_loss || force_loss) &&
+      !live_at_expected && !hold && !(timed_loss && hole_busy);
   assign lost_mark = eff_mark;
   assign lost_dist = eff_dist;
 
@@ -126,7 +130,6 @@ module atk_seq_holes #(
   reg reported_mid;
   reg signed [REL_W-1:0] dist_mid;
   reg signed [REL_W-1:0] reported_dist_mid;
-  reg [SEQ_W-1:0] expected_mid;
   reg [SEQ_W-1:0] mark_mid;
 
   always @(*) begin : events
@@ -142,7 +145,6 @@ module atk_seq_holes #(
     reported_mid = reported_reg;
     dist_mid = hole_dist;
     reported_dist_mid = reported_dist_reg;
-    expected_mid = expected;
     mark_mid = mark;
     mark_load = 1'b0;
     mark_raise = 1'b0;
@@ -151,7 +153,6 @@ module atk_seq_holes #(
     if (win_valid) begin
       // With the mark below the winner, the hole up to the mark and the rest
       // up to the winner are declared one after the other.
-      expected_mid = win_next;
       if (win_dist > 0) begin
         rec_push = 1'b1;
         rec_gap = !reported_reg;
@@ -186,7 +187,6 @@ module atk_seq_holes #(
       rec_next = hb_number;
       rec_line = hb_line;
       rec_tq = hb_tq;
-      expected_mid = hb_number;
       open_mid = 1'b0;
       reported_mid = 1'b0;
     end else if (hb_valid) begin
@@ -198,15 +198,15 @@ module atk_seq_holes #(
     end else if (lost_fire) begin
       rec_push = 1'b1;
       rec_gap = !reported_reg;
-      rec_reason = lost_due ? `ATK_LR_TIMEOUT : force_reason;
+      rec_reason = (lost_due && !flushing) ? `ATK_LR_TIMEOUT : force_reason;
       rec_next = eff_mark;
       rec_line = reveal_line;
       rec_tq = reveal_tq;
-      expected_mid = eff_mark;
       dist_mid = clamp_wide(widen(hole_dist) - widen(eff_dist));
       open_mid = hole_open && dist_mid > 0;
       reported_mid = 1'b0;
-    end else if (eff_open && reveal_valid && gap_due && !reported_reg && !live_at_expected && !hold) begin
+    end else if (eff_open && reveal_valid && gap_due && !reported_reg && !live_at_expected && !hold &&
+                 !flushing && !hole_busy) begin
       rec_push = 1'b1;
       rec_gap = 1'b1;
       rec_lost = 1'b0;
@@ -218,14 +218,6 @@ module atk_seq_holes #(
     end
   end
 
-  // SESSION FLUSH
-  // A session change closes the open hole with the session reason. It never
-  // meets a split window loss, because that closes the hole.
-  wire flush_push = flush && open_mid;
-  wire more_push = split_push || flush_push;
-
-  assign flush_lost = flush_push;
-
   always @(posedge clk) begin : state
     if (rst) begin
       hole_open <= 1'b0;
@@ -234,8 +226,8 @@ module atk_seq_holes #(
       reported_dist_reg <= {REL_W{1'b0}};
       mark <= {SEQ_W{1'b0}};
     end else begin
-      hole_open <= open_mid && !flush && !clear;
-      reported_reg <= reported_mid && !flush && !clear;
+      hole_open <= open_mid && !restart && !clear;
+      reported_reg <= reported_mid && !restart && !clear;
       hole_dist <= dist_mid;
       reported_dist_reg <= reported_dist_mid;
       mark <= mark_mid;
@@ -263,7 +255,7 @@ module atk_seq_holes #(
       .head_above   (held_valid),
       .head_tq      (held_tq),
       .head_line    (held_line),
-      .flush        (flush),
+      .flush        (restart || flushing),
       .clear        (clear),
       .immediate    (immediate),
       .zero_timeouts(zero_timeouts),
@@ -289,13 +281,13 @@ module atk_seq_holes #(
       .hole_next  (rec_next),
       .hole_line  (rec_line),
       .hole_tq    (rec_tq),
-      .more       (more_push),
-      .more_gap   (split_push || !reported_mid),
-      .more_reason(split_push ? `ATK_LR_WINDOW : `ATK_LR_SESSION),
-      .more_first (split_push ? eff_mark : expected_mid),
-      .more_next  (split_push ? win_number : mark_mid),
-      .more_line  (split_push ? win_line : reveal_line),
-      .more_tq    (split_push ? win_tq : reveal_tq),
+      .more       (split_push),
+      .more_gap   (1'b1),
+      .more_reason(`ATK_LR_WINDOW),
+      .more_first (eff_mark),
+      .more_next  (win_number),
+      .more_line  (win_line),
+      .more_tq    (win_tq),
       .drop       (drop),
       .drop_first (drop_first),
       .drop_count (drop_count),
@@ -305,7 +297,8 @@ module atk_seq_holes #(
       .m_rec_ring (m_rec_ring),
       .m_rec_data (m_rec_data),
       .cnt_gap    (cnt_gap),
-      .cnt_lost   (cnt_lost)
+      .cnt_lost   (cnt_lost),
+      .hole_busy  (hole_busy)
   );
 
 endmodule

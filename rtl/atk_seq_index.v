@@ -37,6 +37,10 @@ module atk_seq_index #(
     output wire [1:0] head_line,
     output wire head_arriving,
     output wire head_trunc,
+    // entry behind the head
+    output wire next_valid,
+    output wire next_old,
+    output wire [KEY_W-1:0] next_key,
     output wire stage_empty,
     output wire moved,  // the array changed in this cycle
     output wire [6:0] used  // entries in the index and the stage
@@ -343,6 +347,9 @@ module atk_seq_index #(
   assign head_line = slot_line_reg[head_slot];
   assign head_arriving = slot_arriving_reg[head_slot];
   assign head_trunc = slot_trunc_reg[head_slot];
+  assign next_valid = entry_valid_reg[1];
+  assign next_old = entry_old_reg[1];
+  assign next_key = entry_key_reg[1];
   assign stage_empty = !stage_valid_reg[0];
   assign moved = drain || pop || age || end_valid != 3'b000;
   assign used = entry_total_reg + {6'd0, stage_valid_reg[0]} + {6'd0, stage_valid_reg[1]} +

@@ -33,7 +33,8 @@ module atk_seq_records #(
     output reg  [   `ATK_RING_W-1:0] m_rec_ring,
     output reg  [    `ATK_REC_W-1:0] m_rec_data,
     output reg                       cnt_gap,
-    output reg                       cnt_lost
+    output reg                       cnt_lost,
+    output wire                      hole_busy   // no room for one more hole
 );
 
   localparam integer LINES = 3;
@@ -106,6 +107,8 @@ module atk_seq_records #(
 
   wire hq_pop = fmt_step_reg == 2'd0 && hq_count_reg != 3'd0;
   wire [1:0] hq_pushes = {1'b0, hole_push_reg} + {1'b0, more_push_reg};
+
+  assign hole_busy = hq_count_reg + {1'b0, hq_pushes} >= HQ_DEPTH[2:0];
   wire [SEQ_W-1:0] fmt_last = {
     fmt_next_reg[SEQ_W-1:LO_W] - {{(HI_W - 1) {1'b0}}, fmt_lo_reg[LO_W]}, fmt_lo_reg[LO_W-1:0]
   };

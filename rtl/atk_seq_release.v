@@ -1,7 +1,8 @@
-// Release of the held head, window admission and forced losses of one feed.
+// Release of the held head, window admission, forced losses and session flush of one feed.
 `include "atk_defs.vh"
 
 module atk_seq_release #(
+    parameter integer SEQ_W = 64,
     parameter integer REL_W = 20,
     parameter integer IDX_W = 32
 ) (
@@ -10,20 +11,23 @@ module atk_seq_release #(
     input wire feed_enable,
     input wire reorder_on,
     input wire [6:0] window,
-    // held head
+    // held head and the entry behind it
     input wire head_valid,
     input wire head_old,
+    input wire [IDX_W-1:0] head_key,
     input wire signed [IDX_W-1:0] head_ahead,  // head first number minus expected
     input wire [`ATK_CNT16_W-1:0] head_count,
     input wire [`ATK_CELL_W-1:0] head_cell,
     input wire [1:0] head_line,
     input wire head_arriving,
     input wire head_trunc,
+    input wire next_valid,
+    input wire next_old,
+    input wire [IDX_W-1:0] next_key,
     input wire stage_empty,
     input wire [6:0] index_used,
     // decision
-    input wire fresh,  // expected and the index still for a cycle
-    input wire recent_advance,  // the hole timer or a release moved expected lately
+    input wire ahead_known,  // head_ahead holds for the head of this cycle
     input wire quiet,
     input wire owner_open,
     input wire [2:0] end3,
@@ -33,6 +37,16 @@ module atk_seq_release #(
     input wire [3*REL_W-1:0] hold_base,
     input wire [2:0] refused,
     input wire session_change,
+    input wire hole_open,
+    // session flush
+    input wire flush_start,  // a session change with old entries or a mark above expected
+    input wire flush_takeback,  // the new session is the previous one taken back
+    input wire [SEQ_W-1:0] flush_target,  // expected number of the new session
+    input wire flush_end,  // the decision ends the flush in this cycle
+    output reg flush,
+    output wire flush_ready,  // nothing of the old session is left
+    output reg flush_prev,  // the flush ends by taking the previous session back
+    output reg [SEQ_W-1:0] flush_expected,
     // release
     output reg idx_pop,
     output reg rel_valid,
@@ -40,11 +54,11 @@ module atk_seq_release #(
     output reg release_take,
     output reg [`ATK_CNT16_W:0] release_step,
     output reg release_unindex,
+    output reg look_ahead,  // the next head's distance is look_ahead_dist
+    output reg signed [IDX_W-1:0] look_ahead_dist,
     // window
     output reg [2:0] admit,
     output reg [2:0] drop_mark,
-    output reg drop_valid,
-    output reg [1:0] drop_line,
     output reg [1:0] held_total,
     output reg force_loss,
     output reg [2:0] force_reason
@@ -52,6 +66,11 @@ module atk_seq_release #(
 
   localparam integer LINES = 3;
   localparam integer CNT_W = `ATK_CNT16_W;
+
+  // During a flush the old session's entries are released against the old
+  // expected number, and the new session's entries behind them wait.
+  wire head_live = head_valid && head_old == flush;
+  wire flush_now = flush || flush_start;  // packet starts of this cycle are new-session packets
 
   // packet start above the held head
   function automatic above_head;
@@ -62,10 +81,9 @@ module atk_seq_release #(
   endfunction
 
   // RELEASE STEP
-  // One head a cycle leaves the index in a quiet cycle, when the head and
-  // expected have been still for a cycle, so the registered head distance
-  // holds. Expected moves by an advance, which the line bases take at most
-  // once in three cycles.
+  // One head a cycle leaves the index. The head distance is registered from
+  // a cycle in which nothing moved, or is the look-ahead of the release or
+  // pass just before, which the entry behind the head gives.
   always @(*) begin : release_head
     reg signed [IDX_W-1:0] head_offset;
     head_offset = {IDX_W{1'b0}};
@@ -75,14 +93,17 @@ module atk_seq_release #(
     release_take = 1'b0;
     release_step = {(CNT_W + 1) {1'b0}};
     release_unindex = 1'b0;
-    if (head_valid && stage_empty && fresh && !owner_open && quiet && !recent_advance &&
-        line_room[head_line] && !end3[head_line] && !line_ticketed[head_line]) begin
+    look_ahead = 1'b0;
+    look_ahead_dist = $signed(next_key - head_key) + head_ahead;
+    if (head_valid && stage_empty && (ahead_known || !feed_enable || !reorder_on || !head_live) &&
+        !(flush && !head_old) && !owner_open && quiet && line_room[head_line] &&
+        !end3[head_line] && !line_ticketed[head_line]) begin
       head_offset = -head_ahead;
       rel_data[`ATK_PO_CELL] = head_cell;
       rel_data[`ATK_PO_RECOVERED] = head_line == `ATK_LINE_R;
       rel_data[`ATK_PO_LINE] = head_line;
       rel_data[`ATK_PO_TRUNC] = head_trunc;
-      if (!feed_enable || !reorder_on || head_old || (head_ahead <= 0 && head_offset >= $signed(
+      if (!feed_enable || !reorder_on || !head_live || (head_ahead <= 0 && head_offset >= $signed(
               {16'd0, head_count}
           ))) begin
         // passed, the outcome frees the packet now or at its end
@@ -97,7 +118,10 @@ module atk_seq_release #(
         rel_data[`ATK_PO_FIRST] = head_offset[CNT_W-1:0];
         rel_data[`ATK_PO_COUNT] = release_step[CNT_W-1:0];
         rel_data[`ATK_PO_HELD] = 1'b1;
+        look_ahead_dist = $signed(next_key - head_key) - $signed({16'd0, head_count});
       end
+      look_ahead = idx_pop && reorder_on && feed_enable && head_live && next_valid &&
+          next_old == head_old;
     end
   end
 
@@ -105,7 +129,7 @@ module atk_seq_release #(
   // An early packet is held when the window has room. Above an ended head
   // the holes below the head are declared lost and the head released, and
   // the packet takes its slot. Above a head still arriving it is a reorder
-  // drop.
+  // drop. During a flush a packet that finds no room is a reorder drop.
   reg force_window;
 
   always @(*) begin : admission
@@ -115,8 +139,6 @@ module atk_seq_release #(
     room_used = index_used;
     admit = 3'b000;
     drop_mark = 3'b000;
-    drop_valid = 1'b0;
-    drop_line = 2'd0;
     held_total = 2'd0;
     force_window = 1'b0;
     for (i = 0; i < LINES; i = i + 1) begin
@@ -126,16 +148,14 @@ module atk_seq_release #(
           room_used  = room_used + 1'b1;
           held_total = held_total + 1'b1;
           admit[i]   = 1'b1;
-        end else if (head_valid && !head_old && !head_arriving && !owner_open && above_head(start_base)) begin
+        end else if (flush_now) begin
+          drop_mark[i] = 1'b1;
+        end else if (head_live && !head_arriving && !owner_open && above_head(start_base)) begin
           force_window = 1'b1;
           held_total = held_total + 1'b1;
           admit[i] = 1'b1;
-        end else if (head_valid && !head_old && above_head(start_base)) begin
+        end else if (head_live && above_head(start_base)) begin
           drop_mark[i] = 1'b1;
-          if (!drop_valid) begin
-            drop_valid = 1'b1;
-            drop_line  = i[1:0];
-          end
         end
       end
     end
@@ -150,12 +170,12 @@ module atk_seq_release #(
   always @(*) begin : force_step
     force_next = force_loss;
     force_reason_next = force_reason;
-    if (fresh && (!head_valid || head_old || head_ahead <= 0)) force_next = 1'b0;
+    if (ahead_known && (!head_live || head_ahead <= 0)) force_next = 1'b0;
     if (force_window) begin
       force_next = 1'b1;
       force_reason_next = `ATK_LR_WINDOW;
     end
-    if (refused != 3'b000 && reorder_on && head_valid && !head_old && !owner_open &&
+    if (refused != 3'b000 && reorder_on && !flush_now && head_live && !owner_open &&
         head_ahead > 0 && !force_next) begin
       force_next = 1'b1;
       force_reason_next = `ATK_LR_QUOTA;
@@ -170,6 +190,32 @@ module atk_seq_release #(
     end else begin
       force_loss   <= force_next;
       force_reason <= force_reason_next;
+    end
+  end
+
+  // SESSION FLUSH
+  // The old session keeps expected while its holes are declared lost with
+  // the session reason and its entries are released, one step a cycle. Old
+  // entries still in the insert stage at the change reach the index within
+  // three cycles, so the flush lasts at least that long.
+  reg [1:0] flush_wait_reg;
+
+  assign flush_ready = flush && flush_wait_reg == 2'd0 && !(head_valid && head_old) && !hole_open;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      flush <= 1'b0;
+      flush_wait_reg <= 2'd0;
+      flush_prev <= 1'b0;
+      flush_expected <= {SEQ_W{1'b0}};
+    end else begin
+      if (flush_start) begin
+        flush_prev <= flush_takeback;
+        flush_expected <= flush_target;
+      end
+      flush <= feed_enable && (flush_start || (flush && !flush_end));
+      if (flush_start) flush_wait_reg <= 2'd3;
+      else if (flush_wait_reg != 2'd0) flush_wait_reg <= flush_wait_reg - 1'b1;
     end
   end
 

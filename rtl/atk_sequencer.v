@@ -130,10 +130,12 @@ module atk_sequencer #(
   reg [1:0] chg2_line_reg;
   reg [CNT_W:0] chg2_offset_reg;
   reg signed [REL_W-1:0] chg1_step_reg;
-  reg signed [REL_W-1:0] chg2_step_reg;
+  reg signed [WIDE_W-1:0] pair_step_reg;  // advances one and two cycles back
   reg [SEQ_W-1:0] key_base_reg;  // index keys count from here
   reg fresh_reg;  // expected and the index did not move in the last cycle
   reg signed [IDX_W-1:0] head_ahead_reg;  // head first number minus expected
+  reg next_ahead_valid_reg;  // the head came up behind a release or a pass
+  reg signed [IDX_W-1:0] next_ahead_reg;
   reg [SEQ_W-1:0] head_number_reg;
 
   // LINE STATE
@@ -190,7 +192,6 @@ module atk_sequencer #(
 
   reg [EV_W-1:0] in3_data_reg[0:LINES-1];
   reg [SEQ_W-1:0] ms2_seq_reg[0:LINES-1];
-  reg [SEQ_W-1:0] ms2_next_reg[0:LINES-1];
   reg signed [REL_W-1:0] pm2_rel_reg[0:LINES*REFS-1];
   reg [SEQ_W-1:0] in3_first[0:LINES-1];
   reg [LINES-1:0] msg3;
@@ -207,7 +208,6 @@ module atk_sequencer #(
     for (i = 0; i < LINES; i = i + 1) begin
       in3_data_reg[i] = dec_data[i*EV_W+:EV_W];
       ms2_seq_reg[i] = dec_seq[i*SEQ_W+:SEQ_W];
-      ms2_next_reg[i] = dec_seq_next[i*SEQ_W+:SEQ_W];
       in3_first_full = in3_data_reg[i][`ATK_EV_SEQ];
       in3_first[i] = in3_first_full[SEQ_W-1:0];
       msg3[i] = dec_valid[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_MSG;
@@ -298,7 +298,6 @@ module atk_sequencer #(
   wire hole_open;
   wire signed [REL_W-1:0] hole_dist;
   wire lost_fire;
-  wire flush_lost;
   wire [SEQ_W-1:0] lost_mark;
   wire signed [REL_W-1:0] lost_dist;
 
@@ -334,8 +333,22 @@ module atk_sequencer #(
   wire release_unindex;
   wire [2:0] admit;
   wire [2:0] drop_mark;
-  wire drop_valid;
-  wire [1:0] drop_line;
+  wire look_ahead;
+  wire signed [IDX_W-1:0] look_ahead_dist;
+  wire flush;
+  wire flush_ready;
+  wire flush_prev;
+  wire [SEQ_W-1:0] flush_expected;
+  wire flush_start;
+  wire flush_takeback;
+  wire [SEQ_W-1:0] flush_target;
+  wire flush_end;
+  wire restart;
+  wire next_valid;
+  wire next_old;
+  wire [IDX_W-1:0] next_key;
+  wire signed [IDX_W-1:0] head_ahead = next_ahead_valid_reg ? next_ahead_reg : head_ahead_reg;
+  wire head_live = head_valid && head_old == flush;  // the head's keys count from key_base_reg
   wire [1:0] held_total;
   wire force_loss;
   wire [2:0] force_reason;
@@ -384,9 +397,9 @@ module atk_sequencer #(
       .chg2_kind         (chg2_kind_reg),
       .chg2_line         (chg2_line_reg),
       .chg2_offset       (chg2_offset_reg),
-      .chg2_step         (chg2_step_reg),
+      .pair_step         (pair_step_reg),
       .key_base          (key_base_reg),
-      .head_ahead        (head_ahead_reg),
+      .head_ahead        (head_ahead),
       .head_valid        (head_valid),
       .head_old          (head_old),
       .head_count        (head_count),
@@ -424,6 +437,17 @@ module atk_sequencer #(
       .release_take      (release_take),
       .release_step      (release_step),
       .release_unindex   (release_unindex),
+      .index_used        (index_used),
+      .idx_pop           (idx_pop),
+      .flush             (flush),
+      .flush_ready       (flush_ready),
+      .flush_prev        (flush_prev),
+      .flush_expected    (flush_expected),
+      .flush_start       (flush_start),
+      .flush_takeback    (flush_takeback),
+      .flush_target      (flush_target),
+      .flush_end         (flush_end),
+      .restart           (restart),
       .admit             (admit),
       .drop_mark         (drop_mark),
       .final_verdicts    (final_verdicts),
@@ -483,6 +507,7 @@ module atk_sequencer #(
 
   // RELEASE AND WINDOW
   atk_seq_release #(
+      .SEQ_W(SEQ_W),
       .REL_W(REL_W),
       .IDX_W(IDX_W)
   ) u_release (
@@ -493,16 +518,19 @@ module atk_sequencer #(
       .window         (window),
       .head_valid     (head_valid),
       .head_old       (head_old),
-      .head_ahead     (head_ahead_reg),
+      .head_key       (head_key),
+      .head_ahead     (head_ahead),
       .head_count     (head_count),
       .head_cell      (head_cell),
       .head_line      (head_line),
       .head_arriving  (head_arriving),
       .head_trunc     (head_trunc),
+      .next_valid     (next_valid),
+      .next_old       (next_old),
+      .next_key       (next_key),
       .stage_empty    (stage_empty),
       .index_used     (index_used),
-      .fresh          (fresh_reg),
-      .recent_advance (chg1_kind_reg == CHG_ADVANCE || chg2_kind_reg == CHG_ADVANCE),
+      .ahead_known    (fresh_reg || next_ahead_valid_reg),
       .quiet          (quiet),
       .owner_open     (owner_open),
       .end3           (end3),
@@ -512,16 +540,25 @@ module atk_sequencer #(
       .hold_base      (hold_base),
       .refused        (refused),
       .session_change (session_change),
+      .hole_open      (hole_open),
+      .flush_start    (flush_start),
+      .flush_takeback (flush_takeback),
+      .flush_target   (flush_target),
+      .flush_end      (flush_end),
+      .flush          (flush),
+      .flush_ready    (flush_ready),
+      .flush_prev     (flush_prev),
+      .flush_expected (flush_expected),
       .idx_pop        (idx_pop),
       .rel_valid      (rel_valid),
       .rel_data       (rel_data),
       .release_take   (release_take),
       .release_step   (release_step),
       .release_unindex(release_unindex),
+      .look_ahead     (look_ahead),
+      .look_ahead_dist(look_ahead_dist),
       .admit          (admit),
       .drop_mark      (drop_mark),
-      .drop_valid     (drop_valid),
-      .drop_line      (drop_line),
       .held_total     (held_total),
       .force_loss     (force_loss),
       .force_reason   (force_reason)
@@ -547,7 +584,8 @@ module atk_sequencer #(
       chg2_line_reg <= 2'd0;
       chg2_offset_reg <= {(CNT_W + 1) {1'b0}};
       chg1_step_reg <= {REL_W{1'b0}};
-      chg2_step_reg <= {REL_W{1'b0}};
+      pair_step_reg <= {WIDE_W{1'b0}};
+      next_ahead_valid_reg <= 1'b0;
       key_base_reg <= {SEQ_W{1'b0}};
       fresh_reg <= 1'b0;
       last_live_reg <= {`ATK_TS_W{1'b0}};
@@ -583,7 +621,9 @@ module atk_sequencer #(
       chg2_line_reg <= chg1_line_reg;
       chg2_offset_reg <= chg1_offset_reg;
       chg1_step_reg <= chg_step;
-      chg2_step_reg <= chg1_step_reg;
+      pair_step_reg <= {{(WIDE_W - REL_W) {chg_step[REL_W-1]}}, chg_step} +
+          {{(WIDE_W - REL_W) {chg1_step_reg[REL_W-1]}}, chg1_step_reg};
+      next_ahead_valid_reg <= look_ahead && !session_change;
       if (refresh) begin
         last_live_reg <= now_ts;
         holdoff_reg   <= 3'd4;
@@ -631,6 +671,7 @@ module atk_sequencer #(
   // the state of the cycle, and used only after a cycle in which neither moved.
   always @(posedge clk) begin : head_distance
     head_ahead_reg  <= head_key - index_key(expected_reg - key_base_reg);
+    next_ahead_reg  <= look_ahead_dist;
     head_number_reg <= key_base_reg + key_number(head_key);
   end
 
@@ -695,6 +736,9 @@ module atk_sequencer #(
       .head_line    (head_line),
       .head_arriving(head_arriving),
       .head_trunc   (head_trunc),
+      .next_valid   (next_valid),
+      .next_old     (next_old),
+      .next_key     (next_key),
       .stage_empty  (stage_empty),
       .moved        (index_moved),
       .used         (index_used)
@@ -718,7 +762,7 @@ module atk_sequencer #(
       .win_line(win_line),
       .win_index(win_index),
       .hole(win_hole),
-      .lost_take(lost_take || flush_lost),
+      .lost_take(lost_take),
       .pkt_start(pkt3),
       .pkt_end(end3 & ~indexed_reg),
       .pkt_trunc(trunc3),
@@ -739,7 +783,6 @@ module atk_sequencer #(
   // HOLES, TIMEOUTS AND RECORDS
   wire cnt_gap;
   wire cnt_lost;
-  wire [2:0] drop_lines = {2'd0, drop_valid} << drop_line;
   reg [3*SEQ_W-1:0] drop_first;
   reg [3*CNT_W-1:0] drop_count;
   reg [3*TQ_W-1:0] drop_tq;
@@ -752,9 +795,9 @@ module atk_sequencer #(
       drop_tq[i*TQ_W+:TQ_W] = in3_data_reg[i][`ATK_EV_TQ];
     end
   end
-  wire signed [REL_W-1:0] held_dist = (head_ahead_reg > $signed(
+  wire signed [REL_W-1:0] held_dist = (head_ahead > $signed(
       {{(IDX_W - REL_W + 1) {1'b0}}, REL_MAX[REL_W-2:0]}
-  )) ? REL_MAX : head_ahead_reg[REL_W-1:0];
+  )) ? REL_MAX : head_ahead[REL_W-1:0];
 
   atk_seq_holes #(
       .FEED  (FEED),
@@ -775,14 +818,13 @@ module atk_sequencer #(
       .win_line(win_line),
       .win_dist(win_dist),
       .win_number(ms2_seq_reg[win_line]),
-      .win_next(ms2_next_reg[win_line]),
       .win_tq(pkt_tq_reg[win_line]),
       .hb_valid(hb_win_valid),
       .hb_line(hb_win_line),
       .hb_dist(base_reg[hb_win_line]),
       .hb_number(pkt_first_reg[hb_win_line]),
       .hb_tq(pkt_tq_reg[hb_win_line]),
-      .held_valid(reorder_on && head_valid && !head_old && head_ahead_reg > 0),
+      .held_valid(reorder_on && head_live && head_ahead > 0),
       .held_dist(held_dist),
       .held_number(head_number_reg),
       .held_line(head_line),
@@ -792,16 +834,17 @@ module atk_sequencer #(
       .ins_tq(ins_tq),
       .expected_key(index_key(expected_reg - key_base_reg)),
       .hold(reorder_on && (!fresh_reg || chg1_kind_reg == CHG_ADVANCE || chg2_kind_reg == CHG_ADVANCE)),
-      .force_loss(force_loss),
-      .force_reason(force_reason),
+      .force_loss(force_loss || flush),
+      .force_reason(flush ? `ATK_LR_SESSION : force_reason),
       .advance_valid(release_take),
       .advance_step(chg_step),
-      .drop(drop_lines),
+      .drop(drop_mark),
       .drop_first(drop_first),
       .drop_count(drop_count),
       .drop_port(line_ports),
       .drop_tq(drop_tq),
-      .flush(session_change),
+      .restart(restart),
+      .flushing(flush),
       .clear(!feed_enable),
       .immediate(timer_immediate),
       .hole_open(hole_open),
@@ -809,7 +852,6 @@ module atk_sequencer #(
       .lost_mark(lost_mark),
       .lost_dist(lost_dist),
       .lost_fire(lost_fire),
-      .flush_lost(flush_lost),
       .m_rec_valid(m_rec_valid),
       .m_rec_ring(m_rec_ring),
       .m_rec_data(m_rec_data),

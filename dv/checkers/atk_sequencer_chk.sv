@@ -116,12 +116,6 @@ module atk_sequencer_chk #(
       !session_change |-> expected_next >= expected)
   else $error("expected went back within a session");
 
-  // The rebase of a packet under measure takes off the step of at most one
-  // timeout move in three cycles.
-  a_advance_spacing :
-  assert property (@(posedge clk) disable iff (rst) advance |=> !advance ##1 !advance)
-  else $error("expected moved by the hole timer twice within three cycles");
-
   // OUTCOME STREAM
   a_po_stable :
   assert property (@(posedge clk) disable iff (rst)
@@ -164,7 +158,7 @@ bind atk_sequencer atk_sequencer_chk #(
     .win_number(ms2_seq_reg[win_line]),
     .expected(expected_reg),
     .expected_next(expected_next),
-    .session_change(session_change || !feed_enable),
+    .session_change(restart || !feed_enable),
     .rec_push(u_holes.u_records.hole),
     .rec_lost(u_holes.u_records.hole_lost),
     .rec_next(u_holes.u_records.hole_next),

@@ -1860,6 +1860,93 @@ module tb;
     end_timed_test("hole age from the earliest held packet");
   endtask
 
+  // Cycle of every released outcome on the port.
+  int release_cycles[$];
+  int release_cells[$];
+
+  always @(posedge clk) begin
+    if (!rst && m_po_valid && m_po_ready && m_po_data[`ATK_PO_HELD]) begin
+      release_cycles.push_back(cycle);
+      release_cells.push_back(int'(m_po_data[`ATK_PO_CELL]));
+    end
+  end
+
+  // Four complete packets are held on A and the recovery line, 10-11, 12-13,
+  // 14-15 and 16-17, and B fills 5-9. The heads are then released one a
+  // cycle, so their outcomes leave in four consecutive cycles, and the next
+  // packet on B delivers from 18 with no record.
+  task automatic test_release_every_cycle();
+    int cells[4];
+    int cell_fill, cell_next;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    align_lines();
+    cells[0] = next_cell;
+    send_packet(0, S1, 10, 2, 2, 0, 2, 11);
+    cells[1] = next_cell;
+    send_packet(2, S1, 12, 2, 6, 0, 2, 12);
+    cells[2] = next_cell;
+    send_packet(0, S1, 14, 2, 6, 0, 2, 13);
+    cells[3] = next_cell;
+    send_packet(2, S1, 16, 2, 6, 0, 2, 14);
+    cell_fill = next_cell;
+    send_packet(1, S1, 5, 5, 30, 0, 5, 15);
+    cell_next = next_cell;
+    send_packet(1, S1, 18, 2, 30, 0, 2, 16);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    release_cycles.delete();
+    run_queues(20);
+    if (release_cycles.size() != 4)
+      fail($sformatf("release every cycle: %0d released outcomes, expected 4", release_cycles.size()));
+    for (int i = 1; i < release_cycles.size(); i++) begin
+      if (release_cycles[i] != release_cycles[i-1] + 1)
+        fail($sformatf("release every cycle: release %0d at cycle %0d, the one before at %0d", i,
+                       release_cycles[i], release_cycles[i-1]));
+    end
+    want_packet("release every cycle", cell_fill, 0, 0, 5, 0, 0);
+    for (int i = 0; i < 4; i++) want_packet("release every cycle", cells[i], 2, 0, 2, 1, 0);
+    want_packet("release every cycle", cell_next, 0, 0, 2, 0, 0);
+    end_timed_test("held packets released one a cycle");
+  endtask
+
+  // Session S1 holds 10-11 and 20-21 with the holes 5-9 and 12-19 open when
+  // S2 starts with 1-3 on B. The flush declares 5-9 lost with the session
+  // reason, releases 10-11, declares 12-19 lost and releases 20-21. S2's
+  // packet is held behind them, and once the flush ends at expected 1 it is
+  // released, so its messages are HELD. The next S2 packet delivers live.
+  task automatic test_session_flush_two_holes();
+    int cell_10, cell_20, cell_new, cell_next;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    align_lines();
+    cell_10 = next_cell;
+    send_packet(0, S1, 10, 2, 2, 0, 2, 11);
+    cell_20 = next_cell;
+    send_packet(0, S1, 20, 2, 4, 0, 2, 12);
+    cell_new = next_cell;
+    send_packet(1, S2, 1, 3, 20, 0, 3, 13);
+    cell_next = next_cell;
+    send_packet(0, S2, 4, 2, 40, 0, 2, 14);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    release_cells.delete();
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 5, 9, 0, 0);
+    want_record(`ATK_RK_LOST, 5, 9, `ATK_LR_SESSION, 0);
+    want_record(`ATK_RK_GAP, 12, 19, 0, 0);
+    want_record(`ATK_RK_LOST, 12, 19, `ATK_LR_SESSION, 0);
+    want_packet("session flush", cell_10, 2, 0, 2, 1, 1);
+    want_packet("session flush", cell_20, 2, 0, 2, 1, 1);
+    want_packet("session flush", cell_new, 3, 0, 3, 1, 0);
+    want_packet("session flush", cell_next, 0, 0, 2, 0, 0);
+    if (release_cells.size() != 3 || release_cells[0] != cell_10 || release_cells[1] != cell_20 ||
+        release_cells[2] != cell_new)
+      fail($sformatf("session flush: releases %p, expected cells %0d %0d %0d", release_cells, cell_10,
+                     cell_20, cell_new));
+    end_timed_test("session flush with two holes and held packets");
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -1914,6 +2001,8 @@ module tb;
     test_held_same_cycle();
     test_drop_meets_split_hole();
     test_hole_age_earliest();
+    test_release_every_cycle();
+    test_session_flush_two_holes();
 
     if (errors == 0) $display("PASS");
     else begin
