@@ -83,7 +83,12 @@ module atk_seq_release #(
   // RELEASE STEP
   // One head a cycle leaves the index. The head distance is registered from
   // a cycle in which nothing moved, or is the look-ahead of the release or
-  // pass just before, which the entry behind the head gives.
+  // pass just before, which the entry behind the head gives. The head waits
+  // for the insert stage to drain, except past the window, where the stage
+  // holds a packet admitted above the head that can drain only once a full
+  // index has let the head go.
+  wire stage_clear = stage_empty || index_used > window;
+
   always @(*) begin : release_head
     reg signed [IDX_W-1:0] head_offset;
     head_offset = {IDX_W{1'b0}};
@@ -95,7 +100,7 @@ module atk_seq_release #(
     release_unindex = 1'b0;
     look_ahead = 1'b0;
     look_ahead_dist = $signed(next_key - head_key) + head_ahead;
-    if (head_valid && stage_empty && (ahead_known || !feed_enable || !reorder_on || !head_live) &&
+    if (head_valid && stage_clear && (ahead_known || !feed_enable || !reorder_on || !head_live) &&
         !(flush && !head_old) && !owner_open && quiet && line_room[head_line] &&
         !end3[head_line] && !line_ticketed[head_line]) begin
       head_offset = -head_ahead;
@@ -120,7 +125,7 @@ module atk_seq_release #(
         rel_data[`ATK_PO_HELD] = 1'b1;
         look_ahead_dist = $signed(next_key - head_key) - $signed({16'd0, head_count});
       end
-      look_ahead = idx_pop && reorder_on && feed_enable && head_live && next_valid &&
+      look_ahead = idx_pop && stage_empty && reorder_on && feed_enable && head_live && next_valid &&
           next_old == head_old;
     end
   end

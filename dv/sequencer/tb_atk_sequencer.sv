@@ -1947,6 +1947,30 @@ module tb;
     end_timed_test("session flush with two holes and held packets");
   endtask
 
+  // Window 64 with 3 to 66 held behind the hole at 2, and 100 arriving above
+  // the ended head. 2 is declared lost with the window reason, the head is
+  // released and 100 takes its slot, so the index is full with 100 waiting in
+  // the insert stage. The held packets must still all be released, then
+  // 67-99 times out and 100 is released.
+  task automatic test_release_full_window();
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd64;
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 1, 0, 0, 1, 10);
+    for (int n = 3; n <= 66; n++) send_packet(0, S1, 64'(n), 1, 2, 0, 1, 64'(n));
+    send_packet(0, S1, 100, 1, 2, 0, 1, 100);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    release_cells.delete();
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 2, 2, 0, 0);
+    want_record(`ATK_RK_LOST, 2, 2, `ATK_LR_WINDOW, 0);
+    want_record(`ATK_RK_GAP, 67, 99, 0, 0);
+    want_record(`ATK_RK_LOST, 67, 99, `ATK_LR_TIMEOUT, 0);
+    if (release_cells.size() != 65)
+      fail($sformatf("full window: %0d released outcomes, expected 65", release_cells.size()));
+    end_timed_test("release with the index full and a packet in the insert stage");
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -2003,6 +2027,7 @@ module tb;
     test_hole_age_earliest();
     test_release_every_cycle();
     test_session_flush_two_holes();
+    test_release_full_window();
 
     if (errors == 0) $display("PASS");
     else begin
