@@ -63,7 +63,7 @@ test is planned and not yet written, the column says so.
      - high
      - The old session is flushed through the release step. Every hole gets a gap record if it had none and
        one lost record with the session-change reason.
-     - session change with packets in flight in ``test-sequencer`` and ``test-top-session``, with holes declared at once; held form in ``test-top-ro_session_two_holes`` (known failure: the flush passes the old session's held packets with count 0 instead of releasing them), and the session change in the feed-protocol model
+     - session change with packets in flight in ``test-sequencer`` and ``test-top-session``, with holes declared at once; held form in ``test-top-ro_session_two_holes`` (passes) and the session-flush case of ``test-sequencer`` (two holes and two held packets, new-session packet held behind them), and the session change in the feed-protocol model
    * - R8
      - A consumer holds ``m_axis_tready`` low for milliseconds. Its feed's packets fill the buffer, and the
        buffer quota then refuses them.

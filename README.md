@@ -114,28 +114,39 @@ by reading the design.
   delivers at expected does not deliver through the range of a held packet above it (T4), so it stops at the
   held packet and its copies of those numbers are DUP; a truncated coverer does not hand the rest of the copy
   back to the covered entry (T1); a live copy is not held from the message where it runs past the head, and
-  no takeover follows a truncated head; the session flush passes the old session's held packets with count 0
-  instead of releasing them with session losses between them; and a feed disable passes the held packets one
-  a cycle. Coverage by the index is asked for one line a cycle, so when two lines start packets in one cycle
-  the second is covered only by the packets open on the lines. A reorder-drop record that meets a second hole
-  record in the same cycle is not sent. Releases are spaced three cycles apart, not one a cycle.
+  no takeover follows a truncated head. Coverage by the index is asked for one line a cycle, so when two lines
+  start packets in one cycle the second is covered only by the packets open on the lines.
+- A feed disable passes the held packets one a cycle through the release step, where the specification says
+  that they get their outcomes at once. An open owner that a session change or a feed disable cuts sends its
+  outcome at its END, not at the cut.
+- The session flush does not cut a held packet of the old session that is still arriving, so the flush waits
+  for its END. A flush step that declares a hole waits until expected has been still for two cycles, so a
+  hole takes about three cycles where the specification allows one. New-session packets held during the flush are covered only by the packets open on the lines,
+  not by the index.
+- A hole's age is taken from the held packets that carried the highest number when they arrived, kept in a
+  list in number order. This is the earliest arrival above expected when packet times rise with arrival
+  order. Packets that start in one cycle share the time of the first in line order, and packets held during a
+  session flush are timed from the head once the flush ends.
 - The sequencer proof's `bmc` task fails at step 11: its delivery accounting follows DELIVER verdicts only,
   and a release delivers its numbers through an outcome, so the proof needs to count releases before it holds
   with a window. The `immediate` task passes.
 - The reorder scenarios that need these fail and are listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`):
-  `ro_t1_truncated_coverer`, `ro_t4_straddle`, `ro_session_two_holes`, `ro_feed_disable` and the three random
-  ones.
+  `ro_t1_truncated_coverer`, `ro_t4_straddle` and the three random ones. `ro_feed_disable` fails for another
+  reason: its disable write clears OUT_EN with ENABLE, so the lane discards the packet that the disable cut
+  (OUT_DISCARD reads 1), while the model streams it. Which of the two the specification means is an open
+  question.
 - The message decision and the release step are split out of `atk_sequencer.v` (into `atk_seq_decide.v` and
-  `atk_seq_release.v`), which keeps the feed state and the wiring of the units. It is 848 lines, 459 of them
-  logic other than port connections, and still over the house limit when its port connections are counted.
+  `atk_seq_release.v`), which keeps the feed state and the wiring of the units. With the session flush and
+  the release look-ahead wired in it is 907 lines and `atk_seq_decide.v` 756, both still over the house limit
+  when their port connections are counted.
 - With both timeouts zero (or a window of 0) holes are declared at once, and the sequencer can then declare one
   number lost at a handover when one line overtakes the current owner across a packet boundary, although the
   overtaking copy carried it.
-- The sequencer leaves out the session-fault rule (a packet 2^31 or more ahead of expected), declares a
-  heartbeat hole of 2^19 numbers or more at once because its distance registers are 20 bits, and keeps the
-  line of the first heartbeat in a record when a later heartbeat with an earlier time moves the mark. A step
-  that needs a record does not wait when the record queue is full; an assertion checks that it never
-  overflows and has not fired.
+- The sequencer leaves out the session-fault rule (a packet 2^31 or more ahead of expected), and declares a
+  heartbeat hole of 2^19 numbers or more at once because its distance registers are 20 bits. A window-full
+  or quota loss does not wait for room in the hole queue; an assertion checks that the queue never overflows
+  and has not fired. Reorder-drop records have a queue of their own (eight entries, three a cycle) with no
+  assertion on it yet.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
