@@ -71,9 +71,18 @@ The reorder rules are checked in three places besides the top-level scenarios.
   fills that shrink a hole, session change with an open hole), a feed disabled under traffic, and random runs
   with both timeouts at windows of 0, 1, 2 and 64. Its end-to-end checks hold for any window: each number is
   delivered at most once and in increasing order, every number is delivered or inside exactly one lost record,
-  and every admitted packet gets one outcome after its END. Two directed cases hold packets: arrival 102, 101,
-  100 with a window of 1, and early packets starting on A, B and recovery in one cycle (T5). The held index
-  also has a testbench of its own (``test-seq_index``).
+  and every admitted packet gets one outcome after its END. Directed cases with held packets, whose expected
+  records and outcomes were worked by hand from the specification:
+
+  - arrival 102, 101, 100 with a window of 1, and early packets starting on A, B and recovery in one cycle (T5);
+  - a reorder drop in the cycle in which a window-full packet splits a hole at the heartbeat mark (all three
+    records come out);
+  - 40, 30 and 20 held in falling order, with the holes between them aged from the arrival of 40;
+  - four held packets released in four consecutive cycles;
+  - a session change with two holes and two held packets (R7), and the new session's packet held behind them;
+  - 64 held packets behind a hole and one more above them, which waits in the insert stage of a full index.
+
+  The held index also has a testbench of its own (``test-seq_index``).
 * The sequencer proof (``formal/sequencer``) runs with A, B and recovery, 8-bit numbers and a window of 0, 2, 3
   or 4: each number is delivered at most once and in increasing order, and every number is delivered or inside
   exactly one lost record. Its task with both timeouts zero passes at depth 12. Its task with a window fails at
