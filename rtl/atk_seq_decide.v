@@ -57,6 +57,7 @@ module atk_seq_decide #(
     input  wire        [               2:0] msg3,
     input  wire        [               2:0] pkt3,
     input  wire        [               2:0] end3,
+    input  wire        [               2:0] fault,               // first number 2^31 or more above expected
     // coverage answer for the line that asked
     input  wire                             query_valid,
     input  wire        [               1:0] query_line,
@@ -599,7 +600,7 @@ module atk_seq_decide #(
           dropped_start = 3'b000;
           pkt_current_next[i] = 1'b1;
           flush_class = flush_hold;
-        end else if (session == cur_session_next) begin
+        end else if (session == cur_session_next && !fault[i]) begin
           pkt_current_next[i] = 1'b1;
           silent_next = 1'b0;
           refresh = 1'b1;

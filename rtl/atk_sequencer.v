@@ -424,6 +424,7 @@ module atk_sequencer #(
       .msg3              (msg3),
       .pkt3              (pkt3),
       .end3              (end3),
+      .fault             (fault2_reg),
       .query_valid       (query2_valid_reg),
       .query_line        (query2_line_reg),
       .cover_hit         (cover_hit),
@@ -703,6 +704,35 @@ module atk_sequencer #(
       query1_line_reg  <= query_line;
       query2_valid_reg <= query1_valid_reg;
       query2_line_reg  <= query1_line_reg;
+    end
+  end
+
+  // SESSION FAULT
+  // A packet whose first number is 2^31 or more above expected is dropped as
+  // stale. It is measured against expected at the first stage, two cycles
+  // before the decision, which moves expected by far less than 2^31.
+  function automatic far_ahead;
+    input [SEQ_W-1:0] ahead;
+    integer b;
+    begin
+      far_ahead = 1'b0;
+      for (b = 31; b < SEQ_W - 1; b = b + 1) if (ahead[b%SEQ_W]) far_ahead = 1'b1;
+      if (ahead[SEQ_W-1]) far_ahead = 1'b0;
+    end
+  endfunction
+
+  reg [2:0] fault1_reg;
+  reg [2:0] fault2_reg;
+
+  always @(posedge clk) begin : session_fault
+    integer i;
+    if (rst) begin
+      fault1_reg <= 3'b000;
+      fault2_reg <= 3'b000;
+    end else begin
+      for (i = 0; i < LINES; i = i + 1)
+      fault1_reg[i] <= early_pkt[i] && far_ahead(early_seq[i*SEQ_W+:SEQ_W] - expected_reg);
+      fault2_reg <= fault1_reg;
     end
   end
 

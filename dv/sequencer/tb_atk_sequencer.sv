@@ -1971,6 +1971,28 @@ module tb;
     end_timed_test("release with the index full and a packet in the insert stage");
   endtask
 
+  // A packet of the current session whose first number is 2^31 above
+  // expected is a session fault: dropped like a stale packet, counted in
+  // STALE, with no session change, no hole and an outcome of count 0. The
+  // next packet at expected delivers.
+  task automatic test_session_fault();
+    int cell_far, cell_next;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    cell_far = next_cell;
+    send_packet(0, S1, 64'd5 + (64'd1 << 31), 2, 4, 0, 2, 11);
+    cell_next = next_cell;
+    send_packet(0, S1, 5, 2, 4, 0, 2, 12);
+    for (int l = 0; l < LINES; l++) idle_line(l, 600);
+    run_queues(20);
+    want_packet("session fault", cell_far, 0, 0, 0, 0, 0);
+    want_packet("session fault", cell_next, 0, 0, 2, 0, 0);
+    if (dut_stale != 1 || dut_sessions != 1)
+      fail($sformatf("session fault: stale %0d sessions %0d, expected 1 and 1", dut_stale, dut_sessions));
+    end_timed_test("session fault 2^31 above expected");
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -2028,6 +2050,7 @@ module tb;
     test_release_every_cycle();
     test_session_flush_two_holes();
     test_release_full_window();
+    test_session_fault();
 
     if (errors == 0) $display("PASS");
     else begin
