@@ -142,8 +142,9 @@ by reading the design.
 - With both timeouts zero (or a window of 0) holes are declared at once, and the sequencer can then declare one
   number lost at a handover when one line overtakes the current owner across a packet boundary, although the
   overtaking copy carried it.
-- The sequencer leaves out the session-fault rule (a packet 2^31 or more ahead of expected), and declares a
-  heartbeat hole of 2^19 numbers or more at once because its distance registers are 20 bits. A window-full
+- The sequencer declares a heartbeat hole of 2^19 numbers or more at once because its distance registers are
+  20 bits. The session-fault rule (a packet 2^31 or more ahead of expected) measures the packet against
+  expected two cycles before its decision. A window-full
   or quota loss does not wait for room in the hole queue; an assertion checks that the queue never overflows
   and has not fired. Reorder-drop records have a queue of their own (eight entries, three a cycle) with no
   assertion on it yet.
