@@ -600,6 +600,13 @@ module atk_seq_decide #(
           dropped_start = 3'b000;
           pkt_current_next[i] = 1'b1;
           flush_class = flush_hold;
+          // With nothing to flush the packet that started the session is
+          // decided under the new expected number like any later one.
+          if (!flush_hold && reorder_on && !in3_data[i][`ATK_EV_HEARTBEAT] && base_next[i] > 0) begin
+            hold_request[i] = 1'b1;
+            hold_base[i*REL_W+:REL_W] = base_next[i];
+            start_key[i] = index_key(in3_first[i] - key_base_next);
+          end
         end else if (session == cur_session_next && !fault[i]) begin
           pkt_current_next[i] = 1'b1;
           silent_next = 1'b0;

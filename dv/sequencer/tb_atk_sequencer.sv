@@ -1993,6 +1993,26 @@ module tb;
     end_timed_test("session fault 2^31 above expected");
   endtask
 
+  // S1 ends with nothing held, so S2 starts at once at START_SEQ (1). S2's
+  // first packet (2) is above that number and is held like any later one;
+  // B's (1) then delivers and (2) is released. No record.
+  task automatic test_new_session_start_held();
+    int cell_two, cell_one;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd2;
+    send_packet(0, S1, 1, 1, 0, 0, 1, 10);
+    cell_two = next_cell;
+    send_packet(0, S2, 2, 1, 10, 0, 1, 11);
+    align_lines();
+    cell_one = next_cell;
+    send_packet(1, S2, 1, 1, 20, 0, 1, 12);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet("new session held", cell_two, 1, 0, 1, 1, 0);
+    want_packet("new session held", cell_one, 0, 0, 1, 0, 0);
+    end_timed_test("first packet of a new session above its start number");
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -2051,6 +2071,7 @@ module tb;
     test_session_flush_two_holes();
     test_release_full_window();
     test_session_fault();
+    test_new_session_start_held();
 
     if (errors == 0) $display("PASS");
     else begin
