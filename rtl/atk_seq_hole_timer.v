@@ -101,15 +101,19 @@ module atk_seq_hole_timer #(
   // packets that were the highest when they arrived, in number order. Every
   // other held packet has one of these above it that arrived earlier, so the
   // first entry of the list above expected gives the time, and entries leave
-  // only from the front as expected passes them. Packets that start in one
-  // cycle go in as one entry, with the highest number and the time of the
-  // first in line order.
+  // only from the front as expected passes them. Up to three packets start
+  // in a cycle and the list takes one a cycle, so they wait in a short queue
+  // in front of it.
+  localparam integer PEND = 4;
+
   reg [2:0] in_valid_reg;
   reg [KEY_W-1:0] in_key_reg[0:LINES-1];
   reg [TQ_W-1:0] in_tq_reg[0:LINES-1];
   reg [KEY_W-1:0] expected_key_reg;
   reg tail_valid_reg;
   reg [KEY_W-1:0] tail_key_reg;
+  reg [PEND-1:0] pend_valid_reg;
+  reg [LIST_W-1:0] pend_data_reg[0:PEND-1];
   reg [AW-1:0] wr_ptr_reg;
   reg [AW-1:0] rd_ptr_reg;
   reg [AW:0] count_reg;
@@ -127,32 +131,61 @@ module atk_seq_hole_timer #(
     else in_valid_reg <= ins_valid;
   end
 
-  reg push;
-  reg [KEY_W-1:0] push_key;
-  reg [TQ_W-1:0] push_tq;
-  reg [1:0] push_line;
+  // new entries of the cycle, in line order
+  reg [2:0] rec_new;
+  reg tail_valid_next;
+  reg [KEY_W-1:0] tail_key_next;
 
-  always @(*) begin : list_push
+  always @(*) begin : list_records
     integer l;
     reg [KEY_W-1:0] above;
-    push = 1'b0;
-    push_key = tail_key_reg;
-    push_tq = in_tq_reg[0];
-    push_line = 2'd0;
+    tail_valid_next = tail_valid_reg;
+    tail_key_next = tail_key_reg;
     for (l = 0; l < LINES; l = l + 1) begin
-      above = in_key_reg[l] - push_key;
-      if (in_valid_reg[l] && ((!tail_valid_reg && !push) || (!above[KEY_W-1] && above != 0))) begin
-        if (!push) begin
-          push_tq   = in_tq_reg[l];
-          push_line = l[1:0];
-        end
-        push = 1'b1;
-        push_key = in_key_reg[l];
+      above = in_key_reg[l] - tail_key_next;
+      rec_new[l] = in_valid_reg[l] && (!tail_valid_next || (!above[KEY_W-1] && above != 0));
+      if (rec_new[l]) begin
+        tail_valid_next = 1'b1;
+        tail_key_next = in_key_reg[l];
       end
     end
-    // A full list keeps its entries, and a later arrival is then timed from
-    // the head as before.
-    if (count_reg == DEPTH[AW:0]) push = 1'b0;
+  end
+
+  // A full list keeps its entries, and a later arrival is then timed from
+  // the head as before. The queue never fills at one start per line in
+  // three cycles, and drops the newest entry if it does.
+  wire push = pend_valid_reg[0] && count_reg != DEPTH[AW:0];
+  wire [LIST_W-1:0] push_data = pend_data_reg[0];
+
+  always @(posedge clk) begin : list_queue
+    integer k, l;
+    reg [2:0] used;
+    reg [PEND-1:0] valid_next;
+    used = 3'd0;
+    valid_next = {PEND{1'b0}};
+    for (k = 1; k < PEND; k = k + 1) begin
+      if (pend_valid_reg[k]) begin
+        pend_data_reg[used[1:0]] <= pend_data_reg[k];
+        valid_next[used[1:0]] = 1'b1;
+        used = used + 1'b1;
+      end
+    end
+    for (l = 0; l < LINES; l = l + 1) begin
+      if (rec_new[l] && used != PEND[2:0]) begin
+        pend_data_reg[used[1:0]] <= {in_key_reg[l], in_tq_reg[l], l[1:0]};
+        valid_next[used[1:0]] = 1'b1;
+        used = used + 1'b1;
+      end
+    end
+    if (rst || clear || flush) begin
+      pend_valid_reg <= {PEND{1'b0}};
+      tail_valid_reg <= 1'b0;
+      tail_key_reg <= {KEY_W{1'b0}};
+    end else begin
+      pend_valid_reg <= valid_next;
+      tail_valid_reg <= tail_valid_next;
+      tail_key_reg <= tail_key_next;
+    end
   end
 
   wire [LIST_W-1:0] read_data;
@@ -163,23 +196,16 @@ module atk_seq_hole_timer #(
   wire [KEY_W-1:0] front_ahead = front_key - expected_key_reg;
   wire front_passed = count_reg != 0 && (front_ahead[KEY_W-1] || front_ahead == 0);
   wire [AW-1:0] rd_next = rd_ptr_reg + {{(AW - 1) {1'b0}}, front_passed};
-  wire [LIST_W-1:0] push_data = {push_key, push_tq, push_line};
 
   always @(posedge clk) begin : list_state
     bypass_data_reg <= push_data;
     if (rst || clear || flush) begin
-      tail_valid_reg <= 1'b0;
-      tail_key_reg <= {KEY_W{1'b0}};
       wr_ptr_reg <= {AW{1'b0}};
       rd_ptr_reg <= {AW{1'b0}};
       count_reg <= {(AW + 1) {1'b0}};
       bypass_reg <= 1'b0;
     end else begin
-      if (push) begin
-        tail_valid_reg <= 1'b1;
-        tail_key_reg <= push_key;
-        wr_ptr_reg <= wr_ptr_reg + 1'b1;
-      end
+      if (push) wr_ptr_reg <= wr_ptr_reg + 1'b1;
       rd_ptr_reg <= rd_next;
       count_reg <= count_reg + {{AW{1'b0}}, push} - {{AW{1'b0}}, front_passed};
       bypass_reg <= push && wr_ptr_reg == rd_next;

@@ -125,8 +125,7 @@ by reading the design.
   not by the index.
 - A hole's age is taken from the held packets that carried the highest number when they arrived, kept in a
   list in number order. This is the earliest arrival above expected when packet times rise with arrival
-  order. Packets that start in one cycle share the time of the first in line order, and packets held during a
-  session flush are timed from the head once the flush ends.
+  order. Packets held during a session flush are timed from the head once the flush ends.
 - The sequencer proof's `bmc` task fails at step 11: its delivery accounting follows DELIVER verdicts only,
   and a release delivers its numbers through an outcome, so the proof needs to count releases before it holds
   with a window. The `immediate` task passes.
