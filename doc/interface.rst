@@ -1502,7 +1502,8 @@ still arriving at E. The copy takes an index entry (f as its key), its covered
 number c is the highest last number among the owner and the entries that carry
 E, the packet that gave it is its coverer, and the message gets HELD. When the
 window is full it is not held: that message and the packet's later messages get
-DROP, and the packet is a reorder drop. A live message above E with nothing
+DROP, and the packet is a reorder drop. Its reorder-drop record gives the number
+of the first dropped message and the rest of the announced count. A live message above E with nothing
 carrying E cannot occur, because of the takeover below.
 
 When messages of several lines are at E in one cycle with no owner open, line A
@@ -1539,8 +1540,9 @@ above it (T4): their numbers are delivered by the owner, with DUP verdicts on
 the owner's messages that a held packet claims, and the held packets' own
 messages keep their verdicts.
 
-The release step looks at the head once a cycle, when no owner is open and the
-outcome path has room:
+The release step looks at the head once a cycle, when the outcome path has room.
+While an owner is open it only passes a head whose last number is below E, so
+that the next entry in the owner's range becomes the head. Otherwise:
 
 - A head whose last number is below E has been passed. It leaves the index, and
   its outcome has count 0 and is sent at its END (at once if it has ended).
@@ -1594,7 +1596,14 @@ number below E is delivered or inside exactly one lost record. A hole that is
 filled (a live packet delivers at E) closes without a record, and a hole may
 exist and age again after the filling packet ends. With ``RECOVER_TO`` zero the
 lost record follows the gap record in the same step. With ``REORDER_TO`` zero the
-gap record is sent as soon as the hole opens.
+gap record is sent as soon as the hole timer sees the hole open.
+
+The hole timer sees E, the index and the heartbeat mark up to 8 cycles late
+(from a packet start or a move of E), so a hole that opens and closes within 8
+cycles may get no record. A timeout fires at most 24 cycles after it is due,
+which covers the timer's own 4 cycles, the two cycles it waits after a move of E
+and a full hole queue (four holes of four cycles each). The records carry the
+hole's own T, not the cycle they leave.
 
 For example, a heartbeat 153 arrives at T0 with E = 100 and nothing held, and
 P3 (206-258) is held at T1 later. The hole is 100-152 with age from T0. The lost
@@ -1627,8 +1636,7 @@ that finds the window full is handled in this order:
 2. Else, when no owner is open and the packet starts below the head (or nothing
    is held): the numbers from E up to f - 1 are declared lost at once with
    reason ``ATK_LR_WINDOW``, and E becomes f. The packet is live and delivers
-   from E (T3). Nothing held is declared lost, but a live copy that carries E
-   and has not delivered yet does not prevent the loss.
+   from E (T3). Nothing held is declared lost.
 3. Else, when no owner is open, the packet starts above the head and the head
    has ended: the holes from E up to the head's first number minus one are
    declared lost in the same way (nothing, when the head already carries E),
@@ -1637,8 +1645,9 @@ that finds the window full is handled in this order:
 4. Otherwise (an owner is open, or the head is still arriving) the packet is a
    reorder drop.
 
-These numbers are declared as holes, one at a time, with the packet counted as
-a mark: each is E to X - 1 with X the lowest of the head's first number, the
+In cases 2 and 3 and in the quota rule below, a live copy that carries E and
+has not delivered yet does not prevent the loss. These numbers are declared as
+holes, one at a time, with the packet counted as a mark: each is E to X - 1 with X the lowest of the head's first number, the
 heartbeat mark and f, and gets a gap record if it has none and then its lost
 record.
 
@@ -1680,8 +1689,8 @@ each. A packet, heartbeat or REFUSED event whose session:
 The first session after the feed is enabled has nothing to flush and starts at
 once. Any later session change first cuts every packet of the old session that
 is still arriving on another line: its received messages are what it carries,
-and its later messages get DROP. An owner's run ends there and its outcome is
-sent. The old session is then flushed through the release step, one step a
+and its later messages get DROP. An owner's run ends there, and its outcome is
+sent at its END. The old session is then flushed through the release step, one step a
 cycle (R7):
 
 - a hole at E (up to X - 1 as above) gets a gap record if it has none and one
@@ -1746,11 +1755,14 @@ Feed disable and enable
 Clearing ``ENABLE`` of a feed with traffic on its lines stops the sequencer
 taking new PKT, heartbeat and REFUSED events of the feed, and the ports stop
 admitting its packets. Messages of packets still arriving get DROP from the
-next cycle on. Every held packet and every packet still arriving gets an outcome
-of count 0, at once for a packet that has ended and at its END otherwise, so the
-buffer frees all their cells. An open owner instead sends its outcome at once
-with the run it has delivered, and the lane streams that packet whole. Outcomes already sent are streamed as usual. Records already queued are
-sent, and no new hole, gap or lost record is made. Other feeds are not touched.
+next cycle on. Every held packet is passed through the release step, one a
+cycle, and every packet still arriving gets an outcome of count 0 at its END, so
+the buffer frees all their cells. An open owner instead sends its outcome at its
+END with the run it delivered before the disable. While ``OUT_EN`` stays set the
+lane streams that packet whole, and a write that also clears ``OUT_EN`` discards
+it (see Output enable and output quota). Outcomes already sent are streamed as
+usual. Records already queued are sent, and no new hole, gap or lost record is
+made. Other feeds are not touched.
 
 Setting ``ENABLE`` again clears the sessions, E, the index and the heartbeat
 mark. Packets that started before the enable and are still arriving get
@@ -1818,14 +1830,14 @@ stale, truncated and reorder-dropped packets included.
    * - ``ATK_PO_RECOVERED``
      - the packet came on the recovery line
    * - ``ATK_PO_HELD``
-     - the outcome is a release from the held index
+     - the outcome is a release from the held index (no meaning with count 0)
    * - ``ATK_PO_LINE``
      - line of the packet
    * - ``ATK_PO_TRUNC``
      - the packet ended before its count
 
-The owner's outcome is sent at its END, or earlier when a session change cuts it
-or the feed is disabled, and a released packet's outcome at its release. An outcome with count 0 is sent at the
+The owner's outcome is sent at its END, with the run it delivered before a
+session change or a feed disable cut it, and a released packet's outcome at its release. An outcome with count 0 is sent at the
 packet's END, or when a passed entry leaves the index if it has already ended.
 Outcomes with a count above 0 leave in the order of their runs, so the buffer's
 delivery list follows the numbers. The steps of one cycle are taken in this
@@ -1942,8 +1954,10 @@ Meeting requests
   that order. A's packet covers B's and R's when they carry its first number.
 - Messages of several lines at E with no owner open: A before B before R.
 - A release and a live message at E: cannot meet (see Delivery). A release and
-  the owner's END in one cycle: the END comes first and the release step may
-  release in the same cycle.
+  the owner's END in one cycle: the END comes first, and the release step may
+  release in the same cycle or a later one. A packet start decided in between
+  sees E before the release, so an early packet there is held and released in
+  its turn. Either way each number is delivered once.
 - A timeout and a fill in one cycle: the message step goes first, so a hole that
   a DELIVER closes gets no record in that cycle.
 - A timeout and a window-full or quota loss in one cycle: the timeout step comes
@@ -1952,6 +1966,9 @@ Meeting requests
   and the flush starts in the next cycle.
 - A coverer's truncating END and a message of its copy in one cycle: the
   message is decided first, against the old c.
+- A coverer's truncating END and the start of a packet it covers in one cycle:
+  the start is decided against the range the coverer carried at the start of
+  the cycle, and the END then lowers c as in Coverage (T1).
 
 Limits
 ~~~~~~
