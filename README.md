@@ -116,9 +116,6 @@ by reading the design.
   back to the covered entry (T1); a live copy is not held from the message where it runs past the head, and
   no takeover follows a truncated head. Coverage by the index is asked for one line a cycle, so when two lines
   start packets in one cycle the second is covered only by the packets open on the lines.
-- A feed disable passes the held packets one a cycle through the release step, where the specification says
-  that they get their outcomes at once. An open owner that a session change or a feed disable cuts sends its
-  outcome at its END, not at the cut.
 - The session flush does not cut a held packet of the old session that is still arriving, so the flush waits
   for its END. A flush step that declares a hole waits until expected has been still for two cycles, so a
   hole takes about three cycles where the specification allows one. New-session packets held during the flush are covered only by the packets open on the lines,
