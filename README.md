@@ -129,8 +129,8 @@ by reading the design.
 - The reorder scenarios that need these fail and are listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`):
   `ro_t1_truncated_coverer`, `ro_t4_straddle` and the three random ones. `ro_feed_disable` fails for another
   reason: its disable write clears OUT_EN with ENABLE, so the lane discards the packet that the disable cut
-  (OUT_DISCARD reads 1), while the model streams it. Which of the two the specification means is an open
-  question.
+  (OUT_DISCARD reads 1), as the specification says, while the model applies only ENABLE from control writes
+  and streams it. The scenario and the model have to change, not the design.
 - The message decision and the release step are split out of `atk_sequencer.v` (into `atk_seq_decide.v` and
   `atk_seq_release.v`), which keeps the feed state and the wiring of the units. With the session flush and
   the release look-ahead wired in it is 907 lines and `atk_seq_decide.v` 756, both still over the house limit
