@@ -135,6 +135,8 @@ module atk_sequencer #(
   reg fresh_reg;  // expected and the index did not move in the last cycle
   reg signed [IDX_W-1:0] head_ahead_reg;  // head first number minus expected
   reg next_ahead_valid_reg;  // the head came up behind a release or a pass
+  reg [2:0] fault1_reg;  // session fault, one and two stages before the decision
+  reg [2:0] fault2_reg;
   reg signed [IDX_W-1:0] next_ahead_reg;
   reg [SEQ_W-1:0] head_number_reg;
 
@@ -720,9 +722,6 @@ module atk_sequencer #(
       if (ahead[SEQ_W-1]) far_ahead = 1'b0;
     end
   endfunction
-
-  reg [2:0] fault1_reg;
-  reg [2:0] fault2_reg;
 
   always @(posedge clk) begin : session_fault
     integer i;
