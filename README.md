@@ -127,7 +127,8 @@ by reading the design.
   and a release delivers its numbers through an outcome, so the proof needs to count releases before it holds
   with a window. The `immediate` task passes.
 - The reorder scenarios that need these fail and are listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`):
-  `ro_t1_truncated_coverer`, `ro_t4_straddle` and the three random ones. `ro_feed_disable` fails for another
+  `ro_t1_truncated_coverer`, `ro_t4_straddle`, `ro_random_2` and `ro_random_3` (the last two on a packet
+  covered at its first number that forces a window loss when the window is full). `ro_feed_disable` fails for another
   reason: its disable write clears OUT_EN with ENABLE, so the lane discards the packet that the disable cut
   (OUT_DISCARD reads 1), as the specification says, while the model applies only ENABLE from control writes
   and streams it. The scenario and the model have to change, not the design.
