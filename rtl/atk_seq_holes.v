@@ -5,7 +5,8 @@ module atk_seq_holes #(
     parameter integer FEED   = 0,
     parameter integer SEQ_W  = 64,
     parameter integer REL_W  = 20,
-    parameter integer WIDE_W = 24
+    parameter integer WIDE_W = 24,
+    parameter integer KEY_W  = 32
 ) (
     input wire clk,
     input wire rst,
@@ -20,7 +21,6 @@ module atk_seq_holes #(
     input wire [1:0] win_line,
     input wire signed [WIDE_W-1:0] win_dist,  // number minus expected
     input wire [SEQ_W-1:0] win_number,
-    input wire [SEQ_W-1:0] win_next,
     input wire [`ATK_TQ_W-1:0] win_tq,
     // the heartbeat taken in a cycle with no delivery
     input wire hb_valid,
@@ -34,18 +34,22 @@ module atk_seq_holes #(
     input wire [SEQ_W-1:0] held_number,
     input wire [1:0] held_line,
     input wire [`ATK_TQ_W-1:0] held_tq,
+    input wire [2:0] ins_valid,  // packets entering the held index
+    input wire [3*KEY_W-1:0] ins_key,
+    input wire [3*`ATK_TQ_W-1:0] ins_tq,
+    input wire [KEY_W-1:0] expected_key,  // expected in index keys
     input wire hold,  // no timeout step this cycle
     input wire force_loss,  // declare the hole lost now
     input wire [2:0] force_reason,
     input wire advance_valid,  // a release moved expected
     input wire signed [REL_W-1:0] advance_step,
-    input wire drop,  // reorder drop of a packet start
-    input wire [SEQ_W-1:0] drop_first,
-    input wire [`ATK_CNT16_W-1:0] drop_count,
-    input wire [1:0] drop_line,
-    input wire [`ATK_PORT_W-1:0] drop_port,
-    input wire [`ATK_TQ_W-1:0] drop_tq,
-    input wire flush,  // session change
+    input wire [2:0] drop,  // reorder drops of packet starts, by line
+    input wire [3*SEQ_W-1:0] drop_first,
+    input wire [3*`ATK_CNT16_W-1:0] drop_count,
+    input wire [3*`ATK_PORT_W-1:0] drop_port,
+    input wire [3*`ATK_TQ_W-1:0] drop_tq,
+    input wire restart,  // a session starts
+    input wire flushing,  // the old session is flushed, with the session reason
     input wire clear,  // feed disabled
     output wire immediate,
     output reg hole_open,
@@ -53,7 +57,6 @@ module atk_seq_holes #(
     output wire [SEQ_W-1:0] lost_mark,  // end of the hole plus one
     output wire signed [REL_W-1:0] lost_dist,  // lost_mark minus expected
     output wire lost_fire,  // expected moves to lost_mark unless busy
-    output wire flush_lost,  // the session change closed a hole
     output wire m_rec_valid,
     output wire [`ATK_RING_W-1:0] m_rec_ring,
     output wire [`ATK_REC_W-1:0] m_rec_data,
@@ -86,26 +89,30 @@ module atk_seq_holes #(
   reg [SEQ_W-1:0] mark;  // heartbeat mark
   reg reported_reg;  // a gap record covers expected
   reg signed [REL_W-1:0] reported_dist_reg;  // end of that gap record plus one minus expected
-  reg [1:0] mark_line_reg;
+  wire reveal_valid;  // the timer holds the revealing time of the open hole
   wire [TQ_W-1:0] reveal_tq;
+  wire [1:0] reveal_line;
   wire gap_due;
   wire lost_due;
-  reg timer_load;
-  reg timer_raise;
+  reg mark_load;
+  reg mark_raise;
   reg hb_at_once;
   wire zero_timeouts;
   wire [2:0] loss_reason = zero_timeouts ? `ATK_LR_IMMEDIATE : `ATK_LR_WINDOW;
 
   // HOLE END
   // The hole ends below the lower of the heartbeat mark and the held head.
-  reg timed_reg;  // the timer holds the revealing time of the open hole
   wire head_below = held_valid && (!hole_open || held_dist < hole_dist);
   wire eff_open = hole_open || held_valid;
   wire signed [REL_W-1:0] eff_dist = head_below ? held_dist : hole_dist;
   wire [SEQ_W-1:0] eff_mark = head_below ? held_number : mark;
-  wire [1:0] eff_line = (head_below && !hole_open) ? held_line : mark_line_reg;
 
-  assign lost_fire = eff_open && timed_reg && (lost_due || force_loss) && !live_at_expected && !hold;
+  // Timeouts do not act during a flush. A timeout or flush step waits for
+  // room in the hole queue, and a window or quota loss does not.
+  wire hole_busy;
+  wire timed_loss = (lost_due && !flushing) || (force_loss && flushing);
+  assign lost_fire = eff_open && reveal_valid && (timed_loss || force_loss) &&
+      !live_at_expected && !hold && !(timed_loss && hole_busy);
   assign lost_mark = eff_mark;
   assign lost_dist = eff_dist;
 
@@ -123,12 +130,7 @@ module atk_seq_holes #(
   reg reported_mid;
   reg signed [REL_W-1:0] dist_mid;
   reg signed [REL_W-1:0] reported_dist_mid;
-  reg [SEQ_W-1:0] expected_mid;
   reg [SEQ_W-1:0] mark_mid;
-  reg [1:0] mark_line_mid;
-  reg [TQ_W-1:0] reveal_mid;
-  reg timed_mid;
-  reg [TQ_W-1:0] load_tq;
 
   always @(*) begin : events
     rec_push = 1'b0;
@@ -143,20 +145,14 @@ module atk_seq_holes #(
     reported_mid = reported_reg;
     dist_mid = hole_dist;
     reported_dist_mid = reported_dist_reg;
-    expected_mid = expected;
     mark_mid = mark;
-    mark_line_mid = mark_line_reg;
-    reveal_mid = reveal_tq;
-    timer_load = 1'b0;
-    timer_raise = 1'b0;
-    timed_mid = timed_reg;
-    load_tq = hb_tq;
+    mark_load = 1'b0;
+    mark_raise = 1'b0;
     hb_at_once = hb_valid && (immediate || hb_dist == REL_MAX);
 
     if (win_valid) begin
       // With the mark below the winner, the hole up to the mark and the rest
       // up to the winner are declared one after the other.
-      expected_mid = win_next;
       if (win_dist > 0) begin
         rec_push = 1'b1;
         rec_gap = !reported_reg;
@@ -164,8 +160,8 @@ module atk_seq_holes #(
         rec_next = win_number;
         rec_line = win_line;
         rec_tq = win_tq;
-        if (eff_open && timed_reg) begin
-          rec_line = eff_line;
+        if (eff_open && reveal_valid) begin
+          rec_line = reveal_line;
           rec_tq   = reveal_tq;
           if (win_dist >= widen(eff_dist)) rec_next = eff_mark;
           split_push = win_dist > widen(eff_dist);
@@ -176,13 +172,11 @@ module atk_seq_holes #(
       reported_dist_mid = clamp_wide(widen(reported_dist_reg) - win_dist - 1);
       if (dist_mid <= 0) open_mid = 1'b0;
       if (reported_dist_mid <= 0) reported_mid = 1'b0;
-      timed_mid = (open_mid && hole_open) || (held_valid && widen(held_dist) - win_dist - 1 > 0);
     end else if (advance_valid) begin
       dist_mid = clamp_wide(widen(hole_dist) - widen(advance_step));
       reported_dist_mid = clamp_wide(widen(reported_dist_reg) - widen(advance_step));
       if (dist_mid <= 0) open_mid = 1'b0;
       if (reported_dist_mid <= 0) reported_mid = 1'b0;
-      timed_mid = open_mid && hole_open;
     end else if (hb_at_once) begin
       // A heartbeat too far above expected for the distance registers is
       // declared at once even with a timeout set, because its hole could not
@@ -193,57 +187,36 @@ module atk_seq_holes #(
       rec_next = hb_number;
       rec_line = hb_line;
       rec_tq = hb_tq;
-      expected_mid = hb_number;
       open_mid = 1'b0;
       reported_mid = 1'b0;
-      timed_mid = 1'b0;
     end else if (hb_valid) begin
-      timer_load = !timed_reg;
-      timer_raise = timed_reg;
-      timed_mid = 1'b1;
+      mark_load = !hole_open;
+      mark_raise = hole_open;
       open_mid = 1'b1;
       dist_mid = hb_dist;
       mark_mid = hb_number;
-      if (!hole_open) begin
-        mark_line_mid = hb_line;
-        reveal_mid = hb_tq;
-      end
     end else if (lost_fire) begin
       rec_push = 1'b1;
       rec_gap = !reported_reg;
-      rec_reason = lost_due ? `ATK_LR_TIMEOUT : force_reason;
+      rec_reason = (lost_due && !flushing) ? `ATK_LR_TIMEOUT : force_reason;
       rec_next = eff_mark;
-      rec_line = eff_line;
+      rec_line = reveal_line;
       rec_tq = reveal_tq;
-      expected_mid = eff_mark;
       dist_mid = clamp_wide(widen(hole_dist) - widen(eff_dist));
       open_mid = hole_open && dist_mid > 0;
       reported_mid = 1'b0;
-      timed_mid = open_mid;
-    end else if (eff_open && timed_reg && gap_due && !reported_reg && !live_at_expected && !hold) begin
+    end else if (eff_open && reveal_valid && gap_due && !reported_reg && !live_at_expected && !hold &&
+                 !flushing && !hole_busy) begin
       rec_push = 1'b1;
       rec_gap = 1'b1;
       rec_lost = 1'b0;
       rec_next = eff_mark;
-      rec_line = eff_line;
+      rec_line = reveal_line;
       rec_tq = reveal_tq;
       reported_mid = 1'b1;
       reported_dist_mid = eff_dist;
-    end else if (held_valid && !timed_reg) begin
-      // a held head opens the hole with its own arrival time
-      timer_load = 1'b1;
-      load_tq = held_tq;
-      timed_mid = 1'b1;
     end
   end
-
-  // SESSION FLUSH
-  // A session change closes the open hole with the session reason. It never
-  // meets a split window loss, because that closes the hole.
-  wire flush_push = flush && open_mid;
-  wire more_push = split_push || flush_push;
-
-  assign flush_lost = flush_push;
 
   always @(posedge clk) begin : state
     if (rst) begin
@@ -252,32 +225,43 @@ module atk_seq_holes #(
       hole_dist <= {REL_W{1'b0}};
       reported_dist_reg <= {REL_W{1'b0}};
       mark <= {SEQ_W{1'b0}};
-      mark_line_reg <= 2'd0;
-      timed_reg <= 1'b0;
     end else begin
-      timed_reg <= timed_mid && !flush && !clear;
-      hole_open <= open_mid && !flush && !clear;
-      reported_reg <= reported_mid && !flush && !clear;
+      hole_open <= open_mid && !restart && !clear;
+      reported_reg <= reported_mid && !restart && !clear;
       hole_dist <= dist_mid;
       reported_dist_reg <= reported_dist_mid;
       mark <= mark_mid;
-      mark_line_reg <= mark_line_mid;
     end
   end
 
-  atk_seq_hole_timer u_timer (
+  atk_seq_hole_timer #(
+      .KEY_W(KEY_W)
+  ) u_timer (
       .clk          (clk),
       .rst          (rst),
       .now_tq       (now_tq),
       .reorder_to   (reorder_to),
       .recover_to   (recover_to),
-      .load         (timer_load),
-      .raise        (timer_raise),
-      .load_tq      (load_tq),
       .window       (window),
+      .mark_load    (mark_load),
+      .mark_raise   (mark_raise),
+      .mark_tq      (hb_tq),
+      .mark_line    (hb_line),
+      .mark_open    (hole_open),
+      .ins_valid    (ins_valid),
+      .ins_key      (ins_key),
+      .ins_tq       (ins_tq),
+      .expected_key (expected_key),
+      .head_above   (held_valid),
+      .head_tq      (held_tq),
+      .head_line    (held_line),
+      .flush        (restart || flushing),
+      .clear        (clear),
       .immediate    (immediate),
       .zero_timeouts(zero_timeouts),
+      .reveal_valid (reveal_valid),
       .reveal_tq    (reveal_tq),
+      .reveal_line  (reveal_line),
       .gap_due      (gap_due),
       .lost_due     (lost_due)
   );
@@ -297,24 +281,24 @@ module atk_seq_holes #(
       .hole_next  (rec_next),
       .hole_line  (rec_line),
       .hole_tq    (rec_tq),
-      .more       (more_push),
-      .more_gap   (split_push || !reported_mid),
-      .more_reason(split_push ? `ATK_LR_WINDOW : `ATK_LR_SESSION),
-      .more_first (split_push ? eff_mark : expected_mid),
-      .more_next  (split_push ? win_number : mark_mid),
-      .more_line  (split_push ? win_line : mark_line_mid),
-      .more_tq    (split_push ? win_tq : reveal_mid),
+      .more       (split_push),
+      .more_gap   (1'b1),
+      .more_reason(`ATK_LR_WINDOW),
+      .more_first (eff_mark),
+      .more_next  (win_number),
+      .more_line  (win_line),
+      .more_tq    (win_tq),
       .drop       (drop),
       .drop_first (drop_first),
       .drop_count (drop_count),
-      .drop_line  (drop_line),
       .drop_port  (drop_port),
       .drop_tq    (drop_tq),
       .m_rec_valid(m_rec_valid),
       .m_rec_ring (m_rec_ring),
       .m_rec_data (m_rec_data),
       .cnt_gap    (cnt_gap),
-      .cnt_lost   (cnt_lost)
+      .cnt_lost   (cnt_lost),
+      .hole_busy  (hole_busy)
   );
 
 endmodule

@@ -130,10 +130,14 @@ module atk_sequencer #(
   reg [1:0] chg2_line_reg;
   reg [CNT_W:0] chg2_offset_reg;
   reg signed [REL_W-1:0] chg1_step_reg;
-  reg signed [REL_W-1:0] chg2_step_reg;
+  reg signed [WIDE_W-1:0] pair_step_reg;  // advances one and two cycles back
   reg [SEQ_W-1:0] key_base_reg;  // index keys count from here
   reg fresh_reg;  // expected and the index did not move in the last cycle
   reg signed [IDX_W-1:0] head_ahead_reg;  // head first number minus expected
+  reg next_ahead_valid_reg;  // the head came up behind a release or a pass
+  reg [2:0] fault1_reg;  // session fault, one and two stages before the decision
+  reg [2:0] fault2_reg;
+  reg signed [IDX_W-1:0] next_ahead_reg;
   reg [SEQ_W-1:0] head_number_reg;
   reg [IDX_W-1:0] line_key_reg[0:LINES-1];  // the line's first number as an index key
   reg [3*IDX_W-1:0] head_rel_reg;  // head first number minus each line's
@@ -197,7 +201,6 @@ module atk_sequencer #(
 
   reg [EV_W-1:0] in3_data_reg[0:LINES-1];
   reg [SEQ_W-1:0] ms2_seq_reg[0:LINES-1];
-  reg [SEQ_W-1:0] ms2_next_reg[0:LINES-1];
   reg signed [REL_W-1:0] pm2_rel_reg[0:LINES*REFS-1];
   reg [SEQ_W-1:0] in3_first[0:LINES-1];
   reg [LINES-1:0] msg3;
@@ -214,7 +217,6 @@ module atk_sequencer #(
     for (i = 0; i < LINES; i = i + 1) begin
       in3_data_reg[i] = dec_data[i*EV_W+:EV_W];
       ms2_seq_reg[i] = dec_seq[i*SEQ_W+:SEQ_W];
-      ms2_next_reg[i] = dec_seq_next[i*SEQ_W+:SEQ_W];
       in3_first_full = in3_data_reg[i][`ATK_EV_SEQ];
       in3_first[i] = in3_first_full[SEQ_W-1:0];
       msg3[i] = dec_valid[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_MSG;
@@ -309,7 +311,6 @@ module atk_sequencer #(
   wire hole_open;
   wire signed [REL_W-1:0] hole_dist;
   wire lost_fire;
-  wire flush_lost;
   wire [SEQ_W-1:0] lost_mark;
   wire signed [REL_W-1:0] lost_dist;
 
@@ -345,8 +346,22 @@ module atk_sequencer #(
   wire release_unindex;
   wire [2:0] admit;
   wire [2:0] drop_mark;
-  wire drop_valid;
-  wire [1:0] drop_line;
+  wire look_ahead;
+  wire signed [IDX_W-1:0] look_ahead_dist;
+  wire flush;
+  wire flush_ready;
+  wire flush_prev;
+  wire [SEQ_W-1:0] flush_expected;
+  wire flush_start;
+  wire flush_takeback;
+  wire [SEQ_W-1:0] flush_target;
+  wire flush_end;
+  wire restart;
+  wire next_valid;
+  wire next_old;
+  wire [IDX_W-1:0] next_key;
+  wire signed [IDX_W-1:0] head_ahead = next_ahead_valid_reg ? next_ahead_reg : head_ahead_reg;
+  wire head_live = head_valid && head_old == flush;  // the head's keys count from key_base_reg
   wire [1:0] held_total;
   wire force_loss;
   wire [2:0] force_reason;
@@ -401,9 +416,9 @@ module atk_sequencer #(
       .chg2_kind         (chg2_kind_reg),
       .chg2_line         (chg2_line_reg),
       .chg2_offset       (chg2_offset_reg),
-      .chg2_step         (chg2_step_reg),
+      .pair_step         (pair_step_reg),
       .key_base          (key_base_reg),
-      .head_ahead        (head_ahead_reg),
+      .head_ahead        (head_ahead),
       .head_valid        (head_valid),
       .head_old          (head_old),
       .head_count        (head_count),
@@ -440,6 +455,7 @@ module atk_sequencer #(
       .msg3              (msg3),
       .pkt3              (pkt3),
       .end3              (end3),
+      .fault             (fault2_reg),
       .query_valid       (query2_valid_reg),
       .query_line        (query2_line_reg),
       .cover_hit         (cover_hit),
@@ -453,6 +469,16 @@ module atk_sequencer #(
       .release_take      (release_take),
       .release_step      (release_step),
       .release_unindex   (release_unindex),
+      .idx_pop           (idx_pop),
+      .flush             (flush),
+      .flush_ready       (flush_ready),
+      .flush_prev        (flush_prev),
+      .flush_expected    (flush_expected),
+      .flush_start       (flush_start),
+      .flush_takeback    (flush_takeback),
+      .flush_target      (flush_target),
+      .flush_end         (flush_end),
+      .restart           (restart),
       .admit             (admit),
       .drop_mark         (drop_mark),
       .final_verdicts    (final_verdicts),
@@ -516,48 +542,61 @@ module atk_sequencer #(
 
   // RELEASE AND WINDOW
   atk_seq_release #(
+      .SEQ_W(SEQ_W),
       .REL_W(REL_W),
       .IDX_W(IDX_W)
   ) u_release (
-      .clk(clk),
-      .rst(rst),
-      .feed_enable(feed_enable),
-      .reorder_on(reorder_on),
-      .window(window),
-      .head_valid(head_valid),
-      .head_old(head_old),
-      .head_ahead(head_ahead_reg),
-      .head_count(head_count),
-      .head_cell(head_cell),
-      .head_line(head_line),
-      .head_arriving(head_arriving),
-      .head_trunc(head_trunc),
-      .stage_empty(stage_empty),
-      .index_used(index_used),
-      .fresh(fresh_reg),
-      .recent_advance(chg1_kind_reg == CHG_ADVANCE || chg2_kind_reg == CHG_ADVANCE),
-      .quiet(quiet),
-      .owner_open(owner_open),
-      .end3(end3),
-      .line_room(line_room),
-      .line_ticketed(line_ticketed),
-      .hold_request(hold_request),
-      .hold_base(hold_base),
-      .refused(refused),
-      .session_change(session_change),
-      .idx_pop(idx_pop),
-      .rel_valid(rel_valid),
-      .rel_data(rel_data),
-      .release_take(release_take),
-      .release_step(release_step),
+      .clk            (clk),
+      .rst            (rst),
+      .feed_enable    (feed_enable),
+      .reorder_on     (reorder_on),
+      .window         (window),
+      .head_valid     (head_valid),
+      .head_old       (head_old),
+      .head_key       (head_key),
+      .head_ahead     (head_ahead),
+      .head_count     (head_count),
+      .head_cell      (head_cell),
+      .head_line      (head_line),
+      .head_arriving  (head_arriving),
+      .head_trunc     (head_trunc),
+      .next_valid     (next_valid),
+      .next_old       (next_old),
+      .next_key       (next_key),
+      .stage_empty    (stage_empty),
+      .index_used     (index_used),
+      .ahead_known    (fresh_reg || next_ahead_valid_reg),
+      .quiet          (quiet),
+      .owner_open     (owner_open),
+      .end3           (end3),
+      .line_room      (line_room),
+      .line_ticketed  (line_ticketed),
+      .hold_request   (hold_request),
+      .hold_base      (hold_base),
+      .refused        (refused),
+      .session_change (session_change),
+      .hole_open      (hole_open),
+      .flush_start    (flush_start),
+      .flush_takeback (flush_takeback),
+      .flush_target   (flush_target),
+      .flush_end      (flush_end),
+      .flush          (flush),
+      .flush_ready    (flush_ready),
+      .flush_prev     (flush_prev),
+      .flush_expected (flush_expected),
+      .idx_pop        (idx_pop),
+      .rel_valid      (rel_valid),
+      .rel_data       (rel_data),
+      .release_take   (release_take),
+      .release_step   (release_step),
       .release_unindex(release_unindex),
-      .admit(admit),
-      .drop_mark(drop_mark),
-      .drop_valid(drop_valid),
-      .drop_line(drop_line),
-      .held_total(held_total),
-      .force_loss(force_loss),
-      .force_reason(force_reason)
+      .look_ahead     (look_ahead),
+      .look_ahead_dist(look_ahead_dist),
+      .admit          (admit),
+      .drop_mark      (drop_mark),
+      .held_total     (held_total),
+      .force_loss     (force_loss),
+      .force_reason   (force_reason)
   );
 
   // STATE UPDATE
@@ -580,7 +619,8 @@ module atk_sequencer #(
       chg2_line_reg <= 2'd0;
       chg2_offset_reg <= {(CNT_W + 1) {1'b0}};
       chg1_step_reg <= {REL_W{1'b0}};
-      chg2_step_reg <= {REL_W{1'b0}};
+      pair_step_reg <= {WIDE_W{1'b0}};
+      next_ahead_valid_reg <= 1'b0;
       key_base_reg <= {SEQ_W{1'b0}};
       fresh_reg <= 1'b0;
       last_live_reg <= {`ATK_TS_W{1'b0}};
@@ -618,7 +658,9 @@ module atk_sequencer #(
       chg2_line_reg <= chg1_line_reg;
       chg2_offset_reg <= chg1_offset_reg;
       chg1_step_reg <= chg_step;
-      chg2_step_reg <= chg1_step_reg;
+      pair_step_reg <= {{(WIDE_W - REL_W) {chg_step[REL_W-1]}}, chg_step} +
+          {{(WIDE_W - REL_W) {chg1_step_reg[REL_W-1]}}, chg1_step_reg};
+      next_ahead_valid_reg <= look_ahead && !session_change;
       if (refresh) begin
         last_live_reg <= now_ts;
         holdoff_reg   <= 3'd4;
@@ -668,6 +710,7 @@ module atk_sequencer #(
   // the state of the cycle, and used only after a cycle in which neither moved.
   always @(posedge clk) begin : head_distance
     head_ahead_reg  <= head_key - index_key(expected_reg - key_base_reg);
+    next_ahead_reg  <= look_ahead_dist;
     head_number_reg <= key_base_reg + key_number(head_key);
   end
 
@@ -690,7 +733,7 @@ module atk_sequencer #(
     end
     claim_count_reg <= head_count;
     if (rst) claim_valid_reg <= 1'b0;
-    else claim_valid_reg <= reorder_on && head_valid && !head_old;
+    else claim_valid_reg <= reorder_on && head_valid && head_old == flush;
   end
 
   // COVERAGE QUERY
@@ -724,6 +767,32 @@ module atk_sequencer #(
     end
   end
 
+  // SESSION FAULT
+  // A packet whose first number is 2^31 or more above expected is dropped as
+  // stale. It is measured against expected at the first stage, two cycles
+  // before the decision, which moves expected by far less than 2^31.
+  function automatic far_ahead;
+    input [SEQ_W-1:0] ahead;
+    integer b;
+    begin
+      far_ahead = 1'b0;
+      for (b = 31; b < SEQ_W - 1; b = b + 1) if (ahead[b%SEQ_W]) far_ahead = 1'b1;
+      if (ahead[SEQ_W-1]) far_ahead = 1'b0;
+    end
+  endfunction
+
+  always @(posedge clk) begin : session_fault
+    integer i;
+    if (rst) begin
+      fault1_reg <= 3'b000;
+      fault2_reg <= 3'b000;
+    end else begin
+      for (i = 0; i < LINES; i = i + 1)
+      fault1_reg[i] <= early_pkt[i] && far_ahead(early_seq[i*SEQ_W+:SEQ_W] - expected_reg);
+      fault2_reg <= fault1_reg;
+    end
+  end
+
   atk_seq_index #(
       .DEPTH(64),
       .KEY_W(IDX_W)
@@ -754,6 +823,9 @@ module atk_sequencer #(
       .head_line    (head_line),
       .head_arriving(head_arriving),
       .head_trunc   (head_trunc),
+      .next_valid   (next_valid),
+      .next_old     (next_old),
+      .next_key     (next_key),
       .stage_empty  (stage_empty),
       .moved        (index_moved),
       .used         (index_used)
@@ -770,7 +842,7 @@ module atk_sequencer #(
       .win_line(win_line),
       .win_index(win_index),
       .hole(win_hole),
-      .lost_take(lost_take || flush_lost),
+      .lost_take(lost_take),
       .pkt_start(pkt3),
       .pkt_end(end3 & ~indexed_reg),
       .pkt_trunc(trunc3),
@@ -791,15 +863,28 @@ module atk_sequencer #(
   // HOLES, TIMEOUTS AND RECORDS
   wire cnt_gap;
   wire cnt_lost;
-  wire signed [REL_W-1:0] held_dist = (head_ahead_reg > $signed(
+  reg [3*SEQ_W-1:0] drop_first;
+  reg [3*CNT_W-1:0] drop_count;
+  reg [3*TQ_W-1:0] drop_tq;
+
+  always @(*) begin : drop_fields
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      drop_first[i*SEQ_W+:SEQ_W] = in3_first[i];
+      drop_count[i*CNT_W+:CNT_W] = in3_data_reg[i][`ATK_EV_COUNT];
+      drop_tq[i*TQ_W+:TQ_W] = in3_data_reg[i][`ATK_EV_TQ];
+    end
+  end
+  wire signed [REL_W-1:0] held_dist = (head_ahead > $signed(
       {{(IDX_W - REL_W + 1) {1'b0}}, REL_MAX[REL_W-2:0]}
-  )) ? REL_MAX : head_ahead_reg[REL_W-1:0];
+  )) ? REL_MAX : head_ahead[REL_W-1:0];
 
   atk_seq_holes #(
       .FEED  (FEED),
       .SEQ_W (SEQ_W),
       .REL_W (REL_W),
-      .WIDE_W(WIDE_W)
+      .WIDE_W(WIDE_W),
+      .KEY_W (IDX_W)
   ) u_holes (
       .clk(clk),
       .rst(rst),
@@ -813,30 +898,33 @@ module atk_sequencer #(
       .win_line(win_line),
       .win_dist(win_dist),
       .win_number(ms2_seq_reg[win_line]),
-      .win_next(ms2_next_reg[win_line]),
       .win_tq(pkt_tq_reg[win_line]),
       .hb_valid(hb_win_valid),
       .hb_line(hb_win_line),
       .hb_dist(base_reg[hb_win_line]),
       .hb_number(pkt_first_reg[hb_win_line]),
       .hb_tq(pkt_tq_reg[hb_win_line]),
-      .held_valid(reorder_on && head_valid && !head_old && head_ahead_reg > 0),
+      .held_valid(reorder_on && head_live && head_ahead > 0),
       .held_dist(held_dist),
       .held_number(head_number_reg),
       .held_line(head_line),
       .held_tq(head_tq),
+      .ins_valid(ins_valid),
+      .ins_key(ins_key),
+      .ins_tq(ins_tq),
+      .expected_key(index_key(expected_reg - key_base_reg)),
       .hold(reorder_on && (!fresh_reg || chg1_kind_reg == CHG_ADVANCE || chg2_kind_reg == CHG_ADVANCE)),
-      .force_loss(force_loss),
-      .force_reason(force_reason),
+      .force_loss(force_loss || flush),
+      .force_reason(flush ? `ATK_LR_SESSION : force_reason),
       .advance_valid(release_take),
       .advance_step(chg_step),
-      .drop(drop_valid),
-      .drop_first(in3_first[drop_line]),
-      .drop_count(in3_data_reg[drop_line][`ATK_EV_COUNT]),
-      .drop_line(drop_line),
-      .drop_port(line_ports[{30'd0, drop_line}*`ATK_PORT_W+:`ATK_PORT_W]),
-      .drop_tq(in3_data_reg[drop_line][`ATK_EV_TQ]),
-      .flush(session_change),
+      .drop(drop_mark),
+      .drop_first(drop_first),
+      .drop_count(drop_count),
+      .drop_port(line_ports),
+      .drop_tq(drop_tq),
+      .restart(restart),
+      .flushing(flush),
       .clear(!feed_enable),
       .immediate(timer_immediate),
       .hole_open(hole_open),
@@ -844,7 +932,6 @@ module atk_sequencer #(
       .lost_mark(lost_mark),
       .lost_dist(lost_dist),
       .lost_fire(lost_fire),
-      .flush_lost(flush_lost),
       .m_rec_valid(m_rec_valid),
       .m_rec_ring(m_rec_ring),
       .m_rec_data(m_rec_data),

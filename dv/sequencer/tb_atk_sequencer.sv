@@ -1947,6 +1947,272 @@ module tb;
     model_on = 1'b1;
   endtask
 
+  // RELEASE STEP, HOLES AND RECORDS
+  // Reorder-drop records on ring 3, kept apart from the hole records.
+  typedef struct {
+    longint unsigned first;
+    int count;
+    int line;
+  } drop_rec_t;
+
+  drop_rec_t drop_records[$];
+
+  always @(posedge clk) begin
+    if (!rst && m_rec_valid && m_rec_data[`ATK_REC_KIND] == `ATK_RK_REORDER) begin
+      drop_rec_t rec;
+      rec.first = m_rec_data[`ATK_REC_SEQ_FIRST];
+      rec.count = int'(m_rec_data[143:128]);
+      rec.line = int'(m_rec_data[`ATK_REC_FEED2]);
+      drop_records.push_back(rec);
+    end
+  end
+
+  function automatic void want_drops(string name, longint unsigned first[$], int line[$]);
+    if (drop_records.size() != first.size())
+      fail($sformatf("%s: %0d reorder-drop records, expected %0d", name, drop_records.size(), first.size()));
+    for (int i = 0; i < drop_records.size() && i < first.size(); i++) begin
+      if (drop_records[i].first != first[i] || drop_records[i].line != line[i])
+        fail($sformatf("%s: reorder-drop record %0d first %0d line %0d, expected %0d line %0d", name, i,
+                       drop_records[i].first, drop_records[i].line, first[i], line[i]));
+    end
+    drop_records.delete();
+  endfunction
+
+  // Window 1 with a heartbeat mark at 9 and the head 20-29 still arriving on
+  // B. Packet 12-13 on A starts below the head, so 5-8 and 9-11 are declared
+  // lost with the window reason when its first message delivers, and in that
+  // cycle the recovery line starts 30-31 above the arriving head, which is a
+  // reorder drop. Both hole records and the drop record must come out. The
+  // hole 14-19 then times out and the head is released.
+  task automatic test_drop_meets_split_hole();
+    int cell_head, cell_drop;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd1;
+    e2e_account(S1, 1);
+    drop_records.delete();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    align_lines();
+    send_heartbeat(1, S1, 9, 2, 11);
+    cell_head = next_cell;
+    send_packet(1, S1, 20, 10, 4, 60, 10, 12);
+    send_packet(0, S1, 12, 2, 10, 0, 2, 13);
+    cell_drop = next_cell;
+    send_packet(2, S1, 30, 2, 11, 0, 2, 14);
+    for (int l = 0; l < LINES; l++) idle_line(l, 900);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 5, 8, 0, 0);
+    want_record(`ATK_RK_LOST, 5, 8, `ATK_LR_WINDOW, 0);
+    want_record(`ATK_RK_GAP, 9, 11, 0, 0);
+    want_record(`ATK_RK_LOST, 9, 11, `ATK_LR_WINDOW, 0);
+    want_record(`ATK_RK_GAP, 14, 19, 0, 0);
+    want_record(`ATK_RK_LOST, 14, 19, `ATK_LR_TIMEOUT, 0);
+    want_drops("drop meets a split hole", '{64'd30}, '{2});
+    want_packet("drop meets a split hole", cell_head, 10, 0, 10, 1, 1);
+    want_packet("drop meets a split hole", cell_drop, 0, 0, 0, 0, 0);
+    end_timed_test("reorder drop in the cycle of a split hole");
+  endtask
+
+  // Block time of every packet start of the feed at the input.
+  longint unsigned pkt_now[$];
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int l = 0; l < LINES; l++) begin
+        ev_t ev;
+        ev = s_ev_data[PORT_OF_LINE[l]*`ATK_EV_W+:`ATK_EV_W];
+        if (s_ev_valid[PORT_OF_LINE[l]] && ev[`ATK_EV_FEED] == 5'(FEED) && ev[`ATK_EV_LINE] == 2'(l) &&
+            ev[`ATK_EV_KIND] == `ATK_EV_PKT && !ev[`ATK_EV_HEARTBEAT])
+          pkt_now.push_back(now_ts);
+      end
+    end
+  end
+
+  // Held packets arrive in falling order, 40 at T1, 30 at T1 + 50 cycles and
+  // 20 at T1 + 100 cycles, and B fills 5-19. 20 is released and leaves the
+  // hole 22-29, whose age counts from T1, the arrival of 40, and not from
+  // 30, its head. After its lost record and the release of 30 the hole 32-39
+  // has the same age, so it is declared at once.
+  task automatic test_hole_age_earliest();
+    longint unsigned t1;
+    int cell_20, cell_30, cell_40;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    pkt_now.delete();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    align_lines();
+    cell_40 = next_cell;
+    send_packet(0, S1, 40, 2, 2, 0, 2, 11);
+    cell_30 = next_cell;
+    send_packet(0, S1, 30, 2, 46, 0, 2, 12);
+    cell_20 = next_cell;
+    send_packet(0, S1, 20, 2, 46, 0, 2, 13);
+    send_packet(1, S1, 5, 15, 112, 0, 15, 14);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    run_queues(20);
+    t1 = pkt_now[1];
+    want_record(`ATK_RK_GAP, 22, 29, 0, t1 + REORDER_NS * NS);
+    want_record(`ATK_RK_LOST, 22, 29, `ATK_LR_TIMEOUT, t1 + (REORDER_NS + RECOVER_NS) * NS);
+    want_record(`ATK_RK_GAP, 32, 39, 0, t1 + (REORDER_NS + RECOVER_NS) * NS);
+    want_record(`ATK_RK_LOST, 32, 39, `ATK_LR_TIMEOUT, t1 + (REORDER_NS + RECOVER_NS) * NS);
+    want_packet("hole age", cell_20, 2, 0, 2, 1, 0);
+    want_packet("hole age", cell_30, 2, 0, 2, 1, 1);
+    want_packet("hole age", cell_40, 2, 0, 2, 1, 1);
+    end_timed_test("hole age from the earliest held packet");
+  endtask
+
+  // Cycle of every released outcome on the port.
+  int release_cycles[$];
+  int release_cells[$];
+
+  always @(posedge clk) begin
+    if (!rst && m_po_valid && m_po_ready && m_po_data[`ATK_PO_HELD]) begin
+      release_cycles.push_back(cycle);
+      release_cells.push_back(int'(m_po_data[`ATK_PO_CELL]));
+    end
+  end
+
+  // Four complete packets are held on A and the recovery line, 10-11, 12-13,
+  // 14-15 and 16-17, and B fills 5-9. The heads are then released one a
+  // cycle, so their outcomes leave in four consecutive cycles, and the next
+  // packet on B delivers from 18 with no record.
+  task automatic test_release_every_cycle();
+    int cells[4];
+    int cell_fill, cell_next;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    align_lines();
+    cells[0] = next_cell;
+    send_packet(0, S1, 10, 2, 2, 0, 2, 11);
+    cells[1] = next_cell;
+    send_packet(2, S1, 12, 2, 6, 0, 2, 12);
+    cells[2] = next_cell;
+    send_packet(0, S1, 14, 2, 6, 0, 2, 13);
+    cells[3] = next_cell;
+    send_packet(2, S1, 16, 2, 6, 0, 2, 14);
+    cell_fill = next_cell;
+    send_packet(1, S1, 5, 5, 30, 0, 5, 15);
+    cell_next = next_cell;
+    send_packet(1, S1, 18, 2, 30, 0, 2, 16);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    release_cycles.delete();
+    run_queues(20);
+    if (release_cycles.size() != 4)
+      fail($sformatf("release every cycle: %0d released outcomes, expected 4", release_cycles.size()));
+    for (int i = 1; i < release_cycles.size(); i++) begin
+      if (release_cycles[i] != release_cycles[i-1] + 1)
+        fail($sformatf("release every cycle: release %0d at cycle %0d, the one before at %0d", i,
+                       release_cycles[i], release_cycles[i-1]));
+    end
+    want_packet("release every cycle", cell_fill, 0, 0, 5, 0, 0);
+    for (int i = 0; i < 4; i++) want_packet("release every cycle", cells[i], 2, 0, 2, 1, 0);
+    want_packet("release every cycle", cell_next, 0, 0, 2, 0, 0);
+    end_timed_test("held packets released one a cycle");
+  endtask
+
+  // Session S1 holds 10-11 and 20-21 with the holes 5-9 and 12-19 open when
+  // S2 starts with 1-3 on B. The flush declares 5-9 lost with the session
+  // reason, releases 10-11, declares 12-19 lost and releases 20-21. S2's
+  // packet is held behind them, and once the flush ends at expected 1 it is
+  // released, so its messages are HELD. The next S2 packet delivers live.
+  task automatic test_session_flush_two_holes();
+    int cell_10, cell_20, cell_new, cell_next;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    align_lines();
+    cell_10 = next_cell;
+    send_packet(0, S1, 10, 2, 2, 0, 2, 11);
+    cell_20 = next_cell;
+    send_packet(0, S1, 20, 2, 4, 0, 2, 12);
+    cell_new = next_cell;
+    send_packet(1, S2, 1, 3, 20, 0, 3, 13);
+    cell_next = next_cell;
+    send_packet(0, S2, 4, 2, 40, 0, 2, 14);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    release_cells.delete();
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 5, 9, 0, 0);
+    want_record(`ATK_RK_LOST, 5, 9, `ATK_LR_SESSION, 0);
+    want_record(`ATK_RK_GAP, 12, 19, 0, 0);
+    want_record(`ATK_RK_LOST, 12, 19, `ATK_LR_SESSION, 0);
+    want_packet("session flush", cell_10, 2, 0, 2, 1, 1);
+    want_packet("session flush", cell_20, 2, 0, 2, 1, 1);
+    want_packet("session flush", cell_new, 3, 0, 3, 1, 0);
+    want_packet("session flush", cell_next, 0, 0, 2, 0, 0);
+    if (release_cells.size() != 3 || release_cells[0] != cell_10 || release_cells[1] != cell_20 ||
+        release_cells[2] != cell_new)
+      fail($sformatf("session flush: releases %p, expected cells %0d %0d %0d", release_cells, cell_10,
+                     cell_20, cell_new));
+    end_timed_test("session flush with two holes and held packets");
+  endtask
+
+  // Window 64 with 3 to 66 held behind the hole at 2, and 100 arriving above
+  // the ended head. 2 is declared lost with the window reason, the head is
+  // released and 100 takes its slot, so the index is full with 100 waiting in
+  // the insert stage. The held packets must still all be released, then
+  // 67-99 times out and 100 is released.
+  task automatic test_release_full_window();
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd64;
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 1, 0, 0, 1, 10);
+    for (int n = 3; n <= 66; n++) send_packet(0, S1, 64'(n), 1, 2, 0, 1, 64'(n));
+    send_packet(0, S1, 100, 1, 2, 0, 1, 100);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    release_cells.delete();
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 2, 2, 0, 0);
+    want_record(`ATK_RK_LOST, 2, 2, `ATK_LR_WINDOW, 0);
+    want_record(`ATK_RK_GAP, 67, 99, 0, 0);
+    want_record(`ATK_RK_LOST, 67, 99, `ATK_LR_TIMEOUT, 0);
+    if (release_cells.size() != 65)
+      fail($sformatf("full window: %0d released outcomes, expected 65", release_cells.size()));
+    end_timed_test("release with the index full and a packet in the insert stage");
+  endtask
+
+  // A packet of the current session whose first number is 2^31 above
+  // expected is a session fault: dropped like a stale packet, counted in
+  // STALE, with no session change, no hole and an outcome of count 0. The
+  // next packet at expected delivers.
+  task automatic test_session_fault();
+    int cell_far, cell_next;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    cell_far = next_cell;
+    send_packet(0, S1, 64'd5 + (64'd1 << 31), 2, 4, 0, 2, 11);
+    cell_next = next_cell;
+    send_packet(0, S1, 5, 2, 4, 0, 2, 12);
+    for (int l = 0; l < LINES; l++) idle_line(l, 600);
+    run_queues(20);
+    want_packet("session fault", cell_far, 0, 0, 0, 0, 0);
+    want_packet("session fault", cell_next, 0, 0, 2, 0, 0);
+    if (dut_stale != 1 || dut_sessions != 1)
+      fail($sformatf("session fault: stale %0d sessions %0d, expected 1 and 1", dut_stale, dut_sessions));
+    end_timed_test("session fault 2^31 above expected");
+  endtask
+
+  // S1 ends with nothing held, so S2 starts at once at START_SEQ (1). S2's
+  // first packet (2) is above that number and is held like any later one;
+  // B's (1) then delivers and (2) is released. No record.
+  task automatic test_new_session_start_held();
+    int cell_two, cell_one;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd2;
+    send_packet(0, S1, 1, 1, 0, 0, 1, 10);
+    cell_two = next_cell;
+    send_packet(0, S2, 2, 1, 10, 0, 1, 11);
+    align_lines();
+    cell_one = next_cell;
+    send_packet(1, S2, 1, 1, 20, 0, 1, 12);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet("new session held", cell_two, 1, 0, 1, 1, 0);
+    want_packet("new session held", cell_one, 0, 0, 1, 0, 0);
+    end_timed_test("first packet of a new session above its start number");
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -2005,6 +2271,13 @@ module tb;
     test_held_live_past_head();
     test_held_window_full_covered();
     test_held_same_cycle_owner();
+    test_drop_meets_split_hole();
+    test_hole_age_earliest();
+    test_release_every_cycle();
+    test_session_flush_two_holes();
+    test_release_full_window();
+    test_session_fault();
+    test_new_session_start_held();
 
     if (errors == 0) $display("PASS");
     else begin

@@ -112,11 +112,8 @@ by reading the design.
 
 - The held index is built and used when a feed has a window and a timeout. Not yet built: no takeover follows
   a truncated owner or a truncated head, so a live copy that has already received expected does not deliver
-  it at once; the session flush passes the old session's held packets with count 0 instead of releasing them
-  with session losses between them; and a feed disable passes the held packets one a cycle. Coverage by the
-  index is asked for one line a cycle, so when two lines start packets in one cycle the second is covered only
-  by the packets open on the lines. A reorder-drop record that meets a second hole record in the same cycle is
-  not sent. Releases are spaced three cycles apart, not one a cycle.
+  it at once. Coverage by the index is asked for one line a cycle, so when two lines start packets in one cycle
+  the second is covered only by the packets open on the lines.
 - An owner delivers through the range of the held head only (T4), and only when the head started before the
   owner's packet. When one run spans two held packets, the owner delivers the second one's numbers with DELIVER,
   so they are joined twice, although each is still delivered once.
@@ -125,23 +122,32 @@ by reading the design.
   number is not held (DUP up to the covered number, DROP above), but neither sends a reorder-drop record. A
   live copy past the head is held even when another entry carries that message, and its copy of those numbers
   is then joined twice.
+- The session flush does not cut a held packet of the old session that is still arriving, so the flush waits
+  for its END. A flush step that declares a hole waits until expected has been still for two cycles, so a
+  hole takes about three cycles where the specification allows one. New-session packets held during the flush
+  are covered only by the packets open on the lines, not by the index.
+- A hole's age is taken from the held packets that carried the highest number when they arrived, kept in a
+  list in number order. This is the earliest arrival above expected when packet times rise with arrival
+  order. Packets held during a session flush are timed from the head once the flush ends.
 - The sequencer proof's `bmc` task fails at step 11: its delivery accounting follows DELIVER verdicts only,
   and a release delivers its numbers through an outcome, so the proof needs to count releases before it holds
   with a window. The `immediate` task passes.
 - The reorder scenarios that need these fail and are listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`):
-  `ro_session_two_holes`, `ro_feed_disable` and the three random ones.
+  `ro_random_2`, `ro_random_3` and `ro_feed_disable`. `ro_feed_disable` fails because its disable write
+  clears OUT_EN with ENABLE, so the lane discards the packet that the disable cut (OUT_DISCARD reads 1), as the
+  specification says, while the model applies only ENABLE from control writes and streams it.
 - The message decision and the release step are split out of `atk_sequencer.v` (into `atk_seq_decide.v` and
-  `atk_seq_release.v`), which keeps the feed state and the wiring of the units. `atk_sequencer.v` is 900 lines
-  (491 of logic other than port connections) and `atk_seq_decide.v` 835 lines (700), so the decision is over
-  the house limit of about 600 lines of logic, and its held-packet part is still to be split out.
+  `atk_seq_release.v`), which keeps the feed state and the wiring of the units. Both are still over the house
+  limit of about 600 lines of logic, and the decision's held-packet part is still to be split out.
 - With both timeouts zero (or a window of 0) holes are declared at once, and the sequencer can then declare one
   number lost at a handover when one line overtakes the current owner across a packet boundary, although the
   overtaking copy carried it.
-- The sequencer leaves out the session-fault rule (a packet 2^31 or more ahead of expected), declares a
-  heartbeat hole of 2^19 numbers or more at once because its distance registers are 20 bits, and keeps the
-  line of the first heartbeat in a record when a later heartbeat with an earlier time moves the mark. A step
-  that needs a record does not wait when the record queue is full; an assertion checks that it never
-  overflows and has not fired.
+- The sequencer declares a heartbeat hole of 2^19 numbers or more at once because its distance registers are
+  20 bits. The session-fault rule (a packet 2^31 or more ahead of expected) measures the packet against
+  expected two cycles before its decision. A window-full
+  or quota loss does not wait for room in the hole queue; an assertion checks that the queue never overflows
+  and has not fired. Reorder-drop records have a queue of their own (eight entries, three a cycle) with no
+  assertion on it yet.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
