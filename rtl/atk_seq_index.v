@@ -22,11 +22,11 @@ module atk_seq_index #(
     input wire [2:0] end_trunc,
     // head leaves the index
     input wire pop,
-    // coverage port, result two cycles later
-    input wire query_valid,
-    input wire [KEY_W-1:0] query_key,
-    output reg cover_hit,
-    output reg [`ATK_CNT16_W-1:0] cover_extent,  // numbers carried from the query key on
+    // coverage, one query per line, answered two cycles later
+    input wire [2:0] query_valid,
+    input wire [3*KEY_W-1:0] query_key,
+    output wire [2:0] cover_hit,
+    output wire [3*`ATK_CNT16_W-1:0] cover_extent,  // numbers carried from the query key on
     // head
     output wire head_valid,
     output wire head_old,
@@ -47,8 +47,32 @@ module atk_seq_index #(
   localparam integer CELL_W = `ATK_CELL_W;
   localparam integer TQ_W = `ATK_TQ_W;
   localparam integer STAGE = 3;
-  localparam integer GROUP = 8;
+  localparam integer GROUP = 8;  // entries per first-stage maximum, a power of two
   localparam integer GROUPS = (DEPTH + STAGE + GROUP - 1) / GROUP;
+  localparam integer LEAVES = GROUPS + 1;  // groups and the head
+
+  function automatic [CNT_W-1:0] larger;
+    input [CNT_W-1:0] left;
+    input [CNT_W-1:0] right;
+    begin
+      larger = (left > right) ? left : right;
+    end
+  endfunction
+
+  // numbers a packet carries from key on, zero when it does not carry key
+  function automatic [CNT_W-1:0] carried;
+    input in_use;
+    input [KEY_W-1:0] key;
+    input [KEY_W-1:0] first;
+    input [CNT_W-1:0] count;
+    reg [KEY_W-1:0] offset;
+    begin
+      offset = key - first;
+      if (in_use && offset[KEY_W-1:CNT_W] == 0 && offset[CNT_W-1:0] < count)
+        carried = count - offset[CNT_W-1:0];
+      else carried = {CNT_W{1'b0}};
+    end
+  endfunction
 
   // SORTED KEYS
   reg entry_valid_reg[0:DEPTH-1];
@@ -83,8 +107,64 @@ module atk_seq_index #(
   reg line_held_reg[0:LINES-1];
   reg [SLOT_W-1:0] line_slot_reg[0:LINES-1];
 
+  // arriving packets in the stage or the index, by line
+  reg line_open_reg[0:LINES-1];
+  reg line_old_reg[0:LINES-1];
+  reg [KEY_W-1:0] line_key_reg[0:LINES-1];
+  reg [CNT_W-1:0] line_count_reg[0:LINES-1];
+
+  // END OF A HELD PACKET
+  // A packet that ends while in the stage is updated there, otherwise its
+  // entry is found by comparing its slot with the line's.
+  reg stage_end[0:STAGE-1];
+  reg [CNT_W-1:0] stage_end_count[0:STAGE-1];
+  reg stage_end_trunc[0:STAGE-1];
+  reg entry_arriving[0:DEPTH-1];  // still arriving after this cycle
+  reg [CNT_W-1:0] entry_end_count[0:DEPTH-1];
+  reg slot_end[0:DEPTH-1];
+  reg slot_end_trunc[0:DEPTH-1];
+
+  always @(*) begin : ends
+    integer i, l;
+    for (i = 0; i < STAGE; i = i + 1) begin
+      stage_end[i] = 1'b0;
+      stage_end_count[i] = stage_count_reg[i];
+      stage_end_trunc[i] = stage_trunc_reg[i];
+      for (l = 0; l < LINES; l = l + 1) begin
+        if (end_valid[l] && stage_valid_reg[i] && stage_arriving_reg[i] &&
+            stage_line_reg[i] == l[1:0]) begin
+          stage_end[i] = 1'b1;
+          stage_end_count[i] = end_count[l*CNT_W+:CNT_W];
+          stage_end_trunc[i] = end_trunc[l];
+        end
+      end
+    end
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      entry_arriving[i]  = 1'b0;
+      entry_end_count[i] = entry_count_reg[i];
+      for (l = 0; l < LINES; l = l + 1) begin
+        if (line_held_reg[l] && line_slot_reg[l] == entry_slot_reg[i]) begin
+          if (end_valid[l]) entry_end_count[i] = end_count[l*CNT_W+:CNT_W];
+          else entry_arriving[i] = 1'b1;
+        end
+      end
+    end
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      slot_end[i] = 1'b0;
+      slot_end_trunc[i] = 1'b0;
+      for (l = 0; l < LINES; l = l + 1) begin
+        if (end_valid[l] && line_held_reg[l] && line_slot_reg[l] == i[SLOT_W-1:0]) begin
+          slot_end[i] = 1'b1;
+          slot_end_trunc[i] = end_trunc[l];
+        end
+      end
+    end
+  end
+
   // DRAIN AND SHIFT INSERT
-  wire drain = stage_valid_reg[0] && (entry_total_reg != DEPTH[6:0] || pop);
+  // A full index drains its stage in the cycle after a pop, so that the pop
+  // stays off the stage and the shift selects.
+  wire drain = stage_valid_reg[0] && entry_total_reg != DEPTH[6:0];
   reg ahead[0:DEPTH];  // entry sorts before the drained packet
   reg shift_ahead[0:DEPTH-1];
   reg shift_valid[0:DEPTH-1];
@@ -107,7 +187,7 @@ module atk_seq_index #(
         shift_valid[i] = entry_valid_reg[i+1];
         shift_old[i]   = entry_old_reg[i+1];
         shift_key[i]   = entry_key_reg[i+1];
-        shift_count[i] = entry_count_reg[i+1];
+        shift_count[i] = entry_end_count[i+1];
         shift_slot[i]  = entry_slot_reg[i+1];
       end else if (pop) begin
         shift_ahead[i] = 1'b0;
@@ -121,44 +201,8 @@ module atk_seq_index #(
         shift_valid[i] = entry_valid_reg[i];
         shift_old[i]   = entry_old_reg[i];
         shift_key[i]   = entry_key_reg[i];
-        shift_count[i] = entry_count_reg[i];
+        shift_count[i] = entry_end_count[i];
         shift_slot[i]  = entry_slot_reg[i];
-      end
-    end
-  end
-
-  // END OF A HELD PACKET
-  // A packet that ends while in the stage is updated there, otherwise its
-  // entry is found by slot.
-  reg stage_end[0:STAGE-1];
-  reg [CNT_W-1:0] stage_end_count[0:STAGE-1];
-  reg stage_end_trunc[0:STAGE-1];
-  reg slot_end[0:DEPTH-1];
-  reg [CNT_W-1:0] slot_end_count[0:DEPTH-1];
-
-  always @(*) begin : ends
-    integer i, l;
-    for (i = 0; i < STAGE; i = i + 1) begin
-      stage_end[i] = 1'b0;
-      stage_end_count[i] = stage_count_reg[i];
-      stage_end_trunc[i] = stage_trunc_reg[i];
-      for (l = 0; l < LINES; l = l + 1) begin
-        if (end_valid[l] && stage_valid_reg[i] && stage_arriving_reg[i] &&
-            stage_line_reg[i] == l[1:0]) begin
-          stage_end[i] = 1'b1;
-          stage_end_count[i] = end_count[l*CNT_W+:CNT_W];
-          stage_end_trunc[i] = end_trunc[l];
-        end
-      end
-    end
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      slot_end[i] = 1'b0;
-      slot_end_count[i] = {CNT_W{1'b0}};
-      for (l = 0; l < LINES; l = l + 1) begin
-        if (end_valid[l] && line_held_reg[l] && line_slot_reg[l] == i[SLOT_W-1:0]) begin
-          slot_end[i] = 1'b1;
-          slot_end_count[i] = end_count[l*CNT_W+:CNT_W];
-        end
       end
     end
   end
@@ -261,6 +305,8 @@ module atk_seq_index #(
       for (l = 0; l < LINES; l = l + 1) begin
         line_held_reg[l] <= 1'b0;
         line_slot_reg[l] <= {SLOT_W{1'b0}};
+        line_open_reg[l] <= 1'b0;
+        line_old_reg[l]  <= 1'b0;
       end
     end else begin
       entry_total_reg <= entry_total_reg + {6'd0, drain} - {6'd0, pop};
@@ -270,10 +316,10 @@ module atk_seq_index #(
       for (i = 0; i < DEPTH; i = i + 1) begin
         if (shift_ahead[i] || !drain) begin
           entry_valid_reg[i] <= shift_valid[i];
-          entry_old_reg[i] <= shift_old[i] || age;
-          entry_key_reg[i] <= shift_key[i];
-          entry_count_reg[i] <= slot_end[shift_slot[i]] ? slot_end_count[shift_slot[i]] : shift_count[i];
-          entry_slot_reg[i] <= shift_slot[i];
+          entry_old_reg[i]   <= shift_old[i] || age;
+          entry_key_reg[i]   <= shift_key[i];
+          entry_count_reg[i] <= shift_count[i];
+          entry_slot_reg[i]  <= shift_slot[i];
         end else if (i == 0 || shift_ahead[i-1]) begin
           entry_valid_reg[i] <= 1'b1;
           entry_old_reg[i]   <= stage_old_reg[0] || age;
@@ -282,17 +328,17 @@ module atk_seq_index #(
           entry_slot_reg[i]  <= free_slot_reg;
         end else begin
           entry_valid_reg[i] <= shift_valid[i-1];
-          entry_old_reg[i] <= shift_old[i-1] || age;
-          entry_key_reg[i] <= shift_key[i-1];
-          entry_count_reg[i] <= slot_end[shift_slot[i-1]] ? slot_end_count[shift_slot[i-1]] : shift_count[i-1];
-          entry_slot_reg[i] <= shift_slot[i-1];
+          entry_old_reg[i]   <= shift_old[i-1] || age;
+          entry_key_reg[i]   <= shift_key[i-1];
+          entry_count_reg[i] <= shift_count[i-1];
+          entry_slot_reg[i]  <= shift_slot[i-1];
         end
       end
 
       for (i = 0; i < DEPTH; i = i + 1) begin
         if (slot_end[i]) begin
           slot_arriving_reg[i] <= 1'b0;
-          slot_trunc_reg[i] <= end_trunc[slot_line_reg[i]];
+          slot_trunc_reg[i] <= slot_end_trunc[i];
         end
       end
       if (drain) begin
@@ -311,11 +357,22 @@ module atk_seq_index #(
         line_held_reg[stage_line_reg[0]] <= 1'b1;
         line_slot_reg[stage_line_reg[0]] <= free_slot_reg;
       end
+
+      for (l = 0; l < LINES; l = l + 1) begin
+        if (ins_valid[l]) begin
+          line_open_reg[l] <= 1'b1;
+          line_old_reg[l]  <= 1'b0;
+        end else begin
+          if (end_valid[l]) line_open_reg[l] <= 1'b0;
+          if (age) line_old_reg[l] <= 1'b1;
+        end
+      end
+      if (pop && slot_arriving_reg[head_slot]) line_open_reg[slot_line_reg[head_slot]] <= 1'b0;
     end
   end
 
   always @(posedge clk) begin : table_data
-    integer i;
+    integer i, l;
     for (i = 0; i < STAGE; i = i + 1) begin
       stage_old_reg[i] <= stage_old_next[i];
       stage_key_reg[i] <= stage_key_next[i];
@@ -330,6 +387,12 @@ module atk_seq_index #(
       slot_cell_reg[free_slot_reg] <= stage_cell_reg[0];
       slot_tq_reg[free_slot_reg]   <= stage_tq_reg[0];
       slot_line_reg[free_slot_reg] <= stage_line_reg[0];
+    end
+    for (l = 0; l < LINES; l = l + 1) begin
+      if (ins_valid[l]) begin
+        line_key_reg[l]   <= ins_key[l*KEY_W+:KEY_W];
+        line_count_reg[l] <= ins_count[l*CNT_W+:CNT_W];
+      end
     end
   end
 
@@ -365,73 +428,160 @@ module atk_seq_index #(
     end
   end
 
-  // COVERAGE
-  // New-session entries that carry the query number give the numbers they
-  // carry from it on. The highest is taken in groups of eight, registered,
-  // then across the groups.
-  reg [CNT_W-1:0] group_extent_reg[0:GROUPS-1];
-  reg group_hit_reg[0:GROUPS-1];
+  // COVERAGE COMPARE
+  // A query is answered for the packets in the index and the stage at the
+  // start of its cycle, less a head that leaves in that cycle, with the ends
+  // of that cycle and the next applied, so the answer still holds at the
+  // decision. Arriving packets are therefore compared in the second cycle,
+  // from the line registers. Packets inserted in the query cycle or the next
+  // are still open on their lines at the decision, which covers them there.
+  // A session change or clear in either cycle gives no coverage, because the
+  // query key was formed from the old session base. A packet that does not
+  // carry the key gives zero, so every step is a plain maximum.
+  reg [CNT_W-1:0] group_extent_reg[0:LINES*GROUPS-1];
+  reg [CNT_W-1:0] head_extent_reg[0:LINES-1];
+  reg query_valid_reg[0:LINES-1];
+  reg lane_valid_reg[0:LINES*LINES-1];  // by query, then line
+  reg [CNT_W-1:0] lane_offset_reg[0:LINES*LINES-1];
+  reg [CNT_W-1:0] cover_extent_reg[0:LINES-1];
 
-  reg [CNT_W-1:0] group_extent[0:GROUPS-1];
-  reg group_hit[0:GROUPS-1];
-  reg [CNT_W-1:0] best_extent;
-  reg best_hit;
+  reg [CNT_W-1:0] group_extent[0:LINES*GROUPS-1];
+  reg [CNT_W-1:0] head_extent[0:LINES-1];
+  reg lane_valid[0:LINES*LINES-1];
+  reg [CNT_W-1:0] lane_offset[0:LINES*LINES-1];
+  reg [CNT_W-1:0] best_extent[0:LINES-1];
 
-  always @(*) begin : cover_compare
-    integer g, k, n;
+  // arriving packets that stay open after this cycle
+  always @(*) begin : lane_first
+    integer p, l;
+    reg open;
     reg [KEY_W-1:0] offset;
-    reg [CNT_W-1:0] extent;
-    reg carries;
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      group_extent[g] = {CNT_W{1'b0}};
-      group_hit[g] = 1'b0;
-      for (k = 0; k < GROUP; k = k + 1) begin
-        n = g * GROUP + k;
-        carries = 1'b0;
-        offset = {KEY_W{1'b0}};
-        extent = {CNT_W{1'b0}};
-        if (n < DEPTH) begin
-          offset = query_key - entry_key_reg[n];
-          carries = entry_valid_reg[n] && !entry_old_reg[n] && offset[KEY_W-1:CNT_W] == 0 &&
-              offset[CNT_W-1:0] < entry_count_reg[n];
-          extent = entry_count_reg[n] - offset[CNT_W-1:0];
-        end else if (n < DEPTH + STAGE) begin
-          offset = query_key - stage_key_reg[n-DEPTH];
-          carries = stage_valid_reg[n-DEPTH] && !stage_old_reg[n-DEPTH] &&
-              offset[KEY_W-1:CNT_W] == 0 && offset[CNT_W-1:0] < stage_count_reg[n-DEPTH];
-          extent = stage_count_reg[n-DEPTH] - offset[CNT_W-1:0];
-        end
-        if (carries) begin
-          group_hit[g] = 1'b1;
-          if (extent > group_extent[g]) group_extent[g] = extent;
-        end
+    for (p = 0; p < LINES; p = p + 1) begin
+      for (l = 0; l < LINES; l = l + 1) begin
+        open = line_open_reg[l] && !line_old_reg[l] && !end_valid[l] && !ins_valid[l] &&
+            !(pop && slot_arriving_reg[head_slot] && slot_line_reg[head_slot] == l[1:0]);
+        offset = query_key[p*KEY_W+:KEY_W] - line_key_reg[l];
+        lane_valid[p*LINES+l] = query_valid[p] && open && offset[KEY_W-1:CNT_W] == 0;
+        lane_offset[p*LINES+l] = offset[CNT_W-1:0];
       end
     end
-    best_hit = 1'b0;
-    best_extent = {CNT_W{1'b0}};
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      if (group_hit_reg[g]) best_hit = 1'b1;
-      if (group_hit_reg[g] && group_extent_reg[g] > best_extent) best_extent = group_extent_reg[g];
+  end
+
+  always @(*) begin : cover_first
+    integer p, g, k, n, w;
+    reg [KEY_W-1:0] key;
+    reg [CNT_W-1:0] leaf[0:GROUP-1];
+    for (p = 0; p < LINES; p = p + 1) begin
+      key = query_key[p*KEY_W+:KEY_W];
+      head_extent[p] = carried(
+          entry_valid_reg[0] && !entry_old_reg[0] && !entry_arriving[0],
+          key,
+          entry_key_reg[0],
+          entry_end_count[0]
+      );
+      for (g = 0; g < GROUPS; g = g + 1) begin
+        for (k = 0; k < GROUP; k = k + 1) begin
+          n = g * GROUP + k;
+          if (n > 0 && n < DEPTH) begin
+            leaf[k] = carried(
+                entry_valid_reg[n] && !entry_old_reg[n] && !entry_arriving[n],
+                key,
+                entry_key_reg[n],
+                entry_end_count[n]
+            );
+          end else if (n >= DEPTH && n < DEPTH + STAGE) begin
+            leaf[k] = carried(
+                stage_valid_reg[n-DEPTH] && !stage_old_reg[n-DEPTH] &&
+                    !(stage_arriving_reg[n-DEPTH] && !stage_end[n-DEPTH]),
+                key,
+                stage_key_reg[n-DEPTH],
+                stage_end_count[n-DEPTH]
+            );
+          end else begin
+            leaf[k] = {CNT_W{1'b0}};
+          end
+        end
+        for (w = GROUP / 2; w >= 1; w = w / 2) begin
+          for (k = 0; k < w; k = k + 1) leaf[k] = larger(leaf[2*k], leaf[2*k+1]);
+        end
+        group_extent[p*GROUPS+g] = leaf[0];
+      end
+    end
+  end
+
+  // Across the groups every pair is compared at once and the one value that
+  // beats all others is selected, because a tree of compares does not fit the
+  // cycle.
+  always @(*) begin : cover_second
+    integer p, a, b, l;
+    reg [CNT_W-1:0] leaf[0:LEAVES-1];
+    reg beats[0:LEAVES*LEAVES-1];
+    reg wins;
+    reg [CNT_W-1:0] settled;
+    reg [CNT_W-1:0] count;
+    reg [CNT_W-1:0] lane[0:LINES-1];
+    for (p = 0; p < LINES; p = p + 1) begin
+      for (a = 0; a < GROUPS; a = a + 1) leaf[a] = group_extent_reg[p*GROUPS+a];
+      leaf[GROUPS] = head_extent_reg[p];
+      for (a = 0; a < LEAVES; a = a + 1) begin
+        for (b = 0; b < LEAVES; b = b + 1) begin
+          if (a < b) beats[a*LEAVES+b] = leaf[a] >= leaf[b];
+          else if (a > b) beats[a*LEAVES+b] = !beats[b*LEAVES+a];
+          else beats[a*LEAVES+b] = 1'b1;
+        end
+      end
+      settled = {CNT_W{1'b0}};
+      for (a = 0; a < LEAVES; a = a + 1) begin
+        wins = 1'b1;
+        for (b = 0; b < LEAVES; b = b + 1) wins = wins && beats[a*LEAVES+b];
+        if (wins) settled = settled | leaf[a];
+      end
+      for (l = 0; l < LINES; l = l + 1) begin
+        count   = end_valid[l] ? end_count[l*CNT_W+:CNT_W] : line_count_reg[l];
+        lane[l] = {CNT_W{1'b0}};
+        if (lane_valid_reg[p*LINES+l] && lane_offset_reg[p*LINES+l] < count)
+          lane[l] = count - lane_offset_reg[p*LINES+l];
+      end
+      best_extent[p] = larger(settled, larger(larger(lane[0], lane[1]), lane[2]));
     end
   end
 
   always @(posedge clk) begin : cover_pipe
-    integer g;
+    integer p, g, l;
     if (rst) begin
-      cover_hit <= 1'b0;
-      cover_extent <= {CNT_W{1'b0}};
-      for (g = 0; g < GROUPS; g = g + 1) begin
-        group_hit_reg[g] <= 1'b0;
-        group_extent_reg[g] <= {CNT_W{1'b0}};
+      for (p = 0; p < LINES; p = p + 1) begin
+        query_valid_reg[p]  <= 1'b0;
+        for (l = 0; l < LINES; l = l + 1) lane_valid_reg[p*LINES+l] <= 1'b0;
+        head_extent_reg[p]  <= {CNT_W{1'b0}};
+        cover_extent_reg[p] <= {CNT_W{1'b0}};
+        for (g = 0; g < GROUPS; g = g + 1) group_extent_reg[p*GROUPS+g] <= {CNT_W{1'b0}};
       end
     end else begin
-      cover_hit <= best_hit;
-      cover_extent <= best_extent;
-      for (g = 0; g < GROUPS; g = g + 1) begin
-        group_hit_reg[g] <= query_valid && group_hit[g];
-        group_extent_reg[g] <= group_extent[g];
+      for (p = 0; p < LINES; p = p + 1) begin
+        query_valid_reg[p] <= query_valid[p] && !clear && !age;
+        for (l = 0; l < LINES; l = l + 1) lane_valid_reg[p*LINES+l] <= lane_valid[p*LINES+l];
+        head_extent_reg[p] <= (query_valid[p] && !pop) ? head_extent[p] : {CNT_W{1'b0}};
+        for (g = 0; g < GROUPS; g = g + 1) begin
+          group_extent_reg[p*GROUPS+g] <= query_valid[p] ? group_extent[p*GROUPS+g] :
+              {CNT_W{1'b0}};
+        end
+        cover_extent_reg[p] <= (query_valid_reg[p] && !clear && !age) ? best_extent[p] :
+            {CNT_W{1'b0}};
       end
     end
   end
+
+  always @(posedge clk) begin : lane_offsets
+    integer n;
+    for (n = 0; n < LINES * LINES; n = n + 1) lane_offset_reg[n] <= lane_offset[n];
+  end
+
+  genvar q;
+  generate
+    for (q = 0; q < LINES; q = q + 1) begin : g_cover
+      assign cover_hit[q] = cover_extent_reg[q] != {CNT_W{1'b0}};
+      assign cover_extent[q*CNT_W+:CNT_W] = cover_extent_reg[q];
+    end
+  endgenerate
 
 endmodule

@@ -290,15 +290,10 @@ module atk_sequencer #(
   end
 
   // DECISION
-  wire cover_hit;
-  wire [CNT_W-1:0] cover_extent;
-  reg query_valid;
-  reg [1:0] query_line;
-  reg [IDX_W-1:0] query_key;
-  reg query1_valid_reg;
-  reg [1:0] query1_line_reg;
-  reg query2_valid_reg;
-  reg [1:0] query2_line_reg;
+  wire [2:0] cover_hit;
+  wire [LINES*CNT_W-1:0] cover_extent;
+  reg [2:0] query_valid;
+  reg [LINES*IDX_W-1:0] query_key;
   reg msg3[0:LINES-1];
   reg pkt3[0:LINES-1];
   reg end3[0:LINES-1];
@@ -744,8 +739,7 @@ module atk_sequencer #(
           // number, the owner among them.
           if (reorder_on && !in3_data_reg[i][`ATK_EV_HEARTBEAT] && base_next[i] > 0) begin
             covered = {(CNT_W + 1) {1'b0}};
-            if (query2_valid_reg && {30'd0, query2_line_reg} == i && cover_hit)
-              covered = {1'b0, cover_extent};
+            if (cover_hit[i] && !session_change) covered = {1'b0, cover_extent[i*CNT_W+:CNT_W]};
             for (j = 0; j < LINES; j = j + 1) begin
               if (j < i && pkt3[j]) begin
                 other_open  = pkt_open_next[j] && pkt_current_next[j] && !dropped_next[j];
@@ -962,34 +956,14 @@ module atk_sequencer #(
   end
 
   // COVERAGE QUERY
-  // The first line with a packet two stages before the decision asks the
-  // index, so the answer comes with the decision. Other lines of that cycle
-  // are covered by the packets open on the lines only.
-
-  always @(*) begin : query_pick
+  // Every line with a packet two stages before the decision asks the index,
+  // so the answers come with the decisions. An answer is dropped when an
+  // earlier line changes the session in the decision cycle.
+  always @(*) begin : query_keys
     integer i;
-    query_valid = 1'b0;
-    query_line  = 2'd0;
-    for (i = LINES - 1; i >= 0; i = i - 1) begin
-      if (early_pkt[i]) begin
-        query_valid = 1'b1;
-        query_line  = i[1:0];
-      end
-    end
-    query_key = index_key(early_seq[{30'd0, query_line}*SEQ_W+:SEQ_W] - key_base_reg);
-  end
-
-  always @(posedge clk) begin : query_pipe
-    if (rst) begin
-      query1_valid_reg <= 1'b0;
-      query2_valid_reg <= 1'b0;
-      query1_line_reg  <= 2'd0;
-      query2_line_reg  <= 2'd0;
-    end else begin
-      query1_valid_reg <= query_valid;
-      query1_line_reg  <= query_line;
-      query2_valid_reg <= query1_valid_reg;
-      query2_line_reg  <= query1_line_reg;
+    for (i = 0; i < LINES; i = i + 1) begin
+      query_valid[i] = early_pkt[i];
+      query_key[i*IDX_W+:IDX_W] = index_key(early_seq[i*SEQ_W+:SEQ_W] - key_base_reg);
     end
   end
 
