@@ -1747,6 +1747,50 @@ module tb;
     model_on = 1'b1;
   endtask
 
+  // COVERAGE ASKED BY THREE LINES
+  // Each line holds an ended packet, then A, B and the recovery line start
+  // copies in one cycle that overlap only their own line's held packet.
+  // Every copy must take its covered prefix from the index: two DUP
+  // verdicts, then two HELD ones. Fills on A then release all six in number
+  // order with no record.
+  task automatic test_cover_three_lines();
+    int cell_a1, cell_b1, cell_r1, cell_a2, cell_b2, cell_r2, cell_fill;
+    timed_test(2000, 2000);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 2, 0, 0, 2, 10);
+    align_lines();
+    cell_a1 = next_cell;
+    send_packet(0, S1, 10, 4, 10, 0, 4, 20);
+    cell_b1 = next_cell;
+    send_packet(1, S1, 20, 4, 10, 0, 4, 21);
+    cell_r1 = next_cell;
+    send_packet(2, S1, 30, 4, 10, 0, 4, 22);
+    align_lines();
+    cell_a2 = next_cell;
+    send_packet(0, S1, 12, 4, 10, 0, 4, 30);
+    cell_b2 = next_cell;
+    send_packet(1, S1, 22, 4, 10, 0, 4, 31);
+    cell_r2 = next_cell;
+    send_packet(2, S1, 32, 4, 10, 0, 4, 32);
+    align_lines();
+    cell_fill = next_cell;
+    send_packet(0, S1, 3, 7, 10, 0, 7, 40);
+    send_packet(0, S1, 16, 4, 30, 0, 4, 41);
+    send_packet(0, S1, 26, 4, 30, 0, 4, 42);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet("cover three lines", cell_a1, 4, 0, 4, 1, 0);
+    want_packet("cover three lines", cell_b1, 4, 0, 4, 1, 0);
+    want_packet("cover three lines", cell_r1, 4, 0, 4, 1, 0);
+    want_packet("cover three lines", cell_a2, 2, 2, 2, 1, 0);
+    want_packet("cover three lines", cell_b2, 2, 2, 2, 1, 0);
+    want_packet("cover three lines", cell_r2, 2, 2, 2, 1, 0);
+    want_packet("cover three lines", cell_fill, 0, 0, 7, 0, 0);
+    want_packet("cover three lines", cell_fill + 1, 0, 0, 4, 0, 0);
+    want_packet("cover three lines", cell_fill + 2, 0, 0, 4, 0, 0);
+    end_timed_test("coverage asked by three lines in one cycle");
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -1799,6 +1843,7 @@ module tb;
     test_random_timeouts(200, 6, 20, 64);
     test_held_window_one();
     test_held_same_cycle();
+    test_cover_three_lines();
 
     if (errors == 0) $display("PASS");
     else begin
