@@ -8,6 +8,7 @@ SYNTH_UNITS := \
   atk_key_hash \
   atk_verdict_delay \
   atk_sequencer \
+  atk_seq_index \
   atk_join_xbar \
   atk_join_bank \
   atk_pkt_buffer \
@@ -27,6 +28,7 @@ UNIT_PARAMS_atk_key_extract    := -GDATA_W=128 -GNUM_DOMAINS=64 -GNUM_TEMPLATES=
 UNIT_PARAMS_atk_key_hash       := -GNUM_BANKS=8 -GNUM_BUCKETS=2048
 UNIT_PARAMS_atk_verdict_delay  := -GNUM_FEEDS=32 -GKEY_LAT=4
 UNIT_PARAMS_atk_sequencer      := -GFEED=0 -GNUM_PORTS=8 -GSEQ_W=64
+UNIT_PARAMS_atk_seq_index      := -GDEPTH=64 -GKEY_W=32
 UNIT_PARAMS_atk_join_xbar      := -GNUM_PORTS=8 -GNUM_BANKS=8
 UNIT_PARAMS_atk_join_bank      := -GBANK=0 -GNUM_BUCKETS=2048 -GNUM_WAYS=4 -GNUM_DOMAINS=64
 UNIT_PARAMS_atk_pkt_buffer     := -GNUM_PORTS=8 -GDATA_W=128 -GNUM_FEEDS=32 -GNUM_CELLS=1024 -GNUM_BUF_BANKS=16
