@@ -474,28 +474,28 @@ module atk_seq_index #(
     for (p = 0; p < LINES; p = p + 1) begin
       key = query_key[p*KEY_W+:KEY_W];
       head_extent[p] = carried(
-          entry_valid_reg[0] && !entry_old_reg[0] && !entry_arriving[0],
-          key,
-          entry_key_reg[0],
-          entry_end_count[0]
+        entry_valid_reg[0] && !entry_old_reg[0] && !entry_arriving[0],
+        key,
+        entry_key_reg[0],
+        entry_end_count[0]
       );
       for (g = 0; g < GROUPS; g = g + 1) begin
         for (k = 0; k < GROUP; k = k + 1) begin
           n = g * GROUP + k;
           if (n > 0 && n < DEPTH) begin
             leaf[k] = carried(
-                entry_valid_reg[n] && !entry_old_reg[n] && !entry_arriving[n],
-                key,
-                entry_key_reg[n],
-                entry_end_count[n]
+              entry_valid_reg[n] && !entry_old_reg[n] && !entry_arriving[n],
+              key,
+              entry_key_reg[n],
+              entry_end_count[n]
             );
           end else if (n >= DEPTH && n < DEPTH + STAGE) begin
             leaf[k] = carried(
-                stage_valid_reg[n-DEPTH] && !stage_old_reg[n-DEPTH] &&
+              stage_valid_reg[n-DEPTH] && !stage_old_reg[n-DEPTH] &&
                     !(stage_arriving_reg[n-DEPTH] && !stage_end[n-DEPTH]),
-                key,
-                stage_key_reg[n-DEPTH],
-                stage_end_count[n-DEPTH]
+              key,
+              stage_key_reg[n-DEPTH],
+              stage_end_count[n-DEPTH]
             );
           end else begin
             leaf[k] = {CNT_W{1'b0}};
@@ -550,7 +550,7 @@ module atk_seq_index #(
     integer p, g, l;
     if (rst) begin
       for (p = 0; p < LINES; p = p + 1) begin
-        query_valid_reg[p]  <= 1'b0;
+        query_valid_reg[p] <= 1'b0;
         for (l = 0; l < LINES; l = l + 1) lane_valid_reg[p*LINES+l] <= 1'b0;
         head_extent_reg[p]  <= {CNT_W{1'b0}};
         cover_extent_reg[p] <= {CNT_W{1'b0}};
@@ -562,8 +562,7 @@ module atk_seq_index #(
         for (l = 0; l < LINES; l = l + 1) lane_valid_reg[p*LINES+l] <= lane_valid[p*LINES+l];
         head_extent_reg[p] <= (query_valid[p] && !pop) ? head_extent[p] : {CNT_W{1'b0}};
         for (g = 0; g < GROUPS; g = g + 1) begin
-          group_extent_reg[p*GROUPS+g] <= query_valid[p] ? group_extent[p*GROUPS+g] :
-              {CNT_W{1'b0}};
+          group_extent_reg[p*GROUPS+g] <= query_valid[p] ? group_extent[p*GROUPS+g] : {CNT_W{1'b0}};
         end
         cover_extent_reg[p] <= (query_valid_reg[p] && !clear && !age) ? best_extent[p] :
             {CNT_W{1'b0}};

@@ -359,8 +359,8 @@ module tb;
 
       // inputs of this cycle
       clear = (pick(0, 9999) == 0);
-      age = !clear && (pick(0, 1999) == 0);
-      pop = !clear && sorted.size() != 0 && pick(0, 99) < (stage.size() == 0 ? 28 : 8);
+      age   = !clear && (pick(0, 1999) == 0);
+      pop   = !clear && sorted.size() != 0 && pick(0, 99) < (stage.size() == 0 ? 28 : 8);
       for (int p = 0; p < LINES; p++) begin
         query_valid[p] = pick(0, 2) != 0;
         query_key[p*KEY_W+:KEY_W] = 32'(pick(0, 220));
@@ -425,7 +425,7 @@ module tb;
       // this cycle's queries see the entries at its start, less a popped head, with its ends
       for (int p = 0; p < LINES; p++) begin
         asked_valid[p][0] = query_valid[p];
-        asked_key[p][0] = query_key[p*KEY_W+:KEY_W];
+        asked_key[p][0]   = query_key[p*KEY_W+:KEY_W];
         asked[p][0].delete();
         if (query_valid[p] && !age && !clear) begin
           foreach (sorted[i]) if (!(pop && i == 0)) asked[p][0].push_back(sorted[i]);
@@ -503,7 +503,7 @@ module tb;
     end_count = '0;
     for (int p = 0; p < LINES; p++) begin
       asked_valid[p] = '{0, 0};
-      asked_key[p] = '{0, 0};
+      asked_key[p]   = '{0, 0};
     end
     repeat (4) @(posedge clk);
     #0.1 rst = 0;
@@ -522,8 +522,9 @@ module tb;
            ends_seen,
            ages_seen
            ));
-    $display("%0d releases, %0d coverage hits (%0d of three-line cycles), %0d ends, %0d session ages",
-             pops, queries_hit, same_cycle_hits, ends_seen, ages_seen);
+    $display(
+        "%0d releases, %0d coverage hits (%0d of three-line cycles), %0d ends, %0d session ages",
+        pops, queries_hit, same_cycle_hits, ends_seen, ages_seen);
     if (errors == 0) $display("PASS");
     else $display("FAIL");
     $finish;
