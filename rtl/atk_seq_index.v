@@ -2,9 +2,10 @@
 `include "atk_defs.vh"
 
 module atk_seq_index #(
-    parameter integer DEPTH  = 64,
-    parameter integer KEY_W  = 32,
-    parameter integer SLOT_W = 6
+    parameter integer DEPTH    = 64,
+    parameter integer KEY_W    = 32,
+    parameter integer NUMBER_W = 32,  // numbers wrap at this width when it is below KEY_W
+    parameter integer SLOT_W   = 6
 ) (
     input wire clk,
     input wire rst,
@@ -24,7 +25,8 @@ module atk_seq_index #(
     input wire pop,
     // coverage, one query per line, answered two cycles later
     input wire [2:0] query_valid,
-    input wire [3*KEY_W-1:0] query_key,
+    input wire [3*KEY_W-1:0] query_first,  // first numbers, low KEY_W bits
+    input wire [KEY_W-1:0] key_base,  // session base of the keys, low KEY_W bits
     output wire [2:0] cover_hit,
     output wire [3*`ATK_CNT16_W-1:0] cover_extent,  // numbers carried from the query key on
     // head
@@ -59,15 +61,35 @@ module atk_seq_index #(
     end
   endfunction
 
-  // numbers a packet carries from key on, zero when it does not carry key
+  localparam [KEY_W-1:0] NUMBER_MASK = (NUMBER_W >= KEY_W) ? {KEY_W{1'b1}} :
+      ((1 << NUMBER_W) - 1);
+
+  // A query number minus the base minus an entry key. The base is taken in
+  // one carry-save step with the key, so the compare has one carry chain.
+  function automatic [KEY_W-1:0] offset_of;
+    input [KEY_W-1:0] first;
+    input [KEY_W-1:0] base;
+    input [KEY_W-1:0] key;
+    reg [KEY_W-1:0] sum;
+    reg [KEY_W-2:0] carry;  // the top carry leaves the word
+    begin
+      if (NUMBER_W >= KEY_W) begin
+        sum = first ^ ~base ^ ~key;
+        carry = (first[KEY_W-2:0] & ~base[KEY_W-2:0]) | (first[KEY_W-2:0] & ~key[KEY_W-2:0]) |
+            (~base[KEY_W-2:0] & ~key[KEY_W-2:0]);
+        offset_of = sum + {carry, 1'b1} + 1'b1;
+      end else begin
+        offset_of = ((first - base) & NUMBER_MASK) - key;
+      end
+    end
+  endfunction
+
+  // numbers a packet carries from the query number on, zero when it does not carry it
   function automatic [CNT_W-1:0] carried;
     input in_use;
-    input [KEY_W-1:0] key;
-    input [KEY_W-1:0] first;
+    input [KEY_W-1:0] offset;
     input [CNT_W-1:0] count;
-    reg [KEY_W-1:0] offset;
     begin
-      offset = key - first;
       if (in_use && offset[KEY_W-1:CNT_W] == 0 && offset[CNT_W-1:0] < count)
         carried = count - offset[CNT_W-1:0];
       else carried = {CNT_W{1'b0}};
@@ -460,7 +482,7 @@ module atk_seq_index #(
       for (l = 0; l < LINES; l = l + 1) begin
         open = line_open_reg[l] && !line_old_reg[l] && !end_valid[l] && !ins_valid[l] &&
             !(pop && slot_arriving_reg[head_slot] && slot_line_reg[head_slot] == l[1:0]);
-        offset = query_key[p*KEY_W+:KEY_W] - line_key_reg[l];
+        offset = offset_of(query_first[p*KEY_W+:KEY_W], key_base, line_key_reg[l]);
         lane_valid[p*LINES+l] = query_valid[p] && open && offset[KEY_W-1:CNT_W] == 0;
         lane_offset[p*LINES+l] = offset[CNT_W-1:0];
       end
@@ -469,14 +491,13 @@ module atk_seq_index #(
 
   always @(*) begin : cover_first
     integer p, g, k, n, w;
-    reg [KEY_W-1:0] key;
+    reg [KEY_W-1:0] first;
     reg [CNT_W-1:0] leaf[0:GROUP-1];
     for (p = 0; p < LINES; p = p + 1) begin
-      key = query_key[p*KEY_W+:KEY_W];
+      first = query_first[p*KEY_W+:KEY_W];
       head_extent[p] = carried(
         entry_valid_reg[0] && !entry_old_reg[0] && !entry_arriving[0],
-        key,
-        entry_key_reg[0],
+        offset_of(first, key_base, entry_key_reg[0]),
         entry_end_count[0]
       );
       for (g = 0; g < GROUPS; g = g + 1) begin
@@ -485,16 +506,14 @@ module atk_seq_index #(
           if (n > 0 && n < DEPTH) begin
             leaf[k] = carried(
               entry_valid_reg[n] && !entry_old_reg[n] && !entry_arriving[n],
-              key,
-              entry_key_reg[n],
+              offset_of(first, key_base, entry_key_reg[n]),
               entry_end_count[n]
             );
           end else if (n >= DEPTH && n < DEPTH + STAGE) begin
             leaf[k] = carried(
               stage_valid_reg[n-DEPTH] && !stage_old_reg[n-DEPTH] &&
                     !(stage_arriving_reg[n-DEPTH] && !stage_end[n-DEPTH]),
-              key,
-              stage_key_reg[n-DEPTH],
+              offset_of(first, key_base, stage_key_reg[n-DEPTH]),
               stage_end_count[n-DEPTH]
             );
           end else begin

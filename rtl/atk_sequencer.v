@@ -304,7 +304,7 @@ module atk_sequencer #(
 
   // held index and release
   reg [2:0] query_valid;
-  reg [LINES*IDX_W-1:0] query_key;
+  reg [LINES*IDX_W-1:0] query_first;
   wire [2:0] cover_hit;
   wire [LINES*CNT_W-1:0] cover_extent;
   wire head_valid;
@@ -629,18 +629,20 @@ module atk_sequencer #(
 
   // COVERAGE QUERY
   // Every line with a packet two stages before the decision asks the index,
-  // so the answers come with the decisions.
-  always @(*) begin : query_keys
+  // so the answers come with the decisions. The index takes the session base
+  // off the number itself.
+  always @(*) begin : query_numbers
     integer i;
     for (i = 0; i < LINES; i = i + 1) begin
       query_valid[i] = early_pkt[i];
-      query_key[i*IDX_W+:IDX_W] = index_key(early_seq[i*SEQ_W+:SEQ_W] - key_base_reg);
+      query_first[i*IDX_W+:IDX_W] = index_key(early_seq[i*SEQ_W+:SEQ_W]);
     end
   end
 
   atk_seq_index #(
-      .DEPTH(64),
-      .KEY_W(IDX_W)
+      .DEPTH   (64),
+      .KEY_W   (IDX_W),
+      .NUMBER_W(KEY_W)
   ) u_index (
       .clk          (clk),
       .rst          (rst),
@@ -656,7 +658,8 @@ module atk_sequencer #(
       .end_trunc    ({trunc3[2], trunc3[1], trunc3[0]}),
       .pop          (idx_pop),
       .query_valid  (query_valid),
-      .query_key    (query_key),
+      .query_first  (query_first),
+      .key_base     (index_key(key_base_reg)),
       .cover_hit    (cover_hit),
       .cover_extent (cover_extent),
       .head_valid   (head_valid),

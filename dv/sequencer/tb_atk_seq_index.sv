@@ -17,7 +17,8 @@ module tb;
 
   logic clear, age, pop;
   logic [2:0] ins_valid, end_valid, end_trunc, query_valid;
-  logic [3*KEY_W-1:0] ins_key, query_key;
+  logic [3*KEY_W-1:0] ins_key, query_first;
+  logic [KEY_W-1:0] key_base;
   logic [3*CNT_W-1:0] ins_count, end_count;
   logic [3*`ATK_CELL_W-1:0] ins_cell;
   logic [3*`ATK_TQ_W-1:0] ins_tq;
@@ -49,7 +50,8 @@ module tb;
       .end_trunc    (end_trunc),
       .pop          (pop),
       .query_valid  (query_valid),
-      .query_key    (query_key),
+      .query_first  (query_first),
+      .key_base     (key_base),
       .cover_hit    (cover_hit),
       .cover_extent (cover_extent),
       .head_valid   (head_valid),
@@ -111,7 +113,7 @@ module tb;
 
   task automatic ask(int line, int key);
     query_valid[line] = 1'b1;
-    query_key[line*KEY_W+:KEY_W] = KEY_W'(key);
+    query_first[line*KEY_W+:KEY_W] = KEY_W'(key) + key_base;
   endtask
 
   // answer of a query made two cycles before
@@ -137,6 +139,7 @@ module tb;
   // its announced count, an ended one its valid messages, and only packets of
   // the current session count.
   task automatic directed_cases();
+    key_base = 32'hffff_fff0;
     next_cycle();
 
     // three queries in one cycle against ended entries
@@ -268,6 +271,12 @@ module tb;
     return 0;
   endfunction
 
+  function automatic bit old_left();
+    foreach (sorted[i]) if (sorted[i].old) return 1;
+    foreach (stage[i]) if (stage[i].old) return 1;
+    return 0;
+  endfunction
+
   function automatic int model_cover(longint unsigned key, const ref entry_t list[$]);
     int extent = 0;
     foreach (list[i]) begin
@@ -359,11 +368,14 @@ module tb;
 
       // inputs of this cycle
       clear = (pick(0, 9999) == 0);
-      age   = !clear && (pick(0, 1999) == 0);
+      // a second session change waits until the old session has left, as in the sequencer
+      age   = !clear && !old_left() && (pick(0, 1999) == 0);
       pop   = !clear && sorted.size() != 0 && pick(0, 99) < (stage.size() == 0 ? 28 : 8);
+      key_base = 32'(pick(0, 255)) << pick(0, 24);
+      if (pick(0, 3) == 0) key_base = ~key_base;
       for (int p = 0; p < LINES; p++) begin
         query_valid[p] = pick(0, 2) != 0;
-        query_key[p*KEY_W+:KEY_W] = 32'(pick(0, 220));
+        query_first[p*KEY_W+:KEY_W] = 32'(pick(0, 220)) + key_base;
       end
       end_valid = '0;
       ins_valid = '0;
@@ -425,7 +437,7 @@ module tb;
       // this cycle's queries see the entries at its start, less a popped head, with its ends
       for (int p = 0; p < LINES; p++) begin
         asked_valid[p][0] = query_valid[p];
-        asked_key[p][0]   = query_key[p*KEY_W+:KEY_W];
+        asked_key[p][0] = 32'(query_first[p*KEY_W+:KEY_W] - key_base);
         asked[p][0].delete();
         if (query_valid[p] && !age && !clear) begin
           foreach (sorted[i]) if (!(pop && i == 0)) asked[p][0].push_back(sorted[i]);
@@ -495,7 +507,8 @@ module tb;
 
   initial begin
     quiet();
-    query_key = '0;
+    query_first = '0;
+    key_base = '0;
     ins_key = '0;
     ins_count = '0;
     ins_cell = '0;
