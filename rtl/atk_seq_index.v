@@ -61,25 +61,38 @@ module atk_seq_index #(
     end
   endfunction
 
-  localparam [KEY_W-1:0] NUMBER_MASK = (NUMBER_W >= KEY_W) ? {KEY_W{1'b1}} :
-      ((1 << NUMBER_W) - 1);
+  localparam [KEY_W-1:0] NUMBER_MASK = (NUMBER_W >= KEY_W) ? {KEY_W{1'b1}} : ((1 << NUMBER_W) - 1);
 
-  // A query number minus the base minus an entry key. The base is taken in
-  // one carry-save step with the key, so the compare has one carry chain.
-  function automatic [KEY_W-1:0] offset_of;
+  // A query number minus the base minus an entry key, as a flag that its
+  // high part is zero and its low part. The base is taken in one carry-save
+  // step with the key, and the high part is tested for zero without a carry
+  // chain, so only the low part waits for carries.
+  function automatic [CNT_W:0] offset_of;
     input [KEY_W-1:0] first;
     input [KEY_W-1:0] base;
     input [KEY_W-1:0] key;
     reg [KEY_W-1:0] sum;
     reg [KEY_W-2:0] carry;  // the top carry leaves the word
+    reg [CNT_W:0] low;
+    reg [KEY_W-CNT_W-1:0] high_sum;
+    reg [KEY_W-CNT_W-1:0] high_carry;
+    reg [KEY_W-CNT_W-1:0] high_in;  // carries that make the high part zero
+    reg [KEY_W-1:0] offset;
     begin
       if (NUMBER_W >= KEY_W) begin
         sum = first ^ ~base ^ ~key;
         carry = (first[KEY_W-2:0] & ~base[KEY_W-2:0]) | (first[KEY_W-2:0] & ~key[KEY_W-2:0]) |
             (~base[KEY_W-2:0] & ~key[KEY_W-2:0]);
-        offset_of = sum + {carry, 1'b1} + 1'b1;
+        low = {1'b0, sum[CNT_W-1:0]} + {1'b0, carry[CNT_W-2:0], 1'b1} + 1'b1;
+        high_sum = sum[KEY_W-1:CNT_W];
+        high_carry = carry[KEY_W-2:CNT_W-1];
+        // a + b + c is zero exactly when every bit of a ^ b equals the carry
+        // that a | b of the bit below (c at the bottom) would bring
+        high_in = {high_sum[KEY_W-CNT_W-2:0] | high_carry[KEY_W-CNT_W-2:0], low[CNT_W]};
+        offset_of = {(high_sum ^ high_carry) == high_in, low[CNT_W-1:0]};
       end else begin
-        offset_of = ((first - base) & NUMBER_MASK) - key;
+        offset = ((first - base) & NUMBER_MASK) - key;
+        offset_of = {offset[KEY_W-1:CNT_W] == 0, offset[CNT_W-1:0]};
       end
     end
   endfunction
@@ -87,11 +100,10 @@ module atk_seq_index #(
   // numbers a packet carries from the query number on, zero when it does not carry it
   function automatic [CNT_W-1:0] carried;
     input in_use;
-    input [KEY_W-1:0] offset;
+    input [CNT_W:0] offset;
     input [CNT_W-1:0] count;
     begin
-      if (in_use && offset[KEY_W-1:CNT_W] == 0 && offset[CNT_W-1:0] < count)
-        carried = count - offset[CNT_W-1:0];
+      if (in_use && offset[CNT_W] && offset[CNT_W-1:0] < count) carried = count - offset[CNT_W-1:0];
       else carried = {CNT_W{1'b0}};
     end
   endfunction
@@ -477,13 +489,13 @@ module atk_seq_index #(
   always @(*) begin : lane_first
     integer p, l;
     reg open;
-    reg [KEY_W-1:0] offset;
+    reg [CNT_W:0] offset;
     for (p = 0; p < LINES; p = p + 1) begin
       for (l = 0; l < LINES; l = l + 1) begin
         open = line_open_reg[l] && !line_old_reg[l] && !end_valid[l] && !ins_valid[l] &&
             !(pop && slot_arriving_reg[head_slot] && slot_line_reg[head_slot] == l[1:0]);
         offset = offset_of(query_first[p*KEY_W+:KEY_W], key_base, line_key_reg[l]);
-        lane_valid[p*LINES+l] = query_valid[p] && open && offset[KEY_W-1:CNT_W] == 0;
+        lane_valid[p*LINES+l] = query_valid[p] && open && offset[CNT_W];
         lane_offset[p*LINES+l] = offset[CNT_W-1:0];
       end
     end
@@ -492,12 +504,14 @@ module atk_seq_index #(
   always @(*) begin : cover_first
     integer p, g, k, n, w;
     reg [KEY_W-1:0] first;
-    reg [CNT_W-1:0] leaf[0:GROUP-1];
+    reg [CNT_W-1:0] leaf  [0:GROUP-1];
     for (p = 0; p < LINES; p = p + 1) begin
       first = query_first[p*KEY_W+:KEY_W];
       head_extent[p] = carried(
         entry_valid_reg[0] && !entry_old_reg[0] && !entry_arriving[0],
-        offset_of(first, key_base, entry_key_reg[0]),
+        offset_of(
+          first, key_base, entry_key_reg[0]
+        ),
         entry_end_count[0]
       );
       for (g = 0; g < GROUPS; g = g + 1) begin
@@ -506,14 +520,18 @@ module atk_seq_index #(
           if (n > 0 && n < DEPTH) begin
             leaf[k] = carried(
               entry_valid_reg[n] && !entry_old_reg[n] && !entry_arriving[n],
-              offset_of(first, key_base, entry_key_reg[n]),
+              offset_of(
+                first, key_base, entry_key_reg[n]
+              ),
               entry_end_count[n]
             );
           end else if (n >= DEPTH && n < DEPTH + STAGE) begin
             leaf[k] = carried(
               stage_valid_reg[n-DEPTH] && !stage_old_reg[n-DEPTH] &&
                     !(stage_arriving_reg[n-DEPTH] && !stage_end[n-DEPTH]),
-              offset_of(first, key_base, stage_key_reg[n-DEPTH]),
+              offset_of(
+                first, key_base, stage_key_reg[n-DEPTH]
+              ),
               stage_end_count[n-DEPTH]
             );
           end else begin
