@@ -186,14 +186,23 @@ threads of a shared machine.
      - 858.3
      - 1.6
    * - ``atk_sequencer``
-     - 37,014
-     - 8,815
+     - 138,073
+     - 17,366
      - 0
-     - 5,590
-     - 25.0
-     - -26.3
-     - -26.3
-     - 72.8
+     - 18,546
+     - 54.0
+     - -179.1
+     - -179.1
+     - 52.7
+   * - ``atk_seq_index``
+     - 111,454
+     - 8,284
+     - 0
+     - 13,268
+     - 19.3
+     - -349.6
+     - 44.7
+     - 204.4
    * - ``atk_join_xbar``
      - 129,017
      - 18,632
@@ -269,7 +278,7 @@ threads of a shared machine.
 
 The rows of ``atk_join_xbar`` and ``atk_join_bank`` come from a later run,
 ``make synth-units SYNTH_UNITS="atk_join_xbar atk_join_bank"``, after the changes described under "Crossbar
-and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). The ``atk_sequencer`` row was measured again with ``make synth-unit UNIT=atk_sequencer`` after the sequencer was split and its feed entry registered inside the unit, without the held index. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
+and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). The ``atk_sequencer`` and ``atk_seq_index`` rows come from ``make synth-unit-atk_sequencer`` and ``make synth-unit-atk_seq_index`` with the held index in place, after the changes under "Held index" below. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
 machine under heavy load.
 
 The ``atk_pkt_buffer`` row was measured again after the change of its pop path, with
@@ -465,6 +474,125 @@ timed.
     macro (``g_lane[0].lane.w_hi_in_reg`` to ``summary_ram`` ``wdata_in``), -80.3 ps with an ideal clock. The
     macro's input pin is timed from its Liberty file, and the unit has 31.9 ps under the estimate.
 
+Held index
+~~~~~~~~~~
+
+The held index (``atk_seq_index``, 64 entries with 32-bit keys) was synthesized alone with
+``make synth-unit-atk_seq_index`` and inside the sequencer with ``make synth-unit-atk_sequencer``. Before these runs
+it had never been synthesized. The runs below are at the slow corner, without hold and without layout, on a
+shared machine under heavy load. Four more runs of the index alone were made while its compare was changed,
+and they are not listed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - unit
+     - cells
+     - registers
+     - area (um2)
+     - layout estimate (ps)
+     - ideal clock (ps)
+     - register paths, ideal clock (ps)
+   * - first run, one query a cycle
+     - ``atk_seq_index``
+     - 99,103
+     - 7,620
+     - 12,804
+     - 20.5
+     - -259.3
+     - -88.5
+   * - first run, one query a cycle
+     - ``atk_sequencer``
+     - 153,118
+     - 16,732
+     - 20,307
+     - 87.1
+     - -161.1
+     - -161.1
+   * - three queries a cycle, sequencer split
+     - ``atk_sequencer``
+     - 130,673
+     - 17,390
+     - 17,676
+     - -75.0
+     - -577.6
+     - -577.6
+   * - base taken off with the key
+     - ``atk_sequencer``
+     - 144,774
+     - 17,366
+     - 19,193
+     - -2.1
+     - -292.8
+     - -292.8
+   * - high part tested without carries (table rows)
+     - ``atk_sequencer``
+     - 138,073
+     - 17,366
+     - 18,546
+     - 54.0
+     - -179.1
+     - -179.1
+   * - high part tested without carries (table rows)
+     - ``atk_seq_index``
+     - 111,454
+     - 8,284
+     - 13,268
+     - 19.3
+     - -349.6
+     - 44.7
+
+In the first run both units met under the estimate.
+
+- In the index alone the worst path with an ideal clock ran from the input ``query_key`` through the 32-bit
+  offset of an entry and the maximum of a group of eight into ``group_extent_reg``. The worst path between
+  registers (-88.5 ps) took the maximum across the nine groups as a chain of compares.
+- In the sequencer the worst path between registers ran from the head count (``u_index.entry_count_reg[0]``)
+  through the release step, the pop and the drain of the insert stage into ``u_index.stage_key_reg``
+  (62 cells).
+- The end of a held packet found its entry by reading the end flags of all 64 slots at the entry's slot, a
+  64-to-1 select twice per entry. Each entry now compares its slot with the slots of the three lines.
+
+Coverage is now asked by every line that starts a packet, so three compares of 67 entries run each cycle
+(see the interface specification, "Line arbiter and sequencer"). An answer is formed over two cycles and must
+still hold at the decision. It covers the packets in the index and the stage at the start of the query cycle,
+less a head that leaves in that cycle, with the ends of that cycle and the next applied. Packets still
+arriving are compared in the second cycle from registers of their line, with an offset registered in the
+first. A session change or clear in either cycle gives no coverage. Packets inserted in the query cycle or the
+next are still open on their lines at the decision, where the sequencer covers them.
+
+The three compares moved the worst estimated path to the query. The query number minus the session base was
+a carry chain in front of the offset of every entry (``key_base_reg`` to ``u_index.group_extent_reg``,
+-75.0 ps). These changes brought the sequencer to 54.0 ps under the estimate:
+
+- The index takes the first number and the base, and subtracts both from an entry key in one carry-save step.
+- Only the low 16 bits of the offset are added. The high part is tested for zero without a carry chain,
+  against the carries its own bits would give.
+- Across the groups, every pair of group results is compared at once and the one that beats all others is
+  selected (45 compares of 16 bits a query), in place of a tree of compares.
+- A full index drains its stage in the cycle after a pop, so the pop no longer selects the stage entries.
+  The sequencer pops only with an empty stage, so this changes no outcome.
+
+The estimate's worst path in the sequencer now lies in the measure unit (``u_measure.in1_data_reg`` to
+``u_measure.pm1_lo_reg``). With an ideal clock the worst path (-179.1 ps) runs from ``owner_line_reg``
+through the decision into ``u_counters.held_backlog_reg``, outside the index. The worst paths into the index
+are the insert of a packet that the decision holds (``owner_line_reg`` to ``u_index.stage_tq_reg``,
+-145.1 ps) and the coverage compare (``key_base_reg`` to ``u_index.group_extent_reg``, -133.4 ps). Both are
+paths to watch. The index alone has 44.7 ps between registers, and its worst path with an ideal clock starts
+at the input ``key_base`` under the 40 % input budget, which the sequencer feeds from a register.
+
+The largest flop array of the index is the packet times of the slot table (``slot_tq_reg``, 64 by 40 bits,
+2,560 bits), then the keys (``entry_key_reg``, 64 by 32 bits, 2,048 bits). These sizes come from the
+declarations, and the runs, which refuse an array over 4,096 bits, accepted the unit. The slot table keeps
+its 64 by 54 bits in flops.
+
+The index makes the sequencer three times larger than the row measured without it (5,590 um2 and 8,815
+registers). Over the 32 feeds of the large build that is about 415,000 um2 and 274,000 registers more, a
+third of the area of the third run of the large build, which had no index. The large build has not been
+synthesized again with the index. Moving the slot table behind a RAM wrapper would take 3,456 flops a feed
+out and needs the head's slot a cycle ahead. This was not done.
+
 Design-review evidence
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -529,7 +657,8 @@ was run.
 Flop arrays over 4,096 bits
 ---------------------------
 
-No flop array outside the RAM wrappers holds more than 4,096 bits. The largest one left is a bank queue of
+No flop array outside the RAM wrappers holds more than 4,096 bits. The largest ones left are the packet
+times of the held index's slot table (64 entries of 40 bits, 2,560 bits), one per feed, and a bank queue of
 ``atk_join_xbar`` (16 entries of 127 bits, 2,032 bits), one per bank. The queue takes up to eight writes a cycle
 and so stays in flops.
 
