@@ -192,18 +192,22 @@ test is planned and not yet written, the column says so.
      - high
      - A three-entry insert stage in line order, searched by the coverage compare and counted in the window,
        drains one entry a cycle. A line starts at most one packet every three cycles, so the stage never
-       overflows.
-     - same-cycle early packets on A, B and recovery in ``test-sequencer``; planned: the buffer's no-leak check
-       after the drain and same-cycle starts in the feed-protocol model, whose insert stage never holds three
-       entries
+       overflows. Every line that starts a packet asks the coverage compare in the same cycle.
+     - same-cycle early packets on A, B and recovery in ``test-sequencer``, with copies on the three lines
+       that only the index covers; three queries a cycle in ``test-seq_index``; planned: the buffer's no-leak
+       check after the drain and same-cycle starts in the feed-protocol model, whose insert stage never holds
+       three entries
    * - T6
      - Entries of 91 to 113 bits give 190 to 230 Kbit of flops and a flop array over 4,096 bits a feed, and
        three compare ports a feed need over 10K comparators of 32 bits.
      - medium
-     - Only the keys (under 64 bits an entry) sit in flops, the rest in a per-feed slot table. One compare port
-       a feed sits behind the insert stage.
-     - planned: synthesis of the sequencer at the large build, with area, registers and the largest flop array
-       in the synthesis notes
+     - Only the keys (under 64 bits an entry) sit in the sorted array, the rest in a per-feed slot table, and
+       no flop array passes 4,096 bits. Each line has its own compare port over the 64 entries and the stage,
+       two cycles deep.
+     - synthesis of the index alone and of the sequencer at the large build (synthesis notes, "Held index"):
+       the sequencer meets with 54.0 ps under the estimate, the index has 8,284 registers and its largest
+       flop array is 2,560 bits. It triples the sequencer's area, about 415,000 um2 over 32 feeds, and the
+       whole large build has not been run with it
    * - T7
      - A 1,000-byte message at 10GbE reaches the bank about 880 ns after its time, so a copy at a delay equal to
        the window finds its entry already aged.

@@ -71,9 +71,14 @@ The reorder rules are checked in three places besides the top-level scenarios.
   fills that shrink a hole, session change with an open hole), a feed disabled under traffic, and random runs
   with both timeouts at windows of 0, 1, 2 and 64. Its end-to-end checks hold for any window: each number is
   delivered at most once and in increasing order, every number is delivered or inside exactly one lost record,
-  and every admitted packet gets one outcome after its END. Two directed cases hold packets: arrival 102, 101,
-  100 with a window of 1, and early packets starting on A, B and recovery in one cycle (T5). The held index
-  also has a testbench of its own (``test-seq_index``).
+  and every admitted packet gets one outcome after its END. Three directed cases hold packets: arrival 102,
+  101, 100 with a window of 1, early packets starting on A, B and recovery in one cycle (T5), and copies
+  started on the three lines in one cycle that only the index covers, whose DUP and HELD verdicts are worked
+  by hand.
+* ``test-seq_index`` drives the held index alone. Directed cases, worked by hand, ask three lines in one cycle
+  against ended entries and against packets in the insert stage, and cover an end, a session change, an
+  insert and a pop around the query. A random run of 40,000 cycles then checks the order, the head and three
+  coverage answers a cycle against a sorted list, with a new session base every cycle.
 * The sequencer proof (``formal/sequencer``) runs with A, B and recovery, 8-bit numbers and a window of 0, 2, 3
   or 4: each number is delivered at most once and in increasing order, and every number is delivered or inside
   exactly one lost record. Its task with both timeouts zero passes at depth 12. Its task with a window fails at

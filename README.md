@@ -116,9 +116,8 @@ by reading the design.
   back to the covered entry (T1); a live copy is not held from the message where it runs past the head, and
   no takeover follows a truncated head; the session flush passes the old session's held packets with count 0
   instead of releasing them with session losses between them; and a feed disable passes the held packets one
-  a cycle. Coverage by the index is asked for one line a cycle, so when two lines start packets in one cycle
-  the second is covered only by the packets open on the lines. A reorder-drop record that meets a second hole
-  record in the same cycle is not sent. Releases are spaced three cycles apart, not one a cycle.
+  a cycle. A reorder-drop record that meets a second hole record in the same cycle is not sent. Releases are
+  spaced three cycles apart, not one a cycle.
 - The sequencer proof's `bmc` task fails at step 11: its delivery accounting follows DELIVER verdicts only,
   and a release delivers its numbers through an outcome, so the proof needs to count releases before it holds
   with a window. The `immediate` task passes.
@@ -157,7 +156,14 @@ by reading the design.
   flat build; the bank alone meets by 3.1 ps). With an ideal clock the whole build's worst path is -588.7 ps in
   a sequencer's rebase (`u_measure.in3_data_reg` to `base_reg`), and in the units alone the buffer's
   allocator (-197 ps) and fetch path (-246 ps) stay below -100 ps between registers, with their reasons in
-  `doc/synthesis.rst`. The third run had neither the output gates added for reset nor the held index, which adds a one-cycle compare of a 32-bit key against 64 entries a feed and has not been synthesized.
+  `doc/synthesis.rst`. The third run had neither the output gates added for reset nor the held index. The
+  held index meets alone and inside the sequencer (54.0 ps under the estimate), but it makes each sequencer
+  about three times larger (18,546 um2 and 17,366 registers a feed), about 415,000 um2 more over 32 feeds,
+  and the large build has not been run again with it. Its largest flop array is 2,560 bits
+  (`doc/synthesis.rst`, "Held index").
+- The held index keeps keys relative to the session's first expected number in 32 bits and sorts them by
+  magnitude, so a session that runs more than 2^32 numbers past its start would sort wrongly. It also keeps
+  only two sessions apart (old and new), which holds because a second session change waits for the flush.
 - Planted faults (`make mutants`, table `dv/mutants/mutants.tsv`): of the 30 rows, 26 are killed and 4
   survive: M12 and M14 (buffer: reset values that are overwritten before use; M12 passed a bounded equivalence
   run of 13 cycles, M14 has only a written argument), M31 (buffer: the reset value of the bank time slot, not
