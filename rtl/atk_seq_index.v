@@ -463,15 +463,13 @@ module atk_seq_index #(
   end
 
   // COVERAGE COMPARE
-  // A query is answered for the packets in the index and the stage at the
-  // start of its cycle, less a head that leaves in that cycle, with the ends
-  // of that cycle and the next applied, so the answer still holds at the
-  // decision. Arriving packets are therefore compared in the second cycle,
-  // from the line registers. Packets inserted in the query cycle or the next
-  // are still open on their lines at the decision, which covers them there.
-  // A session change or clear in either cycle gives no coverage, because the
-  // query key was formed from the old session base. A packet that does not
-  // carry the key gives zero, so every step is a plain maximum.
+  // An answer covers the packets held at the start of the query cycle, less a
+  // head popped in it, with the ends of that cycle and the next applied, so it
+  // still holds at the decision. Arriving packets are therefore finished in
+  // the second cycle from the line registers. Packets inserted in the query
+  // cycle or the next are still open on their lines at the decision, which
+  // covers them there. A session change in either cycle leaves nothing of the
+  // current session to report.
   reg [CNT_W-1:0] group_extent_reg[0:LINES*GROUPS-1];
   reg [CNT_W-1:0] head_extent_reg[0:LINES-1];
   reg query_valid_reg[0:LINES-1];
