@@ -162,8 +162,11 @@ by reading the design.
   and the large build has not been run again with it. Its largest flop array is 2,560 bits
   (`doc/synthesis.rst`, "Held index").
 - The held index keeps keys relative to the session's first expected number in 32 bits and sorts them by
-  magnitude, so a session that runs more than 2^32 numbers past its start would sort wrongly. It also keeps
-  only two sessions apart (old and new), which holds because a second session change waits for the flush.
+  magnitude, so a session that runs more than 2^32 numbers past its start sorts wrongly, and sessions of any
+  length must work. The fix is to rebase the keys: once the key of expected reaches 2^31 and no entry key is
+  below it, bit 31 of every key (the index's and the hole timer's) is cleared and 2^31 added to the base, in
+  one cycle. It is not built. The index also keeps only two sessions apart (old and new), which holds because
+  a second session change waits for the flush.
 - Planted faults (`make mutants`, table `dv/mutants/mutants.tsv`): of the 30 rows, 26 are killed and 4
   survive: M12 and M14 (buffer: reset values that are overwritten before use; M12 passed a bounded equivalence
   run of 13 cycles, M14 has only a written argument), M31 (buffer: the reset value of the bank time slot, not
