@@ -80,9 +80,13 @@ The reorder rules are checked in three places besides the top-level scenarios.
   - 40, 30 and 20 held in falling order, with the holes between them aged from the arrival of 40;
   - four held packets released in four consecutive cycles;
   - a session change with two holes and two held packets (R7), and the new session's packet held behind them;
-  - 64 held packets behind a hole and one more above them, which waits in the insert stage of a full index.
+  - 64 held packets behind a hole and one more above them, which waits in the insert stage of a full index;
+  - copies started on the three lines in one cycle that only the index covers, with their DUP and HELD verdicts.
 
-  The held index also has a testbench of its own (``test-seq_index``).
+* ``test-seq_index`` drives the held index alone. Directed cases, worked by hand, ask three lines in one cycle
+  against ended entries and against packets in the insert stage, and cover an end, a session change, an
+  insert and a pop around the query. A random run of 40,000 cycles then checks the order, the head and three
+  coverage answers a cycle against a sorted list, with a new session base every cycle.
 * The sequencer proof (``formal/sequencer``) runs with A, B and recovery, 8-bit numbers and a window of 0, 2, 3
   or 4: each number is delivered at most once and in increasing order, and every number is delivered or inside
   exactly one lost record. Its task with both timeouts zero passes at depth 12. Its task with a window fails at

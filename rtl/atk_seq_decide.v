@@ -70,11 +70,9 @@ module atk_seq_decide #(
     input wire [2:0] pkt3,
     input wire [2:0] end3,
     input wire [2:0] fault,  // first number 2^31 or more above expected
-    // coverage answer for the line that asked
-    input wire query_valid,
-    input wire [1:0] query_line,
-    input wire cover_hit,
-    input wire [`ATK_CNT16_W-1:0] cover_extent,
+    // coverage answer of each line's query
+    input wire [2:0] cover_hit,
+    input wire [3*`ATK_CNT16_W-1:0] cover_extent,
     // hole timer
     input wire timer_immediate,
     input wire hole_open,
@@ -718,7 +716,7 @@ module atk_seq_decide #(
             base_next[i] = pm2_rel[i*REFS+(flush_prev ? REF_PREV : REF_START)];
             flush_class = 1'b1;
           end else if (reorder_on && !in3_data[i][`ATK_EV_HEARTBEAT] && base_next[i] > 0) begin
-            carried = query_valid && {30'd0, query_line} == i && cover_hit;
+            carried = cover_hit[i] && !session_change;
             for (j = 0; j < LINES; j = j + 1) begin
               if (j < i && pkt3[j]) begin
                 other_open  = pkt_open_next[j] && pkt_current_next[j];
@@ -805,10 +803,13 @@ module atk_seq_decide #(
 
   // HELD PACKETS
   // A packet given a slot is inserted with its covered prefix, which comes
-  // from the other lines' packets that carry its first number, the owner
-  // among them. A session change on a later line of the cycle clears it again.
+  // from the index and from the other lines' packets that carry its first
+  // number, the owner among them. A session change on an earlier line of the
+  // cycle makes every index entry old, so the index answer is dropped. A
+  // session change on a later line clears the hold again.
   always @(*) begin : hold
     integer i, j;
+    reg earlier_change;
     reg later_change;
     reg other_open;
     reg [CNT_W-1:0] other_count;
@@ -835,6 +836,9 @@ module atk_seq_decide #(
       later_change = 1'b0;
       for (j = i + 1; j < LINES; j = j + 1) if (change_at[j]) later_change = 1'b1;
 
+      earlier_change = 1'b0;
+      for (j = 0; j < i; j = j + 1) if (change_at[j]) earlier_change = 1'b1;
+
       // During a flush the covered prefix starts at the new session's
       // expected number, and the index answers in the old session's keys, so
       // only the lines cover the packet.
@@ -843,8 +847,8 @@ module atk_seq_decide #(
       coverer_line = 2'd0;
       if (flush_cycle && hold_base[i*REL_W+REL_W-1])
         covered = {(CNT_W + 1) {1'b0}} - hold_base[i*REL_W+:CNT_W+1];
-      if (query_valid && {30'd0, query_line} == i && cover_hit && !flush_cycle)
-        covered = {1'b0, cover_extent};
+      if (cover_hit[i] && !earlier_change && !flush_cycle)
+        covered = {1'b0, cover_extent[i*CNT_W+:CNT_W]};
       for (j = 0; j < LINES; j = j + 1) begin
         if (j < i && pkt3[j]) begin
           other_open  = open_seen[i*LINES+j] && !drop_mark[j];

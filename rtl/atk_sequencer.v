@@ -315,15 +315,10 @@ module atk_sequencer #(
   wire signed [REL_W-1:0] lost_dist;
 
   // held index and release
-  reg query_valid;
-  reg [1:0] query_line;
-  reg [IDX_W-1:0] query_key;
-  reg query1_valid_reg;
-  reg [1:0] query1_line_reg;
-  reg query2_valid_reg;
-  reg [1:0] query2_line_reg;
-  wire cover_hit;
-  wire [CNT_W-1:0] cover_extent;
+  reg [2:0] query_valid;
+  reg [LINES*IDX_W-1:0] query_first;
+  wire [2:0] cover_hit;
+  wire [LINES*CNT_W-1:0] cover_extent;
   wire head_valid;
   wire head_old;
   wire [IDX_W-1:0] head_key;
@@ -456,8 +451,6 @@ module atk_sequencer #(
       .pkt3              (pkt3),
       .end3              (end3),
       .fault             (fault2_reg),
-      .query_valid       (query2_valid_reg),
-      .query_line        (query2_line_reg),
       .cover_hit         (cover_hit),
       .cover_extent      (cover_extent),
       .timer_immediate   (timer_immediate),
@@ -737,33 +730,14 @@ module atk_sequencer #(
   end
 
   // COVERAGE QUERY
-  // The first line with a packet two stages before the decision asks the
-  // index, so the answer comes with the decision. Other lines of that cycle
-  // are covered by the packets open on the lines only.
-  always @(*) begin : query_pick
+  // Every line with a packet two stages before the decision asks the index,
+  // so the answers come with the decisions. The index takes the session base
+  // off the number itself.
+  always @(*) begin : query_numbers
     integer i;
-    query_valid = 1'b0;
-    query_line  = 2'd0;
-    for (i = LINES - 1; i >= 0; i = i - 1) begin
-      if (early_pkt[i]) begin
-        query_valid = 1'b1;
-        query_line  = i[1:0];
-      end
-    end
-    query_key = index_key(early_seq[{30'd0, query_line}*SEQ_W+:SEQ_W] - key_base_reg);
-  end
-
-  always @(posedge clk) begin : query_pipe
-    if (rst) begin
-      query1_valid_reg <= 1'b0;
-      query2_valid_reg <= 1'b0;
-      query1_line_reg  <= 2'd0;
-      query2_line_reg  <= 2'd0;
-    end else begin
-      query1_valid_reg <= query_valid;
-      query1_line_reg  <= query_line;
-      query2_valid_reg <= query1_valid_reg;
-      query2_line_reg  <= query1_line_reg;
+    for (i = 0; i < LINES; i = i + 1) begin
+      query_valid[i] = early_pkt[i];
+      query_first[i*IDX_W+:IDX_W] = index_key(early_seq[i*SEQ_W+:SEQ_W]);
     end
   end
 
@@ -794,8 +768,9 @@ module atk_sequencer #(
   end
 
   atk_seq_index #(
-      .DEPTH(64),
-      .KEY_W(IDX_W)
+      .DEPTH   (64),
+      .KEY_W   (IDX_W),
+      .NUMBER_W(KEY_W)
   ) u_index (
       .clk          (clk),
       .rst          (rst),
@@ -811,7 +786,8 @@ module atk_sequencer #(
       .end_trunc    ({trunc3[2], trunc3[1], trunc3[0]}),
       .pop          (idx_pop),
       .query_valid  (query_valid),
-      .query_key    (query_key),
+      .query_first  (query_first),
+      .key_base     (index_key(key_base_reg)),
       .cover_hit    (cover_hit),
       .cover_extent (cover_extent),
       .head_valid   (head_valid),

@@ -112,8 +112,7 @@ by reading the design.
 
 - The held index is built and used when a feed has a window and a timeout. Not yet built: no takeover follows
   a truncated owner or a truncated head, so a live copy that has already received expected does not deliver
-  it at once. Coverage by the index is asked for one line a cycle, so when two lines start packets in one cycle
-  the second is covered only by the packets open on the lines.
+  it at once.
 - An owner delivers through the range of the held head only (T4), and only when the head started before the
   owner's packet. When one run spans two held packets, the owner delivers the second one's numbers with DELIVER,
   so they are joined twice, although each is still delivered once.
@@ -169,7 +168,17 @@ by reading the design.
   flat build; the bank alone meets by 3.1 ps). With an ideal clock the whole build's worst path is -588.7 ps in
   a sequencer's rebase (`u_measure.in3_data_reg` to `base_reg`), and in the units alone the buffer's
   allocator (-197 ps) and fetch path (-246 ps) stay below -100 ps between registers, with their reasons in
-  `doc/synthesis.rst`. The third run had neither the output gates added for reset nor the held index, which adds a one-cycle compare of a 32-bit key against 64 entries a feed and has not been synthesized.
+  `doc/synthesis.rst`. The third run had neither the output gates added for reset nor the held index. The
+  held index meets alone and inside the sequencer (54.0 ps under the estimate), but it makes each sequencer
+  about three times larger (18,546 um2 and 17,366 registers a feed), about 415,000 um2 more over 32 feeds,
+  and the large build has not been run again with it. Its largest flop array is 2,560 bits
+  (`doc/synthesis.rst`, "Held index").
+- The held index keeps keys relative to the session's first expected number in 32 bits and sorts them by
+  magnitude, so a session that runs more than 2^32 numbers past its start sorts wrongly, and sessions of any
+  length must work. The fix is to rebase the keys: once the key of expected reaches 2^31 and no entry key is
+  below it, bit 31 of every key (the index's and the hole timer's) is cleared and 2^31 added to the base, in
+  one cycle. It is not built. The index also keeps only two sessions apart (old and new), which holds because
+  a second session change waits for the flush.
 - Planted faults (`make mutants`, table `dv/mutants/mutants.tsv`): of the 30 rows, 26 are killed and 4
   survive: M12 and M14 (buffer: reset values that are overwritten before use; M12 passed a bounded equivalence
   run of 13 cycles, M14 has only a written argument), M31 (buffer: the reset value of the bank time slot, not
