@@ -6,6 +6,7 @@ PYTHON     ?= python3
 VERILATOR  ?= verilator
 SLANG      ?= slang
 RUMUR      ?= rumur
+SBY        ?= sby
 CC         ?= cc
 JOBS       ?= $(shell nproc)
 SEED       ?= 1
@@ -46,6 +47,22 @@ include dv/mutants/mutants.mk
 # MODELS
 model:
 	$(MAKE) -C dv/murphi RUMUR=$(RUMUR) CC=$(CC) BUILD=$(abspath $(BUILD))/murphi
+
+# PROOFS
+# Run by hand and not in CI. Each task must end in PASS, so a failed, undecided or timed-out task fails the
+# target.
+FORMAL_SEQ_TASKS := bmc immediate cover
+
+.PHONY: formal-sequencer
+formal-sequencer: $(addprefix formal-sequencer-,$(FORMAL_SEQ_TASKS))
+
+formal-sequencer-%:
+	mkdir -p $(BUILD)/formal
+	rm -rf $(BUILD)/formal/sequencer_$*
+	$(SBY) -f -d $(BUILD)/formal/sequencer_$* formal/sequencer/sequencer.sby $* \
+	  > $(BUILD)/formal/sequencer_$*.log 2>&1 || { tail -20 $(BUILD)/formal/sequencer_$*.log; exit 1; }
+	grep -q "^PASS" $(BUILD)/formal/sequencer_$*/status || { tail -20 $(BUILD)/formal/sequencer_$*.log; exit 1; }
+	@echo "formal sequencer $*: PASS"
 
 clean:
 	rm -rf $(BUILD)

@@ -9,7 +9,7 @@ bmc: depth 12
 immediate: mode bmc
 immediate: depth 12
 cover: mode cover
-cover: depth 16
+cover: depth 22
 
 [engines]
 smtbmc yices
