@@ -147,6 +147,7 @@ module atk_sequencer_chk #(
   // and lost records leave on separate ports, so a number is settled only when
   // both streams have passed it.
   localparam int SLOTS = 4;
+  localparam int QUEUE_LIMIT = 512;
   localparam int CELLS = 1024;
   localparam int LAT = `ATK_SEQ_LAT;
 
@@ -204,11 +205,11 @@ module atk_sequencer_chk #(
   logic    [  79:0] last_session;
   logic             last_session_valid;
   logic             enable_reg;
-  longint           cycle;
-  int               unattributed;
-  longint           settled_total;
-  int               runs_total;
-  int               losses_total;
+  longint           cycle = 0;
+  int               unattributed = 0;
+  longint           settled_total = 0;
+  int               runs_total = 0;
+  int               losses_total = 0;
 
   // one flag per property, set for the cycle after the event
   logic             err_deliver_order;
@@ -247,6 +248,14 @@ module atk_sequencer_chk #(
     lost_queue[s].delete();
   endfunction
 
+  // A stream that runs far ahead of the other drops its oldest ranges, and
+  // settling starts again from the ranges still queued.
+  function automatic void trim(int s);
+    while (run_queue[s].size() > QUEUE_LIMIT / 2) void'(run_queue[s].pop_front());
+    while (lost_queue[s].size() > QUEUE_LIMIT / 2) void'(lost_queue[s].pop_front());
+    settle_valid[s] = 1'b0;
+  endfunction
+
   function automatic bit overlaps(range_t a, range_t b);
     return !(earlier(a.last, b.first) || earlier(b.last, a.first));
   endfunction
@@ -259,9 +268,12 @@ module atk_sequencer_chk #(
     int guard;
     if (!run_seen[s] || !lost_seen[s]) return;
     if (!settle_valid[s]) begin
+      number_t run_from;
+      number_t lost_from;
+      run_from = run_queue[s].size() != 0 ? run_queue[s][0].first : run_next[s];
+      lost_from = lost_queue[s].size() != 0 ? lost_queue[s][0].first : lost_next[s];
       settle_valid[s] = 1'b1;
-      settle_next[s] = earlier(run_queue[s][0].first, lost_queue[s][0].first) ? lost_queue[s][0].first
-                                                                              : run_queue[s][0].first;
+      settle_next[s] = earlier(run_from, lost_from) ? lost_from : run_from;
     end
     frontier = earlier(run_next[s], lost_next[s]) ? run_next[s] : lost_next[s];
     guard = 0;
@@ -306,6 +318,7 @@ module atk_sequencer_chk #(
     run_seen[s] = 1'b1;
     run_next[s] = run.last + 1'b1;
     run_queue[s].push_back(run);
+    if (run_queue[s].size() > QUEUE_LIMIT) trim(s);
     settle(s);
   endfunction
 
@@ -326,6 +339,7 @@ module atk_sequencer_chk #(
     lost_seen[s] = 1'b1;
     lost_next[s] = lost.last + 1'b1;
     lost_queue[s].push_back(lost);
+    if (lost_queue[s].size() > QUEUE_LIMIT) trim(s);
     settle(s);
   endfunction
 
