@@ -1,13 +1,19 @@
 `include "atk_defs.vh"
 
 module seq_formal (
-    input logic                     clk,
-    input logic [              1:0] ev_valid,
-    input logic [2*`ATK_EV_W-1:0] ev_data,
-    input logic [             63:0] now_ts,
-    input logic                     po_ready,
-    input logic [              1:0] timeout_pick,
-    input logic [              1:0] window_pick
+    input logic                 clk,
+    input logic [1:0]           ev_valid,
+    input logic [1:0][1:0]      ev_kind_in,
+    input logic                 ev_recovery,    // port 0 carries line R, else A
+    input logic [1:0][4:0]      ev_seq_in,
+    input logic [1:0][1:0]      ev_count_in,
+    input logic [1:0]           ev_session_in,  // session 2, else 1
+    input logic [1:0][3:0]      ev_serial_in,
+    input logic [1:0][2:0]      ev_tq_in,
+    input logic [3:0]           now_in,
+    input logic                 po_ready,
+    input logic [1:0]           timeout_pick,
+    input logic [1:0]           window_pick
 );
 
   localparam int SEQ_W = 8;
@@ -55,6 +61,12 @@ module seq_formal (
   always_comb assume (timeout_pick == 2'd0);
 `endif
 
+  // Events and time are built from a few free bits, and every other field is
+  // zero, so that the solver sees a small input space.
+  logic [2*`ATK_EV_W-1:0] ev_data;
+  logic [63:0] now_ts;
+  assign now_ts = {46'd0, now_in, 14'd0};
+
   logic [2:0] vd_valid;
   logic [5:0] vd_data;
   logic po_valid;
@@ -95,34 +107,50 @@ module seq_formal (
   logic [1:0] ev_kind[2];
   logic [1:0] ev_line[2];
   logic [15:0] ev_count[2];
-  logic [15:0] ev_index[2];
   logic [63:0] ev_seq[2];
   logic [79:0] ev_session[2];
   logic [9:0] ev_cell[2];
   logic ev_start[2];  // PKT, heartbeat or REFUSED
   logic ev_admit[2];  // PKT of a packet that will get an outcome
 
+  logic       open_reg  [4];
+  logic [1:0] count_reg [4];
+  logic [1:0] index_reg [4];
+  logic [5:0] first_reg [4];
+  logic [3:0] serial_reg[4];
+
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      ev[p] = ev_data[p*`ATK_EV_W+:`ATK_EV_W];
-      ev_kind[p] = ev[p][`ATK_EV_KIND];
-      ev_line[p] = ev[p][`ATK_EV_LINE];
-      ev_count[p] = ev[p][`ATK_EV_COUNT];
-      ev_index[p] = ev[p][`ATK_EV_INDEX];
-      ev_seq[p] = ev[p][`ATK_EV_SEQ];
-      ev_session[p] = ev[p][`ATK_EV_SESSION];
-      ev_cell[p] = ev[p][`ATK_EV_CELL];
+      ev_kind[p] = ev_kind_in[p];
+      ev_line[p] = p == 1 ? `ATK_LINE_B : ev_recovery ? `ATK_LINE_R : `ATK_LINE_A;
+      ev_count[p] = 16'(ev_count_in[p]);
+      ev_seq[p] = 64'(ev_seq_in[p]);
+      ev_session[p] = ev_session_in[p] ? 80'd2 : 80'd1;
+      ev_cell[p] = (ev_kind[p] == `ATK_EV_PKT) ? {1'b0, ev_seq_in[p], ev_serial_in[p]} : 10'd0;
+      ev[p] = '0;
+      ev[p][`ATK_EV_KIND] = ev_kind[p];
+      ev[p][`ATK_EV_FEED] = 5'(FEED);
+      ev[p][`ATK_EV_LINE] = ev_line[p];
+      case (ev_kind[p])
+        `ATK_EV_MSG: ev[p][`ATK_EV_INDEX] = 16'(index_reg[ev_line[p]]);
+        `ATK_EV_END: begin
+          ev[p][`ATK_EV_INDEX] = 16'(index_reg[ev_line[p]]);
+          ev[p][`ATK_EV_TRUNC] = index_reg[ev_line[p]] < count_reg[ev_line[p]];
+        end
+        default: begin
+          ev[p][`ATK_EV_HEARTBEAT] = ev_kind[p] == `ATK_EV_PKT && ev_count_in[p] == 2'd0;
+          ev[p][`ATK_EV_CELL] = ev_cell[p];
+          ev[p][`ATK_EV_TQ] = 40'(ev_tq_in[p]);
+          ev[p][`ATK_EV_COUNT] = ev_count[p];
+          ev[p][`ATK_EV_SEQ] = ev_seq[p];
+          ev[p][`ATK_EV_SESSION] = ev_session[p];
+        end
+      endcase
+      ev_data[p*`ATK_EV_W+:`ATK_EV_W] = ev[p];
       ev_start[p] = ev_valid[p] && (ev_kind[p] == `ATK_EV_PKT || ev_kind[p] == `ATK_EV_REFUSED);
-      ev_admit[p] = ev_valid[p] && ev_kind[p] == `ATK_EV_PKT && !ev[p][`ATK_EV_HEARTBEAT];
+      ev_admit[p] = ev_valid[p] && ev_kind[p] == `ATK_EV_PKT && ev_count_in[p] != 2'd0;
     end
   end
-
-  // LINE STATE
-  logic       open_reg  [3];
-  logic [1:0] count_reg [3];
-  logic [1:0] index_reg [3];
-  logic [5:0] first_reg [3];
-  logic [3:0] serial_reg[3];
 
   // PIPELINE OF MESSAGES ALONG THE VERDICT DELAY
   logic       pipe_valid_reg [LAT][3];
@@ -165,47 +193,30 @@ module seq_formal (
 
   always_comb begin
     if (!running_reg) assume (ev_valid == 2'b00);
-    if (ev_admit[0] && ev_admit[1]) assume (ev_cell[0][3:0] != ev_cell[1][3:0]);
+    if (ev_admit[0] && ev_admit[1]) assume (ev_serial_in[0] != ev_serial_in[1]);
     for (int p = 0; p < 2; p++) begin
       if (ev_valid[p]) begin
-        assume (ev[p][`ATK_EV_FEED] == 5'(FEED));
-        assume (p == 0 ? (ev_line[p] == `ATK_LINE_A || ev_line[p] == `ATK_LINE_R)
-                       : ev_line[p] == `ATK_LINE_B);
-        assume (ev_session[p] == 80'd1 || ev_session[p] == 80'd2);
-        if (!started_reg) assume (ev_admit[p] && ev_session[p] == 80'd1);
+        if (!started_reg) assume (ev_admit[p] && !ev_session_in[p]);
         if (ev_start[p]) begin
           assume (!open_reg[ev_line[p]]);
-          assume (ev_count[p] <= 16'(MAX_COUNT));
-          assume (ev[p][`ATK_EV_HEARTBEAT] == (ev_kind[p] == `ATK_EV_PKT && ev_count[p] == 16'd0));
-          if (ev_kind[p] == `ATK_EV_REFUSED) assume (ev_count[p] != 16'd0 && ev_cell[p] == 10'd0);
-          if (ev_session[p] == 80'd1)
-            assume (ev_seq[p] >= 64'(SPLIT) && ev_seq[p] + 64'(ev_count[p]) <= 64'(NUMBERS)
-                    && ev_seq[p] < 64'(NUMBERS));
-          else
-            assume (ev_seq[p] >= 64'd1 && ev_seq[p] + 64'(ev_count[p]) <= 64'(SPLIT)
-                    && ev_seq[p] < 64'(SPLIT));
+          if (ev_kind[p] == `ATK_EV_REFUSED) assume (ev_count_in[p] != 2'd0);
+          if (!ev_session_in[p])
+            assume (ev_seq_in[p] >= 5'(SPLIT) && 6'(ev_seq_in[p]) + 6'(ev_count_in[p]) <= 6'(NUMBERS));
+          else assume (ev_seq_in[p] >= 5'd1 && 6'(ev_seq_in[p]) + 6'(ev_count_in[p]) <= 6'(SPLIT));
         end
-        if (ev_admit[p]) begin
-          assume (ev_cell[p][8:4] == ev_seq[p][4:0] && !ev_cell[p][9]);
-          assume (!serial_busy[ev_cell[p][3:0]]);
-        end
+        if (ev_admit[p]) assume (!serial_busy[ev_serial_in[p]]);
         if (ev_kind[p] == `ATK_EV_MSG) begin
           assume (open_reg[ev_line[p]]);
-          assume (ev_index[p] == 16'(index_reg[ev_line[p]]));
           assume (index_reg[ev_line[p]] < count_reg[ev_line[p]]);
         end
-        if (ev_kind[p] == `ATK_EV_END) begin
-          assume (open_reg[ev_line[p]]);
-          assume (ev_index[p] == 16'(index_reg[ev_line[p]]));
-          assume (ev[p][`ATK_EV_TRUNC] == (index_reg[ev_line[p]] < count_reg[ev_line[p]]));
-        end
+        if (ev_kind[p] == `ATK_EV_END) assume (open_reg[ev_line[p]]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      for (int l = 0; l < 3; l++) open_reg[l] <= 1'b0;
+      for (int l = 0; l < 4; l++) open_reg[l] <= 1'b0;
     end else begin
       for (int p = 0; p < 2; p++) begin
         if (ev_valid[p]) begin
@@ -215,11 +226,11 @@ module seq_formal (
               count_reg[ev_line[p]] <= ev_count[p][1:0];
               index_reg[ev_line[p]] <= 2'd0;
               first_reg[ev_line[p]] <= ev_seq[p][5:0];
-              serial_reg[ev_line[p]] <= ev_cell[p][3:0];
+              serial_reg[ev_line[p]] <= ev_serial_in[p];
             end
             `ATK_EV_MSG: index_reg[ev_line[p]] <= index_reg[ev_line[p]] + 2'd1;
             `ATK_EV_END: open_reg[ev_line[p]] <= 1'b0;
-            default: ;
+            default: open_reg[ev_line[p]] <= 1'b0;
           endcase
         end
       end

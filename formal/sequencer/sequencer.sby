@@ -5,9 +5,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 20
 immediate: mode bmc
-immediate: depth 12
+immediate: depth 20
 cover: mode cover
 cover: depth 22
 
