@@ -638,9 +638,11 @@ module tb;
   // END-TO-END CHECKS
   // These follow the DUT's own outputs and hold for every window and timeout:
   // a number is delivered at most once and in increasing order within its
-  // session, every admitted packet gets one outcome after its END that counts
-  // exactly its DELIVER verdicts as one run, and a lost record never covers a
-  // delivered number or one already lost. Record accounting is kept for the
+  // session, every admitted packet gets one outcome after its END whose run
+  // holds all its DELIVER verdicts, and a lost record never covers a
+  // delivered number or one already lost. A run may also pass through
+  // numbers that a held packet claims, whose messages there are DUP. Those
+  // numbers must have had a HELD verdict by the end of the test. Record accounting is kept for the
   // session named by e2e_account, whose numbers from its low number up to the
   // highest one seen must each be delivered or lost exactly once at the end.
   typedef struct {
@@ -680,6 +682,10 @@ module tb;
   bit e2e_open[LINES];
   e2e_msg_t e2e_msgs[LINES][$];
   e2e_pkt_t e2e_pkts[int];
+  bit e2e_dlv_index[int][int];  // DELIVER indices per cell
+  bit e2e_held_numbers[session_t][longint unsigned];
+  longint unsigned e2e_run_claims[$];  // numbers a run delivered under DUP verdicts
+  session_t e2e_run_claim_sessions[$];
   bit e2e_lost[longint unsigned];
   e2e_rec_t e2e_records[$];
   bit e2e_accounting;
@@ -694,6 +700,10 @@ module tb;
       e2e_open[l] = 0;
     end
     e2e_pkts.delete();
+    e2e_dlv_index.delete();
+    e2e_held_numbers.delete();
+    e2e_run_claims.delete();
+    e2e_run_claim_sessions.delete();
     e2e_delivered.delete();
     e2e_last.delete();
     e2e_lost.delete();
@@ -762,6 +772,7 @@ module tb;
                 pkt.session = ev[`ATK_EV_SESSION];
                 pkt.held_verdicts = 0;
                 e2e_pkts[e2e_cell[l]] = pkt;
+                e2e_dlv_index.delete(e2e_cell[l]);
               end
             end
             `ATK_EV_MSG: begin
@@ -791,13 +802,15 @@ module tb;
             if (m_vd_data[l*2+:2] == `ATK_VD_DELIVER) begin
               e2e_deliver(msg.session, msg.number);
               if (e2e_pkts[msg.pcell].count == 0) e2e_pkts[msg.pcell].first_index = msg.index;
-              else if (msg.index != e2e_pkts[msg.pcell].last_index + 1)
+              else if (msg.index <= e2e_pkts[msg.pcell].last_index)
                 fail($sformatf("e2e: cell %0d delivers index %0d after %0d", msg.pcell, msg.index,
                                e2e_pkts[msg.pcell].last_index));
               e2e_pkts[msg.pcell].count++;
               e2e_pkts[msg.pcell].last_index = msg.index;
+              e2e_dlv_index[msg.pcell][msg.index] = 1;
             end else if (m_vd_data[l*2+:2] == `ATK_VD_HELD) begin
               e2e_pkts[msg.pcell].held_verdicts++;
+              e2e_held_numbers[msg.session][msg.number] = 1;
             end
           end
         end
@@ -817,11 +830,24 @@ module tb;
             for (int k = 0; k < int'(m_po_data[`ATK_PO_COUNT]); k++)
               e2e_deliver(e2e_pkts[pcell].session,
                           e2e_pkts[pcell].first + 64'(m_po_data[`ATK_PO_FIRST]) + 64'(k), 1);
-          end else if (int'(m_po_data[`ATK_PO_COUNT]) != e2e_pkts[pcell].count
-              || (e2e_pkts[pcell].count != 0 && int'(m_po_data[`ATK_PO_FIRST]) != e2e_pkts[pcell].first_index))
-            fail($sformatf("e2e: outcome for cell %0d first %0d count %0d, delivered %0d from %0d", pcell,
-                           m_po_data[`ATK_PO_FIRST], m_po_data[`ATK_PO_COUNT], e2e_pkts[pcell].count,
-                           e2e_pkts[pcell].first_index));
+          end else begin
+            int run_first, run_count;
+            run_first = int'(m_po_data[`ATK_PO_FIRST]);
+            run_count = int'(m_po_data[`ATK_PO_COUNT]);
+            if (e2e_pkts[pcell].count != 0 && (e2e_pkts[pcell].first_index < run_first ||
+                e2e_pkts[pcell].last_index >= run_first + run_count))
+              fail($sformatf("e2e: outcome for cell %0d first %0d count %0d, delivered %0d from %0d to %0d",
+                             pcell, run_first, run_count, e2e_pkts[pcell].count,
+                             e2e_pkts[pcell].first_index, e2e_pkts[pcell].last_index));
+            // numbers of the run without a DELIVER verdict were claimed by a held packet
+            for (int k = run_first; k < run_first + run_count; k++) begin
+              if (!(e2e_dlv_index.exists(pcell) && e2e_dlv_index[pcell].exists(k))) begin
+                e2e_deliver(e2e_pkts[pcell].session, e2e_pkts[pcell].first + 64'(k), 1);
+                e2e_run_claims.push_back(e2e_pkts[pcell].first + 64'(k));
+                e2e_run_claim_sessions.push_back(e2e_pkts[pcell].session);
+              end
+            end
+          end
           e2e_pkts[pcell].out = 1;
           e2e_pkts[pcell].gap = m_po_data[`ATK_PO_GAP];
           e2e_pkts[pcell].out_first = int'(m_po_data[`ATK_PO_FIRST]);
@@ -865,6 +891,12 @@ module tb;
   function automatic void e2e_finish(string name);
     foreach (e2e_pkts[pcell]) begin
       if (!e2e_pkts[pcell].out) fail($sformatf("%s: cell %0d has no outcome", name, pcell));
+    end
+    foreach (e2e_run_claims[i]) begin
+      if (!(e2e_held_numbers.exists(e2e_run_claim_sessions[i]) &&
+            e2e_held_numbers[e2e_run_claim_sessions[i]].exists(e2e_run_claims[i])))
+        fail($sformatf("%s: number %0d delivered in a run under DUP, and no held packet claimed it", name,
+                       e2e_run_claims[i]));
     end
     for (int l = 0; l < LINES; l++) begin
       if (e2e_msgs[l].size() != 0) fail($sformatf("%s: %0d messages on line %0d without a verdict", name,
@@ -1707,6 +1739,152 @@ module tb;
     end_timed_test("held packets started on three lines in one cycle");
   endtask
 
+  function automatic void want_delivers(string name, int pcell, int count);
+    if (!e2e_pkts.exists(pcell)) fail($sformatf("%s: cell %0d never started", name, pcell));
+    else if (e2e_pkts[pcell].count != count)
+      fail($sformatf("%s: cell %0d has %0d DELIVER verdicts, expected %0d", name, pcell,
+                     e2e_pkts[pcell].count, count));
+  endfunction
+
+  // Expected is 153 and A's 161-163 is held and complete when B's 153-170
+  // starts. B owns from 153 and delivers through A's range in one run: its
+  // 161-163 get DUP, A's packet is passed with count 0, and expected goes to
+  // 171, where A's next packet delivers.
+  task automatic test_held_straddle();
+    int cell_held, cell_owner, cell_next;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 152);
+    send_packet(0, S1, 152, 1, 0, 0, 1, 10);
+    cell_held = next_cell;
+    send_packet(0, S1, 161, 3, 10, 0, 3, 11);
+    align_lines();
+    cell_owner = next_cell;
+    send_packet(1, S1, 153, 18, 10, 0, 18, 12);
+    align_lines();
+    cell_next = next_cell;
+    send_packet(0, S1, 171, 1, 10, 0, 1, 13);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet("held straddle", cell_held, 3, 0, 0, 0, 0);
+    want_packet("held straddle", cell_owner, 0, 0, 18, 0, 0);
+    want_delivers("held straddle", cell_owner, 15);
+    want_packet("held straddle", cell_next, 0, 0, 1, 0, 0);
+    end_timed_test("owner through a held range");
+  endtask
+
+  // As above with A's packet 161-175. B's run ends at 170 and A's packet is
+  // then released from 171 with first index 10 and count 5, after which A's
+  // 176 delivers.
+  task automatic test_held_straddle_release();
+    int cell_held, cell_owner, cell_next;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 152);
+    send_packet(0, S1, 152, 1, 0, 0, 1, 10);
+    cell_held = next_cell;
+    send_packet(0, S1, 161, 15, 10, 0, 15, 11);
+    align_lines();
+    cell_owner = next_cell;
+    send_packet(1, S1, 153, 18, 10, 0, 18, 12);
+    align_lines();
+    cell_next = next_cell;
+    send_packet(0, S1, 176, 1, 10, 0, 1, 13);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet("held straddle release", cell_held, 15, 10, 5, 1, 0);
+    want_packet("held straddle release", cell_owner, 0, 0, 18, 0, 0);
+    want_delivers("held straddle release", cell_owner, 8);
+    want_packet("held straddle release", cell_next, 0, 0, 1, 0, 0);
+    end_timed_test("owner through a held range, rest released");
+  endtask
+
+  // Expected is 13. A's 20-39 is held and B's copy starts while A's is
+  // arriving, so B's copy is covered up to 39 and its messages are DUP. A's
+  // copy ends after 20-27, which drops B's cover to 27, and B's 28-39 are
+  // HELD from then on. The recovery line fills 13-19, A's 20-27 is released
+  // and then B's copy from 28 with first index 8 and count 12.
+  task automatic test_held_truncated_coverer();
+    int cell_a, cell_b, cell_fill, cell_next;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 10);
+    send_packet(0, S1, 10, 3, 0, 0, 3, 10);
+    align_lines();
+    cell_a = next_cell;
+    send_packet(0, S1, 20, 20, 10, 1, 8, 11);
+    cell_b = next_cell;
+    send_packet(1, S1, 20, 20, 14, 2, 20, 12);
+    align_lines();
+    cell_fill = next_cell;
+    send_packet(2, S1, 13, 7, 10, 0, 7, 13);
+    align_lines();
+    cell_next = next_cell;
+    send_packet(0, S1, 40, 1, 10, 0, 1, 14);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet("truncated coverer", cell_a, 8, 0, 8, 1, 0);
+    want_packet("truncated coverer", cell_b, 12, 8, 12, 1, 0);
+    want_packet("truncated coverer", cell_fill, 0, 0, 7, 0, 0);
+    want_packet("truncated coverer", cell_next, 0, 0, 1, 0, 0);
+    end_timed_test("held copy handed back by a truncated coverer");
+  endtask
+
+  // A's 3 and 4-6 are held, B's 2 fills the hole and 3 is released, so the
+  // head 4-6 carries expected 4 while its messages still arrive. R's 4-8 is
+  // DUP up to 6 and held from 7, covered by the head. The head is released
+  // at its END and R's copy after it from index 3 with count 2.
+  task automatic test_held_live_past_head();
+    int cell_3, cell_head, cell_fill, cell_copy, cell_next;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 1, 0, 0, 1, 10);
+    cell_3 = next_cell;
+    send_packet(0, S1, 3, 1, 5, 0, 1, 11);
+    cell_head = next_cell;
+    send_packet(0, S1, 4, 3, 5, 30, 3, 12);
+    cell_fill = next_cell;
+    send_packet(1, S1, 2, 1, 30, 0, 1, 13);
+    cell_copy = next_cell;
+    send_packet(2, S1, 4, 5, 45, 0, 5, 14);
+    align_lines();
+    cell_next = next_cell;
+    send_packet(0, S1, 9, 1, 10, 0, 1, 15);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet("live copy past the head", cell_3, 1, 0, 1, 1, 0);
+    want_packet("live copy past the head", cell_head, 3, 0, 3, 1, 0);
+    want_packet("live copy past the head", cell_fill, 0, 0, 1, 0, 0);
+    want_packet("live copy past the head", cell_copy, 2, 3, 2, 1, 0);
+    want_packet("live copy past the head", cell_next, 0, 0, 1, 0, 0);
+    end_timed_test("live copy held where it runs past a head still arriving");
+  endtask
+
+  // Window of one. B's 3-4 is held and fills the window, then A's copy
+  // starts. The entry carries 3, so A's copy is not held and forces no loss:
+  // its messages are DUP and its outcome has count 0. R's 2 fills the hole
+  // and B's entry is released.
+  task automatic test_held_window_full_covered();
+    int cell_b, cell_a, cell_fill;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd1;
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 1, 0, 0, 1, 10);
+    align_lines();
+    cell_b = next_cell;
+    send_packet(1, S1, 3, 2, 8, 0, 2, 11);
+    align_lines();
+    cell_a = next_cell;
+    send_packet(0, S1, 3, 2, 6, 0, 2, 12);
+    align_lines();
+    cell_fill = next_cell;
+    send_packet(2, S1, 2, 1, 14, 0, 1, 13);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet("window full, covered packet", cell_b, 2, 0, 2, 1, 0);
+    want_packet("window full, covered packet", cell_a, 0, 0, 0, 0, 0);
+    want_delivers("window full, covered packet", cell_a, 0);
+    want_packet("window full, covered packet", cell_fill, 0, 0, 1, 0, 0);
+    end_timed_test("window full, packet carried at its first number");
+  endtask
+
   // FEED DISABLE AND ENABLE
   // The feed is disabled while A owns a packet and B's copy is arriving, and
   // enabled again once both have ended. Both packets still get one outcome
@@ -1799,6 +1977,11 @@ module tb;
     test_random_timeouts(200, 6, 20, 64);
     test_held_window_one();
     test_held_same_cycle();
+    test_held_straddle();
+    test_held_straddle_release();
+    test_held_truncated_coverer();
+    test_held_live_past_head();
+    test_held_window_full_covered();
 
     if (errors == 0) $display("PASS");
     else begin
