@@ -219,7 +219,13 @@ module atk_sequencer_chk #(
   logic             err_lost_order;
   logic             err_overlap;
   logic             err_unsettled;
-  string            err_text;
+  string            text_deliver_order;
+  string            text_deliver_outside;
+  string            text_run_order;
+  string            text_run_shape;
+  string            text_lost_order;
+  string            text_overlap;
+  string            text_unsettled;
 
   function automatic int slot_of(logic [79:0] session);
     int pick;
@@ -295,7 +301,7 @@ module atk_sequencer_chk #(
         void'(lost_queue[s].pop_front());
       end else begin
         err_unsettled = 1'b1;
-        err_text = $sformatf("number %0d of session %0h neither delivered nor lost", settle_next[s],
+        text_unsettled = $sformatf("number %0d of session %0h neither delivered nor lost", settle_next[s],
                              slot_session[s]);
         settle_next[s] = frontier;
       end
@@ -305,12 +311,12 @@ module atk_sequencer_chk #(
   function automatic void add_run(int s, range_t run);
     if (run_seen[s] && earlier(run.first, run_next[s])) begin
       err_run_order = 1'b1;
-      err_text = $sformatf("run %0d-%0d after a run up to %0d", run.first, run.last, run_next[s] - 1'b1);
+      text_run_order = $sformatf("run %0d-%0d after a run up to %0d", run.first, run.last, run_next[s] - 1'b1);
     end
     for (int k = 0; k < lost_queue[s].size(); k++) begin
       if (overlaps(run, lost_queue[s][k])) begin
         err_overlap = 1'b1;
-        err_text = $sformatf("run %0d-%0d inside lost record %0d-%0d", run.first, run.last,
+        text_overlap = $sformatf("run %0d-%0d inside lost record %0d-%0d", run.first, run.last,
                              lost_queue[s][k].first, lost_queue[s][k].last);
       end
     end
@@ -325,13 +331,13 @@ module atk_sequencer_chk #(
   function automatic void add_lost(int s, range_t lost);
     if (earlier(lost.last, lost.first) || (lost_seen[s] && earlier(lost.first, lost_next[s]))) begin
       err_lost_order = 1'b1;
-      err_text = $sformatf("lost record %0d-%0d after one up to %0d", lost.first, lost.last,
+      text_lost_order = $sformatf("lost record %0d-%0d after one up to %0d", lost.first, lost.last,
                            lost_next[s] - 1'b1);
     end
     for (int k = 0; k < run_queue[s].size(); k++) begin
       if (overlaps(lost, run_queue[s][k])) begin
         err_overlap = 1'b1;
-        err_text = $sformatf("lost record %0d-%0d over run %0d-%0d", lost.first, lost.last,
+        text_overlap = $sformatf("lost record %0d-%0d over run %0d-%0d", lost.first, lost.last,
                              run_queue[s][k].first, run_queue[s][k].last);
       end
     end
@@ -379,7 +385,7 @@ module atk_sequencer_chk #(
           slot_used[s] = cycle;
           if (deliver_seen[s] && earlier(number, deliver_next[s])) begin
             err_deliver_order = 1'b1;
-            err_text = $sformatf("DELIVER %0d on line %0d after %0d", number, l, deliver_next[s] - 1'b1);
+            text_deliver_order = $sformatf("DELIVER %0d on line %0d after %0d", number, l, deliver_next[s] - 1'b1);
           end
           deliver_seen[s] = 1'b1;
           deliver_next[s] = number + 1'b1;
@@ -387,7 +393,7 @@ module atk_sequencer_chk #(
             if (pipe_index[LAT-1][l] < cell_run_first[c]
                 || pipe_index[LAT-1][l] >= cell_run_first[c] + cell_run_count[c]) begin
               err_deliver_outside = 1'b1;
-              err_text = $sformatf("DELIVER of index %0d of cell %0d outside its run", pipe_index[LAT-1][l], c);
+              text_deliver_outside = $sformatf("DELIVER of index %0d of cell %0d outside its run", pipe_index[LAT-1][l], c);
             end
           end else if (!cell_live[c]) begin
             cell_live[c] = 1'b1;
@@ -409,7 +415,7 @@ module atk_sequencer_chk #(
         count = m_po_data[`ATK_PO_COUNT];
         if (cell_live[c] && (count == 0 || cell_live_low[c] < first || cell_live_high[c] >= first + count)) begin
           err_run_shape = 1'b1;
-          err_text = $sformatf("cell %0d: run %0d+%0d leaves out DELIVER verdicts %0d to %0d", c, first, count,
+          text_run_shape = $sformatf("cell %0d: run %0d+%0d leaves out DELIVER verdicts %0d to %0d", c, first, count,
                                cell_live_low[c], cell_live_high[c]);
         end
         if (count != 0) begin
@@ -506,31 +512,31 @@ module atk_sequencer_chk #(
 
   a_deliver_order :
   assert property (@(posedge clk) disable iff (rst) !err_deliver_order)
-  else $error("%s", err_text);
+  else $error("%s", text_deliver_order);
 
   a_deliver_in_run :
   assert property (@(posedge clk) disable iff (rst) !err_deliver_outside)
-  else $error("%s", err_text);
+  else $error("%s", text_deliver_outside);
 
   a_run_order :
   assert property (@(posedge clk) disable iff (rst) !err_run_order)
-  else $error("%s", err_text);
+  else $error("%s", text_run_order);
 
   a_run_shape :
   assert property (@(posedge clk) disable iff (rst) !err_run_shape)
-  else $error("%s", err_text);
+  else $error("%s", text_run_shape);
 
   a_lost_order :
   assert property (@(posedge clk) disable iff (rst) !err_lost_order)
-  else $error("%s", err_text);
+  else $error("%s", text_lost_order);
 
   a_deliver_not_lost :
   assert property (@(posedge clk) disable iff (rst) !err_overlap)
-  else $error("%s", err_text);
+  else $error("%s", text_overlap);
 
   a_settled :
   assert property (@(posedge clk) disable iff (rst) !err_unsettled)
-  else $error("%s", err_text);
+  else $error("%s", text_unsettled);
 
   final
     if (runs_total != 0 || losses_total != 0 || unattributed != 0)
