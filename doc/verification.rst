@@ -74,13 +74,9 @@ The reorder rules are checked in three places besides the top-level scenarios.
   and every admitted packet gets one outcome after its END. Two directed cases hold packets: arrival 102, 101,
   100 with a window of 1, and early packets starting on A, B and recovery in one cycle (T5). The held index
   also has a testbench of its own (``test-seq_index``).
-* The sequencer proof (``formal/sequencer``) runs with A, B and recovery, 8-bit numbers and a window of 0, 2, 3
-  or 4: each number is delivered at most once and in increasing order, and every number is delivered or inside
-  exactly one lost record. Its task with both timeouts zero passes at depth 12. Its task with a window fails at
-  step 11 since the held index went in, because its delivery accounting follows DELIVER verdicts and not the
-  releases. Before the index it was decided only to depth 11 with free timeouts, and a cover task reaches both
-  records at step 11. The same properties are concurrent assertions
-  in the sequencer's bound checker, which runs in the simulator.
+* The sequencer proof (``formal/sequencer``, see "Sequencer proof" below) runs with A, B and recovery, 8-bit
+  numbers and a window of 0, 2, 3 or 4, and counts the runs of released packets as deliveries. The same
+  properties are concurrent assertions in the sequencer's bound checker, which runs in the simulator.
 
 The top-level scenarios below are written and run against the Python model with both timeouts non-zero
 unless the row says otherwise. Feed 0 has lines A, B and recovery on ports 0, 1 and 2. Every message
@@ -182,8 +178,150 @@ the held index is not built: each early packet is then declared a window-full lo
      -
 
 The throughput test (``test-throughput``) runs with a window of 64 on every feed, ``REORDER_TO`` 20 us and
-``RECOVER_TO`` 100 us. It passed on the sequencer without the held index, with the figures of the next
-section.
+``RECOVER_TO`` 100 us. It passed on the sequencer without the held index, with the figures under "Measured
+targets" below.
+
+Feed-protocol model
+~~~~~~~~~~~~~~~~~~~
+
+The interface specification lists what the feed-protocol model leaves out of the rules (section "Findings of
+the protocol model"). We read ``dv/murphi/feed_protocol.m`` for what it leaves out of the checks as well:
+
+* Outcomes are only counted. Their first index and count, their order on the port and their flags (gap,
+  held, recovered, truncated) are not modelled, so the order of the runs is checked only by the proof and
+  the checker.
+* Lost records carry a range and no reason, line or packet time.
+* Verdicts are given in the cycle of their message, with no verdict delay.
+* The model is not connected to the RTL. Its two counterexamples are to become directed cases of the
+  sequencer testbench.
+
+Sequencer proof
+---------------
+
+The proof in ``formal/sequencer`` (``make formal-sequencer``) drives one sequencer from free inputs and checks
+its delivery accounting at its ports. It is run by hand with SymbiYosys and is not part of CI.
+
+Set-up
+~~~~~~
+
+* Line A and the recovery line share port 0, and line B is on port 1. Numbers are 8 bits wide and a packet
+  has up to three messages. The window is 0, 2, 3 or 4 and each timeout is 0 or 1 ns, fixed for a run.
+* Events start in the second cycle after reset, because the sequencer registers its feed entry. Every line
+  sends PKT, MSG in index order and END. Heartbeats and REFUSED events are free.
+* Session 1 starts first and keeps its numbers in 16 to 31, session 2 keeps them in 1 to 15, and a new
+  session starts at 1. The two sessions never share a number and nothing wraps, so a lost record belongs to
+  the session of its numbers. ``SILENCE_TO`` is 0.
+* The head cell of a packet holds its first number and a 4-bit serial that no packet still waiting for its
+  outcome or its verdicts holds, so that an outcome names its packet.
+* Packet times take 3 bits and ``now`` takes any value of 4 bits (in ``tq`` units) in every cycle, so a
+  timeout can fire in any cycle. The other event fields are zero.
+
+Delivery is counted from three streams. A number is delivered by a DELIVER verdict when the verdict is given,
+or by the run of an outcome (first index and count) when the outcome is taken. A released packet delivers its
+whole run this way, and an owner's run delivers the numbers that got no DELIVER verdict, which is how delivery
+through a held range and a takeover show at the ports. A DELIVER verdict that comes after its packet's outcome
+must lie in that run and is counted once. Runs of outcomes with a count above 0 leave in number order, so the
+order of the runs is the order of the stream.
+
+Records and outcomes leave on separate ports with no bound between them. A number is therefore checked for
+completeness only once both the runs and the lost records have passed it, and a number skipped in the last
+cycles of the bound is not found.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - fails when
+   * - ``a_deliver_once``
+     - a number is delivered a second time
+   * - ``a_deliver_not_lost``
+     - a delivered number is inside a lost record
+   * - ``a_deliver_order``
+     - a DELIVER verdict is not above the previous one of its session
+   * - ``a_deliver_one_line``
+     - two lines get DELIVER in one cycle
+   * - ``a_deliver_in_run``
+     - a DELIVER verdict after its packet's outcome lies outside that outcome's run
+   * - ``a_run_order``
+     - a run does not start above the previous run of its session
+   * - ``a_run_shape``
+     - a run leaves its packet's messages or leaves out a message that got DELIVER
+   * - ``a_outcome_due``
+     - an outcome names a packet that has had its outcome or was never admitted
+   * - ``a_lost_once``, ``a_lost_order``
+     - a lost record overlaps an earlier one or does not start above the previous one of its session
+   * - ``a_lost_shape``
+     - a lost record is empty, ends above 31 or spans both sessions
+   * - ``a_settled``
+     - a number of a session below both the end of the last run and the end of the last lost record is
+       neither delivered nor lost
+
+We ran the tasks by hand with the Yices engine on a shared machine, on the sequencer before and after the
+split of its decision and release units (the later state adds delivery through a held range, the hand-back of
+a truncated coverer and the hold of a live copy that runs past the carrier of expected). A bounded task that
+is stopped is undecided, and ``make formal-sequencer`` then fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - set-up
+     - sequencer
+     - result
+   * - ``bmc`` (bound 20)
+     - window 0, 2, 3 or 4, free timeouts
+     - before the split
+     - undecided: no counterexample through step 10, stopped in step 11 after 18 min
+   * - ``bmc`` (bound 20)
+     - as above
+     - after the split
+     - undecided: no counterexample through step 10, stopped in step 11 after 50 min
+   * - ``immediate`` (bound 20)
+     - both timeouts zero
+     - before the split
+     - undecided: no counterexample through step 10, stopped in step 11 after 7 min
+   * - ``immediate`` (bound 20)
+     - both timeouts zero
+     - after the split
+     - undecided: no counterexample through step 10, stopped in step 11 after 4 min
+   * - ``cover`` (bound 22)
+     - as ``bmc``
+     - before the split
+     - pass: a release at step 12, lost records with the window reason at step 13, the session reason at step
+       14 and the timeout reason at step 17
+
+A trial of the Boolector engine was slower than Yices in the first steps, and the bit-level engine of ABC
+could not be tried because the machine ran out of memory while the design was converted for it.
+
+The cover task needs 12 steps for the first release, past the steps the bounded tasks decided, so these say
+nothing yet about the release path. The bounds stay at 20, and the target fails until a run reaches them.
+
+Checker in simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``atk_sequencer_chk`` holds the same properties as concurrent assertions on the ports of every sequencer, in
+``test-sequencer`` and in every top-level scenario, and a firing assertion fails the run. It keeps, next to
+them, the older assertions on the internal expected number. The simulation differs from the proof in these
+points:
+
+* Numbers are compared modulo 2^``SEQ_W``.
+* The session of a run or of a DELIVER verdict is its packet's. The session of a lost record is that of the
+  packet or heartbeat whose packet time it carries (``ATK_REC_TQ_EVENT``). When two sessions have used that
+  time since the last reset or enable, the record is not attributed, the ranges of every session are
+  dropped, and the count is printed at the end of the run.
+* The ranges of a session are dropped when an event of another session has come since its own last one,
+  because a session that is left can come back at ``START_SEQ``. The checker keeps four sessions.
+* A stream that runs 512 ranges ahead of the other drops the older half.
+
+After ranges are dropped, completeness starts again from the later of the next run and the next lost record,
+so dropping makes the check weaker and never makes it fire. A feed that sends no lost record settles no
+number, and then only order and overlap are checked. At the end of a run the checker prints, for each feed
+that had any, the runs, lost records and numbers it settled.
+
+With these assertions ``test-sequencer`` passes (1,755 runs, 229 lost records and 5,281 numbers settled),
+and so does every regular top-level scenario. On the sequencer before the split, ``ro_t4_straddle`` fires
+them: the recovery packet 153-170 gets DELIVER up to 170 while its outcome has a count of 15, and 161-163
+are declared lost inside that run. After the split it passes and nothing fires.
 
 Top-level verification
 ----------------------

@@ -88,8 +88,8 @@ the build; each is in the known issues below.
 The unit testbenches also build in Verilator with `make test SIMULATOR=verilator`, and a top-level scenario
 with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model` runs the Murphi
 models of the feed protocol and of the bank pipeline (Debian package `rumur`), and the proofs run by hand with
-SymbiYosys from `formal/`; neither is part of CI. Synthesis runs with `make synth` and `make synth-units`
-(figures in `doc/synthesis.rst`).
+SymbiYosys from `formal/` (`make formal-sequencer` for the sequencer); neither is part of CI. Synthesis runs
+with `make synth` and `make synth-units` (figures in `doc/synthesis.rst`).
 
 ## Measured results
 
@@ -119,9 +119,10 @@ by reading the design.
   a cycle. Coverage by the index is asked for one line a cycle, so when two lines start packets in one cycle
   the second is covered only by the packets open on the lines. A reorder-drop record that meets a second hole
   record in the same cycle is not sent. Releases are spaced three cycles apart, not one a cycle.
-- The sequencer proof's `bmc` task fails at step 11: its delivery accounting follows DELIVER verdicts only,
-  and a release delivers its numbers through an outcome, so the proof needs to count releases before it holds
-  with a window. The `immediate` task passes.
+- The sequencer proof (`make formal-sequencer`) now counts the runs of released packets, but its two bounded
+  tasks are undecided: each found no counterexample through step 10 and was stopped in step 11, so the target
+  fails. Its cover task shows that a release needs 12 steps and a lost record after a timeout 17. Figures are
+  in `doc/verification.rst` (Sequencer proof).
 - The reorder scenarios that need these fail and are listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`):
   `ro_t1_truncated_coverer`, `ro_t4_straddle`, `ro_session_two_holes`, `ro_feed_disable` and the three random
   ones.
@@ -167,9 +168,8 @@ by reading the design.
 - Proofs and coverage are not in CI. Run by hand: the crossbar proof (bounded, depth 11), the bank proof
   against a one-operation model (bounded, depth 22 and once 25; eight buckets of two ways, three keys, window
   1; it leaves out the sweeper, the stash, relocation and eviction), the buffer's ownership proof (depth 36),
-  and the sequencer proof at 8-bit numbers (its `immediate` task passes at depth 12; its `bmc` task with a
-  window fails as the item above says, and before the held index it was decided only to depth 11 with free
-  timeouts). The buffer's no-leak task was
+  and the sequencer proof at 8-bit numbers (`make formal-sequencer`, undecided past step 10 as the item
+  above says). The buffer's no-leak task was
   stopped at step 43 without a result. Line and branch coverage is not collected.
 - The Murphi feed-protocol model (`make model`, about two minutes) runs numbers 1 to 3 with windows of 1 and 2
   and leaves out reordering inside one line, truncation on B and R, windows above 2, disable and enable, skew,
