@@ -275,7 +275,7 @@ is stopped is undecided, and ``make formal-sequencer`` then fails.
    * - ``bmc`` (bound 20)
      - as above
      - after the split
-     - undecided: no counterexample through step 10, stopped in step 11 after 50 min
+     - undecided: no counterexample through step 11 (step 11 took 45 min), stopped in step 12 after 10 min
    * - ``immediate`` (bound 20)
      - both timeouts zero
      - before the split
@@ -286,15 +286,15 @@ is stopped is undecided, and ``make formal-sequencer`` then fails.
      - undecided: no counterexample through step 10, stopped in step 11 after 4 min
    * - ``cover`` (bound 22)
      - as ``bmc``
-     - before the split
-     - pass: a release at step 12, lost records with the window reason at step 13, the session reason at step
+     - before and after the split
+     - pass in both: a release at step 12, lost records with the window reason at step 13, the session reason at step
        14 and the timeout reason at step 17
 
 A trial of the Boolector engine was slower than Yices in the first steps, and the bit-level engine of ABC
 could not be tried because the machine ran out of memory while the design was converted for it.
 
-The cover task needs 12 steps for the first release, past the steps the bounded tasks decided, so these say
-nothing yet about the release path. The bounds stay at 20, and the target fails until a run reaches them.
+The cover task needs 12 steps for the first release, so the bounded tasks cover at most the cycle in which a
+release is first possible, and say little yet about the release path. The bounds stay at 20, and the target fails until a run reaches them.
 
 Checker in simulation
 ~~~~~~~~~~~~~~~~~~~~~

@@ -120,9 +120,10 @@ by reading the design.
   the second is covered only by the packets open on the lines. A reorder-drop record that meets a second hole
   record in the same cycle is not sent. Releases are spaced three cycles apart, not one a cycle.
 - The sequencer proof (`make formal-sequencer`) now counts the runs of released packets, but its two bounded
-  tasks are undecided: each found no counterexample through step 10 and was stopped in step 11, so the target
-  fails. Its cover task shows that a release needs 12 steps and a lost record after a timeout 17. Figures are
-  in `doc/verification.rst` (Sequencer proof).
+  tasks are undecided at their bound of 20: the `bmc` task found no counterexample through step 11 and the
+  `immediate` task through step 10, and both were stopped, so the target fails. Its cover task shows that a
+  release needs 12 steps and a lost record after a timeout 17. Figures are in `doc/verification.rst`
+  (Sequencer proof).
 - The reorder scenarios that need these fail and are listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`):
   `ro_t1_truncated_coverer`, `ro_t4_straddle`, `ro_session_two_holes`, `ro_feed_disable` and the three random
   ones.
@@ -168,7 +169,7 @@ by reading the design.
 - Proofs and coverage are not in CI. Run by hand: the crossbar proof (bounded, depth 11), the bank proof
   against a one-operation model (bounded, depth 22 and once 25; eight buckets of two ways, three keys, window
   1; it leaves out the sweeper, the stash, relocation and eviction), the buffer's ownership proof (depth 36),
-  and the sequencer proof at 8-bit numbers (`make formal-sequencer`, undecided past step 10 as the item
+  and the sequencer proof at 8-bit numbers (`make formal-sequencer`, undecided past step 11 as the item
   above says). The buffer's no-leak task was
   stopped at step 43 without a result. Line and branch coverage is not collected.
 - The Murphi feed-protocol model (`make model`, about two minutes) runs numbers 1 to 3 with windows of 1 and 2
