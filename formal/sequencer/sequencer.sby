@@ -5,18 +5,18 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 20
 immediate: mode bmc
-immediate: depth 12
+immediate: depth 20
 cover: mode cover
-cover: depth 16
+cover: depth 22
 
 [engines]
 smtbmc yices
 
 [script]
-immediate: read_slang -D ATK_FORMAL_IMMEDIATE atk_seq_measure.v atk_seq_skew.v atk_seq_verdicts.v atk_seq_counters.v atk_seq_outcome.v atk_seq_records.v atk_seq_hole_timer.v atk_seq_holes.v atk_seq_index.v atk_seq_decide.v atk_seq_release.v atk_sequencer.v seq_formal.sv --top seq_formal
-~immediate: read_slang atk_seq_measure.v atk_seq_skew.v atk_seq_verdicts.v atk_seq_counters.v atk_seq_outcome.v atk_seq_records.v atk_seq_hole_timer.v atk_seq_holes.v atk_seq_index.v atk_seq_decide.v atk_seq_release.v atk_sequencer.v seq_formal.sv --top seq_formal
+immediate: read_slang -D ATK_FORMAL_IMMEDIATE atk_seq_measure.v atk_seq_skew.v atk_seq_verdicts.v atk_seq_counters.v atk_seq_outcome.v atk_seq_records.v atk_ram_1r1w.v atk_seq_hole_timer.v atk_seq_holes.v atk_seq_index.v atk_seq_decide.v atk_seq_release.v atk_sequencer.v seq_formal.sv --top seq_formal
+~immediate: read_slang atk_seq_measure.v atk_seq_skew.v atk_seq_verdicts.v atk_seq_counters.v atk_seq_outcome.v atk_seq_records.v atk_ram_1r1w.v atk_seq_hole_timer.v atk_seq_holes.v atk_seq_index.v atk_seq_decide.v atk_seq_release.v atk_sequencer.v seq_formal.sv --top seq_formal
 prep -top seq_formal
 memory_map
 opt -fast
@@ -29,6 +29,7 @@ rtl/atk_seq_verdicts.v
 rtl/atk_seq_counters.v
 rtl/atk_seq_outcome.v
 rtl/atk_seq_records.v
+rtl/atk_ram_1r1w.v
 rtl/atk_seq_hole_timer.v
 rtl/atk_seq_holes.v
 rtl/atk_seq_index.v

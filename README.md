@@ -88,8 +88,8 @@ the build; each is in the known issues below.
 The unit testbenches also build in Verilator with `make test SIMULATOR=verilator`, and a top-level scenario
 with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model` runs the Murphi
 models of the feed protocol and of the bank pipeline (Debian package `rumur`), and the proofs run by hand with
-SymbiYosys from `formal/`; neither is part of CI. Synthesis runs with `make synth` and `make synth-units`
-(figures in `doc/synthesis.rst`).
+SymbiYosys from `formal/` (`make formal-sequencer` for the sequencer); neither is part of CI. Synthesis runs
+with `make synth` and `make synth-units` (figures in `doc/synthesis.rst`).
 
 ## Measured results
 
@@ -128,9 +128,11 @@ by reading the design.
 - A hole's age is taken from the held packets that carried the highest number when they arrived, kept in a
   list in number order. This is the earliest arrival above expected when packet times rise with arrival
   order. Packets held during a session flush are timed from the head once the flush ends.
-- The sequencer proof's `bmc` task fails at step 11: its delivery accounting follows DELIVER verdicts only,
-  and a release delivers its numbers through an outcome, so the proof needs to count releases before it holds
-  with a window. The `immediate` task passes.
+- The sequencer proof (`make formal-sequencer`) now counts the runs of released packets, but its two bounded
+  tasks are undecided at their bound of 20: the `bmc` task found no counterexample through step 11 and the
+  `immediate` task through step 10, and both were stopped, so the target fails. Its cover task shows that a
+  release needs 12 steps and a lost record after a timeout 17. Figures are in `doc/verification.rst`
+  (Sequencer proof).
 - The reorder scenarios that need these fail and are listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`):
   `ro_random_2`, `ro_random_3` and `ro_feed_disable`. `ro_feed_disable` fails because its disable write
   clears OUT_EN with ENABLE, so the lane discards the packet that the disable cut (OUT_DISCARD reads 1), as the
@@ -188,9 +190,8 @@ by reading the design.
 - Proofs and coverage are not in CI. Run by hand: the crossbar proof (bounded, depth 11), the bank proof
   against a one-operation model (bounded, depth 22 and once 25; eight buckets of two ways, three keys, window
   1; it leaves out the sweeper, the stash, relocation and eviction), the buffer's ownership proof (depth 36),
-  and the sequencer proof at 8-bit numbers (its `immediate` task passes at depth 12; its `bmc` task with a
-  window fails as the item above says, and before the held index it was decided only to depth 11 with free
-  timeouts). The buffer's no-leak task was
+  and the sequencer proof at 8-bit numbers (`make formal-sequencer`, undecided past step 11 as the item
+  above says). The buffer's no-leak task was
   stopped at step 43 without a result. Line and branch coverage is not collected.
 - The Murphi feed-protocol model (`make model`, about two minutes) runs numbers 1 to 3 with windows of 1 and 2
   and leaves out reordering inside one line, truncation on B and R, windows above 2, disable and enable, skew,
