@@ -449,10 +449,15 @@ class Model:
         self.matches = []
         self.sampler = defaultdict(int)
         self.sampler_restarted = defaultdict(int)
+        self.trace = []
+        self.trace_cycle = 0
 
     # COUNTERS AND RECORDS
     def count_port(self, port, name, amount=1):
         self.counters[("port", port, name)] += amount
+
+    def trace_feed(self, feed, text):
+        self.trace.append("%d feed %d %s" % (self.trace_cycle, feed, text))
 
     def count_feed(self, feed, name, amount=1):
         self.counters[("feed", feed, name)] += amount
@@ -644,6 +649,7 @@ class Model:
                 sequencers[feed] = self.sequencers[feed] = ReorderSequencer(self, feed)
         for key, kind, item, msg in events:
             now = base_tq + key[0] * TQ_PER_CYCLE
+            self.trace_cycle = key[0]
             # Timeouts due in this cycle come after its messages and ends.
             for sequencer in sequencers.values():
                 sequencer.advance(now - TQ_PER_CYCLE)

@@ -14,6 +14,10 @@ def reorder_feed(feed_cfg):
     return bool(feed_cfg["window"] and (feed_cfg["reorder_to"] or feed_cfg["recover_to"]))
 
 
+def name(track):
+    return "%s%d+%d" % ("ABR"[track.line], track.first, track.parsed.count)
+
+
 def signed40(value):
     value &= MASK40
     return value - (1 << 40) if value & (1 << 39) else value
@@ -71,10 +75,14 @@ class ReorderSequencer:
         self.tracks = []            # admitted packets still arriving or held
 
     # RECORDS AND COUNTERS
+    def trace(self, text):
+        self.model.trace_feed(self.feed, "E=%s %s" % (self.expected, text))
+
     def count(self, name, amount=1):
         self.model.count_feed(self.feed, name, amount)
 
     def record(self, kind, first, last, line, reason=0):
+        self.trace("%s %d-%d line %d reason %d" % (kind[7:], first, last, line, reason))
         self.model.record(2, dict(kind=VALUES[kind], flags=reason << REASON_LSB, feed=self.feed,
                                   feed2=line, seq_first=first, seq_last=last, tq_event=0))
 
@@ -119,13 +127,16 @@ class ReorderSequencer:
     def entry_carries(self, number):
         return any(entry.carries(number) for entry in self.entries)
 
-    def hole(self, extra=None):
-        """The hole at E as (last, time, line), or None; extra is a further mark (number, time, line)."""
+    def hole(self, extra=None, forced=False):
+        """The hole at E as (last, time, line), or None; extra is a further mark (number, time, line).
+
+        A forced loss (window full, quota) is not held off by a live copy that carries E and has not
+        delivered yet."""
         expected = self.expected
         if expected is None or self.owner_open() or self.entry_carries(expected):
             return None
-        if any(track.role == "live" and not track.ended and track.carries(expected)
-               for track in self.tracks):
+        if not forced and any(track.role == "live" and not track.ended and track.carries(expected)
+                              for track in self.tracks):
             return None
         marks = [(entry.first, entry.arrival, entry.line) for entry in self.entries
                  if entry.first > expected]
@@ -151,6 +162,7 @@ class ReorderSequencer:
             return
         self.count("OUT_PACKETS")
         parsed = track.parsed
+        self.trace("run %s from %d" % (name(track), number))
         track.stream = dict(payload=parsed.payload, first=number - parsed.seq, count=count,
                             gap=self.model.pending_gap.pop(self.feed, False),
                             recovered=parsed.line == LINE_R, truncated=parsed.truncated)
@@ -159,6 +171,8 @@ class ReorderSequencer:
 
     # VERDICTS
     def join(self, track, msg):
+        self.trace("%s %d %s" % (name(track), track.first + msg["index"],
+                                 "HELD" if track.role == "held" else "DELIVER"))
         self.count("DELIVERED")
         if track.line != LINE_R:
             self.model.deliver(self.feed, track.parsed, msg)
@@ -167,6 +181,7 @@ class ReorderSequencer:
             del self.history[:-HISTORY_DEPTH]
 
     def duplicate(self, track, msg):
+        self.trace("%s %d DUP" % (name(track), track.first + msg["index"]))
         self.count("DUPLICATE")
         if msg["index"] != 0 or track.line not in (LINE_A, LINE_B):
             return
@@ -210,11 +225,13 @@ class ReorderSequencer:
         if head is None:
             return False
         if head.last() < self.expected:
+            self.trace("pass %s" % name(head))
             self.entries.remove(head)
             if head.ended:
                 self.tracks.remove(head)
             return True
         if head.first <= self.expected and head.ended:
+            self.trace("release %s" % name(head))
             self.run(head, self.expected, head.valid_end - self.expected)
             self.entries.remove(head)
             self.tracks.remove(head)
@@ -231,6 +248,7 @@ class ReorderSequencer:
                 continue
             received_end = track.first + track.received
             if track.first <= self.expected < received_end:
+                self.trace("takeover %s" % name(track))
                 self.owner = track
                 self.run(track, self.expected, received_end - self.expected)
                 self.expected = received_end
@@ -246,7 +264,7 @@ class ReorderSequencer:
     def declare_below(self, limit, reason, extra=None):
         """Declare holes lost one at a time until E reaches limit."""
         while self.expected < limit:
-            hole = self.hole(extra)
+            hole = self.hole(extra, forced=True)
             if hole is None:
                 return
             last, _, line = hole
@@ -255,6 +273,7 @@ class ReorderSequencer:
     def window_full_start(self, track):
         """The four cases of a packet above E that finds the window full."""
         head = self.head()
+        self.trace("window full at %s" % name(track))
         mark = (track.first, track.arrival, track.line)
         if track.coverer is not None:
             if track.announced_end - 1 > track.covered:
@@ -282,11 +301,13 @@ class ReorderSequencer:
         if parsed.session != self.session or self.owner_open():
             return
         head = self.head()
+        self.trace("refused %s%d" % ("ABR"[parsed.line], parsed.seq))
         if head.first > self.expected and self.hole() is not None:
             self.declare_below(head.first, "ATK_LR_QUOTA")
             self.settle()
 
     def reorder_drop(self, track):
+        self.trace("reorder drop %s" % name(track))
         track.role = "reorder"
         self.count("REORDER")
         parsed = track.parsed
@@ -296,6 +317,7 @@ class ReorderSequencer:
                                   seq_last=parsed.count, tq_event=0))
 
     def hold(self, track):
+        self.trace("hold %s covered %s" % (name(track), track.covered))
         track.role = "held"
         self.entries.append(track)
         self.count("HELD")
@@ -341,6 +363,7 @@ class ReorderSequencer:
         self.owner = None
         self.reported_last = None
         self.history = []
+        self.trace("session %s" % parsed.session.decode(errors="replace"))
         self.count("SESSIONS")
         return busy
 
@@ -360,6 +383,7 @@ class ReorderSequencer:
         self.order += 1
         track.order = self.order
         if parsed.kind == "heartbeat":
+            self.trace("heartbeat %s%d" % ("ABR"[parsed.line], parsed.seq))
             track.role = "heartbeat"
             if parsed.seq > self.expected:
                 if self.mark is None:
@@ -382,6 +406,7 @@ class ReorderSequencer:
         self.start(track)
 
     def start(self, track):
+        self.trace("start %s" % name(track))
         expected = self.expected
         if track.announced_end <= expected:
             track.role = "duplicate"
@@ -462,6 +487,7 @@ class ReorderSequencer:
     def end(self, track, now):
         if track not in self.tracks:
             return
+        self.trace("end %s valid %d" % (name(track), len(track.parsed.msgs)))
         track.ended = True
         if track.parsed.truncated:
             for entry in self.entries:
@@ -472,9 +498,11 @@ class ReorderSequencer:
         self.settle()
 
     def disable(self):
+        self.trace("disable")
         self.enabled = False
         self.reset()
 
     def enable(self):
+        self.trace("enable")
         self.enabled = True
         self.reset()

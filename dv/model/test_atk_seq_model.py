@@ -122,6 +122,16 @@ def test_window1_arrival_102_101_100():
     assert counter(model, "DUPLICATE") == 1 and counter(model, "DELIVERED") == 3
 
 
+def test_window_full_loss_past_live_copy_not_yet_at_expected():
+    # B's copy of 100 has started but its first long message has not arrived when 101 comes.
+    model = run(config(window=1), [frame("A", 99, 1, 0), frame("A", 102, 1, 1 * US),
+                                   frame("B", 100, 2, 2 * US, length=600),
+                                   frame("A", 101, 1, 2 * US + 50)])
+    assert records(model) == [(GAP, 100, 100, None), (LOST, 100, 100, WINDOW)]
+    assert stream(model) == [(99, 1, False), (101, 1, True), (102, 1, False)]
+    assert counter(model, "DUPLICATE") == 2
+
+
 def test_window_full_above_head_forces_lowest_hole():
     model = run(config(window=2), [frame("A", 1, 1, 0), frame("A", 3, 1, 1 * US),
                                    frame("A", 5, 1, 2 * US), frame("A", 7, 1, 3 * US),
