@@ -28,6 +28,7 @@ OP = dict(end=0x00, write=0x01, read_check=0x02, read_log=0x03, wait=0x04, poll=
           read_early=0x22, consume=0x23, first_access=0x24, reset_core=0x30, reset_axi=0x31)
 
 CLOCK_NS = 2.6042
+REASON_LSB = atk_config.FIELDS["ATK_RF_LOST_REASON"][1] - atk_config.FIELDS["ATK_REC_FLAGS"][1]
 
 
 class Failures:
@@ -439,6 +440,41 @@ def compare_records(cfg, model, hw_rings, failures, allow_drop):
             print("ring %d: %d records match" % (ring, sum(want.values())))
 
 
+def sequence_records(cfg, model, outdir, final_phase, text):
+    """Gap, lost and reorder-drop records of both sides in the order they were made."""
+    go_cycles = [int(line.split()[3].rstrip(",")) for line in text.splitlines()
+                 if line.startswith("go at cycle")]
+    go_cycle = go_cycles[-1] if go_cycles else 0
+    written = {}
+    with open(os.path.join(outdir, "mem.log")) as handle:
+        for line in handle:
+            parts = line.split()
+            if len(parts) < 7 or parts[0] != "W" or int(parts[1]) != final_phase:
+                continue
+            addr = int(parts[3], 16)
+            for ring in (2, 3):
+                entry = cfg.rings[ring]
+                if entry["base"] <= addr < entry["base"] + (32 << entry["size_log2"]):
+                    slot = (ring, (addr - entry["base"]) // 32)
+                    half = written.setdefault(slot, [0, 0])
+                    half[0] |= int(parts[4], 16) << (128 * ((addr - entry["base"]) % 32 // 16))
+                    half[1] = int(parts[6]) - go_cycle
+
+    def label(fields):
+        reason = fields["flags"] >> REASON_LSB & 7
+        kind = {4: "gap", 5: "lost", 7: "reorder"}.get(fields["kind"], str(fields["kind"]))
+        return "%s feed %d line %d %d-%d%s" % (kind, fields["feed"], fields["feed2"],
+                                               fields["seq_first"], fields["seq_last"],
+                                               " reason %d" % reason if fields["kind"] == 5 else "")
+    got = ["cycle %6d %s" % (cycle, label(atk_model.decode_record(value)))
+           for _, (value, cycle) in sorted(written.items())]
+    want = [label(dict({name: 0 for name in atk_model.RECORD_FIELDS}, **record))
+            for ring in (2, 3) for record in model.rings[ring]]
+    for index in range(max(len(got), len(want))):
+        print("  %3d  written %-44s model %s" % (index, got[index] if index < len(got) else "-",
+                                                 want[index] if index < len(want) else "-"))
+
+
 def read_csr(outdir, final_phase):
     values = []
     with open(os.path.join(outdir, "csr.log")) as handle:
@@ -659,11 +695,70 @@ def first_cycle_response(outdir, failures):
               % ends[-1][2])
 
 
+# STREAMS BY PACKET
+def packet_label(payload, first, count, flags):
+    session = payload[:10].rstrip(b"\0").decode(errors="replace")
+    seq = int.from_bytes(payload[10:18], "big") if len(payload) >= 18 else -1
+    announced = int.from_bytes(payload[18:20], "big") if len(payload) >= 20 else -1
+    delivered = "%d-%d" % (seq + first, seq + first + count - 1) if count else "none"
+    marks = "".join(letter for letter, bit in zip("GRT", flags) if bit)
+    return "%s %d+%d delivers %s%s" % (session, seq, announced, delivered,
+                                       " [%s]" % marks if marks else "")
+
+
+def streamed_packets(outdir, final_phase):
+    """Packets each sink took, from the beat lines of the stream log."""
+    packets = collections.defaultdict(list)
+    partial = {}
+    with open(os.path.join(outdir, "stream.log")) as handle:
+        for line in handle:
+            parts = line.split()
+            if not parts or parts[0] != "B" or int(parts[1]) != final_phase:
+                continue
+            feed, last, keep = int(parts[2]), parts[4] == "1", int(parts[5], 16)
+            tuser, data = int(parts[6], 16), int(parts[7], 16)
+            if feed not in partial:
+                partial[feed] = [tuser, b""]
+            width = len(parts[7]) // 2
+            chunk = data.to_bytes(width, "little")
+            partial[feed][1] += bytes(chunk[i] for i in range(width) if keep >> i & 1)
+            if last:
+                tuser, payload = partial.pop(feed)
+                flags = [tuser >> 32 & 1, tuser >> 33 & 1, tuser >> 34 & 1]
+                packets[feed].append(packet_label(payload, tuser & 0xFFFF, tuser >> 16 & 0xFFFF,
+                                                  flags))
+    return packets
+
+
+def compare_stream_packets(cfg, model, outdir, final_phase, failures):
+    """Name the first packet of each stream that differs from the model."""
+    seen = streamed_packets(outdir, final_phase)
+    for feed in range(cfg.num_feeds):
+        want = [packet_label(p["payload"], p["first"], p["count"],
+                             [p["gap"], p["recovered"], p["truncated"]])
+                for p in model.streams[feed]]
+        got = seen.get(feed, [])
+        if got == want:
+            if want:
+                print("feed %d: %d streamed packets equal the model" % (feed, len(want)))
+            continue
+        index = next((i for i, (a, b) in enumerate(zip(got, want)) if a != b),
+                     min(len(got), len(want)))
+        failures.add("feed %d stream: %d packets, model %d, first difference at packet %d"
+                     % (feed, len(got), len(want), index))
+        for offset in range(max(0, index - 2), index + 6):
+            print("  %3d  streamed %-52s model %s" % (
+                offset, got[offset] if offset < len(got) else "-",
+                want[offset] if offset < len(want) else "-"))
+
+
 def write_model_summary(model, outdir):
     report = dict(matches=len(model.matches))
     with open(os.path.join(outdir, "model_summary.json"), "w") as handle:
         json.dump(dict(report, counters={"%s.%d.%s" % k: v for k, v in model.counters.items()},
                        rings=[len(r) for r in model.rings]), handle, indent=1)
+    with open(os.path.join(outdir, "model_trace.log"), "w") as handle:
+        handle.write("".join(line + "\n" for line in model.trace))
 
 
 # HOST VIEW OF THE RINGS
@@ -1058,12 +1153,17 @@ def main():
                                counter_values(cfg, scenario, csr_values), failures)
         else:
             hw_rings = read_rings(cfg, outdir, final_phase, failures)
+            before = len(failures.items)
             compare_records(cfg, model, hw_rings, failures,
                             bool(scenario.get("axi_errors") or scenario.get("axi_reset")))
+            if scenario.get("reorder_counters") and any(
+                    item.startswith(("ring 2", "ring 3")) for item in failures.items[before:]):
+                sequence_records(cfg, model, outdir, final_phase, text)
         if scenario.get("during") and any(s["op"] == "snapshot" for s in scenario["during"]):
             cleared = check_snapshots(cfg, scenario, model, frames, outdir, final_phase, failures)
             for key, value in cleared.items():
                 model.counters[key] -= value
+        compare_stream_packets(cfg, model, outdir, final_phase, failures)
         counters = compare_counters(cfg, scenario, model, csr_values, failures)
         if "first_access" in scenario:
             check_first_access(scenario, outdir, failures)

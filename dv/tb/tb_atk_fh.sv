@@ -229,6 +229,8 @@ module tb_sink #(
             errors <= errors + 1;
           end
         end
+        $fdisplay(log_fd, "B %0d %0d %0d %0d %h %h %h", phase, FEED, now, tlast, tkeep,
+                  in_packet ? 35'd0 : tuser[34:0], tdata);
         received  <= received + 1;
         in_packet <= !tlast;
       end
@@ -399,8 +401,9 @@ module tb_host_mem #(
                    beat, wstrb, strobe_want);
             errors <= errors + 1;
           end
-          $fdisplay(log_fd, "W %0d %0d %h %h %h", aw_phase_q[aw_head%QUEUE], serial_base + aw_head,
-                    aw_addr_q[aw_head%QUEUE] + 64'(beat * 16), wdata, wstrb);
+          $fdisplay(log_fd, "W %0d %0d %h %h %h %0d", aw_phase_q[aw_head%QUEUE],
+                    serial_base + aw_head, aw_addr_q[aw_head%QUEUE] + 64'(beat * 16), wdata, wstrb,
+                    cycle);
           if (wlast !== (beat == int'(aw_len_q[aw_head%QUEUE]))) begin
             $error("m_axi: wlast %b on beat %0d of len %0d", wlast, beat,
                    aw_len_q[aw_head%QUEUE]);
