@@ -1146,6 +1146,11 @@ def main():
         for line in tail:
             if line.startswith("port ") or line.startswith("cycles "):
                 print("sim: " + line)
+        cells = [line for line in tail if line.startswith("cells after drain:")]
+        if len(cells) != 1:
+            failures.add("cell leak check: %d reports after the drain, 1 expected" % len(cells))
+        else:
+            print("sim: " + cells[0])
         csr_values = read_csr(outdir, final_phase)
         hw_rings = None
         if scenario.get("ring_history"):

@@ -450,10 +450,12 @@ module tb;
   localparam int NUM_PORTS = 4;
   localparam int DATA_W = 64;
   localparam int NUM_FEEDS = 8;
+  localparam int NUM_CELLS = 256;
 `else
   localparam int NUM_PORTS = 8;
   localparam int DATA_W = 128;
   localparam int NUM_FEEDS = 32;
+  localparam int NUM_CELLS = 1024;
 `endif
   localparam int KEEP_W = DATA_W / 8;
   localparam int MAX_CMDS = 65536;
@@ -577,6 +579,22 @@ module tb;
     csr_fd = $fopen($sformatf("%s/csr.log", dir), "w");
     stream_fd = $fopen($sformatf("%s/stream.log", dir), "w");
   end
+
+  // CELL LEAK CHECK
+  // No register reports free cells, so the buffer's free count and per-feed use are read through
+  // the hierarchy once the streams have drained.
+  task automatic check_cells();
+    int free_cells;
+    logic [NUM_FEEDS*12-1:0] feed_cells;
+    free_cells = int'(dut.u_core.u_buffer.free_count);
+    feed_cells = dut.u_core.u_buffer.feed_used;
+    $display("cells after drain: %0d free of %0d, feed use %h", free_cells, NUM_CELLS, feed_cells);
+    if (free_cells != NUM_CELLS || feed_cells != '0) begin
+      $error("cell leak: %0d of %0d cells not free after the drain", NUM_CELLS - free_cells,
+             NUM_CELLS);
+      errors = errors + 1;
+    end
+  endtask
 
   // DUT
 `ifdef ATK_SMALL
@@ -1127,6 +1145,7 @@ module tb;
             waited = (|m_axis_tvalid || m_axi_awvalid || m_axi_wvalid ||
                       mem_outstanding != 0) ? 0 : waited + 1;
           end
+          check_cells();
         end
         OP_AXI_ERROR: begin
           err_burst <= int'(data);
