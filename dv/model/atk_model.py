@@ -598,9 +598,10 @@ class Model:
             outcome = self.sequencers[parsed.feed].packet(parsed)
             if outcome is None or outcome["count"] == 0:
                 continue
-            self.count_feed(parsed.feed, "OUT_PACKETS")
             if not cfg.feeds[parsed.feed]["out_en"]:
+                self.count_feed(parsed.feed, "OUT_DISCARD")
                 continue
+            self.count_feed(parsed.feed, "OUT_PACKETS")
             self.streams[parsed.feed].append(dict(
                 payload=parsed.payload, first=outcome["first"], count=outcome["count"],
                 gap=outcome["gap"], recovered=parsed.line == LINE_R,
@@ -657,12 +658,7 @@ class Model:
                 sequencer = sequencers.get(int(item["feed"]))
                 if sequencer is None:
                     continue
-                if int(item["ctrl"]) & 1:
-                    sequencer.enable()
-                else:
-                    sequencer.disable()
-                    for parsed_id in [p for p, t in tracks.items() if t[0] == sequencer]:
-                        tracks[parsed_id][1].state = "dead"
+                sequencer.control(int(item["ctrl"]))
                 continue
             parsed = item
             sequencer = sequencers[parsed.feed]

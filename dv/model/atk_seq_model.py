@@ -58,6 +58,7 @@ class ReorderSequencer:
         self.feed = feed
         self.cfg = model.cfg.feeds[feed]
         self.enabled = True
+        self.out_en = bool(self.cfg["out_en"])
         self.reset()
 
     def reset(self):
@@ -160,14 +161,16 @@ class ReorderSequencer:
         if track.stream is not None:
             track.stream["count"] += count
             return
-        self.count("OUT_PACKETS")
         parsed = track.parsed
         self.trace("run %s from %d" % (name(track), number))
         track.stream = dict(payload=parsed.payload, first=number - parsed.seq, count=count,
                             gap=self.model.pending_gap.pop(self.feed, False),
                             recovered=parsed.line == LINE_R, truncated=parsed.truncated)
-        if self.cfg["out_en"]:
+        if self.out_en:
+            self.count("OUT_PACKETS")
             self.model.streams[self.feed].append(track.stream)
+        else:
+            self.count("OUT_DISCARD")
 
     # VERDICTS
     def join(self, track, msg):
@@ -497,12 +500,25 @@ class ReorderSequencer:
             self.tracks.remove(track)
         self.settle()
 
-    def disable(self):
-        self.trace("disable")
-        self.enabled = False
-        self.reset()
+    def control(self, ctrl):
+        """A CTRL write: bit 0 enables the feed, bit 1 its output."""
+        enable, self.out_en = bool(ctrl & 1), bool(ctrl & 2)
+        self.trace("control %d" % ctrl)
+        if enable and not self.enabled:
+            self.enabled = True
+            self.reset()
+        elif not enable and self.enabled:
+            self.disable()
 
-    def enable(self):
-        self.trace("enable")
-        self.enabled = True
+    def disable(self):
+        # The owner's outcome leaves at its END with the run delivered so far, so a write that also
+        # clears OUT_EN discards it.
+        owner = self.owner
+        if owner is not None and not owner.ended and owner.stream is not None and not self.out_en:
+            streams = self.model.streams[self.feed]
+            if any(packet is owner.stream for packet in streams):
+                streams[:] = [packet for packet in streams if packet is not owner.stream]
+                self.count("OUT_PACKETS", -1)
+                self.count("OUT_DISCARD")
+        self.enabled = False
         self.reset()

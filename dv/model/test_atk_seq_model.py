@@ -281,6 +281,17 @@ def test_disable_frees_held_and_enable_starts_afresh():
     assert counter(model, "SESSIONS") == 2
 
 
+def test_disable_inside_owner_streams_its_run_unless_output_disabled():
+    cfg = config()
+    for ctrl, streamed in ((2, [(1, 1, False)]), (0, [])):
+        frames = [frame("A", 1, 2, 0, length=600)]
+        atk_model.schedule(cfg, frames)
+        model = atk_model.Model(cfg).run(frames, control=[dict(cycle=120, feed=0, ctrl=ctrl)])
+        assert stream(model) == streamed
+        assert counter(model, "OUT_DISCARD") == 1 - len(streamed)
+        assert counter(model, "OUT_PACKETS") == len(streamed)
+
+
 def test_both_timeouts_zero_keep_immediate_loss():
     model = run(config(window=8, reorder_ns=0, recover_ns=0),
                 [frame("A", 1, 1, 0), frame("A", 3, 1, 1 * US), frame("B", 2, 1, 2 * US)])

@@ -1,24 +1,27 @@
-"""Feed 0 is disabled twice while its lines carry traffic, first with packets held, then in the middle of a
-packet it is delivering; feed 1 streams on."""
+"""Feed 0 is disabled while its lines carry traffic, first with packets held, then twice in the middle of a
+packet it is delivering, once with its output kept and once with its output cleared; feed 1 streams on."""
 
 from reorder_feed import copy, packet, scenario
 
 CLOCK_NS = 2.6042
-LONG_SLOT = 22
-# Each write lands between frames of feed 0, or inside the long packet's second message.
-CONTROL_NS = ((9650.0, 0), (19650.0, 3), (22308.0, 0), (24650.0, 3))
+SLOTS = 34
+LONG_SLOTS = (22, 28)
+# Each write lands between frames of feed 0, or inside the second message of a long packet. The write at
+# 22.3 us keeps OUT_EN, so the interrupted packet is streamed whole; the one at 28.3 us clears it as well,
+# so that packet is discarded.
+CONTROL_NS = ((9650.0, 0), (19650.0, 3), (22308.0, 2), (24650.0, 3), (28308.0, 0), (30650.0, 3))
 
 
 def build():
     packets = []
     seq = 1
-    for index in range(30):
+    for index in range(SLOTS):
         base = 1000.0 * index
         # Slot 5 is lost on both lines, so feed 0 holds every later packet until the first disable.
         copies = [] if index == 5 else [copy("A", base), copy("B", base + 300)]
         if index in (12, 27):
             copies.append(copy("R", base + 500))
-        if index == LONG_SLOT:
+        if index in LONG_SLOTS:
             copies = [copy("A", base, length=600), copy("B", base + 600, length=600)]
             first = packet(seq, 2, copies, length=600)
         else:
@@ -38,4 +41,5 @@ def build():
     config["pairmap"] = [{"domain": 0, "slot": 1, "hist": 0}]
     result["feed_control"] = [{"cycle": int(at / CLOCK_NS), "feed": 0, "ctrl": ctrl}
                               for at, ctrl in CONTROL_NS]
+    result["extra_counters"] = [["feed", "OUT_DISCARD"]]
     return result
