@@ -89,8 +89,9 @@ records show which copy of a number was joined. The scenarios also compare HELD,
 which the other scenarios leave out. The model runs such a feed event by event (PKT, every message, END and
 CTRL writes during traffic) and fires its timeouts on the block time between events, so holes are also
 declared during idle time. The builders shared by the cases are ``reorder_feed.py`` and
-``reorder_random.py``. The scenarios that need a held packet are known failures (``TOP_KNOWN_FAIL``) while
-the held index is not built: each early packet is then declared a window-full loss at its arrival.
+``reorder_random.py``. The scenarios that still fail are in ``TOP_KNOWN_FAIL``, each with its reason in the
+README's known issues. Every scenario writes the model's decisions (cycle, E, verdicts, holds, releases and
+records) to ``model_trace.log`` in its run folder.
 
 .. list-table::
    :header-rows: 1
@@ -146,6 +147,12 @@ the held index is not built: each early packet is then declared a window-full lo
      - One run a packet, the passed packet freed, numbers claimed by both held packets joined twice as the
        specification's limits allow.
      - T4
+   * - ``ro_t5_same_cycle``
+     - Early packets 120, 110 and 130 on A, B and recovery with their first messages in one cycle, then 145,
+       140 and 150 the same way, then fills. Each first message is 400 bytes long.
+     - Every packet held and released in order, no cell left, and the first messages of each group in one
+       cycle on the three ports' event buses (the run fails otherwise).
+     - T5
    * - ``ro_r6_truncated_head``
      - B fills 100-109 while A's held 110-162 still arrives, then A's copy ends after 30 messages.
      - The head released with its valid messages only, B's copy delivering the new hole from 140.
@@ -160,11 +167,12 @@ the held index is not built: each early packet is then declared a window-full lo
      -
    * - ``ro_feed_disable``
      - Feed 0 holds eight packets behind a loss when its CTRL is cleared, its lines keep sending for 10 us,
-       and it is enabled again. Later it is disabled in the middle of the second message of a packet it is
-       delivering, and enabled again. Feed 1 carries the same keys throughout.
-     - Held packets freed with no stream and no record, the interrupted packet streamed whole with the one
-       message it delivered, frames of the disabled feed counted as ignored, each enable starting a session
-       at its first packet, feed 1 unchanged.
+       and it is enabled again. Later it is disabled twice in the middle of the second message of a packet
+       it is delivering, first with OUT_EN kept (CTRL 2) and then with CTRL 0, and enabled again after
+       each. Feed 1 carries the same keys throughout.
+     - Held packets freed with no stream and no record, the first interrupted packet streamed whole with the
+       one message it delivered and the second discarded (OUT_DISCARD 1), frames of the disabled feed
+       counted as ignored, each enable starting a session at its first packet, feed 1 unchanged.
      -
    * - ``ro_aging_boundary_long``
      - Small build, 1,452-byte messages at 10GbE, copies at exactly the domain window (and two just past it),
@@ -207,7 +215,9 @@ Flow
 * The model orders the sequencers' work by the cycle of each packet's first message end, and the banks'
   work by the cycle of each message's last byte, ports in ascending order within a cycle. These orders are
   exact only up to the pipeline, so tests keep copies of one key or one sequence number at least a few
-  cycles apart, except where a tie is the point of the test.
+  cycles apart, except where a tie is the point of the test. Ports are granted admission one a cycle, so
+  packets of several ports never start in one cycle at the top level, and their order within a few cycles
+  is unknown to the model. First messages of several ports can still meet in one cycle.
 * Generated pcaps and every other file of a run stay in ``build/dv/run/<name>/``.
 
 Checks
@@ -220,11 +230,13 @@ Checks
      - how it is checked
    * - ``m_axis`` of every feed
      - Beat by beat in the testbench against the model's streams (data under ``tkeep``, ``tkeep``,
-       ``tlast``, and ``tuser[34:0]`` on the first beat). Sinks stall at random (20% by default).
+       ``tlast``, and ``tuser[34:0]`` on the first beat). Sinks stall at random (20% by default). The
+       runner also rebuilds both sides as packets and names the first one that differs.
    * - records
      - The host memory model logs every write beat and response. Records in bursts answered OKAY are
-       compared with the model as a multiset per ring, over the fields each kind defines. Ages and event
-       times, which depend on the block clock, are left out. A slot written twice fails the run.
+       compared with the model as a multiset per ring, over the fields each kind defines. Ages, which
+       depend on the block clock, are left out. Gap, lost and reorder-drop records are compared in every
+       field, the line and packet time of the revealing item included. A slot written twice fails the run.
        Scenarios whose host moves the consumer or restarts a ring replay the memory log instead (see
        Host steps during traffic).
    * - counters
@@ -247,6 +259,10 @@ Checks
      - No transfer on ``s_axis`` or ``m_axis`` while ``rst`` is high, and none on ``m_axi`` while ``axi_rst``
        is high. Scenarios with ``reset_levels`` also require the ready and valid levels of the specification
        during each reset.
+   * - buffer cells
+     - After the drain the testbench reads the packet buffer's free count and each feed's cell use through
+       the hierarchy, because no register reports them. Every cell must be free and no feed may hold a
+       cell, in every scenario. A run without this report fails.
    * - bound checkers
      - Every checker of ``dv/checkers/`` is bound (below). A checker message or a non-zero simulator exit
        fails the run, whatever the testbench printed.

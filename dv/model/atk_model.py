@@ -744,17 +744,20 @@ RECORD_FIELDS = {
     "seq_last": "ATK_REC_SEQ_LAST", "tq_event": "ATK_REC_TQ_EVENT",
 }
 
-# Fields the comparison uses, per record kind. Times that depend on the block
-# clock (ages, event times) are left out.
+# Fields the comparison uses, per record kind. Ages depend on the block clock and
+# are left out. The event time of a sequencer record is a packet time.
 COMPARED = {
     VALUES["ATK_RK_MATCH"]: ("kind", "flags", "feed", "feed2", "domain", "mask", "fp",
                              "tq_first", "delay", "shift"),
     VALUES["ATK_RK_UNMATCHED"]: ("kind", "feed", "domain", "mask", "fp", "tq_first"),
     VALUES["ATK_RK_EVICTED"]: ("kind", "feed", "domain", "mask", "fp", "tq_first"),
-    VALUES["ATK_RK_GAP"]: ("kind", "feed", "seq_first", "seq_last"),
-    VALUES["ATK_RK_LOST"]: ("kind", "flags", "feed", "seq_first", "seq_last"),
+    VALUES["ATK_RK_GAP"]: ("kind", "flags", "feed", "feed2", "port", "seq_first", "seq_last",
+                           "tq_event"),
+    VALUES["ATK_RK_LOST"]: ("kind", "flags", "feed", "feed2", "port", "seq_first", "seq_last",
+                            "tq_event"),
     VALUES["ATK_RK_REFUSED"]: ("kind", "flags", "feed", "feed2", "port", "seq_first"),
-    VALUES["ATK_RK_REORDER"]: ("kind", "feed", "feed2", "seq_first"),
+    VALUES["ATK_RK_REORDER"]: ("kind", "flags", "feed", "feed2", "port", "seq_first", "seq_last",
+                               "tq_event"),
 }
 
 

@@ -82,24 +82,25 @@ class ReorderSequencer:
     def count(self, name, amount=1):
         self.model.count_feed(self.feed, name, amount)
 
-    def record(self, kind, first, last, line, reason=0):
+    def record(self, kind, first, last, line, time, reason=0):
         self.trace("%s %d-%d line %d reason %d" % (kind[7:], first, last, line, reason))
         self.model.record(2, dict(kind=VALUES[kind], flags=reason << REASON_LSB, feed=self.feed,
-                                  feed2=line, seq_first=first, seq_last=last, tq_event=0))
+                                  feed2=line, seq_first=first, seq_last=last,
+                                  tq_event=int(time) & MASK40))
 
     def reported(self):
         return self.reported_last is not None and self.expected <= self.reported_last
 
-    def gap(self, last, line):
+    def gap(self, last, line, time):
         self.count("GAPS")
         self.reported_last = last
-        self.record("ATK_RK_GAP", self.expected, last, line)
+        self.record("ATK_RK_GAP", self.expected, last, line, time)
 
-    def declare_lost(self, last, reason, line):
+    def declare_lost(self, last, reason, line, time):
         if not self.reported():
-            self.gap(last, line)
+            self.gap(last, line, time)
         self.count("LOST")
-        self.record("ATK_RK_LOST", self.expected, last, line, VALUES[reason])
+        self.record("ATK_RK_LOST", self.expected, last, line, time, VALUES[reason])
         self.expected = last + 1
         self.model.pending_gap[self.feed] = True
         self.clear_mark()
@@ -213,10 +214,10 @@ class ReorderSequencer:
                 return
             last, time, line = hole
             if not self.reported() and now >= time + reorder:
-                self.gap(last, line)
+                self.gap(last, line, time)
             if now < time + reorder + recover:
                 return
-            self.declare_lost(last, "ATK_LR_TIMEOUT", line)
+            self.declare_lost(last, "ATK_LR_TIMEOUT", line, time)
             self.settle()
 
     # RELEASE AND TAKEOVER
@@ -270,8 +271,8 @@ class ReorderSequencer:
             hole = self.hole(extra, forced=True)
             if hole is None:
                 return
-            last, _, line = hole
-            self.declare_lost(min(last, limit - 1), reason, line)
+            last, time, line = hole
+            self.declare_lost(min(last, limit - 1), reason, line, time)
 
     def window_full_start(self, track):
         """The four cases of a packet above E that finds the window full."""
@@ -317,7 +318,7 @@ class ReorderSequencer:
         port = (self.cfg["port_a"], self.cfg["port_b"], self.cfg["port_r"])[parsed.line]
         self.model.record(3, dict(kind=VALUES["ATK_RK_REORDER"], flags=0, feed=self.feed,
                                   feed2=parsed.line, port=port, seq_first=parsed.seq,
-                                  seq_last=parsed.count, tq_event=0))
+                                  seq_last=parsed.count, tq_event=parsed.pkt_tq))
 
     def hold(self, track):
         self.trace("hold %s covered %s" % (name(track), track.covered))
@@ -342,8 +343,8 @@ class ReorderSequencer:
             hole = self.hole()
             if hole is None:
                 break
-            last, _, line = hole
-            self.declare_lost(last, "ATK_LR_SESSION", line)
+            last, time, line = hole
+            self.declare_lost(last, "ATK_LR_SESSION", line, time)
         self.entries = []
         self.tracks = []
         self.mark = None
