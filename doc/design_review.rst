@@ -193,9 +193,10 @@ test is planned and not yet written, the column says so.
      - A three-entry insert stage in line order, searched by the coverage compare and counted in the window,
        drains one entry a cycle. A line starts at most one packet every three cycles, so the stage never
        overflows.
-     - same-cycle early packets on A, B and recovery in ``test-sequencer``; planned: the buffer's no-leak check
-       after the drain and same-cycle starts in the feed-protocol model, whose insert stage never holds three
-       entries
+     - same-cycle early packets on A, B and recovery in ``test-sequencer`` and ``test-top-ro_t5_same_cycle``
+       (first messages of three early packets in one cycle, twice, seen on the ports' event buses), and the
+       check after the drain of every top-level scenario that every buffer cell is free; planned: same-cycle
+       starts in the feed-protocol model, whose insert stage never holds three entries
    * - T6
      - Entries of 91 to 113 bits give 190 to 230 Kbit of flops and a flop array over 4,096 bits a feed, and
        three compare ports a feed need over 10K comparators of 32 bits.
@@ -213,3 +214,33 @@ test is planned and not yet written, the column says so.
        build for 1,452-byte messages).
      - ``test-top-ro_aging_boundary_long`` (small build, 1,452-byte messages at 10GbE, copies at the window and
        the guard at its minimum of 5,053 units: every copy matches)
+
+Reorder scenarios outside the review rows
+-----------------------------------------
+
+The reorder change also asked for top-level scenarios of the mission's corner cases and of the window,
+quota and timeout settings. Those that no row above names are listed here. Whether each passes is in the
+known issues of the README and in ``TOP_KNOWN_FAIL``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - scenario
+     - case
+   * - ``test-top-ro_recovery_after_b``
+     - A gap filled by the recovery line after the B line has delivered it, in rounds before and after the
+       gap record
+   * - ``test-top-ro_recovery_before_b``
+     - The same gap filled by the recovery line before B's copy arrives
+   * - ``test-top-ro_quota_held``
+     - Admission quota full with held packets: the refusal declares the hole below the head lost
+   * - ``test-top-ro_timeouts_zero``
+     - Both timeouts zero with a window of 8: nothing is held and every hole is declared at once
+   * - ``test-top-ro_feed_disable``
+     - Feed disabled under traffic, once with packets held and once inside a packet it is delivering, and
+       enabled again
+   * - ``test-top-ro_random_1`` to ``test-top-ro_random_3``
+     - Random feed protocol on three fixed seeds: A, B and recovery with independent losses, reordering
+       inside the window, truncations, heartbeats and a session change, with every stream, record, counter
+       and histogram compared with the model

@@ -1061,6 +1061,30 @@ def check_coincidence(cfg, scenario, model, outdir, counters, failures):
         failures.add("banks %s: %d cycles with %d matches, the stimulus needs %d"
                      % (sorted(banks), cycles, need, int(rule.get("min_cycles", 1))))
 
+# STARTS IN ONE CYCLE
+def check_same_cycle_starts(scenario, outdir, failures):
+    """Coverage of the stimulus: cycles in which the first message of a packet of the feed came on
+    every listed port."""
+    rule = scenario["same_cycle_starts"]
+    feed, ports = int(rule["feed"]), [int(port) for port in rule["ports"]]
+    starts = collections.defaultdict(set)
+    for port in ports:
+        path = os.path.join(outdir, "events%d.log" % port)
+        if not os.path.exists(path):
+            failures.add("same-cycle starts: port %d wrote no event log" % port)
+            return
+        with open(path) as handle:
+            for line in handle:
+                cycle, kind, event_feed, _, index = (int(value) for value in line.split()[:5])
+                if kind == 1 and event_feed == feed and index == 0:
+                    starts[cycle].add(port)
+    cycles = sorted(cycle for cycle, seen in starts.items() if seen == set(ports))
+    print("same-cycle starts of feed %d on ports %s: cycles %s" % (feed, ports, cycles))
+    if len(cycles) < int(rule.get("min_cycles", 1)):
+        failures.add("same-cycle starts: %d cycles with a first message on ports %s, the stimulus "
+                     "needs %d" % (len(cycles), ports, int(rule.get("min_cycles", 1))))
+
+
 # MAIN
 def main():
     parser = argparse.ArgumentParser()
@@ -1172,6 +1196,8 @@ def main():
         counters = compare_counters(cfg, scenario, model, csr_values, failures)
         if "first_access" in scenario:
             check_first_access(scenario, outdir, failures)
+        if scenario.get("same_cycle_starts"):
+            check_same_cycle_starts(scenario, outdir, failures)
         if scenario.get("coincidence"):
             check_coincidence(cfg, scenario, model, outdir,
                               counter_values(cfg, scenario, csr_values), failures)

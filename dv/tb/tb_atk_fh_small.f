@@ -4,6 +4,7 @@
 -f rtl/atk_fh_small.f
 dv/tb/tb_atk_fh.sv
 dv/tb/tb_bank_monitor.sv
+dv/tb/tb_event_monitor.sv
 dv/checkers/atk_csr_chk.sv
 dv/checkers/atk_delay_stats_chk.sv
 dv/checkers/atk_fifo_chk.sv
