@@ -122,9 +122,15 @@ by reading the design.
 - The sequencer proof's `bmc` task fails at step 11: its delivery accounting follows DELIVER verdicts only,
   and a release delivers its numbers through an outcome, so the proof needs to count releases before it holds
   with a window. The `immediate` task passes.
-- The reorder scenarios that need these fail and are listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`):
-  `ro_t1_truncated_coverer`, `ro_t4_straddle`, `ro_session_two_holes`, `ro_feed_disable` and the three random
-  ones.
+- The reorder scenarios that need these fail and are listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`).
+  `ro_t1_truncated_coverer`: B's copy after A's truncation gets DUP, so 137-159 are not joined.
+  `ro_t4_straddle`: the recovery packet's run stops at 167, 161-163 get a gap and a lost record with the
+  window reason although they are delivered, 168-170 are neither delivered nor lost, and the sequencer's
+  checker fires. `ro_session_two_holes`: the flush passes the held packets with count 0 and sends no record.
+  `ro_random_1` to `ro_random_3`: the same flush, a window-full packet that an entry covers at its first
+  number forces the hole below the head lost with the window reason instead of being a duplicate, and a gap
+  record is sent for a hole that an entry fills while the release step passes a covered copy.
+  `ro_feed_disable`: the packet delivering when the feed is disabled is not streamed.
 - `atk_sequencer.v` is 1,210 lines, over the house limit of about 600 lines of logic, since the held index
   was wired in, and is still to be split further.
 - With both timeouts zero (or a window of 0) holes are declared at once, and the sequencer can then declare one
@@ -177,9 +183,11 @@ by reading the design.
 - `tb_bank` takes the timing of sweeps and the choice of the stash entry and way to relocate from the design;
   only the outcomes are checked against its model. The model of `tb_join` tracks keys but not where they sit,
   so it never covers eviction or aging.
-- The top-level runner does not check that no cell is left after the drain, because no register reports free
-  cells. The random reorder scenarios keep only draws whose results do not move with small timing shifts, so
-  they avoid same-cycle races. No record of rings 1 to 3 is checked in the ring scenarios.
+- No register reports free cells, so the top-level testbench reads the packet buffer's free count and each
+  feed's cell use through the hierarchy after the drain. The random reorder scenarios keep only draws whose
+  results do not move with small timing shifts, so they avoid same-cycle races. Ports are granted admission
+  one a cycle, so packets of several ports never start in one cycle at the top level, and `ro_t5_same_cycle`
+  meets only their first messages in one cycle. No record of rings 1 to 3 is checked in the ring scenarios.
 - The top-level reference model orders events by the estimated beat cycle, so it is exact only when copies of
   one key or one sequence number are a few cycles apart.
 - At the top level the round-robin arbiter checker leaves out its rule that `advance` comes only with a
