@@ -186,7 +186,10 @@ records) to ``model_trace.log`` in its run folder.
        after the loss, and a session change with holes open. Feed 1 carries every message again 1.5 us
        later. A draw whose feed 0 results change with both timeouts 3% off, or with any port's frames 25 ns
        early or late, is replaced by the next.
-     - Every stream, record, counter and histogram against the model.
+     - Every stream, record, counter and histogram against the model. The runner counts what feed 0's
+       frames exercise (truncated packets, heartbeats, recovery packets, packets that arrive below an
+       earlier first number of their line, two sessions, held packets, gap and lost records) and fails a
+       draw that misses one.
      -
 
 The throughput test (``test-throughput``) runs with a window of 64 on every feed, ``REORDER_TO`` 20 us and

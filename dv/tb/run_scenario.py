@@ -1061,6 +1061,38 @@ def check_coincidence(cfg, scenario, model, outdir, counters, failures):
         failures.add("banks %s: %d cycles with %d matches, the stimulus needs %d"
                      % (sorted(banks), cycles, need, int(rule.get("min_cycles", 1))))
 
+# STIMULUS COVERAGE
+def check_stimulus(cfg, scenario, model, frames, final_phase, failures):
+    """Count what the frames of one feed exercise, and fail when a needed item is missing."""
+    rule = scenario["stimulus_needs"]
+    feed = int(rule.get("feed", 0))
+    seen = collections.Counter()
+    last_first = {}
+    for frame in frames:
+        if frame["phase"] != final_phase:
+            continue
+        parsed = atk_model.parse_frame(cfg, frame)
+        if parsed.feed != feed or parsed.kind not in ("packet", "heartbeat"):
+            continue
+        if parsed.kind == "heartbeat":
+            seen["heartbeats"] += 1
+            continue
+        seen["packets"] += 1
+        seen["truncated"] += int(parsed.truncated)
+        seen["recovery"] += int(parsed.line == 2)
+        key = (parsed.line, parsed.session)
+        if key in last_first and parsed.seq < last_first[key]:
+            seen["reordered"] += 1
+        last_first[key] = max(parsed.seq, last_first.get(key, parsed.seq))
+    for name in ("HELD", "SESSIONS", "LOST", "GAPS"):
+        seen[name.lower()] = model.counters.get(("feed", feed, name), 0)
+    print("stimulus of feed %d: %s" % (feed, ", ".join("%s %d" % item for item in sorted(seen.items()))))
+    for name, need in sorted(rule.items()):
+        if name != "feed" and seen[name] < int(need):
+            failures.add("stimulus: %d %s on feed %d, the scenario needs %d" % (seen[name], name, feed,
+                                                                              int(need)))
+
+
 # STARTS IN ONE CYCLE
 def check_same_cycle_starts(scenario, outdir, failures):
     """Coverage of the stimulus: cycles in which the first message of a packet of the feed came on
@@ -1128,6 +1160,8 @@ def main():
     model = atk_model.Model(cfg).run([f for f in frames if f["phase"] == final_phase],
                                      control=scenario.get("feed_control", []))
     write_model_summary(model, outdir)
+    if scenario.get("stimulus_needs"):
+        check_stimulus(cfg, scenario, model, frames, final_phase, failures)
     print("model: %d frames, rings %s, %d stream packets, %d matches" % (
         len(frames), [len(r) for r in model.rings], sum(len(s) for s in model.streams),
         len(model.matches)))

@@ -150,6 +150,8 @@ def build_random(name, seed):
         config["domains"][0] = {"members": 3, "window_ns": 4000, "seed": 11}
         config["pairmap"] = [{"domain": 0, "slot": 1, "hist": 0}]
         config["rings"][0] = {"size_log2": 12}
+        result["stimulus_needs"] = {"feed": 0, "truncated": 1, "heartbeats": 1, "recovery": 1,
+                                    "reordered": 1, "sessions": 2, "held": 1, "gaps": 1, "lost": 1}
         nominal = outcome(result, 1.0)
         if all(outcome(result, scale, shift) == nominal for scale, shift in VARIANTS):
             result["draw"] = attempt
