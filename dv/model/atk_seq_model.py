@@ -222,11 +222,10 @@ class ReorderSequencer:
 
     # RELEASE AND TAKEOVER
     def release_step(self):
-        """Pass or release the head; True when something changed."""
-        if self.owner_open():
-            return False
+        """Pass or release the head; True when something changed. While an owner is open only a
+        passed head leaves."""
         head = self.head()
-        if head is None:
+        if head is None or self.owner_open() and head.last() >= self.expected:
             return False
         if head.last() < self.expected:
             self.trace("pass %s" % name(head))
@@ -310,15 +309,16 @@ class ReorderSequencer:
             self.declare_below(head.first, "ATK_LR_QUOTA")
             self.settle()
 
-    def reorder_drop(self, track):
+    def reorder_drop(self, track, index=0):
+        """A reorder drop from message index on, with the rest of the announced count in its record."""
         self.trace("reorder drop %s" % name(track))
         track.role = "reorder"
         self.count("REORDER")
         parsed = track.parsed
         port = (self.cfg["port_a"], self.cfg["port_b"], self.cfg["port_r"])[parsed.line]
         self.model.record(3, dict(kind=VALUES["ATK_RK_REORDER"], flags=0, feed=self.feed,
-                                  feed2=parsed.line, port=port, seq_first=parsed.seq,
-                                  seq_last=parsed.count, tq_event=parsed.pkt_tq))
+                                  feed2=parsed.line, port=port, seq_first=parsed.seq + index,
+                                  seq_last=parsed.count - index, tq_event=parsed.pkt_tq))
 
     def hold(self, track):
         self.trace("hold %s covered %s" % (name(track), track.covered))
@@ -464,7 +464,7 @@ class ReorderSequencer:
         elif owner is not track and number > expected and (other_owner or at_expected):
             # A live copy that runs past the packet carrying E is held from here.
             if self.window_full():
-                self.reorder_drop(track)
+                self.reorder_drop(track, msg["index"])
                 track.covered = number - 1
                 return
             coverers = at_expected + ([owner] if other_owner else [])

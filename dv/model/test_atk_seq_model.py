@@ -132,6 +132,15 @@ def test_window_full_loss_past_live_copy_not_yet_at_expected():
     assert counter(model, "DUPLICATE") == 2
 
 
+def test_live_copy_past_owner_dropped_when_window_full():
+    # Window 1: 10 is held; A owns 1-3 with long messages and B's 1-5 runs past it at 4 with no room.
+    model = run(config(window=1), [frame("A", 0, 1, 0), frame("A", 10, 1, 1 * US),
+                                   frame("A", 1, 3, 2 * US, length=600),
+                                   frame("B", 1, 5, 2 * US + 250)])
+    assert [(r["kind"], r["seq_first"], r["seq_last"]) for r in model.rings[3]] == [(REORDER, 4, 2)]
+    assert counter(model, "REORDER") == 1
+
+
 def test_window_full_above_head_forces_lowest_hole():
     model = run(config(window=2), [frame("A", 1, 1, 0), frame("A", 3, 1, 1 * US),
                                    frame("A", 5, 1, 2 * US), frame("A", 7, 1, 3 * US),
