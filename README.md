@@ -128,8 +128,10 @@ by reading the design.
   window reason although they are delivered, 168-170 are neither delivered nor lost, and the sequencer's
   checker fires. `ro_session_two_holes`: the flush passes the held packets with count 0 and sends no record.
   `ro_random_1` to `ro_random_3`: the same flush, a window-full packet that an entry covers at its first
-  number forces the hole below the head lost with the window reason instead of being a duplicate, and a gap
-  record is sent for a hole that an entry fills while the release step passes a covered copy.
+  number forces the hole below the head lost with the window reason instead of being a duplicate, a gap
+  record is sent for a hole that an entry fills while the release step passes a covered copy, and some gap
+  and lost records carry the time of the head instead of the earliest entry above expected, or the wrong
+  line.
   `ro_feed_disable`: the packet delivering when the feed is disabled is not streamed.
 - `atk_sequencer.v` is 1,210 lines, over the house limit of about 600 lines of logic, since the held index
   was wired in, and is still to be split further.
