@@ -67,11 +67,11 @@ TOP_SCENARIOS  ?= smoke smoke_small ab_zero_skew_vlan three_feed window_edge wra
                   reset_axi_alone ro_heartbeat_idle ro_timeouts_zero ro_aging_boundary_long \
                   ro_t3_window1 ro_t3_window64 ro_t2_heartbeat_below_head ro_r6_truncated_head \
                   ro_recovery_after_b ro_recovery_before_b ro_quota_held ro_window_full_above \
-                  ro_t5_same_cycle \
+                  ro_t5_same_cycle ro_feed_disable \
                   ring_wrap filter_threshold filter_sampling snapshot_traffic hist_two_lanes \
                   hist_back_to_back hist_peak_lane csr_first_cycle
 TOP_KNOWN_FAIL ?= ro_session_two_holes ro_t1_truncated_coverer ro_t4_straddle ro_random_1 ro_random_2 \
-                  ro_random_3 ro_feed_disable
+                  ro_random_3
 TOP_SIM_CMD    := $(SIM_RUN) $(INC) -f {flist} $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) {seed} \
                   $(call SIM_RANDOM_INIT,{seed},atk_fh_{build})
 TOP_RUN         = $(PYTHON) dv/tb/run_scenario.py --out $(BUILD)/top/$(1) --seed $(SEED) \

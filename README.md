@@ -132,7 +132,6 @@ by reading the design.
   record is sent for a hole that an entry fills while the release step passes a covered copy, and some gap
   and lost records carry the time of the head instead of the earliest entry above expected, or the wrong
   line.
-  `ro_feed_disable`: the packet delivering when the feed is disabled is not streamed.
 - `atk_sequencer.v` is 1,210 lines, over the house limit of about 600 lines of logic, since the held index
   was wired in, and is still to be split further.
 - With both timeouts zero (or a window of 0) holes are declared at once, and the sequencer can then declare one
