@@ -449,10 +449,15 @@ class Model:
         self.matches = []
         self.sampler = defaultdict(int)
         self.sampler_restarted = defaultdict(int)
+        self.trace = []
+        self.trace_cycle = 0
 
     # COUNTERS AND RECORDS
     def count_port(self, port, name, amount=1):
         self.counters[("port", port, name)] += amount
+
+    def trace_feed(self, feed, text):
+        self.trace.append("%d feed %d %s" % (self.trace_cycle, feed, text))
 
     def count_feed(self, feed, name, amount=1):
         self.counters[("feed", feed, name)] += amount
@@ -593,9 +598,10 @@ class Model:
             outcome = self.sequencers[parsed.feed].packet(parsed)
             if outcome is None or outcome["count"] == 0:
                 continue
-            self.count_feed(parsed.feed, "OUT_PACKETS")
             if not cfg.feeds[parsed.feed]["out_en"]:
+                self.count_feed(parsed.feed, "OUT_DISCARD")
                 continue
+            self.count_feed(parsed.feed, "OUT_PACKETS")
             self.streams[parsed.feed].append(dict(
                 payload=parsed.payload, first=outcome["first"], count=outcome["count"],
                 gap=outcome["gap"], recovered=parsed.line == LINE_R,
@@ -644,6 +650,7 @@ class Model:
                 sequencers[feed] = self.sequencers[feed] = ReorderSequencer(self, feed)
         for key, kind, item, msg in events:
             now = base_tq + key[0] * TQ_PER_CYCLE
+            self.trace_cycle = key[0]
             # Timeouts due in this cycle come after its messages and ends.
             for sequencer in sequencers.values():
                 sequencer.advance(now - TQ_PER_CYCLE)
@@ -651,12 +658,7 @@ class Model:
                 sequencer = sequencers.get(int(item["feed"]))
                 if sequencer is None:
                     continue
-                if int(item["ctrl"]) & 1:
-                    sequencer.enable()
-                else:
-                    sequencer.disable()
-                    for parsed_id in [p for p, t in tracks.items() if t[0] == sequencer]:
-                        tracks[parsed_id][1].state = "dead"
+                sequencer.control(int(item["ctrl"]))
                 continue
             parsed = item
             sequencer = sequencers[parsed.feed]
@@ -742,17 +744,20 @@ RECORD_FIELDS = {
     "seq_last": "ATK_REC_SEQ_LAST", "tq_event": "ATK_REC_TQ_EVENT",
 }
 
-# Fields the comparison uses, per record kind. Times that depend on the block
-# clock (ages, event times) are left out.
+# Fields the comparison uses, per record kind. Ages depend on the block clock and
+# are left out. The event time of a sequencer record is a packet time.
 COMPARED = {
     VALUES["ATK_RK_MATCH"]: ("kind", "flags", "feed", "feed2", "domain", "mask", "fp",
                              "tq_first", "delay", "shift"),
     VALUES["ATK_RK_UNMATCHED"]: ("kind", "feed", "domain", "mask", "fp", "tq_first"),
     VALUES["ATK_RK_EVICTED"]: ("kind", "feed", "domain", "mask", "fp", "tq_first"),
-    VALUES["ATK_RK_GAP"]: ("kind", "feed", "seq_first", "seq_last"),
-    VALUES["ATK_RK_LOST"]: ("kind", "flags", "feed", "seq_first", "seq_last"),
+    VALUES["ATK_RK_GAP"]: ("kind", "flags", "feed", "feed2", "port", "seq_first", "seq_last",
+                           "tq_event"),
+    VALUES["ATK_RK_LOST"]: ("kind", "flags", "feed", "feed2", "port", "seq_first", "seq_last",
+                            "tq_event"),
     VALUES["ATK_RK_REFUSED"]: ("kind", "flags", "feed", "feed2", "port", "seq_first"),
-    VALUES["ATK_RK_REORDER"]: ("kind", "feed", "feed2", "seq_first"),
+    VALUES["ATK_RK_REORDER"]: ("kind", "flags", "feed", "feed2", "port", "seq_first", "seq_last",
+                               "tq_event"),
 }
 
 

@@ -14,6 +14,10 @@ def reorder_feed(feed_cfg):
     return bool(feed_cfg["window"] and (feed_cfg["reorder_to"] or feed_cfg["recover_to"]))
 
 
+def name(track):
+    return "%s%d+%d" % ("ABR"[track.line], track.first, track.parsed.count)
+
+
 def signed40(value):
     value &= MASK40
     return value - (1 << 40) if value & (1 << 39) else value
@@ -54,6 +58,7 @@ class ReorderSequencer:
         self.feed = feed
         self.cfg = model.cfg.feeds[feed]
         self.enabled = True
+        self.out_en = bool(self.cfg["out_en"])
         self.reset()
 
     def reset(self):
@@ -71,26 +76,31 @@ class ReorderSequencer:
         self.tracks = []            # admitted packets still arriving or held
 
     # RECORDS AND COUNTERS
+    def trace(self, text):
+        self.model.trace_feed(self.feed, "E=%s %s" % (self.expected, text))
+
     def count(self, name, amount=1):
         self.model.count_feed(self.feed, name, amount)
 
-    def record(self, kind, first, last, line, reason=0):
+    def record(self, kind, first, last, line, time, reason=0):
+        self.trace("%s %d-%d line %d reason %d" % (kind[7:], first, last, line, reason))
         self.model.record(2, dict(kind=VALUES[kind], flags=reason << REASON_LSB, feed=self.feed,
-                                  feed2=line, seq_first=first, seq_last=last, tq_event=0))
+                                  feed2=line, seq_first=first, seq_last=last,
+                                  tq_event=int(time) & MASK40))
 
     def reported(self):
         return self.reported_last is not None and self.expected <= self.reported_last
 
-    def gap(self, last, line):
+    def gap(self, last, line, time):
         self.count("GAPS")
         self.reported_last = last
-        self.record("ATK_RK_GAP", self.expected, last, line)
+        self.record("ATK_RK_GAP", self.expected, last, line, time)
 
-    def declare_lost(self, last, reason, line):
+    def declare_lost(self, last, reason, line, time):
         if not self.reported():
-            self.gap(last, line)
+            self.gap(last, line, time)
         self.count("LOST")
-        self.record("ATK_RK_LOST", self.expected, last, line, VALUES[reason])
+        self.record("ATK_RK_LOST", self.expected, last, line, time, VALUES[reason])
         self.expected = last + 1
         self.model.pending_gap[self.feed] = True
         self.clear_mark()
@@ -119,13 +129,16 @@ class ReorderSequencer:
     def entry_carries(self, number):
         return any(entry.carries(number) for entry in self.entries)
 
-    def hole(self, extra=None):
-        """The hole at E as (last, time, line), or None; extra is a further mark (number, time, line)."""
+    def hole(self, extra=None, forced=False):
+        """The hole at E as (last, time, line), or None; extra is a further mark (number, time, line).
+
+        A forced loss (window full, quota) is not held off by a live copy that carries E and has not
+        delivered yet."""
         expected = self.expected
         if expected is None or self.owner_open() or self.entry_carries(expected):
             return None
-        if any(track.role == "live" and not track.ended and track.carries(expected)
-               for track in self.tracks):
+        if not forced and any(track.role == "live" and not track.ended and track.carries(expected)
+                              for track in self.tracks):
             return None
         marks = [(entry.first, entry.arrival, entry.line) for entry in self.entries
                  if entry.first > expected]
@@ -149,16 +162,21 @@ class ReorderSequencer:
         if track.stream is not None:
             track.stream["count"] += count
             return
-        self.count("OUT_PACKETS")
         parsed = track.parsed
+        self.trace("run %s from %d" % (name(track), number))
         track.stream = dict(payload=parsed.payload, first=number - parsed.seq, count=count,
                             gap=self.model.pending_gap.pop(self.feed, False),
                             recovered=parsed.line == LINE_R, truncated=parsed.truncated)
-        if self.cfg["out_en"]:
+        if self.out_en:
+            self.count("OUT_PACKETS")
             self.model.streams[self.feed].append(track.stream)
+        else:
+            self.count("OUT_DISCARD")
 
     # VERDICTS
     def join(self, track, msg):
+        self.trace("%s %d %s" % (name(track), track.first + msg["index"],
+                                 "HELD" if track.role == "held" else "DELIVER"))
         self.count("DELIVERED")
         if track.line != LINE_R:
             self.model.deliver(self.feed, track.parsed, msg)
@@ -167,6 +185,7 @@ class ReorderSequencer:
             del self.history[:-HISTORY_DEPTH]
 
     def duplicate(self, track, msg):
+        self.trace("%s %d DUP" % (name(track), track.first + msg["index"]))
         self.count("DUPLICATE")
         if msg["index"] != 0 or track.line not in (LINE_A, LINE_B):
             return
@@ -195,26 +214,27 @@ class ReorderSequencer:
                 return
             last, time, line = hole
             if not self.reported() and now >= time + reorder:
-                self.gap(last, line)
+                self.gap(last, line, time)
             if now < time + reorder + recover:
                 return
-            self.declare_lost(last, "ATK_LR_TIMEOUT", line)
+            self.declare_lost(last, "ATK_LR_TIMEOUT", line, time)
             self.settle()
 
     # RELEASE AND TAKEOVER
     def release_step(self):
-        """Pass or release the head; True when something changed."""
-        if self.owner_open():
-            return False
+        """Pass or release the head; True when something changed. While an owner is open only a
+        passed head leaves."""
         head = self.head()
-        if head is None:
+        if head is None or self.owner_open() and head.last() >= self.expected:
             return False
         if head.last() < self.expected:
+            self.trace("pass %s" % name(head))
             self.entries.remove(head)
             if head.ended:
                 self.tracks.remove(head)
             return True
         if head.first <= self.expected and head.ended:
+            self.trace("release %s" % name(head))
             self.run(head, self.expected, head.valid_end - self.expected)
             self.entries.remove(head)
             self.tracks.remove(head)
@@ -231,6 +251,7 @@ class ReorderSequencer:
                 continue
             received_end = track.first + track.received
             if track.first <= self.expected < received_end:
+                self.trace("takeover %s" % name(track))
                 self.owner = track
                 self.run(track, self.expected, received_end - self.expected)
                 self.expected = received_end
@@ -246,15 +267,16 @@ class ReorderSequencer:
     def declare_below(self, limit, reason, extra=None):
         """Declare holes lost one at a time until E reaches limit."""
         while self.expected < limit:
-            hole = self.hole(extra)
+            hole = self.hole(extra, forced=True)
             if hole is None:
                 return
-            last, _, line = hole
-            self.declare_lost(min(last, limit - 1), reason, line)
+            last, time, line = hole
+            self.declare_lost(min(last, limit - 1), reason, line, time)
 
     def window_full_start(self, track):
         """The four cases of a packet above E that finds the window full."""
         head = self.head()
+        self.trace("window full at %s" % name(track))
         mark = (track.first, track.arrival, track.line)
         if track.coverer is not None:
             if track.announced_end - 1 > track.covered:
@@ -282,20 +304,24 @@ class ReorderSequencer:
         if parsed.session != self.session or self.owner_open():
             return
         head = self.head()
+        self.trace("refused %s%d" % ("ABR"[parsed.line], parsed.seq))
         if head.first > self.expected and self.hole() is not None:
             self.declare_below(head.first, "ATK_LR_QUOTA")
             self.settle()
 
-    def reorder_drop(self, track):
+    def reorder_drop(self, track, index=0):
+        """A reorder drop from message index on, with the rest of the announced count in its record."""
+        self.trace("reorder drop %s" % name(track))
         track.role = "reorder"
         self.count("REORDER")
         parsed = track.parsed
         port = (self.cfg["port_a"], self.cfg["port_b"], self.cfg["port_r"])[parsed.line]
         self.model.record(3, dict(kind=VALUES["ATK_RK_REORDER"], flags=0, feed=self.feed,
-                                  feed2=parsed.line, port=port, seq_first=parsed.seq,
-                                  seq_last=parsed.count, tq_event=0))
+                                  feed2=parsed.line, port=port, seq_first=parsed.seq + index,
+                                  seq_last=parsed.count - index, tq_event=parsed.pkt_tq))
 
     def hold(self, track):
+        self.trace("hold %s covered %s" % (name(track), track.covered))
         track.role = "held"
         self.entries.append(track)
         self.count("HELD")
@@ -317,8 +343,8 @@ class ReorderSequencer:
             hole = self.hole()
             if hole is None:
                 break
-            last, _, line = hole
-            self.declare_lost(last, "ATK_LR_SESSION", line)
+            last, time, line = hole
+            self.declare_lost(last, "ATK_LR_SESSION", line, time)
         self.entries = []
         self.tracks = []
         self.mark = None
@@ -341,6 +367,7 @@ class ReorderSequencer:
         self.owner = None
         self.reported_last = None
         self.history = []
+        self.trace("session %s" % parsed.session.decode(errors="replace"))
         self.count("SESSIONS")
         return busy
 
@@ -360,6 +387,7 @@ class ReorderSequencer:
         self.order += 1
         track.order = self.order
         if parsed.kind == "heartbeat":
+            self.trace("heartbeat %s%d" % ("ABR"[parsed.line], parsed.seq))
             track.role = "heartbeat"
             if parsed.seq > self.expected:
                 if self.mark is None:
@@ -382,6 +410,7 @@ class ReorderSequencer:
         self.start(track)
 
     def start(self, track):
+        self.trace("start %s" % name(track))
         expected = self.expected
         if track.announced_end <= expected:
             track.role = "duplicate"
@@ -435,7 +464,7 @@ class ReorderSequencer:
         elif owner is not track and number > expected and (other_owner or at_expected):
             # A live copy that runs past the packet carrying E is held from here.
             if self.window_full():
-                self.reorder_drop(track)
+                self.reorder_drop(track, msg["index"])
                 track.covered = number - 1
                 return
             coverers = at_expected + ([owner] if other_owner else [])
@@ -462,6 +491,7 @@ class ReorderSequencer:
     def end(self, track, now):
         if track not in self.tracks:
             return
+        self.trace("end %s valid %d" % (name(track), len(track.parsed.msgs)))
         track.ended = True
         if track.parsed.truncated:
             for entry in self.entries:
@@ -471,10 +501,25 @@ class ReorderSequencer:
             self.tracks.remove(track)
         self.settle()
 
-    def disable(self):
-        self.enabled = False
-        self.reset()
+    def control(self, ctrl):
+        """A CTRL write: bit 0 enables the feed, bit 1 its output."""
+        enable, self.out_en = bool(ctrl & 1), bool(ctrl & 2)
+        self.trace("control %d" % ctrl)
+        if enable and not self.enabled:
+            self.enabled = True
+            self.reset()
+        elif not enable and self.enabled:
+            self.disable()
 
-    def enable(self):
-        self.enabled = True
+    def disable(self):
+        # The owner's outcome leaves at its END with the run delivered so far, so a write that also
+        # clears OUT_EN discards it.
+        owner = self.owner
+        if owner is not None and not owner.ended and owner.stream is not None and not self.out_en:
+            streams = self.model.streams[self.feed]
+            if any(packet is owner.stream for packet in streams):
+                streams[:] = [packet for packet in streams if packet is not owner.stream]
+                self.count("OUT_PACKETS", -1)
+                self.count("OUT_DISCARD")
+        self.enabled = False
         self.reset()

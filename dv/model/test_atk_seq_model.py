@@ -122,6 +122,25 @@ def test_window1_arrival_102_101_100():
     assert counter(model, "DUPLICATE") == 1 and counter(model, "DELIVERED") == 3
 
 
+def test_window_full_loss_past_live_copy_not_yet_at_expected():
+    # B's copy of 100 has started but its first long message has not arrived when 101 comes.
+    model = run(config(window=1), [frame("A", 99, 1, 0), frame("A", 102, 1, 1 * US),
+                                   frame("B", 100, 2, 2 * US, length=600),
+                                   frame("A", 101, 1, 2 * US + 50)])
+    assert records(model) == [(GAP, 100, 100, None), (LOST, 100, 100, WINDOW)]
+    assert stream(model) == [(99, 1, False), (101, 1, True), (102, 1, False)]
+    assert counter(model, "DUPLICATE") == 2
+
+
+def test_live_copy_past_owner_dropped_when_window_full():
+    # Window 1: 10 is held; A owns 1-3 with long messages and B's 1-5 runs past it at 4 with no room.
+    model = run(config(window=1), [frame("A", 0, 1, 0), frame("A", 10, 1, 1 * US),
+                                   frame("A", 1, 3, 2 * US, length=600),
+                                   frame("B", 1, 5, 2 * US + 250)])
+    assert [(r["kind"], r["seq_first"], r["seq_last"]) for r in model.rings[3]] == [(REORDER, 4, 2)]
+    assert counter(model, "REORDER") == 1
+
+
 def test_window_full_above_head_forces_lowest_hole():
     model = run(config(window=2), [frame("A", 1, 1, 0), frame("A", 3, 1, 1 * US),
                                    frame("A", 5, 1, 2 * US), frame("A", 7, 1, 3 * US),
@@ -269,6 +288,17 @@ def test_disable_frees_held_and_enable_starts_afresh():
     assert records(model) == []
     assert stream(model) == [(1, 1, False), (50, 1, False)]
     assert counter(model, "SESSIONS") == 2
+
+
+def test_disable_inside_owner_streams_its_run_unless_output_disabled():
+    cfg = config()
+    for ctrl, streamed in ((2, [(1, 1, False)]), (0, [])):
+        frames = [frame("A", 1, 2, 0, length=600)]
+        atk_model.schedule(cfg, frames)
+        model = atk_model.Model(cfg).run(frames, control=[dict(cycle=120, feed=0, ctrl=ctrl)])
+        assert stream(model) == streamed
+        assert counter(model, "OUT_DISCARD") == 1 - len(streamed)
+        assert counter(model, "OUT_PACKETS") == len(streamed)
 
 
 def test_both_timeouts_zero_keep_immediate_loss():

@@ -28,6 +28,7 @@ OP = dict(end=0x00, write=0x01, read_check=0x02, read_log=0x03, wait=0x04, poll=
           read_early=0x22, consume=0x23, first_access=0x24, reset_core=0x30, reset_axi=0x31)
 
 CLOCK_NS = 2.6042
+REASON_LSB = atk_config.FIELDS["ATK_RF_LOST_REASON"][1] - atk_config.FIELDS["ATK_REC_FLAGS"][1]
 
 
 class Failures:
@@ -439,6 +440,41 @@ def compare_records(cfg, model, hw_rings, failures, allow_drop):
             print("ring %d: %d records match" % (ring, sum(want.values())))
 
 
+def sequence_records(cfg, model, outdir, final_phase, text):
+    """Gap, lost and reorder-drop records of both sides in the order they were made."""
+    go_cycles = [int(line.split()[3].rstrip(",")) for line in text.splitlines()
+                 if line.startswith("go at cycle")]
+    go_cycle = go_cycles[-1] if go_cycles else 0
+    written = {}
+    with open(os.path.join(outdir, "mem.log")) as handle:
+        for line in handle:
+            parts = line.split()
+            if len(parts) < 7 or parts[0] != "W" or int(parts[1]) != final_phase:
+                continue
+            addr = int(parts[3], 16)
+            for ring in (2, 3):
+                entry = cfg.rings[ring]
+                if entry["base"] <= addr < entry["base"] + (32 << entry["size_log2"]):
+                    slot = (ring, (addr - entry["base"]) // 32)
+                    half = written.setdefault(slot, [0, 0])
+                    half[0] |= int(parts[4], 16) << (128 * ((addr - entry["base"]) % 32 // 16))
+                    half[1] = int(parts[6]) - go_cycle
+
+    def label(fields):
+        reason = fields["flags"] >> REASON_LSB & 7
+        kind = {4: "gap", 5: "lost", 7: "reorder"}.get(fields["kind"], str(fields["kind"]))
+        return "%s feed %d line %d %d-%d%s" % (kind, fields["feed"], fields["feed2"],
+                                               fields["seq_first"], fields["seq_last"],
+                                               " reason %d" % reason if fields["kind"] == 5 else "")
+    got = ["cycle %6d %s" % (cycle, label(atk_model.decode_record(value)))
+           for _, (value, cycle) in sorted(written.items())]
+    want = [label(dict({name: 0 for name in atk_model.RECORD_FIELDS}, **record))
+            for ring in (2, 3) for record in model.rings[ring]]
+    for index in range(max(len(got), len(want))):
+        print("  %3d  written %-44s model %s" % (index, got[index] if index < len(got) else "-",
+                                                 want[index] if index < len(want) else "-"))
+
+
 def read_csr(outdir, final_phase):
     values = []
     with open(os.path.join(outdir, "csr.log")) as handle:
@@ -659,11 +695,70 @@ def first_cycle_response(outdir, failures):
               % ends[-1][2])
 
 
+# STREAMS BY PACKET
+def packet_label(payload, first, count, flags):
+    session = payload[:10].rstrip(b"\0").decode(errors="replace")
+    seq = int.from_bytes(payload[10:18], "big") if len(payload) >= 18 else -1
+    announced = int.from_bytes(payload[18:20], "big") if len(payload) >= 20 else -1
+    delivered = "%d-%d" % (seq + first, seq + first + count - 1) if count else "none"
+    marks = "".join(letter for letter, bit in zip("GRT", flags) if bit)
+    return "%s %d+%d delivers %s%s" % (session, seq, announced, delivered,
+                                       " [%s]" % marks if marks else "")
+
+
+def streamed_packets(outdir, final_phase):
+    """Packets each sink took, from the beat lines of the stream log."""
+    packets = collections.defaultdict(list)
+    partial = {}
+    with open(os.path.join(outdir, "stream.log")) as handle:
+        for line in handle:
+            parts = line.split()
+            if not parts or parts[0] != "B" or int(parts[1]) != final_phase:
+                continue
+            feed, last, keep = int(parts[2]), parts[4] == "1", int(parts[5], 16)
+            tuser, data = int(parts[6], 16), int(parts[7], 16)
+            if feed not in partial:
+                partial[feed] = [tuser, b""]
+            width = len(parts[7]) // 2
+            chunk = data.to_bytes(width, "little")
+            partial[feed][1] += bytes(chunk[i] for i in range(width) if keep >> i & 1)
+            if last:
+                tuser, payload = partial.pop(feed)
+                flags = [tuser >> 32 & 1, tuser >> 33 & 1, tuser >> 34 & 1]
+                packets[feed].append(packet_label(payload, tuser & 0xFFFF, tuser >> 16 & 0xFFFF,
+                                                  flags))
+    return packets
+
+
+def compare_stream_packets(cfg, model, outdir, final_phase, failures):
+    """Name the first packet of each stream that differs from the model."""
+    seen = streamed_packets(outdir, final_phase)
+    for feed in range(cfg.num_feeds):
+        want = [packet_label(p["payload"], p["first"], p["count"],
+                             [p["gap"], p["recovered"], p["truncated"]])
+                for p in model.streams[feed]]
+        got = seen.get(feed, [])
+        if got == want:
+            if want:
+                print("feed %d: %d streamed packets equal the model" % (feed, len(want)))
+            continue
+        index = next((i for i, (a, b) in enumerate(zip(got, want)) if a != b),
+                     min(len(got), len(want)))
+        failures.add("feed %d stream: %d packets, model %d, first difference at packet %d"
+                     % (feed, len(got), len(want), index))
+        for offset in range(max(0, index - 2), index + 6):
+            print("  %3d  streamed %-52s model %s" % (
+                offset, got[offset] if offset < len(got) else "-",
+                want[offset] if offset < len(want) else "-"))
+
+
 def write_model_summary(model, outdir):
     report = dict(matches=len(model.matches))
     with open(os.path.join(outdir, "model_summary.json"), "w") as handle:
         json.dump(dict(report, counters={"%s.%d.%s" % k: v for k, v in model.counters.items()},
                        rings=[len(r) for r in model.rings]), handle, indent=1)
+    with open(os.path.join(outdir, "model_trace.log"), "w") as handle:
+        handle.write("".join(line + "\n" for line in model.trace))
 
 
 # HOST VIEW OF THE RINGS
@@ -966,6 +1061,62 @@ def check_coincidence(cfg, scenario, model, outdir, counters, failures):
         failures.add("banks %s: %d cycles with %d matches, the stimulus needs %d"
                      % (sorted(banks), cycles, need, int(rule.get("min_cycles", 1))))
 
+# STIMULUS COVERAGE
+def check_stimulus(cfg, scenario, model, frames, final_phase, failures):
+    """Count what the frames of one feed exercise, and fail when a needed item is missing."""
+    rule = scenario["stimulus_needs"]
+    feed = int(rule.get("feed", 0))
+    seen = collections.Counter()
+    last_first = {}
+    for frame in frames:
+        if frame["phase"] != final_phase:
+            continue
+        parsed = atk_model.parse_frame(cfg, frame)
+        if parsed.feed != feed or parsed.kind not in ("packet", "heartbeat"):
+            continue
+        if parsed.kind == "heartbeat":
+            seen["heartbeats"] += 1
+            continue
+        seen["packets"] += 1
+        seen["truncated"] += int(parsed.truncated)
+        seen["recovery"] += int(parsed.line == 2)
+        key = (parsed.line, parsed.session)
+        if key in last_first and parsed.seq < last_first[key]:
+            seen["reordered"] += 1
+        last_first[key] = max(parsed.seq, last_first.get(key, parsed.seq))
+    for name in ("HELD", "SESSIONS", "LOST", "GAPS"):
+        seen[name.lower()] = model.counters.get(("feed", feed, name), 0)
+    print("stimulus of feed %d: %s" % (feed, ", ".join("%s %d" % item for item in sorted(seen.items()))))
+    for name, need in sorted(rule.items()):
+        if name != "feed" and seen[name] < int(need):
+            failures.add("stimulus: %d %s on feed %d, the scenario needs %d" % (seen[name], name, feed,
+                                                                              int(need)))
+
+
+# STARTS IN ONE CYCLE
+def check_same_cycle_starts(scenario, outdir, failures):
+    """Coverage of the stimulus: cycles in which the first message of a packet of the feed came on
+    every listed port."""
+    rule = scenario["same_cycle_starts"]
+    feed, ports = int(rule["feed"]), [int(port) for port in rule["ports"]]
+    starts = collections.defaultdict(set)
+    for port in ports:
+        path = os.path.join(outdir, "events%d.log" % port)
+        if not os.path.exists(path):
+            failures.add("same-cycle starts: port %d wrote no event log" % port)
+            return
+        with open(path) as handle:
+            for line in handle:
+                cycle, kind, event_feed, _, index = (int(value) for value in line.split()[:5])
+                if kind == 1 and event_feed == feed and index == 0:
+                    starts[cycle].add(port)
+    cycles = sorted(cycle for cycle, seen in starts.items() if seen == set(ports))
+    print("same-cycle starts of feed %d on ports %s: cycles %s" % (feed, ports, cycles))
+    if len(cycles) < int(rule.get("min_cycles", 1)):
+        failures.add("same-cycle starts: %d cycles with a first message on ports %s, the stimulus "
+                     "needs %d" % (len(cycles), ports, int(rule.get("min_cycles", 1))))
+
+
 # MAIN
 def main():
     parser = argparse.ArgumentParser()
@@ -1009,6 +1160,8 @@ def main():
     model = atk_model.Model(cfg).run([f for f in frames if f["phase"] == final_phase],
                                      control=scenario.get("feed_control", []))
     write_model_summary(model, outdir)
+    if scenario.get("stimulus_needs"):
+        check_stimulus(cfg, scenario, model, frames, final_phase, failures)
     print("model: %d frames, rings %s, %d stream packets, %d matches" % (
         len(frames), [len(r) for r in model.rings], sum(len(s) for s in model.streams),
         len(model.matches)))
@@ -1051,6 +1204,11 @@ def main():
         for line in tail:
             if line.startswith("port ") or line.startswith("cycles "):
                 print("sim: " + line)
+        cells = [line for line in tail if line.startswith("cells after drain:")]
+        if len(cells) != 1:
+            failures.add("cell leak check: %d reports after the drain, 1 expected" % len(cells))
+        else:
+            print("sim: " + cells[0])
         csr_values = read_csr(outdir, final_phase)
         hw_rings = None
         if scenario.get("ring_history"):
@@ -1058,15 +1216,22 @@ def main():
                                counter_values(cfg, scenario, csr_values), failures)
         else:
             hw_rings = read_rings(cfg, outdir, final_phase, failures)
+            before = len(failures.items)
             compare_records(cfg, model, hw_rings, failures,
                             bool(scenario.get("axi_errors") or scenario.get("axi_reset")))
+            if scenario.get("reorder_counters") and any(
+                    item.startswith(("ring 2", "ring 3")) for item in failures.items[before:]):
+                sequence_records(cfg, model, outdir, final_phase, text)
         if scenario.get("during") and any(s["op"] == "snapshot" for s in scenario["during"]):
             cleared = check_snapshots(cfg, scenario, model, frames, outdir, final_phase, failures)
             for key, value in cleared.items():
                 model.counters[key] -= value
+        compare_stream_packets(cfg, model, outdir, final_phase, failures)
         counters = compare_counters(cfg, scenario, model, csr_values, failures)
         if "first_access" in scenario:
             check_first_access(scenario, outdir, failures)
+        if scenario.get("same_cycle_starts"):
+            check_same_cycle_starts(scenario, outdir, failures)
         if scenario.get("coincidence"):
             check_coincidence(cfg, scenario, model, outdir,
                               counter_values(cfg, scenario, csr_values), failures)

@@ -229,6 +229,8 @@ module tb_sink #(
             errors <= errors + 1;
           end
         end
+        $fdisplay(log_fd, "B %0d %0d %0d %0d %h %h %h", phase, FEED, now, tlast, tkeep,
+                  in_packet ? 35'd0 : tuser[34:0], tdata);
         received  <= received + 1;
         in_packet <= !tlast;
       end
@@ -399,8 +401,9 @@ module tb_host_mem #(
                    beat, wstrb, strobe_want);
             errors <= errors + 1;
           end
-          $fdisplay(log_fd, "W %0d %0d %h %h %h", aw_phase_q[aw_head%QUEUE], serial_base + aw_head,
-                    aw_addr_q[aw_head%QUEUE] + 64'(beat * 16), wdata, wstrb);
+          $fdisplay(log_fd, "W %0d %0d %h %h %h %0d", aw_phase_q[aw_head%QUEUE],
+                    serial_base + aw_head, aw_addr_q[aw_head%QUEUE] + 64'(beat * 16), wdata, wstrb,
+                    cycle);
           if (wlast !== (beat == int'(aw_len_q[aw_head%QUEUE]))) begin
             $error("m_axi: wlast %b on beat %0d of len %0d", wlast, beat,
                    aw_len_q[aw_head%QUEUE]);
@@ -447,10 +450,12 @@ module tb;
   localparam int NUM_PORTS = 4;
   localparam int DATA_W = 64;
   localparam int NUM_FEEDS = 8;
+  localparam int NUM_CELLS = 256;
 `else
   localparam int NUM_PORTS = 8;
   localparam int DATA_W = 128;
   localparam int NUM_FEEDS = 32;
+  localparam int NUM_CELLS = 1024;
 `endif
   localparam int KEEP_W = DATA_W / 8;
   localparam int MAX_CMDS = 65536;
@@ -574,6 +579,22 @@ module tb;
     csr_fd = $fopen($sformatf("%s/csr.log", dir), "w");
     stream_fd = $fopen($sformatf("%s/stream.log", dir), "w");
   end
+
+  // CELL LEAK CHECK
+  // No register reports free cells, so the buffer's free count and per-feed use are read through
+  // the hierarchy once the streams have drained.
+  task automatic check_cells();
+    int free_cells;
+    logic [NUM_FEEDS*12-1:0] feed_cells;
+    free_cells = int'(dut.u_core.u_buffer.free_count);
+    feed_cells = dut.u_core.u_buffer.feed_used;
+    $display("cells after drain: %0d free of %0d, feed use %h", free_cells, NUM_CELLS, feed_cells);
+    if (free_cells != NUM_CELLS || feed_cells != '0) begin
+      $error("cell leak: %0d of %0d cells not free after the drain", NUM_CELLS - free_cells,
+             NUM_CELLS);
+      errors = errors + 1;
+    end
+  endtask
 
   // DUT
 `ifdef ATK_SMALL
@@ -1124,6 +1145,7 @@ module tb;
             waited = (|m_axis_tvalid || m_axi_awvalid || m_axi_wvalid ||
                       mem_outstanding != 0) ? 0 : waited + 1;
           end
+          check_cells();
         end
         OP_AXI_ERROR: begin
           err_burst <= int'(data);

@@ -133,10 +133,8 @@ by reading the design.
   `immediate` task through step 10, and both were stopped, so the target fails. Its cover task shows that a
   release needs 12 steps and a lost record after a timeout 17. Figures are in `doc/verification.rst`
   (Sequencer proof).
-- The reorder scenarios that need these fail and are listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`):
-  `ro_random_2`, `ro_random_3` and `ro_feed_disable`. `ro_feed_disable` fails because its disable write
-  clears OUT_EN with ENABLE, so the lane discards the packet that the disable cut (OUT_DISCARD reads 1), as the
-  specification says, while the model applies only ENABLE from control writes and streams it.
+- The reorder scenarios that still fail are listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`): `ro_random_2` and
+  `ro_random_3`.
 - The message decision and the release step are split out of `atk_sequencer.v` (into `atk_seq_decide.v` and
   `atk_seq_release.v`), which keeps the feed state and the wiring of the units. Both are still over the house
   limit of about 600 lines of logic, and the decision's held-packet part is still to be split out.
@@ -200,9 +198,11 @@ by reading the design.
 - `tb_bank` takes the timing of sweeps and the choice of the stash entry and way to relocate from the design;
   only the outcomes are checked against its model. The model of `tb_join` tracks keys but not where they sit,
   so it never covers eviction or aging.
-- The top-level runner does not check that no cell is left after the drain, because no register reports free
-  cells. The random reorder scenarios keep only draws whose results do not move with small timing shifts, so
-  they avoid same-cycle races. No record of rings 1 to 3 is checked in the ring scenarios.
+- No register reports free cells, so the top-level testbench reads the packet buffer's free count and each
+  feed's cell use through the hierarchy after the drain. The random reorder scenarios keep only draws whose
+  results do not move with small timing shifts, so they avoid same-cycle races. Ports are granted admission
+  one a cycle, so packets of several ports never start in one cycle at the top level, and `ro_t5_same_cycle`
+  meets only their first messages in one cycle. No record of rings 1 to 3 is checked in the ring scenarios.
 - The top-level reference model orders events by the estimated beat cycle, so it is exact only when copies of
   one key or one sequence number are a few cycles apart.
 - At the top level the round-robin arbiter checker leaves out its rule that `advance` comes only with a
