@@ -1,0 +1,419 @@
+#!/usr/bin/env python3
+"""Random feed traffic for the sequencer testbench, with expected results from the sequencer model."""
+
+import argparse
+import os
+import random
+import sys
+from collections import Counter
+from types import SimpleNamespace
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+
+from atk_seq_model import LINE_A, LINE_B, LINE_R, ReorderSequencer, Track  # noqa: E402
+
+FEED = 3
+NOW0 = 0x0000_1000_0000_0000
+NOW_STEP = 0x0002_9AAB
+CYCLE_NS = 2.6042
+MASK40 = (1 << 40) - 1
+START_SEQ = 1
+FIRST_SESSION_BASE = 100000
+SILENCE_NS = 0xFFFFFFFF
+KIND_PKT, KIND_MSG, KIND_END = 0, 1, 2
+VERDICT = {"DELIVER": 0, "DUP": 1, "HELD": 2, "DROP": 3}
+MAX_PACKETS = 1000
+
+
+def now_tq(cycle):
+    return ((NOW0 + cycle * NOW_STEP) >> 14) & MASK40
+
+
+def cycles_of(ns):
+    return int(ns / CYCLE_NS) + 1
+
+
+# CASES
+# exact: the model's verdicts, outcomes, records, skews and counters are expected. Those cases keep
+# every timeout inside an idle time, messages of two lines out of one cycle and the outcome port
+# ready, because the model steps messages one at a time and releases a run of heads at once.
+CASES = []
+
+
+def case(name, window, reorder_ns, recover_ns, exact, seeds, **knobs):
+    for seed in seeds:
+        CASES.append(dict(name=f"{name}_s{seed}", window=window, reorder_ns=reorder_ns,
+                          recover_ns=recover_ns, exact=exact, seed=seed, **knobs))
+
+
+for size in (1, 2, 8, 64):
+    case(f"exact_w{size}", size, 1000, 500, True, (1, 2, 3))
+case("exact_w8_recover_only", 8, 0, 500, True, (1,))
+case("exact_w8_session", 8, 1000, 500, True, (1, 2), sessions=2)
+case("exact_w2_session", 2, 1000, 500, True, (3,), sessions=2)
+for size in (1, 2, 8, 64):
+    case(f"race_w{size}", size, 40, 40, False, (1, 2))
+case("race_w8_session", 8, 60, 30, False, (1,), sessions=2)
+case("zero_w8", 8, 0, 0, False, (1, 2))
+case("zero_w8_session", 8, 0, 0, False, (3,), sessions=2)
+case("nowindow_timeouts", 0, 400, 400, False, (1,))
+
+
+# TRAFFIC
+class Packet:
+    def __init__(self, pid, line, session, first, count, valid, heartbeat=False):
+        self.pid = pid
+        self.line = line
+        self.session = session
+        self.first = first
+        self.count = count
+        self.valid = valid
+        self.heartbeat = heartbeat
+        self.events = []            # (cycle, kind, index)
+
+
+class Traffic:
+    def __init__(self, spec):
+        self.spec = spec
+        self.rng = random.Random(spec["seed"] * 7919 + spec["window"])
+        self.packets = []
+        self.busy = {line: set() for line in range(3)}
+        self.msg_cycles = set()
+        self.free = [0, 0, 0]
+        self.acct = []              # (session, low, high or 0)
+
+    def place(self, line, cycle, kind):
+        """First cycle at or after cycle that the line has free, and no other line's message in exact cases."""
+        while cycle in self.busy[line] or (kind == KIND_MSG and self.spec["exact"]
+                                           and cycle in self.msg_cycles):
+            cycle += 1
+        self.busy[line].add(cycle)
+        if kind == KIND_MSG:
+            self.msg_cycles.add(cycle)
+        return cycle
+
+    def send(self, line, session, first, count, start, valid=None, msg_gap=2):
+        if len(self.packets) >= MAX_PACKETS:
+            return None
+        valid = count if valid is None else valid
+        packet = Packet(len(self.packets), line, session, first, count, valid)
+        cycle = self.place(line, max(start, self.free[line]), KIND_PKT)
+        packet.events.append((cycle, KIND_PKT, 0))
+        for index in range(valid):
+            cycle = self.place(line, cycle + 1 + self.rng.randint(0, msg_gap), KIND_MSG)
+            packet.events.append((cycle, KIND_MSG, index))
+        cycle = self.place(line, cycle + 1, KIND_END)
+        packet.events.append((cycle, KIND_END, valid))
+        self.free[line] = cycle + 1
+        self.packets.append(packet)
+        return packet
+
+    def heartbeat(self, line, session, number, start):
+        packet = Packet(len(self.packets), line, session, number, 0, 0, heartbeat=True)
+        cycle = self.place(line, max(start, self.free[line]), KIND_PKT)
+        packet.events.append((cycle, KIND_PKT, 0))
+        self.free[line] = cycle + 1
+        self.packets.append(packet)
+
+    def generate(self):
+        spec, rng = self.spec, self.rng
+        exact = spec["exact"]
+        bursts = spec.get("bursts", 40 if exact else 60)
+        max_count = spec.get("max_count", 4)
+        timeout_cycles = cycles_of(spec["reorder_ns"] + spec["recover_ns"])
+        session = 1
+        first = FIRST_SESSION_BASE + rng.randint(0, 500)
+        low = first
+        change_at = bursts // 2 if spec.get("sessions", 1) > 1 else -1
+        previous_burst = []
+        cycle = 10
+
+        # The first packet opens the session on A alone, so the session starts at its number.
+        count = rng.randint(1, max_count)
+        self.send(LINE_A, session, first, count, cycle)
+        first += count
+        cycle = self.free[LINE_A] + 5
+
+        for burst in range(bursts):
+            if len(self.packets) > MAX_PACKETS - 40:
+                break
+            if burst == change_at:
+                # Line A opens the new session alone. Line B still sends the old session's last
+                # packets, which are stale, and the other lines wait until the flush is over.
+                self.acct.append((session, low, 0))
+                old_burst = previous_burst
+                session = 2
+                first = START_SEQ
+                low = first
+                count = rng.randint(1, max_count)
+                start = max(self.free) + 5
+                self.send(LINE_A, session, first, count, start)
+                for old_first, old_count in old_burst[-2:]:
+                    self.send(LINE_B, 1, old_first, old_count, start + 3)
+                first += count
+                cycle = max(self.free) + (200 if exact else rng.randint(0, 20))
+            venue = []
+            for _ in range(rng.randint(1, 8)):
+                if rng.random() < 0.05:
+                    first += rng.randint(1, 3)   # numbers that no line sends
+                count = rng.randint(1, max_count)
+                venue.append((first, count))
+                first += count
+            previous_burst = venue
+
+            together = rng.random() < 0.3
+            sent = {}
+            for line in (LINE_A, LINE_B):
+                keep = [item for item in venue if rng.random() >= spec.get("loss", 0.12)]
+                if rng.random() < spec.get("reorder", 0.4):
+                    for _ in range(rng.randint(1, 3)):
+                        if len(keep) > 1:
+                            at = rng.randint(0, len(keep) - 2)
+                            keep[at], keep[at + 1] = keep[at + 1], keep[at]
+                sent[line] = keep
+                start = cycle if together else cycle + rng.randint(0, spec.get("skew", 30))
+                for number, count in keep:
+                    valid = count
+                    if rng.random() < spec.get("trunc", 0.08):
+                        valid = rng.randint(0, count - 1)
+                    self.send(line, session, number, count, start + rng.randint(0, 3), valid)
+                    start = self.free[line]
+
+            # Recovery: a range that a line lost, cut as one packet, or a late copy.
+            if rng.random() < spec.get("recovery", 0.5) or together:
+                lost = [item for item in venue if item not in sent[LINE_A] or item not in sent[LINE_B]]
+                pool = lost if lost and rng.random() < 0.8 else venue
+                at = rng.randrange(len(pool))
+                number, count = pool[at]
+                if at + 1 < len(pool) and rng.random() < 0.4:
+                    count = pool[at + 1][0] + pool[at + 1][1] - number
+                start = cycle if together else cycle + rng.randint(0, 2 * spec.get("skew", 30))
+                self.send(LINE_R, session, number, count, start)
+
+            end = max(self.free)
+            if rng.random() < spec.get("heartbeat", 0.4):
+                if rng.random() < 0.3:
+                    first += rng.randint(1, 3)
+                for line in (LINE_A, LINE_B):
+                    if rng.random() < 0.8:
+                        self.heartbeat(line, session, first, end + rng.randint(0, 5))
+            if rng.random() < 0.1:
+                self.heartbeat(LINE_B, session, venue[0][0], end + rng.randint(0, 5))
+            end = max(self.free)
+            if exact:
+                cycle = end + 3 * timeout_cycles + 50
+            else:
+                cycle = end + rng.randint(0, 2 * timeout_cycles + 4)
+
+        # A last heartbeat shows the final number, so every hole is declared by the end.
+        if rng.random() < 0.5:
+            first += rng.randint(1, 3)
+        end = max(max(self.free), cycle)
+        for line in (LINE_A, LINE_B):
+            self.heartbeat(line, session, first, end + 1)
+        self.acct.append((session, low, first - 1))
+        self.cycles = max(self.free) + 3 * timeout_cycles + 400
+
+    def events(self):
+        rows = []
+        for packet in self.packets:
+            for cycle, kind, index in packet.events:
+                rows.append((cycle, packet.line, kind, index, packet))
+        rows.sort(key=lambda row: (row[0], row[1]))
+        return rows
+
+
+# MODEL HARNESS
+class Block:
+    """What the sequencer model needs of the block model around it."""
+
+    def __init__(self, feed_cfg):
+        self.cfg = SimpleNamespace(feeds={FEED: feed_cfg})
+        self.pending_gap = {}
+        self.streams = {FEED: []}
+        self.records = []
+        self.skews = []
+        self.counts = Counter()
+
+    def count_feed(self, feed, name, amount=1):
+        self.counts[name] += amount
+
+    def record(self, ring, fields):
+        self.records.append((ring, fields))
+
+    def deliver(self, feed, parsed, msg):
+        pass
+
+    def skew(self, feed, value):
+        self.counts["SKEW"] += 1
+        self.skews.append(value & 0xFFFFFFFF)
+
+
+class Sequencer(ReorderSequencer):
+    """The model with each message's verdict and each run's kind written down."""
+
+    def __init__(self, block, feed):
+        super().__init__(block, feed)
+        self.verdicts = {}
+        self.steps = 0
+
+    def join(self, track, msg):
+        self.verdicts[(track.parsed.pid, msg["index"])] = "HELD" if track.role == "held" else "DELIVER"
+        super().join(track, msg)
+
+    def duplicate(self, track, msg):
+        self.verdicts[(track.parsed.pid, msg["index"])] = "DUP"
+        super().duplicate(track, msg)
+
+    def run(self, track, number, count):
+        if track.stream is None:
+            track.released = track.role == "held"
+        super().run(track, number, count)
+
+    def release_step(self):
+        changed = super().release_step()
+        self.steps += changed
+        return changed
+
+
+def parsed_of(packet):
+    return SimpleNamespace(
+        pid=packet.pid, line=packet.line, session=packet.session, seq=packet.first,
+        count=packet.count, kind="heartbeat" if packet.heartbeat else "packet",
+        msgs=[dict(index=index) for index in range(packet.valid)],
+        truncated=packet.valid < packet.count, payload=b"", payload_len=20 + 10 * packet.count,
+        pkt_tq=packet.tq)
+
+
+PHASE = {KIND_MSG: 0, KIND_END: 1, KIND_PKT: 2}
+RELEASE_MARGIN = 4
+
+
+def event_key(cycle, kind, index, packet):
+    return (cycle, PHASE[kind], packet.first + index if kind == KIND_MSG else 0, packet.line)
+
+
+def run_model(spec, traffic):
+    """Run the model over the traffic; also return the first event after which the model released or
+    passed heads that the sequencer may not have released before the next event, as (sort key, steps)."""
+    feed_cfg = dict(window=spec["window"], reorder_to=spec["reorder_ns"], recover_to=spec["recover_ns"],
+                    start_seq=START_SEQ, silence_to=SILENCE_NS, out_en=1, port_a=0, port_b=1, port_r=2)
+    block = Block(feed_cfg)
+    sequencer = Sequencer(block, FEED)
+    tracks = {}
+    order = []
+    for cycle, line, kind, index, packet in traffic.events():
+        order.append((event_key(cycle, kind, index, packet), kind, index, packet))
+    order.sort(key=lambda item: item[0])
+    conflict = None
+    for position, (key, kind, index, packet) in enumerate(order):
+        cycle = key[0]
+        steps = sequencer.steps
+        sequencer.advance(now_tq(cycle - 1))
+        if kind == KIND_PKT:
+            track = Track(parsed_of(packet))
+            tracks[packet.pid] = track
+            sequencer.header(track, now_tq(cycle))
+        elif kind == KIND_MSG:
+            sequencer.message(tracks[packet.pid], dict(index=index), now_tq(cycle))
+        else:
+            sequencer.end(tracks[packet.pid], now_tq(cycle))
+        steps = sequencer.steps - steps
+        if conflict is None and steps > 0 and position + 1 < len(order) \
+                and order[position + 1][0][0] <= cycle + steps + RELEASE_MARGIN:
+            conflict = (key, steps)
+    sequencer.advance(float("inf"))
+    return block, sequencer, tracks, conflict
+
+
+def settle_traffic(spec, traffic):
+    """Delay the traffic after every point where the model releases or passes heads.
+
+    The sequencer releases one head a cycle, and the cycle of the first release after a fill is not
+    fixed, so an event in the cycles after such a point can be decided against a different expected
+    number than in the model."""
+    for _ in range(500):
+        result = run_model(spec, traffic)
+        conflict = result[3]
+        if conflict is None:
+            return result
+        key, steps = conflict
+        for packet in traffic.packets:
+            packet.events = [(at + steps + RELEASE_MARGIN + 1 if event_key(at, kind, index, packet) > key else at, kind, index)
+                             for at, kind, index in packet.events]
+        traffic.cycles += steps + RELEASE_MARGIN + 1
+        for packet in traffic.packets:
+            packet.tq = (now_tq(packet.events[0][0]) + packet.line) & MASK40
+    sys.exit(f"{spec['name']}: traffic does not settle")
+
+
+# OUTPUT
+def write_case(spec, out):
+    traffic = Traffic(spec)
+    traffic.generate()
+    for packet in traffic.packets:
+        packet.tq = (now_tq(packet.events[0][0]) + packet.line) & MASK40
+    result = settle_traffic(spec, traffic) if spec["exact"] else None
+    name = spec["name"]
+    path = os.path.join(out, name + ".txt")
+    with open(path, "w") as handle:
+        handle.write(f"case {name} {spec['window']} {spec['reorder_ns']} {spec['recover_ns']} {START_SEQ} "
+                     f"{SILENCE_NS} {int(spec['exact'])} {traffic.cycles}\n")
+        for session, low, high in traffic.acct:
+            handle.write(f"acct {session} {low} {high}\n")
+        for cycle, line, kind, index, packet in traffic.events():
+            handle.write(f"ev {cycle} {line} {kind} {int(packet.heartbeat)} "
+                         f"{int(packet.valid < packet.count)} {packet.session} {packet.first} "
+                         f"{packet.count} {index} {packet.pid} {packet.tq}\n")
+        if spec["exact"]:
+            block, sequencer, tracks, _ = result
+            for packet in traffic.packets:
+                if packet.heartbeat:
+                    continue
+                for index in range(packet.valid):
+                    verdict = sequencer.verdicts.get((packet.pid, index), "DROP")
+                    handle.write(f"vd {packet.pid} {index} {VERDICT[verdict]}\n")
+                track = tracks.get(packet.pid)
+                stream = track.stream if track is not None else None
+                if stream is None:
+                    handle.write(f"po {packet.pid} 0 0 0\n")
+                else:
+                    handle.write(f"po {packet.pid} {stream['first']} {stream['count']} "
+                                 f"{int(track.released)}\n")
+            for ring, fields in block.records:
+                handle.write(f"rec {ring} {fields['kind']} {fields['seq_first']} {fields['seq_last']} "
+                             f"{fields['flags']} {fields['feed2']}\n")
+            for value in block.skews:
+                handle.write(f"sk {value}\n")
+            counts = block.counts
+            handle.write("cnt " + " ".join(str(counts[name]) for name in (
+                "DELIVERED", "DUPLICATE", "HELD", "GAPS", "LOST", "STALE", "SESSIONS", "REORDER",
+                "LATE_RECOV", "SKEW")) + "\n")
+        handle.write("done\n")
+    return name
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--only", nargs="*", help="case names to write (all when left out)")
+    parser.add_argument("--skip", nargs="*", default=[], help="case names to leave out")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    names = []
+    for spec in CASES:
+        if args.only and spec["name"] not in args.only:
+            continue
+        if spec["name"] in args.skip:
+            continue
+        names.append(write_case(spec, args.out))
+    if args.only and len(names) != len(args.only):
+        sys.exit(f"unknown case among {args.only}")
+    with open(os.path.join(args.out, "cases.lst"), "w") as handle:
+        for name in names:
+            handle.write(os.path.join(args.out, name + ".txt") + "\n")
+    print(f"{len(names)} cases in {args.out}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,13 @@
+-Irtl
+rtl/atk_seq_measure.v
+rtl/atk_seq_skew.v
+rtl/atk_seq_verdicts.v
+rtl/atk_seq_counters.v
+rtl/atk_seq_outcome.v
+rtl/atk_seq_records.v
+rtl/atk_seq_hole_timer.v
+rtl/atk_seq_holes.v
+rtl/atk_seq_index.v
+rtl/atk_sequencer.v
+dv/checkers/atk_sequencer_chk.sv
+dv/sequencer/tb_atk_seq_random.sv
