@@ -53,7 +53,8 @@ endif
 # Random sequencer traffic: the generator writes each case's events and, for the cases whose timing
 # the model follows exactly, the model's verdicts, outcomes, records and counters. Cases and directed
 # cases that fail on a listed known issue run in known-seq_random, which reports and does not stop
-# the build.
+# the build. One case runs alone with SEQ_RANDOM_KNOWN=name, and SEQ_RANDOM_ARGS=+trace lists its
+# events, verdicts, outcomes and records.
 SEQ_RANDOM_GEN   = $(PYTHON) dv/sequencer/gen_seq_random.py
 SEQ_RANDOM_KNOWN ?= exact_w1_s1 exact_w1_s2 exact_w1_s3 exact_w2_s1 exact_w2_s2 exact_w2_s3 exact_w8_s1 \
                     exact_w8_s2 exact_w8_s3 exact_w64_s1 exact_w64_s2 exact_w64_s3 exact_w8_recover_only_s1 \
@@ -70,7 +71,7 @@ known-seq_random:
 	mkdir -p $(BUILD)/unit/seq_random_known
 	$(SEQ_RANDOM_GEN) --out $(BUILD)/unit/seq_random_known/cases --only $(SEQ_RANDOM_KNOWN)
 	@if $(SIM_RUN) $(INC) -DSEQ_CASES='"$(BUILD)/unit/seq_random_known/cases/cases.lst"' \
-	  -f $(UNIT_F_seq_random) $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) $(SEED) +seed=$(SEED) \
+	  -f $(UNIT_F_seq_random) $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) $(SEED) +seed=$(SEED) $(SEQ_RANDOM_ARGS) \
 	  > $(BUILD)/unit/seq_random_known/run.log 2>&1 && grep -qx "PASS" $(BUILD)/unit/seq_random_known/run.log; \
 	then echo "seq_random known cases: PASS (listed as known failures)"; \
 	else grep -E " errors$$" $(BUILD)/unit/seq_random_known/run.log || true; \
