@@ -113,12 +113,12 @@ module tb;
   item_t line_queue[LINES][$];
   int next_cell = 0;
 
-  task automatic add(int line, int gap, ev_t ev);
+  function automatic void add(int line, int gap, ev_t ev);
     item_t item;
     item.gap = gap;
     item.ev  = ev;
     line_queue[line].push_back(item);
-  endtask
+  endfunction
 
   // One packet: PKT, valid messages msg_gap cycles apart, END. Returns its pcell.
   function automatic int send_packet(int line, int session, longint unsigned first, int count,
@@ -147,9 +147,9 @@ module tb;
     return pcell;
   endfunction
 
-  task automatic idle_line(int line, int cycles);
+  function automatic void idle_line(int line, int cycles);
     add(line, cycles, '0);
-  endtask
+  endfunction
 
   // CONFIGURATION
   function automatic logic [`ATK_FT_W-1:0] feed_entry(int window, int reorder_ns, int recover_ns,
@@ -998,7 +998,7 @@ module tb;
       fail($sformatf("%0d gap, %0d lost and %0d reorder-drop records, expected none", n_gap, n_lost, n_reorder));
   endfunction
 
-  task automatic add_heartbeat(int line, int session, longint unsigned number, int gap, int at);
+  function automatic void add_heartbeat(int line, int session, longint unsigned number, int gap, int at);
     ev_t ev;
     ev = make_event(`ATK_EV_PKT, line);
     ev[`ATK_EV_HEARTBEAT] = 1'b1;
@@ -1006,7 +1006,7 @@ module tb;
     ev[`ATK_EV_SEQ] = number;
     ev[`ATK_EV_TQ] = tq_at(at);
     add(line, gap, ev);
-  endtask
+  endfunction
 
   // A session taken back after silence, whose own packet arrives while the other session is
   // flushed, is covered from the taken-back session's expected number (M1). B's copy of 1 is
