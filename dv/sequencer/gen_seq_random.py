@@ -161,7 +161,7 @@ class Traffic:
                 first += count
             previous_burst = venue
 
-            together = rng.random() < 0.3
+            together = rng.random() < 0.4
             sent = {}
             for line in (LINE_A, LINE_B):
                 keep = [item for item in venue if rng.random() >= spec.get("loss", 0.12)]
@@ -172,11 +172,12 @@ class Traffic:
                             keep[at], keep[at + 1] = keep[at + 1], keep[at]
                 sent[line] = keep
                 start = cycle if together else cycle + rng.randint(0, spec.get("skew", 30))
-                for number, count in keep:
+                for position, (number, count) in enumerate(keep):
                     valid = count
                     if rng.random() < spec.get("trunc", 0.08):
                         valid = rng.randint(0, count - 1)
-                    self.send(line, session, number, count, start + rng.randint(0, 3), valid)
+                    delay = 0 if together and position == 0 else rng.randint(0, 3)
+                    self.send(line, session, number, count, start + delay, valid)
                     start = self.free[line]
 
             # Recovery: a range that a line lost, cut as one packet, or a late copy.

@@ -269,8 +269,10 @@ module tb;
   int sessions_started;
 
   int n_deliver, n_held, n_dup, n_drop, n_outcomes, n_gap, n_lost, n_skew, n_reorder;
+  int n_trunc, n_heartbeat, n_three_starts, n_recovery;
   int c_delivered, c_dup, c_held, c_gaps, c_lost, c_stale, c_sessions, c_reorder, c_late, c_skew;
   int lost_reasons[8];
+  bit random_case;
   int window_cfg, reorder_cfg, recover_cfg;
 
   // expected from the model
@@ -313,6 +315,10 @@ module tb;
     n_lost = 0;
     n_skew = 0;
     n_reorder = 0;
+    n_trunc = 0;
+    n_heartbeat = 0;
+    n_three_starts = 0;
+    n_recovery = 0;
     c_delivered = 0;
     c_dup = 0;
     c_held = 0;
@@ -375,6 +381,14 @@ module tb;
   // INPUT MONITOR
   always @(posedge clk) begin
     if (!rst) begin
+      int starts;
+      starts = 0;
+      for (int l = 0; l < LINES; l++) begin
+        ev_t ev;
+        ev = s_ev_data[PORT_OF_LINE[l]*`ATK_EV_W+:`ATK_EV_W];
+        if (s_ev_valid[PORT_OF_LINE[l]] && ev[`ATK_EV_KIND] == `ATK_EV_PKT && !ev[`ATK_EV_HEARTBEAT]) starts++;
+      end
+      if (starts == LINES) n_three_starts++;
       for (int l = 0; l < LINES; l++) begin
         ev_t ev;
         ev = s_ev_data[PORT_OF_LINE[l]*`ATK_EV_W+:`ATK_EV_W];
@@ -393,7 +407,9 @@ module tb;
               line_session[l] = session;
               if (ev[`ATK_EV_HEARTBEAT]) begin
                 line_open[l] = 0;
+                n_heartbeat++;
               end else begin
+                if (l == 2) n_recovery++;
                 pkt_t pkt;
                 int pcell;
                 pcell = int'(ev[`ATK_EV_CELL]);
@@ -432,6 +448,7 @@ module tb;
                 pkts[line_cell[l]].ended = 1;
                 pkts[line_cell[l]].valid = int'(ev[`ATK_EV_INDEX]);
                 pkts[line_cell[l]].trunc = ev[`ATK_EV_TRUNC];
+                if (ev[`ATK_EV_TRUNC]) n_trunc++;
               end
               line_open[l] = 0;
             end
@@ -774,6 +791,7 @@ module tb;
   // RUN
   task automatic start_case(string name, logic [`ATK_FT_W-1:0] entry, int ready);
     case_name = name;
+    random_case = 0;
     case_errors = 0;
     shown = 0;
     cfg_feed = entry;
@@ -814,6 +832,9 @@ module tb;
     check_runs();
     check_accounts();
     check_counters();
+    if (random_case)
+      $display("%s: %0d truncations, %0d heartbeats, %0d recovery packets, %0d three-line starts", case_name, n_trunc,
+               n_heartbeat, n_recovery, n_three_starts);
     $display("%s: %0d packets, verdicts %0d DELIVER %0d HELD %0d DUP %0d DROP, %0d outcomes, %0d gap and %0d lost records (timeout %0d, window %0d, session %0d, at once %0d), %0d reorder drops, %0d skews, %0d errors",
              case_name, pkts.num(), n_deliver, n_held, n_dup, n_drop, n_outcomes, n_gap, n_lost,
              lost_reasons[`ATK_LR_TIMEOUT], lost_reasons[`ATK_LR_WINDOW], lost_reasons[`ATK_LR_SESSION],
@@ -928,6 +949,7 @@ module tb;
 
     start_case(name, feed_entry(window, reorder_ns, recover_ns, start_seq, silence[31:0]),
                exact_flag ? 100 : 85);
+    random_case = 1;
     if (!done) fail($sformatf("case file %s has an unreadable line after '%s'", path, word));
     foreach (file_accts[i]) accts.push_back(file_accts[i]);
     exact = exact_flag != 0;
@@ -941,6 +963,11 @@ module tb;
     exp_cnt = cnt;
     for (int l = 0; l < LINES; l++) line_queue[l] = pending[l];
     run_case(cycles);
+    // A random case that lacks one of these tests less than it claims.
+    if (n_trunc == 0 || n_heartbeat == 0 || n_three_starts == 0 || n_recovery == 0)
+      fail($sformatf("traffic has %0d truncations, %0d heartbeats, %0d three-line starts, %0d recovery packets",
+                     n_trunc, n_heartbeat, n_three_starts, n_recovery));
+    if (holds() && lost_reasons[`ATK_LR_TIMEOUT] == 0) fail("no hole timed out");
     finish_case();
   endtask
 
