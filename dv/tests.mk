@@ -5,7 +5,7 @@ UNIT_F_lib       := dv/lib/lib.f
 UNIT_F_sequencer := dv/sequencer/sequencer.f
 UNIT_F_seq_index := dv/sequencer/seq_index.f
 UNIT_F_seq_random := dv/sequencer/seq_random.f
-UNIT_DEFS_seq_random = -DSEQ_NO_DIRECTED -DSEQ_CASES='"$(BUILD)/unit/seq_random/cases/cases.lst"'
+UNIT_DEFS_seq_random = -DSEQ_CASES='"$(BUILD)/unit/seq_random/cases/cases.lst"'
 UNIT_F_xbar      := dv/join/xbar.f
 UNIT_F_bank      := dv/join/bank.f
 UNIT_F_join      := dv/join/join.f
@@ -70,7 +70,7 @@ seq-random-cases:
 known-seq_random:
 	mkdir -p $(BUILD)/unit/seq_random_known
 	$(SEQ_RANDOM_GEN) --out $(BUILD)/unit/seq_random_known/cases --only $(SEQ_RANDOM_KNOWN)
-	@if $(SIM_RUN) $(INC) -DSEQ_CASES='"$(BUILD)/unit/seq_random_known/cases/cases.lst"' \
+	@if $(SIM_RUN) $(INC) -DSEQ_DIRECTED_KNOWN -DSEQ_CASES='"$(BUILD)/unit/seq_random_known/cases/cases.lst"' \
 	  -f $(UNIT_F_seq_random) $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) $(SEED) +seed=$(SEED) $(SEQ_RANDOM_ARGS) \
 	  > $(BUILD)/unit/seq_random_known/run.log 2>&1 && grep -qx "PASS" $(BUILD)/unit/seq_random_known/run.log; \
 	then echo "seq_random known cases: PASS (listed as known failures)"; \
