@@ -1327,6 +1327,30 @@ module tb;
     finish_case();
   endtask
 
+  // Items that arrive after a hole has opened do not change its revealing packet. Once E passes
+  // the held packet, the rest up to the heartbeat mark is a hole aged from the mark, already due.
+  task automatic test_revealing_after_later_items();
+    int a3, r3;
+    start_case("revealing packet with later arrivals", directed_entry(8), 100);
+    add_acct(1, 1, 4);
+    void'(send_at(0, 1, 1, 1, 2, 0, 1));  // E = 2
+    a3 = send_at(0, 1, 3, 1, 10, 0, 1);  // held, hole 2 from cycle 10
+    r3 = send_at(2, 1, 3, 1, 20, 0, 1);  // covered copy
+    add_heartbeat(1, 1, 5, 30, 30);  // mark 5 from cycle 30
+    idle_line(0, 1000);
+    run_case(0);
+    want_verdicts(a3, "H");
+    want_verdicts(r3, "U");
+    want_outcome(a3, 0, 1, 1);
+    want_outcome(r3, 0, 0, 0);
+    want_record_count(4);
+    want_record(0, `ATK_RK_GAP, 2, 2, 0, 0, tq_at(10));
+    want_record(1, `ATK_RK_LOST, 2, 2, `ATK_LR_TIMEOUT, 0, tq_at(10));
+    want_record(2, `ATK_RK_GAP, 4, 4, 0, 1, tq_at(30));
+    want_record(3, `ATK_RK_LOST, 4, 4, `ATK_LR_TIMEOUT, 1, tq_at(30));
+    finish_case();
+  endtask
+
   // Window 1 full: a packet whose first number an entry carries is a duplicate and forces no loss.
   task automatic test_window_full_covered();
     int b3, a3, r2;
@@ -1508,6 +1532,7 @@ module tb;
     test_m2_release();
     test_m2_flush();
     test_timeout_then_release();
+    test_revealing_after_later_items();
     test_window_full_covered();
     test_reorder_drop_after_owner();
     test_same_cycle_coverage();
