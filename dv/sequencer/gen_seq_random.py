@@ -235,11 +235,13 @@ class Block:
         self.records = []
         self.skews = []
         self.counts = Counter()
+        self.event_time = 0         # packet time of the item that revealed the hole or was dropped
 
     def count_feed(self, feed, name, amount=1):
         self.counts[name] += amount
 
     def record(self, ring, fields):
+        fields = dict(fields, tq_event=self.event_time)
         self.records.append((ring, fields))
 
     def deliver(self, feed, parsed, msg):
@@ -270,6 +272,18 @@ class Sequencer(ReorderSequencer):
         if track.stream is None:
             track.released = track.role == "held"
         super().run(track, number, count)
+
+    # The model leaves a record's packet time at zero: it is taken from the hole that the record
+    # declares, or from the dropped packet.
+    def hole(self, extra=None):
+        found = super().hole(extra)
+        if found is not None:
+            self.model.event_time = found[1]
+        return found
+
+    def reorder_drop(self, track):
+        self.model.event_time = track.arrival
+        super().reorder_drop(track)
 
     def release_step(self):
         changed = super().release_step()
@@ -383,7 +397,7 @@ def write_case(spec, out):
                                  f"{int(track.released)}\n")
             for ring, fields in block.records:
                 handle.write(f"rec {ring} {fields['kind']} {fields['seq_first']} {fields['seq_last']} "
-                             f"{fields['flags']} {fields['feed2']}\n")
+                             f"{fields['flags']} {fields['feed2']} {fields['tq_event']}\n")
             for value in block.skews:
                 handle.write(f"sk {value}\n")
             counts = block.counts

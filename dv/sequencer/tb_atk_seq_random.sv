@@ -613,10 +613,10 @@ module tb;
   function automatic void compare_record(rec_t got, ref rec_t want[$], ref int seen);
     if (seen >= want.size()) fail($sformatf("ring %0d record %0d not in the model", got.ring, seen));
     else if (got.kind != want[seen].kind || got.first != want[seen].first || got.last != want[seen].last
-             || got.reason != want[seen].reason || got.line != want[seen].line)
-      fail($sformatf("ring %0d record %0d kind %0d %0d..%0d reason %0d line %0d, model kind %0d %0d..%0d reason %0d line %0d",
-                     got.ring, seen, got.kind, got.first, got.last, got.reason, got.line, want[seen].kind,
-                     want[seen].first, want[seen].last, want[seen].reason, want[seen].line));
+             || got.reason != want[seen].reason || got.line != want[seen].line || got.tq != want[seen].tq)
+      fail($sformatf("ring %0d record %0d kind %0d %0d..%0d reason %0d line %0d tq %0d, model kind %0d %0d..%0d reason %0d line %0d tq %0d",
+                     got.ring, seen, got.kind, got.first, got.last, got.reason, got.line, got.tq, want[seen].kind,
+                     want[seen].first, want[seen].last, want[seen].reason, want[seen].line, want[seen].tq));
     seen++;
   endfunction
 
@@ -969,8 +969,9 @@ module tb;
         po_held[pid] = held;
       end else if (word == "rec") begin
         rec_t rec;
-        code = $fscanf(fd, "%d %d %d %d %d %d", rec.ring, rec.kind, rec.first, rec.last, rec.reason, rec.line);
-        if (code != 6) break;
+        code = $fscanf(fd, "%d %d %d %d %d %d %d", rec.ring, rec.kind, rec.first, rec.last, rec.reason, rec.line,
+                       rec.tq);
+        if (code != 7) break;
         if (rec.ring == 3) exp3.push_back(rec);
         else exp2.push_back(rec);
       end else if (word == "sk") begin
