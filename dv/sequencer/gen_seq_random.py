@@ -247,6 +247,9 @@ class Block:
     def deliver(self, feed, parsed, msg):
         pass
 
+    def trace_feed(self, feed, text):
+        pass
+
     def skew(self, feed, value):
         self.counts["SKEW"] += 1
         self.skews.append(value & 0xFFFFFFFF)
@@ -275,8 +278,8 @@ class Sequencer(ReorderSequencer):
 
     # The model leaves a record's packet time at zero: it is taken from the hole that the record
     # declares, or from the dropped packet.
-    def hole(self, extra=None):
-        found = super().hole(extra)
+    def hole(self, *args, **kwargs):
+        found = super().hole(*args, **kwargs)
         if found is not None:
             self.model.event_time = found[1]
         return found
@@ -293,7 +296,7 @@ class Sequencer(ReorderSequencer):
 
 def parsed_of(packet):
     return SimpleNamespace(
-        pid=packet.pid, line=packet.line, session=packet.session, seq=packet.first,
+        pid=packet.pid, line=packet.line, session=b"S%09d" % packet.session, seq=packet.first,
         count=packet.count, kind="heartbeat" if packet.heartbeat else "packet",
         msgs=[dict(index=index) for index in range(packet.valid)],
         truncated=packet.valid < packet.count, payload=b"", payload_len=20 + 10 * packet.count,
