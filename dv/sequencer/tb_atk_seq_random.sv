@@ -274,6 +274,7 @@ module tb;
     int reason;
     int line;
     longint unsigned tq;
+    int at;
   } rec_t;
 
   typedef struct {
@@ -630,6 +631,7 @@ module tb;
       rec.reason = int'(m_rec_data[`ATK_RF_LOST_REASON]);
       rec.line = int'(m_rec_data[`ATK_REC_FEED2]);
       rec.tq = m_rec_data[`ATK_REC_TQ_EVENT];
+      rec.at = case_cycle;
       if (trace)
         $display("%0d: record ring %0d kind %0d %0d..%0d reason %0d line %0d", case_cycle, rec.ring, rec.kind, rec.first,
                  rec.last, rec.reason, rec.line);
@@ -1217,8 +1219,12 @@ module tb;
     finish_case();
   endtask
 
+  // due is the case cycle at which the record is expected (0 leaves its time unchecked), and it may
+  // come up to RECORD_SLACK cycles later.
+  localparam int RECORD_SLACK = 24;
+
   function automatic void want_record(int index, int kind, longint unsigned first, longint unsigned last, int reason,
-                                      int line, longint unsigned tq);
+                                      int line, longint unsigned tq, int due = 0);
     rec_t got;
     if (index >= records.size()) begin
       fail($sformatf("record %0d missing (kind %0d %0d..%0d)", index, kind, first, last));
@@ -1230,6 +1236,13 @@ module tb;
       fail($sformatf("record %0d kind %0d %0d..%0d reason %0d line %0d tq %0d, expected %0d %0d..%0d %0d %0d %0d",
                      index, got.kind, got.first, got.last, got.reason, got.line, got.tq, kind, first, last, reason,
                      line, tq));
+    if (due != 0 && (got.at < due || got.at > due + RECORD_SLACK))
+      fail($sformatf("record %0d at cycle %0d, due at %0d", index, got.at, due));
+  endfunction
+
+  // Case cycle at which a timeout of ns nanoseconds runs out for an item of case cycle at.
+  function automatic int due_after(int at, int ns);
+    return at + int'($ceil(real'(ns) * 65536.0 / real'(NOW_STEP)));
   endfunction
 
   function automatic void want_record_count(int count);
@@ -1295,8 +1308,8 @@ module tb;
     want_outcome(b5, 0, 0, 0);
     want_outcome(a7, 0, 1, 0);
     want_record_count(2);
-    want_record(0, `ATK_RK_GAP, 2, 2, 0, 0, tq_at(10));
-    want_record(1, `ATK_RK_LOST, 2, 2, `ATK_LR_TIMEOUT, 0, tq_at(10));
+    want_record(0, `ATK_RK_GAP, 2, 2, 0, 0, tq_at(10), due_after(10, DIRECTED_TO_NS));
+    want_record(1, `ATK_RK_LOST, 2, 2, `ATK_LR_TIMEOUT, 0, tq_at(10), due_after(10, 2 * DIRECTED_TO_NS));
     finish_case();
   endtask
 
@@ -1323,8 +1336,8 @@ module tb;
     want_outcome(r3, 0, 0, 0);
     want_outcome(b5, 0, 1, 1);
     want_record_count(2);
-    want_record(0, `ATK_RK_GAP, 2, 2, 0, 0, tq_at(10));
-    want_record(1, `ATK_RK_LOST, 2, 2, `ATK_LR_TIMEOUT, 0, tq_at(10));
+    want_record(0, `ATK_RK_GAP, 2, 2, 0, 0, tq_at(10), due_after(10, DIRECTED_TO_NS));
+    want_record(1, `ATK_RK_LOST, 2, 2, `ATK_LR_TIMEOUT, 0, tq_at(10), due_after(10, 2 * DIRECTED_TO_NS));
     finish_case();
   endtask
 
@@ -1345,10 +1358,39 @@ module tb;
     want_outcome(a3, 0, 1, 1);
     want_outcome(r3, 0, 0, 0);
     want_record_count(4);
-    want_record(0, `ATK_RK_GAP, 2, 2, 0, 0, tq_at(10));
-    want_record(1, `ATK_RK_LOST, 2, 2, `ATK_LR_TIMEOUT, 0, tq_at(10));
-    want_record(2, `ATK_RK_GAP, 4, 4, 0, 1, tq_at(30));
-    want_record(3, `ATK_RK_LOST, 4, 4, `ATK_LR_TIMEOUT, 1, tq_at(30));
+    want_record(0, `ATK_RK_GAP, 2, 2, 0, 0, tq_at(10), due_after(10, DIRECTED_TO_NS));
+    want_record(1, `ATK_RK_LOST, 2, 2, `ATK_LR_TIMEOUT, 0, tq_at(10), due_after(10, 2 * DIRECTED_TO_NS));
+    want_record(2, `ATK_RK_GAP, 4, 4, 0, 1, tq_at(30), due_after(10, 2 * DIRECTED_TO_NS));
+    want_record(3, `ATK_RK_LOST, 4, 4, `ATK_LR_TIMEOUT, 1, tq_at(30), due_after(10, 2 * DIRECTED_TO_NS));
+    finish_case();
+  endtask
+
+  // After a hole was filled and its entry released, A, B and R start in one cycle and R's packet is
+  // held. The next hole ages from R's packet, not from the old entry.
+  task automatic test_hole_age_after_three_starts();
+    int a6, b6, r15, a9;
+    start_case("hole age after three same-cycle starts", directed_entry(8), 100);
+    add_acct(1, 1, 17);
+    void'(send_at(0, 1, 1, 2, 2, 0, 2));  // E = 3
+    void'(send_at(0, 1, 5, 1, 10, 0, 1));  // held, hole 3-4 from cycle 10
+    void'(send_at(1, 1, 3, 2, 20, 0, 2));  // fills, 5 released, E = 6
+    a6 = send_at(0, 1, 6, 3, 900, 0, 3);
+    b6 = send_at(1, 1, 6, 3, 900, 0, 3);
+    r15 = send_at(2, 1, 15, 3, 900, 0, 3);  // held, hole 13-14 once A has delivered to 12
+    a9 = send_at(0, 1, 9, 4, 905, 0, 4);
+    idle_line(0, 1000);
+    run_case(0);
+    want_verdicts(a6, "DDD");
+    want_verdicts(b6, "UUU");
+    want_verdicts(r15, "HHH");
+    want_verdicts(a9, "DDDD");
+    want_outcome(a6, 0, 3, 0);
+    want_outcome(b6, 0, 0, 0);
+    want_outcome(r15, 0, 3, 1);
+    want_outcome(a9, 0, 4, 0);
+    want_record_count(2);
+    want_record(0, `ATK_RK_GAP, 13, 14, 0, 2, tq_at(900), due_after(900, DIRECTED_TO_NS));
+    want_record(1, `ATK_RK_LOST, 13, 14, `ATK_LR_TIMEOUT, 2, tq_at(900), due_after(900, 2 * DIRECTED_TO_NS));
     finish_case();
   endtask
 
@@ -1395,8 +1437,8 @@ module tb;
     want_outcome(b6, 0, 0, 0);
     want_outcome(r8, 0, 1, 1);
     want_record_count(2);
-    want_record(0, `ATK_RK_GAP, 6, 7, 0, 2, tq_at(10));
-    want_record(1, `ATK_RK_LOST, 6, 7, `ATK_LR_TIMEOUT, 2, tq_at(10));
+    want_record(0, `ATK_RK_GAP, 6, 7, 0, 2, tq_at(10), due_after(10, DIRECTED_TO_NS));
+    want_record(1, `ATK_RK_LOST, 6, 7, `ATK_LR_TIMEOUT, 2, tq_at(10), due_after(10, 2 * DIRECTED_TO_NS));
     if (n_reorder != 1 || c_reorder != 1)
       fail($sformatf("%0d reorder-drop records and %0d counted, expected one", n_reorder, c_reorder));
     else if (reorder_records[0].first != 6 || reorder_records[0].last != 2 || reorder_records[0].line != 1)
@@ -1534,6 +1576,7 @@ module tb;
     test_m2_flush();
     test_timeout_then_release();
     test_revealing_after_later_items();
+    test_hole_age_after_three_starts();
     test_window_full_covered();
     test_reorder_drop_after_owner();
     test_same_cycle_coverage();
