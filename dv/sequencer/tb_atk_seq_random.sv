@@ -1471,6 +1471,34 @@ module tb;
     finish_case();
   endtask
 
+  // As above, with a covered copy passed between the release and the head still arriving at E.
+  task automatic test_live_copy_after_pass();
+    int a3, r3, b4, a2, a4;
+    int b_msgs[$];
+    start_case("live copy at a head still arriving, after a pass", directed_entry(8), 100);
+    add_acct(1, 1, 6);
+    void'(send_at(0, 1, 1, 1, 2, 0, 1));  // E = 2
+    a3 = send_at(0, 1, 3, 1, 5, 0, 1);  // held and complete
+    r3 = send_at(2, 1, 3, 1, 8, 0, 1);  // covered copy
+    b_msgs = '{11, 40, 41};
+    b4 = send_timed(1, 1, 4, 3, 10, b_msgs, 42);  // held, still arriving until 42
+    a2 = send_at(0, 1, 2, 1, 15, 0, 1);  // fills 2, 3 released, R's copy passed, the head carries E = 4
+    a4 = send_at(0, 1, 4, 3, 25, 0, 3);  // live at E
+    idle_line(0, 60);
+    run_case(0);
+    want_verdicts(a3, "H");
+    want_verdicts(r3, "U");
+    want_verdicts(b4, "HHH");
+    want_verdicts(a2, "D");
+    want_verdicts(a4, "UUU");
+    want_outcome(a3, 0, 1, 1);
+    want_outcome(r3, 0, 0, 0);
+    want_outcome(b4, 0, 3, 1);
+    want_outcome(a4, 0, 0, 0);
+    want_record_count(0);
+    finish_case();
+  endtask
+
   // A and B start in one cycle. B's packet is covered by R's entry that started before it (T5).
   task automatic test_same_cycle_coverage();
     int r4, a2, b4, a3;
@@ -1586,6 +1614,7 @@ module tb;
     test_hole_age();
     test_revealing_line();
     test_live_copy_at_arriving_head();
+    test_live_copy_after_pass();
 `endif
 
 `ifdef SEQ_CASES
