@@ -64,7 +64,10 @@ SEQ_RANDOM_KNOWN ?= exact_w1_s1 exact_w1_s2 exact_w1_s3 exact_w2_s1 exact_w2_s2 
 .PHONY: seq-random-cases known-seq_random
 test-seq_random: seq-random-cases
 
+# The random testbench must build the same sequencer as the directed one.
 seq-random-cases:
+	diff <(grep -v '^dv/sequencer/tb_' dv/sequencer/sequencer.f) <(grep -v '^dv/sequencer/tb_' $(UNIT_F_seq_random)) || \
+	  { echo "dv/sequencer/seq_random.f lists other design files than dv/sequencer/sequencer.f"; exit 1; }
 	$(SEQ_RANDOM_GEN) --out $(BUILD)/unit/seq_random/cases --skip $(SEQ_RANDOM_KNOWN)
 
 known-seq_random:
