@@ -27,6 +27,14 @@ Unit testbenches
      - sequencer
      - every verdict, outcome, record, skew sample and counter against a rule model; at-most-once delivery,
        increasing order and exact loss accounting; each Murphi counterexample as a directed case
+   * - ``test-seq_random``
+     - sequencer with held packets
+     - generated A, B and recovery traffic at windows of 1, 2, 8 and 64 with both timeouts set, both zero, or
+       no window, on fixed seeds: random arrival order, losses on each line, truncations, heartbeats,
+       recovery ranges, starts on three lines in one cycle and a session change. A scoreboard from the ports
+       checks every case, and the model's verdicts, outcomes, records and counters are compared where the
+       traffic keeps clear of timing that the specification leaves open; directed cases for M1, M2, T1, T4 and
+       the hole rules
    * - ``test-xbar``
      - join crossbar
      - per-bank order, no drop or duplicate under backpressure, the wait bound
@@ -65,8 +73,8 @@ The reorder rules are checked in three places besides the top-level scenarios.
 
 * The feed-protocol model (``make model``) checks the rules at message level with windows of one and two. Its
   two counterexamples changed the specification (new-session packets covered from the new session's expected
-  number, and a live copy that runs past a held head still arriving is held). They are not yet directed cases
-  of ``test-sequencer``.
+  number, and a live copy that runs past a held head still arriving is held). Both are directed cases of
+  ``test-seq_random`` (M1 with a taken-back session, M2 after a release and after a flush).
 * ``test-sequencer`` runs directed timeout cases (heartbeat holes, gap and lost records at both timeouts,
   fills that shrink a hole, session change with an open hole), a feed disabled under traffic, and random runs
   with both timeouts at windows of 0, 1, 2 and 64. Its end-to-end checks hold for any window: each number is
@@ -74,6 +82,18 @@ The reorder rules are checked in three places besides the top-level scenarios.
   and every admitted packet gets one outcome after its END. Two directed cases hold packets: arrival 102, 101,
   100 with a window of 1, and early packets starting on A, B and recovery in one cycle (T5). The held index
   also has a testbench of its own (``test-seq_index``).
+* ``test-seq_random`` drives generated traffic from a case file per seed, written by
+  ``dv/sequencer/gen_seq_random.py``. Its scoreboard holds for any window and timing: each number is
+  delivered at most once and in increasing order, over DELIVER verdicts and over the runs of the outcomes in
+  the order they leave; each number is joined (DELIVER or HELD on A or B) at most once; each outcome's run
+  agrees with its packet's verdicts; every lost record follows a gap record for its first number and names an
+  allowed reason; and at the end, after the timeouts have fired behind a last heartbeat, every number of the
+  session is delivered or inside exactly one lost record. For the cases named ``exact_*`` the generator also
+  runs the Python model and writes its verdicts, outcome runs, records with their line and packet time, skew
+  samples and counters. Those cases keep every timeout inside an idle time, never put messages of two lines
+  into one cycle, keep the outcome port ready and leave four cycles after every release or pass in the model
+  before the next event, because the model takes the messages of a cycle one at a time and releases a run of
+  heads at once. Cases that fail on a known issue run in ``known-seq_random``, which does not stop the build.
 * The sequencer proof (``formal/sequencer``) runs with A, B and recovery, 8-bit numbers and a window of 0, 2, 3
   or 4: each number is delivered at most once and in increasing order, and every number is delivered or inside
   exactly one lost record. Its task with both timeouts zero passes at depth 12. Its task with a window fails at
