@@ -77,13 +77,14 @@ rows of the units that have no survivor). `.ci/run` installs what these use and 
 six jobs side by side.
 
 `make test` runs the register-header compile check, the hand-worked cases of the Python reference model
-(`test-model`), the unit testbenches (`test-lib`, `test-ingress`, `test-sequencer`, `test-seq_index`, `test-xbar`, `test-bank`,
+(`test-model`), the unit testbenches (`test-lib`, `test-ingress`, `test-sequencer`, `test-seq_index`, `test-seq_random`, `test-xbar`, `test-bank`,
 `test-join`, `test-buffer`, `test-buffer_large`, `test-records`, `test-stats`, `test-csr`), the top-level
 scenarios of `dv/tests/cases/` against the Python reference model (`test-top`) and the throughput run
 (`test-throughput`). All run in the team simulator with fixed seeds, the top-level ones from a random state of
 every flop. The unit testbenches and the top-level testbench bind the checkers of `dv/checkers/`, and a checker
 that fires fails the test. Scenarios listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`) run and report but do not stop
-the build; each is in the known issues below.
+the build; each is in the known issues below. The same holds for the random sequencer cases in
+`SEQ_RANDOM_KNOWN` and the directed sequencer cases that fail today, which `known-seq_random` runs.
 
 The unit testbenches also build in Verilator with `make test SIMULATOR=verilator`, and a top-level scenario
 with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model` runs the Murphi
