@@ -1499,6 +1499,38 @@ module tb;
     finish_case();
   endtask
 
+  // A and B (with_r: and R) start in one cycle: A is live at E and owns from its first message, B is
+  // held, R is a live copy whose messages are duplicates of A's and then of B's entry. With together
+  // set, R's first message is at E in the cycle of A's, and A delivers it (line order).
+  task automatic test_owner_after_same_cycle_starts(bit with_r, bit together);
+    int a2, b4, r2;
+    int a_msgs[$], r_msgs[$];
+    start_case($sformatf("owner after %s same-cycle starts%s", with_r ? "three" : "two",
+                         together ? ", messages at E together" : ""), directed_entry(2), 100);
+    add_acct(1, 1, 7);
+    void'(send_at(0, 1, 1, 1, 2, 0, 1));  // E = 2
+    a_msgs = '{11, 12};
+    a2 = send_timed(0, 1, 2, 2, 10, a_msgs, 13);
+    b4 = send_at(1, 1, 4, 4, 10, 0, 4);
+    if (with_r) begin
+      if (together) r_msgs = '{11, 14, 17, 20, 23, 26};
+      else r_msgs = '{14, 17, 20, 23, 26, 29};
+      r2 = send_timed(2, 1, 2, 6, 10, r_msgs, r_msgs[5] + 1);
+    end
+    idle_line(0, 60);
+    run_case(0);
+    want_verdicts(a2, "DD");
+    want_verdicts(b4, "HHHH");
+    want_outcome(a2, 0, 2, 0);
+    want_outcome(b4, 0, 4, 1);
+    if (with_r) begin
+      want_verdicts(r2, "UUUUUU");
+      want_outcome(r2, 0, 0, 0);
+    end
+    want_record_count(0);
+    finish_case();
+  endtask
+
   // A and B start in one cycle. B's packet is covered by R's entry that started before it (T5).
   task automatic test_same_cycle_coverage();
     int r4, a2, b4, a3;
@@ -1608,6 +1640,8 @@ module tb;
     test_window_full_covered();
     test_reorder_drop_after_owner();
     test_same_cycle_coverage();
+    test_owner_after_same_cycle_starts(1'b0, 1'b0);
+    test_owner_after_same_cycle_starts(1'b1, 1'b1);
     test_delivery_through_held();
     test_truncated_coverer();
 `else
