@@ -446,9 +446,9 @@ module tb;
                 line_open[l] = 0;
                 n_heartbeat++;
               end else begin
-                if (l == 2) n_recovery++;
                 pkt_t pkt;
                 int pcell;
+                if (l == 2) n_recovery++;
                 pcell = int'(ev[`ATK_EV_CELL]);
                 if (pkts.exists(pcell) && !pkts[pcell].out) fail($sformatf("pcell %0d reused before its outcome", pcell));
                 pkt.line = l;
@@ -1317,9 +1317,9 @@ module tb;
   // copy and B's later packet. The hole opens only when B's live copy of 2 ends with no message.
   task automatic test_revealing_line();
     int b2, a3, r3, b5;
+    int none[$];
     start_case("revealing packet of a hole", directed_entry(8), 100);
     add_acct(1, 1, 5);
-    int none[$];
     void'(send_at(0, 1, 1, 1, 2, 0, 1));  // E = 2
     none = {};
     b2 = send_timed(1, 1, 2, 1, 5, none, 30);  // live at E, ends with no message: the hole opens at 30
