@@ -450,7 +450,7 @@ module tb;
                 int pcell;
                 if (l == 2) n_recovery++;
                 pcell = int'(ev[`ATK_EV_CELL]);
-                if (pkts.exists(pcell) && !pkts[pcell].out) fail($sformatf("pcell %0d reused before its outcome", pcell));
+                if (pkts.exists(pcell) && !pkts[pcell].out) fail($sformatf("cell %0d reused before its outcome", pcell));
                 pkt.line = l;
                 pkt.session = session;
                 pkt.first = ev[`ATK_EV_SEQ];
@@ -531,15 +531,15 @@ module tb;
             endcase
             if (l != 2 && (verdict == `ATK_VD_DELIVER || verdict == `ATK_VD_HELD)) begin
               if (joined.exists(session) && joined[session].exists(number))
-                fail($sformatf("number %0d joined twice (line %0d pcell %0d index %0d)", number, l, msg.pcell,
+                fail($sformatf("number %0d joined twice (line %0d cell %0d index %0d)", number, l, msg.pcell,
                                msg.index));
               joined[session][number] = 1;
             end
             if (exact) begin
               if (!exp_vd.exists(msg.pcell) || !exp_vd[msg.pcell].exists(msg.index))
-                fail($sformatf("pcell %0d index %0d has no expected verdict", msg.pcell, msg.index));
+                fail($sformatf("cell %0d index %0d has no expected verdict", msg.pcell, msg.index));
               else if (exp_vd[msg.pcell][msg.index] != int'(verdict))
-                fail($sformatf("line %0d pcell %0d number %0d verdict %0d, model %0d", l, msg.pcell, number,
+                fail($sformatf("line %0d cell %0d number %0d verdict %0d, model %0d", l, msg.pcell, number,
                                verdict, exp_vd[msg.pcell][msg.index]));
             end
           end
@@ -561,28 +561,28 @@ module tb;
       count = int'(m_po_data[`ATK_PO_COUNT]);
       held = m_po_data[`ATK_PO_HELD];
       if (trace) $display("%0d: outcome cell %0d first %0d count %0d held %0d", case_cycle, pcell, first_index, count, held);
-      if (!pkts.exists(pcell)) fail($sformatf("outcome for unknown pcell %0d", pcell));
-      else if (pkts[pcell].out) fail($sformatf("second outcome for pcell %0d", pcell));
+      if (!pkts.exists(pcell)) fail($sformatf("outcome for unknown cell %0d", pcell));
+      else if (pkts[pcell].out) fail($sformatf("second outcome for cell %0d", pcell));
       else begin
         pkt_t pkt;
         pkt = pkts[pcell];
         if (!pkt.ended && pkt.epoch == epoch)
-          fail($sformatf("outcome for pcell %0d before its END with no session change", pcell));
+          fail($sformatf("outcome for cell %0d before its END with no session change", pcell));
         if (int'(m_po_data[`ATK_PO_LINE]) != pkt.line || m_po_data[`ATK_PO_RECOVERED] != (pkt.line == 2))
-          fail($sformatf("outcome for pcell %0d names line %0d, recovered %0d", pcell, m_po_data[`ATK_PO_LINE],
+          fail($sformatf("outcome for cell %0d names line %0d, recovered %0d", pcell, m_po_data[`ATK_PO_LINE],
                          m_po_data[`ATK_PO_RECOVERED]));
         if (pkt.ended && m_po_data[`ATK_PO_TRUNC] != pkt.trunc)
-          fail($sformatf("outcome for pcell %0d truncated flag %0d, END said %0d", pcell, m_po_data[`ATK_PO_TRUNC],
+          fail($sformatf("outcome for cell %0d truncated flag %0d, END said %0d", pcell, m_po_data[`ATK_PO_TRUNC],
                          pkt.trunc));
         if (count != 0) begin
           int limit;
           longint unsigned run_first;
           limit = pkt.ended ? pkt.valid : pkt.received;
           if (first_index + count > limit)
-            fail($sformatf("pcell %0d run %0d+%0d past its %0d messages", pcell, first_index, count, limit));
+            fail($sformatf("cell %0d run %0d+%0d past its %0d messages", pcell, first_index, count, limit));
           run_first = pkt.first + 64'(first_index);
           if (out_last.exists(pkt.session) && run_first <= out_last[pkt.session])
-            fail($sformatf("run %0d..%0d of pcell %0d after a run that ended at %0d", run_first,
+            fail($sformatf("run %0d..%0d of cell %0d after a run that ended at %0d", run_first,
                            run_first + 64'(count) - 1, pcell, out_last[pkt.session]));
           for (int k = 0; k < count; k++) begin
             longint unsigned number;
@@ -596,10 +596,10 @@ module tb;
           out_last[pkt.session] = run_first + 64'(count) - 1;
         end
         if (exact) begin
-          if (!exp_po_count.exists(pcell)) fail($sformatf("pcell %0d has no expected outcome", pcell));
+          if (!exp_po_count.exists(pcell)) fail($sformatf("cell %0d has no expected outcome", pcell));
           else if (exp_po_count[pcell] != count || (count != 0 && (exp_po_first[pcell] != first_index
                    || exp_po_held[pcell] != int'(held))))
-            fail($sformatf("pcell %0d outcome first %0d count %0d held %0d, model %0d %0d %0d", pcell, first_index,
+            fail($sformatf("cell %0d outcome first %0d count %0d held %0d, model %0d %0d %0d", pcell, first_index,
                            count, held, exp_po_first[pcell], exp_po_count[pcell], exp_po_held[pcell]));
         end
         pkts[pcell].out = 1;
@@ -718,7 +718,7 @@ module tb;
       bit has_deliver, has_held;
       pkt = pkts[pcell];
       if (!pkt.out) begin
-        fail($sformatf("pcell %0d (line %0d first %0d) has no outcome", pcell, pkt.line, pkt.first));
+        fail($sformatf("cell %0d (line %0d first %0d) has no outcome", pcell, pkt.line, pkt.first));
         continue;
       end
       has_deliver = 0;
@@ -732,12 +732,12 @@ module tb;
           if (verdict == `ATK_VD_DELIVER) has_deliver = 1;
           if (verdict == `ATK_VD_HELD) has_held = 1;
           if (verdict == `ATK_VD_DELIVER && (!in_run || pkt.out_held))
-            fail($sformatf("pcell %0d index %0d DELIVER outside its live run (first %0d count %0d held %0d)", pcell,
+            fail($sformatf("cell %0d index %0d DELIVER outside its live run (first %0d count %0d held %0d)", pcell,
                            index, pkt.out_first, pkt.out_count, pkt.out_held));
           if (in_run && verdict == `ATK_VD_DROP)
-            fail($sformatf("pcell %0d index %0d DROP inside its run", pcell, index));
+            fail($sformatf("cell %0d index %0d DROP inside its run", pcell, index));
           if (in_run && !pkt.out_held && verdict == `ATK_VD_HELD)
-            fail($sformatf("pcell %0d index %0d HELD inside a live run", pcell, index));
+            fail($sformatf("cell %0d index %0d HELD inside a live run", pcell, index));
         end
       end
       if (has_held) held_packets++;
@@ -1026,18 +1026,18 @@ module tb;
         "U": want = `ATK_VD_DUP;
         default: want = `ATK_VD_DROP;
       endcase
-      if (!verdict_of.exists(pcell) || !verdict_of[pcell].exists(i)) fail($sformatf("pcell %0d index %0d has no verdict", pcell, i));
+      if (!verdict_of.exists(pcell) || !verdict_of[pcell].exists(i)) fail($sformatf("cell %0d index %0d has no verdict", pcell, i));
       else if (verdict_of[pcell][i] != want)
-        fail($sformatf("pcell %0d index %0d verdict %0d, expected %0d (%s)", pcell, i, verdict_of[pcell][i], want,
+        fail($sformatf("cell %0d index %0d verdict %0d, expected %0d (%s)", pcell, i, verdict_of[pcell][i], want,
                        verdicts));
     end
   endfunction
 
   function automatic void want_outcome(int pcell, int first, int count, bit held);
-    if (!pkts.exists(pcell) || !pkts[pcell].out) fail($sformatf("pcell %0d has no outcome", pcell));
+    if (!pkts.exists(pcell) || !pkts[pcell].out) fail($sformatf("cell %0d has no outcome", pcell));
     else if (pkts[pcell].out_count != count || (count != 0 && (pkts[pcell].out_first != first
              || pkts[pcell].out_held != held)))
-      fail($sformatf("pcell %0d outcome first %0d count %0d held %0d, expected %0d %0d %0d", pcell,
+      fail($sformatf("cell %0d outcome first %0d count %0d held %0d, expected %0d %0d %0d", pcell,
                      pkts[pcell].out_first, pkts[pcell].out_count, pkts[pcell].out_held, first, count, held));
   endfunction
 
