@@ -411,8 +411,8 @@ module tb;
   function automatic bit reason_allowed(int reason);
     if (reorder_cfg == 0 && recover_cfg == 0) return reason == `ATK_LR_IMMEDIATE;
     if (window_cfg == 0) return reason == `ATK_LR_WINDOW;
-    return reason == `ATK_LR_TIMEOUT || reason == `ATK_LR_WINDOW || reason == `ATK_LR_QUOTA
-        || reason == `ATK_LR_SESSION;
+    // No REFUSED event is driven, and a session loss needs a session change.
+    return reason == `ATK_LR_TIMEOUT || reason == `ATK_LR_WINDOW || (reason == `ATK_LR_SESSION && epoch != 0);
   endfunction
 
   // INPUT MONITOR
