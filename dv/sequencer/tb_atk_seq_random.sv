@@ -1342,7 +1342,8 @@ module tb;
   endtask
 
   // Items that arrive after a hole has opened do not change its revealing packet. Once E passes
-  // the held packet, the rest up to the heartbeat mark is a hole aged from the mark, already due.
+  // the held packet, the rest up to the heartbeat mark is a hole aged from the mark: its gap record
+  // is already due, and its lost record follows 20 cycles later.
   task automatic test_revealing_after_later_items();
     int a3, r3;
     start_case("revealing packet with later arrivals", directed_entry(8), 100);
@@ -1361,7 +1362,7 @@ module tb;
     want_record(0, `ATK_RK_GAP, 2, 2, 0, 0, tq_at(10), due_after(10, DIRECTED_TO_NS));
     want_record(1, `ATK_RK_LOST, 2, 2, `ATK_LR_TIMEOUT, 0, tq_at(10), due_after(10, 2 * DIRECTED_TO_NS));
     want_record(2, `ATK_RK_GAP, 4, 4, 0, 1, tq_at(30), due_after(10, 2 * DIRECTED_TO_NS));
-    want_record(3, `ATK_RK_LOST, 4, 4, `ATK_LR_TIMEOUT, 1, tq_at(30), due_after(10, 2 * DIRECTED_TO_NS));
+    want_record(3, `ATK_RK_LOST, 4, 4, `ATK_LR_TIMEOUT, 1, tq_at(30), due_after(30, 2 * DIRECTED_TO_NS));
     finish_case();
   endtask
 
