@@ -1395,6 +1395,40 @@ module tb;
     finish_case();
   endtask
 
+  // B's held packet is released when A fills up to it, so the hole above it ages from R's packet, the
+  // only entry still above E, although B's arrived earlier.
+  // With together set, A, B and R start in one cycle, B's packet time one below R's.
+  task automatic test_hole_age_after_release_below(bit together);
+    int b6, a2, r10;
+    longint unsigned r_tq;
+    start_case(together ? "hole age after a release below it, three starts" : "hole age after a release below it",
+               directed_entry(8), 100);
+    add_acct(1, 1, 11);
+    void'(send_at(0, 1, 1, 1, 2, 0, 1));  // E = 2
+    if (together) begin
+      b6 = send_packet(1, 1, 6, 2, 10 - line_last[1] - 1, 0, 2, tq_at(10) + 1);  // held
+      a2 = send_at(0, 1, 2, 4, 10, 1, 4);  // delivers 2-5, then B's 6-7 is released
+      r_tq = tq_at(10) + 2;
+      r10 = send_packet(2, 1, 10, 2, 10 - line_last[2] - 1, 0, 2, r_tq);  // held, hole 8-9
+    end else begin
+      b6 = send_at(1, 1, 6, 2, 9, 0, 2);
+      a2 = send_at(0, 1, 2, 4, 20, 0, 4);
+      r_tq = tq_at(21);
+      r10 = send_at(2, 1, 10, 2, 21, 0, 2);
+    end
+    idle_line(0, 1000);
+    run_case(0);
+    want_verdicts(b6, "HH");
+    want_verdicts(a2, "DDDD");
+    want_verdicts(r10, "HH");
+    want_outcome(b6, 0, 2, 1);
+    want_outcome(r10, 0, 2, 1);
+    want_record_count(2);
+    want_record(0, `ATK_RK_GAP, 8, 9, 0, 2, r_tq, due_after(together ? 10 : 21, DIRECTED_TO_NS));
+    want_record(1, `ATK_RK_LOST, 8, 9, `ATK_LR_TIMEOUT, 2, r_tq, due_after(together ? 10 : 21, 2 * DIRECTED_TO_NS));
+    finish_case();
+  endtask
+
   // Window 1 full: a packet whose first number an entry carries is a duplicate and forces no loss.
   task automatic test_window_full_covered();
     int b3, a3, r2;
@@ -1650,6 +1684,8 @@ module tb;
     test_revealing_line();
     test_live_copy_at_arriving_head();
     test_live_copy_after_pass();
+    test_hole_age_after_release_below(1'b0);
+    test_hole_age_after_release_below(1'b1);
 `endif
 
 `ifdef SEQ_CASES
