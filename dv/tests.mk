@@ -57,7 +57,7 @@ endif
 # events, verdicts, outcomes and records.
 SEQ_RANDOM_GEN   = $(PYTHON) dv/sequencer/gen_seq_random.py
 SEQ_RANDOM_KNOWN ?= exact_w1_s1 exact_w1_s2 exact_w1_s3 exact_w2_s1 exact_w2_s2 exact_w2_s3 exact_w8_s1 \
-                    exact_w8_s2 exact_w8_s3 exact_w64_s1 exact_w64_s2 exact_w64_s3 exact_w8_recover_only_s1 \
+                    exact_w8_s2 exact_w8_s3 exact_w64_s1 exact_w64_s2 exact_w64_s3 recover_only_w8_s1 \
                     exact_w8_session_s1 exact_w8_session_s2 exact_w2_session_s3 race_w1_s1 race_w1_s2 \
                     race_w2_s1 race_w2_s2 race_w8_s1 race_w8_s2 race_w64_s1 race_w64_s2 race_w8_session_s1
 

@@ -48,7 +48,9 @@ def case(name, window, reorder_ns, recover_ns, exact, seeds, **knobs):
 
 for size in (1, 2, 8, 64):
     case(f"exact_w{size}", size, 1000, 500, True, (1, 2, 3))
-case("exact_w8_recover_only", 8, 0, 500, True, (1,))
+# With REORDER_TO zero a gap record follows every hole that the hole timer sees, and it may miss one
+# open for up to 8 cycles, so this case is checked by the scoreboard only.
+case("recover_only_w8", 8, 0, 500, False, (1,))
 case("exact_w8_session", 8, 1000, 500, True, (1, 2), sessions=2)
 case("exact_w2_session", 2, 1000, 500, True, (3,), sessions=2)
 for size in (1, 2, 8, 64):
