@@ -693,6 +693,7 @@ module tb;
         n_skew++;
         if (m_sk_data[`ATK_SK_FEED] != 5'(FEED)) fail("skew sample for another feed");
         skews.push_back(64'(m_sk_data[`ATK_SK_SKEW]));
+        if (trace) $display("%0d: skew %0d", case_cycle, $signed(m_sk_data[`ATK_SK_SKEW]));
       end
       c_delivered += cnt_feed[`ATK_CF_DELIVERED];
       c_dup += cnt_feed[`ATK_CF_DUPLICATE];
@@ -703,6 +704,9 @@ module tb;
       c_sessions += cnt_feed[`ATK_CF_SESSIONS];
       c_reorder += cnt_feed[`ATK_CF_REORDER];
       c_late += cnt_feed[`ATK_CF_LATE_RECOV];
+      if (trace && (cnt_feed[`ATK_CF_LATE_RECOV] || cnt_feed[`ATK_CF_STALE] || cnt_feed[`ATK_CF_REORDER]))
+        $display("%0d: counters late %0d stale %0d reorder %0d", case_cycle, cnt_feed[`ATK_CF_LATE_RECOV],
+                 cnt_feed[`ATK_CF_STALE], cnt_feed[`ATK_CF_REORDER]);
       c_skew += cnt_feed[`ATK_CF_SKEW];
     end
   end
