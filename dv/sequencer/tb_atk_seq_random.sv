@@ -1570,6 +1570,30 @@ module tb;
     finish_case();
   endtask
 
+  // A recovery packet that carries E at its start is live, not a late recovery, even when A delivers
+  // every number first. One that starts wholly below E is late.
+  task automatic test_late_recovery();
+    int a2, r2, r3;
+    int r_msgs[$];
+    start_case("late recovery only below E at the start", directed_entry(8), 100);
+    add_acct(1, 1, 5);
+    void'(send_at(0, 1, 1, 1, 2, 0, 1));  // E = 2
+    a2 = send_at(0, 1, 2, 4, 10, 0, 4);  // delivers 2-5
+    r_msgs = '{20, 21, 22, 23};
+    r2 = send_timed(2, 1, 2, 4, 11, r_msgs, 24);  // live at its start, all duplicates
+    r3 = send_at(2, 1, 3, 2, 30, 0, 2);  // wholly below E: late
+    idle_line(0, 60);
+    run_case(0);
+    want_verdicts(a2, "DDDD");
+    want_verdicts(r2, "UUUU");
+    want_verdicts(r3, "UU");
+    want_outcome(r2, 0, 0, 0);
+    want_outcome(r3, 0, 0, 0);
+    want_record_count(0);
+    if (c_late != 1) fail($sformatf("LATE_RECOV counted %0d, expected 1", c_late));
+    finish_case();
+  endtask
+
   // A and B start in one cycle. B's packet is covered by R's entry that started before it (T5).
   task automatic test_same_cycle_coverage();
     int r4, a2, b4, a3;
@@ -1681,6 +1705,7 @@ module tb;
     test_same_cycle_coverage();
     test_owner_after_same_cycle_starts(1'b0, 1'b0);
     test_owner_after_same_cycle_starts(1'b1, 1'b1);
+    test_late_recovery();
     test_delivery_through_held();
     test_truncated_coverer();
 `else
