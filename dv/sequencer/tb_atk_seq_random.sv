@@ -253,7 +253,6 @@ module tb;
     bit trunc;
     int valid;
     int received;
-    int epoch;
     bit out;
     int out_first;
     int out_count;
@@ -301,7 +300,6 @@ module tb;
   rec_t records[$];  // gap and lost records in order
   rec_t reorder_records[$];
   acct_t accts[$];
-  bit started_key[string];
   int sessions_started;
 
   int n_deliver, n_held, n_dup, n_drop, n_outcomes, n_gap, n_lost, n_skew, n_reorder;
@@ -342,7 +340,6 @@ module tb;
     records.delete();
     reorder_records.delete();
     accts.delete();
-    started_key.delete();
     n_deliver = 0;
     n_held = 0;
     n_dup = 0;
@@ -459,7 +456,6 @@ module tb;
                 pkt.trunc = 0;
                 pkt.valid = 0;
                 pkt.received = 0;
-                pkt.epoch = epoch;
                 pkt.out = 0;
                 pkt.out_first = 0;
                 pkt.out_count = 0;
@@ -468,7 +464,6 @@ module tb;
                 verdict_of.delete(pcell);
                 line_cell[l] = pcell;
                 line_open[l] = 1;
-                started_key[$sformatf("%0d %0d %0d", l, pkt.first, pkt.count)] = 1;
               end
             end
             `ATK_EV_MSG: begin
@@ -566,8 +561,7 @@ module tb;
       else begin
         pkt_t pkt;
         pkt = pkts[pcell];
-        if (!pkt.ended && pkt.epoch == epoch)
-          fail($sformatf("outcome for cell %0d before its END with no session change", pcell));
+        if (!pkt.ended) fail($sformatf("outcome for cell %0d before its END", pcell));
         if (int'(m_po_data[`ATK_PO_LINE]) != pkt.line || m_po_data[`ATK_PO_RECOVERED] != (pkt.line == 2))
           fail($sformatf("outcome for cell %0d names line %0d, recovered %0d", pcell, m_po_data[`ATK_PO_LINE],
                          m_po_data[`ATK_PO_RECOVERED]));
@@ -611,6 +605,15 @@ module tb;
   end
 
   // RECORDS
+  // A reorder-drop record names its packet from the first dropped message to the end of the
+  // announced count, which is the whole packet unless a live copy was dropped part way.
+  function automatic bit names_packet_tail(int line, longint unsigned first, longint unsigned count);
+    foreach (pkts[pcell])
+      if (pkts[pcell].line == line && pkts[pcell].first <= first
+          && first + count == pkts[pcell].first + 64'(pkts[pcell].count)) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic void compare_record(rec_t got, ref rec_t want[$], ref int seen);
     if (seen >= want.size()) fail($sformatf("ring %0d record %0d not in the model", got.ring, seen));
     else if (got.kind != want[seen].kind || got.first != want[seen].first || got.last != want[seen].last
@@ -642,7 +645,7 @@ module tb;
         if (int'(m_rec_data[`ATK_REC_PORT]) != PORT_OF_LINE[rec.line % LINES] || rec.line > 2)
           fail($sformatf("reorder-drop record line %0d port %0d", rec.line, m_rec_data[`ATK_REC_PORT]));
         rec.last = m_rec_data[143:128];
-        if (!started_key.exists($sformatf("%0d %0d %0d", rec.line, rec.first, rec.last)))
+        if (!names_packet_tail(rec.line, rec.first, rec.last))
           fail($sformatf("reorder-drop record %0d count %0d line %0d names no packet", rec.first, rec.last,
                          rec.line));
         reorder_records.push_back(rec);
