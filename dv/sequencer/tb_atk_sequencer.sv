@@ -2211,6 +2211,7 @@ module tb;
     want_packet("new session held", cell_two, 1, 0, 1, 1, 0);
     want_packet("new session held", cell_one, 0, 0, 1, 0, 0);
     end_timed_test("first packet of a new session above its start number");
+  endtask
 
   // COVERAGE ASKED BY THREE LINES
   // Each line holds an ended packet, then A, B and the recovery line start
