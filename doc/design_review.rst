@@ -225,8 +225,7 @@ Reorder scenarios outside the review rows
 -----------------------------------------
 
 The reorder change also asked for top-level scenarios of the mission's corner cases and of the window,
-quota and timeout settings. Those that no row above names are listed here. Whether each passes is in the
-known issues of the README and in ``TOP_KNOWN_FAIL``.
+quota and timeout settings. Those that no row above names are listed here, and every one of them passes.
 
 .. list-table::
    :header-rows: 1

@@ -118,8 +118,8 @@ records show which copy of a number was joined. The scenarios also compare HELD,
 which the other scenarios leave out. The model runs such a feed event by event (PKT, every message, END and
 CTRL writes during traffic) and fires its timeouts on the block time between events, so holes are also
 declared during idle time. The builders shared by the cases are ``reorder_feed.py`` and
-``reorder_random.py``. The scenarios that still fail are in ``TOP_KNOWN_FAIL``, each with its reason in the
-README's known issues. Every scenario writes the model's decisions (cycle, E, verdicts, holds, releases and
+``reorder_random.py``. Every scenario in the table passes on the merged sequencer, so ``TOP_KNOWN_FAIL`` is
+empty. Every scenario writes the model's decisions (cycle, E, verdicts, holds, releases and
 records) to ``model_trace.log`` in its run folder.
 
 .. list-table::
@@ -362,7 +362,7 @@ so dropping makes the check weaker and never makes it fire. A feed that sends no
 number, and then only order and overlap are checked. At the end of a run the checker prints, for each feed
 that had any, the runs, lost records and numbers it settled.
 
-With these assertions ``test-sequencer`` passes (1,755 runs, 229 lost records and 5,281 numbers settled),
+With these assertions ``test-sequencer`` passes (1,869 runs, 236 lost records and 5,427 numbers settled),
 and so does every regular top-level scenario. On the sequencer before the split, ``ro_t4_straddle`` fires
 them: the recovery packet 153-170 gets DELIVER up to 170 while its outcome has a count of 15, and 161-163
 are declared lost inside that run. After the split it passes and nothing fires.

@@ -59,7 +59,7 @@ SEQ_RANDOM_GEN   = $(PYTHON) dv/sequencer/gen_seq_random.py
 SEQ_RANDOM_KNOWN ?= exact_w1_s1 exact_w1_s2 exact_w1_s3 exact_w2_s1 exact_w2_s2 exact_w2_s3 exact_w8_s1 \
                     exact_w8_s2 exact_w8_s3 exact_w64_s1 exact_w64_s2 exact_w64_s3 recover_only_w8_s1 \
                     exact_w8_session_s1 exact_w8_session_s2 exact_w2_session_s3 race_w1_s1 race_w1_s2 \
-                    race_w2_s1 race_w2_s2 race_w8_s1 race_w8_s2 race_w64_s1 race_w64_s2 race_w8_session_s1
+                    race_w2_s1 race_w2_s2 race_w8_s1 race_w8_s2 race_w64_s1 race_w8_session_s1
 
 .PHONY: seq-random-cases known-seq_random
 test-seq_random: seq-random-cases
@@ -101,8 +101,9 @@ TOP_SCENARIOS  ?= smoke smoke_small ab_zero_skew_vlan three_feed window_edge wra
                   ro_recovery_after_b ro_recovery_before_b ro_quota_held ro_window_full_above \
                   ro_session_two_holes ro_random_1 ro_t5_same_cycle ro_feed_disable \
                   ring_wrap filter_threshold filter_sampling snapshot_traffic hist_two_lanes \
-                  hist_back_to_back hist_peak_lane csr_first_cycle ro_t1_truncated_coverer ro_t4_straddle
-TOP_KNOWN_FAIL ?= ro_random_2 ro_random_3
+                  hist_back_to_back hist_peak_lane csr_first_cycle ro_t1_truncated_coverer ro_t4_straddle \
+                  ro_random_2 ro_random_3
+TOP_KNOWN_FAIL ?=
 TOP_SIM_CMD    := $(SIM_RUN) $(INC) -f {flist} $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) {seed} \
                   $(call SIM_RANDOM_INIT,{seed},atk_fh_{build})
 TOP_RUN         = $(PYTHON) dv/tb/run_scenario.py --out $(BUILD)/top/$(1) --seed $(SEED) \

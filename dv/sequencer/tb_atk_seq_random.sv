@@ -1695,6 +1695,15 @@ module tb;
 
     // Directed cases that fail on a listed known issue run apart from those that pass.
 `ifdef SEQ_DIRECTED_KNOWN
+    test_reorder_drop_after_owner();
+    test_late_recovery();
+`else
+    test_hole_age();
+    test_revealing_line();
+    test_live_copy_at_arriving_head();
+    test_live_copy_after_pass();
+    test_hole_age_after_release_below(1'b0);
+    test_hole_age_after_release_below(1'b1);
     test_m1(1'b0);
     test_m1(1'b1);
     test_new_session_held();
@@ -1704,20 +1713,11 @@ module tb;
     test_revealing_after_later_items();
     test_hole_age_after_three_starts();
     test_window_full_covered();
-    test_reorder_drop_after_owner();
     test_same_cycle_coverage();
     test_owner_after_same_cycle_starts(1'b0, 1'b0);
     test_owner_after_same_cycle_starts(1'b1, 1'b1);
-    test_late_recovery();
     test_delivery_through_held();
     test_truncated_coverer();
-`else
-    test_hole_age();
-    test_revealing_line();
-    test_live_copy_at_arriving_head();
-    test_live_copy_after_pass();
-    test_hole_age_after_release_below(1'b0);
-    test_hole_age_after_release_below(1'b1);
 `endif
 
 `ifdef SEQ_CASES

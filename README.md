@@ -134,8 +134,13 @@ by reading the design.
   `immediate` task through step 10, and both were stopped, so the target fails. Its cover task shows that a
   release needs 12 steps and a lost record after a timeout 17. Figures are in `doc/verification.rst`
   (Sequencer proof).
-- The reorder scenarios that still fail are listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`): `ro_random_2` and
-  `ro_random_3`.
+- `known-seq_random` still fails on two directed cases and 24 generated ones. In the case where a reorder
+  drop outlives the owner, the dropped copy gets DELIVER with a full outcome and no gap, lost or reorder-drop
+  record is sent. In the late-recovery case a recovery packet below expected at its start counts LATE_RECOV
+  twice. The `exact_*` cases differ from the model in verdicts, outcomes, records (the revealing line and packet
+  time among them) and skew samples. The `race_*` and `recover_only_*` cases break the scoreboard's own rules:
+  a number joined twice, a number neither delivered nor lost, a gap and lost record whose last number is one
+  below its first, overlapping gap records, and REORDER counts above the number of reorder-drop records.
 - The message decision and the release step are split out of `atk_sequencer.v` (into `atk_seq_decide.v` and
   `atk_seq_release.v`), which keeps the feed state and the wiring of the units. Both are still over the house
   limit of about 600 lines of logic, and the decision's held-packet part is still to be split out.
