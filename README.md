@@ -47,7 +47,10 @@ What is built and runs in the tests today:
   expected number wait in a per-feed held index of up to 64 entries (three-entry insert stage, coverage of
   later copies, release of the head at expected, truncated head shrinking), holes age on the block time and
   get their gap record at the reorder timeout and their lost record at the sum of both timeouts, also while
-  every line is idle, and the window-full, quota and reorder-drop rules apply. A feed can be disabled and
+  every line is idle, and the window-full, quota and reorder-drop rules apply. The owner delivers through the
+  held head's range (T4), a truncated coverer hands the rest of its copy back (T1), a live copy that runs past
+  the carrier of expected is held from there, heads are released one a cycle, and a session change flushes
+  the old session's holes and held packets through the release step (R7). A feed can be disabled and
   enabled while its lines carry traffic. Parts of the reorder design are still missing (see known issues).
 - Shared packet buffer: 256-byte cells over single-port banks with rotating cell starts, free list, per-feed
   admission quota, delivery lists, and one output lane per port with a per-feed skid, output enable and an
@@ -117,6 +120,10 @@ by reading the design.
 - An owner delivers through the range of the held head only (T4), and only when the head started before the
   owner's packet. When one run spans two held packets, the owner delivers the second one's numbers with DELIVER,
   so they are joined twice, although each is still delivered once.
+- The decision reads the held head's distance to expected from a register, so in the cycle after the head
+  changes another line's message can be judged against the old head. A directed case of this passes, and a
+  fix that measures the head through each line's packet was backed out untested at the top level. The random
+  race cases that join a number twice may come from it.
 - A live copy that runs past the owner or a held head is held from that message (protocol model case M2).
   With the window full it is dropped from that message, and a packet that an earlier one carries at its first
   number is not held (DUP up to the covered number, DROP above), but neither sends a reorder-drop record. A
