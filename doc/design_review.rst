@@ -208,8 +208,9 @@ test is planned and not yet written, the column says so.
        no flop array passes 4,096 bits. Each line has its own compare port over the 64 entries and the stage,
        two cycles deep.
      - synthesis of the index alone and of the sequencer at the large build (synthesis notes, "Held index"):
-       the sequencer meets with 54.0 ps under the estimate, the index has 8,284 registers and its largest
-       flop array is 2,560 bits. It triples the sequencer's area, about 415,000 um2 over 32 feeds, and the
+       the index meets alone, has 8,284 registers and its largest flop array is 2,560 bits; the sequencer met
+       with 54.0 ps under the estimate and misses by 768.1 ps since the release step's look-ahead (README
+       known issues). It triples the sequencer's area, about 415,000 um2 over 32 feeds, and the
        whole large build has not been run with it
    * - T7
      - A 1,000-byte message at 10GbE reaches the bank about 880 ns after its time, so a copy at a delay equal to

@@ -186,14 +186,14 @@ threads of a shared machine.
      - 858.3
      - 1.6
    * - ``atk_sequencer``
-     - 138,073
-     - 17,366
-     - 0
-     - 18,546
-     - 54.0
-     - -179.1
-     - -179.1
-     - 52.7
+     - 154,318
+     - 19,900
+     - 2
+     - 21,088
+     - -768.1
+     - -1,145.0
+     - -1,145.0
+     - 32.1
    * - ``atk_seq_index``
      - 111,454
      - 8,284
@@ -278,7 +278,7 @@ threads of a shared machine.
 
 The rows of ``atk_join_xbar`` and ``atk_join_bank`` come from a later run,
 ``make synth-units SYNTH_UNITS="atk_join_xbar atk_join_bank"``, after the changes described under "Crossbar
-and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). The ``atk_sequencer`` and ``atk_seq_index`` rows come from ``make synth-unit-atk_sequencer`` and ``make synth-unit-atk_seq_index`` with the held index in place, after the changes under "Held index" below. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
+and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). The ``atk_seq_index`` row comes from ``make synth-unit-atk_seq_index`` after the changes under "Held index" below, and the ``atk_sequencer`` row from ``make synth-unit-atk_sequencer`` on the sequencer with the held index, the release step's look-ahead and the hole timer's revealing list (last paragraph of "Held index"). Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
 machine under heavy load.
 
 The ``atk_pkt_buffer`` row was measured again after the change of its pop path, with
@@ -534,6 +534,14 @@ and they are not listed.
      - 54.0
      - -179.1
      - -179.1
+   * - release look-ahead and revealing list added (table row)
+     - ``atk_sequencer``
+     - 154,318
+     - 19,900
+     - 21,088
+     - -768.1
+     - -1,145.0
+     - -1,145.0
    * - high part tested without carries (table rows)
      - ``atk_seq_index``
      - 111,454
@@ -592,6 +600,14 @@ registers). Over the 32 feeds of the large build that is about 415,000 um2 and 2
 third of the area of the third run of the large build, which had no index. The large build has not been
 synthesized again with the index. Moving the slot table behind a RAM wrapper would take 3,456 flops a feed
 out and needs the head's slot a cycle ahead. This was not done.
+
+The release step then gained a look-ahead of the entry behind the head, so that heads leave one a cycle, and
+the hole timer gained a list of revealing packets in a RAM behind the wrapper (the two macros). With both,
+``make synth-unit-atk_sequencer`` misses by 768.1 ps under the estimate and by 1,145.0 ps with an ideal clock.
+The worst path runs from the look-ahead's valid flag (``next_ahead_valid_reg``) through the head distance,
+the held span and the decision into a covered count (``cover_reg[2]``) and, with an ideal clock, into the
+insert stage (``u_index.stage_cell_reg``), 89 to 93 cells deep. The head distance that the decision reads has
+to come from a register again, a cycle ahead of the release. This was one run, and no change was tried.
 
 Design-review evidence
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -104,7 +104,7 @@ with `make synth` and `make synth-units` (figures in `doc/synthesis.rst`).
 | latency | a match decided within 32 cycles of the message's last beat | 200,000 matches, median 16, maximum 27 cycles | `make test-throughput` |
 | join eviction near 75% occupancy | every match inside the window reports its delay | one large-build bank at 74% (12,124 live of 16,384 entries), random keys: 49,157 inserts, 5,540 stashed, 5,536 relocated, 0 evicted, every second copy found its entry | `make test-bank` |
 | short packets at line rate | no input stall | back-to-back 92-byte frames on every port with no stall, both builds | `make test-buffer`, `make test-buffer_large` |
-| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units); the whole large build misses by 104.5 ps (see known issues) | `make synth-units`, `make synth` |
+| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the sequencer meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units); the sequencer misses by 768.1 ps since the release look-ahead; the whole large build, last run without the held index, misses by 104.5 ps (see known issues) | `make synth-units`, `make synth-unit-atk_sequencer`, `make synth` |
 
 The latency figure comes from a monitor on the banks' records and the MAC model's schedule, so it can be off by
 one cycle. Synthesis covers the slow corner only, without hold timing or layout.
@@ -175,17 +175,20 @@ by reading the design.
   No scenario takes a snapshot during a scrub.
 - Output quota drops keep the admission quota from ever being reached only while the admission quota is at
   least the output quota plus (2 x NUM_PORTS + 2) times the largest packet in cells.
-- Timing at 2.60 ns (slow corner only, no hold, no layout): every unit meets under the layout estimate, but the
-  whole large build misses by 104.5 ps after three runs of `make synth` (-179.5, -179.8 and -104.5 ps), on a
+- Timing at 2.60 ns (slow corner only, no hold, no layout): every unit but the sequencer (below) meets under the
+  layout estimate, but the whole large build misses by 104.5 ps after three runs of `make synth` (-179.5, -179.8 and -104.5 ps), on a
   join bank's path from the write-stage forward to the aging test (31 full adders left as a ripple in the
   flat build; the bank alone meets by 3.1 ps). With an ideal clock the whole build's worst path is -588.7 ps in
   a sequencer's rebase (`u_measure.in3_data_reg` to `base_reg`), and in the units alone the buffer's
   allocator (-197 ps) and fetch path (-246 ps) stay below -100 ps between registers, with their reasons in
   `doc/synthesis.rst`. The third run had neither the output gates added for reset nor the held index. The
-  held index meets alone and inside the sequencer (54.0 ps under the estimate), but it makes each sequencer
-  about three times larger (18,546 um2 and 17,366 registers a feed), about 415,000 um2 more over 32 feeds,
-  and the large build has not been run again with it. Its largest flop array is 2,560 bits
-  (`doc/synthesis.rst`, "Held index").
+  held index meets alone (19.3 ps under the estimate) and met inside the sequencer (54.0 ps) before the
+  release step's look-ahead and the hole timer's revealing list were added. With them the sequencer misses
+  by 768.1 ps under the estimate and 1,145.0 ps with an ideal clock (`make synth-unit-atk_sequencer`, one
+  run), from the look-ahead's valid flag through the head distance and the decision into a covered count and
+  the insert stage. The index makes each sequencer about three times larger (21,088 um2 and 19,900 registers
+  a feed), about 415,000 um2 more over 32 feeds, and the large build has not been run again with it. Its
+  largest flop array is 2,560 bits (`doc/synthesis.rst`, "Held index").
 - The held index keeps keys relative to the session's first expected number in 32 bits and sorts them by
   magnitude, so a session that runs more than 2^32 numbers past its start sorts wrongly, and sessions of any
   length must work. The fix is to rebase the keys: once the key of expected reaches 2^31 and no entry key is
