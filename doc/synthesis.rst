@@ -607,7 +607,14 @@ the hole timer gained a list of revealing packets in a RAM behind the wrapper (t
 The worst path runs from the look-ahead's valid flag (``next_ahead_valid_reg``) through the head distance,
 the held span and the decision into a covered count (``cover_reg[2]``) and, with an ideal clock, into the
 insert stage (``u_index.stage_cell_reg``), 89 to 93 cells deep. The head distance that the decision reads has
-to come from a register again, a cycle ahead of the release. This was one run, and no change was tried.
+to come from a register again, a cycle ahead of the release.
+
+One change was tried and not kept. Loading the next entry's distance into the head register at a pop, so that
+the decision reads it from a register, gained 35.3 ps with an ideal clock (-1,109.7 ps) and lost 19.3 ps under
+the estimate (-787.4 ps), in two runs. The worst paths then start at a line's message index
+(``u_measure.in3_data_reg``) and run through the decision into the insert stage (``u_index.stage_tq_reg`` and
+``stage_key_reg``, 89 to 94 cells), so the limit is that a packet is decided and inserted in one cycle. The
+insert has to move to the next cycle, which changes when an inserted packet is seen by the coverage compare.
 
 Design-review evidence
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -186,7 +186,9 @@ by reading the design.
   release step's look-ahead and the hole timer's revealing list were added. With them the sequencer misses
   by 768.1 ps under the estimate and 1,145.0 ps with an ideal clock (`make synth-unit-atk_sequencer`, one
   run), from the look-ahead's valid flag through the head distance and the decision into a covered count and
-  the insert stage. The index makes each sequencer about three times larger (21,088 um2 and 19,900 registers
+  the insert stage. Reading the head distance from a register was tried and gained 35.3 ps with an ideal
+  clock only, because a packet is decided and inserted in the same cycle; the insert is still to be moved a
+  cycle later. The index makes each sequencer about three times larger (21,088 um2 and 19,900 registers
   a feed), about 415,000 um2 more over 32 feeds, and the large build has not been run again with it. Its
   largest flop array is 2,560 bits (`doc/synthesis.rst`, "Held index").
 - The held index keeps keys relative to the session's first expected number in 32 bits and sorts them by
