@@ -1746,8 +1746,8 @@ seen within four cycles of the last live packet. With ``SILENCE_TO`` = 0 the
 previous session is taken back by its next packet. The skew history is cleared
 at every session change.
 
-A packet whose first number is 2^31 or more above E (modulo 2^64, or 2^(SEQ_W - 1)
-modulo 2^SEQ_W in a build with narrower numbers) is a session fault. It is dropped like a stale packet and counted in ``ATK_CF_STALE``.
+A packet whose first number is 2^31 or more above E (modulo 2^64) is a session
+fault. A build with numbers of 32 bits or fewer (``SEQ_W``) has no session fault. It is dropped like a stale packet and counted in ``ATK_CF_STALE``.
 
 Feed disable and enable
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -808,7 +808,6 @@ module atk_sequencer #(
   );
 
   // PACKET OUTCOMES
-  // PACKET OUTCOMES
   wire late_recovery;
   wire win_first;
   atk_seq_outcome u_outcome (
