@@ -1,4 +1,5 @@
 -Irtl
+-Idv/sequencer
 rtl/atk_seq_measure.v
 rtl/atk_seq_skew.v
 rtl/atk_seq_verdicts.v
