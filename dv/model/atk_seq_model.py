@@ -190,7 +190,7 @@ class ReorderSequencer:
         if msg["index"] != 0 or track.line not in (LINE_A, LINE_B):
             return
         coverer = track.coverer
-        if coverer is not None and coverer in self.entries and coverer.line != track.line \
+        if coverer is not None and coverer in self.entries and coverer.line == LINE_B - track.line \
                 and coverer.first == track.first:
             found = (coverer.line, coverer.arrival)
         else:

@@ -243,6 +243,14 @@ def test_copy_covered_at_its_first_number():
     assert counter(model, "SKEW") == 1
 
 
+def test_copy_covered_by_recovery_entry_takes_no_skew():
+    # B's copy is covered by R's held packet, which is no A/B pair, and A never sent 4.
+    model = run(config(), [frame("A", 1, 1, 0), frame("R", 4, 3, 1 * US), frame("B", 4, 2, 2 * US),
+                           frame("A", 2, 2, 3 * US)])
+    assert stream(model) == [(1, 1, False), (2, 2, False), (4, 3, False)]
+    assert counter(model, "DUPLICATE") == 2 and counter(model, "SKEW") == 0
+
+
 def test_session_change_flushes_two_holes():
     old, new = b"OLD-SESS-1", b"NEW-SESS-1"
     model = run(config(), [frame("A", 100, 1, 0, session=old), frame("A", 104, 3, 1 * US, session=old),
