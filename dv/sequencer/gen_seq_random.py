@@ -23,6 +23,8 @@ SILENCE_NS = 0xFFFFFFFF
 KIND_PKT, KIND_MSG, KIND_END = 0, 1, 2
 VERDICT = {"DELIVER": 0, "DUP": 1, "HELD": 2, "DROP": 3}
 MAX_PACKETS = 1000
+# A line starts at most one packet or heartbeat every three cycles.
+PKT_SPACING = 3
 
 
 def now_tq(cycle):
@@ -82,16 +84,21 @@ class Traffic:
         self.busy = {line: set() for line in range(3)}
         self.msg_cycles = set()
         self.free = [0, 0, 0]
+        self.last_start = [-PKT_SPACING] * 3
         self.acct = []              # (session, low, high or 0)
 
     def place(self, line, cycle, kind):
         """First cycle at or after cycle that the line has free, and no other line's message in exact cases."""
+        if kind == KIND_PKT:
+            cycle = max(cycle, self.last_start[line] + PKT_SPACING)
         while cycle in self.busy[line] or (kind == KIND_MSG and self.spec["exact"]
                                            and cycle in self.msg_cycles):
             cycle += 1
         self.busy[line].add(cycle)
         if kind == KIND_MSG:
             self.msg_cycles.add(cycle)
+        if kind == KIND_PKT:
+            self.last_start[line] = cycle
         return cycle
 
     def send(self, line, session, first, count, start, valid=None, msg_gap=2):
@@ -286,9 +293,9 @@ class Sequencer(ReorderSequencer):
             self.model.event_time = found[1]
         return found
 
-    def reorder_drop(self, track):
+    def reorder_drop(self, track, index=0):
         self.model.event_time = track.arrival
-        super().reorder_drop(track)
+        super().reorder_drop(track, index)
 
     def release_step(self):
         changed = super().release_step()
