@@ -483,8 +483,7 @@ class ReorderSequencer:
             self.run(track, number, 1)
             self.expected = number + 1
             self.clear_mark()
-            if not self.owner_open():
-                self.settle()
+            self.settle()
         else:
             self.duplicate(track, msg)
 

@@ -224,6 +224,16 @@ def test_recovery_spanning_held_packet_delivers_through_it():
     assert [number for _, number in joined(model)] == [152, 161, 162, 163]
 
 
+def test_owner_passes_head_and_frees_its_slot():
+    # Window 1: R's long messages pass the held 5 well before B's 12 starts, so 12 finds room.
+    model = run(config(window=1), [frame("A", 1, 1, 0), frame("A", 5, 1, 1 * US),
+                                   frame("R", 2, 10, 2 * US, length=600),
+                                   frame("B", 12, 2, 3500)])
+    assert model.rings[3] == [] and records(model) == []
+    assert stream(model) == [(1, 1, False), (2, 10, False), (12, 2, False)]
+    assert counter(model, "HELD") == 2 and counter(model, "REORDER") == 0
+
+
 def test_early_packet_spanning_held_packet():
     # Coverage is taken at 158 only, so 161-163 are claimed by both held packets.
     model = run(config(), [frame("A", 152, 1, 0), frame("A", 161, 3, 1 * US),
