@@ -204,6 +204,7 @@ module tb;
     int out_first;
     int out_count;
     bit out_held;
+    int epoch;
   } pkt_t;
 
   typedef struct {
@@ -407,6 +408,7 @@ module tb;
                 pkt.out_first = 0;
                 pkt.out_count = 0;
                 pkt.out_held = 0;
+                pkt.epoch = epoch;
                 pkts[pcell] = pkt;
                 verdict_of.delete(pcell);
                 line_cell[l] = pcell;
@@ -508,7 +510,8 @@ module tb;
       else begin
         pkt_t pkt;
         pkt = pkts[pcell];
-        if (!pkt.ended) fail($sformatf("outcome for cell %0d before its END", pcell));
+        // A session change cuts the old session's packets, and the flush may release one before its END.
+        if (!pkt.ended && pkt.epoch == epoch) fail($sformatf("outcome for cell %0d before its END", pcell));
         if (int'(m_po_data[`ATK_PO_LINE]) != pkt.line || m_po_data[`ATK_PO_RECOVERED] != (pkt.line == 2))
           fail($sformatf("outcome for cell %0d names line %0d, recovered %0d", pcell, m_po_data[`ATK_PO_LINE],
                          m_po_data[`ATK_PO_RECOVERED]));
@@ -947,7 +950,8 @@ module tb;
 
     start_case(name, feed_entry(window, reorder_ns, recover_ns, start_seq, silence[31:0]),
                exact_flag ? 100 : 85);
-    random_case = 1;
+    // Flag 2 marks a short directed stimulus with the model's results, not random traffic.
+    random_case = exact_flag != 2;
     if (!done) fail($sformatf("case file %s has an unreadable line after '%s'", path, word));
     foreach (file_accts[i]) accts.push_back(file_accts[i]);
     exact = exact_flag != 0;
@@ -962,10 +966,10 @@ module tb;
     for (int l = 0; l < LINES; l++) line_queue[l] = pending[l];
     run_case(cycles);
     // A random case that lacks one of these tests less than it claims.
-    if (n_trunc == 0 || n_heartbeat == 0 || n_three_starts == 0 || n_recovery == 0)
+    if (random_case && (n_trunc == 0 || n_heartbeat == 0 || n_three_starts == 0 || n_recovery == 0))
       fail($sformatf("traffic has %0d truncations, %0d heartbeats, %0d three-line starts, %0d recovery packets",
                      n_trunc, n_heartbeat, n_three_starts, n_recovery));
-    if (holds() && lost_reasons[`ATK_LR_TIMEOUT] == 0) fail("no hole timed out");
+    if (random_case && holds() && lost_reasons[`ATK_LR_TIMEOUT] == 0) fail("no hole timed out");
     finish_case();
   endtask
 
