@@ -56,10 +56,21 @@ endif
 # the build. One case runs alone with SEQ_RANDOM_KNOWN=name, and SEQ_RANDOM_ARGS=+trace lists its
 # events, verdicts, outcomes and records.
 SEQ_RANDOM_GEN   = $(PYTHON) dv/sequencer/gen_seq_random.py
+# Directed cases from the generator in the known list, each for a rule the sequencer does not yet follow:
+#   t4_two_held_ranges          the owner delivers the second held range with DELIVER (joined twice)
+#   takeover_truncated_owner    no takeover after a truncated owner, the hole is declared lost instead
+#   takeover_truncated_head     no takeover after a truncated head is released, the hole is declared lost
+#   m2_past_head_entry_carries  a live copy past the head is held where an entry carries the number
+#   copy_dropped_part_way       no reorder-drop record for a live copy dropped from a later message
+#   flush_held_still_arriving   the flush waits for the held packet's END and releases its cut message
+#   hole_age_falling_times      the hole ages from the earlier arrival, not the earlier packet time
 SEQ_RANDOM_KNOWN ?= exact_w1_s1 exact_w1_s2 exact_w1_s3 exact_w2_s1 exact_w2_s2 exact_w2_s3 exact_w8_s1 \
                     exact_w8_s2 exact_w8_s3 exact_w64_s1 exact_w64_s2 exact_w64_s3 recover_only_w8_s1 \
                     exact_w8_session_s1 exact_w8_session_s2 exact_w2_session_s3 race_w1_s1 race_w1_s2 \
-                    race_w2_s1 race_w2_s2 race_w8_s1 race_w8_s2 race_w64_s1 race_w8_session_s1
+                    race_w2_s1 race_w2_s2 race_w8_s1 race_w8_s2 race_w64_s1 race_w8_session_s1 \
+                    t4_two_held_ranges takeover_truncated_owner takeover_truncated_head \
+                    m2_past_head_entry_carries copy_dropped_part_way flush_held_still_arriving \
+                    hole_age_falling_times
 
 .PHONY: seq-random-cases known-seq_random
 test-seq_random: seq-random-cases

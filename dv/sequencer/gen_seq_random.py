@@ -10,7 +10,7 @@ from types import SimpleNamespace
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
-from atk_seq_model import LINE_A, LINE_B, LINE_R, ReorderSequencer, Track  # noqa: E402
+from atk_seq_model import LINE_A, LINE_B, LINE_R, REASON_LSB, ReorderSequencer, Track  # noqa: E402
 
 FEED = 3
 NOW0 = 0x0000_1000_0000_0000
@@ -61,6 +61,115 @@ case("race_w8_session", 8, 60, 30, False, (1,), sessions=2)
 case("zero_w8", 8, 0, 0, False, (1, 2))
 case("zero_w8_session", 8, 0, 0, False, (3,), sessions=2)
 case("nowindow_timeouts", 0, 400, 400, False, (1,))
+
+
+# DIRECTED CASES
+# Short stimuli for rules that random traffic rarely reaches. Lines of the text:
+#   p LINE first count valid pkt_cycle msg_cycles [end=cycle] [tq=cycle] [s=session]
+#   h LINE number cycle [tq=cycle] [s=session]
+#   acct session low high
+# Packet time is now_tq of the PKT cycle, or of the tq cycle when given, plus the line. The expected
+# verdicts (D, H, U for DUP, X for DROP), outcomes (first, count, held), records (ring, kind, first,
+# last, reason) and counters are worked by hand from the rules, and the model must agree with them
+# before its results are written.
+DIRECTED = {}
+
+
+def directed(name, window, text, verdicts, outcomes, records, counts, reorder_ns=1000, recover_ns=500):
+    DIRECTED[name] = dict(name=name, window=window, reorder_ns=reorder_ns, recover_ns=recover_ns, exact=True,
+                          directed=True, seed=0, text=text, verdicts=verdicts, outcomes=outcomes,
+                          records=records, counts=counts)
+
+
+GAP, LOST, REORDER = 4, 5, 7
+TIMEOUT, WINDOW, SESSION = 0, 1, 3
+
+# T4 through two held ranges: B owns from 10 and delivers 14-15 and 18-21 of A's entries with DUP; the
+# second entry runs past the owner and is released from 22.
+directed("t4_two_held_ranges", 8, """
+    p A 9 1 1 10 11
+    p A 14 2 2 20 21,22
+    p A 18 6 6 24 25,26,27,28,29,30
+    p B 10 12 12 34 35,36,37,38,39,40,41,42,43,44,45,46
+    h A 24 80
+    acct 1 9 23
+""", verdicts=["D", "HH", "HHHHHH", "DDDDUUDDUUUU"],
+    outcomes=[(0, 1, 0), (0, 0, 0), (4, 2, 1), (0, 12, 0)], records=[],
+    counts=dict(DELIVERED=15, DUPLICATE=6, HELD=2, REORDER=0))
+
+# Takeover after a truncated owner: A owns 10-13 and ends after 11. B has already received 12 and 13
+# (DUP while A was open), so B takes over and delivers them at once.
+directed("takeover_truncated_owner", 8, """
+    p A 9 1 1 10 11
+    p A 10 4 2 18 19,21 end=25
+    p B 10 4 4 19 20,22,23,24 end=30
+    h A 14 60
+    acct 1 9 13
+""", verdicts=["D", "DD", "UUUU"], outcomes=[(0, 1, 0), (0, 2, 0), (2, 2, 0)], records=[],
+    counts=dict(DELIVERED=3, DUPLICATE=4, HELD=0))
+
+# Takeover after a truncated head: R's held 11-14 carries E and ends after 12, so it is released with two
+# messages and B, still arriving with 13 and 14 received, takes over.
+directed("takeover_truncated_head", 8, """
+    p A 9 1 1 10 11
+    p R 11 4 2 20 21,50 end=51
+    p A 10 1 1 25 26
+    p B 11 4 4 30 31,32,33,34 end=60
+    h A 15 80
+    acct 1 9 14
+""", verdicts=["D", "HH", "D", "UUUU"], outcomes=[(0, 1, 0), (0, 2, 1), (0, 1, 0), (2, 2, 0)], records=[],
+    counts=dict(DELIVERED=4, DUPLICATE=4, HELD=1))
+
+# M2 past a head still arriving at E while another entry carries the copy's next numbers: B's 13 and 14
+# are DUP (A's entry carries them), and B is held only from 15, covered up to the head's last number.
+directed("m2_past_head_entry_carries", 8, """
+    p A 9 1 1 10 11
+    p R 11 2 2 20 21,70 end=71
+    p A 13 2 2 24 25,26
+    p B 10 1 1 30 31
+    p B 11 5 5 40 41,42,43,44,45
+    h A 16 90
+    acct 1 9 15
+""", verdicts=["D", "HH", "HH", "D", "UUUUH"],
+    outcomes=[(0, 1, 0), (0, 2, 1), (0, 0, 0), (0, 1, 0), (2, 3, 1)], records=[],
+    counts=dict(DELIVERED=7, DUPLICATE=4, HELD=3))
+
+# A live copy dropped part way: window 1 is full, B owns 10-11 and R's copy runs past it at 12.
+directed("copy_dropped_part_way", 1, """
+    p A 9 1 1 10 11
+    p A 20 1 1 15 16
+    p B 10 2 2 30 31,40
+    p R 10 4 4 32 33,34,35,36
+    h A 21 60
+    acct 1 9 20
+""", verdicts=["D", "H", "DD", "UUXX"], outcomes=[(0, 1, 0), (0, 1, 1), (0, 2, 0), (0, 0, 0)],
+    records=[(3, REORDER, 12, 2, 0), (2, GAP, 12, 19, 0), (2, LOST, 12, 19, TIMEOUT)],
+    counts=dict(DELIVERED=4, DUPLICATE=2, HELD=1, REORDER=1))
+
+# Session change while the old session's held packet is still arriving: it is cut after 12-13 and
+# released by the flush, and its last message gets DROP. B's new-session packet is held behind it.
+directed("flush_held_still_arriving", 8, """
+    p A 9 1 1 10 11
+    p A 12 3 3 20 21,22,90 end=91
+    p B 1 2 2 40 41,42 s=2
+    acct 1 9 13
+    acct 2 1 2
+""", verdicts=["D", "HHX", "HH"], outcomes=[(0, 1, 0), (0, 2, 1), (0, 2, 1)],
+    records=[(2, GAP, 10, 11, 0), (2, LOST, 10, 11, SESSION)],
+    counts=dict(DELIVERED=5, DUPLICATE=0, HELD=2, SESSIONS=2))
+
+# Packet times that fall with arrival order: B's 15 arrives after A's 20 with an earlier packet time, so
+# the hole 10-14 ages from B's time and the rest 16-19 from A's.
+directed("hole_age_falling_times", 8, """
+    p A 9 1 1 10 11
+    p A 20 1 1 100 101
+    p B 15 1 1 200 201 tq=50
+    h A 21 1200
+    acct 1 9 20
+""", verdicts=["D", "H", "H"], outcomes=[(0, 1, 0), (0, 1, 1), (0, 1, 1)],
+    records=[(2, GAP, 10, 14, 0), (2, LOST, 10, 14, TIMEOUT), (2, GAP, 16, 19, 0),
+             (2, LOST, 16, 19, TIMEOUT)],
+    counts=dict(DELIVERED=3, DUPLICATE=0, HELD=2))
 
 
 # TRAFFIC
@@ -233,6 +342,63 @@ class Traffic:
         return rows
 
 
+def directed_traffic(spec):
+    traffic = Traffic(dict(spec, window=1))
+    traffic.acct = []
+    tq_cycle = {}
+    last = 0
+    for raw in spec["text"].strip().splitlines():
+        words = raw.split()
+        options = dict(word.split("=") for word in words if "=" in word)
+        words = [word for word in words if "=" not in word]
+        session = int(options.get("s", 1))
+        if words[0] == "acct":
+            traffic.acct.append(tuple(int(word) for word in words[1:]))
+            continue
+        line = "ABR".index(words[1])
+        if words[0] == "h":
+            packet = Packet(len(traffic.packets), line, session, int(words[2]), 0, 0, heartbeat=True)
+            packet.events = [(int(words[3]), KIND_PKT, 0)]
+        else:
+            first, count, valid, start = (int(word) for word in words[2:6])
+            msgs = [int(word) for word in words[6].split(",")] if valid else []
+            end = int(options.get("end", (msgs or [start])[-1] + 1))
+            packet = Packet(len(traffic.packets), line, session, first, count, valid)
+            packet.events = ([(start, KIND_PKT, 0)] + [(at, KIND_MSG, index) for index, at in enumerate(msgs)]
+                             + [(end, KIND_END, valid)])
+        tq_cycle[packet.pid] = int(options.get("tq", packet.events[0][0]))
+        traffic.packets.append(packet)
+        last = max(last, packet.events[-1][0])
+    for packet in traffic.packets:
+        packet.tq = (now_tq(tq_cycle[packet.pid]) + packet.line) & MASK40
+    traffic.cycles = last + 3 * cycles_of(spec["reorder_ns"] + spec["recover_ns"]) + 400
+    return traffic
+
+
+def check_directed(spec, traffic, result):
+    """The model's results against the hand-worked ones; any difference stops the generator."""
+    block, sequencer, tracks, _ = result
+    packets = [packet for packet in traffic.packets if not packet.heartbeat]
+    letter = {"DELIVER": "D", "HELD": "H", "DUP": "U", "DROP": "X"}
+    wrong = []
+    for packet, want, outcome in zip(packets, spec["verdicts"], spec["outcomes"]):
+        got = "".join(letter[sequencer.verdicts.get((packet.pid, index), "DROP")] for index in range(packet.valid))
+        track = tracks.get(packet.pid)
+        stream = track.stream if track is not None else None
+        got_outcome = (0, 0, 0) if stream is None else (stream["first"], stream["count"], int(track.released))
+        if got != want or got_outcome != outcome:
+            wrong.append(f"packet {packet.pid}: verdicts {got} outcome {got_outcome}, worked {want} {outcome}")
+    got_records = [(ring, fields["kind"], fields["seq_first"], fields["seq_last"],
+                    fields["flags"] >> REASON_LSB) for ring, fields in block.records]
+    if sorted(got_records) != sorted(spec["records"]):
+        wrong.append(f"records {got_records}, worked {spec['records']}")
+    for name, value in spec["counts"].items():
+        if block.counts[name] != value:
+            wrong.append(f"{name} {block.counts[name]}, worked {value}")
+    if wrong:
+        sys.exit(f"{spec['name']}: the model differs from the worked case: " + "; ".join(wrong))
+
+
 # MODEL HARNESS
 class Block:
     """What the sequencer model needs of the block model around it."""
@@ -376,16 +542,21 @@ def settle_traffic(spec, traffic):
 
 # OUTPUT
 def write_case(spec, out):
-    traffic = Traffic(spec)
-    traffic.generate()
-    for packet in traffic.packets:
-        packet.tq = (now_tq(packet.events[0][0]) + packet.line) & MASK40
-    result = settle_traffic(spec, traffic) if spec["exact"] else None
+    if spec.get("directed"):
+        traffic = directed_traffic(spec)
+        result = run_model(spec, traffic)
+        check_directed(spec, traffic, result)
+    else:
+        traffic = Traffic(spec)
+        traffic.generate()
+        for packet in traffic.packets:
+            packet.tq = (now_tq(packet.events[0][0]) + packet.line) & MASK40
+        result = settle_traffic(spec, traffic) if spec["exact"] else None
     name = spec["name"]
     path = os.path.join(out, name + ".txt")
     with open(path, "w") as handle:
         handle.write(f"case {name} {spec['window']} {spec['reorder_ns']} {spec['recover_ns']} {START_SEQ} "
-                     f"{SILENCE_NS} {int(spec['exact'])} {traffic.cycles}\n")
+                     f"{SILENCE_NS} {2 if spec.get('directed') else int(spec['exact'])} {traffic.cycles}\n")
         for session, low, high in traffic.acct:
             handle.write(f"acct {session} {low} {high}\n")
         for cycle, line, kind, index, packet in traffic.events():
@@ -428,7 +599,7 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     names = []
-    for spec in CASES:
+    for spec in CASES + list(DIRECTED.values()):
         if args.only and spec["name"] not in args.only:
             continue
         if spec["name"] in args.skip:
