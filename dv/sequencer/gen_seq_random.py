@@ -31,6 +31,10 @@ def now_tq(cycle):
     return ((NOW0 + cycle * NOW_STEP) >> 14) & MASK40
 
 
+def packet_time(packet):
+    return (now_tq(packet.events[0][0]) + packet.line - packet.back) & MASK40
+
+
 def cycles_of(ns):
     return int(ns / CYCLE_NS) + 1
 
@@ -58,6 +62,10 @@ case("exact_w2_session", 2, 1000, 500, True, (3,), sessions=2)
 for size in (1, 2, 8, 64):
     case(f"race_w{size}", size, 40, 40, False, (1, 2))
 case("race_w8_session", 8, 60, 30, False, (1,), sessions=2)
+# Packet times up to 200 cycles earlier than the PKT, so they fall with arrival order now and then, and
+# recovery packets that span up to four of a burst's packets, through several held ranges.
+case("exact_w8_fall", 8, 1000, 500, True, (1, 2), fall=2000)
+case("exact_w8_span", 8, 1000, 500, True, (1, 2), span=4, recovery=0.8)
 case("zero_w8", 8, 0, 0, False, (1, 2))
 case("zero_w8_session", 8, 0, 0, False, (3,), sessions=2)
 case("nowindow_timeouts", 0, 400, 400, False, (1,))
@@ -182,6 +190,7 @@ class Packet:
         self.count = count
         self.valid = valid
         self.heartbeat = heartbeat
+        self.back = 0               # tq units the packet time lies before the PKT cycle
         self.events = []            # (cycle, kind, index)
 
 
@@ -215,6 +224,7 @@ class Traffic:
             return None
         valid = count if valid is None else valid
         packet = Packet(len(self.packets), line, session, first, count, valid)
+        packet.back = self.rng.randint(0, self.spec.get("fall", 0))
         cycle = self.place(line, max(start, self.free[line]), KIND_PKT)
         packet.events.append((cycle, KIND_PKT, 0))
         for index in range(valid):
@@ -305,7 +315,8 @@ class Traffic:
                 at = rng.randrange(len(pool))
                 number, count = pool[at]
                 if at + 1 < len(pool) and rng.random() < 0.4:
-                    count = pool[at + 1][0] + pool[at + 1][1] - number
+                    last = min(len(pool) - 1, at + rng.randint(1, spec.get("span", 1)))
+                    count = pool[last][0] + pool[last][1] - number
                 start = cycle if together else cycle + rng.randint(0, 2 * spec.get("skew", 30))
                 self.send(LINE_R, session, number, count, start)
 
@@ -536,7 +547,7 @@ def settle_traffic(spec, traffic):
                              for at, kind, index in packet.events]
         traffic.cycles += steps + RELEASE_MARGIN + 1
         for packet in traffic.packets:
-            packet.tq = (now_tq(packet.events[0][0]) + packet.line) & MASK40
+            packet.tq = packet_time(packet)
     sys.exit(f"{spec['name']}: traffic does not settle")
 
 
@@ -550,7 +561,7 @@ def write_case(spec, out):
         traffic = Traffic(spec)
         traffic.generate()
         for packet in traffic.packets:
-            packet.tq = (now_tq(packet.events[0][0]) + packet.line) & MASK40
+            packet.tq = packet_time(packet)
         result = settle_traffic(spec, traffic) if spec["exact"] else None
     name = spec["name"]
     path = os.path.join(out, name + ".txt")
