@@ -224,7 +224,8 @@ class Traffic:
             return None
         valid = count if valid is None else valid
         packet = Packet(len(self.packets), line, session, first, count, valid)
-        packet.back = self.rng.randint(0, self.spec.get("fall", 0))
+        if self.spec.get("fall"):
+            packet.back = self.rng.randint(0, self.spec["fall"])
         cycle = self.place(line, max(start, self.free[line]), KIND_PKT)
         packet.events.append((cycle, KIND_PKT, 0))
         for index in range(valid):
@@ -315,7 +316,7 @@ class Traffic:
                 at = rng.randrange(len(pool))
                 number, count = pool[at]
                 if at + 1 < len(pool) and rng.random() < 0.4:
-                    last = min(len(pool) - 1, at + rng.randint(1, spec.get("span", 1)))
+                    last = min(len(pool) - 1, at + (rng.randint(1, spec["span"]) if "span" in spec else 1))
                     count = pool[last][0] + pool[last][1] - number
                 start = cycle if together else cycle + rng.randint(0, 2 * spec.get("skew", 30))
                 self.send(LINE_R, session, number, count, start)
