@@ -23,6 +23,8 @@ module tb;
     return int'(next_random() % 100) < percent;
   endfunction
 
+  int unsigned base_seed = 1;
+
   // ERRORS
   int cycle = 0;
   int case_cycle = 0;
@@ -948,6 +950,11 @@ module tb;
     end
     $fclose(fd);
 
+    // Each case file draws its outcome backpressure from its own name, so a case behaves the same alone,
+    // in the known list and in the regular one.
+    rng = base_seed;
+    foreach (name[i]) rng = rng * 32'd31 + 32'(name[i]);
+    if (rng == 0) rng = 32'h1;
     start_case(name, feed_entry(window, reorder_ns, recover_ns, start_seq, silence[31:0]),
                exact_flag ? 100 : 85);
     // Flag 2 marks a short directed stimulus with the model's results, not random traffic.
@@ -1636,6 +1643,7 @@ module tb;
     trace = $test$plusargs("trace");
     if (!$value$plusargs("only=%s", only)) only = "";
     rng = (seed == 0) ? 32'h1 : seed;
+    base_seed = rng;
     $display("seed %0d", seed);
     now_ts = NOW0;
     cfg_feed = feed_entry(8, 0, 0, 1, 0);
