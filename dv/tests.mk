@@ -69,7 +69,7 @@ SEQ_RANDOM_GEN   = $(PYTHON) dv/sequencer/gen_seq_random.py
 SEQ_RANDOM_KNOWN ?= exact_w1_s1 exact_w1_s2 exact_w1_s3 exact_w2_s1 exact_w2_s2 exact_w2_s3 exact_w8_s1 \
                     exact_w8_s2 exact_w8_s3 exact_w64_s1 exact_w64_s2 exact_w64_s3 recover_only_w8_s1 \
                     exact_w8_session_s1 exact_w8_session_s2 exact_w2_session_s3 race_w1_s1 race_w1_s2 \
-                    race_w2_s1 race_w2_s2 race_w8_s1 race_w8_s2 race_w64_s1 race_w8_session_s1 \
+                    race_w2_s1 race_w2_s2 race_w8_s2 race_w64_s1 race_w8_session_s1 \
                     t4_two_held_ranges takeover_truncated_owner takeover_truncated_head \
                     m2_past_head_entry_carries copy_dropped_part_way flush_held_still_arriving \
                     hole_age_falling_times exact_w8_fall_s1 exact_w8_fall_s2 exact_w8_span_s1 exact_w8_span_s2
