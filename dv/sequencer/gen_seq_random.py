@@ -78,7 +78,7 @@ case("nowindow_timeouts", 0, 400, 400, False, (1,))
 #   acct session low high
 # Packet time is now_tq of the PKT cycle, or of the tq cycle when given, plus the line. The expected
 # verdicts (D, H, U for DUP, X for DROP), outcomes (first, count, held), records (ring, kind, first,
-# last, reason) and counters are worked by hand from the rules, and the model must agree with them
+# last, reason and optionally the revealing line) and counters are worked by hand from the rules, and the model must agree with them
 # before its results are written.
 DIRECTED = {}
 
@@ -175,8 +175,8 @@ directed("hole_age_falling_times", 8, """
     h A 21 1200
     acct 1 9 20
 """, verdicts=["D", "H", "H"], outcomes=[(0, 1, 0), (0, 1, 1), (0, 1, 1)],
-    records=[(2, GAP, 10, 14, 0), (2, LOST, 10, 14, TIMEOUT), (2, GAP, 16, 19, 0),
-             (2, LOST, 16, 19, TIMEOUT)],
+    records=[(2, GAP, 10, 14, 0, LINE_B), (2, LOST, 10, 14, TIMEOUT, LINE_B), (2, GAP, 16, 19, 0, LINE_A),
+             (2, LOST, 16, 19, TIMEOUT, LINE_A)],
     counts=dict(DELIVERED=3, DUPLICATE=0, HELD=2))
 
 
@@ -401,8 +401,9 @@ def check_directed(spec, traffic, result):
         if got != want or got_outcome != outcome:
             wrong.append(f"packet {packet.pid}: verdicts {got} outcome {got_outcome}, worked {want} {outcome}")
     got_records = [(ring, fields["kind"], fields["seq_first"], fields["seq_last"],
-                    fields["flags"] >> REASON_LSB) for ring, fields in block.records]
-    if sorted(got_records) != sorted(spec["records"]):
+                    fields["flags"] >> REASON_LSB, fields["feed2"]) for ring, fields in block.records]
+    trimmed = [got[:len(want)] for got, want in zip(sorted(got_records), sorted(spec["records"]))]
+    if len(got_records) != len(spec["records"]) or trimmed != sorted(spec["records"]):
         wrong.append(f"records {got_records}, worked {spec['records']}")
     for name, value in spec["counts"].items():
         if block.counts[name] != value:
