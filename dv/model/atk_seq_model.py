@@ -350,9 +350,12 @@ class ReorderSequencer:
         self.mark = None
 
     def change_session(self, track):
+        """Start the packet's session; return None when nothing was flushed, else the number of old
+        entries, which the flush still holds when the starting packet is decided."""
         parsed = track.parsed
-        busy = self.session is not None and (bool(self.entries) or (
-            self.mark is not None and self.mark[0] > self.expected))
+        busy = None
+        if self.session is not None and (self.entries or (self.mark is not None and self.mark[0] > self.expected)):
+            busy = len(self.entries)
         if self.session is not None:
             self.flush()
         if self.session is None:
@@ -374,7 +377,7 @@ class ReorderSequencer:
     # EVENTS
     def header(self, track, now):
         parsed = track.parsed
-        held_in_flush = False
+        held_in_flush = None
         if parsed.session != self.session:
             silent_tq = (parsed.pkt_tq - self.last_tq) & MASK40
             if parsed.session == self.previous and silent_tq * 0.25 < self.cfg["silence_to"]:
@@ -389,7 +392,8 @@ class ReorderSequencer:
         if parsed.kind == "heartbeat":
             self.trace("heartbeat %s%d" % ("ABR"[parsed.line], parsed.seq))
             track.role = "heartbeat"
-            if parsed.seq > self.expected:
+            # A heartbeat that starts a flush only refreshes liveness, and the flush clears the mark.
+            if held_in_flush is None and parsed.seq > self.expected:
                 if self.mark is None:
                     self.mark = (parsed.seq, track.arrival, parsed.line)
                 else:
@@ -398,8 +402,8 @@ class ReorderSequencer:
                     self.mark = (number, time, line)
             return
         self.tracks.append(track)
-        if held_in_flush and track.announced_end > self.expected:
-            if self.window_full():
+        if held_in_flush is not None and track.announced_end > self.expected:
+            if held_in_flush + len(self.entries) >= self.cfg["window"]:
                 self.reorder_drop(track)
                 track.covered = self.expected - 1
                 return

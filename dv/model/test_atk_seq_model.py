@@ -271,6 +271,24 @@ def test_session_change_flushes_two_holes():
     assert counter(model, "SESSIONS") == 2
 
 
+def test_heartbeat_starting_flush_sets_no_mark():
+    old, new = b"OLD-SESS-1", b"NEW-SESS-1"
+    model = run(config(), [frame("A", 1, 1, 0, session=old), frame("A", 3, 1, 1 * US, session=old),
+                           heartbeat("A", 5, 2 * US, session=new)])
+    assert records(model) == [(GAP, 2, 2, None), (LOST, 2, 2, SESSION)]
+    assert stream(model) == [(1, 1, False), (3, 1, True)]
+
+
+def test_packet_starting_flush_finds_window_full():
+    # Window 1 holds the old session's 3 when the new session's first packet starts the flush.
+    old, new = b"OLD-SESS-1", b"NEW-SESS-1"
+    model = run(config(window=1), [frame("A", 1, 1, 0, session=old), frame("A", 3, 1, 1 * US, session=old),
+                                   frame("A", 1, 2, 2 * US, session=new)])
+    assert [(r["kind"], r["seq_first"]) for r in model.rings[3]] == [(REORDER, 1)]
+    assert records(model) == [(GAP, 2, 2, None), (LOST, 2, 2, SESSION)]
+    assert stream(model) == [(1, 1, False), (3, 1, True)]
+
+
 def test_late_recovery_after_loss():
     model = run(config(), [frame("A", 1, 1, 0), frame("A", 3, 1, 1 * US),
                            frame("R", 2, 1, 30 * US)])
