@@ -576,8 +576,8 @@ Global registers
      - AGING_GUARD
      - [31:0]
      - RW
-     - 0x00001000
-     - tq units added to every domain window before aging (1024 ns)
+     - 0x00001800
+     - tq units added to every domain window before aging (1,536 ns)
 
 CONTROL.ENABLE gates every port. While it is clear, each port's enable on ``cfg_port`` reads as disabled,
 whatever its own PORT CTRL.ENABLE holds, and the port table rule below treats every port as disabled.
@@ -2595,8 +2595,7 @@ the longest message is 1,452 bytes:
      - 83.3 + 18.2 ns
      - 1,263.1 ns (5,053 units)
 
-The reset value (4,096 units, 1,024 ns) covers the large build and, in the small
-build, messages up to 1,153 bytes.
+The reset value (6,144 units, 1,536 ns) covers both builds.
 
 Reset and backpressure
 ^^^^^^^^^^^^^^^^^^^^^^

@@ -89,7 +89,7 @@ module atk_csr #(
   localparam [31:0] TICK_RESET = 32'h00029AAB;
   localparam [31:0] RESYNC_STEP_RESET = 32'd1000000;
   localparam [15:0] SWEEP_INTERVAL_RESET = 16'd16;
-  localparam [31:0] AGING_GUARD_RESET = 32'h00001000;
+  localparam [31:0] AGING_GUARD_RESET = 32'h00001800;
   localparam [4:0] RING_SIZE_RESET = 5'd10;
   localparam [4:0] RING_SIZE_MIN = 5'd4;
   localparam [4:0] RING_SIZE_MAX = 5'd20;

@@ -490,7 +490,7 @@ module tb;
         A_TICK:   return 32'h0002_9AAB;
         A_RESYNC: return 32'h000F_4240;
         A_SWEEP:  return 32'h10;
-        A_AGING:  return 32'h1000;
+        A_AGING:  return 32'h1800;
         default:  return 0;
       endcase
       K_RING: return word == 2 ? 32'd10 : 32'd0;

@@ -94,7 +94,7 @@ class Config:
         self.tick = int(spec.get("tick", TICK_RESET))
         self.resync_step = int(spec.get("resync_step_ns", 1000000))
         self.sweep_interval = int(spec.get("sweep_interval", 16))
-        self.aging_guard = int(spec.get("aging_guard_tq", 0x1000))
+        self.aging_guard = int(spec.get("aging_guard_tq", 0x1800))
 
         # PORTS
         self.ports = []

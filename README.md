@@ -164,9 +164,6 @@ by reading the design.
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
   its output is disabled and its delivery list empty.
-- The reset value of `AGING_GUARD` (4,096 units) covers the minimum guard of the large build (2,286 units) but
-  not that of the small build (5,053 units for 1,452-byte messages at 10GbE), where it covers messages up to
-  1,153 bytes. Software must set it for longer messages.
 - Ring counters (written, dropped, filtered) are paid out at one pulse a cycle, so after a burst a snapshot can
   lag the events by a few cycles. The totals are exact once traffic stops, and `snapshot_traffic` checks the
   counters under traffic only against that rule.
