@@ -1503,7 +1503,8 @@ number c is the highest last number among the owner and the entries that carry
 E, the packet that gave it is its coverer, and the message gets HELD. When the
 window is full it is not held: that message and the packet's later messages get
 DROP, and the packet is a reorder drop. Its reorder-drop record gives the number
-of the first dropped message and the rest of the announced count. A live message above E with nothing
+of the first dropped message and the rest of the announced count, as for every
+reorder drop. A live message above E with nothing
 carrying E cannot occur, because of the takeover below.
 
 When messages of several lines are at E in one cycle with no owner open, line A
@@ -1626,13 +1627,16 @@ Window full and quota refusals
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The window is full when the entries in the index and the insert stage number
-``WINDOW``. A line starts at most one packet every three cycles (PKT, MSG and
-END), so the insert stage never holds more than three. A packet with f above E
+``WINDOW``. The sequencer requires at most one PKT event every three cycles on a
+line, heartbeats and packets truncated before their first message included. A
+port meets this because its shortest frame takes at least 10 cycles, and the
+insert stage never holds more than three. A packet with f above E
 that finds the window full is handled in this order:
 
 1. If an earlier packet carries f (the owner or an entry), it is not held. Its
    messages up to c get DUP. If it carries numbers above c, its later messages
-   get DROP and it is a reorder drop.
+   get DROP and it is a reorder drop, whose record names c + 1 and the count
+   from there to the packet's end.
 2. Else, when no owner is open and the packet starts below the head (or nothing
    is held): the numbers from E up to f - 1 are declared lost at once with
    reason ``ATK_LR_WINDOW``, and E becomes f. The packet is live and delivers
@@ -1801,6 +1805,9 @@ three steps.
 
 3. Packet starts are classified in line order (see Sessions).
 
+A recovery packet that ends with nothing delivered is a late recovery, counted
+in ``ATK_CF_LATE_RECOV``.
+
 A heartbeat's number H is kept on its line until the line's next packet
 arrives. In a cycle with no candidate message, the first line (A, B, R) with a
 pending heartbeat is looked at: if H is at or below E the heartbeat is dropped,
@@ -1874,11 +1881,11 @@ Gap and lost records go to ring 2 and reorder-drop records to ring 3.
    * - ``ATK_REC_SEQ_FIRST``
      - E
      - E
-     - first number of the packet
+     - first number the packet drops (f when it drops every message)
    * - ``ATK_REC_SEQ_LAST``
      - last number of the range, inclusive
      - as gap
-     - message count in bits 143:128
+     - count of the announced messages from the first dropped one on, in bits 143:128
    * - ``ATK_RF_LOST_REASON``
      - 0
      - ``ATK_LR_TIMEOUT``, ``ATK_LR_WINDOW``, ``ATK_LR_QUOTA``,
