@@ -66,7 +66,7 @@ class ReorderSequencer:
         self.previous = None
         self.previous_expected = 0
         self.expected = None
-        self.last_tq = 0
+        self.last_now = 0           # now at the last live packet, for the silence timer
         self.owner = None
         self.entries = []
         self.order = 0
@@ -280,7 +280,7 @@ class ReorderSequencer:
         mark = (track.first, track.arrival, track.line)
         if track.coverer is not None:
             if track.announced_end - 1 > track.covered:
-                self.reorder_drop(track)
+                self.reorder_drop(track, track.covered + 1 - track.first)
             else:
                 track.role = "duplicate"
             return
@@ -310,7 +310,7 @@ class ReorderSequencer:
             self.settle()
 
     def reorder_drop(self, track, index=0):
-        """A reorder drop from message index on, with the rest of the announced count in its record."""
+        """A reorder drop from message index on; its record names that number and the rest of the count."""
         self.trace("reorder drop %s" % name(track))
         track.role = "reorder"
         self.count("REORDER")
@@ -379,14 +379,14 @@ class ReorderSequencer:
         parsed = track.parsed
         held_in_flush = None
         if parsed.session != self.session:
-            silent_tq = (parsed.pkt_tq - self.last_tq) & MASK40
+            silent_tq = (int(now) - self.last_now) & MASK40
             if parsed.session == self.previous and silent_tq * 0.25 < self.cfg["silence_to"]:
                 self.count("STALE")
                 track.role = "stale"
                 return
             # A packet that opens a session while the old one still flushes waits in the index.
             held_in_flush = self.change_session(track)
-        self.last_tq = parsed.pkt_tq
+        self.last_now = int(now)
         self.order += 1
         track.order = self.order
         if parsed.kind == "heartbeat":

@@ -163,7 +163,8 @@ def test_window_full_longer_copy_is_reorder_drop():
     model = run(config(window=1), [frame("A", 99, 1, 0), frame("A", 101, 1, 1 * US),
                                    frame("B", 101, 2, 2 * US), frame("B", 100, 1, 3 * US),
                                    frame("A", 102, 1, 4 * US)])
-    assert [(r["kind"], r["seq_first"]) for r in model.rings[3]] == [(REORDER, 101)]
+    # B's copy is covered up to 101, so its record names the dropped 102 and one message.
+    assert [(r["kind"], r["seq_first"], r["seq_last"]) for r in model.rings[3]] == [(REORDER, 102, 1)]
     assert records(model) == []
     assert stream(model) == [(99, 1, False), (100, 1, False), (101, 1, False), (102, 1, False)]
     assert counter(model, "REORDER") == 1 and counter(model, "DUPLICATE") == 1
