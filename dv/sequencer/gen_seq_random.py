@@ -83,10 +83,11 @@ case("nowindow_timeouts", 0, 400, 400, False, (1,))
 DIRECTED = {}
 
 
-def directed(name, window, text, verdicts, outcomes, records, counts, reorder_ns=1000, recover_ns=500):
+def directed(name, window, text, verdicts, outcomes, records, counts, reorder_ns=1000, recover_ns=500,
+             silence_ns=SILENCE_NS):
     DIRECTED[name] = dict(name=name, window=window, reorder_ns=reorder_ns, recover_ns=recover_ns, exact=True,
                           directed=True, seed=0, text=text, verdicts=verdicts, outcomes=outcomes,
-                          records=records, counts=counts)
+                          records=records, counts=counts, silence_ns=silence_ns)
 
 
 GAP, LOST, REORDER = 4, 5, 7
@@ -178,6 +179,31 @@ directed("hole_age_falling_times", 8, """
     records=[(2, GAP, 10, 14, 0, LINE_B), (2, LOST, 10, 14, TIMEOUT, LINE_B), (2, GAP, 16, 19, 0, LINE_A),
              (2, LOST, 16, 19, TIMEOUT, LINE_A)],
     counts=dict(DELIVERED=3, DUPLICATE=0, HELD=2))
+
+
+# Silence runs on now, not on packet times: S1's packet comes 470 cycles (1,224 ns) after S2 started
+# but carries a packet time from just after it, and still takes S1 back.
+directed("silence_on_now", 8, """
+    p A 9 1 1 10 11
+    p B 1 1 1 30 31 s=2
+    p A 10 1 1 500 501 tq=31
+    acct 1 9 10
+    acct 2 1 1
+""", verdicts=["D", "D", "D"], outcomes=[(0, 1, 0), (0, 1, 0), (0, 1, 0)], records=[],
+    counts=dict(SESSIONS=3, STALE=0), silence_ns=1000)
+
+# A covered copy with the window full drops the numbers above its covered number, and its record names
+# the first of them (window 1: A's 20-21 held, B's 20-23 covered up to 21).
+directed("covered_copy_dropped_record", 1, """
+    p A 9 1 1 10 11
+    p A 20 2 2 20 21,22
+    p B 20 4 4 30 31,32,33,34
+    h A 24 60
+    acct 1 9 23
+""", verdicts=["D", "HH", "UUXX"], outcomes=[(0, 1, 0), (0, 2, 1), (0, 0, 0)],
+    records=[(3, REORDER, 22, 2, 0, LINE_B), (2, GAP, 10, 19, 0, LINE_A), (2, LOST, 10, 19, TIMEOUT, LINE_A),
+             (2, GAP, 22, 23, 0, LINE_A), (2, LOST, 22, 23, TIMEOUT, LINE_A)],
+    counts=dict(REORDER=1, DUPLICATE=2, HELD=1))
 
 
 # TRAFFIC
@@ -503,7 +529,7 @@ def run_model(spec, traffic):
     """Run the model over the traffic; also return the first event after which the model released or
     passed heads that the sequencer may not have released before the next event, as (sort key, steps)."""
     feed_cfg = dict(window=spec["window"], reorder_to=spec["reorder_ns"], recover_to=spec["recover_ns"],
-                    start_seq=START_SEQ, silence_to=SILENCE_NS, out_en=1, port_a=0, port_b=1, port_r=2)
+                    start_seq=START_SEQ, silence_to=spec.get("silence_ns", SILENCE_NS), out_en=1, port_a=0, port_b=1, port_r=2)
     block = Block(feed_cfg)
     sequencer = Sequencer(block, FEED)
     tracks = {}
@@ -569,7 +595,7 @@ def write_case(spec, out):
     path = os.path.join(out, name + ".txt")
     with open(path, "w") as handle:
         handle.write(f"case {name} {spec['window']} {spec['reorder_ns']} {spec['recover_ns']} {START_SEQ} "
-                     f"{SILENCE_NS} {2 if spec.get('directed') else int(spec['exact'])} {traffic.cycles}\n")
+                     f"{spec.get('silence_ns', SILENCE_NS)} {2 if spec.get('directed') else int(spec['exact'])} {traffic.cycles}\n")
         for session, low, high in traffic.acct:
             handle.write(f"acct {session} {low} {high}\n")
         for cycle, line, kind, index, packet in traffic.events():
