@@ -354,7 +354,8 @@ class ReorderSequencer:
         entries, which the flush still holds when the starting packet is decided."""
         parsed = track.parsed
         busy = None
-        if self.session is not None and (self.entries or (self.mark is not None and self.mark[0] > self.expected)):
+        marked = self.mark is not None and self.mark[0] > self.expected
+        if self.session is not None and (self.entries or marked):
             busy = len(self.entries)
         if self.session is not None:
             self.flush()

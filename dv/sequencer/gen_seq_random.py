@@ -78,8 +78,8 @@ case("nowindow_timeouts", 0, 400, 400, False, (1,))
 #   acct session low high
 # Packet time is now_tq of the PKT cycle, or of the tq cycle when given, plus the line. The expected
 # verdicts (D, H, U for DUP, X for DROP), outcomes (first, count, held), records (ring, kind, first,
-# last, reason and optionally the revealing line) and counters are worked by hand from the rules, and the model must agree with them
-# before its results are written.
+# last, reason and optionally the revealing line) and counters are worked by hand from the rules, and
+# the model must agree with them before its results are written.
 DIRECTED = {}
 
 
@@ -420,12 +420,14 @@ def check_directed(spec, traffic, result):
     letter = {"DELIVER": "D", "HELD": "H", "DUP": "U", "DROP": "X"}
     wrong = []
     for packet, want, outcome in zip(packets, spec["verdicts"], spec["outcomes"]):
-        got = "".join(letter[sequencer.verdicts.get((packet.pid, index), "DROP")] for index in range(packet.valid))
+        got = "".join(letter[sequencer.verdicts.get((packet.pid, index), "DROP")]
+                      for index in range(packet.valid))
         track = tracks.get(packet.pid)
         stream = track.stream if track is not None else None
         got_outcome = (0, 0, 0) if stream is None else (stream["first"], stream["count"], int(track.released))
         if got != want or got_outcome != outcome:
-            wrong.append(f"packet {packet.pid}: verdicts {got} outcome {got_outcome}, worked {want} {outcome}")
+            wrong.append(f"packet {packet.pid}: verdicts {got} outcome {got_outcome}, "
+                         f"worked {want} {outcome}")
     got_records = [(ring, fields["kind"], fields["seq_first"], fields["seq_last"],
                     fields["flags"] >> REASON_LSB, fields["feed2"]) for ring, fields in block.records]
     trimmed = [got[:len(want)] for got, want in zip(sorted(got_records), sorted(spec["records"]))]
@@ -529,7 +531,8 @@ def run_model(spec, traffic):
     """Run the model over the traffic; also return the first event after which the model released or
     passed heads that the sequencer may not have released before the next event, as (sort key, steps)."""
     feed_cfg = dict(window=spec["window"], reorder_to=spec["reorder_ns"], recover_to=spec["recover_ns"],
-                    start_seq=START_SEQ, silence_to=spec.get("silence_ns", SILENCE_NS), out_en=1, port_a=0, port_b=1, port_r=2)
+                    start_seq=START_SEQ, silence_to=spec.get("silence_ns", SILENCE_NS), out_en=1, port_a=0,
+                    port_b=1, port_r=2)
     block = Block(feed_cfg)
     sequencer = Sequencer(block, FEED)
     tracks = {}
@@ -595,7 +598,8 @@ def write_case(spec, out):
     path = os.path.join(out, name + ".txt")
     with open(path, "w") as handle:
         handle.write(f"case {name} {spec['window']} {spec['reorder_ns']} {spec['recover_ns']} {START_SEQ} "
-                     f"{spec.get('silence_ns', SILENCE_NS)} {2 if spec.get('directed') else int(spec['exact'])} {traffic.cycles}\n")
+                     f"{spec.get('silence_ns', SILENCE_NS)} {2 if spec.get('directed') else int(spec['exact'])} "
+                     f"{traffic.cycles}\n")
         for session, low, high in traffic.acct:
             handle.write(f"acct {session} {low} {high}\n")
         for cycle, line, kind, index, packet in traffic.events():
