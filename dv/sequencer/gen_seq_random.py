@@ -206,6 +206,20 @@ directed("covered_copy_dropped_record", 1, """
     counts=dict(REORDER=1, DUPLICATE=2, HELD=1))
 
 
+# Window 1 holds A's packet that ended before its first message. R's start declares the hole below it lost
+# and takes the slot, and the hole between them then times out from R's own packet time.
+directed("window_full_empty_head", 1, """
+    p A 9 1 1 10 11
+    p A 14 1 0 60 - end=61
+    p R 18 4 4 78 87,90,91,92 end=99
+    h A 22 119
+    acct 1 9 21
+""", verdicts=["D", "", "HHHH"], outcomes=[(0, 1, 0), (0, 0, 0), (0, 4, 1)],
+    records=[(2, GAP, 10, 13, 0, LINE_A), (2, LOST, 10, 13, WINDOW, LINE_A), (2, GAP, 14, 17, 0, LINE_R),
+             (2, LOST, 14, 17, TIMEOUT, LINE_R)],
+    counts=dict(DELIVERED=5, HELD=2, REORDER=0))
+
+
 # TRAFFIC
 class Packet:
     def __init__(self, pid, line, session, first, count, valid, heartbeat=False):
