@@ -65,8 +65,9 @@ SEQ_RANDOM_GEN   = $(PYTHON) dv/sequencer/gen_seq_random.py
 #   flush_held_still_arriving   the flush waits for the held packet's END and releases its cut message
 #   hole_age_falling_times      the hole ages from the earlier arrival, not the earlier packet time
 #   covered_copy_dropped_record no reorder-drop record for a covered copy dropped above its covered number
-# The random cases exact_w8_fall_* (falling packet times) fail on that last rule as well, and like
+# The random cases exact_w8_fall_* (falling packet times) fail on the hole-age rule as well, and like
 # exact_w8_span_* (recovery through several held ranges) on the faults of the other exact cases.
+# exact_w8_takeover_* (truncated owners and heads with a copy past them) fail on the missing takeover.
 SEQ_RANDOM_KNOWN ?= exact_w1_s1 exact_w1_s2 exact_w1_s3 exact_w2_s1 exact_w2_s2 exact_w2_s3 exact_w8_s1 \
                     exact_w8_s2 exact_w8_s3 exact_w64_s1 exact_w64_s2 exact_w64_s3 recover_only_w8_s1 \
                     exact_w8_session_s1 exact_w8_session_s2 exact_w2_session_s3 race_w1_s1 race_w1_s2 \
@@ -74,7 +75,7 @@ SEQ_RANDOM_KNOWN ?= exact_w1_s1 exact_w1_s2 exact_w1_s3 exact_w2_s1 exact_w2_s2 
                     t4_two_held_ranges takeover_truncated_owner takeover_truncated_head \
                     m2_past_head_entry_carries copy_dropped_part_way flush_held_still_arriving \
                     hole_age_falling_times covered_copy_dropped_record exact_w8_fall_s1 exact_w8_fall_s2 \
-                    exact_w8_span_s1 exact_w8_span_s2
+                    exact_w8_span_s1 exact_w8_span_s2 exact_w8_takeover_s1 exact_w8_takeover_s2
 
 .PHONY: seq-random-cases known-seq_random
 test-seq_random: seq-random-cases

@@ -66,6 +66,8 @@ case("race_w8_session", 8, 60, 30, False, (1,), sessions=2)
 # recovery packets that span up to four of a burst's packets, through several held ranges.
 case("exact_w8_fall", 8, 1000, 500, True, (1, 2), fall=2000)
 case("exact_w8_span", 8, 1000, 500, True, (1, 2), span=4, recovery=0.8)
+# Truncated owners and heads with a copy still arriving that has received expected: takeovers.
+case("exact_w8_takeover", 8, 1000, 500, True, (1, 2), pattern="takeover")
 case("zero_w8", 8, 0, 0, False, (1, 2))
 case("zero_w8_session", 8, 0, 0, False, (3,), sessions=2)
 case("nowindow_timeouts", 0, 400, 400, False, (1,))
@@ -284,8 +286,64 @@ class Traffic:
         self.free[line] = cycle + 1
         self.packets.append(packet)
 
+    def send_at(self, line, session, first, count, valid, start, msg_cycles, end=0):
+        """A packet whose PKT, messages and END go at or after the given cycles."""
+        packet = Packet(len(self.packets), line, session, first, count, valid)
+        cycle = self.place(line, max(start, self.free[line]), KIND_PKT)
+        packet.events.append((cycle, KIND_PKT, 0))
+        for index, want in enumerate(msg_cycles[:valid]):
+            cycle = self.place(line, max(want, cycle + 1), KIND_MSG)
+            packet.events.append((cycle, KIND_MSG, index))
+        cycle = self.place(line, max(end, cycle + 1), KIND_END)
+        packet.events.append((cycle, KIND_END, valid))
+        self.free[line] = cycle + 1
+        self.packets.append(packet)
+
+    def generate_takeovers(self):
+        """Bursts where A's packet is slow and truncated and B's copy overtakes it and is still arriving at
+        A's END: A owns (truncated owner) or is held and carries E when R fills the hole below it
+        (truncated head)."""
+        spec, rng = self.spec, self.rng
+        timeout_cycles = cycles_of(spec["reorder_ns"] + spec["recover_ns"])
+        session = 1
+        first = FIRST_SESSION_BASE + rng.randint(0, 500)
+        low = first
+        self.send(LINE_A, session, first, 1, 10)
+        first += 1
+        cycle = self.free[LINE_A] + 5
+        for _ in range(spec.get("bursts", 40)):
+            count = rng.randint(2, 6)
+            valid = rng.randint(0, count - 1)
+            fast = [2 * index for index in range(count)]
+            if rng.random() < 0.5:
+                self.send_at(LINE_A, session, first, count, valid, cycle,
+                             [cycle + 1 + 6 * index for index in range(count)])
+                self.send_at(LINE_B, session, first, count, count, cycle, [cycle + 2 + at for at in fast],
+                             end=cycle + 60)
+                if rng.random() < 0.4:
+                    self.send_at(LINE_R, session, first, count, count, cycle,
+                                 [cycle + 3 + 3 * index for index in range(count)])
+                first += count
+            else:
+                self.send_at(LINE_A, session, first + 1, count, valid, cycle,
+                             [cycle + 1 + 12 * index for index in range(count)])
+                # Now and then R leaves the hole below A's packet to time out.
+                if rng.random() < 0.8:
+                    self.send_at(LINE_R, session, first, 1, 1, cycle + 10, [cycle + 11])
+                self.send_at(LINE_B, session, first + 1, count, count, cycle + 13,
+                             [cycle + 14 + at for at in fast], end=cycle + 90)
+                first += count + 1
+            cycle = max(self.free) + 3 * timeout_cycles + 50
+        for line in (LINE_A, LINE_B):
+            self.heartbeat(line, session, first, cycle)
+        self.acct.append((session, low, first - 1))
+        self.cycles = max(self.free) + 3 * timeout_cycles + 400
+
     def generate(self):
         spec, rng = self.spec, self.rng
+        if spec.get("pattern") == "takeover":
+            self.generate_takeovers()
+            return
         exact = spec["exact"]
         bursts = spec.get("bursts", 40 if exact else 60)
         max_count = spec.get("max_count", 4)
