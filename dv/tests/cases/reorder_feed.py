@@ -6,19 +6,29 @@ LINE_PORTS = {"A": 0, "B": 1, "R": 2}
 LINE_IPS = {"A": "239.1.1.1", "B": "239.1.2.1", "R": "239.1.3.1"}
 
 
+def lengths_of(length, count):
+    return list(length) if isinstance(length, (list, tuple)) else [length] * count
+
+
 def copy(line, t, keep=None, length=LENGTH):
     """One copy of a packet; keep cuts the frame inside the length field of that message."""
     entry = {"line": line, "t": float(t)}
     if keep is not None:
-        entry["truncate"] = HEADER_BYTES + keep * (length + 2) + 1
+        entry["truncate"] = HEADER_BYTES + sum(size + 2 for size in lengths_of(length, keep)[:keep]) + 1
     return entry
 
 
 def packet(seq, count, copies, session="SESSION-01", feed=0, length=LENGTH):
+    """Length is one message length or a list of them; copies of one number carry one key."""
     tag = sum(session.encode()) & 0xFFFF
-    msgs = [{"key": "%04x%04x%08x" % (tag, feed, seq + index), "len": length}
-            for index in range(count)]
+    msgs = [{"key": "%04x%04x%08x" % (tag, feed, seq + index), "len": size}
+            for index, size in enumerate(lengths_of(length, count))]
     return {"feed": feed, "session": session, "seq": seq, "msgs": msgs, "copies": copies}
+
+
+def message_end_ns(t, length, index):
+    """Wire time at which message index of a copy sent at t has fully arrived (25GbE)."""
+    return t + 0.32 * (HEADER_BYTES + sum(size + 2 for size in length[:index + 1]))
 
 
 def heartbeat(seq, copies, session="SESSION-01", feed=0):
