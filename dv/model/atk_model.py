@@ -414,13 +414,17 @@ class Sequencer:
         duplicates = valid - delivered
         if duplicates:
             model.count_feed(self.feed, "DUPLICATE", duplicates)
+
+        # A/B SKEW
+        # The sample follows the verdict of message 0, so a packet that delivers a later part of its
+        # range is sampled too.
+        if (deliver_from or not delivered) and parsed.line in (LINE_A, LINE_B):
+            copy = self.history.get(first)
+            if copy is not None and copy[0] != parsed.line:
+                tq_a, tq_b = (copy[1], parsed.pkt_tq) if copy[0] == LINE_A \
+                    else (parsed.pkt_tq, copy[1])
+                model.skew(self.feed, signed40(tq_b - tq_a))
         if delivered == 0:
-            if parsed.line in (LINE_A, LINE_B):
-                copy = self.history.get(first)
-                if copy is not None and copy[0] != parsed.line:
-                    tq_a, tq_b = (copy[1], parsed.pkt_tq) if copy[0] == LINE_A \
-                        else (parsed.pkt_tq, copy[1])
-                    model.skew(self.feed, signed40(tq_b - tq_a))
             return dict(first=0, count=0, gap=False)
 
         model.count_feed(self.feed, "DELIVERED", delivered)

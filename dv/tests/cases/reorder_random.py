@@ -21,13 +21,15 @@ WINDOW = 10
 FEED1_DELAY_NS = 1500.0
 SESSIONS = (("RANDOM-S1", 1000, 60), ("RANDOM-S2", 1, 32))
 RECOVERY_NS = ((0.4, 800.0), (0.6, 6200.0), (0.75, 14500.0))
+# B's copy follows A's by the first value plus up to the second (ns).
+B_SKEW_NS = (250.0, 200.0)
 
 
 def slot_time(start_ns, index):
     return start_ns + (index // BURST) * PERIOD_NS + (index % BURST) * SLOT_NS
 
 
-def session_packets(rng, session, first_seq, count, start_ns, final):
+def session_packets(rng, session, first_seq, count, start_ns, final, b_skew):
     """Packets of one session; the last ones of a session that is not final leave holes open."""
     packets = []
     seq = first_seq
@@ -42,7 +44,7 @@ def session_packets(rng, session, first_seq, count, start_ns, final):
         if tail and index == count - 1:
             lost_a = False
         copies = []
-        for line, skew, lost in (("A", 0.0, lost_a), ("B", 250.0 + rng.random() * 200, lost_b)):
+        for line, skew, lost in (("A", 0.0, lost_a), ("B", b_skew[0] + rng.random() * b_skew[1], lost_b)):
             if lost:
                 continue
             delay = SLOT_NS * rng.choice((1, 2)) if rng.random() < 0.1 else 0.0
@@ -78,13 +80,13 @@ def feed1_packets(feed0_packets):
     return packets
 
 
-def draw(seed):
+def draw(seed, skew):
     rng = random.Random(seed)
     packets = []
     start = 0.0
     for number, (session, first_seq, count) in enumerate(SESSIONS):
         final = number == len(SESSIONS) - 1
-        new, _ = session_packets(rng, session, first_seq, count, start, final)
+        new, _ = session_packets(rng, session, first_seq, count, start, final, skew)
         # Copies of a session that is left stay ahead of the next session's first frame, which
         # comes before any hole of the last burst reaches its gap time.
         barrier = slot_time(start, count - 1) - (BURST - 1) * SLOT_NS + 2600
@@ -135,10 +137,10 @@ VARIANTS = ((0.97, (0.0, 0.0, 0.0)), (1.03, (0.0, 0.0, 0.0)), (1.0, (25.0, 0.0, 
             (1.0, (0.0, 0.0, 25.0)), (1.0, (0.0, 0.0, -25.0)))
 
 
-def build_random(name, seed):
+def build_random(name, seed, skew=B_SKEW_NS):
     """Draw until the model's results stay the same under every variant."""
     for attempt in range(20):
-        packets = draw(seed * 100 + attempt)
+        packets = draw(seed * 100 + attempt, skew)
         result = scenario(name, seed, packets, window=WINDOW, reorder_ns=REORDER_NS,
                           recover_ns=RECOVER_NS, max_cycles=3000000)
         config = result["config"]
