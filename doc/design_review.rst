@@ -50,20 +50,24 @@ test is planned and not yet written, the column says so.
      - high
      - The first line to deliver from a packet owns its range until the packet ends or is truncated. Other
        lines' copies in that range are duplicates.
-     - ``test-top-ab_zero_skew_vlan``, zero-skew interleave case of ``test-sequencer``
+     - ``test-top-ab_zero_skew_vlan``, zero-skew interleave case of ``test-sequencer``, ``test-top-ro_timeouts_zero_handover``
+       (ownership handed over inside B's packet with both timeouts zero, passes) and
+       ``test-top-ro_takeover_truncated_owner`` (a copy ahead of a truncated owner takes over, known failure)
    * - R6
      - A held packet is released when the hole before it fills, then truncates. Expected has already jumped past
        its end, so the cut-off numbers are neither delivered nor lost.
      - high
      - A held head is released only when complete, expected advances by valid messages, and a truncated head
        leaves a new hole.
-     - truncation case of ``test-sequencer`` with holes declared at once; held form in ``test-top-ro_r6_truncated_head``
+     - truncation case of ``test-sequencer`` with holes declared at once; held form in ``test-top-ro_r6_truncated_head``;
+       takeover by a copy that has passed the cut in ``test-top-ro_takeover_truncated_head`` (known failure)
    * - R7
      - A session change with two holes open declares only the first one lost.
      - high
      - The old session is flushed through the release step. Every hole gets a gap record if it had none and
        one lost record with the session-change reason.
-     - session change with packets in flight in ``test-sequencer`` and ``test-top-session``, with holes declared at once; held form in ``test-top-ro_session_two_holes`` (passes) and the session-flush case of ``test-sequencer`` (two holes and two held packets, new-session packet held behind them), and the session change in the feed-protocol model
+     - session change with packets in flight in ``test-sequencer`` and ``test-top-session``, with holes declared at once; held form in ``test-top-ro_session_two_holes`` (passes) and the session-flush case of ``test-sequencer`` (two holes and two held packets, new-session packet held behind them), and the session change in the feed-protocol model; a held packet still arriving at the change in
+       ``test-top-ro_session_arriving`` (known failure)
    * - R8
      - A consumer holds ``m_axis_tready`` low for milliseconds. Its feed's packets fill the buffer, and the
        buffer quota then refuses them.
@@ -168,7 +172,8 @@ test is planned and not yet written, the column says so.
      - The hole ends below the lower of the head and the heartbeat mark. The lost timeout moves expected to the
        hole's end plus one, and what lies above is the next hole with the age of the entries above it.
      - ``test-top-ro_t2_heartbeat_below_head`` (both timeouts non-zero) and ``test-top-ro_heartbeat_idle``
-       (nothing held, loss declared during idle time, passes)
+       (nothing held, loss declared during idle time, passes); hole age when held packets arrive in the
+       opposite order of their packet times in ``test-top-ro_hole_age_falling`` (known failure)
    * - T3
      - Window 1, 102 held, 101 arrives. The hole 100-101 is declared lost, and 101 is then a duplicate of a lost
        number.
@@ -177,7 +182,8 @@ test is planned and not yet written, the column says so.
        window) and delivers at expected. A packet above the head forces the holes below the head lost, the
        head is released and the packet takes its slot.
      - ``test-top-ro_t3_window1`` (arrival 102, 101, 100), ``test-top-ro_t3_window64`` (64 held) and
-       ``test-top-ro_window_full_above``
+       ``test-top-ro_window_full_above``; reorder-drop records of copies dropped part-way in
+       ``test-top-ro_reorder_drop_partway`` (known failure)
    * - T4
      - P3 (161-163) held, recovery sends 153-170 in one packet. It delivers 153-160 and stops at the head, and
        its rest would need a second run, so the stream goes out of order or drops it.
@@ -187,7 +193,8 @@ test is planned and not yet written, the column says so.
        the first number it still adds. Every outcome carries one run.
      - ``test-top-ro_t4_straddle`` (recovery packet spanning a held packet, and an early packet spanning one)
        and the two owner-through-a-held-range cases of ``test-sequencer``, where the run passes through the
-       head's range only (README known issues); recovery span over a held packet in the feed-protocol model
+       head's range only (README known issues); recovery span over a held packet in the feed-protocol model;
+       one run through two held packets in ``test-top-ro_t4_two_held`` (known failure)
    * - T5
      - A's P6 and B's P5 are both early and uncovered, and their first messages arrive in the same cycle. One
        insert a cycle misses one of them, its cells leak and its numbers are joined and later declared lost.
@@ -226,7 +233,8 @@ Reorder scenarios outside the review rows
 -----------------------------------------
 
 The reorder change also asked for top-level scenarios of the mission's corner cases and of the window,
-quota and timeout settings. Those that no row above names are listed here, and every one of them passes.
+quota and timeout settings. Those that no row above names are listed here. ``ro_m2_carried`` and
+``ro_random_4`` fail (see "Verification", section "Reorder tests") and the others pass.
 
 .. list-table::
    :header-rows: 1
@@ -250,3 +258,8 @@ quota and timeout settings. Those that no row above names are listed here, and e
      - Random feed protocol on three fixed seeds: A, B and recovery with independent losses, reordering
        inside the window, truncations, heartbeats and a session change, with every stream, record, counter
        and histogram compared with the model
+   * - ``test-top-ro_random_4`` to ``test-top-ro_random_6``
+     - The same on three more seeds with B's copies 1.0 to 1.4 us behind A's
+   * - ``test-top-ro_m2_carried``
+     - A live copy that runs past a held head still arriving at E, over numbers that another held packet
+       carries (protocol model case M2)

@@ -118,9 +118,17 @@ records show which copy of a number was joined. The scenarios also compare HELD,
 which the other scenarios leave out. The model runs such a feed event by event (PKT, every message, END and
 CTRL writes during traffic) and fires its timeouts on the block time between events, so holes are also
 declared during idle time. The builders shared by the cases are ``reorder_feed.py`` and
-``reorder_random.py``. Every scenario in the table passes on the merged sequencer, so ``TOP_KNOWN_FAIL`` is
-empty. Every scenario writes the model's decisions (cycle, E, verdicts, holds, releases and
-records) to ``model_trace.log`` in its run folder.
+``reorder_random.py``. Every scenario writes the model's decisions (cycle, E, verdicts, holds, releases and
+records) to ``model_trace.log`` in its run folder. The scenarios of the first table pass on the merged
+sequencer. Those of the second table fail and are listed in ``TOP_KNOWN_FAIL``, with the difference seen and
+its cause.
+
+At one line rate, a copy of equal message lengths that starts after the packet carrying E can never
+overtake it in numbers, because a live copy must start after E has reached its first number. Scenarios
+that need a copy running ahead (the takeover and a copy held or dropped past the head) therefore send B's
+copy with the same keys in 11-byte messages against 42-byte messages on the other line. The message that
+arrives about when the slower copy ends is made long, so that no decision depends on the order of events
+a few cycles apart.
 
 .. list-table::
    :header-rows: 1
@@ -219,6 +227,88 @@ records) to ``model_trace.log`` in its run folder.
        frames exercise (truncated packets, heartbeats, recovery packets, packets that arrive below an
        earlier first number of their line, two sessions, held packets, gap and lost records) and fails a
        draw that misses one.
+     -
+   * - ``ro_random_5``, ``ro_random_6``
+     - As ``ro_random_1``, with B's copies 1.0 to 1.4 us behind A's instead of 250 to 450 ns, so that a B
+       copy usually arrives after A's next packets and fills holes that they revealed.
+     - As ``ro_random_1``.
+     -
+   * - ``ro_timeouts_zero_handover``
+     - Both timeouts zero, window 8. In seven rounds A sends two packets of ten messages back to back and B
+       sends the same twenty numbers in one packet, 0 to 22 ns behind A.
+     - B's copy reaches the first number of A's second packet first and delivers it with the rest of its
+       range (first index 10, count 10), A's second packet is a duplicate, no number is declared lost, and
+       each round takes one skew sample from B's message 0.
+     - R5
+
+Known failures among the reorder scenarios:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - what it checks
+     - seen on the merged sequencer
+     - review finding
+   * - ``ro_t4_two_held``
+     - B alone sends 153-175 over A and B's held 161-163 and 166-168. Then B sends 181-190 over held
+       184-185 and 188-195.
+     - One run a packet through both held ranges, the claimed numbers DUP on the owner and joined once, the
+       second held packet passed in the first round and released from 191 in the second.
+     - Streams equal the model, but the owner's copies of 166-168 and 188-190 get DELIVER and are joined a
+       second time (port 1 JOINED 28 against 22, six bank duplicates).
+     - T4
+   * - ``ro_takeover_truncated_owner``
+     - A's 100-219 in 42-byte messages is the owner and is truncated after 129. B's copy in 11-byte
+       messages, 50 ns later, has received 190 when A ends.
+     - B takes over at A's END, delivers 130-190 at once without joining them and 191-219 with DELIVER, in
+       one outcome from index 30. No record.
+     - A gap and a lost record for 130-190, and B's outcome starts at 191 with the gap flag.
+     - R5
+   * - ``ro_takeover_truncated_head``
+     - A's held 110-200 in 42-byte messages, truncated after 129. Recovery fills 100-109 while it arrives,
+       and B's copy of 100-200 in 11-byte messages has received 141 when A ends.
+     - The head released with 110-129, then B takes over, delivers 130-141 at once and the rest with
+       DELIVER, in one outcome from index 30. No record.
+     - A gap and a lost record for 130-141, and B's outcome starts at 142 with the gap flag.
+     - R6
+   * - ``ro_m2_carried``
+     - Recovery's 110-150 held and arriving when A fills 100-109. A's 151-160 is then held, and B's copy of
+       100-170 in 11-byte messages passes the head at 151.
+     - B's 151-160 DUP because A's entry carries them, B held from 161 with its messages joined, A's
+       151-160 joined, B's entry released from 110 at its END. No late recovery.
+     - 151-160 are joined from B's copy and not from A's held packet, and LATE_RECOV counts 1.
+     -
+   * - ``ro_reorder_drop_partway``
+     - Window 2. B's copy of 100-170 in 11-byte messages passes A's arriving head at 151 while the window
+       is full. Later B's 210-219 starts when A's held 210-214 carries its first number and the window is
+       full.
+     - B dropped from 151 with a reorder-drop record for 151 and count 20, then B's 210-214 DUP and 215-219
+       DROP with a record for 210 and count 10. REORDER counts 2.
+     - Verdicts, streams and REORDER equal the model, but no reorder-drop record is written.
+     - T3
+   * - ``ro_session_arriving``
+     - A's held 110-160 of the old session, whose message 130 is 400 bytes long, is still arriving when
+       B's first packet of a new session starts.
+     - The hole 100-109 declared lost with the session reason, A's packet cut at 129 and released with
+       20 messages, B's packet held behind the flush and released from the new session's START_SEQ.
+     - The records match, but A's packet is released with 110-160, because the flush waits for its END.
+     - R7
+   * - ``ro_hole_age_falling``
+     - Both timeouts 5 us. A's early 130-139 waits behind a long duplicate frame on its port, so its PKT
+       comes after B's early 120-129 while its packet time is 200 ns earlier. A second round does the same
+       with 150 and 160, and recovery fills part of the hole before its gap record.
+     - Gap and lost records for 100-119 and for 145-149 with A's packet time and line.
+     - Both holes are aged from B's packet, so the records carry B's time and line and come 200 and 150 ns
+       late.
+     - T2
+   * - ``ro_random_4``
+     - As ``ro_random_5``.
+     - As ``ro_random_1``.
+     - One skew sample fewer than the model. The model takes a sample for a B copy whose coverer is a
+       held recovery packet, which the specification does not allow ("A/B skew"), so the model is wrong
+       here.
      -
 
 The throughput test (``test-throughput``) runs with a window of 64 on every feed, ``REORDER_TO`` 20 us and
