@@ -26,11 +26,6 @@ def packet(seq, count, copies, session="SESSION-01", feed=0, length=LENGTH):
     return {"feed": feed, "session": session, "seq": seq, "msgs": msgs, "copies": copies}
 
 
-def message_end_ns(t, length, index):
-    """Wire time at which message index of a copy sent at t has fully arrived (25GbE)."""
-    return t + 0.32 * (HEADER_BYTES + sum(size + 2 for size in length[:index + 1]))
-
-
 def heartbeat(seq, copies, session="SESSION-01", feed=0):
     return {"feed": feed, "session": session, "seq": seq, "count": 0, "msgs": [],
             "copies": copies}
