@@ -81,6 +81,18 @@ def test_duplicate_line_and_skew():
     assert len(model.streams[0]) == 1
 
 
+def test_skew_for_a_copy_that_delivers_its_tail():
+    # A sends 1-2 and 3-4 in two packets, B sends 1-4 in one. B's message 0 is a DUP, so the pair
+    # (1 on A, 1 on B) is sampled although B delivers 3-4.
+    cfg = base_config()
+    frames = [dict(port=0, sof=1000 << 16, raw=frame("239.1.1.1", 1, [1, 2])),
+              dict(port=1, sof=1010 << 16, raw=frame("239.1.1.2", 1, [1, 2, 3, 4])),
+              dict(port=0, sof=1300 << 16, raw=frame("239.1.1.1", 3, [3, 4]))]
+    model = run(cfg, frames)
+    assert [(p["first"], p["count"]) for p in model.streams[0]] == [(0, 2), (2, 2)]
+    assert model.skew_hist[0] == [(1010 << 16 >> 14) - (1000 << 16 >> 14)]
+
+
 def test_gap_declared_at_once():
     cfg = base_config()
     frames = [dict(port=0, sof=1000 << 16, raw=frame("239.1.1.1", 1, [1])),
