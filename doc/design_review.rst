@@ -67,7 +67,8 @@ test is planned and not yet written, the column says so.
      - The old session is flushed through the release step. Every hole gets a gap record if it had none and
        one lost record with the session-change reason.
      - session change with packets in flight in ``test-sequencer`` and ``test-top-session``, with holes declared at once; held form in ``test-top-ro_session_two_holes`` (passes) and the session-flush case of ``test-sequencer`` (two holes and two held packets, new-session packet held behind them), and the session change in the feed-protocol model; a held packet still arriving at the change in
-       ``test-top-ro_session_arriving`` (known failure)
+       ``test-top-ro_session_arriving`` and a window full of old-session entries at the change in
+       ``test-top-ro_flush_window_full`` (known failures)
    * - R8
      - A consumer holds ``m_axis_tready`` low for milliseconds. Its feed's packets fill the buffer, and the
        buffer quota then refuses them.
@@ -173,7 +174,8 @@ test is planned and not yet written, the column says so.
        hole's end plus one, and what lies above is the next hole with the age of the entries above it.
      - ``test-top-ro_t2_heartbeat_below_head`` (both timeouts non-zero) and ``test-top-ro_heartbeat_idle``
        (nothing held, loss declared during idle time, passes); hole age when held packets arrive in the
-       opposite order of their packet times in ``test-top-ro_hole_age_falling`` (known failure)
+       opposite order of their packet times in ``test-top-ro_hole_age_falling`` and during a session flush in
+       ``test-top-ro_hole_age_flush`` (known failures)
    * - T3
      - Window 1, 102 held, 101 arrives. The hole 100-101 is declared lost, and 101 is then a duplicate of a lost
        number.

@@ -303,6 +303,21 @@ Known failures among the reorder scenarios:
      - Both holes are aged from B's packet, so the records carry B's time and line and come 200 and 150 ns
        late.
      - T2
+   * - ``ro_hole_age_flush``
+     - Both timeouts 5 us. A session change flushes four holes and four held packets on A. A's 20-29 of
+       the new session starts the change and B's 10-19 comes 15 ns later, inside the flush.
+     - Both held, and the hole 1-9 of the new session aged from A's earlier packet time.
+     - The gap and lost records for 1-9 carry B's time and line, because the hole is aged from the head.
+     - T2
+   * - ``ro_flush_window_full``
+     - As ``ro_hole_age_flush``, with the old session's held packets on A and B, so that its eight entries
+       fill the window of 8 when A's 20-29 starts the change.
+     - A's 20-29 is a reorder drop with its ring 3 record, B's 10-19 is held, the hole 1-9 is aged from B
+       and 20-29 are declared lost later. The model holds A's packet instead, because it empties the index
+       before it asks whether the window has room, so the model is wrong here.
+     - The sequencer does what the specification gives (reorder drop of A's packet, records of 1-9 from B,
+       gap and lost 20-29), which differs from the model.
+     - R7
    * - ``ro_random_4``
      - As ``ro_random_5``.
      - As ``ro_random_1``.
