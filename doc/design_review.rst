@@ -175,7 +175,8 @@ test is planned and not yet written, the column says so.
      - ``test-top-ro_t2_heartbeat_below_head`` (both timeouts non-zero) and ``test-top-ro_heartbeat_idle``
        (nothing held, loss declared during idle time, passes); hole age when held packets arrive in the
        opposite order of their packet times in ``test-top-ro_hole_age_falling`` and during a session flush in
-       ``test-top-ro_hole_age_flush`` (known failures)
+       ``test-top-ro_hole_age_flush``, and a heartbeat hole of 2^20 numbers in ``test-top-ro_heartbeat_far``
+       (known failures)
    * - T3
      - Window 1, 102 held, 101 arrives. The hole 100-101 is declared lost, and 101 is then a duplicate of a lost
        number.
@@ -235,8 +236,9 @@ Reorder scenarios outside the review rows
 -----------------------------------------
 
 The reorder change also asked for top-level scenarios of the mission's corner cases and of the window,
-quota and timeout settings. Those that no row above names are listed here. ``ro_m2_carried`` and
-``ro_random_4`` fail (see "Verification", section "Reorder tests") and the others pass.
+quota and timeout settings. Those that no row above names are listed here. ``ro_m2_carried``,
+``ro_session_long`` and ``ro_random_4`` fail (see "Verification", section "Reorder tests") and the others
+pass.
 
 .. list-table::
    :header-rows: 1
@@ -262,6 +264,9 @@ quota and timeout settings. Those that no row above names are listed here. ``ro_
        and histogram compared with the model
    * - ``test-top-ro_random_4`` to ``test-top-ro_random_6``
      - The same on three more seeds with B's copies 1.0 to 1.4 us behind A's
+   * - ``test-top-ro_session_long``
+     - A session that runs more than 2^32 numbers past its first number, with held packets on both sides
+       of that point
    * - ``test-top-ro_m2_carried``
      - A live copy that runs past a held head still arriving at E, over numbers that another held packet
        carries (protocol model case M2)

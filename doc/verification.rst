@@ -318,6 +318,22 @@ Known failures among the reorder scenarios:
      - The sequencer does what the specification gives (reorder drop of A's packet, records of 1-9 from B,
        gap and lost 20-29), which differs from the model.
      - R7
+   * - ``ro_heartbeat_far``
+     - A heartbeat 2^20 numbers ahead of E on A and B, then B's copy of the first ten missing numbers 2 us
+       later, well before the gap timeout of 20 us.
+     - B's copy delivered and joined, the rest of the hole declared lost with reason TIMEOUT during the
+       idle time.
+     - The whole hole is declared lost at once with reason WINDOW, so B's copy is a duplicate.
+     - T2
+   * - ``ro_session_long``
+     - Timeouts of 2 us. Four heartbeats of at most 2^30 numbers take E from 11 to 2^32 - 20, then held
+       packets and fills on both sides of 2^32 + 1, where a number's distance from the session's first
+       number passes 32 bits. The keys are the numbers themselves.
+     - Every number from 2^32 - 20 on delivered in order, no record after the heartbeat holes.
+     - The heartbeat holes are declared at once with reason WINDOW, and past 2^32 the sequencer's checker
+       fires (E goes back, a lost record whose last number is below its first), and two packets are never
+       streamed.
+     -
    * - ``ro_random_4``
      - As ``ro_random_5``.
      - As ``ro_random_1``.
