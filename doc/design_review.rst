@@ -237,7 +237,7 @@ Reorder scenarios outside the review rows
 
 The reorder change also asked for top-level scenarios of the mission's corner cases and of the window,
 quota and timeout settings. Those that no row above names are listed here. ``ro_m2_carried``,
-``ro_session_long`` and ``ro_random_4`` fail (see "Verification", section "Reorder tests") and the others
+``ro_session_long``, ``ro_random_4`` and ``ro_random_7`` fail (see "Verification", section "Reorder tests") and the others
 pass.
 
 .. list-table::
@@ -264,6 +264,8 @@ pass.
        and histogram compared with the model
    * - ``test-top-ro_random_4`` to ``test-top-ro_random_6``
      - The same on three more seeds with B's copies 1.0 to 1.4 us behind A's
+   * - ``test-top-ro_random_7``
+     - The same with a window of 3, where packets find the window full
    * - ``test-top-ro_session_long``
      - A session that runs more than 2^32 numbers past its first number, with held packets on both sides
        of that point

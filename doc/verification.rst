@@ -334,6 +334,14 @@ Known failures among the reorder scenarios:
        fires (E goes back, a lost record whose last number is below its first), and two packets are never
        streamed.
      -
+   * - ``ro_random_7``
+     - As ``ro_random_1``, with a window of 3. Three packets find the window full and declare holes lost
+       with the window reason.
+     - As ``ro_random_1``.
+     - At the session change three old-session entries fill the window, so B's first new-session packet is
+       a reorder drop and its numbers are declared lost later, as the specification gives. The model holds
+       it, for the reason given under ``ro_flush_window_full``, so the model is wrong here.
+     -
    * - ``ro_random_4``
      - As ``ro_random_5``.
      - As ``ro_random_1``.

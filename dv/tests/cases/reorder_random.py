@@ -137,11 +137,11 @@ VARIANTS = ((0.97, (0.0, 0.0, 0.0)), (1.03, (0.0, 0.0, 0.0)), (1.0, (25.0, 0.0, 
             (1.0, (0.0, 0.0, 25.0)), (1.0, (0.0, 0.0, -25.0)))
 
 
-def build_random(name, seed, skew=B_SKEW_NS):
+def build_random(name, seed, skew=B_SKEW_NS, window=WINDOW):
     """Draw until the model's results stay the same under every variant."""
     for attempt in range(20):
         packets = draw(seed * 100 + attempt, skew)
-        result = scenario(name, seed, packets, window=WINDOW, reorder_ns=REORDER_NS,
+        result = scenario(name, seed, packets, window=window, reorder_ns=REORDER_NS,
                           recover_ns=RECOVER_NS, max_cycles=3000000)
         config = result["config"]
         config["groups"].append({"port": 3, "ip": "239.2.1.1", "udp": 30002, "feed": 1,
