@@ -237,8 +237,8 @@ Reorder scenarios outside the review rows
 
 The reorder change also asked for top-level scenarios of the mission's corner cases and of the window,
 quota and timeout settings. Those that no row above names are listed here. ``ro_m2_carried``,
-``ro_session_long``, ``ro_random_4`` and ``ro_random_7`` fail (see "Verification", section "Reorder tests") and the others
-pass.
+``ro_session_long``, ``ro_random_4`` and ``ro_random_7`` fail (see "Verification", section "Reorder
+tests") and the others pass.
 
 .. list-table::
    :header-rows: 1
