@@ -1365,7 +1365,7 @@ Ports
    * - ``cnt_feed``
      - out
      - ``ATK_CF_W``
-     - counter pulses
+     - counter pulses (HELD a cycle after the held start's verdict)
 
 Line selection
 ~~~~~~~~~~~~~~
@@ -1424,10 +1424,13 @@ last number.
 The held index keeps the held packets of the feed, at most ``WINDOW`` of them
 (0 to 64, from the feed entry), sorted by session (the old session before the
 new one during a flush), then by first number, then by start order. The first
-entry is the head. Up to three packets a cycle enter the index through a
-three-entry insert stage in line order, which drains one entry a cycle. Entries
-in the insert stage count in the window and are searched by the coverage
-compare like entries of the index, so the stage changes no outcome. A held
+entry is the head. Up to three packets a cycle enter the index through an
+insert stage: a register of the cycle's held starts in line order, then a
+three-entry sorting stage that drains one entry a cycle. Entries in either part
+of the stage count in the window and are searched by the coverage compare like
+entries of the index, so the stage changes no outcome. A release waits until
+the stage is empty, so it can come a cycle after the release step would
+otherwise allow it. A held
 packet stays in the index until it is released or passed (see Delivery).
 
 Coverage
@@ -1629,8 +1632,7 @@ Window full and quota refusals
 The window is full when the entries in the index and the insert stage number
 ``WINDOW``. The sequencer requires at most one PKT event every three cycles on a
 line, heartbeats and packets truncated before their first message included. A
-port meets this because its shortest frame takes at least 10 cycles, and the
-insert stage never holds more than three. A packet with f above E
+port meets this because its shortest frame takes at least 10 cycles. A packet with f above E
 that finds the window full is handled in this order:
 
 1. If an earlier packet carries f (the owner or an entry), it is not held. Its
