@@ -68,7 +68,7 @@ test is planned and not yet written, the column says so.
        one lost record with the session-change reason.
      - session change with packets in flight in ``test-sequencer`` and ``test-top-session``, with holes declared at once; held form in ``test-top-ro_session_two_holes`` (passes) and the session-flush case of ``test-sequencer`` (two holes and two held packets, new-session packet held behind them), and the session change in the feed-protocol model; a held packet still arriving at the change in
        ``test-top-ro_session_arriving`` and a window full of old-session entries at the change in
-       ``test-top-ro_flush_window_full`` (known failures)
+       ``test-top-ro_flush_window_full`` (the first a known failure, the second passes)
    * - R8
      - A consumer holds ``m_axis_tready`` low for milliseconds. Its feed's packets fill the buffer, and the
        buffer quota then refuses them.
@@ -236,9 +236,8 @@ Reorder scenarios outside the review rows
 -----------------------------------------
 
 The reorder change also asked for top-level scenarios of the mission's corner cases and of the window,
-quota and timeout settings. Those that no row above names are listed here. ``ro_m2_carried``,
-``ro_session_long``, ``ro_random_4`` and ``ro_random_7`` fail (see "Verification", section "Reorder
-tests") and the others pass.
+quota and timeout settings. Those that no row above names are listed here. ``ro_m2_carried``
+and ``ro_session_long`` fail (see "Verification", section "Reorder tests") and the others pass.
 
 .. list-table::
    :header-rows: 1

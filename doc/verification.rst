@@ -233,6 +233,22 @@ a few cycles apart.
        copy usually arrives after A's next packets and fills holes that they revealed.
      - As ``ro_random_1``.
      -
+   * - ``ro_random_4``
+     - As ``ro_random_5``, on a further seed.
+     - As ``ro_random_1``. B copies whose coverer is a held recovery packet take no skew sample.
+     -
+   * - ``ro_random_7``
+     - As ``ro_random_1``, with a window of 3. Three packets find the window full and declare holes lost
+       with the window reason, and at the session change three old-session entries fill the window.
+     - As ``ro_random_1``. B's first new-session packet is a reorder drop and its numbers are declared lost
+       later.
+     - R7
+   * - ``ro_flush_window_full``
+     - As ``ro_hole_age_flush``, with the old session's held packets on A and B, so that its eight entries
+       fill the window of 8 when A's 20-29 starts the change.
+     - A's 20-29 is a reorder drop with its ring 3 record, B's 10-19 is held, the hole 1-9 is aged from B
+       and 20-29 are declared lost later.
+     - R7
    * - ``ro_timeouts_zero_handover``
      - Both timeouts zero, window 8. In seven rounds A sends two packets of ten messages back to back and B
        sends the same twenty numbers in one packet, 0 to 22 ns behind A.
@@ -309,15 +325,6 @@ Known failures among the reorder scenarios:
      - Both held, and the hole 1-9 of the new session aged from A's earlier packet time.
      - The gap and lost records for 1-9 carry B's time and line, because the hole is aged from the head.
      - T2
-   * - ``ro_flush_window_full``
-     - As ``ro_hole_age_flush``, with the old session's held packets on A and B, so that its eight entries
-       fill the window of 8 when A's 20-29 starts the change.
-     - A's 20-29 is a reorder drop with its ring 3 record, B's 10-19 is held, the hole 1-9 is aged from B
-       and 20-29 are declared lost later. The model holds A's packet instead, because it empties the index
-       before it asks whether the window has room, so the model is wrong here.
-     - The sequencer does what the specification gives (reorder drop of A's packet, records of 1-9 from B,
-       gap and lost 20-29), which differs from the model.
-     - R7
    * - ``ro_heartbeat_far``
      - A heartbeat 2^20 numbers ahead of E on A and B, then B's copy of the first ten missing numbers 2 us
        later, well before the gap timeout of 20 us.
@@ -333,21 +340,6 @@ Known failures among the reorder scenarios:
      - The heartbeat holes are declared at once with reason WINDOW, and past 2^32 the sequencer's checker
        fires (E goes back, a lost record whose last number is below its first), and two packets are never
        streamed.
-     -
-   * - ``ro_random_7``
-     - As ``ro_random_1``, with a window of 3. Three packets find the window full and declare holes lost
-       with the window reason.
-     - As ``ro_random_1``.
-     - At the session change three old-session entries fill the window, so B's first new-session packet is
-       a reorder drop and its numbers are declared lost later, as the specification gives. The model holds
-       it, for the reason given under ``ro_flush_window_full``, so the model is wrong here.
-     -
-   * - ``ro_random_4``
-     - As ``ro_random_5``.
-     - As ``ro_random_1``.
-     - One skew sample fewer than the model. The model takes a sample for a B copy whose coverer is a
-       held recovery packet, which the specification does not allow ("A/B skew"), so the model is wrong
-       here.
      -
 
 The throughput test (``test-throughput``) runs with a window of 64 on every feed, ``REORDER_TO`` 20 us and

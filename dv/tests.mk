@@ -118,11 +118,12 @@ TOP_SCENARIOS  ?= smoke smoke_small ab_zero_skew_vlan three_feed window_edge wra
                   ro_session_two_holes ro_random_1 ro_t5_same_cycle ro_feed_disable \
                   ring_wrap filter_threshold filter_sampling snapshot_traffic hist_two_lanes \
                   hist_back_to_back hist_peak_lane csr_first_cycle ro_t1_truncated_coverer ro_t4_straddle \
-                  ro_random_2 ro_random_3 ro_timeouts_zero_handover ro_random_5 ro_random_6
+                  ro_random_2 ro_random_3 ro_timeouts_zero_handover ro_random_4 ro_random_5 ro_random_6 \
+                  ro_random_7 ro_flush_window_full
 # Known failures and their reasons are in the reorder table of doc/verification.rst.
 TOP_KNOWN_FAIL ?= ro_t4_two_held ro_takeover_truncated_owner ro_takeover_truncated_head ro_m2_carried \
-                  ro_reorder_drop_partway ro_session_arriving ro_hole_age_falling ro_random_4 \
-                  ro_hole_age_flush ro_flush_window_full ro_heartbeat_far ro_session_long ro_random_7
+                  ro_reorder_drop_partway ro_session_arriving ro_hole_age_falling \
+                  ro_hole_age_flush ro_heartbeat_far ro_session_long
 TOP_SIM_CMD    := $(SIM_RUN) $(INC) -f {flist} $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) {seed} \
                   $(call SIM_RANDOM_INIT,{seed},atk_fh_{build})
 TOP_RUN         = $(PYTHON) dv/tb/run_scenario.py --out $(BUILD)/top/$(1) --seed $(SEED) \
