@@ -11,12 +11,13 @@ module atk_seq_index #(
     input wire rst,
     input wire clear,  // feed disabled
     input wire age,  // session change, every entry becomes old
-    // insert stage, up to one packet per line
-    input wire [2:0] ins_valid,
-    input wire [3*KEY_W-1:0] ins_key,  // first number minus the session base
-    input wire [3*`ATK_CNT16_W-1:0] ins_count,
-    input wire [3*`ATK_CELL_W-1:0] ins_cell,
-    input wire [3*`ATK_TQ_W-1:0] ins_tq,
+    // packets held in this cycle, up to one per line
+    input wire [2:0] new_valid,
+    // each line's packet, from the cycle after its start
+    input wire [3*KEY_W-1:0] line_key,  // first number minus the session base
+    input wire [3*`ATK_CNT16_W-1:0] line_count,
+    input wire [3*`ATK_CELL_W-1:0] line_cell,
+    input wire [3*`ATK_TQ_W-1:0] line_tq,
     // end of a line's held packet
     input wire [2:0] end_valid,
     input wire [3*`ATK_CNT16_W-1:0] end_count,  // valid messages
@@ -43,6 +44,9 @@ module atk_seq_index #(
     output wire next_valid,
     output wire next_old,
     output wire [KEY_W-1:0] next_key,
+    // head of the next cycle, taken from the stage without and with a pop
+    output wire [1:0] head_from_stage,
+    output wire [KEY_W-1:0] stage_key,
     output wire stage_empty,
     output wire moved,  // the array changed in this cycle
     output wire [6:0] used  // entries in the index and the stage
@@ -54,7 +58,8 @@ module atk_seq_index #(
   localparam integer TQ_W = `ATK_TQ_W;
   localparam integer STAGE = 3;
   localparam integer GROUP = 8;  // entries per first-stage maximum, a power of two
-  localparam integer GROUPS = (DEPTH + STAGE + GROUP - 1) / GROUP;
+  localparam integer LEAF_TOTAL = DEPTH + STAGE + LINES;  // entries, sorting stage, insert stage
+  localparam integer GROUPS = (LEAF_TOTAL + GROUP - 1) / GROUP;
   localparam integer LEAVES = GROUPS + 1;  // groups and the head
 
   function automatic [CNT_W-1:0] larger;
@@ -145,11 +150,38 @@ module atk_seq_index #(
   reg line_held_reg[0:LINES-1];
   reg [SLOT_W-1:0] line_slot_reg[0:LINES-1];
 
-  // arriving packets in the stage or the index, by line
-  reg line_open_reg[0:LINES-1];
-  reg line_old_reg[0:LINES-1];
-  reg [KEY_W-1:0] line_key_reg[0:LINES-1];
-  reg [CNT_W-1:0] line_count_reg[0:LINES-1];
+  // INSERT STAGE IN LINE ORDER
+  // The decision's packets wait here for a cycle, so that the decision does
+  // not reach the sorting stage. They are searched by the coverage compare
+  // and counted in the window.
+  wire [LINES-1:0] close;  // an arriving head leaves as passed
+  wire [2:0] ins_valid;
+  wire [2:0] ins_old;
+  wire [3*CNT_W-1:0] ins_count;
+  wire [2:0] ins_arriving;
+  wire [2:0] ins_trunc;
+  wire [LINES-1:0] line_open;
+  wire [LINES-1:0] line_old;
+
+  atk_seq_insert u_insert (
+      .clk         (clk),
+      .rst         (rst),
+      .clear       (clear),
+      .age         (age),
+      .new_valid   (new_valid),
+      .end_valid   (end_valid),
+      .end_count   (end_count),
+      .end_trunc   (end_trunc),
+      .close       (close),
+      .line_count  (line_count),
+      .ins_valid   (ins_valid),
+      .ins_old     (ins_old),
+      .ins_count   (ins_count),
+      .ins_arriving(ins_arriving),
+      .ins_trunc   (ins_trunc),
+      .line_open   (line_open),
+      .line_old    (line_old)
+  );
 
   // END OF A HELD PACKET
   // A packet that ends while in the stage is updated there, otherwise its
@@ -288,20 +320,20 @@ module atk_seq_index #(
       end
     end
 
-    // new packets in line order
+    // packets of the insert stage in line order
     for (l = 0; l < LINES; l = l + 1) begin
       if (ins_valid[l]) begin
         // a line starts at most one packet in three cycles, so the stage never overflows
         if (stage_total != STAGE[2:0]) begin
           stage_valid_next[stage_total[1:0]] = 1'b1;
-          stage_old_next[stage_total[1:0]] = 1'b0;
-          stage_key_next[stage_total[1:0]] = ins_key[l*KEY_W+:KEY_W];
+          stage_old_next[stage_total[1:0]] = ins_old[l];
+          stage_key_next[stage_total[1:0]] = line_key[l*KEY_W+:KEY_W];
           stage_count_next[stage_total[1:0]] = ins_count[l*CNT_W+:CNT_W];
-          stage_cell_next[stage_total[1:0]] = ins_cell[l*CELL_W+:CELL_W];
-          stage_tq_next[stage_total[1:0]] = ins_tq[l*TQ_W+:TQ_W];
+          stage_cell_next[stage_total[1:0]] = line_cell[l*CELL_W+:CELL_W];
+          stage_tq_next[stage_total[1:0]] = line_tq[l*TQ_W+:TQ_W];
           stage_line_next[stage_total[1:0]] = l[1:0];
-          stage_arriving_next[stage_total[1:0]] = 1'b1;
-          stage_trunc_next[stage_total[1:0]] = 1'b0;
+          stage_arriving_next[stage_total[1:0]] = ins_arriving[l];
+          stage_trunc_next[stage_total[1:0]] = ins_trunc[l];
           stage_total = stage_total + 1'b1;
         end
       end
@@ -343,8 +375,6 @@ module atk_seq_index #(
       for (l = 0; l < LINES; l = l + 1) begin
         line_held_reg[l] <= 1'b0;
         line_slot_reg[l] <= {SLOT_W{1'b0}};
-        line_open_reg[l] <= 1'b0;
-        line_old_reg[l]  <= 1'b0;
       end
     end else begin
       entry_total_reg <= entry_total_reg + {6'd0, drain} - {6'd0, pop};
@@ -395,22 +425,11 @@ module atk_seq_index #(
         line_held_reg[stage_line_reg[0]] <= 1'b1;
         line_slot_reg[stage_line_reg[0]] <= free_slot_reg;
       end
-
-      for (l = 0; l < LINES; l = l + 1) begin
-        if (ins_valid[l]) begin
-          line_open_reg[l] <= 1'b1;
-          line_old_reg[l]  <= 1'b0;
-        end else begin
-          if (end_valid[l]) line_open_reg[l] <= 1'b0;
-          if (age) line_old_reg[l] <= 1'b1;
-        end
-      end
-      if (pop && slot_arriving_reg[head_slot]) line_open_reg[slot_line_reg[head_slot]] <= 1'b0;
     end
   end
 
   always @(posedge clk) begin : table_data
-    integer i, l;
+    integer i;
     for (i = 0; i < STAGE; i = i + 1) begin
       stage_old_reg[i] <= stage_old_next[i];
       stage_key_reg[i] <= stage_key_next[i];
@@ -426,13 +445,14 @@ module atk_seq_index #(
       slot_tq_reg[free_slot_reg]   <= stage_tq_reg[0];
       slot_line_reg[free_slot_reg] <= stage_line_reg[0];
     end
-    for (l = 0; l < LINES; l = l + 1) begin
-      if (ins_valid[l]) begin
-        line_key_reg[l]   <= ins_key[l*KEY_W+:KEY_W];
-        line_count_reg[l] <= ins_count[l*CNT_W+:CNT_W];
-      end
-    end
   end
+
+  genvar c;
+  generate
+    for (c = 0; c < LINES; c = c + 1) begin : g_close
+      assign close[c] = pop && slot_arriving_reg[head_slot] && slot_line_reg[head_slot] == c;
+    end
+  endgenerate
 
   // HEAD
   assign head_valid = entry_valid_reg[0];
@@ -447,10 +467,13 @@ module atk_seq_index #(
   assign next_valid = entry_valid_reg[1];
   assign next_old = entry_old_reg[1];
   assign next_key = entry_key_reg[1];
-  assign stage_empty = !stage_valid_reg[0];
-  assign moved = drain || pop || age || end_valid != 3'b000;
+  assign head_from_stage = {drain && !ahead[1], drain && !ahead[0]};
+  assign stage_key = stage_key_reg[0];
+  assign stage_empty = !stage_valid_reg[0] && ins_valid == 3'b000;
+  assign moved = drain || pop || age || end_valid != 3'b000 || ins_valid != 3'b000;
   assign used = entry_total_reg + {6'd0, stage_valid_reg[0]} + {6'd0, stage_valid_reg[1]} +
-      {6'd0, stage_valid_reg[2]};
+      {6'd0, stage_valid_reg[2]} + {6'd0, ins_valid[0]} + {6'd0, ins_valid[1]} +
+      {6'd0, ins_valid[2]};
 
   // ORDER FOR THE BOUND CHECKER
   // verilator lint_off UNUSEDSIGNAL
@@ -470,13 +493,13 @@ module atk_seq_index #(
   end
 
   // COVERAGE COMPARE
-  // An answer covers the packets held at the start of the query cycle, less a
-  // head popped in it, with the ends of that cycle and the next applied, so it
-  // still holds at the decision. Arriving packets are therefore finished in
-  // the second cycle from the line registers. Packets inserted in the query
-  // cycle or the next are still open on their lines at the decision, which
-  // covers them there. A session change in either cycle leaves nothing of the
-  // current session to report.
+  // An answer covers the packets held at the start of the query cycle, in
+  // the index and both stages, less a head popped in it, with the ends of that
+  // cycle and the next applied, so it still holds at the decision. Arriving
+  // packets are therefore finished in the second cycle from the line
+  // registers. Packets held in the query cycle or the next are still open on
+  // their lines at the decision, which covers them there. A session change in
+  // either cycle leaves nothing of the current session to report.
   reg [CNT_W-1:0] group_extent_reg[0:LINES*GROUPS-1];
   reg [CNT_W-1:0] head_extent_reg[0:LINES-1];
   reg query_valid_reg[0:LINES-1];
@@ -497,9 +520,9 @@ module atk_seq_index #(
     reg [CNT_W:0] offset;
     for (p = 0; p < LINES; p = p + 1) begin
       for (l = 0; l < LINES; l = l + 1) begin
-        open = line_open_reg[l] && !line_old_reg[l] && !end_valid[l] && !ins_valid[l] &&
-            !(pop && slot_arriving_reg[head_slot] && slot_line_reg[head_slot] == l[1:0]);
-        offset = offset_of(query_first[p*KEY_W+:KEY_W], key_base, line_key_reg[l]);
+        // A line with an open packet holds no other, so its new insert needs no test.
+        open = line_open[l] && !line_old[l] && !end_valid[l] && !close[l];
+        offset = offset_of(query_first[p*KEY_W+:KEY_W], key_base, line_key[l*KEY_W+:KEY_W]);
         lane_valid[p*LINES+l] = query_valid[p] && open && offset[CNT_W];
         lane_offset[p*LINES+l] = offset[CNT_W-1:0];
       end
@@ -538,6 +561,14 @@ module atk_seq_index #(
                 first, key_base, stage_key_reg[n-DEPTH]
               ),
               stage_end_count[n-DEPTH]
+            );
+          end else if (n >= DEPTH + STAGE && n < LEAF_TOTAL) begin
+            leaf[k] = carried(
+              ins_valid[n-DEPTH-STAGE] && !ins_old[n-DEPTH-STAGE] && !ins_arriving[n-DEPTH-STAGE],
+              offset_of(
+                first, key_base, line_key[(n-DEPTH-STAGE)*KEY_W+:KEY_W]
+              ),
+              ins_count[(n-DEPTH-STAGE)*CNT_W+:CNT_W]
             );
           end else begin
             leaf[k] = {CNT_W{1'b0}};
@@ -579,7 +610,7 @@ module atk_seq_index #(
         if (wins) settled = settled | leaf[a];
       end
       for (l = 0; l < LINES; l = l + 1) begin
-        count   = end_valid[l] ? end_count[l*CNT_W+:CNT_W] : line_count_reg[l];
+        count   = end_valid[l] ? end_count[l*CNT_W+:CNT_W] : line_count[l*CNT_W+:CNT_W];
         lane[l] = {CNT_W{1'b0}};
         if (lane_valid_reg[p*LINES+l] && lane_offset_reg[p*LINES+l] < count)
           lane[l] = count - lane_offset_reg[p*LINES+l];

@@ -37,8 +37,6 @@ module atk_sequencer #(
   localparam integer KEY_W = (SEQ_W < 32) ? SEQ_W : 32;
   localparam integer IDX_W = 32;  // index keys, numbers modulo 2^SEQ_W above the session base
 
-  localparam signed [REL_W-1:0] REL_MAX = {1'b0, {(REL_W - 1) {1'b1}}};
-
   // how expected moved in a cycle, as atk_seq_decide encodes it
   localparam [2:0] CHG_NONE = 3'd0;
   localparam [2:0] CHG_ADVANCE = 3'd6;
@@ -48,20 +46,12 @@ module atk_sequencer #(
   localparam integer REF_SELF = 7;
 
   // FUNCTIONS
-  // number difference to index key and back, for any SEQ_W
+  // number difference to index key, for any SEQ_W
   function automatic [IDX_W-1:0] index_key;
     input [SEQ_W-1:0] difference;
     integer b;
     begin
       for (b = 0; b < IDX_W; b = b + 1) index_key[b] = (b < SEQ_W) ? difference[b%SEQ_W] : 1'b0;
-    end
-  endfunction
-
-  function automatic [SEQ_W-1:0] key_number;
-    input [IDX_W-1:0] key;
-    integer b;
-    begin
-      for (b = 0; b < SEQ_W; b = b + 1) key_number[b] = (b < IDX_W) ? key[b%IDX_W] : 1'b0;
     end
   endfunction
 
@@ -133,17 +123,10 @@ module atk_sequencer #(
   reg signed [WIDE_W-1:0] pair_step_reg;  // advances one and two cycles back
   reg [SEQ_W-1:0] key_base_reg;  // index keys count from here
   reg fresh_reg;  // expected and the index did not move in the last cycle
-  reg signed [IDX_W-1:0] head_ahead_reg;  // head first number minus expected
   reg next_ahead_valid_reg;  // the head came up behind a release or a pass
   reg [2:0] fault1_reg;  // session fault, one and two stages before the decision
   reg [2:0] fault2_reg;
-  reg signed [IDX_W-1:0] next_ahead_reg;
-  reg [SEQ_W-1:0] head_number_reg;
   reg [IDX_W-1:0] line_key_reg[0:LINES-1];  // the line's first number as an index key
-  reg [3*IDX_W-1:0] head_rel_reg;  // head first number minus each line's
-  reg [LINES-1:0] head_before_reg;
-  reg [`ATK_CNT16_W-1:0] claim_count_reg;
-  reg claim_valid_reg;
 
   // LINE STATE
   reg [SEQ_W-1:0] pkt_first_reg[0:LINES-1];  // loaded at the decision, heartbeat number too
@@ -299,10 +282,15 @@ module atk_sequencer #(
   wire [3*IDX_W-1:0] start_keys;
   wire [2:0] past_held;
   wire [2:0] ins_valid;
+  // The index and the hole timer take a held packet's fields from the line
+  // registers and the packet start, which carry the same values, so that only
+  // the valid bits wait for the decision.
+  // verilator lint_off UNUSEDSIGNAL
   wire [3*IDX_W-1:0] ins_key;
   wire [3*CNT_W-1:0] ins_count;
   wire [3*`ATK_CELL_W-1:0] ins_cell;
   wire [3*TQ_W-1:0] ins_tq;
+  // verilator lint_on UNUSEDSIGNAL
   wire [2:0] idx_end;
   wire [3*CNT_W-1:0] idx_end_count;
 
@@ -315,8 +303,6 @@ module atk_sequencer #(
   wire signed [REL_W-1:0] lost_dist;
 
   // held index and release
-  reg [2:0] query_valid;
-  reg [LINES*IDX_W-1:0] query_first;
   wire [2:0] cover_hit;
   wire [LINES*CNT_W-1:0] cover_extent;
   wire head_valid;
@@ -355,8 +341,14 @@ module atk_sequencer #(
   wire next_valid;
   wire next_old;
   wire [IDX_W-1:0] next_key;
-  wire signed [IDX_W-1:0] head_ahead = next_ahead_valid_reg ? next_ahead_reg : head_ahead_reg;
-  wire head_live = head_valid && head_old == flush;  // the head's keys count from key_base_reg
+  wire signed [IDX_W-1:0] head_ahead;
+  wire signed [REL_W-1:0] held_dist;
+  wire [SEQ_W-1:0] head_number;
+  wire head_live;
+  wire [3*IDX_W-1:0] head_rel;
+  wire [2:0] head_before;
+  wire claim_valid;
+  wire [`ATK_CNT16_W-1:0] claim_count;
   wire [1:0] held_total;
   wire force_loss;
   wire [2:0] force_reason;
@@ -421,10 +413,10 @@ module atk_sequencer #(
       .head_arriving     (head_arriving),
       .index_used        (index_used),
       .window            (window),
-      .claim_valid       (claim_valid_reg),
-      .claim_count       (claim_count_reg),
-      .head_rel          (head_rel_reg),
-      .head_before       (head_before_reg),
+      .claim_valid       (claim_valid),
+      .claim_count       (claim_count),
+      .head_rel          (head_rel),
+      .head_before       (head_before),
       .pkt_open          (pkt_open_reg),
       .pkt_current       (pkt_current_reg),
       .hb_pending        (hb_pending_reg),
@@ -694,50 +686,8 @@ module atk_sequencer #(
         pkt_count_reg[i] <= in3_data_reg[i][`ATK_EV_COUNT];
         pkt_tq_reg[i] <= in3_data_reg[i][`ATK_EV_TQ];
         pkt_cell_reg[i] <= in3_data_reg[i][`ATK_EV_CELL];
+        line_key_reg[i] <= start_keys[i*IDX_W+:IDX_W];
       end
-    end
-  end
-
-  // HELD INDEX
-  // The head's distance to expected and its full number are registered from
-  // the state of the cycle, and used only after a cycle in which neither moved.
-  always @(posedge clk) begin : head_distance
-    head_ahead_reg  <= head_key - index_key(expected_reg - key_base_reg);
-    next_ahead_reg  <= look_ahead_dist;
-    head_number_reg <= key_base_reg + key_number(head_key);
-  end
-
-  // The head's first number is kept relative to each line's packet, which
-  // holds while an owner delivers, so the owner finds the head's range by
-  // message index. The terms are a cycle late after the head changes.
-  reg [LINES*TQ_W-1:0] head_started;  // head packet time minus the line's, modulo 2^40
-
-  always @(*) begin : head_age
-    integer i;
-    for (i = 0; i < LINES; i = i + 1) head_started[i*TQ_W+:TQ_W] = head_tq - pkt_tq_reg[i];
-  end
-
-  always @(posedge clk) begin : head_relative
-    integer i;
-    for (i = 0; i < LINES; i = i + 1) begin
-      if (pkt3[i]) line_key_reg[i] <= start_keys[i*IDX_W+:IDX_W];
-      head_rel_reg[i*IDX_W+:IDX_W] <= head_key - line_key_reg[i];
-      head_before_reg[i] <= head_started[i*TQ_W+TQ_W-1] || head_started[i*TQ_W+:TQ_W] == {TQ_W{1'b0}};
-    end
-    claim_count_reg <= head_count;
-    if (rst) claim_valid_reg <= 1'b0;
-    else claim_valid_reg <= reorder_on && head_valid && head_old == flush;
-  end
-
-  // COVERAGE QUERY
-  // Every line with a packet two stages before the decision asks the index,
-  // so the answers come with the decisions. The index takes the session base
-  // off the number itself.
-  always @(*) begin : query_numbers
-    integer i;
-    for (i = 0; i < LINES; i = i + 1) begin
-      query_valid[i] = early_pkt[i];
-      query_first[i*IDX_W+:IDX_W] = index_key(early_seq[i*SEQ_W+:SEQ_W]);
     end
   end
 
@@ -767,44 +717,57 @@ module atk_sequencer #(
     end
   end
 
-  atk_seq_index #(
-      .DEPTH   (64),
-      .KEY_W   (IDX_W),
-      .NUMBER_W(KEY_W)
-  ) u_index (
-      .clk          (clk),
-      .rst          (rst),
-      .clear        (1'b0),
-      .age          (session_change),
-      .ins_valid    (ins_valid),
-      .ins_key      (ins_key),
-      .ins_count    (ins_count),
-      .ins_cell     (ins_cell),
-      .ins_tq       (ins_tq),
-      .end_valid    (idx_end),
-      .end_count    (idx_end_count),
-      .end_trunc    ({trunc3[2], trunc3[1], trunc3[0]}),
-      .pop          (idx_pop),
-      .query_valid  (query_valid),
-      .query_first  (query_first),
-      .key_base     (index_key(key_base_reg)),
-      .cover_hit    (cover_hit),
-      .cover_extent (cover_extent),
-      .head_valid   (head_valid),
-      .head_old     (head_old),
-      .head_key     (head_key),
-      .head_count   (head_count),
-      .head_cell    (head_cell),
-      .head_tq      (head_tq),
-      .head_line    (head_line),
-      .head_arriving(head_arriving),
-      .head_trunc   (head_trunc),
-      .next_valid   (next_valid),
-      .next_old     (next_old),
-      .next_key     (next_key),
-      .stage_empty  (stage_empty),
-      .moved        (index_moved),
-      .used         (index_used)
+  // HELD PACKETS
+  atk_seq_held #(
+      .SEQ_W(SEQ_W),
+      .REL_W(REL_W),
+      .IDX_W(IDX_W)
+  ) u_held (
+      .clk            (clk),
+      .rst            (rst),
+      .reorder_on     (reorder_on),
+      .flush          (flush),
+      .session_change (session_change),
+      .expected       (expected_reg),
+      .key_base       (key_base_reg),
+      .early_pkt      (early_pkt),
+      .early_seq      (early_seq),
+      .new_valid      (ins_valid),
+      .end_valid      (idx_end),
+      .end_count      (idx_end_count),
+      .end_trunc      ({trunc3[2], trunc3[1], trunc3[0]}),
+      .pop            (idx_pop),
+      .look_ahead     (look_ahead),
+      .look_ahead_dist(look_ahead_dist),
+      .line_keys      (line_keys),
+      .line_counts    (line_count),
+      .line_cells     (line_cells),
+      .line_times     (line_times),
+      .cover_hit      (cover_hit),
+      .cover_extent   (cover_extent),
+      .head_valid     (head_valid),
+      .head_old       (head_old),
+      .head_live      (head_live),
+      .head_key       (head_key),
+      .head_count     (head_count),
+      .head_cell      (head_cell),
+      .head_tq        (head_tq),
+      .head_line      (head_line),
+      .head_arriving  (head_arriving),
+      .head_trunc     (head_trunc),
+      .next_valid     (next_valid),
+      .next_old       (next_old),
+      .next_key       (next_key),
+      .stage_empty    (stage_empty),
+      .moved          (index_moved),
+      .used           (index_used),
+      .head_ahead     (head_ahead),
+      .held_dist      (held_dist),
+      .head_number    (head_number),
+      .head_rel       (head_rel),
+      .head_before    (head_before),
+      .claim_valid    (claim_valid),
+      .claim_count    (claim_count)
   );
 
   // PACKET OUTCOMES
@@ -842,18 +805,20 @@ module atk_sequencer #(
   reg [3*CNT_W-1:0] drop_count;
   reg [3*TQ_W-1:0] drop_tq;
 
+  reg [3*IDX_W-1:0] hold_keys;
+  reg [3*TQ_W-1:0] hold_times;
+
+  // A packet is held at its start or, past the carrier of expected, at a message.
   always @(*) begin : drop_fields
     integer i;
     for (i = 0; i < LINES; i = i + 1) begin
       drop_first[i*SEQ_W+:SEQ_W] = in3_first[i];
       drop_count[i*CNT_W+:CNT_W] = in3_data_reg[i][`ATK_EV_COUNT];
       drop_tq[i*TQ_W+:TQ_W] = in3_data_reg[i][`ATK_EV_TQ];
+      hold_keys[i*IDX_W+:IDX_W] = pkt3[i] ? start_keys[i*IDX_W+:IDX_W] : line_key_reg[i];
+      hold_times[i*TQ_W+:TQ_W] = pkt3[i] ? in3_data_reg[i][`ATK_EV_TQ] : pkt_tq_reg[i];
     end
   end
-  wire signed [REL_W-1:0] held_dist = (head_ahead > $signed(
-      {{(IDX_W - REL_W + 1) {1'b0}}, REL_MAX[REL_W-2:0]}
-  )) ? REL_MAX : head_ahead[REL_W-1:0];
-
   atk_seq_holes #(
       .FEED  (FEED),
       .SEQ_W (SEQ_W),
@@ -881,12 +846,12 @@ module atk_sequencer #(
       .hb_tq(pkt_tq_reg[hb_win_line]),
       .held_valid(reorder_on && head_live && head_ahead > 0),
       .held_dist(held_dist),
-      .held_number(head_number_reg),
+      .held_number(head_number),
       .held_line(head_line),
       .held_tq(head_tq),
       .ins_valid(ins_valid),
-      .ins_key(ins_key),
-      .ins_tq(ins_tq),
+      .ins_key(hold_keys),
+      .ins_tq(hold_times),
       .expected_key(index_key(expected_reg - key_base_reg)),
       .hold(reorder_on && (!fresh_reg || chg1_kind_reg == CHG_ADVANCE || chg2_kind_reg == CHG_ADVANCE)),
       .force_loss(force_loss || flush),
@@ -940,6 +905,17 @@ module atk_sequencer #(
   );
 
   // VERDICTS AND COUNTERS
+  // Held packets are counted a cycle after the decision, to keep the count off
+  // its path. At most one packet a line is held in a cycle.
+  reg [1:0] held_count_reg;
+
+  always @(posedge clk) begin
+    if (rst) held_count_reg <= 2'd0;
+    else
+      held_count_reg <= held_total + {1'b0, past_held[0]} + {1'b0, past_held[1]} +
+          {1'b0, past_held[2]};
+  end
+
   atk_seq_counters u_counters (
       .clk(clk),
       .rst(rst),
@@ -949,7 +925,7 @@ module atk_sequencer #(
       .verdict(final_verdicts),
       .stale_total(stale_total),
       .session_total(session_total),
-      .held_total(held_total + {1'b0, past_held[0]} + {1'b0, past_held[1]} + {1'b0, past_held[2]}),
+      .held_total(held_count_reg),
       .gap(cnt_gap),
       .lost(cnt_lost),
       .late_recovery(late_recovery),

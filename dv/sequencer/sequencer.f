@@ -9,7 +9,9 @@ rtl/atk_seq_records.v
 rtl/atk_ram_1r1w.v
 rtl/atk_seq_hole_timer.v
 rtl/atk_seq_holes.v
+rtl/atk_seq_insert.v
 rtl/atk_seq_index.v
+rtl/atk_seq_held.v
 rtl/atk_seq_decide.v
 rtl/atk_seq_release.v
 rtl/atk_sequencer.v

@@ -25,12 +25,31 @@ module tb;
   logic [2:0] cover_hit;
   logic [3*CNT_W-1:0] cover_extent;
   logic head_valid, head_old, head_arriving, head_trunc, stage_empty, moved;
-  logic [KEY_W-1:0] head_key;
+  logic next_valid, next_old;
+  logic [1:0] head_from_stage;
+  logic [KEY_W-1:0] head_key, next_key, stage_key;
   logic [CNT_W-1:0] head_count;
   logic [`ATK_CELL_W-1:0] head_cell;
   logic [`ATK_TQ_W-1:0] head_tq;
   logic [1:0] head_line;
   logic [6:0] used;
+
+  // The sequencer's line registers load at the packet start, here at the insert.
+  logic [3*KEY_W-1:0] line_key;
+  logic [3*CNT_W-1:0] line_count;
+  logic [3*`ATK_CELL_W-1:0] line_cell;
+  logic [3*`ATK_TQ_W-1:0] line_tq;
+
+  always @(posedge clk) begin
+    for (int l = 0; l < LINES; l++) begin
+      if (ins_valid[l]) begin
+        line_key[l*KEY_W+:KEY_W] <= ins_key[l*KEY_W+:KEY_W];
+        line_count[l*CNT_W+:CNT_W] <= ins_count[l*CNT_W+:CNT_W];
+        line_cell[l*`ATK_CELL_W+:`ATK_CELL_W] <= ins_cell[l*`ATK_CELL_W+:`ATK_CELL_W];
+        line_tq[l*`ATK_TQ_W+:`ATK_TQ_W] <= ins_tq[l*`ATK_TQ_W+:`ATK_TQ_W];
+      end
+    end
+  end
 
   atk_seq_index #(
       .DEPTH(DEPTH),
@@ -40,11 +59,11 @@ module tb;
       .rst          (rst),
       .clear        (clear),
       .age          (age),
-      .ins_valid    (ins_valid),
-      .ins_key      (ins_key),
-      .ins_count    (ins_count),
-      .ins_cell     (ins_cell),
-      .ins_tq       (ins_tq),
+      .new_valid    (ins_valid),
+      .line_key     (line_key),
+      .line_count   (line_count),
+      .line_cell    (line_cell),
+      .line_tq      (line_tq),
       .end_valid    (end_valid),
       .end_count    (end_count),
       .end_trunc    (end_trunc),
@@ -63,6 +82,11 @@ module tb;
       .head_line    (head_line),
       .head_arriving(head_arriving),
       .head_trunc   (head_trunc),
+      .next_valid   (next_valid),
+      .next_old     (next_old),
+      .next_key     (next_key),
+      .head_from_stage(head_from_stage),
+      .stage_key    (stage_key),
       .stage_empty  (stage_empty),
       .moved        (moved),
       .used         (used)
@@ -249,10 +273,14 @@ module tb;
 
   entry_t sorted[$];
   entry_t stage[$];
+  entry_t feed[$];  // insert stage, one cycle before the sorting stage
   entry_t asked[LINES][2][$];  // entries seen by a query, one and two cycles back
   bit asked_valid[LINES][2];
   longint unsigned asked_key[LINES][2];
   int pops = 0, queries_hit = 0, same_cycle_hits = 0, ends_seen = 0, ages_seen = 0;
+  int stage_heads = 0;
+  bit head_known = 0;
+  logic [KEY_W-1:0] head_coming;  // next head as the DUT announced it
 
   function automatic void model_insert(entry_t e);
     int at = sorted.size();
@@ -268,12 +296,14 @@ module tb;
   function automatic bit line_arriving(int line);
     foreach (sorted[i]) if (sorted[i].arriving && sorted[i].line == line) return 1;
     foreach (stage[i]) if (stage[i].arriving && stage[i].line == line) return 1;
+    foreach (feed[i]) if (feed[i].arriving && feed[i].line == line) return 1;
     return 0;
   endfunction
 
   function automatic bit old_left();
     foreach (sorted[i]) if (sorted[i].old) return 1;
     foreach (stage[i]) if (stage[i].old) return 1;
+    foreach (feed[i]) if (feed[i].old) return 1;
     return 0;
   endfunction
 
@@ -289,10 +319,15 @@ module tb;
 
   // CHECKS OF THE STATE AT THE START OF A CYCLE
   task automatic check_state();
-    if (used != 7'(sorted.size() + stage.size()))
-      fail($sformatf("used %0d, expected %0d", used, sorted.size() + stage.size()));
-    if (stage_empty != (stage.size() == 0)) fail("stage empty flag");
+    if (used != 7'(sorted.size() + stage.size() + feed.size()))
+      fail($sformatf("used %0d, expected %0d", used, sorted.size() + stage.size() + feed.size()));
+    if (stage_empty != (stage.size() == 0 && feed.size() == 0)) fail("stage empty flag");
     if (head_valid != (sorted.size() != 0)) fail("head valid");
+    if (next_valid != (sorted.size() > 1)) fail("next valid");
+    if (sorted.size() > 1 && (next_key != sorted[1].key[KEY_W-1:0] || next_old != sorted[1].old))
+      fail("entry behind the head");
+    if (head_known && sorted.size() != 0 && head_key != head_coming)
+      fail($sformatf("head key %0d, announced %0d a cycle before", head_key, head_coming));
     if (sorted.size() != 0) begin
       if (head_key != sorted[0].key[KEY_W-1:0] || head_old != sorted[0].old)
         fail($sformatf(
@@ -386,11 +421,11 @@ module tb;
         end
       end
       drain = stage.size() != 0 && sorted.size() != DEPTH;
-      room  = window - (sorted.size() + stage.size());
+      room  = window - (sorted.size() + stage.size() + feed.size());
       for (int l = 0; l < LINES; l++) begin
         if (!clear && !line_arriving(
                 l
-            ) && !end_valid[l] && room > 0 && stage.size() - int'(drain) + $countones(
+            ) && !end_valid[l] && room > 0 && stage.size() - int'(drain) + feed.size() + $countones(
                 ins_valid
             ) < 3 && pick(
                 0, 5
@@ -415,6 +450,10 @@ module tb;
           foreach (stage[i]) begin
             if (stage[i].arriving && stage[i].line == l)
               valid_count[l] = end_trunc[l] ? pick(0, stage[i].count) : stage[i].count;
+          end
+          foreach (feed[i]) begin
+            if (feed[i].arriving && feed[i].line == l)
+              valid_count[l] = end_trunc[l] ? pick(0, feed[i].count) : feed[i].count;
           end
           end_count[l*CNT_W+:CNT_W] = CNT_W'(valid_count[l]);
         end
@@ -442,6 +481,7 @@ module tb;
         if (query_valid[p] && !age && !clear) begin
           foreach (sorted[i]) if (!(pop && i == 0)) asked[p][0].push_back(sorted[i]);
           foreach (stage[i]) asked[p][0].push_back(stage[i]);
+          foreach (feed[i]) asked[p][0].push_back(feed[i]);
           for (int i = 0; i < asked[p][0].size(); i++) begin
             if (end_valid[asked[p][0][i].line] && asked[p][0][i].arriving) begin
               asked[p][0][i].count = valid_count[asked[p][0][i].line];
@@ -453,9 +493,16 @@ module tb;
       three_asked[1] = three_asked[0];
       three_asked[0] = query_valid == 3'b111;
 
+      // the DUT's head of the next cycle
+      head_known = !clear;
+      head_coming = pop ? (head_from_stage[1] ? stage_key : next_key) :
+          (head_from_stage[0] ? stage_key : head_key);
+      if (head_from_stage != 2'b00) stage_heads++;
+
       if (clear) begin
         sorted.delete();
         stage.delete();
+        feed.delete();
       end else begin
         for (int l = 0; l < LINES; l++) begin
           if (end_valid[l]) begin
@@ -474,6 +521,13 @@ module tb;
                 stage[i].trunc = end_trunc[l];
               end
             end
+            foreach (feed[i]) begin
+              if (feed[i].arriving && feed[i].line == l) begin
+                feed[i].count = valid_count[l];
+                feed[i].arriving = 0;
+                feed[i].trunc = end_trunc[l];
+              end
+            end
           end
         end
         if (pop) begin
@@ -481,6 +535,7 @@ module tb;
           pops++;
         end
         if (drain) model_insert(stage.pop_front());
+        while (feed.size() != 0) stage.push_back(feed.pop_front());
         if (age) begin
           ages_seen++;
           foreach (sorted[i]) sorted[i].old = 1;
@@ -497,7 +552,7 @@ module tb;
             e.line = l;
             e.arriving = 1;
             e.trunc = 0;
-            stage.push_back(e);
+            feed.push_back(e);
           end
         end
       end
@@ -526,18 +581,19 @@ module tb;
     random_traffic();
 
     if (pops < 1000 || queries_hit < 3000 || same_cycle_hits < 500 || ends_seen < 1000 ||
-        ages_seen == 0)
+        ages_seen == 0 || stage_heads < 100)
       fail($sformatf(
-           "too little exercised: %0d releases, %0d hits, %0d hits of three-line cycles, %0d ends, %0d ages",
+           "too little exercised: %0d releases, %0d hits, %0d hits of three-line cycles, %0d ends, %0d ages, %0d heads from the stage",
            pops,
            queries_hit,
            same_cycle_hits,
            ends_seen,
-           ages_seen
+           ages_seen,
+           stage_heads
            ));
     $display(
-        "%0d releases, %0d coverage hits (%0d of three-line cycles), %0d ends, %0d session ages",
-        pops, queries_hit, same_cycle_hits, ends_seen, ages_seen);
+        "%0d releases, %0d coverage hits (%0d of three-line cycles), %0d ends, %0d session ages, %0d heads from the stage",
+        pops, queries_hit, same_cycle_hits, ends_seen, ages_seen, stage_heads);
     if (errors == 0) $display("PASS");
     else $display("FAIL");
     $finish;
