@@ -30,7 +30,14 @@ SYNTH_LEFS       = $(SYNTH_PLATFORM)/lef/asap7_tech_1x_201209.lef \
                    $(sort $(wildcard $(SYNTH_PLATFORM)/lef/fakeram*.lef $(SYNTH_PLATFORM)/lef/fakeregfile*.lef))
 
 # PER-UNIT CHOICES
+# The sequencer's decision meets the clock only at the higher effort, which
+# takes about two and a half times as long. An effort given on the command
+# line applies to every unit.
+UNIT_EFFORT_atk_sequencer := high
+
 synth_params = $(if $(PARAMS),$(PARAMS),$(UNIT_PARAMS_$(1)))
+synth_effort = $(if $(filter command line,$(origin SYNTH_EFFORT)),$(SYNTH_EFFORT), \
+                 $(or $(UNIT_EFFORT_$(1)),$(SYNTH_EFFORT)))
 synth_resets = $(if $(UNIT_RESETS_$(1)),$(UNIT_RESETS_$(1)),rst)
 synth_sdc    = $(if $(SDC),$(SDC),$(if $(wildcard syn/$(1).sdc),syn/$(1).sdc,syn/atk_fh.sdc))
 
@@ -49,7 +56,7 @@ define synth_run
 	SYNTH_LEFS='$(strip $(SYNTH_LEFS))' \
 	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
 	SYNTH_THREADS='$(SYNTH_THREADS)' \
-	SYNTH_EFFORT='$(SYNTH_EFFORT)' \
+	SYNTH_EFFORT='$(strip $(call synth_effort,$(1)))' \
 	SYNTH_MEM_MAX_BITS='$(SYNTH_MEM_MAX_BITS)' \
 	$(SYNTH_TOOL) $(SYNTH_SCRIPT) > $(SYNTH_DIR)/$(1)/run.log 2>&1 || \
 	  { tail -n 40 $(SYNTH_DIR)/$(1)/run.log; exit 1; }
