@@ -40,6 +40,7 @@ rtl/atk_seq_insert.v
 rtl/atk_seq_index.v
 rtl/atk_seq_held.v
 rtl/atk_seq_decide.v
+rtl/atk_seq_feed.v
 rtl/atk_seq_release.v
 rtl/atk_sequencer.v
 rtl/atk_skid.v

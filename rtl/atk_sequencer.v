@@ -30,7 +30,6 @@ module atk_sequencer #(
   localparam integer EV_W = `ATK_EV_W;
   localparam integer CNT_W = `ATK_CNT16_W;
   localparam integer TQ_W = `ATK_TQ_W;
-  localparam integer SESS_W = `ATK_SESSION_W;
   localparam integer REL_W = 20;  // line distances, saturated
   localparam integer WIDE_W = 24;
   localparam integer REFS = 9;  // expected, start, previous, other lines new and old, own, first
@@ -38,12 +37,7 @@ module atk_sequencer #(
   localparam integer IDX_W = 32;  // index keys, numbers modulo 2^SEQ_W above the session base
 
   // how expected moved in a cycle, as atk_seq_decide encodes it
-  localparam [2:0] CHG_NONE = 3'd0;
   localparam [2:0] CHG_ADVANCE = 3'd6;
-
-  localparam integer REF_LINE = 3;
-  localparam integer REF_OLD = 5;
-  localparam integer REF_SELF = 7;
 
   // FUNCTIONS
   // number difference to index key, for any SEQ_W
@@ -52,24 +46,6 @@ module atk_sequencer #(
     integer b;
     begin
       for (b = 0; b < IDX_W; b = b + 1) index_key[b] = (b < SEQ_W) ? difference[b%SEQ_W] : 1'b0;
-    end
-  endfunction
-
-  // Slot of the reference that measures line other_line from line
-  // line_index. The new slot sees a packet start of the same cycle and serves
-  // the line distances. The old slot does not, and serves the rebase after a
-  // delivery or heartbeat, which the other line made with its older packet.
-  // The distance is taken modulo LINES by one conditional subtract, because it never reaches 2 * LINES.
-  function automatic integer line_ref;
-    input integer line_index;
-    input integer other_line;
-    input integer old;
-    integer distance;
-    begin
-      distance = other_line + LINES - line_index - 1;
-      if (distance >= LINES) distance = distance - LINES;
-      if (other_line == line_index) line_ref = REF_SELF;
-      else line_ref = ((old != 0) ? REF_OLD : REF_LINE) + distance;
     end
   endfunction
 
@@ -103,49 +79,14 @@ module atk_sequencer #(
     cfg_reg[`ATK_FT_PORT_R], cfg_reg[`ATK_FT_PORT_B], cfg_reg[`ATK_FT_PORT_A]
   };
 
-  // FEED STATE
+  // STATE READ BY THE CHECKERS
   reg [SEQ_W-1:0] expected_reg;
-  reg [SEQ_W-1:0] prev_expected_reg;
-  reg [SESS_W-1:0] cur_session_reg;
-  reg [SESS_W-1:0] prev_session_reg;
-  reg prev_valid_reg;
-  reg started_reg;
-  reg silent_reg;
   reg owner_valid_reg;
   reg [1:0] owner_line_reg;
-  reg [2:0] chg1_kind_reg;  // change one cycle back
-  reg [1:0] chg1_line_reg;
-  reg [CNT_W:0] chg1_offset_reg;
-  reg [2:0] chg2_kind_reg;  // change two cycles back
-  reg [1:0] chg2_line_reg;
-  reg [CNT_W:0] chg2_offset_reg;
-  reg signed [REL_W-1:0] chg1_step_reg;
-  reg signed [WIDE_W-1:0] pair_step_reg;  // advances one and two cycles back
-  reg [SEQ_W-1:0] key_base_reg;  // index keys count from here
-  reg fresh_reg;  // expected and the index did not move in the last cycle
-  reg next_ahead_valid_reg;  // the head came up behind a release or a pass
-  reg [2:0] fault1_reg;  // session fault, one and two stages before the decision
-  reg [2:0] fault2_reg;
-  reg [IDX_W-1:0] line_key_reg[0:LINES-1];  // the line's first number as an index key
-
-  // LINE STATE
-  reg [SEQ_W-1:0] pkt_first_reg[0:LINES-1];  // loaded at the decision, heartbeat number too
-  reg [CNT_W-1:0] pkt_count_reg[0:LINES-1];
-  reg [TQ_W-1:0] pkt_tq_reg[0:LINES-1];
-  reg [`ATK_CELL_W-1:0] pkt_cell_reg[0:LINES-1];
   reg [LINES-1:0] pkt_open_reg;
-  reg [LINES-1:0] pkt_current_reg;
-  reg [LINES-1:0] hb_pending_reg;
-  reg signed [REL_W-1:0] base_reg[0:LINES-1];  // first number minus expected
-  reg signed [REL_W-1:0] dist_reg[0:LINES*LINES-1];  // first number of a line minus another's
-  reg [LINES-1:0] held_reg;  // the line's packet takes HELD and DUP verdicts
-  reg [LINES-1:0] indexed_reg;  // its entry is still in the index
-  reg [LINES-1:0] dropped_reg;  // reorder drop
-  reg [CNT_W-1:0] cover_reg[0:LINES-1];  // messages covered by an earlier packet
-  reg [2*LINES-1:0] coverer_reg;  // line whose open packet set the cover
-  reg [LINES-1:0] coverer_valid_reg;
 
   // LINE INPUT AND MEASURES
+  wire [SEQ_W-1:0] prev_expected;
   wire [2:0] early_pkt;
   wire [LINES*SEQ_W-1:0] early_seq;
   wire [2:0] near_pkt;
@@ -170,7 +111,7 @@ module atk_sequencer #(
       .line_enable  (line_enable),
       .line_ports   (line_ports),
       .expected     (expected_reg),
-      .prev_expected(prev_expected_reg),
+      .prev_expected(prev_expected),
       .start_seq    (start_seq),
       .early_pkt    (early_pkt),
       .early_seq    (early_seq),
@@ -184,7 +125,6 @@ module atk_sequencer #(
 
   reg [EV_W-1:0] in3_data_reg[0:LINES-1];
   reg [SEQ_W-1:0] ms2_seq_reg[0:LINES-1];
-  reg signed [REL_W-1:0] pm2_rel_reg[0:LINES*REFS-1];
   reg [SEQ_W-1:0] in3_first[0:LINES-1];
   reg [LINES-1:0] msg3;
   reg [LINES-1:0] pkt3;
@@ -207,30 +147,9 @@ module atk_sequencer #(
       end3[i] = dec_valid[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_END;
       trunc3[i] = in3_data_reg[i][`ATK_EV_TRUNC];
     end
-    for (i = 0; i < LINES * REFS; i = i + 1) pm2_rel_reg[i] = dec_rel[i*REL_W+:REL_W];
   end
 
-  // SILENCE OF THE CURRENT SESSION
-  reg [`ATK_TS_W-1:0] last_live_reg;
-  reg [32:0] elapsed_lo_reg;
-  reg [31:0] elapsed_now_hi_reg;
-  reg [31:0] elapsed_last_hi_reg;
-  // verilator lint_off UNUSEDSIGNAL
-  reg [`ATK_TS_W-1:0] elapsed_reg;  // fraction of a nanosecond not compared
-  // verilator lint_on UNUSEDSIGNAL
-  reg [2:0] holdoff_reg;
-
-  always @(posedge clk) begin
-    elapsed_lo_reg <= {1'b0, now_ts[31:0]} - {1'b0, last_live_reg[31:0]};
-    elapsed_now_hi_reg <= now_ts[63:32];
-    elapsed_last_hi_reg <= last_live_reg[63:32];
-    elapsed_reg <= {
-      elapsed_now_hi_reg - elapsed_last_hi_reg - {31'd0, elapsed_lo_reg[32]}, elapsed_lo_reg[31:0]
-    };
-  end
-
-  wire silence_elapsed = elapsed_reg[63:48] != 16'd0 || elapsed_reg[47:16] >= silence_to;
-  // DECISION
+  // DECISION AND FEED STATE
   wire [5:0] final_verdicts;
   wire win_valid;
   wire [1:0] win_line;
@@ -245,33 +164,16 @@ module atk_sequencer #(
   wire held_write;
   wire [1:0] held_write_line;
   wire [SEQ_W-1:0] expected_next;
-  wire [SEQ_W-1:0] prev_expected_next;
-  wire [SESS_W-1:0] cur_session_next;
-  wire [SESS_W-1:0] prev_session_next;
-  wire prev_valid_next;
-  wire started_next;
-  wire silent_next;
   wire owner_valid_next;
   wire [1:0] owner_line_next;
   wire [LINES-1:0] pkt_open_next;
-  wire [LINES-1:0] pkt_current_next;
-  wire [LINES-1:0] hb_pending_next;
-  wire [LINES-1:0] held_next;
-  wire [LINES-1:0] indexed_next;
-  wire [LINES-1:0] dropped_next;
-  wire [LINES*REL_W-1:0] base_next;
-  wire [LINES*CNT_W-1:0] cover_next;
-  wire [2*LINES-1:0] coverer_next;
-  wire [LINES-1:0] coverer_valid_next;
-  wire [SEQ_W-1:0] key_base_next;
-  wire [2:0] chg_kind;
-  wire [1:0] chg_line;
-  wire [CNT_W:0] chg_offset;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [2:0] chg_kind;  // read by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
   wire signed [REL_W-1:0] chg_step;
   wire session_change;
   wire [1:0] session_total;
   wire [1:0] stale_total;
-  wire refresh;
   wire lost_take;
   wire hb_win_valid;
   wire [1:0] hb_win_line;
@@ -279,20 +181,25 @@ module atk_sequencer #(
   wire [2:0] hold_request;
   wire [LINES*REL_W-1:0] hold_base;
   wire [2:0] refused;
-  wire [3*IDX_W-1:0] start_keys;
   wire [2:0] past_held;
   wire [2:0] ins_valid;
-  // The index and the hole timer take a held packet's fields from the line
-  // registers and the packet start, which carry the same values, so that only
-  // the valid bits wait for the decision.
-  // verilator lint_off UNUSEDSIGNAL
-  wire [3*IDX_W-1:0] ins_key;
-  wire [3*CNT_W-1:0] ins_count;
-  wire [3*`ATK_CELL_W-1:0] ins_cell;
-  wire [3*TQ_W-1:0] ins_tq;
-  // verilator lint_on UNUSEDSIGNAL
   wire [2:0] idx_end;
   wire [3*CNT_W-1:0] idx_end_count;
+  wire [SEQ_W-1:0] key_base;
+  wire fresh;
+  wire next_ahead_valid;
+  wire [2:0] chg1_kind;
+  wire [2:0] chg2_kind;
+  wire [LINES*SEQ_W-1:0] line_first;
+  wire [LINES*CNT_W-1:0] line_count;
+  wire [LINES*REL_W-1:0] line_base;
+  wire [LINES*IDX_W-1:0] line_keys;
+  wire [LINES*`ATK_CELL_W-1:0] line_cells;
+  wire [LINES*TQ_W-1:0] line_times;
+  wire [2:0] pkt_current;
+  wire [2:0] indexed;
+  wire [3*IDX_W-1:0] hold_keys;
+  wire [3*TQ_W-1:0] hold_times;
 
   // hole timer
   wire timer_immediate;
@@ -353,177 +260,132 @@ module atk_sequencer #(
   wire force_loss;
   wire [2:0] force_reason;
 
-  reg [LINES*SEQ_W-1:0] line_first;
-  reg [LINES*CNT_W-1:0] line_count;
-  reg [LINES*REL_W-1:0] line_base;
-  reg [LINES*LINES*REL_W-1:0] line_dist;
-  reg [LINES*CNT_W-1:0] line_cover;
-  reg [LINES*IDX_W-1:0] line_keys;
-  reg [LINES*`ATK_CELL_W-1:0] line_cells;
-  reg [LINES*TQ_W-1:0] line_times;
-
-  always @(*) begin : pack_lines
-    integer i;
-    for (i = 0; i < LINES; i = i + 1) begin
-      line_first[i*SEQ_W+:SEQ_W] = pkt_first_reg[i];
-      line_count[i*CNT_W+:CNT_W] = pkt_count_reg[i];
-      line_base[i*REL_W+:REL_W] = base_reg[i];
-      line_cover[i*CNT_W+:CNT_W] = cover_reg[i];
-      line_keys[i*IDX_W+:IDX_W] = line_key_reg[i];
-      line_cells[i*`ATK_CELL_W+:`ATK_CELL_W] = pkt_cell_reg[i];
-      line_times[i*TQ_W+:TQ_W] = pkt_tq_reg[i];
-    end
-    for (i = 0; i < LINES * LINES; i = i + 1) line_dist[i*REL_W+:REL_W] = dist_reg[i];
-  end
-
-  atk_seq_decide #(
+  atk_seq_feed #(
       .SEQ_W (SEQ_W),
       .REFS  (REFS),
       .REL_W (REL_W),
       .WIDE_W(WIDE_W),
       .IDX_W (IDX_W)
-  ) u_decide (
-      .feed_enable       (feed_enable),
-      .reorder_on        (reorder_on),
-      .start_seq         (start_seq),
-      .silence_due       (holdoff_reg == 3'd0 && silence_elapsed),
-      .expected          (expected_reg),
-      .prev_expected     (prev_expected_reg),
-      .cur_session       (cur_session_reg),
-      .prev_session      (prev_session_reg),
-      .prev_valid        (prev_valid_reg),
-      .started           (started_reg),
-      .silent            (silent_reg),
-      .owner_valid       (owner_valid_reg),
-      .owner_line        (owner_line_reg),
-      .chg1_kind         (chg1_kind_reg),
-      .chg1_line         (chg1_line_reg),
-      .chg1_offset       (chg1_offset_reg),
-      .chg1_step         (chg1_step_reg),
-      .chg2_kind         (chg2_kind_reg),
-      .chg2_line         (chg2_line_reg),
-      .chg2_offset       (chg2_offset_reg),
-      .pair_step         (pair_step_reg),
-      .key_base          (key_base_reg),
-      .head_ahead        (head_ahead),
-      .head_valid        (head_valid),
-      .head_old          (head_old),
-      .head_count        (head_count),
-      .head_line         (head_line),
-      .head_arriving     (head_arriving),
-      .index_used        (index_used),
-      .window            (window),
-      .claim_valid       (claim_valid),
-      .claim_count       (claim_count),
-      .head_rel          (head_rel),
-      .head_before       (head_before),
-      .pkt_open          (pkt_open_reg),
-      .pkt_current       (pkt_current_reg),
-      .hb_pending        (hb_pending_reg),
-      .held              (held_reg),
-      .indexed           (indexed_reg),
-      .dropped           (dropped_reg),
-      .line_first        (line_first),
-      .line_count        (line_count),
-      .line_base         (line_base),
-      .line_dist         (line_dist),
-      .line_cover        (line_cover),
-      .coverer           (coverer_reg),
-      .line_keys         (line_keys),
-      .line_cells        (line_cells),
-      .line_times        (line_times),
-      .coverer_valid     (coverer_valid_reg),
-      .early_pkt         (early_pkt),
-      .near_pkt          (near_pkt),
-      .dec_valid         (dec_valid),
-      .dec_data          (dec_data),
-      .dec_rel           (dec_rel),
-      .dec_seq_next      (dec_seq_next),
-      .msg3              (msg3),
-      .pkt3              (pkt3),
-      .end3              (end3),
-      .fault             (fault2_reg),
-      .cover_hit         (cover_hit),
-      .cover_extent      (cover_extent),
-      .timer_immediate   (timer_immediate),
-      .hole_open         (hole_open),
-      .hole_dist         (hole_dist),
-      .lost_fire         (lost_fire),
-      .lost_mark         (lost_mark),
-      .lost_dist         (lost_dist),
-      .release_take      (release_take),
-      .release_step      (release_step),
-      .release_unindex   (release_unindex),
-      .idx_pop           (idx_pop),
-      .flush             (flush),
-      .flush_ready       (flush_ready),
-      .flush_prev        (flush_prev),
-      .flush_expected    (flush_expected),
-      .flush_start       (flush_start),
-      .flush_takeback    (flush_takeback),
-      .flush_target      (flush_target),
-      .flush_end         (flush_end),
-      .restart           (restart),
-      .admit             (admit),
-      .drop_mark         (drop_mark),
-      .final_verdicts    (final_verdicts),
-      .win_valid         (win_valid),
-      .win_line          (win_line),
-      .win_index         (win_index),
-      .win_dist          (win_dist),
-      .win_hole          (win_hole),
-      .owner_open        (owner_open),
-      .live_at_expected  (live_at_expected),
-      .held_span         (held_span),
-      .look_valid        (look_valid),
-      .look_line         (look_line),
-      .held_write        (held_write),
-      .held_write_line   (held_write_line),
-      .expected_next     (expected_next),
-      .prev_expected_next(prev_expected_next),
-      .cur_session_next  (cur_session_next),
-      .prev_session_next (prev_session_next),
-      .prev_valid_next   (prev_valid_next),
-      .started_next      (started_next),
-      .silent_next       (silent_next),
-      .owner_valid_next  (owner_valid_next),
-      .owner_line_next   (owner_line_next),
-      .pkt_open_next     (pkt_open_next),
-      .pkt_current_next  (pkt_current_next),
-      .hb_pending_next   (hb_pending_next),
-      .held_next         (held_next),
-      .indexed_next      (indexed_next),
-      .dropped_next      (dropped_next),
-      .line_base_next    (base_next),
-      .line_cover_next   (cover_next),
-      .coverer_next      (coverer_next),
-      .coverer_valid_next(coverer_valid_next),
-      .key_base_next     (key_base_next),
-      .chg_kind          (chg_kind),
-      .chg_line          (chg_line),
-      .chg_offset        (chg_offset),
-      .chg_step          (chg_step),
-      .session_change    (session_change),
-      .session_total     (session_total),
-      .stale_total       (stale_total),
-      .refresh           (refresh),
-      .lost_take         (lost_take),
-      .hb_win_valid      (hb_win_valid),
-      .hb_win_line       (hb_win_line),
-      .quiet             (quiet),
-      .hold_request      (hold_request),
-      .hold_base         (hold_base),
-      .refused           (refused),
-      .start_keys        (start_keys),
-      .past_held         (past_held),
-      .ins_valid         (ins_valid),
-      .ins_key           (ins_key),
-      .ins_count         (ins_count),
-      .ins_cell          (ins_cell),
-      .ins_tq            (ins_tq),
-      .idx_end           (idx_end),
-      .idx_end_count     (idx_end_count)
+  ) u_feed (
+      .clk             (clk),
+      .rst             (rst),
+      .now_ts          (now_ts),
+      .feed_enable     (feed_enable),
+      .reorder_on      (reorder_on),
+      .start_seq       (start_seq),
+      .silence_to      (silence_to),
+      .window          (window),
+      .expected        (expected_reg),
+      .owner_valid     (owner_valid_reg),
+      .owner_line      (owner_line_reg),
+      .pkt_open        (pkt_open_reg),
+      .early_pkt       (early_pkt),
+      .early_seq       (early_seq),
+      .near_pkt        (near_pkt),
+      .dec_valid       (dec_valid),
+      .dec_data        (dec_data),
+      .dec_rel         (dec_rel),
+      .dec_seq_next    (dec_seq_next),
+      .head_ahead      (head_ahead),
+      .head_valid      (head_valid),
+      .head_old        (head_old),
+      .head_count      (head_count),
+      .head_line       (head_line),
+      .head_arriving   (head_arriving),
+      .index_used      (index_used),
+      .index_moved     (index_moved),
+      .claim_valid     (claim_valid),
+      .claim_count     (claim_count),
+      .head_rel        (head_rel),
+      .head_before     (head_before),
+      .cover_hit       (cover_hit),
+      .cover_extent    (cover_extent),
+      .timer_immediate (timer_immediate),
+      .hole_open       (hole_open),
+      .hole_dist       (hole_dist),
+      .lost_fire       (lost_fire),
+      .lost_mark       (lost_mark),
+      .lost_dist       (lost_dist),
+      .release_take    (release_take),
+      .release_step    (release_step),
+      .release_unindex (release_unindex),
+      .idx_pop         (idx_pop),
+      .look_ahead      (look_ahead),
+      .flush           (flush),
+      .flush_ready     (flush_ready),
+      .flush_prev      (flush_prev),
+      .flush_expected  (flush_expected),
+      .admit           (admit),
+      .drop_mark       (drop_mark),
+      .flush_start     (flush_start),
+      .flush_takeback  (flush_takeback),
+      .flush_target    (flush_target),
+      .flush_end       (flush_end),
+      .restart         (restart),
+      .final_verdicts  (final_verdicts),
+      .win_valid       (win_valid),
+      .win_line        (win_line),
+      .win_index       (win_index),
+      .win_dist        (win_dist),
+      .win_hole        (win_hole),
+      .owner_open      (owner_open),
+      .live_at_expected(live_at_expected),
+      .held_span       (held_span),
+      .look_valid      (look_valid),
+      .look_line       (look_line),
+      .held_write      (held_write),
+      .held_write_line (held_write_line),
+      .expected_next   (expected_next),
+      .owner_valid_next(owner_valid_next),
+      .owner_line_next (owner_line_next),
+      .pkt_open_next   (pkt_open_next),
+      .chg_kind        (chg_kind),
+      .chg_step        (chg_step),
+      .session_change  (session_change),
+      .session_total   (session_total),
+      .stale_total     (stale_total),
+      .lost_take       (lost_take),
+      .hb_win_valid    (hb_win_valid),
+      .hb_win_line     (hb_win_line),
+      .quiet           (quiet),
+      .hold_request    (hold_request),
+      .hold_base       (hold_base),
+      .refused         (refused),
+      .past_held       (past_held),
+      .ins_valid       (ins_valid),
+      .idx_end         (idx_end),
+      .idx_end_count   (idx_end_count),
+      .prev_expected   (prev_expected),
+      .key_base        (key_base),
+      .fresh           (fresh),
+      .next_ahead_valid(next_ahead_valid),
+      .chg1_kind       (chg1_kind),
+      .chg2_kind       (chg2_kind),
+      .line_first      (line_first),
+      .line_count      (line_count),
+      .line_base       (line_base),
+      .line_keys       (line_keys),
+      .line_cells      (line_cells),
+      .line_times      (line_times),
+      .pkt_current     (pkt_current),
+      .indexed         (indexed),
+      .hold_keys       (hold_keys),
+      .hold_times      (hold_times)
   );
+
+  always @(posedge clk) begin : checked_state
+    if (rst) begin
+      expected_reg <= {SEQ_W{1'b0}};
+      owner_valid_reg <= 1'b0;
+      owner_line_reg <= 2'd0;
+      pkt_open_reg <= {LINES{1'b0}};
+    end else begin
+      expected_reg <= expected_next;
+      owner_valid_reg <= owner_valid_next;
+      owner_line_reg <= owner_line_next;
+      pkt_open_reg <= pkt_open_next;
+    end
+  end
 
   // RELEASE AND WINDOW
   atk_seq_release #(
@@ -550,7 +412,7 @@ module atk_sequencer #(
       .next_key       (next_key),
       .stage_empty    (stage_empty),
       .index_used     (index_used),
-      .ahead_known    (fresh_reg || next_ahead_valid_reg),
+      .ahead_known    (fresh || next_ahead_valid),
       .quiet          (quiet),
       .owner_open     (owner_open),
       .end3           (end3),
@@ -584,139 +446,6 @@ module atk_sequencer #(
       .force_reason   (force_reason)
   );
 
-  // STATE UPDATE
-  always @(posedge clk) begin : state_update
-    integer i, j;
-    if (rst) begin
-      expected_reg <= {SEQ_W{1'b0}};
-      prev_expected_reg <= {SEQ_W{1'b0}};
-      cur_session_reg <= {SESS_W{1'b0}};
-      prev_session_reg <= {SESS_W{1'b0}};
-      prev_valid_reg <= 1'b0;
-      started_reg <= 1'b0;
-      silent_reg <= 1'b0;
-      owner_valid_reg <= 1'b0;
-      owner_line_reg <= 2'd0;
-      chg1_kind_reg <= CHG_NONE;
-      chg1_line_reg <= 2'd0;
-      chg1_offset_reg <= {(CNT_W + 1) {1'b0}};
-      chg2_kind_reg <= CHG_NONE;
-      chg2_line_reg <= 2'd0;
-      chg2_offset_reg <= {(CNT_W + 1) {1'b0}};
-      chg1_step_reg <= {REL_W{1'b0}};
-      pair_step_reg <= {WIDE_W{1'b0}};
-      next_ahead_valid_reg <= 1'b0;
-      key_base_reg <= {SEQ_W{1'b0}};
-      fresh_reg <= 1'b0;
-      last_live_reg <= {`ATK_TS_W{1'b0}};
-      holdoff_reg <= 3'd0;
-      pkt_open_reg <= {LINES{1'b0}};
-      pkt_current_reg <= {LINES{1'b0}};
-      hb_pending_reg <= {LINES{1'b0}};
-      held_reg <= {LINES{1'b0}};
-      indexed_reg <= {LINES{1'b0}};
-      dropped_reg <= {LINES{1'b0}};
-      coverer_reg <= {(2 * LINES) {1'b0}};
-      coverer_valid_reg <= {LINES{1'b0}};
-      for (i = 0; i < LINES; i = i + 1) begin
-        base_reg[i]  <= {REL_W{1'b0}};
-        cover_reg[i] <= {CNT_W{1'b0}};
-      end
-      for (i = 0; i < LINES * LINES; i = i + 1) dist_reg[i] <= {REL_W{1'b0}};
-    end else begin
-      key_base_reg <= key_base_next;
-      fresh_reg <= chg_kind == CHG_NONE && !index_moved && !idx_pop && ins_valid == 3'b000 &&
-          idx_end == 3'b000 && !session_change;
-      expected_reg <= expected_next;
-      prev_expected_reg <= prev_expected_next;
-      cur_session_reg <= cur_session_next;
-      prev_session_reg <= prev_session_next;
-      prev_valid_reg <= prev_valid_next;
-      started_reg <= started_next;
-      silent_reg <= silent_next;
-      owner_valid_reg <= owner_valid_next;
-      owner_line_reg <= owner_line_next;
-      chg1_kind_reg <= chg_kind;
-      chg1_line_reg <= chg_line;
-      chg1_offset_reg <= chg_offset;
-      chg2_kind_reg <= chg1_kind_reg;
-      chg2_line_reg <= chg1_line_reg;
-      chg2_offset_reg <= chg1_offset_reg;
-      chg1_step_reg <= chg_step;
-      pair_step_reg <= {{(WIDE_W - REL_W) {chg_step[REL_W-1]}}, chg_step} +
-          {{(WIDE_W - REL_W) {chg1_step_reg[REL_W-1]}}, chg1_step_reg};
-      next_ahead_valid_reg <= look_ahead && !session_change;
-      if (refresh) begin
-        last_live_reg <= now_ts;
-        holdoff_reg   <= 3'd4;
-      end else if (holdoff_reg != 3'd0) begin
-        holdoff_reg <= holdoff_reg - 1'b1;
-      end
-      pkt_open_reg <= pkt_open_next;
-      pkt_current_reg <= pkt_current_next;
-      hb_pending_reg <= hb_pending_next;
-      held_reg <= held_next;
-      indexed_reg <= indexed_next;
-      dropped_reg <= dropped_next;
-      coverer_reg <= coverer_next;
-      coverer_valid_reg <= coverer_valid_next;
-      for (i = 0; i < LINES; i = i + 1) begin
-        base_reg[i]  <= base_next[i*REL_W+:REL_W];
-        cover_reg[i] <= cover_next[i*CNT_W+:CNT_W];
-      end
-      // line distances follow the packet that reaches the decision
-      for (i = 0; i < LINES; i = i + 1) begin
-        if (pkt3[i]) begin
-          for (j = 0; j < LINES; j = j + 1) begin
-            if (j != i) begin
-              dist_reg[i*LINES+j] <= pm2_rel_reg[i*REFS+line_ref(i, j, 0)];
-              dist_reg[j*LINES+i] <= -pm2_rel_reg[i*REFS+line_ref(i, j, 0)];
-            end
-          end
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin : packet_fields
-    integer i;
-    for (i = 0; i < LINES; i = i + 1) begin
-      if (pkt3[i]) begin
-        pkt_first_reg[i] <= in3_first[i];
-        pkt_count_reg[i] <= in3_data_reg[i][`ATK_EV_COUNT];
-        pkt_tq_reg[i] <= in3_data_reg[i][`ATK_EV_TQ];
-        pkt_cell_reg[i] <= in3_data_reg[i][`ATK_EV_CELL];
-        line_key_reg[i] <= start_keys[i*IDX_W+:IDX_W];
-      end
-    end
-  end
-
-  // SESSION FAULT
-  // A packet whose first number is 2^31 or more above expected is dropped as
-  // stale. It is measured against expected at the first stage, two cycles
-  // before the decision, which moves expected by far less than 2^31.
-  function automatic far_ahead;
-    input [SEQ_W-1:0] ahead;
-    integer b;
-    begin
-      far_ahead = 1'b0;
-      for (b = 31; b < SEQ_W - 1; b = b + 1) if (ahead[b%SEQ_W]) far_ahead = 1'b1;
-      if (ahead[SEQ_W-1]) far_ahead = 1'b0;
-    end
-  endfunction
-
-  always @(posedge clk) begin : session_fault
-    integer i;
-    if (rst) begin
-      fault1_reg <= 3'b000;
-      fault2_reg <= 3'b000;
-    end else begin
-      for (i = 0; i < LINES; i = i + 1)
-      fault1_reg[i] <= early_pkt[i] && far_ahead(early_seq[i*SEQ_W+:SEQ_W] - expected_reg);
-      fault2_reg <= fault1_reg;
-    end
-  end
-
   // HELD PACKETS
   atk_seq_held #(
       .SEQ_W(SEQ_W),
@@ -729,7 +458,7 @@ module atk_sequencer #(
       .flush          (flush),
       .session_change (session_change),
       .expected       (expected_reg),
-      .key_base       (key_base_reg),
+      .key_base       (key_base),
       .early_pkt      (early_pkt),
       .early_seq      (early_seq),
       .new_valid      (ins_valid),
@@ -770,6 +499,20 @@ module atk_sequencer #(
       .claim_count    (claim_count)
   );
 
+  // LINE FIELDS
+  reg [SEQ_W-1:0] pkt_first[0:LINES-1];
+  reg [TQ_W-1:0] pkt_tq[0:LINES-1];
+  reg signed [REL_W-1:0] base[0:LINES-1];
+
+  always @(*) begin : unpack_lines
+    integer i;
+    for (i = 0; i < LINES; i = i + 1) begin
+      pkt_first[i] = line_first[i*SEQ_W+:SEQ_W];
+      pkt_tq[i] = line_times[i*TQ_W+:TQ_W];
+      base[i] = line_base[i*REL_W+:REL_W];
+    end
+  end
+
   // PACKET OUTCOMES
   wire late_recovery;
   wire win_first;
@@ -782,7 +525,7 @@ module atk_sequencer #(
       .hole(win_hole),
       .lost_take(lost_take),
       .pkt_start(pkt3),
-      .pkt_end(end3 & ~indexed_reg),
+      .pkt_end(end3 & ~indexed),
       .pkt_trunc(trunc3),
       .line_open(pkt_open_reg),
       .pkt_cell(line_cells),
@@ -805,20 +548,15 @@ module atk_sequencer #(
   reg [3*CNT_W-1:0] drop_count;
   reg [3*TQ_W-1:0] drop_tq;
 
-  reg [3*IDX_W-1:0] hold_keys;
-  reg [3*TQ_W-1:0] hold_times;
-
-  // A packet is held at its start or, past the carrier of expected, at a message.
   always @(*) begin : drop_fields
     integer i;
     for (i = 0; i < LINES; i = i + 1) begin
       drop_first[i*SEQ_W+:SEQ_W] = in3_first[i];
       drop_count[i*CNT_W+:CNT_W] = in3_data_reg[i][`ATK_EV_COUNT];
       drop_tq[i*TQ_W+:TQ_W] = in3_data_reg[i][`ATK_EV_TQ];
-      hold_keys[i*IDX_W+:IDX_W] = pkt3[i] ? start_keys[i*IDX_W+:IDX_W] : line_key_reg[i];
-      hold_times[i*TQ_W+:TQ_W] = pkt3[i] ? in3_data_reg[i][`ATK_EV_TQ] : pkt_tq_reg[i];
     end
   end
+
   atk_seq_holes #(
       .FEED  (FEED),
       .SEQ_W (SEQ_W),
@@ -838,12 +576,12 @@ module atk_sequencer #(
       .win_line(win_line),
       .win_dist(win_dist),
       .win_number(ms2_seq_reg[win_line]),
-      .win_tq(pkt_tq_reg[win_line]),
+      .win_tq(pkt_tq[win_line]),
       .hb_valid(hb_win_valid),
       .hb_line(hb_win_line),
-      .hb_dist(base_reg[hb_win_line]),
-      .hb_number(pkt_first_reg[hb_win_line]),
-      .hb_tq(pkt_tq_reg[hb_win_line]),
+      .hb_dist(base[hb_win_line]),
+      .hb_number(pkt_first[hb_win_line]),
+      .hb_tq(pkt_tq[hb_win_line]),
       .held_valid(reorder_on && head_live && head_ahead > 0),
       .held_dist(held_dist),
       .held_number(head_number),
@@ -852,8 +590,8 @@ module atk_sequencer #(
       .ins_valid(ins_valid),
       .ins_key(hold_keys),
       .ins_tq(hold_times),
-      .expected_key(index_key(expected_reg - key_base_reg)),
-      .hold(reorder_on && (!fresh_reg || chg1_kind_reg == CHG_ADVANCE || chg2_kind_reg == CHG_ADVANCE)),
+      .expected_key(index_key(expected_reg - key_base)),
+      .hold(reorder_on && (!fresh || chg1_kind == CHG_ADVANCE || chg2_kind == CHG_ADVANCE)),
       .force_loss(force_loss || flush),
       .force_reason(flush ? `ATK_LR_SESSION : force_reason),
       .advance_valid(release_take),
@@ -892,12 +630,12 @@ module atk_sequencer #(
       .clk       (clk),
       .rst       (rst),
       .look_valid(look_valid),
-      .look_key  (pkt_first_reg[look_line][KEY_W-1:0]),
-      .look_tq   (pkt_tq_reg[look_line]),
+      .look_key  (pkt_first[look_line][KEY_W-1:0]),
+      .look_tq   (pkt_tq[look_line]),
       .look_b    (look_line[0]),
       .write     (hist_write),
-      .write_key (pkt_first_reg[hist_line][KEY_W-1:0]),
-      .write_tq  (pkt_tq_reg[hist_line]),
+      .write_key (pkt_first[hist_line][KEY_W-1:0]),
+      .write_tq  (pkt_tq[hist_line]),
       .write_b   (hist_line[0]),
       .clear     (session_change),
       .m_sk_valid(m_sk_valid),
@@ -921,7 +659,7 @@ module atk_sequencer #(
       .rst(rst),
       .msg(msg3),
       .pkt(pkt3),
-      .current(pkt_current_reg),
+      .current(pkt_current),
       .verdict(final_verdicts),
       .stale_total(stale_total),
       .session_total(session_total),

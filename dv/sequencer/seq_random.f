@@ -13,7 +13,9 @@ rtl/atk_seq_insert.v
 rtl/atk_seq_index.v
 rtl/atk_seq_held.v
 rtl/atk_seq_decide.v
+rtl/atk_seq_feed.v
 rtl/atk_seq_release.v
 rtl/atk_sequencer.v
 dv/checkers/atk_sequencer_chk.sv
+dv/checkers/atk_seq_feed_chk.sv
 dv/sequencer/tb_atk_seq_random.sv
