@@ -186,14 +186,14 @@ threads of a shared machine.
      - 858.3
      - 1.6
    * - ``atk_sequencer``
-     - 154,318
-     - 19,900
+     - 152,485
+     - 19,501
      - 2
-     - 21,088
-     - -768.1
-     - -1,145.0
-     - -1,145.0
-     - 32.1
+     - 20,977
+     - 0.2
+     - -352.1
+     - -352.1
+     - 682.6
    * - ``atk_seq_index``
      - 111,454
      - 8,284
@@ -278,7 +278,7 @@ threads of a shared machine.
 
 The rows of ``atk_join_xbar`` and ``atk_join_bank`` come from a later run,
 ``make synth-units SYNTH_UNITS="atk_join_xbar atk_join_bank"``, after the changes described under "Crossbar
-and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). The ``atk_seq_index`` row comes from ``make synth-unit-atk_seq_index`` after the changes under "Held index" below, and the ``atk_sequencer`` row from ``make synth-unit-atk_sequencer`` on the sequencer with the held index, the release step's look-ahead and the hole timer's revealing list (last paragraph of "Held index"). Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
+and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). The ``atk_seq_index`` row comes from ``make synth-unit-atk_seq_index`` after the changes under "Held index" below, and the ``atk_sequencer`` row from ``make synth-unit-atk_sequencer`` with the insert stage a cycle after the decision, at the higher effort that ``tools/synth.mk`` sets for this unit (see "Insert stage a cycle after the decision"), on two threads. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
 machine under heavy load.
 
 The ``atk_pkt_buffer`` row was measured again after the change of its pop path, with
@@ -534,7 +534,7 @@ and they are not listed.
      - 54.0
      - -179.1
      - -179.1
-   * - release look-ahead and revealing list added (table row)
+   * - release look-ahead and revealing list added
      - ``atk_sequencer``
      - 154,318
      - 19,900
@@ -603,18 +603,103 @@ out and needs the head's slot a cycle ahead. This was not done.
 
 The release step then gained a look-ahead of the entry behind the head, so that heads leave one a cycle, and
 the hole timer gained a list of revealing packets in a RAM behind the wrapper (the two macros). With both,
-``make synth-unit-atk_sequencer`` misses by 768.1 ps under the estimate and by 1,145.0 ps with an ideal clock.
-The worst path runs from the look-ahead's valid flag (``next_ahead_valid_reg``) through the head distance,
-the held span and the decision into a covered count (``cover_reg[2]``) and, with an ideal clock, into the
-insert stage (``u_index.stage_cell_reg``), 89 to 93 cells deep. The head distance that the decision reads has
-to come from a register again, a cycle ahead of the release.
+``make synth-unit-atk_sequencer`` missed by 768.1 ps under the estimate and by 1,145.0 ps with an ideal clock,
+and a run of the same RTL at the start of the changes below gave the same figures. The worst path ran from
+the look-ahead's valid flag (``next_ahead_valid_reg``) through the head distance, the held span and the
+decision into a covered count (``cover_reg[2]``) and, with an ideal clock, into the insert stage
+(``u_index.stage_cell_reg``), 89 to 93 cells deep.
 
-One change was tried and not kept. Loading the next entry's distance into the head register at a pop, so that
-the decision reads it from a register, gained 35.3 ps with an ideal clock (-1,109.7 ps) and lost 19.3 ps under
-the estimate (-787.4 ps), in two runs. The worst paths then start at a line's message index
-(``u_measure.in3_data_reg``) and run through the decision into the insert stage (``u_index.stage_tq_reg`` and
-``stage_key_reg``, 89 to 94 cells), so the limit is that a packet is decided and inserted in one cycle. The
-insert has to move to the next cycle, which changes when an inserted packet is seen by the coverage compare.
+One change was tried before and not kept. Loading the next entry's distance into the head register at a pop,
+so that the decision reads it from a register, gained 35.3 ps with an ideal clock (-1,109.7 ps) and lost
+19.3 ps under the estimate (-787.4 ps), in two runs. The worst paths then started at a line's message index
+(``u_measure.in3_data_reg``) and ran through the decision into the insert stage (``u_index.stage_tq_reg`` and
+``stage_key_reg``, 89 to 94 cells), because a packet was decided and inserted in one cycle.
+
+Insert stage a cycle after the decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decision now sets one valid bit per line in a registered insert stage in line order
+(``atk_seq_insert``), and the three-entry stage that sorts into the index takes the entry in the next cycle.
+The key, count, cell and packet time of an entry come from the line's packet registers, which load at the
+packet start and hold until the line's next start, so they carry the values that the decision used to insert.
+A bound checker (``atk_seq_feed_chk``) asserts this for every insert. The coverage compare searches the new
+stage as three more leaves of its last group, and the window counts it. The head distance register follows
+the head of the next cycle after a pop or a drain, the head count leaves the decision's path through a
+register before the counters, and the lines' open packets need no test against the insert of the same
+cycle. The runs, all ``make synth-unit-atk_sequencer`` at the slow corner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cells
+     - registers
+     - area (um2)
+     - layout estimate (ps)
+     - ideal clock (ps)
+     - run time (s)
+   * - before the change, again
+     - 154,318
+     - 19,900
+     - 21,088
+     - -768.1
+     - -1,145.0
+     - 45.0
+   * - registered insert stage, fields from the decision
+     - 154,853
+     - 19,901
+     - 21,093
+     - -678.7
+     - -970.7
+     - 53.1
+   * - fields from the line registers, held count registered
+     - 156,819
+     - 19,501
+     - 21,333
+     - -288.6
+     - -509.0
+     - 64.7
+   * - open packets without the insert test
+     - 153,676
+     - 19,501
+     - 20,971
+     - -261.1
+     - -539.5
+     - 71.1
+   * - the same at the higher effort
+     - 152,485
+     - 19,501
+     - 20,977
+     - 0.2
+     - -352.1
+     - 170.4
+   * - decision moved into ``atk_seq_feed`` (table row)
+     - 152,485
+     - 19,501
+     - 20,977
+     - 0.2
+     - -352.1
+     - 682.6
+
+The first five runs used four threads, the last two threads of a machine under heavy load. The split of the
+decision into its own module gave the same figures.
+
+At the default effort the worst path runs from ``owner_line_reg`` through the verdicts, the change of
+expected, the rebase of the third line's new packet, its hold request and the window's admission into the
+covered count ``cover_reg[2]`` (77 cells), all inside the decision and the release step. The stage's own
+fields, the hole timer's inputs and the held count are off that path. At the higher effort the sequencer meets
+the clock by 0.2 ps under the estimate, from the head count (``u_held.u_index.entry_count_reg[0]``) to
+``u_feed.coverer_reg[5]``, which leaves no margin. With an ideal clock the worst path is -352.1 ps, from
+``owner_line_reg`` to ``u_holes.hole_open``, and paths between registers are as negative, so the sequencer is
+a path to watch after layout. The decision of a third line's packet after the verdicts of the same cycle is
+what is left, and shortening it needs the decision to form its hold requests for each change of expected in
+parallel.
+
+One more change was tried and not kept. Taking the head distance in the decision's own cycle from the head
+key, expected and the session base, so that it is never a cycle old after expected moves, gave -38.0 ps under
+the estimate and -609.7 ps with an ideal clock at the higher effort (one run on two threads, 680.8 s). The
+ideal-clock path ran from the head key (``u_held.u_index.entry_key_reg[0]``) through the held span and the
+decision into ``held_count_reg``.
 
 Design-review evidence
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -748,14 +833,20 @@ error. The warnings are of two kinds.
      - ``shadow`` at ``index_reg`` (10 bits, 589 counters)
      - Harmless. The value is used only under ``hit_reg``, which is set only for an index in range.
    * - ``atk_sequencer``
-     - ``atk_sequencer.v:445``, ``485``, ``488``, ``870``, ``895``, ``896``, ``atk_seq_outcome.v:67``, ``161``
-     - arrays of three lines (or 3 x 3, 3 x 4, 3 x 9) at a two-bit line number
-     - Harmless. ``owner_line_reg``, ``win_line``, ``look_line``, ``emit_line`` and ``from_line`` are only ever
-       given the values 0 to 2.
+     - ``atk_sequencer.v:578`` to ``583``, ``atk_seq_verdicts.v:68``, ``82``, ``atk_seq_decide.v:382``, ``383``,
+       ``558``, ``atk_seq_release.v:104``, ``105``, ``atk_seq_outcome.v:82``, ``186``
+     - arrays of three lines (or 3 x 3, 3 x 4) at a two-bit line number
+     - Harmless. ``owner_line``, ``win_line``, ``hb_win_line``, ``head_line`` and the line numbers derived from
+       them are only ever given the values 0 to 2.
    * - ``atk_sequencer``
-     - ``atk_sequencer.v:445`` to ``452``
-     - ``pm2_rel_reg`` inside ``rebase``
-     - Harmless. The calling block (``decide``) also reads ``pm2_rel_reg`` directly, so it wakes on every change.
+     - ``atk_seq_decide.v:290`` to ``297``
+     - ``pm2_rel`` inside ``rebase``
+     - Harmless. The calling block (``decide``) also reads ``pm2_rel`` directly, so it wakes on every change.
+   * - ``atk_sequencer``
+     - ``atk_seq_release.v:79``
+     - ``head_ahead`` inside ``above_head``
+     - Not judged harmless. The calling block (``admission``) reads ``head_ahead`` only through the function,
+       so an event-driven simulator does not wake it when the head distance alone changes.
 
 Limits of these results
 -----------------------

@@ -44,7 +44,7 @@ What is built and runs in the tests today:
 - Sequencer per feed: A, B and recovery lines with a fixed verdict latency, first copy wins, line ownership of a
   packet, A/B skew samples, session change with a start number, stale-session drop and taking the previous
   session back after a silence. With a reorder window and a timeout set, packets that arrive ahead of the
-  expected number wait in a per-feed held index of up to 64 entries (three-entry insert stage, coverage of
+  expected number wait in a per-feed held index of up to 64 entries (insert stages, coverage of
   later copies, release of the head at expected, truncated head shrinking), holes age on the block time and
   get their gap record at the reorder timeout and their lost record at the sum of both timeouts, also while
   every line is idle, and the window-full, quota and reorder-drop rules apply. The owner delivers through the
@@ -120,10 +120,13 @@ by reading the design.
 - An owner delivers through the range of the held head only (T4), and only when the head started before the
   owner's packet. When one run spans two held packets, the owner delivers the second one's numbers with DELIVER,
   so they are joined twice, although each is still delivered once.
-- The decision reads the held head's distance to expected from a register, so in the cycle after the head
-  changes another line's message can be judged against the old head. A directed case of this passes, and a
-  fix that measures the head through each line's packet was backed out untested at the top level. The random
-  race cases that join a number twice may come from it.
+- The decision reads the held head's distance to expected from a register. The register follows a new head
+  after a pop, a release's look-ahead or a drain that puts a new entry first, so the head's count and distance
+  belong to one packet. After expected moves by a delivery, a heartbeat, a lost record or a release without
+  the look-ahead, the distance is one cycle old, so in that cycle another line's message at expected can be
+  judged against the head's old distance. Measuring the distance in the decision's own cycle removes this but
+  misses the clock (`doc/synthesis.rst`, "Insert stage a cycle after the decision"). The random race cases
+  that join a number twice may come from it.
 - A live copy that runs past the owner or a held head is held from that message (protocol model case M2).
   With the window full it is dropped from that message, and a packet that an earlier one carries at its first
   number is not held (DUP up to the covered number, DROP above), but neither sends a reorder-drop record. A
@@ -141,16 +144,20 @@ by reading the design.
   `immediate` task through step 10, and both were stopped, so the target fails. Its cover task shows that a
   release needs 12 steps and a lost record after a timeout 17. Figures are in `doc/verification.rst`
   (Sequencer proof).
-- `known-seq_random` still fails on two directed cases and 24 generated ones. In the case where a reorder
+- `known-seq_random` still fails on two directed cases and 22 of its 24 generated ones (`race_w8_s2` and
+  `race_w8_session_s1` pass since the insert stage moved a cycle after the decision, with 597 errors in all
+  where there were 649). In the case where a reorder
   drop outlives the owner, the dropped copy gets DELIVER with a full outcome and no gap, lost or reorder-drop
   record is sent. In the late-recovery case a recovery packet below expected at its start counts LATE_RECOV
   twice. The `exact_*` cases differ from the model in verdicts, outcomes, records (the revealing line and packet
   time among them) and skew samples. The `race_*` and `recover_only_*` cases break the scoreboard's own rules:
   a number joined twice, a number neither delivered nor lost, a gap and lost record whose last number is one
   below its first, overlapping gap records, and REORDER counts above the number of reorder-drop records.
-- The message decision and the release step are split out of `atk_sequencer.v` (into `atk_seq_decide.v` and
-  `atk_seq_release.v`), which keeps the feed state and the wiring of the units. Both are still over the house
-  limit of about 600 lines of logic, and the decision's held-packet part is still to be split out.
+- `atk_sequencer.v` keeps the configuration, the registers that the bound checker reads and the wiring of
+  its units (675 lines). The decision with the feed and line state it reads is in `atk_seq_feed.v`, the held
+  index with its insert stages, coverage queries and head distance in `atk_seq_held.v`, and the release step
+  in `atk_seq_release.v`. `atk_seq_decide.v` is still over the house limit of about 600 lines of logic, and
+  its held-packet part is still to be split out.
 - With both timeouts zero (or a window of 0) holes are declared at once, and the sequencer can then declare one
   number lost at a handover when one line overtakes the current owner across a packet boundary, although the
   overtaking copy carried it.
