@@ -195,14 +195,14 @@ threads of a shared machine.
      - -352.1
      - 682.6
    * - ``atk_seq_index``
-     - 111,454
-     - 8,284
+     - 114,226
+     - 8,143
      - 0
-     - 13,268
-     - 19.3
-     - -349.6
-     - 44.7
-     - 204.4
+     - 13,493
+     - 16.0
+     - -280.2
+     - 18.5
+     - 64.7
    * - ``atk_join_xbar``
      - 129,017
      - 18,632
@@ -278,7 +278,7 @@ threads of a shared machine.
 
 The rows of ``atk_join_xbar`` and ``atk_join_bank`` come from a later run,
 ``make synth-units SYNTH_UNITS="atk_join_xbar atk_join_bank"``, after the changes described under "Crossbar
-and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). The ``atk_seq_index`` row comes from ``make synth-unit-atk_seq_index`` after the changes under "Held index" below, and the ``atk_sequencer`` row from ``make synth-unit-atk_sequencer`` with the insert stage a cycle after the decision, at the higher effort that ``tools/synth.mk`` sets for this unit (see "Insert stage a cycle after the decision"), on two threads. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
+and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). The ``atk_seq_index`` row comes from ``make synth-unit-atk_seq_index`` with the insert stage a cycle after the decision (see "Held index" below, on four threads), and the ``atk_sequencer`` row from ``make synth-unit-atk_sequencer`` with the insert stage a cycle after the decision, at the higher effort that ``tools/synth.mk`` sets for this unit (see "Insert stage a cycle after the decision"), on two threads. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
 machine under heavy load.
 
 The ``atk_pkt_buffer`` row was measured again after the change of its pop path, with
@@ -526,7 +526,7 @@ and they are not listed.
      - -2.1
      - -292.8
      - -292.8
-   * - high part tested without carries (table rows)
+   * - high part tested without carries
      - ``atk_sequencer``
      - 138,073
      - 17,366
@@ -542,7 +542,7 @@ and they are not listed.
      - -768.1
      - -1,145.0
      - -1,145.0
-   * - high part tested without carries (table rows)
+   * - high part tested without carries
      - ``atk_seq_index``
      - 111,454
      - 8,284
@@ -550,6 +550,14 @@ and they are not listed.
      - 19.3
      - -349.6
      - 44.7
+   * - insert stage a cycle after the decision (table row)
+     - ``atk_seq_index``
+     - 114,226
+     - 8,143
+     - 13,493
+     - 16.0
+     - -280.2
+     - 18.5
 
 In the first run both units met under the estimate.
 
@@ -682,7 +690,10 @@ cycle. The runs, all ``make synth-unit-atk_sequencer`` at the slow corner:
      - 682.6
 
 The first five runs used four threads, the last two threads of a machine under heavy load. The split of the
-decision into its own module gave the same figures.
+decision into its own module gave the same figures. The index alone, with the insert stage, meets with 16.0 ps
+under the estimate and 18.5 ps between registers (``make synth-unit-atk_seq_index``, 114,226 cells, 8,143
+registers). Its worst path with an ideal clock (-280.2 ps) starts at the input ``end_valid`` under the 40 %
+input budget, which the sequencer drives from its event and line registers.
 
 At the default effort the worst path runs from ``owner_line_reg`` through the verdicts, the change of
 expected, the rebase of the third line's new packet, its hold request and the window's admission into the
@@ -717,14 +728,18 @@ Design-review evidence
 Large build
 -----------
 
-We synthesized the whole large build three times as one flat design. The first run gave -179.5 ps under the
+We synthesized the whole large build four times as one flat design. The first run gave -179.5 ps under the
 layout estimate. The second, after the changes under "Changed paths" but before the crossbar and bank changes,
 gave -179.8 ps and still needed the flop-array limit raised to 20,000 bits. The third run, ``make synth`` with
 the limit at its default of 4,096 bits, took the design with the crossbar split per bank, the bank's window
 bounds a stage earlier, the buffer's pop path taken apart and the sequencer split, but without the held index
 of the sequencer and without the output gates added for reset. It took 19 minutes 38 seconds of wall time on
-four threads (25 minutes of processor time). Only the slow corner was run, hold was not timed and no layout
-was run.
+four threads (25 minutes of processor time). The fourth run, ``make synth`` again, took the design with the
+held index, the release look-ahead, the hole timer's revealing list and the insert stage a cycle after the
+decision (the RTL before the decision moved into ``atk_seq_feed``, which gives the same sequencer netlist in
+the unit runs). It ran at the default effort, took 42 minutes of wall time on four threads of a heavily
+loaded machine (48 minutes of processor time) and peaked at about 17.7 GB of memory, which left the
+machine with under 1 GB free. Only the slow corner was run, hold was not timed and no layout was run.
 
 .. list-table::
    :header-rows: 1
@@ -732,24 +747,31 @@ was run.
    * - figure
      - second run
      - third run
+     - fourth run
    * - cells
      - 3,278,942
      - 3,429,523
+     - 7,061,909
    * - registers
      - 701,732
      - 720,264
+     - 1,082,904
    * - macros
      - 2,432
      - 2,432
+     - 2,496
    * - area
      - 1,222,624 um2
      - 1,242,124 um2
+     - 1,731,897 um2
    * - slack, layout estimate
      - -179.8 ps
      - -104.5 ps
+     - -900.2 ps
    * - slack, ideal clock
      - -901.8 ps
      - -588.7 ps
+     - -1,660.1 ps
 
 - In the third run the only path reported under the estimate runs from the write-stage forward of a join
   bank to its aging test (``u_core.g_bank[2].u_bank.cmp_wr_fwd[1]`` to ``dec_expired[7]``, 46 cells, 31 of
@@ -761,6 +783,18 @@ was run.
   26.3 ps with an ideal clock on the same rebase path. The estimate does not list it.
 - The buffer's pop path, the worst path with an ideal clock in the first two runs (-901.8 ps to
   ``done_reg``), is no longer the worst.
+- In the fourth run the worst path under the estimate is a sequencer's decision, from the head distance
+  (``u_core.g_feed[12].u_sequencer.u_held.head_ahead_reg``) through the held span, the verdicts and the
+  window's admission into the covered count ``cover_reg[2]`` (93 cells). With an ideal clock it is the same
+  decision in another feed, from ``owner_line_reg`` to ``cover_reg[2]`` (97 cells). The fifty worst endpoints
+  are all in sequencers. The sequencer alone meets only at the higher effort, and this run used the default
+  effort for the whole design. With the clock out of reach by that much, synthesis aims only at what it can
+  reach, so other paths may miss by as much as the worst, and the run says nothing about them. The next worst
+  paths it lists start at the reset input (to ``s_axis_tready[0]``, -603.3 ps, and to the ring DMA's
+  ``prod_reg``, -542.9 ps), nets that the router will buffer.
+- The held index, the revealing list and the insert stage double the cell count of the third run and add
+  about 490,000 um2 (39 %) and 363,000 registers over the 32 feeds. The 64 more macros are the revealing
+  lists, two per feed.
 
 Flop arrays over 4,096 bits
 ---------------------------

@@ -104,7 +104,7 @@ with `make synth` and `make synth-units` (figures in `doc/synthesis.rst`).
 | latency | a match decided within 32 cycles of the message's last beat | 200,000 matches, median 16, maximum 27 cycles | `make test-throughput` |
 | join eviction near 75% occupancy | every match inside the window reports its delay | one large-build bank at 74% (12,124 live of 16,384 entries), random keys: 49,157 inserts, 5,540 stashed, 5,536 relocated, 0 evicted, every second copy found its entry | `make test-bank` |
 | short packets at line rate | no input stall | back-to-back 92-byte frames on every port with no stall, both builds | `make test-buffer`, `make test-buffer_large` |
-| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the sequencer meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units); the sequencer misses by 768.1 ps since the release look-ahead; the whole large build, last run without the held index, misses by 104.5 ps (see known issues) | `make synth-units`, `make synth-unit-atk_sequencer`, `make synth` |
+| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units), the sequencer by 0.2 ps at the higher effort set for it. The whole large build misses by 900.2 ps on a sequencer's decision (see known issues) | `make synth-units`, `make synth-unit-atk_sequencer`, `make synth` |
 
 The latency figure comes from a monitor on the banks' records and the MAC model's schedule, so it can be off by
 one cycle. Synthesis covers the slow corner only, without hold timing or layout.
@@ -182,22 +182,21 @@ by reading the design.
   No scenario takes a snapshot during a scrub.
 - Output quota drops keep the admission quota from ever being reached only while the admission quota is at
   least the output quota plus (2 x NUM_PORTS + 2) times the largest packet in cells.
-- Timing at 2.60 ns (slow corner only, no hold, no layout): every unit but the sequencer (below) meets under the
-  layout estimate, but the whole large build misses by 104.5 ps after three runs of `make synth` (-179.5, -179.8 and -104.5 ps), on a
-  join bank's path from the write-stage forward to the aging test (31 full adders left as a ripple in the
-  flat build; the bank alone meets by 3.1 ps). With an ideal clock the whole build's worst path is -588.7 ps in
-  a sequencer's rebase (`u_measure.in3_data_reg` to `base_reg`), and in the units alone the buffer's
-  allocator (-197 ps) and fetch path (-246 ps) stay below -100 ps between registers, with their reasons in
-  `doc/synthesis.rst`. The third run had neither the output gates added for reset nor the held index. The
-  held index meets alone (19.3 ps under the estimate) and met inside the sequencer (54.0 ps) before the
-  release step's look-ahead and the hole timer's revealing list were added. With them the sequencer misses
-  by 768.1 ps under the estimate and 1,145.0 ps with an ideal clock (`make synth-unit-atk_sequencer`, one
-  run), from the look-ahead's valid flag through the head distance and the decision into a covered count and
-  the insert stage. Reading the head distance from a register was tried and gained 35.3 ps with an ideal
-  clock only, because a packet is decided and inserted in the same cycle; the insert is still to be moved a
-  cycle later. The index makes each sequencer about three times larger (21,088 um2 and 19,900 registers
-  a feed), about 415,000 um2 more over 32 feeds, and the large build has not been run again with it. Its
-  largest flop array is 2,560 bits (`doc/synthesis.rst`, "Held index").
+- Timing at 2.60 ns (slow corner only, no hold, no layout): every unit meets under the layout estimate, the
+  sequencer by 0.2 ps only at the higher synthesis effort that `tools/synth.mk` sets for it
+  (`make synth-unit-atk_sequencer`, and -261.1 ps at the default effort). Its worst path with an ideal clock is
+  -352.1 ps between registers, so it is a path to watch after layout. The held insert now waits a cycle in a
+  registered stage after the decision, and what is left is the decision of a third line's packet after the
+  verdicts of the same cycle (`owner_line_reg` through the change of expected, the rebase, the hold request
+  and the window's admission into a covered count), inside `atk_seq_decide.v` and `atk_seq_release.v`. The
+  whole large build misses by 900.2 ps under the estimate and 1,660.1 ps with an ideal clock in its fourth run
+  (`make synth`, default effort, 42 minutes), on that decision in a sequencer. With one path that far out,
+  synthesis stops working on the others, so that run says nothing about them. The third run, without the
+  held index, missed by 104.5 ps on a join bank's aging test. In the units alone the buffer's allocator
+  (-197 ps) and fetch path (-246 ps) stay below -100 ps between registers, with their reasons in
+  `doc/synthesis.rst`. The held index and its stages make the large build 7.06 million cells, 1.08 million
+  registers and 1,731,897 um2, 39 % more area than the third run, and the run needed about 17.7 GB of
+  memory. The index's largest flop array is 2,560 bits (`doc/synthesis.rst`, "Held index").
 - The held index keeps keys relative to the session's first expected number in 32 bits and sorts them by
   magnitude, so a session that runs more than 2^32 numbers past its start sorts wrongly, and sessions of any
   length must work. The fix is to rebase the keys: once the key of expected reaches 2^31 and no entry key is
