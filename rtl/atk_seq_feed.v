@@ -574,7 +574,7 @@ module atk_seq_feed #(
     integer i;
     for (i = 0; i < LINES; i = i + 1) begin
       hold_keys[i*IDX_W+:IDX_W] = pkt3[i] ? start_keys[i*IDX_W+:IDX_W] : line_key_reg[i];
-      hold_times[i*TQ_W+:TQ_W] = pkt3[i] ? in3_data[i][`ATK_EV_TQ] : pkt_tq_reg[i];
+      hold_times[i*TQ_W+:TQ_W]  = pkt3[i] ? in3_data[i][`ATK_EV_TQ] : pkt_tq_reg[i];
     end
   end
 

@@ -6,57 +6,57 @@ module atk_seq_held #(
     parameter integer REL_W = 20,
     parameter integer IDX_W = 32
 ) (
-    input  wire                            clk,
-    input  wire                            rst,
-    input  wire                            reorder_on,
-    input  wire                            flush,
-    input  wire                            session_change,
-    input  wire [               SEQ_W-1:0] expected,
-    input  wire [               SEQ_W-1:0] key_base,
+    input wire clk,
+    input wire rst,
+    input wire reorder_on,
+    input wire flush,
+    input wire session_change,
+    input wire [SEQ_W-1:0] expected,
+    input wire [SEQ_W-1:0] key_base,
     // coverage queries of packets two stages before the decision
-    input  wire [                     2:0] early_pkt,
-    input  wire [             3*SEQ_W-1:0] early_seq,
+    input wire [2:0] early_pkt,
+    input wire [3*SEQ_W-1:0] early_seq,
     // index updates of the decision and the release step
-    input  wire [                     2:0] new_valid,
-    input  wire [                     2:0] end_valid,
-    input  wire [    3*`ATK_CNT16_W-1:0]   end_count,
-    input  wire [                     2:0] end_trunc,
-    input  wire                            pop,
-    input  wire                            look_ahead,
-    input  wire signed [         IDX_W-1:0] look_ahead_dist,
+    input wire [2:0] new_valid,
+    input wire [2:0] end_valid,
+    input wire [3*`ATK_CNT16_W-1:0] end_count,
+    input wire [2:0] end_trunc,
+    input wire pop,
+    input wire look_ahead,
+    input wire signed [IDX_W-1:0] look_ahead_dist,
     // each line's packet, from the cycle after its start
-    input  wire [             3*IDX_W-1:0] line_keys,
-    input  wire [    3*`ATK_CNT16_W-1:0]   line_counts,
-    input  wire [     3*`ATK_CELL_W-1:0]   line_cells,
-    input  wire [       3*`ATK_TQ_W-1:0]   line_times,
+    input wire [3*IDX_W-1:0] line_keys,
+    input wire [3*`ATK_CNT16_W-1:0] line_counts,
+    input wire [3*`ATK_CELL_W-1:0] line_cells,
+    input wire [3*`ATK_TQ_W-1:0] line_times,
     // answers
-    output wire [                     2:0] cover_hit,
-    output wire [    3*`ATK_CNT16_W-1:0]   cover_extent,
+    output wire [2:0] cover_hit,
+    output wire [3*`ATK_CNT16_W-1:0] cover_extent,
     // head and the entry behind it
-    output wire                            head_valid,
-    output wire                            head_old,
-    output wire                            head_live,    // the head's keys count from key_base
-    output wire [               IDX_W-1:0] head_key,
-    output wire [        `ATK_CNT16_W-1:0] head_count,
-    output wire [         `ATK_CELL_W-1:0] head_cell,
-    output wire [           `ATK_TQ_W-1:0] head_tq,
-    output wire [                     1:0] head_line,
-    output wire                            head_arriving,
-    output wire                            head_trunc,
-    output wire                            next_valid,
-    output wire                            next_old,
-    output wire [               IDX_W-1:0] next_key,
-    output wire                            stage_empty,
-    output wire                            moved,
-    output wire [                     6:0] used,
+    output wire head_valid,
+    output wire head_old,
+    output wire head_live,  // the head's keys count from key_base
+    output wire [IDX_W-1:0] head_key,
+    output wire [`ATK_CNT16_W-1:0] head_count,
+    output wire [`ATK_CELL_W-1:0] head_cell,
+    output wire [`ATK_TQ_W-1:0] head_tq,
+    output wire [1:0] head_line,
+    output wire head_arriving,
+    output wire head_trunc,
+    output wire next_valid,
+    output wire next_old,
+    output wire [IDX_W-1:0] next_key,
+    output wire stage_empty,
+    output wire moved,
+    output wire [6:0] used,
     // the head measured against expected
-    output wire signed [         IDX_W-1:0] head_ahead,   // head first number minus expected
-    output wire signed [         REL_W-1:0] held_dist,    // the same, saturated
-    output wire [               SEQ_W-1:0] head_number,
-    output wire [             3*IDX_W-1:0] head_rel,     // head first number minus each line's
-    output wire [                     2:0] head_before,  // the head started before the line's packet
-    output wire                            claim_valid,
-    output wire [        `ATK_CNT16_W-1:0] claim_count
+    output wire signed [IDX_W-1:0] head_ahead,  // head first number minus expected
+    output wire signed [REL_W-1:0] held_dist,  // the same, saturated
+    output wire [SEQ_W-1:0] head_number,
+    output wire [3*IDX_W-1:0] head_rel,  // head first number minus each line's
+    output wire [2:0] head_before,  // the head started before the line's packet
+    output wire claim_valid,
+    output wire [`ATK_CNT16_W-1:0] claim_count
 );
 
   localparam integer LINES = 3;

@@ -2,27 +2,27 @@
 `include "atk_defs.vh"
 
 module atk_seq_insert (
-    input  wire                        clk,
-    input  wire                        rst,
-    input  wire                        clear,
-    input  wire                        age,
-    input  wire [                 2:0] new_valid,  // the decision holds the line's packet
+    input  wire                      clk,
+    input  wire                      rst,
+    input  wire                      clear,
+    input  wire                      age,
+    input  wire [               2:0] new_valid,     // the decision holds the line's packet
     // line ends, and arriving packets that left the index as a passed head
-    input  wire [                 2:0] end_valid,
-    input  wire [3*`ATK_CNT16_W-1:0]   end_count,
-    input  wire [                 2:0] end_trunc,
-    input  wire [                 2:0] close,
+    input  wire [               2:0] end_valid,
+    input  wire [3*`ATK_CNT16_W-1:0] end_count,
+    input  wire [               2:0] end_trunc,
+    input  wire [               2:0] close,
     // line counts, from the cycle after the packet start
-    input  wire [3*`ATK_CNT16_W-1:0]   line_count,
+    input  wire [3*`ATK_CNT16_W-1:0] line_count,
     // entries for the sorting stage, with this cycle's ends applied
-    output wire [                 2:0] ins_valid,
-    output wire [                 2:0] ins_old,
-    output wire [3*`ATK_CNT16_W-1:0]   ins_count,
-    output wire [                 2:0] ins_arriving,
-    output wire [                 2:0] ins_trunc,
+    output wire [               2:0] ins_valid,
+    output wire [               2:0] ins_old,
+    output wire [3*`ATK_CNT16_W-1:0] ins_count,
+    output wire [               2:0] ins_arriving,
+    output wire [               2:0] ins_trunc,
     // arriving packet of each line in this stage, the sorting stage or the index
-    output wire [                 2:0] line_open,
-    output wire [                 2:0] line_old
+    output wire [               2:0] line_open,
+    output wire [               2:0] line_old
 );
 
   localparam integer LINES = 3;

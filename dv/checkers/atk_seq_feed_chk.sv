@@ -33,10 +33,15 @@ module atk_seq_feed_chk #(
 
     a_line_fields :
     assert property (@(posedge clk) disable iff (rst) ins_valid[l] |=>
-        line_keys[l*IDX_W+:IDX_W] == $past(ins_key[l*IDX_W+:IDX_W]) &&
-        line_count[l*CNT_W+:CNT_W] == $past(ins_count[l*CNT_W+:CNT_W]) &&
-        line_cells[l*CELL_W+:CELL_W] == $past(ins_cell[l*CELL_W+:CELL_W]) &&
-        line_times[l*TQ_W+:TQ_W] == $past(ins_tq[l*TQ_W+:TQ_W]))
+        line_keys[l*IDX_W+:IDX_W] == $past(
+        ins_key[l*IDX_W+:IDX_W]
+    ) && line_count[l*CNT_W+:CNT_W] == $past(
+        ins_count[l*CNT_W+:CNT_W]
+    ) && line_cells[l*CELL_W+:CELL_W] == $past(
+        ins_cell[l*CELL_W+:CELL_W]
+    ) && line_times[l*TQ_W+:TQ_W] == $past(
+        ins_tq[l*TQ_W+:TQ_W]
+    ))
     else $error("line %0d: line registers differ from the insert a cycle before", l);
   end
 

@@ -55,41 +55,41 @@ module tb;
       .DEPTH(DEPTH),
       .KEY_W(KEY_W)
   ) dut (
-      .clk          (clk),
-      .rst          (rst),
-      .clear        (clear),
-      .age          (age),
-      .new_valid    (ins_valid),
-      .line_key     (line_key),
-      .line_count   (line_count),
-      .line_cell    (line_cell),
-      .line_tq      (line_tq),
-      .end_valid    (end_valid),
-      .end_count    (end_count),
-      .end_trunc    (end_trunc),
-      .pop          (pop),
-      .query_valid  (query_valid),
-      .query_first  (query_first),
-      .key_base     (key_base),
-      .cover_hit    (cover_hit),
-      .cover_extent (cover_extent),
-      .head_valid   (head_valid),
-      .head_old     (head_old),
-      .head_key     (head_key),
-      .head_count   (head_count),
-      .head_cell    (head_cell),
-      .head_tq      (head_tq),
-      .head_line    (head_line),
-      .head_arriving(head_arriving),
-      .head_trunc   (head_trunc),
-      .next_valid   (next_valid),
-      .next_old     (next_old),
-      .next_key     (next_key),
+      .clk            (clk),
+      .rst            (rst),
+      .clear          (clear),
+      .age            (age),
+      .new_valid      (ins_valid),
+      .line_key       (line_key),
+      .line_count     (line_count),
+      .line_cell      (line_cell),
+      .line_tq        (line_tq),
+      .end_valid      (end_valid),
+      .end_count      (end_count),
+      .end_trunc      (end_trunc),
+      .pop            (pop),
+      .query_valid    (query_valid),
+      .query_first    (query_first),
+      .key_base       (key_base),
+      .cover_hit      (cover_hit),
+      .cover_extent   (cover_extent),
+      .head_valid     (head_valid),
+      .head_old       (head_old),
+      .head_key       (head_key),
+      .head_count     (head_count),
+      .head_cell      (head_cell),
+      .head_tq        (head_tq),
+      .head_line      (head_line),
+      .head_arriving  (head_arriving),
+      .head_trunc     (head_trunc),
+      .next_valid     (next_valid),
+      .next_old       (next_old),
+      .next_key       (next_key),
       .head_from_stage(head_from_stage),
-      .stage_key    (stage_key),
-      .stage_empty  (stage_empty),
-      .moved        (moved),
-      .used         (used)
+      .stage_key      (stage_key),
+      .stage_empty    (stage_empty),
+      .moved          (moved),
+      .used           (used)
   );
 
   int errors = 0;
@@ -404,8 +404,8 @@ module tb;
       // inputs of this cycle
       clear = (pick(0, 9999) == 0);
       // a second session change waits until the old session has left, as in the sequencer
-      age   = !clear && !old_left() && (pick(0, 1999) == 0);
-      pop   = !clear && sorted.size() != 0 && pick(0, 99) < (stage.size() == 0 ? 28 : 8);
+      age = !clear && !old_left() && (pick(0, 1999) == 0);
+      pop = !clear && sorted.size() != 0 && pick(0, 99) < (stage.size() == 0 ? 28 : 8);
       key_base = 32'(pick(0, 255)) << pick(0, 24);
       if (pick(0, 3) == 0) key_base = ~key_base;
       for (int p = 0; p < LINES; p++) begin
@@ -476,7 +476,7 @@ module tb;
       // this cycle's queries see the entries at its start, less a popped head, with its ends
       for (int p = 0; p < LINES; p++) begin
         asked_valid[p][0] = query_valid[p];
-        asked_key[p][0] = 32'(query_first[p*KEY_W+:KEY_W] - key_base);
+        asked_key[p][0]   = 32'(query_first[p*KEY_W+:KEY_W] - key_base);
         asked[p][0].delete();
         if (query_valid[p] && !age && !clear) begin
           foreach (sorted[i]) if (!(pop && i == 0)) asked[p][0].push_back(sorted[i]);
