@@ -44,7 +44,7 @@ What is built and runs in the tests today:
 - Sequencer per feed: A, B and recovery lines with a fixed verdict latency, first copy wins, line ownership of a
   packet, A/B skew samples, session change with a start number, stale-session drop and taking the previous
   session back after a silence. With a reorder window and a timeout set, packets that arrive ahead of the
-  expected number wait in a per-feed held index of up to 64 entries (three-entry insert stage, coverage of
+  expected number wait in a per-feed held index of up to 64 entries (insert stages, coverage of
   later copies, release of the head at expected, truncated head shrinking), holes age on the block time and
   get their gap record at the reorder timeout and their lost record at the sum of both timeouts, also while
   every line is idle, and the window-full, quota and reorder-drop rules apply. The owner delivers through the
@@ -104,7 +104,7 @@ with `make synth` and `make synth-units` (figures in `doc/synthesis.rst`).
 | latency | a match decided within 32 cycles of the message's last beat | 200,000 matches, median 16, maximum 27 cycles | `make test-throughput` |
 | join eviction near 75% occupancy | every match inside the window reports its delay | one large-build bank at 74% (12,124 live of 16,384 entries), random keys: 49,157 inserts, 5,540 stashed, 5,536 relocated, 0 evicted, every second copy found its entry | `make test-bank` |
 | short packets at line rate | no input stall | back-to-back 92-byte frames on every port with no stall, both builds | `make test-buffer`, `make test-buffer_large` |
-| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the sequencer meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units); the sequencer misses by 768.1 ps since the release look-ahead; the whole large build, last run without the held index, misses by 104.5 ps (see known issues) | `make synth-units`, `make synth-unit-atk_sequencer`, `make synth` |
+| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units), the sequencer by 0.2 ps at the higher effort set for it. The whole large build misses by 900.2 ps on a sequencer's decision (see known issues) | `make synth-units`, `make synth-unit-atk_sequencer`, `make synth` |
 
 The latency figure comes from a monitor on the banks' records and the MAC model's schedule, so it can be off by
 one cycle. Synthesis covers the slow corner only, without hold timing or layout.
@@ -120,10 +120,13 @@ by reading the design.
 - An owner delivers through the range of the held head only (T4), and only when the head started before the
   owner's packet. When one run spans two held packets, the owner delivers the second one's numbers with DELIVER,
   so they are joined twice, although each is still delivered once.
-- The decision reads the held head's distance to expected from a register, so in the cycle after the head
-  changes another line's message can be judged against the old head. A directed case of this passes, and a
-  fix that measures the head through each line's packet was backed out untested at the top level. The random
-  race cases that join a number twice may come from it.
+- The decision reads the held head's distance to expected from a register. The register follows a new head
+  after a pop, a release's look-ahead or a drain that puts a new entry first, so the head's count and distance
+  belong to one packet. After expected moves by a delivery, a heartbeat, a lost record or a release without
+  the look-ahead, the distance is one cycle old, so in that cycle another line's message at expected can be
+  judged against the head's old distance. Measuring the distance in the decision's own cycle removes this but
+  misses the clock (`doc/synthesis.rst`, "Insert stage a cycle after the decision"). The random race cases
+  that join a number twice may come from it.
 - A live copy that runs past the owner or a held head is held from that message (protocol model case M2).
   With the window full it is dropped from that message, and a packet that an earlier one carries at its first
   number is not held (DUP up to the covered number, DROP above), but neither sends a reorder-drop record. A
@@ -141,16 +144,20 @@ by reading the design.
   `immediate` task through step 10, and both were stopped, so the target fails. Its cover task shows that a
   release needs 12 steps and a lost record after a timeout 17. Figures are in `doc/verification.rst`
   (Sequencer proof).
-- `known-seq_random` still fails on two directed cases and 24 generated ones. In the case where a reorder
+- `known-seq_random` still fails on two directed cases and 22 of its 24 generated ones (`race_w8_s2` and
+  `race_w8_session_s1` pass since the insert stage moved a cycle after the decision, with 597 errors in all
+  where there were 649). In the case where a reorder
   drop outlives the owner, the dropped copy gets DELIVER with a full outcome and no gap, lost or reorder-drop
   record is sent. In the late-recovery case a recovery packet below expected at its start counts LATE_RECOV
   twice. The `exact_*` cases differ from the model in verdicts, outcomes, records (the revealing line and packet
   time among them) and skew samples. The `race_*` and `recover_only_*` cases break the scoreboard's own rules:
   a number joined twice, a number neither delivered nor lost, a gap and lost record whose last number is one
   below its first, overlapping gap records, and REORDER counts above the number of reorder-drop records.
-- The message decision and the release step are split out of `atk_sequencer.v` (into `atk_seq_decide.v` and
-  `atk_seq_release.v`), which keeps the feed state and the wiring of the units. Both are still over the house
-  limit of about 600 lines of logic, and the decision's held-packet part is still to be split out.
+- `atk_sequencer.v` keeps the configuration, the registers that the bound checker reads and the wiring of
+  its units (675 lines). The decision with the feed and line state it reads is in `atk_seq_feed.v`, the held
+  index with its insert stages, coverage queries and head distance in `atk_seq_held.v`, and the release step
+  in `atk_seq_release.v`. `atk_seq_decide.v` is still over the house limit of about 600 lines of logic, and
+  its held-packet part is still to be split out.
 - With both timeouts zero (or a window of 0) holes are declared at once, and the sequencer can then declare one
   number lost at a handover when one line overtakes the current owner across a packet boundary, although the
   overtaking copy carried it.
@@ -172,22 +179,21 @@ by reading the design.
   No scenario takes a snapshot during a scrub.
 - Output quota drops keep the admission quota from ever being reached only while the admission quota is at
   least the output quota plus (2 x NUM_PORTS + 2) times the largest packet in cells.
-- Timing at 2.60 ns (slow corner only, no hold, no layout): every unit but the sequencer (below) meets under the
-  layout estimate, but the whole large build misses by 104.5 ps after three runs of `make synth` (-179.5, -179.8 and -104.5 ps), on a
-  join bank's path from the write-stage forward to the aging test (31 full adders left as a ripple in the
-  flat build; the bank alone meets by 3.1 ps). With an ideal clock the whole build's worst path is -588.7 ps in
-  a sequencer's rebase (`u_measure.in3_data_reg` to `base_reg`), and in the units alone the buffer's
-  allocator (-197 ps) and fetch path (-246 ps) stay below -100 ps between registers, with their reasons in
-  `doc/synthesis.rst`. The third run had neither the output gates added for reset nor the held index. The
-  held index meets alone (19.3 ps under the estimate) and met inside the sequencer (54.0 ps) before the
-  release step's look-ahead and the hole timer's revealing list were added. With them the sequencer misses
-  by 768.1 ps under the estimate and 1,145.0 ps with an ideal clock (`make synth-unit-atk_sequencer`, one
-  run), from the look-ahead's valid flag through the head distance and the decision into a covered count and
-  the insert stage. Reading the head distance from a register was tried and gained 35.3 ps with an ideal
-  clock only, because a packet is decided and inserted in the same cycle; the insert is still to be moved a
-  cycle later. The index makes each sequencer about three times larger (21,088 um2 and 19,900 registers
-  a feed), about 415,000 um2 more over 32 feeds, and the large build has not been run again with it. Its
-  largest flop array is 2,560 bits (`doc/synthesis.rst`, "Held index").
+- Timing at 2.60 ns (slow corner only, no hold, no layout): every unit meets under the layout estimate, the
+  sequencer by 0.2 ps only at the higher synthesis effort that `tools/synth.mk` sets for it
+  (`make synth-unit-atk_sequencer`, and -261.1 ps at the default effort). Its worst path with an ideal clock is
+  -352.1 ps between registers, so it is a path to watch after layout. The held insert now waits a cycle in a
+  registered stage after the decision, and what is left is the decision of a third line's packet after the
+  verdicts of the same cycle (`owner_line_reg` through the change of expected, the rebase, the hold request
+  and the window's admission into a covered count), inside `atk_seq_decide.v` and `atk_seq_release.v`. The
+  whole large build misses by 900.2 ps under the estimate and 1,660.1 ps with an ideal clock in its fourth run
+  (`make synth`, default effort, 42 minutes), on that decision in a sequencer. With one path that far out,
+  synthesis stops working on the others, so that run says nothing about them. The third run, without the
+  held index, missed by 104.5 ps on a join bank's aging test. In the units alone the buffer's allocator
+  (-197 ps) and fetch path (-246 ps) stay below -100 ps between registers, with their reasons in
+  `doc/synthesis.rst`. The held index and its stages make the large build 7.06 million cells, 1.08 million
+  registers and 1,731,897 um2, 39 % more area than the third run, and the run needed about 17.7 GB of
+  memory. The index's largest flop array is 2,560 bits (`doc/synthesis.rst`, "Held index").
 - The held index keeps keys relative to the session's first expected number in 32 bits and sorts them by
   magnitude, so a session that runs more than 2^32 numbers past its start sorts wrongly, and sessions of any
   length must work. The fix is to rebase the keys: once the key of expected reaches 2^31 and no entry key is
