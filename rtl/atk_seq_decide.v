@@ -98,7 +98,7 @@ module atk_seq_decide #(
     input wire [2:0] admit,
     input wire [2:0] drop_mark,
     // verdicts
-    output reg [5:0] final_verdicts,
+    output wire [5:0] final_verdicts,
     output wire win_valid,
     output wire [1:0] win_line,
     output wire [`ATK_CNT16_W-1:0] win_index,
@@ -106,11 +106,11 @@ module atk_seq_decide #(
     output wire win_hole,
     output wire owner_open,
     output wire live_at_expected,
-    output reg [REL_W-1:0] held_span,
-    output reg look_valid,
-    output reg [1:0] look_line,
-    output reg held_write,
-    output reg [1:0] held_write_line,
+    output wire [REL_W-1:0] held_span,
+    output wire look_valid,
+    output wire [1:0] look_line,
+    output wire held_write,
+    output wire [1:0] held_write_line,
     // next state
     output reg [SEQ_W-1:0] expected_next,
     output reg [SEQ_W-1:0] prev_expected_next,
@@ -124,13 +124,13 @@ module atk_seq_decide #(
     output reg [2:0] pkt_open_next,
     output reg [2:0] pkt_current_next,
     output reg [2:0] hb_pending_next,
-    output reg [2:0] held_next,
-    output reg [2:0] indexed_next,
-    output reg [2:0] dropped_next,
+    output wire [2:0] held_next,
+    output wire [2:0] indexed_next,
+    output wire [2:0] dropped_next,
     output reg [3*REL_W-1:0] line_base_next,
-    output reg [3*`ATK_CNT16_W-1:0] line_cover_next,
-    output reg [5:0] coverer_next,
-    output reg [2:0] coverer_valid_next,
+    output wire [3*`ATK_CNT16_W-1:0] line_cover_next,
+    output wire [5:0] coverer_next,
+    output wire [2:0] coverer_valid_next,
     output reg [SEQ_W-1:0] key_base_next,
     output reg [2:0] chg_kind,
     output reg [1:0] chg_line,
@@ -148,13 +148,13 @@ module atk_seq_decide #(
     output reg [3*REL_W-1:0] hold_base,
     output reg [2:0] refused,
     output reg [3*IDX_W-1:0] start_keys,
-    output reg [2:0] past_held,  // a live copy held from its message past E's carrier
+    output wire [2:0] past_held,  // a live copy held from its message past E's carrier
     // index updates
-    output reg [2:0] ins_valid,
-    output reg [3*IDX_W-1:0] ins_key,
-    output reg [3*`ATK_CNT16_W-1:0] ins_count,
-    output reg [3*`ATK_CELL_W-1:0] ins_cell,
-    output reg [3*`ATK_TQ_W-1:0] ins_tq,
+    output wire [2:0] ins_valid,
+    output wire [3*IDX_W-1:0] ins_key,
+    output wire [3*`ATK_CNT16_W-1:0] ins_count,
+    output wire [3*`ATK_CELL_W-1:0] ins_cell,
+    output wire [3*`ATK_TQ_W-1:0] ins_tq,
     output reg [2:0] idx_end,
     output reg [3*`ATK_CNT16_W-1:0] idx_end_count
 );
@@ -163,7 +163,6 @@ module atk_seq_decide #(
   localparam integer LINES = 3;
   localparam integer EV_W = `ATK_EV_W;
   localparam integer CNT_W = `ATK_CNT16_W;
-  localparam integer TQ_W = `ATK_TQ_W;
   localparam integer SESS_W = `ATK_SESSION_W;
 
   localparam signed [REL_W-1:0] REL_MAX = {1'b0, {(REL_W - 1) {1'b1}}};
@@ -251,7 +250,6 @@ module atk_seq_decide #(
   reg [CNT_W-1:0] pkt_count[0:LINES-1];
   reg signed [REL_W-1:0] base[0:LINES-1];
   reg signed [REL_W-1:0] line_distance[0:LINES*LINES-1];
-  reg [CNT_W-1:0] cover_count[0:LINES-1];
   reg [EV_W-1:0] in3_data[0:LINES-1];
   reg [SEQ_W-1:0] in3_first[0:LINES-1];
   reg [SEQ_W-1:0] ms2_next[0:LINES-1];
@@ -268,7 +266,6 @@ module atk_seq_decide #(
       pkt_first[i] = line_first[i*SEQ_W+:SEQ_W];
       pkt_count[i] = line_count[i*CNT_W+:CNT_W];
       base[i] = line_base[i*REL_W+:REL_W];
-      cover_count[i] = line_cover[i*CNT_W+:CNT_W];
       in3_data[i] = dec_data[i*EV_W+:EV_W];
       in3_first_full = in3_data[i][`ATK_EV_SEQ];
       in3_first[i] = in3_first_full[SEQ_W-1:0];
@@ -299,19 +296,14 @@ module atk_seq_decide #(
     end
   endfunction
 
-  // HEAD CLAIM
-  // The owner delivers through the range of a held head that started before
-  // it, and its messages there are DUP because the head's copies were joined.
-  reg [2:0] claim;
+  // line distances as a packet start of the cycle sees them
+  reg [LINES*LINES*REL_W-1:0] start_gap;
 
-  always @(*) begin : head_claim
-    integer i;
-    reg [IDX_W-1:0] offset;
-    for (i = 0; i < LINES; i = i + 1) begin
-      offset = {{(IDX_W - CNT_W) {1'b0}}, index3[i]} - head_rel[i*IDX_W+:IDX_W];
-      claim[i] = claim_valid && head_before[i] && owner_valid && {30'd0, owner_line} == i &&
-          !offset[IDX_W-1] && offset < {{(IDX_W - CNT_W) {1'b0}}, claim_count};
-    end
+  always @(*) begin : start_gaps
+    integer i, j;
+    for (i = 0; i < LINES; i = i + 1)
+    for (j = 0; j < LINES; j = j + 1)
+    start_gap[(i*LINES+j)*REL_W+:REL_W] = pm2_rel[i*REFS+line_ref(i, j, 0)];
   end
 
   // MESSAGE VERDICTS
@@ -319,40 +311,17 @@ module atk_seq_decide #(
   wire [LINES*WIDE_W-1:0] seq_dist_bits;
   reg [2:0] verdict_current;
   reg [LINES*CNT_W-1:0] index_bits;
-  reg [1:0] verdict[0:LINES-1];
-  reg [5:0] base_verdicts;
   wire [2:0] past;
-
-  // HELD VERDICTS
-  // A held line is no candidate. Its messages are DUP up to the covered
-  // number and HELD above it. A dropped line keeps DUP up to its cover too.
-  always @(*) begin : held_verdicts
-    integer i;
-    for (i = 0; i < LINES; i = i + 1) begin
-      base_verdicts[i*2+:2] = verdict_bits[i*2+:2];
-      if (msg3[i] && pkt_current[i] && held[i]) begin
-        base_verdicts[i*2+:2] = (index3[i] < cover_count[i]) ? `ATK_VD_DUP : `ATK_VD_HELD;
-      end else if (msg3[i] && pkt_current[i] && dropped[i] && index3[i] < cover_count[i]) begin
-        base_verdicts[i*2+:2] = `ATK_VD_DUP;
-      end
-    end
-  end
+  wire [2:0] claim;
 
   // The inputs of the verdicts come from a block of their own, so no block
   // reads a signal that it feeds through the verdicts unit.
   always @(*) begin : verdict_terms
     integer i;
-    reg signed [IDX_W-1:0] span;
     for (i = 0; i < LINES; i = i + 1) begin
       index_bits[i*CNT_W+:CNT_W] = index3[i];
       verdict_current[i] = pkt_current[i] && !held[i] && !dropped[i];
     end
-    span = $signed({16'd0, head_count}) + head_ahead;
-    held_span = {REL_W{1'b0}};
-    if (reorder_on && head_valid && head_old == flush && head_ahead <= 0 && span > 0)
-      held_span = (span > $signed(
-          {{(IDX_W - REL_W + 1) {1'b0}}, REL_MAX[REL_W-2:0]}
-      )) ? REL_MAX : span[REL_W-1:0];
   end
 
   atk_seq_verdicts #(
@@ -381,59 +350,6 @@ module atk_seq_decide #(
 
   assign win_index = index3[win_line];
   assign win_dist  = seq_dist_bits[{30'd0, win_line}*WIDE_W+:WIDE_W];
-
-  // LIVE COPY PAST THE CARRIER OF E
-  // A live copy that runs past the owner, or past a held head at E, is held
-  // from that message when the window has room, and dropped from it when not.
-  // The starts of the cycle take their slots first.
-  reg [2:0] past_drop;
-
-  always @(*) begin : past_hold
-    integer i;
-    reg [6:0] room_used;
-    room_used = index_used + {6'd0, admit[0]} + {6'd0, admit[1]} + {6'd0, admit[2]};
-    past_held = 3'b000;
-    past_drop = 3'b000;
-    for (i = 0; i < LINES; i = i + 1) begin
-      if (reorder_on && msg3[i] && past[i]) begin
-        if (room_used < window) begin
-          room_used = room_used + 1'b1;
-          past_held[i] = 1'b1;
-        end else begin
-          past_drop[i] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(*) begin : past_verdicts
-    integer i;
-    for (i = 0; i < LINES; i = i + 1) begin
-      final_verdicts[i*2+:2] = past_held[i] ? `ATK_VD_HELD : base_verdicts[i*2+:2];
-      verdict[i] = final_verdicts[i*2+:2];
-    end
-  end
-
-  // SKEW AND HISTORY
-  // A held first message enters the history like a delivered one.
-  always @(*) begin : skew_pick
-    integer i;
-    held_write = 1'b0;
-    held_write_line = 2'd0;
-    look_valid = 1'b0;
-    look_line = 2'd0;
-    for (i = LINES - 2; i >= 0; i = i - 1) begin
-      if (msg3[i] && pkt_current[i] && held[i] && verdict[i] == `ATK_VD_HELD &&
-          index3[i] == {CNT_W{1'b0}}) begin
-        held_write = 1'b1;
-        held_write_line = i[1:0];
-      end
-      if (msg3[i] && pkt_current[i] && verdict[i] == `ATK_VD_DUP && index3[i] == {CNT_W{1'b0}}) begin
-        look_valid = 1'b1;
-        look_line  = i[1:0];
-      end
-    end
-  end
 
   // HEARTBEAT PICK
   // Without a winner the first pending heartbeat above expected and above an
@@ -653,7 +569,7 @@ module atk_seq_decide #(
           restart = !flush_hold;
           if (!flush_hold) prev_expected_next = expected_next;
           if (flush_hold) begin
-            base_next[i] = pm2_rel[i*REFS+(takeback ? REF_PREV : REF_START)];
+            base_next[i] = pm2_rel[i*REFS+(takeback?REF_PREV : REF_START)];
           end else if (takeback) begin
             expected_next = prev_expected;
             base_next[i] = pm2_rel[i*REFS+REF_PREV];
@@ -713,8 +629,8 @@ module atk_seq_decide #(
           // a packet that an earlier one carries at its first number is not
           // held, and asks for nothing, so it never forces a loss.
           if (flush_hold) begin
-            base_next[i] = pm2_rel[i*REFS+(flush_prev ? REF_PREV : REF_START)];
-            flush_class = 1'b1;
+            base_next[i] = pm2_rel[i*REFS+(flush_prev?REF_PREV : REF_START)];
+            flush_class  = 1'b1;
           end else if (reorder_on && !in3_data[i][`ATK_EV_HEARTBEAT] && base_next[i] > 0) begin
             carried = cover_hit[i] && !session_change;
             for (j = 0; j < LINES; j = j + 1) begin
@@ -751,11 +667,15 @@ module atk_seq_decide #(
         start_keys[i*IDX_W+:IDX_W] = index_key(in3_first[i] - key_base_next);
         // During a flush a new-session packet asks for a slot unless it lies
         // wholly below the new session's expected number.
-        if (flush_class && !in3_data[i][`ATK_EV_HEARTBEAT] &&
-            widen(base_next[i]) + widen_count({1'b0, in3_data[i][`ATK_EV_COUNT]}) > 0) begin
+        if (flush_class && !in3_data[i][`ATK_EV_HEARTBEAT] && widen(
+                base_next[i]
+            ) + widen_count(
+                {1'b0, in3_data[i][`ATK_EV_COUNT]}
+            ) > 0) begin
           hold_request[i] = 1'b1;
           hold_base[i*REL_W+:REL_W] = base_next[i];
-          start_keys[i*IDX_W+:IDX_W] = index_key(in3_first[i] - (flush ? flush_expected : flush_target));
+          start_keys[i*IDX_W+:IDX_W] =
+              index_key(in3_first[i] - (flush ? flush_expected : flush_target));
           if (room_left > 8'sd0) room_left = room_left - 8'sd1;
           for (j = 0; j < i; j = j + 1)
           open_seen[i*LINES+j] = pkt3[j] && pkt_open_next[j] && pkt_current_next[j];
@@ -802,115 +722,80 @@ module atk_seq_decide #(
   end
 
   // HELD PACKETS
-  // A packet given a slot is inserted with its covered prefix, which comes
-  // from the index and from the other lines' packets that carry its first
-  // number, the owner among them. A session change on an earlier line of the
-  // cycle makes every index entry old, so the index answer is dropped. A
-  // session change on a later line clears the hold again.
-  always @(*) begin : hold
-    integer i, j;
-    reg earlier_change;
-    reg later_change;
-    reg other_open;
-    reg [CNT_W-1:0] other_count;
-    reg signed [REL_W-1:0] line_gap;
-    reg [CNT_W:0] extent;
-    reg [CNT_W:0] covered;
-    reg coverer_found;
-    reg [1:0] coverer_line;
-    reg [1:0] ended_line;
-    reg signed [WIDE_W-1:0] lowered;
-
-    held_next = held_start;
-    coverer_next = coverer;
-    coverer_valid_next = coverer_valid;
-    indexed_next = indexed_start;
-    dropped_next = dropped_start;
-    line_cover_next = line_cover;
-    ins_valid = 3'b000;
-    ins_key = {(3 * IDX_W) {1'b0}};
-    ins_count = {(3 * CNT_W) {1'b0}};
-    ins_cell = {(3 * `ATK_CELL_W) {1'b0}};
-    ins_tq = {(3 * TQ_W) {1'b0}};
-    for (i = 0; i < LINES; i = i + 1) begin
-      later_change = 1'b0;
-      for (j = i + 1; j < LINES; j = j + 1) if (change_at[j]) later_change = 1'b1;
-
-      earlier_change = 1'b0;
-      for (j = 0; j < i; j = j + 1) if (change_at[j]) earlier_change = 1'b1;
-
-      // During a flush the covered prefix starts at the new session's
-      // expected number, and the index answers in the old session's keys, so
-      // only the lines cover the packet.
-      covered = {(CNT_W + 1) {1'b0}};
-      coverer_found = 1'b0;
-      coverer_line = 2'd0;
-      if (flush_cycle && hold_base[i*REL_W+REL_W-1])
-        covered = {(CNT_W + 1) {1'b0}} - hold_base[i*REL_W+:CNT_W+1];
-      if (cover_hit[i] && !earlier_change && !flush_cycle)
-        covered = {1'b0, cover_extent[i*CNT_W+:CNT_W]};
-      for (j = 0; j < LINES; j = j + 1) begin
-        if (j < i && pkt3[j]) begin
-          other_open  = open_seen[i*LINES+j] && !drop_mark[j];
-          other_count = in3_data[j][`ATK_EV_COUNT];
-        end else begin
-          other_open  = pkt_open[j] && pkt_current[j] && !dropped[j] && !pkt3[j];
-          other_count = pkt_count[j];
-        end
-        line_gap = pm2_rel[i*REFS+line_ref(i, j, 0)];
-        extent   = {1'b0, other_count} - line_gap[CNT_W:0];
-        if (j != i && other_open && line_gap >= 0 && widen(
-                line_gap
-            ) < widen_count(
-                {1'b0, other_count}
-            ) && extent >= covered) begin
-          covered = extent;
-          coverer_found = 1'b1;
-          coverer_line = j[1:0];
-        end
-      end
-
-      // When the coverer ends, the cover drops to its last valid message, and
-      // the rest of a copy that was covered is held from then on.
-      ended_line = coverer[i*2+:2];
-      lowered = widen_count({1'b0, index3[ended_line]}) -
-          widen(line_distance[i*LINES+{30'd0, ended_line}]);
-
-      if (admit[i]) begin
-        if (!later_change) held_next[i] = 1'b1;
-        indexed_next[i] = 1'b1;
-        line_cover_next[i*CNT_W+:CNT_W] = covered[CNT_W-1:0];
-        coverer_next[i*2+:2] = coverer_line;
-        coverer_valid_next[i] = coverer_found;
-        ins_valid[i] = 1'b1;
-        ins_key[i*IDX_W+:IDX_W] = start_keys[i*IDX_W+:IDX_W];
-        ins_count[i*CNT_W+:CNT_W] = in3_data[i][`ATK_EV_COUNT];
-        ins_cell[i*`ATK_CELL_W+:`ATK_CELL_W] = in3_data[i][`ATK_EV_CELL];
-        ins_tq[i*TQ_W+:TQ_W] = in3_data[i][`ATK_EV_TQ];
-      end else if (past_held[i]) begin
-        if (!session_change) held_next[i] = 1'b1;
-        indexed_next[i] = 1'b1;
-        line_cover_next[i*CNT_W+:CNT_W] = index3[i];
-        coverer_next[i*2+:2] = owner_open ? owner_line : head_line;
-        coverer_valid_next[i] = owner_open || head_arriving;
-        ins_valid[i] = 1'b1;
-        ins_key[i*IDX_W+:IDX_W] = line_keys[i*IDX_W+:IDX_W];
-        ins_count[i*CNT_W+:CNT_W] = pkt_count[i];
-        ins_cell[i*`ATK_CELL_W+:`ATK_CELL_W] = line_cells[i*`ATK_CELL_W+:`ATK_CELL_W];
-        ins_tq[i*TQ_W+:TQ_W] = line_times[i*TQ_W+:TQ_W];
-      end else if (cover_skip[i]) begin
-        if (!later_change) dropped_next[i] = 1'b1;
-        line_cover_next[i*CNT_W+:CNT_W] = covered[CNT_W-1:0];
-      end else if (held[i] && coverer_valid[i] && end3[ended_line]) begin
-        coverer_valid_next[i] = 1'b0;
-        if (lowered < widen_count({1'b0, cover_count[i]}))
-          line_cover_next[i*CNT_W+:CNT_W] = (lowered < 0) ? {CNT_W{1'b0}} : lowered[CNT_W-1:0];
-      end
-      if (drop_mark[i] && !later_change || past_drop[i] && !session_change) begin
-        dropped_next[i] = 1'b1;
-        line_cover_next[i*CNT_W+:CNT_W] = {CNT_W{1'b0}};
-      end
-    end
-  end
+  atk_seq_decide_held #(
+      .REL_W (REL_W),
+      .WIDE_W(WIDE_W),
+      .IDX_W (IDX_W)
+  ) u_held (
+      .reorder_on        (reorder_on),
+      .flush             (flush),
+      .head_ahead        (head_ahead),
+      .head_valid        (head_valid),
+      .head_old          (head_old),
+      .head_count        (head_count),
+      .claim_valid       (claim_valid),
+      .claim_count       (claim_count),
+      .head_rel          (head_rel),
+      .head_before       (head_before),
+      .owner_valid       (owner_valid),
+      .index_used        (index_used),
+      .window            (window),
+      .admit             (admit),
+      .drop_mark         (drop_mark),
+      .session_change    (session_change),
+      .owner_open        (owner_open),
+      .owner_line        (owner_line),
+      .head_line         (head_line),
+      .head_arriving     (head_arriving),
+      .pkt_open          (pkt_open),
+      .pkt_current       (pkt_current),
+      .held              (held),
+      .dropped           (dropped),
+      .line_count        (line_count),
+      .line_dist         (line_dist),
+      .line_cover        (line_cover),
+      .line_keys         (line_keys),
+      .line_cells        (line_cells),
+      .line_times        (line_times),
+      .coverer           (coverer),
+      .coverer_valid     (coverer_valid),
+      .dec_data          (dec_data),
+      .start_gap         (start_gap),
+      .msg3              (msg3),
+      .pkt3              (pkt3),
+      .end3              (end3),
+      .cover_hit         (cover_hit),
+      .cover_extent      (cover_extent),
+      .verdict_bits      (verdict_bits),
+      .past              (past),
+      .held_start        (held_start),
+      .indexed_start     (indexed_start),
+      .dropped_start     (dropped_start),
+      .change_at         (change_at),
+      .open_seen         (open_seen),
+      .cover_skip        (cover_skip),
+      .flush_cycle       (flush_cycle),
+      .hold_base         (hold_base),
+      .start_keys        (start_keys),
+      .held_span         (held_span),
+      .claim             (claim),
+      .final_verdicts    (final_verdicts),
+      .past_held         (past_held),
+      .look_valid        (look_valid),
+      .look_line         (look_line),
+      .held_write        (held_write),
+      .held_write_line   (held_write_line),
+      .held_next         (held_next),
+      .indexed_next      (indexed_next),
+      .dropped_next      (dropped_next),
+      .line_cover_next   (line_cover_next),
+      .coverer_next      (coverer_next),
+      .coverer_valid_next(coverer_valid_next),
+      .ins_valid         (ins_valid),
+      .ins_key           (ins_key),
+      .ins_count         (ins_count),
+      .ins_cell          (ins_cell),
+      .ins_tq            (ins_tq)
+  );
 
 endmodule

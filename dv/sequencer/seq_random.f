@@ -10,6 +10,7 @@ rtl/atk_ram_1r1w.v
 rtl/atk_seq_hole_timer.v
 rtl/atk_seq_holes.v
 rtl/atk_seq_index.v
+rtl/atk_seq_decide_held.v
 rtl/atk_seq_decide.v
 rtl/atk_seq_release.v
 rtl/atk_sequencer.v

@@ -15,8 +15,8 @@ cover: depth 22
 smtbmc yices
 
 [script]
-immediate: read_slang -D ATK_FORMAL_IMMEDIATE atk_seq_measure.v atk_seq_skew.v atk_seq_verdicts.v atk_seq_counters.v atk_seq_outcome.v atk_seq_records.v atk_ram_1r1w.v atk_seq_hole_timer.v atk_seq_holes.v atk_seq_index.v atk_seq_decide.v atk_seq_release.v atk_sequencer.v seq_formal.sv --top seq_formal
-~immediate: read_slang atk_seq_measure.v atk_seq_skew.v atk_seq_verdicts.v atk_seq_counters.v atk_seq_outcome.v atk_seq_records.v atk_ram_1r1w.v atk_seq_hole_timer.v atk_seq_holes.v atk_seq_index.v atk_seq_decide.v atk_seq_release.v atk_sequencer.v seq_formal.sv --top seq_formal
+immediate: read_slang -D ATK_FORMAL_IMMEDIATE atk_seq_measure.v atk_seq_skew.v atk_seq_verdicts.v atk_seq_counters.v atk_seq_outcome.v atk_seq_records.v atk_ram_1r1w.v atk_seq_hole_timer.v atk_seq_holes.v atk_seq_index.v atk_seq_decide_held.v atk_seq_decide.v atk_seq_release.v atk_sequencer.v seq_formal.sv --top seq_formal
+~immediate: read_slang atk_seq_measure.v atk_seq_skew.v atk_seq_verdicts.v atk_seq_counters.v atk_seq_outcome.v atk_seq_records.v atk_ram_1r1w.v atk_seq_hole_timer.v atk_seq_holes.v atk_seq_index.v atk_seq_decide_held.v atk_seq_decide.v atk_seq_release.v atk_sequencer.v seq_formal.sv --top seq_formal
 prep -top seq_formal
 memory_map
 opt -fast
@@ -33,6 +33,7 @@ rtl/atk_ram_1r1w.v
 rtl/atk_seq_hole_timer.v
 rtl/atk_seq_holes.v
 rtl/atk_seq_index.v
+rtl/atk_seq_decide_held.v
 rtl/atk_seq_decide.v
 rtl/atk_seq_release.v
 rtl/atk_sequencer.v
