@@ -313,6 +313,7 @@ module atk_seq_decide #(
   reg [LINES*CNT_W-1:0] index_bits;
   wire [2:0] past;
   wire [2:0] claim;
+  wire [2:0] entry_carried;
 
   // The inputs of the verdicts come from a block of their own, so no block
   // reads a signal that it feeds through the verdicts unit.
@@ -339,6 +340,7 @@ module atk_seq_decide #(
       .owner_line      (owner_line),
       .held_span       (held_span),
       .claim           (claim),
+      .carried         (entry_carried),
       .verdict         (verdict_bits),
       .win_valid       (win_valid),
       .win_line        (win_line),
@@ -779,6 +781,7 @@ module atk_seq_decide #(
       .start_keys        (start_keys),
       .held_span         (held_span),
       .claim             (claim),
+      .carried           (entry_carried),
       .final_verdicts    (final_verdicts),
       .past_held         (past_held),
       .look_valid        (look_valid),

@@ -63,6 +63,7 @@ module atk_seq_decide_held #(
     // verdicts
     output reg [REL_W-1:0] held_span,  // numbers from expected carried by the held head
     output reg [2:0] claim,  // the owner's message is in the range the held head claims
+    output reg [2:0] carried,  // an entry carried the live copy's message when its packet started
     output reg [5:0] final_verdicts,
     output reg [2:0] past_held,
     output reg look_valid,
@@ -130,9 +131,12 @@ module atk_seq_decide_held #(
   end
 
   // HELD HEAD AT E
-  // A live copy is DUP inside the range of a held head that carries E. The
-  // owner delivers through the range of a held head that started before it,
-  // and its messages there are DUP because the head's copies were joined.
+  // A live copy is DUP inside the range of a held head that carries E, and
+  // inside the prefix that entries carried when its packet started. The
+  // owner delivers through either range, and its messages there are DUP
+  // because the entries' copies were joined. The prefix is taken because the
+  // head register can still show a passed head, or a distance to the
+  // previous E, in the cycles after E or the head moves.
   always @(*) begin : head_claim
     integer i;
     reg signed [IDX_W-1:0] span;
@@ -145,8 +149,9 @@ module atk_seq_decide_held #(
       )) ? REL_MAX : span[REL_W-1:0];
     for (i = 0; i < LINES; i = i + 1) begin
       offset = {{(IDX_W - CNT_W) {1'b0}}, index3[i]} - head_rel[i*IDX_W+:IDX_W];
-      claim[i] = claim_valid && head_before[i] && owner_valid && {30'd0, owner_line} == i &&
-          !offset[IDX_W-1] && offset < {{(IDX_W - CNT_W) {1'b0}}, claim_count};
+      carried[i] = msg3[i] && pkt_current[i] && !held[i] && !dropped[i] && index3[i] < cover_count[i];
+      claim[i] = owner_valid && {30'd0, owner_line} == i && (carried[i] || claim_valid &&
+          head_before[i] && !offset[IDX_W-1] && offset < {{(IDX_W - CNT_W) {1'b0}}, claim_count});
     end
   end
 
@@ -240,6 +245,7 @@ module atk_seq_decide_held #(
     reg [1:0] coverer_line;
     reg [1:0] ended_line;
     reg signed [WIDE_W-1:0] lowered;
+    reg [CNT_W:0] live_covered;
 
     held_next = held_start;
     coverer_next = coverer;
@@ -290,6 +296,23 @@ module atk_seq_decide_held #(
         end
       end
 
+      // A live packet keeps the prefix that entries carry, from the index and
+      // from held packets still open on the other lines.
+      live_covered = {(CNT_W + 1) {1'b0}};
+      if (cover_hit[i] && !earlier_change && !flush_cycle)
+        live_covered = {1'b0, cover_extent[i*CNT_W+:CNT_W]};
+      for (j = 0; j < LINES; j = j + 1) begin
+        line_gap = gap[i*LINES+j];
+        extent   = {1'b0, pkt_count[j]} - line_gap[CNT_W:0];
+        if (j != i && !pkt3[j] && held[j] && pkt_open[j] && pkt_current[j] && !dropped[j] &&
+            line_gap >= 0 && widen(
+                line_gap
+            ) < widen_count(
+                {1'b0, pkt_count[j]}
+            ) && extent > live_covered)
+          live_covered = extent;
+      end
+
       // When the coverer ends, the cover drops to its last valid message, and
       // the rest of a copy that was covered is held from then on.
       ended_line = coverer[i*2+:2];
@@ -321,6 +344,8 @@ module atk_seq_decide_held #(
       end else if (cover_skip[i]) begin
         if (!later_change) dropped_next[i] = 1'b1;
         line_cover_next[i*CNT_W+:CNT_W] = covered[CNT_W-1:0];
+      end else if (pkt3[i]) begin
+        line_cover_next[i*CNT_W+:CNT_W] = live_covered[CNT_W-1:0];
       end else if (held[i] && coverer_valid[i] && end3[ended_line]) begin
         coverer_valid_next[i] = 1'b0;
         if (lowered < widen_count({1'b0, cover_count[i]}))

@@ -16,6 +16,7 @@ module atk_seq_verdicts #(
     input wire [1:0] owner_line,
     input wire [REL_W-1:0] held_span,  // numbers from expected carried by the held head
     input wire [2:0] claim,  // the owner's message is in the range the held head claims
+    input wire [2:0] carried,  // an entry carries the live copy's message
     output reg [5:0] verdict,
     output reg win_valid,
     output reg [1:0] win_line,
@@ -99,9 +100,9 @@ module atk_seq_verdicts #(
           line_verdict[i] = `ATK_VD_DUP;
         end else if (number[i] < 0) begin
           line_verdict[i] = `ATK_VD_DUP;
-        end else if (!(owner_open && {30'd0, owner_line} == i) && number[i] < widen(
+        end else if (!(owner_open && {30'd0, owner_line} == i) && (number[i] < widen(
                 held_span
-            )) begin
+            ) || carried[i])) begin
           line_verdict[i] = `ATK_VD_DUP;
         end else if (owner_open && {30'd0, owner_line} != i) begin
           line_verdict[i] = `ATK_VD_DROP;

@@ -2204,6 +2204,77 @@ module tb;
     end_timed_test("coverage asked by three lines in one cycle");
   endtask
 
+  // DECISION CASES
+  // Expected values below are worked from the reorder rules by hand.
+
+  // Expected is 10. A's 12-13 is held, B's copy of it is covered and takes an
+  // entry, and A's 14-15 is held behind them. R fills 10-11, A's 12-13 is
+  // released and B's copy passed. B's next packet 14-15 starts offset cycles
+  // after R's packet, live at 14 or held below it, while the entry 14-15
+  // carries both numbers, so its messages are DUP and its outcome has count
+  // 0. The entry is released whole.
+  task automatic test_dec_live_copy_behind_pass(int offset);
+    string name;
+    int cell_head, cell_copy, cell_next, cell_fill, cell_live;
+    name = $sformatf("live copy behind a passed entry, offset %0d", offset);
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 9);
+    send_packet(0, S1, 9, 1, 0, 0, 1, 10);
+    align_lines();
+    cell_head = next_cell;
+    send_packet(0, S1, 12, 2, 4, 0, 2, 11);
+    cell_copy = next_cell;
+    send_packet(1, S1, 12, 2, 8, 0, 2, 12);
+    cell_next = next_cell;
+    send_packet(0, S1, 14, 2, 2, 0, 2, 13);
+    align_lines();
+    cell_fill = next_cell;
+    send_packet(2, S1, 10, 2, 6, 0, 2, 14);
+    cell_live = next_cell;
+    send_packet(1, S1, 14, 2, 6 + offset, 0, 2, 15);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet(name, cell_head, 2, 0, 2, 1, 0);
+    want_packet(name, cell_copy, 0, 0, 0, 0, 0);
+    want_packet(name, cell_next, 2, 0, 2, 1, 0);
+    want_packet(name, cell_fill, 0, 0, 2, 0, 0);
+    want_packet(name, cell_live, 0, 0, 0, 0, 0);
+    want_delivers(name, cell_live, 0);
+    end_timed_test(name);
+  endtask
+
+  // A copy whose numbers an entry carries is freed with no DELIVER or HELD.
+  function automatic void want_freed(string name, int pcell);
+    if (!e2e_pkts.exists(pcell) || !e2e_pkts[pcell].out) fail($sformatf("%s: cell %0d has no outcome", name, pcell));
+    else if (e2e_pkts[pcell].out_count != 0 || e2e_pkts[pcell].held_verdicts != 0 || e2e_pkts[pcell].count != 0)
+      fail($sformatf("%s: cell %0d count %0d with %0d HELD and %0d DELIVER verdicts, expected none", name, pcell,
+                     e2e_pkts[pcell].out_count, e2e_pkts[pcell].held_verdicts, e2e_pkts[pcell].count));
+  endfunction
+
+  // Expected is 10 and A's 12-15 is held, so 10-11 time out and expected
+  // moves onto the entry. B's copy 12-13 starts near that timeout, held
+  // below it or live at it, and the entry carries both numbers either way.
+  task automatic test_dec_live_copy_at_timeout(int offset);
+    string name;
+    int cell_head, cell_copy;
+    name = $sformatf("live copy at a timeout onto an entry, offset %0d", offset);
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 9);
+    send_packet(0, S1, 9, 1, 0, 0, 1, 10);
+    align_lines();
+    cell_head = next_cell;
+    send_packet(0, S1, 12, 4, 4, 0, 4, 11);
+    cell_copy = next_cell;
+    send_packet(1, S1, 12, 2, 360 + offset, 0, 2, 12);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 10, 11, 0, 0);
+    want_record(`ATK_RK_LOST, 10, 11, `ATK_LR_TIMEOUT, 0);
+    want_packet(name, cell_head, 4, 0, 4, 1, 1);
+    want_freed(name, cell_copy);
+    end_timed_test(name);
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -2270,6 +2341,8 @@ module tb;
     test_session_fault();
     test_new_session_start_held();
     test_cover_three_lines();
+    for (int offset = 0; offset < 10; offset++) test_dec_live_copy_behind_pass(offset);
+    for (int offset = 0; offset < 60; offset++) test_dec_live_copy_at_timeout(offset);
 
     if (errors == 0) $display("PASS");
     else begin
