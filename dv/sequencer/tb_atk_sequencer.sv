@@ -2275,6 +2275,60 @@ module tb;
     end_timed_test(name);
   endtask
 
+  // A packet whose END comes end_gap cycles after its last message.
+  task automatic send_late_end(int line, session_t session, longint unsigned first, int count, int start_gap,
+                               int end_gap, longint unsigned tq);
+    ev_t ev;
+    ev = make_event(`ATK_EV_PKT, FEED, line);
+    ev[`ATK_EV_SESSION] = session;
+    ev[`ATK_EV_SEQ] = first;
+    ev[`ATK_EV_COUNT] = count[15:0];
+    ev[`ATK_EV_CELL] = next_cell[9:0];
+    ev[`ATK_EV_TQ] = tq[39:0];
+    next_cell = (next_cell + 1) % 1024;
+    add(line, start_gap, ev);
+    for (int i = 0; i < count; i++) begin
+      ev = make_event(`ATK_EV_MSG, FEED, line);
+      ev[`ATK_EV_INDEX] = i[15:0];
+      ev[`ATK_EV_TQ] = tq[39:0] + 40'(i * 8);
+      add(line, 0, ev);
+    end
+    ev = make_event(`ATK_EV_END, FEED, line);
+    ev[`ATK_EV_INDEX] = count[15:0];
+    add(line, end_gap, ev);
+  endtask
+
+  // Expected is 10 and A's 15-17 is held. B fills 10-12 and A's 13-14 owns,
+  // but its END comes late. The owner closes once E passes 14, so the head is
+  // released while A's packet still arrives, and B's 18-20 that starts before
+  // A's END is live and delivers.
+  task automatic test_dec_release_beside_open_line();
+    string name;
+    int cell_head, cell_fill, cell_owner, cell_next;
+    name = "release beside the owner's line before its END";
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd2;
+    e2e_account(S1, 9);
+    send_packet(0, S1, 9, 1, 0, 0, 1, 10);
+    align_lines();
+    cell_head = next_cell;
+    send_packet(0, S1, 15, 3, 4, 0, 3, 11);
+    cell_fill = next_cell;
+    send_packet(1, S1, 10, 3, 12, 0, 3, 12);
+    cell_owner = next_cell;
+    send_late_end(0, S1, 13, 2, 7, 21, 13);
+    cell_next = next_cell;
+    send_packet(1, S1, 18, 3, 11, 0, 3, 14);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet(name, cell_head, 3, 0, 3, 1, 0);
+    want_packet(name, cell_fill, 0, 0, 3, 0, 0);
+    want_packet(name, cell_owner, 0, 0, 2, 0, 0);
+    want_packet(name, cell_next, 0, 0, 3, 0, 0);
+    want_delivers(name, cell_next, 3);
+    end_timed_test(name);
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -2343,6 +2397,7 @@ module tb;
     test_cover_three_lines();
     for (int offset = 0; offset < 10; offset++) test_dec_live_copy_behind_pass(offset);
     for (int offset = 0; offset < 60; offset++) test_dec_live_copy_at_timeout(offset);
+    test_dec_release_beside_open_line();
 
     if (errors == 0) $display("PASS");
     else begin
