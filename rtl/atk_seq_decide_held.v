@@ -325,6 +325,14 @@ module atk_seq_decide_held #(
         line_cover_next[i*CNT_W+:CNT_W] = covered[CNT_W-1:0];
         coverer_next[i*2+:2] = coverer_line;
         coverer_valid_next[i] = coverer_found;
+        // A coverer that ends in the start's cycle lowers the new cover at once.
+        line_gap = gap[i*LINES+{30'd0, coverer_line}];
+        lowered = widen_count({1'b0, index3[coverer_line]}) - widen(line_gap);
+        if (coverer_found && end3[coverer_line]) begin
+          coverer_valid_next[i] = 1'b0;
+          if (lowered < widen_count(covered))
+            line_cover_next[i*CNT_W+:CNT_W] = (lowered < 0) ? {CNT_W{1'b0}} : lowered[CNT_W-1:0];
+        end
         ins_valid[i] = 1'b1;
         ins_key[i*IDX_W+:IDX_W] = start_keys[i*IDX_W+:IDX_W];
         ins_count[i*CNT_W+:CNT_W] = in3_data[i][`ATK_EV_COUNT];

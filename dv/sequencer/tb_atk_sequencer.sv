@@ -2329,6 +2329,34 @@ module tb;
     end_timed_test(name);
   endtask
 
+  // Expected is 10. A's 20-21 is held and ends truncated after 20, and B's
+  // copy starts offset cycles after A's packet, in the cycle of A's END among
+  // them. B is covered up to 21 at most and the END lowers that to 20, so
+  // B's 20 is DUP and its 21 HELD. R fills 10-19, then A's 20 and B's 21 are
+  // released.
+  task automatic test_dec_cover_lowered_at_start(int offset);
+    string name;
+    int cell_a, cell_b, cell_fill;
+    name = $sformatf("cover lowered by an END in the copy's start cycle, offset %0d", offset);
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 9);
+    send_packet(0, S1, 9, 1, 0, 0, 1, 10);
+    align_lines();
+    cell_a = next_cell;
+    send_packet(0, S1, 20, 2, 4, 0, 1, 11);
+    cell_b = next_cell;
+    send_packet(1, S1, 20, 2, 4 + offset, 2, 2, 12);
+    align_lines();
+    cell_fill = next_cell;
+    send_packet(2, S1, 10, 10, 10, 0, 10, 13);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet(name, cell_a, 1, 0, 1, 1, 0);
+    want_packet(name, cell_b, 1, 1, 1, 1, 0);
+    want_packet(name, cell_fill, 0, 0, 10, 0, 0);
+    end_timed_test(name);
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -2398,6 +2426,7 @@ module tb;
     for (int offset = 0; offset < 10; offset++) test_dec_live_copy_behind_pass(offset);
     for (int offset = 0; offset < 60; offset++) test_dec_live_copy_at_timeout(offset);
     test_dec_release_beside_open_line();
+    for (int offset = 0; offset < 5; offset++) test_dec_cover_lowered_at_start(offset);
 
     if (errors == 0) $display("PASS");
     else begin
