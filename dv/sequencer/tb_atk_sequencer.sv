@@ -2357,6 +2357,37 @@ module tb;
     end_timed_test(name);
   endtask
 
+  // Expected is 10. A's 20-23 is held and complete, B's copy starts offset
+  // cycles after it, in the cycle of A's END among them, and A's 17-19 is held
+  // after both. B stays covered up to 23 when A's next packet ends, so all
+  // four of its messages are DUP. R fills 10-16, then A's two packets are
+  // released.
+  task automatic test_dec_cover_kept_after_coverer_end(int offset);
+    string name;
+    int cell_a, cell_b, cell_below, cell_fill;
+    name = $sformatf("cover kept after the coverer's END, offset %0d", offset);
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 9);
+    send_packet(0, S1, 9, 1, 0, 0, 1, 10);
+    align_lines();
+    cell_a = next_cell;
+    send_packet(0, S1, 20, 4, 4, 0, 4, 11);
+    cell_b = next_cell;
+    send_packet(1, S1, 20, 4, 6 + offset, 3, 4, 12);
+    cell_below = next_cell;
+    send_packet(0, S1, 17, 3, 2, 1, 3, 13);
+    align_lines();
+    cell_fill = next_cell;
+    send_packet(2, S1, 10, 7, 10, 0, 7, 14);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet(name, cell_a, 4, 0, 4, 1, 0);
+    want_freed(name, cell_b);
+    want_packet(name, cell_below, 3, 0, 3, 1, 0);
+    want_packet(name, cell_fill, 0, 0, 7, 0, 0);
+    end_timed_test(name);
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -2427,6 +2458,7 @@ module tb;
     for (int offset = 0; offset < 60; offset++) test_dec_live_copy_at_timeout(offset);
     test_dec_release_beside_open_line();
     for (int offset = 0; offset < 5; offset++) test_dec_cover_lowered_at_start(offset);
+    for (int offset = 0; offset < 5; offset++) test_dec_cover_kept_after_coverer_end(offset);
 
     if (errors == 0) $display("PASS");
     else begin
