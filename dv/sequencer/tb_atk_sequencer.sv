@@ -2204,6 +2204,190 @@ module tb;
     end_timed_test("coverage asked by three lines in one cycle");
   endtask
 
+  // DECISION CASES
+  // Expected values below are worked from the reorder rules by hand.
+
+  // Expected is 10. A's 12-13 is held, B's copy of it is covered and takes an
+  // entry, and A's 14-15 is held behind them. R fills 10-11, A's 12-13 is
+  // released and B's copy passed. B's next packet 14-15 starts offset cycles
+  // after R's packet, live at 14 or held below it, while the entry 14-15
+  // carries both numbers, so its messages are DUP and its outcome has count
+  // 0. The entry is released whole.
+  task automatic test_dec_live_copy_behind_pass(int offset);
+    string name;
+    int cell_head, cell_copy, cell_next, cell_fill, cell_live;
+    name = $sformatf("live copy behind a passed entry, offset %0d", offset);
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 9);
+    send_packet(0, S1, 9, 1, 0, 0, 1, 10);
+    align_lines();
+    cell_head = next_cell;
+    send_packet(0, S1, 12, 2, 4, 0, 2, 11);
+    cell_copy = next_cell;
+    send_packet(1, S1, 12, 2, 8, 0, 2, 12);
+    cell_next = next_cell;
+    send_packet(0, S1, 14, 2, 2, 0, 2, 13);
+    align_lines();
+    cell_fill = next_cell;
+    send_packet(2, S1, 10, 2, 6, 0, 2, 14);
+    cell_live = next_cell;
+    send_packet(1, S1, 14, 2, 6 + offset, 0, 2, 15);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet(name, cell_head, 2, 0, 2, 1, 0);
+    want_packet(name, cell_copy, 0, 0, 0, 0, 0);
+    want_packet(name, cell_next, 2, 0, 2, 1, 0);
+    want_packet(name, cell_fill, 0, 0, 2, 0, 0);
+    want_packet(name, cell_live, 0, 0, 0, 0, 0);
+    want_delivers(name, cell_live, 0);
+    end_timed_test(name);
+  endtask
+
+  // A copy whose numbers an entry carries is freed with no DELIVER or HELD.
+  function automatic void want_freed(string name, int pcell);
+    if (!e2e_pkts.exists(pcell) || !e2e_pkts[pcell].out) fail($sformatf("%s: cell %0d has no outcome", name, pcell));
+    else if (e2e_pkts[pcell].out_count != 0 || e2e_pkts[pcell].held_verdicts != 0 || e2e_pkts[pcell].count != 0)
+      fail($sformatf("%s: cell %0d count %0d with %0d HELD and %0d DELIVER verdicts, expected none", name, pcell,
+                     e2e_pkts[pcell].out_count, e2e_pkts[pcell].held_verdicts, e2e_pkts[pcell].count));
+  endfunction
+
+  // Expected is 10 and A's 12-15 is held, so 10-11 time out and expected
+  // moves onto the entry. B's copy 12-13 starts near that timeout, held
+  // below it or live at it, and the entry carries both numbers either way.
+  task automatic test_dec_live_copy_at_timeout(int offset);
+    string name;
+    int cell_head, cell_copy;
+    name = $sformatf("live copy at a timeout onto an entry, offset %0d", offset);
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 9);
+    send_packet(0, S1, 9, 1, 0, 0, 1, 10);
+    align_lines();
+    cell_head = next_cell;
+    send_packet(0, S1, 12, 4, 4, 0, 4, 11);
+    cell_copy = next_cell;
+    send_packet(1, S1, 12, 2, 360 + offset, 0, 2, 12);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 10, 11, 0, 0);
+    want_record(`ATK_RK_LOST, 10, 11, `ATK_LR_TIMEOUT, 0);
+    want_packet(name, cell_head, 4, 0, 4, 1, 1);
+    want_freed(name, cell_copy);
+    end_timed_test(name);
+  endtask
+
+  // A packet whose END comes end_gap cycles after its last message.
+  task automatic send_late_end(int line, session_t session, longint unsigned first, int count, int start_gap,
+                               int end_gap, longint unsigned tq);
+    ev_t ev;
+    ev = make_event(`ATK_EV_PKT, FEED, line);
+    ev[`ATK_EV_SESSION] = session;
+    ev[`ATK_EV_SEQ] = first;
+    ev[`ATK_EV_COUNT] = count[15:0];
+    ev[`ATK_EV_CELL] = next_cell[9:0];
+    ev[`ATK_EV_TQ] = tq[39:0];
+    next_cell = (next_cell + 1) % 1024;
+    add(line, start_gap, ev);
+    for (int i = 0; i < count; i++) begin
+      ev = make_event(`ATK_EV_MSG, FEED, line);
+      ev[`ATK_EV_INDEX] = i[15:0];
+      ev[`ATK_EV_TQ] = tq[39:0] + 40'(i * 8);
+      add(line, 0, ev);
+    end
+    ev = make_event(`ATK_EV_END, FEED, line);
+    ev[`ATK_EV_INDEX] = count[15:0];
+    add(line, end_gap, ev);
+  endtask
+
+  // Expected is 10 and A's 15-17 is held. B fills 10-12 and A's 13-14 owns,
+  // but its END comes late. The owner closes once E passes 14, so the head is
+  // released while A's packet still arrives, and B's 18-20 that starts before
+  // A's END is live and delivers.
+  task automatic test_dec_release_beside_open_line();
+    string name;
+    int cell_head, cell_fill, cell_owner, cell_next;
+    name = "release beside the owner's line before its END";
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd2;
+    e2e_account(S1, 9);
+    send_packet(0, S1, 9, 1, 0, 0, 1, 10);
+    align_lines();
+    cell_head = next_cell;
+    send_packet(0, S1, 15, 3, 4, 0, 3, 11);
+    cell_fill = next_cell;
+    send_packet(1, S1, 10, 3, 12, 0, 3, 12);
+    cell_owner = next_cell;
+    send_late_end(0, S1, 13, 2, 7, 21, 13);
+    cell_next = next_cell;
+    send_packet(1, S1, 18, 3, 11, 0, 3, 14);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet(name, cell_head, 3, 0, 3, 1, 0);
+    want_packet(name, cell_fill, 0, 0, 3, 0, 0);
+    want_packet(name, cell_owner, 0, 0, 2, 0, 0);
+    want_packet(name, cell_next, 0, 0, 3, 0, 0);
+    want_delivers(name, cell_next, 3);
+    end_timed_test(name);
+  endtask
+
+  // Expected is 10. A's 20-21 is held and ends truncated after 20, and B's
+  // copy starts offset cycles after A's packet, in the cycle of A's END among
+  // them. B is covered up to 21 at most and the END lowers that to 20, so
+  // B's 20 is DUP and its 21 HELD. R fills 10-19, then A's 20 and B's 21 are
+  // released.
+  task automatic test_dec_cover_lowered_at_start(int offset);
+    string name;
+    int cell_a, cell_b, cell_fill;
+    name = $sformatf("cover lowered by an END in the copy's start cycle, offset %0d", offset);
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 9);
+    send_packet(0, S1, 9, 1, 0, 0, 1, 10);
+    align_lines();
+    cell_a = next_cell;
+    send_packet(0, S1, 20, 2, 4, 0, 1, 11);
+    cell_b = next_cell;
+    send_packet(1, S1, 20, 2, 4 + offset, 2, 2, 12);
+    align_lines();
+    cell_fill = next_cell;
+    send_packet(2, S1, 10, 10, 10, 0, 10, 13);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet(name, cell_a, 1, 0, 1, 1, 0);
+    want_packet(name, cell_b, 1, 1, 1, 1, 0);
+    want_packet(name, cell_fill, 0, 0, 10, 0, 0);
+    end_timed_test(name);
+  endtask
+
+  // Expected is 10. A's 20-23 is held and complete, B's copy starts offset
+  // cycles after it, in the cycle of A's END among them, and A's 17-19 is held
+  // after both. B stays covered up to 23 when A's next packet ends, so all
+  // four of its messages are DUP. R fills 10-16, then A's two packets are
+  // released.
+  task automatic test_dec_cover_kept_after_coverer_end(int offset);
+    string name;
+    int cell_a, cell_b, cell_below, cell_fill;
+    name = $sformatf("cover kept after the coverer's END, offset %0d", offset);
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 9);
+    send_packet(0, S1, 9, 1, 0, 0, 1, 10);
+    align_lines();
+    cell_a = next_cell;
+    send_packet(0, S1, 20, 4, 4, 0, 4, 11);
+    cell_b = next_cell;
+    send_packet(1, S1, 20, 4, 6 + offset, 3, 4, 12);
+    cell_below = next_cell;
+    send_packet(0, S1, 17, 3, 2, 1, 3, 13);
+    align_lines();
+    cell_fill = next_cell;
+    send_packet(2, S1, 10, 7, 10, 0, 7, 14);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_packet(name, cell_a, 4, 0, 4, 1, 0);
+    want_freed(name, cell_b);
+    want_packet(name, cell_below, 3, 0, 3, 1, 0);
+    want_packet(name, cell_fill, 0, 0, 7, 0, 0);
+    end_timed_test(name);
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -2270,6 +2454,11 @@ module tb;
     test_session_fault();
     test_new_session_start_held();
     test_cover_three_lines();
+    for (int offset = 0; offset < 10; offset++) test_dec_live_copy_behind_pass(offset);
+    for (int offset = 0; offset < 60; offset++) test_dec_live_copy_at_timeout(offset);
+    test_dec_release_beside_open_line();
+    for (int offset = 0; offset < 5; offset++) test_dec_cover_lowered_at_start(offset);
+    for (int offset = 0; offset < 5; offset++) test_dec_cover_kept_after_coverer_end(offset);
 
     if (errors == 0) $display("PASS");
     else begin
