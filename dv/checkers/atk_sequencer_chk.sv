@@ -657,7 +657,10 @@ module atk_seq_records_chk (
     input logic       hole,
     input logic       more,
     input logic       pop,
-    input logic [2:0] hq_count
+    input logic [2:0] hq_count,
+    input logic [1:0] drop_pushes,
+    input logic       drop_pop,
+    input logic [3:0] dq_count
 );
 
   a_hole_queue :
@@ -669,6 +672,12 @@ module atk_seq_records_chk (
       {1'b0, hq_count} + hole + more <= 4'd4 + pop)
   else $error("hole pushed into a full queue");
 
+  // A drop may take the slot that the record of the same cycle frees.
+  a_drop_full :
+  assert property (@(posedge clk) disable iff (rst)
+      {1'b0, dq_count} + drop_pushes <= 5'd8 + drop_pop)
+  else $error("reorder drop pushed into a full queue");
+
 endmodule
 
 bind atk_seq_records atk_seq_records_chk u_atk_seq_records_chk (
@@ -677,5 +686,8 @@ bind atk_seq_records atk_seq_records_chk u_atk_seq_records_chk (
     .hole    (hole_push_reg),
     .more    (more_push_reg),
     .pop     (hq_pop),
-    .hq_count(hq_count_reg)
+    .hq_count(hq_count_reg),
+    .drop_pushes(dq_pushes),
+    .drop_pop(drop_out),
+    .dq_count(dq_count_reg)
 );
