@@ -51,7 +51,7 @@ model:
 # PROOFS
 # Run by hand and not in CI. Each task must end in PASS, so a failed, undecided or timed-out task fails the
 # target.
-FORMAL_SEQ_TASKS := bmc immediate cover
+FORMAL_SEQ_TASKS := bmc records cover
 
 .PHONY: formal-sequencer
 formal-sequencer: $(addprefix formal-sequencer-,$(FORMAL_SEQ_TASKS))

@@ -57,10 +57,6 @@ module seq_formal (
     if (!rst) assume (timeout_pick == $past(timeout_pick) && window_pick == $past(window_pick));
   end
 
-`ifdef ATK_FORMAL_IMMEDIATE
-  always_comb assume (timeout_pick == 2'd0);
-`endif
-
   // Events and time are built from a few free bits, and every other field is
   // zero, so that the solver sees a small input space.
   logic [2*`ATK_EV_W-1:0] ev_data;
@@ -101,6 +97,16 @@ module seq_formal (
       .m_sk_data  (sk_data),
       .cnt_feed   (cnt_feed)
   );
+
+  // SMALLER ARRAYS
+  // A window of at most 4 and the insert stage's three entries never fill
+  // eight index entries, and the list of first arrivals holds at most one
+  // entry a held packet, so both arrays are cut from 64 entries to 8. The
+  // room assertions below show that neither array fills within the bound,
+  // so the smaller arrays change no behaviour there.
+  defparam dut.u_index.DEPTH = 8;
+  defparam dut.u_index.SLOT_W = 3;
+  defparam dut.u_holes.u_timer.DEPTH = 8;
 
   // EVENT FIELDS
   logic [`ATK_EV_W-1:0] ev[2];
@@ -463,18 +469,25 @@ module seq_formal (
 
   always_ff @(posedge clk) begin
     if (!rst) begin
+`ifndef ATK_FORMAL_RECORDS
       a_deliver_once : assert (!err_deliver_twice);
-      a_deliver_not_lost : assert (!err_deliver_lost);
       a_deliver_order : assert (!err_deliver_order);
-      a_deliver_one_line : assert ((vd_deliver & (vd_deliver - 3'd1)) == 3'd0);
       a_deliver_in_run : assert (!err_deliver_outside);
       a_run_order : assert (!err_run_order);
       a_run_shape : assert (!err_run_shape);
       a_outcome_due : assert (!err_outcome_unknown);
+`endif
+      a_deliver_not_lost : assert (!err_deliver_lost);
+      a_deliver_one_line : assert ((vd_deliver & (vd_deliver - 3'd1)) == 3'd0);
       a_lost_once : assert (!err_lost_twice);
       a_lost_order : assert (!err_lost_order);
       a_lost_shape : assert (!err_lost_shape);
       a_settled : assert ((settled & ~(delivered_reg | lost_reg)) == '0);
+      a_index_room : assert (dut.u_index.entry_total_reg < 7'd8);
+      a_arrival_room : assert (dut.u_holes.u_timer.count_reg < 4'd8);
+      a_drop_room :
+      assert ({1'b0, dut.u_holes.u_records.dq_count_reg} + 5'(dut.u_holes.u_records.dq_pushes) <= 5'd8 +
+              5'(dut.u_holes.u_records.drop_out));
     end
   end
 
@@ -488,6 +501,12 @@ module seq_formal (
       c_lost_timeout : cover (rec_lost && rec_reason == `ATK_LR_TIMEOUT);
       c_lost_window : cover (rec_lost && rec_reason == `ATK_LR_WINDOW);
       c_lost_session : cover (rec_lost && rec_reason == `ATK_LR_SESSION);
+      c_lost_immediate : cover (rec_lost && rec_reason == `ATK_LR_IMMEDIATE);
+      c_gap : cover (rec_valid && rec_ring == `ATK_RING_GAP && rec_data[`ATK_REC_KIND] == `ATK_RK_GAP);
+      c_reorder_drop : cover (rec_valid && rec_ring == `ATK_RING_OVERFLOW);
+      c_session_change :
+      cover (po_take && po_count != 17'd0 && session_of(po_first_number) == 1 && run_next_reg[0] != low_reg[0]);
+      c_window_full : cover (rec_lost && rec_reason == `ATK_LR_WINDOW && window_pick == 2'd1);
     end
   end
 

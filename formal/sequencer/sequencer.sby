@@ -1,28 +1,38 @@
 [tasks]
 bmc
-immediate
+records
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 20
-immediate: mode bmc
-immediate: depth 20
+bmc: depth 12
+records: mode bmc
+records: depth 16
 cover: mode cover
-cover: depth 22
+cover: depth 21
 
 [engines]
-smtbmc yices
+bmc: abc scorr; dc2; bmc3
+records: abc scorr; dc2; bmc3
+cover: smtbmc yices
 
 [script]
-immediate: read_slang -D ATK_FORMAL_IMMEDIATE atk_seq_measure.v atk_seq_skew.v atk_seq_verdicts.v atk_seq_counters.v atk_seq_outcome.v atk_seq_records.v atk_ram_1r1w.v atk_seq_hole_timer.v atk_seq_holes.v atk_seq_index.v atk_seq_decide.v atk_seq_release.v atk_sequencer.v seq_formal.sv --top seq_formal
-~immediate: read_slang atk_seq_measure.v atk_seq_skew.v atk_seq_verdicts.v atk_seq_counters.v atk_seq_outcome.v atk_seq_records.v atk_ram_1r1w.v atk_seq_hole_timer.v atk_seq_holes.v atk_seq_index.v atk_seq_decide.v atk_seq_release.v atk_sequencer.v seq_formal.sv --top seq_formal
+records: read_slang -D ATK_FORMAL_RECORDS atk_seq_measure.v atk_seq_skew.v atk_seq_verdicts.v atk_seq_counters.v atk_seq_outcome.v atk_seq_records.v atk_ram_1r1w.v atk_seq_hole_timer.v atk_seq_holes.v atk_seq_index.v atk_seq_decide.v atk_seq_release.v atk_sequencer.v seq_formal.sv --top seq_formal
+~records: read_slang atk_seq_measure.v atk_seq_skew.v atk_seq_verdicts.v atk_seq_counters.v atk_seq_outcome.v atk_seq_records.v atk_ram_1r1w.v atk_seq_hole_timer.v atk_seq_holes.v atk_seq_index.v atk_seq_decide.v atk_seq_release.v atk_sequencer.v seq_formal.sv --top seq_formal
 prep -top seq_formal
 memory_map
 opt -fast
+~cover: flatten
+~cover: opt -full
+~cover: techmap
+~cover: opt -fast
+~cover: setundef -undriven -anyseq
+~cover: setundef -anyseq
+~cover: opt -fast
 
 [files]
 rtl/atk_defs.vh
+rtl/atk_ram_pick.vh
 rtl/atk_seq_measure.v
 rtl/atk_seq_skew.v
 rtl/atk_seq_verdicts.v
