@@ -7,13 +7,13 @@ cover
 bmc: mode bmc
 bmc: depth 12
 records: mode bmc
-records: depth 16
+records: depth 18
 cover: mode cover
 cover: depth 21
 
 [engines]
-bmc: abc scorr; dc2; bmc3
-records: abc scorr; dc2; bmc3
+bmc: abc &get; &scorr; &put; dc2; bmc3
+records: abc &get; &scorr; &put; dc2; bmc3
 cover: smtbmc yices
 
 [script]
