@@ -243,7 +243,8 @@ Sequencer proof
 ---------------
 
 The proof in ``formal/sequencer`` (``make formal-sequencer``) drives one sequencer from free inputs and checks
-its delivery accounting at its ports. It is run by hand with SymbiYosys and is not part of CI.
+its delivery accounting at its ports. It is run by hand with SymbiYosys and is not part of CI. Every task must
+end in PASS, so a failed, stopped or undecided task fails the target.
 
 Set-up
 ~~~~~~
@@ -252,6 +253,9 @@ Set-up
   has up to three messages. The window is 0, 2, 3 or 4 and each timeout is 0 or 1 ns, fixed for a run.
 * Events start in the second cycle after reset, because the sequencer registers its feed entry. Every line
   sends PKT, MSG in index order and END. Heartbeats and REFUSED events are free.
+* A line starts at most one packet every three cycles, as the specification states for the window (section
+  "Window full and quota refusals"). Heartbeats and REFUSED events count as starts. The cover
+  ``c_start_every_third`` shows a line starting packets three cycles apart.
 * Session 1 starts first and keeps its numbers in 16 to 31, session 2 keeps them in 1 to 15, and a new
   session starts at 1. The two sessions never share a number and nothing wraps, so a lost record belongs to
   the session of its numbers. ``SILENCE_TO`` is 0.
@@ -259,6 +263,12 @@ Set-up
   outcome or its verdicts holds, so that an outcome names its packet.
 * Packet times take 3 bits and ``now`` takes any value of 4 bits (in ``tq`` units) in every cycle, so a
   timeout can fire in any cycle. The other event fields are zero.
+* The held index and the list of first arrivals in the hole timer have 8 entries instead of 64, set by
+  ``defparam`` in the harness. A window of at most 4 with the three-entry insert stage never needs more.
+  The assertions ``a_index_room`` and ``a_arrival_room`` fail if either array fills, so within the bound the
+  smaller arrays behave as the full ones. A cover run with 64 entries, made before the three-cycle rule
+  and without the covers ``c_lost_immediate`` and ``c_start_every_third``, reached each of its eight
+  covers in the same step as the run with 8.
 
 Delivery is counted from three streams. A number is delivered by a DELIVER verdict when the verdict is given,
 or by the run of an outcome (first index and count) when the outcome is taken. A released packet delivers its
@@ -276,76 +286,172 @@ cycles of the bound is not found.
 
    * - assertion
      - fails when
+     - tasks
    * - ``a_deliver_once``
      - a number is delivered a second time
-   * - ``a_deliver_not_lost``
-     - a delivered number is inside a lost record
+     - ``bmc``
    * - ``a_deliver_order``
      - a DELIVER verdict is not above the previous one of its session
-   * - ``a_deliver_one_line``
-     - two lines get DELIVER in one cycle
+     - ``bmc``
    * - ``a_deliver_in_run``
      - a DELIVER verdict after its packet's outcome lies outside that outcome's run
+     - ``bmc``
    * - ``a_run_order``
      - a run does not start above the previous run of its session
+     - ``bmc``
    * - ``a_run_shape``
      - a run leaves its packet's messages or leaves out a message that got DELIVER
+     - ``bmc``
    * - ``a_outcome_due``
      - an outcome names a packet that has had its outcome or was never admitted
+     - ``bmc``
+   * - ``a_deliver_not_lost``
+     - a delivered number is inside a lost record
+     - ``bmc``
+   * - ``a_deliver_one_line``
+     - two lines get DELIVER in one cycle
+     - ``bmc``
    * - ``a_lost_once``, ``a_lost_order``
      - a lost record overlaps an earlier one or does not start above the previous one of its session
+     - ``bmc``, ``records``
    * - ``a_lost_shape``
      - a lost record is empty, ends above 31 or spans both sessions
+     - ``bmc``, ``records``
    * - ``a_settled``
      - a number of a session below both the end of the last run and the end of the last lost record is
        neither delivered nor lost
+     - ``bmc``
+   * - ``a_index_room``, ``a_arrival_room``
+     - the held index or the list of first arrivals holds 8 entries
+     - ``bmc``, ``records``
+   * - ``a_drop_room``
+     - a reorder drop is pushed into a full drop queue
+     - ``bmc``, ``records``
 
-We ran the tasks by hand with the Yices engine on a shared machine, on the sequencer before and after the
-split of its decision and release units (the later state adds delivery through a held range, the hand-back of
-a truncated coverer and the hold of a live copy that runs past the carrier of expected). A bounded task that
-is stopped is undecided, and ``make formal-sequencer`` then fails.
+Tasks
+~~~~~
+
+The bounded tasks run on the bit-level netlist. The script flattens and maps the design to gates and turns
+every undefined bit into a free input, which allows more behaviour than the RTL and never less. ABC then
+merges registers that are equal in every reachable state (``scorr``), rewrites the logic (``dc2``) and runs
+``bmc3``. The cover task runs on the word-level model with Yices.
+
+The ``records`` task keeps only the assertions on lost records and the room assertions, so that it reaches
+the first lost records. Each property is decided at the larger depth of the tasks that hold it. A depth of N
+checks steps 0 to N-1, where step 0 is the reset cycle.
+
+Proof runs
+~~~~~~~~~~
+
+We ran ``make formal-sequencer`` task by task on a shared machine that other jobs kept loaded, so the wall
+times are long against the process times. The model build (elaboration, mapping and the AIG) takes about
+four minutes of each bounded task.
 
 .. list-table::
    :header-rows: 1
 
    * - task
-     - set-up
-     - sequencer
+     - engine
+     - depth
      - result
-   * - ``bmc`` (bound 20)
-     - window 0, 2, 3 or 4, free timeouts
-     - before the split
-     - undecided: no counterexample through step 10, stopped in step 11 after 18 min
-   * - ``bmc`` (bound 20)
-     - as above
-     - after the split
-     - undecided: no counterexample through step 11 (step 11 took 45 min), stopped in step 12 after 10 min
-   * - ``immediate`` (bound 20)
-     - both timeouts zero
-     - before the split
-     - undecided: no counterexample through step 10, stopped in step 11 after 7 min
-   * - ``immediate`` (bound 20)
-     - both timeouts zero
-     - after the split
-     - undecided: no counterexample through step 10, stopped in step 11 after 4 min
-   * - ``cover`` (bound 22)
-     - as ``bmc``
-     - before and after the split
-     - pass in both: a release at step 12, lost records with the window reason at step 13, the session reason at step
-       14 and the timeout reason at step 17
+     - wall time
+     - process time
+   * - ``bmc``
+     - ABC ``bmc3``
+     - 12
+     - pass
+     - 7 min 48 s
+     - 5 min 58 s
+   * - ``records``
+     - ABC ``bmc3``
+     - 18
+     - fail in step 17 on ``a_index_room``
+     - 3 min 6 s
+     - 3 min 27 s
+   * - ``cover``
+     - Yices
+     - 21
+     - pass, every cover reached
+     - 4 min 45 s
+     - 3 min 11 s
 
-A trial of the Boolector engine was slower than Yices in the first steps, and the bit-level engine of ABC
-could not be tried because the machine ran out of memory while the design was converted for it.
+The first step in which the cover task reaches each cover:
 
-The cover task needs 12 steps for the first release, so the bounded tasks cover at most the cycle in which a
-release is first possible, and say little yet about the release path. The bounds stay at 20, and the target fails until a run reaches them.
+.. list-table::
+   :header-rows: 1
+
+   * - cover
+     - behaviour
+     - step
+   * - ``c_start_every_third``
+     - line B starts a packet three cycles after its previous start
+     - 6
+   * - ``c_session_change``
+     - a run of session 2 after a run of session 1
+     - 11
+   * - ``c_reorder_drop``
+     - a reorder-drop record on ring 3
+     - 12
+   * - ``c_gap``
+     - a gap record
+     - 12
+   * - ``c_release``
+     - a held packet released with a run
+     - 12
+   * - ``c_lost_immediate``, ``c_lost_window``
+     - a lost record with both timeouts zero, and one with the window reason
+     - 13
+   * - ``c_window_full``
+     - a lost record with the window reason at window 2
+     - 15
+   * - ``c_lost_session``
+     - a lost record with the session reason
+     - 17
+   * - ``c_lost_timeout``
+     - a lost record after both timeouts
+     - 20
+
+What the bounds reach
+~~~~~~~~~~~~~~~~~~~~~
+
+The ``bmc`` task checks every property through step 11. That covers live deliveries from both lines and the
+recovery line, duplicates and held verdicts, the outcomes of live packets and the first run of a second
+session. It ends one step before the first release, gap record and reorder drop can leave, so the release
+path is not checked by ``a_deliver_once``, ``a_run_order`` or ``a_settled``. The ``records`` task checks
+the shape, order and overlap of lost records through step 15 (a run at depth 16 passes in 2 min 15 s, 2 min 25 s
+of process time), which holds the lost records with the window reason and with both timeouts zero. Lost
+records with the session reason (step 17) and after both timeouts (step 20) are shown only by the cover
+task. Completeness (``a_settled``) and the overlap of runs with lost records are checked only where no lost
+record can yet leave.
+
+At depth 18 the ``records`` task fails, so ``make formal-sequencer`` fails. In the trace, with a window of 4,
+lines A, B and the recovery line start eight packets above expected number 18 in cycles 4 to 11. Five end
+with no message, one carries a message and two are still arriving. No owner is open, and no number is
+declared lost and no packet released or dropped. The index and insert stage hold 5 entries from cycle 11
+and the index holds 8 in cycle 16, where the proof's index is full. The specification (section "Window full and quota refusals") allows at most 4. The full
+64-entry index would take the same packets, so this is not an effect of the smaller array.
+
+With every assertion the solver time grows by more than ten times a step from step 10 on (12 s for step 10
+and 340 s for step 11 in ``bmc``), and the assertions on verdicts, runs and settled numbers take almost all
+of it. A run that checked steps 12 to 14 with every assertion was still in step 12 after 17 minutes and was
+stopped. We also tried the word-level engines (Yices and Bitwuzla through ``smtbmc``) and ABC's ``pdr``.
+The word-level engines took longer than ``bmc3`` in steps 10 and 11, and ``pdr`` (with the window fixed at
+2) gave up on 14 of the 15 outputs in its first pass and was stopped after 10 minutes. A proof by induction
+was not tried, because it needs strengthening invariants on the decision's state that we have not written.
+
+When a bounded task fails, ABC finds the trace on the reduced netlist and SymbiYosys simulates it on the
+full model (``vcd_sim``) to write the VCD. The replay with Yices that SymbiYosys uses otherwise crashed on the
+``records`` trace. If the simulation does not show the failing assertion, the task can be run again without
+``&get; &scorr; &put; dc2;`` in its engine line.
 
 Checker in simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``atk_sequencer_chk`` holds the same properties as concurrent assertions on the ports of every sequencer, in
 ``test-sequencer`` and in every top-level scenario, and a firing assertion fails the run. It keeps, next to
-them, the older assertions on the internal expected number. The simulation differs from the proof in these
+them, the older assertions on the internal expected number. The checkers bound to the record unit also
+fail when the hole queue or the reorder-drop queue (eight entries, up to three pushes a cycle) takes a push
+while full. A drop may take the slot that the record leaving in the same cycle frees. The simulation differs from the proof in these
 points:
 
 * Numbers are compared modulo 2^``SEQ_W``.
@@ -363,7 +469,9 @@ number, and then only order and overlap are checked. At the end of a run the che
 that had any, the runs, lost records and numbers it settled.
 
 With these assertions ``test-sequencer`` passes (1,869 runs, 236 lost records and 5,427 numbers settled),
-and so does every regular top-level scenario. On the sequencer before the split, ``ro_t4_straddle`` fires
+and so does every regular top-level scenario. After the drop-queue assertion was added we ran
+``test-sequencer``, ``test-seq_random``, ``test-top-ro_random_1`` and ``test-top-ro_session_two_holes``, and
+all four pass. On the sequencer before the split, ``ro_t4_straddle`` fires
 them: the recovery packet 153-170 gets DELIVER up to 170 while its outcome has a count of 15, and 161-163
 are declared lost inside that run. After the split it passes and nothing fires.
 

@@ -8,6 +8,7 @@ bmc: mode bmc
 bmc: depth 12
 records: mode bmc
 records: depth 18
+~cover: vcd_sim on
 cover: mode cover
 cover: depth 21
 
