@@ -99,11 +99,11 @@ module seq_formal (
   );
 
   // SMALLER ARRAYS
-  // A window of at most 4 and the insert stage's three entries never fill
-  // eight index entries, and the list of first arrivals holds at most one
-  // entry a held packet, so both arrays are cut from 64 entries to 8. The
-  // room assertions below show that neither array fills within the bound,
-  // so the smaller arrays change no behaviour there.
+  // The index and the insert stage together stay within the window, at most
+  // 4 here, and the list of first arrivals holds at most one entry a held
+  // packet, so both arrays are cut from 64 entries to 8. The room assertions
+  // below fail where either array fills, which is the first point at which
+  // the smaller arrays could behave differently from the full ones.
   defparam dut.u_index.DEPTH = 8;
   defparam dut.u_index.SLOT_W = 3;
   defparam dut.u_holes.u_timer.DEPTH = 8;
