@@ -253,9 +253,9 @@ Set-up
   has up to three messages. The window is 0, 2, 3 or 4 and each timeout is 0 or 1 ns, fixed for a run.
 * Events start in the second cycle after reset, because the sequencer registers its feed entry. Every line
   sends PKT, MSG in index order and END. Heartbeats and REFUSED events are free.
-* A line starts at most one packet every three cycles, as the specification states for the window (section
-  "Window full and quota refusals"). Heartbeats and REFUSED events count as starts. The cover
-  ``c_start_every_third`` shows a line starting packets three cycles apart.
+* A line carries at most one PKT event every three cycles, heartbeats included, as the specification
+  requires (section "Window full and quota refusals"). The cover ``c_start_every_third`` shows a line
+  starting packets three cycles apart.
 * Session 1 starts first and keeps its numbers in 16 to 31, session 2 keeps them in 1 to 15, and a new
   session starts at 1. The two sessions never share a number and nothing wraps, so a lost record belongs to
   the session of its numbers. ``SILENCE_TO`` is 0.
@@ -360,20 +360,20 @@ four minutes of each bounded task.
      - ABC ``bmc3``
      - 12
      - pass
-     - 7 min 48 s
-     - 5 min 58 s
+     - 7 min 4 s
+     - 5 min 51 s
    * - ``records``
      - ABC ``bmc3``
      - 18
      - fail in step 17 on ``a_index_room``
-     - 3 min 6 s
-     - 3 min 27 s
+     - 4 min 24 s
+     - 3 min 23 s
    * - ``cover``
      - Yices
      - 21
      - pass, every cover reached
-     - 4 min 45 s
-     - 3 min 11 s
+     - 3 min 55 s
+     - 2 min 57 s
 
 The first step in which the cover task reaches each cover:
 
@@ -418,23 +418,23 @@ The ``bmc`` task checks every property through step 11. That covers live deliver
 recovery line, duplicates and held verdicts, the outcomes of live packets and the first run of a second
 session. It ends one step before the first release, gap record and reorder drop can leave, so the release
 path is not checked by ``a_deliver_once``, ``a_run_order`` or ``a_settled``. The ``records`` task checks
-the shape, order and overlap of lost records through step 15 (a run at depth 16 passes in 2 min 15 s, 2 min 25 s
-of process time), which holds the lost records with the window reason and with both timeouts zero. Lost
+the shape, order and overlap of lost records through step 15 (a run at depth 16 passes in 2 min 38 s), which holds the lost records with the window reason and with both timeouts zero. Lost
 records with the session reason (step 17) and after both timeouts (step 20) are shown only by the cover
 task. Completeness (``a_settled``) and the overlap of runs with lost records are checked only where no lost
 record can yet leave.
 
-At depth 18 the ``records`` task fails, so ``make formal-sequencer`` fails. In the trace, with a window of 4,
-lines A, B and the recovery line start eight packets above expected number 18 in cycles 4 to 11. Five end
-with no message, one carries a message and two are still arriving. No owner is open, and no number is
-declared lost and no packet released or dropped. The index and insert stage hold 5 entries from cycle 11
-and the index holds 8 in cycle 16, where the proof's index is full. The specification (section "Window full and quota refusals") allows at most 4. The full
-64-entry index would take the same packets, so this is not an effect of the smaller array.
+At depth 18 the ``records`` task fails, so ``make formal-sequencer`` fails. In its trace the window is 3
+and expected stays at 27. Lines A, B and the recovery line start eight packets above it in cycles 2 to 11,
+and every one ends with no message. No owner is open, and no number is declared lost and no packet released
+or dropped. The index and the insert stage hold 4 entries from cycle 11 and the index holds 8 in cycle 16,
+where the proof's index is full. The specification (section "Window full and quota refusals") allows at
+most 3. The full 64-entry index would take the same packets, so this is not an effect of the smaller array.
+An earlier run, with REFUSED events also kept three cycles apart, failed the same way with a window of 4.
 
-With every assertion the solver time grows by more than ten times a step from step 10 on (12 s for step 10
-and 340 s for step 11 in ``bmc``), and the assertions on verdicts, runs and settled numbers take almost all
+With every assertion the solver time grows by more than ten times a step from step 10 on (15 s up to step 10
+and 192 s for step 11 in ``bmc``), and the assertions on verdicts, runs and settled numbers take almost all
 of it. A run that checked steps 12 to 14 with every assertion was still in step 12 after 17 minutes and was
-stopped. We also tried the word-level engines (Yices and Bitwuzla through ``smtbmc``) and ABC's ``pdr``.
+stopped. These trials were made before the PKT spacing rule was added. We also tried the word-level engines (Yices and Bitwuzla through ``smtbmc``) and ABC's ``pdr``.
 The word-level engines took longer than ``bmc3`` in steps 10 and 11, and ``pdr`` (with the window fixed at
 2) gave up on 14 of the 15 outputs in its first pass and was stopped after 10 minutes. A proof by induction
 was not tried, because it needs strengthening invariants on the decision's state that we have not written.

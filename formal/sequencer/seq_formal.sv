@@ -197,22 +197,24 @@ module seq_formal (
     for (int l = 0; l < 3; l++) if (pipe_valid_reg[s][l]) serial_busy[pipe_serial_reg[s][l]] = 1'b1;
   end
 
-  // A line starts at most one packet every three cycles (PKT, MSG and END),
-  // which the window and the insert stage rely on. Heartbeats and REFUSED
-  // events are starts of a packet as well.
-  logic [2:0] start_gap_reg[3];  // cycles since the line's last start, up to 4
+  // The sequencer requires at most one PKT event every three cycles on a
+  // line, heartbeats included, which the window and the insert stage rely on.
+  logic [2:0] start_gap_reg[3];  // cycles since the line's last PKT, up to 4
+  logic ev_pkt[2];
+
+  always_comb for (int p = 0; p < 2; p++) ev_pkt[p] = ev_valid[p] && ev_kind[p] == `ATK_EV_PKT;
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < 3; l++) begin
       if (rst) start_gap_reg[l] <= 3'd4;
       else if (start_gap_reg[l] != 3'd4) start_gap_reg[l] <= start_gap_reg[l] + 3'd1;
     end
-    for (int p = 0; p < 2; p++) if (!rst && ev_start[p]) start_gap_reg[ev_line[p]] <= 3'd1;
+    for (int p = 0; p < 2; p++) if (!rst && ev_pkt[p]) start_gap_reg[ev_line[p]] <= 3'd1;
   end
 
   always_comb begin
     if (!running_reg) assume (ev_valid == 2'b00);
-    for (int p = 0; p < 2; p++) if (ev_start[p]) assume (start_gap_reg[ev_line[p]] >= 3'd3);
+    for (int p = 0; p < 2; p++) if (ev_pkt[p]) assume (start_gap_reg[ev_line[p]] >= 3'd3);
     if (ev_admit[0] && ev_admit[1]) assume (ev_serial_in[0] != ev_serial_in[1]);
     for (int p = 0; p < 2; p++) begin
       if (ev_valid[p]) begin
@@ -520,7 +522,7 @@ module seq_formal (
       c_reorder_drop : cover (rec_valid && rec_ring == `ATK_RING_OVERFLOW);
       c_session_change :
       cover (po_take && po_count != 17'd0 && session_of(po_first_number) == 1 && run_next_reg[0] != low_reg[0]);
-      c_start_every_third : cover (ev_start[1] && start_gap_reg[`ATK_LINE_B] == 3'd3 && ev_admit[1]);
+      c_start_every_third : cover (ev_admit[1] && start_gap_reg[`ATK_LINE_B] == 3'd3);
       c_window_full : cover (rec_lost && rec_reason == `ATK_LR_WINDOW && window_pick == 2'd1);
     end
   end
