@@ -1,23 +1,29 @@
 // Verdict output and counter pulses of one feed's sequencer.
 `include "atk_defs.vh"
 
-module atk_seq_counters (
-    input  wire                 clk,
-    input  wire                 rst,
-    input  wire [          2:0] msg,
-    input  wire [          2:0] pkt,
-    input  wire [          2:0] current,
-    input  wire [          5:0] verdict,
-    input  wire [          1:0] stale_total,
-    input  wire [          1:0] session_total,
-    input  wire [          1:0] held_total,
-    input  wire                 gap,
-    input  wire                 lost,
-    input  wire                 late_recovery,
-    input  wire                 skew,
-    output reg  [          2:0] m_vd_valid,
-    output reg  [          5:0] m_vd_data,
-    output reg  [`ATK_CF_W-1:0] cnt_feed
+module atk_seq_counters #(
+    parameter integer REL_W = 20
+) (
+    input  wire                           clk,
+    input  wire                           rst,
+    input  wire        [             2:0] msg,
+    input  wire        [             2:0] pkt,
+    input  wire        [             2:0] current,
+    input  wire        [             5:0] verdict,
+    input  wire        [             1:0] stale_total,
+    input  wire        [             1:0] session_total,
+    input  wire        [             1:0] held_total,
+    input  wire                           gap,
+    input  wire                           lost,
+    input  wire                           reorder_on,
+    input  wire                           late_at_end,     // a recovery packet ended with nothing delivered
+    input  wire                           recovery_open,   // the recovery line's packet, after its decision
+    input  wire signed [       REL_W-1:0] recovery_base,   // its first number minus expected
+    input  wire        [`ATK_CNT16_W-1:0] recovery_count,
+    input  wire                           skew,
+    output reg         [             2:0] m_vd_valid,
+    output reg         [             5:0] m_vd_data,
+    output reg         [   `ATK_CF_W-1:0] cnt_feed
 );
 
   localparam integer LINES = 3;
@@ -41,8 +47,7 @@ module atk_seq_counters (
     reorder_total = 2'd0;
     for (i = 0; i < LINES; i = i + 1) begin
       drop[i] = m_vd_valid[i] && m_vd_data[i*2+:2] == `ATK_VD_DROP && current_reg[i];
-      if (m_vd_valid[i] &&
-          (m_vd_data[i*2+:2] == `ATK_VD_DELIVER || m_vd_data[i*2+:2] == `ATK_VD_HELD))
+      if (m_vd_valid[i] && (m_vd_data[i*2+:2] == `ATK_VD_DELIVER || m_vd_data[i*2+:2] == `ATK_VD_HELD))
         delivered_total = delivered_total + 1'b1;
       if (m_vd_valid[i] && m_vd_data[i*2+:2] == `ATK_VD_DUP) dup_total = dup_total + 1'b1;
       if (drop[i] && !dropped_reg[i]) reorder_total = reorder_total + 1'b1;
@@ -64,14 +69,26 @@ module atk_seq_counters (
     end
   end
 
+  // LATE RECOVERY
+  // With the reorder rules a recovery packet is late when every number it
+  // announces is below expected at its decision. Its first number minus
+  // expected is read in the cycle after the decision, before any later move
+  // of expected reaches it. Holes declared at once keep the older rule, a
+  // recovery packet that ends with nothing delivered.
+  wire signed [REL_W+1:0] recovery_end = {{2{recovery_base[REL_W-1]}}, recovery_base} + $signed(
+      {{(REL_W + 2 - `ATK_CNT16_W) {1'b0}}, recovery_count}
+  );
+  wire late_at_start = pkt_reg[LINES-1] && current[LINES-1] && recovery_open && recovery_end <= 0;
+  wire late_recovery = reorder_on ? late_at_start : late_at_end;
+
   // BACKLOGS
   // Up to three packets a cycle can be stale, open a session or see a
   // reorder drop, and their counter bits pulse once a cycle, so the excess
   // waits in small backlogs.
-  reg  [2:0] stale_backlog_reg;
-  reg  [2:0] session_backlog_reg;
-  reg  [2:0] reorder_backlog_reg;
-  reg  [2:0] held_backlog_reg;
+  reg [2:0] stale_backlog_reg;
+  reg [2:0] session_backlog_reg;
+  reg [2:0] reorder_backlog_reg;
+  reg [2:0] held_backlog_reg;
   wire [2:0] held_backlog_next = held_backlog_reg + {1'b0, held_total};
   wire [2:0] stale_backlog_next = stale_backlog_reg + {1'b0, stale_total};
   wire [2:0] session_backlog_next = session_backlog_reg + {1'b0, session_total};

@@ -3,7 +3,6 @@
 
 module atk_seq_release #(
     parameter integer SEQ_W = 64,
-    parameter integer REL_W = 20,
     parameter integer IDX_W = 32
 ) (
     input wire clk,
@@ -34,7 +33,7 @@ module atk_seq_release #(
     input wire [2:0] line_room,
     input wire [2:0] line_ticketed,
     input wire [2:0] hold_request,
-    input wire [3*REL_W-1:0] hold_base,
+    input wire [3*IDX_W-1:0] start_keys,  // first numbers of the packet starts as index keys
     input wire [2:0] refused,
     input wire session_change,
     input wire hole_open,
@@ -72,11 +71,14 @@ module atk_seq_release #(
   wire head_live = head_valid && head_old == flush;
   wire flush_now = flush || flush_start;  // packet starts of this cycle are new-session packets
 
-  // packet start above the held head
+  // A packet start is placed against the head by its key, which does not
+  // move with expected, so a head distance that lags a delivery or a release
+  // cannot put it on the wrong side.
   function automatic above_head;
-    input signed [REL_W-1:0] base;
+    input [IDX_W-1:0] key;
+    input [IDX_W-1:0] low_key;
     begin
-      above_head = $signed({{(IDX_W - REL_W) {base[REL_W-1]}}, base}) > head_ahead;
+      above_head = key > low_key;
     end
   endfunction
 
@@ -135,19 +137,43 @@ module atk_seq_release #(
   // the holes below the head are declared lost and the head released, and
   // the packet takes its slot. Above a head still arriving it is a reorder
   // drop. During a flush a packet that finds no room is a reorder drop.
+  //
+  // The head here is the lowest of the index head, the packets still in the
+  // insert stage and the starts admitted earlier in the cycle. The stage is
+  // not visible, so the lowest key admitted since the stage was last empty
+  // stands for it. Its packets started within the last three cycles and are
+  // taken as still arriving.
   reg force_window;
+  reg stage_low_valid_reg;
+  reg [IDX_W-1:0] stage_low_key_reg;
+  reg stage_low_valid_next;
+  reg [IDX_W-1:0] stage_low_key_next;
 
   always @(*) begin : admission
     integer i;
     reg [6:0] room_used;
-    reg signed [REL_W-1:0] start_base;
+    reg [IDX_W-1:0] start_key;
+    reg low_valid;
+    reg [IDX_W-1:0] low_key;
+    reg low_arriving;
     room_used = index_used;
     admit = 3'b000;
     drop_mark = 3'b000;
     held_total = 2'd0;
     force_window = 1'b0;
+    low_valid = head_live;
+    low_key = head_key;
+    low_arriving = head_arriving;
+    if (stage_low_valid_reg && !stage_empty && !flush_now &&
+        (!low_valid || stage_low_key_reg < low_key)) begin
+      low_valid = 1'b1;
+      low_key = stage_low_key_reg;
+      low_arriving = 1'b1;
+    end
+    stage_low_valid_next = stage_low_valid_reg && !stage_empty;
+    stage_low_key_next   = stage_low_key_reg;
     for (i = 0; i < LINES; i = i + 1) begin
-      start_base = hold_base[i*REL_W+:REL_W];
+      start_key = start_keys[i*IDX_W+:IDX_W];
       if (hold_request[i]) begin
         if (room_used < window) begin
           room_used  = room_used + 1'b1;
@@ -155,15 +181,32 @@ module atk_seq_release #(
           admit[i]   = 1'b1;
         end else if (flush_now) begin
           drop_mark[i] = 1'b1;
-        end else if (head_live && !head_arriving && !owner_open && above_head(start_base)) begin
+        end else if (low_valid && !low_arriving && !owner_open && above_head(start_key, low_key)) begin
           force_window = 1'b1;
           held_total = held_total + 1'b1;
           admit[i] = 1'b1;
-        end else if (head_live && above_head(start_base)) begin
+        end else if (low_valid && above_head(start_key, low_key)) begin
           drop_mark[i] = 1'b1;
         end
       end
+      if (admit[i] && !flush_now) begin
+        if (!low_valid || start_key < low_key) begin
+          low_valid = 1'b1;
+          low_key = start_key;
+          low_arriving = 1'b1;
+        end
+        if (!stage_low_valid_next || start_key < stage_low_key_next) begin
+          stage_low_valid_next = 1'b1;
+          stage_low_key_next   = start_key;
+        end
+      end
     end
+  end
+
+  always @(posedge clk) begin
+    stage_low_key_reg <= stage_low_key_next;
+    if (rst || !feed_enable || session_change || flush_now) stage_low_valid_reg <= 1'b0;
+    else stage_low_valid_reg <= stage_low_valid_next;
   end
 
   // FORCED LOSSES

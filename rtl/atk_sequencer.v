@@ -294,7 +294,10 @@ module atk_sequencer #(
   wire [1:0] hb_win_line;
   wire quiet;
   wire [2:0] hold_request;
+  // The window places a start against the head by its key, not by this distance.
+  // verilator lint_off UNUSEDSIGNAL
   wire [LINES*REL_W-1:0] hold_base;
+  // verilator lint_on UNUSEDSIGNAL
   wire [2:0] refused;
   wire [3*IDX_W-1:0] start_keys;
   wire [2:0] past_held;
@@ -536,7 +539,6 @@ module atk_sequencer #(
   // RELEASE AND WINDOW
   atk_seq_release #(
       .SEQ_W(SEQ_W),
-      .REL_W(REL_W),
       .IDX_W(IDX_W)
   ) u_release (
       .clk            (clk),
@@ -565,7 +567,7 @@ module atk_sequencer #(
       .line_room      (line_room),
       .line_ticketed  (line_ticketed),
       .hold_request   (hold_request),
-      .hold_base      (hold_base),
+      .start_keys     (start_keys),
       .refused        (refused),
       .session_change (session_change),
       .hole_open      (hole_open),
@@ -940,7 +942,9 @@ module atk_sequencer #(
   );
 
   // VERDICTS AND COUNTERS
-  atk_seq_counters u_counters (
+  atk_seq_counters #(
+      .REL_W(REL_W)
+  ) u_counters (
       .clk(clk),
       .rst(rst),
       .msg(msg3),
@@ -952,7 +956,11 @@ module atk_sequencer #(
       .held_total(held_total + {1'b0, past_held[0]} + {1'b0, past_held[1]} + {1'b0, past_held[2]}),
       .gap(cnt_gap),
       .lost(cnt_lost),
-      .late_recovery(late_recovery),
+      .reorder_on(reorder_on),
+      .late_at_end(late_recovery),
+      .recovery_open(pkt_open_reg[`ATK_LINE_R]),
+      .recovery_base(base_reg[`ATK_LINE_R]),
+      .recovery_count(pkt_count_reg[`ATK_LINE_R]),
       .skew(skew_hit),
       .m_vd_valid(m_vd_valid),
       .m_vd_data(m_vd_data),

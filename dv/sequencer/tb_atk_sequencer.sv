@@ -2204,6 +2204,117 @@ module tb;
     end_timed_test("coverage asked by three lines in one cycle");
   endtask
 
+  // RELEASE, HOLES AND RECORDS
+  // Expected values below are worked by hand from the reorder rules.
+  function automatic void want_drop_counts(string name, longint unsigned first[$], int count[$],
+                                           int line[$]);
+    if (drop_records.size() != first.size())
+      fail($sformatf("%s: %0d reorder-drop records, expected %0d", name, drop_records.size(), first.size()));
+    for (int i = 0; i < drop_records.size() && i < first.size(); i++) begin
+      if (drop_records[i].first != first[i] || drop_records[i].count != count[i] ||
+          drop_records[i].line != line[i])
+        fail($sformatf("%s: reorder-drop record %0d first %0d count %0d line %0d, expected %0d %0d %0d",
+                       name, i, drop_records[i].first, drop_records[i].count, drop_records[i].line,
+                       first[i], count[i], line[i]));
+    end
+    drop_records.delete();
+  endfunction
+
+  function automatic void want_counted(string name, int reorder, int late);
+    if (dut_reorder != reorder || dut_late != late)
+      fail($sformatf("%s: REORDER %0d LATE_RECOV %0d, expected %0d %0d", name, dut_reorder, dut_late,
+                     reorder, late));
+  endfunction
+
+  // Window 1 with expected at 5. A, B and the recovery line start 7-10, 5-6
+  // and 11 in one cycle. A's packet takes the only slot, so the recovery
+  // packet finds the window full above a head that is still arriving and is
+  // a reorder drop, although the head is still in the insert stage.
+  task automatic test_window_full_same_cycle_head();
+    int cell_a, cell_b, cell_r, cell_fill;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd1;
+    e2e_account(S1, 1);
+    drop_records.delete();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    align_lines();
+    cell_a = next_cell;
+    send_packet(0, S1, 7, 4, 10, 0, 4, 20);
+    cell_b = next_cell;
+    send_packet(1, S1, 5, 2, 10, 0, 2, 21);
+    cell_r = next_cell;
+    send_packet(2, S1, 11, 1, 10, 0, 1, 22);
+    align_lines();
+    cell_fill = next_cell;
+    send_packet(1, S1, 11, 1, 30, 0, 1, 30);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_drop_counts("window full above a same-cycle head", '{64'd11}, '{1}, '{2});
+    want_counted("window full above a same-cycle head", 1, 0);
+    want_packet("window full above a same-cycle head", cell_a, 4, 0, 4, 1, 0);
+    want_packet("window full above a same-cycle head", cell_b, 0, 0, 2, 0, 0);
+    want_packet("window full above a same-cycle head", cell_r, 0, 0, 0, 0, 0);
+    want_packet("window full above a same-cycle head", cell_fill, 0, 0, 1, 0, 0);
+    end_timed_test("window full above a head started in the same cycle");
+  endtask
+
+  // Window 2 holds 8 and 11, both ended, with expected at 5. The recovery
+  // line delivers 5-7, and B starts 9 in the cycle of its message 6. B is
+  // above the head 8 and the owner is open, so it is a reorder drop, which
+  // must hold although expected moves in that cycle. 9-10 then times out.
+  task automatic test_window_full_start_on_delivery();
+    int cell_8, cell_11, cell_r, cell_b;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd2;
+    e2e_account(S1, 1);
+    drop_records.delete();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    cell_8 = next_cell;
+    send_packet(0, S1, 8, 1, 2, 0, 1, 11);
+    cell_11 = next_cell;
+    send_packet(0, S1, 11, 1, 2, 0, 1, 12);
+    align_lines();
+    cell_r = next_cell;
+    send_packet(2, S1, 5, 3, 10, 3, 3, 20);
+    cell_b = next_cell;
+    send_packet(1, S1, 9, 1, 15, 0, 1, 21);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 9, 10, 0, 0);
+    want_record(`ATK_RK_LOST, 9, 10, `ATK_LR_TIMEOUT, 0);
+    want_drop_counts("start on a delivery", '{64'd9}, '{1}, '{1});
+    want_counted("start on a delivery", 1, 0);
+    want_packet("start on a delivery", cell_r, 0, 0, 3, 0, 0);
+    want_packet("start on a delivery", cell_8, 1, 0, 1, 1, 0);
+    want_packet("start on a delivery", cell_b, 0, 0, 0, 0, 0);
+    want_packet("start on a delivery", cell_11, 1, 0, 1, 1, 1);
+    end_timed_test("window full at a start in the cycle of a delivery");
+  endtask
+
+  // A recovery packet that carries expected at its start is live, even when
+  // A delivers each of its numbers first, and is not a late recovery. The
+  // next one lies wholly below expected at its start and is late.
+  task automatic test_late_recovery_at_start();
+    int cell_a, cell_live, cell_late;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 1, 0, 0, 1, 10);
+    align_lines();
+    cell_a = next_cell;
+    send_packet(0, S1, 2, 4, 10, 1, 4, 20);
+    cell_live = next_cell;
+    send_packet(2, S1, 2, 4, 11, 3, 4, 21);
+    cell_late = next_cell;
+    send_packet(2, S1, 3, 2, 30, 0, 2, 22);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_counted("late recovery at its start", 0, 1);
+    want_packet("late recovery at its start", cell_a, 0, 0, 4, 0, 0);
+    want_packet("late recovery at its start", cell_live, 0, 0, 0, 0, 0);
+    want_packet("late recovery at its start", cell_late, 0, 0, 0, 0, 0);
+    end_timed_test("late recovery judged at its start");
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -2270,6 +2381,11 @@ module tb;
     test_session_fault();
     test_new_session_start_held();
     test_cover_three_lines();
+
+    // release, holes and records
+    test_window_full_same_cycle_head();
+    test_window_full_start_on_delivery();
+    test_late_recovery_at_start();
 
     if (errors == 0) $display("PASS");
     else begin
