@@ -27,8 +27,10 @@ module atk_seq_release #(
     input wire [6:0] index_used,
     // decision
     input wire ahead_known,  // head_ahead holds for the head of this cycle
+    input wire [IDX_W-1:0] expected_key,  // expected as an index key
     input wire quiet,
     input wire owner_open,
+    input wire [1:0] owner_line,
     input wire [2:0] end3,
     input wire [2:0] line_room,
     input wire [2:0] line_ticketed,
@@ -91,9 +93,18 @@ module atk_seq_release #(
   // index has let the head go.
   wire stage_clear = stage_empty || index_used > window;
 
+  // A head whose last number is below expected is passed. The test is made
+  // on keys, which are exact in every cycle. Beside an open owner only a head
+  // still arriving is passed, because an ended one sends its outcome at once,
+  // and outcomes queued behind the owner's can fill a line queue.
+  wire [IDX_W:0] head_end_key = {1'b0, head_key} + {{(IDX_W - CNT_W + 1) {1'b0}}, head_count};
+  wire head_passed = head_end_key <= {1'b0, expected_key};
+
   always @(*) begin : release_head
-    reg signed [IDX_W-1:0] head_offset;
-    head_offset = {IDX_W{1'b0}};
+    reg [CNT_W-1:0] head_offset;
+    reg step_free;
+    reg live;
+    head_offset = -head_ahead[CNT_W-1:0];
     idx_pop = 1'b0;
     rel_valid = 1'b0;
     rel_data = {`ATK_PO_W{1'b0}};
@@ -101,35 +112,34 @@ module atk_seq_release #(
     release_step = {(CNT_W + 1) {1'b0}};
     release_unindex = 1'b0;
     look_ahead = 1'b0;
-    look_ahead_dist = $signed(next_key - head_key) + head_ahead;
-    if (head_valid && stage_clear && (ahead_known || !feed_enable || !reorder_on || !head_live) &&
-        !(flush && !head_old) && !owner_open && quiet && line_room[head_line] &&
-        !end3[head_line] && !line_ticketed[head_line]) begin
-      head_offset = -head_ahead;
-      rel_data[`ATK_PO_CELL] = head_cell;
-      rel_data[`ATK_PO_RECOVERED] = head_line == `ATK_LINE_R;
-      rel_data[`ATK_PO_LINE] = head_line;
-      rel_data[`ATK_PO_TRUNC] = head_trunc;
-      if (!feed_enable || !reorder_on || !head_live || (head_ahead <= 0 && head_offset >= $signed(
-              {16'd0, head_count}
-          ))) begin
-        // passed, the outcome frees the packet now or at its end
-        idx_pop = 1'b1;
-        rel_valid = !head_arriving;
-        release_unindex = head_arriving;
-      end else if (head_ahead <= 0 && !head_arriving) begin
-        release_take = 1'b1;
-        idx_pop = 1'b1;
-        rel_valid = 1'b1;
-        release_step = {1'b0, head_count} - {1'b0, head_offset[CNT_W-1:0]};
-        rel_data[`ATK_PO_FIRST] = head_offset[CNT_W-1:0];
-        rel_data[`ATK_PO_COUNT] = release_step[CNT_W-1:0];
-        rel_data[`ATK_PO_HELD] = 1'b1;
-        look_ahead_dist = $signed(next_key - head_key) - $signed({16'd0, head_count});
-      end
-      look_ahead = idx_pop && stage_empty && reorder_on && feed_enable && head_live && next_valid &&
-          next_old == head_old;
+    look_ahead_dist = $signed(next_key - expected_key);
+    live = feed_enable && reorder_on && head_live;
+    step_free = head_valid && stage_clear && !(flush && !head_old) && line_room[head_line] &&
+        !end3[head_line] && !line_ticketed[head_line];
+    rel_data[`ATK_PO_CELL] = head_cell;
+    rel_data[`ATK_PO_RECOVERED] = head_line == `ATK_LINE_R;
+    rel_data[`ATK_PO_LINE] = head_line;
+    rel_data[`ATK_PO_TRUNC] = head_trunc;
+    if (step_free && (!live || head_passed) &&
+        (quiet && !owner_open || live && owner_open && head_arriving)) begin
+      // passed, the outcome frees the packet now or at its end
+      idx_pop = 1'b1;
+      rel_valid = !head_arriving;
+      release_unindex = head_arriving;
+    end else if (step_free && live && ahead_known && !owner_open && quiet && head_ahead <= 0 &&
+                 !head_arriving) begin
+      release_take = 1'b1;
+      idx_pop = 1'b1;
+      rel_valid = 1'b1;
+      release_step = {1'b0, head_count} - {1'b0, head_offset};
+      rel_data[`ATK_PO_FIRST] = head_offset;
+      rel_data[`ATK_PO_COUNT] = release_step[CNT_W-1:0];
+      rel_data[`ATK_PO_HELD] = 1'b1;
+      look_ahead_dist = $signed(next_key - head_key) - $signed({16'd0, head_count});
     end
+    // Expected moves only with a release here, so the entry behind gives the
+    // next head distance. A pass beside a delivery leaves it to the register.
+    look_ahead = idx_pop && quiet && stage_empty && live && next_valid && next_old == head_old;
   end
 
   // WINDOW
@@ -144,6 +154,7 @@ module atk_seq_release #(
   // stands for it. Its packets started within the last three cycles and are
   // taken as still arriving.
   reg force_window;
+  wire owner_stays = owner_open && !end3[owner_line];  // ends of the cycle come before its starts
   reg stage_low_valid_reg;
   reg [IDX_W-1:0] stage_low_key_reg;
   reg stage_low_valid_next;
@@ -163,7 +174,7 @@ module atk_seq_release #(
     force_window = 1'b0;
     low_valid = head_live;
     low_key = head_key;
-    low_arriving = head_arriving;
+    low_arriving = head_arriving && !end3[head_line];
     if (stage_low_valid_reg && !stage_empty && !flush_now &&
         (!low_valid || stage_low_key_reg < low_key)) begin
       low_valid = 1'b1;
@@ -181,11 +192,11 @@ module atk_seq_release #(
           admit[i]   = 1'b1;
         end else if (flush_now) begin
           drop_mark[i] = 1'b1;
-        end else if (low_valid && !low_arriving && !owner_open && above_head(start_key, low_key)) begin
+        end else if (low_valid && !low_arriving && !owner_stays && above_head(start_key, low_key)) begin
           force_window = 1'b1;
           held_total = held_total + 1'b1;
           admit[i] = 1'b1;
-        end else if (low_valid && above_head(start_key, low_key)) begin
+        end else if (owner_stays || low_valid && above_head(start_key, low_key)) begin
           drop_mark[i] = 1'b1;
         end
       end

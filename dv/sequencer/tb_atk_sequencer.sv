@@ -2315,6 +2315,66 @@ module tb;
     end_timed_test("late recovery judged at its start");
   endtask
 
+  // Window 1 holds 12-18 on the recovery line, ended, with expected at 5. A
+  // owns from 5, and B starts 9-11 below the head while A is open. With the
+  // window full and an owner open, B is a reorder drop. 9-11 then times out
+  // and the head is released.
+  task automatic test_window_full_owner_open();
+    int cell_head, cell_owner, cell_drop;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd1;
+    e2e_account(S1, 1);
+    drop_records.delete();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    align_lines();
+    cell_head = next_cell;
+    send_packet(2, S1, 12, 7, 2, 0, 7, 11);
+    align_lines();
+    cell_owner = next_cell;
+    send_packet(0, S1, 5, 4, 10, 3, 4, 20);
+    cell_drop = next_cell;
+    send_packet(1, S1, 9, 3, 15, 0, 3, 21);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 9, 11, 0, 0);
+    want_record(`ATK_RK_LOST, 9, 11, `ATK_LR_TIMEOUT, 0);
+    want_drop_counts("window full, owner open", '{64'd9}, '{3}, '{1});
+    want_counted("window full, owner open", 1, 0);
+    want_packet("window full, owner open", cell_owner, 0, 0, 4, 0, 0);
+    want_packet("window full, owner open", cell_drop, 0, 0, 0, 0, 0);
+    want_packet("window full, owner open", cell_head, 7, 0, 7, 1, 1);
+    end_timed_test("window full below the head with an owner open");
+  endtask
+
+  // Window 1 holds 10-13 on the recovery line, with expected at 5. A starts
+  // 15 in the cycle of the head's END, so the head counts as ended: 5-9 is
+  // declared lost with the window reason, the head is released and A takes
+  // its slot. 14 then times out and A is released.
+  task automatic test_window_full_head_ends();
+    int cell_head, cell_a;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd1;
+    e2e_account(S1, 1);
+    drop_records.delete();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    align_lines();
+    cell_head = next_cell;
+    send_packet(2, S1, 10, 4, 10, 0, 4, 20);
+    cell_a = next_cell;
+    send_packet(0, S1, 15, 1, 15, 0, 1, 21);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 5, 9, 0, 0);
+    want_record(`ATK_RK_LOST, 5, 9, `ATK_LR_WINDOW, 0);
+    want_record(`ATK_RK_GAP, 14, 14, 0, 0);
+    want_record(`ATK_RK_LOST, 14, 14, `ATK_LR_TIMEOUT, 0);
+    want_drop_counts("head ends with the start", '{}, '{}, '{});
+    want_counted("head ends with the start", 0, 0);
+    want_packet("head ends with the start", cell_head, 4, 0, 4, 1, 1);
+    want_packet("head ends with the start", cell_a, 1, 0, 1, 1, 1);
+    end_timed_test("window full above a head that ends in the same cycle");
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -2386,6 +2446,8 @@ module tb;
     test_window_full_same_cycle_head();
     test_window_full_start_on_delivery();
     test_late_recovery_at_start();
+    test_window_full_owner_open();
+    test_window_full_head_ends();
 
     if (errors == 0) $display("PASS");
     else begin
