@@ -43,7 +43,8 @@ module atk_seq_holes #(
     input wire [2:0] force_reason,
     input wire advance_valid,  // a release moved expected
     input wire signed [REL_W-1:0] advance_step,
-    input wire [2:0] drop,  // reorder drops of packet starts, by line
+    input wire [2:0] drop,  // DROP verdicts of reorder drops, by line
+    input wire [2:0] drop_start,  // packet starts, by line
     input wire [3*SEQ_W-1:0] drop_first,
     input wire [3*`ATK_CNT16_W-1:0] drop_count,
     input wire [3*`ATK_PORT_W-1:0] drop_port,
@@ -289,6 +290,7 @@ module atk_seq_holes #(
       .more_line  (win_line),
       .more_tq    (win_tq),
       .drop       (drop),
+      .drop_start (drop_start),
       .drop_first (drop_first),
       .drop_count (drop_count),
       .drop_port  (drop_port),

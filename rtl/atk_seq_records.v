@@ -23,8 +23,9 @@ module atk_seq_records #(
     input  wire [         SEQ_W-1:0] more_next,
     input  wire [               1:0] more_line,
     input  wire [     `ATK_TQ_W-1:0] more_tq,
-    // reorder drops, one per line
+    // DROP verdicts of reorder drops, one per line, recorded at the first of a packet
     input  wire [               2:0] drop,
+    input  wire [               2:0] drop_start,
     input  wire [       3*SEQ_W-1:0] drop_first,
     input  wire [3*`ATK_CNT16_W-1:0] drop_count,
     input  wire [3*`ATK_PORT_W-1:0]  drop_port,
@@ -80,6 +81,7 @@ module atk_seq_records #(
   reg [HQ_W-1:0] more_entry_reg;
   reg [2:0] drop_push_reg;
   reg [DQ_W-1:0] drop_entry_reg[0:LINES-1];
+  reg [2:0] drop_seen_reg;  // the line's packet has its record
 
   always @(posedge clk) begin : entries
     integer l;
@@ -98,10 +100,12 @@ module atk_seq_records #(
       hole_push_reg <= 1'b0;
       more_push_reg <= 1'b0;
       drop_push_reg <= 3'b000;
+      drop_seen_reg <= 3'b000;
     end else begin
       hole_push_reg <= hole;
       more_push_reg <= more;
-      drop_push_reg <= drop;
+      drop_push_reg <= drop & ~drop_seen_reg;
+      drop_seen_reg <= (drop_seen_reg | drop) & ~drop_start;
     end
   end
 

@@ -845,13 +845,22 @@ module atk_sequencer #(
   reg [3*SEQ_W-1:0] drop_first;
   reg [3*CNT_W-1:0] drop_count;
   reg [3*TQ_W-1:0] drop_tq;
+  reg [2:0] drop_verdict;
 
+  // A reorder drop is recorded at its first DROP verdict, where it is also
+  // counted. A packet dropped from its start gives its first number and
+  // count, and a copy dropped part-way the number of that message and the
+  // rest of its count.
   always @(*) begin : drop_fields
     integer i;
+    reg [CNT_W-1:0] index;
     for (i = 0; i < LINES; i = i + 1) begin
-      drop_first[i*SEQ_W+:SEQ_W] = in3_first[i];
-      drop_count[i*CNT_W+:CNT_W] = in3_data_reg[i][`ATK_EV_COUNT];
-      drop_tq[i*TQ_W+:TQ_W] = in3_data_reg[i][`ATK_EV_TQ];
+      index = in3_data_reg[i][`ATK_EV_INDEX];
+      drop_verdict[i] = reorder_on && msg3[i] && pkt_current_reg[i] &&
+          final_verdicts[i*2+:2] == `ATK_VD_DROP;
+      drop_first[i*SEQ_W+:SEQ_W] = dropped_reg[i] ? pkt_first_reg[i] : ms2_seq_reg[i];
+      drop_count[i*CNT_W+:CNT_W] = dropped_reg[i] ? pkt_count_reg[i] : pkt_count_reg[i] - index;
+      drop_tq[i*TQ_W+:TQ_W] = pkt_tq_reg[i];
     end
   end
   wire signed [REL_W-1:0] held_dist = (head_ahead > $signed(
@@ -897,7 +906,8 @@ module atk_sequencer #(
       .force_reason(flush ? `ATK_LR_SESSION : force_reason),
       .advance_valid(release_take),
       .advance_step(chg_step),
-      .drop(drop_mark),
+      .drop(drop_verdict),
+      .drop_start(pkt3),
       .drop_first(drop_first),
       .drop_count(drop_count),
       .drop_port(line_ports),

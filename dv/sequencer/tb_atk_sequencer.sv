@@ -2368,11 +2368,68 @@ module tb;
     want_record(`ATK_RK_LOST, 5, 9, `ATK_LR_WINDOW, 0);
     want_record(`ATK_RK_GAP, 14, 14, 0, 0);
     want_record(`ATK_RK_LOST, 14, 14, `ATK_LR_TIMEOUT, 0);
-    want_drop_counts("head ends with the start", '{}, '{}, '{});
+    if (drop_records.size() != 0)
+      fail($sformatf("head ends with the start: %0d reorder-drop records, expected none", drop_records.size()));
     want_counted("head ends with the start", 0, 0);
     want_packet("head ends with the start", cell_head, 4, 0, 4, 1, 1);
     want_packet("head ends with the start", cell_a, 1, 0, 1, 1, 1);
     end_timed_test("window full above a head that ends in the same cycle");
+  endtask
+
+  // Window 1 holds 20-21 with expected at 5. A owns 5-7 with slow messages,
+  // and B's copy 5-10 passes the owner at 8 while A is still open. With the
+  // window full B is dropped from 8, and its reorder-drop record gives 8 and
+  // the rest of its count, 3. 8-19 then times out.
+  task automatic test_drop_part_way();
+    int cell_owner, cell_copy;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd1;
+    e2e_account(S1, 1);
+    drop_records.delete();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    align_lines();
+    send_packet(2, S1, 20, 2, 2, 0, 2, 11);
+    align_lines();
+    cell_owner = next_cell;
+    send_packet(0, S1, 5, 3, 10, 6, 3, 20);
+    cell_copy = next_cell;
+    send_packet(1, S1, 5, 6, 13, 0, 6, 21);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 8, 19, 0, 0);
+    want_record(`ATK_RK_LOST, 8, 19, `ATK_LR_TIMEOUT, 0);
+    want_drop_counts("dropped part-way", '{64'd8}, '{3}, '{1});
+    want_counted("dropped part-way", 1, 0);
+    want_packet("dropped part-way", cell_owner, 0, 0, 3, 0, 0);
+    want_packet("dropped part-way", cell_copy, 0, 0, 0, 0, 0);
+    end_timed_test("copy dropped part-way past the owner");
+  endtask
+
+  // Window 2 holds 10-14 and 20-24 with expected at 5. B's 10-19 is covered
+  // by the entry 10-14 at its first number, so it is not held: 10-14 get DUP
+  // and 15-19 DROP, with one reorder-drop record for the packet.
+  task automatic test_drop_covered_window_full();
+    int cell_copy;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd2;
+    e2e_account(S1, 1);
+    drop_records.delete();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    send_packet(0, S1, 10, 5, 2, 0, 5, 11);
+    send_packet(0, S1, 20, 5, 2, 0, 5, 12);
+    align_lines();
+    cell_copy = next_cell;
+    send_packet(1, S1, 10, 10, 4, 0, 10, 20);
+    align_lines();
+    send_packet(2, S1, 5, 5, 20, 0, 5, 30);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 15, 19, 0, 0);
+    want_record(`ATK_RK_LOST, 15, 19, `ATK_LR_TIMEOUT, 0);
+    want_drop_counts("covered with the window full", '{64'd10}, '{10}, '{1});
+    want_counted("covered with the window full", 1, 0);
+    want_packet("covered with the window full", cell_copy, 0, 0, 0, 0, 0);
+    end_timed_test("covered copy with the window full");
   endtask
 
   // WATCHDOG
@@ -2448,6 +2505,8 @@ module tb;
     test_late_recovery_at_start();
     test_window_full_owner_open();
     test_window_full_head_ends();
+    test_drop_part_way();
+    test_drop_covered_window_full();
 
     if (errors == 0) $display("PASS");
     else begin
