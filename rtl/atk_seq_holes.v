@@ -205,7 +205,9 @@ module atk_seq_holes #(
       rec_tq = reveal_tq;
       dist_mid = clamp_wide(widen(hole_dist) - widen(eff_dist));
       open_mid = hole_open && dist_mid > 0;
-      reported_mid = 1'b0;
+      // A gap record that ran past the head keeps its rest reported.
+      reported_dist_mid = clamp_wide(widen(reported_dist_reg) - widen(eff_dist));
+      reported_mid = reported_reg && reported_dist_mid > 0;
     end else if (eff_open && reveal_valid && gap_due && !reported_reg && !live_at_expected && !hold &&
                  !flushing && !hole_busy) begin
       rec_push = 1'b1;

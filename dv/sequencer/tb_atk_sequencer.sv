@@ -2432,6 +2432,25 @@ module tb;
     end_timed_test("covered copy with the window full");
   endtask
 
+  // Expected is 5 and 10 is held, so the gap record for 5-9 is sent. 7 is
+  // then held below the head, and the hole times out as 5-6. 7 is released
+  // and 8-9 keeps the reported state and the age of 10, so it gets only its
+  // lost record, at once.
+  task automatic test_gap_past_new_head();
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    send_packet(0, S1, 10, 1, 2, 0, 1, 11);
+    align_lines();
+    send_packet(1, S1, 7, 1, 200, 0, 1, 12);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 5, 9, 0, 0);
+    want_record(`ATK_RK_LOST, 5, 6, `ATK_LR_TIMEOUT, 0);
+    want_record(`ATK_RK_LOST, 8, 9, `ATK_LR_TIMEOUT, 0);
+    end_timed_test("gap record past a later head");
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -2507,6 +2526,7 @@ module tb;
     test_window_full_head_ends();
     test_drop_part_way();
     test_drop_covered_window_full();
+    test_gap_past_new_head();
 
     if (errors == 0) $display("PASS");
     else begin
