@@ -12,22 +12,23 @@ module atk_seq_hole_timer #(
     input  wire [           31:0] recover_to,
     input  wire [            6:0] window,
     // heartbeat mark
-    input  wire                   mark_load,     // a heartbeat sets the mark
-    input  wire                   mark_raise,    // a heartbeat raises the mark
+    input  wire                   mark_load,      // a heartbeat sets the mark
+    input  wire                   mark_raise,     // a heartbeat raises the mark
     input  wire [  `ATK_TQ_W-1:0] mark_tq,
     input  wire [            1:0] mark_line,
-    input  wire                   mark_open,     // the mark is above expected
+    input  wire                   mark_open,      // the mark is above expected
     // held packets
     input  wire [            2:0] ins_valid,
     input  wire [    3*KEY_W-1:0] ins_key,
     input  wire [3*`ATK_TQ_W-1:0] ins_tq,
     input  wire [      KEY_W-1:0] expected_key,
-    input  wire                   head_above,    // the head is above expected
+    input  wire                   head_above,     // the head is above expected
     input  wire [  `ATK_TQ_W-1:0] head_tq,
     input  wire [            1:0] head_line,
-    input  wire                   flush,         // session change
-    input  wire                   clear,         // feed disabled
-    output reg                    immediate,     // holes are declared at once
+    input  wire                   restart,        // a session starts
+    input  wire                   flushing,       // the old session is flushed
+    input  wire                   clear,          // feed disabled
+    output reg                    immediate,      // holes are declared at once
     output reg                    zero_timeouts,
     output reg                    reveal_valid,
     output reg  [  `ATK_TQ_W-1:0] reveal_tq,
@@ -40,7 +41,7 @@ module atk_seq_hole_timer #(
   localparam integer TQ_W = `ATK_TQ_W;
   localparam integer HALF_W = TQ_W / 2;
   localparam integer AW = $clog2(DEPTH);
-  localparam integer LIST_W = KEY_W + TQ_W + 2;
+  localparam integer LIST_W = 1 + KEY_W + TQ_W + 2;
   localparam [2:0] SETTLE = 3'd3;
 
   // LIMITS
@@ -96,6 +97,34 @@ module atk_seq_hole_timer #(
     end
   end
 
+  // SESSION CHANGE
+  // Entries carry the session they were held in as one tag bit, which flips
+  // in the cycle after a change, when the old session's last starts have
+  // reached the list. While the old session is flushed its entries are read
+  // and passed against its expected number, and the new session's wait
+  // behind them. After the flush, and for a cycle more while the registered
+  // expected number is still the old one, an old entry at the front is
+  // dropped unread. So packets held during a flush keep their times.
+  reg  flushing_reg;
+  reg  restart_reg;
+  reg  tag_reg;
+
+  wire session_flip = (flushing && !flushing_reg) || (restart_reg && !flushing_reg);
+  wire tag = tag_reg ^ session_flip;
+  wire new_hold = flushing || flushing_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      flushing_reg <= 1'b0;
+      restart_reg <= 1'b0;
+      tag_reg <= 1'b0;
+    end else begin
+      flushing_reg <= flushing;
+      restart_reg <= restart;
+      tag_reg <= tag;
+    end
+  end
+
   // REVEALING LIST
   // The earliest arrival above expected is kept as a list of the held
   // packets that were the highest when they arrived, in number order. Every
@@ -127,7 +156,7 @@ module atk_seq_hole_timer #(
       in_key_reg[l] <= ins_key[l*KEY_W+:KEY_W];
       in_tq_reg[l]  <= ins_tq[l*TQ_W+:TQ_W];
     end
-    if (rst || clear || flush) in_valid_reg <= 3'b000;
+    if (rst || clear) in_valid_reg <= 3'b000;
     else in_valid_reg <= ins_valid;
   end
 
@@ -139,14 +168,14 @@ module atk_seq_hole_timer #(
   always @(*) begin : list_records
     integer l;
     reg [KEY_W-1:0] above;
-    tail_valid_next = tail_valid_reg;
-    tail_key_next = tail_key_reg;
+    tail_valid_next = tail_valid_reg && !session_flip;
+    tail_key_next   = tail_key_reg;
     for (l = 0; l < LINES; l = l + 1) begin
       above = in_key_reg[l] - tail_key_next;
       rec_new[l] = in_valid_reg[l] && (!tail_valid_next || (!above[KEY_W-1] && above != 0));
       if (rec_new[l]) begin
         tail_valid_next = 1'b1;
-        tail_key_next = in_key_reg[l];
+        tail_key_next   = in_key_reg[l];
       end
     end
   end
@@ -172,42 +201,44 @@ module atk_seq_hole_timer #(
     end
     for (l = 0; l < LINES; l = l + 1) begin
       if (rec_new[l] && used != PEND[2:0]) begin
-        pend_data_reg[used[1:0]] <= {in_key_reg[l], in_tq_reg[l], l[1:0]};
+        pend_data_reg[used[1:0]] <= {tag, in_key_reg[l], in_tq_reg[l], l[1:0]};
         valid_next[used[1:0]] = 1'b1;
         used = used + 1'b1;
       end
     end
-    if (rst || clear || flush) begin
+    if (rst || clear) begin
       pend_valid_reg <= {PEND{1'b0}};
       tail_valid_reg <= 1'b0;
-      tail_key_reg <= {KEY_W{1'b0}};
+      tail_key_reg   <= {KEY_W{1'b0}};
     end else begin
       pend_valid_reg <= valid_next;
       tail_valid_reg <= tail_valid_next;
-      tail_key_reg <= tail_key_next;
+      tail_key_reg   <= tail_key_next;
     end
   end
 
   wire [LIST_W-1:0] read_data;
   wire [LIST_W-1:0] front = bypass_reg ? bypass_data_reg : read_data;
-  wire [KEY_W-1:0] front_key = front[LIST_W-1-:KEY_W];
+  wire front_old = front[LIST_W-1] != tag;
+  wire [KEY_W-1:0] front_key = front[LIST_W-2-:KEY_W];
   wire [TQ_W-1:0] front_tq = front[TQ_W+1:2];
   wire [1:0] front_line = front[1:0];
   wire [KEY_W-1:0] front_ahead = front_key - expected_key_reg;
-  wire front_passed = count_reg != 0 && (front_ahead[KEY_W-1] || front_ahead == 0);
+  wire front_below = front_ahead[KEY_W-1] || front_ahead == 0;
+  wire front_passed = count_reg != 0 && (front_old ? !flushing || front_below : !new_hold && front_below);
   wire [AW-1:0] rd_next = rd_ptr_reg + {{(AW - 1) {1'b0}}, front_passed};
 
   always @(posedge clk) begin : list_state
     bypass_data_reg <= push_data;
-    if (rst || clear || flush) begin
+    if (rst || clear) begin
       wr_ptr_reg <= {AW{1'b0}};
       rd_ptr_reg <= {AW{1'b0}};
-      count_reg <= {(AW + 1) {1'b0}};
+      count_reg  <= {(AW + 1) {1'b0}};
       bypass_reg <= 1'b0;
     end else begin
       if (push) wr_ptr_reg <= wr_ptr_reg + 1'b1;
       rd_ptr_reg <= rd_next;
-      count_reg <= count_reg + {{AW{1'b0}}, push} - {{AW{1'b0}}, front_passed};
+      count_reg  <= count_reg + {{AW{1'b0}}, push} - {{AW{1'b0}}, front_passed};
       bypass_reg <= push && wr_ptr_reg == rd_next;
     end
   end
@@ -230,7 +261,7 @@ module atk_seq_hole_timer #(
   // half-width stages.
   // Times of sources that are not open read as zero, so that the compare
   // below never sees a stale or unwritten value.
-  wire list_live = count_reg != 0 && !front_passed;
+  wire list_live = count_reg != 0 && !front_passed && (front_old ? flushing : !new_hold);
   wire entries_valid = list_live || head_above;
   wire [TQ_W-1:0] entries_tq = list_live ? front_tq : head_above ? head_tq : {TQ_W{1'b0}};
   wire [1:0] entries_line = list_live ? front_line : head_line;
@@ -252,7 +283,7 @@ module atk_seq_hole_timer #(
   // the age has been taken from the new time.
   wire changed = mark_open != pick_mark_reg || mark_time != pick_mark_tq_reg ||
       entries_valid != pick_entries_reg || entries_tq != pick_entries_tq_reg ||
-      expected_key != expected_key_reg || flush || clear;
+      expected_key != expected_key_reg || restart || flushing || clear;
 
   always @(posedge clk) begin : pick
     pick_mark_tq_reg <= mark_time;
@@ -288,8 +319,7 @@ module atk_seq_hole_timer #(
     age_now_hi_reg <= now_tq[TQ_W-1:HALF_W];
     age_reveal_hi_reg <= reveal_tq[TQ_W-1:HALF_W];
     age_reg <= {
-      age_now_hi_reg - age_reveal_hi_reg - {{(HALF_W - 1) {1'b0}}, age_lo_reg[HALF_W]},
-      age_lo_reg[HALF_W-1:0]
+      age_now_hi_reg - age_reveal_hi_reg - {{(HALF_W - 1) {1'b0}}, age_lo_reg[HALF_W]}, age_lo_reg[HALF_W-1:0]
     };
   end
 

@@ -2451,6 +2451,36 @@ module tb;
     end_timed_test("gap record past a later head");
   endtask
 
+  // Session S1 holds 1010, 1020 and so on up to 1150 with expected at 1001,
+  // so its flush declares fifteen holes. S2's 10 starts the change and S2's 5
+  // arrives 40 cycles later, both during the flush. Once S2 starts at 1 the
+  // hole 1-4 ages from the arrival of 10, the earliest above it, and not from
+  // its head 5. After 5 is released, 6-9 has the same age.
+  task automatic test_flush_held_age();
+    longint unsigned t1;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd16;
+    e2e_account(S1, 1000);
+    pkt_now.delete();
+    send_packet(0, S1, 1000, 1, 0, 0, 1, 10);
+    for (int k = 1; k <= 15; k++) send_packet(0, S1, 64'(1000 + k * 10), 1, 2, 0, 1, 64'(10 + k));
+    align_lines();
+    send_packet(1, S2, 10, 1, 2, 0, 1, 30);
+    send_packet(1, S2, 5, 1, 40, 0, 1, 31);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    run_queues(20);
+    t1 = pkt_now[16];
+    for (int k = 0; k < 15; k++) begin
+      want_record(`ATK_RK_GAP, 64'(1001 + k * 10), 64'(1009 + k * 10), 0, 0);
+      want_record(`ATK_RK_LOST, 64'(1001 + k * 10), 64'(1009 + k * 10), `ATK_LR_SESSION, 0);
+    end
+    want_record(`ATK_RK_GAP, 1, 4, 0, t1 + REORDER_NS * NS);
+    want_record(`ATK_RK_LOST, 1, 4, `ATK_LR_TIMEOUT, t1 + (REORDER_NS + RECOVER_NS) * NS);
+    want_record(`ATK_RK_GAP, 6, 9, 0, t1 + (REORDER_NS + RECOVER_NS) * NS);
+    want_record(`ATK_RK_LOST, 6, 9, `ATK_LR_TIMEOUT, t1 + (REORDER_NS + RECOVER_NS) * NS);
+    end_timed_test("age of packets held during a session flush");
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -2527,6 +2557,7 @@ module tb;
     test_drop_part_way();
     test_drop_covered_window_full();
     test_gap_past_new_head();
+    test_flush_held_age();
 
     if (errors == 0) $display("PASS");
     else begin
