@@ -229,13 +229,16 @@ module atk_seq_release #(
   always @(*) begin : force_step
     force_next = force_loss;
     force_reason_next = force_reason;
-    if (ahead_known && (!head_live || head_ahead <= 0)) force_next = 1'b0;
-    if (force_window) begin
+    // Stop once the head carries expected, tested on keys because an empty
+    // head can be passed before the registered distance has caught up, and
+    // the next head must not be taken for it.
+    if (!head_live || head_key <= expected_key) force_next = 1'b0;
+    if (force_window && head_key > expected_key) begin
       force_next = 1'b1;
       force_reason_next = `ATK_LR_WINDOW;
     end
     if (refused != 3'b000 && reorder_on && !flush_now && head_live && !owner_open &&
-        head_ahead > 0 && !force_next) begin
+        head_key > expected_key && !force_next) begin
       force_next = 1'b1;
       force_reason_next = `ATK_LR_QUOTA;
     end

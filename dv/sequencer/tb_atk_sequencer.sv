@@ -2481,6 +2481,35 @@ module tb;
     end_timed_test("age of packets held during a session flush");
   endtask
 
+  // Window 1 holds 9, which ends truncated before its first message, with
+  // expected at 5. The recovery line starts 13-16 above that empty head: 5-8
+  // is declared lost with the window reason, the head is passed and 13-16
+  // takes the slot. 9-12 then ages from 13-16 and times out.
+  task automatic test_window_full_empty_head();
+    int cell_empty, cell_r;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd1;
+    e2e_account(S1, 1);
+    drop_records.delete();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    align_lines();
+    cell_empty = next_cell;
+    send_packet(0, S1, 9, 1, 2, 0, 0, 20);
+    align_lines();
+    cell_r = next_cell;
+    send_packet(2, S1, 13, 4, 17, 2, 4, 21);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 5, 8, 0, 0);
+    want_record(`ATK_RK_LOST, 5, 8, `ATK_LR_WINDOW, 0);
+    want_record(`ATK_RK_GAP, 9, 12, 0, 0);
+    want_record(`ATK_RK_LOST, 9, 12, `ATK_LR_TIMEOUT, 0);
+    want_counted("empty head", 0, 0);
+    want_packet("empty head", cell_empty, 0, 0, 0, 0, 1);
+    want_packet("empty head", cell_r, 4, 0, 4, 1, 1);
+    end_timed_test("window full above an empty head");
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -2558,6 +2587,7 @@ module tb;
     test_drop_covered_window_full();
     test_gap_past_new_head();
     test_flush_held_age();
+    test_window_full_empty_head();
 
     if (errors == 0) $display("PASS");
     else begin
