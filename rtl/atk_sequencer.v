@@ -848,9 +848,7 @@ module atk_sequencer #(
   reg [2:0] drop_verdict;
 
   // A reorder drop is recorded at its first DROP verdict, where it is also
-  // counted. A packet dropped from its start gives its first number and
-  // count, and a copy dropped part-way the number of that message and the
-  // rest of its count.
+  // counted, with the number of that message and the rest of the count.
   always @(*) begin : drop_fields
     integer i;
     reg [CNT_W-1:0] index;
@@ -858,8 +856,8 @@ module atk_sequencer #(
       index = in3_data_reg[i][`ATK_EV_INDEX];
       drop_verdict[i] = reorder_on && msg3[i] && pkt_current_reg[i] &&
           final_verdicts[i*2+:2] == `ATK_VD_DROP;
-      drop_first[i*SEQ_W+:SEQ_W] = dropped_reg[i] ? pkt_first_reg[i] : ms2_seq_reg[i];
-      drop_count[i*CNT_W+:CNT_W] = dropped_reg[i] ? pkt_count_reg[i] : pkt_count_reg[i] - index;
+      drop_first[i*SEQ_W+:SEQ_W] = ms2_seq_reg[i];
+      drop_count[i*CNT_W+:CNT_W] = pkt_count_reg[i] - index;
       drop_tq[i*TQ_W+:TQ_W] = pkt_tq_reg[i];
     end
   end

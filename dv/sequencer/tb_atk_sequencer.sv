@@ -2407,7 +2407,7 @@ module tb;
 
   // Window 2 holds 10-14 and 20-24 with expected at 5. B's 10-19 is covered
   // by the entry 10-14 at its first number, so it is not held: 10-14 get DUP
-  // and 15-19 DROP, with one reorder-drop record for the packet.
+  // and 15-19 DROP, with one reorder-drop record naming 15 and 5 messages.
   task automatic test_drop_covered_window_full();
     int cell_copy;
     timed_test(REORDER_NS, RECOVER_NS);
@@ -2426,7 +2426,7 @@ module tb;
     run_queues(20);
     want_record(`ATK_RK_GAP, 15, 19, 0, 0);
     want_record(`ATK_RK_LOST, 15, 19, `ATK_LR_TIMEOUT, 0);
-    want_drop_counts("covered with the window full", '{64'd10}, '{10}, '{1});
+    want_drop_counts("covered with the window full", '{64'd15}, '{5}, '{1});
     want_counted("covered with the window full", 1, 0);
     want_packet("covered with the window full", cell_copy, 0, 0, 0, 0, 0);
     end_timed_test("covered copy with the window full");
