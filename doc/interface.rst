@@ -576,8 +576,8 @@ Global registers
      - AGING_GUARD
      - [31:0]
      - RW
-     - 0x00001000
-     - tq units added to every domain window before aging (1024 ns)
+     - 0x00001800
+     - tq units added to every domain window before aging (1,536 ns)
 
 CONTROL.ENABLE gates every port. While it is clear, each port's enable on ``cfg_port`` reads as disabled,
 whatever its own PORT CTRL.ENABLE holds, and the port table rule below treats every port as disabled.
@@ -1365,7 +1365,7 @@ Ports
    * - ``cnt_feed``
      - out
      - ``ATK_CF_W``
-     - counter pulses
+     - counter pulses (HELD a cycle after the held start's verdict)
 
 Line selection
 ~~~~~~~~~~~~~~
@@ -1424,10 +1424,13 @@ last number.
 The held index keeps the held packets of the feed, at most ``WINDOW`` of them
 (0 to 64, from the feed entry), sorted by session (the old session before the
 new one during a flush), then by first number, then by start order. The first
-entry is the head. Up to three packets a cycle enter the index through a
-three-entry insert stage in line order, which drains one entry a cycle. Entries
-in the insert stage count in the window and are searched by the coverage
-compare like entries of the index, so the stage changes no outcome. A held
+entry is the head. Up to three packets a cycle enter the index through an
+insert stage: a register of the cycle's held starts in line order, then a
+three-entry sorting stage that drains one entry a cycle. Entries in either part
+of the stage count in the window and are searched by the coverage compare like
+entries of the index, so the stage changes no outcome. A release waits until
+the stage is empty, so it can come a cycle after the release step would
+otherwise allow it. A held
 packet stays in the index until it is released or passed (see Delivery).
 
 Coverage
@@ -1503,7 +1506,8 @@ number c is the highest last number among the owner and the entries that carry
 E, the packet that gave it is its coverer, and the message gets HELD. When the
 window is full it is not held: that message and the packet's later messages get
 DROP, and the packet is a reorder drop. Its reorder-drop record gives the number
-of the first dropped message and the rest of the announced count. A live message above E with nothing
+of the first dropped message and the rest of the announced count, as for every
+reorder drop. A live message above E with nothing
 carrying E cannot occur, because of the takeover below.
 
 When messages of several lines are at E in one cycle with no owner open, line A
@@ -1626,13 +1630,15 @@ Window full and quota refusals
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The window is full when the entries in the index and the insert stage number
-``WINDOW``. A line starts at most one packet every three cycles (PKT, MSG and
-END), so the insert stage never holds more than three. A packet with f above E
+``WINDOW``. The sequencer requires at most one PKT event every three cycles on a
+line, heartbeats and packets truncated before their first message included. A
+port meets this because its shortest frame takes at least 10 cycles. A packet with f above E
 that finds the window full is handled in this order:
 
 1. If an earlier packet carries f (the owner or an entry), it is not held. Its
    messages up to c get DUP. If it carries numbers above c, its later messages
-   get DROP and it is a reorder drop.
+   get DROP and it is a reorder drop, whose record names c + 1 and the count
+   from there to the packet's end.
 2. Else, when no owner is open and the packet starts below the head (or nothing
    is held): the numbers from E up to f - 1 are declared lost at once with
    reason ``ATK_LR_WINDOW``, and E becomes f. The packet is live and delivers
@@ -1801,6 +1807,9 @@ three steps.
 
 3. Packet starts are classified in line order (see Sessions).
 
+A recovery packet that ends with nothing delivered is a late recovery, counted
+in ``ATK_CF_LATE_RECOV``.
+
 A heartbeat's number H is kept on its line until the line's next packet
 arrives. In a cycle with no candidate message, the first line (A, B, R) with a
 pending heartbeat is looked at: if H is at or below E the heartbeat is dropped,
@@ -1874,11 +1883,11 @@ Gap and lost records go to ring 2 and reorder-drop records to ring 3.
    * - ``ATK_REC_SEQ_FIRST``
      - E
      - E
-     - first number of the packet
+     - first number the packet drops (f when it drops every message)
    * - ``ATK_REC_SEQ_LAST``
      - last number of the range, inclusive
      - as gap
-     - message count in bits 143:128
+     - count of the announced messages from the first dropped one on, in bits 143:128
    * - ``ATK_RF_LOST_REASON``
      - 0
      - ``ATK_LR_TIMEOUT``, ``ATK_LR_WINDOW``, ``ATK_LR_QUOTA``,
@@ -2595,8 +2604,7 @@ the longest message is 1,452 bytes:
      - 83.3 + 18.2 ns
      - 1,263.1 ns (5,053 units)
 
-The reset value (4,096 units, 1,024 ns) covers the large build and, in the small
-build, messages up to 1,153 bytes.
+The reset value (6,144 units, 1,536 ns) covers both builds.
 
 Reset and backpressure
 ^^^^^^^^^^^^^^^^^^^^^^

@@ -94,9 +94,10 @@ module atk_seq_release #(
   wire stage_clear = stage_empty || index_used > window;
 
   // A head whose last number is below expected is passed. The test is made
-  // on keys, which are exact in every cycle. Beside an open owner only a head
-  // still arriving is passed, because an ended one sends its outcome at once,
-  // and outcomes queued behind the owner's can fill a line queue.
+  // on keys, but waits like a release for the registered head distance, which
+  // the decision reads, to belong to the head. Beside an open owner only a
+  // head still arriving is passed, because an ended one sends its outcome at
+  // once, and outcomes queued behind the owner's can fill a line queue.
   wire [IDX_W:0] head_end_key = {1'b0, head_key} + {{(IDX_W - CNT_W + 1) {1'b0}}, head_count};
   wire head_passed = head_end_key <= {1'b0, expected_key};
 
@@ -120,7 +121,7 @@ module atk_seq_release #(
     rel_data[`ATK_PO_RECOVERED] = head_line == `ATK_LINE_R;
     rel_data[`ATK_PO_LINE] = head_line;
     rel_data[`ATK_PO_TRUNC] = head_trunc;
-    if (step_free && (!live || head_passed) &&
+    if (step_free && (!live || head_passed && ahead_known) &&
         (quiet && !owner_open || live && owner_open && head_arriving)) begin
       // passed, the outcome frees the packet now or at its end
       idx_pop = 1'b1;

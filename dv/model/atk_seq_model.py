@@ -66,7 +66,7 @@ class ReorderSequencer:
         self.previous = None
         self.previous_expected = 0
         self.expected = None
-        self.last_tq = 0
+        self.last_now = 0           # now at the last live packet, for the silence timer
         self.owner = None
         self.entries = []
         self.order = 0
@@ -190,7 +190,7 @@ class ReorderSequencer:
         if msg["index"] != 0 or track.line not in (LINE_A, LINE_B):
             return
         coverer = track.coverer
-        if coverer is not None and coverer in self.entries and coverer.line != track.line \
+        if coverer is not None and coverer in self.entries and coverer.line == LINE_B - track.line \
                 and coverer.first == track.first:
             found = (coverer.line, coverer.arrival)
         else:
@@ -280,7 +280,7 @@ class ReorderSequencer:
         mark = (track.first, track.arrival, track.line)
         if track.coverer is not None:
             if track.announced_end - 1 > track.covered:
-                self.reorder_drop(track)
+                self.reorder_drop(track, track.covered + 1 - track.first)
             else:
                 track.role = "duplicate"
             return
@@ -310,7 +310,7 @@ class ReorderSequencer:
             self.settle()
 
     def reorder_drop(self, track, index=0):
-        """A reorder drop from message index on, with the rest of the announced count in its record."""
+        """A reorder drop from message index on; its record names that number and the rest of the count."""
         self.trace("reorder drop %s" % name(track))
         track.role = "reorder"
         self.count("REORDER")
@@ -350,9 +350,13 @@ class ReorderSequencer:
         self.mark = None
 
     def change_session(self, track):
+        """Start the packet's session; return None when nothing was flushed, else the number of old
+        entries, which the flush still holds when the starting packet is decided."""
         parsed = track.parsed
-        busy = self.session is not None and (bool(self.entries) or (
-            self.mark is not None and self.mark[0] > self.expected))
+        busy = None
+        marked = self.mark is not None and self.mark[0] > self.expected
+        if self.session is not None and (self.entries or marked):
+            busy = len(self.entries)
         if self.session is not None:
             self.flush()
         if self.session is None:
@@ -374,22 +378,23 @@ class ReorderSequencer:
     # EVENTS
     def header(self, track, now):
         parsed = track.parsed
-        held_in_flush = False
+        held_in_flush = None
         if parsed.session != self.session:
-            silent_tq = (parsed.pkt_tq - self.last_tq) & MASK40
+            silent_tq = (int(now) - self.last_now) & MASK40
             if parsed.session == self.previous and silent_tq * 0.25 < self.cfg["silence_to"]:
                 self.count("STALE")
                 track.role = "stale"
                 return
             # A packet that opens a session while the old one still flushes waits in the index.
             held_in_flush = self.change_session(track)
-        self.last_tq = parsed.pkt_tq
+        self.last_now = int(now)
         self.order += 1
         track.order = self.order
         if parsed.kind == "heartbeat":
             self.trace("heartbeat %s%d" % ("ABR"[parsed.line], parsed.seq))
             track.role = "heartbeat"
-            if parsed.seq > self.expected:
+            # A heartbeat that starts a flush only refreshes liveness, and the flush clears the mark.
+            if held_in_flush is None and parsed.seq > self.expected:
                 if self.mark is None:
                     self.mark = (parsed.seq, track.arrival, parsed.line)
                 else:
@@ -398,8 +403,8 @@ class ReorderSequencer:
                     self.mark = (number, time, line)
             return
         self.tracks.append(track)
-        if held_in_flush and track.announced_end > self.expected:
-            if self.window_full():
+        if held_in_flush is not None and track.announced_end > self.expected:
+            if held_in_flush + len(self.entries) >= self.cfg["window"]:
                 self.reorder_drop(track)
                 track.covered = self.expected - 1
                 return
@@ -483,8 +488,7 @@ class ReorderSequencer:
             self.run(track, number, 1)
             self.expected = number + 1
             self.clear_mark()
-            if not self.owner_open():
-                self.settle()
+            self.settle()
         else:
             self.duplicate(track, msg)
 

@@ -163,7 +163,8 @@ def test_window_full_longer_copy_is_reorder_drop():
     model = run(config(window=1), [frame("A", 99, 1, 0), frame("A", 101, 1, 1 * US),
                                    frame("B", 101, 2, 2 * US), frame("B", 100, 1, 3 * US),
                                    frame("A", 102, 1, 4 * US)])
-    assert [(r["kind"], r["seq_first"]) for r in model.rings[3]] == [(REORDER, 101)]
+    # B's copy is covered up to 101, so its record names the dropped 102 and one message.
+    assert [(r["kind"], r["seq_first"], r["seq_last"]) for r in model.rings[3]] == [(REORDER, 102, 1)]
     assert records(model) == []
     assert stream(model) == [(99, 1, False), (100, 1, False), (101, 1, False), (102, 1, False)]
     assert counter(model, "REORDER") == 1 and counter(model, "DUPLICATE") == 1
@@ -224,6 +225,16 @@ def test_recovery_spanning_held_packet_delivers_through_it():
     assert [number for _, number in joined(model)] == [152, 161, 162, 163]
 
 
+def test_owner_passes_head_and_frees_its_slot():
+    # Window 1: R's long messages pass the held 5 well before B's 12 starts, so 12 finds room.
+    model = run(config(window=1), [frame("A", 1, 1, 0), frame("A", 5, 1, 1 * US),
+                                   frame("R", 2, 10, 2 * US, length=600),
+                                   frame("B", 12, 2, 3500)])
+    assert model.rings[3] == [] and records(model) == []
+    assert stream(model) == [(1, 1, False), (2, 10, False), (12, 2, False)]
+    assert counter(model, "HELD") == 2 and counter(model, "REORDER") == 0
+
+
 def test_early_packet_spanning_held_packet():
     # Coverage is taken at 158 only, so 161-163 are claimed by both held packets.
     model = run(config(), [frame("A", 152, 1, 0), frame("A", 161, 3, 1 * US),
@@ -243,6 +254,14 @@ def test_copy_covered_at_its_first_number():
     assert counter(model, "SKEW") == 1
 
 
+def test_copy_covered_by_recovery_entry_takes_no_skew():
+    # B's copy is covered by R's held packet, which is no A/B pair, and A never sent 4.
+    model = run(config(), [frame("A", 1, 1, 0), frame("R", 4, 3, 1 * US), frame("B", 4, 2, 2 * US),
+                           frame("A", 2, 2, 3 * US)])
+    assert stream(model) == [(1, 1, False), (2, 2, False), (4, 3, False)]
+    assert counter(model, "DUPLICATE") == 2 and counter(model, "SKEW") == 0
+
+
 def test_session_change_flushes_two_holes():
     old, new = b"OLD-SESS-1", b"NEW-SESS-1"
     model = run(config(), [frame("A", 100, 1, 0, session=old), frame("A", 104, 3, 1 * US, session=old),
@@ -251,6 +270,24 @@ def test_session_change_flushes_two_holes():
                               (GAP, 107, 109, None), (LOST, 107, 109, SESSION)]
     assert stream(model) == [(100, 1, False), (104, 3, True), (110, 3, True), (1, 2, False)]
     assert counter(model, "SESSIONS") == 2
+
+
+def test_heartbeat_starting_flush_sets_no_mark():
+    old, new = b"OLD-SESS-1", b"NEW-SESS-1"
+    model = run(config(), [frame("A", 1, 1, 0, session=old), frame("A", 3, 1, 1 * US, session=old),
+                           heartbeat("A", 5, 2 * US, session=new)])
+    assert records(model) == [(GAP, 2, 2, None), (LOST, 2, 2, SESSION)]
+    assert stream(model) == [(1, 1, False), (3, 1, True)]
+
+
+def test_packet_starting_flush_finds_window_full():
+    # Window 1 holds the old session's 3 when the new session's first packet starts the flush.
+    old, new = b"OLD-SESS-1", b"NEW-SESS-1"
+    model = run(config(window=1), [frame("A", 1, 1, 0, session=old), frame("A", 3, 1, 1 * US, session=old),
+                                   frame("A", 1, 2, 2 * US, session=new)])
+    assert [(r["kind"], r["seq_first"]) for r in model.rings[3]] == [(REORDER, 1)]
+    assert records(model) == [(GAP, 2, 2, None), (LOST, 2, 2, SESSION)]
+    assert stream(model) == [(1, 1, False), (3, 1, True)]
 
 
 def test_late_recovery_after_loss():
