@@ -43,7 +43,8 @@ module atk_seq_holes #(
     input wire [2:0] force_reason,
     input wire advance_valid,  // a release moved expected
     input wire signed [REL_W-1:0] advance_step,
-    input wire [2:0] drop,  // reorder drops of packet starts, by line
+    input wire [2:0] drop,  // DROP verdicts of reorder drops, by line
+    input wire [2:0] drop_start,  // packet starts, by line
     input wire [3*SEQ_W-1:0] drop_first,
     input wire [3*`ATK_CNT16_W-1:0] drop_count,
     input wire [3*`ATK_PORT_W-1:0] drop_port,
@@ -204,7 +205,9 @@ module atk_seq_holes #(
       rec_tq = reveal_tq;
       dist_mid = clamp_wide(widen(hole_dist) - widen(eff_dist));
       open_mid = hole_open && dist_mid > 0;
-      reported_mid = 1'b0;
+      // A gap record that ran past the head keeps its rest reported.
+      reported_dist_mid = clamp_wide(widen(reported_dist_reg) - widen(eff_dist));
+      reported_mid = reported_reg && reported_dist_mid > 0;
     end else if (eff_open && reveal_valid && gap_due && !reported_reg && !live_at_expected && !hold &&
                  !flushing && !hole_busy) begin
       rec_push = 1'b1;
@@ -255,7 +258,8 @@ module atk_seq_holes #(
       .head_above   (held_valid),
       .head_tq      (held_tq),
       .head_line    (held_line),
-      .flush        (restart || flushing),
+      .restart      (restart),
+      .flushing     (flushing),
       .clear        (clear),
       .immediate    (immediate),
       .zero_timeouts(zero_timeouts),
@@ -289,6 +293,7 @@ module atk_seq_holes #(
       .more_line  (win_line),
       .more_tq    (win_tq),
       .drop       (drop),
+      .drop_start (drop_start),
       .drop_first (drop_first),
       .drop_count (drop_count),
       .drop_port  (drop_port),

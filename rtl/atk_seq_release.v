@@ -3,7 +3,6 @@
 
 module atk_seq_release #(
     parameter integer SEQ_W = 64,
-    parameter integer REL_W = 20,
     parameter integer IDX_W = 32
 ) (
     input wire clk,
@@ -28,13 +27,15 @@ module atk_seq_release #(
     input wire [6:0] index_used,
     // decision
     input wire ahead_known,  // head_ahead holds for the head of this cycle
+    input wire [IDX_W-1:0] expected_key,  // expected as an index key
     input wire quiet,
     input wire owner_open,
+    input wire [1:0] owner_line,
     input wire [2:0] end3,
     input wire [2:0] line_room,
     input wire [2:0] line_ticketed,
     input wire [2:0] hold_request,
-    input wire [3*REL_W-1:0] hold_base,
+    input wire [3*IDX_W-1:0] start_keys,  // first numbers of the packet starts as index keys
     input wire [2:0] refused,
     input wire session_change,
     input wire hole_open,
@@ -72,11 +73,14 @@ module atk_seq_release #(
   wire head_live = head_valid && head_old == flush;
   wire flush_now = flush || flush_start;  // packet starts of this cycle are new-session packets
 
-  // packet start above the held head
+  // A packet start is placed against the head by its key, which does not
+  // move with expected, so a head distance that lags a delivery or a release
+  // cannot put it on the wrong side.
   function automatic above_head;
-    input signed [REL_W-1:0] base;
+    input [IDX_W-1:0] key;
+    input [IDX_W-1:0] low_key;
     begin
-      above_head = $signed({{(IDX_W - REL_W) {base[REL_W-1]}}, base}) > head_ahead;
+      above_head = key > low_key;
     end
   endfunction
 
@@ -89,9 +93,19 @@ module atk_seq_release #(
   // index has let the head go.
   wire stage_clear = stage_empty || index_used > window;
 
+  // A head whose last number is below expected is passed. The test is made
+  // on keys, but waits like a release for the registered head distance, which
+  // the decision reads, to belong to the head. Beside an open owner only a
+  // head still arriving is passed, because an ended one sends its outcome at
+  // once, and outcomes queued behind the owner's can fill a line queue.
+  wire [IDX_W:0] head_end_key = {1'b0, head_key} + {{(IDX_W - CNT_W + 1) {1'b0}}, head_count};
+  wire head_passed = head_end_key <= {1'b0, expected_key};
+
   always @(*) begin : release_head
-    reg signed [IDX_W-1:0] head_offset;
-    head_offset = {IDX_W{1'b0}};
+    reg [CNT_W-1:0] head_offset;
+    reg step_free;
+    reg live;
+    head_offset = -head_ahead[CNT_W-1:0];
     idx_pop = 1'b0;
     rel_valid = 1'b0;
     rel_data = {`ATK_PO_W{1'b0}};
@@ -99,35 +113,34 @@ module atk_seq_release #(
     release_step = {(CNT_W + 1) {1'b0}};
     release_unindex = 1'b0;
     look_ahead = 1'b0;
-    look_ahead_dist = $signed(next_key - head_key) + head_ahead;
-    if (head_valid && stage_clear && (ahead_known || !feed_enable || !reorder_on || !head_live) &&
-        !(flush && !head_old) && !owner_open && quiet && line_room[head_line] &&
-        !end3[head_line] && !line_ticketed[head_line]) begin
-      head_offset = -head_ahead;
-      rel_data[`ATK_PO_CELL] = head_cell;
-      rel_data[`ATK_PO_RECOVERED] = head_line == `ATK_LINE_R;
-      rel_data[`ATK_PO_LINE] = head_line;
-      rel_data[`ATK_PO_TRUNC] = head_trunc;
-      if (!feed_enable || !reorder_on || !head_live || (head_ahead <= 0 && head_offset >= $signed(
-              {16'd0, head_count}
-          ))) begin
-        // passed, the outcome frees the packet now or at its end
-        idx_pop = 1'b1;
-        rel_valid = !head_arriving;
-        release_unindex = head_arriving;
-      end else if (head_ahead <= 0 && !head_arriving) begin
-        release_take = 1'b1;
-        idx_pop = 1'b1;
-        rel_valid = 1'b1;
-        release_step = {1'b0, head_count} - {1'b0, head_offset[CNT_W-1:0]};
-        rel_data[`ATK_PO_FIRST] = head_offset[CNT_W-1:0];
-        rel_data[`ATK_PO_COUNT] = release_step[CNT_W-1:0];
-        rel_data[`ATK_PO_HELD] = 1'b1;
-        look_ahead_dist = $signed(next_key - head_key) - $signed({16'd0, head_count});
-      end
-      look_ahead = idx_pop && stage_empty && reorder_on && feed_enable && head_live && next_valid &&
-          next_old == head_old;
+    look_ahead_dist = $signed(next_key - expected_key);
+    live = feed_enable && reorder_on && head_live;
+    step_free = head_valid && stage_clear && !(flush && !head_old) && line_room[head_line] &&
+        !end3[head_line] && !line_ticketed[head_line];
+    rel_data[`ATK_PO_CELL] = head_cell;
+    rel_data[`ATK_PO_RECOVERED] = head_line == `ATK_LINE_R;
+    rel_data[`ATK_PO_LINE] = head_line;
+    rel_data[`ATK_PO_TRUNC] = head_trunc;
+    if (step_free && (!live || head_passed && ahead_known) &&
+        (quiet && !owner_open || live && owner_open && head_arriving)) begin
+      // passed, the outcome frees the packet now or at its end
+      idx_pop = 1'b1;
+      rel_valid = !head_arriving;
+      release_unindex = head_arriving;
+    end else if (step_free && live && ahead_known && !owner_open && quiet && head_ahead <= 0 &&
+                 !head_arriving) begin
+      release_take = 1'b1;
+      idx_pop = 1'b1;
+      rel_valid = 1'b1;
+      release_step = {1'b0, head_count} - {1'b0, head_offset};
+      rel_data[`ATK_PO_FIRST] = head_offset;
+      rel_data[`ATK_PO_COUNT] = release_step[CNT_W-1:0];
+      rel_data[`ATK_PO_HELD] = 1'b1;
+      look_ahead_dist = $signed(next_key - head_key) - $signed({16'd0, head_count});
     end
+    // Expected moves only with a release here, so the entry behind gives the
+    // next head distance. A pass beside a delivery leaves it to the register.
+    look_ahead = idx_pop && quiet && stage_empty && live && next_valid && next_old == head_old;
   end
 
   // WINDOW
@@ -135,19 +148,44 @@ module atk_seq_release #(
   // the holes below the head are declared lost and the head released, and
   // the packet takes its slot. Above a head still arriving it is a reorder
   // drop. During a flush a packet that finds no room is a reorder drop.
+  //
+  // The head here is the lowest of the index head, the packets still in the
+  // insert stage and the starts admitted earlier in the cycle. The stage is
+  // not visible, so the lowest key admitted since the stage was last empty
+  // stands for it. Its packets started within the last three cycles and are
+  // taken as still arriving.
   reg force_window;
+  wire owner_stays = owner_open && !end3[owner_line];  // ends of the cycle come before its starts
+  reg stage_low_valid_reg;
+  reg [IDX_W-1:0] stage_low_key_reg;
+  reg stage_low_valid_next;
+  reg [IDX_W-1:0] stage_low_key_next;
 
   always @(*) begin : admission
     integer i;
     reg [6:0] room_used;
-    reg signed [REL_W-1:0] start_base;
+    reg [IDX_W-1:0] start_key;
+    reg low_valid;
+    reg [IDX_W-1:0] low_key;
+    reg low_arriving;
     room_used = index_used;
     admit = 3'b000;
     drop_mark = 3'b000;
     held_total = 2'd0;
     force_window = 1'b0;
+    low_valid = head_live;
+    low_key = head_key;
+    low_arriving = head_arriving && !end3[head_line];
+    if (stage_low_valid_reg && !stage_empty && !flush_now &&
+        (!low_valid || stage_low_key_reg < low_key)) begin
+      low_valid = 1'b1;
+      low_key = stage_low_key_reg;
+      low_arriving = 1'b1;
+    end
+    stage_low_valid_next = stage_low_valid_reg && !stage_empty;
+    stage_low_key_next   = stage_low_key_reg;
     for (i = 0; i < LINES; i = i + 1) begin
-      start_base = hold_base[i*REL_W+:REL_W];
+      start_key = start_keys[i*IDX_W+:IDX_W];
       if (hold_request[i]) begin
         if (room_used < window) begin
           room_used  = room_used + 1'b1;
@@ -155,15 +193,32 @@ module atk_seq_release #(
           admit[i]   = 1'b1;
         end else if (flush_now) begin
           drop_mark[i] = 1'b1;
-        end else if (head_live && !head_arriving && !owner_open && above_head(start_base)) begin
+        end else if (low_valid && !low_arriving && !owner_stays && above_head(start_key, low_key)) begin
           force_window = 1'b1;
           held_total = held_total + 1'b1;
           admit[i] = 1'b1;
-        end else if (head_live && above_head(start_base)) begin
+        end else if (owner_stays || low_valid && above_head(start_key, low_key)) begin
           drop_mark[i] = 1'b1;
         end
       end
+      if (admit[i] && !flush_now) begin
+        if (!low_valid || start_key < low_key) begin
+          low_valid = 1'b1;
+          low_key = start_key;
+          low_arriving = 1'b1;
+        end
+        if (!stage_low_valid_next || start_key < stage_low_key_next) begin
+          stage_low_valid_next = 1'b1;
+          stage_low_key_next   = start_key;
+        end
+      end
     end
+  end
+
+  always @(posedge clk) begin
+    stage_low_key_reg <= stage_low_key_next;
+    if (rst || !feed_enable || session_change || flush_now) stage_low_valid_reg <= 1'b0;
+    else stage_low_valid_reg <= stage_low_valid_next;
   end
 
   // FORCED LOSSES
@@ -175,13 +230,16 @@ module atk_seq_release #(
   always @(*) begin : force_step
     force_next = force_loss;
     force_reason_next = force_reason;
-    if (ahead_known && (!head_live || head_ahead <= 0)) force_next = 1'b0;
-    if (force_window) begin
+    // Stop once the head carries expected, tested on keys because an empty
+    // head can be passed before the registered distance has caught up, and
+    // the next head must not be taken for it.
+    if (!head_live || head_key <= expected_key) force_next = 1'b0;
+    if (force_window && head_key > expected_key) begin
       force_next = 1'b1;
       force_reason_next = `ATK_LR_WINDOW;
     end
     if (refused != 3'b000 && reorder_on && !flush_now && head_live && !owner_open &&
-        head_ahead > 0 && !force_next) begin
+        head_key > expected_key && !force_next) begin
       force_next = 1'b1;
       force_reason_next = `ATK_LR_QUOTA;
     end

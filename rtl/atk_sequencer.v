@@ -123,25 +123,18 @@ module atk_sequencer #(
       .dec_seq_next (dec_seq_next)
   );
 
-  reg [EV_W-1:0] in3_data_reg[0:LINES-1];
-  reg [SEQ_W-1:0] ms2_seq_reg[0:LINES-1];
-  reg [SEQ_W-1:0] in3_first[0:LINES-1];
+  reg [ EV_W-1:0] in3_data_reg[0:LINES-1];
+  reg [SEQ_W-1:0] ms2_seq_reg [0:LINES-1];
   reg [LINES-1:0] msg3;
   reg [LINES-1:0] pkt3;
   reg [LINES-1:0] end3;
   reg [LINES-1:0] trunc3;
-  // Narrow builds keep only the low SEQ_W bits of a number.
-  // verilator lint_off UNUSEDSIGNAL
-  reg [63:0] in3_first_full;
-  // verilator lint_on UNUSEDSIGNAL
 
   always @(*) begin : unpack_measures
     integer i;
     for (i = 0; i < LINES; i = i + 1) begin
       in3_data_reg[i] = dec_data[i*EV_W+:EV_W];
       ms2_seq_reg[i] = dec_seq[i*SEQ_W+:SEQ_W];
-      in3_first_full = in3_data_reg[i][`ATK_EV_SEQ];
-      in3_first[i] = in3_first_full[SEQ_W-1:0];
       msg3[i] = dec_valid[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_MSG;
       pkt3[i] = dec_valid[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_PKT;
       end3[i] = dec_valid[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_END;
@@ -179,7 +172,10 @@ module atk_sequencer #(
   wire [1:0] hb_win_line;
   wire quiet;
   wire [2:0] hold_request;
+  // The window places a start against the head by its key, not by this distance.
+  // verilator lint_off UNUSEDSIGNAL
   wire [LINES*REL_W-1:0] hold_base;
+  // verilator lint_on UNUSEDSIGNAL
   wire [2:0] refused;
   wire [2:0] past_held;
   wire [2:0] ins_valid;
@@ -390,7 +386,6 @@ module atk_sequencer #(
   // RELEASE AND WINDOW
   atk_seq_release #(
       .SEQ_W(SEQ_W),
-      .REL_W(REL_W),
       .IDX_W(IDX_W)
   ) u_release (
       .clk            (clk),
@@ -413,13 +408,15 @@ module atk_sequencer #(
       .stage_empty    (stage_empty),
       .index_used     (index_used),
       .ahead_known    (fresh || next_ahead_valid),
+      .expected_key   (index_key(expected_reg - key_base)),
       .quiet          (quiet),
       .owner_open     (owner_open),
+      .owner_line     (owner_line_reg),
       .end3           (end3),
       .line_room      (line_room),
       .line_ticketed  (line_ticketed),
       .hold_request   (hold_request),
-      .hold_base      (hold_base),
+      .start_keys     (hold_keys),
       .refused        (refused),
       .session_change (session_change),
       .hole_open      (hole_open),
@@ -547,13 +544,19 @@ module atk_sequencer #(
   reg [3*SEQ_W-1:0] drop_first;
   reg [3*CNT_W-1:0] drop_count;
   reg [3*TQ_W-1:0] drop_tq;
+  reg [2:0] drop_verdict;
 
+  // A reorder drop is recorded at its first DROP verdict, where it is also
+  // counted, with the number of that message and the rest of the count.
   always @(*) begin : drop_fields
     integer i;
+    reg [CNT_W-1:0] index;
     for (i = 0; i < LINES; i = i + 1) begin
-      drop_first[i*SEQ_W+:SEQ_W] = in3_first[i];
-      drop_count[i*CNT_W+:CNT_W] = in3_data_reg[i][`ATK_EV_COUNT];
-      drop_tq[i*TQ_W+:TQ_W] = in3_data_reg[i][`ATK_EV_TQ];
+      index = in3_data_reg[i][`ATK_EV_INDEX];
+      drop_verdict[i] = reorder_on && msg3[i] && pkt_current[i] && final_verdicts[i*2+:2] == `ATK_VD_DROP;
+      drop_first[i*SEQ_W+:SEQ_W] = ms2_seq_reg[i];
+      drop_count[i*CNT_W+:CNT_W] = line_count[i*CNT_W+:CNT_W] - index;
+      drop_tq[i*TQ_W+:TQ_W] = pkt_tq[i];
     end
   end
 
@@ -596,7 +599,8 @@ module atk_sequencer #(
       .force_reason(flush ? `ATK_LR_SESSION : force_reason),
       .advance_valid(release_take),
       .advance_step(chg_step),
-      .drop(drop_mark),
+      .drop(drop_verdict),
+      .drop_start(pkt3),
       .drop_first(drop_first),
       .drop_count(drop_count),
       .drop_port(line_ports),
@@ -649,12 +653,12 @@ module atk_sequencer #(
 
   always @(posedge clk) begin
     if (rst) held_count_reg <= 2'd0;
-    else
-      held_count_reg <= held_total + {1'b0, past_held[0]} + {1'b0, past_held[1]} +
-          {1'b0, past_held[2]};
+    else held_count_reg <= held_total + {1'b0, past_held[0]} + {1'b0, past_held[1]} + {1'b0, past_held[2]};
   end
 
-  atk_seq_counters u_counters (
+  atk_seq_counters #(
+      .REL_W(REL_W)
+  ) u_counters (
       .clk(clk),
       .rst(rst),
       .msg(msg3),
@@ -666,7 +670,11 @@ module atk_sequencer #(
       .held_total(held_count_reg),
       .gap(cnt_gap),
       .lost(cnt_lost),
-      .late_recovery(late_recovery),
+      .reorder_on(reorder_on),
+      .late_at_end(late_recovery),
+      .recovery_open(pkt_open_reg[`ATK_LINE_R]),
+      .recovery_base(base[`ATK_LINE_R]),
+      .recovery_count(line_count[`ATK_LINE_R*CNT_W+:CNT_W]),
       .skew(skew_hit),
       .m_vd_valid(m_vd_valid),
       .m_vd_data(m_vd_data),

@@ -2388,6 +2388,312 @@ module tb;
     end_timed_test(name);
   endtask
 
+  // RELEASE, HOLES AND RECORDS
+  // Expected values below are worked by hand from the reorder rules.
+  function automatic void want_drop_counts(string name, longint unsigned first[$], int count[$],
+                                           int line[$]);
+    if (drop_records.size() != first.size())
+      fail($sformatf("%s: %0d reorder-drop records, expected %0d", name, drop_records.size(), first.size()));
+    for (int i = 0; i < drop_records.size() && i < first.size(); i++) begin
+      if (drop_records[i].first != first[i] || drop_records[i].count != count[i] ||
+          drop_records[i].line != line[i])
+        fail($sformatf("%s: reorder-drop record %0d first %0d count %0d line %0d, expected %0d %0d %0d",
+                       name, i, drop_records[i].first, drop_records[i].count, drop_records[i].line,
+                       first[i], count[i], line[i]));
+    end
+    drop_records.delete();
+  endfunction
+
+  function automatic void want_counted(string name, int reorder, int late);
+    if (dut_reorder != reorder || dut_late != late)
+      fail($sformatf("%s: REORDER %0d LATE_RECOV %0d, expected %0d %0d", name, dut_reorder, dut_late,
+                     reorder, late));
+  endfunction
+
+  // Window 1 with expected at 5. A, B and the recovery line start 7-10, 5-6
+  // and 11 in one cycle. A's packet takes the only slot, so the recovery
+  // packet finds the window full above a head that is still arriving and is
+  // a reorder drop, although the head is still in the insert stage.
+  task automatic test_window_full_same_cycle_head();
+    int cell_a, cell_b, cell_r, cell_fill;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd1;
+    e2e_account(S1, 1);
+    drop_records.delete();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    align_lines();
+    cell_a = next_cell;
+    send_packet(0, S1, 7, 4, 10, 0, 4, 20);
+    cell_b = next_cell;
+    send_packet(1, S1, 5, 2, 10, 0, 2, 21);
+    cell_r = next_cell;
+    send_packet(2, S1, 11, 1, 10, 0, 1, 22);
+    align_lines();
+    cell_fill = next_cell;
+    send_packet(1, S1, 11, 1, 30, 0, 1, 30);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_drop_counts("window full above a same-cycle head", '{64'd11}, '{1}, '{2});
+    want_counted("window full above a same-cycle head", 1, 0);
+    want_packet("window full above a same-cycle head", cell_a, 4, 0, 4, 1, 0);
+    want_packet("window full above a same-cycle head", cell_b, 0, 0, 2, 0, 0);
+    want_packet("window full above a same-cycle head", cell_r, 0, 0, 0, 0, 0);
+    want_packet("window full above a same-cycle head", cell_fill, 0, 0, 1, 0, 0);
+    end_timed_test("window full above a head started in the same cycle");
+  endtask
+
+  // Window 2 holds 8 and 11, both ended, with expected at 5. The recovery
+  // line delivers 5-7, and B starts 9 in the cycle of its message 6. B is
+  // above the head 8 and the owner is open, so it is a reorder drop, which
+  // must hold although expected moves in that cycle. 9-10 then times out.
+  task automatic test_window_full_start_on_delivery();
+    int cell_8, cell_11, cell_r, cell_b;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd2;
+    e2e_account(S1, 1);
+    drop_records.delete();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    cell_8 = next_cell;
+    send_packet(0, S1, 8, 1, 2, 0, 1, 11);
+    cell_11 = next_cell;
+    send_packet(0, S1, 11, 1, 2, 0, 1, 12);
+    align_lines();
+    cell_r = next_cell;
+    send_packet(2, S1, 5, 3, 10, 3, 3, 20);
+    cell_b = next_cell;
+    send_packet(1, S1, 9, 1, 15, 0, 1, 21);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 9, 10, 0, 0);
+    want_record(`ATK_RK_LOST, 9, 10, `ATK_LR_TIMEOUT, 0);
+    want_drop_counts("start on a delivery", '{64'd9}, '{1}, '{1});
+    want_counted("start on a delivery", 1, 0);
+    want_packet("start on a delivery", cell_r, 0, 0, 3, 0, 0);
+    want_packet("start on a delivery", cell_8, 1, 0, 1, 1, 0);
+    want_packet("start on a delivery", cell_b, 0, 0, 0, 0, 0);
+    want_packet("start on a delivery", cell_11, 1, 0, 1, 1, 1);
+    end_timed_test("window full at a start in the cycle of a delivery");
+  endtask
+
+  // A recovery packet that carries expected at its start is live, even when
+  // A delivers each of its numbers first, and is not a late recovery. The
+  // next one lies wholly below expected at its start and is late.
+  task automatic test_late_recovery_at_start();
+    int cell_a, cell_live, cell_late;
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 1, 0, 0, 1, 10);
+    align_lines();
+    cell_a = next_cell;
+    send_packet(0, S1, 2, 4, 10, 1, 4, 20);
+    cell_live = next_cell;
+    send_packet(2, S1, 2, 4, 11, 3, 4, 21);
+    cell_late = next_cell;
+    send_packet(2, S1, 3, 2, 30, 0, 2, 22);
+    for (int l = 0; l < LINES; l++) idle_line(l, 100);
+    run_queues(20);
+    want_counted("late recovery at its start", 0, 1);
+    want_packet("late recovery at its start", cell_a, 0, 0, 4, 0, 0);
+    want_packet("late recovery at its start", cell_live, 0, 0, 0, 0, 0);
+    want_packet("late recovery at its start", cell_late, 0, 0, 0, 0, 0);
+    end_timed_test("late recovery judged at its start");
+  endtask
+
+  // Window 1 holds 12-18 on the recovery line, ended, with expected at 5. A
+  // owns from 5, and B starts 9-11 below the head while A is open. With the
+  // window full and an owner open, B is a reorder drop. 9-11 then times out
+  // and the head is released.
+  task automatic test_window_full_owner_open();
+    int cell_head, cell_owner, cell_drop;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd1;
+    e2e_account(S1, 1);
+    drop_records.delete();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    align_lines();
+    cell_head = next_cell;
+    send_packet(2, S1, 12, 7, 2, 0, 7, 11);
+    align_lines();
+    cell_owner = next_cell;
+    send_packet(0, S1, 5, 4, 10, 3, 4, 20);
+    cell_drop = next_cell;
+    send_packet(1, S1, 9, 3, 15, 0, 3, 21);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 9, 11, 0, 0);
+    want_record(`ATK_RK_LOST, 9, 11, `ATK_LR_TIMEOUT, 0);
+    want_drop_counts("window full, owner open", '{64'd9}, '{3}, '{1});
+    want_counted("window full, owner open", 1, 0);
+    want_packet("window full, owner open", cell_owner, 0, 0, 4, 0, 0);
+    want_packet("window full, owner open", cell_drop, 0, 0, 0, 0, 0);
+    want_packet("window full, owner open", cell_head, 7, 0, 7, 1, 1);
+    end_timed_test("window full below the head with an owner open");
+  endtask
+
+  // Window 1 holds 10-13 on the recovery line, with expected at 5. A starts
+  // 15 in the cycle of the head's END, so the head counts as ended: 5-9 is
+  // declared lost with the window reason, the head is released and A takes
+  // its slot. 14 then times out and A is released.
+  task automatic test_window_full_head_ends();
+    int cell_head, cell_a;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd1;
+    e2e_account(S1, 1);
+    drop_records.delete();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    align_lines();
+    cell_head = next_cell;
+    send_packet(2, S1, 10, 4, 10, 0, 4, 20);
+    cell_a = next_cell;
+    send_packet(0, S1, 15, 1, 15, 0, 1, 21);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 5, 9, 0, 0);
+    want_record(`ATK_RK_LOST, 5, 9, `ATK_LR_WINDOW, 0);
+    want_record(`ATK_RK_GAP, 14, 14, 0, 0);
+    want_record(`ATK_RK_LOST, 14, 14, `ATK_LR_TIMEOUT, 0);
+    if (drop_records.size() != 0)
+      fail($sformatf("head ends with the start: %0d reorder-drop records, expected none", drop_records.size()));
+    want_counted("head ends with the start", 0, 0);
+    want_packet("head ends with the start", cell_head, 4, 0, 4, 1, 1);
+    want_packet("head ends with the start", cell_a, 1, 0, 1, 1, 1);
+    end_timed_test("window full above a head that ends in the same cycle");
+  endtask
+
+  // Window 1 holds 20-21 with expected at 5. A owns 5-7 with slow messages,
+  // and B's copy 5-10 passes the owner at 8 while A is still open. With the
+  // window full B is dropped from 8, and its reorder-drop record gives 8 and
+  // the rest of its count, 3. 8-19 then times out.
+  task automatic test_drop_part_way();
+    int cell_owner, cell_copy;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd1;
+    e2e_account(S1, 1);
+    drop_records.delete();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    align_lines();
+    send_packet(2, S1, 20, 2, 2, 0, 2, 11);
+    align_lines();
+    cell_owner = next_cell;
+    send_packet(0, S1, 5, 3, 10, 6, 3, 20);
+    cell_copy = next_cell;
+    send_packet(1, S1, 5, 6, 13, 0, 6, 21);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 8, 19, 0, 0);
+    want_record(`ATK_RK_LOST, 8, 19, `ATK_LR_TIMEOUT, 0);
+    want_drop_counts("dropped part-way", '{64'd8}, '{3}, '{1});
+    want_counted("dropped part-way", 1, 0);
+    want_packet("dropped part-way", cell_owner, 0, 0, 3, 0, 0);
+    want_packet("dropped part-way", cell_copy, 0, 0, 0, 0, 0);
+    end_timed_test("copy dropped part-way past the owner");
+  endtask
+
+  // Window 2 holds 10-14 and 20-24 with expected at 5. B's 10-19 is covered
+  // by the entry 10-14 at its first number, so it is not held: 10-14 get DUP
+  // and 15-19 DROP, with one reorder-drop record naming 15 and 5 messages.
+  task automatic test_drop_covered_window_full();
+    int cell_copy;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd2;
+    e2e_account(S1, 1);
+    drop_records.delete();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    send_packet(0, S1, 10, 5, 2, 0, 5, 11);
+    send_packet(0, S1, 20, 5, 2, 0, 5, 12);
+    align_lines();
+    cell_copy = next_cell;
+    send_packet(1, S1, 10, 10, 4, 0, 10, 20);
+    align_lines();
+    send_packet(2, S1, 5, 5, 20, 0, 5, 30);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 15, 19, 0, 0);
+    want_record(`ATK_RK_LOST, 15, 19, `ATK_LR_TIMEOUT, 0);
+    want_drop_counts("covered with the window full", '{64'd15}, '{5}, '{1});
+    want_counted("covered with the window full", 1, 0);
+    want_packet("covered with the window full", cell_copy, 0, 0, 0, 0, 0);
+    end_timed_test("covered copy with the window full");
+  endtask
+
+  // Expected is 5 and 10 is held, so the gap record for 5-9 is sent. 7 is
+  // then held below the head, and the hole times out as 5-6. 7 is released
+  // and 8-9 keeps the reported state and the age of 10, so it gets only its
+  // lost record, at once.
+  task automatic test_gap_past_new_head();
+    timed_test(REORDER_NS, RECOVER_NS);
+    e2e_account(S1, 1);
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    send_packet(0, S1, 10, 1, 2, 0, 1, 11);
+    align_lines();
+    send_packet(1, S1, 7, 1, 200, 0, 1, 12);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 5, 9, 0, 0);
+    want_record(`ATK_RK_LOST, 5, 6, `ATK_LR_TIMEOUT, 0);
+    want_record(`ATK_RK_LOST, 8, 9, `ATK_LR_TIMEOUT, 0);
+    end_timed_test("gap record past a later head");
+  endtask
+
+  // Session S1 holds 1010, 1020 and so on up to 1150 with expected at 1001,
+  // so its flush declares fifteen holes. S2's 10 starts the change and S2's 5
+  // arrives 40 cycles later, both during the flush. Once S2 starts at 1 the
+  // hole 1-4 ages from the arrival of 10, the earliest above it, and not from
+  // its head 5. After 5 is released, 6-9 has the same age.
+  task automatic test_flush_held_age();
+    longint unsigned t1;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd16;
+    e2e_account(S1, 1000);
+    pkt_now.delete();
+    send_packet(0, S1, 1000, 1, 0, 0, 1, 10);
+    for (int k = 1; k <= 15; k++) send_packet(0, S1, 64'(1000 + k * 10), 1, 2, 0, 1, 64'(10 + k));
+    align_lines();
+    send_packet(1, S2, 10, 1, 2, 0, 1, 30);
+    send_packet(1, S2, 5, 1, 40, 0, 1, 31);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    run_queues(20);
+    t1 = pkt_now[16];
+    for (int k = 0; k < 15; k++) begin
+      want_record(`ATK_RK_GAP, 64'(1001 + k * 10), 64'(1009 + k * 10), 0, 0);
+      want_record(`ATK_RK_LOST, 64'(1001 + k * 10), 64'(1009 + k * 10), `ATK_LR_SESSION, 0);
+    end
+    want_record(`ATK_RK_GAP, 1, 4, 0, t1 + REORDER_NS * NS);
+    want_record(`ATK_RK_LOST, 1, 4, `ATK_LR_TIMEOUT, t1 + (REORDER_NS + RECOVER_NS) * NS);
+    want_record(`ATK_RK_GAP, 6, 9, 0, t1 + (REORDER_NS + RECOVER_NS) * NS);
+    want_record(`ATK_RK_LOST, 6, 9, `ATK_LR_TIMEOUT, t1 + (REORDER_NS + RECOVER_NS) * NS);
+    end_timed_test("age of packets held during a session flush");
+  endtask
+
+  // Window 1 holds 9, which ends truncated before its first message, with
+  // expected at 5. The recovery line starts 13-16 above that empty head: 5-8
+  // is declared lost with the window reason, the head is passed and 13-16
+  // takes the slot. 9-12 then ages from 13-16 and times out.
+  task automatic test_window_full_empty_head();
+    int cell_empty, cell_r;
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd1;
+    e2e_account(S1, 1);
+    drop_records.delete();
+    send_packet(0, S1, 1, 4, 0, 0, 4, 10);
+    align_lines();
+    cell_empty = next_cell;
+    send_packet(0, S1, 9, 1, 2, 0, 0, 20);
+    align_lines();
+    cell_r = next_cell;
+    send_packet(2, S1, 13, 4, 17, 2, 4, 21);
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 5, 8, 0, 0);
+    want_record(`ATK_RK_LOST, 5, 8, `ATK_LR_WINDOW, 0);
+    want_record(`ATK_RK_GAP, 9, 12, 0, 0);
+    want_record(`ATK_RK_LOST, 9, 12, `ATK_LR_TIMEOUT, 0);
+    want_counted("empty head", 0, 0);
+    want_packet("empty head", cell_empty, 0, 0, 0, 0, 1);
+    want_packet("empty head", cell_r, 4, 0, 4, 1, 1);
+    end_timed_test("window full above an empty head");
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -2459,6 +2765,18 @@ module tb;
     test_dec_release_beside_open_line();
     for (int offset = 0; offset < 5; offset++) test_dec_cover_lowered_at_start(offset);
     for (int offset = 0; offset < 5; offset++) test_dec_cover_kept_after_coverer_end(offset);
+
+    // release, holes and records
+    test_window_full_same_cycle_head();
+    test_window_full_start_on_delivery();
+    test_late_recovery_at_start();
+    test_window_full_owner_open();
+    test_window_full_head_ends();
+    test_drop_part_way();
+    test_drop_covered_window_full();
+    test_gap_past_new_head();
+    test_flush_held_age();
+    test_window_full_empty_head();
 
     if (errors == 0) $display("PASS");
     else begin
