@@ -174,9 +174,9 @@ test is planned and not yet written, the column says so.
        hole's end plus one, and what lies above is the next hole with the age of the entries above it.
      - ``test-top-ro_t2_heartbeat_below_head`` (both timeouts non-zero) and ``test-top-ro_heartbeat_idle``
        (nothing held, loss declared during idle time, passes); hole age when held packets arrive in the
-       opposite order of their packet times in ``test-top-ro_hole_age_falling`` and during a session flush in
-       ``test-top-ro_hole_age_flush``, and a heartbeat hole of 2^20 numbers in ``test-top-ro_heartbeat_far``
-       (known failures)
+       opposite order of their packet times in ``test-top-ro_hole_age_falling`` (known failure), during a
+       session flush in ``test-top-ro_hole_age_flush`` (passes), and a heartbeat hole of 2^20 numbers in
+       ``test-top-ro_heartbeat_far`` (known failure)
    * - T3
      - Window 1, 102 held, 101 arrives. The hole 100-101 is declared lost, and 101 is then a duplicate of a lost
        number.
@@ -186,7 +186,7 @@ test is planned and not yet written, the column says so.
        head is released and the packet takes its slot.
      - ``test-top-ro_t3_window1`` (arrival 102, 101, 100), ``test-top-ro_t3_window64`` (64 held) and
        ``test-top-ro_window_full_above``; reorder-drop records of copies dropped part-way in
-       ``test-top-ro_reorder_drop_partway`` (known failure)
+       ``test-top-ro_reorder_drop_partway`` (passes)
    * - T4
      - P3 (161-163) held, recovery sends 153-170 in one packet. It delivers 153-160 and stops at the head, and
        its rest would need a second run, so the stream goes out of order or drops it.

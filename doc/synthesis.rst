@@ -186,14 +186,14 @@ threads of a shared machine.
      - 858.3
      - 1.6
    * - ``atk_sequencer``
-     - 152,485
-     - 19,501
+     - 155,148
+     - 19,749
      - 2
-     - 20,977
-     - 0.2
-     - -352.1
-     - -352.1
-     - 682.6
+     - 21,511
+     - -220.5
+     - -625.9
+     - -625.9
+     - 163.7
    * - ``atk_seq_index``
      - 114,226
      - 8,143
@@ -278,7 +278,7 @@ threads of a shared machine.
 
 The rows of ``atk_join_xbar`` and ``atk_join_bank`` come from a later run,
 ``make synth-units SYNTH_UNITS="atk_join_xbar atk_join_bank"``, after the changes described under "Crossbar
-and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). The ``atk_seq_index`` row comes from ``make synth-unit-atk_seq_index`` with the insert stage a cycle after the decision (see "Held index" below, on four threads), and the ``atk_sequencer`` row from ``make synth-unit-atk_sequencer`` with the insert stage a cycle after the decision, at the higher effort that ``tools/synth.mk`` sets for this unit (see "Insert stage a cycle after the decision"), on two threads. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
+and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). The ``atk_seq_index`` row comes from ``make synth-unit-atk_seq_index`` with the insert stage a cycle after the decision (see "Held index" below, on four threads), and the ``atk_sequencer`` row from ``make synth-unit-atk_sequencer`` after the decision and release fixes that followed the insert stage, at the higher effort that ``tools/synth.mk`` sets for this unit (see "Insert stage a cycle after the decision"), on four threads. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
 machine under heavy load.
 
 The ``atk_pkt_buffer`` row was measured again after the change of its pop path, with
@@ -688,6 +688,13 @@ cycle. The runs, all ``make synth-unit-atk_sequencer`` at the slow corner:
      - 0.2
      - -352.1
      - 682.6
+   * - decision and release fixes merged (table row)
+     - 155,148
+     - 19,749
+     - 21,511
+     - -220.5
+     - -625.9
+     - 163.7
 
 The first five runs used four threads, the last two threads of a machine under heavy load. The split of the
 decision into its own module gave the same figures. The index alone, with the insert stage, meets with 16.0 ps
@@ -711,6 +718,14 @@ key, expected and the session base, so that it is never a cycle old after expect
 the estimate and -609.7 ps with an ideal clock at the higher effort (one run on two threads, 680.8 s). The
 ideal-clock path ran from the head key (``u_held.u_index.entry_key_reg[0]``) through the held span and the
 decision into ``held_count_reg``.
+
+The decision and release fixes that followed (a coverage answer kept from each packet's start, window-full
+starts placed against the head by key, heads passed by key) were merged after these runs. With them the
+sequencer misses by 220.5 ps under the estimate and 625.9 ps with an ideal clock at the higher effort (one run
+of ``make synth-unit-atk_sequencer`` on four threads, 163.7 s). Both worst paths end in the covered count
+``u_feed.cover_reg[2]``, under the estimate from ``u_measure.in3_data_reg[0]`` and with an ideal clock from
+``owner_line_reg[0]`` (75 cells). This was the second attempt at the sequencer's clock, and the miss is
+listed with the known issues.
 
 Design-review evidence
 ~~~~~~~~~~~~~~~~~~~~~~

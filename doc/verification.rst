@@ -249,6 +249,18 @@ a few cycles apart.
      - A's 20-29 is a reorder drop with its ring 3 record, B's 10-19 is held, the hole 1-9 is aged from B
        and 20-29 are declared lost later.
      - R7
+   * - ``ro_reorder_drop_partway``
+     - Window 2. B's copy of 100-170 in 11-byte messages passes A's arriving head at 151 while the window
+       is full. Later B's 210-219 starts when A's held 210-214 carries its first number and the window is
+       full.
+     - B dropped from 151 with a reorder-drop record for 151 and count 20, then B's 210-214 DUP and 215-219
+       DROP with a record for 215 and count 5. REORDER counts 2.
+     - T3
+   * - ``ro_hole_age_flush``
+     - Both timeouts 5 us. A session change flushes four holes and four held packets on A. A's 20-29 of
+       the new session starts the change and B's 10-19 comes 15 ns later, inside the flush.
+     - Both held, and the hole 1-9 of the new session aged from A's earlier packet time.
+     - T2
    * - ``ro_timeouts_zero_handover``
      - Both timeouts zero, window 8. In seven rounds A sends two packets of ten messages back to back and B
        sends the same twenty numbers in one packet, 0 to 22 ns behind A.
@@ -296,14 +308,6 @@ Known failures among the reorder scenarios:
        151-160 joined, B's entry released from 110 at its END. No late recovery.
      - 151-160 are joined from B's copy and not from A's held packet, and LATE_RECOV counts 1.
      -
-   * - ``ro_reorder_drop_partway``
-     - Window 2. B's copy of 100-170 in 11-byte messages passes A's arriving head at 151 while the window
-       is full. Later B's 210-219 starts when A's held 210-214 carries its first number and the window is
-       full.
-     - B dropped from 151 with a reorder-drop record for 151 and count 20, then B's 210-214 DUP and 215-219
-       DROP with a record for 210 and count 10. REORDER counts 2.
-     - Verdicts, streams and REORDER equal the model, but no reorder-drop record is written.
-     - T3
    * - ``ro_session_arriving``
      - A's held 110-160 of the old session, whose message 130 is 400 bytes long, is still arriving when
        B's first packet of a new session starts.
@@ -318,12 +322,6 @@ Known failures among the reorder scenarios:
      - Gap and lost records for 100-119 and for 145-149 with A's packet time and line.
      - Both holes are aged from B's packet, so the records carry B's time and line and come 200 and 150 ns
        late.
-     - T2
-   * - ``ro_hole_age_flush``
-     - Both timeouts 5 us. A session change flushes four holes and four held packets on A. A's 20-29 of
-       the new session starts the change and B's 10-19 comes 15 ns later, inside the flush.
-     - Both held, and the hole 1-9 of the new session aged from A's earlier packet time.
-     - The gap and lost records for 1-9 carry B's time and line, because the hole is aged from the head.
      - T2
    * - ``ro_heartbeat_far``
      - A heartbeat 2^20 numbers ahead of E on A and B, then B's copy of the first ten missing numbers 2 us

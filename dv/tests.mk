@@ -61,21 +61,17 @@ SEQ_RANDOM_GEN   = $(PYTHON) dv/sequencer/gen_seq_random.py
 #   takeover_truncated_owner    no takeover after a truncated owner, the hole is declared lost instead
 #   takeover_truncated_head     no takeover after a truncated head is released, the hole is declared lost
 #   m2_past_head_entry_carries  a live copy past the head is held where an entry carries the number
-#   copy_dropped_part_way       no reorder-drop record for a live copy dropped from a later message
 #   flush_held_still_arriving   the flush waits for the held packet's END and releases its cut message
 #   hole_age_falling_times      the hole ages from the earlier arrival, not the earlier packet time
-#   covered_copy_dropped_record no reorder-drop record for a covered copy dropped above its covered number
 # The random cases exact_w8_fall_* (falling packet times) fail on the hole-age rule as well, and like
 # exact_w8_span_* (recovery through several held ranges) on the faults of the other exact cases.
 # exact_w8_takeover_* (truncated owners and heads with a copy past them) fail on the missing takeover.
-SEQ_RANDOM_KNOWN ?= exact_w1_s1 exact_w1_s2 exact_w1_s3 exact_w2_s1 exact_w2_s2 exact_w2_s3 exact_w8_s1 \
-                    exact_w8_s2 exact_w8_s3 exact_w64_s1 exact_w64_s2 exact_w64_s3 recover_only_w8_s1 \
-                    exact_w8_session_s1 exact_w8_session_s2 exact_w2_session_s3 race_w1_s1 race_w1_s2 \
-                    race_w2_s1 race_w2_s2 race_w8_s2 race_w64_s1 race_w8_session_s1 \
+SEQ_RANDOM_KNOWN ?= exact_w1_s1 exact_w1_s2 exact_w1_s3 exact_w2_s1 exact_w2_s2 exact_w2_s3 exact_w8_s2 \
+                    exact_w8_s3 exact_w8_session_s1 exact_w8_session_s2 exact_w2_session_s3 \
                     t4_two_held_ranges takeover_truncated_owner takeover_truncated_head \
-                    m2_past_head_entry_carries copy_dropped_part_way flush_held_still_arriving \
-                    hole_age_falling_times covered_copy_dropped_record exact_w8_fall_s1 exact_w8_fall_s2 \
-                    exact_w8_span_s1 exact_w8_span_s2 exact_w8_takeover_s1 exact_w8_takeover_s2
+                    m2_past_head_entry_carries flush_held_still_arriving hole_age_falling_times \
+                    exact_w8_fall_s1 exact_w8_fall_s2 exact_w8_span_s1 exact_w8_span_s2 \
+                    exact_w8_takeover_s1 exact_w8_takeover_s2
 
 .PHONY: seq-random-cases known-seq_random
 test-seq_random: seq-random-cases
@@ -119,11 +115,10 @@ TOP_SCENARIOS  ?= smoke smoke_small ab_zero_skew_vlan three_feed window_edge wra
                   ring_wrap filter_threshold filter_sampling snapshot_traffic hist_two_lanes \
                   hist_back_to_back hist_peak_lane csr_first_cycle ro_t1_truncated_coverer ro_t4_straddle \
                   ro_random_2 ro_random_3 ro_timeouts_zero_handover ro_random_4 ro_random_5 ro_random_6 \
-                  ro_random_7 ro_flush_window_full
+                  ro_random_7 ro_flush_window_full ro_reorder_drop_partway ro_hole_age_flush
 # Known failures and their reasons are in the reorder table of doc/verification.rst.
 TOP_KNOWN_FAIL ?= ro_t4_two_held ro_takeover_truncated_owner ro_takeover_truncated_head ro_m2_carried \
-                  ro_reorder_drop_partway ro_session_arriving ro_hole_age_falling \
-                  ro_hole_age_flush ro_heartbeat_far ro_session_long
+                  ro_session_arriving ro_hole_age_falling ro_heartbeat_far ro_session_long
 TOP_SIM_CMD    := $(SIM_RUN) $(INC) -f {flist} $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) {seed} \
                   $(call SIM_RANDOM_INIT,{seed},atk_fh_{build})
 TOP_RUN         = $(PYTHON) dv/tb/run_scenario.py --out $(BUILD)/top/$(1) --seed $(SEED) \

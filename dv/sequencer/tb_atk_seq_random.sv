@@ -1652,11 +1652,11 @@ module tb;
     m_po_ready = 1'b1;
     cases = 0;
 
-    // Directed cases that fail on a listed known issue run apart from those that pass.
-`ifdef SEQ_DIRECTED_KNOWN
+    // Directed cases run in the regular list only. None of them is a known failure
+    // now, so the known list runs its case files alone.
+`ifndef SEQ_DIRECTED_KNOWN
     test_reorder_drop_after_owner();
     test_late_recovery();
-`else
     test_hole_age();
     test_revealing_line();
     test_live_copy_at_arriving_head();

@@ -104,7 +104,7 @@ with `make synth` and `make synth-units` (figures in `doc/synthesis.rst`).
 | latency | a match decided within 32 cycles of the message's last beat | 200,000 matches, median 16, maximum 27 cycles | `make test-throughput` |
 | join eviction near 75% occupancy | every match inside the window reports its delay | one large-build bank at 74% (12,124 live of 16,384 entries), random keys: 49,157 inserts, 5,540 stashed, 5,536 relocated, 0 evicted, every second copy found its entry | `make test-bank` |
 | short packets at line rate | no input stall | back-to-back 92-byte frames on every port with no stall, both builds | `make test-buffer`, `make test-buffer_large` |
-| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units), the sequencer by 0.2 ps at the higher effort set for it. The whole large build misses by 900.2 ps on a sequencer's decision (see known issues) | `make synth-units`, `make synth-unit-atk_sequencer`, `make synth` |
+| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units), except the sequencer, which misses by 220.5 ps at the higher effort set for it (it met by 0.2 ps before the latest decision and release fixes). The whole large build misses by 900.2 ps on a sequencer's decision (see known issues) | `make synth-units`, `make synth-unit-atk_sequencer`, `make synth` |
 
 The latency figure comes from a monitor on the banks' records and the MAC model's schedule, so it can be off by
 one cycle. Synthesis covers the slow corner only, without hold timing or layout.
@@ -116,57 +116,62 @@ by reading the design.
 
 - The held index is built and used when a feed has a window and a timeout. Not yet built: no takeover follows
   a truncated owner or a truncated head, so a live copy that has already received expected does not deliver
-  it at once.
-- An owner delivers through the range of the held head only (T4), and only when the head started before the
-  owner's packet. When one run spans two held packets, the owner delivers the second one's numbers with DELIVER,
-  so they are joined twice, although each is still delivered once.
-- The decision reads the held head's distance to expected from a register. The register follows a new head
-  after a pop, a release's look-ahead or a drain that puts a new entry first, so the head's count and distance
-  belong to one packet. After expected moves by a delivery, a heartbeat, a lost record or a release without
-  the look-ahead, the distance is one cycle old, so in that cycle another line's message at expected can be
-  judged against the head's old distance. Measuring the distance in the decision's own cycle removes this but
-  misses the clock (`doc/synthesis.rst`, "Insert stage a cycle after the decision"). The random race cases
-  that join a number twice may come from it.
-- A live copy that runs past the owner or a held head is held from that message (protocol model case M2).
-  With the window full it is dropped from that message, and a packet that an earlier one carries at its first
-  number is not held (DUP up to the covered number, DROP above), but neither sends a reorder-drop record. A
-  live copy past the head is held even when another entry carries that message, and its copy of those numbers
-  is then joined twice.
+  it at once and the numbers it carried are declared lost (`ro_takeover_truncated_owner`,
+  `ro_takeover_truncated_head`, and the known sequencer cases `takeover_*` and `exact_w8_takeover_*`).
+- An owner delivers through the range of the held head only (T4). When one run spans two held packets, the
+  owner delivers the second one's numbers with DELIVER, so they are joined twice, although each is still
+  delivered once (`ro_t4_two_held`, `t4_two_held_ranges`). Ended heads are passed beside an open owner only
+  while they are still arriving.
+- The message table decides each message by whether an entry carries it at that moment. The decision
+  approximates this from the held head and from a coverage answer taken at the packet's start, raised by
+  packets still open on other lines. A live copy past the head is therefore held even when another entry
+  carries that message, and its copy of those numbers is joined twice (`ro_m2_carried`,
+  `m2_past_head_entry_carries`). The prefix taken at the start is not lowered when the entry carrying it ends
+  truncated, so the live copy gets DUP there and the numbers end in a lost record without being joined.
+- The decision reads the held head's distance to expected from a register, which follows a new head at
+  once but is one cycle old after expected moves by a delivery, a heartbeat, a lost record or a release
+  without the look-ahead. The decision works around it for the cases the random tests found. A live copy
+  whose packet started before expected moved onto a head can still be judged against the old distance for
+  one cycle. Measuring it in the decision's own cycle misses the clock (`doc/synthesis.rst`).
+- The release step does not see the first part of the insert stage and stands in for it with the lowest key
+  admitted since the stage was last empty, taking those packets as still arriving, so a staged packet that
+  has already ended makes a window-full start a reorder drop (case 4) where case 3 applies. An owner that
+  expected passes in a start's own cycle still counts as open for that start. The REORDER pulse comes at
+  the first DROP verdict, not at the packet's start. A release can wait for the owner's END although
+  expected has passed the owner's last number.
 - The session flush does not cut a held packet of the old session that is still arriving, so the flush waits
-  for its END. A flush step that declares a hole waits until expected has been still for two cycles, so a
-  hole takes about three cycles where the specification allows one. New-session packets held during the flush
-  are covered only by the packets open on the lines, not by the index.
+  for its END and releases the messages that arrived after the change (`ro_session_arriving`,
+  `flush_held_still_arriving`). A flush step that declares a hole takes about three cycles where the
+  specification allows one.
 - A hole's age is taken from the held packets that carried the highest number when they arrived, kept in a
-  list in number order. This is the earliest arrival above expected when packet times rise with arrival
-  order. Packets held during a session flush are timed from the head once the flush ends.
-- The sequencer proof (`make formal-sequencer`) now counts the runs of released packets, but its two bounded
-  tasks are undecided at their bound of 20: the `bmc` task found no counterexample through step 11 and the
-  `immediate` task through step 10, and both were stopped, so the target fails. Its cover task shows that a
-  release needs 12 steps and a lost record after a timeout 17. Figures are in `doc/verification.rst`
-  (Sequencer proof).
-- `known-seq_random` still fails on two directed cases and 22 of its 24 generated ones (`race_w8_s2` and
-  `race_w8_session_s1` pass since the insert stage moved a cycle after the decision, with 597 errors in all
-  where there were 649). In the case where a reorder
-  drop outlives the owner, the dropped copy gets DELIVER with a full outcome and no gap, lost or reorder-drop
-  record is sent. In the late-recovery case a recovery packet below expected at its start counts LATE_RECOV
-  twice. The `exact_*` cases differ from the model in verdicts, outcomes, records (the revealing line and packet
-  time among them) and skew samples. The `race_*` and `recover_only_*` cases break the scoreboard's own rules:
-  a number joined twice, a number neither delivered nor lost, a gap and lost record whose last number is one
-  below its first, overlapping gap records, and REORDER counts above the number of reorder-drop records.
+  list in number order. This is the earliest arrival above expected only when packet times rise with arrival
+  order (`ro_hole_age_falling`, `hole_age_falling_times`, `exact_w8_fall_*`).
+- The sequencer proof (`make formal-sequencer`) fails. Its `bmc` task (every delivery and loss property)
+  passes to depth 12, one step before the first release and gap record, its `cover` task reaches every cover
+  by depth 21, and its `records` task fails at step 17 on `a_index_room`: held packets that end with no
+  message let the held index grow past the window (window 4, eight such packets above a stuck expected, none
+  declared, released or dropped). Figures and the RTL they ran on are in `doc/verification.rst` (Sequencer
+  proof).
+- `known-seq_random` fails on 23 of its 37 cases with 550 errors in all (the `exact_w1_*`, `exact_w2_*`,
+  `exact_w8_s2/s3`, session, falling-time, span and takeover cases, and the directed T4, takeover, M2, flush
+  and hole-age cases). The `exact_*` cases differ from the model in verdicts, outcomes, the revealing line
+  and time of window-full losses, late-recovery counts and skew samples (no skew sample is taken for a copy
+  covered by a held entry of another line). The race cases no longer break the scoreboard's rules.
 - `atk_sequencer.v` keeps the configuration, the registers that the bound checker reads and the wiring of
-  its units (675 lines). The decision with the feed and line state it reads is in `atk_seq_feed.v`, the held
-  index with its insert stages, coverage queries and head distance in `atk_seq_held.v`, and the release step
-  in `atk_seq_release.v`. `atk_seq_decide.v` is still over the house limit of about 600 lines of logic, and
-  its held-packet part is still to be split out.
-- With both timeouts zero (or a window of 0) holes are declared at once, and the sequencer can then declare one
-  number lost at a handover when one line overtakes the current owner across a packet boundary, although the
-  overtaking copy carried it.
+  its units (617 lines of logic). The decision with the feed and line state it reads is in `atk_seq_feed.v`,
+  the held index with its insert stages in `atk_seq_held.v`, the held-packet part of the decision in
+  `atk_seq_decide_held.v` and the release step in `atk_seq_release.v`. `atk_seq_decide.v` (about 700 lines
+  of logic) and `atk_sequencer.v` are still over the house limit of about 600.
+- With both timeouts zero (or a window of 0) holes are declared at once. Reading the design, the sequencer
+  can then declare one number lost at a handover when one line overtakes the owner inside the owner's
+  packet, although the overtaking copy carried it. `ro_timeouts_zero_handover` (a copy overtaking at a
+  packet boundary) passes, and the top-level model cannot express an overtake inside a packet.
 - The sequencer declares a heartbeat hole of 2^19 numbers or more at once because its distance registers are
-  20 bits. The session-fault rule (a packet 2^31 or more ahead of expected) measures the packet against
-  expected two cycles before its decision. A window-full
-  or quota loss does not wait for room in the hole queue; an assertion checks that the queue never overflows
-  and has not fired. Reorder-drop records have a queue of their own (eight entries, three a cycle) with no
-  assertion on it yet.
+  20 bits (`ro_heartbeat_far`). The session-fault rule (a packet 2^31 or more ahead of expected) measures the
+  packet against expected two cycles before its decision. A window-full or quota loss does not wait for room
+  in the hole queue; an assertion checks that the queue never overflows and has not fired. The reorder-drop
+  queue (eight entries, three a cycle) has an overflow assertion, and the queue of releases and passes
+  (four entries) has none.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
@@ -179,27 +184,30 @@ by reading the design.
   No scenario takes a snapshot during a scrub.
 - Output quota drops keep the admission quota from ever being reached only while the admission quota is at
   least the output quota plus (2 x NUM_PORTS + 2) times the largest packet in cells.
-- Timing at 2.60 ns (slow corner only, no hold, no layout): every unit meets under the layout estimate, the
-  sequencer by 0.2 ps only at the higher synthesis effort that `tools/synth.mk` sets for it
-  (`make synth-unit-atk_sequencer`, and -261.1 ps at the default effort). Its worst path with an ideal clock is
-  -352.1 ps between registers, so it is a path to watch after layout. The held insert now waits a cycle in a
-  registered stage after the decision, and what is left is the decision of a third line's packet after the
-  verdicts of the same cycle (`owner_line_reg` through the change of expected, the rebase, the hold request
-  and the window's admission into a covered count), inside `atk_seq_decide.v` and `atk_seq_release.v`. The
-  whole large build misses by 900.2 ps under the estimate and 1,660.1 ps with an ideal clock in its fourth run
-  (`make synth`, default effort, 42 minutes), on that decision in a sequencer. With one path that far out,
-  synthesis stops working on the others, so that run says nothing about them. The third run, without the
-  held index, missed by 104.5 ps on a join bank's aging test. In the units alone the buffer's allocator
-  (-197 ps) and fetch path (-246 ps) stay below -100 ps between registers, with their reasons in
+- Timing at 2.60 ns (slow corner only, no hold, no layout) is missed. Every unit but the sequencer meets under
+  the layout estimate. The sequencer misses by 220.5 ps under the estimate and 625.9 ps with an ideal clock
+  (`make synth-unit-atk_sequencer`, at the higher synthesis effort that `tools/synth.mk` sets for it), from
+  `owner_line_reg` through the verdicts, the change of expected, the rebase, the hold request and the window's
+  admission into a covered count in `atk_seq_feed.v`. Two attempts were made on this clock. The second moved
+  the held insert a cycle after the decision into a registered stage and met by 0.2 ps (at the higher
+  effort, -261.1 ps at the default), and the decision and release fixes merged after it added the key
+  compares of the release step's admission and the coverage answer kept from a packet's start to that
+  path. The whole large build misses by 900.2 ps under the estimate and 1,660.1 ps with an ideal clock in
+  its fourth run (`make synth`, default effort, 42 minutes, on the sequencer of the registered insert stage
+  before its decision moved into `atk_seq_feed.v`), on the same decision in a sequencer. With one path that
+  far out, synthesis stops working on the others, so that run says nothing about them. The third run,
+  without the held index, missed by 104.5 ps on a join bank's aging test. In the units alone the buffer's
+  allocator (-197 ps) and fetch path (-246 ps) stay below -100 ps between registers, with their reasons in
   `doc/synthesis.rst`. The held index and its stages make the large build 7.06 million cells, 1.08 million
   registers and 1,731,897 um2, 39 % more area than the third run, and the run needed about 17.7 GB of
   memory. The index's largest flop array is 2,560 bits (`doc/synthesis.rst`, "Held index").
 - The held index keeps keys relative to the session's first expected number in 32 bits and sorts them by
-  magnitude, so a session that runs more than 2^32 numbers past its start sorts wrongly, and sessions of any
-  length must work. The fix is to rebase the keys: once the key of expected reaches 2^31 and no entry key is
-  below it, bit 31 of every key (the index's and the hole timer's) is cleared and 2^31 added to the base, in
-  one cycle. It is not built. The index also keeps only two sessions apart (old and new), which holds because
-  a second session change waits for the flush.
+  magnitude, so a session that runs more than 2^32 numbers past its start sorts wrongly (`ro_session_long`:
+  expected goes back and two packets are never streamed), and sessions of any length must work. The fix is
+  to rebase the keys: once the key of expected reaches 2^31 and no entry key is below it, bit 31 of every key
+  (the index's and the hole timer's) is cleared and 2^31 added to the base, in one cycle. It is not built.
+  The index also keeps only two sessions apart (old and new), which holds because a second session change
+  waits for the flush.
 - Planted faults (`make mutants`, table `dv/mutants/mutants.tsv`): of the 30 rows, 26 are killed and 4
   survive: M12 and M14 (buffer: reset values that are overwritten before use; M12 passed a bounded equivalence
   run of 13 cycles, M14 has only a written argument), M31 (buffer: the reset value of the bank time slot, not
@@ -209,9 +217,8 @@ by reading the design.
 - Proofs and coverage are not in CI. Run by hand: the crossbar proof (bounded, depth 11), the bank proof
   against a one-operation model (bounded, depth 22 and once 25; eight buckets of two ways, three keys, window
   1; it leaves out the sweeper, the stash, relocation and eviction), the buffer's ownership proof (depth 36),
-  and the sequencer proof at 8-bit numbers (`make formal-sequencer`, undecided past step 11 as the item
-  above says). The buffer's no-leak task was
-  stopped at step 43 without a result. Line and branch coverage is not collected.
+  and the sequencer proof at 8-bit numbers (`make formal-sequencer`, which fails as the item above says).
+  The buffer's no-leak task was stopped at step 43 without a result. Line and branch coverage is not collected.
 - The Murphi feed-protocol model (`make model`, about two minutes) runs numbers 1 to 3 with windows of 1 and 2
   and leaves out reordering inside one line, truncation on B and R, windows above 2, disable and enable, skew,
   counters, backpressure and the at-once mode. The bank pipeline model finishes only at three keys and a single
