@@ -152,14 +152,21 @@ module atk_seq_release #(
   // The head here is the lowest of the index head, the packets still in the
   // insert stage and the starts admitted earlier in the cycle. The stage is
   // not visible, so the lowest key admitted since the stage was last empty
-  // stands for it. Its packets started within the last three cycles and are
-  // taken as still arriving.
+  // stands for it. That packet is still arriving until its line's END, which
+  // can come in the cycle after its start.
   reg force_window;
+  reg [1:0] force_count;
+  reg [1:0] force_owed_reg;  // starts admitted past the window whose head is not yet released
+  reg [2:0] force_owed_next;
   wire owner_stays = owner_open && !end3[owner_line];  // ends of the cycle come before its starts
   reg stage_low_valid_reg;
   reg [IDX_W-1:0] stage_low_key_reg;
+  reg [1:0] stage_low_line_reg;
+  reg stage_low_ended_reg;
   reg stage_low_valid_next;
   reg [IDX_W-1:0] stage_low_key_next;
+  reg [1:0] stage_low_line_next;
+  reg stage_low_ended_next;
 
   always @(*) begin : admission
     integer i;
@@ -168,11 +175,13 @@ module atk_seq_release #(
     reg low_valid;
     reg [IDX_W-1:0] low_key;
     reg low_arriving;
+    reg owed_room;
     room_used = index_used;
     admit = 3'b000;
     drop_mark = 3'b000;
     held_total = 2'd0;
     force_window = 1'b0;
+    force_count = 2'd0;
     low_valid = head_live;
     low_key = head_key;
     low_arriving = head_arriving && !end3[head_line];
@@ -180,12 +189,15 @@ module atk_seq_release #(
         (!low_valid || stage_low_key_reg < low_key)) begin
       low_valid = 1'b1;
       low_key = stage_low_key_reg;
-      low_arriving = 1'b1;
+      low_arriving = !stage_low_ended_reg && !end3[stage_low_line_reg];
     end
     stage_low_valid_next = stage_low_valid_reg && !stage_empty;
     stage_low_key_next   = stage_low_key_reg;
+    stage_low_line_next  = stage_low_line_reg;
+    stage_low_ended_next = stage_low_ended_reg || end3[stage_low_line_reg];
     for (i = 0; i < LINES; i = i + 1) begin
       start_key = start_keys[i*IDX_W+:IDX_W];
+      owed_room = {1'b0, force_owed_reg} + {1'b0, force_count} < 3'd3;
       if (hold_request[i]) begin
         if (room_used < window) begin
           room_used  = room_used + 1'b1;
@@ -193,8 +205,10 @@ module atk_seq_release #(
           admit[i]   = 1'b1;
         end else if (flush_now) begin
           drop_mark[i] = 1'b1;
-        end else if (low_valid && !low_arriving && !owner_stays && above_head(start_key, low_key)) begin
+        end else if (low_valid && !low_arriving && !owner_stays && owed_room &&
+                     above_head(start_key, low_key)) begin
           force_window = 1'b1;
+          force_count = force_count + 1'b1;
           held_total = held_total + 1'b1;
           admit[i] = 1'b1;
         end else if (owner_stays || low_valid && above_head(start_key, low_key)) begin
@@ -210,15 +224,38 @@ module atk_seq_release #(
         if (!stage_low_valid_next || start_key < stage_low_key_next) begin
           stage_low_valid_next = 1'b1;
           stage_low_key_next   = start_key;
+          stage_low_line_next  = i[1:0];
+          stage_low_ended_next = 1'b0;
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    stage_low_key_reg <= stage_low_key_next;
-    if (rst || !feed_enable || session_change || flush_now) stage_low_valid_reg <= 1'b0;
-    else stage_low_valid_reg <= stage_low_valid_next;
+    stage_low_key_reg  <= stage_low_key_next;
+    stage_low_line_reg <= stage_low_line_next;
+    if (rst || !feed_enable || session_change || flush_now) begin
+      stage_low_valid_reg <= 1'b0;
+      stage_low_ended_reg <= 1'b0;
+    end else begin
+      stage_low_valid_reg <= stage_low_valid_next;
+      stage_low_ended_reg <= stage_low_ended_next;
+    end
+  end
+
+  // Every start admitted past the window is owed one head, and any head that
+  // leaves pays for one. The stage holds the owed starts, so at most three
+  // can wait. A flush or a disable pops every old entry, which settles the
+  // count, and an empty index owes nothing.
+  always @(*) begin
+    force_owed_next = {1'b0, force_owed_reg} + {1'b0, force_count};
+    if (idx_pop && force_owed_next != 3'd0) force_owed_next = force_owed_next - 1'b1;
+    if (index_used == 7'd0 && force_count == 2'd0) force_owed_next = 3'd0;
+  end
+
+  always @(posedge clk) begin
+    if (rst) force_owed_reg <= 2'd0;
+    else force_owed_reg <= force_owed_next[1:0];
   end
 
   // FORCED LOSSES
@@ -235,6 +272,13 @@ module atk_seq_release #(
     // the next head must not be taken for it.
     if (!head_live || head_key <= expected_key) force_next = 1'b0;
     if (force_window && head_key > expected_key) begin
+      force_next = 1'b1;
+      force_reason_next = `ATK_LR_WINDOW;
+    end
+    // Starts admitted above the head in consecutive cycles can each count on
+    // the same ended head, so the losses go on, head by head, until every
+    // such start has had a head released for it.
+    if (force_owed_reg != 2'd0 && head_live && head_key > expected_key && !force_loss && !flush_now) begin
       force_next = 1'b1;
       force_reason_next = `ATK_LR_WINDOW;
     end

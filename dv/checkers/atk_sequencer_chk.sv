@@ -38,7 +38,10 @@ module atk_sequencer_chk #(
     input logic [                    2:0] more_reason,
     input logic                           advance,
     input logic                           reorder_on,
-    input logic                           released
+    input logic                           released,
+    input logic [                    6:0] window,
+    input logic [                    6:0] index_used,
+    input logic [                    1:0] force_owed
 );
 
   // VERDICTS
@@ -68,6 +71,21 @@ module atk_sequencer_chk #(
       && !(m_vd_valid[1] && m_vd_data[3:2] == `ATK_VD_HELD)
       && !(m_vd_valid[2] && m_vd_data[5:4] == `ATK_VD_HELD))
   else $error("held verdict, but the sequencer holds no packet");
+
+  // WINDOW
+  // Only a start admitted above an ended head may pass the window, until a
+  // head leaves for it. The largest window since reset is used, so that a
+  // lowered window is not taken for an overflow.
+  logic [6:0] window_max;
+
+  always_ff @(posedge clk) begin
+    if (rst) window_max <= window;
+    else if (window > window_max) window_max <= window;
+  end
+
+  a_window_room :
+  assert property (@(posedge clk) disable iff (rst) index_used <= window_max + 7'(force_owed))
+  else $error("index and insert stage past the window");
 
   // OWNERSHIP
   a_owner_has_packet :
@@ -581,7 +599,10 @@ bind atk_sequencer atk_sequencer_chk #(
     .more_reason(u_holes.u_records.more_reason),
     .advance(chg_kind == CHG_ADVANCE),
     .reorder_on(reorder_on),
-    .released(release_take)
+    .released(release_take),
+    .window(window),
+    .index_used(index_used),
+    .force_owed(u_release.force_owed_reg)
 );
 
 module atk_seq_index_chk #(
