@@ -2694,6 +2694,99 @@ module tb;
     end_timed_test("window full above an empty head");
   endtask
 
+  // A packet of session S1 that ends before its first message.
+  task automatic send_empty(int line, longint unsigned first, int count, int start_gap, int end_gap,
+                            longint unsigned tq);
+    ev_t ev;
+    ev = make_event(`ATK_EV_PKT, FEED, line);
+    ev[`ATK_EV_SESSION] = S1;
+    ev[`ATK_EV_SEQ] = first;
+    ev[`ATK_EV_COUNT] = count[15:0];
+    ev[`ATK_EV_CELL] = next_cell[9:0];
+    ev[`ATK_EV_TQ] = tq[39:0];
+    next_cell = (next_cell + 1) % 1024;
+    add(line, start_gap, ev);
+    ev = make_event(`ATK_EV_END, FEED, line);
+    ev[`ATK_EV_TRUNC] = 1'b1;
+    add(line, end_gap, ev);
+  endtask
+
+  function automatic void want_run(string name, int pcell, int held_verdicts, int first, int count);
+    if (!e2e_pkts.exists(pcell) || !e2e_pkts[pcell].out) begin
+      fail($sformatf("%s: cell %0d has no outcome", name, pcell));
+      return;
+    end
+    if (e2e_pkts[pcell].held_verdicts != held_verdicts || e2e_pkts[pcell].out_count != count ||
+        (count != 0 && (e2e_pkts[pcell].out_first != first || !e2e_pkts[pcell].out_held)))
+      fail($sformatf("%s: cell %0d HELD %0d first %0d count %0d held %0d, expected %0d %0d %0d", name,
+                     pcell, e2e_pkts[pcell].held_verdicts, e2e_pkts[pcell].out_first,
+                     e2e_pkts[pcell].out_count, e2e_pkts[pcell].out_held, held_verdicts, first, count));
+  endfunction
+
+  // Window 4 and expected 18 from A's first packet, which ends with no
+  // message. B's 20 and 19, the recovery line's 25 and A's 29 are held and
+  // end empty, and the recovery line's 23 is a reorder drop above the arriving
+  // head 19 and ends after one message. A's 30, B's 31 and the recovery line's 27 then each find the
+  // window full above an ended empty head: 18, 19 and 20-24 are declared lost
+  // with the window reason, and 19, 20 and 25 are released with nothing. 25-26
+  // and, once 29 is passed, 29 time out, then 27-28, 30 and 31 are released.
+  task automatic test_window_full_empty_entries();
+    string name;
+    int cell_a18, cell_b20, cell_r25, cell_a29, cell_b19, cell_r23, cell_a30, cell_b31, cell_r27;
+    name = "window full above entries that end empty";
+    timed_test(REORDER_NS, RECOVER_NS);
+    cfg_feed[`ATK_FT_WINDOW] = 7'd4;
+    e2e_account(S1, 18);
+    drop_records.delete();
+    cell_a18 = next_cell;
+    send_empty(0, 18, 1, 2, 0, 10);
+    cell_b20 = next_cell;
+    send_empty(1, 20, 1, 4, 0, 11);
+    cell_r25 = next_cell;
+    send_empty(2, 25, 1, 4, 1, 12);
+    cell_a29 = next_cell;
+    send_empty(0, 29, 1, 1, 2, 13);
+    cell_b19 = next_cell;
+    send_empty(1, 19, 2, 1, 0, 14);
+    cell_r23 = next_cell;
+    send_packet(2, S1, 23, 2, 0, 0, 1, 15);
+    line_queue[2][line_queue[2].size()-2].gap = 1;
+    cell_a30 = next_cell;
+    send_packet(0, S1, 30, 1, 0, 0, 1, 16);
+    cell_b31 = next_cell;
+    send_packet(1, S1, 31, 1, 1, 0, 1, 17);
+    cell_r27 = next_cell;
+    send_packet(2, S1, 27, 2, 0, 0, 2, 18);
+    // the last three packets send their messages late
+    line_queue[0][line_queue[0].size()-2].gap = 5;
+    line_queue[1][line_queue[1].size()-2].gap = 1;
+    line_queue[2][line_queue[2].size()-3].gap = 5;
+    for (int l = 0; l < LINES; l++) idle_line(l, 700);
+    run_queues(20);
+    want_record(`ATK_RK_GAP, 18, 18, 0, 0);
+    want_record(`ATK_RK_LOST, 18, 18, `ATK_LR_WINDOW, 0);
+    want_record(`ATK_RK_GAP, 19, 19, 0, 0);
+    want_record(`ATK_RK_LOST, 19, 19, `ATK_LR_WINDOW, 0);
+    want_record(`ATK_RK_GAP, 20, 24, 0, 0);
+    want_record(`ATK_RK_LOST, 20, 24, `ATK_LR_WINDOW, 0);
+    want_record(`ATK_RK_GAP, 25, 26, 0, 0);
+    want_record(`ATK_RK_LOST, 25, 26, `ATK_LR_TIMEOUT, 0);
+    want_record(`ATK_RK_GAP, 29, 29, 0, 0);
+    want_record(`ATK_RK_LOST, 29, 29, `ATK_LR_TIMEOUT, 0);
+    want_drop_counts(name, '{64'd23}, '{2}, '{2});
+    want_counted(name, 1, 0);
+    want_run(name, cell_a18, 0, 0, 0);
+    want_run(name, cell_b20, 0, 0, 0);
+    want_run(name, cell_r25, 0, 0, 0);
+    want_run(name, cell_a29, 0, 0, 0);
+    want_run(name, cell_b19, 0, 0, 0);
+    want_run(name, cell_r23, 0, 0, 0);
+    want_run(name, cell_a30, 1, 0, 1);
+    want_run(name, cell_b31, 1, 0, 1);
+    want_run(name, cell_r27, 2, 0, 2);
+    end_timed_test(name);
+  endtask
+
   // WATCHDOG
   initial begin
     wait (cycle >= MAX_CYCLES);
@@ -2777,6 +2870,7 @@ module tb;
     test_gap_past_new_head();
     test_flush_held_age();
     test_window_full_empty_head();
+    test_window_full_empty_entries();
 
     if (errors == 0) $display("PASS");
     else begin
