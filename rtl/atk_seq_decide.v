@@ -197,27 +197,8 @@ module atk_seq_decide #(
     end
   endfunction
 
-  function automatic signed [WIDE_W-1:0] widen;
-    input signed [REL_W-1:0] value;
-    begin
-      widen = {{(WIDE_W - REL_W) {value[REL_W-1]}}, value};
-    end
-  endfunction
-
-  function automatic signed [WIDE_W-1:0] widen_count;
-    input [CNT_W:0] value;
-    begin
-      widen_count = {{(WIDE_W - CNT_W - 1) {1'b0}}, value};
-    end
-  endfunction
-
-  function automatic [IDX_W-1:0] index_key;
-    input [SEQ_W-1:0] difference;
-    integer b;
-    begin
-      for (b = 0; b < IDX_W; b = b + 1) index_key[b] = (b < SEQ_W) ? difference[b%SEQ_W] : 1'b0;
-    end
-  endfunction
+  `include "atk_seq_widen.vh"
+  `include "atk_seq_key.vh"
 
   function automatic [SEQ_W-1:0] step_number;
     input [CNT_W:0] step;

@@ -94,19 +94,7 @@ module atk_seq_decide_held #(
   localparam signed [REL_W-1:0] REL_MAX = {1'b0, {(REL_W - 1) {1'b1}}};
 
   // FUNCTIONS
-  function automatic signed [WIDE_W-1:0] widen;
-    input signed [REL_W-1:0] value;
-    begin
-      widen = {{(WIDE_W - REL_W) {value[REL_W-1]}}, value};
-    end
-  endfunction
-
-  function automatic signed [WIDE_W-1:0] widen_count;
-    input [CNT_W:0] value;
-    begin
-      widen_count = {{(WIDE_W - CNT_W - 1) {1'b0}}, value};
-    end
-  endfunction
+  `include "atk_seq_widen.vh"
 
   // UNPACK
   reg [EV_W-1:0] in3_data[0:LINES-1];

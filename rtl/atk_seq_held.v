@@ -66,15 +66,9 @@ module atk_seq_held #(
 
   localparam signed [REL_W-1:0] REL_MAX = {1'b0, {(REL_W - 1) {1'b1}}};
 
-  // number difference to index key and back, for any SEQ_W
-  function automatic [IDX_W-1:0] index_key;
-    input [SEQ_W-1:0] difference;
-    integer b;
-    begin
-      for (b = 0; b < IDX_W; b = b + 1) index_key[b] = (b < SEQ_W) ? difference[b%SEQ_W] : 1'b0;
-    end
-  endfunction
+  `include "atk_seq_key.vh"
 
+  // index key back to a number
   function automatic [SEQ_W-1:0] key_number;
     input [IDX_W-1:0] key;
     integer b;

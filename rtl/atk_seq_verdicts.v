@@ -29,19 +29,7 @@ module atk_seq_verdicts #(
   localparam integer LINES = 3;
   localparam integer CNT_W = `ATK_CNT16_W;
 
-  function automatic signed [WIDE_W-1:0] widen;
-    input signed [REL_W-1:0] value;
-    begin
-      widen = {{(WIDE_W - REL_W) {value[REL_W-1]}}, value};
-    end
-  endfunction
-
-  function automatic signed [WIDE_W-1:0] widen_count;
-    input [CNT_W:0] value;
-    begin
-      widen_count = {{(WIDE_W - CNT_W - 1) {1'b0}}, value};
-    end
-  endfunction
+  `include "atk_seq_widen.vh"
 
   reg signed [REL_W-1:0] base_line[0:LINES-1];
   reg signed [REL_W-1:0] dist_line[0:LINES*LINES-1];

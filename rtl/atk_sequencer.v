@@ -40,14 +40,7 @@ module atk_sequencer #(
   localparam [2:0] CHG_ADVANCE = 3'd6;
 
   // FUNCTIONS
-  // number difference to index key, for any SEQ_W
-  function automatic [IDX_W-1:0] index_key;
-    input [SEQ_W-1:0] difference;
-    integer b;
-    begin
-      for (b = 0; b < IDX_W; b = b + 1) index_key[b] = (b < SEQ_W) ? difference[b%SEQ_W] : 1'b0;
-    end
-  endfunction
+  `include "atk_seq_key.vh"
 
   // CONFIGURATION
   // The feed entry is registered here, so table writes reach the decision a

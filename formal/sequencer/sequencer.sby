@@ -34,6 +34,8 @@ opt -fast
 [files]
 rtl/atk_defs.vh
 rtl/atk_ram_pick.vh
+rtl/atk_seq_widen.vh
+rtl/atk_seq_key.vh
 rtl/atk_seq_measure.v
 rtl/atk_seq_skew.v
 rtl/atk_seq_verdicts.v
