@@ -186,14 +186,14 @@ threads of a shared machine.
      - 858.3
      - 1.6
    * - ``atk_sequencer``
-     - 155,148
-     - 19,749
+     - 159,368
+     - 19,754
      - 2
-     - 21,511
-     - -220.5
-     - -625.9
-     - -625.9
-     - 163.7
+     - 21,909
+     - -132.5
+     - -477.9
+     - -477.9
+     - 798.3
    * - ``atk_seq_index``
      - 114,226
      - 8,143
@@ -278,7 +278,7 @@ threads of a shared machine.
 
 The rows of ``atk_join_xbar`` and ``atk_join_bank`` come from a later run,
 ``make synth-units SYNTH_UNITS="atk_join_xbar atk_join_bank"``, after the changes described under "Crossbar
-and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). The ``atk_seq_index`` row comes from ``make synth-unit-atk_seq_index`` with the insert stage a cycle after the decision (see "Held index" below, on four threads), and the ``atk_sequencer`` row from ``make synth-unit-atk_sequencer`` after the decision and release fixes that followed the insert stage, at the higher effort that ``tools/synth.mk`` sets for this unit (see "Insert stage a cycle after the decision"), on four threads. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
+and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). The ``atk_seq_index`` row comes from ``make synth-unit-atk_seq_index`` with the insert stage a cycle after the decision (see "Held index" below, on four threads), and the ``atk_sequencer`` row from ``make synth-unit-atk_sequencer`` after the decision and release fixes that followed the insert stage, at the higher effort that ``tools/synth.mk`` sets for this unit (see "Insert stage a cycle after the decision"), on four threads of a loaded machine. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
 machine under heavy load.
 
 The ``atk_pkt_buffer`` row was measured again after the change of its pop path, with
@@ -688,13 +688,20 @@ cycle. The runs, all ``make synth-unit-atk_sequencer`` at the slow corner:
      - 0.2
      - -352.1
      - 682.6
-   * - decision and release fixes merged (table row)
+   * - decision and release fixes merged
      - 155,148
      - 19,749
      - 21,511
      - -220.5
      - -625.9
      - 163.7
+   * - window owed to starts past it (table row)
+     - 159,368
+     - 19,754
+     - 21,909
+     - -132.5
+     - -477.9
+     - 798.3
 
 The first five runs used four threads, the last two threads of a machine under heavy load. The split of the
 decision into its own module gave the same figures. The index alone, with the insert stage, meets with 16.0 ps
@@ -724,8 +731,10 @@ starts placed against the head by key, heads passed by key) were merged after th
 sequencer misses by 220.5 ps under the estimate and 625.9 ps with an ideal clock at the higher effort (one run
 of ``make synth-unit-atk_sequencer`` on four threads, 163.7 s). Both worst paths end in the covered count
 ``u_feed.cover_reg[2]``, under the estimate from ``u_measure.in3_data_reg[0]`` and with an ideal clock from
-``owner_line_reg[0]`` (75 cells). This was the second attempt at the sequencer's clock, and the miss is
-listed with the known issues.
+``owner_line_reg[0]`` (75 cells). The release step's count of starts owed a head, merged last, gave
+-132.5 ps under the estimate and -477.9 ps with an ideal clock (798.3 s on four threads of a loaded machine),
+both from the third line's event register ``u_measure.in3_data_reg`` into ``u_feed.cover_reg[2]``. This was
+the second attempt at the sequencer's clock, and the miss is listed with the known issues.
 
 Design-review evidence
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -479,14 +479,14 @@ four minutes of each bounded task.
      - ABC ``bmc3``
      - 12
      - pass
-     - 7 min 4 s
-     - 5 min 51 s
+     - 14 min 18 s
+     - 6 min 31 s
    * - ``records``
      - ABC ``bmc3``
      - 18
-     - fail in step 17 on ``a_index_room``
-     - 4 min 24 s
-     - 3 min 23 s
+     - fail in step 17 on ``a_lost_shape``
+     - 13 min 50 s
+     - 8 min 16 s
    * - ``cover``
      - Yices
      - 21
@@ -542,13 +542,24 @@ records with the session reason (step 17) and after both timeouts (step 20) are 
 task. Completeness (``a_settled``) and the overlap of runs with lost records are checked only where no lost
 record can yet leave.
 
-At depth 18 the ``records`` task fails, so ``make formal-sequencer`` fails. In its trace the window is 3
+The ``bmc`` and ``records`` rows are ``make formal-sequencer-bmc`` and ``make formal-sequencer-records`` on
+the merged sequencer, both run at once on a machine loaded by other jobs, and the ``cover`` row is
+``make formal-sequencer-cover`` on the sequencer before the decision and release fixes.
+
+At depth 18 the ``records`` task fails, so ``make formal-sequencer`` fails. In its trace a live message one
+above expected is delivered in the cycle after expected reached a held head, because the decision reads the
+head's distance a cycle late, and the hole below it is then recorded with an empty range (its last number
+one below its first). Before the release step's window fix the task failed in the same step on
+``a_index_room``, as follows. In that trace the window is 3
 and expected stays at 27. Lines A, B and the recovery line start eight packets above it in cycles 2 to 11,
 and every one ends with no message. No owner is open, and no number is declared lost and no packet released
 or dropped. The index and the insert stage hold 4 entries from cycle 11 and the index holds 8 in cycle 16,
 where the proof's index is full. The specification (section "Window full and quota refusals") allows at
 most 3. The full 64-entry index would take the same packets, so this is not an effect of the smaller array.
-An earlier run, with REFUSED events also kept three cycles apart, failed the same way with a window of 4.
+An earlier run, with REFUSED events also kept three cycles apart, failed the same way with a window of 4. The
+release step now counts the starts admitted past the window that are still owed a head and releases a head
+for each, and a directed case of the sequencer testbench (window full above held packets that end with no
+message) checks it.
 
 With every assertion the solver time grows by more than ten times a step from step 10 on (15 s up to step 10
 and 192 s for step 11 in ``bmc``), and the assertions on verdicts, runs and settled numbers take almost all

@@ -104,7 +104,7 @@ with `make synth` and `make synth-units` (figures in `doc/synthesis.rst`).
 | latency | a match decided within 32 cycles of the message's last beat | 200,000 matches, median 16, maximum 27 cycles | `make test-throughput` |
 | join eviction near 75% occupancy | every match inside the window reports its delay | one large-build bank at 74% (12,124 live of 16,384 entries), random keys: 49,157 inserts, 5,540 stashed, 5,536 relocated, 0 evicted, every second copy found its entry | `make test-bank` |
 | short packets at line rate | no input stall | back-to-back 92-byte frames on every port with no stall, both builds | `make test-buffer`, `make test-buffer_large` |
-| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units), except the sequencer, which misses by 220.5 ps at the higher effort set for it (it met by 0.2 ps before the latest decision and release fixes). The whole large build misses by 900.2 ps on a sequencer's decision (see known issues) | `make synth-units`, `make synth-unit-atk_sequencer`, `make synth` |
+| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units), except the sequencer, which misses by 132.5 ps at the higher effort set for it (it met by 0.2 ps before the latest decision and release fixes). The whole large build misses by 900.2 ps on a sequencer's decision (see known issues) | `make synth-units`, `make synth-unit-atk_sequencer`, `make synth` |
 
 The latency figure comes from a monitor on the banks' records and the MAC model's schedule, so it can be off by
 one cycle. Synthesis covers the slow corner only, without hold timing or layout.
@@ -148,10 +148,14 @@ by reading the design.
   order (`ro_hole_age_falling`, `hole_age_falling_times`, `exact_w8_fall_*`).
 - The sequencer proof (`make formal-sequencer`) fails. Its `bmc` task (every delivery and loss property)
   passes to depth 12, one step before the first release and gap record, its `cover` task reaches every cover
-  by depth 21, and its `records` task fails at step 17 on `a_index_room`: held packets that end with no
-  message let the held index grow past the window (window 4, eight such packets above a stuck expected, none
-  declared, released or dropped). Figures and the RTL they ran on are in `doc/verification.rst` (Sequencer
-  proof).
+  by depth 21, and its `records` task fails at step 17 on `a_lost_shape`: a live message one above expected
+  is delivered in the cycle after expected reached a held head, because the head's distance is read a cycle
+  late, and the hole below it is recorded with an empty range. Figures are in `doc/verification.rst`
+  (Sequencer proof).
+- The release step admits at most three starts past a full window that are each owed a released head. A
+  fourth such start is a reorder drop, a limit the specification does not give. A reorder drop that ends
+  with no message gets no record and is not counted in REORDER. The bound checker allows the index and the
+  insert stage to exceed the window by the owed starts, for a few cycles.
 - `known-seq_random` fails on 23 of its 37 cases with 550 errors in all (the `exact_w1_*`, `exact_w2_*`,
   `exact_w8_s2/s3`, session, falling-time, span and takeover cases, and the directed T4, takeover, M2, flush
   and hole-age cases). The `exact_*` cases differ from the model in verdicts, outcomes, the revealing line
@@ -185,10 +189,10 @@ by reading the design.
 - Output quota drops keep the admission quota from ever being reached only while the admission quota is at
   least the output quota plus (2 x NUM_PORTS + 2) times the largest packet in cells.
 - Timing at 2.60 ns (slow corner only, no hold, no layout) is missed. Every unit but the sequencer meets under
-  the layout estimate. The sequencer misses by 220.5 ps under the estimate and 625.9 ps with an ideal clock
+  the layout estimate. The sequencer misses by 132.5 ps under the estimate and 477.9 ps with an ideal clock
   (`make synth-unit-atk_sequencer`, at the higher synthesis effort that `tools/synth.mk` sets for it), from
-  `owner_line_reg` through the verdicts, the change of expected, the rebase, the hold request and the window's
-  admission into a covered count in `atk_seq_feed.v`. Two attempts were made on this clock. The second moved
+  the third line's event register (`u_measure.in3_data_reg`) through the decision, the hold request and the
+  window's admission into a covered count in `atk_seq_feed.v`. Two attempts were made on this clock. The second moved
   the held insert a cycle after the decision into a registered stage and met by 0.2 ps (at the higher
   effort, -261.1 ps at the default), and the decision and release fixes merged after it added the key
   compares of the release step's admission and the coverage answer kept from a packet's start to that
