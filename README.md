@@ -156,7 +156,7 @@ by reading the design.
   fourth such start is a reorder drop, a limit the specification does not give. A reorder drop that ends
   with no message gets no record and is not counted in REORDER. The bound checker allows the index and the
   insert stage to exceed the window by the owed starts, for a few cycles.
-- `known-seq_random` fails on 23 of its 37 cases with 550 errors in all (the `exact_w1_*`, `exact_w2_*`,
+- `known-seq_random` fails on all 23 of its cases with 516 errors in all (14 cases it held before now pass and run in `test-seq_random`) (the `exact_w1_*`, `exact_w2_*`,
   `exact_w8_s2/s3`, session, falling-time, span and takeover cases, and the directed T4, takeover, M2, flush
   and hole-age cases). The `exact_*` cases differ from the model in verdicts, outcomes, the revealing line
   and time of window-full losses, late-recovery counts and skew samples (no skew sample is taken for a copy
