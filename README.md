@@ -156,11 +156,12 @@ by reading the design.
   fourth such start is a reorder drop, a limit the specification does not give. A reorder drop that ends
   with no message gets no record and is not counted in REORDER. The bound checker allows the index and the
   insert stage to exceed the window by the owed starts, for a few cycles.
-- `known-seq_random` fails on all 23 of its cases with 516 errors in all (14 cases it held before now pass and run in `test-seq_random`) (the `exact_w1_*`, `exact_w2_*`,
+- `known-seq_random` fails on all 23 of its cases with 516 errors in all: the `exact_w1_*`, `exact_w2_*`,
   `exact_w8_s2/s3`, session, falling-time, span and takeover cases, and the directed T4, takeover, M2, flush
-  and hole-age cases). The `exact_*` cases differ from the model in verdicts, outcomes, the revealing line
+  and hole-age cases. The `exact_*` cases differ from the model in verdicts, outcomes, the revealing line
   and time of window-full losses, late-recovery counts and skew samples (no skew sample is taken for a copy
-  covered by a held entry of another line). The race cases no longer break the scoreboard's rules.
+  covered by a held entry of another line). Fourteen cases it held before, the race cases among them, now
+  pass and run in `test-seq_random`.
 - `atk_sequencer.v` keeps the configuration, the registers that the bound checker reads and the wiring of
   its units (617 lines of logic). The decision with the feed and line state it reads is in `atk_seq_feed.v`,
   the held index with its insert stages in `atk_seq_held.v`, the held-packet part of the decision in
