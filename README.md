@@ -160,9 +160,8 @@ by reading the design.
   `exact_w8_s2/s3`, session, falling-time, span and takeover cases, and the directed T4, takeover, M2, flush
   and hole-age cases. The `exact_*` cases differ from the model in verdicts, outcomes, the revealing line
   and time of window-full losses, late-recovery counts and skew samples (no skew sample is taken for a copy
-  covered by a held entry of another line). Fourteen case files and two directed cases it held before, the race
-  cases among them, now
-  pass and run in `test-seq_random`.
+  covered by a held entry of another line). Fourteen case files and two directed cases it held before,
+  the race cases among them, now pass and run in `test-seq_random`.
 - `atk_sequencer.v` keeps the configuration, the registers that the bound checker reads and the wiring of
   its units (617 lines of logic). The decision with the feed and line state it reads is in `atk_seq_feed.v`,
   the held index with its insert stages in `atk_seq_held.v`, the held-packet part of the decision in
