@@ -237,7 +237,8 @@ by reading the design.
   one a cycle, so packets of several ports never start in one cycle at the top level, and `ro_t5_same_cycle`
   meets only their first messages in one cycle. No record of rings 1 to 3 is checked in the ring scenarios.
 - The top-level reference model orders events by the estimated beat cycle, so it is exact only when copies of
-  one key or one sequence number are a few cycles apart.
+  one key or one sequence number are a few cycles apart. For feeds with holes declared at once it measures
+  the silence of the previous session between packet times, where the specification measures it on `now`.
 - At the top level the round-robin arbiter checker leaves out its rule that `advance` comes only with a
   grant, because arbiters of the buffer, the record writer and the statistics unit break it (harmlessly, the
   pointer stays). The rule is still checked in `test-lib`.
