@@ -39,6 +39,10 @@ module atk_ingress_parser #(
     output wire                           m_pl_last,
     output wire                           m_rec_valid,
     output wire [         `ATK_REC_W-1:0] m_rec_data,
+    output wire                           m_abandon_valid,
+    output wire [        `ATK_CELL_W-1:0] m_abandon_cell,
+    output wire [        `ATK_FEED_W-1:0] m_abandon_feed,
+    output wire [          NUM_FEEDS-1:0] abandoning,
     // key path
     input  wire                           msg_allow,
     output wire                           msg_issue,
@@ -64,6 +68,10 @@ module atk_ingress_parser #(
   localparam integer PL_CW = $clog2(PL_DEPTH + 1);
   localparam [BEAT_CW-1:0] BEAT_LIMIT = BEAT_DEPTH[BEAT_CW-1:0];
   localparam [DESC_CW-1:0] DESC_LIMIT = DESC_DEPTH[DESC_CW-1:0];
+  localparam integer SLOT_W = $clog2(DESC_DEPTH);
+  localparam integer FEED_IW = (NUM_FEEDS > 1) ? $clog2(NUM_FEEDS) : 1;
+
+  integer i;
 
   // INPUT CONTROL
   // tready is registered and counts beats and frames that are buffered or in
@@ -228,6 +236,69 @@ module atk_ingress_parser #(
   assign m_adm_line  = adm_entry[6:5];
   assign m_adm_bytes = adm_entry[22:7];
 
+  // FEED ENABLES
+  wire [31:0] feed_enable;  // padded to the feed field range
+
+  genvar g;
+  generate
+    for (g = 0; g < 32; g = g + 1) begin : g_feed_enable
+      if (g < NUM_FEEDS) begin : g_used
+        assign feed_enable[g] = cfg_feed[g*`ATK_FT_W+`ATK_FT_ENABLE];
+      end else begin : g_unused
+        assign feed_enable[g] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // WAITING PACKETS
+  // A copy of the descriptor queue's order holds the feed of every packet or
+  // heartbeat waiting for the walker, and whether its feed was disabled since
+  // its header was decided.
+  reg slot_live_reg[0:DESC_DEPTH-1];
+  reg slot_track_reg[0:DESC_DEPTH-1];
+  reg slot_cut_reg[0:DESC_DEPTH-1];
+  reg [`ATK_FEED_W-1:0] slot_feed_reg[0:DESC_DEPTH-1];
+  reg [SLOT_W-1:0] slot_wr_reg;
+  reg [SLOT_W-1:0] slot_rd_reg;
+
+  wire push_track = desc_push_data[`ATK_ID_ADMIT] | desc_push_data[`ATK_ID_HEARTBEAT];
+  wire [`ATK_FEED_W-1:0] head_feed = slot_feed_reg[slot_rd_reg];
+  wire desc_abandon = slot_cut_reg[slot_rd_reg] |
+      (slot_track_reg[slot_rd_reg] & ~feed_enable[head_feed]);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      slot_wr_reg <= {SLOT_W{1'b0}};
+      slot_rd_reg <= {SLOT_W{1'b0}};
+      for (i = 0; i < DESC_DEPTH; i = i + 1) begin
+        slot_live_reg[i] <= 1'b0;
+        slot_cut_reg[i]  <= 1'b0;
+      end
+    end else begin
+      for (i = 0; i < DESC_DEPTH; i = i + 1) begin
+        if (slot_live_reg[i] && slot_track_reg[i] && !feed_enable[slot_feed_reg[i]]) begin
+          slot_cut_reg[i] <= 1'b1;
+        end
+      end
+      if (desc_pop) begin
+        slot_live_reg[slot_rd_reg] <= 1'b0;
+        slot_rd_reg <= slot_rd_reg + 1'b1;
+      end
+      if (desc_push) begin
+        slot_live_reg[slot_wr_reg] <= 1'b1;
+        slot_cut_reg[slot_wr_reg] <= 1'b0;
+        slot_wr_reg <= slot_wr_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (desc_push) begin
+      slot_track_reg[slot_wr_reg] <= push_track;
+      slot_feed_reg[slot_wr_reg]  <= desc_push_data[`ATK_ID_FEED];
+    end
+  end
+
   // MESSAGE WALKER
   wire              pl_push;
   wire [DATA_W-1:0] pl_data;
@@ -239,53 +310,87 @@ module atk_ingress_parser #(
   wire              cnt_messages;
   wire              cnt_truncated;
   wire              cnt_refused;
+  // verilator lint_off UNUSEDSIGNAL
+  // Bits above NUM_FEEDS stay zero.
+  wire [      31:0] walker_abandoning;
+  // verilator lint_on UNUSEDSIGNAL
 
   atk_ingress_walker #(
       .DATA_W  (DATA_W),
       .PORT    (PORT),
       .PL_DEPTH(PL_DEPTH)
   ) u_walker (
-      .clk           (clk),
-      .rst           (rst),
-      .cfg_byte_time (cfg_port[`ATK_PT_BYTE_TIME]),
-      .desc_valid    (desc_valid),
-      .desc_data     (desc_data),
-      .desc_ready    (desc_pop),
-      .beat_valid    (beat_valid),
-      .beat_data     (beat_entry[DATA_W-1:0]),
-      .beat_keep     (beat_entry[DATA_W+:KEEP_W]),
-      .beat_last     (beat_entry[DATA_W+KEEP_W]),
-      .beat_ready    (beat_pop),
-      .admr_valid    (admr_valid),
-      .admr_ok       (admr_entry[`ATK_CELL_W]),
-      .admr_quota    (admr_entry[`ATK_CELL_W+1]),
-      .admr_cell     (admr_entry[`ATK_CELL_W-1:0]),
-      .admr_ready    (admr_pop),
-      .msg_allow     (msg_allow),
-      .pl_count      ({{(4 - PL_CW) {1'b0}}, pl_count}),
-      .m_ev_valid    (m_ev_valid),
-      .m_ev_data     (m_ev_data),
-      .msg_issue     (msg_issue),
-      .step_valid    (step_valid),
-      .step_first    (step_first),
-      .step_last     (step_last),
-      .step_msg_ptr  (step_msg_ptr),
-      .step_len      (step_len),
-      .step_base     (step_base),
-      .step_window   (step_window),
-      .step_feed     (step_feed),
-      .pl_push       (pl_push),
-      .pl_data       (pl_data),
-      .pl_keep       (pl_keep),
-      .pl_last       (pl_last),
-      .m_rec_valid   (m_rec_valid),
-      .m_rec_data    (m_rec_data),
-      .cnt_packets   (cnt_packets),
-      .cnt_heartbeats(cnt_heartbeats),
-      .cnt_messages  (cnt_messages),
-      .cnt_truncated (cnt_truncated),
-      .cnt_refused   (cnt_refused)
+      .clk            (clk),
+      .rst            (rst),
+      .cfg_byte_time  (cfg_port[`ATK_PT_BYTE_TIME]),
+      .feed_enable    (feed_enable),
+      .desc_valid     (desc_valid),
+      .desc_data      (desc_data),
+      .desc_abandon   (desc_abandon),
+      .desc_ready     (desc_pop),
+      .beat_valid     (beat_valid),
+      .beat_data      (beat_entry[DATA_W-1:0]),
+      .beat_keep      (beat_entry[DATA_W+:KEEP_W]),
+      .beat_last      (beat_entry[DATA_W+KEEP_W]),
+      .beat_ready     (beat_pop),
+      .admr_valid     (admr_valid),
+      .admr_ok        (admr_entry[`ATK_CELL_W]),
+      .admr_quota     (admr_entry[`ATK_CELL_W+1]),
+      .admr_cell      (admr_entry[`ATK_CELL_W-1:0]),
+      .admr_ready     (admr_pop),
+      .msg_allow      (msg_allow),
+      .pl_count       ({{(4 - PL_CW) {1'b0}}, pl_count}),
+      .m_ev_valid     (m_ev_valid),
+      .m_ev_data      (m_ev_data),
+      .msg_issue      (msg_issue),
+      .step_valid     (step_valid),
+      .step_first     (step_first),
+      .step_last      (step_last),
+      .step_msg_ptr   (step_msg_ptr),
+      .step_len       (step_len),
+      .step_base      (step_base),
+      .step_window    (step_window),
+      .step_feed      (step_feed),
+      .pl_push        (pl_push),
+      .pl_data        (pl_data),
+      .pl_keep        (pl_keep),
+      .pl_last        (pl_last),
+      .m_rec_valid    (m_rec_valid),
+      .m_rec_data     (m_rec_data),
+      .cnt_packets    (cnt_packets),
+      .cnt_heartbeats (cnt_heartbeats),
+      .cnt_messages   (cnt_messages),
+      .cnt_truncated  (cnt_truncated),
+      .cnt_refused    (cnt_refused),
+      .m_abandon_valid(m_abandon_valid),
+      .m_abandon_cell (m_abandon_cell),
+      .m_abandon_feed (m_abandon_feed),
+      .abandoning     (walker_abandoning)
   );
+
+  // ABANDONED PACKETS PER FEED
+  reg [NUM_FEEDS-1:0] waiting_cut;
+  reg [NUM_FEEDS-1:0] abandoning_reg;
+
+  always @* begin
+    waiting_cut = {NUM_FEEDS{1'b0}};
+    for (i = 0; i < DESC_DEPTH; i = i + 1) begin
+      if (slot_live_reg[i] && (slot_cut_reg[i] ||
+          (slot_track_reg[i] && !feed_enable[slot_feed_reg[i]]))) begin
+        waiting_cut[slot_feed_reg[i][FEED_IW-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      abandoning_reg <= {NUM_FEEDS{1'b0}};
+    end else begin
+      abandoning_reg <= waiting_cut | walker_abandoning[NUM_FEEDS-1:0];
+    end
+  end
+
+  assign abandoning = abandoning_reg;
 
   // PAYLOAD OUTPUT
   wire [PL_FIFO_W-1:0] pl_entry;

@@ -10,9 +10,11 @@ module atk_ingress_walker #(
     input  wire                   clk,
     input  wire                   rst,
     input  wire [           23:0] cfg_byte_time,
+    input  wire [           31:0] feed_enable,      // ENABLE of every feed
     // descriptors, beats and admission responses, all first-word fall-through
     input  wire                   desc_valid,
     input  wire [  `ATK_ID_W-1:0] desc_data,
+    input  wire                   desc_abandon,     // the feed was disabled while it waited
     output wire                   desc_ready,
     input  wire                   beat_valid,
     input  wire [     DATA_W-1:0] beat_data,
@@ -26,7 +28,7 @@ module atk_ingress_walker #(
     output wire                   admr_ready,
     // room downstream
     input  wire                   msg_allow,
-    input  wire [            3:0] pl_count,        // payload FIFO occupancy
+    input  wire [            3:0] pl_count,         // payload FIFO occupancy
     // events
     output reg                    m_ev_valid,
     output reg  [  `ATK_EV_W-1:0] m_ev_data,
@@ -52,7 +54,12 @@ module atk_ingress_walker #(
     output reg                    cnt_heartbeats,
     output reg                    cnt_messages,
     output reg                    cnt_truncated,
-    output reg                    cnt_refused
+    output reg                    cnt_refused,
+    // abandoned packets
+    output reg                    m_abandon_valid,
+    output reg  [`ATK_CELL_W-1:0] m_abandon_cell,
+    output reg  [`ATK_FEED_W-1:0] m_abandon_feed,
+    output wire [           31:0] abandoning
 );
 
   localparam integer BYTES = DATA_W / 8;
@@ -101,6 +108,8 @@ module atk_ingress_walker #(
   reg [79:0] session_reg;
   reg [53:0] sof_reg;
   reg admitted_reg;
+  reg [`ATK_CELL_W-1:0] cell_reg;
+  reg cut_reg;  // the feed was disabled while the packet was open
 
   // BEAT WINDOW
   // The walker looks at the current beat and the FIFO head behind it, so a
@@ -163,6 +172,10 @@ module atk_ingress_walker #(
   wire [OFF_W-1:0] msg_end = len_end + {2'd0, len_now};
   wire done_count = (index_reg == count_reg);
 
+  // A packet cut off before its first message ends at once and releases none.
+  // One that has released messages goes on to its end as before.
+  wire act_cut = (state_reg == ST_WALK) && cut_reg && (index_reg == 16'd0);
+
   // WALK DECISION
   reg act_end;
   reg act_trunc;
@@ -177,7 +190,10 @@ module atk_ingress_walker #(
     act_step  = 1'b0;
     act_pop   = 1'b0;
     if (state_reg == ST_WALK) begin
-      if (done_count) begin
+      if (act_cut) begin
+        act_end   = 1'b1;
+        act_trunc = 1'b1;
+      end else if (done_count) begin
         act_end   = 1'b1;
         act_trunc = (msg_ptr_reg != pl_end_reg);
       end else if (len_end > pl_end_reg) begin
@@ -278,6 +294,26 @@ module atk_ingress_walker #(
       if (pop) begin
         beat_base_reg <= cur_last_reg ? {OFF_W{1'b0}} : beat_base_reg + BYTES_OFF;
       end
+    end
+  end
+
+  // CUT OFF
+  wire feed_off = ~feed_enable[feed_reg];
+  wire packet_open = (state_reg == ST_ADM) || (state_reg == ST_WALK);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cut_reg <= 1'b0;
+    end else if (idle_load) begin
+      cut_reg <= desc_abandon;
+    end else if (packet_open && feed_off) begin
+      cut_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (adm_take) begin
+      cell_reg <= admr_cell;
     end
   end
 
@@ -450,7 +486,12 @@ module atk_ingress_walker #(
   wire [53:0] ev_sof = heartbeat_emit ? desc_data[`ATK_ID_SOF] : sof_reg;
   wire ev_timed = heartbeat_emit | adm_take | act_msg;
 
+  wire ev_cut = heartbeat_emit ? desc_abandon : cut_reg;
+
   reg t1_valid_reg;
+  reg t1_cut_reg;
+  reg t2_cut_reg;
+  reg ev_cut_reg;
   reg [`ATK_EV_W-1:0] t1_data_reg;
   reg t1_timed_reg;
   reg [53:0] t1_sof_reg;
@@ -480,6 +521,12 @@ module atk_ingress_walker #(
       t2_valid_reg <= t1_valid_reg;
       m_ev_valid   <= t2_valid_reg;
     end
+  end
+
+  always @(posedge clk) begin
+    t1_cut_reg <= ev_cut;
+    t2_cut_reg <= t1_cut_reg;
+    ev_cut_reg <= t2_cut_reg;
   end
 
   always @(posedge clk) begin
@@ -514,10 +561,39 @@ module atk_ingress_walker #(
       cnt_packets    <= adm_take;
       cnt_heartbeats <= heartbeat_emit;
       cnt_messages   <= act_msg;
-      cnt_truncated  <= act_end & act_trunc;
+      cnt_truncated  <= act_end & act_trunc & ~act_cut;
       cnt_refused    <= refuse;
     end
   end
+
+  // ABANDONED PACKETS
+  // The mark leaves two cycles before the END reaches a sequencer, so the
+  // buffer has it before any outcome. Events of cut packets still in the
+  // pipeline keep the feed marked until the sequencers have taken them.
+  always @(posedge clk) begin
+    if (rst) begin
+      m_abandon_valid <= 1'b0;
+    end else begin
+      m_abandon_valid <= act_end & act_cut;
+    end
+  end
+
+  always @(posedge clk) begin
+    m_abandon_cell <= cell_reg;
+    m_abandon_feed <= feed_reg;
+  end
+
+  reg [31:0] abandoning_any;
+
+  always @* begin
+    abandoning_any = 32'd0;
+    if (packet_open && (cut_reg || feed_off)) abandoning_any[feed_reg] = 1'b1;
+    if (t1_valid_reg && t1_cut_reg) abandoning_any[t1_data_reg[`ATK_EV_FEED]] = 1'b1;
+    if (t2_valid_reg && t2_cut_reg) abandoning_any[t2_data_reg[`ATK_EV_FEED]] = 1'b1;
+    if (m_ev_valid && ev_cut_reg) abandoning_any[m_ev_data[`ATK_EV_FEED]] = 1'b1;
+  end
+
+  assign abandoning = abandoning_any;
 
   always @(posedge clk) begin
     m_rec_data                       <= {`ATK_REC_W{1'b0}};

@@ -22,7 +22,13 @@ module atk_ingress_walker_chk (
     input logic        desc_ready,
     input logic        desc_valid,
     input logic        admr_ready,
-    input logic        admr_valid
+    input logic        admr_valid,
+    input logic        cut_reg,
+    input logic        act_cut,
+    input logic        packet_open,
+    input logic [ 4:0] feed_reg,
+    input logic        m_abandon_valid,
+    input logic [31:0] abandoning
 );
 
   localparam logic [1:0] ST_WALK = 2'd2;
@@ -54,6 +60,24 @@ module atk_ingress_walker_chk (
       (!beat_ready || beat_valid) && (!desc_ready || desc_valid) && (!admr_ready || admr_valid))
   else $error("atk_ingress_walker_chk: pop of an empty FIFO");
 
+  // A packet cut off before its first message releases none and ends at once.
+  a_cut_silent :
+  assert property (@(posedge clk) disable iff (rst) act_msg |-> !(cut_reg && index_reg == 16'd0))
+  else $error("atk_ingress_walker_chk: message released after its packet was cut off");
+
+  a_cut_ends :
+  assert property (@(posedge clk) disable iff (rst)
+      state_reg == ST_WALK && cut_reg && index_reg == 16'd0 |-> act_end && act_cut)
+  else $error("atk_ingress_walker_chk: cut packet did not end at once");
+
+  a_abandon_after_end :
+  assert property (@(posedge clk) disable iff (rst) m_abandon_valid |-> $past(act_end && act_cut))
+  else $error("atk_ingress_walker_chk: abandon mark without the END of a cut packet");
+
+  a_cut_shown :
+  assert property (@(posedge clk) disable iff (rst) packet_open && cut_reg |-> abandoning[feed_reg])
+  else $error("atk_ingress_walker_chk: open cut packet not shown as abandoning");
+
 endmodule
 
 bind atk_ingress_walker atk_ingress_walker_chk chk (
@@ -80,5 +104,11 @@ bind atk_ingress_walker atk_ingress_walker_chk chk (
     .desc_ready    (desc_ready),
     .desc_valid    (desc_valid),
     .admr_ready    (admr_ready),
-    .admr_valid    (admr_valid)
+    .admr_valid    (admr_valid),
+    .cut_reg       (cut_reg),
+    .act_cut       (act_cut),
+    .packet_open   (packet_open),
+    .feed_reg      (feed_reg),
+    .m_abandon_valid(m_abandon_valid),
+    .abandoning    (abandoning)
 );

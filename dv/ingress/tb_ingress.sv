@@ -89,6 +89,10 @@ module tb;
   logic [             `ATK_JOP_W-1:0] m_jop_data;
   logic                               m_rec_valid;
   logic [                      255:0] m_rec_data;
+  logic                               m_abandon_valid;
+  logic [            `ATK_CELL_W-1:0] m_abandon_cell;
+  logic [            `ATK_FEED_W-1:0] m_abandon_feed;
+  logic [                NUM_FEEDS-1:0] abandoning;
   logic [              `ATK_CP_W-1:0] cnt_port;
 
   atk_port_ingress #(
@@ -140,6 +144,10 @@ module tb;
       .m_jop_data   (m_jop_data),
       .m_rec_valid  (m_rec_valid),
       .m_rec_data   (m_rec_data),
+      .m_abandon_valid(m_abandon_valid),
+      .m_abandon_cell (m_abandon_cell),
+      .m_abandon_feed (m_abandon_feed),
+      .abandoning     (abandoning),
       .cnt_port     (cnt_port)
   );
 
@@ -289,9 +297,11 @@ module tb;
       end
 
       if ($isunknown({s_axis_tready, m_sof_valid, m_ev_valid, m_adm_valid, m_pl_valid, m_jop_valid, m_rec_valid,
-                      cnt_port})) begin
+                      m_abandon_valid, abandoning, cnt_port})) begin
         fail("control output unknown after reset");
       end
+      // The feed table never changes here, so no packet is ever cut off.
+      if (m_abandon_valid || abandoning != '0) fail("packet abandoned with every feed enabled");
 
       // readies
       m_pl_ready  = ($urandom_range(99) >= pl_stall);
