@@ -19,11 +19,13 @@ module atk_out_lane #(
     input wire [  NUM_FEEDS*`ATK_FT_W-1:0] cfg_feed,
     input wire [         NUM_FEEDS*12-1:0] feed_backlog,
 
-    // DELIVERY LISTS
+    // DELIVERY AND DISCARD LISTS
     input  wire [  NUM_FEEDS-1:0] head_ready,
     input  wire [  NUM_FEEDS-1:0] head_zero,
+    input  wire                   discard_ready,
     output wire                   pop_req,
     output wire [`ATK_FEED_W-1:0] pop_feed,
+    output wire                   pop_discard,
     input  wire                   pop_grant,
     input  wire                   pop_rsp_valid,
     // verilator lint_off UNUSEDSIGNAL
@@ -31,6 +33,7 @@ module atk_out_lane #(
     input  wire [  `ATK_PO_W-1:0] pop_rsp_data,
     // verilator lint_on UNUSEDSIGNAL
     input  wire                   pop_rsp_trunc,
+    input  wire [`ATK_FEED_W-1:0] pop_rsp_feed,
 
     // LINK RAM WRITES FROM THE WRITERS
     input wire link_wr_en,
@@ -60,6 +63,10 @@ NUM_BUF_BANKS
     output wire                   out_last,
     output wire [           63:0] out_user,
     input  wire [NUM_FEEDS*3-1:0] skid_count,
+
+    // ABANDONED PACKET BEING FREED
+    output wire                   walk_abandoned,
+    output wire [`ATK_FEED_W-1:0] walk_feed,
 
     output reg [NUM_FEEDS*`ATK_CO_W-1:0] cnt_out
 );
@@ -125,6 +132,7 @@ NUM_BUF_BANKS
   // DROP WALKER
   reg                    wk_active_reg;
   reg                    wk_rd_reg;
+  reg                    wk_discard_reg;
   reg  [    CELL_AW-1:0] wk_cell_reg;
   reg  [`ATK_FEED_W-1:0] wk_feed_reg;
 
@@ -134,6 +142,8 @@ NUM_BUF_BANKS
   // way, so a stale bit never names a head that is already being taken.
   reg                    pop_req_reg;
   reg  [    FEED_IW-1:0] pop_feed_reg;
+  reg                    pop_discard_reg;
+  reg                    discard_elig_reg;
   reg  [  NUM_FEEDS-1:0] pop_elig_reg;
   reg  [  NUM_FEEDS-1:0] over_quota_reg;
   wire [  NUM_FEEDS-1:0] pop_elig;
@@ -142,6 +152,7 @@ NUM_BUF_BANKS
   reg  [    FEED_IW-1:0] pop_index;
   wire                   pop_busy = pop_req_reg | pop_rsp_valid;
   wire                   pop_fire;
+  wire                   discard_fire;
   wire                   rsp_walk;
 
   generate
@@ -153,11 +164,13 @@ NUM_BUF_BANKS
 
   always @(posedge clk) begin
     if (rst) begin
-      pop_elig_reg   <= {NUM_FEEDS{1'b0}};
-      over_quota_reg <= {NUM_FEEDS{1'b0}};
+      pop_elig_reg     <= {NUM_FEEDS{1'b0}};
+      discard_elig_reg <= 1'b0;
+      over_quota_reg   <= {NUM_FEEDS{1'b0}};
     end else begin
-      pop_elig_reg   <= pop_elig;
-      over_quota_reg <= over_quota;
+      pop_elig_reg     <= pop_elig;
+      discard_elig_reg <= discard_ready & ~(pop_busy & pop_discard_reg);
+      over_quota_reg   <= over_quota;
     end
   end
 
@@ -182,30 +195,41 @@ NUM_BUF_BANKS
   end
 
   // A new request may go out in the cycle of a response that needs no walk.
-  assign pop_fire = pop_any & ~pop_req_reg & ~wk_active_reg & ~rsp_walk;
+  // The discard list goes first, since its packets only wait for their payload.
+  wire pop_gate = ~pop_req_reg & ~wk_active_reg & ~rsp_walk;
+
+  assign discard_fire = discard_elig_reg & pop_gate;
+  assign pop_fire = pop_any & ~discard_elig_reg & pop_gate;
 
   always @(posedge clk) begin
     if (rst) begin
-      pop_req_reg  <= 1'b0;
-      pop_feed_reg <= {FEED_IW{1'b0}};
+      pop_req_reg     <= 1'b0;
+      pop_feed_reg    <= {FEED_IW{1'b0}};
+      pop_discard_reg <= 1'b0;
     end else begin
-      if (pop_fire) begin
-        pop_req_reg  <= 1'b1;
-        pop_feed_reg <= pop_index;
+      if (pop_fire || discard_fire) begin
+        pop_req_reg     <= 1'b1;
+        pop_discard_reg <= discard_fire;
       end else if (pop_grant) begin
         pop_req_reg <= 1'b0;
+      end
+      if (pop_fire) begin
+        pop_feed_reg <= pop_index;
       end
     end
   end
 
-  assign pop_req  = pop_req_reg;
-  assign pop_feed = {{(`ATK_FEED_W - FEED_IW) {1'b0}}, pop_feed_reg};
+  assign pop_req     = pop_req_reg;
+  assign pop_feed    = {{(`ATK_FEED_W - FEED_IW) {1'b0}}, pop_feed_reg};
+  assign pop_discard = pop_discard_reg;
 
   wire [CELL_AW-1:0] rsp_cell = pop_rsp_data[CELL_AW-1:0];
   wire rsp_zero = (pop_rsp_data[`ATK_PO_COUNT] == 16'd0);
   wire rsp_disabled = ~out_en[pop_feed_reg];
-  wire rsp_drop = rsp_zero | rsp_disabled | over_quota_reg[pop_feed_reg] | cur_active_reg[pop_feed_reg];
+  wire rsp_drop = pop_discard_reg | rsp_zero | rsp_disabled | over_quota_reg[pop_feed_reg] |
+      cur_active_reg[pop_feed_reg];
   wire rsp_stream = pop_rsp_valid & ~rsp_drop;
+  wire rsp_list = pop_rsp_valid & ~pop_discard_reg;
   assign rsp_walk = pop_rsp_valid & rsp_drop;
   wire [USER_W-1:0] rsp_user = {
     pop_rsp_trunc | pop_rsp_data[`ATK_PO_TRUNC],
@@ -400,16 +424,19 @@ NUM_BUF_BANKS
   // DROP WALKER
   always @(posedge clk) begin
     if (rst) begin
-      wk_active_reg <= 1'b0;
-      wk_rd_reg     <= 1'b0;
-      wk_cell_reg   <= {CELL_AW{1'b0}};
-      wk_feed_reg   <= {`ATK_FEED_W{1'b0}};
+      wk_active_reg  <= 1'b0;
+      wk_rd_reg      <= 1'b0;
+      wk_discard_reg <= 1'b0;
+      wk_cell_reg    <= {CELL_AW{1'b0}};
+      wk_feed_reg    <= {`ATK_FEED_W{1'b0}};
     end else begin
       if (rsp_walk) begin
         wk_active_reg <= 1'b1;
-        wk_rd_reg     <= 1'b0;
-        wk_cell_reg   <= rsp_cell;
-        wk_feed_reg   <= {{(`ATK_FEED_W - FEED_IW) {1'b0}}, pop_feed_reg};
+        wk_rd_reg <= 1'b0;
+        wk_discard_reg <= pop_discard_reg;
+        wk_cell_reg <= rsp_cell;
+        wk_feed_reg    <= pop_discard_reg ? pop_rsp_feed :
+            {{(`ATK_FEED_W - FEED_IW) {1'b0}}, pop_feed_reg};
       end else if (wk_read) begin
         wk_rd_reg <= 1'b1;
       end else if (wk_free) begin
@@ -422,10 +449,13 @@ NUM_BUF_BANKS
     end
   end
 
+  assign walk_abandoned = wk_active_reg & wk_discard_reg;
+  assign walk_feed      = wk_feed_reg;
+
   // PER-FEED UPDATE
   generate
     for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_feed
-      wire rsp_here = pop_rsp_valid & (pop_feed_reg == g);
+      wire rsp_here = rsp_list & (pop_feed_reg == g);
       wire f0_here = f0_fire & (fetch_index == g);
       wire f1_here = f1_valid_reg & (f1_feed_reg == g);
 

@@ -37,6 +37,15 @@ module atk_pkt_buffer #(
     output wire [          NUM_FEEDS-1:0] s_po_ready,
     input  wire [NUM_FEEDS*`ATK_PO_W-1:0] s_po_data,
 
+    // ABANDONED PACKETS
+    input  wire [            NUM_PORTS-1:0] s_abandon_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Upper cell bits are zero in the smaller builds.
+    input  wire [NUM_PORTS*`ATK_CELL_W-1:0] s_abandon_cell,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire [NUM_PORTS*`ATK_FEED_W-1:0] s_abandon_feed,
+    output wire [            NUM_FEEDS-1:0] feed_abandoned,
+
     // OUTPUT STREAMS
     output wire [  NUM_FEEDS*DATA_W-1:0] m_axis_tdata,
     output wire [NUM_FEEDS*DATA_W/8-1:0] m_axis_tkeep,
@@ -62,6 +71,7 @@ module atk_pkt_buffer #(
   localparam integer LINK_W = CELL_AW + 9 + ROTS_W;
   localparam integer REC_W = 3 * CELL_AW + ROTS_W + 33;
   localparam integer PORT_IW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam integer FEED_IW = (NUM_FEEDS > 1) ? $clog2(NUM_FEEDS) : 1;
   localparam integer LANE_IW = PORT_IW;
   localparam integer SKID_W = DATA_W + DATA_W / 8 + 1 + 64;
 
@@ -260,40 +270,59 @@ module atk_pkt_buffer #(
   // QUEUE MANAGER
   wire [            NUM_FEEDS-1:0] head_ready;
   wire [            NUM_FEEDS-1:0] head_zero;
+  wire [            NUM_PORTS-1:0] discard_ready;
   wire [            NUM_PORTS-1:0] pop_req;
   wire [NUM_PORTS*`ATK_FEED_W-1:0] pop_feed;
+  wire [            NUM_PORTS-1:0] pop_discard;
   wire [            NUM_PORTS-1:0] pop_grant;
   wire [            NUM_PORTS-1:0] pop_rsp_valid;
   wire [            `ATK_PO_W-1:0] pop_rsp_data;
   wire                             pop_rsp_trunc;
+  wire [          `ATK_FEED_W-1:0] pop_rsp_feed;
+  wire [            NUM_FEEDS-1:0] queue_abandoned;
+  wire [    NUM_PORTS*CELL_AW-1:0] abandon_cell;
+
+  generate
+    for (g = 0; g < NUM_PORTS; g = g + 1) begin : g_abandon_cell
+      assign abandon_cell[g*CELL_AW+:CELL_AW] = s_abandon_cell[g*`ATK_CELL_W+:CELL_AW];
+    end
+  endgenerate
 
   atk_buf_queue #(
       .NUM_PORTS(NUM_PORTS),
       .NUM_FEEDS(NUM_FEEDS),
       .NUM_CELLS(NUM_CELLS)
   ) u_queue (
-      .clk          (clk),
-      .rst          (rst),
-      .s_po_valid   (s_po_valid),
-      .s_po_ready   (s_po_ready),
-      .s_po_data    (s_po_data),
-      .done_valid   (done_valid),
-      .done_cell    (dr_head),
-      .done_feed    (dr_feed),
-      .done_trunc   (dr_trunc),
-      .done_cells   (dr_cells),
-      .size_wr_en   (size_wr_en),
-      .size_wr_cell (size_wr_cell),
-      .size_wr_cells(size_wr_cells),
-      .pop_req      (pop_req),
-      .pop_feed     (pop_feed),
-      .pop_grant    (pop_grant),
-      .pop_rsp_valid(pop_rsp_valid),
-      .pop_rsp_data (pop_rsp_data),
-      .pop_rsp_trunc(pop_rsp_trunc),
-      .head_ready   (head_ready),
-      .head_zero    (head_zero),
-      .backlog      (feed_backlog)
+      .clk            (clk),
+      .rst            (rst),
+      .s_po_valid     (s_po_valid),
+      .s_po_ready     (s_po_ready),
+      .s_po_data      (s_po_data),
+      .s_abandon_valid(s_abandon_valid),
+      .s_abandon_cell (abandon_cell),
+      .s_abandon_feed (s_abandon_feed),
+      .cfg_feed       (cfg_feed),
+      .done_valid     (done_valid),
+      .done_cell      (dr_head),
+      .done_feed      (dr_feed),
+      .done_trunc     (dr_trunc),
+      .done_cells     (dr_cells),
+      .size_wr_en     (size_wr_en),
+      .size_wr_cell   (size_wr_cell),
+      .size_wr_cells  (size_wr_cells),
+      .pop_req        (pop_req),
+      .pop_feed       (pop_feed),
+      .pop_discard    (pop_discard),
+      .pop_grant      (pop_grant),
+      .pop_rsp_valid  (pop_rsp_valid),
+      .pop_rsp_data   (pop_rsp_data),
+      .pop_rsp_trunc  (pop_rsp_trunc),
+      .pop_rsp_feed   (pop_rsp_feed),
+      .head_ready     (head_ready),
+      .head_zero      (head_zero),
+      .discard_ready  (discard_ready),
+      .backlog        (feed_backlog),
+      .abandoned      (queue_abandoned)
   );
 
   // READER LANES
@@ -308,6 +337,8 @@ module atk_pkt_buffer #(
   wire [                 NUM_PORTS*64-1:0] lane_user;
   wire [                  NUM_FEEDS*3-1:0] skid_count;
   wire [NUM_PORTS*NUM_FEEDS*`ATK_CO_W-1:0] lane_cnt;
+  wire [                    NUM_PORTS-1:0] walk_abandoned;
+  wire [        NUM_PORTS*`ATK_FEED_W-1:0] walk_feed;
 
   generate
     for (g = 0; g < NUM_PORTS; g = g + 1) begin : g_lane
@@ -319,37 +350,42 @@ module atk_pkt_buffer #(
           .NUM_CELLS    (NUM_CELLS),
           .NUM_BUF_BANKS(NUM_BUF_BANKS)
       ) u_lane (
-          .clk          (clk),
-          .rst          (rst),
-          .tslot        (tslot_reg),
-          .cfg_feed     (cfg_feed),
-          .feed_backlog (feed_backlog),
-          .head_ready   (head_ready),
-          .head_zero    (head_zero),
-          .pop_req      (pop_req[g]),
-          .pop_feed     (pop_feed[g*`ATK_FEED_W+:`ATK_FEED_W]),
-          .pop_grant    (pop_grant[g]),
-          .pop_rsp_valid(pop_rsp_valid[g]),
-          .pop_rsp_data (pop_rsp_data),
-          .pop_rsp_trunc(pop_rsp_trunc),
-          .link_wr_en   (dr_valid_reg),
-          .link_wr_addr (dr_cell),
-          .link_wr_data (dr_link),
-          .bank_rd_en   (rd_bank_en[g]),
-          .bank_rd_addr (rd_bank_addr[g*BANK_AW+:BANK_AW]),
-          .bank_rd_data (rd_bank_data[g*DATA_W+:DATA_W]),
-          .free_valid   (free_valid[g]),
-          .free_ready   (free_ready[g]),
-          .free_cell    (free_cell[g*CELL_AW+:CELL_AW]),
-          .free_feed    (free_feed[g*`ATK_FEED_W+:`ATK_FEED_W]),
-          .out_valid    (lane_valid[g]),
-          .out_feed     (lane_feed[g*`ATK_FEED_W+:`ATK_FEED_W]),
-          .out_data     (lane_data[g*DATA_W+:DATA_W]),
-          .out_keep     (lane_keep[g*DATA_W/8+:DATA_W/8]),
-          .out_last     (lane_last[g]),
-          .out_user     (lane_user[g*64+:64]),
-          .skid_count   (skid_count),
-          .cnt_out      (lane_cnt[g*NUM_FEEDS*`ATK_CO_W+:NUM_FEEDS*`ATK_CO_W])
+          .clk           (clk),
+          .rst           (rst),
+          .tslot         (tslot_reg),
+          .cfg_feed      (cfg_feed),
+          .feed_backlog  (feed_backlog),
+          .head_ready    (head_ready),
+          .head_zero     (head_zero),
+          .discard_ready (discard_ready[g]),
+          .pop_req       (pop_req[g]),
+          .pop_feed      (pop_feed[g*`ATK_FEED_W+:`ATK_FEED_W]),
+          .pop_discard   (pop_discard[g]),
+          .pop_grant     (pop_grant[g]),
+          .pop_rsp_valid (pop_rsp_valid[g]),
+          .pop_rsp_data  (pop_rsp_data),
+          .pop_rsp_trunc (pop_rsp_trunc),
+          .pop_rsp_feed  (pop_rsp_feed),
+          .link_wr_en    (dr_valid_reg),
+          .link_wr_addr  (dr_cell),
+          .link_wr_data  (dr_link),
+          .bank_rd_en    (rd_bank_en[g]),
+          .bank_rd_addr  (rd_bank_addr[g*BANK_AW+:BANK_AW]),
+          .bank_rd_data  (rd_bank_data[g*DATA_W+:DATA_W]),
+          .free_valid    (free_valid[g]),
+          .free_ready    (free_ready[g]),
+          .free_cell     (free_cell[g*CELL_AW+:CELL_AW]),
+          .free_feed     (free_feed[g*`ATK_FEED_W+:`ATK_FEED_W]),
+          .out_valid     (lane_valid[g]),
+          .out_feed      (lane_feed[g*`ATK_FEED_W+:`ATK_FEED_W]),
+          .out_data      (lane_data[g*DATA_W+:DATA_W]),
+          .out_keep      (lane_keep[g*DATA_W/8+:DATA_W/8]),
+          .out_last      (lane_last[g]),
+          .out_user      (lane_user[g*64+:64]),
+          .skid_count    (skid_count),
+          .walk_abandoned(walk_abandoned[g]),
+          .walk_feed     (walk_feed[g*`ATK_FEED_W+:`ATK_FEED_W]),
+          .cnt_out       (lane_cnt[g*NUM_FEEDS*`ATK_CO_W+:NUM_FEEDS*`ATK_CO_W])
       );
     end
   endgenerate
@@ -462,6 +498,30 @@ module atk_pkt_buffer #(
       assign m_axis_tuser[g*64+:64]             = head[DATA_W+DATA_W/8+1+:64];
     end
   endgenerate
+
+  // ABANDONED PACKETS PER FEED
+  // Set from a port's mark until the last cell of the packet is freed.
+  reg [NUM_FEEDS-1:0] walk_any;
+  reg [NUM_FEEDS-1:0] abandoned_reg;
+
+  always @* begin
+    walk_any = {NUM_FEEDS{1'b0}};
+    for (i = 0; i < NUM_PORTS; i = i + 1) begin
+      if (walk_abandoned[i]) begin
+        walk_any[walk_feed[i*`ATK_FEED_W+:FEED_IW]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      abandoned_reg <= {NUM_FEEDS{1'b0}};
+    end else begin
+      abandoned_reg <= queue_abandoned | walk_any;
+    end
+  end
+
+  assign feed_abandoned = abandoned_reg;
 
   // COUNTERS
   reg [NUM_FEEDS*`ATK_CO_W-1:0] cnt_any;

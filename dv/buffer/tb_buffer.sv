@@ -49,6 +49,10 @@ module tb;
   logic [NUM_FEEDS-1:0] s_po_valid;
   logic [NUM_FEEDS-1:0] s_po_ready;
   logic [NUM_FEEDS*`ATK_PO_W-1:0] s_po_data;
+  logic [NUM_PORTS-1:0] s_abandon_valid;
+  logic [NUM_PORTS*`ATK_CELL_W-1:0] s_abandon_cell;
+  logic [NUM_PORTS*`ATK_FEED_W-1:0] s_abandon_feed;
+  logic [NUM_FEEDS-1:0] feed_abandoned;
   logic [NUM_FEEDS*DATA_W-1:0] m_axis_tdata;
   logic [NUM_FEEDS*KEEP_W-1:0] m_axis_tkeep;
   logic [NUM_FEEDS-1:0] m_axis_tvalid;
@@ -85,6 +89,10 @@ module tb;
       .s_po_valid   (s_po_valid),
       .s_po_ready   (s_po_ready),
       .s_po_data    (s_po_data),
+      .s_abandon_valid(s_abandon_valid),
+      .s_abandon_cell(s_abandon_cell),
+      .s_abandon_feed(s_abandon_feed),
+      .feed_abandoned(feed_abandoned),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tkeep (m_axis_tkeep),
       .m_axis_tvalid(m_axis_tvalid),
@@ -122,6 +130,9 @@ module tb;
     bit trunc_outcome;  // the sequencer marks the packet truncated
     int outcome_delay;
     bit late_outcome;  // outcome only after the last payload beat
+    bit abandon;  // its port cut it off before its first message
+    longint abandon_at;  // earliest cycle of the port's mark
+    longint abandon_time;  // cycle the mark was sent
     longint start_time;
     longint req_time;
     longint resp_time;
@@ -138,6 +149,13 @@ module tb;
   int pl_q[NUM_PORTS][$];
   int oc_q[NUM_FEEDS][$];
   int exp_q[NUM_FEEDS][$];
+  int ab_q[NUM_PORTS][$];
+
+  // Cell model: owning packet of every cell, cells held by every packet, and
+  // the packet of every head cell.
+  int cell_owner[NUM_CELLS];
+  int cells_owned[int];
+  int head_packet[NUM_CELLS];
 
   // TEST CONTROLS
   bit trace;
@@ -233,6 +251,9 @@ module tb;
     p.trunc_outcome = ($urandom_range(0, 7) == 0);
     p.outcome_delay = delay;
     p.late_outcome = 1'b0;
+    p.abandon = 1'b0;
+    p.abandon_at = 0;
+    p.abandon_time = 0;
     p.start_time = start_time;
     p.req_time = 0;
     p.resp_time = 0;
@@ -313,6 +334,8 @@ module tb;
               fail($sformatf("packet %0d admitted, refusal expected", id));
             end
             packets[id].head_cell = int'(m_admr_cell[gp*`ATK_CELL_W+:`ATK_CELL_W]);
+            head_packet[packets[id].head_cell] = id;
+            cell_take(packets[id].head_cell, id, "admitted");
             pl_q[gp].push_back(id);
             oc_q[packets[id].feed].push_back(id);
             admitted++;
@@ -405,7 +428,9 @@ module tb;
         end
         if (!po_busy[gf] && !hold_outcomes[gf] && oc_q[gf].size() > 0 &&
             cycle >= packets[oc_q[gf][0]].resp_time + packets[oc_q[gf][0]].outcome_delay &&
-            (!packets[oc_q[gf][0]].late_outcome || packets[oc_q[gf][0]].payload_time != 0)) begin
+            (!packets[oc_q[gf][0]].late_outcome || packets[oc_q[gf][0]].payload_time != 0) &&
+            (!packets[oc_q[gf][0]].abandon || (packets[oc_q[gf][0]].abandon_time != 0 &&
+             cycle >= packets[oc_q[gf][0]].abandon_time + 3 + packets[oc_q[gf][0]].outcome_delay))) begin
           logic [`ATK_PO_W-1:0] po;
           automatic int id = oc_q[gf].pop_front();
           po = '0;
@@ -424,6 +449,76 @@ module tb;
       end
     end
   end
+
+  // ABANDON MARKS
+  // A port marks an abandoned packet by its head cell once it has its
+  // admission response, and at least three cycles before its outcome.
+  for (genvar gp = 0; gp < NUM_PORTS; gp++) begin : g_ab
+    always @(posedge clk) begin
+      if (rst) begin
+        s_abandon_valid[gp] <= 1'b0;
+      end else begin
+        s_abandon_valid[gp] <= 1'b0;
+        if (ab_q[gp].size() > 0 && packets[ab_q[gp][0]].resp_time != 0 &&
+            cycle >= packets[ab_q[gp][0]].abandon_at) begin
+          automatic int id = ab_q[gp].pop_front();
+          packets[id].abandon_time = cycle + 1;
+          s_abandon_valid[gp] <= 1'b1;
+          s_abandon_cell[gp*`ATK_CELL_W+:`ATK_CELL_W] <= 10'(packets[id].head_cell);
+          s_abandon_feed[gp*`ATK_FEED_W+:`ATK_FEED_W] <= 5'(packets[id].feed);
+        end
+      end
+    end
+  end
+
+  // CELL MODEL
+  // Each cell belongs to at most one packet, from its admission or its grant
+  // to the writer until a lane frees it. A follow-on cell belongs to the
+  // packet its writer holds at the grant.
+  task automatic cell_take(int c, int id, string how);
+    if (cell_owner[c] != 0) begin
+      fail($sformatf("cell %0d %s for packet %0d while packet %0d owns it", c, how, id,
+                     cell_owner[c]));
+    end
+    cell_owner[c] = id;
+    if (!cells_owned.exists(id)) cells_owned[id] = 0;
+    cells_owned[id]++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (int c = 0; c < NUM_CELLS; c++) begin
+        cell_owner[c] = 0;
+        head_packet[c] = 0;
+      end
+      cells_owned.delete();
+    end else begin
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if (dut.free_valid[q] && dut.free_ready[q]) begin
+          automatic int c = int'(dut.free_cell[q*CELL_AW+:CELL_AW]);
+          if (cell_owner[c] == 0) begin
+            fail($sformatf("cell %0d freed while no packet owns it", c));
+          end else begin
+            cells_owned[cell_owner[c]]--;
+            cell_owner[c] = 0;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar gp = 0; gp < NUM_PORTS; gp++) begin : g_cell_grant
+    always @(posedge clk) begin
+      if (!rst && dut.alloc_grant[gp]) begin
+        cell_take(int'(dut.alloc_cell), head_packet[dut.g_writer[gp].u_writer.ctx_head_reg],
+                  "chained");
+      end
+    end
+  end
+
+  function automatic int cells_held(int id);
+    return cells_owned.exists(id) ? cells_owned[id] : 0;
+  endfunction
 
   // CONSUMERS AND STREAM CHECK
   byte rx_bytes[NUM_FEEDS][$];
@@ -667,6 +762,10 @@ module tb;
       end
     end
     if (dut.free_count != 12'(NUM_CELLS)) fail($sformatf("%s: %0d cells free", name, dut.free_count));
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      if (cell_owner[c] != 0) fail($sformatf("%s: cell %0d still held by packet %0d", name, c, cell_owner[c]));
+    end
+    if (feed_abandoned != '0) fail($sformatf("%s: abandoned packets shown after the drain", name));
     if (dut.avail_count != 12'(NUM_CELLS)) fail($sformatf("%s: %0d cells unreserved", name, dut.avail_count));
     for (int f = 0; f < NUM_FEEDS; f++) begin
       if (dut.feed_used[f*12+:12] != 12'd0) fail($sformatf("%s: feed %0d still uses cells", name, f));
@@ -861,6 +960,171 @@ module tb;
     latency_limit = 0;
   endtask
 
+  // The last feed is disabled while one of its packets streams to a stalled
+  // consumer, a complete one waits behind it, and packets arrive on every
+  // port. The ports cut off every arriving packet that has released no
+  // message yet: each is marked by its head cell and later gets a count 0
+  // outcome, before or after its last payload beat. One packet that had
+  // released messages before the disable keeps its outcome (count above 0,
+  // at its payload end), as an open owner does. Every abandoned packet must
+  // be freed while the consumer is still stalled, the feed must show
+  // abandoned packets until then, and the feed is enabled again as soon as it
+  // shows none. Other feeds carry line-rate traffic throughout.
+  task automatic phase_feed_disable(bit out_kept);
+    int feed = NUM_FEEDS - 1;
+    int first_id;
+    int waiting_id;
+    int owner_id;
+    int arriving[$];
+    int abandoned_ids[$];
+    int early = 0;
+    int late = 0;
+    int cut_before_admission = 0;
+    longint start;
+    longint cleared;
+    string name = out_kept ? "feed disabled, output kept" : "feed disabled, output cleared";
+    default_config();
+    clear_counts();
+    latency_limit = 300;
+    latency_skip[feed] = 1'b1;
+    pl_valid_pct = LINE_RATE_PCT;
+    first_id = add_packet(0, feed, 4000, 4000, 5, 0, 0, ADM_OK);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < 60; k++) begin
+        int bytes = $urandom_range(20, 1500);
+        int count = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 40);
+        int id = add_packet(p, $urandom_range(0, NUM_FEEDS - 2), bytes, bytes, count,
+                            $urandom_range(0, 20), 0, ADM_OK);
+        packets[id].late_outcome = (count == 0);
+      end
+    end
+
+    // mid-stream: the consumer takes the first beat and stalls
+    start = cycle;
+    while (!rx_busy[feed]) begin
+      @(posedge clk);
+      if (cycle - start > 100_000) begin
+        fail($sformatf("%s: packet %0d never started", name, first_id));
+        break;
+      end
+    end
+    stall[feed] = 1'b1;
+    waiting_id = add_packet(1, feed, 700, 700, 3, 0, cycle, ADM_OK);
+    while (packets[waiting_id].payload_time == 0 || packets[waiting_id].outcome_time == 0) begin
+      @(posedge clk);
+    end
+
+    // mid-write: packets of the feed on every port, two a port
+    owner_id = add_packet(0, feed, 2500, 2500, 4, 0, cycle, ADM_OK);
+    packets[owner_id].late_outcome = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < 2; k++) begin
+        int bytes = (k == 0) ? 3000 : $urandom_range(40, 1200);
+        automatic int id = add_packet(p, feed, bytes, bytes, $urandom_range(1, 20), 0, cycle,
+                                      ADM_OK);
+        packets[id].late_outcome = 1'b1;
+        arriving.push_back(id);
+      end
+    end
+    wait_cycles($urandom_range(30, 60));
+
+    // Disable: every arriving packet that has no outcome and whose payload has
+    // not ended is cut off. Its outcome comes three or more cycles after the
+    // mark, at a random distance from its last payload beat.
+    if (!out_kept) begin
+      set_feed(feed, 1'b0, 2047, 2047);
+      feed_cfg[feed][`ATK_FT_ENABLE] = 1'b0;
+      if (exp_q[feed].size() > 0 && exp_q[feed][$] == waiting_id) begin
+        void'(exp_q[feed].pop_back());
+        discard_expected[feed]++;
+      end
+    end else begin
+      feed_cfg[feed][`ATK_FT_ENABLE] = 1'b0;
+    end
+    foreach (arriving[k]) begin
+      automatic int id = arriving[k];
+      if (packets[id].payload_time == 0 && packets[id].outcome_time == 0) begin
+        packets[id].abandon = 1'b1;
+        packets[id].count = 0;
+        packets[id].first = 0;
+        packets[id].abandon_at = cycle + $urandom_range(0, 12);
+        packets[id].late_outcome = $urandom_range(0, 1);
+        packets[id].outcome_delay = $urandom_range(0, 40);
+        if (packets[id].resp_time == 0) cut_before_admission++;
+        ab_q[packets[id].port].push_back(id);
+        abandoned_ids.push_back(id);
+      end
+    end
+    if (abandoned_ids.size() == 0) fail($sformatf("%s: no packet was cut off", name));
+
+    // Every abandoned packet goes while the stream stays stalled, and the feed
+    // shows abandoned packets from the first mark until the last is freed.
+    // The lane's last frees can wait in its free queue, which the allocator
+    // serves once every NUM_PORTS cycles at worst.
+    start = cycle;
+    cleared = 0;
+    forever begin
+      int unmarked = 0;
+      int holding = 0;
+      @(posedge clk);
+      foreach (abandoned_ids[k]) begin
+        automatic int id = abandoned_ids[k];
+        if (packets[id].abandon_time == 0) unmarked++;
+        else if (cells_held(id) != 0 && cycle > packets[id].abandon_time + 2) holding++;
+      end
+      if (holding != 0 && !feed_abandoned[feed]) begin
+        if (cleared == 0) cleared = cycle;
+        if (cycle - cleared > 4 * NUM_PORTS + 4) begin
+          fail($sformatf("%s: %0d abandoned packets hold cells %0d cycles after the feed showed none",
+                         name, holding, cycle - cleared));
+          break;
+        end
+      end else begin
+        cleared = 0;
+      end
+      if (unmarked == 0 && holding == 0 && !feed_abandoned[feed]) break;
+      if (cycle - start > 200_000) begin
+        fail($sformatf("%s: %0d abandoned packets unmarked, %0d holding cells, feed shows %0d", name,
+                       unmarked, holding, feed_abandoned[feed]));
+        break;
+      end
+    end
+    if (!rx_busy[feed]) fail($sformatf("%s: stream of the first packet ended early", name));
+    foreach (abandoned_ids[k]) begin
+      automatic int id = abandoned_ids[k];
+      if (packets[id].outcome_time < packets[id].payload_time) early++;
+      else late++;
+    end
+
+    // Enabled again at once: new packets of the feed deliver behind the old
+    // ones. A cleared output is set again only once the discards are done,
+    // so that no packet is judged by an output enable it did not see.
+    feed_cfg[feed][`ATK_FT_ENABLE] = 1'b1;
+    if (!out_kept) begin
+      start = cycle;
+      while (packets[owner_id].outcome_time == 0 || cnt_discards[feed] != discard_expected[feed]) begin
+        @(posedge clk);
+        if (cycle - start > 100_000) begin
+          dump_state();
+          fail($sformatf("%s: discards %0d of %0d, owner outcome at %0d", name, cnt_discards[feed],
+                         discard_expected[feed], packets[owner_id].outcome_time));
+          break;
+        end
+      end
+      feed_cfg[feed][`ATK_FT_OUT_EN] = 1'b1;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      void'(add_packet(p, feed, 300 + 50 * p, 300 + 50 * p, 2, 0, cycle, ADM_OK));
+    end
+    wait_cycles(200);
+    stall[feed] = 1'b0;
+    drain(name);
+    $display("%s: %0d packets cut off, %0d before admission, outcomes %0d before and %0d after the last payload beat",
+             name, abandoned_ids.size(), cut_before_admission, early, late);
+    if (early == 0 || late == 0) fail($sformatf("%s: outcomes only on one side of the payload end", name));
+    latency_limit = 0;
+  endtask
+
   // Line-rate traffic with feed 0 under a small output quota, first with every
   // consumer ready, then with feed 0 stalled. Other feeds must start each packet
   // within the same bound in both runs, and feed 0 must never be refused.
@@ -959,6 +1223,9 @@ module tb;
     s_pl_keep = '0;
     s_po_valid = '0;
     s_po_data = '0;
+    s_abandon_valid = '0;
+    s_abandon_cell = '0;
+    s_abandon_feed = '0;
     m_axis_tready = '0;
     default_config();
     clear_counts();
@@ -975,6 +1242,10 @@ module tb;
     if (phases == "all" || phases == "midpacket") begin
       phase_disable_mid(1'b0);
       phase_disable_mid(1'b1);
+    end
+    if (phases == "all" || phases == "feeddisable") begin
+      phase_feed_disable(1'b1);
+      phase_feed_disable(1'b0);
     end
     if (phases == "all" || phases == "stall") begin
       phase_stall(1'b0);

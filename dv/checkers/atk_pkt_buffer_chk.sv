@@ -23,6 +23,11 @@ module atk_pkt_buffer_chk #(
     input logic [NUM_PORTS*DATA_W-1:0] s_pl_data,
     input logic [NUM_FEEDS-1:0] s_po_valid,
     input logic [NUM_FEEDS-1:0] s_po_ready,
+    input logic [NUM_FEEDS*`ATK_PO_W-1:0] s_po_data,
+    input logic [NUM_PORTS-1:0] s_abandon_valid,
+    input logic [NUM_PORTS*`ATK_CELL_W-1:0] s_abandon_cell,
+    input logic [NUM_PORTS*`ATK_FEED_W-1:0] s_abandon_feed,
+    input logic [NUM_FEEDS-1:0] feed_abandoned,
     input logic [NUM_FEEDS*DATA_W-1:0] m_axis_tdata,
     input logic [NUM_FEEDS*DATA_W/8-1:0] m_axis_tkeep,
     input logic [NUM_FEEDS-1:0] m_axis_tvalid,
@@ -31,61 +36,200 @@ module atk_pkt_buffer_chk #(
     input logic [NUM_FEEDS*64-1:0] m_axis_tuser,
     input logic [NUM_PORTS-1:0] alloc_grant,
     input logic [$clog2(NUM_CELLS)-1:0] alloc_cell,
+    input logic dr_valid_reg,
+    input logic [$clog2(NUM_CELLS)-1:0] dr_cell,
+    input logic dr_last,
+    input logic [$clog2(NUM_CELLS)-1:0] dr_head,
+    input logic [8:0] dr_cells,
+    input logic [8:0] dr_unused,
     input logic [NUM_PORTS-1:0] free_valid,
     input logic [NUM_PORTS-1:0] free_ready,
     input logic [NUM_PORTS*$clog2(NUM_CELLS)-1:0] free_cell,
     input logic [11:0] free_count,
     input logic [11:0] avail_count,
     input logic [NUM_FEEDS-1:0] head_ready,
+    input logic [NUM_PORTS-1:0] discard_ready,
     input logic [NUM_PORTS-1:0] pop_req,
     input logic [NUM_PORTS*`ATK_FEED_W-1:0] pop_feed,
-    input logic [NUM_PORTS-1:0] pop_grant
+    input logic [NUM_PORTS-1:0] pop_discard,
+    input logic [NUM_PORTS-1:0] pop_grant,
+    input logic [NUM_PORTS-1:0] pop_rsp_valid,
+    input logic [`ATK_PO_W-1:0] pop_rsp_data
 );
 
   localparam int CELL_AW = $clog2(NUM_CELLS);
 
   // CELL OWNERSHIP
-  // Every cell handed out must be free, and every cell returned must be owned.
-  logic [NUM_CELLS-1:0] owned;
+  // Every cell goes free, written, stored, taken by a lane and free again. A
+  // cell learns its packet from its link record, and a packet is stored when
+  // its last record is drained. Only the lane that took a packet off a list
+  // may free its cells, so a cell is never freed twice, while its writer
+  // still owns it, or before its packet has been taken.
+  typedef enum logic [1:0] {
+    CELL_FREE,
+    CELL_WRITING,
+    CELL_STORED,
+    CELL_TAKEN
+  } cell_state_t;
+
+  cell_state_t state[NUM_CELLS];
+  int head_of[NUM_CELLS];
+  int taker[NUM_CELLS];
+  bit abandoned[NUM_CELLS];  // head of a packet a port abandoned
+  int abandoned_feed[NUM_CELLS];
+  int abandoned_waiting[NUM_FEEDS];  // marked and not yet taken off a discard list
   int owned_count;
 
-  always_ff @(posedge clk) begin
+  // The model is updated in place with blocking assignments. Only this block
+  // writes it, and the assertions sample it before the clock edge.
+  always @(posedge clk) begin
     if (rst) begin
-      owned <= '0;
+      for (int c = 0; c < NUM_CELLS; c++) begin
+        state[c] = CELL_FREE;
+        head_of[c] = -1;
+        taker[c] = -1;
+        abandoned[c] = 1'b0;
+        abandoned_feed[c] = 0;
+      end
+      for (int f = 0; f < NUM_FEEDS; f++) abandoned_waiting[f] = 0;
     end else begin
-      automatic logic [NUM_CELLS-1:0] next = owned;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (m_admr_valid[p] && m_admr_ok[p]) begin
-          automatic int c = int'(m_admr_cell[p*`ATK_CELL_W+:CELL_AW]);
-          a_head_free :
-          assert (!next[c])
-          else $error("cell %0d admitted while owned", c);
-          next[c] = 1'b1;
-        end
-        if (alloc_grant[p]) begin
-          a_chain_free :
-          assert (!next[alloc_cell])
-          else $error("cell %0d chained while owned", alloc_cell);
-          next[alloc_cell] = 1'b1;
+
+      // link records and stored packets
+      if (dr_valid_reg) begin
+        a_link_writing :
+        assert (state[dr_cell] == CELL_WRITING)
+        else $error("link record of cell %0d, which no writer owns", dr_cell);
+        head_of[dr_cell] = int'(dr_head);
+        if (dr_last) begin
+          automatic int stored = 0;
+          for (int c = 0; c < NUM_CELLS; c++) begin
+            if (state[c] == CELL_WRITING && head_of[c] == int'(dr_head)) begin
+              state[c] = CELL_STORED;
+              stored++;
+            end
+          end
+          a_chain_length :
+          assert (stored == int'(dr_cells) - int'(dr_unused))
+          else
+            $error(
+                "packet at cell %0d stored %0d cells, %0d reserved and %0d returned",
+                dr_head,
+                stored,
+                dr_cells,
+                dr_unused
+            );
         end
       end
+
+      // packets taken off a list
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if (pop_rsp_valid[q]) begin
+          automatic int h = int'(pop_rsp_data[CELL_AW-1:0]);
+          a_pop_stored :
+          assert (state[h] == CELL_STORED && head_of[h] == h)
+          else $error("lane %0d took the packet at cell %0d before it was stored", q, h);
+          a_pop_discard :
+          assert (pop_discard[q] == abandoned[h])
+          else
+            $error(
+                "lane %0d took the packet at cell %0d from the %s list", q, h,
+                pop_discard[q] ? "discard" : "delivery"
+            );
+          if (abandoned[h]) begin
+            abandoned_waiting[abandoned_feed[h]]--;
+            abandoned[h] = 1'b0;
+          end
+          for (int c = 0; c < NUM_CELLS; c++) begin
+            if (state[c] == CELL_STORED && head_of[c] == h) begin
+              state[c] = CELL_TAKEN;
+              taker[c] = q;
+            end
+          end
+        end
+      end
+
+      // frees
       for (int q = 0; q < NUM_PORTS; q++) begin
         if (free_valid[q] && free_ready[q]) begin
           automatic int c = int'(free_cell[q*CELL_AW+:CELL_AW]);
           a_free_owned :
-          assert (next[c])
+          assert (state[c] != CELL_FREE)
           else $error("cell %0d freed while not owned", c);
-          next[c] = 1'b0;
+          a_free_taken :
+          assert (state[c] == CELL_TAKEN && taker[c] == q)
+          else
+            $error(
+                "lane %0d freed cell %0d, which %s", q, c,
+                state[c] == CELL_WRITING ? "a writer still owns" :
+                state[c] == CELL_STORED ? "no lane has taken" : "another lane took"
+            );
+          state[c] = CELL_FREE;
+          head_of[c] = -1;
+          taker[c] = -1;
         end
       end
-      owned <= next;
+
+      // admissions and follow-on cells
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (m_admr_valid[p] && m_admr_ok[p]) begin
+          automatic int c = int'(m_admr_cell[p*`ATK_CELL_W+:CELL_AW]);
+          a_head_free :
+          assert (state[c] == CELL_FREE)
+          else $error("cell %0d admitted while owned", c);
+          state[c] = CELL_WRITING;
+          head_of[c] = c;
+        end
+        if (alloc_grant[p]) begin
+          a_chain_free :
+          assert (state[alloc_cell] == CELL_FREE)
+          else $error("cell %0d chained while owned", alloc_cell);
+          state[alloc_cell] = CELL_WRITING;
+          head_of[alloc_cell] = -1;
+        end
+      end
+
+      // abandoned packets
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (s_abandon_valid[p]) begin
+          automatic int c = int'(s_abandon_cell[p*`ATK_CELL_W+:CELL_AW]);
+          automatic int f = int'(s_abandon_feed[p*`ATK_FEED_W+:`ATK_FEED_W]);
+          a_abandon_head :
+          assert (state[c] != CELL_FREE && state[c] != CELL_TAKEN && head_of[c] == c &&
+                  !abandoned[c] && f < NUM_FEEDS)
+          else $error("port %0d abandoned cell %0d, which heads no packet waiting", p, c);
+          abandoned[c] = 1'b1;
+          abandoned_feed[c] = f;
+          abandoned_waiting[f]++;
+        end
+      end
+
     end
+  end
+
+  // The outcome of an abandoned packet delivers nothing.
+  for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_abandon_outcome
+    logic [`ATK_PO_W-1:0] outcome;
+    assign outcome = s_po_data[f*`ATK_PO_W+:`ATK_PO_W];
+
+    a_abandon_zero :
+    assert property (@(posedge clk) disable iff (rst)
+        s_po_valid[f] && s_po_ready[f] && abandoned[outcome[CELL_AW-1:0]] |->
+        outcome[`ATK_PO_COUNT] == 16'd0);
+
+    // The feed shows abandoned packets from the second cycle after a port's
+    // mark until the packet is taken off its discard list, and its walker
+    // keeps it shown after that.
+    a_abandon_shown :
+    assert property (@(posedge clk) disable iff (rst)
+        abandoned_waiting[f] != 0 && $past(
+        abandoned_waiting[f]
+    ) != 0 |-> feed_abandoned[f]);
   end
 
   always_comb begin
     owned_count = 0;
     for (int c = 0; c < NUM_CELLS; c++) begin
-      owned_count += int'(owned[c]);
+      owned_count += int'(state[c] != CELL_FREE);
     end
   end
 
@@ -125,11 +269,12 @@ module atk_pkt_buffer_chk #(
     // the lane must only ask for a ready head and hold the request.
     a_pop_ready :
     assert property (@(posedge clk) disable iff (rst)
-        pop_req[p] |-> head_ready[pop_feed[p*`ATK_FEED_W+:`ATK_FEED_W]]);
+        pop_req[p] |-> (pop_discard[p] ? discard_ready[p] :
+                        head_ready[pop_feed[p*`ATK_FEED_W+:`ATK_FEED_W]]));
 
     a_pop_hold :
     assert property (@(posedge clk) disable iff (rst)
-        pop_req[p] && !pop_grant[p] |=> pop_req[p] &&
+        pop_req[p] && !pop_grant[p] |=> pop_req[p] && $stable(pop_discard[p]) &&
         $stable(pop_feed[p*`ATK_FEED_W+:`ATK_FEED_W]));
   end
 
