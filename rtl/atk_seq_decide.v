@@ -534,7 +534,11 @@ module atk_seq_decide #(
         first_full = in3_data[i][`ATK_EV_SEQ];
         hb_pending_next[i] = 1'b0;
         flush_class = 1'b0;
-        if (!started_next || (session != cur_session_next && !flush_hold
+        // A packet that starts while the feed is disabled starts no session
+        // and is never current.
+        if (!feed_enable) begin
+          pkt_current_next[i] = 1'b0;
+        end else if (!started_next || (session != cur_session_next && !flush_hold
             && (!prev_valid_next || session != prev_session_next || silent_next))) begin
           takeback = started_next && prev_valid_next && session == prev_session_next;
           session_change = 1'b1;

@@ -85,6 +85,7 @@ module atk_seq_measure #(
       end
       sel_valid[i] = sel_valid[i] && {27'd0, sel_data[i][`ATK_EV_FEED]} == FEED
           && {30'd0, sel_data[i][`ATK_EV_LINE]} == i && ((feed_enable && line_enable[i])
+          || (sel_data[i][`ATK_EV_KIND] == `ATK_EV_PKT && !sel_data[i][`ATK_EV_HEARTBEAT])
           || (taken_open_reg[i] && (sel_data[i][`ATK_EV_KIND] ==
       `ATK_EV_MSG
       || sel_data[i][`ATK_EV_KIND] == `ATK_EV_END)));
@@ -92,7 +93,10 @@ module atk_seq_measure #(
   end
 
   // A packet that was taken is followed to its END after its line or feed is
-  // disabled, so that it still gets its outcome and its cells are freed.
+  // disabled, so that it still gets its outcome and its cells are freed. The
+  // ports admit no packet of a disabled feed, so a packet start that comes
+  // while the feed is disabled belongs to a packet admitted before, and is
+  // taken for the same reason.
   always @(posedge clk) begin : taken_packets
     integer i;
     for (i = 0; i < LINES; i = i + 1) begin
