@@ -72,6 +72,7 @@ module atk_csr #(
     input  wire [    NUM_BANKS*`ATK_CB_W-1:0] cnt_bank,
     input  wire [            4*`ATK_CR_W-1:0] cnt_ring,
     input  wire [              `ATK_CG_W-1:0] cnt_glob,
+    input  wire [              NUM_FEEDS-1:0] feed_abandoning,
     output wire                               irq
 );
 
@@ -550,21 +551,22 @@ module atk_csr #(
       .NUM_TEMPLATES(NUM_TEMPLATES),
       .NUM_CELLS    (NUM_CELLS)
   ) u_tables (
-      .clk          (clk),
-      .rst          (rst),
-      .global_enable(control_enable_reg),
-      .access_addr  (access_addr_reg),
-      .wr_en        (wr_en),
-      .wr_data      (merged_reg),
-      .wr_allow     (tables_wr_allow),
-      .rd_data      (tables_rd_data),
-      .rd_hit       (tables_rd_hit),
-      .cfg_group    (cfg_group),
-      .cfg_feed     (cfg_feed),
-      .cfg_template (cfg_template),
-      .cfg_domain   (cfg_domain),
-      .cfg_pairmap  (cfg_pairmap),
-      .cfg_port     (cfg_port)
+      .clk            (clk),
+      .rst            (rst),
+      .global_enable  (control_enable_reg),
+      .access_addr    (access_addr_reg),
+      .wr_en          (wr_en),
+      .wr_data        (merged_reg),
+      .wr_allow       (tables_wr_allow),
+      .rd_data        (tables_rd_data),
+      .rd_hit         (tables_rd_hit),
+      .cfg_group      (cfg_group),
+      .cfg_feed       (cfg_feed),
+      .cfg_template   (cfg_template),
+      .cfg_domain     (cfg_domain),
+      .cfg_pairmap    (cfg_pairmap),
+      .cfg_port       (cfg_port),
+      .feed_abandoning(feed_abandoning)
   );
 
   atk_csr_counters #(

@@ -22,7 +22,8 @@ module atk_csr_tables #(
     output wire [NUM_TEMPLATES*`ATK_TT_W-1:0] cfg_template,
     output wire [  NUM_DOMAINS*`ATK_DT_W-1:0] cfg_domain,
     output wire [NUM_DOMAINS*4*`ATK_PM_W-1:0] cfg_pairmap,
-    output wire [    NUM_PORTS*`ATK_PT_W-1:0] cfg_port
+    output wire [    NUM_PORTS*`ATK_PT_W-1:0] cfg_port,
+    input  wire [              NUM_FEEDS-1:0] feed_abandoning
 );
 
   localparam NUM_GROUPS = 64;
@@ -34,8 +35,10 @@ module atk_csr_tables #(
   localparam PM_W = `ATK_PM_W;
   localparam PT_W = `ATK_PT_W;
   localparam MAX_KEY_BYTES = 32;
+  localparam FEED_IW = (NUM_FEEDS > 1) ? $clog2(NUM_FEEDS) : 1;
   localparam MAX_WINDOW = 64;
   localparam QUOTA_SHARE = NUM_CELLS / NUM_FEEDS;
+  localparam [3:0] FEED_STATUS = 4'd12;
   localparam [10:0] DEFAULT_QUOTA = (QUOTA_SHARE > 2047) ? 11'd2047 : QUOTA_SHARE[10:0];
 
   // ADDRESS DECODE
@@ -60,7 +63,8 @@ module atk_csr_tables #(
   wire [2:0] domain_word = addr[4:2];
 
   wire port_hit = in_port && port_index < NUM_PORTS && port_word <= 2'd1;
-  wire feed_hit = in_feed && feed_index < NUM_FEEDS && feed_word <= 4'd8;
+  wire feed_hit = in_feed && feed_index < NUM_FEEDS &&
+      (feed_word <= 4'd8 || feed_word == FEED_STATUS);
   wire group_hit = in_group && group_index < NUM_GROUPS && group_word <= 2'd2;
   wire template_hit = in_template && template_index < NUM_TEMPLATES && template_word <= 3'd5;
   wire domain_hit = in_domain && domain_index < NUM_DOMAINS && domain_word <= 3'd5;
@@ -369,8 +373,15 @@ module atk_csr_tables #(
   wire lines_legal = {29'd0, wr_data[6:4]} < NUM_PORTS && {29'd0, wr_data[10:8]} < NUM_PORTS &&
       {29'd0, wr_data[14:12]} < NUM_PORTS && {29'd0, wr_data[18:16]} < NUM_PORTS;
   wire window_legal = {25'd0, wr_data[6:0]} <= MAX_WINDOW;
-  wire feed_allow = feed_word == 4'd0 || (!feed_enable[feed_sel[4:0]] &&
-      (feed_word != 4'd1 || lines_legal) && (feed_word != 4'd2 || window_legal));
+  // A feed with abandoned packets left takes no enable and no new lines, because
+  // the sequencer follows those packets on the lines they came from.
+  wire feed_abandoned = feed_abandoning[feed_sel[FEED_IW-1:0]];
+  wire feed_ctrl_allow = !(wr_data[0] && feed_abandoned);
+  wire feed_table_allow = !feed_enable[feed_sel[4:0]] &&
+      (feed_word != 4'd1 || (lines_legal && !feed_abandoned)) &&
+      (feed_word != 4'd2 || window_legal);
+  wire feed_allow = feed_word != FEED_STATUS &&
+      (feed_word == 4'd0 ? feed_ctrl_allow : feed_table_allow);
 
   wire group_map_legal = {27'd0, group_new_feed} < NUM_FEEDS && !feed_enable[group_new_feed] &&
       {29'd0, wr_data[6:4]} < NUM_PORTS && wr_data[9:8] != 2'd3;
@@ -425,6 +436,7 @@ module atk_csr_tables #(
 
   reg [PT_W-1:0] port_entry_reg;
   reg [FT_W-1:0] feed_entry_reg;
+  reg [FEED_IW-1:0] feed_sel_reg;
   reg [GT_W-1:0] group_entry_reg;
   reg [TT_W-1:0] template_entry_reg;
   reg [DT_W-1:0] domain_entry_reg;
@@ -448,6 +460,7 @@ module atk_csr_tables #(
   always @(posedge clk) begin
     port_entry_reg     <= port_entry;
     feed_entry_reg     <= feed_entry;
+    feed_sel_reg       <= feed_sel[FEED_IW-1:0];
     group_entry_reg    <= group_entry;
     template_entry_reg <= template_entry;
     domain_entry_reg   <= domain_entry;
@@ -497,6 +510,9 @@ module atk_csr_tables #(
       4'd5: feed_word_view = feed_sequence[63:32];
       4'd6: feed_word_view = feed_entry_reg[`ATK_FT_REORDER_TO];
       4'd7: feed_word_view = feed_entry_reg[`ATK_FT_RECOVER_TO];
+      // Read a cycle after the table words, so that a read started right after
+      // a disable already sees the ports' marks.
+      FEED_STATUS: feed_word_view = {31'd0, feed_abandoning[feed_sel_reg]};
       default: feed_word_view = feed_entry_reg[`ATK_FT_SILENCE_TO];
     endcase
 

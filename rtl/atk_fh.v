@@ -150,6 +150,7 @@ module atk_fh #(
   wire [            NUM_PORTS-1:0] abandon_valid;
   wire [NUM_PORTS*`ATK_CELL_W-1:0] abandon_cell;
   wire [NUM_PORTS*`ATK_FEED_W-1:0] abandon_feed;
+  wire [  NUM_PORTS*NUM_FEEDS-1:0] port_abandoning;
 
   // SEQUENCERS TO BUFFER, RECORDS AND STATISTICS
   wire [            NUM_FEEDS-1:0] po_valid;
@@ -191,6 +192,7 @@ module atk_fh #(
   genvar p;
   genvar f;
   genvar b;
+  integer j;
 
   // TIMEBASE
   atk_timebase #(
@@ -262,7 +264,7 @@ module atk_fh #(
           .m_abandon_valid(abandon_valid[p]),
           .m_abandon_cell (abandon_cell[p*`ATK_CELL_W+:`ATK_CELL_W]),
           .m_abandon_feed (abandon_feed[p*`ATK_FEED_W+:`ATK_FEED_W]),
-          .abandoning     (),
+          .abandoning     (port_abandoning[p*NUM_FEEDS+:NUM_FEEDS]),
           .cnt_port       (cnt_port[p*`ATK_CP_W+:`ATK_CP_W])
       );
     end
@@ -298,6 +300,8 @@ module atk_fh #(
   endgenerate
 
   // PACKET BUFFER AND OUTPUT LANES
+  wire [NUM_FEEDS-1:0] buffer_abandoned;
+
   atk_pkt_buffer #(
       .NUM_PORTS    (NUM_PORTS),
       .DATA_W       (DATA_W),
@@ -327,7 +331,7 @@ module atk_fh #(
       .s_abandon_valid(abandon_valid),
       .s_abandon_cell (abandon_cell),
       .s_abandon_feed (abandon_feed),
-      .feed_abandoned (),
+      .feed_abandoned (buffer_abandoned),
       .m_axis_tdata   (m_axis_tdata),
       .m_axis_tkeep   (m_axis_tkeep),
       .m_axis_tvalid  (m_axis_tvalid),
@@ -482,6 +486,27 @@ module atk_fh #(
       .init_done  (stats_init_done)
   );
 
+  // ABANDONED PACKETS PER FEED
+  // The buffer shows a marked packet before its port stops showing it, so the
+  // union has no gap.
+  reg [NUM_FEEDS-1:0] port_abandoning_any;
+  reg [NUM_FEEDS-1:0] feed_abandoning_reg;
+
+  always @* begin
+    port_abandoning_any = {NUM_FEEDS{1'b0}};
+    for (j = 0; j < NUM_PORTS; j = j + 1) begin
+      port_abandoning_any = port_abandoning_any | port_abandoning[j*NUM_FEEDS+:NUM_FEEDS];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      feed_abandoning_reg <= {NUM_FEEDS{1'b0}};
+    end else begin
+      feed_abandoning_reg <= port_abandoning_any | buffer_abandoned;
+    end
+  end
+
   // REGISTERS
   atk_csr #(
       .NUM_PORTS    (NUM_PORTS),
@@ -544,6 +569,7 @@ module atk_fh #(
       .cnt_bank          (cnt_bank),
       .cnt_ring          (cnt_ring),
       .cnt_glob          (cnt_glob),
+      .feed_abandoning   (feed_abandoning_reg),
       .irq               (irq)
   );
 

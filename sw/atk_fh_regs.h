@@ -126,9 +126,11 @@
 #define ATK_FH_FEED_REORDER_TO    0x18u
 #define ATK_FH_FEED_RECOVER_TO    0x1Cu
 #define ATK_FH_FEED_SILENCE_TO    0x20u
+#define ATK_FH_FEED_STATUS        0x30u
 
 #define ATK_FH_FEED_CTRL_ENABLE   (1u << 0)
 #define ATK_FH_FEED_CTRL_OUT_EN   (1u << 1)
+#define ATK_FH_FEED_STATUS_ABANDONING (1u << 0)
 #define ATK_FH_FEED_LINE_EN_SHIFT 0
 #define ATK_FH_FEED_LINE_EN_MASK  0x7u
 #define ATK_FH_FEED_LINE_EN_A     (1u << 0)

@@ -125,6 +125,8 @@ module tb;
   logic [NUM_BANKS*CB_W-1:0] cnt_bank = '0;
   logic [4*CR_W-1:0] cnt_ring = '0;
   logic [CG_W-1:0] cnt_glob = '0;
+  logic [NUM_FEEDS-1:0] feed_abandoning = '0;
+  bit [NUM_FEEDS-1:0] abandon_on_disable = '0;
   logic irq;
 
   atk_csr #(
@@ -188,8 +190,22 @@ module tb;
       .cnt_bank          (cnt_bank),
       .cnt_ring          (cnt_ring),
       .cnt_glob          (cnt_glob),
+      .feed_abandoning   (feed_abandoning),
       .irq               (irq)
   );
+
+  // A feed marked here shows abandoned packets from the second cycle after its
+  // ENABLE falls on cfg_feed, the earliest the ports and the buffer show them.
+  logic [NUM_FEEDS-1:0] enable_seen = '0;
+  logic [NUM_FEEDS-1:0] fell_once = '0;
+
+  always @(posedge clk) begin
+    for (int f = 0; f < NUM_FEEDS; f++) begin
+      enable_seen[f] <= cfg_feed[f*`ATK_FT_W+`ATK_FT_ENABLE];
+      fell_once[f] <= enable_seen[f] && !cfg_feed[f*`ATK_FT_W+`ATK_FT_ENABLE];
+      if (abandon_on_disable[f] && fell_once[f]) feed_abandoning[f] <= 1'b1;
+    end
+  end
 
   // CLOCK AND CYCLE COUNT
   // Inputs change at the falling edge and are checked a quarter period later,
@@ -400,7 +416,7 @@ module tb;
     end else if (a >= 'h1000 && a < 'h2000) begin
       entry = (a - 'h1000) / 'h40;
       word  = (a % 'h40) / 4;
-      if (entry < NUM_FEEDS && word <= 8) return K_FEED;
+      if (entry < NUM_FEEDS && (word <= 8 || word == 12)) return K_FEED;
     end else if (a >= 'h2000 && a < 'h3000) begin
       entry = (a - 'h2000) / 'h10;
       word  = (a % 'h10) / 4;
@@ -453,6 +469,7 @@ module tb;
         1: return 32'h7_7777;
         2: return 32'h7F;
         3: return 32'h07FF_07FF;
+        12: return 0;
         default: return 32'hFFFF_FFFF;
       endcase
       K_GROUP:
@@ -562,6 +579,7 @@ module tb;
         default: return mreg[a];
       endcase
       K_COUNTER: return word == 0 ? cnt_shadow[entry][31:0] : {16'd0, cnt_shadow[entry][47:32]};
+      K_FEED: return word == 12 ? {31'd0, feed_abandoning[entry]} : mreg[a];
       default: return mreg[a];
     endcase
   endfunction
@@ -593,10 +611,13 @@ module tb;
       K_HIST: allow = word == 0 && merged[6:0] <= 67 && merged[14:8] < 64 + NUM_FEEDS;
       K_FEED: begin
         allow = word == 0 || !feed_enabled(entry);
+        // no enable and no new lines while abandoned packets remain, STATUS is RO
+        if (word == 0) allow &= !(merged[0] && feed_abandoning[entry]);
         if (word == 1)
           allow &= merged[6:4] < NUM_PORTS && merged[10:8] < NUM_PORTS &&
-              merged[14:12] < NUM_PORTS && merged[18:16] < NUM_PORTS;
+              merged[14:12] < NUM_PORTS && merged[18:16] < NUM_PORTS && !feed_abandoning[entry];
         if (word == 2) allow &= merged[6:0] <= 64;
+        if (word == 12) allow = 0;
       end
       K_GROUP: begin
         allow = !feed_enabled(mreg[group_addr(entry, 0)][20:16]);
@@ -650,8 +671,10 @@ module tb;
     map_list.push_back(A_HIST_SELECT);
     map_list.push_back(A_HIST_LO);
     map_list.push_back(A_HIST_HI);
-    for (int f = 0; f < NUM_FEEDS; f++)
+    for (int f = 0; f < NUM_FEEDS; f++) begin
       for (int w = 0; w <= 8; w++) map_list.push_back(feed_addr(f, 4 * w));
+      map_list.push_back(feed_addr(f, 'h30));
+    end
     for (int g = 0; g < NUM_GROUPS; g++)
       for (int w = 0; w <= 2; w++) map_list.push_back(group_addr(g, 4 * w));
     for (int t = 0; t < NUM_TEMPLATES; t++)
@@ -1166,6 +1189,65 @@ module tb;
       if (map_list[i] < 'h8000 && map_list[i] != A_STATUS) read_check(map_list[i]);
   endtask
 
+  // A feed with abandoned packets left refuses an enable and new lines, and
+  // shows the state in its STATUS. Other writes and other feeds go on.
+  task automatic test_abandoning();
+    int f = NUM_FEEDS > 5 ? 5 : 1;
+    int g = f - 1;
+    write_check(feed_addr(f, 0), 32'h3);
+    write_check(feed_addr(g, 0), 32'h0);
+    @(negedge clk);
+    feed_abandoning[f] = 1'b1;
+    read_check(feed_addr(f, 'h30));
+    write_check(feed_addr(f, 0), 32'h0);
+    read_check(feed_addr(f, 'h30));
+    read_check(feed_addr(g, 'h30));
+    write_check(feed_addr(f, 0), 32'h1);
+    write_check(feed_addr(f, 0), 32'h3);
+    write_check(feed_addr(f, 0), 32'h3, 4'h0);
+    write_check(feed_addr(f, 0), 32'h2);
+    write_check(feed_addr(f, 0), 32'h0);
+    write_check(feed_addr(f, 4), 32'h0000_0001);
+    write_check(feed_addr(f, 8), 32'd9);
+    write_check(feed_addr(f, 'h30), 32'h0);
+    write_check(feed_addr(f, 'h30), 32'h1);
+    write_check(feed_addr(g, 0), 32'h1);
+    write_check(feed_addr(g, 0), 32'h0);
+    check_outputs();
+    @(negedge clk);
+    feed_abandoning[f] = 1'b0;
+    read_check(feed_addr(f, 'h30));
+    // A read waiting behind the disable starts in the cycle after its response
+    // and must see the mark, and so must a later enable.
+    write_check(feed_addr(f, 0), 32'h3);
+    abandon_on_disable[f] = 1'b1;
+    begin
+      bit [31:0] data;
+      bit [1:0] read_response;
+      bit [1:0] write_response;
+      check_equal("model of the disable", expect_write(feed_addr(f, 0), 32'h2, 4'hF), OKAY);
+      fork
+        axi_write(feed_addr(f, 0), 32'h2, 4'hF, write_response);
+        begin
+          repeat (2) @(negedge clk);
+          axi_read(feed_addr(f, 'h30), data, read_response);
+        end
+      join
+      check_equal("bresp of the disable", write_response, OKAY);
+      check_equal("rresp of STATUS after the disable", read_response, OKAY);
+      check_equal("STATUS right after the disable", data, 32'h1);
+    end
+    write_check(feed_addr(f, 0), 32'h3);
+    abandon_on_disable[f] = 1'b0;
+    @(negedge clk);
+    feed_abandoning[f] = 1'b0;
+    read_check(feed_addr(f, 'h30));
+    write_check(feed_addr(f, 4), 32'h0000_0001);
+    write_check(feed_addr(f, 0), 32'h1);
+    write_check(feed_addr(f, 0), 32'h0);
+    check_outputs();
+  endtask
+
   task automatic test_strobes();
     foreach (TIMING_REGISTERS[i]) begin
       write_check(TIMING_REGISTERS[i], $urandom);
@@ -1538,6 +1620,7 @@ module tb;
     test_reset_values();
     test_strobes();
     test_refused();
+    test_abandoning();
     test_interrupts();
     test_histogram();
     test_counters();
