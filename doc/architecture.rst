@@ -181,6 +181,18 @@ end. Packet overhead is about four cycles (descriptor load, response, PKT, END).
 The message time is computed behind the walker in two stages: the 16 x 24 product as two 16 x 12 halves,
 then their sum with sof[39:0]. The carry into sof[53:40] is added in the event register.
 
+Feed disable
+~~~~~~~~~~~~
+
+The parser keeps a copy of the descriptor FIFO's order with the feed of every waiting packet or heartbeat and
+a cut bit, set in any cycle in which that feed's ENABLE is clear. The walker takes the bit with the
+descriptor and keeps setting it from ENABLE while the packet is in admission or in the walk. A cut packet
+with no message released ends at the next walk step with INDEX 0, and the walker marks it to the buffer by
+its head cell one cycle later. The cut bit travels with the events through the time pipeline, so the port
+shows the feed as abandoning until the last event of a cut packet has left. We read ENABLE straight from
+the table here, without a register, so that the host can read ABANDONING in the first access after the
+disable.
+
 Key path and verdict
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -723,6 +735,13 @@ the list. A packet enters it one cycle after the later of its append and its
 completion, because the two additions are registered ahead of the adders, and
 leaves it in the cycle after its pop.
 
+Each lane also has a discard list, built like a delivery list in the same RAMs.
+A port's mark sets an abandoned bit for the packet's head cell and raises a
+per-feed count. The outcome of a marked cell goes to the discard list of its
+feed's lane instead of the delivery list, and the pop of a discard head clears
+the bit and lowers the count. A cell is on at most one list, so the two kinds
+of list share the single append and the single pop of every cycle.
+
 Reader lane
 ~~~~~~~~~~~
 
@@ -738,6 +757,10 @@ Each lane serves the feeds whose lane field names it. It has five parts.
   walker. A lane can therefore pop every second cycle, and one feed every
   fourth.
 - Drop walker: reads one link entry every second cycle and frees the cell.
+- Discard: a ready head of the lane's discard list is popped ahead of the
+  feeds and goes straight to the drop walker, which takes the feed from the
+  response. While it frees such a packet the lane shows its feed as
+  abandoning.
 - Fetch: per feed the lane keeps the current cell of the packet being
   streamed. A feed with fewer than four output slots gets a free slot and a
   link RAM read, and one cycle later the slot learns its beat count and the
@@ -827,12 +850,19 @@ Verification
 The unit testbench (``dv/buffer/tb_buffer.sv``) drives every port as the
 ingress would and every outcome bus as the sequencers would, and checks each
 feed's stream against a model kept in the testbench: packets in outcome order,
-payload bytes, ``tkeep``, ``tuser`` and the counters. The bound checker
-``atk_pkt_buffer_chk`` tracks the owner of every cell and asserts that no cell
-is handed out twice or freed unowned, that free and owned cells add up to the
-buffer, and the AXI-Stream rules on every output. Every phase ends with a drain
-that waits for all cells to come back and checks the free count, the
-unreserved count and every feed's cell count.
+payload bytes, ``tkeep``, ``tuser`` and the counters. The testbench also keeps
+the packet that owns every cell, from the admission response or the writer's
+grant to the lane's free, and fails on a cell given to a packet while another
+owns it or freed while no packet owns it. The bound checker
+``atk_pkt_buffer_chk`` follows every cell through writing, stored (its
+packet's last link record drained), taken by a lane and free, and asserts that
+no cell is handed out twice, that only the lane that took a packet frees its
+cells, that a packet is taken only once stored, that a chain holds its reserved
+cells less those returned, that marked packets are taken only from a discard
+list and get count 0 outcomes, that free and owned cells add up to the buffer,
+and the AXI-Stream rules on every output. Every phase ends with a drain that
+waits for all cells to come back and checks the free count, the unreserved
+count, every feed's cell count and the testbench's cell owners.
 
 .. list-table::
    :header-rows: 1
@@ -864,6 +894,21 @@ unreserved count and every feed's cell count.
      - pass, the started packet arrives whole, the later packets are freed
        during the stall, no cell comes back while its payload arrives, the
        next packet after the discards has no gap marker
+   * - feed disabled, output kept; feed disabled, output cleared
+     - the last feed's consumer stalls after the first beat of a 4,000-byte
+       packet, a complete packet waits behind it and two packets a port
+       arrive; at the disable every arriving packet without an outcome whose
+       payload has not ended is cut off and marked, and gets a count 0
+       outcome at least three cycles after its mark, before or after its last
+       payload beat; one packet that had released messages keeps its count 4
+       outcome; the feed is enabled again as soon as it shows no abandoned
+       packet, while the other feeds run at line rate
+     - pass, 8 packets cut off in each run, every one freed during the stall
+       and never streamed, the feed shown as abandoning while any of them
+       holds a cell (its last cells reach the free list within 4 * NUM_PORTS
+       cycles), outcomes on both sides of the payload end, the old packets
+       streamed or discarded as their output enable says and the new ones
+       behind them
    * - feed 0 ready, feed 0 stalled
      - line-rate traffic, output quota 48 cells, consumer of feed 0 ready, then
        stalled for the whole run

@@ -725,10 +725,16 @@ Feed ``f`` sits at ``0x1000 + f * 0x40``.
      - SILENCE_TO
      - [31:0] ns
      - 0
+   * - 0x30
+     - STATUS
+     - [0] ABANDONING, RO
+     - 0
 
-All feed registers are RW. CTRL can be written at any time. Every other feed register is refused while the
-feed's ENABLE is set. LINES is refused when PORT_A, PORT_B, PORT_R or LANE is not below NUM_PORTS, and
-WINDOW is refused above 64.
+All feed registers but STATUS are RW. CTRL can be written at any time, except that a write that sets ENABLE
+is refused while STATUS.ABANDONING is set. Every other feed register is refused while the feed's ENABLE is
+set. LINES is also refused while ABANDONING is set, and when PORT_A, PORT_B, PORT_R or LANE is not below
+NUM_PORTS, and WINDOW is refused above 64. ABANDONING tells that packets cut off by the last disable are
+still in the block (see Feed disable and enable in the sequencer section).
 
 Group table
 ~~~~~~~~~~~
@@ -860,8 +866,8 @@ Write rules at a glance
      - CTRL
      - the port is disabled (own ENABLE or CONTROL.ENABLE clear)
    * - feed
-     - CTRL
-     - the feed is disabled
+     - CTRL, but ENABLE only while STATUS.ABANDONING is clear
+     - the feed is disabled, and for LINES also ABANDONING is clear
    * - group
      - none
      - the entry's old and new feed are disabled
@@ -1031,6 +1037,14 @@ Ports
      - out
      - 1, 256
      - admission refusal records for ring 3, no ready
+   * - ``m_abandon_valid``, ``m_abandon_cell``, ``m_abandon_feed``
+     - out
+     - 1, 10, 5
+     - mark of an abandoned packet by its head cell, no ready
+   * - ``abandoning``
+     - out
+     - NUM_FEEDS
+     - the feed has abandoned packets or heartbeats in this port
    * - ``cnt_port``
      - out
      - ATK_CP_W
@@ -1128,7 +1142,7 @@ Events
 ~~~~~~
 
 One event at most is sent a cycle. An admitted packet gives one PKT, then its MSG events in index order,
-then one END. A packet refused by the feed quota gives one REFUSED event and nothing else. Fields not listed
+then one END (an abandoned packet may end early, see Abandoned packets). A packet refused by the feed quota gives one REFUSED event and nothing else. Fields not listed
 for a kind are zero.
 
 .. list-table::
@@ -1161,6 +1175,28 @@ stand, END carries their number with TRUNC set, and both TRUNCATED and MALFORMED
 * a message would run past the UDP payload end,
 * the payload ends before COUNT messages (a length field would start at or cross the payload end),
 * COUNT messages end before the payload end.
+
+Abandoned packets
+~~~~~~~~~~~~~~~~~
+
+A packet is open in the port from its header decision until its END, or its
+REFUSED event, has been on ``m_ev``, and a heartbeat until its PKT has. When
+the ENABLE bit of the packet's feed in ``cfg_feed`` is clear in any cycle while
+it is open, the packet is abandoned and ``abandoning`` of the feed is set from
+the next cycle on, for as long as it is open.
+
+An abandoned packet that has released no message releases none. In the first
+cycle in which the walker holds it after its admission response, and no
+earlier than the cycle after ENABLE was seen clear, it sends END with INDEX 0
+and TRUNC set, and ``m_abandon_valid`` pulses in the next cycle with the
+packet's head cell and feed. Its payload follows on ``m_pl`` as for any
+admitted packet. The END counts neither TRUNCATED nor MALFORMED. The mark
+leaves two cycles before the END reaches ``m_ev``, so the buffer always has it
+before the packet's outcome.
+
+An abandoned packet that has released a message, and a heartbeat, give their
+events as before. A packet whose admission is refused gives its REFUSED event,
+record and count as before.
 
 Payload stream
 ~~~~~~~~~~~~~~
@@ -1249,7 +1285,7 @@ Counters
      - frame dropped by the header checks, as in the table above, and MALFORMED also once per truncated
        packet
    * - TRUNCATED
-     - END with TRUNC set
+     - END with TRUNC set, except the END of an abandoned packet
    * - REFUSED
      - refused admission
    * - NO_TEMPLATE
@@ -1374,8 +1410,11 @@ Line L is taken from port ``PORT_A``, ``PORT_B`` or ``PORT_R`` of the feed entry
 when the event's feed is this feed, its line is L, bit L of ``LINE_EN`` is set and
 the feed is enabled. Events of other feeds and of other lines on the same port
 are ignored. The MSG and END events of a packet whose PKT was taken are taken
-until its END, even after the feed or the line is disabled. A MSG event taken
-at cycle c gets its verdict on ``m_vd_valid[L]`` and ``m_vd_data[2L+1:2L]`` at
+until its END, even after the feed or the line is disabled. A PKT event that is
+not a heartbeat is taken whatever ``ENABLE`` and ``LINE_EN`` hold. The ports
+admit no packet of a disabled feed, so such a PKT belongs to a packet admitted
+before the disable, and taking it gives that packet its outcome. Such a packet
+starts no session and is never current. A MSG event taken at cycle c gets its verdict on ``m_vd_valid[L]`` and ``m_vd_data[2L+1:2L]`` at
 cycle c + ``ATK_SEQ_LAT`` (4), exactly. Other events get no verdict.
 
 A port sends a REFUSED event (``ATK_EV_REFUSED``) for a packet that matched the
@@ -1758,22 +1797,62 @@ fault. A build with numbers of 32 bits or fewer (``SEQ_W``) has no session fault
 Feed disable and enable
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Clearing ``ENABLE`` of a feed with traffic on its lines stops the sequencer
-taking new PKT, heartbeat and REFUSED events of the feed, and the ports stop
-admitting its packets. Messages of packets still arriving get DROP from the
-next cycle on. Every held packet is passed through the release step, one a
-cycle, and every packet still arriving gets an outcome of count 0 at its END, so
-the buffer frees all their cells. An open owner instead sends its outcome at its
-END with the run it delivered before the disable. While ``OUT_EN`` stays set the
-lane streams that packet whole, and a write that also clears ``OUT_EN`` discards
-it (see Output enable and output quota). Outcomes already sent are streamed as
+A write that clears ``ENABLE`` of a feed takes effect in cycle D, the first
+cycle of its response. From D on the ports admit no new packet of the feed
+(its frames count as IGNORED), and the sequencer takes no heartbeat or REFUSED
+event of the feed. Every packet of the feed that a port has accepted for
+admission (its headers decided while the feed was enabled) and whose END it has
+not sent by D is abandoned, and so is a heartbeat of the feed still waiting in
+a port. What happens to a packet depends on how far its port has walked it.
+
+- A packet that has released no message by the end of cycle D releases none
+  from then on. Its port sends its PKT when the admission response comes, if it
+  has not done so, then its END at once with INDEX 0 and TRUNC set, and marks
+  it to the buffer (see Abandoned packets in the port section). Its payload is
+  stored as usual. The buffer frees its cells once the payload has ended and
+  its outcome has come, and never streams it. A packet whose admission is
+  refused after D gives its REFUSED event and refusal record as usual.
+- A packet that has released messages by then goes on to its END as before,
+  and its later messages get DROP.
+
+The sequencer handles the packets it holds and the packets still arriving as
+follows. Messages of packets still arriving get DROP from the cycle after D on.
+Every held packet is passed through the release step, one a cycle, and every
+packet still arriving gets an outcome of count 0 at its END, so the buffer
+frees all their cells. An open owner instead sends its outcome at its END with
+the run it delivered before the disable. While ``OUT_EN`` stays set the lane
+streams that packet whole, and a write that also clears ``OUT_EN`` discards it
+(see Output enable and output quota). Outcomes already sent are streamed as
 usual. Records already queued are sent, and no new hole, gap or lost record is
 made. Other feeds are not touched.
 
+STATUS.ABANDONING of the feed is set while an abandoned packet is left in the
+block:
+
+- every abandoned packet and heartbeat, in its port, from D until its END (or
+  its REFUSED event, or the heartbeat's PKT) has been on the port's event bus;
+- a packet that released no message, in the buffer, from the port's mark until
+  its lane has freed its last cell. The freed cells reach the free list at most
+  4 * NUM_PORTS cycles later.
+
+The bit is set by D + 2, so every access that starts after the disable's
+response sees it. It does not rise when no packet or heartbeat of the feed was
+waiting or being walked in a port at D. Once clear it stays clear until the
+next disable, because the ports accept no packet of a disabled feed. While it
+is set, a CTRL write that sets ``ENABLE`` is refused (SLVERR, nothing changes),
+and so is a LINES write, because the sequencer follows the abandoned packets on
+the ports they came from. The host that wants the feed back polls STATUS until
+it reads 0 and then writes CTRL. A packet that had released messages is covered
+only up to its END. If its outcome has a count above 0, it is then streamed at
+its consumer's pace whatever ABANDONING shows.
+
 Setting ``ENABLE`` again clears the sessions, E, the index and the heartbeat
-mark. Packets that started before the enable and are still arriving get
-DROP for their messages and an outcome of count 0. The first packet after the
-enable starts the first session at its own first number.
+mark. Because the enable waits for ABANDONING, no event of a packet decided
+before the disable reaches the sequencer after the enable, and every packet cut
+off before its first message has had its outcome and has freed its cells. The
+first packet after the enable starts the first session at its own first
+number. A packet from before the disable that still waits for its consumer
+comes first on the stream.
 
 Holes declared at once
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2139,6 +2218,14 @@ Buses of several ports or feeds are flattened, element ``i`` at ``[i*W +: W]``.
      - in, out, in
      - NUM_FEEDS, NUM_FEEDS, NUM_FEEDS x ATK_PO_W
      - packet outcomes from the sequencers
+   * - ``s_abandon_valid``, ``s_abandon_cell``, ``s_abandon_feed``
+     - in
+     - NUM_PORTS each, x 10, x 5
+     - marks of abandoned packets from the ports, no ready
+   * - ``feed_abandoned``
+     - out
+     - NUM_FEEDS
+     - the feed has marked packets whose cells are not all freed
    * - ``m_axis_*``
      - out (``tready`` in)
      - per feed
@@ -2243,6 +2330,24 @@ A packet held in the sequencer's reorder window is on no list. Its outcome is
 sent only when it is released, and the buffer appends it like the outcome of a
 live delivery. The buffer does not read ``ATK_PO_HELD`` or ``ATK_PO_LINE``.
 
+Abandoned packets
+~~~~~~~~~~~~~~~~~
+
+A port marks a packet it abandoned on ``s_abandon_*`` by its head cell and
+feed, two cycles before the packet's END appears on its event bus, and so
+before the packet's outcome can come. Its outcome, which has count 0, may come before or after its
+last payload beat. It does not go on the feed's delivery list but on the
+discard list of the feed's lane, and the lane frees the packet once its payload
+has ended, whatever the feed's stream is doing. The packet is never streamed,
+holds back no other packet and pulses no counter. ``feed_abandoned`` of the
+feed is set from the second cycle after the mark until the lane's walker has
+freed the packet's last cell, and the cells reach the free list at most
+4 * NUM_PORTS cycles after that.
+
+An abandoned packet's outcome must come after its mark, which the ports ensure,
+so a sequencer may send it at any time after the packet's END. Every other
+outcome is handled as above, whether or not the feed is enabled.
+
 Output streams
 ~~~~~~~~~~~~~~
 
@@ -2293,7 +2398,9 @@ The buffer does not read ``ATK_FT_ENABLE``. When a feed is disabled under
 traffic, its sequencer sends count 0 outcomes for the packets it holds and for
 those still arriving. A packet whose stream has started is finished as above,
 and the count 0 packets behind it are freed as they reach the head, even while
-its consumer holds ``tready`` low.
+its consumer holds ``tready`` low. The packets the ports abandoned go to the
+discard list instead (see Abandoned packets), so they are freed even when
+complete packets wait on the list for a stalled consumer.
 
 The output backlog of a feed is the sum of the reserved cells of its packets
 that are complete and still wait on its delivery list, count 0 packets

@@ -52,7 +52,8 @@ Unit testbenches
    * - ``test-buffer``, ``test-buffer_large``
      - packet buffer and output lanes
      - streams against a model under random sizes, reader stalls, quota drops, drain to empty, reset in
-       mid-traffic, minimum packets on every port, a stalled consumer
+       mid-traffic, minimum packets on every port, a stalled consumer, a feed disabled with packets cut off
+       while they are written and one packet streaming, the testbench's own model of cell ownership
    * - ``test-records``
      - record writer and ring DMA
      - host memory against a model: ring wrap, ring full with slow responses, filters, error and restart,
@@ -63,8 +64,9 @@ Unit testbenches
        snapshot under traffic
    * - ``test-csr``
      - CSR
-     - every register against a model of the register map, refused writes, counter saturation and snapshot,
-       access in the first cycle after reset
+     - every register against a model of the register map, refused writes (an enable or LINES while a feed
+       shows ABANDONING), STATUS read right behind a disable, counter saturation and snapshot, access in the
+       first cycle after reset
 
 Reorder tests
 -------------

@@ -51,10 +51,14 @@ What is built and runs in the tests today:
   held head's range (T4), a truncated coverer hands the rest of its copy back (T1), a live copy that runs past
   the carrier of expected is held from there, heads are released one a cycle, and a session change flushes
   the old session's holes and held packets through the release step (R7). A feed can be disabled and
-  enabled while its lines carry traffic. Parts of the reorder design are still missing (see known issues).
+  enabled while its lines carry traffic: the ports cut off the feed's packets that have not released a
+  message, the buffer frees them without streaming them, the feed's STATUS register shows ABANDONING until
+  they are gone, and an enable is refused until then. Parts of the reorder design are still missing (see
+  known issues).
 - Shared packet buffer: 256-byte cells over single-port banks with rotating cell starts, free list, per-feed
-  admission quota, delivery lists, and one output lane per port with a per-feed skid, output enable and an
-  output quota that drops the oldest unstreamed packets with a gap marker.
+  admission quota, delivery lists, a discard list per lane for packets cut off by a feed disable, and one
+  output lane per port with a per-feed skid, output enable and an output quota that drops the oldest
+  unstreamed packets with a gap marker.
 - Join crossbar with exact per-bank arrival order and one queue per bank, and hash join banks with two tables, eight ways compared per
   operation, full forwarding, a stash with relocation before any eviction, window and completion rules, the
   earlier-copy shift, and a sweeper.
@@ -181,6 +185,19 @@ by reading the design.
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
   its output is disabled and its delivery list empty.
+- No top-level scenario yet disables a feed while a port holds one of its packets, so the ports' cut-off and
+  the STATUS bit are tested only in units (`test-buffer`, `test-csr`) and by the bound checkers. A scratch
+  top-level run with 40 disables among back-to-back packets (not in the suite, because the reference model
+  counts the frame of a cut packet as ignored and does not know abandonment) cut off 5 packets, left no cell
+  and fired no checker; the same run before the change left 6 cells. `ro_feed_disable` cuts off no packet.
+- STATUS.ABANDONING clears when the lane has handed the last cell of the feed's last abandoned packet to its
+  free queue. The cells reach the free list up to 4 x NUM_PORTS cycles later, so an admission right after the
+  enable can still find them counted against the feed's quota.
+- Reading the design: ABANDONING does not wait for the sequencer to pass the packets it held at the disable
+  (one a cycle, up to 64). A feed with held packets and nothing open in its ports can be enabled again while
+  the release step is still passing them, and the sequencer's behaviour then is not tested.
+- The sequencer takes the PKT of an admitted packet while its feed is disabled, so that the packet gets its
+  outcome. The sequencer's proof and the feed-protocol model do not include disable and enable.
 - Ring counters (written, dropped, filtered) are paid out at one pulse a cycle, so after a burst a snapshot can
   lag the events by a few cycles. The totals are exact once traffic stops, and `snapshot_traffic` checks the
   counters under traffic only against that rule.
@@ -221,7 +238,8 @@ by reading the design.
   buffer and ingress units are not in `make mutants-ci`.
 - Proofs and coverage are not in CI. Run by hand: the crossbar proof (bounded, depth 11), the bank proof
   against a one-operation model (bounded, depth 22 and once 25; eight buckets of two ways, three keys, window
-  1; it leaves out the sweeper, the stash, relocation and eviction), the buffer's ownership proof (depth 36),
+  1; it leaves out the sweeper, the stash, relocation and eviction), the buffer's ownership proof (depth 36,
+  with no packet abandoned, so the discard lists are not covered),
   and the sequencer proof at 8-bit numbers (`make formal-sequencer`, which fails as the item above says).
   The buffer's no-leak task was stopped at step 43 without a result. Line and branch coverage is not collected.
 - The Murphi feed-protocol model (`make model`, about two minutes) runs numbers 1 to 3 with windows of 1 and 2
