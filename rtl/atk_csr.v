@@ -64,6 +64,7 @@ module atk_csr #(
     input  wire                               s_hrd_valid,
     input  wire [                       63:0] s_hrd_data,
     output wire                               snapshot,
+    input  wire                               stats_swap_ready,
     // status and counters
     input  wire                               init_done,
     input  wire [    NUM_PORTS*`ATK_CP_W-1:0] cnt_port,
@@ -338,6 +339,8 @@ module atk_csr #(
   reg irq_reg;
   reg snapshot_reg;
   reg clear_reg;
+  reg snapshot_pending_reg;
+  reg pending_clear_reg;
   reg [NUM_RINGS*27-1:0] ring_base_lo_reg;  // address bits 31:5
   reg [NUM_RINGS*32-1:0] ring_base_hi_reg;
   reg [NUM_RINGS*5-1:0] ring_size_reg;
@@ -366,7 +369,7 @@ module atk_csr #(
         WORD_BUILD0: local_word = {BUILD_DOMAINS, BUILD_BANKS, BUILD_FEEDS, BUILD_PORTS};
         WORD_BUILD1: local_word = {BUILD_CELLS, BUILD_GROUPS, BUILD_TEMPLATES};
         WORD_CONTROL: local_word = {31'd0, control_enable_reg};
-        WORD_STATUS: local_word = {30'd0, hist_busy_reg, init_done_reg};
+        WORD_STATUS: local_word = {29'd0, snapshot_pending_reg, hist_busy_reg, init_done_reg};
         WORD_IRQ_ENABLE: local_word = {27'd0, irq_enable_reg};
         WORD_IRQ_CAUSE: local_word = {27'd0, irq_cause_reg};
         WORD_SNAPSHOT: local_word = snapshot_count_reg;
@@ -429,6 +432,16 @@ module atk_csr #(
   wire ring_commit = commit && ring_hit;
   wire hist_commit = commit && hist_hit;
   wire take_snapshot = global_commit && global_word == WORD_SNAPSHOT && ones_reg[0];
+  wire take_clear = take_snapshot && ones_reg[1];
+
+  // SNAPSHOT HOLD
+  // A TAKE that finds the statistics unit still scrubbing waits here, and a
+  // later TAKE joins it. Counters and histograms then move on the same pulse.
+  wire snapshot_held = snapshot_pending_reg && !snapshot_reg;
+  wire snapshot_wanted = snapshot_held || take_snapshot;
+  wire snapshot_fire = snapshot_wanted && stats_swap_ready;
+  wire clear_wanted = (snapshot_held && pending_clear_reg) || take_clear;
+
   wire [4:0] cause_clear = (global_commit && global_word == WORD_IRQ_CAUSE) ? ones_reg[4:0] : 5'd0;
   wire [4:0] cause_set = {init_done && !init_done_reg, ring_error_set};
 
@@ -447,13 +460,18 @@ module atk_csr #(
       irq_reg <= 1'b0;
       snapshot_reg <= 1'b0;
       clear_reg <= 1'b0;
+      snapshot_pending_reg <= 1'b0;
+      pending_clear_reg <= 1'b0;
     end else begin
       init_done_reg <= init_done;
       irq_cause_reg <= (irq_cause_reg & ~cause_clear) | cause_set;
       irq_reg <= |(irq_cause_reg & irq_enable_reg);
-      snapshot_reg <= take_snapshot;
-      clear_reg <= take_snapshot && ones_reg[1];
-      if (take_snapshot) snapshot_count_reg <= snapshot_count_reg + 32'd1;
+      snapshot_reg <= snapshot_fire;
+      clear_reg <= snapshot_fire && clear_wanted;
+      // Pending still reads 1 in the pulse cycle and clears after it.
+      snapshot_pending_reg <= snapshot_held || (take_snapshot && !stats_swap_ready);
+      pending_clear_reg <= clear_wanted;
+      if (snapshot_fire) snapshot_count_reg <= snapshot_count_reg + 32'd1;
       if (global_commit) begin
         case (global_word)
           WORD_CONTROL: control_enable_reg <= merged_reg[0];

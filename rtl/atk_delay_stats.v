@@ -16,6 +16,7 @@ module atk_delay_stats #(
     input  wire [    NUM_FEEDS*`ATK_SK_W-1:0] s_sk_data,
     input  wire [NUM_DOMAINS*4*`ATK_PM_W-1:0] cfg_pairmap,
     input  wire                               snapshot,
+    output wire                               swap_ready,
     input  wire                               s_hrd_valid,
     output wire                               s_hrd_ready,
     input  wire [                        6:0] s_hrd_hist,
@@ -98,7 +99,6 @@ module atk_delay_stats #(
   reg                            init_done_reg;
   reg                            active_reg;
   reg  [                    1:0] epoch_reg;
-  reg                            snap_pending_reg;
   reg                            scrub_active_reg;
   reg  [               ADDR_W:0] scrub_addr_reg;
   reg                            scrub_check_reg;  // scrub read returns this cycle
@@ -350,9 +350,15 @@ module atk_delay_stats #(
   endgenerate
 
   // INITIALIZATION, SWAP AND SCRUB
+  // The CSR holds a snapshot until swap_ready and sends it in the next cycle,
+  // so every pulse swaps at once. A read accepted now would still be in
+  // flight then, which is why it drops the ready.
   reg read_busy;
-  wire swap = snap_pending_reg && init_done_reg && !scrub_active_reg && !scrub_check_reg &&
-      !read_busy && (drain_reg == 3'd0);
+  wire swap_idle = init_done_reg && !scrub_active_reg && !scrub_check_reg && !read_busy &&
+      (drain_reg == 3'd0);
+  wire swap = snapshot;
+
+  assign swap_ready = swap_idle && !host_accept && !swap;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -361,7 +367,6 @@ module atk_delay_stats #(
       init_done_reg        <= 1'b0;
       active_reg           <= 1'b0;
       epoch_reg            <= 2'b00;
-      snap_pending_reg     <= 1'b0;
       scrub_active_reg     <= 1'b0;
       scrub_addr_reg       <= {(ADDR_W + 1) {1'b0}};
       scrub_check_reg      <= 1'b0;
@@ -374,12 +379,6 @@ module atk_delay_stats #(
           init_active_reg <= 1'b0;
           init_done_reg   <= 1'b1;
         end
-      end
-
-      if (swap) begin
-        snap_pending_reg <= snapshot;
-      end else if (snapshot) begin
-        snap_pending_reg <= 1'b1;
       end
 
       if (swap) begin

@@ -102,6 +102,7 @@ module atk_fh #(
   wire [                        3:0] ring_error;
   wire [                        3:0] ring_error_set;
   wire                               snapshot;
+  wire                               stats_swap_ready;
 
   // INITIALIZATION
   wire [              NUM_BANKS-1:0] bank_init_done;
@@ -462,6 +463,7 @@ module atk_fh #(
       .s_sk_data  (sk_data),
       .cfg_pairmap(cfg_pairmap),
       .snapshot   (snapshot),
+      .swap_ready (stats_swap_ready),
       .s_hrd_valid(hrd_valid),
       .s_hrd_ready(hrd_ready),
       .s_hrd_hist (hrd_hist),
@@ -526,6 +528,7 @@ module atk_fh #(
       .s_hrd_valid       (hrd_rsp_valid),
       .s_hrd_data        (hrd_rsp_data),
       .snapshot          (snapshot),
+      .stats_swap_ready  (stats_swap_ready),
       .init_done         (init_done_reg),
       .cnt_port          (cnt_port),
       .cnt_feed          (cnt_feed),

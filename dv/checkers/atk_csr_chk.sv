@@ -24,7 +24,10 @@ module atk_csr_chk (
     input logic        m_hrd_ready,
     input logic [ 6:0] m_hrd_hist,
     input logic [ 6:0] m_hrd_word,
-    input logic        snapshot
+    input logic        snapshot,
+    input logic        stats_swap_ready,
+    input logic        take_snapshot,
+    input logic        snapshot_pending_reg
 );
 
   // OUTSTANDING TRANSFERS
@@ -106,8 +109,6 @@ module atk_csr_chk (
   // PULSES AND HISTOGRAM REQUEST
   a_snapshot_pulse :
   assert property (@(posedge clk) disable iff (rst) snapshot |=> !snapshot);
-  a_snapshot_in_b :
-  assert property (@(posedge clk) disable iff (rst) snapshot |-> s_axil_bvalid);
   a_restart_pulse :
   assert property (@(posedge clk) disable iff (rst) |cfg_ring_restart |=> cfg_ring_restart == 4'd0);
   a_restart_in_b :
@@ -120,6 +121,26 @@ module atk_csr_chk (
       m_hrd_word
   ));
 
+  // SNAPSHOT HOLD
+  a_snapshot_after_ready :
+  assert property (@(posedge clk) disable iff (rst) snapshot |-> $past(stats_swap_ready));
+  a_snapshot_asked :
+  assert property (@(posedge clk) disable iff (rst) snapshot |-> snapshot_pending_reg || $past(
+      take_snapshot
+  ));
+  a_take_in_b_or_held :
+  assert property (@(posedge clk) disable iff (rst)
+      take_snapshot |=> s_axil_bvalid && (snapshot || snapshot_pending_reg));
+  a_pending_kept :
+  assert property (@(posedge clk) disable iff (rst)
+      snapshot_pending_reg && !snapshot |=> snapshot_pending_reg);
+  a_pending_first_chance :
+  assert property (@(posedge clk) disable iff (rst)
+      snapshot_pending_reg && !snapshot && stats_swap_ready |=> snapshot);
+  a_pending_ends :
+  assert property (@(posedge clk) disable iff (rst)
+      snapshot && !take_snapshot |=> !snapshot_pending_reg);
+
   // COVERAGE
   c_read_write_wait :
   cover property (@(posedge clk) disable iff (rst) s_axil_arvalid && s_axil_awvalid && s_axil_wvalid);
@@ -127,33 +148,41 @@ module atk_csr_chk (
   cover property (@(posedge clk) disable iff (rst) s_axil_bvalid && s_axil_bresp == 2'b10);
   c_decerr :
   cover property (@(posedge clk) disable iff (rst) s_axil_rvalid && s_axil_rresp == 2'b11);
+  c_snapshot_held :
+  cover property (@(posedge clk) disable iff (rst) take_snapshot && !stats_swap_ready);
+  c_snapshot_merged :
+  cover property (@(posedge clk) disable iff (rst)
+      take_snapshot && snapshot_pending_reg && !snapshot);
 
 endmodule
 
 bind atk_csr atk_csr_chk u_atk_csr_chk (
-    .clk             (clk),
-    .rst             (rst),
-    .s_axil_awaddr   (s_axil_awaddr),
-    .s_axil_awvalid  (s_axil_awvalid),
-    .s_axil_awready  (s_axil_awready),
-    .s_axil_wdata    (s_axil_wdata),
-    .s_axil_wstrb    (s_axil_wstrb),
-    .s_axil_wvalid   (s_axil_wvalid),
-    .s_axil_wready   (s_axil_wready),
-    .s_axil_bresp    (s_axil_bresp),
-    .s_axil_bvalid   (s_axil_bvalid),
-    .s_axil_bready   (s_axil_bready),
-    .s_axil_araddr   (s_axil_araddr),
-    .s_axil_arvalid  (s_axil_arvalid),
-    .s_axil_arready  (s_axil_arready),
-    .s_axil_rdata    (s_axil_rdata),
-    .s_axil_rresp    (s_axil_rresp),
-    .s_axil_rvalid   (s_axil_rvalid),
-    .s_axil_rready   (s_axil_rready),
-    .cfg_ring_restart(cfg_ring_restart),
-    .m_hrd_valid     (m_hrd_valid),
-    .m_hrd_ready     (m_hrd_ready),
-    .m_hrd_hist      (m_hrd_hist),
-    .m_hrd_word      (m_hrd_word),
-    .snapshot        (snapshot)
+    .clk                 (clk),
+    .rst                 (rst),
+    .s_axil_awaddr       (s_axil_awaddr),
+    .s_axil_awvalid      (s_axil_awvalid),
+    .s_axil_awready      (s_axil_awready),
+    .s_axil_wdata        (s_axil_wdata),
+    .s_axil_wstrb        (s_axil_wstrb),
+    .s_axil_wvalid       (s_axil_wvalid),
+    .s_axil_wready       (s_axil_wready),
+    .s_axil_bresp        (s_axil_bresp),
+    .s_axil_bvalid       (s_axil_bvalid),
+    .s_axil_bready       (s_axil_bready),
+    .s_axil_araddr       (s_axil_araddr),
+    .s_axil_arvalid      (s_axil_arvalid),
+    .s_axil_arready      (s_axil_arready),
+    .s_axil_rdata        (s_axil_rdata),
+    .s_axil_rresp        (s_axil_rresp),
+    .s_axil_rvalid       (s_axil_rvalid),
+    .s_axil_rready       (s_axil_rready),
+    .cfg_ring_restart    (cfg_ring_restart),
+    .m_hrd_valid         (m_hrd_valid),
+    .m_hrd_ready         (m_hrd_ready),
+    .m_hrd_hist          (m_hrd_hist),
+    .m_hrd_word          (m_hrd_word),
+    .snapshot            (snapshot),
+    .stats_swap_ready    (stats_swap_ready),
+    .take_snapshot       (take_snapshot),
+    .snapshot_pending_reg(snapshot_pending_reg)
 );

@@ -16,8 +16,13 @@ module atk_delay_stats_chk #(
     input logic                      s_hrd_ready,
     input logic                      m_hrd_valid,
     input logic                      init_done,
+    input logic                      snapshot,
+    input logic                      swap_ready,
+    input logic                      swap_idle,
     input logic                      swap,
     input logic                      scrub_active_reg,
+    input logic                      scrub_check_reg,
+    input logic                      read_busy,
     input logic                      scrub_issue,
     input logic                      host_accept,
     input logic [               2:0] drain_reg
@@ -36,8 +41,23 @@ module atk_delay_stats_chk #(
   a_no_read_before_init :
   assert property (@(posedge clk) disable iff (rst) !init_done |-> !s_hrd_ready);
 
+  // SWAP
   a_swap_after_scrub :
-  assert property (@(posedge clk) disable iff (rst) swap |-> !scrub_active_reg);
+  assert property (@(posedge clk) disable iff (rst)
+      swap |-> init_done && !scrub_active_reg && !scrub_check_reg && !read_busy && drain_reg == 3'd0);
+
+  // The histograms swap in the pulse's own cycle, the one the counters take their shadows in.
+  a_swap_on_pulse :
+  assert property (@(posedge clk) disable iff (rst) swap == snapshot);
+
+  a_pulse_after_ready :
+  assert property (@(posedge clk) disable iff (rst) snapshot |-> $past(swap_ready));
+
+  a_ready_kept :
+  assert property (@(posedge clk) disable iff (rst) swap_ready |=> swap_idle);
+
+  c_ready_dropped_by_read :
+  cover property (@(posedge clk) disable iff (rst) swap_idle && host_accept);
 
   a_frozen_side_after_drain :
   assert property (@(posedge clk) disable iff (rst) (scrub_issue || host_accept) |->
@@ -75,8 +95,13 @@ bind atk_delay_stats atk_delay_stats_chk #(
     .s_hrd_ready     (s_hrd_ready),
     .m_hrd_valid     (m_hrd_valid),
     .init_done       (init_done),
+    .snapshot        (snapshot),
+    .swap_ready      (swap_ready),
+    .swap_idle       (swap_idle),
     .swap            (swap),
     .scrub_active_reg(scrub_active_reg),
+    .scrub_check_reg (scrub_check_reg),
+    .read_busy       (read_busy),
     .scrub_issue     (scrub_issue),
     .host_accept     (host_accept),
     .drain_reg       (drain_reg)
