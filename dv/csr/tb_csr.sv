@@ -118,6 +118,7 @@ module tb;
   logic s_hrd_valid = 1'b0;
   logic [63:0] s_hrd_data = '0;
   logic snapshot;
+  logic stats_swap_ready;
   logic init_done = 1'b0;
   logic [NUM_PORTS*CP_W-1:0] cnt_port = '0;
   logic [NUM_FEEDS*CF_W-1:0] cnt_feed = '0;
@@ -181,6 +182,7 @@ module tb;
       .s_hrd_valid       (s_hrd_valid),
       .s_hrd_data        (s_hrd_data),
       .snapshot          (snapshot),
+      .stats_swap_ready  (stats_swap_ready),
       .init_done         (init_done),
       .cnt_port          (cnt_port),
       .cnt_feed          (cnt_feed),
@@ -338,6 +340,10 @@ module tb;
   bit init_model = 0;
   bit [4:0] cause_model = 0;
   bit [31:0] snapshot_count_model = 0;
+  bit pending_model = 0;
+  bit pending_clear_model = 0;
+  bit write_take = 0;  // TAKE and CLEAR of the write in flight
+  bit write_clear = 0;
   bit [63:0] hist_data_model = 0;
   int hist_requests_model = 0;
   bit hist_busy_known = 1;
@@ -515,6 +521,8 @@ module tb;
     end
     cause_model = 0;
     snapshot_count_model = 0;
+    pending_model = 0;
+    pending_clear_model = 0;
     hist_data_model = 0;
     hist_requests_model = 0;
     foreach (cnt_acc[i]) begin
@@ -543,7 +551,7 @@ module tb;
         A_BUILD1: return {NUM_CELLS[15:0], 8'd64, NUM_TEMPLATES[7:0]};
         A_STATUS: begin
           if (!hist_busy_known) dont_care = 32'h2;
-          return {30'd0, 1'b0, init_model};
+          return {29'd0, pending_model, 1'b0, init_model};
         end
         A_IRQ_CAUSE: return {27'd0, cause_model};
         A_SNAPSHOT: return snapshot_count_model;
@@ -577,6 +585,8 @@ module tb;
     bit [31:0] merged = (old & ~mask) | (data & mask);
     bit [31:0] ones = data & mask;
     bit allow;
+    write_take  = 0;
+    write_clear = 0;
     if (kind == K_UNMAPPED) return DECERR;
     case (kind)
       K_GLOBAL:
@@ -624,7 +634,8 @@ module tb;
 
     if (kind == K_GLOBAL && a == A_IRQ_CAUSE) cause_model &= ~ones[4:0];
     else if (kind == K_GLOBAL && a == A_SNAPSHOT) begin
-      if (ones[0]) snapshot_count_model++;
+      write_take  = ones[0];
+      write_clear = ones[0] && ones[1];
     end else if (kind == K_HIST) begin
       mreg[a] = merged & store_mask(kind, word);
       hist_data_model = {
@@ -723,7 +734,6 @@ module tb;
   // COUNTER PULSES AND MODEL
   int pulse_percent = 0;
   bit pulse_all = 0;
-  bit clear_expected = 0;
   int snapshots_seen = 0;
   longint snapshot_cycle = -1;
   logic [NUM_PORTS*CP_W-1:0] port_prev = '0;
@@ -757,18 +767,71 @@ module tb;
     endcase
   endfunction
 
+  // STATISTICS UNIT READY
+  // The unit cannot swap in the pulse cycle, for scrub_model_cycles after a
+  // pulse, while ready_hold is set, and in random cycles below ready_percent.
+  int ready_percent = 100;
+  int scrub_model_cycles = 0;
+  int scrub_left = 0;
+  bit ready_hold = 0;
+  logic ready_base = 1'b1;
+  longint ready_rise_cycle = -1;
+
+  assign stats_swap_ready = ready_base && !snapshot;
+
+  always @(posedge clk) begin
+    #0.5;
+    if (rst) scrub_left = 0;
+    else if (snapshot) scrub_left = scrub_model_cycles;
+    else if (scrub_left > 0) scrub_left--;
+    if (!ready_base && !ready_hold && scrub_left == 0) ready_rise_cycle = cycle;
+    ready_base = !ready_hold && scrub_left == 0 && ($urandom_range(99) < ready_percent);
+  end
+
+  // SNAPSHOT HOLD MODEL
+  // A TAKE commits in the cycle before its B response. The pulse follows the
+  // first cycle from there on in which the unit was ready, and TAKEs that
+  // commit while one is held join it.
+  bit ready_prev = 0;
+  bit bvalid_prev = 0;
+  bit fire_prev = 0;
+  bit clear_now = 0;
+
+  task automatic step_snapshot_model();
+    bit take;
+    bit held;
+    bit fire;
+    take = bvalid && !bvalid_prev && write_take;
+    held = pending_model && !fire_prev;
+    fire = (held || take) && ready_prev;
+    clear_now = fire && ((held && pending_clear_model) || (take && write_clear));
+    checks++;
+    if (snapshot !== fire) fail($sformatf("snapshot pulse %b, model %b", snapshot, fire));
+    pending_clear_model = (held && pending_clear_model) || (take && write_clear);
+    pending_model = held || (take && !ready_prev);
+    checks++;
+    if (dut.snapshot_pending_reg !== pending_model)
+      fail($sformatf("SNAPSHOT_PENDING %b, model %b", dut.snapshot_pending_reg, pending_model));
+    if (fire) snapshot_count_model++;
+    fire_prev = fire;
+  endtask
+
   // At the check point of cycle k the model holds every pulse up to cycle k - 2.
   always @(negedge clk) begin
     #1;
     if (rst) begin
       foreach (cnt_acc[i]) cnt_acc[i] = 0;
+      pending_model = 0;
+      pending_clear_model = 0;
+      fire_prev = 0;
     end else begin
+      step_snapshot_model();
       if (snapshot) begin
         snapshots_seen++;
         snapshot_cycle = cycle;
         foreach (cnt_acc[i]) begin
           cnt_shadow[i] = cnt_acc[i];
-          if (clear_expected) cnt_acc[i] = 0;
+          if (clear_now) cnt_acc[i] = 0;
         end
       end
       foreach (cnt_acc[i]) begin
@@ -777,10 +840,12 @@ module tb;
         cnt_acc[i] = sum > COUNT_MAX ? COUNT_MAX : sum;
       end
     end
+    ready_prev = stats_swap_ready;
+    bvalid_prev = bvalid;
     // a pulse in a cycle that ends in reset is never counted
     port_prev = rst ? '0 : cnt_port;
     feed_prev = rst ? '0 : cnt_feed;
-    out_prev  = rst ? '0 : cnt_out;
+    out_prev = rst ? '0 : cnt_out;
     bank_prev = rst ? '0 : cnt_bank;
     ring_prev = rst ? '0 : cnt_ring;
     glob_prev = rst ? '0 : cnt_glob;
@@ -937,6 +1002,19 @@ module tb;
     end
   endtask
 
+  task automatic do_poll_pending();
+    bit [31:0] data;
+    bit [1:0] response;
+    int reads = 0;
+    do begin
+      axi_read(A_STATUS, data, response);
+      reads++;
+    end while (data[2] && reads < 10000);
+    checks++;
+    if (data[2]) fail("SNAPSHOT_PENDING still set after 10000 reads");
+    check_equal("SNAPSHOT_PENDING model after the poll", pending_model, 0);
+  endtask
+
   task automatic do_read_check(input int a);
     bit [31:0] data;
     bit [ 1:0] response;
@@ -954,6 +1032,7 @@ module tb;
   // elaborated once however many tests call them.
   typedef struct {
     bit outputs;
+    bit poll;
     bit write;
     int address;
     bit [31:0] data;
@@ -970,6 +1049,7 @@ module tb;
       wait (request_queue.size() > 0);
       request = request_queue.pop_front();
       if (request.outputs) do_check_outputs();
+      else if (request.poll) do_poll_pending();
       else if (request.write) do_write_check(request.address, request.data, request.strobe);
       else do_read_check(request.address);
       requests_done++;
@@ -980,6 +1060,7 @@ module tb;
     request_t request;
     int ticket;
     request.outputs = 0;
+    request.poll = 0;
     request.write = 1;
     request.address = a;
     request.data = data;
@@ -989,10 +1070,20 @@ module tb;
     wait (requests_done >= ticket);
   endtask
 
+  // Software waits for SNAPSHOT_PENDING to clear before it reads shadows.
+  task automatic poll_pending();
+    request_t request;
+    int ticket;
+    request = '{outputs: 0, poll: 1, write: 0, address: A_STATUS, data: 0, strobe: 0};
+    ticket  = ++requests_issued;
+    request_queue.push_back(request);
+    wait (requests_done >= ticket);
+  endtask
+
   task automatic check_outputs();
     request_t request;
     int ticket;
-    request = '{outputs: 1, write: 0, address: 0, data: 0, strobe: 0};
+    request = '{outputs: 1, poll: 0, write: 0, address: 0, data: 0, strobe: 0};
     ticket  = ++requests_issued;
     request_queue.push_back(request);
     wait (requests_done >= ticket);
@@ -1002,6 +1093,7 @@ module tb;
     request_t request;
     int ticket;
     request.outputs = 0;
+    request.poll = 0;
     request.write = 0;
     request.address = a;
     request.data = 0;
@@ -1300,7 +1392,6 @@ module tb;
 
   task automatic take_snapshot(input bit clear);
     int seen_before = snapshots_seen;
-    clear_expected = clear;
     write_check(A_SNAPSHOT, clear ? 32'h3 : 32'h1);
     check_equal("snapshot pulses", snapshots_seen - seen_before, 1);
     check_equal("snapshot in the first cycle of the B response", snapshot_cycle,
@@ -1342,9 +1433,9 @@ module tb;
     always @(preload_event) begin
       longint unsigned value;
       value = preload_of(g);
-      dut.u_counters.g_counter[g].u_counter.low_reg   = value[23:0];
+      dut.u_counters.g_counter[g].u_counter.low_reg = value[23:0];
       dut.u_counters.g_counter[g].u_counter.carry_reg = 1'b0;
-      dut.u_counters.g_counter[g].u_counter.high_reg  = value[47:24];
+      dut.u_counters.g_counter[g].u_counter.high_reg = value[47:24];
     end
   end
 
@@ -1395,6 +1486,175 @@ module tb;
     read_all_counters();
     take_snapshot(0);
     read_all_counters();
+  endtask
+
+  // A TAKE that finds the statistics unit busy is answered and held until
+  // the unit is ready, and further TAKEs join it.
+  task automatic wait_for_pulses(input int target);
+    int waited = 0;
+    while (snapshots_seen < target && waited < 20000) begin
+      tick();
+      waited++;
+    end
+    checks++;
+    if (snapshots_seen < target) fail("held snapshot never taken");
+  endtask
+
+  task automatic test_snapshot_hold();
+    int seen_before;
+    pulse_percent = 30;
+    ready_percent = 100;
+    scrub_model_cycles = 0;
+
+    // TAKE, then TAKE with CLEAR, during one hold
+    ready_hold = 1;
+    repeat (5) tick();
+    seen_before = snapshots_seen;
+    write_check(A_SNAPSHOT, 32'h1);
+    check_equal("SNAPSHOT_PENDING model after a held TAKE", pending_model, 1);
+    read_check(A_STATUS);
+    read_check(A_SNAPSHOT);
+    read_check(cnt_addr[0]);
+    read_check(cnt_addr[NUM_COUNTERS-1] + 4);
+    write_check(A_SNAPSHOT, 32'h3);
+    read_check(A_STATUS);
+    repeat (40) tick();
+    check_equal("pulses while held", snapshots_seen - seen_before, 0);
+    ready_hold = 0;
+    wait_for_pulses(seen_before + 1);
+    repeat (10) tick();
+    check_equal("one pulse for two held TAKEs", snapshots_seen - seen_before, 1);
+    check_equal("held snapshot in the cycle after the unit is ready", snapshot_cycle,
+                ready_rise_cycle + 1);
+    poll_pending();
+    read_check(A_STATUS);
+    read_check(A_SNAPSHOT);
+    read_all_counters();
+    take_snapshot(0);
+    read_all_counters();
+
+    // CLEAR on the first TAKE only
+    ready_hold = 1;
+    repeat (3) tick();
+    seen_before = snapshots_seen;
+    write_check(A_SNAPSHOT, 32'h3);
+    write_check(A_SNAPSHOT, 32'h1);
+    write_check(A_SNAPSHOT, 32'h2);
+    read_check(A_STATUS);
+    ready_hold = 0;
+    wait_for_pulses(seen_before + 1);
+    repeat (10) tick();
+    check_equal("one pulse for two held TAKEs and a CLEAR alone", snapshots_seen - seen_before, 1);
+    poll_pending();
+    read_all_counters();
+    take_snapshot(0);
+    read_all_counters();
+
+    // a TAKE right after a snapshot waits for the scrub
+    scrub_model_cycles = 300;
+    seen_before = snapshots_seen;
+    take_snapshot(0);
+    write_check(A_SNAPSHOT, 32'h3);
+    read_check(A_STATUS);
+    check_equal("pulses before the scrub ends", snapshots_seen - seen_before, 1);
+    wait_for_pulses(seen_before + 2);
+    check_equal("held snapshot in the cycle after the unit is ready", snapshot_cycle,
+                ready_rise_cycle + 1);
+    poll_pending();
+    read_check(A_SNAPSHOT);
+    read_all_counters();
+    repeat (400) tick();
+    take_snapshot(0);
+    read_all_counters();
+    scrub_model_cycles = 0;
+    pulse_percent = 0;
+  endtask
+
+  // The unit gets ready in the CHECK or the COMMIT cycle of a second TAKE.
+  // In COMMIT the two join in one pulse. In CHECK the held one goes out in
+  // COMMIT, and the second TAKE is held again.
+  localparam int ST_CHECK = 6;
+  localparam int ST_COMMIT = 7;
+
+  task automatic release_in_state(input int state);
+    forever begin
+      @(posedge clk);
+      #0.2;
+      if (dut.state_reg == state && dut.access_write_reg && dut.access_addr_reg == A_SNAPSHOT / 4)
+        break;
+    end
+    ready_hold = 0;
+  endtask
+
+  task automatic test_snapshot_edges();
+    int seen_before;
+    longint first_b;
+    pulse_percent = 30;
+    ready_percent = 100;
+    scrub_model_cycles = 0;
+
+    ready_hold = 1;
+    repeat (3) tick();
+    seen_before = snapshots_seen;
+    write_check(A_SNAPSHOT, 32'h1);
+    fork
+      release_in_state(ST_COMMIT);
+      write_check(A_SNAPSHOT, 32'h3);
+    join
+    repeat (10) tick();
+    check_equal("ready in COMMIT: one pulse", snapshots_seen - seen_before, 1);
+    check_equal("ready in COMMIT: pulse in the first B cycle", snapshot_cycle, last_b_first_cycle);
+    poll_pending();
+    read_all_counters();
+
+    scrub_model_cycles = 100;
+    ready_hold = 1;
+    repeat (3) tick();
+    seen_before = snapshots_seen;
+    write_check(A_SNAPSHOT, 32'h3);
+    fork
+      release_in_state(ST_CHECK);
+      write_check(A_SNAPSHOT, 32'h1);
+    join
+    first_b = last_b_first_cycle;
+    check_equal("ready in CHECK: first pulse in COMMIT", snapshot_cycle, first_b - 1);
+    check_equal("ready in CHECK: second TAKE held", pending_model, 1);
+    read_check(A_STATUS);
+    wait_for_pulses(seen_before + 2);
+    repeat (10) tick();
+    check_equal("ready in CHECK: two pulses", snapshots_seen - seen_before, 2);
+    poll_pending();
+    read_check(A_SNAPSHOT);
+    read_all_counters();
+    scrub_model_cycles = 0;
+    pulse_percent = 0;
+  endtask
+
+  // Random readiness, scrub lengths and TAKE bursts. The hold model checks
+  // every pulse and SNAPSHOT_PENDING in every cycle.
+  task automatic test_snapshot_random(input int rounds);
+    pulse_percent = 20;
+    for (int n = 0; n < rounds; n++) begin
+      int burst = $urandom_range(1, 3);
+      ready_percent = $urandom_range(5, 100);
+      scrub_model_cycles = $urandom_range(3) == 0 ? 0 : $urandom_range(200);
+      for (int b = 0; b < burst; b++) begin
+        write_check(A_SNAPSHOT, $urandom_range(1) ? 32'h3 : 32'h1);
+        repeat ($urandom_range(20)) tick();
+      end
+      ready_percent = 100;
+      poll_pending();
+      read_check(A_SNAPSHOT);
+      for (int c = 0; c < 12; c++) begin
+        int i = $urandom_range(NUM_COUNTERS - 1);
+        read_check(cnt_addr[i]);
+        read_check(cnt_addr[i] + 4);
+      end
+    end
+    ready_percent = 100;
+    scrub_model_cycles = 0;
+    repeat (10) tick();
+    pulse_percent = 0;
   endtask
 
   // A read and a write meet; the read must see the write exactly when its B came first.
@@ -1543,6 +1803,9 @@ module tb;
     test_counters();
     test_saturation();
     test_carry();
+    test_snapshot_hold();
+    test_snapshot_edges();
+    test_snapshot_random(40);
     test_meet();
     test_random(random_count);
     test_reset_under_traffic();

@@ -10,6 +10,8 @@ module tb #(
 
   localparam int NUM_ALL = NUM_HISTS + NUM_FEEDS;
   localparam int SCRUB_WAIT = NUM_ALL * 64 + 200;
+  localparam int SCRUB_CYCLES = NUM_ALL * 64;
+  localparam int DRAIN_CYCLES = 4;
   localparam longint WATCHDOG_CYCLES = 4_000_000;
 
   logic clk = 1'b0;
@@ -23,6 +25,7 @@ module tb #(
   logic [NUM_FEEDS*`ATK_SK_W-1:0] sk_data;
   logic [NUM_DOMAINS*4*`ATK_PM_W-1:0] cfg_pairmap;
   logic snapshot;
+  wire swap_ready;
   logic hrd_valid;
   wire hrd_ready;
   logic [6:0] hrd_hist;
@@ -46,6 +49,7 @@ module tb #(
       .s_sk_data  (sk_data),
       .cfg_pairmap(cfg_pairmap),
       .snapshot   (snapshot),
+      .swap_ready (swap_ready),
       .s_hrd_valid(hrd_valid),
       .s_hrd_ready(hrd_ready),
       .s_hrd_hist (hrd_hist),
@@ -74,6 +78,30 @@ module tb #(
       $display("ERROR at cycle %0d: %s", cycle, text);
     end
   endtask
+
+  // SWAP READY MONITOR
+  // ready_gap is the number of cycles from the last pulse to the first cycle
+  // with swap_ready high again.
+  longint pulse_cycle = -1;
+  longint ready_gap = -1;
+  int pulses = 0;
+  bit ready_before = 1'b0;
+
+  always @(negedge clk) begin
+    if (!rst) begin
+      if (snapshot) begin
+        pulses++;
+        pulse_cycle = cycle;
+        ready_gap = -1;
+        check(ready_before, "snapshot pulse without swap_ready in the cycle before");
+        check(!swap_ready, "swap_ready in the pulse cycle");
+      end else if (swap_ready && ready_gap < 0 && pulse_cycle >= 0) begin
+        ready_gap = cycle - pulse_cycle;
+      end
+      if (hrd_valid && hrd_ready) check(!swap_ready, "swap_ready in a read accept cycle");
+    end
+    ready_before = !rst && swap_ready;
+  end
 
   // MODEL
   // One histogram per index, as the host should see it after the lanes are
@@ -260,14 +288,31 @@ module tb #(
     h.sum = value;
   endtask
 
-  task automatic take_snapshot();
-    // The previous swap must have finished its scrub first.
-    repeat (SCRUB_WAIT) @(posedge clk);
+  // As the CSR does, the pulse goes out in the cycle after one with
+  // swap_ready high. waited counts the cycles spent waiting for it.
+  task automatic pulse_snapshot(output int waited);
+    waited = 0;
+    @(posedge clk);
+    @(negedge clk);
+    while (!swap_ready && waited < 2 * SCRUB_WAIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(swap_ready, "swap_ready never rose");
+    @(posedge clk);
     #0.1;
     snapshot = 1'b1;
     @(posedge clk);
     #0.1;
     snapshot = 1'b0;
+  endtask
+
+  task automatic take_snapshot();
+    int waited;
+    // The previous swap must have finished its scrub first.
+    repeat (SCRUB_WAIT) @(posedge clk);
+    pulse_snapshot(waited);
+    check(waited == 0, $sformatf("swap_ready low %0d cycles after the scrub", waited));
     repeat (10) @(posedge clk);
   endtask
 
@@ -346,13 +391,11 @@ module tb #(
     $display("test first snapshot");
     begin
       hist_t h;
+      int waited;
       for (int i = 0; i < 4; i++) queue_join(1 % NUM_BANKS, 9, 3, 1000 + i);
       wait_banks_empty();
-      #0.1;
-      snapshot = 1'b1;
-      @(posedge clk);
-      #0.1;
-      snapshot = 1'b0;
+      pulse_snapshot(waited);
+      check(waited == 0, $sformatf("first snapshot: swap_ready low for %0d cycles", waited));
       repeat (20) @(posedge clk);
       read_hist(39, h);
       check(same_hist(h, exp_h[39]), $sformatf(
@@ -461,29 +504,67 @@ module tb #(
             tot_h[i].count, got_h[i].sum, tot_h[i].sum));
     end
 
-    // A snapshot during the scrub is held until the scrub ends. Reads in the
-    // meantime still return the period before it.
+    // swap_ready stays low through the drain and the scrub after a swap.
+    $display("test ready during scrub");
+    begin
+      for (int i = 0; i < NUM_ALL; i++) exp_h[i] = empty_hist();
+      take_snapshot();
+      repeat (SCRUB_WAIT) @(posedge clk);
+      check(ready_gap >= SCRUB_CYCLES + DRAIN_CYCLES && ready_gap <= SCRUB_CYCLES + DRAIN_CYCLES + 4,
+            $sformatf("ready during scrub: swap_ready back %0d cycles after the pulse", ready_gap));
+    end
+
+    // A snapshot asked for during the scrub waits for swap_ready. Reads in
+    // the meantime still return the period before it.
     $display("test held snapshot");
     begin
       hist_t h;
+      int waited;
+      longint swapped;
       for (int i = 0; i < NUM_ALL; i++) exp_h[i] = empty_hist();
       for (int i = 0; i < 20; i++) queue_join(4 % NUM_BANKS, 5, 1, 300 + i);
       wait_banks_empty();
       take_snapshot();
+      swapped = pulse_cycle;
       for (int i = 0; i < NUM_ALL; i++) exp_h[i] = empty_hist();
       for (int i = 0; i < 7; i++) queue_join(6 % NUM_BANKS, 5, 1, 5000);
       wait_banks_empty();
-      #0.1;
-      snapshot = 1'b1;
-      @(posedge clk);
-      #0.1;
-      snapshot = 1'b0;
-      repeat (20) @(posedge clk);
+      check(!swap_ready, "held snapshot: swap_ready during the scrub");
       read_hist(21, h);
       check(h.count == 20 && h.minimum == 300 && h.maximum == 319, $sformatf(
             "held snapshot: count %0d min %0d before the scrub ended", h.count, h.minimum));
-      repeat (SCRUB_WAIT) @(posedge clk);
+      pulse_snapshot(waited);
+      check(waited > 0, "held snapshot: swap_ready high during the scrub");
+      check(pulse_cycle - swapped > SCRUB_CYCLES + DRAIN_CYCLES, $sformatf(
+            "held snapshot: swapped %0d cycles after the one before", pulse_cycle - swapped));
+      repeat (10) @(posedge clk);
       compare_period("held snapshot");
+    end
+
+    // A read in flight holds swap_ready low, so a snapshot asked for in its
+    // accept cycle swaps after it and the read returns the period before.
+    $display("test snapshot during a read");
+    begin
+      hist_t h;
+      int waited;
+      logic [63:0] value;
+      for (int i = 0; i < NUM_ALL; i++) exp_h[i] = empty_hist();
+      for (int i = 0; i < 5; i++) queue_join(2 % NUM_BANKS, 7, 2, 70 + i);
+      wait_banks_empty();
+      take_snapshot();
+      for (int i = 0; i < NUM_ALL; i++) exp_h[i] = empty_hist();
+      for (int i = 0; i < 3; i++) queue_join(0, 7, 2, 9000 + i);
+      wait_banks_empty();
+      repeat (SCRUB_WAIT) @(posedge clk);
+      @(posedge clk);
+      fork
+        read_word(30, 64, value);
+        pulse_snapshot(waited);
+      join
+      check(value == 5, $sformatf("snapshot during a read: count %0d read in flight", value));
+      check(waited > 0, "snapshot during a read: pulse while the read was in flight");
+      repeat (10) @(posedge clk);
+      compare_period("snapshot during a read");
     end
 
     if (errors == 0) begin
