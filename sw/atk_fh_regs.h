@@ -39,8 +39,9 @@
 
 #define ATK_FH_CONTROL_ENABLE     (1u << 0)
 
-#define ATK_FH_STATUS_INIT_DONE   (1u << 0)
-#define ATK_FH_STATUS_HIST_BUSY   (1u << 1)
+#define ATK_FH_STATUS_INIT_DONE        (1u << 0)
+#define ATK_FH_STATUS_HIST_BUSY        (1u << 1)
+#define ATK_FH_STATUS_SNAPSHOT_PENDING (1u << 2)
 
 #define ATK_FH_IRQ_RING_ERROR(r)  (1u << (r))
 #define ATK_FH_IRQ_INIT_DONE      (1u << 4)

@@ -4,6 +4,7 @@
 _Static_assert(ATK_FH_SCRATCH == 0x024u, "SCRATCH");
 _Static_assert(ATK_FH_AGING_GUARD == 0x03Cu, "AGING_GUARD");
 _Static_assert(ATK_FH_TICK_RESET == 0x00029AABu, "TICK reset");
+_Static_assert(ATK_FH_STATUS_SNAPSHOT_PENDING == 0x4u, "STATUS SNAPSHOT_PENDING");
 _Static_assert(ATK_FH_RING(3) + ATK_FH_RING_STATUS == 0x1D8u, "ring 3 STATUS");
 _Static_assert(ATK_FH_PORT(7) + ATK_FH_PORT_BYTE_TIME == 0x274u, "port 7 BYTE_TIME");
 _Static_assert(ATK_FH_FEED(31) + ATK_FH_FEED_SILENCE_TO == 0x17E0u, "feed 31 SILENCE_TO");
