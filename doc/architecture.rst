@@ -1257,6 +1257,11 @@ and after a four-cycle drain of the lane pipelines, the frozen copy is walked an
 rewritten as zero with the current tag. Host reads take the frozen read ports ahead of the scrub. When the copy
 becomes active again, all its words carry the one tag that the flip makes stale, so a single tag bit is enough.
 
+The swap happens in the cycle of the ``snapshot`` pulse, and the unit never holds a pulse, because the CSR
+sends one only in the cycle after ``swap_ready``. ``swap_ready`` is the idle condition (initialization done, no
+drain, scrub or read in flight) with the cycles taken out in which a read is accepted or a pulse arrives. A
+ready seen by the CSR in one cycle therefore still holds in the next.
+
 Host reads use a three-stage merge: RAM read of both lanes, add and select (low sum, carry, minimum, maximum),
 then the high half of the sum.
 
@@ -1307,7 +1312,8 @@ Two testbenches cover these units, both self-checking against models written fro
        a queue read
    * - ``dv/records/tb_stats.sv``
      - one histogram in both lanes, 400 back-to-back samples with carries, four banks of one lane every cycle,
-       skews of every sign, two snapshots under traffic with totals over the periods, a snapshot held by the scrub
+       skews of every sign, two snapshots under traffic with totals over the periods, ``swap_ready`` low through
+       the drain and the scrub, a snapshot asked for during the scrub and one asked for while a read is in flight
 
 The AXI memory model applies random ready, response delays of 1 to 200 cycles and injected SLVERR, and checks
 burst shape, ``wlast``, stable payloads and 4 KB boundaries. Both testbenches pass in Verilator (40 seeds for
@@ -1371,6 +1377,7 @@ Counters
 
 * Pulse inputs are registered once in ``atk_csr_counters`` before they reach the counters. This costs one cycle and is why the shadow holds pulses up to S - 2.
 * The add is an increment of 0 to 3 into 48 bits. Its carry is an AND prefix over the count, so it fits one stage at 2.60 ns. Saturation takes the carry out of bit 47.
+* A TAKE commit that finds ``stats_swap_ready`` low sets ``snapshot_pending_reg`` (STATUS.SNAPSHOT_PENDING), and the CLEAR bits of the TAKEs that join it are ORed into ``pending_clear_reg``. The pulse is registered from the first cycle with ``stats_swap_ready`` high. That input comes from registers of the statistics unit, the CSR's histogram request and the pulse itself, so the extra logic in front of ``snapshot_reg`` is a few gates.
 * ``snapshot`` and ``clear`` are registered in ``atk_csr`` and drive every counter. In the large build that is 589 counters and 56,544 live and shadow flops, so synthesis must build a buffer tree for these two nets. Replicated copies of the two registers can be added if the tree does not close.
 * The read side registers the counter index from the address in one cycle and selects the 48-bit shadow and its half in the next.
 
@@ -1410,10 +1417,11 @@ The unit testbench ``dv/csr/tb_csr.sv`` drives the slave with random delays on A
 * interrupt set and clear timing, the set winning over a clear in the same cycle, and ``init_done``;
 * the histogram window, including reads that must wait for a slow answer and HIST_BUSY;
 * counters under random pulses at several snapshots, with and without CLEAR, against a model that uses the S - 2 rule, and saturation after the live counts are loaded close to the top;
+* snapshots held while a model of the statistics unit is not ready, with a cycle model of the hold that checks the pulse and SNAPSHOT_PENDING in every cycle: two TAKEs joined with CLEAR on either, a TAKE right after a snapshot waiting for the modelled scrub, readiness that returns in the CHECK or the COMMIT cycle of a second TAKE, and 40 rounds of random readiness, scrub lengths and TAKE bursts;
 * a read and a write that meet on one register, where the read must return the new value exactly when the B response came first;
 * an access in the first cycle after reset, at the start and after a reset in mid-traffic.
 
-``dv/checkers/atk_csr_chk.sv`` is bound to ``atk_csr`` and checks the AXI4-Lite rules on both sides, reset behaviour and the one-cycle pulses.
+``dv/checkers/atk_csr_chk.sv`` is bound to ``atk_csr`` and checks the AXI4-Lite rules on both sides, reset behaviour, the one-cycle pulses and the snapshot hold (a pulse only after ``stats_swap_ready``, at the first chance, and SNAPSHOT_PENDING kept until it).
 
 Common library
 --------------

@@ -526,10 +526,10 @@ Global registers
      - global enable, see below
    * - 0x014
      - STATUS
-     - [0] INIT_DONE, [1] HIST_BUSY
+     - [0] INIT_DONE, [1] HIST_BUSY, [2] SNAPSHOT_PENDING
      - RO
      - 0
-     - initialization finished, histogram request in flight
+     - initialization finished, histogram request in flight, snapshot held (see Counters)
    * - 0x018
      - IRQ_ENABLE
      - [3:0] RING_ERROR, [4] INIT_DONE
@@ -887,12 +887,30 @@ shadow in one cycle, and the reads below return the shadows. A shadow is two wor
 and bits [47:32] in bits [15:0] at offset 4. Because shadows change only at a snapshot, the two halves never
 tear. Counter registers are RO.
 
-Snapshot timing is exact. The ``snapshot`` output is asserted for one cycle S, the first cycle of the B
-response of the SNAPSHOT write, and the same pulse swaps the histogram copies in the statistics unit. The
-shadows then hold every pulse that was on the counter inputs in cycles up to and including S - 2. When CLEAR
-is written together with TAKE, the live counters restart so that afterwards they count only pulses from cycle
-S - 1 on, and no pulse is lost between two snapshots. CLEAR without TAKE does nothing. The SNAPSHOT read value
-counts the snapshots taken since reset, modulo 2^32.
+Snapshot timing is exact. A snapshot is taken in one cycle S, in which the ``snapshot`` output is asserted.
+In S every counter is copied to its shadow and the statistics unit swaps its histogram copies, so the
+counters and the histograms read afterwards always come from the same snapshot. The shadows hold every pulse
+that was on the counter inputs in cycles up to and including S - 2. When CLEAR is written together with TAKE,
+the live counters restart in S so that afterwards they count only pulses from cycle S - 1 on, and no pulse
+is lost between two snapshots. CLEAR without TAKE does nothing.
+
+The statistics unit can swap only when it is idle, which it signals with ``stats_swap_ready`` (see Delay
+statistics). It cannot swap while it drains and scrubs the frozen copy after the previous swap, which takes a
+little more than ``(NUM_HISTS + NUM_FEEDS) * 64`` cycles (6,144 in the large build), or while a histogram read
+is in flight.
+Let C be the last cycle before the B response of a SNAPSHOT write with TAKE set. S is the cycle after the
+first cycle from C on in which ``stats_swap_ready`` is high. When the unit is ready in C, S is the first
+cycle of the B response. Otherwise the write is still answered with OKAY and the snapshot is held:
+
+* STATUS.SNAPSHOT_PENDING is set from the first cycle of the write's B response.
+* A further TAKE whose B response begins while the snapshot is held, up to and including S, joins it. One
+  snapshot is taken, with CLEAR if any of the joined writes had it.
+* SNAPSHOT_PENDING reads 0 from cycle S + 1, unless a TAKE written after S is held in turn.
+
+Until SNAPSHOT_PENDING is clear, the shadows and the frozen histograms still hold the previous snapshot.
+Software must therefore poll STATUS after writing TAKE, and read shadows and histograms only once
+SNAPSHOT_PENDING reads 0. The SNAPSHOT read value counts the snapshots taken since reset, modulo 2^32, so
+joined writes count once.
 
 .. list-table:: Counter blocks
    :header-rows: 1
@@ -957,10 +975,11 @@ to 63, 64 count, 65 minimum, 66 maximum or 67 sum. A write of HIST_SELECT with a
 A write to HIST_SELECT that is accepted sends one request to the statistics unit (``s_hrd_*``) and sets
 STATUS.HIST_BUSY. The returned 64-bit word is captured in HIST_DATA and HIST_BUSY clears. An answer that
 arrives while HIST_BUSY is clear, for example one left over from before a reset, is ignored. The values come
-from the frozen copy of the last snapshot. While HIST_BUSY is set, a read of HIST_DATA_LO or HIST_DATA_HI, a
-write of HIST_SELECT and a write of SNAPSHOT wait in the slave (no response yet), and other accesses go
-ahead. The usual sequence is a write of HIST_SELECT followed by reads of HIST_DATA_LO and HIST_DATA_HI, and
-both reads return the same captured word.
+from the frozen copy of the last snapshot taken before the statistics unit accepts the request, so software
+writes HIST_SELECT only when SNAPSHOT_PENDING is clear. While HIST_BUSY is set, a read of HIST_DATA_LO or
+HIST_DATA_HI, a write of HIST_SELECT and a write of SNAPSHOT wait in the slave (no response yet), and other
+accesses go ahead. The usual sequence is a write of HIST_SELECT followed by reads of HIST_DATA_LO and
+HIST_DATA_HI, and both reads return the same captured word.
 
 Port ingress
 ------------
@@ -2849,11 +2868,22 @@ is zero-extended and a skew minimum or maximum is sign-extended. An empty histog
 Snapshot
 ~~~~~~~~
 
-Reads return the frozen copy taken at the last swap. A ``snapshot`` pulse swaps the active and frozen copies,
-and every sample that enters a lane from the swap cycle on counts in the new period. No sample is lost or
-counted twice across a swap. The new active copy is cleared lazily by a tag bit, and after each swap the frozen
-copy is scrubbed in the background, one word a cycle (``(NUM_HISTS + NUM_FEEDS) * 64`` cycles, 6,144 in the
-large build). A snapshot that arrives before the scrub has finished is held and swaps when it ends, and reads in
-the meantime return the previous frozen copy.
+Reads return the frozen copy taken at the last swap. A ``snapshot`` pulse swaps the active and frozen copies in
+its own cycle, and every sample that enters a lane from that cycle on counts in the new period. No sample is
+lost or counted twice across a swap. The new active copy is cleared lazily by a tag bit. After each swap the
+lane pipelines drain for four cycles, and the frozen copy is then scrubbed in the background, one word a cycle
+(``(NUM_HISTS + NUM_FEEDS) * 64`` cycles, 6,144 in the large build, plus one cycle for each host read taken
+ahead of the scrub).
+
+The unit cannot swap during the drain or the scrub, or while a host read is in flight. The output
+``swap_ready`` (``stats_swap_ready`` at the CSR) is high in a cycle when a pulse in the next cycle can swap.
+That is the case when:
+
+* ``init_done`` is set,
+* no drain or scrub is running and no host read is in flight,
+* no host read is accepted and no ``snapshot`` pulse arrives in this cycle.
+
+``snapshot`` must be asserted only in a cycle that follows a cycle with ``swap_ready`` high. The CSR holds a
+SNAPSHOT write until then (see Counters), so the counters and the histograms move in the same cycle.
 
 After ``rst`` both copies are cleared, which takes the same number of cycles, and ``init_done`` is then set.
