@@ -60,11 +60,11 @@ Unit testbenches
    * - ``test-stats``
      - delay statistics
      - histograms against a model: both lanes, back-to-back samples, four samples a cycle into one lane, skews,
-       snapshot under traffic
+       snapshot under traffic, ``swap_ready`` through the scrub, snapshots asked for during a scrub or a read
    * - ``test-csr``
      - CSR
      - every register against a model of the register map, refused writes, counter saturation and snapshot,
-       access in the first cycle after reset
+       snapshots held and joined while the statistics unit is not ready, access in the first cycle after reset
 
 Reorder tests
 -------------
@@ -1109,9 +1109,10 @@ The top-level scenarios have not been run in Verilator with the checkers bound.
 Planted faults
 --------------
 
-We measure the strength of the unit tests with 30 one-line faults planted in the RTL. The lines
-are drawn once by script across the units that have a unit test, 15 on control logic and 15 on
-data, in proportion to each unit's share of candidate lines. Each line gets one fault from a fixed
+We measure the strength of the unit tests with one-line faults planted in the RTL. The 30 lines
+were drawn once by script across the units that have a unit test, 15 on control logic and 15 on
+data, in proportion to each unit's share of candidate lines. Row M20 has since left the table
+with its line, so 29 rows remain. Each line gets one fault from a fixed
 list of operators. The faults are deliberate test bugs and live only in the table
 ``dv/mutants/mutants.tsv``. Each one is planted in a copy of the RTL and run against the unit's
 make target, never switched on in the product.
@@ -1210,7 +1211,7 @@ the bounded equivalence run we made of the unit with and without the fault.
      - argument below, no proof run
    * - M20
      - ``snap_pending_reg`` (``atk_delay_stats``)
-     - killed
+     - killed, then left the table with its line
      - ``test first snapshot`` in the statistics testbench
    * - M26
      - ``pending_reg`` (``atk_ingress_header``)
@@ -1228,6 +1229,10 @@ The new case ``test first snapshot`` runs right after ``init_done``. It sends fo
 to histogram 39 (domain 9, slot 3), waits until the banks are empty, pulses ``snapshot`` without
 the usual scrub wait and reads histogram 39 twenty cycles later. The read must match the model
 (count 4, minimum 1000, maximum 1003). The case fails with the fault and passes without it.
+
+The held snapshot has since moved from the statistics unit to the CSR, and ``snap_pending_reg`` is
+gone with it. The case stays. It now also checks that ``swap_ready`` is high right after
+initialization.
 
 M12, pop response cell
 ~~~~~~~~~~~~~~~~~~~~~~
