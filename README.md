@@ -63,7 +63,9 @@ What is built and runs in the tests today:
   domain alone in mid-burst (no port takes or offers a transfer while the logic behind it is in reset).
 - Delay statistics: 64 join histograms and one skew histogram per feed in two update lanes, merged reads and
   snapshot swap.
-- CSR with every table, 48-bit saturating counters with atomic snapshot, interrupts and initialization status.
+- CSR with every table, 48-bit saturating counters, interrupts and initialization status. A snapshot takes
+  the counters and the histograms in one cycle. When the statistics unit is still scrubbing after the previous
+  snapshot, the CSR holds the new one until the scrub ends and shows it in STATUS.
 
 ## Testing
 
@@ -184,9 +186,6 @@ by reading the design.
 - Ring counters (written, dropped, filtered) are paid out at one pulse a cycle, so after a burst a snapshot can
   lag the events by a few cycles. The totals are exact once traffic stops, and `snapshot_traffic` checks the
   counters under traffic only against that rule.
-- When a snapshot arrives while the statistics unit is still scrubbing the frozen copy (6,144 cycles after the
-  previous one in the large build), the histogram swap lands after the counter snapshot, not in the same cycle.
-  No scenario takes a snapshot during a scrub.
 - Output quota drops keep the admission quota from ever being reached only while the admission quota is at
   least the output quota plus (2 x NUM_PORTS + 2) times the largest packet in cells.
 - Timing at 2.60 ns (slow corner only, no hold, no layout) is missed. Every unit but the sequencer meets under
@@ -213,7 +212,7 @@ by reading the design.
   (the index's and the hole timer's) is cleared and 2^31 added to the base, in one cycle. It is not built.
   The index also keeps only two sessions apart (old and new), which holds because a second session change
   waits for the flush.
-- Planted faults (`make mutants`, table `dv/mutants/mutants.tsv`): of the 30 rows, 26 are killed and 4
+- Planted faults (`make mutants`, table `dv/mutants/mutants.tsv`): of the 29 rows, 25 are killed and 4
   survive: M12 and M14 (buffer: reset values that are overwritten before use; M12 passed a bounded equivalence
   run of 13 cycles, M14 has only a written argument), M31 (buffer: the reset value of the bank time slot, not
   yet analysed) and M26 (ingress header: a reset value that cannot reach a port, with a bounded equivalence run
