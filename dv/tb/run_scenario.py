@@ -25,7 +25,8 @@ from scapy.utils import RawPcapReader  # noqa: E402
 OP = dict(end=0x00, write=0x01, read_check=0x02, read_log=0x03, wait=0x04, poll=0x05,
           go=0x06, drain=0x07, reset=0x08, axi_error=0x09, reset_probe=0x0A,
           write_error=0x0B, wait_done=0x0C, init_seen=0x0D, wait_until=0x20, write_mark=0x21,
-          read_early=0x22, consume=0x23, first_access=0x24, reset_core=0x30, reset_axi=0x31)
+          read_early=0x22, consume=0x23, first_access=0x24, poll_clear=0x25, read_note=0x26,
+          reset_core=0x30, reset_axi=0x31)
 
 CLOCK_NS = 2.6042
 REASON_LSB = atk_config.FIELDS["ATK_RF_LOST_REASON"][1] - atk_config.FIELDS["ATK_REC_FLAGS"][1]
@@ -237,12 +238,12 @@ def command_list(scenario, cfg, model, frames):
             add("read_check", atk_regs.ring(ring, 0x14), model.counters[("ring", ring, "WRITTEN")])
 
     # COUNTERS AND HISTOGRAMS
-    add("write", atk_regs.SNAPSHOT, 1)
+    snapshot_writes(add, {})
     for key in counter_keys(cfg, scenario):
         addr = atk_regs.counter_addr(key[0], key[1], key[2])
         add("read_log", addr)
         add("read_log", addr + 4)
-    for hist in hist_ids(cfg):
+    for hist in hist_ids(cfg, scenario):
         for word in range(68):
             add("write", atk_regs.HIST_SELECT, word | hist << 8)
             add("read_log", atk_regs.HIST_DATA_LO)
@@ -258,12 +259,12 @@ def during_traffic(scenario, cfg, add):
     for step in scenario.get("during", []):
         add("wait_until", 0, int(step["cycle"]))
         if step["op"] == "snapshot":
-            add("write", atk_regs.SNAPSHOT, 1 | int(step.get("clear", False)) << 1)
+            snapshot_writes(add, step)
             for key in counter_keys(cfg, scenario):
                 addr = atk_regs.counter_addr(key[0], key[1], key[2])
                 add("read_early", addr)
                 add("read_early", addr + 4)
-            for hist in hist_ids(cfg) if step.get("hists") else []:
+            for hist in hist_ids(cfg, scenario) if step.get("hists") else []:
                 for word in range(68):
                     add("write", atk_regs.HIST_SELECT, word | hist << 8)
                     add("read_early", atk_regs.HIST_DATA_LO)
@@ -296,7 +297,9 @@ def counter_keys(cfg, scenario):
     return keys
 
 
-def hist_ids(cfg):
+def hist_ids(cfg, scenario):
+    if "hists" in scenario:
+        return [int(hist) for hist in scenario["hists"]]
     hists = sorted(set(cfg.pairmap.values()))
     skews = [64 + feed for feed, entry in enumerate(cfg.feeds) if entry["enable"]]
     return hists + skews
@@ -521,7 +524,7 @@ def compare_counters(cfg, scenario, model, csr_values, failures):
     if any(step.get("hists") for step in scenario.get("during", [])):
         print("histograms: compared over the snapshot periods")
         return
-    for index, hist in enumerate(hist_ids(cfg)):
+    for index, hist in enumerate(hist_ids(cfg, scenario)):
         words = []
         for word in range(68):
             slot = (index * 68 + word) * 2
@@ -537,7 +540,7 @@ def compare_counters(cfg, scenario, model, csr_values, failures):
         if wrong:
             failures.add("histogram %d: %d words differ, first %s = %d, model %d"
                          % (hist, len(wrong), *wrong[0]))
-    print("histograms: %d compared" % len(hist_ids(cfg)))
+    print("histograms: %d compared" % len(hist_ids(cfg, scenario)))
     return counters
 
 
@@ -923,7 +926,7 @@ def check_snapshots(cfg, scenario, model, frames, outdir, final_phase, failures)
             if parts and parts[0] == "E" and int(parts[1]) == final_phase:
                 reads.append(int(parts[3], 16))
     steps = [step for step in scenario.get("during", []) if step["op"] == "snapshot"]
-    hist_reads = 2 * 68 * len(hist_ids(cfg))
+    hist_reads = 2 * 68 * len(hist_ids(cfg, scenario))
     sizes = [2 * len(keys) + (hist_reads if step.get("hists") else 0) for step in steps]
     if len(reads) != sum(sizes):
         failures.add("snapshots: %d reads logged, %d expected" % (len(reads), sum(sizes)))
@@ -939,13 +942,13 @@ def check_snapshots(cfg, scenario, model, frames, outdir, final_phase, failures)
         values = {key: chunk[2 * i] | (chunk[2 * i + 1] & 0xFFFF) << 32 for i, key in enumerate(keys)}
         if step.get("hists"):
             words = chunk[2 * len(keys):]
-            for index, hist in enumerate(hist_ids(cfg)):
+            for index, hist in enumerate(hist_ids(cfg, scenario)):
                 block = words[index * 136: (index + 1) * 136]
                 periods[hist].append([block[2 * n] | block[2 * n + 1] << 32 for n in range(68)])
         prefix = None
         if step.get("quiet"):
             before = [frame for frame in frames if frame["phase"] == final_phase
-                      and frame["beat_cycles"][-1] < int(step["cycle"])]
+                      and frame["beat_cycles"][-1] < int(step.get("quiet_from", step["cycle"]))]
             prefix = atk_model.Model(cfg).run(before).counters
         wrong = 0
         for key in compared:
@@ -987,7 +990,7 @@ def check_hist_periods(cfg, scenario, model, periods, outdir, final_phase, failu
     over the periods with samples."""
     csr_values = read_csr(outdir, final_phase)
     start = 2 * len(counter_keys(cfg, scenario))
-    for index, hist in enumerate(hist_ids(cfg)):
+    for index, hist in enumerate(hist_ids(cfg, scenario)):
         block = csr_values[start + index * 136: start + (index + 1) * 136]
         if len(block) != 136:
             failures.add("histogram %d: final reads missing" % hist)
@@ -1012,6 +1015,166 @@ def check_hist_periods(cfg, scenario, model, periods, outdir, final_phase, failu
         if wrong:
             failures.add("histogram %d over the periods: %d words differ, first %s = %d, model %d"
                          % (hist, len(wrong), *wrong[0]))
+
+
+# HELD SNAPSHOTS
+def snapshot_writes(add, step):
+    """TAKE, with CLEAR when asked, then a poll until SNAPSHOT_PENDING reads 0 and a read of the
+    number of snapshots taken. With join_after a second TAKE follows, which carries the CLEAR."""
+    clear = int(step.get("clear", False)) << 1
+    if "join_after" in step:
+        add("write", atk_regs.SNAPSHOT, 1)
+        add("read_note", atk_regs.STATUS)
+        add("wait_until", 0, int(step["cycle"]) + int(step["join_after"]))
+    add("write", atk_regs.SNAPSHOT, 1 | clear)
+    add("poll_clear", atk_regs.STATUS, atk_regs.STATUS_SNAPSHOT_PENDING)
+    add("read_note", atk_regs.SNAPSHOT)
+
+
+def snapshot_logs(outdir, final_phase):
+    polls, notes, early = [], [], []
+    with open(os.path.join(outdir, "csr.log")) as handle:
+        for line in handle:
+            parts = line.split()
+            if not parts or parts[0] not in ("S", "N", "E") or int(parts[1]) != final_phase:
+                continue
+            if parts[0] == "S":
+                polls.append(dict(first=int(parts[3], 16), reads=int(parts[4]),
+                                  start=int(parts[5]), end=int(parts[6])))
+            elif parts[0] == "N":
+                notes.append(dict(addr=int(parts[2], 16), value=int(parts[3], 16),
+                                  cycle=int(parts[4])))
+            else:
+                early.append(int(parts[3], 16))
+    return polls, notes, early
+
+
+def model_before(cfg, frames, final_phase, cut):
+    return atk_model.Model(cfg).run([frame for frame in frames if frame["phase"] == final_phase
+                                     and frame["beat_cycles"][-1] < cut])
+
+
+def period_words(samples, taken, skew):
+    rest = collections.Counter(samples) - collections.Counter(taken)
+    return atk_model.histogram_words(sorted(rest.elements()), skew)
+
+
+def compare_period(label, hist, got, want, failures):
+    names = ["bin %d" % n for n in range(64)] + ["count", "minimum", "maximum", "sum"]
+    wrong = [(names[n], got[n], want[n]) for n in range(68) if got[n] != want[n]]
+    if wrong:
+        failures.add("%s, histogram %d: %d words differ from the model's period, first %s = %d, "
+                     "model %d" % (label, hist, len(wrong), *wrong[0]))
+    return not wrong
+
+
+def check_held_snapshots(cfg, scenario, model, frames, outdir, final_phase, failures):
+    """Every snapshot under traffic waits for SNAPSHOT_PENDING to clear. A step can require the bit
+    seen set or clear after its write, and each one must count once in the SNAPSHOT register. A
+    quiet step must see no frame from its cut to the end of its poll, and its histogram period
+    must equal the model run between its cut and the previous quiet cut. A step with quiet_from
+    must also carry events between its write and the cut, or the check could not tell a snapshot
+    taken at the write from one taken at the swap."""
+    steps = [step for step in scenario["during"] if step["op"] == "snapshot"]
+    polls, notes, early = snapshot_logs(outdir, final_phase)
+    want_notes = len(steps) + 1 + sum(1 for step in steps if "join_after" in step)
+    if len(polls) != len(steps) + 1 or len(notes) != want_notes:
+        failures.add("held snapshots: %d polls and %d notes logged, %d and %d expected"
+                     % (len(polls), len(notes), len(steps) + 1, want_notes))
+        return
+    keys = counter_keys(cfg, scenario)
+    hists = hist_ids(cfg, scenario)
+    compared = [key for key in keys if key[2] in COMPARED_COUNTERS[key[0]]]
+    sizes = [2 * len(keys) + (2 * 68 * len(hists) if step.get("hists") else 0) for step in steps]
+    if len(early) != sum(sizes):
+        failures.add("held snapshots: %d reads logged, %d expected" % (len(early), sum(sizes)))
+        return
+    pending_bit = atk_regs.STATUS_SNAPSHOT_PENDING
+    notes = iter(notes)
+    taken = {hist: [] for hist in hists}
+    exact = True
+
+    for number, (step, poll) in enumerate(zip(steps, polls)):
+        label = "snapshot %d at cycle %d" % (number, step["cycle"])
+        first_status, write_bound = poll["first"], poll["start"]
+        if "join_after" in step:
+            status = next(notes)
+            first_status, write_bound = status["value"], status["cycle"]
+            if not poll["first"] & pending_bit:
+                failures.add("%s: taken before the joining TAKE, SNAPSHOT_PENDING read 0 after it"
+                             % label)
+        count = next(notes)["value"]
+        seen = bool(first_status & pending_bit)
+        print("%s: pending %s after the write, clear at cycle %d after %d reads, %d snapshots taken"
+              % (label, "set" if seen else "clear", poll["end"], poll["reads"], count))
+        if "pending" in step and bool(step["pending"]) != seen:
+            failures.add("%s: SNAPSHOT_PENDING read %d after the write, the scenario needs %d"
+                         % (label, int(seen), int(bool(step["pending"]))))
+        if count != number + 1:
+            failures.add("%s: SNAPSHOT reads %d snapshots taken, expected %d" % (label, count,
+                                                                                 number + 1))
+        if not step.get("quiet"):
+            exact = False
+            continue
+
+        # QUIET CUT
+        cut = int(step.get("quiet_from", step["cycle"]))
+        inside = [frame for frame in frames if frame["phase"] == final_phase
+                  and any(cut <= beat <= poll["end"] for beat in frame["beat_cycles"])]
+        if inside:
+            failures.add("%s: %d frames between the cut at cycle %d and the end of the poll at %d"
+                         % (label, len(inside), cut, poll["end"]))
+        prefix = model_before(cfg, frames, final_phase, cut)
+        if "quiet_from" in step:
+            written = model_before(cfg, frames, final_phase, write_bound)
+            moved = [key for key in compared
+                     if written.counters.get(key, 0) != prefix.counters.get(key, 0)]
+            samples = sum(len(prefix.join_hist[hist]) - len(written.join_hist[hist])
+                          for hist in hists if hist < 64)
+            print("%s: %d counters and %d join samples move between cycle %d and the cut at %d"
+                  % (label, len(moved), samples, write_bound, cut))
+            if not moved or not samples:
+                failures.add("%s: no counter or no join sample moves between the write and the "
+                             "cut, so a snapshot taken at the write would pass" % label)
+
+        # HISTOGRAM PERIOD
+        if step.get("hists") and exact:
+            chunk = early[sum(sizes[:number]) + 2 * len(keys): sum(sizes[:number + 1])]
+            for index, hist in enumerate(hists):
+                block = chunk[index * 136: (index + 1) * 136]
+                got = [block[2 * n] | block[2 * n + 1] << 32 for n in range(68)]
+                skew = hist >= 64
+                samples = prefix.skew_hist[hist - 64] if skew else prefix.join_hist[hist]
+                if compare_period(label, hist, got, period_words(samples, taken[hist], skew),
+                                  failures):
+                    print("%s, histogram %d: period of %d samples equals the model"
+                          % (label, hist, got[64]))
+                taken[hist] = list(samples)
+        exact = exact and bool(step.get("hists"))
+
+    # FINAL SNAPSHOT
+    count = next(notes)["value"]
+    print("final snapshot: %d snapshots taken, clear at cycle %d after %d reads"
+          % (count, polls[-1]["end"], polls[-1]["reads"]))
+    if count != len(steps) + 1:
+        failures.add("final snapshot: SNAPSHOT reads %d snapshots taken, expected %d"
+                     % (count, len(steps) + 1))
+    if not exact:
+        return
+    values = read_csr(outdir, final_phase)
+    start = 2 * len(keys)
+    for index, hist in enumerate(hists):
+        block = values[start + index * 136: start + (index + 1) * 136]
+        if len(block) != 136:
+            failures.add("final snapshot: histogram %d reads missing" % hist)
+            return
+        got = [block[2 * n][1] | block[2 * n + 1][1] << 32 for n in range(68)]
+        skew = hist >= 64
+        samples = model.skew_hist[hist - 64] if skew else model.join_hist[hist]
+        if compare_period("final snapshot", hist, got, period_words(samples, taken[hist], skew),
+                          failures):
+            print("final snapshot, histogram %d: period of %d samples equals the model"
+                  % (hist, got[64]))
 
 
 # FIRST CYCLE AFTER RESET
@@ -1243,6 +1406,8 @@ def main():
             latency_measure(cfg, model, outdir, text, failures)
         if scenario.get("sink_holds"):
             stream_timing(scenario, cfg, model, frames, outdir, text, final_phase, failures)
+        if scenario.get("during") and any(s["op"] == "snapshot" for s in scenario["during"]):
+            check_held_snapshots(cfg, scenario, model, frames, outdir, final_phase, failures)
 
     if failures.items:
         print("%s: FAIL (%d mismatches)" % (scenario["name"], len(failures.items)))

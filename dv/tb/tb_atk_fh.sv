@@ -480,6 +480,8 @@ module tb;
   localparam logic [7:0] OP_READ_EARLY = 8'h22;
   localparam logic [7:0] OP_CONSUME = 8'h23;
   localparam logic [7:0] OP_FIRST_ACCESS = 8'h24;
+  localparam logic [7:0] OP_POLL_CLEAR = 8'h25;
+  localparam logic [7:0] OP_READ_NOTE = 8'h26;
   localparam logic [7:0] OP_RESET_CORE = 8'h30;
   localparam logic [7:0] OP_RESET_AXI = 8'h31;
 
@@ -893,6 +895,29 @@ module tb;
     else if (go) traffic_cycle <= traffic_cycle + 1;
   end
 
+  // Polls until the masked bits read 0. The first value read and the cycles of the first and last
+  // reads are logged, so the runner can tell whether the bits were ever seen set.
+  task automatic poll_clear(input logic [15:0] addr, input logic [31:0] mask);
+    logic [31:0] first_value;
+    logic [31:0] value;
+    int first_cycle;
+    int reads;
+    first_cycle = traffic_cycle;
+    axil_read(addr, first_value);
+    value = first_value;
+    reads = 1;
+    while ((value & mask) != 0 && reads < 100000) begin
+      axil_read(addr, value);
+      reads++;
+    end
+    if ((value & mask) != 0) begin
+      $error("s_axil: poll of %h for %h clear timed out", addr, mask);
+      errors = errors + 1;
+    end
+    $fdisplay(csr_fd, "S %0d %h %h %0d %0d %0d", phase, addr, first_value, reads, first_cycle,
+              traffic_cycle);
+  endtask
+
   // Consumer index writes go to the memory log, so their order against the write beats is kept.
   task automatic write_mark(input logic [15:0] addr, input logic [31:0] data);
     axil_write(addr, data, 2'b00);
@@ -1237,6 +1262,11 @@ module tb;
         end
         OP_CONSUME: consume(addr[1:0], int'(data));
         OP_FIRST_ACCESS: first_access(addr, data);
+        OP_POLL_CLEAR: poll_clear(addr, data);
+        OP_READ_NOTE: begin
+          axil_read(addr, value);
+          $fdisplay(csr_fd, "N %0d %h %h %0d", phase, addr, value, traffic_cycle);
+        end
         default: i = cmd_count;
       endcase
     end
