@@ -112,7 +112,8 @@ TOP_SCENARIOS  ?= smoke smoke_small ab_zero_skew_vlan three_feed window_edge wra
                   ro_t3_window1 ro_t3_window64 ro_t2_heartbeat_below_head ro_r6_truncated_head \
                   ro_recovery_after_b ro_recovery_before_b ro_quota_held ro_window_full_above \
                   ro_session_two_holes ro_random_1 ro_t5_same_cycle ro_feed_disable \
-                  ring_wrap filter_threshold filter_sampling snapshot_traffic hist_two_lanes \
+                  ring_wrap filter_threshold filter_sampling snapshot_traffic snapshot_scrub \
+                  hist_two_lanes \
                   hist_back_to_back hist_peak_lane csr_first_cycle ro_t1_truncated_coverer ro_t4_straddle \
                   ro_random_2 ro_random_3 ro_timeouts_zero_handover ro_random_4 ro_random_5 ro_random_6 \
                   ro_random_7 ro_flush_window_full ro_reorder_drop_partway ro_hole_age_flush
