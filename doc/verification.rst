@@ -652,12 +652,13 @@ Checks
        Scenarios whose host moves the consumer or restarts a ring replay the memory log instead (see
        Host steps during traffic).
    * - counters
-     - After a snapshot every port, feed, bank and ring counter is read. The model predicts the port
-       counters, DELIVERED, DUPLICATE, GAPS, LOST, STALE, SESSIONS, SKEW and OUT_PACKETS per feed, the bank
-       counters except STATS_HOLD, and WRITTEN and DROPPED per ring. A scenario can add FILTERED of ring 0.
+     - After a snapshot, once STATUS.SNAPSHOT_PENDING reads 0, every port, feed, bank and ring counter
+       is read. The model predicts the port counters, DELIVERED, DUPLICATE, GAPS, LOST, STALE,
+       SESSIONS, SKEW and OUT_PACKETS per feed, the bank counters except STATS_HOLD, and WRITTEN and
+       DROPPED per ring. A scenario can add FILTERED of ring 0.
    * - histograms
      - All 68 words (bins, count, minimum, maximum, sum) of every mapped join histogram and of the skew
-       histogram of every enabled feed.
+       histogram of every enabled feed, unless the scenario names the histograms it reads.
    * - interfaces
      - ``m_axis`` and ``m_axi`` write data hold while stalled, bursts are INCR of 16 bytes, at most 16 beats,
        ID 0, never across 4 KB, ``wlast`` on the last beat, AXI4-Lite responses OKAY unless a test expects an
@@ -780,6 +781,18 @@ Tests
        The histogram periods add up to the model's histogram, so no sample is lost or counted twice
        across a swap.
      -
+   * - ``snapshot_scrub``
+     - Four bursts of matched keys. The first snapshot comes in a gap and its reads overlap the
+       second burst. The second TAKE is written 3,700 cycles after the first swap, while the
+       statistics unit still scrubs, and a TAKE with CLEAR joins it 400 cycles later. The third burst
+       follows these writes, and no frame comes from cycle 8,700 until after the scrub. Only the join
+       histogram is read, so that the reads of the first snapshot end before the second write.
+     - SNAPSHOT_PENDING reads 0 after the first write and 1 after the second. Both snapshots equal the
+       model run on the frames before their cuts, in every counter and in every word of their
+       histogram periods, and so does the period of the final snapshot. The joined writes count as one
+       snapshot with CLEAR, and the third burst moves counters and join samples after the second
+       write, so a snapshot taken at the write and not at the swap would fail.
+     -
    * - ``hist_two_lanes``
      - Join samples of one histogram through both lanes, the smallest delay in lane 1 and the
        largest in lane 0, the reverse in a second histogram, one lane only in two more. Skews of both
@@ -846,8 +859,10 @@ Host steps during traffic
 Some scenarios need the host to act while frames flow. ``during`` lists steps at traffic cycles,
 counted from traffic start as the MAC models count them:
 
-* ``snapshot`` writes SNAPSHOT (TAKE, and CLEAR when asked) and reads every counter shadow, and
-  with ``hists`` every word of every compared histogram.
+* ``snapshot`` writes SNAPSHOT (TAKE, and CLEAR when asked), polls STATUS until SNAPSHOT_PENDING
+  reads 0, reads the number of snapshots taken and then every counter shadow, and with ``hists``
+  every word of every compared histogram. With ``join_after`` the first write is a TAKE alone,
+  STATUS is read once, and the TAKE with CLEAR follows the given number of cycles later.
 * ``consume`` follows a ring's producer index with its consumer index until a given cycle.
 * Any other command takes an address and data. ``write_mark`` is a register write that is also
   logged in the memory log, so its order against the write beats is kept.
@@ -868,6 +883,15 @@ equals the model run on the frames before the gap, and the counts of the clearin
 last snapshot add up to the model's totals. Each snapshot also swaps the histograms and so ends a
 period. The periods read after each snapshot and at the end must add up to the model's histogram:
 counts, bins and sums add, and the minimum and maximum are taken over the periods with samples.
+
+Every snapshot step must count once in the SNAPSHOT register, and a step can require SNAPSHOT_PENDING
+to read 1 or 0 right after its write. A quiet step is cut at its cycle or at ``quiet_from``, and no
+frame may have a beat between the cut and the poll that saw the bit clear. When every step so far was
+quiet and read the histograms, each period must equal the model's samples between two cuts, and the
+final period the samples after the last cut. A step with ``quiet_from`` must also see counters and
+join samples move between its write and the cut, because otherwise a snapshot taken at the write
+could not be told from one taken at the swap. A scenario can limit the histograms read at every
+snapshot with ``hists``.
 
 ``first_access`` resets the block and offers a write and a read of one register together in the
 first cycle after reset. The write must be taken in that cycle and answered first, so the read

@@ -65,7 +65,8 @@ What is built and runs in the tests today:
   snapshot swap.
 - CSR with every table, 48-bit saturating counters, interrupts and initialization status. A snapshot takes
   the counters and the histograms in one cycle. When the statistics unit is still scrubbing after the previous
-  snapshot, the CSR holds the new one until the scrub ends and shows it in STATUS.
+  snapshot, the CSR holds the new one until the scrub ends and shows it in STATUS. The testbench polls
+  STATUS before it reads shadows or histograms, and `snapshot_scrub` checks a held snapshot under traffic.
 
 ## Testing
 
