@@ -1529,7 +1529,9 @@ waits for at most ``N-1`` taken grants.
 
 - With no request, ``grant`` is zero and ``grant_valid`` is low.
 - ``advance`` without ``grant_valid`` is a caller error. The pointer does not
-  move and the bound checker flags it.
+  move and the bound checker flags it. Every caller in the block gates
+  ``advance`` with ``grant_valid``, so the rule is checked at the top level
+  too.
 - The pointer moves only on ``advance``. A grant that is not taken can change
   in the next cycle if ``req`` changes.
 
@@ -1728,7 +1730,8 @@ the lowest set bit of the masked requests, or of all requests when the masked
 set is empty, found with ``x & (~x + 1)``. On ``advance`` the mask becomes
 every bit above the grant, which is empty after the top requester and so
 wraps to 0. The path from ``req`` to ``grant`` is one ``N``-bit add and a
-few gates.
+few gates. The mask enable is ``advance`` and ``grant_valid`` already, so a
+caller's own gate with ``grant_valid`` adds no logic.
 
 Timing
 ~~~~~~

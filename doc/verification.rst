@@ -1071,14 +1071,10 @@ Checkers at the top level
 
 The file lists of the top-level testbench add every file of ``dv/checkers/``, so each checker is bound by module
 name in every scenario and in the throughput run. A changed checker on another branch replaces its file with no
-change to the testbench, and a new checker file must be added to both lists. Two changes were needed at the top
-level:
+change to the testbench, and a new checker file must be added to both lists. The caller rule of
+``atk_rr_arb_chk`` (advance only with a grant) holds at the top level as well, because every caller gates
+``advance`` with its arbiter's ``grant_valid``. One change was needed:
 
-* ``atk_rr_arb_chk`` leaves out its caller rule (advance only with a grant) when ``ATK_TOP_CHECKERS`` is
-  defined, which the top-level file lists do. The arbiters of the buffer (free list, drain, queue and lane
-  arbiters), the record writer (group and top arbiters) and the statistics unit (join and skew arbiters) hold
-  advance without a grant, which the architecture names a caller error with no effect. The rest of the checker
-  runs, and the rule stays in ``test-lib``.
 * ``atk_ram_1r1w_chk`` and ``atk_ram_1rw_chk`` start on the second clock edge. The wrappers have no reset, and
   the top-level run starts the block from random state, so the FIFO pointers that address them are out of range
   until the first reset edge.

@@ -98,7 +98,7 @@ module atk_buf_alloc #(
       .clk        (clk),
       .rst        (rst),
       .req        (free_valid & {NUM_PORTS{init_done_reg}}),
-      .advance    (1'b1),
+      .advance    (free_any),
       .grant      (free_grant),
       .grant_valid(free_any)
   );

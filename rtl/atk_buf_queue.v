@@ -77,7 +77,7 @@ module atk_buf_queue #(
       .clk        (clk),
       .rst        (rst),
       .req        (s_po_valid & {NUM_FEEDS{alive_reg}}),
-      .advance    (1'b1),
+      .advance    (po_any),
       .grant      (po_grant),
       .grant_valid(po_any)
   );
@@ -171,7 +171,7 @@ module atk_buf_queue #(
       .clk        (clk),
       .rst        (rst),
       .req        (pop_ok),
-      .advance    (1'b1),
+      .advance    (pop_any),
       .grant      (pop_arb_grant),
       .grant_valid(pop_any)
   );

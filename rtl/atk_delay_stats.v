@@ -207,7 +207,7 @@ module atk_delay_stats #(
           .clk        (clk),
           .rst        (rst),
           .req        (join_req),
-          .advance    (!skew_waiting && init_done_reg),
+          .advance    (join_waiting && !skew_waiting && init_done_reg),
           .grant      (join_grant),
           .grant_valid(join_waiting)
       );
@@ -219,7 +219,7 @@ module atk_delay_stats #(
           .clk        (clk),
           .rst        (rst),
           .req        (skew_req),
-          .advance    (init_done_reg),
+          .advance    (skew_any && init_done_reg),
           .grant      (skew_grant),
           .grant_valid(skew_any)
       );

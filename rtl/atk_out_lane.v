@@ -243,7 +243,7 @@ NUM_BUF_BANKS
       .clk        (clk),
       .rst        (rst),
       .req        (fetch_elig & {NUM_FEEDS{fetch_gate}}),
-      .advance    (1'b1),
+      .advance    (fetch_any),
       .grant      (fetch_pick),
       .grant_valid(fetch_any)
   );

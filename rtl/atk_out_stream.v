@@ -116,7 +116,7 @@ module atk_out_stream #(
       .clk        (clk),
       .rst        (rst),
       .req        (st_elig),
-      .advance    (1'b1),
+      .advance    (st_any),
       .grant      (st_pick),
       .grant_valid(st_any)
   );

@@ -220,7 +220,7 @@ module atk_pkt_buffer #(
       .clk        (clk),
       .rst        (rst),
       .req        (link_valid),
-      .advance    (1'b1),
+      .advance    (drain_any),
       .grant      (drain_grant),
       .grant_valid(drain_any)
   );

@@ -133,7 +133,7 @@ module atk_record_writer #(
           .clk        (clk),
           .rst        (rst),
           .req        (fifo_valid[g*GROUP_SIZE+:GROUP_SIZE]),
-          .advance    (load),
+          .advance    (load && grant_valid),
           .grant      (grant),
           .grant_valid(grant_valid)
       );
@@ -187,7 +187,7 @@ module atk_record_writer #(
           .clk        (clk),
           .rst        (rst),
           .req        (group_valid_reg),
-          .advance    (1'b1),
+          .advance    (group_any),
           .grant      (group_take),
           .grant_valid(group_any)
       );

@@ -26,13 +26,10 @@ module atk_rr_arb_chk #(
   assert property (@(posedge clk) disable iff (rst) grant_valid |-> grant != '0)
   else $error("atk_rr_arb_chk: no grant while requests are pending");
 
-  // Several callers in the whole block hold advance without a grant, so the top-level
-  // testbench leaves this caller rule to the unit testbench.
-`ifndef ATK_TOP_CHECKERS
+  // CALLER RULE
   a_advance_with_grant :
   assert property (@(posedge clk) disable iff (rst) advance |-> grant_valid)
   else $error("atk_rr_arb_chk: advance without a grant");
-`endif
 
   // FAIRNESS
   // Each requester that keeps its request up is passed over by at most N-1

@@ -1,5 +1,4 @@
 +incdir+rtl
-+define+ATK_TOP_CHECKERS
 -f rtl/atk_fh_large.f
 dv/tb/tb_atk_fh.sv
 dv/tb/tb_bank_monitor.sv

@@ -1,5 +1,4 @@
 +incdir+rtl
-+define+ATK_TOP_CHECKERS
 +define+ATK_SMALL
 -f rtl/atk_fh_small.f
 dv/tb/tb_atk_fh.sv

@@ -239,9 +239,6 @@ by reading the design.
 - The top-level reference model orders events by the estimated beat cycle, so it is exact only when copies of
   one key or one sequence number are a few cycles apart. For feeds with holes declared at once it measures
   the silence of the previous session between packet times, where the specification measures it on `now`.
-- At the top level the round-robin arbiter checker leaves out its rule that `advance` comes only with a
-  grant, because arbiters of the buffer, the record writer and the statistics unit break it (harmlessly, the
-  pointer stays). The rule is still checked in `test-lib`.
 - After `axi_rst` alone the testbench cannot offer a write response in the first cycle, because its memory
   model is reset with it and has nothing left to answer.
 - The live path from a message's last beat to the join operation leaving its port takes 9 cycles, one more than
