@@ -52,11 +52,18 @@ module atk_buf_alloc #(
     output wire [       NUM_FEEDS*12-1:0] feed_used,
     output wire [                   11:0] free_count,
     output wire [                   11:0] avail_count,
-    output wire                           init_done
+    output wire                           init_done,
+
+    // OCCUPANCY FOR THE REGISTERS
+    input  wire                              snapshot,
+    output wire [          `ATK_CELLS_W-1:0] free_cells,
+    output wire [NUM_FEEDS*`ATK_CELLS_W-1:0] feed_cells,
+    output wire [NUM_FEEDS*`ATK_CELLS_W-1:0] feed_cells_peak
 );
 
   localparam integer CELL_AW = $clog2(NUM_CELLS);
   localparam integer CNT_W = 12;  // accounting width, enough for every build
+  localparam integer CELLS_W = `ATK_CELLS_W;
   localparam integer PORT_IW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam integer FEED_IW = (NUM_FEEDS > 1) ? $clog2(NUM_FEEDS) : 1;
   localparam integer PF_DEPTH = 4;
@@ -360,12 +367,41 @@ module atk_buf_alloc #(
     end
   end
 
+  // OCCUPANCY
+  // The peak compares with the count the output register takes, not with the
+  // next count, so it stays off the admission path and never reads below it.
+  reg [CELLS_W-1:0] free_cells_reg;
+  reg [CELLS_W-1:0] cells_reg[0:NUM_FEEDS-1];
+  reg [CELLS_W-1:0] peak_reg[0:NUM_FEEDS-1];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      free_cells_reg <= {CELLS_W{1'b0}};
+      for (f = 0; f < NUM_FEEDS; f = f + 1) begin
+        cells_reg[f] <= {CELLS_W{1'b0}};
+        peak_reg[f]  <= {CELLS_W{1'b0}};
+      end
+    end else begin
+      free_cells_reg <= avail_reg[CELLS_W-1:0];
+      for (f = 0; f < NUM_FEEDS; f = f + 1) begin
+        cells_reg[f] <= used_reg[f][CELLS_W-1:0];
+        if (snapshot || used_reg[f][CELLS_W-1:0] > peak_reg[f]) begin
+          peak_reg[f] <= used_reg[f][CELLS_W-1:0];
+        end
+      end
+    end
+  end
+
   genvar g;
   generate
     for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_used
       assign feed_used[g*CNT_W+:CNT_W] = used_reg[g];
+      assign feed_cells[g*CELLS_W+:CELLS_W] = cells_reg[g];
+      assign feed_cells_peak[g*CELLS_W+:CELLS_W] = peak_reg[g];
     end
   endgenerate
+
+  assign free_cells  = free_cells_reg;
 
   assign free_count  = fl_count_reg + {9'b0, pf_count_reg} + {{(CNT_W - 1) {1'b0}}, pf_pending_reg};
   assign avail_count = avail_reg;

@@ -21,6 +21,7 @@
 `define ATK_MASK_W 4
 `define ATK_FP_W 48
 `define ATK_CELL_W 10
+`define ATK_CELLS_W 11      // a count of cells on the register map
 `define ATK_LANE_W 3
 `define ATK_DELAY_W 32      // signed, tq units
 `define ATK_HIST_W 6       // join histogram index

@@ -47,7 +47,13 @@ module atk_pkt_buffer #(
 
     input  wire [NUM_FEEDS*`ATK_FT_W-1:0] cfg_feed,
     output wire                           init_done,
-    output wire [NUM_FEEDS*`ATK_CO_W-1:0] cnt_out
+    output wire [NUM_FEEDS*`ATK_CO_W-1:0] cnt_out,
+
+    // OCCUPANCY
+    input  wire                              snapshot,
+    output wire [          `ATK_CELLS_W-1:0] free_cells,
+    output wire [NUM_FEEDS*`ATK_CELLS_W-1:0] feed_cells,
+    output wire [NUM_FEEDS*`ATK_CELLS_W-1:0] feed_cells_peak
 );
 
   localparam integer BEAT_BYTES = DATA_W / 8;
@@ -154,7 +160,11 @@ module atk_pkt_buffer #(
       .feed_used       (feed_used),
       .free_count      (free_count),
       .avail_count     (avail_count),
-      .init_done       (init_done)
+      .init_done       (init_done),
+      .snapshot        (snapshot),
+      .free_cells      (free_cells),
+      .feed_cells      (feed_cells),
+      .feed_cells_peak (feed_cells_peak)
   );
 
   // WRITERS

@@ -58,6 +58,10 @@ module tb;
   logic [NUM_FEEDS*`ATK_FT_W-1:0] cfg_feed;
   logic init_done;
   logic [NUM_FEEDS*`ATK_CO_W-1:0] cnt_out;
+  logic snapshot;
+  logic [`ATK_CELLS_W-1:0] free_cells;
+  logic [NUM_FEEDS*`ATK_CELLS_W-1:0] feed_cells;
+  logic [NUM_FEEDS*`ATK_CELLS_W-1:0] feed_cells_peak;
 
   atk_pkt_buffer #(
       .NUM_PORTS    (NUM_PORTS),
@@ -93,7 +97,11 @@ module tb;
       .m_axis_tuser (m_axis_tuser),
       .cfg_feed     (cfg_feed),
       .init_done    (init_done),
-      .cnt_out      (cnt_out)
+      .cnt_out      (cnt_out),
+      .snapshot     (snapshot),
+      .free_cells   (free_cells),
+      .feed_cells   (feed_cells),
+      .feed_cells_peak(feed_cells_peak)
   );
 
   always #5 clk = ~clk;
@@ -543,6 +551,110 @@ module tb;
     end
   end
 
+  // OCCUPANCY MODEL
+  // The testbench counts each feed's cells from the admissions it sees
+  // answered and the frees and returns inside the buffer. An answered
+  // admission is in the buffer's count in its response cycle, a free or a
+  // return one cycle later, and the outputs show the count of the cycle
+  // before. Sampling at the falling edge keeps the model clear of the
+  // drivers, which all work on the rising edge.
+  localparam int CELLS_W = `ATK_CELLS_W;
+  int model_cells[NUM_FEEDS];  // the buffer's count in the cycle just modelled
+  int model_release[NUM_FEEDS];  // frees and returns of that cycle
+  int model_peak[NUM_FEEDS];
+  bit model_filled;  // the fill was done in the cycle just modelled
+  bit snapshot_enable;
+  bit snapshot_request;
+  int unsigned snapshot_rng;
+  longint occupancy_checks;
+  int peak_restarts;  // snapshots that brought a peak down
+
+  always @(negedge clk) begin
+    if (rst) begin
+      for (int f = 0; f < NUM_FEEDS; f++) begin
+        model_cells[f] = 0;
+        model_release[f] = 0;
+        model_peak[f] = 0;
+      end
+      model_filled = 1'b0;
+      snapshot <= 1'b0;
+    end else begin
+      automatic int total = 0;
+      automatic bit pulse;
+
+      // OUTPUTS AGAINST THE MODEL
+      for (int f = 0; f < NUM_FEEDS; f++) begin
+        if (int'(feed_cells[f*CELLS_W+:CELLS_W]) != model_cells[f]) begin
+          fail($sformatf("feed %0d CELLS %0d, expected %0d", f, feed_cells[f*CELLS_W+:CELLS_W],
+                         model_cells[f]));
+        end
+        if (int'(feed_cells_peak[f*CELLS_W+:CELLS_W]) != model_peak[f]) begin
+          fail($sformatf("feed %0d CELLS_PEAK %0d, expected %0d", f,
+                         feed_cells_peak[f*CELLS_W+:CELLS_W], model_peak[f]));
+        end
+        total += model_cells[f];
+      end
+      if (model_filled && int'(free_cells) != NUM_CELLS - total) begin
+        fail($sformatf("FREE_CELLS %0d, expected %0d", free_cells, NUM_CELLS - total));
+      end
+      occupancy_checks++;
+      model_filled = init_done;
+
+      // COUNTS OF THIS CYCLE
+      for (int f = 0; f < NUM_FEEDS; f++) begin
+        model_cells[f] -= model_release[f];
+        model_release[f] = 0;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (m_admr_valid[p] && m_admr_ok[p] && resp_q[p].size() > 0) begin
+          automatic int id = resp_q[p][0];
+          model_cells[packets[id].feed] += packet_cells(packets[id].bytes_adm);
+        end
+        if (dut.free_valid[p] && dut.free_ready[p]) begin
+          model_release[int'(dut.free_feed[p*`ATK_FEED_W+:`ATK_FEED_W])]++;
+        end
+      end
+      if (dut.ret_valid) model_release[int'(dut.ret_feed)] += int'(dut.ret_cells);
+
+      // SNAPSHOT PULSES
+      // One pulse in about 512 cycles from a generator of its own, so the
+      // other stimulus keeps its random sequence. A pulse driven here is
+      // taken at the next rising edge, so it belongs to this cycle.
+      if (snapshot_rng == 0) snapshot_rng = 32'h2545_F491;
+      snapshot_rng = snapshot_rng ^ (snapshot_rng << 13);
+      snapshot_rng = snapshot_rng ^ (snapshot_rng >> 17);
+      snapshot_rng = snapshot_rng ^ (snapshot_rng << 5);
+      pulse = !snapshot && (snapshot_request || (snapshot_enable && snapshot_rng[8:0] == 9'd0));
+      if (pulse) snapshot_request = 1'b0;
+      snapshot <= pulse;
+
+      for (int f = 0; f < NUM_FEEDS; f++) begin
+        if (model_cells[f] < 0) fail($sformatf("feed %0d model count below zero", f));
+        if (pulse) begin
+          if (model_peak[f] > model_cells[f]) peak_restarts++;
+          model_peak[f] = model_cells[f];
+        end else if (model_cells[f] > model_peak[f]) begin
+          model_peak[f] = model_cells[f];
+        end
+      end
+    end
+  end
+
+  // A pulse after the drain must bring every peak down to zero.
+  task automatic check_drained_peaks(string name);
+    snapshot_request = 1'b1;
+    while (snapshot_request) @(posedge clk);
+    wait_cycles(3);
+    if (int'(free_cells) != NUM_CELLS) fail($sformatf("%s: FREE_CELLS %0d", name, free_cells));
+    for (int f = 0; f < NUM_FEEDS; f++) begin
+      if (feed_cells[f*CELLS_W+:CELLS_W] != '0) fail($sformatf("%s: feed %0d CELLS not 0", name, f));
+      if (feed_cells_peak[f*CELLS_W+:CELLS_W] != '0) begin
+        fail($sformatf("%s: feed %0d CELLS_PEAK %0d after a snapshot", name, f,
+                       feed_cells_peak[f*CELLS_W+:CELLS_W]));
+      end
+    end
+  endtask
+
   // DEBUG DUMP
   event dump_event;
 
@@ -694,6 +806,7 @@ module tb;
                max_latency, cycle - start);
     end
     total_streamed = 0;
+    check_drained_peaks(name);
   endtask
 
   // PHASES
@@ -963,6 +1076,11 @@ module tb;
     default_config();
     clear_counts();
     total_streamed = 0;
+    snapshot_enable = 1'b1;
+    snapshot_request = 1'b0;
+    snapshot_rng = 32'(seed);
+    occupancy_checks = 0;
+    peak_restarts = 0;
     wait_cycles(5);
     do_reset(4);
 
@@ -986,6 +1104,9 @@ module tb;
     end
     if (phases == "all" || phases == "reset") phase_reset();
 
+    $display("occupancy: %0d cycles checked, %0d peaks brought down by a snapshot",
+             occupancy_checks, peak_restarts);
+    if (peak_restarts == 0) fail("no snapshot brought a peak down");
     if (errors == 0) begin
       $display("PASS");
     end else begin

@@ -39,7 +39,11 @@ module atk_pkt_buffer_chk #(
     input logic [NUM_FEEDS-1:0] head_ready,
     input logic [NUM_PORTS-1:0] pop_req,
     input logic [NUM_PORTS*`ATK_FEED_W-1:0] pop_feed,
-    input logic [NUM_PORTS-1:0] pop_grant
+    input logic [NUM_PORTS-1:0] pop_grant,
+    input logic snapshot,
+    input logic [`ATK_CELLS_W-1:0] free_cells,
+    input logic [NUM_FEEDS*`ATK_CELLS_W-1:0] feed_cells,
+    input logic [NUM_FEEDS*`ATK_CELLS_W-1:0] feed_cells_peak
 );
 
   localparam int CELL_AW = $clog2(NUM_CELLS);
@@ -110,6 +114,51 @@ module atk_pkt_buffer_chk #(
 
   a_free_bound :
   assert property (@(posedge clk) disable iff (rst) free_count <= NUM_CELLS);
+
+  // OCCUPANCY OUTPUTS
+  // Every cell is either unreserved or counted by exactly one feed, from the
+  // cycle after the fill on, because the outputs are registered once.
+  localparam int CELLS_W = `ATK_CELLS_W;
+  int cells_total;
+
+  always_comb begin
+    cells_total = int'(free_cells);
+    for (int f = 0; f < NUM_FEEDS; f++) begin
+      cells_total += int'(feed_cells[f*CELLS_W+:CELLS_W]);
+    end
+  end
+
+  a_cells_conserved :
+  assert property (@(posedge clk) disable iff (rst)
+      init_done && $past(init_done) |-> cells_total == NUM_CELLS)
+  else $error("free cells %0d and feed cells add up to %0d", free_cells, cells_total);
+
+  a_free_cells_bound :
+  assert property (@(posedge clk) disable iff (rst) int'(free_cells) <= NUM_CELLS);
+
+  for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_peak
+    logic [CELLS_W-1:0] cells;
+    logic [CELLS_W-1:0] peak;
+    assign cells = feed_cells[f*CELLS_W+:CELLS_W];
+    assign peak = feed_cells_peak[f*CELLS_W+:CELLS_W];
+
+    a_peak_floor :
+    assert property (@(posedge clk) disable iff (rst) peak >= cells)
+    else $error("feed %0d peak %0d below its %0d cells", f, peak, cells);
+
+    a_peak_restart :
+    assert property (@(posedge clk) disable iff (rst) !$past(rst) && $past(snapshot) |-> peak == cells)
+    else $error("feed %0d peak %0d after a snapshot, %0d cells", f, peak, cells);
+
+    a_peak_follows :
+    assert property (@(posedge clk) disable iff (rst)
+        !$past(rst) && !$past(snapshot) |->
+        peak == (cells > $past(peak) ? cells : $past(peak)))
+    else $error("feed %0d peak %0d, was %0d, %0d cells", f, peak, $past(peak), cells);
+
+    a_reset_zero :
+    assert property (@(posedge clk) $past(rst) && !rst |-> peak == '0 && cells == '0);
+  end
 
   // ADMISSION
   a_adm_after_init :

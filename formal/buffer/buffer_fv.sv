@@ -58,6 +58,9 @@ module buffer_fv #(
   wire [        NUM_FEEDS*64-1:0] m_axis_tuser;
   wire                            init_done;
   wire [NUM_FEEDS*`ATK_CO_W-1:0]  cnt_out;
+  wire [       `ATK_CELLS_W-1:0]  free_cells;
+  wire [NUM_FEEDS*`ATK_CELLS_W-1:0] feed_cells;
+  wire [NUM_FEEDS*`ATK_CELLS_W-1:0] feed_cells_peak;
   reg  [ NUM_FEEDS*`ATK_FT_W-1:0] cfg_feed;
 
   integer f;
@@ -108,7 +111,11 @@ module buffer_fv #(
       .m_axis_tuser (m_axis_tuser),
       .cfg_feed     (cfg_feed),
       .init_done    (init_done),
-      .cnt_out      (cnt_out)
+      .cnt_out      (cnt_out),
+      .snapshot     (1'b0),
+      .free_cells   (free_cells),
+      .feed_cells   (feed_cells),
+      .feed_cells_peak(feed_cells_peak)
   );
 
   // PORT ENVIRONMENT
