@@ -72,6 +72,10 @@ module atk_csr #(
     input  wire [    NUM_BANKS*`ATK_CB_W-1:0] cnt_bank,
     input  wire [            4*`ATK_CR_W-1:0] cnt_ring,
     input  wire [              `ATK_CG_W-1:0] cnt_glob,
+    // buffer occupancy
+    input  wire [           `ATK_CELLS_W-1:0] free_cells,
+    input  wire [ NUM_FEEDS*`ATK_CELLS_W-1:0] feed_cells,
+    input  wire [ NUM_FEEDS*`ATK_CELLS_W-1:0] feed_cells_peak,
     output wire                               irq
 );
 
@@ -218,6 +222,8 @@ module atk_csr #(
   wire tables_wr_allow;
   wire [31:0] counters_rd_data;
   wire counters_rd_hit;
+  wire [31:0] occupancy_rd_data;
+  wire occupancy_rd_hit;
   reg [31:0] local_rd_data_reg;
   reg local_rd_hit_reg;
   wire local_wr_allow;
@@ -260,8 +266,8 @@ module atk_csr #(
         ST_SELECT: state_reg <= ST_PICK;
         ST_PICK:   state_reg <= ST_DATA;
         ST_DATA: begin
-          data_reg <= tables_rd_data | counters_rd_data | local_rd_data_reg;
-          hit_reg  <= tables_rd_hit || counters_rd_hit || local_rd_hit_reg;
+          data_reg <= tables_rd_data | counters_rd_data | occupancy_rd_data | local_rd_data_reg;
+          hit_reg  <= tables_rd_hit || counters_rd_hit || occupancy_rd_hit || local_rd_hit_reg;
           if (access_write_reg) state_reg <= ST_MERGE;
           else begin
             state_reg  <= ST_READ_RESP;
@@ -585,6 +591,19 @@ module atk_csr #(
       .access_addr(access_addr_reg),
       .rd_data    (counters_rd_data),
       .rd_hit     (counters_rd_hit)
+  );
+
+  atk_csr_occupancy #(
+      .NUM_FEEDS(NUM_FEEDS)
+  ) u_occupancy (
+      .clk            (clk),
+      .rst            (rst),
+      .access_addr    (access_addr_reg),
+      .rd_data        (occupancy_rd_data),
+      .rd_hit         (occupancy_rd_hit),
+      .free_cells     (free_cells),
+      .feed_cells     (feed_cells),
+      .feed_cells_peak(feed_cells_peak)
   );
 
 endmodule

@@ -5,6 +5,7 @@ rtl/atk_csr.v
 rtl/atk_csr_counter.v
 rtl/atk_csr_counters.v
 rtl/atk_csr_tables.v
+rtl/atk_csr_occupancy.v
 rtl/atk_delay_stats.v
 rtl/atk_fifo.v
 rtl/atk_ingress_header.v

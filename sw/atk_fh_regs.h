@@ -21,6 +21,7 @@
 #define ATK_FH_RESYNC_STEP        0x0034u
 #define ATK_FH_SWEEP_INTERVAL     0x0038u
 #define ATK_FH_AGING_GUARD        0x003Cu
+#define ATK_FH_FREE_CELLS         0x0040u
 
 #define ATK_FH_ID_VALUE           0x41544B46u
 #define ATK_FH_VERSION_VALUE      0x00010000u
@@ -54,6 +55,7 @@
 #define ATK_FH_SWEEP_INTERVAL_RESET 0x0010u
 #define ATK_FH_SWEEP_INTERVAL_MASK  0xFFFFu
 #define ATK_FH_AGING_GUARD_RESET    0x00001800u
+#define ATK_FH_FREE_CELLS_MASK      0xFFFFu
 
 /* RINGS */
 #define ATK_FH_NUM_RINGS          4
@@ -126,6 +128,8 @@
 #define ATK_FH_FEED_REORDER_TO    0x18u
 #define ATK_FH_FEED_RECOVER_TO    0x1Cu
 #define ATK_FH_FEED_SILENCE_TO    0x20u
+#define ATK_FH_FEED_CELLS         0x28u
+#define ATK_FH_FEED_CELLS_PEAK    0x2Cu
 
 #define ATK_FH_FEED_CTRL_ENABLE   (1u << 0)
 #define ATK_FH_FEED_CTRL_OUT_EN   (1u << 1)
@@ -144,6 +148,7 @@
 #define ATK_FH_FEED_ADM_QUOTA_SHIFT 0
 #define ATK_FH_FEED_OUT_QUOTA_SHIFT 16
 #define ATK_FH_FEED_QUOTA_MASK    0x7FFu
+#define ATK_FH_FEED_CELLS_MASK    0x7FFu
 
 /* GROUP TABLE */
 #define ATK_FH_NUM_GROUPS         64

@@ -3,10 +3,14 @@
 /* Spot values from the register map, so the header and the document cannot drift apart. */
 _Static_assert(ATK_FH_SCRATCH == 0x024u, "SCRATCH");
 _Static_assert(ATK_FH_AGING_GUARD == 0x03Cu, "AGING_GUARD");
+_Static_assert(ATK_FH_FREE_CELLS == 0x040u, "FREE_CELLS");
 _Static_assert(ATK_FH_TICK_RESET == 0x00029AABu, "TICK reset");
 _Static_assert(ATK_FH_RING(3) + ATK_FH_RING_STATUS == 0x1D8u, "ring 3 STATUS");
 _Static_assert(ATK_FH_PORT(7) + ATK_FH_PORT_BYTE_TIME == 0x274u, "port 7 BYTE_TIME");
 _Static_assert(ATK_FH_FEED(31) + ATK_FH_FEED_SILENCE_TO == 0x17E0u, "feed 31 SILENCE_TO");
+_Static_assert(ATK_FH_FEED(0) + ATK_FH_FEED_CELLS == 0x1028u, "feed 0 CELLS");
+_Static_assert(ATK_FH_FEED(31) + ATK_FH_FEED_CELLS_PEAK == 0x17ECu, "feed 31 CELLS_PEAK");
+_Static_assert(ATK_FH_FEED_CELLS_MASK == 0x7FFu, "CELLS field");
 _Static_assert(ATK_FH_GROUP(63) + ATK_FH_GROUP_IP == 0x23F8u, "group 63 IP");
 _Static_assert(ATK_FH_TEMPLATE(63) + ATK_FH_TEMPLATE_FIELD(3) == 0x37F4u, "template 63 FIELD3");
 _Static_assert(ATK_FH_DOMAIN(63) + ATK_FH_DOMAIN_SEED_HI == 0x47F4u, "domain 63 SEED_HI");

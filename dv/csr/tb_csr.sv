@@ -43,6 +43,11 @@ module tb;
   localparam int A_RESYNC = 'h034;
   localparam int A_SWEEP = 'h038;
   localparam int A_AGING = 'h03C;
+  localparam int A_FREE_CELLS = 'h040;
+  localparam int FEED_CELLS = 'h28;
+  localparam int FEED_CELLS_PEAK = 'h2C;
+  localparam int CELLS_W = `ATK_CELLS_W;
+  localparam int OCCUPANCY_LATENCY = 3;  // input cycle to the first rvalid cycle
   localparam int A_HIST_SELECT = 'h400;
   localparam int TIMING_REGISTERS[4] = '{A_TICK, A_RESYNC, A_SWEEP, A_AGING};
   localparam int A_HIST_LO = 'h408;
@@ -125,6 +130,9 @@ module tb;
   logic [NUM_BANKS*CB_W-1:0] cnt_bank = '0;
   logic [4*CR_W-1:0] cnt_ring = '0;
   logic [CG_W-1:0] cnt_glob = '0;
+  logic [CELLS_W-1:0] free_cells = '0;
+  logic [NUM_FEEDS*CELLS_W-1:0] feed_cells = '0;
+  logic [NUM_FEEDS*CELLS_W-1:0] feed_cells_peak = '0;
   logic irq;
 
   atk_csr #(
@@ -188,6 +196,9 @@ module tb;
       .cnt_bank          (cnt_bank),
       .cnt_ring          (cnt_ring),
       .cnt_glob          (cnt_glob),
+      .free_cells        (free_cells),
+      .feed_cells        (feed_cells),
+      .feed_cells_peak   (feed_cells_peak),
       .irq               (irq)
   );
 
@@ -377,7 +388,8 @@ module tb;
     K_TEMPLATE,
     K_DOMAIN,
     K_PAIR,
-    K_COUNTER
+    K_COUNTER,
+    K_OCCUPANCY
   } kind_t;
 
   function automatic kind_t classify(input int a, output int entry, output int word);
@@ -386,6 +398,10 @@ module tb;
     if (a < 'h100) begin
       word = a / 4;
       if (word <= 9 || (word >= 12 && word <= 15)) return K_GLOBAL;
+      if (a == A_FREE_CELLS) begin
+        entry = NUM_FEEDS;
+        return K_OCCUPANCY;
+      end
     end else if (a < 'h200) begin
       entry = (a - 'h100) / 'h40;
       word  = (a % 'h40) / 4;
@@ -401,6 +417,8 @@ module tb;
       entry = (a - 'h1000) / 'h40;
       word  = (a % 'h40) / 4;
       if (entry < NUM_FEEDS && word <= 8) return K_FEED;
+      if (entry < NUM_FEEDS && (word * 4 == FEED_CELLS || word * 4 == FEED_CELLS_PEAK))
+        return K_OCCUPANCY;
     end else if (a >= 'h2000 && a < 'h3000) begin
       entry = (a - 'h2000) / 'h10;
       word  = (a % 'h10) / 4;
@@ -562,6 +580,7 @@ module tb;
         default: return mreg[a];
       endcase
       K_COUNTER: return word == 0 ? cnt_shadow[entry][31:0] : {16'd0, cnt_shadow[entry][47:32]};
+      K_OCCUPANCY: return occupancy_value(entry, word);
       default: return mreg[a];
     endcase
   endfunction
@@ -650,8 +669,12 @@ module tb;
     map_list.push_back(A_HIST_SELECT);
     map_list.push_back(A_HIST_LO);
     map_list.push_back(A_HIST_HI);
-    for (int f = 0; f < NUM_FEEDS; f++)
+    map_list.push_back(A_FREE_CELLS);
+    for (int f = 0; f < NUM_FEEDS; f++) begin
       for (int w = 0; w <= 8; w++) map_list.push_back(feed_addr(f, 4 * w));
+      map_list.push_back(feed_addr(f, FEED_CELLS));
+      map_list.push_back(feed_addr(f, FEED_CELLS_PEAK));
+    end
     for (int g = 0; g < NUM_GROUPS; g++)
       for (int w = 0; w <= 2; w++) map_list.push_back(group_addr(g, 4 * w));
     for (int t = 0; t < NUM_TEMPLATES; t++)
@@ -1011,6 +1034,55 @@ module tb;
     wait (requests_done >= ticket);
   endtask
 
+  // BUFFER OCCUPANCY INPUTS
+  // Between occupancy tests the inputs hold fixed values. In the live test
+  // every input changes every cycle, so a read names the cycle it sampled.
+  bit occupancy_live = 0;
+  int occupancy_set = 0;
+
+  function automatic bit [CELLS_W-1:0] occupancy_input(int entry, int word, longint at);
+    longint mix = at * (3 + 2 * longint'(word)) + longint'(entry) * 101 + longint'(word) * 517;
+    if (!occupancy_live) mix = longint'(occupancy_set) * 389 + longint'(entry) * 97 +
+        longint'(word) * 53;
+    return CELLS_W'(mix);
+  endfunction
+
+  always @(negedge clk) begin
+    free_cells <= occupancy_input(NUM_FEEDS, A_FREE_CELLS / 4, cycle);
+    for (int f = 0; f < NUM_FEEDS; f++) begin
+      feed_cells[f*CELLS_W+:CELLS_W] <= occupancy_input(f, FEED_CELLS / 4, cycle);
+      feed_cells_peak[f*CELLS_W+:CELLS_W] <= occupancy_input(f, FEED_CELLS_PEAK / 4, cycle);
+    end
+  end
+
+  // Fixed inputs read as they are, and live ones as they were in the cycle
+  // OCCUPANCY_LATENCY before rvalid rose.
+  function automatic bit [31:0] occupancy_value(int entry, int word);
+    return {
+      {(32 - CELLS_W) {1'b0}}, occupancy_input(entry, word, last_r_valid_cycle - OCCUPANCY_LATENCY)
+    };
+  endfunction
+
+  // Reads while every input moves each cycle, with writes refused in between.
+  task automatic test_occupancy();
+    occupancy_live = 1;
+    repeat (2) tick();
+    for (int n = 0; n < 3; n++) begin
+      read_check(A_FREE_CELLS);
+      for (int f = 0; f < NUM_FEEDS; f++) begin
+        read_check(feed_addr(f, FEED_CELLS));
+        read_check(feed_addr(f, FEED_CELLS_PEAK));
+        if (f % 8 == n) write_check(feed_addr(f, FEED_CELLS + 4 * (n % 2)), $urandom);
+      end
+      write_check(A_FREE_CELLS, $urandom);
+    end
+    occupancy_live = 0;
+    occupancy_set++;
+    repeat (2) tick();
+    read_check(A_FREE_CELLS);
+    for (int f = 0; f < NUM_FEEDS; f++) read_check(feed_addr(f, FEED_CELLS_PEAK));
+  endtask
+
   // TESTS
   task automatic test_first_cycle();
     bit [ 1:0] response;
@@ -1057,7 +1129,7 @@ module tb;
     check_outputs();
     // unmapped samples from every hole of the map
     read_check('h028);
-    read_check('h040);
+    read_check('h044);
     read_check('h0FC);
     read_check(ring_addr(0, 'h1C));
     read_check(port_addr(0, 8));
@@ -1066,6 +1138,8 @@ module tb;
     read_check('h410);
     read_check('h600);
     read_check(feed_addr(0, 'h24));
+    read_check(feed_addr(NUM_FEEDS - 1, 'h24));
+    read_check(feed_addr(0, 'h30));
     read_check(feed_addr(NUM_FEEDS - 1, 'h3C));
     read_check(group_addr(0, 'hC));
     read_check(template_addr(0, 'h18));
@@ -1083,6 +1157,7 @@ module tb;
     write_check('h028, 32'hFFFF_FFFF);
     write_check('hFFFC, 32'h1);
     write_check(feed_addr(0, 'h24), 32'h1);
+    write_check(feed_addr(0, 'h30), 32'h1);
   endtask
 
   task automatic test_refused();
@@ -1096,6 +1171,12 @@ module tb;
     write_check(A_HIST_LO, 32'h1);
     write_check('h8400, 32'h1);
     write_check('h9004, 32'h1);
+    write_check(A_FREE_CELLS, 32'h0);
+    write_check(feed_addr(f, FEED_CELLS), 32'h0);
+    write_check(feed_addr(NUM_FEEDS - 1, FEED_CELLS_PEAK), 32'hFFFF_FFFF);
+    read_check(A_FREE_CELLS);
+    read_check(feed_addr(f, FEED_CELLS));
+    read_check(feed_addr(NUM_FEEDS - 1, FEED_CELLS_PEAK));
     // feed enabled: only CTRL may change
     write_check(feed_addr(f, 0), 32'h3);
     write_check(feed_addr(f, 4), 32'h0000_0001);
@@ -1544,6 +1625,7 @@ module tb;
     test_saturation();
     test_carry();
     test_meet();
+    test_occupancy();
     test_random(random_count);
     test_reset_under_traffic();
     test_counters();
