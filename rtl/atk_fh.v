@@ -103,6 +103,11 @@ module atk_fh #(
   wire [                        3:0] ring_error_set;
   wire                               snapshot;
 
+  // BUFFER OCCUPANCY
+  wire [           `ATK_CELLS_W-1:0] free_cells;
+  wire [ NUM_FEEDS*`ATK_CELLS_W-1:0] feed_cells;
+  wire [ NUM_FEEDS*`ATK_CELLS_W-1:0] feed_cells_peak;
+
   // INITIALIZATION
   wire [              NUM_BANKS-1:0] bank_init_done;
   wire                               buffer_init_done;
@@ -298,34 +303,38 @@ module atk_fh #(
       .NUM_CELLS    (NUM_CELLS),
       .NUM_BUF_BANKS(NUM_BUF_BANKS)
   ) u_buffer (
-      .clk          (clk),
-      .rst          (rst),
-      .s_adm_valid  (adm_valid),
-      .s_adm_ready  (adm_ready),
-      .s_adm_feed   (adm_feed),
-      .s_adm_line   (adm_line),
-      .s_adm_bytes  (adm_bytes),
-      .m_admr_valid (admr_valid),
-      .m_admr_ok    (admr_ok),
-      .m_admr_quota (admr_quota),
-      .m_admr_cell  (admr_cell),
-      .s_pl_valid   (pl_valid),
-      .s_pl_ready   (pl_ready),
-      .s_pl_last    (pl_last),
-      .s_pl_data    (pl_data),
-      .s_pl_keep    (pl_keep),
-      .s_po_valid   (po_valid),
-      .s_po_ready   (po_ready),
-      .s_po_data    (po_data),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tkeep (m_axis_tkeep),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tuser (m_axis_tuser),
-      .cfg_feed     (cfg_feed),
-      .init_done    (buffer_init_done),
-      .cnt_out      (cnt_out)
+      .clk            (clk),
+      .rst            (rst),
+      .s_adm_valid    (adm_valid),
+      .s_adm_ready    (adm_ready),
+      .s_adm_feed     (adm_feed),
+      .s_adm_line     (adm_line),
+      .s_adm_bytes    (adm_bytes),
+      .m_admr_valid   (admr_valid),
+      .m_admr_ok      (admr_ok),
+      .m_admr_quota   (admr_quota),
+      .m_admr_cell    (admr_cell),
+      .s_pl_valid     (pl_valid),
+      .s_pl_ready     (pl_ready),
+      .s_pl_last      (pl_last),
+      .s_pl_data      (pl_data),
+      .s_pl_keep      (pl_keep),
+      .s_po_valid     (po_valid),
+      .s_po_ready     (po_ready),
+      .s_po_data      (po_data),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tkeep   (m_axis_tkeep),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tlast   (m_axis_tlast),
+      .m_axis_tuser   (m_axis_tuser),
+      .cfg_feed       (cfg_feed),
+      .init_done      (buffer_init_done),
+      .cnt_out        (cnt_out),
+      .snapshot       (snapshot),
+      .free_cells     (free_cells),
+      .feed_cells     (feed_cells),
+      .feed_cells_peak(feed_cells_peak)
   );
 
   // JOIN CROSSBAR
@@ -533,6 +542,9 @@ module atk_fh #(
       .cnt_bank          (cnt_bank),
       .cnt_ring          (cnt_ring),
       .cnt_glob          (cnt_glob),
+      .free_cells        (free_cells),
+      .feed_cells        (feed_cells),
+      .feed_cells_peak   (feed_cells_peak),
       .irq               (irq)
   );
 
