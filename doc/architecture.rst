@@ -690,6 +690,13 @@ and the request with the unreserved count, and answers in the next cycle. These
 compares and the counter updates close in one cycle because both counters are
 12 bits wide. Stage B waits only when it would admit and the prefetch is empty.
 
+The unreserved count and every feed's count leave the allocator through one
+register each, for FREE_CELLS and CELLS. The peak register of a feed compares
+with the registered count, not with the next one, so it stays off the
+admission path and never reads below its output. In a ``snapshot`` cycle it
+loads the count instead. The outputs and peaks are 715 flops in the large
+build.
+
 Queue manager
 ~~~~~~~~~~~~~
 
@@ -833,6 +840,15 @@ is handed out twice or freed unowned, that free and owned cells add up to the
 buffer, and the AXI-Stream rules on every output. Every phase ends with a drain
 that waits for all cells to come back and checks the free count, the
 unreserved count and every feed's cell count.
+
+The testbench also keeps its own cell count per feed, from the admissions it
+sees answered and the frees and returns inside the buffer, and drives a
+``snapshot`` pulse about every 512 cycles. Every cycle it checks
+``feed_cells``, ``feed_cells_peak`` and ``free_cells`` against these counts,
+and after each drain a snapshot must bring every peak to zero. The checker
+asserts that the free cells and the feeds' cells add up to NUM_CELLS once
+the fill is done, that no peak is below its count, and that a peak follows
+its count between snapshots and restarts at one.
 
 .. list-table::
    :header-rows: 1
@@ -1317,12 +1333,13 @@ small build's parameters and ``tb_stats`` to the large build's, and each also pa
 CSR microarchitecture
 ---------------------
 
-The CSR is split into four modules:
+The CSR is split into five modules:
 
 * ``atk_csr`` holds the AXI4-Lite slave, the access engine, the global, ring and histogram window registers and the interrupt logic.
 * ``atk_csr_tables`` holds the port, feed, group, template, domain and pair map entries in flops, in the field layout of ``atk_defs.vh``, and the table write rules.
 * ``atk_csr_counters`` registers every counter pulse vector once and instantiates one ``atk_csr_counter`` per counter.
 * ``atk_csr_counter`` is a 48-bit saturating counter with its shadow.
+* ``atk_csr_occupancy`` decodes FREE_CELLS and the feeds' CELLS and CELLS_PEAK and selects them from the buffer's outputs in the two read stages of the other regions. It has no write path, so every write to these words gets SLVERR.
 
 The parameter ``NUM_CELLS`` (default 1024) was added to ``atk_csr`` to give the fair-share quota reset value and the BUILD1 register. The small build must pass 256.
 
@@ -1411,6 +1428,7 @@ The unit testbench ``dv/csr/tb_csr.sv`` drives the slave with random delays on A
 * the histogram window, including reads that must wait for a slow answer and HIST_BUSY;
 * counters under random pulses at several snapshots, with and without CLEAR, against a model that uses the S - 2 rule, and saturation after the live counts are loaded close to the top;
 * a read and a write that meet on one register, where the read must return the new value exactly when the B response came first;
+* FREE_CELLS, CELLS and CELLS_PEAK of every feed while each input changes every cycle, so each read must return the input of the third cycle before ``rvalid`` rose, and refused writes to them;
 * an access in the first cycle after reset, at the start and after a reset in mid-traffic.
 
 ``dv/checkers/atk_csr_chk.sv`` is bound to ``atk_csr`` and checks the AXI4-Lite rules on both sides, reset behaviour and the one-cycle pulses.

@@ -578,6 +578,12 @@ Global registers
      - RW
      - 0x00001800
      - tq units added to every domain window before aging (1,536 ns)
+   * - 0x040
+     - FREE_CELLS
+     - [15:0]
+     - RO
+     - 0
+     - buffer cells neither allocated to a packet nor reserved by an admission (Buffer occupancy)
 
 CONTROL.ENABLE gates every port. While it is clear, each port's enable on ``cfg_port`` reads as disabled,
 whatever its own PORT CTRL.ENABLE holds, and the port table rule below treats every port as disabled.
@@ -725,10 +731,18 @@ Feed ``f`` sits at ``0x1000 + f * 0x40``.
      - SILENCE_TO
      - [31:0] ns
      - 0
+   * - 0x28
+     - CELLS
+     - [10:0] cells the feed holds in the buffer (Buffer occupancy)
+     - 0
+   * - 0x2C
+     - CELLS_PEAK
+     - [10:0] highest CELLS since the last snapshot (Buffer occupancy)
+     - 0
 
-All feed registers are RW. CTRL can be written at any time. Every other feed register is refused while the
-feed's ENABLE is set. LINES is refused when PORT_A, PORT_B, PORT_R or LANE is not below NUM_PORTS, and
-WINDOW is refused above 64.
+CELLS and CELLS_PEAK are RO, and every other feed register is RW. CTRL can be written at any time. The other
+RW registers are refused while the feed's ENABLE is set. LINES is refused when PORT_A, PORT_B, PORT_R or LANE
+is not below NUM_PORTS, and WINDOW is refused above 64.
 
 Group table
 ~~~~~~~~~~~
@@ -922,6 +936,33 @@ Counter ``c`` of a port, bank, ring or the global block counts bit ``c`` of its 
 ``cnt_bank``, ``cnt_ring``, ``cnt_glob``, in the order of atk_defs.vh). Feed counters 0 to 9 count
 ``cnt_feed`` (DELIVERED and DUPLICATE are the two-bit fields, the others bits 4 to 11), and feed counters 10
 to 12 count ``cnt_out`` bits 0 to 2. Addresses between the listed counters are unmapped.
+
+Buffer occupancy
+~~~~~~~~~~~~~~~~
+
+FREE_CELLS and each feed's CELLS and CELLS_PEAK show the packet buffer's own cell accounting, the one its
+admission decides on (Packet buffer and output streams, Admission). They are live values, not shadows, and a
+write to any of them is refused.
+
+* CELLS counts the cells allocated to the feed's packets or reserved by their admissions. A packet adds all
+  its cells when it is admitted, each cell leaves the count when its lane frees it (read out for the stream,
+  dropped or discarded), and a truncated packet returns its unused reserved cells at its last beat. ADM_QUOTA
+  is compared with exactly this count.
+* FREE_CELLS counts the cells that are neither allocated to a packet nor reserved by an admission. It reads 0
+  after reset, rises by one a cycle while the buffer fills its free list, and reads NUM_CELLS once the fill is
+  done and whenever the buffer is empty again, for example after a full drain.
+* Once the fill is done, FREE_CELLS plus the CELLS of every feed equals NUM_CELLS in every cycle. The host
+  reads them one register at a time, so its sum is exact only when no packet is admitted, freed or returned
+  between the reads.
+* CELLS_PEAK is the highest count the feed has had since the last snapshot. The ``snapshot`` pulse in cycle S
+  loads it with the feed's count of cycle S, and every later cycle raises it to that cycle's count when the
+  count is higher. Before the first snapshot it holds the highest count since reset, and it reads 0 after
+  reset.
+
+The buffer registers its counts once on the way out, and a read samples them three cycles before ``rvalid``
+rises, so a read returns the counts of the fourth cycle before ``rvalid`` rises. CELLS_PEAK is taken from the
+same counts with the same delay, so it never reads below the CELLS value of the same cycle. The snapshot
+reaches the buffer in cycle S itself, so the count of cycle S is the first one a restarted peak holds.
 
 Histogram read window
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2155,6 +2196,18 @@ Buses of several ports or feeds are flattened, element ``i`` at ``[i*W +: W]``.
      - out
      - NUM_FEEDS x ATK_CO_W
      - counter pulses
+   * - ``snapshot``
+     - in
+     - 1
+     - the counter snapshot pulse of the register block, restarts every peak
+   * - ``free_cells``
+     - out
+     - 11
+     - cells neither allocated nor reserved (FREE_CELLS)
+   * - ``feed_cells``, ``feed_cells_peak``
+     - out
+     - NUM_FEEDS x 11 each
+     - each feed's cells in use and their highest count since the last snapshot (CELLS, CELLS_PEAK)
 
 Feed table fields
 ~~~~~~~~~~~~~~~~~
@@ -2200,6 +2253,9 @@ All of a packet's cells are reserved at admission, so the payload can never run
 out of cells. A refused request gets ``m_admr_ok`` low. ``m_admr_quota`` is high
 when the feed quota failed, whether or not cells were also short, and low when
 only free cells were short. A refused packet must send no payload.
+
+A feed's count rises by the packet's cells in the cycle its ``m_admr_valid`` pulse is high with
+``m_admr_ok``, and ``feed_cells`` and ``free_cells`` show each count one cycle after the count changes.
 
 Every request gets exactly one response, on its own port and in request order.
 The response comes two cycles after the handshake when a free cell is waiting

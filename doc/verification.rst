@@ -52,7 +52,8 @@ Unit testbenches
    * - ``test-buffer``, ``test-buffer_large``
      - packet buffer and output lanes
      - streams against a model under random sizes, reader stalls, quota drops, drain to empty, reset in
-       mid-traffic, minimum packets on every port, a stalled consumer
+       mid-traffic, minimum packets on every port, a stalled consumer, every feed's cell count, its peak
+       across snapshot pulses and the free cells in every cycle against the testbench's own count
    * - ``test-records``
      - record writer and ring DMA
      - host memory against a model: ring wrap, ring full with slow responses, filters, error and restart,
@@ -64,7 +65,7 @@ Unit testbenches
    * - ``test-csr``
      - CSR
      - every register against a model of the register map, refused writes, counter saturation and snapshot,
-       access in the first cycle after reset
+       access in the first cycle after reset, the occupancy registers' read delay
 
 Reorder tests
 -------------
@@ -673,8 +674,8 @@ Checks
        during each reset.
    * - buffer cells
      - After the drain the testbench reads the packet buffer's free count and each feed's cell use through
-       the hierarchy, because no register reports them. Every cell must be free and no feed may hold a
-       cell, in every scenario. A run without this report fails.
+       the hierarchy. It does not read FREE_CELLS and CELLS yet. Every cell must be free and no feed may hold
+       a cell, in every scenario. A run without this report fails.
    * - bound checkers
      - Every checker of ``dv/checkers/`` is bound (below). A checker message or a non-zero simulator exit
        fails the run, whatever the testbench printed.

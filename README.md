@@ -64,6 +64,8 @@ What is built and runs in the tests today:
 - Delay statistics: 64 join histograms and one skew histogram per feed in two update lanes, merged reads and
   snapshot swap.
 - CSR with every table, 48-bit saturating counters with atomic snapshot, interrupts and initialization status.
+  Live registers show the buffer's free cells and each feed's cells in use with their peak since the last
+  snapshot.
 
 ## Testing
 
