@@ -52,7 +52,8 @@ Unit testbenches
    * - ``test-buffer``, ``test-buffer_large``
      - packet buffer and output lanes
      - streams against a model under random sizes, reader stalls, quota drops, drain to empty, reset in
-       mid-traffic, minimum packets on every port, a stalled consumer
+       mid-traffic, minimum packets on every port, a stalled consumer, every feed's cell count, its peak
+       across snapshot pulses and the free cells in every cycle against the testbench's own count
    * - ``test-records``
      - record writer and ring DMA
      - host memory against a model: ring wrap, ring full with slow responses, filters, error and restart,
@@ -64,7 +65,8 @@ Unit testbenches
    * - ``test-csr``
      - CSR
      - every register against a model of the register map, refused writes, counter saturation and snapshot,
-       snapshots held and joined while the statistics unit is not ready, access in the first cycle after reset
+       snapshots held and joined while the statistics unit is not ready, access in the first cycle after reset,
+       the occupancy registers' read delay
 
 Reorder tests
 -------------
@@ -673,8 +675,8 @@ Checks
        during each reset.
    * - buffer cells
      - After the drain the testbench reads the packet buffer's free count and each feed's cell use through
-       the hierarchy, because no register reports them. Every cell must be free and no feed may hold a
-       cell, in every scenario. A run without this report fails.
+       the hierarchy. It does not read FREE_CELLS and CELLS yet. Every cell must be free and no feed may hold
+       a cell, in every scenario. A run without this report fails.
    * - bound checkers
      - Every checker of ``dv/checkers/`` is bound (below). A checker message or a non-zero simulator exit
        fails the run, whatever the testbench printed.
@@ -1071,14 +1073,10 @@ Checkers at the top level
 
 The file lists of the top-level testbench add every file of ``dv/checkers/``, so each checker is bound by module
 name in every scenario and in the throughput run. A changed checker on another branch replaces its file with no
-change to the testbench, and a new checker file must be added to both lists. Two changes were needed at the top
-level:
+change to the testbench, and a new checker file must be added to both lists. The caller rule of
+``atk_rr_arb_chk`` (advance only with a grant) holds at the top level as well, because every caller gates
+``advance`` with its arbiter's ``grant_valid``. One change was needed:
 
-* ``atk_rr_arb_chk`` leaves out its caller rule (advance only with a grant) when ``ATK_TOP_CHECKERS`` is
-  defined, which the top-level file lists do. The arbiters of the buffer (free list, drain, queue and lane
-  arbiters), the record writer (group and top arbiters) and the statistics unit (join and skew arbiters) hold
-  advance without a grant, which the architecture names a caller error with no effect. The rest of the checker
-  runs, and the rule stays in ``test-lib``.
 * ``atk_ram_1r1w_chk`` and ``atk_ram_1rw_chk`` start on the second clock edge. The wrappers have no reset, and
   the top-level run starts the block from random state, so the FIFO pointers that address them are out of range
   until the first reset edge.
