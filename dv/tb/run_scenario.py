@@ -238,7 +238,11 @@ def command_list(scenario, cfg, model, frames):
             add("read_check", atk_regs.ring(ring, 0x14), model.counters[("ring", ring, "WRITTEN")])
 
     # COUNTERS AND HISTOGRAMS
+    if scenario.get("cell_checks"):
+        cell_reads(add, scenario)
     snapshot_writes(add, {})
+    if scenario.get("cell_checks"):
+        cell_reads(add, scenario)
     for key in counter_keys(cfg, scenario):
         addr = atk_regs.counter_addr(key[0], key[1], key[2])
         add("read_log", addr)
@@ -260,6 +264,8 @@ def during_traffic(scenario, cfg, add):
         add("wait_until", 0, int(step["cycle"]))
         if step["op"] == "snapshot":
             snapshot_writes(add, step)
+            if step.get("cells"):
+                cell_reads(add, scenario)
             for key in counter_keys(cfg, scenario):
                 addr = atk_regs.counter_addr(key[0], key[1], key[2])
                 add("read_early", addr)
@@ -271,6 +277,8 @@ def during_traffic(scenario, cfg, add):
                     add("read_early", atk_regs.HIST_DATA_HI)
         elif step["op"] == "consume":
             add("consume", int(step["ring"]), int(step["until"]))
+        elif step["op"] == "cells":
+            cell_reads(add, scenario)
         else:
             add(step["op"], int(step["addr"]), int(step["data"]))
 
@@ -1077,6 +1085,7 @@ def check_held_snapshots(cfg, scenario, model, frames, outdir, final_phase, fail
     taken at the write from one taken at the swap."""
     steps = [step for step in scenario["during"] if step["op"] == "snapshot"]
     polls, notes, early = snapshot_logs(outdir, final_phase)
+    notes = [note for note in notes if note["addr"] in (atk_regs.STATUS, atk_regs.SNAPSHOT)]
     want_notes = len(steps) + 1 + sum(1 for step in steps if "join_after" in step)
     if len(polls) != len(steps) + 1 or len(notes) != want_notes:
         failures.add("held snapshots: %d polls and %d notes logged, %d and %d expected"
@@ -1175,6 +1184,102 @@ def check_held_snapshots(cfg, scenario, model, frames, outdir, final_phase, fail
                           failures):
             print("final snapshot, histogram %d: period of %d samples equals the model"
                   % (hist, got[64]))
+
+
+# BUFFER OCCUPANCY
+def cell_reads(add, scenario):
+    """CELLS and then CELLS_PEAK of the checked feed, so the peak read covers the count read."""
+    feed = int(scenario["cell_checks"]["feed"])
+    add("read_note", atk_regs.feed(feed, atk_regs.FEED_CELLS))
+    add("read_note", atk_regs.feed(feed, atk_regs.FEED_CELLS_PEAK))
+
+
+# A stalled feed's lane frees up to four cells into its output slots (architecture, Reader lane).
+STALLED_SLOTS = 4
+
+
+def held_cells_window(cfg, scenario, frames, final_phase, feed, cycle):
+    """Cells the feed must and may hold at a cycle of its sink's hold. Every packet admitted well
+    inside the hold is still there, less the cells its lane has moved into output slots. No packet
+    admitted well before the hold can still be there."""
+    hold = [entry for entry in scenario.get("sink_holds", []) if int(entry["feed"]) == feed][0]
+    start = int(hold["from_cycle"])
+    lower, upper = 0, 0
+    for frame in frames:
+        if frame["phase"] != final_phase:
+            continue
+        parsed = atk_model.parse_frame(cfg, frame)
+        if parsed.feed != feed or parsed.kind != "packet":
+            continue
+        cells = max(1, -(-parsed.payload_len // atk_config.CELL_BYTES))
+        arrival = frame["beat_cycles"][0]
+        if start + 200 <= arrival <= cycle - 200:
+            lower += cells
+        if start - 1000 <= arrival <= cycle:
+            upper += cells
+    return max(0, lower - STALLED_SLOTS), upper
+
+
+def check_cell_reads(cfg, scenario, frames, outdir, final_phase, failures):
+    """CELLS and CELLS_PEAK of one feed against the occupancy rules. During the sink's hold CELLS
+    rises and stays inside the window the model's packets give. A peak never reads below a count
+    read before it since the last snapshot, and never falls between snapshots. The first peak after
+    a snapshot under traffic must restart below the peak before it, from a count above zero, and
+    after the final snapshot, which follows a full drain, both read 0."""
+    feed = int(scenario["cell_checks"]["feed"])
+    addrs = (atk_regs.feed(feed, atk_regs.FEED_CELLS), atk_regs.feed(feed, atk_regs.FEED_CELLS_PEAK))
+    polls, notes, _ = snapshot_logs(outdir, final_phase)
+    reads = [note for note in notes if note["addr"] in addrs]
+    pairs = [(reads[n], reads[n + 1]) for n in range(0, len(reads) - 1, 2)]
+    steps = scenario.get("during", [])
+    want = sum(1 for step in steps if step["op"] == "cells" or step.get("cells")) + 2
+    if len(reads) != 2 * want or any(count["addr"] != addrs[0] or peak["addr"] != addrs[1]
+                                     for count, peak in pairs):
+        failures.add("feed %d cells: %d reads logged, %d pairs of CELLS and CELLS_PEAK expected"
+                     % (feed, len(reads), want))
+        return
+    swaps = [poll["end"] for poll in polls]
+    hold = [entry for entry in scenario.get("sink_holds", []) if int(entry["feed"]) == feed]
+    hold_end = int(hold[0]["from_cycle"]) + int(hold[0]["cycles"]) if hold else 0
+
+    rising = []
+    period_counts, period_peak, last_peak, period = [], None, None, 0
+    for index, (count, peak) in enumerate(pairs):
+        cycle = count["cycle"]
+        taken = sum(1 for end in swaps if end <= cycle)
+        final = index == len(pairs) - 1
+        label = "feed %d cells at cycle %d" % (feed, cycle)
+        print("%s: CELLS %d, CELLS_PEAK %d, after %d snapshots" % (label, count["value"],
+                                                                  peak["value"], taken))
+        if taken != period:
+            # FIRST READ AFTER A SNAPSHOT
+            if final:
+                if count["value"] or peak["value"]:
+                    failures.add("%s: CELLS %d and CELLS_PEAK %d after the drain and the final "
+                                 "snapshot, both must read 0" % (label, count["value"],
+                                                                peak["value"]))
+            elif last_peak is not None and not 0 < count["value"] <= peak["value"] < last_peak:
+                failures.add("%s: CELLS %d and CELLS_PEAK %d after a snapshot, the peak must "
+                             "restart below %d from a count above 0" % (label, count["value"],
+                                                                       peak["value"], last_peak))
+            period, period_counts, period_peak = taken, [], None
+        period_counts.append(count["value"])
+        if peak["value"] < max(period_counts):
+            failures.add("%s: CELLS_PEAK %d below CELLS %d read since the last snapshot"
+                         % (label, peak["value"], max(period_counts)))
+        if period_peak is not None and peak["value"] < period_peak:
+            failures.add("%s: CELLS_PEAK fell from %d to %d between snapshots"
+                         % (label, period_peak, peak["value"]))
+        period_peak = last_peak = peak["value"]
+        if hold and cycle < hold_end:
+            lower, upper = held_cells_window(cfg, scenario, frames, final_phase, feed, cycle)
+            print("%s: the model's packets give %d to %d cells" % (label, lower, upper))
+            if not lower <= count["value"] <= upper:
+                failures.add("%s: CELLS %d outside %d to %d" % (label, count["value"], lower, upper))
+            rising.append(count["value"])
+    if hold and (len(rising) < 2 or rising != sorted(set(rising))):
+        failures.add("feed %d cells: CELLS read %s during the hold, it must rise over at least two "
+                     "reads" % (feed, rising))
 
 
 # FIRST CYCLE AFTER RESET
@@ -1408,6 +1513,8 @@ def main():
             stream_timing(scenario, cfg, model, frames, outdir, text, final_phase, failures)
         if scenario.get("during") and any(s["op"] == "snapshot" for s in scenario["during"]):
             check_held_snapshots(cfg, scenario, model, frames, outdir, final_phase, failures)
+        if scenario.get("cell_checks"):
+            check_cell_reads(cfg, scenario, frames, outdir, final_phase, failures)
 
     if failures.items:
         print("%s: FAIL (%d mismatches)" % (scenario["name"], len(failures.items)))

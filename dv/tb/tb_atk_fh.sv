@@ -583,17 +583,34 @@ module tb;
   end
 
   // CELL LEAK CHECK
-  // No register reports free cells, so the buffer's free count and per-feed use are read through
-  // the hierarchy once the streams have drained.
+  // After a full drain FREE_CELLS must read NUM_CELLS and every feed's CELLS must read 0.
+  localparam logic [15:0] FREE_CELLS = 16'h0040;
+  localparam logic [15:0] FEED_BASE = 16'h1000;
+  localparam logic [15:0] FEED_STRIDE = 16'h0040;
+  localparam logic [15:0] FEED_CELLS = 16'h0028;
+
   task automatic check_cells();
+    logic [31:0] value;
     int free_cells;
-    logic [NUM_FEEDS*12-1:0] feed_cells;
-    free_cells = int'(dut.u_core.u_buffer.free_count);
-    feed_cells = dut.u_core.u_buffer.feed_used;
-    $display("cells after drain: %0d free of %0d, feed use %h", free_cells, NUM_CELLS, feed_cells);
-    if (free_cells != NUM_CELLS || feed_cells != '0) begin
-      $error("cell leak: %0d of %0d cells not free after the drain", NUM_CELLS - free_cells,
-             NUM_CELLS);
+    int held_cells;
+    int held_feeds;
+    axil_read(FREE_CELLS, value);
+    free_cells = int'(value);
+    held_cells = 0;
+    held_feeds = 0;
+    for (int feed = 0; feed < NUM_FEEDS; feed++) begin
+      axil_read(FEED_BASE + 16'(feed) * FEED_STRIDE + FEED_CELLS, value);
+      if (value != 0) begin
+        $display("feed %0d: CELLS %0d after the drain", feed, value);
+        held_cells += int'(value);
+        held_feeds++;
+      end
+    end
+    $display("cells after drain: FREE_CELLS %0d of %0d, %0d cells held by %0d feeds", free_cells,
+             NUM_CELLS, held_cells, held_feeds);
+    if (free_cells != NUM_CELLS || held_feeds != 0) begin
+      $error("cell leak: FREE_CELLS %0d of %0d and %0d cells held after the drain", free_cells,
+             NUM_CELLS, held_cells);
       errors = errors + 1;
     end
   endtask
