@@ -675,9 +675,9 @@ Checks
        is high. Scenarios with ``reset_levels`` also require the ready and valid levels of the specification
        during each reset.
    * - buffer cells
-     - After the drain the testbench reads the packet buffer's free count and each feed's cell use through
-       the hierarchy. It does not read FREE_CELLS and CELLS yet. Every cell must be free and no feed may hold
-       a cell, in every scenario. A run without this report fails.
+     - After the drain the testbench reads FREE_CELLS and the CELLS register of every feed. FREE_CELLS
+       must equal NUM_CELLS of the build (1,024 or 256) and every CELLS must be 0, in every scenario. A
+       run without this report fails.
    * - bound checkers
      - Every checker of ``dv/checkers/`` is bound (below). A checker message or a non-zero simulator exit
        fails the run, whatever the testbench printed.
@@ -866,6 +866,7 @@ counted from traffic start as the MAC models count them:
   every word of every compared histogram. With ``join_after`` the first write is a TAKE alone,
   STATUS is read once, and the TAKE with CLEAR follows the given number of cycles later.
 * ``consume`` follows a ring's producer index with its consumer index until a given cycle.
+* ``cells`` reads CELLS and then CELLS_PEAK of the feed that ``cell_checks`` names.
 * Any other command takes an address and data. ``write_mark`` is a register write that is also
   logged in the memory log, so its order against the write beats is kept.
 
@@ -999,6 +1000,15 @@ Checks
 * All 6,740 match records of ring 0 equal the model, and every port, feed, bank and ring counter that the
   model predicts is compared. REFUSED must be 0 on every port and OUT_DROP must be 0 on every feed.
 * The hold must have blocked an offered packet, and the window must open and close.
+* CELLS of feed 2 is read at cycles 12,000 and 21,700 of the hold. It must rise, and each value must lie
+  between the cells of the packets that arrived well inside the hold, less the four output slots that a
+  stalled feed may fill (architecture, Reader lane), and the cells of every packet that arrived from 1,000
+  cycles before the hold on.
+* A snapshot at cycle 23,000, while the backlog of feed 2 drains, reads CELLS and CELLS_PEAK right after
+  SNAPSHOT_PENDING clears. The peak must restart below the peak read before it, and not below that count,
+  which must be above 0.
+* Every CELLS_PEAK read is at least every CELLS read before it since the last snapshot, and it never falls
+  between snapshots. After the drain and the final snapshot both registers read 0.
 * Start latency of a packet is the first cycle its first beat is offered, minus the later of two cycles:
   the last beat of its earliest copy at the MAC, and the cycle after the previous packet of the feed ended.
   The worst value is printed per feed, over the whole run and over the packets whose reference falls
@@ -1007,7 +1017,7 @@ Checks
   packet buffer promises a start within 300 cycles of completion, and completion follows the last beat at
   the MAC by at most the port's input buffer of 24 beats drained at one beat a cycle.
 
-Measured with seed 5 (and 7):
+Measured by ``make test-top-stalled_feed`` (seed 5):
 
 .. list-table::
    :header-rows: 1
@@ -1022,11 +1032,11 @@ Measured with seed 5 (and 7):
      - 42
    * - 1
      - 337
-     - 48
+     - 50
      - 41
    * - 3
      - 337
-     - 48
+     - 50
      - 42
 
 Runner and testbench additions
@@ -1038,6 +1048,8 @@ Runner and testbench additions
 * ``traffic`` expands compact entries (feed, packets, messages, length, interval, copies) into packets with
   keys of their own. Entries with the same ``keys`` value carry the same keys.
 * ``start_bound`` overrides the 324-cycle bound.
+* ``cell_checks`` names the feed whose CELLS and CELLS_PEAK are read by the ``cells`` step, by snapshot
+  steps with ``cells``, and before and after the final snapshot.
 * Every sink logs each packet (first cycle offered, last handshake) and each hold window to ``stream.log``.
 
 Test-plan row
@@ -1055,6 +1067,8 @@ Test-plan row
        microsecond on the lane of feed 0. The sink of feed 2 holds ``tready`` low for 20,000 cycles.
      - Every stream equals the model, feed 2 after the release included. Join records equal the model.
        No refusal and no output drop. The other feeds start every packet within 324 cycles during the hold.
+       CELLS of feed 2 rises through the hold, and CELLS_PEAK holds its peak until a snapshot and then
+       restarts from the count of that cycle.
      - R8
 
 Resets of one domain

@@ -233,9 +233,8 @@ by reading the design.
 - `tb_bank` takes the timing of sweeps and the choice of the stash entry and way to relocate from the design;
   only the outcomes are checked against its model. The model of `tb_join` tracks keys but not where they sit,
   so it never covers eviction or aging.
-- No register reports free cells, so the top-level testbench reads the packet buffer's free count and each
-  feed's cell use through the hierarchy after the drain. The random reorder scenarios keep only draws whose
-  results do not move with small timing shifts, so they avoid same-cycle races. Ports are granted admission
+- The random reorder scenarios keep only draws whose results do not move with small timing shifts, so they
+  avoid same-cycle races. Ports are granted admission
   one a cycle, so packets of several ports never start in one cycle at the top level, and `ro_t5_same_cycle`
   meets only their first messages in one cycle. No record of rings 1 to 3 is checked in the ring scenarios.
 - The top-level reference model orders events by the estimated beat cycle, so it is exact only when copies of
