@@ -654,12 +654,13 @@ Checks
        Scenarios whose host moves the consumer or restarts a ring replay the memory log instead (see
        Host steps during traffic).
    * - counters
-     - After a snapshot every port, feed, bank and ring counter is read. The model predicts the port
-       counters, DELIVERED, DUPLICATE, GAPS, LOST, STALE, SESSIONS, SKEW and OUT_PACKETS per feed, the bank
-       counters except STATS_HOLD, and WRITTEN and DROPPED per ring. A scenario can add FILTERED of ring 0.
+     - After a snapshot, once STATUS.SNAPSHOT_PENDING reads 0, every port, feed, bank and ring counter
+       is read. The model predicts the port counters, DELIVERED, DUPLICATE, GAPS, LOST, STALE,
+       SESSIONS, SKEW and OUT_PACKETS per feed, the bank counters except STATS_HOLD, and WRITTEN and
+       DROPPED per ring. A scenario can add FILTERED of ring 0.
    * - histograms
      - All 68 words (bins, count, minimum, maximum, sum) of every mapped join histogram and of the skew
-       histogram of every enabled feed.
+       histogram of every enabled feed, unless the scenario names the histograms it reads.
    * - interfaces
      - ``m_axis`` and ``m_axi`` write data hold while stalled, bursts are INCR of 16 bytes, at most 16 beats,
        ID 0, never across 4 KB, ``wlast`` on the last beat, AXI4-Lite responses OKAY unless a test expects an
@@ -674,9 +675,9 @@ Checks
        is high. Scenarios with ``reset_levels`` also require the ready and valid levels of the specification
        during each reset.
    * - buffer cells
-     - After the drain the testbench reads the packet buffer's free count and each feed's cell use through
-       the hierarchy. It does not read FREE_CELLS and CELLS yet. Every cell must be free and no feed may hold
-       a cell, in every scenario. A run without this report fails.
+     - After the drain the testbench reads FREE_CELLS and the CELLS register of every feed. FREE_CELLS
+       must equal NUM_CELLS of the build (1,024 or 256) and every CELLS must be 0, in every scenario. A
+       run without this report fails.
    * - bound checkers
      - Every checker of ``dv/checkers/`` is bound (below). A checker message or a non-zero simulator exit
        fails the run, whatever the testbench printed.
@@ -782,6 +783,18 @@ Tests
        The histogram periods add up to the model's histogram, so no sample is lost or counted twice
        across a swap.
      -
+   * - ``snapshot_scrub``
+     - Four bursts of matched keys. The first snapshot comes in a gap and its reads overlap the
+       second burst. The second TAKE is written 3,700 cycles after the first swap, while the
+       statistics unit still scrubs, and a TAKE with CLEAR joins it 400 cycles later. The third burst
+       follows these writes, and no frame comes from cycle 8,700 until after the scrub. Only the join
+       histogram is read, so that the reads of the first snapshot end before the second write.
+     - SNAPSHOT_PENDING reads 0 after the first write and 1 after the second. Both snapshots equal the
+       model run on the frames before their cuts, in every counter and in every word of their
+       histogram periods, and so does the period of the final snapshot. The joined writes count as one
+       snapshot with CLEAR, and the third burst moves counters and join samples after the second
+       write, so a snapshot taken at the write and not at the swap would fail.
+     -
    * - ``hist_two_lanes``
      - Join samples of one histogram through both lanes, the smallest delay in lane 1 and the
        largest in lane 0, the reverse in a second histogram, one lane only in two more. Skews of both
@@ -848,9 +861,12 @@ Host steps during traffic
 Some scenarios need the host to act while frames flow. ``during`` lists steps at traffic cycles,
 counted from traffic start as the MAC models count them:
 
-* ``snapshot`` writes SNAPSHOT (TAKE, and CLEAR when asked) and reads every counter shadow, and
-  with ``hists`` every word of every compared histogram.
+* ``snapshot`` writes SNAPSHOT (TAKE, and CLEAR when asked), polls STATUS until SNAPSHOT_PENDING
+  reads 0, reads the number of snapshots taken and then every counter shadow, and with ``hists``
+  every word of every compared histogram. With ``join_after`` the first write is a TAKE alone,
+  STATUS is read once, and the TAKE with CLEAR follows the given number of cycles later.
 * ``consume`` follows a ring's producer index with its consumer index until a given cycle.
+* ``cells`` reads CELLS and then CELLS_PEAK of the feed that ``cell_checks`` names.
 * Any other command takes an address and data. ``write_mark`` is a register write that is also
   logged in the memory log, so its order against the write beats is kept.
 
@@ -870,6 +886,15 @@ equals the model run on the frames before the gap, and the counts of the clearin
 last snapshot add up to the model's totals. Each snapshot also swaps the histograms and so ends a
 period. The periods read after each snapshot and at the end must add up to the model's histogram:
 counts, bins and sums add, and the minimum and maximum are taken over the periods with samples.
+
+Every snapshot step must count once in the SNAPSHOT register, and a step can require SNAPSHOT_PENDING
+to read 1 or 0 right after its write. A quiet step is cut at its cycle or at ``quiet_from``, and no
+frame may have a beat between the cut and the poll that saw the bit clear. When every step so far was
+quiet and read the histograms, each period must equal the model's samples between two cuts, and the
+final period the samples after the last cut. A step with ``quiet_from`` must also see counters and
+join samples move between its write and the cut, because otherwise a snapshot taken at the write
+could not be told from one taken at the swap. A scenario can limit the histograms read at every
+snapshot with ``hists``.
 
 ``first_access`` resets the block and offers a write and a read of one register together in the
 first cycle after reset. The write must be taken in that cycle and answered first, so the read
@@ -975,6 +1000,15 @@ Checks
 * All 6,740 match records of ring 0 equal the model, and every port, feed, bank and ring counter that the
   model predicts is compared. REFUSED must be 0 on every port and OUT_DROP must be 0 on every feed.
 * The hold must have blocked an offered packet, and the window must open and close.
+* CELLS of feed 2 is read at cycles 12,000 and 21,700 of the hold. It must rise, and each value must lie
+  between the cells of the packets that arrived well inside the hold, less the four output slots that a
+  stalled feed may fill (architecture, Reader lane), and the cells of every packet that arrived from 1,000
+  cycles before the hold on.
+* A snapshot at cycle 23,000, while the backlog of feed 2 drains, reads CELLS and CELLS_PEAK right after
+  SNAPSHOT_PENDING clears. The peak must restart below the peak read before it, and not below that count,
+  which must be above 0.
+* Every CELLS_PEAK read is at least every CELLS read before it since the last snapshot, and it never falls
+  between snapshots. After the drain and the final snapshot both registers read 0.
 * Start latency of a packet is the first cycle its first beat is offered, minus the later of two cycles:
   the last beat of its earliest copy at the MAC, and the cycle after the previous packet of the feed ended.
   The worst value is printed per feed, over the whole run and over the packets whose reference falls
@@ -983,7 +1017,7 @@ Checks
   packet buffer promises a start within 300 cycles of completion, and completion follows the last beat at
   the MAC by at most the port's input buffer of 24 beats drained at one beat a cycle.
 
-Measured with seed 5 (and 7):
+Measured by ``make test-top-stalled_feed`` (seed 5):
 
 .. list-table::
    :header-rows: 1
@@ -998,11 +1032,11 @@ Measured with seed 5 (and 7):
      - 42
    * - 1
      - 337
-     - 48
+     - 50
      - 41
    * - 3
      - 337
-     - 48
+     - 50
      - 42
 
 Runner and testbench additions
@@ -1014,6 +1048,8 @@ Runner and testbench additions
 * ``traffic`` expands compact entries (feed, packets, messages, length, interval, copies) into packets with
   keys of their own. Entries with the same ``keys`` value carry the same keys.
 * ``start_bound`` overrides the 324-cycle bound.
+* ``cell_checks`` names the feed whose CELLS and CELLS_PEAK are read by the ``cells`` step, by snapshot
+  steps with ``cells``, and before and after the final snapshot.
 * Every sink logs each packet (first cycle offered, last handshake) and each hold window to ``stream.log``.
 
 Test-plan row
@@ -1031,6 +1067,8 @@ Test-plan row
        microsecond on the lane of feed 0. The sink of feed 2 holds ``tready`` low for 20,000 cycles.
      - Every stream equals the model, feed 2 after the release included. Join records equal the model.
        No refusal and no output drop. The other feeds start every packet within 324 cycles during the hold.
+       CELLS of feed 2 rises through the hold, and CELLS_PEAK holds its peak until a snapshot and then
+       restarts from the count of that cycle.
      - R8
 
 Resets of one domain

@@ -480,6 +480,8 @@ module tb;
   localparam logic [7:0] OP_READ_EARLY = 8'h22;
   localparam logic [7:0] OP_CONSUME = 8'h23;
   localparam logic [7:0] OP_FIRST_ACCESS = 8'h24;
+  localparam logic [7:0] OP_POLL_CLEAR = 8'h25;
+  localparam logic [7:0] OP_READ_NOTE = 8'h26;
   localparam logic [7:0] OP_RESET_CORE = 8'h30;
   localparam logic [7:0] OP_RESET_AXI = 8'h31;
 
@@ -581,17 +583,34 @@ module tb;
   end
 
   // CELL LEAK CHECK
-  // No register reports free cells, so the buffer's free count and per-feed use are read through
-  // the hierarchy once the streams have drained.
+  // After a full drain FREE_CELLS must read NUM_CELLS and every feed's CELLS must read 0.
+  localparam logic [15:0] FREE_CELLS = 16'h0040;
+  localparam logic [15:0] FEED_BASE = 16'h1000;
+  localparam logic [15:0] FEED_STRIDE = 16'h0040;
+  localparam logic [15:0] FEED_CELLS = 16'h0028;
+
   task automatic check_cells();
+    logic [31:0] value;
     int free_cells;
-    logic [NUM_FEEDS*12-1:0] feed_cells;
-    free_cells = int'(dut.u_core.u_buffer.free_count);
-    feed_cells = dut.u_core.u_buffer.feed_used;
-    $display("cells after drain: %0d free of %0d, feed use %h", free_cells, NUM_CELLS, feed_cells);
-    if (free_cells != NUM_CELLS || feed_cells != '0) begin
-      $error("cell leak: %0d of %0d cells not free after the drain", NUM_CELLS - free_cells,
-             NUM_CELLS);
+    int held_cells;
+    int held_feeds;
+    axil_read(FREE_CELLS, value);
+    free_cells = int'(value);
+    held_cells = 0;
+    held_feeds = 0;
+    for (int feed = 0; feed < NUM_FEEDS; feed++) begin
+      axil_read(FEED_BASE + 16'(feed) * FEED_STRIDE + FEED_CELLS, value);
+      if (value != 0) begin
+        $display("feed %0d: CELLS %0d after the drain", feed, value);
+        held_cells += int'(value);
+        held_feeds++;
+      end
+    end
+    $display("cells after drain: FREE_CELLS %0d of %0d, %0d cells held by %0d feeds", free_cells,
+             NUM_CELLS, held_cells, held_feeds);
+    if (free_cells != NUM_CELLS || held_feeds != 0) begin
+      $error("cell leak: FREE_CELLS %0d of %0d and %0d cells held after the drain", free_cells,
+             NUM_CELLS, held_cells);
       errors = errors + 1;
     end
   endtask
@@ -892,6 +911,29 @@ module tb;
     if (rst) traffic_cycle <= 0;
     else if (go) traffic_cycle <= traffic_cycle + 1;
   end
+
+  // Polls until the masked bits read 0. The first value read and the cycles of the first and last
+  // reads are logged, so the runner can tell whether the bits were ever seen set.
+  task automatic poll_clear(input logic [15:0] addr, input logic [31:0] mask);
+    logic [31:0] first_value;
+    logic [31:0] value;
+    int first_cycle;
+    int reads;
+    first_cycle = traffic_cycle;
+    axil_read(addr, first_value);
+    value = first_value;
+    reads = 1;
+    while ((value & mask) != 0 && reads < 100000) begin
+      axil_read(addr, value);
+      reads++;
+    end
+    if ((value & mask) != 0) begin
+      $error("s_axil: poll of %h for %h clear timed out", addr, mask);
+      errors = errors + 1;
+    end
+    $fdisplay(csr_fd, "S %0d %h %h %0d %0d %0d", phase, addr, first_value, reads, first_cycle,
+              traffic_cycle);
+  endtask
 
   // Consumer index writes go to the memory log, so their order against the write beats is kept.
   task automatic write_mark(input logic [15:0] addr, input logic [31:0] data);
@@ -1237,6 +1279,11 @@ module tb;
         end
         OP_CONSUME: consume(addr[1:0], int'(data));
         OP_FIRST_ACCESS: first_access(addr, data);
+        OP_POLL_CLEAR: poll_clear(addr, data);
+        OP_READ_NOTE: begin
+          axil_read(addr, value);
+          $fdisplay(csr_fd, "N %0d %h %h %0d", phase, addr, value, traffic_cycle);
+        end
         default: i = cmd_count;
       endcase
     end

@@ -65,8 +65,10 @@ What is built and runs in the tests today:
   snapshot swap.
 - CSR with every table, 48-bit saturating counters, interrupts and initialization status. A snapshot takes
   the counters and the histograms in one cycle. When the statistics unit is still scrubbing after the previous
-  snapshot, the CSR holds the new one until the scrub ends and shows it in STATUS. Live registers show the
-  buffer's free cells and each feed's cells in use with their peak since the last snapshot.
+  snapshot, the CSR holds the new one until the scrub ends and shows it in STATUS. The testbench polls
+  STATUS before it reads shadows or histograms, and `snapshot_scrub` checks a held snapshot under traffic.
+  Live registers show the buffer's free cells and each feed's cells in use with their peak since the last
+  snapshot.
 
 ## Testing
 
@@ -231,9 +233,8 @@ by reading the design.
 - `tb_bank` takes the timing of sweeps and the choice of the stash entry and way to relocate from the design;
   only the outcomes are checked against its model. The model of `tb_join` tracks keys but not where they sit,
   so it never covers eviction or aging.
-- No register reports free cells, so the top-level testbench reads the packet buffer's free count and each
-  feed's cell use through the hierarchy after the drain. The random reorder scenarios keep only draws whose
-  results do not move with small timing shifts, so they avoid same-cycle races. Ports are granted admission
+- The random reorder scenarios keep only draws whose results do not move with small timing shifts, so they
+  avoid same-cycle races. Ports are granted admission
   one a cycle, so packets of several ports never start in one cycle at the top level, and `ro_t5_same_cycle`
   meets only their first messages in one cycle. No record of rings 1 to 3 is checked in the ring scenarios.
 - The top-level reference model orders events by the estimated beat cycle, so it is exact only when copies of
