@@ -702,6 +702,13 @@ and the request with the unreserved count, and answers in the next cycle. These
 compares and the counter updates close in one cycle because both counters are
 12 bits wide. Stage B waits only when it would admit and the prefetch is empty.
 
+The unreserved count and every feed's count leave the allocator through one
+register each, for FREE_CELLS and CELLS. The peak register of a feed compares
+with the registered count, not with the next one, so it stays off the
+admission path and never reads below its output. In a ``snapshot`` cycle it
+loads the count instead. The outputs and peaks are 715 flops in the large
+build.
+
 Queue manager
 ~~~~~~~~~~~~~
 
@@ -863,6 +870,15 @@ list and get count 0 outcomes, that free and owned cells add up to the buffer,
 and the AXI-Stream rules on every output. Every phase ends with a drain that
 waits for all cells to come back and checks the free count, the unreserved
 count, every feed's cell count and the testbench's cell owners.
+
+The testbench also keeps its own cell count per feed, from the admissions it
+sees answered and the frees and returns inside the buffer, and drives a
+``snapshot`` pulse about every 512 cycles. Every cycle it checks
+``feed_cells``, ``feed_cells_peak`` and ``free_cells`` against these counts,
+and after each drain a snapshot must bring every peak to zero. The checker
+asserts that the free cells and the feeds' cells add up to NUM_CELLS once
+the fill is done, that no peak is below its count, and that a peak follows
+its count between snapshots and restarts at one.
 
 .. list-table::
    :header-rows: 1
@@ -1302,6 +1318,11 @@ and after a four-cycle drain of the lane pipelines, the frozen copy is walked an
 rewritten as zero with the current tag. Host reads take the frozen read ports ahead of the scrub. When the copy
 becomes active again, all its words carry the one tag that the flip makes stale, so a single tag bit is enough.
 
+The swap happens in the cycle of the ``snapshot`` pulse, and the unit never holds a pulse, because the CSR
+sends one only in the cycle after ``swap_ready``. ``swap_ready`` is the idle condition (initialization done, no
+drain, scrub or read in flight) with the cycles taken out in which a read is accepted or a pulse arrives. A
+ready seen by the CSR in one cycle therefore still holds in the next.
+
 Host reads use a three-stage merge: RAM read of both lanes, add and select (low sum, carry, minimum, maximum),
 then the high half of the sum.
 
@@ -1352,7 +1373,8 @@ Two testbenches cover these units, both self-checking against models written fro
        a queue read
    * - ``dv/records/tb_stats.sv``
      - one histogram in both lanes, 400 back-to-back samples with carries, four banks of one lane every cycle,
-       skews of every sign, two snapshots under traffic with totals over the periods, a snapshot held by the scrub
+       skews of every sign, two snapshots under traffic with totals over the periods, ``swap_ready`` low through
+       the drain and the scrub, a snapshot asked for during the scrub and one asked for while a read is in flight
 
 The AXI memory model applies random ready, response delays of 1 to 200 cycles and injected SLVERR, and checks
 burst shape, ``wlast``, stable payloads and 4 KB boundaries. Both testbenches pass in Verilator (40 seeds for
@@ -1362,12 +1384,13 @@ small build's parameters and ``tb_stats`` to the large build's, and each also pa
 CSR microarchitecture
 ---------------------
 
-The CSR is split into four modules:
+The CSR is split into five modules:
 
 * ``atk_csr`` holds the AXI4-Lite slave, the access engine, the global, ring and histogram window registers and the interrupt logic.
 * ``atk_csr_tables`` holds the port, feed, group, template, domain and pair map entries in flops, in the field layout of ``atk_defs.vh``, and the table write rules.
 * ``atk_csr_counters`` registers every counter pulse vector once and instantiates one ``atk_csr_counter`` per counter.
 * ``atk_csr_counter`` is a 48-bit saturating counter with its shadow.
+* ``atk_csr_occupancy`` decodes FREE_CELLS and the feeds' CELLS and CELLS_PEAK and selects them from the buffer's outputs in the two read stages of the other regions. It has no write path, so every write to these words gets SLVERR.
 
 The parameter ``NUM_CELLS`` (default 1024) was added to ``atk_csr`` to give the fair-share quota reset value and the BUILD1 register. The small build must pass 256.
 
@@ -1416,6 +1439,7 @@ Counters
 
 * Pulse inputs are registered once in ``atk_csr_counters`` before they reach the counters. This costs one cycle and is why the shadow holds pulses up to S - 2.
 * The add is an increment of 0 to 3 into 48 bits. Its carry is an AND prefix over the count, so it fits one stage at 2.60 ns. Saturation takes the carry out of bit 47.
+* A TAKE commit that finds ``stats_swap_ready`` low sets ``snapshot_pending_reg`` (STATUS.SNAPSHOT_PENDING), and the CLEAR bits of the TAKEs that join it are ORed into ``pending_clear_reg``. The pulse is registered from the first cycle with ``stats_swap_ready`` high. That input comes from registers of the statistics unit, the CSR's histogram request and the pulse itself, so the extra logic in front of ``snapshot_reg`` is a few gates.
 * ``snapshot`` and ``clear`` are registered in ``atk_csr`` and drive every counter. In the large build that is 589 counters and 56,544 live and shadow flops, so synthesis must build a buffer tree for these two nets. Replicated copies of the two registers can be added if the tree does not close.
 * The read side registers the counter index from the address in one cycle and selects the 48-bit shadow and its half in the next.
 
@@ -1455,10 +1479,12 @@ The unit testbench ``dv/csr/tb_csr.sv`` drives the slave with random delays on A
 * interrupt set and clear timing, the set winning over a clear in the same cycle, and ``init_done``;
 * the histogram window, including reads that must wait for a slow answer and HIST_BUSY;
 * counters under random pulses at several snapshots, with and without CLEAR, against a model that uses the S - 2 rule, and saturation after the live counts are loaded close to the top;
+* snapshots held while a model of the statistics unit is not ready, with a cycle model of the hold that checks the pulse and SNAPSHOT_PENDING in every cycle: two TAKEs joined with CLEAR on either, a TAKE right after a snapshot waiting for the modelled scrub, readiness that returns in the CHECK or the COMMIT cycle of a second TAKE, and 40 rounds of random readiness, scrub lengths and TAKE bursts;
 * a read and a write that meet on one register, where the read must return the new value exactly when the B response came first;
+* FREE_CELLS, CELLS and CELLS_PEAK of every feed while each input changes every cycle, so each read must return the input of the third cycle before ``rvalid`` rose, and refused writes to them;
 * an access in the first cycle after reset, at the start and after a reset in mid-traffic.
 
-``dv/checkers/atk_csr_chk.sv`` is bound to ``atk_csr`` and checks the AXI4-Lite rules on both sides, reset behaviour and the one-cycle pulses.
+``dv/checkers/atk_csr_chk.sv`` is bound to ``atk_csr`` and checks the AXI4-Lite rules on both sides, reset behaviour, the one-cycle pulses and the snapshot hold (a pulse only after ``stats_swap_ready``, at the first chance, and SNAPSHOT_PENDING kept until it).
 
 Common library
 --------------
@@ -1574,7 +1600,9 @@ waits for at most ``N-1`` taken grants.
 
 - With no request, ``grant`` is zero and ``grant_valid`` is low.
 - ``advance`` without ``grant_valid`` is a caller error. The pointer does not
-  move and the bound checker flags it.
+  move and the bound checker flags it. Every caller in the block gates
+  ``advance`` with ``grant_valid``, so the rule is checked at the top level
+  too.
 - The pointer moves only on ``advance``. A grant that is not taken can change
   in the next cycle if ``req`` changes.
 
@@ -1773,7 +1801,8 @@ the lowest set bit of the masked requests, or of all requests when the masked
 set is empty, found with ``x & (~x + 1)``. On ``advance`` the mask becomes
 every bit above the grant, which is empty after the top requester and so
 wraps to 0. The path from ``req`` to ``grant`` is one ``N``-bit add and a
-few gates.
+few gates. The mask enable is ``advance`` and ``grant_valid`` already, so a
+caller's own gate with ``grant_valid`` adds no logic.
 
 Timing
 ~~~~~~

@@ -526,10 +526,10 @@ Global registers
      - global enable, see below
    * - 0x014
      - STATUS
-     - [0] INIT_DONE, [1] HIST_BUSY
+     - [0] INIT_DONE, [1] HIST_BUSY, [2] SNAPSHOT_PENDING
      - RO
      - 0
-     - initialization finished, histogram request in flight
+     - initialization finished, histogram request in flight, snapshot held (see Counters)
    * - 0x018
      - IRQ_ENABLE
      - [3:0] RING_ERROR, [4] INIT_DONE
@@ -578,6 +578,12 @@ Global registers
      - RW
      - 0x00001800
      - tq units added to every domain window before aging (1,536 ns)
+   * - 0x040
+     - FREE_CELLS
+     - [15:0]
+     - RO
+     - 0
+     - buffer cells neither allocated to a packet nor reserved by an admission (Buffer occupancy)
 
 CONTROL.ENABLE gates every port. While it is clear, each port's enable on ``cfg_port`` reads as disabled,
 whatever its own PORT CTRL.ENABLE holds, and the port table rule below treats every port as disabled.
@@ -725,16 +731,24 @@ Feed ``f`` sits at ``0x1000 + f * 0x40``.
      - SILENCE_TO
      - [31:0] ns
      - 0
+   * - 0x28
+     - CELLS
+     - [10:0] cells the feed holds in the buffer (Buffer occupancy)
+     - 0
+   * - 0x2C
+     - CELLS_PEAK
+     - [10:0] highest CELLS since the last snapshot (Buffer occupancy)
+     - 0
    * - 0x30
      - STATUS
-     - [0] ABANDONING, RO
+     - [0] ABANDONING, packets cut off by the last disable are still in the block
      - 0
 
-All feed registers but STATUS are RW. CTRL can be written at any time, except that a write that sets ENABLE
-is refused while STATUS.ABANDONING is set. Every other feed register is refused while the feed's ENABLE is
-set. LINES is also refused while ABANDONING is set, and when PORT_A, PORT_B, PORT_R or LANE is not below
-NUM_PORTS, and WINDOW is refused above 64. ABANDONING tells that packets cut off by the last disable are
-still in the block (see Feed disable and enable in the sequencer section).
+CELLS, CELLS_PEAK and STATUS are RO, and every other feed register is RW. Offsets 0x24 and 0x34 to 0x3C are
+unmapped. CTRL can be written at any time, except that a write that sets ENABLE is refused while
+STATUS.ABANDONING is set. The other RW registers are refused while the feed's ENABLE is set. LINES is also
+refused while ABANDONING is set, and when PORT_A, PORT_B, PORT_R or LANE is not below NUM_PORTS, and WINDOW
+is refused above 64. ABANDONING is described under Feed disable and enable in the sequencer section.
 
 Group table
 ~~~~~~~~~~~
@@ -893,12 +907,30 @@ shadow in one cycle, and the reads below return the shadows. A shadow is two wor
 and bits [47:32] in bits [15:0] at offset 4. Because shadows change only at a snapshot, the two halves never
 tear. Counter registers are RO.
 
-Snapshot timing is exact. The ``snapshot`` output is asserted for one cycle S, the first cycle of the B
-response of the SNAPSHOT write, and the same pulse swaps the histogram copies in the statistics unit. The
-shadows then hold every pulse that was on the counter inputs in cycles up to and including S - 2. When CLEAR
-is written together with TAKE, the live counters restart so that afterwards they count only pulses from cycle
-S - 1 on, and no pulse is lost between two snapshots. CLEAR without TAKE does nothing. The SNAPSHOT read value
-counts the snapshots taken since reset, modulo 2^32.
+Snapshot timing is exact. A snapshot is taken in one cycle S, in which the ``snapshot`` output is asserted.
+In S every counter is copied to its shadow and the statistics unit swaps its histogram copies, so the
+counters and the histograms read afterwards always come from the same snapshot. The shadows hold every pulse
+that was on the counter inputs in cycles up to and including S - 2. When CLEAR is written together with TAKE,
+the live counters restart in S so that afterwards they count only pulses from cycle S - 1 on, and no pulse
+is lost between two snapshots. CLEAR without TAKE does nothing.
+
+The statistics unit can swap only when it is idle, which it signals with ``stats_swap_ready`` (see Delay
+statistics). It cannot swap while it drains and scrubs the frozen copy after the previous swap, which takes a
+little more than ``(NUM_HISTS + NUM_FEEDS) * 64`` cycles (6,144 in the large build), or while a histogram read
+is in flight.
+Let C be the last cycle before the B response of a SNAPSHOT write with TAKE set. S is the cycle after the
+first cycle from C on in which ``stats_swap_ready`` is high. When the unit is ready in C, S is the first
+cycle of the B response. Otherwise the write is still answered with OKAY and the snapshot is held:
+
+* STATUS.SNAPSHOT_PENDING is set from the first cycle of the write's B response.
+* A further TAKE whose B response begins while the snapshot is held, up to and including S, joins it. One
+  snapshot is taken, with CLEAR if any of the joined writes had it.
+* SNAPSHOT_PENDING reads 0 from cycle S + 1, unless a TAKE written after S is held in turn.
+
+Until SNAPSHOT_PENDING is clear, the shadows and the frozen histograms still hold the previous snapshot.
+Software must therefore poll STATUS after writing TAKE, and read shadows and histograms only once
+SNAPSHOT_PENDING reads 0. The SNAPSHOT read value counts the snapshots taken since reset, modulo 2^32, so
+joined writes count once.
 
 .. list-table:: Counter blocks
    :header-rows: 1
@@ -928,6 +960,33 @@ Counter ``c`` of a port, bank, ring or the global block counts bit ``c`` of its 
 ``cnt_bank``, ``cnt_ring``, ``cnt_glob``, in the order of atk_defs.vh). Feed counters 0 to 9 count
 ``cnt_feed`` (DELIVERED and DUPLICATE are the two-bit fields, the others bits 4 to 11), and feed counters 10
 to 12 count ``cnt_out`` bits 0 to 2. Addresses between the listed counters are unmapped.
+
+Buffer occupancy
+~~~~~~~~~~~~~~~~
+
+FREE_CELLS and each feed's CELLS and CELLS_PEAK show the packet buffer's own cell accounting, the one its
+admission decides on (Packet buffer and output streams, Admission). They are live values, not shadows, and a
+write to any of them is refused.
+
+* CELLS counts the cells allocated to the feed's packets or reserved by their admissions. A packet adds all
+  its cells when it is admitted, each cell leaves the count when its lane frees it (read out for the stream,
+  dropped or discarded), and a truncated packet returns its unused reserved cells at its last beat. ADM_QUOTA
+  is compared with exactly this count.
+* FREE_CELLS counts the cells that are neither allocated to a packet nor reserved by an admission. It reads 0
+  after reset, rises by one a cycle while the buffer fills its free list, and reads NUM_CELLS once the fill is
+  done and whenever the buffer is empty again, for example after a full drain.
+* Once the fill is done, FREE_CELLS plus the CELLS of every feed equals NUM_CELLS in every cycle. The host
+  reads them one register at a time, so its sum is exact only when no packet is admitted, freed or returned
+  between the reads.
+* CELLS_PEAK is the highest count the feed has had since the last snapshot. The ``snapshot`` pulse in cycle S
+  loads it with the feed's count of cycle S, and every later cycle raises it to that cycle's count when the
+  count is higher. Before the first snapshot it holds the highest count since reset, and it reads 0 after
+  reset.
+
+The buffer registers its counts once on the way out, and a read samples them three cycles before ``rvalid``
+rises, so a read returns the counts of the fourth cycle before ``rvalid`` rises. CELLS_PEAK is taken from the
+same counts with the same delay, so it never reads below the CELLS value of the same cycle. The snapshot
+reaches the buffer in cycle S itself, so the count of cycle S is the first one a restarted peak holds.
 
 Histogram read window
 ~~~~~~~~~~~~~~~~~~~~~
@@ -963,10 +1022,11 @@ to 63, 64 count, 65 minimum, 66 maximum or 67 sum. A write of HIST_SELECT with a
 A write to HIST_SELECT that is accepted sends one request to the statistics unit (``s_hrd_*``) and sets
 STATUS.HIST_BUSY. The returned 64-bit word is captured in HIST_DATA and HIST_BUSY clears. An answer that
 arrives while HIST_BUSY is clear, for example one left over from before a reset, is ignored. The values come
-from the frozen copy of the last snapshot. While HIST_BUSY is set, a read of HIST_DATA_LO or HIST_DATA_HI, a
-write of HIST_SELECT and a write of SNAPSHOT wait in the slave (no response yet), and other accesses go
-ahead. The usual sequence is a write of HIST_SELECT followed by reads of HIST_DATA_LO and HIST_DATA_HI, and
-both reads return the same captured word.
+from the frozen copy of the last snapshot taken before the statistics unit accepts the request, so software
+writes HIST_SELECT only when SNAPSHOT_PENDING is clear. While HIST_BUSY is set, a read of HIST_DATA_LO or
+HIST_DATA_HI, a write of HIST_SELECT and a write of SNAPSHOT wait in the slave (no response yet), and other
+accesses go ahead. The usual sequence is a write of HIST_SELECT followed by reads of HIST_DATA_LO and
+HIST_DATA_HI, and both reads return the same captured word.
 
 Port ingress
 ------------
@@ -2242,6 +2302,18 @@ Buses of several ports or feeds are flattened, element ``i`` at ``[i*W +: W]``.
      - out
      - NUM_FEEDS x ATK_CO_W
      - counter pulses
+   * - ``snapshot``
+     - in
+     - 1
+     - the counter snapshot pulse of the register block, restarts every peak
+   * - ``free_cells``
+     - out
+     - 11
+     - cells neither allocated nor reserved (FREE_CELLS)
+   * - ``feed_cells``, ``feed_cells_peak``
+     - out
+     - NUM_FEEDS x 11 each
+     - each feed's cells in use and their highest count since the last snapshot (CELLS, CELLS_PEAK)
 
 Feed table fields
 ~~~~~~~~~~~~~~~~~
@@ -2287,6 +2359,9 @@ All of a packet's cells are reserved at admission, so the payload can never run
 out of cells. A refused request gets ``m_admr_ok`` low. ``m_admr_quota`` is high
 when the feed quota failed, whether or not cells were also short, and low when
 only free cells were short. A refused packet must send no payload.
+
+A feed's count rises by the packet's cells in the cycle its ``m_admr_valid`` pulse is high with
+``m_admr_ok``, and ``feed_cells`` and ``free_cells`` show each count one cycle after the count changes.
 
 Every request gets exactly one response, on its own port and in request order.
 The response comes two cycles after the handshake when a free cell is waiting
@@ -2956,11 +3031,22 @@ is zero-extended and a skew minimum or maximum is sign-extended. An empty histog
 Snapshot
 ~~~~~~~~
 
-Reads return the frozen copy taken at the last swap. A ``snapshot`` pulse swaps the active and frozen copies,
-and every sample that enters a lane from the swap cycle on counts in the new period. No sample is lost or
-counted twice across a swap. The new active copy is cleared lazily by a tag bit, and after each swap the frozen
-copy is scrubbed in the background, one word a cycle (``(NUM_HISTS + NUM_FEEDS) * 64`` cycles, 6,144 in the
-large build). A snapshot that arrives before the scrub has finished is held and swaps when it ends, and reads in
-the meantime return the previous frozen copy.
+Reads return the frozen copy taken at the last swap. A ``snapshot`` pulse swaps the active and frozen copies in
+its own cycle, and every sample that enters a lane from that cycle on counts in the new period. No sample is
+lost or counted twice across a swap. The new active copy is cleared lazily by a tag bit. After each swap the
+lane pipelines drain for four cycles, and the frozen copy is then scrubbed in the background, one word a cycle
+(``(NUM_HISTS + NUM_FEEDS) * 64`` cycles, 6,144 in the large build, plus one cycle for each host read taken
+ahead of the scrub).
+
+The unit cannot swap during the drain or the scrub, or while a host read is in flight. The output
+``swap_ready`` (``stats_swap_ready`` at the CSR) is high in a cycle when a pulse in the next cycle can swap.
+That is the case when:
+
+* ``init_done`` is set,
+* no drain or scrub is running and no host read is in flight,
+* no host read is accepted and no ``snapshot`` pulse arrives in this cycle.
+
+``snapshot`` must be asserted only in a cycle that follows a cycle with ``swap_ready`` high. The CSR holds a
+SNAPSHOT write until then (see Counters), so the counters and the histograms move in the same cycle.
 
 After ``rst`` both copies are cleared, which takes the same number of cycles, and ``init_done`` is then set.

@@ -53,7 +53,9 @@ Unit testbenches
      - packet buffer and output lanes
      - streams against a model under random sizes, reader stalls, quota drops, drain to empty, reset in
        mid-traffic, minimum packets on every port, a stalled consumer, a feed disabled with packets cut off
-       while they are written and one packet streaming, the testbench's own model of cell ownership
+       while they are written and one packet streaming, the testbench's own model of cell ownership, every
+       feed's cell count, its peak across snapshot pulses and the free cells in every cycle against the
+       testbench's own count
    * - ``test-records``
      - record writer and ring DMA
      - host memory against a model: ring wrap, ring full with slow responses, filters, error and restart,
@@ -61,12 +63,13 @@ Unit testbenches
    * - ``test-stats``
      - delay statistics
      - histograms against a model: both lanes, back-to-back samples, four samples a cycle into one lane, skews,
-       snapshot under traffic
+       snapshot under traffic, ``swap_ready`` through the scrub, snapshots asked for during a scrub or a read
    * - ``test-csr``
      - CSR
      - every register against a model of the register map, refused writes (an enable or LINES while a feed
-       shows ABANDONING), STATUS read right behind a disable, counter saturation and snapshot, access in the
-       first cycle after reset
+       shows ABANDONING), STATUS read right behind a disable, counter saturation and snapshot, snapshots held
+       and joined while the statistics unit is not ready, access in the first cycle after reset, the
+       occupancy registers' read delay
 
 Reorder tests
 -------------
@@ -654,12 +657,13 @@ Checks
        Scenarios whose host moves the consumer or restarts a ring replay the memory log instead (see
        Host steps during traffic).
    * - counters
-     - After a snapshot every port, feed, bank and ring counter is read. The model predicts the port
-       counters, DELIVERED, DUPLICATE, GAPS, LOST, STALE, SESSIONS, SKEW and OUT_PACKETS per feed, the bank
-       counters except STATS_HOLD, and WRITTEN and DROPPED per ring. A scenario can add FILTERED of ring 0.
+     - After a snapshot, once STATUS.SNAPSHOT_PENDING reads 0, every port, feed, bank and ring counter
+       is read. The model predicts the port counters, DELIVERED, DUPLICATE, GAPS, LOST, STALE,
+       SESSIONS, SKEW and OUT_PACKETS per feed, the bank counters except STATS_HOLD, and WRITTEN and
+       DROPPED per ring. A scenario can add FILTERED of ring 0.
    * - histograms
      - All 68 words (bins, count, minimum, maximum, sum) of every mapped join histogram and of the skew
-       histogram of every enabled feed.
+       histogram of every enabled feed, unless the scenario names the histograms it reads.
    * - interfaces
      - ``m_axis`` and ``m_axi`` write data hold while stalled, bursts are INCR of 16 bytes, at most 16 beats,
        ID 0, never across 4 KB, ``wlast`` on the last beat, AXI4-Lite responses OKAY unless a test expects an
@@ -674,9 +678,9 @@ Checks
        is high. Scenarios with ``reset_levels`` also require the ready and valid levels of the specification
        during each reset.
    * - buffer cells
-     - After the drain the testbench reads the packet buffer's free count and each feed's cell use through
-       the hierarchy, because no register reports them. Every cell must be free and no feed may hold a
-       cell, in every scenario. A run without this report fails.
+     - After the drain the testbench reads FREE_CELLS and the CELLS register of every feed. FREE_CELLS
+       must equal NUM_CELLS of the build (1,024 or 256) and every CELLS must be 0, in every scenario. A
+       run without this report fails.
    * - bound checkers
      - Every checker of ``dv/checkers/`` is bound (below). A checker message or a non-zero simulator exit
        fails the run, whatever the testbench printed.
@@ -782,6 +786,18 @@ Tests
        The histogram periods add up to the model's histogram, so no sample is lost or counted twice
        across a swap.
      -
+   * - ``snapshot_scrub``
+     - Four bursts of matched keys. The first snapshot comes in a gap and its reads overlap the
+       second burst. The second TAKE is written 3,700 cycles after the first swap, while the
+       statistics unit still scrubs, and a TAKE with CLEAR joins it 400 cycles later. The third burst
+       follows these writes, and no frame comes from cycle 8,700 until after the scrub. Only the join
+       histogram is read, so that the reads of the first snapshot end before the second write.
+     - SNAPSHOT_PENDING reads 0 after the first write and 1 after the second. Both snapshots equal the
+       model run on the frames before their cuts, in every counter and in every word of their
+       histogram periods, and so does the period of the final snapshot. The joined writes count as one
+       snapshot with CLEAR, and the third burst moves counters and join samples after the second
+       write, so a snapshot taken at the write and not at the swap would fail.
+     -
    * - ``hist_two_lanes``
      - Join samples of one histogram through both lanes, the smallest delay in lane 1 and the
        largest in lane 0, the reverse in a second histogram, one lane only in two more. Skews of both
@@ -848,9 +864,12 @@ Host steps during traffic
 Some scenarios need the host to act while frames flow. ``during`` lists steps at traffic cycles,
 counted from traffic start as the MAC models count them:
 
-* ``snapshot`` writes SNAPSHOT (TAKE, and CLEAR when asked) and reads every counter shadow, and
-  with ``hists`` every word of every compared histogram.
+* ``snapshot`` writes SNAPSHOT (TAKE, and CLEAR when asked), polls STATUS until SNAPSHOT_PENDING
+  reads 0, reads the number of snapshots taken and then every counter shadow, and with ``hists``
+  every word of every compared histogram. With ``join_after`` the first write is a TAKE alone,
+  STATUS is read once, and the TAKE with CLEAR follows the given number of cycles later.
 * ``consume`` follows a ring's producer index with its consumer index until a given cycle.
+* ``cells`` reads CELLS and then CELLS_PEAK of the feed that ``cell_checks`` names.
 * Any other command takes an address and data. ``write_mark`` is a register write that is also
   logged in the memory log, so its order against the write beats is kept.
 
@@ -870,6 +889,15 @@ equals the model run on the frames before the gap, and the counts of the clearin
 last snapshot add up to the model's totals. Each snapshot also swaps the histograms and so ends a
 period. The periods read after each snapshot and at the end must add up to the model's histogram:
 counts, bins and sums add, and the minimum and maximum are taken over the periods with samples.
+
+Every snapshot step must count once in the SNAPSHOT register, and a step can require SNAPSHOT_PENDING
+to read 1 or 0 right after its write. A quiet step is cut at its cycle or at ``quiet_from``, and no
+frame may have a beat between the cut and the poll that saw the bit clear. When every step so far was
+quiet and read the histograms, each period must equal the model's samples between two cuts, and the
+final period the samples after the last cut. A step with ``quiet_from`` must also see counters and
+join samples move between its write and the cut, because otherwise a snapshot taken at the write
+could not be told from one taken at the swap. A scenario can limit the histograms read at every
+snapshot with ``hists``.
 
 ``first_access`` resets the block and offers a write and a read of one register together in the
 first cycle after reset. The write must be taken in that cycle and answered first, so the read
@@ -975,6 +1003,15 @@ Checks
 * All 6,740 match records of ring 0 equal the model, and every port, feed, bank and ring counter that the
   model predicts is compared. REFUSED must be 0 on every port and OUT_DROP must be 0 on every feed.
 * The hold must have blocked an offered packet, and the window must open and close.
+* CELLS of feed 2 is read at cycles 12,000 and 21,700 of the hold. It must rise, and each value must lie
+  between the cells of the packets that arrived well inside the hold, less the four output slots that a
+  stalled feed may fill (architecture, Reader lane), and the cells of every packet that arrived from 1,000
+  cycles before the hold on.
+* A snapshot at cycle 23,000, while the backlog of feed 2 drains, reads CELLS and CELLS_PEAK right after
+  SNAPSHOT_PENDING clears. The peak must restart below the peak read before it, and not below that count,
+  which must be above 0.
+* Every CELLS_PEAK read is at least every CELLS read before it since the last snapshot, and it never falls
+  between snapshots. After the drain and the final snapshot both registers read 0.
 * Start latency of a packet is the first cycle its first beat is offered, minus the later of two cycles:
   the last beat of its earliest copy at the MAC, and the cycle after the previous packet of the feed ended.
   The worst value is printed per feed, over the whole run and over the packets whose reference falls
@@ -983,7 +1020,7 @@ Checks
   packet buffer promises a start within 300 cycles of completion, and completion follows the last beat at
   the MAC by at most the port's input buffer of 24 beats drained at one beat a cycle.
 
-Measured with seed 5 (and 7):
+Measured by ``make test-top-stalled_feed`` (seed 5):
 
 .. list-table::
    :header-rows: 1
@@ -998,11 +1035,11 @@ Measured with seed 5 (and 7):
      - 42
    * - 1
      - 337
-     - 48
+     - 50
      - 41
    * - 3
      - 337
-     - 48
+     - 50
      - 42
 
 Runner and testbench additions
@@ -1014,6 +1051,8 @@ Runner and testbench additions
 * ``traffic`` expands compact entries (feed, packets, messages, length, interval, copies) into packets with
   keys of their own. Entries with the same ``keys`` value carry the same keys.
 * ``start_bound`` overrides the 324-cycle bound.
+* ``cell_checks`` names the feed whose CELLS and CELLS_PEAK are read by the ``cells`` step, by snapshot
+  steps with ``cells``, and before and after the final snapshot.
 * Every sink logs each packet (first cycle offered, last handshake) and each hold window to ``stream.log``.
 
 Test-plan row
@@ -1031,6 +1070,8 @@ Test-plan row
        microsecond on the lane of feed 0. The sink of feed 2 holds ``tready`` low for 20,000 cycles.
      - Every stream equals the model, feed 2 after the release included. Join records equal the model.
        No refusal and no output drop. The other feeds start every packet within 324 cycles during the hold.
+       CELLS of feed 2 rises through the hold, and CELLS_PEAK holds its peak until a snapshot and then
+       restarts from the count of that cycle.
      - R8
 
 Resets of one domain
@@ -1073,14 +1114,10 @@ Checkers at the top level
 
 The file lists of the top-level testbench add every file of ``dv/checkers/``, so each checker is bound by module
 name in every scenario and in the throughput run. A changed checker on another branch replaces its file with no
-change to the testbench, and a new checker file must be added to both lists. Two changes were needed at the top
-level:
+change to the testbench, and a new checker file must be added to both lists. The caller rule of
+``atk_rr_arb_chk`` (advance only with a grant) holds at the top level as well, because every caller gates
+``advance`` with its arbiter's ``grant_valid``. One change was needed:
 
-* ``atk_rr_arb_chk`` leaves out its caller rule (advance only with a grant) when ``ATK_TOP_CHECKERS`` is
-  defined, which the top-level file lists do. The arbiters of the buffer (free list, drain, queue and lane
-  arbiters), the record writer (group and top arbiters) and the statistics unit (join and skew arbiters) hold
-  advance without a grant, which the architecture names a caller error with no effect. The rest of the checker
-  runs, and the rule stays in ``test-lib``.
 * ``atk_ram_1r1w_chk`` and ``atk_ram_1rw_chk`` start on the second clock edge. The wrappers have no reset, and
   the top-level run starts the block from random state, so the FIFO pointers that address them are out of range
   until the first reset edge.
@@ -1111,9 +1148,10 @@ The top-level scenarios have not been run in Verilator with the checkers bound.
 Planted faults
 --------------
 
-We measure the strength of the unit tests with 30 one-line faults planted in the RTL. The lines
-are drawn once by script across the units that have a unit test, 15 on control logic and 15 on
-data, in proportion to each unit's share of candidate lines. Each line gets one fault from a fixed
+We measure the strength of the unit tests with one-line faults planted in the RTL. The 30 lines
+were drawn once by script across the units that have a unit test, 15 on control logic and 15 on
+data, in proportion to each unit's share of candidate lines. Row M20 has since left the table
+with its line, so 29 rows remain. Each line gets one fault from a fixed
 list of operators. The faults are deliberate test bugs and live only in the table
 ``dv/mutants/mutants.tsv``. Each one is planted in a copy of the RTL and run against the unit's
 make target, never switched on in the product.
@@ -1212,7 +1250,7 @@ the bounded equivalence run we made of the unit with and without the fault.
      - argument below, no proof run
    * - M20
      - ``snap_pending_reg`` (``atk_delay_stats``)
-     - killed
+     - killed, then left the table with its line
      - ``test first snapshot`` in the statistics testbench
    * - M26
      - ``pending_reg`` (``atk_ingress_header``)
@@ -1230,6 +1268,10 @@ The new case ``test first snapshot`` runs right after ``init_done``. It sends fo
 to histogram 39 (domain 9, slot 3), waits until the banks are empty, pulses ``snapshot`` without
 the usual scrub wait and reads histogram 39 twenty cycles later. The read must match the model
 (count 4, minimum 1000, maximum 1003). The case fails with the fault and passes without it.
+
+The held snapshot has since moved from the statistics unit to the CSR, and ``snap_pending_reg`` is
+gone with it. The case stays. It now also checks that ``swap_ready`` is high right after
+initialization.
 
 M12, pop response cell
 ~~~~~~~~~~~~~~~~~~~~~~

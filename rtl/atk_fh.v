@@ -102,6 +102,12 @@ module atk_fh #(
   wire [                        3:0] ring_error;
   wire [                        3:0] ring_error_set;
   wire                               snapshot;
+  wire                               stats_swap_ready;
+
+  // BUFFER OCCUPANCY
+  wire [           `ATK_CELLS_W-1:0] free_cells;
+  wire [ NUM_FEEDS*`ATK_CELLS_W-1:0] feed_cells;
+  wire [ NUM_FEEDS*`ATK_CELLS_W-1:0] feed_cells_peak;
 
   // INITIALIZATION
   wire [              NUM_BANKS-1:0] bank_init_done;
@@ -340,7 +346,11 @@ module atk_fh #(
       .m_axis_tuser   (m_axis_tuser),
       .cfg_feed       (cfg_feed),
       .init_done      (buffer_init_done),
-      .cnt_out        (cnt_out)
+      .cnt_out        (cnt_out),
+      .snapshot       (snapshot),
+      .free_cells     (free_cells),
+      .feed_cells     (feed_cells),
+      .feed_cells_peak(feed_cells_peak)
   );
 
   // JOIN CROSSBAR
@@ -477,6 +487,7 @@ module atk_fh #(
       .s_sk_data  (sk_data),
       .cfg_pairmap(cfg_pairmap),
       .snapshot   (snapshot),
+      .swap_ready (stats_swap_ready),
       .s_hrd_valid(hrd_valid),
       .s_hrd_ready(hrd_ready),
       .s_hrd_hist (hrd_hist),
@@ -562,6 +573,7 @@ module atk_fh #(
       .s_hrd_valid       (hrd_rsp_valid),
       .s_hrd_data        (hrd_rsp_data),
       .snapshot          (snapshot),
+      .stats_swap_ready  (stats_swap_ready),
       .init_done         (init_done_reg),
       .cnt_port          (cnt_port),
       .cnt_feed          (cnt_feed),
@@ -570,6 +582,9 @@ module atk_fh #(
       .cnt_ring          (cnt_ring),
       .cnt_glob          (cnt_glob),
       .feed_abandoning   (feed_abandoning_reg),
+      .free_cells        (free_cells),
+      .feed_cells        (feed_cells),
+      .feed_cells_peak   (feed_cells_peak),
       .irq               (irq)
   );
 

@@ -67,7 +67,12 @@ What is built and runs in the tests today:
   domain alone in mid-burst (no port takes or offers a transfer while the logic behind it is in reset).
 - Delay statistics: 64 join histograms and one skew histogram per feed in two update lanes, merged reads and
   snapshot swap.
-- CSR with every table, 48-bit saturating counters with atomic snapshot, interrupts and initialization status.
+- CSR with every table, 48-bit saturating counters, interrupts and initialization status. A snapshot takes
+  the counters and the histograms in one cycle. When the statistics unit is still scrubbing after the previous
+  snapshot, the CSR holds the new one until the scrub ends and shows it in STATUS. The testbench polls
+  STATUS before it reads shadows or histograms, and `snapshot_scrub` checks a held snapshot under traffic.
+  Live registers show the buffer's free cells and each feed's cells in use with their peak since the last
+  snapshot.
 
 ## Testing
 
@@ -201,9 +206,6 @@ by reading the design.
 - Ring counters (written, dropped, filtered) are paid out at one pulse a cycle, so after a burst a snapshot can
   lag the events by a few cycles. The totals are exact once traffic stops, and `snapshot_traffic` checks the
   counters under traffic only against that rule.
-- When a snapshot arrives while the statistics unit is still scrubbing the frozen copy (6,144 cycles after the
-  previous one in the large build), the histogram swap lands after the counter snapshot, not in the same cycle.
-  No scenario takes a snapshot during a scrub.
 - Output quota drops keep the admission quota from ever being reached only while the admission quota is at
   least the output quota plus (2 x NUM_PORTS + 2) times the largest packet in cells.
 - Timing at 2.60 ns (slow corner only, no hold, no layout) is missed. Every unit but the sequencer meets under
@@ -230,7 +232,7 @@ by reading the design.
   (the index's and the hole timer's) is cleared and 2^31 added to the base, in one cycle. It is not built.
   The index also keeps only two sessions apart (old and new), which holds because a second session change
   waits for the flush.
-- Planted faults (`make mutants`, table `dv/mutants/mutants.tsv`): of the 30 rows, 26 are killed and 4
+- Planted faults (`make mutants`, table `dv/mutants/mutants.tsv`): of the 29 rows, 25 are killed and 4
   survive: M12 and M14 (buffer: reset values that are overwritten before use; M12 passed a bounded equivalence
   run of 13 cycles, M14 has only a written argument), M31 (buffer: the reset value of the bank time slot, not
   yet analysed) and M26 (ingress header: a reset value that cannot reach a port, with a bounded equivalence run
@@ -249,17 +251,13 @@ by reading the design.
 - `tb_bank` takes the timing of sweeps and the choice of the stash entry and way to relocate from the design;
   only the outcomes are checked against its model. The model of `tb_join` tracks keys but not where they sit,
   so it never covers eviction or aging.
-- No register reports free cells, so the top-level testbench reads the packet buffer's free count and each
-  feed's cell use through the hierarchy after the drain. The random reorder scenarios keep only draws whose
-  results do not move with small timing shifts, so they avoid same-cycle races. Ports are granted admission
+- The random reorder scenarios keep only draws whose results do not move with small timing shifts, so they
+  avoid same-cycle races. Ports are granted admission
   one a cycle, so packets of several ports never start in one cycle at the top level, and `ro_t5_same_cycle`
   meets only their first messages in one cycle. No record of rings 1 to 3 is checked in the ring scenarios.
 - The top-level reference model orders events by the estimated beat cycle, so it is exact only when copies of
   one key or one sequence number are a few cycles apart. For feeds with holes declared at once it measures
   the silence of the previous session between packet times, where the specification measures it on `now`.
-- At the top level the round-robin arbiter checker leaves out its rule that `advance` comes only with a
-  grant, because arbiters of the buffer, the record writer and the statistics unit break it (harmlessly, the
-  pointer stays). The rule is still checked in `test-lib`.
 - After `axi_rst` alone the testbench cannot offer a write response in the first cycle, because its memory
   model is reset with it and has nothing left to answer.
 - The live path from a message's last beat to the join operation leaving its port takes 9 cycles, one more than
