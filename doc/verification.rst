@@ -52,8 +52,10 @@ Unit testbenches
    * - ``test-buffer``, ``test-buffer_large``
      - packet buffer and output lanes
      - streams against a model under random sizes, reader stalls, quota drops, drain to empty, reset in
-       mid-traffic, minimum packets on every port, a stalled consumer, every feed's cell count, its peak
-       across snapshot pulses and the free cells in every cycle against the testbench's own count
+       mid-traffic, minimum packets on every port, a stalled consumer, a feed disabled with packets cut off
+       while they are written and one packet streaming, the testbench's own model of cell ownership, every
+       feed's cell count, its peak across snapshot pulses and the free cells in every cycle against the
+       testbench's own count
    * - ``test-records``
      - record writer and ring DMA
      - host memory against a model: ring wrap, ring full with slow responses, filters, error and restart,
@@ -64,9 +66,10 @@ Unit testbenches
        snapshot under traffic, ``swap_ready`` through the scrub, snapshots asked for during a scrub or a read
    * - ``test-csr``
      - CSR
-     - every register against a model of the register map, refused writes, counter saturation and snapshot,
-       snapshots held and joined while the statistics unit is not ready, access in the first cycle after reset,
-       the occupancy registers' read delay
+     - every register against a model of the register map, refused writes (an enable or LINES while a feed
+       shows ABANDONING), STATUS read right behind a disable, counter saturation and snapshot, snapshots held
+       and joined while the statistics unit is not ready, access in the first cycle after reset, the
+       occupancy registers' read delay
 
 Reorder tests
 -------------

@@ -153,6 +153,10 @@ module atk_fh #(
   wire [ NUM_PORTS*`ATK_JOP_W-1:0] jop_data;
   wire [            NUM_PORTS-1:0] prec_valid;
   wire [ NUM_PORTS*`ATK_REC_W-1:0] prec_data;
+  wire [            NUM_PORTS-1:0] abandon_valid;
+  wire [NUM_PORTS*`ATK_CELL_W-1:0] abandon_cell;
+  wire [NUM_PORTS*`ATK_FEED_W-1:0] abandon_feed;
+  wire [  NUM_PORTS*NUM_FEEDS-1:0] port_abandoning;
 
   // SEQUENCERS TO BUFFER, RECORDS AND STATISTICS
   wire [            NUM_FEEDS-1:0] po_valid;
@@ -194,6 +198,7 @@ module atk_fh #(
   genvar p;
   genvar f;
   genvar b;
+  integer j;
 
   // TIMEBASE
   atk_timebase #(
@@ -222,47 +227,51 @@ module atk_fh #(
           .NUM_DOMAINS  (NUM_DOMAINS),
           .NUM_TEMPLATES(NUM_TEMPLATES)
       ) u_ingress (
-          .clk          (clk),
-          .rst          (rst),
-          .enable       (init_done_reg),
-          .s_axis_tdata (s_axis_tdata[p*DATA_W+:DATA_W]),
-          .s_axis_tkeep (s_axis_tkeep[p*KEEP_W+:KEEP_W]),
-          .s_axis_tvalid(s_axis_tvalid[p]),
-          .s_axis_tready(s_axis_tready[p]),
-          .s_axis_tlast (s_axis_tlast[p]),
-          .s_axis_tuser (s_axis_tuser[p*64+:64]),
-          .cfg_port     (cfg_port[p*`ATK_PT_W+:`ATK_PT_W]),
-          .cfg_group    (cfg_group),
-          .cfg_feed     (cfg_feed),
-          .cfg_template (cfg_template),
-          .cfg_domain   (cfg_domain),
-          .now_ts       (now_ts),
-          .m_sof_valid  (sof_valid[p]),
-          .m_sof_ts     (sof_ts[p*64+:64]),
-          .m_ev_valid   (ev_valid[p]),
-          .m_ev_data    (ev_data[p*`ATK_EV_W+:`ATK_EV_W]),
-          .s_vd_valid   (vd_valid),
-          .s_vd_data    (vd_data),
-          .m_adm_valid  (adm_valid[p]),
-          .m_adm_ready  (adm_ready[p]),
-          .m_adm_feed   (adm_feed[p*`ATK_FEED_W+:`ATK_FEED_W]),
-          .m_adm_line   (adm_line[p*`ATK_LINE_W+:`ATK_LINE_W]),
-          .m_adm_bytes  (adm_bytes[p*16+:16]),
-          .s_admr_valid (admr_valid[p]),
-          .s_admr_ok    (admr_ok[p]),
-          .s_admr_quota (admr_quota[p]),
-          .s_admr_cell  (admr_cell[p*`ATK_CELL_W+:`ATK_CELL_W]),
-          .m_pl_valid   (pl_valid[p]),
-          .m_pl_ready   (pl_ready[p]),
-          .m_pl_data    (pl_data[p*DATA_W+:DATA_W]),
-          .m_pl_keep    (pl_keep[p*KEEP_W+:KEEP_W]),
-          .m_pl_last    (pl_last[p]),
-          .m_jop_valid  (jop_valid[p]),
-          .m_jop_ready  (jop_ready[p]),
-          .m_jop_data   (jop_data[p*`ATK_JOP_W+:`ATK_JOP_W]),
-          .m_rec_valid  (prec_valid[p]),
-          .m_rec_data   (prec_data[p*`ATK_REC_W+:`ATK_REC_W]),
-          .cnt_port     (cnt_port[p*`ATK_CP_W+:`ATK_CP_W])
+          .clk            (clk),
+          .rst            (rst),
+          .enable         (init_done_reg),
+          .s_axis_tdata   (s_axis_tdata[p*DATA_W+:DATA_W]),
+          .s_axis_tkeep   (s_axis_tkeep[p*KEEP_W+:KEEP_W]),
+          .s_axis_tvalid  (s_axis_tvalid[p]),
+          .s_axis_tready  (s_axis_tready[p]),
+          .s_axis_tlast   (s_axis_tlast[p]),
+          .s_axis_tuser   (s_axis_tuser[p*64+:64]),
+          .cfg_port       (cfg_port[p*`ATK_PT_W+:`ATK_PT_W]),
+          .cfg_group      (cfg_group),
+          .cfg_feed       (cfg_feed),
+          .cfg_template   (cfg_template),
+          .cfg_domain     (cfg_domain),
+          .now_ts         (now_ts),
+          .m_sof_valid    (sof_valid[p]),
+          .m_sof_ts       (sof_ts[p*64+:64]),
+          .m_ev_valid     (ev_valid[p]),
+          .m_ev_data      (ev_data[p*`ATK_EV_W+:`ATK_EV_W]),
+          .s_vd_valid     (vd_valid),
+          .s_vd_data      (vd_data),
+          .m_adm_valid    (adm_valid[p]),
+          .m_adm_ready    (adm_ready[p]),
+          .m_adm_feed     (adm_feed[p*`ATK_FEED_W+:`ATK_FEED_W]),
+          .m_adm_line     (adm_line[p*`ATK_LINE_W+:`ATK_LINE_W]),
+          .m_adm_bytes    (adm_bytes[p*16+:16]),
+          .s_admr_valid   (admr_valid[p]),
+          .s_admr_ok      (admr_ok[p]),
+          .s_admr_quota   (admr_quota[p]),
+          .s_admr_cell    (admr_cell[p*`ATK_CELL_W+:`ATK_CELL_W]),
+          .m_pl_valid     (pl_valid[p]),
+          .m_pl_ready     (pl_ready[p]),
+          .m_pl_data      (pl_data[p*DATA_W+:DATA_W]),
+          .m_pl_keep      (pl_keep[p*KEEP_W+:KEEP_W]),
+          .m_pl_last      (pl_last[p]),
+          .m_jop_valid    (jop_valid[p]),
+          .m_jop_ready    (jop_ready[p]),
+          .m_jop_data     (jop_data[p*`ATK_JOP_W+:`ATK_JOP_W]),
+          .m_rec_valid    (prec_valid[p]),
+          .m_rec_data     (prec_data[p*`ATK_REC_W+:`ATK_REC_W]),
+          .m_abandon_valid(abandon_valid[p]),
+          .m_abandon_cell (abandon_cell[p*`ATK_CELL_W+:`ATK_CELL_W]),
+          .m_abandon_feed (abandon_feed[p*`ATK_FEED_W+:`ATK_FEED_W]),
+          .abandoning     (port_abandoning[p*NUM_FEEDS+:NUM_FEEDS]),
+          .cnt_port       (cnt_port[p*`ATK_CP_W+:`ATK_CP_W])
       );
     end
   endgenerate
@@ -297,6 +306,8 @@ module atk_fh #(
   endgenerate
 
   // PACKET BUFFER AND OUTPUT LANES
+  wire [NUM_FEEDS-1:0] buffer_abandoned;
+
   atk_pkt_buffer #(
       .NUM_PORTS    (NUM_PORTS),
       .DATA_W       (DATA_W),
@@ -323,6 +334,10 @@ module atk_fh #(
       .s_po_valid     (po_valid),
       .s_po_ready     (po_ready),
       .s_po_data      (po_data),
+      .s_abandon_valid(abandon_valid),
+      .s_abandon_cell (abandon_cell),
+      .s_abandon_feed (abandon_feed),
+      .feed_abandoned (buffer_abandoned),
       .m_axis_tdata   (m_axis_tdata),
       .m_axis_tkeep   (m_axis_tkeep),
       .m_axis_tvalid  (m_axis_tvalid),
@@ -482,6 +497,27 @@ module atk_fh #(
       .init_done  (stats_init_done)
   );
 
+  // ABANDONED PACKETS PER FEED
+  // The buffer shows a marked packet before its port stops showing it, so the
+  // union has no gap.
+  reg [NUM_FEEDS-1:0] port_abandoning_any;
+  reg [NUM_FEEDS-1:0] feed_abandoning_reg;
+
+  always @* begin
+    port_abandoning_any = {NUM_FEEDS{1'b0}};
+    for (j = 0; j < NUM_PORTS; j = j + 1) begin
+      port_abandoning_any = port_abandoning_any | port_abandoning[j*NUM_FEEDS+:NUM_FEEDS];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      feed_abandoning_reg <= {NUM_FEEDS{1'b0}};
+    end else begin
+      feed_abandoning_reg <= port_abandoning_any | buffer_abandoned;
+    end
+  end
+
   // REGISTERS
   atk_csr #(
       .NUM_PORTS    (NUM_PORTS),
@@ -545,6 +581,7 @@ module atk_fh #(
       .cnt_bank          (cnt_bank),
       .cnt_ring          (cnt_ring),
       .cnt_glob          (cnt_glob),
+      .feed_abandoning   (feed_abandoning_reg),
       .free_cells        (free_cells),
       .feed_cells        (feed_cells),
       .feed_cells_peak   (feed_cells_peak),

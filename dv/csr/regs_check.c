@@ -12,6 +12,8 @@ _Static_assert(ATK_FH_FEED(31) + ATK_FH_FEED_SILENCE_TO == 0x17E0u, "feed 31 SIL
 _Static_assert(ATK_FH_FEED(0) + ATK_FH_FEED_CELLS == 0x1028u, "feed 0 CELLS");
 _Static_assert(ATK_FH_FEED(31) + ATK_FH_FEED_CELLS_PEAK == 0x17ECu, "feed 31 CELLS_PEAK");
 _Static_assert(ATK_FH_FEED_CELLS_MASK == 0x7FFu, "CELLS field");
+_Static_assert(ATK_FH_FEED(31) + ATK_FH_FEED_STATUS == 0x17F0u, "feed 31 STATUS");
+_Static_assert(ATK_FH_FEED_STATUS_ABANDONING == 0x1u, "feed STATUS ABANDONING");
 _Static_assert(ATK_FH_GROUP(63) + ATK_FH_GROUP_IP == 0x23F8u, "group 63 IP");
 _Static_assert(ATK_FH_TEMPLATE(63) + ATK_FH_TEMPLATE_FIELD(3) == 0x37F4u, "template 63 FIELD3");
 _Static_assert(ATK_FH_DOMAIN(63) + ATK_FH_DOMAIN_SEED_HI == 0x47F4u, "domain 63 SEED_HI");
