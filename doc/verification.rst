@@ -128,6 +128,17 @@ records) to ``model_trace.log`` in its run folder. The scenarios of the first ta
 sequencer. Those of the second table fail and are listed in ``TOP_KNOWN_FAIL``, with the difference seen and
 its cause.
 
+A disable cuts off every packet of the feed that is still open in its port. When such a packet has released
+no message by the disable's cycle, the model drops its messages from the port counters, the joins and the
+sequencer, does not count its END as truncated and streams nothing of it. A packet that has released a
+message ends as before, and its later messages get DROP. The model takes ABANDONING as set from the
+disable until 400 cycles after the last payload beat of a cut-off packet, and refuses a CTRL write that sets
+ENABLE or a LINES write inside that span. The bit clears at some point in those 400 cycles, so the model
+rejects a scenario that places a host write between the last payload beat and the end of the span. A
+``feed_control`` entry with ``after_poll`` is written once a poll of STATUS reads ABANDONING clear, and the
+runner checks that the poll saw the bit set, ended after that last beat and before the cycle the model
+gives the write.
+
 At one line rate, a copy of equal message lengths that starts after the packet carrying E can never
 overtake it in numbers, because a live copy must start after E has reached its first number. Scenarios
 that need a copy running ahead (the takeover and a copy held or dropped past the head) therefore send B's
@@ -215,6 +226,20 @@ a few cycles apart.
      - Held packets freed with no stream and no record, the first interrupted packet streamed whole with the
        one message it delivered and the second discarded (OUT_DISCARD 1), frames of the disabled feed
        counted as ignored, each enable starting a session at its first packet, feed 1 unchanged.
+     -
+   * - ``ro_s4_disable_mid_write``
+     - Feed 0's sink holds ``tready`` low from the middle of a 1,404-byte packet's stream for 6.3 us.
+       Feed 0 is disabled with CTRL 2 while port 0 still receives a packet whose only message is 1,300
+       bytes long, so it has released nothing, and B's copy of that packet starts after the disable.
+       The host then writes CTRL 3, LINES and CTRL 1, polls STATUS until ABANDONING reads 0 and writes
+       CTRL 3. Feed 0 restarts at number 500, and A later loses a packet that B carries. Feed 1 carries
+       the same keys throughout.
+     - The CTRL writes that set ENABLE and the LINES write get SLVERR while ABANDONING is set. The poll
+       sees the bit set first and clear only after the cut packet's last payload beat. The cut packet
+       gives no message, join, record or stream and counts neither TRUNCATED nor MALFORMED, and its B copy
+       is ignored. The stalled packet and the one behind it are streamed whole after the hold and ahead of
+       the new session, which starts at 500 with no gap record. The run fails unless the hold starts
+       inside a packet's stream and the enable lies where the model places it.
      -
    * - ``ro_aging_boundary_long``
      - Small build, 1,452-byte messages at 10GbE, copies at exactly the domain window (and two just past it),

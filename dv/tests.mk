@@ -116,7 +116,8 @@ TOP_SCENARIOS  ?= smoke smoke_small ab_zero_skew_vlan three_feed window_edge wra
                   hist_two_lanes \
                   hist_back_to_back hist_peak_lane csr_first_cycle ro_t1_truncated_coverer ro_t4_straddle \
                   ro_random_2 ro_random_3 ro_timeouts_zero_handover ro_random_4 ro_random_5 ro_random_6 \
-                  ro_random_7 ro_flush_window_full ro_reorder_drop_partway ro_hole_age_flush
+                  ro_random_7 ro_flush_window_full ro_reorder_drop_partway ro_hole_age_flush \
+                  ro_s4_disable_mid_write
 # Known failures and their reasons are in the reorder table of doc/verification.rst.
 TOP_KNOWN_FAIL ?= ro_t4_two_held ro_takeover_truncated_owner ro_takeover_truncated_head ro_m2_carried \
                   ro_session_arriving ro_hole_age_falling ro_heartbeat_far ro_session_long

@@ -455,6 +455,8 @@ class Model:
         self.sampler_restarted = defaultdict(int)
         self.trace = []
         self.trace_cycle = 0
+        self.refused_controls = []  # feed control entries answered with SLVERR
+        self.abandoned = []         # (feed, disable cycle, last payload cycle, released)
 
     # COUNTERS AND RECORDS
     def count_port(self, port, name, amount=1):
@@ -649,6 +651,7 @@ class Model:
 
         sequencers = {}
         tracks = {}
+        open_packets = {}
         for feed, feed_cfg in enumerate(cfg.feeds):
             if feed_cfg["enable"] and reorder_feed(feed_cfg):
                 sequencers[feed] = self.sequencers[feed] = ReorderSequencer(self, feed)
@@ -662,7 +665,16 @@ class Model:
                 sequencer = sequencers.get(int(item["feed"]))
                 if sequencer is None:
                     continue
+                if sequencer.refuses(item, key[0]):
+                    sequencer.trace("refused %s" % item.get("reg", "ctrl"))
+                    self.refused_controls.append(key[-1])
+                    continue
+                if item.get("reg") == "lines":
+                    continue
+                enabled = sequencer.enabled
                 sequencer.control(int(item["ctrl"]))
+                if enabled and not sequencer.enabled:
+                    self.abandon(sequencer, open_packets, key[0])
                 continue
             parsed = item
             sequencer = sequencers[parsed.feed]
@@ -682,7 +694,12 @@ class Model:
                     continue
                 track = ReorderTrack(parsed)
                 tracks[id(parsed)] = (sequencer, track)
+                open_packets[id(parsed)] = parsed
                 sequencer.header(track, now)
+                continue
+            if kind == "end":
+                open_packets.pop(id(parsed), None)
+            if getattr(parsed, "abandoned", False):
                 continue
             entry = tracks.get(id(parsed))
             if entry is None or entry[0] is not sequencer:
@@ -693,6 +710,30 @@ class Model:
                 sequencer.end(entry[1], now)
         for sequencer in sequencers.values():
             sequencer.advance(float("inf"))
+
+    def abandon(self, sequencer, open_packets, cycle):
+        """Packets of a feed disabled in cycle D that are still open in their ports. One that has
+        released no message by the end of D releases none, and its END (INDEX 0, TRUNC set) counts
+        neither TRUNCATED nor MALFORMED. Its count-0 outcome is never streamed, and it gives no join
+        operation and no record. One that has released messages ends as before."""
+        sequencer.abandon_end = None
+        for parsed in open_packets.values():
+            if parsed.feed != sequencer.feed:
+                continue
+            sequencer.abandon_end = max(sequencer.abandon_end or 0, parsed.end_cycle)
+            released = sum(1 for msg in parsed.msgs
+                           if max(msg["cycle"], parsed.pkt_cycle + 1) <= cycle)
+            self.abandoned.append((parsed.feed, cycle, parsed.end_cycle, released))
+            sequencer.trace("abandoned %s%d released %d" % ("ABR"[parsed.line], parsed.seq, released))
+            if released:
+                continue
+            parsed.abandoned = True
+            self.count_port(parsed.port, "MESSAGES", -len(parsed.msgs))
+            self.count_port(parsed.port, "NO_TEMPLATE",
+                            -sum(1 for msg in parsed.msgs if msg["key"] is None))
+            if parsed.truncated:
+                self.count_port(parsed.port, "TRUNCATED", -1)
+                self.count_port(parsed.port, "MALFORMED", -1)
 
     # OUTPUT FORMS
     def stream_beats(self, feed):

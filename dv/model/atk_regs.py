@@ -15,8 +15,12 @@ FREE_CELLS = 0x0040
 ID = 0x0000
 ID_VALUE = 0x41544B46
 
+FEED_CTRL = 0x00
+FEED_LINES = 0x04
 FEED_CELLS = 0x28
 FEED_CELLS_PEAK = 0x2C
+FEED_STATUS = 0x30
+FEED_STATUS_ABANDONING = 1 << 0
 
 HIST_SELECT = 0x0400
 HIST_DATA_LO = 0x0408
@@ -57,6 +61,11 @@ def domain(d, offset):
 
 def pair(d, slot):
     return 0x5000 + (d * 4 + slot) * 4
+
+
+def lines_word(entry):
+    return (entry["line_en"] | entry["port_a"] << 4 | entry["port_b"] << 8 | entry["port_r"] << 12
+            | entry["lane"] << 16)
 
 
 def counter_addr(block, index, name):
@@ -114,8 +123,7 @@ def config_writes(cfg):
     for index, entry in enumerate(cfg.feeds):
         if not entry["enable"]:
             continue
-        w((feed(index, 0x04), entry["line_en"] | entry["port_a"] << 4 | entry["port_b"] << 8
-           | entry["port_r"] << 12 | entry["lane"] << 16))
+        w((feed(index, FEED_LINES), lines_word(entry)))
         w((feed(index, 0x08), entry["window"]))
         w((feed(index, 0x0C), entry["adm_quota"] | entry["out_quota"] << 16))
         w((feed(index, 0x10), entry["start_seq"] & 0xFFFFFFFF))

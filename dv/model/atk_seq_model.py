@@ -6,6 +6,9 @@ LINE_A, LINE_B, LINE_R = 0, 1, 2
 MASK40 = (1 << 40) - 1
 TQ_PER_CYCLE = 4 * 2.6042
 HISTORY_DEPTH = 4
+# Cycles from a cut-off packet's last payload beat until its cells are back and ABANDONING clears:
+# its END and outcome, the lane's walk over up to six cells and 4 * NUM_PORTS to the free list.
+ABANDON_SETTLE = 400
 REASON_LSB = FIELDS["ATK_RF_LOST_REASON"][1] - FIELDS["ATK_REC_FLAGS"][1]
 
 
@@ -59,6 +62,7 @@ class ReorderSequencer:
         self.cfg = model.cfg.feeds[feed]
         self.enabled = True
         self.out_en = bool(self.cfg["out_en"])
+        self.abandon_end = None     # last payload cycle of the packets cut off by the last disable
         self.reset()
 
     def reset(self):
@@ -504,6 +508,24 @@ class ReorderSequencer:
         if track.role != "held" or track not in self.entries:
             self.tracks.remove(track)
         self.settle()
+
+    # ABANDONED PACKETS
+    def abandoning(self, cycle):
+        """STATUS.ABANDONING in a cycle. The bit clears within ABANDON_SETTLE cycles of the last
+        payload beat of a cut-off packet, and a host access inside that span has no single answer."""
+        if self.abandon_end is None or cycle > self.abandon_end + ABANDON_SETTLE:
+            return False
+        if cycle > self.abandon_end:
+            raise ValueError("feed %d: access at cycle %d while ABANDONING may be clearing (%d)"
+                             % (self.feed, cycle, self.abandon_end))
+        return True
+
+    def refuses(self, entry, cycle):
+        """A LINES write needs the feed disabled and ABANDONING clear, a CTRL write that sets
+        ENABLE only ABANDONING clear."""
+        if entry.get("reg") == "lines":
+            return self.enabled or self.abandoning(cycle)
+        return bool(int(entry["ctrl"]) & 1) and self.abandoning(cycle)
 
     def control(self, ctrl):
         """A CTRL write: bit 0 enables the feed, bit 1 its output."""

@@ -85,6 +85,11 @@ def counter(model, name):
     return model.counters.get(("feed", 0, name), 0)
 
 
+def msg_cycle(cfg, raw_frame, index):
+    parsed = atk_model.parse_frame(cfg, raw_frame)
+    return parsed.msgs[index]["cycle"]
+
+
 def test_fill_releases_held():
     model = run(config(), [frame("A", 1, 1, 0), frame("A", 3, 1, 1 * US), frame("B", 2, 1, 2 * US)])
     assert stream(model) == [(1, 1, False), (2, 1, False), (3, 1, False)]
@@ -336,6 +341,56 @@ def test_disable_inside_owner_streams_its_run_unless_output_disabled():
         assert stream(model) == streamed
         assert counter(model, "OUT_DISCARD") == 1 - len(streamed)
         assert counter(model, "OUT_PACKETS") == len(streamed)
+
+
+def test_disable_before_first_message_abandons_packet():
+    cfg = config()
+    frames = [frame("A", 1, 1, 0), frame("A", 2, 1, 1 * US, length=1300), frame("A", 3, 1, 20 * US)]
+    atk_model.schedule(cfg, frames)
+    cut = frames[1]["beat_cycles"][len(frames[1]["beat_cycles"]) // 2]
+    control = [dict(cycle=cut, feed=0, ctrl=2), dict(cycle=cut + 10, feed=0, ctrl=3),
+               dict(cycle=cut + 20, feed=0, reg="lines"), dict(cycle=5000, feed=0, ctrl=3)]
+    model = atk_model.Model(cfg).run(frames, control=control)
+    assert model.refused_controls == [1, 2]
+    assert [(feed, released) for feed, _, _, released in model.abandoned] == [(0, 0)]
+    assert stream(model) == [(1, 1, False), (3, 1, False)]
+    assert records(model) == []
+    assert joined(model) == [(0, 1), (0, 3)]
+    assert model.counters[("port", 0, "MESSAGES")] == 2
+    assert model.counters[("port", 0, "TRUNCATED")] == 0
+
+
+def test_disable_after_first_message_ends_packet_as_before():
+    cfg = config()
+    frames = [frame("A", 1, 2, 0, length=600)]
+    atk_model.schedule(cfg, frames)
+    first, second = (msg_cycle(cfg, frames[0], index) for index in (0, 1))
+    control = [dict(cycle=(first + second) // 2, feed=0, ctrl=2)]
+    model = atk_model.Model(cfg).run(frames, control=control)
+    assert [released for _, _, _, released in model.abandoned] == [1]
+    assert stream(model) == [(1, 1, False)]
+    assert joined(model) == [(0, 1)]
+    assert model.counters[("port", 0, "MESSAGES")] == 2
+
+
+def test_enable_accepted_once_abandoned_packet_settled():
+    cfg = config()
+    frames = [frame("A", 1, 1, 0, length=1300)]
+    atk_model.schedule(cfg, frames)
+    cut = frames[0]["beat_cycles"][len(frames[0]["beat_cycles"]) // 2]
+    end = frames[0]["beat_cycles"][-1]
+    late = end + atk_seq_model.ABANDON_SETTLE + 1
+    model = atk_model.Model(cfg).run(frames, control=[dict(cycle=cut, feed=0, ctrl=2),
+                                                      dict(cycle=late, feed=0, ctrl=3)])
+    assert model.refused_controls == []
+    assert model.sequencers[0].enabled
+    try:
+        atk_model.Model(cfg).run(frames, control=[dict(cycle=cut, feed=0, ctrl=2),
+                                                  dict(cycle=end + 1, feed=0, ctrl=3)])
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("an enable while ABANDONING may be clearing has no single answer")
 
 
 def test_both_timeouts_zero_keep_immediate_loss():

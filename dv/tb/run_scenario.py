@@ -205,11 +205,23 @@ def command_list(scenario, cfg, model, frames):
             else:
                 add("reset_probe" if reset.get("probe", True) else "reset", 0,
                     int(reset.get("cycles", 4)))
-    # Feed CTRL writes at traffic cycles, each taking effect a few cycles after its wait.
+    # Feed CTRL writes at traffic cycles, each taking effect a few cycles after its wait. An entry
+    # with after_poll is written as soon as STATUS.ABANDONING reads 0, and its cycle is where the
+    # model places it. Writes the model refuses must get SLVERR.
     position = 0
-    for entry in scenario.get("feed_control", []):
-        add("wait", 0, max(int(entry["cycle"]) - position, 1))
-        add("write", atk_regs.feed(int(entry["feed"]), 0x00), int(entry["ctrl"]))
+    for number, entry in enumerate(scenario.get("feed_control", [])):
+        feed = int(entry["feed"])
+        if entry.get("after_poll"):
+            add("poll_clear", atk_regs.feed(feed, atk_regs.FEED_STATUS),
+                atk_regs.FEED_STATUS_ABANDONING)
+        else:
+            add("wait", 0, max(int(entry["cycle"]) - position, 1))
+        if entry.get("reg") == "lines":
+            addr, data = atk_regs.FEED_LINES, atk_regs.lines_word(cfg.feeds[feed])
+        else:
+            addr, data = atk_regs.FEED_CTRL, int(entry["ctrl"])
+        refused = number in model.refused_controls
+        add("write_error" if refused else "write", atk_regs.feed(feed, addr), data)
         position = int(entry["cycle"])
 
     # A reset of the AXI stage alone, in the final phase while its traffic flows
@@ -657,6 +669,10 @@ def stream_timing(scenario, cfg, model, frames, outdir, sim_text, final_phase, f
         if spans[0][2] == 0:
             failures.add("feed %d: no packet was offered while its sink held tready low"
                          % hold["feed"])
+        if hold.get("mid_packet") and not any(
+                first < spans[0][0] <= last for first, last in packets.get(int(hold["feed"]), [])):
+            failures.add("feed %d: the hold at cycle %d did not start inside a packet's stream"
+                         % (hold["feed"], spans[0][0]))
 
     for feed in range(cfg.num_feeds):
         if not model.streams[feed]:
@@ -1283,6 +1299,51 @@ def check_cell_reads(cfg, scenario, frames, outdir, final_phase, failures):
 
 
 # FIRST CYCLE AFTER RESET
+def check_abandon_polls(cfg, scenario, model, frames, outdir, final_phase, failures):
+    """Each poll of STATUS.ABANDONING must first see the bit set, must not end before the last
+    payload beat of the packets the disable cut off, and must end early enough that no frame of
+    the feed starts between the real enable and the cycle the model gives it."""
+    polls, _, _ = snapshot_logs(outdir, final_phase)
+    addresses = []
+    with open(os.path.join(outdir, "csr.log")) as handle:
+        for line in handle:
+            parts = line.split()
+            if parts and parts[0] == "S" and int(parts[1]) == final_phase:
+                addresses.append(int(parts[2], 16))
+    for entry in scenario.get("feed_control", []):
+        if not entry.get("after_poll"):
+            continue
+        feed, enable = int(entry["feed"]), int(entry["cycle"])
+        status = atk_regs.feed(feed, atk_regs.FEED_STATUS)
+        found = [poll for poll, addr in zip(polls, addresses) if addr == status]
+        if not found:
+            failures.add("feed %d: no poll of STATUS.ABANDONING was logged" % feed)
+            continue
+        poll = found.pop(0)
+        ends = [end for other, disable, end, _ in model.abandoned
+                if other == feed and disable < enable]
+        print("feed %d: STATUS %x at the first of %d reads, ABANDONING clear at cycle %d, last "
+              "payload beat of a cut-off packet at %d" % (feed, poll["first"], poll["reads"],
+                                                          poll["end"], max(ends or [-1])))
+        if not poll["first"] & atk_regs.FEED_STATUS_ABANDONING:
+            failures.add("feed %d: STATUS.ABANDONING already clear at the first read (cycle %d)"
+                         % (feed, poll["start"]))
+        if ends and poll["end"] < max(ends):
+            failures.add("feed %d: ABANDONING clear at cycle %d, before the last payload beat of a "
+                         "cut-off packet at %d" % (feed, poll["end"], max(ends)))
+        starts = []
+        for frame in frames:
+            if frame["phase"] != final_phase:
+                continue
+            parsed = atk_model.parse_frame(cfg, frame)
+            if parsed.feed == feed and poll["end"] <= parsed.pkt_cycle + 8 <= enable + 8:
+                starts.append(parsed.pkt_cycle)
+        if poll["end"] + 16 > enable or starts:
+            failures.add("feed %d: enable after the poll at cycle %d and in the model at %d, "
+                         "frames of the feed starting between: %s" % (feed, poll["end"], enable,
+                                                                      starts))
+
+
 def check_first_access(scenario, outdir, failures):
     with open(os.path.join(outdir, "csr.log")) as handle:
         lines = [line.split() for line in handle if line.startswith("F ")]
@@ -1498,6 +1559,8 @@ def main():
         counters = compare_counters(cfg, scenario, model, csr_values, failures)
         if "first_access" in scenario:
             check_first_access(scenario, outdir, failures)
+        if any(entry.get("after_poll") for entry in scenario.get("feed_control", [])):
+            check_abandon_polls(cfg, scenario, model, frames, outdir, final_phase, failures)
         if scenario.get("same_cycle_starts"):
             check_same_cycle_starts(scenario, outdir, failures)
         if scenario.get("coincidence"):
