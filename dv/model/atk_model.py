@@ -16,6 +16,9 @@ LINE_A, LINE_B, LINE_R = 0, 1, 2
 CLOCK_TENTH_PS = 26042
 BYTE_TENTH_PS = {"large": 3200, "small": 8000}
 FRAME_OVERHEAD = 20
+LIVE_CYCLES = 64            # message end to bank decision, with room to spare
+SWEEP_SLACK = 256
+SEQUENCER_KINDS = (VALUES["ATK_RK_GAP"], VALUES["ATK_RK_LOST"], VALUES["ATK_RK_REORDER"])
 
 
 def tq_of(ts):
@@ -225,9 +228,9 @@ def parse_frame(cfg, frame):
 
 # JOIN BANK
 class Entry:
-    __slots__ = ("fp", "domain", "tq", "feed", "mask", "order", "shifted")
+    __slots__ = ("fp", "domain", "tq", "feed", "mask", "order", "shifted", "cycle")
 
-    def __init__(self, fp, domain, tq, feed, mask, order):
+    def __init__(self, fp, domain, tq, feed, mask, order, cycle=0):
         self.fp = fp
         self.domain = domain
         self.tq = tq
@@ -235,6 +238,7 @@ class Entry:
         self.mask = mask
         self.order = order
         self.shifted = 0
+        self.cycle = cycle
 
 
 class Bank:
@@ -295,15 +299,22 @@ class Bank:
                     tq_first=first_tq, delay=delay & 0xFFFFFFFF, shift=shift & 0xFFFFFFFF))
                 return
             # Hit outside the window: the stored entry ages, the arrival takes its place.
+            # Close to the sweeper's limit the sweeper may take the entry first, and the
+            # arrival then misses, so either form of the unmatched record is allowed.
             self.model.count_bank(self.number, "AGED")
-            self.model.record(1, self.entry_record(VALUES["ATK_RK_UNMATCHED"], entry,
-                                                   flag_bit("ATK_RF_AGED_INLINE")))
+            age = (op["tq"] - entry.tq) & MASK40
+            record = self.entry_record(VALUES["ATK_RK_UNMATCHED"], entry,
+                                       flag_bit("ATK_RF_AGED_INLINE"), age)
+            if delay > 0 and delay + self.live_margin(op) > window + cfg.aging_guard:
+                record["variants"] = [{}, dict(flags=0, delay=("at_least", self.age_limit(entry)))]
+            self.model.record(1, record, cycle=op["cycle"], source=("bank", self.number))
             rows[table].remove(entry)
 
         # INSERT
         self.model.count_bank(self.number, "INSERTS")
         self.order += 1
-        new = Entry(op["fp"], op["domain"], op["tq"], op["feed"], slot_bit, self.order)
+        new = Entry(op["fp"], op["domain"], op["tq"], op["feed"], slot_bit, self.order,
+                    op["cycle"])
         ways = cfg.num_ways
         free = [ways - len(rows[0]), ways - len(rows[1])]
         if free[0] == 0 and free[1] == 0:
@@ -312,23 +323,44 @@ class Bank:
             victim = oldest[table]
             rows[table].remove(victim)
             self.model.count_bank(self.number, "EVICTED")
-            self.model.record(3, self.entry_record(VALUES["ATK_RK_EVICTED"], victim, 0))
+            self.model.record(3, self.entry_record(VALUES["ATK_RK_EVICTED"], victim, 0,
+                                                   (op["tq"] - victim.tq) & MASK40),
+                              cycle=op["cycle"], source=("bank", self.number))
             rows[table].append(new)
         elif free[1] > free[0]:
             rows[1].append(new)
         else:
             rows[0].append(new)
 
-    def entry_record(self, kind, entry, flags):
+    def entry_record(self, kind, entry, flags, age):
         return dict(kind=kind, flags=flags, feed=entry.feed, domain=entry.domain,
-                    mask=entry.mask, fp=entry.fp, tq_first=entry.tq)
+                    mask=entry.mask, fp=entry.fp, tq_first=entry.tq, delay=age & 0xFFFFFFFF)
+
+    def age_limit(self, entry):
+        """Smallest age the sweeper reports: it takes an entry once its age passes the limit."""
+        return self.model.cfg.domains[entry.domain]["window"] + self.model.cfg.aging_guard + 1
+
+    def live_margin(self, op):
+        """Block time that passes between a message's time and its decision in the bank, in tq."""
+        wire_tenth_ps = op.get("bytes", 0) * BYTE_TENTH_PS[self.model.cfg.build]
+        return int((LIVE_CYCLES + wire_tenth_ps / CLOCK_TENTH_PS) * TQ_PER_CYCLE)
 
     def age_all(self):
+        # The sweeper's visit time is not modelled, so only the lower bound of the age is known,
+        # and the record may come up to two rounds of guaranteed slots after the entry is due.
+        cfg = self.model.cfg
+        rounds = 2 * cfg.num_buckets * cfg.sweep_interval + SWEEP_SLACK if cfg.sweep_interval \
+            else float("inf")
         for table in self.tables:
             for bucket in list(table):
                 for entry in table[bucket]:
                     self.model.count_bank(self.number, "AGED")
-                    self.model.record(1, self.entry_record(VALUES["ATK_RK_UNMATCHED"], entry, 0))
+                    limit = self.age_limit(entry)
+                    record = self.entry_record(VALUES["ATK_RK_UNMATCHED"], entry, 0, 0)
+                    record["delay"] = ("at_least", limit)
+                    due = entry.cycle + int(limit / TQ_PER_CYCLE)
+                    self.model.record(1, record, cycle=due, source=("bank", self.number),
+                                      latest=due + rounds)
                 table[bucket] = []
 
 
@@ -469,8 +501,21 @@ class Model:
     def count_bank(self, bank, name, amount=1):
         self.counters[("bank", bank, name)] += amount
 
-    def record(self, ring, fields):
-        self.rings[ring].append(fields)
+    def record(self, ring, fields, cycle=None, source=None, latest=None):
+        """Queue a record on its ring with the cycle it is made in and its source.
+
+        A sequencer record is made in the cycle the model is working on. Records of one source
+        keep their order on the ring, and latest bounds the cycle of a record the model cannot
+        place exactly.
+        """
+        entry = dict(fields)
+        if cycle is not None or "cycle" not in entry:
+            entry["cycle"] = self.trace_cycle if cycle is None else cycle
+        entry["latest"] = entry["cycle"] if latest is None else latest
+        if source is None and fields["kind"] in SEQUENCER_KINDS:
+            source = ("feed", fields["feed"])
+        entry["source"] = source
+        self.rings[ring].append(entry)
 
     def skew(self, feed, value):
         self.count_feed(feed, "SKEW")
@@ -492,7 +537,7 @@ class Model:
         self.sampler[op["domain"]] = position + 1
         sampled = dom["sample_k"] != 31 and position % (1 << dom["sample_k"]) == 0
         if fields["delay"] >= dom["threshold"] or sampled:
-            self.record(0, dict(fields, cycle=op["cycle"]))
+            self.record(0, fields, cycle=op["cycle"], source=("bank", op["bank"]))
         else:
             self.counters[("ring", 0, "FILTERED")] += 1
 
@@ -524,7 +569,7 @@ class Model:
         self.join_ops.append(dict(cycle=msg["cycle"], port=parsed.port, feed=feed,
                                   domain=template["domain"], slot=template["slot"],
                                   tq=msg["tq"], fp=fp, bank=bank, bucket0=bucket0,
-                                  bucket1=bucket1, key=key))
+                                  bucket1=bucket1, key=key, bytes=msg["length"] + 2))
 
     # RUN
     def admit(self, parsed, feed_cfg, in_use=0):
@@ -538,7 +583,9 @@ class Model:
             self.record(3, dict(kind=VALUES["ATK_RK_REFUSED"],
                                 flags=flag_bit("ATK_RF_REFUSE_QUOTA") if quota else 0,
                                 feed=parsed.feed, feed2=parsed.line, port=port,
-                                seq_first=parsed.seq, count=parsed.count))
+                                seq_first=parsed.seq, seq_last=parsed.count & 0xFFFF,
+                                tq_event=parsed.pkt_tq),
+                        cycle=parsed.pkt_cycle, source=("port", port))
             return False
         self.count_port(port, "MESSAGES", len(parsed.msgs))
         for msg in parsed.msgs:
@@ -599,6 +646,7 @@ class Model:
             return (cycle, parsed.decision_cycle, parsed.line, parsed.port)
 
         for parsed in sorted(parsed_all, key=first_event):
+            self.trace_cycle = first_event(parsed)[0]
             outcome = self.sequencers[parsed.feed].packet(parsed)
             if outcome is None or outcome["count"] == 0:
                 continue
@@ -619,13 +667,18 @@ class Model:
             self.banks[op["bank"]].operate(op)
         for bank in self.banks:
             bank.age_all()
-        # A ring whose consumer never moves takes exactly its size in records.
+        # A ring whose consumer never moves takes exactly its size in records. Where the order
+        # at the last free slot is not known, the count is still exact.
         for ring in range(4):
-            capacity = 1 << cfg.rings[ring]["size_log2"]
-            written = min(len(self.rings[ring]), capacity)
+            _, (written, _) = self.ring_outcome(ring)
             self.counters[("ring", ring, "WRITTEN")] = written
             self.counters[("ring", ring, "DROPPED")] = len(self.rings[ring]) - written
         return self
+
+    def ring_outcome(self, ring, **rule):
+        entry = self.cfg.rings[ring]
+        return ring_outcome(self.rings[ring], 1 << entry["size_log2"], enable=entry["enable"],
+                            **rule)
 
     def run_reorder(self, parsed_all, control, base_tq):
         """Feeds with timeouts run event by event: header, each message, packet end, control writes."""
@@ -748,21 +801,33 @@ RECORD_FIELDS = {
     "seq_last": "ATK_REC_SEQ_LAST", "tq_event": "ATK_REC_TQ_EVENT",
 }
 
-# Fields the comparison uses, per record kind. Ages depend on the block clock and
-# are left out. The event time of a sequencer record is a packet time.
+# Fields compared per record kind: every field that the kind's layout defines. Sweeper ages
+# are compared against their lower bound only, because the visit time is not modelled.
+# A refusal record is compared whole, since every bit outside its fields must be zero.
 COMPARED = {
     VALUES["ATK_RK_MATCH"]: ("kind", "flags", "feed", "feed2", "domain", "mask", "fp",
                              "tq_first", "delay", "shift"),
-    VALUES["ATK_RK_UNMATCHED"]: ("kind", "feed", "domain", "mask", "fp", "tq_first"),
-    VALUES["ATK_RK_EVICTED"]: ("kind", "feed", "domain", "mask", "fp", "tq_first"),
+    VALUES["ATK_RK_UNMATCHED"]: ("kind", "flags", "feed", "domain", "mask", "fp", "tq_first",
+                                 "delay"),
+    VALUES["ATK_RK_EVICTED"]: ("kind", "flags", "feed", "domain", "mask", "fp", "tq_first",
+                               "delay"),
     VALUES["ATK_RK_GAP"]: ("kind", "flags", "feed", "feed2", "port", "seq_first", "seq_last",
                            "tq_event"),
     VALUES["ATK_RK_LOST"]: ("kind", "flags", "feed", "feed2", "port", "seq_first", "seq_last",
                             "tq_event"),
-    VALUES["ATK_RK_REFUSED"]: ("kind", "flags", "feed", "feed2", "port", "seq_first"),
+    VALUES["ATK_RK_REFUSED"]: ("kind", "flags", "feed", "feed2", "port", "seq_first", "seq_last",
+                               "tq_event"),
     VALUES["ATK_RK_REORDER"]: ("kind", "flags", "feed", "feed2", "port", "seq_first", "seq_last",
                                "tq_event"),
 }
+WHOLE_RECORD_KINDS = (VALUES["ATK_RK_REFUSED"],)
+
+# Fields that never vary between the forms of one model record, used to find candidates
+IDENTITY = ("kind", "feed", "domain", "mask", "fp", "tq_first", "seq_first")
+KIND_NAMES = {VALUES["ATK_RK_MATCH"]: "match", VALUES["ATK_RK_UNMATCHED"]: "unmatched",
+              VALUES["ATK_RK_EVICTED"]: "evicted", VALUES["ATK_RK_GAP"]: "gap",
+              VALUES["ATK_RK_LOST"]: "lost", VALUES["ATK_RK_REFUSED"]: "refused",
+              VALUES["ATK_RK_REORDER"]: "reorder drop"}
 
 
 def decode_record(value):
@@ -770,6 +835,159 @@ def decode_record(value):
     return fields
 
 
-def record_key(fields):
+def encode_record(fields):
+    """The 256-bit record of a refusal or sequencer record, every other bit zero."""
+    word = 0
+    for name in COMPARED[fields["kind"]]:
+        word = field_put(word, RECORD_FIELDS[name], fields.get(name, 0))
+    return word
+
+
+def identity_key(fields):
     names = COMPARED.get(fields["kind"], ("kind",))
-    return tuple((name, fields.get(name, 0)) for name in names)
+    return tuple(fields.get(name, 0) for name in IDENTITY if name in names)
+
+
+def record_source(fields):
+    """Sources whose records keep their order on a ring: a feed's sequencer and a port."""
+    if fields["kind"] in SEQUENCER_KINDS:
+        return ("feed", fields["feed"])
+    if fields["kind"] == VALUES["ATK_RK_REFUSED"]:
+        return ("port", fields["port"])
+    return None
+
+
+def record_label(fields):
+    kind = fields["kind"]
+    name = KIND_NAMES.get(kind, "kind %d" % kind)
+    if kind in SEQUENCER_KINDS or kind == VALUES["ATK_RK_REFUSED"]:
+        return "%s feed %d line %d %d..%d" % (name, fields.get("feed", 0), fields.get("feed2", 0),
+                                               fields.get("seq_first", 0), fields.get("seq_last", 0))
+    return "%s domain %d fp %012x first feed %d" % (name, fields.get("domain", 0),
+                                                    fields.get("fp", 0), fields.get("feed", 0))
+
+
+def field_accepts(want, value):
+    if isinstance(want, tuple):
+        return want[0] == "at_least" and want[1] <= value < 1 << 31
+    return want == value
+
+
+def record_differences(model_record, fields, value=None):
+    """Fields in which a written record differs from the model's record, fewest over its forms."""
+    kind = model_record["kind"]
+    best = None
+    for variant in model_record.get("variants", [{}]):
+        want = dict(model_record, **variant)
+        wrong = [(name, want.get(name, 0), fields.get(name, 0))
+                 for name in COMPARED.get(kind, ("kind",))
+                 if not field_accepts(want.get(name, 0), fields.get(name, 0))]
+        if not wrong and value is not None and kind in WHOLE_RECORD_KINDS \
+                and encode_record(want) != value:
+            wrong = [("bits outside the fields", 0, value & ~encode_record(want))]
+        if best is None or len(wrong) < len(best):
+            best = wrong
+    return best
+
+
+def record_matches(model_record, fields, value=None):
+    return not record_differences(model_record, fields, value)
+
+
+def describe_field(value):
+    if isinstance(value, tuple):
+        return "at least %d" % value[1]
+    return "%d" % value if value < 1 << 16 else "0x%x" % value
+
+
+# RING ACCEPTANCE
+# The model's cycles are those of the message or event that makes a record, and the order of
+# records made within ORDER_SLACK cycles of each other is not known. A record reaches the ring
+# up to RECORD_LAG cycles after the model's cycle, so a record within that distance of a host
+# write (consumer or restart) may meet the ring before or after it.
+ORDER_SLACK = 4
+RECORD_LAG = 64
+WRITE_SETTLE = 8
+
+
+def ring_outcome(records, size, enable=True, follows=False, moves=(), segments=None):
+    """Predict for each record of one ring whether it is written, dropped or either.
+
+    follows: the host consumer keeps up, so the ring is never full.
+    moves: (traffic cycle, consumer index) writes of the host.
+    segments: when the ring was stopped by an error, one entry per stop as (producer at the
+    stop, traffic cycle of the restart or None). The records accepted before a stop are written
+    up to the producer at the stop and the rest are dropped until the restart, which sets the
+    reserve index back to that producer.
+
+    Returns the records in acceptance order, each as (record, status), where status is
+    "written", "dropped" or "either", and the lowest and highest count of records written.
+    """
+    ordered = sorted(records, key=lambda entry: (entry["cycle"], entry.get("latest", 0)))
+    if not enable:
+        return [(entry, "dropped") for entry in ordered], (0, 0)
+    moves = sorted((int(cycle), int(index)) for cycle, index in moves)
+    segments = list(segments or [])
+    groups = []
+    for entry in ordered:
+        if groups and entry["cycle"] <= groups[-1][1] + ORDER_SLACK:
+            groups[-1][0].append(entry)
+            groups[-1][1] = max(groups[-1][1], entry.get("latest", entry["cycle"]))
+        else:
+            groups.append([[entry], entry.get("latest", entry["cycle"])])
+
+    result = {}
+    reserve = [0, 0]            # lowest and highest reserve index possible
+    accepted = [0, 0]           # records accepted while a stop is ahead, lowest and highest
+    pending = 0                 # records around the restart that the restarted ring may take
+    total = [0, 0]
+    stop = segments.pop(0) if segments else None
+    for members, latest in groups:
+        first = members[0]["cycle"]
+
+        # RESTART
+        # The restart sets the reserve index back to the producer at the stop.
+        if stop is not None and stop[1] is not None and first > stop[1] + WRITE_SETTLE:
+            reserve = [stop[0], stop[0] + pending]
+            accepted = [0, 0]
+            pending = 0
+            stop = segments.pop(0) if segments else None
+        if stop is not None and stop[1] is not None and latest >= stop[1] - RECORD_LAG:
+            for entry in members:
+                result[id(entry)] = "either"
+            pending += len(members)
+            total[1] += len(members)
+            continue
+
+        # CAPACITY
+        low_consumer = high_consumer = 0
+        for cycle, index in moves:
+            if cycle + WRITE_SETTLE < first - RECORD_LAG:
+                low_consumer = high_consumer = index
+            elif cycle - RECORD_LAG <= latest + WRITE_SETTLE:
+                high_consumer = max(high_consumer, index)
+        if follows:
+            surely = at_most = len(members)
+        else:
+            surely = max(0, min(len(members), size - (reserve[1] - low_consumer)))
+            at_most = max(0, min(len(members), size - (reserve[0] - high_consumer)))
+
+        # STOP
+        # Of the records accepted before a stop, those past the producer at the stop are
+        # dropped. The error's cycle is not known, so the reserve index lies between the
+        # records written and the records accepted.
+        written = [surely, at_most]
+        if stop is not None:
+            written = [max(0, min(surely, stop[0] - accepted[1])),
+                       max(0, min(at_most, stop[0] - accepted[0]))]
+            accepted = [accepted[0] + surely, accepted[1] + at_most]
+        reserve = [reserve[0] + written[0], reserve[1] + at_most]
+        total = [total[0] + written[0], total[1] + written[1]]
+        for entry in members:
+            if written[0] == len(members):
+                result[id(entry)] = "written"
+            elif written[1] == 0:
+                result[id(entry)] = "dropped"
+            else:
+                result[id(entry)] = "either"
+    return [(entry, result[id(entry)]) for entry in ordered], tuple(total)

@@ -124,6 +124,76 @@ def test_eviction_takes_older_of_two_oldest():
     assert len(evicted) == 1 and evicted[0]["fp"] == 1
 
 
+def ring_records(cycles):
+    return [dict(kind=1, fp=number, cycle=cycle) for number, cycle in enumerate(cycles)]
+
+
+def statuses(outcome):
+    return [status for _, status in outcome[0]]
+
+
+def test_ring_full_keeps_first_records():
+    outcome = atk_model.ring_outcome(ring_records([0, 100, 200, 300, 400, 500]), 4)
+    assert statuses(outcome) == ["written"] * 4 + ["dropped"] * 2
+    assert outcome[1] == (4, 4)
+
+
+def test_ring_consumer_move_frees_slots():
+    outcome = atk_model.ring_outcome(ring_records([0, 100, 200, 300, 400, 500, 600, 700]), 4,
+                                     moves=[(150, 2)])
+    assert statuses(outcome) == ["written"] * 6 + ["dropped"] * 2
+    assert outcome[1] == (6, 6)
+
+
+def test_ring_move_close_to_a_record_is_open():
+    outcome = atk_model.ring_outcome(ring_records([0, 100, 200, 300, 400]), 4, moves=[(380, 1)])
+    assert statuses(outcome) == ["written"] * 4 + ["either"]
+    assert outcome[1] == (4, 5)
+
+
+def test_ring_stop_drops_past_producer_until_restart():
+    records = ring_records([0, 100, 200, 300, 2000, 2100])
+    outcome = atk_model.ring_outcome(records, 16, segments=[(2, 1000)])
+    assert statuses(outcome) == ["written", "written", "dropped", "dropped", "written", "written"]
+    assert outcome[1] == (4, 4)
+    outcome = atk_model.ring_outcome(records, 16, segments=[(2, None)])
+    assert statuses(outcome) == ["written"] * 2 + ["dropped"] * 4
+
+
+def test_ring_restart_close_to_a_record_is_open():
+    outcome = atk_model.ring_outcome(ring_records([0, 100, 990, 2000]), 16, segments=[(1, 1000)])
+    assert statuses(outcome) == ["written", "dropped", "either", "written"]
+    assert outcome[1] == (2, 3)
+
+
+def test_ring_order_unknown_at_last_slot():
+    outcome = atk_model.ring_outcome(ring_records([0, 1, 2, 100]), 2)
+    assert statuses(outcome) == ["either"] * 3 + ["dropped"]
+    assert outcome[1] == (2, 2)
+
+
+def test_ring_consumer_following_and_disabled_ring():
+    records = ring_records([0, 100, 200, 300, 400])
+    assert statuses(atk_model.ring_outcome(records, 2, follows=True)) == ["written"] * 5
+    assert atk_model.ring_outcome(records, 2, enable=False)[1] == (0, 0)
+
+
+def test_refusal_record_is_compared_whole():
+    record = dict(kind=6, flags=1, feed=2, feed2=0, port=3, seq_first=40, seq_last=3, tq_event=77)
+    value = atk_model.encode_record(record)
+    fields = atk_model.decode_record(value)
+    assert atk_model.record_matches(record, fields, value)
+    assert not atk_model.record_matches(record, fields, value | 1 << 250)
+
+
+def test_sweeper_age_is_a_lower_bound():
+    record = dict(kind=2, flags=0, feed=0, domain=0, mask=1, fp=5, tq_first=9,
+                  delay=("at_least", 100))
+    fields = dict(record, delay=100)
+    assert atk_model.record_matches(record, fields)
+    assert not atk_model.record_matches(record, dict(record, delay=99))
+
+
 def test_histogram_bins():
     assert atk_model.join_bin(6) == 5
     assert atk_model.join_bin(1000) == 19
