@@ -326,8 +326,10 @@ module tb_host_mem #(
   always @(posedge clk) begin
     core_rst_seen <= core_rst;
     rst_seen <= rst;
+    // An address still waiting for awready when the interconnect resets is logged with it.
     if (rst && !rst_seen)
-      $fdisplay(log_fd, "A %0d %0d %0d %0d", phase, cycle, serial_base + aw_tail, answered);
+      $fdisplay(log_fd, "A %0d %0d %0d %0d %0d %h", phase, cycle, serial_base + aw_tail, answered,
+                int'(held_aw), held_awaddr);
     if (rst) begin
       awready <= 1'b1;
       wready <= 1'b1;
@@ -373,6 +375,7 @@ module tb_host_mem #(
           $error("m_axi: burst at %h len %0d crosses 4 KB or is unaligned", awaddr, awlen);
           errors <= errors + 1;
         end
+        $fdisplay(log_fd, "Q %0d %0d %h %0d", phase, serial_base + aw_tail, awaddr, cycle);
         aw_addr_q[aw_tail%QUEUE] = awaddr;
         aw_len_q[aw_tail%QUEUE] = awlen;
         aw_phase_q[aw_tail%QUEUE] = phase;
