@@ -302,7 +302,9 @@ def hist_ids(cfg):
     return hists + skews
 
 
-# Counters the model predicts. Others are read and printed but not compared.
+# Counters the model predicts. Others are read and printed but not compared. WRITTEN and DROPPED
+# of every ring are compared with the host view of the rings.
+RING_TOTALS = ("WRITTEN", "DROPPED")
 COMPARED_COUNTERS = {
     "port": ("FRAMES", "PACKETS", "MESSAGES", "HEARTBEATS", "IGNORED", "MALFORMED",
              "GROUP_MISS", "MISROUTED", "TRUNCATED", "REFUSED", "NO_TEMPLATE", "JOINED"),
@@ -374,72 +376,6 @@ def sim_run(args, scenario, outdir, build, final_phase):
 
 
 # COMPARISON
-def read_rings(cfg, outdir, final_phase, failures):
-    beats = collections.defaultdict(dict)
-    responses = {}
-    path = os.path.join(outdir, "mem.log")
-    with open(path) as handle:
-        for line in handle:
-            parts = line.split()
-            if not parts or int(parts[1]) != final_phase:
-                continue
-            if parts[0] == "W":
-                burst, addr, data = int(parts[2]), int(parts[3], 16), int(parts[4], 16)
-                beats[burst][addr] = data
-            elif parts[0] == "B":
-                responses[int(parts[2])] = int(parts[3])
-    slots = {}
-    records = [[] for _ in range(4)]
-    for burst, writes in beats.items():
-        if responses.get(burst) != 0:
-            continue
-        for addr, data in writes.items():
-            for ring, entry in enumerate(cfg.rings):
-                size = 32 << entry["size_log2"]
-                if entry["base"] <= addr < entry["base"] + size:
-                    slot = (addr - entry["base"]) // 32
-                    half = ((addr - entry["base"]) % 32) // 16
-                    slots.setdefault((ring, slot), {})
-                    if half in slots[(ring, slot)]:
-                        failures.add("ring %d slot %d written twice" % (ring, slot))
-                    slots[(ring, slot)][half] = data
-                    break
-            else:
-                failures.add("m_axi write at %x is outside every ring" % addr)
-    for (ring, slot), halves in sorted(slots.items()):
-        if len(halves) != 2:
-            failures.add("ring %d slot %d has only half a record" % (ring, slot))
-            continue
-        records[ring].append(halves[0] | halves[1] << 128)
-    return records
-
-
-def compare_records(cfg, model, hw_rings, failures, allow_drop):
-    for ring in range(4):
-        want = collections.Counter(atk_model.record_key(dict(
-            {name: 0 for name in atk_model.RECORD_FIELDS}, **rec)) for rec in model.rings[ring])
-        got = collections.Counter(atk_model.record_key(atk_model.decode_record(value))
-                                  for value in hw_rings[ring])
-        capacity = 1 << cfg.rings[ring]["size_log2"]
-        if sum(want.values()) > capacity or allow_drop:
-            extra = got - want
-            if extra:
-                failures.add("ring %d: %d records the model does not have, first %s"
-                             % (ring, sum(extra.values()), list(extra)[0]))
-            continue
-        missing = want - got
-        extra = got - want
-        for key in list(missing)[:4]:
-            failures.add("ring %d: missing record %s" % (ring, dict(key)))
-        for key in list(extra)[:4]:
-            failures.add("ring %d: unexpected record %s" % (ring, dict(key)))
-        if missing or extra:
-            failures.add("ring %d: %d missing, %d unexpected, %d expected" % (
-                ring, sum(missing.values()), sum(extra.values()), sum(want.values())))
-        else:
-            print("ring %d: %d records match" % (ring, sum(want.values())))
-
-
 def sequence_records(cfg, model, outdir, final_phase, text):
     """Gap, lost and reorder-drop records of both sides in the order they were made."""
     go_cycles = [int(line.split()[3].rstrip(",")) for line in text.splitlines()
@@ -508,7 +444,7 @@ def compare_counters(cfg, scenario, model, csr_values, failures):
             names += ("HELD", "REORDER", "LATE_RECOV")
         if key[2] not in names or (key[0], key[2]) in skip:
             continue
-        if key[0] == "ring" and scenario.get("axi_errors"):
+        if key[0] == "ring" and key[2] in RING_TOTALS:
             continue
         want = model.counters.get(key, 0)
         compared += 1
@@ -539,28 +475,6 @@ def compare_counters(cfg, scenario, model, csr_values, failures):
                          % (hist, len(wrong), *wrong[0]))
     print("histograms: %d compared" % len(hist_ids(cfg)))
     return counters
-
-
-def axi_reset_check(model, hw_rings, counters, csr_values, failures):
-    """After a reset of the AXI stage alone every record of a ring is either written or dropped."""
-    if counters is None or len(csr_values) < 4:
-        failures.add("axi_rst check: counter or producer reads missing")
-        return
-    producers = [value for _, value in csr_values[-4:]]
-    for ring in range(4):
-        written = counters[("ring", ring, "WRITTEN")]
-        dropped = counters[("ring", ring, "DROPPED")]
-        total = len(model.rings[ring])
-        print("ring %d: %d written, %d dropped, producer %d, model %d records"
-              % (ring, written, dropped, producers[ring], total))
-        if written + dropped != total:
-            failures.add("ring %d: WRITTEN %d + DROPPED %d, model %d records"
-                         % (ring, written, dropped, total))
-        if len(hw_rings[ring]) != written:
-            failures.add("ring %d: %d records in memory, WRITTEN %d"
-                         % (ring, len(hw_rings[ring]), written))
-        if producers[ring] != written:
-            failures.add("ring %d: PROD %d, WRITTEN %d" % (ring, producers[ring], written))
 
 
 def latency_measure(cfg, model, outdir, sim_text, failures):
@@ -794,24 +708,59 @@ def settle_burst(cfg, burst, state, failures):
         state["producer"] = index + 1
 
 
-def ring_history(cfg, outdir, final_phase, failures):
-    """Replay the memory log in order: OKAY bursts move the producer, an error stops the ring until
-    its restart, and the consumer index is the last one the host wrote before a burst's data."""
-    states = [dict(producer=0, consumer=0, stopped=False, records=[], errors=0, ignored=0)
-              for _ in range(4)]
+def stop_ring(state):
+    if not state["stopped"]:
+        state["stopped"] = True
+        state["stops"].append([state["producer"], None])
+
+
+def ring_history(cfg, outdir, final_phase, go_cycle, failures):
+    """Replay the memory log in order as the host sees it.
+
+    A burst answered OKAY moves the producer, an error response stops the ring until its restart,
+    and the consumer index is the last one the host wrote before a burst's data. A reset of the
+    AXI stage alone stops every ring with a burst issued and not answered. Each ring's stops (the
+    producer at the stop and the traffic cycle of the restart) and consumer moves are kept for
+    the model's prediction.
+    """
+    states = [dict(producer=0, consumer=0, stopped=False, records=[], errors=0, ignored=0,
+                   stops=[], moves=[], axi_stops=0) for _ in range(4)]
     bursts = {}
+    issued = {}
     with open(os.path.join(outdir, "mem.log")) as handle:
         for line in handle:
             parts = line.split()
-            if not parts or int(parts[1]) != final_phase:
+            if not parts or parts[0] not in "ABCQW" or int(parts[1]) != final_phase:
                 continue
             if parts[0] == "C":
-                addr, data = int(parts[2], 16), int(parts[3], 16)
+                addr, data, cycle = int(parts[2], 16), int(parts[3], 16), int(parts[4])
                 ring, offset = (addr - 0x0100) // 0x40, (addr - 0x0100) % 0x40
+                if not 0 <= ring < 4:
+                    continue
+                state = states[ring]
                 if offset == RING_CONS:
-                    states[ring]["consumer"] = data
+                    state["consumer"] = data
+                    state["moves"].append((cycle, data))
                 elif offset == RING_CTRL and data & 2:
-                    states[ring]["stopped"] = False
+                    state["stopped"] = False
+                    if state["stops"] and state["stops"][-1][1] is None:
+                        state["stops"][-1][1] = cycle
+            elif parts[0] == "Q":
+                ring = ring_of(cfg, int(parts[3], 16))
+                if ring is not None:
+                    issued[int(parts[2])] = ring
+            elif parts[0] == "A":
+                # The initial reset comes before traffic and stops nothing.
+                if int(parts[2]) <= go_cycle:
+                    continue
+                pending = set(issued.values())
+                if len(parts) > 6 and parts[5] == "1":
+                    pending.add(ring_of(cfg, int(parts[6], 16)))
+                for ring in pending - {None}:
+                    states[ring]["axi_stops"] += 1
+                    stop_ring(states[ring])
+                issued.clear()
+                bursts.clear()
             elif parts[0] == "W":
                 number, addr = int(parts[2]), int(parts[3], 16)
                 burst = bursts.setdefault(number, dict(beats={}, ring=None, consumer=0))
@@ -824,6 +773,7 @@ def ring_history(cfg, outdir, final_phase, failures):
                     burst["consumer"] = states[burst["ring"]]["consumer"]
                 burst["beats"][addr] = int(parts[4], 16)
             elif parts[0] == "B":
+                issued.pop(int(parts[2]), None)
                 burst = bursts.pop(int(parts[2]), None)
                 if burst is None:
                     continue
@@ -831,34 +781,11 @@ def ring_history(cfg, outdir, final_phase, failures):
                 if state["stopped"]:
                     state["ignored"] += 1
                 elif int(parts[3]) != 0:
-                    state["stopped"] = True
                     state["errors"] += 1
+                    stop_ring(state)
                 else:
                     settle_burst(cfg, burst, state, failures)
     return states
-
-
-def ring_counts(cfg, rule, model, ring, state):
-    """WRITTEN and DROPPED of a ring under the scenario's rule for its consumer."""
-    total = len(model.rings[ring])
-    size = 1 << cfg.rings[ring]["size_log2"]
-    if rule.get("counts") == "history":
-        # After an error the split between written and dropped follows the failed burst, so the
-        # host view gives WRITTEN and every other record of the model must be dropped.
-        return state["producer"], total - state["producer"]
-    if rule.get("counts") == "all":
-        return total, 0
-    # The consumer moves only at quiet cycles, so each record meets a known consumer index.
-    moves = sorted(rule.get("moves", []))
-    consumer, reserve, dropped = 0, 0, 0
-    for record in sorted(model.rings[ring], key=lambda entry: entry.get("cycle", 0)):
-        while moves and moves[0][0] <= record.get("cycle", 0):
-            consumer = moves.pop(0)[1]
-        if reserve - consumer < size:
-            reserve += 1
-        else:
-            dropped += 1
-    return reserve, dropped
 
 
 def counter_values(cfg, scenario, csr_values):
@@ -871,43 +798,149 @@ def counter_values(cfg, scenario, csr_values):
     return values
 
 
-def check_ring_history(cfg, scenario, model, outdir, final_phase, counters, failures):
-    states = ring_history(cfg, outdir, final_phase, failures)
+def go_cycle_of(text):
+    cycles = [int(line.split()[3].rstrip(",")) for line in text.splitlines()
+              if line.startswith("go at cycle")]
+    return cycles[-1] if cycles else None
+
+
+def nearest_record(candidates, fields, value):
+    """The model record of the same kind that differs from a written one in the fewest fields."""
+    best = None
+    for record in candidates:
+        if record["kind"] != fields["kind"]:
+            continue
+        count = len(atk_model.record_differences(record, fields, value))
+        if best is None or count < best[0]:
+            best = (count, record)
+    return best[1] if best else None
+
+
+def compare_ring(ring, outcome, written, failures):
+    """Written records against the model's prediction, field by field.
+
+    Records of one sequencer or one port keep their order on the ring, so those are compared as
+    sequences per source. Join records from several banks are compared as a multiset, because
+    the model knows the order of records a few cycles apart only roughly.
+    """
+    wrong = []                  # (written fields, value, what)
+    missing = []
+
+    # ORDERED SOURCES
+    ordered = collections.defaultdict(list)
+    for record, status in outcome:
+        source = atk_model.record_source(record)
+        if source is not None:
+            ordered[source].append([record, status, False])
+    unordered_written = []
+    sequences = collections.defaultdict(list)
+    for value in written:
+        fields = atk_model.decode_record(value)
+        source = atk_model.record_source(fields)
+        if source is None:
+            unordered_written.append((fields, value))
+        else:
+            sequences[source].append((fields, value))
+    for source in sorted(set(ordered) | set(sequences)):
+        model_list = ordered.get(source, [])
+        position = 0
+        for fields, value in sequences.get(source, []):
+            found = next((index for index in range(position, len(model_list))
+                          if atk_model.record_matches(model_list[index][0], fields, value)), None)
+            if found is None:
+                earlier = any(atk_model.record_matches(entry[0], fields, value)
+                              for entry in model_list[:position])
+                wrong.append((fields, value, "out of order" if earlier else None))
+                continue
+            missing += [record for record, status, _ in model_list[position:found]
+                        if status == "written"]
+            if model_list[found][1] == "dropped":
+                wrong.append((fields, value, "the model drops it"))
+            position = found + 1
+        missing += [record for record, status, _ in model_list[position:] if status == "written"]
+
+    # UNORDERED SOURCES
+    candidates = collections.defaultdict(list)
+    for record, status in outcome:
+        if atk_model.record_source(record) is None:
+            candidates[atk_model.identity_key(record)].append([record, status, False])
+    rank = {"written": 0, "either": 1, "dropped": 2}
+    for fields, value in unordered_written:
+        options = sorted((entry for entry in candidates.get(atk_model.identity_key(fields), [])
+                          if not entry[2] and atk_model.record_matches(entry[0], fields, value)),
+                         key=lambda entry: rank[entry[1]])
+        if not options:
+            wrong.append((fields, value, None))
+            continue
+        options[0][2] = True
+        if options[0][1] == "dropped":
+            wrong.append((fields, value, "the model drops it"))
+    missing += [entry[0] for entries in candidates.values() for entry in entries
+                if not entry[2] and entry[1] == "written"]
+
+    # REPORT
+    # A wrong record is shown beside the missing model record nearest to it, field by field.
+    reported = 0
+    for fields, value, what in wrong:
+        label = atk_model.record_label(fields)
+        if what is not None:
+            text = "written %s, but %s" % (label, what)
+        else:
+            nearest = nearest_record(missing, fields, value)
+            if nearest is not None:
+                missing.remove(nearest)
+                text = "written %s differs from the model's %s in %s" % (label, atk_model.record_label(
+                    nearest), ", ".join("%s (model %s, written %s)" % (
+                        name, atk_model.describe_field(want), atk_model.describe_field(got))
+                        for name, want, got in atk_model.record_differences(nearest, fields, value)))
+            else:
+                text = "written %s, which the model does not have" % label
+        reported += 1
+        if reported <= 6:
+            failures.add("ring %d: %s" % (ring, text))
+    for record in missing[:6]:
+        failures.add("ring %d: model record %s not written" % (ring, atk_model.record_label(record)))
+    if wrong or missing:
+        failures.add("ring %d: %d written records wrong, %d model records missing, %d written"
+                     % (ring, len(wrong), len(missing), len(written)))
+    return not wrong and not missing
+
+
+def check_rings(cfg, scenario, model, outdir, final_phase, counters, text, failures):
+    """Every record of every ring against the model's prediction of what each ring takes."""
+    go_cycle = go_cycle_of(text)
+    if go_cycle is None:
+        failures.add("rings: no traffic start in the simulation log")
+        return None
+    states = ring_history(cfg, outdir, final_phase, go_cycle, failures)
+    rules = scenario.get("ring_rules", {})
     for ring in range(4):
-        rule = scenario["ring_history"].get(ring, scenario["ring_history"].get(str(ring), {}))
+        rule = rules.get(ring, rules.get(str(ring), {}))
         state = states[ring]
-        got = collections.Counter(atk_model.record_key(atk_model.decode_record(value))
-                                  for value in state["records"])
-        want = collections.Counter(atk_model.record_key(dict(
-            {name: 0 for name in atk_model.RECORD_FIELDS}, **rec)) for rec in model.rings[ring])
-        extra = got - want
-        for key in list(extra)[:4]:
-            failures.add("ring %d: record the model does not have or has fewer times: %s"
-                         % (ring, dict(key)))
-        if "complete_from" in rule:
-            required = collections.Counter(atk_model.record_key(dict(
-                {name: 0 for name in atk_model.RECORD_FIELDS}, **rec)) for rec in model.rings[ring]
-                if rec.get("cycle", 0) >= int(rule["complete_from"]))
-            missing = required - got
-            for key in list(missing)[:4]:
-                failures.add("ring %d: missing record %s" % (ring, dict(key)))
-            if missing:
-                failures.add("ring %d: %d of %d records from cycle %d missing"
-                             % (ring, sum(missing.values()), sum(required.values()),
-                                int(rule["complete_from"])))
-        written, dropped = ring_counts(cfg, rule, model, ring, state)
-        for name, want_value in (("WRITTEN", written), ("DROPPED", dropped)):
-            value = counters.get(("ring", ring, name))
-            if value != want_value:
-                failures.add("counter ring %d %s = %s, expected %d" % (ring, name, value, want_value))
-        if "prod" in rule and state["producer"] != rule["prod"]:
-            failures.add("ring %d: host view ends at producer %d, expected %d"
-                         % (ring, state["producer"], rule["prod"]))
-        if state["records"] or model.rings[ring]:
-            print("ring %d: host view %d records, model %d, written %d, dropped %d, %d error "
-                  "responses, %d bursts after a stop" % (ring, len(state["records"]),
-                                                          len(model.rings[ring]), written, dropped,
-                                                          state["errors"], state["ignored"]))
+        declared = int(rule.get("axi_stops", 0))
+        if state["axi_stops"] != declared:
+            failures.add("ring %d: %d stops at axi_rst seen in the memory log, the scenario expects %d"
+                         % (ring, state["axi_stops"], declared))
+        outcome, (low, high) = model.ring_outcome(
+            ring, follows=rule.get("consumer") == "follows", moves=state["moves"],
+            segments=[tuple(stop) for stop in state["stops"]])
+        equal = compare_ring(ring, outcome, state["records"], failures)
+        count = len(state["records"])
+        total = len(model.rings[ring])
+        if not low <= count <= high:
+            failures.add("ring %d: %d records written, model %s" % (
+                ring, count, low if low == high else "%d to %d" % (low, high)))
+        for name, want in (("WRITTEN", count), ("DROPPED", total - count)):
+            value = counters.get(("ring", ring, name)) if counters else None
+            if value != want:
+                failures.add("counter ring %d %s = %s, expected %d" % (ring, name, value, want))
+        if equal and (count or total):
+            either = sum(1 for _, status in outcome if status == "either")
+            print("ring %d: written %d, dropped %d, as the model predicts (%d of its %d records "
+                  "open), %d stops, %d bursts answered after a stop"
+                  % (ring, count, total - count, either, total, len(state["stops"]),
+                     state["ignored"]))
+    return states
 
 
 # SNAPSHOTS UNDER TRAFFIC
@@ -1210,22 +1243,31 @@ def main():
         else:
             print("sim: " + cells[0])
         csr_values = read_csr(outdir, final_phase)
-        hw_rings = None
-        if scenario.get("ring_history"):
-            check_ring_history(cfg, scenario, model, outdir, final_phase,
-                               counter_values(cfg, scenario, csr_values), failures)
-        else:
-            hw_rings = read_rings(cfg, outdir, final_phase, failures)
-            before = len(failures.items)
-            compare_records(cfg, model, hw_rings, failures,
-                            bool(scenario.get("axi_errors") or scenario.get("axi_reset")))
-            if scenario.get("reorder_counters") and any(
-                    item.startswith(("ring 2", "ring 3")) for item in failures.items[before:]):
-                sequence_records(cfg, model, outdir, final_phase, text)
+        cleared = {}
         if scenario.get("during") and any(s["op"] == "snapshot" for s in scenario["during"]):
             cleared = check_snapshots(cfg, scenario, model, frames, outdir, final_phase, failures)
             for key, value in cleared.items():
                 model.counters[key] -= value
+
+        # RINGS
+        # Counters cleared by a snapshot under traffic are added back for the ring totals.
+        totals = counter_values(cfg, scenario, csr_values)
+        for key, value in cleared.items():
+            if key in totals:
+                totals[key] += value
+        before = len(failures.items)
+        states = check_rings(cfg, scenario, model, outdir, final_phase, totals, text, failures)
+        if scenario.get("reorder_counters") and any(
+                item.startswith(("ring 2", "ring 3")) for item in failures.items[before:]):
+            sequence_records(cfg, model, outdir, final_phase, text)
+        if scenario.get("axi_reset") and states is not None:
+            producers = [value for _, value in csr_values[-4:]]
+            if len(producers) != 4:
+                failures.add("axi_rst: producer reads missing")
+            for ring, value in enumerate(producers):
+                if value != states[ring]["producer"]:
+                    failures.add("ring %d: PROD %d, host view ends at %d"
+                                 % (ring, value, states[ring]["producer"]))
         compare_stream_packets(cfg, model, outdir, final_phase, failures)
         counters = compare_counters(cfg, scenario, model, csr_values, failures)
         if "first_access" in scenario:
@@ -1235,8 +1277,6 @@ def main():
         if scenario.get("coincidence"):
             check_coincidence(cfg, scenario, model, outdir,
                               counter_values(cfg, scenario, csr_values), failures)
-        if scenario.get("axi_reset"):
-            axi_reset_check(model, hw_rings, counters, csr_values, failures)
         if scenario.get("reset", {}).get("alone") == "core":
             first_cycle_response(outdir, failures)
         if scenario.get("measure_latency"):
