@@ -21,8 +21,8 @@ def build():
         "config": port_pairs.config(22, 14),
         "packets": port_pairs.traffic(41, 8000),
         "axi_reset": {"after_cycles": 1500, "cycles": 8,
-                      "then": [["read_check", RING0_STATUS, 1], ["write", RING0_CTRL, 3]]},
-        "uncompared_counters": [["ring", "WRITTEN"], ["ring", "DROPPED"]],
+                      "then": [["read_check", RING0_STATUS, 1], ["write_mark", RING0_CTRL, 3]]},
+        "ring_rules": {0: {"axi_stops": 1}},
         # ring 0 running again, IRQ_CAUSE.RING_ERROR[0] and INIT_DONE
         "final_checks": [[RING0_STATUS, 0], [IRQ_CAUSE, 0x11]],
     }

@@ -12,6 +12,5 @@ def build():
     scenario["mem_delay"] = 100
     scenario["config"]["rings"] = {0: {"size_log2": 4, "base": 0x1000_0F00}}
     scenario["during"] = [{"cycle": 0, "op": "consume", "ring": 0, "until": 9000}]
-    scenario["ring_history"] = {0: {"counts": "all", "complete_from": 0}}
-    scenario["uncompared_counters"] = [["ring", "WRITTEN"], ["ring", "DROPPED"]]
+    scenario["ring_rules"] = {0: {"consumer": "follows"}}
     return scenario
