@@ -930,7 +930,10 @@ def check_rings(cfg, scenario, model, outdir, final_phase, counters, text, failu
         if not low <= count <= high:
             failures.add("ring %d: %d records written, model %s" % (
                 ring, count, low if low == high else "%d to %d" % (low, high)))
+        # With more records written than the model has, DROPPED has no expected value left.
         for name, want in (("WRITTEN", count), ("DROPPED", total - count)):
+            if want < 0:
+                continue
             value = counters.get(("ring", ring, name)) if counters else None
             if value != want:
                 failures.add("counter ring %d %s = %s, expected %d" % (ring, name, value, want))
