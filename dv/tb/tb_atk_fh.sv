@@ -375,7 +375,7 @@ module tb_host_mem #(
           $error("m_axi: burst at %h len %0d crosses 4 KB or is unaligned", awaddr, awlen);
           errors <= errors + 1;
         end
-        $fdisplay(log_fd, "Q %0d %0d %h %0d", phase, serial_base + aw_tail, awaddr, cycle);
+        $fdisplay(log_fd, "Q %0d %0d %h %0d %0d", phase, serial_base + aw_tail, awaddr, cycle, awlen);
         aw_addr_q[aw_tail%QUEUE] = awaddr;
         aw_len_q[aw_tail%QUEUE] = awlen;
         aw_phase_q[aw_tail%QUEUE] = phase;
@@ -432,7 +432,7 @@ module tb_host_mem #(
       if (bvalid && bready) begin
         bvalid <= 1'b0;
         answered = answered + 1;
-        $fdisplay(log_fd, "B %0d %0d %0d", b_phase, b_serial, bresp);
+        $fdisplay(log_fd, "B %0d %0d %0d %0d", b_phase, b_serial, bresp, cycle);
       end
       if ((!bvalid || bready) && b_head < b_tail && (!core_rst || release_b) &&
           (now >= b_due[b_head%QUEUE] || b_serial_q[b_head%QUEUE] < old_end)) begin
