@@ -487,13 +487,15 @@ class Model:
         self.sampler_restarted = defaultdict(int)
         self.trace = []
         self.trace_cycle = 0
+        self.timeout_from = None    # first cycle a record made by a timeout may come in
 
     # COUNTERS AND RECORDS
     def count_port(self, port, name, amount=1):
         self.counters[("port", port, name)] += amount
 
     def trace_feed(self, feed, text):
-        self.trace.append("%d feed %d %s" % (self.trace_cycle, feed, text))
+        cycle = "end" if self.trace_cycle == float("inf") else "%d" % self.trace_cycle
+        self.trace.append("%s feed %d %s" % (cycle, feed, text))
 
     def count_feed(self, feed, name, amount=1):
         self.counters[("feed", feed, name)] += amount
@@ -509,6 +511,8 @@ class Model:
         place exactly.
         """
         entry = dict(fields)
+        if cycle is None and "cycle" not in entry and self.timeout_from is not None:
+            cycle, latest = self.timeout_from, self.trace_cycle
         if cycle is not None or "cycle" not in entry:
             entry["cycle"] = self.trace_cycle if cycle is None else cycle
         entry["latest"] = entry["cycle"] if latest is None else latest
@@ -705,12 +709,18 @@ class Model:
         for feed, feed_cfg in enumerate(cfg.feeds):
             if feed_cfg["enable"] and reorder_feed(feed_cfg):
                 sequencers[feed] = self.sequencers[feed] = ReorderSequencer(self, feed)
+        # A timeout fires at the next event in the model, so its record may come at any cycle
+        # since the event before.
+        previous = 0
         for key, kind, item, msg in events:
             now = base_tq + key[0] * TQ_PER_CYCLE
             self.trace_cycle = key[0]
             # Timeouts due in this cycle come after its messages and ends.
+            self.timeout_from = previous
             for sequencer in sequencers.values():
                 sequencer.advance(now - TQ_PER_CYCLE)
+            self.timeout_from = None
+            previous = key[0]
             if kind == "control":
                 sequencer = sequencers.get(int(item["feed"]))
                 if sequencer is None:
@@ -744,8 +754,10 @@ class Model:
                 sequencer.message(entry[1], msg, now)
             else:
                 sequencer.end(entry[1], now)
+        self.timeout_from, self.trace_cycle = previous, float("inf")
         for sequencer in sequencers.values():
             sequencer.advance(float("inf"))
+        self.timeout_from, self.trace_cycle = None, previous
 
     # OUTPUT FORMS
     def stream_beats(self, feed):
@@ -908,9 +920,25 @@ def describe_field(value):
 ORDER_SLACK = 4
 RECORD_LAG = 64
 WRITE_SETTLE = 8
+DMA_QUEUE = 16              # records a ring's DMA queue holds
 
 
-def ring_outcome(records, size, enable=True, follows=False, moves=(), segments=None):
+def earliest_arrival(record):
+    """First cycle after the model's cycle at which a record can reach its ring.
+
+    A bank decides at least 17 cycles after the message's last byte in simulation, and 12 is
+    kept. A sequencer decides a packet at its header, before the first message the model goes
+    by, so its records may come earlier than the model's cycle.
+    """
+    if record["kind"] in SEQUENCER_KINDS:
+        return record["cycle"] - 16
+    if record["kind"] == VALUES["ATK_RK_REFUSED"]:
+        return record["cycle"]
+    return record["cycle"] + 12
+
+
+def ring_outcome(records, size, enable=True, follows=False, moves=(), segments=None,
+                 queue_open=()):
     """Predict for each record of one ring whether it is written, dropped or either.
 
     follows: the host consumer keeps up, so the ring is never full.
@@ -919,6 +947,8 @@ def ring_outcome(records, size, enable=True, follows=False, moves=(), segments=N
     stop, traffic cycle of the restart or None). The records accepted before a stop are written
     up to the producer at the stop and the rest are dropped until the restart, which sets the
     reserve index back to that producer.
+    queue_open: records that may find the DMA's queue full, which the caller bounds from the
+    burst times it saw.
 
     Returns the records in acceptance order, each as (record, status), where status is
     "written", "dropped" or "either", and the lowest and highest count of records written.
@@ -971,6 +1001,7 @@ def ring_outcome(records, size, enable=True, follows=False, moves=(), segments=N
         else:
             surely = max(0, min(len(members), size - (reserve[1] - low_consumer)))
             at_most = max(0, min(len(members), size - (reserve[0] - high_consumer)))
+        surely = max(0, surely - sum(1 for entry in members if id(entry) in queue_open))
 
         # STOP
         # Of the records accepted before a stop, those past the producer at the stop are

@@ -178,6 +178,13 @@ def test_ring_consumer_following_and_disabled_ring():
     assert atk_model.ring_outcome(records, 2, enable=False)[1] == (0, 0)
 
 
+def test_ring_queue_open_records():
+    records = ring_records([0, 100, 200])
+    outcome = atk_model.ring_outcome(records, 16, queue_open={id(records[1])})
+    assert statuses(outcome) == ["written", "either", "written"]
+    assert outcome[1] == (2, 3)
+
+
 def test_refusal_record_is_compared_whole():
     record = dict(kind=6, flags=1, feed=2, feed2=0, port=3, seq_first=40, seq_last=3, tq_event=77)
     value = atk_model.encode_record(record)
