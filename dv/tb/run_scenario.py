@@ -2,6 +2,7 @@
 """Run one scenario end to end: pcap, header cross-check, model, simulation, comparison."""
 
 import argparse
+import bisect
 import collections
 import json
 import os
@@ -724,10 +725,19 @@ def ring_history(cfg, outdir, final_phase, go_cycle, failures):
     the model's prediction.
     """
     states = [dict(producer=0, consumer=0, stopped=False, records=[], errors=0, ignored=0,
-                   stops=[], moves=[], axi_stops=0) for _ in range(4)]
+                   stops=[], moves=[], axi_stops=0, taken=[]) for _ in range(4)]
     bursts = {}
     issued = {}
-    with open(os.path.join(outdir, "mem.log")) as handle:
+    taken = {}
+    path = os.path.join(outdir, "mem.log")
+
+    # A response taken in the last cycle before axi_rst rose has not reached the core, so its
+    # burst fails with the others although the memory holds its data.
+    with open(path) as handle:
+        cut = {int(parts[2]) - 1 for parts in (line.split() for line in handle)
+               if len(parts) > 2 and parts[0] == "A" and int(parts[1]) == final_phase
+               and int(parts[2]) > go_cycle}
+    with open(path) as handle:
         for line in handle:
             parts = line.split()
             if not parts or parts[0] not in "ABCQW" or int(parts[1]) != final_phase:
@@ -747,8 +757,11 @@ def ring_history(cfg, outdir, final_phase, go_cycle, failures):
                         state["stops"][-1][1] = cycle
             elif parts[0] == "Q":
                 ring = ring_of(cfg, int(parts[3], 16))
-                if ring is not None:
+                if ring is not None and len(parts) > 5:
                     issued[int(parts[2])] = ring
+                    states[ring]["taken"].append(dict(cycle=int(parts[4]),
+                                                      count=(int(parts[5]) + 1) // 2, beats={}))
+                    taken[int(parts[2])] = states[ring]["taken"][-1]
             elif parts[0] == "A":
                 # The initial reset comes before traffic and stops nothing.
                 if int(parts[2]) <= go_cycle:
@@ -763,6 +776,8 @@ def ring_history(cfg, outdir, final_phase, go_cycle, failures):
                 bursts.clear()
             elif parts[0] == "W":
                 number, addr = int(parts[2]), int(parts[3], 16)
+                if number in taken:
+                    taken[number]["beats"][addr] = int(parts[4], 16)
                 burst = bursts.setdefault(number, dict(beats={}, ring=None, consumer=0))
                 if burst["ring"] is None:
                     burst["ring"] = ring_of(cfg, addr)
@@ -773,6 +788,9 @@ def ring_history(cfg, outdir, final_phase, go_cycle, failures):
                     burst["consumer"] = states[burst["ring"]]["consumer"]
                 burst["beats"][addr] = int(parts[4], 16)
             elif parts[0] == "B":
+                if len(parts) > 4 and int(parts[4]) in cut:
+                    bursts.pop(int(parts[2]), None)
+                    continue
                 issued.pop(int(parts[2]), None)
                 burst = bursts.pop(int(parts[2]), None)
                 if burst is None:
@@ -816,7 +834,7 @@ def nearest_record(candidates, fields, value):
     return best[1] if best else None
 
 
-def compare_ring(ring, outcome, written, failures):
+def compare_ring(ring, outcome, written, making, failures):
     """Written records against the model's prediction, field by field.
 
     Records of one sequencer or one port keep their order on the ring, so those are compared as
@@ -842,7 +860,7 @@ def compare_ring(ring, outcome, written, failures):
         else:
             sequences[source].append((fields, value))
     for source in sorted(set(ordered) | set(sequences)):
-        model_list = ordered.get(source, [])
+        model_list = sorted(ordered.get(source, []), key=lambda entry: making[id(entry[0])])
         position = 0
         for fields, value in sequences.get(source, []):
             found = next((index for index in range(position, len(model_list))
@@ -906,6 +924,57 @@ def compare_ring(ring, outcome, written, failures):
     return not wrong and not missing
 
 
+def queue_open_records(outcome, taken, go_cycle):
+    """Records that may have found the DMA's queue of one ring full.
+
+    Every record the ring accepted left the queue in a burst, whose address the memory log gives
+    with its cycle, and answered or not its data is in the log. The queue therefore holds at most
+    the records of later bursts that may already have arrived, each from the earliest cycle it can
+    reach the ring. A record that may arrive while that bound is at the queue's size may have been
+    dropped.
+    """
+    candidates = collections.defaultdict(list)
+    for record, _ in outcome:
+        candidates[atk_model.identity_key(record)].append(record)
+    steps = []
+    for burst in taken:
+        values = []
+        for addr in sorted(burst["beats"]):
+            if addr % 32 == 0 and addr + 16 in burst["beats"]:
+                values.append(burst["beats"][addr] | burst["beats"][addr + 16] << 128)
+        for index in range(burst["count"]):
+            earliest = burst["cycle"] - 2 * atk_model.RECORD_LAG
+            if index < len(values):
+                fields = atk_model.decode_record(values[index])
+                cycles = [atk_model.earliest_arrival(record)
+                          for record in candidates.get(atk_model.identity_key(fields), [])
+                          if atk_model.record_matches(record, fields, values[index])]
+                if cycles:
+                    earliest = min(cycles) + go_cycle
+            steps += [(earliest, 1), (burst["cycle"], -1)]
+    steps.sort(key=lambda step: (step[0], -step[1]))
+    times, levels = [], []
+    level = 0
+    for cycle, change in steps:
+        level += change
+        if times and times[-1] == cycle:
+            levels[-1] = max(levels[-1], level)
+        else:
+            times.append(cycle)
+            levels.append(level)
+    result = set()
+    for record, status in outcome:
+        if status == "dropped":
+            continue
+        first = atk_model.earliest_arrival(record) + go_cycle
+        last = record.get("latest", record["cycle"]) + go_cycle + atk_model.RECORD_LAG
+        start = max(bisect.bisect_right(times, first) - 1, 0)
+        end = len(times) if last == float("inf") else bisect.bisect_right(times, last)
+        if any(value >= atk_model.DMA_QUEUE for value in levels[start:end]):
+            result.add(id(record))
+    return result
+
+
 def check_rings(cfg, scenario, model, outdir, final_phase, counters, text, failures):
     """Every record of every ring against the model's prediction of what each ring takes."""
     go_cycle = go_cycle_of(text)
@@ -917,14 +986,21 @@ def check_rings(cfg, scenario, model, outdir, final_phase, counters, text, failu
     for ring in range(4):
         rule = rules.get(ring, rules.get(str(ring), {}))
         state = states[ring]
+        before = len(failures.items)
         declared = int(rule.get("axi_stops", 0))
         if state["axi_stops"] != declared:
             failures.add("ring %d: %d stops at axi_rst seen in the memory log, the scenario expects %d"
                          % (ring, state["axi_stops"], declared))
-        outcome, (low, high) = model.ring_outcome(
-            ring, follows=rule.get("consumer") == "follows", moves=state["moves"],
-            segments=[tuple(stop) for stop in state["stops"]])
-        equal = compare_ring(ring, outcome, state["records"], failures)
+        if state["records"] and not state["taken"]:
+            failures.add("ring %d: records written but no burst address with its length in the memory "
+                         "log" % ring)
+        prediction = dict(follows=rule.get("consumer") == "follows", moves=state["moves"],
+                          segments=[tuple(stop) for stop in state["stops"]])
+        outcome, _ = model.ring_outcome(ring, **prediction)
+        queue_open = queue_open_records(outcome, state["taken"], go_cycle)
+        outcome, (low, high) = model.ring_outcome(ring, queue_open=queue_open, **prediction)
+        making = {id(record): index for index, record in enumerate(model.rings[ring])}
+        compare_ring(ring, outcome, state["records"], making, failures)
         count = len(state["records"])
         total = len(model.rings[ring])
         if not low <= count <= high:
@@ -937,7 +1013,7 @@ def check_rings(cfg, scenario, model, outdir, final_phase, counters, text, failu
             value = counters.get(("ring", ring, name)) if counters else None
             if value != want:
                 failures.add("counter ring %d %s = %s, expected %d" % (ring, name, value, want))
-        if equal and (count or total):
+        if len(failures.items) == before and (count or total):
             either = sum(1 for _, status in outcome if status == "either")
             print("ring %d: written %d, dropped %d, as the model predicts (%d of its %d records "
                   "open), %d stops, %d bursts answered after a stop"
