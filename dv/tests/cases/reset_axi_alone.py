@@ -18,6 +18,10 @@ def build():
         "seed": 22,
         "max_cycles": 400000,
         "reset_levels": 1,
+        # Ring 0 takes a record every three cycles or so. The memory answers fast enough that the
+        # DMA's queue of ring 0 seldom fills, so the model can tell which records are written.
+        "mem_ready": 90,
+        "mem_delay": 16,
         "config": port_pairs.config(22, 14),
         "packets": port_pairs.traffic(41, 8000),
         "axi_reset": {"after_cycles": 1500, "cycles": 8,
