@@ -235,7 +235,18 @@ by reading the design.
   feed's cell use through the hierarchy after the drain. The random reorder scenarios keep only draws whose
   results do not move with small timing shifts, so they avoid same-cycle races. Ports are granted admission
   one a cycle, so packets of several ports never start in one cycle at the top level, and `ro_t5_same_cycle`
-  meets only their first messages in one cycle. No record of rings 1 to 3 is checked in the ring scenarios.
+  meets only their first messages in one cycle.
+- The ring comparison leaves some records open. The model orders records only to within 4 cycles, and places a
+  record's arrival at the ring only to within 64 cycles of the write that moved a consumer or restarted a
+  ring, so records near the last free slot, the producer of a stop, a consumer move or a restart, or at a time
+  when the DMA's queue may be full, may be written or dropped, and only their count is bounded (53 of 1,961
+  records in `make test-top-reset_axi_alone`). The sweeper's visit is not modelled, so its records are
+  checked for an age above the limit and not for the age itself. A reset of the AXI stage alone while the
+  stage holds a burst that has not yet reached the bus stops the ring without a sign in the memory log, so
+  such stops are declared by the scenario.
+- The specification does not say what the port field of a join record holds, nor the bits outside the fields
+  of any record but the refusal record. The comparison leaves them out. They were zero in every record of the
+  top-level scenarios.
 - The top-level reference model orders events by the estimated beat cycle, so it is exact only when copies of
   one key or one sequence number are a few cycles apart. For feeds with holes declared at once it measures
   the silence of the previous session between packet times, where the specification measures it on `now`.
