@@ -190,11 +190,12 @@ by reading the design.
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
   its output is disabled and its delivery list empty.
-- No top-level scenario yet disables a feed while a port holds one of its packets, so the ports' cut-off and
-  the STATUS bit are tested only in units (`test-buffer`, `test-csr`) and by the bound checkers. A scratch
-  top-level run with 40 disables among back-to-back packets (not in the suite, because the reference model
-  counts the frame of a cut packet as ignored and does not know abandonment) cut off 5 packets, left no cell
-  and fired no checker; the same run before the change left 6 cells. `ro_feed_disable` cuts off no packet.
+- `ro_s4_disable_mid_write` disables a feed while a port holds a packet that has released no message and
+  while another packet's stream is stalled halfway, then enables it again as soon as STATUS.ABANDONING reads
+  0. No scenario disables a feed between a packet's first and last message (that path is covered only by
+  `ro_feed_disable`, which cuts off no packet), and the reference model handles abandoned packets only on
+  feeds with a reorder window and timeouts. The model's clearing time of ABANDONING (400 cycles after the cut
+  packet's last payload beat) is an estimate, not a figure the specification gives.
 - STATUS.ABANDONING clears when the lane has handed the last cell of the feed's last abandoned packet to its
   free queue. The cells reach the free list up to 4 x NUM_PORTS cycles later, so an admission right after the
   enable can still find them counted against the feed's quota.
@@ -203,6 +204,13 @@ by reading the design.
   the release step is still passing them, and the sequencer's behaviour then is not tested.
 - The sequencer takes the PKT of an admitted packet while its feed is disabled, so that the packet gets its
   outcome. The sequencer's proof and the feed-protocol model do not include disable and enable.
+- `snapshot_scrub` writes its second TAKE about 3,700 cycles after the first, inside the scrub but not early
+  in it, because reading a whole snapshot takes longer than the scrub. It reads only the join histogram, and
+  it relies on the scrub ending within about 1,000 cycles of its nominal 6,144 (measured 6,227 cycles from the
+  first snapshot to SNAPSHOT_PENDING clearing). No test reads shadows or histograms while SNAPSHOT_PENDING is
+  set, which the specification leaves to software.
+- `stalled_feed` bounds a stalled feed's CELLS from below with the four output slots that a lane may free
+  while the stream is stalled, a figure the specification does not give.
 - Ring counters (written, dropped, filtered) are paid out at one pulse a cycle, so after a burst a snapshot can
   lag the events by a few cycles. The totals are exact once traffic stops, and `snapshot_traffic` checks the
   counters under traffic only against that rule.
