@@ -30,10 +30,8 @@ SYNTH_LEFS       = $(SYNTH_PLATFORM)/lef/asap7_tech_1x_201209.lef \
                    $(sort $(wildcard $(SYNTH_PLATFORM)/lef/fakeram*.lef $(SYNTH_PLATFORM)/lef/fakeregfile*.lef))
 
 # PER-UNIT CHOICES
-# The sequencer's decision meets the clock only at the higher effort, which
-# takes about two and a half times as long. An effort given on the command
-# line applies to every unit.
-UNIT_EFFORT_atk_sequencer := high
+# A unit may name its own effort as UNIT_EFFORT_<unit>; none does now. An
+# effort given on the command line applies to every unit.
 
 synth_params = $(if $(PARAMS),$(PARAMS),$(UNIT_PARAMS_$(1)))
 synth_effort = $(if $(filter command line,$(origin SYNTH_EFFORT)),$(SYNTH_EFFORT), \
