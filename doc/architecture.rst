@@ -417,185 +417,334 @@ has 5,400 cells, and its worst path is the ``now`` loop. A build for speed was e
 Sequencer microarchitecture
 ---------------------------
 
-The sequencer is a four-stage pipeline with the decision in the third stage.
-Events of the three lines move through it side by side, and a packet start is
-measured against the feed state in the first two stages while its messages are
-still on the bus.
+The sequencer decides every message by first arrival and forwards packets in
+number order through an index. It is split into ten units, and the top level
+only wires them and keeps the counter pulses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - work
+   * - ``atk_seq_lines``
+     - port select per line, feed, line and enable filter, registered
+   * - ``atk_seq_session``
+     - session classes, the two contexts, drain and silence timers, keys, the
+       open packet of each line
+   * - ``atk_seq_coverage``
+     - received intervals as a linked list, three search ports, spare slots,
+       the first interval of each context
+   * - ``atk_seq_verdicts``
+     - line cursors, verdicts, list changes, packet ends
+   * - ``atk_seq_index``
+     - packet entries, start decisions (held, copy, window), scan trees
+   * - ``atk_seq_release``
+     - expected numbers, releases, passes, skips over lost ranges
+   * - ``atk_seq_holes``
+     - hole at R + 1, its timer, cuts of a loss, heartbeat marks, gap and lost
+       records, the flush of an old session
+   * - ``atk_seq_records``
+     - gap, lost and reorder-drop records
+   * - ``atk_seq_skew``
+     - 16-deep history of A and B starts, skew samples
+   * - ``atk_seq_outcomes``
+     - outcome queues and ``m_po``
+
+Pipeline
+~~~~~~~~
 
 .. list-table::
    :header-rows: 1
 
    * - cycle
-     - stage
-     - work
+     - PKT
+     - MSG and END
    * - c
-     - bus
-     - event registered by the port
+     - event on the bus
+     - event on the bus
    * - c + 1
-     - line input
-     - port select per line, feed, line and enable filter, registered
+     - line stage
+     - line stage
    * - c + 2
-     - low half
-     - packet start: low half of seven subtractions; message: low half of
-       ``first + index`` and ``first + index + 1``
+     - session class, 33-bit key, range class
+     - key of the message (first key plus index)
    * - c + 3
-     - high half
-     - high halves with the borrow or carry, clamp to 20 bits
-   * - c + 3
-     - decision
-     - verdicts, winner, expected, owner, sessions, outcome and hole queues
+     - search compare, start decision, index insert
+     - registered
    * - c + 4
-     - output
-     - ``m_vd_*`` and ``cnt_feed`` registered
+     - cursor installed from the search
+     - verdict, list change, packet end
+   * - c + 5
+     -
+     - ``m_vd`` registered
 
-The high half of the measure is registered at the end of c + 3 into the
-decision inputs of the packet start, which is decided in cycle c + 3 of its own
-event. Records and skew samples leave a few cycles later through their own
-stages.
+A MSG can follow its PKT in the next cycle, so its verdict is taken in cycle
+c + 4 of the PKT, the first cycle the installed cursor is there. This is why
+each line has its own search port: a search shared by the three lines would
+install the third line's cursor two cycles late.
 
-Expected-number loop
-~~~~~~~~~~~~~~~~~~~~
+Keys
+~~~~
 
-No 64-bit compare closes in the decision. For every line the loop keeps
-``base = first number - expected``, clamped to 20 bits, and for every pair of
-lines the distance between their first numbers. A message is compared as
-``base + index`` (22 bits), an owner's end as ``distance + index - count + 1``,
-and two candidates against each other as ``distance + index - index``. When a
-line delivers message i, every line's base becomes ``distance - (i + 1)``, so
-the loop never accumulates and a clamped distance stays clamped. The 64-bit
-expected number itself is only loaded (from the message's precomputed
-``s + 1``, the heartbeat number, the start number or the previous session) and
-is read only by the measure and the hole queue.
+Every number inside a context is kept as a 33-bit key, the low bits of the
+number minus the context's base (the number the context started at). All
+orders are taken from the sign of a 33-bit difference, so keys wrap freely and
+a session of any length sorts correctly without a rebase. This holds because
+every live key lies between E - 2^16 and E + 2^31. A start more than 2^16
+below E is marked far (every message is a duplicate) and one 2^31 or more
+above E is a session fault. The range class needs the full numbers: the
+session unit takes the first number against the context's full E in two
+halves, the high half computed with and without the low half's borrow, so no
+carry runs through 64 bits. The release unit keeps the full E beside the key
+and adds a move to it in a 33-bit step with the carry into the high half a
+cycle later.
 
-Clamping is safe because an index is below 2^16: a base clamped at
-2^19 - 1 stays ahead of expected for every index, and one clamped at
--(2^19 - 1) stays behind it.
+Coverage list and cursors
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measure and replay
-~~~~~~~~~~~~~~~~~~
+The list holds the received numbers at or above E as disjoint intervals
+``[lo, hi]`` in a slot table with a link per slot. A pseudo-interval (the
+head) stands for everything below E, so its end is E - 1 and its link is the
+context's first interval, which the coverage unit keeps in registers.
 
-A packet start is measured two cycles before it is decided, so expected may
-have moved in between. Each start is measured against nine references:
+Each line's cursor is the interval holding its last number (or the head) and
+the interval after it, with both ends in registers. A message with key s gets:
+
+- DUP when s is below E, or at or below the cursor's end;
+- DUP when s is the next interval's lo and that interval is not empty, and the
+  cursor walks onto it;
+- otherwise a first copy, which extends the cursor's interval when s is its end
+  plus one and makes a new interval after it in every other case;
+- DUP when an earlier line (A, B, R) takes s as a first copy in the same cycle,
+  and the line then follows that line's cursor;
+- DUP when s lies between the cursor's intervals and below R + 1 as the index
+  left it at the end of the last cycle. Such a number was declared lost and E
+  has not yet skipped it. The cursor stays.
+
+Intervals are never merged. Two intervals that touch stay apart, and a cursor
+that reaches the end of one walks onto the next with a DUP. A new interval is
+taken from a spare slot that each line keeps reserved, so making one never
+waits for an allocation. When two lines make intervals after the same
+predecessor in one cycle, they are chained in number order. Every change of a
+cycle (growth, new interval) is applied to every cursor and to the first
+interval as it is registered, so the next verdict again needs only the
+registered ends. A walk reads the interval after the walk target through a
+read port of the slot table.
+
+An interval is dead once its end is below E - 1. A cursor in a dead interval
+is read as the head, and a dead slot is freed when no cursor, search or first
+interval refers to it. A release makes the interval holding the released run's
+end the first interval and trims its lo to the new E, which may leave it empty
+(``hi = lo - 1``); a walk onto an empty interval is a first copy. A loss that
+leaves such an interval dead moves the first interval to its link.
+
+The search at a start finds, in one compare of every slot, the interval whose
+lo is at or below the first number and whose next interval's lo is above it.
+Each slot keeps its next interval's lo for this. A start at or below E gets the
+head. Intervals made in the search cycle are followed by the search, and those
+made from the install cycle until the packet's first message by the verdicts,
+so the cursor stands before its first number when that message comes. A
+release whose interval ends just below the next interval makes that one the
+first interval, as an empty first interval in front of it would take the new
+E as a first copy.
+
+The list also keeps R for each context. R is raised to E - 1, moves over a
+listed interval whose lo is R + 1 (one such step a cycle), and over the numbers
+received in the cycle, each of which the verdicts give with the end of the
+interval it joins. The index takes R after the messages of the cycle, so a
+start sees them as the specification orders. A chain of more than two touching
+intervals that R reaches at once is crossed one interval a cycle, and a start
+in those cycles sees a lower R.
+
+Packet index
+~~~~~~~~~~~~
+
+Every admitted start enters the index in cycle c + 3, in line order, into a
+free entry. An entry holds its first key, its last key (announced, then valid
+at its END), a 24-bit start stamp, the cell, line, packet time, arrival time
+(``now``), flags, and at its END the slot of the interval that holds its last
+message. Entries are not kept sorted. Instead two registered tree steps (groups
+of eight, then the groups) find from the flags:
+
+- the head, the earliest stamp among entries whose first key has reached E and
+  whose last key has not been passed;
+- the lowest first key above E and the earliest arrival above E, which bound
+  and time the hole;
+- one entry that has ended wholly below E, to pass;
+- whether the front context has any entry, for a flush.
+
+Two sticky flags per entry (first number reached, every number passed) are
+compared against E every cycle. The scan trails the entries by three cycles,
+and the release step waits for it after any change.
+
+A start is decided in the cycle it enters. It is held when its first key is
+above E and more than one past the received run at E (the first interval's
+end when it covers E). A held start whose first key equals a held entry's, or
+an earlier line's of the same cycle, is a copy and takes no window slot until
+its END, and only if it received a first copy. A held non-copy that finds the
+window full:
+
+- declares R + 1 up to just below itself lost (reason window) and is at the
+  run, when it starts below the lowest held entry or nothing is held;
+- declares R + 1 up to just below the lowest held entry lost when that entry
+  has ended. R then also covers what that entry received, and the start is at
+  the run when R + 1 reaches its first number;
+- is a reorder drop otherwise, or when a second window loss would be needed in
+  the same cycle, or when the records, the skip queue or an unfinished cut
+  cannot take the loss.
+
+A start that finds the index full is a reorder drop. A packet that received no
+first copy is freed at its END with an outcome of count 0, unless it is the
+head.
+
+Release step
+~~~~~~~~~~~~
+
+One action a cycle on the front context (the old context while it is open),
+then a wait of a cycle, in this order: a loss, a skip, a release of the head, a
+pass. A release takes the head once it has ended and its last key is at or
+above E. Its outcome has first index ``E - first`` (zero when the head starts
+at E) and count ``last - max(E, first) + 1``, and E becomes ``last + 1``.
+
+Every loss runs from R + 1, either from a start or a refusal (decided by the
+index) or from the hole timer. When it starts at E and the step did not act in
+the cycle before, E moves to its end at once. Otherwise the range waits in a
+queue of four skips, and E jumps over it when a release brings E to its first
+number. The list sees a release a cycle late and takes one change of E a cycle,
+so a loss or a skip right after an action of the step waits. The release step
+sends no records.
+
+Holes and timers
+~~~~~~~~~~~~~~~~
+
+The holes unit owns the gap and lost records. A hole is open in the front
+context when no ready entry is arriving, R + 1 takes no step in the cycle, and
+an entry that is not ready or the heartbeat mark lies above R + 1. It runs from
+R + 1 to just below the lower of the two. Its item is the earlier of the
+earliest waiting entry and the mark, an entry on a tie.
+
+The timer registers the age. It sends a gap record at ``4 * REORDER_TO`` and a
+loss at ``4 * (REORDER_TO + RECOVER_TO)`` in ``tq`` units, both at once when
+both are zero (reason ``ATK_LR_IMMEDIATE``). A timer loss is one piece, cut at
+the end of a reported gap, and the rest is the next hole with the same item. A
+gap stays reported while R + 1 is at or below its last number, kept per
+context. The timer acts only in a cycle with no start, heartbeat, refusal or
+truncating end in it or in the cycle before, because its registered view of the
+hole may be stale then. During a flush the same loss is taken whatever the
+age, with the session reason unless the timeouts are due.
+
+A loss from a start or a refusal is cut into pieces at the mark, as the
+heartbeats and truncating ends of its own cycle leave it, and at the end of a
+reported gap. The first piece is sent in the loss cycle and the others, at
+most two, follow one a cycle. A start that needs a loss while pieces wait is a
+reorder drop. Each piece carries the earliest of the waiting entries, the mark
+while it lies above the piece, and for a window loss the declaring packet.
+
+A heartbeat or a truncated end above R + 1 raises the mark to the higher
+number and keeps the first reveal time. The mark clears when R + 1 reaches it.
+The old session's flush ends when the context has no entry, no hole, no mark
+and no waiting cut, and E has reached R + 1.
+
+Timing of the start decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The start decision, R's step and the losses share one cycle today, and the
+sequencer misses 2.60 ns by far. We plan these changes for the next round:
+
+- Copy search, free-entry pick and index full move to port cycle + 3, the
+  cycle before the decision. None of them depends on R. The copy compare of
+  the first key against the 80 entries is registered per line, and the entries
+  inserted in between are compared against the registered starts. Three free entries are picked a cycle ahead,
+  and a used count gives index full.
+- The loss is registered. R, the skip queue, the holes unit and E take it a
+  cycle later, and the next cycle's starts see only a bypass of the loss end
+  (a 33-bit maximum) instead of the path through the release step.
+- R's step becomes a pipelined search. Each entry compares its first key and
+  its received end against the registered R + 1, and a chain of touching held
+  entries is followed in the background from the lowest waiting entry, so the
+  start cycle adds one compare and a multiplexer to the list's first run. This
+  also removes the case where a start in the cycle that closes a gap sees a
+  lower R than a chain of two held entries gives.
+- The window count becomes a register updated by inserts, entries becoming
+  ready and removals, instead of a sum over 80 flags in the start cycle.
+- Later, entries kept in key order (a rank per entry, changed by the inserts)
+  would turn the lowest waiting entry and the head into fixed reads, and the
+  list's slot table could be split by context to halve the search.
+
+Synthesis of the sequencer alone (``make synth-unit-atk_sequencer``) gave a
+worst slack of -4,476 ps and 52,172 um2 before the holes ran from R + 1, and
+-5,046 ps and 54,762 um2 after. Both worst paths start at E
+(``u_release.key_reg``), run through R's step and the start decision, and end
+at a cursor of the verdicts (``u_verdicts.nxt_hi_reg``), 188 cells deep.
+
+Sessions
+~~~~~~~~
+
+Two contexts, each with its base, E, list and entries. A start whose session
+is neither the current nor the previous one starts a new session in the other
+context at ``START_SEQ`` (the first session after enable at its own first
+number) and the current one becomes the old context, open for ``DRAIN_TO``.
+Its packets are sequenced as usual during the drain. When the drain ends, its
+open packets are cut at their messages so far, its remaining holes are
+declared lost with the session reason, and its entries are released and
+passed ahead of the new session's. Then the old context closes and its E and
+base stay saved. A start of the previous session after the drain is stale,
+unless the current session has been silent for ``SILENCE_TO``; then the
+previous session is taken back at its saved E and base in the other context,
+and the silent one drains and flushes in turn. A session change while the old
+context is still open is dropped as stale.
+
+Records, skew and outcomes
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Holes wait in a queue of four and take up to four cycles each (the 64-bit last
+number in two halves, the gap record, the lost record). Reorder drops have a
+queue of eight. The skew history keeps the last 16 first messages of packets
+on A and B (line, first key, time). A first message meets the latest entry of
+the other line with the same first key, or the other line's first message of
+the same cycle, and gives ``tq(B) - tq(A)``. The met entry leaves the history.
+Outcomes of releases and passes wait in one queue in stream order, and packets
+freed at their END in a queue per line, which the output takes in turn after
+the release queue.
+
+Bounds
+~~~~~~
 
 .. list-table::
    :header-rows: 1
 
-   * - reference
-     - used when
-   * - expected
-     - nothing moved expected in the two cycles
-   * - ``START_SEQ``
-     - a new session starts
-   * - previous expected
-     - the previous session is taken back
-   * - other lines, new first numbers
-     - line distances; a first session started by another line
-   * - other lines, old first numbers
-     - replay of a delivery or heartbeat of another line
-   * - own previous first number
-     - replay of a delivery or heartbeat of the same line
-   * - oldest packet start in the pipeline
-     - a first session opened by that packet while this one was measured
-
-The decision records the kind, line and offset of each cycle's change of
-expected for two cycles and rebuilds the base from the newest one. The old and
-new references differ only when another line starts a packet in the same
-cycle: its deliveries in the window still come from its previous packet, while
-the distances must follow the new one. A pending heartbeat is cancelled as soon
-as the next packet of its line enters the line input, so a heartbeat that is
-replayed is always the one the old reference saw.
-
-Outcomes
-~~~~~~~~
-
-Each line builds the outcome of its open packet and pushes it into a
-four-entry queue at the packet's end. A 4-bit ticket is taken at the packet's
-first delivery (or at its end when it delivered nothing), and the output
-register takes the queue head whose ticket is next. At most 15 tickets are
-outstanding (three open packets and twelve queued), so four bits suffice.
-
-Records and skew
-~~~~~~~~~~~~~~~~
-
-A hole pushes ``(expected, s, line, tq)`` into a four-entry queue. The
-formatter takes ``s - 1`` in two half-width steps and sends the gap record and
-then the lost record, four cycles a hole. The skew history has four entries
-compared on the low 32 bits of the first number, looked up one cycle after the
-duplicate and sampled the cycle after.
-
-Timing notes
-~~~~~~~~~~~~
-
-- The session compare in the decision is an 80-bit equality against the
-  current and previous session, chained over the three lines for starts in one
-  cycle. It is an AND tree of XNORs, not a magnitude compare.
-- The widest arithmetic in the decision is 24 bits (base plus index, distance
-  minus offset), followed by a clamp.
-- Silence is ``now - last live`` in two 32-bit halves and a 32-bit compare,
-  three cycles behind ``now_ts``, masked for four cycles after a live packet.
+   * - item
+     - size
+   * - index entries
+     - 80 (``INDEX_DEPTH``): a window of 64 and 16 for copies and starts at or
+       below E
+   * - list slots
+     - 96 (``LIST_DEPTH``): an interval per entry, a spare per line and dead
+       slots not yet freed
+   * - skew history
+     - 16 starts
+   * - hole queue, drop queue
+     - 4, 8
+   * - outcome queues
+     - 4 each
 
 Verification
 ~~~~~~~~~~~~
 
-The unit testbench (``dv/sequencer``) compares every verdict, outcome, record,
-skew sample and counter with a reference model written from the rules, and a
-scoreboard checks at-most-once, increasing order and exact loss accounting per
-session. Directed tests and what they show:
+``make test-sequencer`` runs the directed cases of the testbench, each worked
+by hand: a copy a cycle behind, B overtaking A inside a packet, a held packet
+released, a hole timed out, a truncated head with B's later copy, A truncated
+with B's copy still arriving, three starts in one cycle, a recovery packet
+across one-message held packets, a session across 2^32, a heartbeat 2^30
+ahead, ``WINDOW`` 0 with a slow A, a window loss at ``WINDOW`` 0 and a session
+change with a drain. The bound checker asserts the verdict latency, the
+``m_po`` handshake, the window and list bounds, the drop queue, that no number
+is joined twice on A and B, that no number is streamed or lost twice and that
+streamed runs rise.
 
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - shows
-   * - single line
-     - contiguous delivery, outcomes, no records
-   * - zero skew A/B interleave
-     - R5: A and B alternate in the lead message by message, one owner per
-       packet, no hole, one skew sample per duplicate packet
-   * - holes
-     - gap and lost records with exact ranges
-   * - heartbeat
-     - a heartbeat reveals a lost final packet, an old heartbeat only
-       refreshes, and a heartbeat waits for an open owner
-   * - truncation
-     - R6: a truncated owner leaves a hole that the other line's copy fills
-   * - new session from the start number
-     - a new session opens its hole from ``START_SEQ``, the late copy is a
-       duplicate
-   * - previous session taken back
-     - a late packet of an old session after enable does not silence the
-       feed, and the live session is taken back after ``SILENCE_TO``
-   * - session change with packets in flight
-     - R7 in this version: old-session packets become stale, with no number
-       left unaccounted
-   * - recovery line
-     - recovery delivers like a line and a late copy is counted
-   * - same cycle
-     - lines colliding in one cycle: lowest number wins, owner range decides
-       the losers
-
-Four random tests then run several hundred packets each with losses,
-truncations, heartbeats, retransmissions, three sessions, noise on the buses
-and outcome backpressure.
-
-Bounded proof
-~~~~~~~~~~~~~
-
-``formal/sequencer`` checks the sequencer at ``SEQ_W`` = 8 with two ports (A and
-R on port 0, B on port 1), numbers below 64, packets of up to three messages
-and two sessions. Events follow the PKT, MSG, END order on every line and are
-otherwise free. A running count starts at the expected number of each session
-and must equal the first number of every hole (which must go forward) and the
-number of every delivery, so numbers are delivered at most once, in increasing
-order, and every number below expected is delivered or inside exactly one hole.
-The hole queue is the point of observation, ahead of the record formatter. It
-is a bounded check of depth 12 (BMC with yices), run with
-``sby -f formal/sequencer/sequencer.sby`` from the repository root.
-
-The first run found a fault: a packet measured while the first session was
-being opened by another line was rebased on that line's next packet. The
-ninth reference fixed it, and the case is the directed test "first session
-with packets in flight".
+The sequencer proof in ``formal/sequencer`` drives these units from their
+ports. Its properties, depths and the faults it has found are in the
+verification notes, section "Sequencer proof".
 
 Packet buffer microarchitecture
 -------------------------------

@@ -5,7 +5,7 @@ The plan was reviewed by reading, twice before and during the design work and on
 changed. Each row below is a fault that the
 reviewers showed with a concrete case, restated in the project's terms, with the fix that the design carries and
 the test or run that covers it. Rows R1 to R14 come from the first review, rows S1 to S6 from the second and rows T1 to T7 from the review of
-the reorder change. The test column names make targets and top-level scenarios (``dv/tests/cases/``). Where a
+the reorder change. The review of the sequencer redesign has a table of its own below. The test column names make targets and top-level scenarios (``dv/tests/cases/``). Where a
 test is planned and not yet written, the column says so.
 
 .. list-table::
@@ -231,6 +231,77 @@ test is planned and not yet written, the column says so.
        build for 1,452-byte messages).
      - ``test-top-ro_aging_boundary_long`` (small build, 1,452-byte messages at 10GbE, copies at the window and
        the guard at its minimum of 5,053 units: every copy matches)
+
+Review of the sequencer redesign
+--------------------------------
+
+The sequencer was redesigned to give verdicts by first arrival and to store and forward every packet through
+the sorted index, in place of announced-range coverage, line ownership and takeovers. One reviewer read the
+change against the requirements and the whole plan. Its rows keep the ids S1 to S5 of that review and are not
+the rows S1 to S6 of the second review above. None of the tests below is written yet. The names are fixed here
+so that the testbenches can take them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - A leads B by 300 ns, and A's first packet of a new session starts while B's copy of the old session's last
+       packet is still arriving. With one E for both sessions, about 33 new-session messages on A fall below
+       the old E and count as duplicates, and B's later copies are joined instead, 1,200 units late. With short
+       packets, B's copy of a packet that A lost arrives after the flush and is dropped as stale, neither
+       streamed nor lost.
+     - high
+     - Each feed keeps two session contexts from the session-change packet on. The old one stays open for the
+       feed's DRAIN_TO, and its packets are sequenced and joined. The flush runs when the drain ends, and the
+       new session's packets are released after it.
+     - planned, not yet written: ``test-top-ro_s1_drain_skew`` (A leading B by more than one packet time,
+       long and short packets, A losing the old session's last packet; every number streamed or lost once,
+       joins from the leading copy, equal to the model) and the drain case of ``test-sequencer``
+   * - S2
+     - E is 1000 with nothing indexed, 1000-1052 are lost on both lines, and heartbeat 1053 gives a gap record
+       at the reorder timeout. A new session starts before the recovery timeout, E jumps to the start number and
+       1000-1052 are never declared lost.
+     - high
+     - The flush declares everything from the old run end up to the old session's highest known number (the
+       highest valid end of its entries, or its mark minus one) lost, one lost record with the session reason
+       per hole after its gap record if it had none, and clears the mark.
+     - planned, not yet written: ``test-top-ro_s2_flush_heartbeat_hole`` (the heartbeat-before-idle case
+       followed by a session change before the recovery timeout) and the lost-record property of the
+       sequencer proof across a session change
+   * - S3
+     - S1 runs at E of about 3.0e9, one stray packet of another session arrives, and S1 is taken back after the
+       silence at E = 1. Every S1 packet is then a session fault and the feed goes dark.
+     - high
+     - E and the key base are saved when a session becomes the previous one and restored on a takeback. The
+       numbers dropped as stale meanwhile form an ordinary hole.
+     - planned, not yet written: ``test-top-ro_s3_takeback_high`` (E above 2^31) and
+       ``test-top-ro_s3_takeback_low`` (E below 2^31); no range streamed twice or lost wrongly
+   * - S4
+     - A feed is disabled with one packet half written and another half streamed. The writer pops cells of a
+       returned reservation and the lane frees its packet again, so cells are allocated twice or leak, and a
+       quick re-enable gets the old packet's messages without its start.
+     - high
+     - A disable abandons the feed's open packets. The sequencer sends a count 0 outcome for every entry and
+       DROP for later messages, the parser releases no more of their messages, the writer frees the chain and
+       the unused reservation at ``tlast``, and a lane finishes its packet and frees it once. Enable waits for
+       a status bit that shows no abandoned packet left.
+     - planned, not yet written: ``test-top-ro_s4_disable_mid_write`` and
+       ``test-top-ro_s4_disable_mid_stream`` (re-enable as soon as the bit allows, with the buffer's
+       no-double-allocation and no-leak checks bound at the top level)
+   * - S5
+     - 300-byte packets with A leading by 300 ns. A's packet is released before B's starts, a history of
+       recently passed packets holds only lagging B copies, and no skew sample is ever taken.
+     - medium
+     - A history of the last 16 packet starts on A and B per feed, written at every start. A lagging copy whose
+       partner has left the history gives no sample and is counted in the feed's SKEW counter.
+     - planned, not yet written: ``test-top-ro_s5_skew_history`` (skew histogram of a feed with A leading by 1,
+       4 and 20 packet times, against the model; no sample and a counted lookup at 20)
 
 Reorder scenarios outside the review rows
 -----------------------------------------

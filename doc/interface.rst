@@ -325,12 +325,12 @@ and the design follow them.
   starts at that packet's own first number. Every later session starts at the feed's START_SEQ.
 * An A/B skew sample compares the packet times (frame start, ``tq``) of the two copies with equal first
   numbers, and is ``tq_B - tq_A``.
-* When first messages of A and B end in the same beat, the copy whose headers were decided first owns the
-  packet (a frame is decided at byte 64 or at the end of the sequenced-UDP header, whichever is later), then A,
-  B and recovery in that order.
-* With the reorder window and timeouts at zero, a hole gives a gap record and then a lost record with the reason
-  "immediate" for the same range, at once, and the next delivered packet of the feed carries the gap marker.
-  Field bits 31:24 of both hold the line of the packet or heartbeat that revealed the hole.
+* When messages of one number reach the sequencer in one cycle on several lines, A's is the first copy, then
+  B's, then recovery's. Otherwise the first to reach it is the first copy.
+* With both timeouts at zero, a hole gives a gap record and then a lost record with the reason "immediate" for
+  the same range, at once, and the next streamed packet of the feed carries the gap marker. With the window at
+  zero, a hole below an early packet is declared at its start with the reason "reorder window full". Field bits
+  31:24 of both records hold the line of the packet or heartbeat that revealed the hole.
 * A match record's flag bit 8 and shift also apply to a two-member match whose later arrival has the earlier
   time. The mask is the one after the arriving slot was added.
 * A full ring keeps the first records it accepted, and drops the rest.
@@ -731,6 +731,10 @@ Feed ``f`` sits at ``0x1000 + f * 0x40``.
      - SILENCE_TO
      - [31:0] ns
      - 0
+   * - 0x24
+     - DRAIN_TO
+     - [31:0] ns, time the old session stays open after a session change
+     - 0
    * - 0x28
      - CELLS
      - [10:0] cells the feed holds in the buffer (Buffer occupancy)
@@ -744,11 +748,11 @@ Feed ``f`` sits at ``0x1000 + f * 0x40``.
      - [0] ABANDONING, packets cut off by the last disable are still in the block
      - 0
 
-CELLS, CELLS_PEAK and STATUS are RO, and every other feed register is RW. Offsets 0x24 and 0x34 to 0x3C are
-unmapped. CTRL can be written at any time, except that a write that sets ENABLE is refused while
-STATUS.ABANDONING is set. The other RW registers are refused while the feed's ENABLE is set. LINES is also
-refused while ABANDONING is set, and when PORT_A, PORT_B, PORT_R or LANE is not below NUM_PORTS, and WINDOW
-is refused above 64. ABANDONING is described under Feed disable and enable in the sequencer section.
+CELLS, CELLS_PEAK and STATUS are RO, and every other feed register is RW. Offsets 0x34 to 0x3C are unmapped.
+CTRL can be written at any time, except that a write that sets ENABLE is refused while STATUS.ABANDONING is
+set. The other RW registers are refused while the feed's ENABLE is set. LINES is also refused while ABANDONING
+is set, and when PORT_A, PORT_B, PORT_R or LANE is not below NUM_PORTS, and WINDOW is refused above 64.
+ABANDONING is described under Feed disable and enable in the sequencer section.
 
 Group table
 ~~~~~~~~~~~
@@ -1409,16 +1413,15 @@ Between loads ``now`` advances by ``cfg_tick`` every cycle. A sof on ``s_sof_*``
 Line arbiter and sequencer
 --------------------------
 
-Each feed has one sequencer (``atk_sequencer``). It takes the feed's three lines
-(A, B and recovery) from the event buses of the ports named in the feed table,
-decides every message of the feed, holds packets that arrive ahead of the
-expected number until the numbers below them are filled or declared lost, and
-emits one packet outcome per admitted packet, the gap, lost and reorder-drop
-records of the feed and the A/B skew samples.
-
-The rules below are given for a feed whose window is non-zero and whose reorder
-timeout or recovery timeout is non-zero. A feed with both timeouts zero, or with
-``WINDOW`` 0, holds nothing and keeps the rules of "Holes declared at once".
+Each feed has one sequencer (``atk_sequencer``). It takes the feed's three
+lines (A, B and recovery) from the event buses of the ports named in the feed
+table and does two jobs that share only the feed's expected number. It gives
+every message a verdict at a fixed latency by first arrival, so the join sees
+every first copy at the time it reached its port. It also keeps every admitted
+packet in a sorted index and streams the feed's packets in number order after
+their ends, declaring lost what no line delivers in time. It emits one packet
+outcome per admitted packet, the gap, lost and reorder-drop records of the feed
+and the A/B skew samples.
 
 Ports
 ~~~~~
@@ -1461,398 +1464,493 @@ Ports
    * - ``cnt_feed``
      - out
      - ``ATK_CF_W``
-     - counter pulses (HELD a cycle after the held start's verdict)
+     - counter pulses
 
 Line selection
 ~~~~~~~~~~~~~~
 
-Line L is taken from port ``PORT_A``, ``PORT_B`` or ``PORT_R`` of the feed entry
-when the event's feed is this feed, its line is L, bit L of ``LINE_EN`` is set and
-the feed is enabled. Events of other feeds and of other lines on the same port
-are ignored. The MSG and END events of a packet whose PKT was taken are taken
-until its END, even after the feed or the line is disabled. A PKT event that is
-not a heartbeat is taken whatever ``ENABLE`` and ``LINE_EN`` hold. The ports
-admit no packet of a disabled feed, so such a PKT belongs to a packet admitted
-before the disable, and taking it gives that packet its outcome. Such a packet
-starts no session and is never current. A MSG event taken at cycle c gets its verdict on ``m_vd_valid[L]`` and ``m_vd_data[2L+1:2L]`` at
-cycle c + ``ATK_SEQ_LAT`` (4), exactly. Other events get no verdict.
+Line L is taken from port ``PORT_A``, ``PORT_B`` or ``PORT_R`` of the feed
+entry when the event's feed is this feed, its line is L, bit L of ``LINE_EN``
+is set and the feed is enabled. Events of other feeds and of other lines on the
+same port are ignored. The MSG and END events of a packet whose PKT was taken
+are taken until its END, even after the feed or the line is disabled. A PKT
+event that is not a heartbeat is taken whatever ``ENABLE`` and ``LINE_EN`` hold.
+The ports admit no packet of a disabled feed, so such a PKT belongs to a packet
+admitted before the disable, and taking it gives that packet its outcome. Such a
+packet starts no session and is never current. A MSG event taken at cycle c
+gets its verdict on ``m_vd_valid[L]`` and ``m_vd_data[2L+1:2L]`` at cycle c +
+``ATK_SEQ_LAT`` (4), exactly. Other events get no verdict.
 
 A port sends a REFUSED event (``ATK_EV_REFUSED``) for a packet that matched the
 group table and was refused admission by the feed quota. It carries the fields
 of a PKT event with CELL zero and is followed by no MSG or END.
 
+The sequencer requires at most one PKT, heartbeat or REFUSED event every three
+cycles on a line, and a packet's first MSG at least one cycle after its PKT. A
+port meets both, because it sends one event a cycle and its shortest frame
+takes more than three cycles.
+
 Terms
 ~~~~~
 
-The sequencer keeps, for the current session, the expected number E: every
-number below E is either delivered or inside a lost record. A packet with first
-number f and announced count n carries the numbers f to f + n - 1 while it is
-arriving, and f to f + v - 1 once its END has given v valid messages. A packet's
-start order is the cycle of its PKT event, and line A before B before R within
-a cycle.
+A message's number is its packet's first number f plus its index. A packet
+with announced count n announces f to f + n - 1, and once its END has given v
+valid messages it carries f to f + v - 1. Its start order is the cycle of its
+PKT event, and line A before B before R within a cycle.
 
-Every admitted packet of the current session takes one of these roles when its
-PKT event is decided:
+Every cycle in this section is a port cycle, the cycle in which an event is on
+its port's bus. The sequencer may decide a start, heartbeat or REFUSED event
+some cycles later, provided that the decision and the verdicts of the packet's
+messages are those of the order given here. An event's time is ``now_tq =
+now_ts[53:14]`` of the cycle after its port cycle. It is the start time of a
+packet and the reveal time that a heartbeat or a truncated END gives.
+
+Numbers are ``SEQ_W`` bits (64) and are compared as distances from the
+session's expected number E, taken modulo 2^64:
 
 .. list-table::
    :header-rows: 1
 
-   * - role
-     - taken when
-     - its messages get
-   * - duplicate
-     - every number it carries is below E
-     - DUP
-   * - live
-     - it carries E (f at or below E)
-     - DUP below E, then DELIVER or DUP as below
-   * - held
-     - f is above E and the window has room
-     - HELD or DUP, against its covered number
-   * - reorder drop
-     - f is above E, the window is full and no room can be made
-     - DROP
-   * - stale
-     - its session is the previous session (see Sessions)
-     - DROP
+   * - ``(x - E) mod 2^64``
+     - x is
+   * - 0
+     - at E
+   * - 1 to 2^31 - 1
+     - above E
+   * - 2^31 to 2^63 - 1
+     - too far ahead (a session fault for a packet or heartbeat)
+   * - 2^63 and more
+     - below E
 
-The owner is the live packet that is delivering at E. There is at most one. It
-is open from its first delivered message until its END, or until E passes its
-last number.
+So sessions of any length and a wrap of the number sort correctly. With
+``SEQ_W`` of 32 or less (the proof's 8-bit numbers), a number is above E up to
+2^(SEQ_W-1) - 1 and below E from 2^(SEQ_W-1), and there is no session fault.
 
-The held index keeps the held packets of the feed, at most ``WINDOW`` of them
-(0 to 64, from the feed entry), sorted by session (the old session before the
-new one during a flush), then by first number, then by start order. The first
-entry is the head. Up to three packets a cycle enter the index through an
-insert stage: a register of the cycle's held starts in line order, then a
-three-entry sorting stage that drains one entry a cycle. Entries in either part
-of the stage count in the window and are searched by the coverage compare like
-entries of the index, so the stage changes no outcome. A release waits until
-the stage is empty, so it can come a cycle after the release step would
-otherwise allow it. A held
-packet stays in the index until it is released or passed (see Delivery).
+Each session context keeps:
 
-Coverage
-~~~~~~~~
+- E, the expected number. Every number below E has been streamed or lies in a
+  lost record, and no number at or above E has been streamed.
+- The settled numbers: those below E, those received, and those declared lost.
+  A message is received when it gets DELIVER or HELD. At most one message of a
+  number is ever received in a session.
+- R, the run end: the highest number such that every number from E to R is
+  settled. R is E - 1 when E itself is not settled. Settled numbers above R + 1
+  may exist (received by held packets), and R only grows.
+- The index entries of the session and its heartbeat mark (see Heartbeats).
 
-When a packet is held, it gets a covered number c, the highest number that an
-earlier packet already carries at the held packet's start:
+A packet is early when its first number is above R + 1 at its start, after
+any loss that its own start declares (see Window full). An early
+packet is held: its first copies get HELD, its outcome has ``ATK_PO_HELD`` set
+and it counts in ``ATK_CF_HELD``. Other packets are at the run. Whether a packet
+is early never changes after its start, and because releases never change R, it
+does not depend on when a packet is released.
 
-- c starts at E - 1;
-- if the owner is open and carries f, c is raised to the owner's last number;
-- if entries that started before this one carry f, c is raised to the highest
-  last number among them.
+A packet is a duplicate packet when its announced last number f + n - 1 is at or
+below R at its start. It takes no entry, all its messages get DUP, and its
+outcome has count 0.
 
-Only packets that carry f itself count, so coverage is always a prefix of the
-packet. The packet that set c is its coverer. A held packet claims the numbers
-from c + 1 to its last number. When the coverer ends truncated, c is lowered to
-the coverer's last valid number if it was above it, so the rest of the copy is
-claimed from then on (T1). A message of a held packet that was decided before
-that keeps its verdict.
+An entry is ready when its first number is at or below R + 1. An early entry
+becomes ready when R + 1 reaches its first number. An early packet is a copy
+when an entry of its session with the same first number is already in the index
+(in practice B's or R's copy of a packet that A started).
 
 Message verdicts
 ~~~~~~~~~~~~~~~~
 
-A message of number s (first number of its packet plus its index) gets:
-
-.. list-table::
-   :header-rows: 1
-
-   * - packet
-     - case
-     - verdict
-   * - stale or reorder drop
-     - always
-     - DROP
-   * - duplicate
-     - always
-     - DUP
-   * - held
-     - s is above c
-     - HELD
-   * - held
-     - s is at or below c
-     - DUP
-   * - live
-     - s is below E
-     - DUP
-   * - live, another line owns
-     - s is at or below the owner's last number (R5)
-     - DUP
-   * - live, not the owner
-     - s is above E and an entry carries s
-     - DUP
-   * - live, not the owner
-     - s is above E, no entry carries s, and another line's owner or an entry
-       carries E
-     - the packet is held from here (below)
-   * - live, not the owner
-     - s equals E and an entry carries E
-     - DUP
-   * - live, no other line owns
-     - s equals E and a held packet claims s
-     - DUP, and s is delivered by this packet
-   * - live, no other line owns
-     - s equals E and no held packet claims s
-     - DELIVER
-
-The rows are taken in order.
-
-A live copy that runs past the packet carrying E is held at that message. This
-happens when the copy is longer than the owner, or than a held head that is
-still arriving at E. The copy takes an index entry (f as its key), its covered
-number c is the highest last number among the owner and the entries that carry
-E, the packet that gave it is its coverer, and the message gets HELD. When the
-window is full it is not held: that message and the packet's later messages get
-DROP, and the packet is a reorder drop. Its reorder-drop record gives the number
-of the first dropped message and the rest of the announced count, as for every
-reorder drop. A live message above E with nothing
-carrying E cannot occur, because of the takeover below.
-
-When messages of several lines are at E in one cycle with no owner open, line A
-before B before R delivers and the others get DUP.
-
-A message delivered at E, with DELIVER or with DUP because a held packet claims
-it, makes its packet the owner if no owner is open, and E becomes s + 1. The
-verdicts tell the join path what to do: DELIVER and HELD on lines A and B are
-joined, DUP and DROP are not, and the recovery line is never joined.
-
-Packet ends
-~~~~~~~~~~~
-
-An END closes the packet's range at its valid messages. When the owner ends,
-ownership ends, and E is left after the owner's last delivered message, so a
-truncated owner leaves a hole at its first missing number (R6).
-
-Whenever no owner is open and no entry carries E, a live packet that is still
-arriving and has already received message E takes over: it becomes the owner,
-its received messages from E on are delivered at once (their verdicts stay
-DUP), and E moves past them. The first such line (A, B, R) is taken. This
-happens after a truncated owner and after a truncated head is released. A live
-packet that has not yet reached E delivers from E when its message E arrives. A
-live packet that ended while covered is freed at its end, so it cannot complete
-a later truncated owner.
-
-Delivery and release
-~~~~~~~~~~~~~~~~~~~~
-
-Every packet delivers one contiguous run, given in its outcome as the index of
-its first delivered message and the number delivered. The owner's run starts at
-the E of its first delivery and continues through the ranges of held packets
-above it (T4): their numbers are delivered by the owner, with DUP verdicts on
-the owner's messages that a held packet claims, and the held packets' own
-messages keep their verdicts.
-
-The release step looks at the head once a cycle, when the outcome path has room.
-While an owner is open it only passes a head whose last number is below E, so
-that the next entry in the owner's range becomes the head. Otherwise:
-
-- A head whose last number is below E has been passed. It leaves the index, and
-  its outcome has count 0 and is sent at its END (at once if it has ended).
-- A head that carries E and has ended is released: its outcome has first index
-  E - f and count f + v - E, and E becomes f + v. A truncated head is released
-  with its valid messages only, and the numbers after them become a new hole
-  (R6).
-- A head that carries E and is still arriving is not released. It waits for its
-  END, while other lines' copies of its numbers get DUP.
-- A head above E waits for the hole below it to be filled or declared lost.
-
-So at most one packet a feed is released or passed a cycle. The release path and
-live delivery never meet on E: while the head carries E, a live message at E is
-a DUP, and while an owner is open nothing is released.
-
-For example, with E = 153 and P3 (161-163) held and complete, a recovery packet
-of 153-170 is the owner and delivers 153-170 in one run. Its messages 161-163
-get DUP, P3 is passed and freed, and E becomes 171. Had P3 been 161-175, it
-would have been released from 171 with first index 10 and count 5.
-
-Holes and timeouts
-~~~~~~~~~~~~~~~~~~
-
-A hole is open when no owner is open, no live packet or entry carries E, and an
-entry or the heartbeat mark is above E. It runs from E to X - 1, where X is the
-lower of the head's first number and the heartbeat mark (T2).
-
-Its age counts from T, the earliest packet time (``tq`` of the PKT event) among
-the entries above E and the heartbeat mark. T belongs to the numbers missing
-below those arrivals, so it survives fills, releases and timeouts: a hole left
-after a release or a lost record has the earliest time of what is still above
-it. The item that gives T is the hole's revealing packet or heartbeat.
-
-Timeouts are taken on ``now`` (``now_tq = now_ts[53:14]``) in every cycle,
-whether or not any line is active. The age is ``(now_tq - T) mod 2^40`` read as
-signed, and a negative age counts as zero. The timeouts are in ns and compare as
-``4 * REORDER_TO`` and ``4 * (REORDER_TO + RECOVER_TO)`` in ``tq`` units.
-
-- When the age reaches ``4 * REORDER_TO`` and the hole has no gap record, a
-  gap record for E to X - 1 is sent. The hole keeps the reported state while E
-  stays at or below the last number of that record, so the parts of a reported
-  hole that a fill leaves get no second gap record.
-- When the age reaches ``4 * (REORDER_TO + RECOVER_TO)``, a lost record for E
-  to X - 1 with reason ``ATK_LR_TIMEOUT`` is sent (after its gap record, if
-  that is still due), and E becomes X. The heartbeat mark is cleared if E has
-  reached it, and a head that now starts at E is released as usual.
-
-Whatever lies between the new E and the head is the next hole, with the age of
-what is above it, so each hole is declared lost once, in one record, and every
-number below E is delivered or inside exactly one lost record. A hole that is
-filled (a live packet delivers at E) closes without a record, and a hole may
-exist and age again after the filling packet ends. With ``RECOVER_TO`` zero the
-lost record follows the gap record in the same step. With ``REORDER_TO`` zero the
-gap record is sent as soon as the hole timer sees the hole open.
-
-The hole timer sees E, the index and the heartbeat mark up to 8 cycles late
-(from a packet start or a move of E), so a hole that opens and closes within 8
-cycles may get no record. A timeout fires at most 24 cycles after it is due,
-which covers the timer's own 4 cycles, the two cycles it waits after a move of E
-and a full hole queue (four holes of four cycles each). The records carry the
-hole's own T, not the cycle they leave.
-
-For example, a heartbeat 153 arrives at T0 with E = 100 and nothing held, and
-P3 (206-258) is held at T1 later. The hole is 100-152 with age from T0. The lost
-record is 100-152 and E becomes 153, and the next hole is 153-205 with age from
-T1.
-
-Heartbeats
-~~~~~~~~~~
-
-A heartbeat is a PKT with count 0. Its number H is the next number its line will
-send. With H at or below E it only refreshes liveness (the silence timer of its
-session). A higher H sets the feed's heartbeat mark, a number and a time: the
-number becomes the higher of H and the mark, and the time the earlier of the
-heartbeat's packet time and the mark's. The mark is cleared when E reaches its
-number and at the end of a session flush. The mark may be set later than the
-heartbeat, in the first cycle with no owner open and no delivery, because no
-hole is open before that and its time is the heartbeat's either way.
-
-Window full and quota refusals
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The window is full when the entries in the index and the insert stage number
-``WINDOW``. The sequencer requires at most one PKT event every three cycles on a
-line, heartbeats and packets truncated before their first message included. A
-port meets this because its shortest frame takes at least 10 cycles. A packet with f above E
-that finds the window full is handled in this order:
-
-1. If an earlier packet carries f (the owner or an entry), it is not held. Its
-   messages up to c get DUP. If it carries numbers above c, its later messages
-   get DROP and it is a reorder drop, whose record names c + 1 and the count
-   from there to the packet's end.
-2. Else, when no owner is open and the packet starts below the head (or nothing
-   is held): the numbers from E up to f - 1 are declared lost at once with
-   reason ``ATK_LR_WINDOW``, and E becomes f. The packet is live and delivers
-   from E (T3). Nothing held is declared lost.
-3. Else, when no owner is open, the packet starts above the head and the head
-   has ended: the holes from E up to the head's first number minus one are
-   declared lost in the same way (nothing, when the head already carries E),
-   the head is released ahead of the packet, and the packet takes the freed
-   slot.
-4. Otherwise (an owner is open, or the head is still arriving) the packet is a
-   reorder drop.
-
-In cases 2 and 3 and in the quota rule below, a live copy that carries E and
-has not delivered yet does not prevent the loss. These numbers are declared as
-holes, one at a time, with the packet counted as a mark: each is E to X - 1 with X the lowest of the head's first number, the
-heartbeat mark and f, and gets a gap record if it has none and then its lost
-record.
-
-For example, with window 1, 102 is held and 101 arrives: 100 is declared lost
-and 101 delivers, then 102 is released. With window 1, 102 held and 103
-arriving: 100-101 are declared lost, 102 is released and 103 is held.
-
-A REFUSED event of the current session on a feed with held packets, while no
-owner is open and a hole is open below the head, declares the holes from E up
-to the head's first number minus one lost at once, one at a time as above, with
-reason ``ATK_LR_QUOTA``. The head is then released as usual, which frees cells.
-Otherwise the event is ignored. REFUSED events of other sessions are ignored.
-
-A reorder drop's messages get DROP, it is counted in ``ATK_CF_REORDER`` and a
-reorder-drop record goes to ring 3, and its outcome has count 0.
-
-Recovery line
-~~~~~~~~~~~~~
-
-The recovery line is sequenced like A and B. Its packets deliver at E, are held
-above it and are duplicates below it, and their verdicts follow the same table,
-but the join path never joins them. A recovery packet whose last number is below
-E when it starts is a late recovery: its messages get DUP and it is counted in
-``ATK_CF_LATE_RECOV``.
-
-Sessions
-~~~~~~~~
-
-Each feed keeps a current and a previous session and the expected number of
-each. A packet, heartbeat or REFUSED event whose session:
-
-- equals the current session is live and refreshes the silence timer;
-- equals the previous session is stale (DROP for its messages, counted in
-  ``ATK_CF_STALE``), unless the current session has been silent for
-  ``SILENCE_TO`` ns;
-- equals neither, or equals the previous session after that silence, starts a
-  session change.
-
-The first session after the feed is enabled has nothing to flush and starts at
-once. Any later session change first cuts every packet of the old session that
-is still arriving on another line: its received messages are what it carries,
-and its later messages get DROP. An owner's run ends there, and its outcome is
-sent at its END. The old session is then flushed through the release step, one step a
-cycle (R7):
-
-- a hole at E (up to X - 1 as above) gets a gap record if it has none and one
-  lost record with reason ``ATK_LR_SESSION``, and E becomes X;
-- otherwise the head is released or passed as usual.
-
-The flush ends when no entry of the old session is left and the heartbeat mark
-is not above E, so it takes at most 2 * ``WINDOW`` + 1 steps. A step that needs
-a record waits while the record queue is full. The timeouts and REFUSED events
-do not act during the flush. When the old session has nothing to flush at the
-change (no entry left after the cut and the mark not above E), the new session
-starts in the same cycle, and the packet or heartbeat that started it is
-decided under the new session's E like any later one. Otherwise that packet is
-the first new-session packet of the flush.
-
-Packets of the new session that arrive during the flush are held behind the old
-session's entries when the window has room, and are reorder drops otherwise.
-Their covered number starts at the new session's E minus one (``START_SEQ``, or
-the expected number of a session taken back) and is raised by earlier
-new-session entries, and a packet wholly below that E is a duplicate.
-Heartbeats of the new session only refresh liveness during the flush, and
-packets and heartbeats of any other session are stale, so no second session
-change starts before the flush ends.
-
-When the flush ends, the old session becomes the previous one with its final E,
-the heartbeat mark is cleared, and the new session's E is set:
+A message of number s gets the verdict of the first row that applies:
 
 .. list-table::
    :header-rows: 1
 
    * - case
-     - new expected number
-   * - first packet after the feed is enabled (or after reset)
-     - the packet's own first number
-   * - previous session taken back after silence
-     - the expected number it had when it was left
-   * - any other new session
-     - ``START_SEQ`` of the feed entry
+     - verdict
+   * - the packet was abandoned by a disable, and the message comes after
+       the disable's cycle D
+     - DROP
+   * - the packet is stale or a session fault
+     - DROP
+   * - the packet is a reorder drop
+     - DROP
+   * - the packet was cut by a session flush and the message comes after the cut
+     - DROP
+   * - s is settled in the packet's session
+     - DUP
+   * - the packet is early
+     - HELD
+   * - otherwise
+     - DELIVER
 
-From there the held new-session packets follow the normal rules: entries below
-E are passed or released from E, and a hole below the head opens with the age of
-the new-session entries.
+Settled is taken exactly as follows. A message in cycle c sees the numbers
+settled at the end of cycle c - 1 and the messages received in cycle c on the
+lines before its own (A, then B, then R). So of three first messages of one
+number in one cycle, A's is received and B's and R's get DUP, and a message
+received in cycle c makes every message of its number from cycle c + 1 on a
+DUP. Ends, releases, losses and starts of cycle c act after the messages of
+cycle c. None of them can turn a message's verdict, because a loss never
+declares a number that an arriving packet can still receive (see Holes), and a
+release moves E only over settled numbers.
 
-The previous session is taken back so that one late packet of an old session
-cannot silence a feed. For example, after reset line A already sends S2 while
-line B still sends S1. S2 is taken first, then B's S1 packet starts a new
-session and S2 packets are stale. Once S1 has been silent for ``SILENCE_TO`` ns,
-the next S2 packet takes S2 back at its old expected number, and S1 packets are
-stale from then on.
+A verdict is given for the message's own session context, so during a drain
+(see Sessions) old-session messages are judged against the old context. DELIVER
+and HELD on lines A and B are joined at their arrival, DUP and DROP are not, and
+the recovery line is never joined.
 
-Silence is measured on ``now_ts`` two cycles before the decision, and is never
-seen within four cycles of the last live packet. With ``SILENCE_TO`` = 0 the
-previous session is taken back by its next packet. The skew history is cleared
-at every session change.
+Packet starts
+~~~~~~~~~~~~~
 
-A packet whose first number is 2^31 or more above E (modulo 2^64) is a session
-fault. A build with numbers of 32 bits or fewer (``SEQ_W``) has no session fault. It is dropped like a stale packet and counted in ``ATK_CF_STALE``.
+A PKT event of a sequenced session (see Sessions) is decided in the first row
+that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - the packet
+   * - f is too far ahead of E
+     - is a session fault (DROP, ``ATK_CF_STALE``)
+   * - f + n - 1 is at or below R
+     - is a duplicate packet, and a late recovery when it is on line R
+   * - the index holds ``ATK_SEQ_INDEX`` entries
+     - is a reorder drop
+   * - f is at or below R + 1
+     - takes a ready entry
+   * - early, and a copy
+     - takes an entry, no window slot
+   * - early, and fewer than ``WINDOW`` window slots are taken
+     - takes an entry and a window slot
+   * - early, window full
+     - follows Window full
+
+The window slots taken are the first numbers of the early entries that are not
+ready, each number counted once per session context. A copy therefore takes no
+slot of its own, and it keeps the slot when the entry it copied is freed first
+(for example at an END that received nothing). A first number leaves the window
+when its entries become ready, so a loss that reaches it frees its slot at
+once.
+
+R as a start sees it can lag. R moves over the numbers received in a cycle at
+once, but over the settled numbers of entries that it reaches after a fill
+(a chain of held packets that touch) one entry a cycle. A start in those cycles
+is decided against the R reached so far, so it can be early where it would be at
+the run, or take an entry where it would be a duplicate packet. A loss in those
+cycles declares nothing that is settled (see Holes and timeouts). A model
+accepts either decision for a start within one cycle per entry crossed of the
+fill.
+
+Packet index
+~~~~~~~~~~~~
+
+Every packet that takes an entry enters the index in its start cycle, up to
+three a cycle in line order. An entry keeps its first number, its last number
+(the announced one while it arrives, the last valid one after its END), its
+start order, its start time, its line and its packet time (TQ of the PKT event).
+An entry is reached when its first number is at or below E, and passed when its
+last number is below E.
+
+The head of a session is the reached entry that is not passed and started
+first. A packet that started later never takes the head from an earlier one,
+so which copy is streamed follows from the start order and the ends alone, and
+does not depend on when the release step acts. During a drain and a flush the
+old session's entries are released before the new session's.
+
+The index of a feed holds at most ``ATK_SEQ_INDEX`` = 80 entries, both sessions
+and the insert stage included. This is the largest window (64) and 16 spare
+entries for packets at the run and for copies. An entry counts from its start
+cycle until it is released, passed or freed. A packet that starts while all 80
+are in use is a reorder drop whatever its number, even at R + 1.
+
+A head that is still arriving holds back every entry behind it, ended or not.
+This is a limit of the design. While the head arrives, the entries beyond the
+slots taken must hold the head, the copies waiting above R + 1 and every packet
+that starts behind the head. With the window at 64, every slot taken and no copy
+waiting, the sixteenth packet that starts behind an arriving head is a reorder
+drop. Otherwise an ended packet at the run is released within a few cycles, and
+a copy that received nothing is freed at its END.
+
+Packet ends
+~~~~~~~~~~~
+
+An END fixes the entry's valid count v. Then:
+
+- If none of its messages was received (every one was DUP, or v is 0), the
+  entry is freed at once with an outcome of count 0. The numbers it carries are
+  settled, and the packets that received them stay in the index until E passes
+  them, so nothing is lost.
+- Otherwise the entry waits for the release step.
+- When TRUNC is set, the entry's announced end raises the heartbeat mark as a
+  heartbeat of number f + n would, with the END's event time and the packet's
+  line and packet time. So a truncated packet reveals the numbers it announced
+  and did not carry.
+
+An END of a packet without an entry (duplicate packet, stale, session fault,
+reorder drop) sends its outcome of count 0.
+
+Release and pass
+~~~~~~~~~~~~~~~~
+
+The release step acts once a cycle on the releasing session (the old session
+during a drain and a flush, else the current one), with one of:
+
+- a release of the head once it has ended: its run is E to its last valid
+  number, its outcome has first index E - f and count f + v - E, and E moves
+  past the run;
+- a pass of an ended entry that is passed: it leaves the index with an outcome
+  of count 0.
+
+When both are possible, the release comes first. A head that is still arriving
+is waited for. An arriving entry that becomes
+passed, because E has moved past its announced last number, stops being a
+candidate for the head and is passed after its END. When no entry is reached, E
+waits at a hole or skips numbers declared lost.
+
+E skips numbers declared lost: whenever E reaches the first number of a lost
+record, it moves to one past its last number, and the next outcome with a count
+above 0 has ``ATK_PO_GAP`` set. A lost record leaves when it is declared and its
+numbers are settled from that cycle, while E skips them only when it gets there.
+At most four lost ranges wait above E, and a timeout or flush step that would
+add a fifth waits. So the gap marker sits on the first packet
+streamed after the missing numbers, whenever their record was sent. A truncated
+head leaves E at its first missing number, and a reached entry continues from
+there. At most one packet a feed is released or passed a cycle. The stream of a
+feed is therefore each number once, in increasing order.
+
+For example, with E = 153, P3 (161-163) held and a recovery packet 153-170
+starting at the run: the recovery packet's messages 153-160 and
+164-170 are first copies and 161-163 are DUP. It is the head and is released
+from 153 to 170 at its END, E becomes 171, and P3 is passed. Had P3 been
+161-175, it would have been released from 171 with first index 10 and count 5.
+
+A head is released, or an ended entry passed, within 16 cycles of the cycle in
+which it could be, while the outcome queue has room.
+
+Window full
+~~~~~~~~~~~
+
+An early packet that is not a copy and finds every window slot taken is decided
+in the first row that applies. Let L be the lowest early entry of its session
+that is not ready, and X the lower of L's first number and the heartbeat mark.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - a ready entry of its session is still arriving
+     - reorder drop
+   * - the record queue lacks room for two holes, or more than two lost ranges
+       wait for E
+     - reorder drop
+   * - no such L, or f below L's first number
+     - the numbers from R + 1 to f - 1 are declared lost (reason
+       ``ATK_LR_WINDOW``), and the packet is at the run: it takes a ready entry,
+       no slot, and its first copies get DELIVER
+   * - f above L's first number, and L has ended
+     - the numbers from R + 1 to L's first number minus one are declared lost
+       (reason ``ATK_LR_WINDOW``), L becomes ready and leaves the window, and
+       the packet takes L's slot as an early packet, or a ready entry when R + 1
+       has reached f
+   * - f above L's first number, and L is still arriving
+     - reorder drop, nothing declared
+
+Numbers declared at once are cut into holes at the heartbeat mark and at the
+end of a reported gap, so each hole ends just below X, f or L's first number or
+at the gap's last number, and each gets a gap record (unless reported) and then
+its lost record.
+
+For example, with window 1, 102 held and 101 arriving: 100 is declared lost and
+101 is at the run, then 102 is released after it. With window 1, 102 held and
+103 arriving: 100-101 are declared lost, 102 becomes ready and 103 is held.
+
+With ``WINDOW`` 0 every early packet finds the window full, so a hole below an
+early packet is declared at its start with reason ``ATK_LR_WINDOW``. A packet
+that starts right after the numbers other lines have received is not early: on
+a feed whose A port is slower than B, A's P1 can be the head and still arrive
+while B's P1 has ended, and B's P2 (first number = P1's last + 1) is then at the
+run and takes no slot. No number that a line has received is ever declared lost.
+An early packet of a feed with window 0 while a ready packet is still arriving
+is a reorder drop, and its numbers are taken from a later copy or declared lost
+by the usual rules.
+
+Quota refusals
+~~~~~~~~~~~~~~
+
+A REFUSED event of the current session outside a drain and a flush, while no
+ready entry of the session is arriving and an early entry L is not ready,
+declares the numbers from R + 1 to L's first number minus one lost with reason
+``ATK_LR_QUOTA``, cut at the mark as above. L then becomes ready and is released
+in its turn, which frees cells. Otherwise, or when the record queue lacks room
+for two holes or more than two lost ranges wait for E, the event has no effect
+on the holes.
+
+Holes and timeouts
+~~~~~~~~~~~~~~~~~~
+
+A hole is open in a session context when every ready entry of the session has
+ended and an early entry or the heartbeat mark lies above R + 1. It runs from
+R + 1 to X - 1, where X is the lower of the lowest non-ready entry's first
+number and the mark. Its reveal time is the earliest of the start times of the
+session's non-ready entries and the mark's time. The item that gives it is the
+hole's revealing packet or heartbeat (on a tie an entry before the mark, and the
+entry that started first). Because ``now`` only grows, the reveal time of what
+is left of a hole never moves later. A ready packet that starts closes the hole,
+and if it ends without filling it, the hole opens again with the same reveal
+time.
+
+Every loss (timeout, window, quota or flush) takes R + 1 after the messages of
+its own cycle and ends below the lowest settled number above R + 1, so a loss
+never declares a settled number, even while R lags.
+
+Timeouts run on ``now`` in every cycle, whether or not any line is active. The
+age is ``(now_tq - reveal) mod 2^40`` read as signed, and a negative age counts
+as zero. The timeouts are in ns and compare as ``4 * REORDER_TO`` and ``4 *
+(REORDER_TO + RECOVER_TO)`` in ``tq`` units.
+
+- When the age reaches ``4 * REORDER_TO`` and the hole is not reported, a gap
+  record for R + 1 to X - 1 is sent. The hole is then reported while R + 1 stays
+  at or below the last number of that record, so what a partial fill leaves of
+  it gets no second gap record and keeps the gap's age.
+- When the age reaches ``4 * (REORDER_TO + RECOVER_TO)``, a lost record for R +
+  1 to X - 1 is sent (after its gap record, if that is still due) with reason
+  ``ATK_LR_TIMEOUT``, or ``ATK_LR_IMMEDIATE`` when both timeouts are zero. The
+  numbers are settled at once, R moves to X - 1 or beyond, and the mark is
+  cleared when R + 1 reaches it.
+- A reported hole can grow past its gap record's last number when a higher
+  heartbeat raises the mark. Its lost record then ends at the gap's last number,
+  and the rest is the next hole, which gets a gap record of its own. So every
+  lost number has been in a gap record first.
+
+With both timeouts zero a hole gets its gap and lost records as soon as it
+opens. Whatever lies between the new R and the next early entry is the next
+hole, with the earliest start time of the entries above it, so each number is
+declared lost once, in one record. During a drain and a flush the timeouts act on the old context only.
+A time step of ``now`` (see Timebase) makes the ages of the holes open at that
+moment wrong, because reveal times assume that ``now`` only grows.
+
+A record that is due is sent within 24 cycles, provided the hole is still open
+then and the record queue has room. A hole that closes within 24 cycles of being
+due may or may not get it, so a model should accept either there, and tests keep
+timeouts away from such races. The records carry the hole's revealing item, not
+the cycle they leave.
+
+For example, a heartbeat 153 arrives at T0 with E = 100 and nothing held, and
+P3 (206-258) is held at T1 later. The hole is 100-152 with age from T0. Its lost
+record is 100-152, and the next hole is 153-205 with age from T1.
+
+Heartbeats
+~~~~~~~~~~
+
+A heartbeat is a PKT with the heartbeat flag and count 0. Its number H is the
+next number its line will send. A heartbeat of a sequenced session refreshes its
+session's silence timer. When H is above R + 1 (up to 2^31 - 1 above E), it
+raises the session's heartbeat mark: the mark's number becomes the higher of H
+and the mark, and its reveal time the earlier of its event time and the mark's,
+with the line and packet time of the heartbeat that gave that time. A heartbeat
+at or below R + 1 does nothing more. A heartbeat too far ahead of E is a session
+fault and counted in ``ATK_CF_STALE``. The mark is cleared when R + 1 reaches
+it. A heartbeat 2^30 above E therefore opens a hole of 2^30 numbers that is
+declared in one lost record.
+
+Recovery line
+~~~~~~~~~~~~~
+
+The recovery line is sequenced like A and B: its packets take entries, fill
+holes and are streamed, and their verdicts follow the same table, but the join
+path never joins them. A recovery packet that is a duplicate packet at its start
+(every announced number at or below R) is a late recovery, counted in
+``ATK_CF_LATE_RECOV``.
+
+Sessions
+~~~~~~~~
+
+Each feed knows its current session, during a change the old session, and the
+previous session with the E and key base it had when it was left. A PKT,
+heartbeat or REFUSED event with session S is handled by the first row that
+applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - S
+     - when
+     - action
+   * - the current session
+     - always
+     - sequenced in the current context
+   * - the old session
+     - the drain is running
+     - sequenced in the old context
+   * - any
+     - no session since the feed was enabled (or reset)
+     - first session: E is the event's own first number (H for a heartbeat)
+   * - any
+     - a drain or flush is running
+     - stale
+   * - the previous session
+     - the current session has been silent for ``SILENCE_TO``
+     - takeback: a session change to S with its saved E
+   * - the previous session
+     - otherwise
+     - stale
+   * - any other
+     - always
+     - session change to S with E = ``START_SEQ``
+
+A session change makes the current context the old one and opens a new current
+context with the E of the table, R = E - 1, no entry and no mark, in the cycle
+of the event that caused it. That event is then decided in the new context like
+any later one. Every session change, the first and takebacks included, is
+counted in ``ATK_CF_SESSIONS``. A stale packet or heartbeat is counted in
+``ATK_CF_STALE``, its messages get DROP and its outcome has count 0. REFUSED
+events take part in the session rules but are never counted as stale.
+
+The current session is silent when no PKT, heartbeat or REFUSED event of it has
+been taken for ``4 * SILENCE_TO`` ``tq`` units, measured on ``now_tq`` up to
+four cycles old. With ``SILENCE_TO`` 0 a previous-session event takes its
+session back at once.
+
+The first session starts at the first event in line order. When A's (2,3) and
+B's (1) start in one cycle, A's start opens the session at E = 2, B's packet is
+a duplicate packet, and its message 1 gets DUP, is not joined and is in no
+record.
+
+The old context stays open for a drain time, so that a lagging line can still
+deliver what the leading line lost. Its packets are sequenced, its holes time
+out and its head is released as usual, while the new session's packets take
+entries behind it, get their verdicts and are joined, and wait for their
+release. The drain ends in the first cycle after the change in which
+``now_tq`` is at least ``4 * DRAIN_TO`` past its value in the change cycle.
+``DRAIN_TO`` should be at least the largest skew between the feed's lines. An
+early new-session packet that finds the window full during a drain or a flush
+is a reorder drop, and REFUSED events have no effect on the holes then.
+
+When the drain ends, every old-session packet still arriving is cut: it counts
+as ended with the messages that arrived before the cut as its valid messages,
+and its messages from the next cycle on get DROP. The flush never waits for an
+END. A cut entry that leaves the index with count 0 sends its outcome at its
+packet's END, because the port's writer owns the packet's cells until then. The
+END of a cut packet gives nothing else. Old-session events from that cycle on
+are stale. The old session is then flushed through the release step, one step
+a cycle:
+
+- When the head has ended or an entry is passed, it is released or passed as
+  usual.
+- Otherwise the open hole (see Holes) gets a gap record if it is not reported
+  and then one lost record with reason ``ATK_LR_SESSION``, cut at the mark and
+  at the end of a reported gap as for every declaration.
+
+A flush step that needs a record waits while the record queue is full. When no
+old entry is left and the mark is clear, the flush ends. Numbers above every
+entry are known only through the mark, so the flush needs no other hole. The old
+session becomes the previous one with its final E (and key base) saved, its
+context is freed, and the current session's releases, holes and timeouts start.
+Its entries are released from its E, and its holes open with the reveal times of
+its entries, so a hole older than the timeouts gets its records at once.
+
+For example, after reset line A already sends S2 while line B still sends S1.
+S2 is taken first, then B's S1 packet starts a new session and S2 packets are
+stale after the drain. Once S1 has been silent for ``SILENCE_TO`` ns, the next
+S2 packet takes S2 back at its old E, and S1 packets are stale from then on. The
+numbers of S2 that were dropped as stale meanwhile form an ordinary hole.
 
 Feed disable and enable
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1877,14 +1975,11 @@ a port. What happens to a packet depends on how far its port has walked it.
 
 The sequencer handles the packets it holds and the packets still arriving as
 follows. Messages of packets still arriving get DROP from the cycle after D on.
-Every held packet is passed through the release step, one a cycle, and every
-packet still arriving gets an outcome of count 0 at its END, so the buffer
-frees all their cells. An open owner instead sends its outcome at its END with
-the run it delivered before the disable. While ``OUT_EN`` stays set the lane
-streams that packet whole, and a write that also clears ``OUT_EN`` discards it
-(see Output enable and output quota). Outcomes already sent are streamed as
-usual. Records already queued are sent, and no new hole, gap or lost record is
-made. Other feeds are not touched.
+Every ended entry is passed through the release step, one a cycle, and every
+packet still arriving gets an outcome of count 0 at its END, so the buffer frees
+all their cells. Outcomes already sent are streamed as usual. Records already
+queued are sent, and no new hole, gap or lost record is made. Other feeds are
+not touched.
 
 STATUS.ABANDONING of the feed is set while an abandoned packet is left in the
 block:
@@ -1906,60 +2001,41 @@ it reads 0 and then writes CTRL. A packet that had released messages is covered
 only up to its END. If its outcome has a count above 0, it is then streamed at
 its consumer's pace whatever ABANDONING shows.
 
-Setting ``ENABLE`` again clears the sessions, E, the index and the heartbeat
-mark. Because the enable waits for ABANDONING, no event of a packet decided
-before the disable reaches the sequencer after the enable, and every packet cut
-off before its first message has had its outcome and has freed its cells. The
-first packet after the enable starts the first session at its own first
-number. A packet from before the disable that still waits for its consumer
+Setting ``ENABLE`` again clears the sessions, E, the index, the heartbeat mark
+and the skew history. Because the enable waits for ABANDONING, no event of a
+packet decided before the disable reaches the sequencer after the enable, and
+every packet cut off before its first message has had its outcome and has freed
+its cells. The first packet after the enable starts the first session at its own
+first number. A packet from before the disable that still waits for its consumer
 comes first on the stream.
 
-Holes declared at once
-~~~~~~~~~~~~~~~~~~~~~~
+A/B skew
+~~~~~~~~
 
-With ``REORDER_TO`` and ``RECOVER_TO`` both zero, or with ``WINDOW`` 0, nothing is
-held, the timeouts are not used, REFUSED events are ignored and every hole is
-declared when it is found, with a gap record and a lost record for the same
-range. The reason is ``ATK_LR_IMMEDIATE`` when both timeouts are zero and
-``ATK_LR_WINDOW`` otherwise. Every cycle the events of the three lines are taken in
-three steps.
+Each feed keeps a history of the last ``ATK_SEQ_HISTORY`` = 16 packet starts on
+lines A and B, each with its line, session, first number and packet time (TQ of
+the PKT event). Every PKT event of a sequenced session on A or B that is not a
+heartbeat is written, whatever becomes of the packet, after its own lookup. The
+lookup finds the most recent history entry of the other line with the same
+session and first number:
 
-1. Messages are decided against the state at the start of the cycle. A message
-   with number s gets:
+- When there is one, a skew sample ``tq(B) - tq(A)`` (A leading is positive,
+  low 32 bits) goes to ``m_sk`` and ``ATK_CF_SKEW`` pulses.
+- When there is none and the packet's first number was already settled at its
+  start, the packet is a lagging copy whose partner has left the history or
+  had other boundaries. No sample is made, and ``ATK_CF_SKEW`` pulses as well.
+- Otherwise (a leading copy) nothing happens.
 
-   - DROP when its packet is not of the current session (stale);
-   - DUP when another line owns an open packet and s is at or below the owner's
-     last number (R5);
-   - DUP when s is below E;
-   - DROP when another line owns an open packet and s is past the owner's last
-     number, and the packet counts once in ``ATK_CF_REORDER``, with no record;
-   - otherwise the message is a candidate.
-
-   Among the candidates the lowest number wins (A before B before R on a tie).
-   The winner is delivered and becomes the owner. If its number is above E,
-   the numbers from E to s - 1 are a hole, declared lost at once. E becomes
-   s + 1. A losing candidate whose number is within the winner's packet gets
-   DUP, any other DROP. At most one message is delivered a cycle.
-
-2. Packet ends close the line's packet. The owner's end also ends ownership,
-   so after a truncation the other line delivers again from E.
-
-3. Packet starts are classified in line order (see Sessions).
-
-A recovery packet that ends with nothing delivered is a late recovery, counted
-in ``ATK_CF_LATE_RECOV``.
-
-A heartbeat's number H is kept on its line until the line's next packet
-arrives. In a cycle with no candidate message, the first line (A, B, R) with a
-pending heartbeat is looked at: if H is at or below E the heartbeat is dropped,
-and if no owner is open, E to H - 1 is a hole, declared lost, and E becomes H.
-With an owner open the heartbeat waits.
+So ``ATK_CF_SKEW`` counts lookups of lagging copies, and the lookups that gave
+no sample are that count minus the count of the feed's skew histogram. Entries of
+a session leave the history when its flush ends, and a lead of more than 16
+packet starts on A and B together gives no sample. Samples leave one a cycle,
+in line order, and a second sample of one cycle leaves in the next.
 
 Packet outcomes
 ~~~~~~~~~~~~~~~
 
-Every admitted packet (PKT without the heartbeat flag) gets exactly one outcome,
-stale, truncated and reorder-dropped packets included.
+Every admitted packet (PKT without the heartbeat flag) gets exactly one outcome.
 
 .. list-table::
    :header-rows: 1
@@ -1969,31 +2045,35 @@ stale, truncated and reorder-dropped packets included.
    * - ``ATK_PO_CELL``
      - head cell from the PKT event
    * - ``ATK_PO_FIRST``
-     - index of the first delivered message (0 when none)
+     - E - f at the release, the index of the first streamed message (0 when
+       none)
    * - ``ATK_PO_COUNT``
-     - number of delivered messages; 0 frees the packet
+     - number of streamed messages; 0 frees the packet
    * - ``ATK_PO_GAP``
-     - a lost record of the feed was sent since the previous outcome with a
-       count above 0
+     - E skipped numbers declared lost, in either session, since the previous
+       outcome with a count above 0
    * - ``ATK_PO_RECOVERED``
      - the packet came on the recovery line
    * - ``ATK_PO_HELD``
-     - the outcome is a release from the held index (no meaning with count 0)
+     - the packet was early (held), whatever its count
    * - ``ATK_PO_LINE``
      - line of the packet
    * - ``ATK_PO_TRUNC``
      - the packet ended before its count
 
-The owner's outcome is sent at its END, with the run it delivered before a
-session change or a feed disable cut it, and a released packet's outcome at its release. An outcome with count 0 is sent at the
-packet's END, or when a passed entry leaves the index if it has already ended.
-Outcomes with a count above 0 leave in the order of their runs, so the buffer's
-delivery list follows the numbers. The steps of one cycle are taken in this
-order, and outcomes made in one cycle leave in the same order: messages, ends
-(with takeovers), timeouts, the release step, then PKT, heartbeat and REFUSED
-events in line order. ``m_po_ready`` may be held low, but the sequencer keeps
-only four finished outcomes per line and stops releasing while the outcome path
-is full, so the buffer must take outcomes at the rate packets end.
+A released packet's outcome is sent at its release. An outcome of count 0 is
+sent at the packet's END (no message received, duplicate packet, stale, session
+fault, reorder drop, abandoned, cut by a flush), at the pass of an ended entry,
+or at a disable for an ended entry. It is never sent before the packet's END.
+Outcomes with a count above 0 leave in stream order, which is number order, so
+the buffer's delivery list follows the numbers. Outcomes of count 0 leave in the
+order they are made. A model should compare the outcomes with a count above 0 as
+a sequence and those of count 0 as a set.
+
+``m_po_ready`` may be held low. The sequencer keeps four outcomes of releases
+and passes, and four of packets freed at their END on each line, and the
+release step waits while its queue is full. The buffer must take a feed's
+outcomes at least as fast as its packets end.
 
 Records
 ~~~~~~~
@@ -2020,47 +2100,33 @@ Gap and lost records go to ring 2 and reorder-drop records to ring 3.
      - 0
      - the line's port from the feed entry
    * - ``ATK_REC_SEQ_FIRST``
-     - E
-     - E
-     - first number the packet drops (f when it drops every message)
-   * - ``ATK_REC_SEQ_LAST``
-     - last number of the range, inclusive
+     - first number of the hole (R + 1)
      - as gap
-     - count of the announced messages from the first dropped one on, in bits 143:128
+     - f
+   * - ``ATK_REC_SEQ_LAST``
+     - last number of the hole, inclusive
+     - as gap
+     - announced count n in bits 143:128
    * - ``ATK_RF_LOST_REASON``
      - 0
      - ``ATK_LR_TIMEOUT``, ``ATK_LR_WINDOW``, ``ATK_LR_QUOTA``,
        ``ATK_LR_SESSION`` or ``ATK_LR_IMMEDIATE``
      - 0
    * - ``ATK_REC_TQ_EVENT``
-     - packet time of the revealing packet or heartbeat
+     - packet time (TQ of the PKT event) of the revealing packet or heartbeat
      - as gap
      - packet time of the packet
 
-For a hole declared by a window-full packet, that packet counts among the items
-that can reveal it.
-Records of one feed leave in the order they are made. A hole's records take four
-cycles to format, and four holes can wait. A timeout or a flush step waits while
-the hole queue is full. A window-full or quota loss cannot wait, because the
-packet is decided in its PKT cycle, so it needs room for two holes: without it,
-the packet is a reorder drop and a REFUSED event is ignored. Holes must not come
-faster than one every four cycles on average.
-
-A/B skew
-~~~~~~~~
-
-A packet on line A or B whose first message (index 0) gets DELIVER or HELD
-enters a four-entry history of (first number, packet time, line). When a packet
-on A or B gets DUP for its index-0 message, a sample ``tq(B) - tq(A)`` (A
-leading is positive, low 32 bits) is taken from the first of these that has the
-same first number on the other line:
-
-- the packet's coverer, when it is an entry of the other line (a copy covered by
-  a held packet);
-- the history.
-
-Line A is looked up before B when both do so in one cycle, and only one sample a
-cycle is made.
+For a hole declared by a window-full packet, that packet is one of the items
+that can reveal it, with its start cycle's ``now_tq``. Records of one feed leave
+in the order they are made, a reorder-drop record ahead of a waiting gap or
+lost record, at most one a cycle. The queues keep four holes (a gap and a lost
+record each) and eight reorder-drop records. A timeout or flush step waits while
+the hole queue is full. Reorder drops come at most one a cycle (three lines, one
+start every three cycles each), so their queue never overflows. The hole queue
+lacks room for a window-full or quota loss only when holes come faster than one
+every eight cycles, which tests avoid. A model should compare records as a set
+per ring.
 
 Counters
 ~~~~~~~~
@@ -2075,159 +2141,146 @@ Counters
    * - ``ATK_CF_DUPLICATE``
      - number of DUP verdicts in the cycle
    * - ``ATK_CF_HELD``
-     - per packet that takes an index entry
+     - per early packet that takes an entry, copies included
    * - ``ATK_CF_GAPS``, ``ATK_CF_LOST``
      - per gap record, per lost record
    * - ``ATK_CF_STALE``
      - per stale packet or heartbeat, per session fault
    * - ``ATK_CF_SESSIONS``
-     - per session change, the first session included
+     - per session change, the first and takebacks included
    * - ``ATK_CF_REORDER``
      - per reorder drop
    * - ``ATK_CF_LATE_RECOV``
      - per late recovery packet
    * - ``ATK_CF_SKEW``
-     - per skew sample
+     - per lookup of a lagging copy on A or B, with or without a sample
 
-Stale, session and reorder pulses of one cycle that come from more than one line
-are spread over the following cycles.
+The verdict counters pulse with the verdicts. Other pulses of one cycle that
+come from more than one line are spread over the following cycles, so a model
+should compare counters as totals after the traffic settles.
 
 Meeting requests
 ~~~~~~~~~~~~~~~~
 
-- Heartbeats of several lines in one cycle: each raises the mark in turn, so
-  the order is free.
-- Three lines start packets in one cycle: they are decided in line order, each
-  against the state the lines before it left, and enter the insert stage in
-  that order. A's packet covers B's and R's when they carry its first number.
-- Messages of several lines at E with no owner open: A before B before R.
-- A release and a live message at E: cannot meet (see Delivery). A release and
-  the owner's END in one cycle: the END comes first, and the release step may
-  release in the same cycle or a later one. A packet start decided in between
-  sees E before the release, so an early packet there is held and released in
-  its turn. Either way each number is delivered once.
-- A timeout and a fill in one cycle: the message step goes first, so a hole that
-  a DELIVER closes gets no record in that cycle.
-- A timeout and a window-full or quota loss in one cycle: the timeout step comes
-  first, and the later loss covers what is left.
-- A session change and a release in one cycle: the release step comes first,
-  and the flush starts in the next cycle.
-- A coverer's truncating END and a message of its copy in one cycle: the
-  message is decided first, against the old c.
-- A coverer's truncating END and the start of a packet it covers in one cycle:
-  the start is decided against the range the coverer carried at the start of
-  the cycle, and the END then lowers c as in Coverage (T1).
+The steps of a cycle act in this order, each on the state the steps before it
+left:
 
-Limits
-~~~~~~
+1. MSG events, A, B, R;
+2. END events;
+3. the drain end, the timeouts and one flush step;
+4. the release step;
+5. PKT, heartbeat and REFUSED events, A, B, R.
 
-- Coverage is taken at a held packet's first number only. When lines cut the
-  numbers into different packets, a number carried by a held packet that starts
-  above the copy's first number can be joined twice, and the bank then reports
-  the second copy as a duplicate.
-- A message decided DUP because a held packet or the owner announced its number
-  is not joined later when that packet is truncated before the number, so the
-  number is delivered but not joined.
-- A live copy that ended while the owner was open is freed. If the owner is then
-  truncated, the numbers it lacks are a hole, filled by another line or
-  declared lost.
-- Covered copies take window entries, so a feed with A and B both ahead by k
-  packets needs a window of 2k.
-- With a full window, an early packet that arrives while an owner is open or
-  the head is still arriving is a reorder drop, even when the owner's end would
-  have made room.
-
-Findings of the protocol model
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The feed protocol is modelled in Murphi at message level (``make model``), one
-rule a clock cycle, in which any subset of the three lines sends an event. One
-run explores three set-ups, all with numbers 1 to 3 and one retransmission on
-line R in the current session:
+Only the order of steps 1, 2, 3 and 5 is visible at the ports. The release step
+changes E and frees entries but never R or a verdict.
 
 .. list-table::
    :header-rows: 1
 
-   * - window
-     - packets on A and B
-     - R sends
-     - also
-   * - 2
-     - (1) (2,3)
-     - (1,2,3)
-     - losses and truncations on A, one heartbeat on A, a session change on A
-       after which A sends only (2,3), B staying in the old session, and one
-       silence that lets the previous session be taken back
-   * - 1
-     - (1) (2) (3)
-     - (2)
-     - losses on A and B
-   * - 2
-     - (1,2) (3)
-     - (2,3)
-     - losses and truncations on A
+   * - requests in one cycle
+     - outcome
+   * - three starts
+     - decided in line order, each against the state the lines before it left
+       (R after a window-full loss, the new entries, the slots taken, the mark).
+       Up to three enter the index in that cycle.
+   * - messages of one number on several lines
+     - A before B before R: the first line's message is received, the others get
+       DUP
+   * - a loss and an arrival of one number
+     - cannot meet. A hole is declared only while no ready packet is arriving,
+       and a message belongs to a packet that started in an earlier cycle, whose
+       entry is ready or lies above the hole. A start in the loss cycle sees the
+       loss.
+   * - a release and a start
+     - order free. The start does not depend on E, except that the release may
+       free the entry that lets the start in when the index is full.
+   * - a release and an END
+     - the END first, so the head that ends can be released in the same cycle
+   * - a timeout and a fill
+     - the timeout first: a hole that is due is declared, and a ready packet that
+       starts in the same cycle finds those numbers settled. Because a timeout
+       may act up to 24 cycles after it is due, a model accepts either near the
+       due time.
+   * - a window-full loss and a timeout
+     - the timeout first, and the start's loss covers what is left
+   * - a drain end and an old-session start
+     - the drain end first: the start is stale
+   * - a REFUSED event and a start
+     - in line order, each against the state the lines before it left
+   * - a heartbeat and a start on another line
+     - in line order: a heartbeat on a line before the start raises the mark
+       first, so a window-full loss of that start is cut at the mark
+   * - heartbeats on several lines
+     - each raises the mark in turn, so the order is free
+   * - a truncating END and a start
+     - the END first: the mark is raised before the start is decided
+   * - a session change and a release
+     - the release first, and the new context opens with the change
 
-Both timeouts and a quota refusal are free events that may fire whenever their
-hole is open. The model holds the index with its insert stage, coverage and the
-coverer's truncation, release and passing, the takeover, the heartbeat mark, the
-reported state of a hole, the window-full cases and the session flush. It
-checks that each number is delivered at most once, in increasing order and only
-after a kept packet received its message, that every number below E is
-delivered or inside exactly one lost record and nothing at or above E is, that
-each number is joined at most once on lines A and B, that no count-0 outcome is
-sent before its packet's END and every admitted packet has exactly one outcome
-when the sources end, that the window is never exceeded, and that no state other
-than the end (sources finished, index empty, no hole) is stuck. Each rule case is also a cover statement, and a case that is never
-reached fails the run.
+Limits
+~~~~~~
 
-The run explores 1,492,202 states and fires 9,175,656 rules in 61 s, and
-``make model`` with the bank model took 1 min 58 s on a shared machine. These were
-found and fixed in the rules above:
+.. list-table::
+   :header-rows: 1
 
-- A taken-back session joined a number twice. A new-session packet that arrived
-  during the flush was covered from its own first number, so its copy of a
-  number that the session had delivered before it was left got HELD. New-session
-  packets are now covered from the new session's E.
-- A live copy that is longer than a held head still arriving at E ran ahead of
-  E with nothing carrying E, which no rule covered. Such a copy is now held at
-  that message, like a copy that runs past the owner.
-- The deadlock check found no stuck state other than the end.
+   * - item
+     - bound
+   * - index entries a feed, both sessions and the insert stage
+     - ``ATK_SEQ_INDEX`` = 80; a start beyond it is a reorder drop, even at R + 1
+   * - window slots
+     - ``WINDOW`` first numbers, 0 to 64
+   * - lost ranges waiting above E
+     - four
+   * - R over the entries it reaches after a fill
+     - one entry a cycle
+   * - skew history
+     - ``ATK_SEQ_HISTORY`` = 16 starts on A and B a feed
+   * - record queues
+     - four holes (eight records) and eight reorder-drop records
+   * - outcome queues
+     - four releases and passes, and four packets freed at their END a line
+   * - PKT, heartbeat and REFUSED events
+     - one every three cycles a line
+   * - distance from E
+     - below 2^31 for packets and heartbeats
+   * - releases, passes and flush steps
+     - one a cycle a feed
+   * - record after it is due
+     - within 24 cycles while the hole is open and the queue has room
+   * - release after the head has ended
+     - within 16 cycles while the outcome queue has room
+   * - outcomes after a disable
+     - every ended entry within 100 cycles, every arriving packet at its END
+   * - sessions
+     - a current, an old (during drain and flush) and a previous; a third
+       session is stale until the flush ends
 
-Two rule faults planted by hand were both caught: releasing a head that is
-still arriving (a number delivered with no message behind it) and coverage that
-ignores held entries (a number joined twice).
+Findings of the protocol models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-What had to be decided:
+Two Murphi models check these rules (``make model``). Their set-ups, checks and
+counterexamples are given in the Verification document, section Murphi models.
+The feed-protocol model runs one feed at message level with numbers 1 to 3,
+windows of 0, 1 and 2, and seven set-ups (reordering with copies, different cuts
+on A and B, window 1, window 0, holes declared at once, a session change and a
+takeback). The coverage-list model follows the received intervals and the lines'
+cursors cycle by cycle with numbers up to 4.
 
-- The steps of a cycle run in a fixed order (messages, ends, takeover, one
-  release or flush step, the insert stage's drain, starts), and all messages of
-  a cycle are decided on the state at its start.
-- A live message above E can only appear while the owner or a held head carries
-  E, because a copy that has already received E takes over as soon as nothing
-  carries E. The model asserts it.
-- The owner closes when E passes its last number, before its END, as in the
-  rules of "Holes declared at once".
-- A session change cuts the old session's arriving packets at their received
-  messages, so the flush never waits for a packet to end. A change with nothing
-  to flush switches in the same cycle, and the packet that started it is then
-  an ordinary packet of the new session.
-- With a full window, a packet that an earlier packet covers at its first
-  number is tested first, so it is not held and never forces a loss.
-- Timeouts and quota refusals are taken between cycles, so each one sees a
-  whole cycle's steps done.
+Their counterexamples settled these rules:
 
-What it leaves out:
+- Window slots count waiting first numbers, so a copy keeps the slot of an
+  entry that was freed before it.
+- The count-0 outcome of a packet cut at the drain end is sent at its END.
+- A slow head holding back the index is a stated limit (see Packet index).
+- The first session starts at the first event in line order.
+- A loss takes R + 1 after the messages of its cycle and never declares a
+  settled number.
 
-- The rules of "Holes declared at once" (both timeouts zero or ``WINDOW`` 0).
-- Packet times, ages and timeout values: timeouts fire at any time, so the model
-  checks that records and E stay consistent whenever they fire, and not when
-  they fire.
-- Windows above 2, more than three numbers, number wrap, session faults, a
-  third session, feed disable and enable, A/B skew samples, counters, the pace
-  of the record queue and backpressure on the outcome path.
-- Reordering inside one line, losses on B with two-message packets, and
-  truncation on B or R, to finish within five minutes. The insert stage never
-  holds three entries, because the window is at most 2.
+The coverage model serves starts through one search port, oldest first, and
+applies the list changes of a cycle in line order. Neither is a rule of the
+interface, which fixes only the verdicts and their latency. Packet times and
+ages, windows above 2, the skew history, counters, feed disable and the pace of
+the record and outcome queues are left to the simulations and the proof.
 
 Packet buffer and output streams
 --------------------------------
@@ -2401,9 +2454,9 @@ feeds, in round-robin order.
   the list keeps delivery order, such a packet holds back the later packets of
   its feed until its payload ends.
 
-A packet held in the sequencer's reorder window is on no list. Its outcome is
-sent only when it is released, and the buffer appends it like the outcome of a
-live delivery. The buffer does not read ``ATK_PO_HELD`` or ``ATK_PO_LINE``.
+A packet waiting in the sequencer's index is on no list. Its outcome is sent
+when it is released or freed, and the buffer appends it like any other. The
+buffer does not read ``ATK_PO_HELD`` or ``ATK_PO_LINE``.
 
 Abandoned packets
 ~~~~~~~~~~~~~~~~~

@@ -28,13 +28,12 @@ Unit testbenches
      - every verdict, outcome, record, skew sample and counter against a rule model; at-most-once delivery,
        increasing order and exact loss accounting; each Murphi counterexample as a directed case
    * - ``test-seq_random``
-     - sequencer with held packets
-     - generated A, B and recovery traffic at windows of 1, 2, 8 and 64 with both timeouts set, both zero, or
-       no window, on fixed seeds: random arrival order, losses on each line, truncations, heartbeats,
-       recovery ranges, starts on three lines in one cycle and a session change. A scoreboard from the ports
-       checks every case, and the model's verdicts, outcomes, records and counters are compared where the
-       traffic keeps clear of timing that the specification leaves open; directed cases for M1, M2, T1, T4 and
-       the hole rules
+     - sequencer
+     - directed cases worked by hand for every rule, meeting request and review row S1 to S5, and generated
+       A, B and recovery traffic at windows of 1, 2, 8 and 64 with both timeouts set, both zero, or no
+       window, on fixed seeds, with same-cycle races. A scoreboard from the ports checks every case, and the
+       model's verdicts, outcomes, records, skew samples and counters are compared in the exact and directed
+       cases (see "Sequencer tests")
    * - ``test-xbar``
      - join crossbar
      - per-bank order, no drop or duplicate under backpressure, the wait bound
@@ -71,62 +70,150 @@ Unit testbenches
        and joined while the statistics unit is not ready, access in the first cycle after reset, the
        occupancy registers' read delay
 
-Reorder tests
--------------
+Sequencer tests
+---------------
 
-The reorder rules are checked in three places besides the top-level scenarios.
+The sequencer is checked against the rules of "Line arbiter and sequencer" in the interface specification:
+first arrival wins, packets are stored and streamed through the index after their END, and holes are
+declared lost from the run end R. Four places check it besides the proof and the Murphi models.
 
-* The feed-protocol model (``make model``) checks the rules at message level with windows of one and two. Its
-  two counterexamples changed the specification (new-session packets covered from the new session's expected
-  number, and a live copy that runs past a held head still arriving is held). Both are directed cases of
-  ``test-seq_random`` (M1 with a taken-back session, M2 after a release and after a flush).
-* ``test-sequencer`` runs directed timeout cases (heartbeat holes, gap and lost records at both timeouts,
-  fills that shrink a hole, session change with an open hole), a feed disabled under traffic, and random runs
-  with both timeouts at windows of 0, 1, 2 and 64. Its end-to-end checks hold for any window: each number is
-  delivered at most once and in increasing order, every number is delivered or inside exactly one lost record,
-  and every admitted packet gets one outcome after its END. Directed cases with held packets, whose expected
-  records and outcomes were worked by hand from the specification:
+* ``test-model`` runs ``dv/model/test_atk_seq_model.py``: 43 cases of the sequencer model, each worked by hand
+  from the specification, at the model's own ports (events by cycle, ``now`` of 10 units a cycle). There is
+  a case for every rule (verdicts, duplicate packets, early packets and copies, keys and heads, release and
+  pass, window full in each of its rows, quota, holes and both timeouts, heartbeats and the mark,
+  truncation raising the mark, sessions with drain, flush and takeback, disable, skew history) and for the
+  meeting requests the specification lists.
+* ``test-seq_random`` drives the sequencer's ports from case files written by
+  ``dv/sequencer/gen_seq_random.py`` and checks the verdicts, outcomes, records, skew samples and counter
+  pulses. Every case runs alone with ``make test-seq_random SEQ_RANDOM_ONLY=name``.
+* The top-level reorder scenarios compare streams, records, counters and histograms with the top-level
+  model, whose sequencer part is the same model.
+* The bound checker of the sequencer and the proof are in the RTL's own plan (below).
 
-  - arrival 102, 101, 100 with a window of 1, and early packets starting on A, B and recovery in one cycle (T5);
-  - a reorder drop in the cycle in which a window-full packet splits a hole at the heartbeat mark (all three
-    records come out);
-  - 40, 30 and 20 held in falling order, with the holes between them aged from the arrival of 40;
-  - four held packets released in four consecutive cycles;
-  - a session change with two holes and two held packets (R7), and the new session's packet held behind them;
-  - 64 held packets behind a hole and one more above them, which waits in the insert stage of a full index;
-  - copies started on the three lines in one cycle that only the index covers, with their DUP and HELD verdicts.
+Testbench checks
+~~~~~~~~~~~~~~~~
 
-* ``test-seq_index`` drives the held index alone. Directed cases, worked by hand, ask three lines in one cycle
-  against ended entries and against packets in the insert stage, and cover an end, a session change, an
-  insert and a pop around the query. A random run of 40,000 cycles then checks the order, the head and three
-  coverage answers a cycle against a sorted list, with a new session base every cycle.
-* ``test-seq_random`` drives generated traffic from a case file per seed, written by
-  ``dv/sequencer/gen_seq_random.py``. Its scoreboard holds for any window and timing: each number is
-  delivered at most once and in increasing order, over DELIVER verdicts and over the runs of the outcomes in
-  the order they leave; each number is joined (DELIVER or HELD on A or B) at most once; each outcome's run
-  agrees with its packet's verdicts; every lost record follows a gap record for its first number and names an
-  allowed reason; and at the end, after the timeouts have fired behind a last heartbeat, every number of the
-  session is delivered or inside exactly one lost record. For the cases named ``exact_*`` the generator also
-  runs the Python model and writes its verdicts, outcome runs, records with their line and packet time, skew
-  samples and counters. Those cases keep every timeout inside an idle time, never put messages of two lines
-  into one cycle, keep the outcome port ready and leave four cycles after every release or pass in the model
-  before the next event, because the model takes the messages of a cycle one at a time and releases a run of
-  heads at once. Cases that fail on a known issue run in ``known-seq_random``, which does not stop the build.
-* The sequencer proof (``formal/sequencer``, see "Sequencer proof" below) runs with A, B and recovery, 8-bit
-  numbers and a window of 0, 2, 3 or 4, and counts the runs of released packets as deliveries. The same
-  properties are concurrent assertions in the sequencer's bound checker, which runs in the simulator.
+The testbench keeps its own scoreboard from the ports, which holds for any case:
 
-The top-level scenarios below are written and run against the Python model with both timeouts non-zero
-unless the row says otherwise. Feed 0 has lines A, B and recovery on ports 0, 1 and 2. Every message
-carries a key of its own, so each joined copy leaves an unmatched record with its time on ring 1, and the
-records show which copy of a number was joined. The scenarios also compare HELD, REORDER and LATE_RECOV,
-which the other scenarios leave out. The model runs such a feed event by event (PKT, every message, END and
-CTRL writes during traffic) and fires its timeouts on the block time between events, so holes are also
-declared during idle time. The builders shared by the cases are ``reorder_feed.py`` and
-``reorder_random.py``. Every scenario writes the model's decisions (cycle, E, verdicts, holds, releases and
-records) to ``model_trace.log`` in its run folder. The scenarios of the first table pass on the merged
-sequencer. Those of the second table fail and are listed in ``TOP_KNOWN_FAIL``, with the difference seen and
-its cause.
+- a verdict exactly ``ATK_SEQ_LAT`` cycles after its MSG, and every MSG gets one;
+- each number received (DELIVER or HELD) at most once in a session, on any line;
+- every admitted packet gets exactly one outcome, after its END unless a session change or a disable came
+  in between;
+- runs of the outcomes in strictly increasing order, inside the packet's valid messages, with no DROP inside
+  a run;
+- a packet with HELD verdicts has ``ATK_PO_HELD`` set and one with DELIVER verdicts has it clear, and the HELD
+  counter is at least the number of packets with HELD verdicts;
+- gap records never overlap, every lost record follows a gap record of its first number, names a reason that
+  the case allows and meets no run or other lost record;
+- for each number range the case accounts for, every number streamed or inside exactly one lost record, and
+  every streamed number received by some line;
+- the DELIVERED, DUPLICATE, GAPS, LOST and REORDER counters equal the verdicts and records, and SKEW is at
+  least the number of samples.
+
+For the exact and directed cases the model's results are compared as well: every verdict, every outcome
+(first index, count, held and gap flags) with the outcomes of a count above 0 in stream order, the records
+of each ring and the skew samples as sets, and the counter totals. An outcome that the model sends before its
+packet's END (a cut or a disable) is allowed to come early only there.
+
+Directed cases
+~~~~~~~~~~~~~~
+
+Each directed case gives its events by cycle and its expected verdicts, outcomes, records and counters,
+worked by hand from the specification. The generator runs the model over the case and stops when the
+model differs from the worked values, so these are also checks of the model. It also stops when a start,
+heartbeat or REFUSED event lies within 24 cycles after a due gap or lost record, because the design may send
+such a record up to 24 cycles late.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - what it checks
+   * - ``same_cycle_messages``, ``first_arrival_copies``
+     - messages of one number on A, B and R in one cycle (A's received, the others DUP); a later copy all DUP
+       and freed at its END
+   * - ``b_overtakes_a_window0``
+     - B overtakes A inside a packet (A's messages slower), and B's next packet starts at the run while A's
+       copy is still the head, with a window of 0: nothing held, lost or dropped
+   * - ``a_truncated_b_intact``
+     - A's copy cut after two messages: B's rest received at its arrival, the stream A's part then B's rest
+   * - ``head_received_nothing``
+     - a head whose every message was DUP is freed at its END, and the copy behind it is released
+   * - ``held_then_filled``, ``timeouts_gap_then_lost``, ``fill_between_timeouts``, ``partial_fill_reported``
+     - a held packet released after a fill; gap then lost records; a fill between the timeouts keeping the
+       gap record only; a partial fill keeping the reported state
+   * - ``heartbeat_below_head``, ``heartbeat_2_30_ahead``, ``mark_entry_tie``
+     - two holes split at a heartbeat mark with their own reveal times (T2); a heartbeat 2^30 ahead declared
+       in one lost record, and one 2^31 ahead a session fault; the entry gives the reveal on a tie
+   * - ``truncated_head_reveals``, ``entry_earlier_than_truncation``
+     - a truncating END raises the mark, and the earlier of the mark and the entry above reveals the hole
+   * - ``timeouts_zero``, ``window0_early``
+     - both timeouts zero (the early packet held, then its hole declared with the immediate reason); window 0
+       (the hole below an early packet declared at its start with the window reason)
+   * - ``loss_at_first_message``
+     - a hole due while the packet above it arrives: only the numbers below it are lost
+   * - ``window_full_below_held``, ``window_full_above_ended``, ``window_full_head_arriving``,
+       ``window_full_ready_arriving``
+     - the rows of "Window full": loss up to the packet (T3), loss up to an ended lowest entry that then
+       leaves the window, reorder drop behind an arriving lowest entry, reorder drop while a ready entry
+       arrives
+   * - ``held_copies_window1``, ``held_copies_window2``
+     - A and B copies of a held packet take one slot, at windows of 1 and 2, and in the second B's copy
+       overtakes A's
+   * - ``quota_refusal``, ``refused_first_session``
+     - a REFUSED event declares the holes below the lowest held entry (quota reason); a REFUSED event opens
+       the first session
+   * - ``late_recovery``, ``recovery_across_four_held``, ``recovery_across_alternate_held``
+     - a recovery duplicate packet counted late; one recovery packet across four held packets with gaps
+       between, and across held one-message packets at every other number
+   * - ``three_starts_one_cycle``, ``release_and_start_one_cycle``
+     - three starts in one cycle decided in line order; a start in the cycle of a release does not depend
+       on it
+   * - ``session_past_2_32``, ``session_fault``
+     - a session that crosses 2^32 with held packets on both sides; a packet 2^31 ahead dropped as stale
+   * - ``s1_session_drain``
+     - S1: the old session's lagging line sequenced during the drain and fills what the leading line lost,
+       the new session judged against its own E and streamed after the flush, an old-session packet after
+       the drain stale
+   * - ``s2_flush_heartbeat_hole``
+     - S2: a hole only a heartbeat revealed, with its gap record out, declared lost by the flush with the
+       session reason
+   * - ``s3_takeback_above_2_31``, ``s3_takeback_below_2_31``
+     - S3: a stray session, a stale packet, then the takeback at the saved E above and below 2^31 with the
+       stale numbers an ordinary hole
+   * - ``third_session_stale``, ``drain_end_meets_old_start``, ``drain_end_cuts_packet``
+     - a third session stale during a drain; a drain end and an old-session start in one cycle; an
+       old-session packet cut at the drain end
+   * - ``s4_disable_enable``
+     - S4 at the sequencer's side: a disable abandons the entries with outcomes of count 0 and DROPs the
+       arriving packet's later messages, and the enable starts a first session afresh
+   * - ``s5_skew_lead1``, ``s5_skew_lead4``, ``s5_skew_lead8``, ``s5_skew_lead20``
+     - S5: A leading by 1, 4, 8 and 20 packets; samples while fewer than 16 starts lie between the copies,
+       the expected values computed from the testbench's time base, and every lagging lookup counted
+
+Random cases
+~~~~~~~~~~~~
+
+The random cases keep their names and seeds: ``exact_w{1,2,8,64}_s{1,2,3}``, ``exact_w8_session_s{1,2}``,
+``exact_w2_session_s3``, ``exact_w8_fall_s{1,2}``, ``exact_w8_span_s{1,2}``, ``exact_w8_takeover_s{1,2}``
+(model compared), and ``race_w{1,2,8,64}_s{1,2}``, ``race_w8_session_s1``, ``recover_only_w8_s1``,
+``zero_w8_s{1,2}``, ``zero_w8_session_s3`` and ``nowindow_timeouts_s1`` (scoreboard only, because their
+timeouts fall among the events). Traffic comes in bursts with losses, reordering, truncations, heartbeats,
+recovery ranges and starts on three lines in one cycle, and B's copy now and then takes A's message cycles,
+so that messages of one number meet in one cycle. The session cases open the new session on A while B
+still sends the old one's last packets inside a drain of 300 ns. The takeover cases send A's copy slow and
+truncated while B's overtakes it. A random case fails when it has no truncation, heartbeat, three-line
+start, recovery packet or same-cycle messages, or when no hole timed out. In the exact cases the generator
+delays the rest of the traffic behind every due record that a start could otherwise meet within 24 cycles.
+
+Top-level scenarios
+~~~~~~~~~~~~~~~~~~~
+
+Feed 0 has lines A, B and recovery on ports 0, 1 and 2, and every message carries a key of its own. The
+top-level model feeds each feed's sequencer model with the PKT, MSG, END and REFUSED events of its frames
+at the cycles of the MAC model, and with the feed's CTRL writes. Admission asks the feed quota with the
+cells of the feed's packets that have no outcome yet. A port can be given its own wire speed
+(``wire_byte_ns``) in the MAC model.
 
 A disable cuts off every packet of the feed that is still open in its port. When such a packet has released
 no message by the disable's cycle, the model drops its messages from the port counters, the joins and the
@@ -139,254 +226,366 @@ rejects a scenario that places a host write between the last payload beat and th
 runner checks that the poll saw the bit set, ended after that last beat and before the cycle the model
 gives the write.
 
-At one line rate, a copy of equal message lengths that starts after the packet carrying E can never
-overtake it in numbers, because a live copy must start after E has reached its first number. Scenarios
-that need a copy running ahead (the takeover and a copy held or dropped past the head) therefore send B's
-copy with the same keys in 11-byte messages against 42-byte messages on the other line. The message that
-arrives about when the slower copy ends is made long, so that no decision depends on the order of events
-a few cycles apart.
+These scenarios are new:
 
 .. list-table::
    :header-rows: 1
 
-   * - test
-     - stimulus
-     - what it checks
-     - review finding
-   * - ``ro_recovery_after_b``
-     - A loses one packet in each of four rounds and its next packets are held. B fills the hole after the
-       gap record in two rounds and before it in two, and the recovery copy comes later still.
-     - One gap record in two rounds and no lost record, held packets released in order behind the fill,
-       the recovery copies counted as late recoveries and never joined.
+   * - scenario
+     - stimulus and check
+     - review row
+   * - ``ro_b_overtakes_a``
+     - A's port at 10GbE and B's at 25GbE with window 0: B overtakes inside each packet and its next packet
+       is at the run while A's copy is the head; nothing lost or dropped
      -
-   * - ``ro_recovery_before_b``
-     - As above, with the recovery line filling the hole and B's copy later.
-     - Recovery fills the hole (recovered flag on the stream, not joined), B's copy is a duplicate.
-     -
-   * - ``ro_heartbeat_idle``
-     - The last packet is lost on both lines, a heartbeat names the next number, then the lines are idle
-       for 57 us with timeouts of 10 us each.
-     - Gap and lost records made during the idle time, on ``now``, and the gap marker on the next packet.
-     - T2
-   * - ``ro_session_two_holes``
-     - 100-109 and 120-129 missing, 110-119 and 130-139 held on both lines, then a new session.
-     - Each hole gets one gap record and one lost record with the session reason, held packets released in
-       order, the new session's first packet held behind the flush and streamed after the old session.
-     - R7
-   * - ``ro_t1_truncated_coverer``
-     - A's held copy of 107-159 is truncated after 30 messages while B's copy, started 100 ns later, is
-       arriving.
-     - Every number delivered once, B's copy released from 137, its messages from 137 on joined.
+   * - ``ro_a_truncated_b_intact``
+     - A's copies cut inside a message now and then, B's whole: streams and joins against the model
      - T1
-   * - ``ro_t2_heartbeat_below_head``
-     - Heartbeat 153, then 206-258 held 3 us later, both lines losing 100-205.
-     - Two holes split at the heartbeat, each with its own age and records, expected never jumps to the head.
-     - T2
-   * - ``ro_t3_window1``
-     - Window 1, arrival 102, 101, 100 on one line after 99.
-     - 100 declared lost with the window reason, 101 delivered, 102 released, 100 a duplicate.
-     - T3, S4
-   * - ``ro_t3_window64``
-     - Window 64 filled with 102 to 165 in reverse order, then 101 and 100.
-     - Only 100 declared lost, 101 delivered at expected, the 64 held packets released in order.
-     - T3, S4
-   * - ``ro_window_full_above``
-     - Window 2 and a packet above the head, with the head complete and then with the head still arriving.
-     - Holes below the head lost with the window reason and the head released; then a reorder drop with its
-       ring 3 record and counter.
-     - T3
-   * - ``ro_t4_straddle``
-     - A recovery packet 153-170 over a held 161-163, and B's early 177-190 over a held 180-182.
-     - One run a packet, the passed packet freed, numbers claimed by both held packets joined twice as the
-       specification's limits allow.
+   * - ``ro_recovery_four_held``, ``ro_recovery_alternate_held``
+     - one recovery packet across four held packets with losses between, and across 20 held one-message
+       packets at every other number
      - T4
-   * - ``ro_t5_same_cycle``
-     - Early packets 120, 110 and 130 on A, B and recovery with their first messages in one cycle, then 145,
-       140 and 150 the same way, then fills. Each first message is 400 bytes long.
-     - Every packet held and released in order, no cell left, and the first messages of each group in one
-       cycle on the three ports' event buses (the run fails otherwise).
+   * - ``ro_held_copies_w1``, ``ro_held_copies_w2``
+     - A and B copies of held packets at windows 1 and 2
+     -
+   * - ``ro_loss_at_arrival``
+     - a heartbeat hole declared while the packet above it arrives
+     - T2
+   * - ``ro_session_past_2_32``, ``ro_heartbeat_2_30``
+     - a session across 2^32 with reordering; a heartbeat 2^30 ahead
+     -
+   * - ``ro_three_starts``
+     - A, B and recovery start in one cycle in six rounds (the run checks the event buses for it)
      - T5
-   * - ``ro_r6_truncated_head``
-     - B fills 100-109 while A's held 110-162 still arrives, then A's copy ends after 30 messages.
-     - The head released with its valid messages only, B's copy delivering the new hole from 140.
-     - R6
-   * - ``ro_quota_held``
-     - Admission quota of three cells taken by three held packets, then a packet that needs a fourth.
-     - The refusal record, the hole below the head lost with the quota reason, the head released.
-     -
-   * - ``ro_timeouts_zero``
-     - Losses and reordering with both timeouts zero and a window of 8.
-     - Holes declared at once with the immediate reason, nothing held.
-     -
-   * - ``ro_feed_disable``
-     - Feed 0 holds eight packets behind a loss when its CTRL is cleared, its lines keep sending for 10 us,
-       and it is enabled again. Later it is disabled twice in the middle of the second message of a packet
-       it is delivering, first with OUT_EN kept (CTRL 2) and then with CTRL 0, and enabled again after
-       each. Feed 1 carries the same keys throughout.
-     - Held packets freed with no stream and no record, the first interrupted packet streamed whole with the
-       one message it delivered and the second discarded (OUT_DISCARD 1), frames of the disabled feed
-       counted as ignored, each enable starting a session at its first packet, feed 1 unchanged.
-     -
+   * - ``ro_s1_session_drain``
+     - A leads B by 1.5 us over long and short packets, A loses the old session's last packet, DRAIN_TO 4 us
+     - S1
+   * - ``ro_s2_flush_heartbeat``
+     - heartbeat hole with its gap record out, then a session change before the recovery timeout
+     - S2
+   * - ``ro_s3_takeback_above``, ``ro_s3_takeback_below``
+     - a stray session packet, stale packets, then the takeback at E above and below 2^31
+     - S3
+   * - ``ro_s4_disable_reenable``
+     - feed 0 disabled in the middle of a long packet being written and of one being streamed, enabled again
+       2 us later; feed 1 streams on
+     - S4
    * - ``ro_s4_disable_mid_write``
-     - Feed 0's sink holds ``tready`` low from the middle of a 1,404-byte packet's stream for 6.3 us.
-       Feed 0 is disabled with CTRL 2 while port 0 still receives a packet whose only message is 1,300
-       bytes long, so it has released nothing, and B's copy of that packet starts after the disable.
-       The host then writes CTRL 3, LINES and CTRL 1, polls STATUS until ABANDONING reads 0 and writes
-       CTRL 3. Feed 0 restarts at number 500, and A later loses a packet that B carries. Feed 1 carries
-       the same keys throughout.
-     - The CTRL writes that set ENABLE and the LINES write get SLVERR while ABANDONING is set. The poll
-       sees the bit set first and clear only after the cut packet's last payload beat. The cut packet
-       gives no message, join, record or stream and counts neither TRUNCATED nor MALFORMED, and its B copy
-       is ignored. The stalled packet and the one behind it are streamed whole after the hold and ahead of
-       the new session, which starts at 500 with no gap record. The run fails unless the hold starts
-       inside a packet's stream and the enable lies where the model places it.
-     -
-   * - ``ro_aging_boundary_long``
-     - Small build, 1,452-byte messages at 10GbE, copies at exactly the domain window (and two just past it),
-       AGING_GUARD at its minimum of 5,053 units, a sweeper slot every cycle.
-     - Every copy at the window matches.
-     - T7
-   * - ``ro_random_1``, ``ro_random_2``, ``ro_random_3``
-     - 92 packets of 1 to 6 messages on fixed seeds, window 10, in bursts of four every 8 us so that every
-       gap and lost time falls where no frame arrives: independent losses on A and B, reordering of one or
-       two packets, truncations, heartbeats, recovery copies before the gap record, between the timeouts and
-       after the loss, and a session change with holes open. Feed 1 carries every message again 1.5 us
-       later. A draw whose feed 0 results change with both timeouts 3% off, or with any port's frames 25 ns
-       early or late, is replaced by the next.
-     - Every stream, record, counter and histogram against the model. The runner counts what feed 0's
-       frames exercise (truncated packets, heartbeats, recovery packets, packets that arrive below an
-       earlier first number of their line, two sessions, held packets, gap and lost records) and fails a
-       draw that misses one.
-     -
-   * - ``ro_random_5``, ``ro_random_6``
-     - As ``ro_random_1``, with B's copies 1.0 to 1.4 us behind A's instead of 250 to 450 ns, so that a B
-       copy usually arrives after A's next packets and fills holes that they revealed.
-     - As ``ro_random_1``.
-     -
-   * - ``ro_random_4``
-     - As ``ro_random_5``, on a further seed.
-     - As ``ro_random_1``. B copies whose coverer is a held recovery packet take no skew sample.
-     -
-   * - ``ro_random_7``
-     - As ``ro_random_1``, with a window of 3. Three packets find the window full and declare holes lost
-       with the window reason, and at the session change three old-session entries fill the window.
-     - As ``ro_random_1``. B's first new-session packet is a reorder drop and its numbers are declared lost
-       later.
-     - R7
-   * - ``ro_flush_window_full``
-     - As ``ro_hole_age_flush``, with the old session's held packets on A and B, so that its eight entries
-       fill the window of 8 when A's 20-29 starts the change.
-     - A's 20-29 is a reorder drop with its ring 3 record, B's 10-19 is held, the hole 1-9 is aged from B
-       and 20-29 are declared lost later.
-     - R7
-   * - ``ro_reorder_drop_partway``
-     - Window 2. B's copy of 100-170 in 11-byte messages passes A's arriving head at 151 while the window
-       is full. Later B's 210-219 starts when A's held 210-214 carries its first number and the window is
-       full.
-     - B dropped from 151 with a reorder-drop record for 151 and count 20, then B's 210-214 DUP and 215-219
-       DROP with a record for 215 and count 5. REORDER counts 2.
-     - T3
-   * - ``ro_hole_age_flush``
-     - Both timeouts 5 us. A session change flushes four holes and four held packets on A. A's 20-29 of
-       the new session starts the change and B's 10-19 comes 15 ns later, inside the flush.
-     - Both held, and the hole 1-9 of the new session aged from A's earlier packet time.
-     - T2
-   * - ``ro_timeouts_zero_handover``
-     - Both timeouts zero, window 8. In seven rounds A sends two packets of ten messages back to back and B
-       sends the same twenty numbers in one packet, 0 to 22 ns behind A.
-     - B's copy reaches the first number of A's second packet first and delivers it with the rest of its
-       range (first index 10, count 10), A's second packet is a duplicate, no number is declared lost, and
-       each round takes one skew sample from B's message 0.
-     - R5
+     - feed 0's sink stalled inside a stream, feed 0 disabled while port 0 still receives a packet that has
+       released nothing, B's copy of it after the disable; enable and LINES writes refused while
+       ABANDONING is set, the enable after a poll of STATUS, a restart at number 500; the cut packet gives
+       no message, join, record, stream or TRUNCATED count, and the stalled packets stream ahead of the
+       new session
+     - S4
+   * - ``ro_s5_skew_leads``
+     - three feeds whose A line leads by 1, 4 and 20 packet times; skew histograms against the model
+     - S5
 
-Known failures among the reorder scenarios:
+The earlier reorder scenarios (``ro_recovery_after_b`` to ``ro_timeouts_zero_handover``, and those in
+``TOP_KNOWN_FAIL``) keep their stimulus and seeds and take their expectations from the new model. The
+random scenarios ``ro_random_1`` to ``ro_random_7`` keep their seeds and now send B's copy with A's now and
+then, so that their messages meet in one cycle; a draw must also truncate a copy.
 
-.. list-table::
-   :header-rows: 1
+What has not run
+~~~~~~~~~~~~~~~~
 
-   * - test
-     - stimulus
-     - what it checks
-     - seen on the merged sequencer
-     - review finding
-   * - ``ro_t4_two_held``
-     - B alone sends 153-175 over A and B's held 161-163 and 166-168. Then B sends 181-190 over held
-       184-185 and 188-195.
-     - One run a packet through both held ranges, the claimed numbers DUP on the owner and joined once, the
-       second held packet passed in the first round and released from 191 in the second.
-     - Streams equal the model, but the owner's copies of 166-168 and 188-190 get DELIVER and are joined a
-       second time (port 1 JOINED 28 against 22, six bank duplicates).
-     - T4
-   * - ``ro_takeover_truncated_owner``
-     - A's 100-219 in 42-byte messages is the owner and is truncated after 129. B's copy in 11-byte
-       messages, 50 ns later, has received 190 when A ends.
-     - B takes over at A's END, delivers 130-190 at once without joining them and 191-219 with DELIVER, in
-       one outcome from index 30. No record.
-     - A gap and a lost record for 130-190, and B's outcome starts at 191 with the gap flag.
-     - R5
-   * - ``ro_takeover_truncated_head``
-     - A's held 110-200 in 42-byte messages, truncated after 129. Recovery fills 100-109 while it arrives,
-       and B's copy of 100-200 in 11-byte messages has received 141 when A ends.
-     - The head released with 110-129, then B takes over, delivers 130-141 at once and the rest with
-       DELIVER, in one outcome from index 30. No record.
-     - A gap and a lost record for 130-141, and B's outcome starts at 142 with the gap flag.
-     - R6
-   * - ``ro_m2_carried``
-     - Recovery's 110-150 held and arriving when A fills 100-109. A's 151-160 is then held, and B's copy of
-       100-170 in 11-byte messages passes the head at 151.
-     - B's 151-160 DUP because A's entry carries them, B held from 161 with its messages joined, A's
-       151-160 joined, B's entry released from 110 at its END. No late recovery.
-     - 151-160 are joined from B's copy and not from A's held packet, and LATE_RECOV counts 1.
-     -
-   * - ``ro_session_arriving``
-     - A's held 110-160 of the old session, whose message 130 is 400 bytes long, is still arriving when
-       B's first packet of a new session starts.
-     - The hole 100-109 declared lost with the session reason, A's packet cut at 129 and released with
-       20 messages, B's packet held behind the flush and released from the new session's START_SEQ.
-     - The records match, but A's packet is released with 110-160, because the flush waits for its END.
-     - R7
-   * - ``ro_hole_age_falling``
-     - Both timeouts 5 us. A's early 130-139 waits behind a long duplicate frame on its port, so its PKT
-       comes after B's early 120-129 while its packet time is 200 ns earlier. A second round does the same
-       with 150 and 160, and recovery fills part of the hole before its gap record.
-     - Gap and lost records for 100-119 and for 145-149 with A's packet time and line.
-     - Both holes are aged from B's packet, so the records carry B's time and line and come 200 and 150 ns
-       late.
-     - T2
-   * - ``ro_heartbeat_far``
-     - A heartbeat 2^20 numbers ahead of E on A and B, then B's copy of the first ten missing numbers 2 us
-       later, well before the gap timeout of 20 us.
-     - B's copy delivered and joined, the rest of the hole declared lost with reason TIMEOUT during the
-       idle time.
-     - The whole hole is declared lost at once with reason WINDOW, so B's copy is a duplicate.
-     - T2
-   * - ``ro_session_long``
-     - Timeouts of 2 us. Four heartbeats of at most 2^30 numbers take E from 11 to 2^32 - 20, then held
-       packets and fills on both sides of 2^32 + 1, where a number's distance from the session's first
-       number passes 32 bits. The keys are the numbers themselves.
-     - Every number from 2^32 - 20 on delivered in order, no record after the heartbeat holes.
-     - The heartbeat holes are declared at once with reason WINDOW, and past 2^32 the sequencer's checker
-       fires (E goes back, a lost record whose last number is below its first), and two packets are never
-       streamed.
-     -
+None of the sequencer cases and none of the reorder scenarios has run against the new sequencer, which is
+being written at the same time. ``test-model`` passes. The generator and testbench ran once against the
+reorder build only to show that every case builds, runs and is compared: 79 case files, of which the
+directed cases whose rules the two builds share pass and the others differ as the changed rules predict.
+The top-level scenarios ran with ``run_scenario.py --model-only``, which builds the pcap and the model's
+expectations and checks the stimulus needs. ``ro_s4_disable_reenable`` enables the feed again after a fixed
+2 us, and ``ro_s4_disable_mid_write`` waits for STATUS.ABANDONING to clear. The Murphi models'
+counterexamples are not yet directed cases, because none had been published when these cases were written.
 
-The throughput test (``test-throughput``) runs with a window of 64 on every feed, ``REORDER_TO`` 20 us and
-``RECOVER_TO`` 100 us. It passed on the sequencer without the held index, with the figures under "Measured
-targets" below.
+Murphi models
+-------------
+
+Two Murphi models check the sequencer's rules as the interface specification gives them ("Line arbiter and
+sequencer"), and a third checks the join bank's pipeline. ``make model`` translates each with rumur,
+compiles the checker with ``-O2 -mcx16`` and runs it on four threads (``THREADS`` in ``dv/murphi/Makefile``).
+A model passes only when its checker reports no error. A failed assertion or invariant, a stuttering state
+other than the end of the run, and a cover statement that is never reached are all errors. Every rule case of
+the two sequencer models has its own cover statement. Fields that are idle (a closed packet, an empty index
+slot, a closed session context) are undefined, so that they do not multiply the states.
+
+Neither model is connected to the RTL. Each counterexample is written down below as a short case with the name
+of the unit test it should become.
 
 Feed-protocol model
 ~~~~~~~~~~~~~~~~~~~
 
-The interface specification lists what the feed-protocol model leaves out of the rules (section "Findings of
-the protocol model"). We read ``dv/murphi/feed_protocol.m`` for what it leaves out of the checks as well:
+``dv/murphi/feed_protocol.m`` runs one feed at message level. One rule is one clock cycle, in which any subset
+of lines A, B and R sends its next event (PKT, heartbeat, MSG or END). Inside a rule the steps follow the
+specification's order: messages on A, B and R, ENDs, the release or flush step, then starts and heartbeats on
+A, B and R. The other events are free rules that fire between cycles: a packet lost or truncated on any line,
+a heartbeat, the reorder and recovery timeouts, a quota refusal, the drain end, the current session falling
+silent, a retransmission on R and a line changing session. A free rule between two cycles stands for an idle
+cycle in which only that step acts, which the specification allows, so timeouts and the drain end are checked
+whenever they fire and not when they are due.
 
-* Outcomes are only counted. Their first index and count, their order on the port and their flags (gap,
-  held, recovered, truncated) are not modelled, so the order of the runs is checked only by the proof and
-  the checker.
-* Lost records carry a range and no reason, line or packet time.
-* Verdicts are given in the cycle of their message, with no verdict delay.
-* The model is not connected to the RTL. Its two counterexamples are to become directed cases of the
-  sequencer testbench.
+The sequencer side keeps a current and an old session context (E, the received and lost numbers at or above
+E, the heartbeat mark and the end of the reported gap), the previous session with its saved E, and an index of
+four entries in start order. It follows the specification's rules for the run end R, early and duplicate
+packets, copies, window full, holes from R + 1, E skipping lost records, the head by start order, passes,
+truncated ENDs raising the mark, the drain with old-session packets cut at its end, the flush, stale packets
+and the takeback. Two rules differ from the specification and are proposed as fixes (cases
+``seq_window_copy_keeps_slot`` and ``seq_cut_outcome_at_end`` below): window slots are counted in the first
+numbers of waiting early entries, and a count-0 outcome of an entry freed or passed before its packet's END
+waits for that END.
+
+Numbers run from 1 to 3 in every session and ``START_SEQ`` is 1. One run starts from seven set-ups. A fault is
+a packet lost or truncated at any message, on any line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - set-up
+     - window
+     - A and B send
+     - R sends
+     - faults
+     - heartbeats
+     - also
+   * - reorder
+     - 2
+     - (1) (2,3)
+     - (1,2,3)
+     - 2
+     - 1
+     -
+   * - cuts
+     - 2
+     - A (1,2) (3), B (1) (2,3)
+     - (2)
+     - 2
+     - 0
+     -
+   * - single
+     - 1
+     - (1) (2) (3)
+     - (2)
+     - 2
+     - 1
+     -
+   * - no window
+     - 0
+     - (1,2) (3)
+     - (3)
+     - 1
+     - 0
+     -
+   * - at once
+     - 2
+     - (1) (2,3)
+     - (2)
+     - 2
+     - 1
+     - both timeouts 0, so a hole gets its gap and lost records together
+   * - session
+     - 1
+     - (1) (2) in sessions 1 and 2
+     - none
+     - 2
+     - 1
+     - A changes to session 2, then B when it likes; drain and flush
+   * - takeback
+     - 2
+     - (1) (2)
+     - none
+     - 1
+     - 0
+     - one stray packet (1) of session 2 on A, one silence of the current session
+
+A scoreboard beside the sequencer works out first arrival on its own: a number is a first copy when no kept
+packet of its session has received it and it is neither streamed nor lost. The model checks that:
+
+* every verdict of a kept or duplicate packet agrees with first arrival, three messages of one number in one
+  cycle included;
+* each number is joined at most once, and joined exactly when its first copy is on A or B;
+* each number is streamed at most once, in increasing order, only when a packet received it, and an old
+  session's numbers ahead of the new session's;
+* every number below E is streamed or inside exactly one lost record and never both, and no number at or above
+  E is streamed;
+* a lost number was never received or joined and was in a gap record first, and no number is in two gap
+  records;
+* every received number at or above E is carried by an index entry, so every joined number is streamed;
+* every admitted packet gets exactly one outcome, a release only once the packet's range is final and a
+  count-0 outcome only after its END;
+* the waiting first numbers never exceed the window, and early entries never exceed three times the window
+  (one entry a line for each waiting first number);
+* a packet that starts at or below R + 1 is dropped only when the index is full, so ``WINDOW`` 0 drops or
+  loses nothing that follows the settled numbers;
+* a flush step always has a release, a pass, a hole or its end to do;
+* no state other than the end of the traffic is stuck, and the end has every entry released or freed.
+
+The index of four entries is reached: a start that finds it full is a reorder drop, which the model covers.
+In the specification the index holds 80 entries for a window of 64.
+
+Coverage-list model
+~~~~~~~~~~~~~~~~~~~
+
+``dv/murphi/coverage_list.m`` follows one session's coverage list and the lines' cursors cycle by cycle. The
+list is a sorted array of disjoint intervals of the settled numbers at or above E, and intervals that touch are
+merged. Each line's cursor holds the highest number up to which the line's next messages are settled (hi),
+whether hi ends the interval before it, and the position of the next interval, whose first number is the
+second compare (nx).
+
+* A start waits for the one search port of the feed, which serves one start a cycle, oldest first and in line
+  order within a cycle. A line's messages wait until its start has been searched.
+* A message is a first copy unless it is below E, at or below hi, equal to nx, or equal to a first copy of a
+  line before it in the same cycle. Its cursor then moves into the next interval, or the list extends an
+  interval, merges two, lowers one or inserts one.
+* Every change is broadcast to every cursor, a cursor searched in the same cycle included.
+* A release moves E over received numbers and then past lost ones, which trims or drops the head interval.
+* A loss declares from R + 1 to a number chosen freely, as a hole timer with an old view would, and is cut at
+  the first interval above R + 1 as the list stands after the messages of its cycle. It either moves E or
+  extends the interval that starts at E.
+
+Line A sends two packets (first number 1 or 2, then 3 or 4), B one (1 or 3) and R one (2 or 4), each up to
+number 4 and ended at any message. One release and one loss fire at any cycle boundary. The list holds two
+intervals, the most that four numbers need, and the model covers the list reaching them. It checks that:
+
+* every verdict agrees with first arrival on plain sets of received and lost numbers, updated in line order;
+* the list update of each message agrees with its verdict;
+* the list holds exactly the settled numbers at or above E, merged;
+* every cursor agrees with the list: its next messages up to hi are settled, hi + 1 is settled only when it
+  equals nx, nx is the first interval above hi, and hi ends the interval before it when the cursor says so;
+* the list never holds more intervals than packets that received a number at or above E, which is at most one
+  interval per index entry;
+* a release never moves R + 1, and a loss never declares a received number.
+
+Runs
+~~~~
+
+``make model`` on this machine, shared with other jobs at a load of about 25 on eight cores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - states
+     - rules fired
+     - checker time
+   * - feed protocol
+     - 1,087,068
+     - 5,362,206
+     - 70 s
+   * - coverage list
+     - 399,726
+     - 3,327,242
+     - 30 s
+   * - bank pipeline
+     - 56,988
+     - 512,892
+     - 3 s
+
+The whole target, translation and compilation included, took 2 min 39 s.
+
+We planted faults by hand in copies of the models outside the repository. Each was caught in a few steps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - fault
+     - caught by
+   * - feed protocol
+     - the release step releases a head that is still arriving
+     - an outcome before the packet's range is final (B starts 1, and B's entry goes in the cycle of its message)
+   * - feed protocol
+     - verdicts ignore the messages of the other lines in the same cycle
+     - a verdict that differs from first arrival (A and B send message 1 in one cycle, and both are received)
+   * - coverage list
+     - no forwarding of a first copy to a later line in the same cycle
+     - a verdict that differs from first arrival
+   * - coverage list
+     - an insert is not broadcast to cursors above it
+     - a cursor that disagrees with the list
+   * - coverage list
+     - a loss takes R + 1 from the cycle before and acts after the messages of its own cycle
+     - a received number declared lost
+
+What the models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Packet times, reveal times, ages and the delays of the hole timer, the release step and the record and
+  outcome queues. Timeouts and the drain end fire at any time, and the queues never fill.
+* Windows above 2, numbers above 3 in the feed-protocol model and above 4 in the coverage model, reordering
+  inside one line, and more than one retransmission.
+* Feed disable and enable, the skew history, counters, REFUSED events as session events, session faults, the
+  key base and distances past 2^31.
+* Outcome fields other than the count, and record fields other than the range. Reasons are not checked.
+* In the coverage model, sessions, the index and the hole rules. Losses and releases there are free, which
+  is more than the specification allows. Several list changes in one cycle are applied one after another in
+  line order, and the verdict latency and the cycles between a start and its first message are not modelled.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Each case gives the events by cycle and line (c1 is the first cycle, a number in parentheses is a packet's
+range) and the outcome that the unit test should expect. The first two were found in the feed-protocol model
+against the architecture's rules, before the specification was written, and the specification's rules avoid
+them. The next four come from the specification's rules: a limit, a consequence worth a test, and two faults
+with the fix that the model uses. The last three come from the coverage model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test case
+     - events
+     - expected
+     - origin
+   * - ``seq_window_copy_counts``
+     - Window 1. c1: B (1). A loses (1). c2: A (2), R (2), the copy. c3: R message 2, received before A's. c4:
+       R END.
+     - R's copy ends with a first copy and takes no slot, so one first number (2) waits in a window of 1.
+       Under "a copy counts from its END" R's (2) took a second slot.
+     - architecture, window with copies
+   * - ``seq_window0_contiguous_start``
+     - Window 0. c1: B (1,2). c2: B message 1. A loses (1,2). c3: B message 2, A (3), before B's END.
+     - A's (3) starts at R + 1, so it is not early, takes no slot and gets DELIVER. Nothing is lost or dropped
+       and the stream is 1, 2 from B, then 3 from A. As early above E it was a reorder drop, and the
+       architecture's window-full rule would have declared the received 1 and 2 lost.
+     - architecture, ``WINDOW`` 0
+   * - ``seq_slow_head_stack``
+     - Window 1. c1: A (1), B (1). c2: B message 1. c3: B END. c4: B (2), R (2). c5: B message 2. c6: B END. A
+       sends nothing yet.
+     - A's (1) is the head until its END. B's (1), B's (2) and R's (2) wait behind it, so B's (3) at c7 finds
+       the model's four-entry index full and is a reorder drop, although 3 = R + 1. With 80 entries the same
+       needs 16 such packets behind one slow head.
+     - specification, head by start order (a limit)
+   * - ``seq_first_session_line_order``
+     - A loses (1). c1: A (2,3), B (1).
+     - A's start opens the session at E = 2. B's message 1 is DUP, is not joined, and gets no record.
+     - specification, first session
+   * - ``seq_window_copy_keeps_slot``
+     - Window 1. c1: B (1). A loses (1). c2: A (2), R (2), the copy. c3: A's (2) ends truncated before its
+       first message. c4: A (3).
+     - A's (2) is freed at its END and R's copy keeps its slot, so A's (3) finds the window full and, B's (1)
+       still arriving, is a reorder drop. As the specification stands, A's (3) takes a slot and two first
+       numbers (2 and 3) wait with a window of 1.
+     - specification, window slots
+   * - ``seq_cut_outcome_at_end``
+     - Window 1. c1: A (1) of session 2 and B (1) of session 1. A's start opens session 2, and B's then starts
+       session 1, so session 2 drains. The drain ends before A's first message.
+     - A's packet is cut with nothing received. Its count-0 outcome is sent at A's END, and the flush does not
+       wait for it. As the specification stands, the outcome frees the cells while A's writer still owns them.
+     - specification, drain end (S1, S4)
+   * - ``cov_insert_below_cursors``
+     - c1: B (3), R (4). c2: A (1). c3, c4: idle while the starts are searched. c5: A message 1.
+     - A's first copy of 1 makes a new interval below the cursors of B and R, which both move past it. B's 3
+       and R's 4 are first copies later.
+     - coverage model, broadcast of an insert
+   * - ``cov_same_cycle_number``
+     - B and R are at number 2 with cursors that do not cover it. One cycle: B message 2, R message 2.
+     - B's is a first copy and is joined. R's is DUP through the same-cycle compare with B.
+     - coverage model, same-cycle compare
+   * - ``cov_loss_same_cycle``
+     - c1: A (1), R (4). c2: B (1). The hole timer sees R + 1 = 1. c3: A message 1, and the loss acts.
+     - A's message 1 is a first copy. The loss takes R + 1 after the messages of its cycle (2) and declares
+       nothing below the next interval, so 1 is never both received and lost.
+     - coverage model, a loss in the cycle a message of its number arrives
 
 Sequencer proof
 ---------------

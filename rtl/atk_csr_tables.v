@@ -64,7 +64,7 @@ module atk_csr_tables #(
 
   wire port_hit = in_port && port_index < NUM_PORTS && port_word <= 2'd1;
   wire feed_hit = in_feed && feed_index < NUM_FEEDS &&
-      (feed_word <= 4'd8 || feed_word == FEED_STATUS);
+      (feed_word <= 4'd9 || feed_word == FEED_STATUS);
   wire group_hit = in_group && group_index < NUM_GROUPS && group_word <= 2'd2;
   wire template_hit = in_template && template_index < NUM_TEMPLATES && template_word <= 3'd5;
   wire domain_hit = in_domain && domain_index < NUM_DOMAINS && domain_word <= 3'd5;
@@ -139,7 +139,8 @@ module atk_csr_tables #(
         end
         4'd6: feed_write[`ATK_FT_REORDER_TO] = data;
         4'd7: feed_write[`ATK_FT_RECOVER_TO] = data;
-        default: feed_write[`ATK_FT_SILENCE_TO] = data;
+        4'd8: feed_write[`ATK_FT_SILENCE_TO] = data;
+        default: feed_write[`ATK_FT_DRAIN_TO] = data;
       endcase
     end
   endfunction
@@ -510,10 +511,11 @@ module atk_csr_tables #(
       4'd5: feed_word_view = feed_sequence[63:32];
       4'd6: feed_word_view = feed_entry_reg[`ATK_FT_REORDER_TO];
       4'd7: feed_word_view = feed_entry_reg[`ATK_FT_RECOVER_TO];
+      4'd8: feed_word_view = feed_entry_reg[`ATK_FT_SILENCE_TO];
       // Read a cycle after the table words, so that a read started right after
       // a disable already sees the ports' marks.
       FEED_STATUS: feed_word_view = {31'd0, feed_abandoning[feed_sel_reg]};
-      default: feed_word_view = feed_entry_reg[`ATK_FT_SILENCE_TO];
+      default: feed_word_view = feed_entry_reg[`ATK_FT_DRAIN_TO];
     endcase
 
     case (word_reg[1:0])

@@ -67,6 +67,11 @@
 `define ATK_VD_HELD 2'd2
 `define ATK_VD_DROP 2'd3
 
+// SEQUENCER LIMITS
+`define ATK_SEQ_WINDOW_MAX 64
+`define ATK_SEQ_INDEX 80   // index entries a feed, both sessions and the insert stage
+`define ATK_SEQ_HISTORY 16   // A/B skew history, packet starts a feed
+
 // PACKET OUTCOME BUS (sequencer to buffer queue manager)
 `define ATK_PO_CELL 9:0
 `define ATK_PO_FIRST 25:10  // first delivered index
@@ -166,7 +171,8 @@
 `define ATK_FT_REORDER_TO 141:110 // ns, 0 declares holes at once
 `define ATK_FT_RECOVER_TO 173:142 // ns
 `define ATK_FT_SILENCE_TO 205:174 // ns, previous session taken back after
-`define ATK_FT_W 206
+`define ATK_FT_DRAIN_TO 237:206 // ns, old session kept open after a change
+`define ATK_FT_W 238
 // template table, 64 entries
 `define ATK_TT_VALID 0
 `define ATK_TT_FEED 5:1

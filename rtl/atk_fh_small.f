@@ -29,21 +29,16 @@ rtl/atk_record_writer.v
 rtl/atk_ring_dma.v
 rtl/atk_ring_dma_axi.v
 rtl/atk_rr_arb.v
-rtl/atk_seq_measure.v
-rtl/atk_seq_skew.v
+rtl/atk_seq_lines.v
+rtl/atk_seq_session.v
+rtl/atk_seq_coverage.v
 rtl/atk_seq_verdicts.v
-rtl/atk_seq_counters.v
-rtl/atk_seq_outcome.v
-rtl/atk_seq_records.v
-rtl/atk_seq_hole_timer.v
-rtl/atk_seq_holes.v
-rtl/atk_seq_insert.v
 rtl/atk_seq_index.v
-rtl/atk_seq_held.v
-rtl/atk_seq_decide_held.v
-rtl/atk_seq_decide.v
-rtl/atk_seq_feed.v
+rtl/atk_seq_holes.v
 rtl/atk_seq_release.v
+rtl/atk_seq_records.v
+rtl/atk_seq_skew.v
+rtl/atk_seq_outcomes.v
 rtl/atk_sequencer.v
 rtl/atk_skid.v
 rtl/atk_stats_lane.v

@@ -1,309 +1,432 @@
-// Open hole, heartbeat mark, timeouts and gap and lost records of one feed.
+// Holes above the run end, their timeouts and records, the heartbeat marks and the flush of an old session.
 `include "atk_defs.vh"
 
-module atk_seq_holes #(
-    parameter integer FEED   = 0,
-    parameter integer SEQ_W  = 64,
-    parameter integer REL_W  = 20,
-    parameter integer WIDE_W = 24,
-    parameter integer KEY_W  = 32
-) (
-    input wire clk,
-    input wire rst,
-    input wire [`ATK_TQ_W-1:0] now_tq,
-    input wire [31:0] reorder_to,
-    input wire [31:0] recover_to,
-    input wire [6:0] window,
-    input wire [SEQ_W-1:0] expected,
-    input wire live_at_expected,
-    // the delivering message of the cycle
-    input wire win_valid,
-    input wire [1:0] win_line,
-    input wire signed [WIDE_W-1:0] win_dist,  // number minus expected
-    input wire [SEQ_W-1:0] win_number,
-    input wire [`ATK_TQ_W-1:0] win_tq,
-    // the heartbeat taken in a cycle with no delivery
-    input wire hb_valid,
-    input wire [1:0] hb_line,
-    input wire signed [REL_W-1:0] hb_dist,  // number minus expected
-    input wire [SEQ_W-1:0] hb_number,
-    input wire [`ATK_TQ_W-1:0] hb_tq,
-    // head of the held index, registered from the state a cycle back
-    input wire held_valid,  // head above expected
-    input wire signed [REL_W-1:0] held_dist,  // head first number minus expected
-    input wire [SEQ_W-1:0] held_number,
-    input wire [1:0] held_line,
-    input wire [`ATK_TQ_W-1:0] held_tq,
-    input wire [2:0] ins_valid,  // packets entering the held index
-    input wire [3*KEY_W-1:0] ins_key,
-    input wire [3*`ATK_TQ_W-1:0] ins_tq,
-    input wire [KEY_W-1:0] expected_key,  // expected in index keys
-    input wire hold,  // no timeout step this cycle
-    input wire force_loss,  // declare the hole lost now
-    input wire [2:0] force_reason,
-    input wire advance_valid,  // a release moved expected
-    input wire signed [REL_W-1:0] advance_step,
-    input wire [2:0] drop,  // DROP verdicts of reorder drops, by line
-    input wire [2:0] drop_start,  // packet starts, by line
-    input wire [3*SEQ_W-1:0] drop_first,
-    input wire [3*`ATK_CNT16_W-1:0] drop_count,
-    input wire [3*`ATK_PORT_W-1:0] drop_port,
-    input wire [3*`ATK_TQ_W-1:0] drop_tq,
-    input wire restart,  // a session starts
-    input wire flushing,  // the old session is flushed, with the session reason
-    input wire clear,  // feed disabled
-    output wire immediate,
-    output reg hole_open,
-    output reg signed [REL_W-1:0] hole_dist,  // heartbeat mark minus expected
-    output wire [SEQ_W-1:0] lost_mark,  // end of the hole plus one
-    output wire signed [REL_W-1:0] lost_dist,  // lost_mark minus expected
-    output wire lost_fire,  // expected moves to lost_mark unless busy
-    output wire m_rec_valid,
-    output wire [`ATK_RING_W-1:0] m_rec_ring,
-    output wire [`ATK_REC_W-1:0] m_rec_data,
-    output wire cnt_gap,
-    output wire cnt_lost
+module atk_seq_holes (
+    input  wire                   clk,
+    input  wire                   rst,
+    input  wire                   feed_enable,
+    input  wire [           31:0] reorder_to,
+    input  wire [           31:0] recover_to,
+    input  wire [  `ATK_TQ_W-1:0] now_tq,
+    input  wire [  `ATK_TQ_W-1:0] event_now,          // block time of the start stage
+    input  wire                   front_ctx,
+    input  wire                   flush,              // the front context is an old session's
+    output reg                    flush_done,
+    input  wire                   init_valid,
+    input  wire                   init_ctx,
+    input  wire [           65:0] expected_key,
+    input  wire [          127:0] expected_full,
+    // run ends from the index
+    input  wire [           65:0] run_key,            // R + 1 of each context
+    input  wire [            1:0] run_steady,
+    input  wire [            1:0] arriving,           // a ready entry is still arriving
+    input  wire                   events_now,         // a start, heartbeat, refusal or end in this cycle
+    // heartbeats, four cycles after the port
+    input  wire [            2:0] hb_valid,
+    input  wire [            2:0] hb_ctx,
+    input  wire [            2:0] hb_drop,
+    input  wire [           98:0] hb_key,
+    input  wire [3*`ATK_TQ_W-1:0] hb_tq,
+    // truncated ends, in step with the starts of their port cycle
+    input  wire [            2:0] trunc_valid,
+    input  wire [            2:0] trunc_ctx,
+    input  wire [           98:0] trunc_key,
+    input  wire [            5:0] trunc_line,
+    input  wire [3*`ATK_TQ_W-1:0] trunc_tq,
+    // index scan
+    input  wire                   scan_busy,
+    input  wire                   above_valid,        // an entry that is not ready
+    input  wire [           32:0] above_key,          // lowest first number of those
+    input  wire [            1:0] reveal_line,        // earliest start among them
+    input  wire [  `ATK_TQ_W-1:0] reveal_tq,
+    input  wire [  `ATK_TQ_W-1:0] reveal_arrival,
+    input  wire                   front_empty,
+    // a loss at a start or a refusal, decided by the index
+    input  wire                   start_loss_valid,
+    input  wire [           32:0] start_loss_from,
+    input  wire [           32:0] start_loss_to,
+    input  wire [            2:0] start_loss_reason,
+    input  wire [            1:0] start_loss_line,
+    input  wire [  `ATK_TQ_W-1:0] start_loss_tq,
+    output wire                   start_loss_room,    // records and skips can take a loss now
+    // a loss of the hole timer or the flush, taken in this cycle
+    output reg                    timer_loss_valid,
+    output reg  [           32:0] timer_loss_from,
+    output reg  [           32:0] timer_loss_to,
+    input  wire                   skip_room,
+    // gap and lost records
+    input  wire [            2:0] hole_count,         // holes in the record queue
+    output reg                    lost_valid,
+    output reg                    lost_gap,
+    output reg  [            2:0] lost_reason,
+    output reg  [           63:0] lost_first,
+    output reg  [           32:0] lost_span,
+    output reg  [            1:0] lost_line,
+    output reg  [  `ATK_TQ_W-1:0] lost_tq,
+    output reg                    gap_valid,
+    output reg  [           63:0] gap_first,
+    output reg  [           32:0] gap_span,
+    output reg  [            1:0] gap_line,
+    output reg  [  `ATK_TQ_W-1:0] gap_tq
 );
 
+  localparam integer LINES = 3;
+  localparam integer K_W = 33;
   localparam integer TQ_W = `ATK_TQ_W;
-  localparam signed [REL_W-1:0] REL_MAX = {1'b0, {(REL_W - 1) {1'b1}}};
-  localparam signed [WIDE_W-1:0] WIDE_MAX = {{(WIDE_W - REL_W) {1'b0}}, REL_MAX};
-  localparam signed [WIDE_W-1:0] WIDE_MIN = {{(WIDE_W - REL_W) {1'b1}}, -REL_MAX};
+  localparam [2:0] HOLES = 3'd4;
 
-  function automatic signed [REL_W-1:0] clamp_wide;
-    input signed [WIDE_W-1:0] value;
+  function automatic below_key;
+    input [K_W-1:0] left;
+    input [K_W-1:0] right;
+    reg [K_W-1:0] difference;
     begin
-      if (value > WIDE_MAX) clamp_wide = REL_MAX;
-      else if (value < WIDE_MIN) clamp_wide = -REL_MAX;
-      else clamp_wide = value[REL_W-1:0];
+      difference = left - right;
+      below_key  = difference[K_W-1];
     end
   endfunction
 
-  function automatic signed [WIDE_W-1:0] widen;
-    input signed [REL_W-1:0] value;
-    begin
-      widen = {{(WIDE_W - REL_W) {value[REL_W-1]}}, value};
-    end
-  endfunction
+  // HEARTBEAT MARKS
+  // One mark a context: the highest number announced above R + 1, and the
+  // earliest heartbeat or truncated end among those that raised it. The
+  // mark after this cycle's events is also what a loss of this cycle is cut
+  // at.
+  reg [1:0] mark_valid_reg;
+  reg [K_W-1:0] mark_key_reg[0:1];
+  reg [TQ_W-1:0] mark_arrival_reg[0:1];
+  reg [TQ_W-1:0] mark_tq_reg[0:1];
+  reg [1:0] mark_line_reg[0:1];
 
-  // STATE
-  reg [SEQ_W-1:0] mark;  // heartbeat mark
-  reg reported_reg;  // a gap record covers expected
-  reg signed [REL_W-1:0] reported_dist_reg;  // end of that gap record plus one minus expected
-  wire reveal_valid;  // the timer holds the revealing time of the open hole
-  wire [TQ_W-1:0] reveal_tq;
-  wire [1:0] reveal_line;
-  wire gap_due;
-  wire lost_due;
-  reg mark_load;
-  reg mark_raise;
-  reg hb_at_once;
-  wire zero_timeouts;
-  wire [2:0] loss_reason = zero_timeouts ? `ATK_LR_IMMEDIATE : `ATK_LR_WINDOW;
+  reg [1:0] mark_valid_next;
+  reg [K_W-1:0] mark_key_next[0:1];
+  reg [TQ_W-1:0] mark_arrival_next[0:1];
+  reg [TQ_W-1:0] mark_tq_next[0:1];
+  reg [1:0] mark_line_next[0:1];
 
-  // HOLE END
-  // The hole ends below the lower of the heartbeat mark and the held head.
-  wire head_below = held_valid && (!hole_open || held_dist < hole_dist);
-  wire eff_open = hole_open || held_valid;
-  wire signed [REL_W-1:0] eff_dist = head_below ? held_dist : hole_dist;
-  wire [SEQ_W-1:0] eff_mark = head_below ? held_number : mark;
-
-  // Timeouts do not act during a flush. A timeout or flush step waits for
-  // room in the hole queue, and a window or quota loss does not.
-  wire hole_busy;
-  wire timed_loss = (lost_due && !flushing) || (force_loss && flushing);
-  assign lost_fire = eff_open && reveal_valid && (timed_loss || force_loss) &&
-      !live_at_expected && !hold && !(timed_loss && hole_busy);
-  assign lost_mark = eff_mark;
-  assign lost_dist = eff_dist;
-
-  // EVENTS
-  // A delivery goes first, then a heartbeat, then the timeouts.
-  reg rec_push;
-  reg rec_gap;
-  reg rec_lost;
-  reg [2:0] rec_reason;
-  reg [SEQ_W-1:0] rec_next;
-  reg [1:0] rec_line;
-  reg [TQ_W-1:0] rec_tq;
-  reg split_push;
-  reg open_mid;
-  reg reported_mid;
-  reg signed [REL_W-1:0] dist_mid;
-  reg signed [REL_W-1:0] reported_dist_mid;
-  reg [SEQ_W-1:0] mark_mid;
-
-  always @(*) begin : events
-    rec_push = 1'b0;
-    rec_gap = 1'b0;
-    rec_lost = 1'b1;
-    rec_reason = `ATK_LR_IMMEDIATE;
-    rec_next = expected;
-    rec_line = 2'd0;
-    rec_tq = {TQ_W{1'b0}};
-    split_push = 1'b0;
-    open_mid = hole_open;
-    reported_mid = reported_reg;
-    dist_mid = hole_dist;
-    reported_dist_mid = reported_dist_reg;
-    mark_mid = mark;
-    mark_load = 1'b0;
-    mark_raise = 1'b0;
-    hb_at_once = hb_valid && (immediate || hb_dist == REL_MAX);
-
-    if (win_valid) begin
-      // With the mark below the winner, the hole up to the mark and the rest
-      // up to the winner are declared one after the other.
-      if (win_dist > 0) begin
-        rec_push = 1'b1;
-        rec_gap = !reported_reg;
-        rec_reason = loss_reason;
-        rec_next = win_number;
-        rec_line = win_line;
-        rec_tq = win_tq;
-        if (eff_open && reveal_valid) begin
-          rec_line = reveal_line;
-          rec_tq   = reveal_tq;
-          if (win_dist >= widen(eff_dist)) rec_next = eff_mark;
-          split_push = win_dist > widen(eff_dist);
+  always @(*) begin : marks
+    integer ctx;
+    integer line;
+    reg [K_W-1:0] run;
+    reg [K_W-1:0] key;
+    for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
+      run = run_key[ctx*K_W+:K_W];
+      mark_valid_next[ctx] = mark_valid_reg[ctx] && below_key(run, mark_key_reg[ctx]);
+      mark_key_next[ctx] = mark_key_reg[ctx];
+      mark_arrival_next[ctx] = mark_arrival_reg[ctx];
+      mark_tq_next[ctx] = mark_tq_reg[ctx];
+      mark_line_next[ctx] = mark_line_reg[ctx];
+      // Times only grow, so the first to raise an empty mark keeps the
+      // earliest reveal time.
+      for (line = 0; line < LINES; line = line + 1) begin
+        key = trunc_key[line*K_W+:K_W];
+        if (trunc_valid[line] && trunc_ctx[line] == ctx[0] && below_key(run, key)) begin
+          if (!mark_valid_next[ctx] || below_key(mark_key_next[ctx], key)) mark_key_next[ctx] = key;
+          if (!mark_valid_next[ctx]) begin
+            mark_arrival_next[ctx] = event_now;
+            mark_tq_next[ctx] = trunc_tq[line*TQ_W+:TQ_W];
+            mark_line_next[ctx] = trunc_line[line*2+:2];
+          end
+          mark_valid_next[ctx] = 1'b1;
         end
       end
-      // a fill shrinks the hole and keeps its age
-      dist_mid = clamp_wide(widen(hole_dist) - win_dist - 1);
-      reported_dist_mid = clamp_wide(widen(reported_dist_reg) - win_dist - 1);
-      if (dist_mid <= 0) open_mid = 1'b0;
-      if (reported_dist_mid <= 0) reported_mid = 1'b0;
-    end else if (advance_valid) begin
-      dist_mid = clamp_wide(widen(hole_dist) - widen(advance_step));
-      reported_dist_mid = clamp_wide(widen(reported_dist_reg) - widen(advance_step));
-      if (dist_mid <= 0) open_mid = 1'b0;
-      if (reported_dist_mid <= 0) reported_mid = 1'b0;
-    end else if (hb_at_once) begin
-      // A heartbeat too far above expected for the distance registers is
-      // declared at once even with a timeout set, because its hole could not
-      // be tracked.
-      rec_push = 1'b1;
-      rec_gap = !reported_reg;
-      rec_reason = loss_reason;
-      rec_next = hb_number;
-      rec_line = hb_line;
-      rec_tq = hb_tq;
-      open_mid = 1'b0;
-      reported_mid = 1'b0;
-    end else if (hb_valid) begin
-      mark_load = !hole_open;
-      mark_raise = hole_open;
-      open_mid = 1'b1;
-      dist_mid = hb_dist;
-      mark_mid = hb_number;
+      for (line = 0; line < LINES; line = line + 1) begin
+        key = hb_key[line*K_W+:K_W];
+        if (hb_valid[line] && !hb_drop[line] && hb_ctx[line] == ctx[0] && below_key(run, key)) begin
+          if (!mark_valid_next[ctx] || below_key(mark_key_next[ctx], key)) mark_key_next[ctx] = key;
+          if (!mark_valid_next[ctx]) begin
+            mark_arrival_next[ctx] = event_now;
+            mark_tq_next[ctx] = hb_tq[line*TQ_W+:TQ_W];
+            mark_line_next[ctx] = line[1:0];
+          end
+          mark_valid_next[ctx] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : mark_update
+    integer ctx;
+    for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
+      if (rst || !feed_enable || (init_valid && init_ctx == ctx[0])) mark_valid_reg[ctx] <= 1'b0;
+      else mark_valid_reg[ctx] <= mark_valid_next[ctx];
+      mark_key_reg[ctx] <= mark_key_next[ctx];
+      mark_arrival_reg[ctx] <= mark_arrival_next[ctx];
+      mark_tq_reg[ctx] <= mark_tq_next[ctx];
+      mark_line_reg[ctx] <= mark_line_next[ctx];
+    end
+  end
+
+  // REPORTED GAPS
+  // A hole stays reported while R + 1 is at or below its gap record's last
+  // number.
+  reg [1:0] reported_valid_reg;
+  reg [K_W-1:0] reported_last_reg[0:1];
+
+  wire [K_W-1:0] run = run_key[front_ctx*K_W+:K_W];
+  wire [K_W-1:0] expected = expected_key[front_ctx*K_W+:K_W];
+  wire reported = reported_valid_reg[front_ctx] && !below_key(reported_last_reg[front_ctx], run);
+
+  // PIECES
+  // Numbers declared at once are cut at the mark and at the end of a
+  // reported gap, and every piece gets its own records.
+  function automatic [K_W+2:0] piece;  // {end, gap, mark used, reported used}
+    input [K_W-1:0] from;
+    input [K_W-1:0] limit;
+    input mark_v;
+    input [K_W-1:0] mark_k;
+    input rep_v;
+    input [K_W-1:0] rep_last;
+    reg [K_W-1:0] stop;
+    reg in_gap;
+    begin
+      stop   = limit;
+      in_gap = rep_v && !below_key(rep_last, from);
+      if (mark_v && below_key(from, mark_k) && below_key(mark_k, stop)) stop = mark_k;
+      if (in_gap && below_key(rep_last + 1'b1, stop)) stop = rep_last + 1'b1;
+      piece = {stop, !in_gap, mark_v && !below_key(stop, mark_k), in_gap};
+    end
+  endfunction
+
+  // The revealing item is the one with the earliest time: a waiting entry,
+  // then the mark, then the packet that declares the loss, on a tie.
+  function automatic [1:0] earliest;  // {mark, entry}, neither for the declaring packet
+    input [TQ_W-1:0] now;
+    input entry_v;
+    input [TQ_W-1:0] entry_t;
+    input mark_v;
+    input [TQ_W-1:0] mark_t;
+    input extra_v;
+    input [TQ_W-1:0] extra_t;
+    reg [TQ_W-1:0] best;
+    begin
+      earliest = 2'b00;
+      best = {TQ_W{1'b0}};
+      if (entry_v) begin
+        earliest = 2'b01;
+        best = now - entry_t;
+      end
+      if (mark_v && (earliest == 2'b00 || now - mark_t > best)) begin
+        earliest = 2'b10;
+        best = now - mark_t;
+      end
+      if (extra_v && (earliest == 2'b00 || now - extra_t > best)) earliest = 2'b00;
+    end
+  endfunction
+
+  // DECLARATIONS
+  // A loss is sent as its first piece in the cycle it is taken. Further
+  // pieces wait here, with the mark and the reported gap as they stood then,
+  // as R + 1 has already moved past them.
+  reg decl_busy_reg;
+  reg [K_W-1:0] decl_from_reg;
+  reg [K_W-1:0] decl_to_reg;
+  reg [2:0] decl_reason_reg;
+  reg decl_mark_valid_reg;
+  reg [K_W-1:0] decl_mark_key_reg;
+  reg [TQ_W-1:0] decl_mark_time_reg;
+  reg [TQ_W-1:0] decl_mark_tq_reg;
+  reg [1:0] decl_mark_line_reg;
+  reg decl_rep_valid_reg;
+  reg [K_W-1:0] decl_rep_last_reg;
+  reg decl_entry_valid_reg;
+  reg [TQ_W-1:0] decl_entry_time_reg;
+  reg [TQ_W-1:0] decl_entry_tq_reg;
+  reg [1:0] decl_entry_line_reg;
+  reg decl_extra_valid_reg;
+  reg [TQ_W-1:0] decl_extra_time_reg;
+  reg [TQ_W-1:0] decl_extra_tq_reg;
+  reg [1:0] decl_extra_line_reg;
+  reg [63:0] decl_full_reg;  // full number of the next piece's first
+
+  // record queue room, counting the record on its way
+  wire [2:0] in_flight = {2'd0, lost_valid || gap_valid};
+  wire [2:0] holes_free = HOLES - hole_count - in_flight;
+
+  assign start_loss_room = !decl_busy_reg && holes_free >= 3'd2 && skip_room;
+
+  // HOLE
+  // The hole runs from R + 1 to just below the lowest entry that is not
+  // ready or the mark, while every ready entry has ended.
+  wire mark_on = mark_valid_reg[front_ctx] && below_key(run, mark_key_reg[front_ctx]);
+  wire mark_lower = mark_on && (!above_valid || below_key(mark_key_reg[front_ctx], above_key));
+  wire [K_W-1:0] hole_end = mark_lower ? mark_key_reg[front_ctx] : above_key;
+  wire hole_by_mark = mark_on && (!above_valid || now_tq - mark_arrival_reg[front_ctx] > now_tq - reveal_arrival);
+  wire [TQ_W-1:0] hole_time = hole_by_mark ? mark_arrival_reg[front_ctx] : reveal_arrival;
+  wire [TQ_W-1:0] hole_tq = hole_by_mark ? mark_tq_reg[front_ctx] : reveal_tq;
+  wire [1:0] hole_line = hole_by_mark ? mark_line_reg[front_ctx] : reveal_line;
+  wire open_now = feed_enable && !arriving[front_ctx] && run_steady[front_ctx] && !scan_busy &&
+      (above_valid || mark_on) && below_key(
+      run, hole_end
+  );
+
+  // TIMER
+  // The age and its compares are registered. A record is sent only while
+  // R + 1 stays where the timer saw it and no event of this or the last
+  // cycle can have changed the hole.
+  reg open_reg;
+  reg [K_W-1:0] from_reg;
+  reg [TQ_W-1:0] age_reg;
+  reg events_reg;
+
+  wire immediate = reorder_to == 32'd0 && recover_to == 32'd0;
+  wire [TQ_W-1:0] gap_due = {6'd0, reorder_to, 2'd0};
+  wire [TQ_W-1:0] lost_due = {5'd0, {1'b0, reorder_to} + {1'b0, recover_to}, 2'd0};
+
+  always @(posedge clk) begin
+    open_reg <= !rst && open_now;
+    from_reg <= run;
+    age_reg <= now_tq - hole_time;
+    events_reg <= events_now;
+  end
+
+  wire age_ok = !age_reg[TQ_W-1];
+  wire timer_ok = open_reg && open_now && from_reg == run && !events_now && !events_reg && !decl_busy_reg;
+  wire lost_due_now = immediate || (age_ok && age_reg >= lost_due);
+  wire lost_fire = timer_ok && (lost_due_now || flush) && holes_free != 3'd0 && skip_room;
+  wire gap_fire = timer_ok && !lost_fire && !flush && !reported && (immediate || (age_ok && age_reg >= gap_due)) &&
+      holes_free != 3'd0;
+
+  // The timer sends one piece a loss and keeps nothing of the cuts.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [K_W+2:0] timer_piece = piece(
+      run, hole_end, mark_on, mark_key_reg[front_ctx], reported, reported_last_reg[front_ctx]
+  );
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(*) begin
+    timer_loss_valid = lost_fire;
+    timer_loss_from = run;
+    timer_loss_to = timer_piece[K_W+2:3];
+  end
+
+  // FIRST PIECE OF A LOSS AT A START
+  wire start_mark_on = mark_valid_next[front_ctx] && below_key(start_loss_from, mark_key_next[front_ctx]);
+  wire [K_W+2:0] start_piece = piece(
+      start_loss_from, start_loss_to, start_mark_on, mark_key_next[front_ctx], reported, reported_last_reg[front_ctx]
+  );
+  wire [K_W-1:0] start_end = start_piece[K_W+2:3];
+  wire [1:0] start_item = earliest(
+      now_tq,
+      above_valid,
+      reveal_arrival,
+      start_mark_on,
+      mark_arrival_next[front_ctx],
+      start_loss_reason == `ATK_LR_WINDOW,
+      event_now
+  );
+
+  // LATER PIECES
+  wire decl_mark_on = decl_mark_valid_reg && below_key(decl_from_reg, decl_mark_key_reg);
+  wire [K_W+2:0] decl_piece = piece(
+      decl_from_reg, decl_to_reg, decl_mark_on, decl_mark_key_reg, decl_rep_valid_reg, decl_rep_last_reg
+  );
+  wire [K_W-1:0] decl_end = decl_piece[K_W+2:3];
+  wire [1:0] decl_item = earliest(
+      now_tq,
+      decl_entry_valid_reg,
+      decl_entry_time_reg,
+      decl_mark_on,
+      decl_mark_time_reg,
+      decl_extra_valid_reg,
+      decl_extra_time_reg
+  );
+  wire decl_send = decl_busy_reg && holes_free != 3'd0;
+
+  wire [2:0] reason_now = immediate ? `ATK_LR_IMMEDIATE : lost_due_now ? `ATK_LR_TIMEOUT : `ATK_LR_SESSION;
+
+  always @(posedge clk) begin : records
+    reg [K_W-1:0] from;
+    reg [K_W-1:0] stop;
+    lost_valid <= 1'b0;
+    gap_valid  <= 1'b0;
+
+    // a loss at a start: its first piece now, the rest kept
+    if (start_loss_valid) begin
+      from = start_loss_from;
+      stop = start_end;
+      lost_valid <= 1'b1;
+      lost_gap <= start_piece[2];
+      lost_reason <= start_loss_reason;
+      lost_first <= expected_full[front_ctx*64+:64] + {{(64 - K_W) {1'b0}}, from - expected};
+      lost_span <= stop - from;
+      lost_line <= start_item[0] ? reveal_line : start_item[1] ? mark_line_next[front_ctx] : start_loss_line;
+      lost_tq <= start_item[0] ? reveal_tq : start_item[1] ? mark_tq_next[front_ctx] : start_loss_tq;
+      decl_busy_reg <= stop != start_loss_to;
+      decl_from_reg <= stop;
+      decl_to_reg <= start_loss_to;
+      decl_reason_reg <= start_loss_reason;
+      decl_mark_valid_reg <= start_mark_on && !start_piece[1];
+      decl_mark_key_reg <= mark_key_next[front_ctx];
+      decl_mark_time_reg <= mark_arrival_next[front_ctx];
+      decl_mark_tq_reg <= mark_tq_next[front_ctx];
+      decl_mark_line_reg <= mark_line_next[front_ctx];
+      decl_rep_valid_reg <= reported && !start_piece[0];
+      decl_rep_last_reg <= reported_last_reg[front_ctx];
+      decl_entry_valid_reg <= above_valid;
+      decl_entry_time_reg <= reveal_arrival;
+      decl_entry_tq_reg <= reveal_tq;
+      decl_entry_line_reg <= reveal_line;
+      decl_extra_valid_reg <= start_loss_reason == `ATK_LR_WINDOW;
+      decl_extra_time_reg <= event_now;
+      decl_extra_tq_reg <= start_loss_tq;
+      decl_extra_line_reg <= start_loss_line;
+      decl_full_reg <= expected_full[front_ctx*64+:64] + {{(64 - K_W) {1'b0}}, stop - expected};
+    end else if (decl_send) begin
+      from = decl_from_reg;
+      stop = decl_end;
+      lost_valid <= 1'b1;
+      lost_gap <= decl_piece[2];
+      lost_reason <= decl_reason_reg;
+      lost_first <= decl_full_reg;
+      lost_span <= stop - from;
+      lost_line <= decl_item[0] ? decl_entry_line_reg : decl_item[1] ? decl_mark_line_reg : decl_extra_line_reg;
+      lost_tq <= decl_item[0] ? decl_entry_tq_reg : decl_item[1] ? decl_mark_tq_reg : decl_extra_tq_reg;
+      decl_busy_reg <= stop != decl_to_reg;
+      decl_from_reg <= stop;
+      decl_full_reg <= decl_full_reg + {{(64 - K_W) {1'b0}}, stop - from};
+      if (decl_piece[1]) decl_mark_valid_reg <= 1'b0;
+      if (decl_piece[0]) decl_rep_valid_reg <= 1'b0;
     end else if (lost_fire) begin
-      rec_push = 1'b1;
-      rec_gap = !reported_reg;
-      rec_reason = (lost_due && !flushing) ? `ATK_LR_TIMEOUT : force_reason;
-      rec_next = eff_mark;
-      rec_line = reveal_line;
-      rec_tq = reveal_tq;
-      dist_mid = clamp_wide(widen(hole_dist) - widen(eff_dist));
-      open_mid = hole_open && dist_mid > 0;
-      // A gap record that ran past the head keeps its rest reported.
-      reported_dist_mid = clamp_wide(widen(reported_dist_reg) - widen(eff_dist));
-      reported_mid = reported_reg && reported_dist_mid > 0;
-    end else if (eff_open && reveal_valid && gap_due && !reported_reg && !live_at_expected && !hold &&
-                 !flushing && !hole_busy) begin
-      rec_push = 1'b1;
-      rec_gap = 1'b1;
-      rec_lost = 1'b0;
-      rec_next = eff_mark;
-      rec_line = reveal_line;
-      rec_tq = reveal_tq;
-      reported_mid = 1'b1;
-      reported_dist_mid = eff_dist;
+      from = run;
+      stop = timer_piece[K_W+2:3];
+      lost_valid <= 1'b1;
+      lost_gap <= timer_piece[2];
+      lost_reason <= reason_now;
+      lost_first <= expected_full[front_ctx*64+:64] + {{(64 - K_W) {1'b0}}, from - expected};
+      lost_span <= stop - from;
+      lost_line <= hole_line;
+      lost_tq <= hole_tq;
+    end else if (gap_fire) begin
+      gap_valid <= 1'b1;
+      gap_first <= expected_full[front_ctx*64+:64] + {{(64 - K_W) {1'b0}}, run - expected};
+      gap_span <= hole_end - run;
+      gap_line <= hole_line;
+      gap_tq <= hole_tq;
+    end
+
+    if (rst || !feed_enable) decl_busy_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin : reported_gaps
+    integer ctx;
+    for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
+      if (rst || !feed_enable || (init_valid && init_ctx == ctx[0])) begin
+        reported_valid_reg[ctx] <= 1'b0;
+      end else if (front_ctx == ctx[0] && gap_fire) begin
+        reported_valid_reg[ctx] <= 1'b1;
+        reported_last_reg[ctx]  <= hole_end - 1'b1;
+      end else if (front_ctx == ctx[0] && lost_fire && timer_piece[2]) begin
+        reported_valid_reg[ctx] <= 1'b1;
+        reported_last_reg[ctx]  <= timer_piece[K_W+2:3] - 1'b1;
+      end
     end
   end
 
-  always @(posedge clk) begin : state
-    if (rst) begin
-      hole_open <= 1'b0;
-      reported_reg <= 1'b0;
-      hole_dist <= {REL_W{1'b0}};
-      reported_dist_reg <= {REL_W{1'b0}};
-      mark <= {SEQ_W{1'b0}};
-    end else begin
-      hole_open <= open_mid && !restart && !clear;
-      reported_reg <= reported_mid && !restart && !clear;
-      hole_dist <= dist_mid;
-      reported_dist_reg <= reported_dist_mid;
-      mark <= mark_mid;
-    end
+  // FLUSH END
+  // The old session is done when no entry, hole, mark or skipped range is
+  // left and E has reached R + 1.
+  always @(posedge clk) begin
+    flush_done <= !rst && flush && front_empty && !open_now && !mark_on && !scan_busy && !decl_busy_reg &&
+        !start_loss_valid && !timer_loss_valid && run_steady[front_ctx] && expected == run && !flush_done;
   end
-
-  atk_seq_hole_timer #(
-      .KEY_W(KEY_W)
-  ) u_timer (
-      .clk          (clk),
-      .rst          (rst),
-      .now_tq       (now_tq),
-      .reorder_to   (reorder_to),
-      .recover_to   (recover_to),
-      .window       (window),
-      .mark_load    (mark_load),
-      .mark_raise   (mark_raise),
-      .mark_tq      (hb_tq),
-      .mark_line    (hb_line),
-      .mark_open    (hole_open),
-      .ins_valid    (ins_valid),
-      .ins_key      (ins_key),
-      .ins_tq       (ins_tq),
-      .expected_key (expected_key),
-      .head_above   (held_valid),
-      .head_tq      (held_tq),
-      .head_line    (held_line),
-      .restart      (restart),
-      .flushing     (flushing),
-      .clear        (clear),
-      .immediate    (immediate),
-      .zero_timeouts(zero_timeouts),
-      .reveal_valid (reveal_valid),
-      .reveal_tq    (reveal_tq),
-      .reveal_line  (reveal_line),
-      .gap_due      (gap_due),
-      .lost_due     (lost_due)
-  );
-
-  // RECORDS
-  atk_seq_records #(
-      .FEED (FEED),
-      .SEQ_W(SEQ_W)
-  ) u_records (
-      .clk        (clk),
-      .rst        (rst),
-      .hole       (rec_push),
-      .hole_gap   (rec_gap),
-      .hole_lost  (rec_lost),
-      .hole_reason(rec_reason),
-      .hole_first (expected),
-      .hole_next  (rec_next),
-      .hole_line  (rec_line),
-      .hole_tq    (rec_tq),
-      .more       (split_push),
-      .more_gap   (1'b1),
-      .more_reason(`ATK_LR_WINDOW),
-      .more_first (eff_mark),
-      .more_next  (win_number),
-      .more_line  (win_line),
-      .more_tq    (win_tq),
-      .drop       (drop),
-      .drop_start (drop_start),
-      .drop_first (drop_first),
-      .drop_count (drop_count),
-      .drop_port  (drop_port),
-      .drop_tq    (drop_tq),
-      .m_rec_valid(m_rec_valid),
-      .m_rec_ring (m_rec_ring),
-      .m_rec_data (m_rec_data),
-      .cnt_gap    (cnt_gap),
-      .cnt_lost   (cnt_lost),
-      .hole_busy  (hole_busy)
-  );
 
 endmodule

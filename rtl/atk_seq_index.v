@@ -1,659 +1,792 @@
-// Held packets of one feed, sorted by session, first number and start order.
+// Packet index of one feed: every admitted packet from its start to its release or pass.
 `include "atk_defs.vh"
 
 module atk_seq_index #(
-    parameter integer DEPTH    = 64,
-    parameter integer KEY_W    = 32,
-    parameter integer NUMBER_W = 32,  // numbers wrap at this width when it is below KEY_W
-    parameter integer SLOT_W   = 6
+    parameter integer DEPTH   = 80,
+    parameter integer ENTRY_W = 7,
+    parameter integer SLOT_W  = 7
 ) (
-    input wire clk,
-    input wire rst,
-    input wire clear,  // feed disabled
-    input wire age,  // session change, every entry becomes old
-    // packets held in this cycle, up to one per line
-    input wire [2:0] new_valid,
-    // each line's packet, from the cycle after its start
-    input wire [3*KEY_W-1:0] line_key,  // first number minus the session base
-    input wire [3*`ATK_CNT16_W-1:0] line_count,
-    input wire [3*`ATK_CELL_W-1:0] line_cell,
-    input wire [3*`ATK_TQ_W-1:0] line_tq,
-    // end of a line's held packet
-    input wire [2:0] end_valid,
-    input wire [3*`ATK_CNT16_W-1:0] end_count,  // valid messages
-    input wire [2:0] end_trunc,
-    // head leaves the index
-    input wire pop,
-    // coverage, one query per line, answered two cycles later
-    input wire [2:0] query_valid,
-    input wire [3*KEY_W-1:0] query_first,  // first numbers, low KEY_W bits
-    input wire [KEY_W-1:0] key_base,  // session base of the keys, low KEY_W bits
-    output wire [2:0] cover_hit,
-    output wire [3*`ATK_CNT16_W-1:0] cover_extent,  // numbers carried from the query key on
-    // head
-    output wire head_valid,
-    output wire head_old,
-    output wire [KEY_W-1:0] head_key,
-    output wire [`ATK_CNT16_W-1:0] head_count,
-    output wire [`ATK_CELL_W-1:0] head_cell,
-    output wire [`ATK_TQ_W-1:0] head_tq,
-    output wire [1:0] head_line,
-    output wire head_arriving,
-    output wire head_trunc,
-    // entry behind the head
-    output wire next_valid,
-    output wire next_old,
-    output wire [KEY_W-1:0] next_key,
-    // head of the next cycle, taken from the stage without and with a pop
-    output wire [1:0] head_from_stage,
-    output wire [KEY_W-1:0] stage_key,
-    output wire stage_empty,
-    output wire moved,  // the array changed in this cycle
-    output wire [6:0] used  // entries in the index and the stage
+    input  wire                      clk,
+    input  wire                      rst,
+    input  wire                      feed_enable,
+    input  wire [               6:0] window,
+    input  wire [              65:0] expected_key,
+    input  wire                      front_ctx,         // context served by the release step
+    input  wire                      draining,          // an old session is open
+    input  wire                      init_valid,
+    input  wire                      init_ctx,
+    input  wire [              32:0] init_key,
+    input  wire                      expected_moved,
+    input  wire [     `ATK_TQ_W-1:0] now_tq,
+    // received run at the expected number
+    input  wire [               1:0] covered,
+    input  wire [              65:0] first_hi,
+    // packet starts, four cycles after the port
+    input  wire [               2:0] pkt_valid,
+    input  wire [               2:0] pkt_ctx,
+    input  wire [               2:0] pkt_drop,
+    input  wire [               2:0] pkt_far,
+    input  wire [              98:0] pkt_key,
+    input  wire [3*`ATK_CNT16_W-1:0] pkt_count,
+    input  wire [ 3*`ATK_CELL_W-1:0] pkt_cell,
+    input  wire [   3*`ATK_TQ_W-1:0] pkt_tq,
+    input  wire [               2:0] ref_valid,
+    input  wire [               2:0] ref_ctx,
+    input  wire [               2:0] ref_drop,
+    // messages, two cycles after the port
+    input  wire [               2:0] msg_valid,
+    input  wire [               2:0] msg_drop,
+    input  wire [3*`ATK_CNT16_W-1:0] msg_index,
+    output reg  [               2:0] start_valid,
+    output reg  [               2:0] start_drop,
+    output reg  [               2:0] start_held,
+    output reg  [               2:0] reorder_drop,      // dropped for a full window or index
+    output reg  [               2:0] late_recovery,
+    output reg  [               2:0] start_settled,     // the first number was settled, for the skew
+    // a loss that a start or a refusal needs at once
+    output reg                       loss_valid,
+    output reg  [              32:0] loss_from,         // R + 1 before the loss
+    output reg  [              32:0] loss_to,
+    output reg  [               2:0] loss_reason,
+    output reg  [               1:0] loss_line,
+    output reg  [     `ATK_TQ_W-1:0] loss_tq,
+    input  wire                      loss_room,         // the records can take two holes
+    // a loss of the hole timer, taken in this cycle
+    input  wire                      timer_loss_valid,
+    input  wire [              32:0] timer_loss_to,
+    // run ends for the verdicts and the holes
+    output wire [              65:0] run_key,           // R + 1 of each context, as the last cycle left it
+    output reg  [               1:0] run_steady,        // R + 1 takes no step in this cycle
+    output reg  [               1:0] arriving,          // a ready entry is still arriving
+    // packet ends, four cycles after the port
+    input  wire [               2:0] close_valid,
+    input  wire [               2:0] close_trunc,
+    input  wire [3*`ATK_CNT16_W-1:0] close_count,
+    input  wire [               2:0] close_slot_valid,
+    input  wire [      3*SLOT_W-1:0] close_slot,
+    input  wire [               2:0] close_first,
+    input  wire [               2:0] close_cut,
+    // a truncated packet's announced end raises the mark
+    output reg  [               2:0] trunc_valid,
+    output reg  [               2:0] trunc_ctx,
+    output reg  [              98:0] trunc_key,
+    output reg  [               5:0] trunc_line,
+    output reg  [   3*`ATK_TQ_W-1:0] trunc_tq,
+    // scan results, a few cycles behind the entries
+    output reg                       head_valid,
+    output reg  [       ENTRY_W-1:0] head_id,
+    output reg                       above_valid,       // an entry above the expected number
+    output reg  [              32:0] above_key,         // lowest first number above it
+    output reg  [       ENTRY_W-1:0] reveal_id,         // earliest arrival above it
+    output reg                       pass_valid,
+    output reg  [       ENTRY_W-1:0] pass_id,
+    output reg                       front_empty,       // no entry of the front context
+    output wire                      scan_busy,         // entries changed since the scan
+    // entry read port
+    input  wire [       ENTRY_W-1:0] read_id,
+    output wire                      read_used,
+    output wire                      read_ended,
+    output wire                      read_held,
+    output wire                      read_trunc,
+    output wire [              32:0] read_key,
+    output wire [              32:0] read_last,
+    output wire                      read_slot_valid,
+    output wire [        SLOT_W-1:0] read_slot,
+    output wire [   `ATK_CELL_W-1:0] read_cell,
+    output wire [               1:0] read_line,
+    output wire [     `ATK_TQ_W-1:0] read_tq,
+    output wire [     `ATK_TQ_W-1:0] read_arrival,
+    output wire [               1:0] reveal_line,
+    output wire [     `ATK_TQ_W-1:0] reveal_tq,
+    output wire [     `ATK_TQ_W-1:0] reveal_arrival,
+    // removal by the release step
+    input  wire                      remove_valid,
+    input  wire [       ENTRY_W-1:0] remove_id,
+    // packets freed at their end, outcome of count zero
+    output reg  [               2:0] free_valid,
+    output reg  [ 3*`ATK_CELL_W-1:0] free_cell,
+    output reg  [               2:0] free_trunc,
+    output reg  [               2:0] free_held,
+    output wire [               6:0] held_count
 );
 
   localparam integer LINES = 3;
+  localparam integer K_W = 33;
   localparam integer CNT_W = `ATK_CNT16_W;
   localparam integer CELL_W = `ATK_CELL_W;
   localparam integer TQ_W = `ATK_TQ_W;
-  localparam integer STAGE = 3;
-  localparam integer GROUP = 8;  // entries per first-stage maximum, a power of two
-  localparam integer LEAF_TOTAL = DEPTH + STAGE + LINES;  // entries, sorting stage, insert stage
-  localparam integer GROUPS = (LEAF_TOTAL + GROUP - 1) / GROUP;
-  localparam integer LEAVES = GROUPS + 1;  // groups and the head
+  localparam integer STAMP_W = 24;
+  localparam integer GROUP = 8;
+  localparam integer GROUPS = (DEPTH + GROUP - 1) / GROUP;
 
-  function automatic [CNT_W-1:0] larger;
-    input [CNT_W-1:0] left;
-    input [CNT_W-1:0] right;
+  function automatic below_key;
+    input [K_W-1:0] left;
+    input [K_W-1:0] right;
+    reg [K_W-1:0] difference;
     begin
-      larger = (left > right) ? left : right;
+      difference = left - right;
+      below_key  = difference[K_W-1];
     end
   endfunction
 
-  localparam [KEY_W-1:0] NUMBER_MASK = (NUMBER_W >= KEY_W) ? {KEY_W{1'b1}} : ((1 << NUMBER_W) - 1);
-
-  // A query number minus the base minus an entry key, as a flag that its
-  // high part is zero and its low part. The base is taken in one carry-save
-  // step with the key, and the high part is tested for zero without a carry
-  // chain, so only the low part waits for carries.
-  function automatic [CNT_W:0] offset_of;
-    input [KEY_W-1:0] first;
-    input [KEY_W-1:0] base;
-    input [KEY_W-1:0] key;
-    reg [KEY_W-1:0] sum;
-    reg [KEY_W-2:0] carry;  // the top carry leaves the word
-    reg [CNT_W:0] low;
-    reg [KEY_W-CNT_W-1:0] high_sum;
-    reg [KEY_W-CNT_W-1:0] high_carry;
-    reg [KEY_W-CNT_W-1:0] high_in;  // carries that make the high part zero
-    reg [KEY_W-1:0] offset;
+  function automatic older;  // stamp left started before stamp right
+    input [STAMP_W-1:0] left;
+    input [STAMP_W-1:0] right;
+    reg [STAMP_W-1:0] difference;
     begin
-      if (NUMBER_W >= KEY_W) begin
-        sum = first ^ ~base ^ ~key;
-        carry = (first[KEY_W-2:0] & ~base[KEY_W-2:0]) | (first[KEY_W-2:0] & ~key[KEY_W-2:0]) |
-            (~base[KEY_W-2:0] & ~key[KEY_W-2:0]);
-        low = {1'b0, sum[CNT_W-1:0]} + {1'b0, carry[CNT_W-2:0], 1'b1} + 1'b1;
-        high_sum = sum[KEY_W-1:CNT_W];
-        high_carry = carry[KEY_W-2:CNT_W-1];
-        // a + b + c is zero exactly when every bit of a ^ b equals the carry
-        // that a | b of the bit below (c at the bottom) would bring
-        high_in = {high_sum[KEY_W-CNT_W-2:0] | high_carry[KEY_W-CNT_W-2:0], low[CNT_W]};
-        offset_of = {(high_sum ^ high_carry) == high_in, low[CNT_W-1:0]};
-      end else begin
-        offset = ((first - base) & NUMBER_MASK) - key;
-        offset_of = {offset[KEY_W-1:CNT_W] == 0, offset[CNT_W-1:0]};
-      end
+      difference = left - right;
+      older = difference[STAMP_W-1];
     end
   endfunction
 
-  // numbers a packet carries from the query number on, zero when it does not carry it
-  function automatic [CNT_W-1:0] carried;
-    input in_use;
-    input [CNT_W:0] offset;
-    input [CNT_W-1:0] count;
-    begin
-      if (in_use && offset[CNT_W] && offset[CNT_W-1:0] < count) carried = count - offset[CNT_W-1:0];
-      else carried = {CNT_W{1'b0}};
-    end
-  endfunction
+  // ENTRIES
+  reg [DEPTH-1:0] used_reg;
+  reg [DEPTH-1:0] ctx_reg;
+  reg [DEPTH-1:0] ended_reg;
+  reg [DEPTH-1:0] held_reg;
+  reg [DEPTH-1:0] counted_reg;
+  reg [DEPTH-1:0] trunc_reg;
+  reg [DEPTH-1:0] reached_reg;  // first number at or below the expected number
+  reg [DEPTH-1:0] ready_reg;  // first number at or below the run end plus one
+  reg [DEPTH-1:0] passed_reg;  // every number below it
+  reg [DEPTH-1:0] slot_valid_reg;
+  reg [STAMP_W-1:0] stamp_reg[0:DEPTH-1];
+  reg [K_W-1:0] key_reg[0:DEPTH-1];
+  reg [K_W-1:0] last_reg[0:DEPTH-1];
+  reg [K_W-1:0] settled_reg[0:DEPTH-1];  // last number its messages have reached
+  reg [SLOT_W-1:0] slot_reg[0:DEPTH-1];
+  reg [CELL_W-1:0] cell_reg[0:DEPTH-1];
+  reg [1:0] line_reg[0:DEPTH-1];
+  reg [TQ_W-1:0] tq_reg[0:DEPTH-1];
+  reg [TQ_W-1:0] arrival_reg[0:DEPTH-1];
+  reg [STAMP_W-1:0] stamp_next_reg;
+  reg [6:0] held_count_reg;
+  reg [LINES-1:0] line_open_reg;
+  reg [ENTRY_W-1:0] line_entry_reg[0:LINES-1];
+  reg [LINES-1:0] line_started_reg;  // an admitted packet is open on the line
+  reg [CELL_W-1:0] line_cell_reg[0:LINES-1];
 
-  // SORTED KEYS
-  reg entry_valid_reg[0:DEPTH-1];
-  reg entry_old_reg[0:DEPTH-1];
-  reg [KEY_W-1:0] entry_key_reg[0:DEPTH-1];
-  reg [CNT_W-1:0] entry_count_reg[0:DEPTH-1];
-  reg [SLOT_W-1:0] entry_slot_reg[0:DEPTH-1];
-  reg [6:0] entry_total_reg;
-  wire [SLOT_W-1:0] head_slot = entry_slot_reg[0];
+  assign held_count = held_count_reg;
 
-  // SLOT TABLE
-  reg [CELL_W-1:0] slot_cell_reg[0:DEPTH-1];
-  reg [TQ_W-1:0] slot_tq_reg[0:DEPTH-1];
-  reg [1:0] slot_line_reg[0:DEPTH-1];
-  reg slot_arriving_reg[0:DEPTH-1];
-  reg slot_trunc_reg[0:DEPTH-1];
-  reg [DEPTH-1:0] slot_free_reg;
-  reg [SLOT_W-1:0] free_slot_reg;  // lowest free slot
+  assign read_used = used_reg[read_id];
+  assign read_ended = ended_reg[read_id];
+  assign read_held = held_reg[read_id];
+  assign read_trunc = trunc_reg[read_id];
+  assign read_key = key_reg[read_id];
+  assign read_last = last_reg[read_id];
+  assign read_slot_valid = slot_valid_reg[read_id];
+  assign read_slot = slot_reg[read_id];
+  assign read_cell = cell_reg[read_id];
+  assign read_line = line_reg[read_id];
+  assign read_tq = tq_reg[read_id];
+  assign read_arrival = arrival_reg[read_id];
+  assign reveal_line = line_reg[reveal_id];
+  assign reveal_tq = tq_reg[reveal_id];
+  assign reveal_arrival = arrival_reg[reveal_id];
 
-  // INSERT STAGE
-  reg stage_valid_reg[0:STAGE-1];
-  reg stage_old_reg[0:STAGE-1];
-  reg [KEY_W-1:0] stage_key_reg[0:STAGE-1];
-  reg [CNT_W-1:0] stage_count_reg[0:STAGE-1];
-  reg [CELL_W-1:0] stage_cell_reg[0:STAGE-1];
-  reg [TQ_W-1:0] stage_tq_reg[0:STAGE-1];
-  reg [1:0] stage_line_reg[0:STAGE-1];
-  reg stage_arriving_reg[0:STAGE-1];
-  reg stage_trunc_reg[0:STAGE-1];
+  reg [GROUPS-1:0] group_head_valid_reg;
+  reg [ENTRY_W-1:0] group_head_id_reg[0:GROUPS-1];
+  reg [STAMP_W-1:0] group_head_stamp_reg[0:GROUPS-1];
+  reg [GROUPS-1:0] group_above_valid_reg;
+  reg [ENTRY_W-1:0] group_above_id_reg[0:GROUPS-1];
+  reg [K_W-1:0] group_above_key_reg[0:GROUPS-1];
+  reg [ENTRY_W-1:0] group_reveal_id_reg[0:GROUPS-1];
+  reg [STAMP_W-1:0] group_reveal_stamp_reg[0:GROUPS-1];
+  reg [GROUPS-1:0] group_pass_valid_reg;
+  reg [ENTRY_W-1:0] group_pass_id_reg[0:GROUPS-1];
+  reg [GROUPS-1:0] group_front_reg;
+  reg [ENTRY_W-1:0] above_id_reg;
+  reg [3:0] busy_reg;
 
-  // arriving packets that left the stage, by line
-  reg line_held_reg[0:LINES-1];
-  reg [SLOT_W-1:0] line_slot_reg[0:LINES-1];
 
-  // INSERT STAGE IN LINE ORDER
-  // The decision's packets wait here for a cycle, so that the decision does
-  // not reach the sorting stage. They are searched by the coverage compare
-  // and counted in the window.
-  wire [LINES-1:0] close;  // an arriving head leaves as passed
-  wire [2:0] ins_valid;
-  wire [2:0] ins_old;
-  wire [3*CNT_W-1:0] ins_count;
-  wire [2:0] ins_arriving;
-  wire [2:0] ins_trunc;
-  wire [LINES-1:0] line_open;
-  wire [LINES-1:0] line_old;
+  reg [6:0] slots_next;
 
-  atk_seq_insert u_insert (
-      .clk         (clk),
-      .rst         (rst),
-      .clear       (clear),
-      .age         (age),
-      .new_valid   (new_valid),
-      .end_valid   (end_valid),
-      .end_count   (end_count),
-      .end_trunc   (end_trunc),
-      .close       (close),
-      .line_count  (line_count),
-      .ins_valid   (ins_valid),
-      .ins_old     (ins_old),
-      .ins_count   (ins_count),
-      .ins_arriving(ins_arriving),
-      .ins_trunc   (ins_trunc),
-      .line_open   (line_open),
-      .line_old    (line_old)
-  );
+  // FREE ENTRIES
+  reg [ENTRY_W-1:0] pick_id[0:LINES-1];
+  reg [LINES-1:0] pick_valid;
 
-  // END OF A HELD PACKET
-  // A packet that ends while in the stage is updated there, otherwise its
-  // entry is found by comparing its slot with the line's.
-  reg stage_end[0:STAGE-1];
-  reg [CNT_W-1:0] stage_end_count[0:STAGE-1];
-  reg stage_end_trunc[0:STAGE-1];
-  reg entry_arriving[0:DEPTH-1];  // still arriving after this cycle
-  reg [CNT_W-1:0] entry_end_count[0:DEPTH-1];
-  reg slot_end[0:DEPTH-1];
-  reg slot_end_trunc[0:DEPTH-1];
-
-  always @(*) begin : ends
-    integer i, l;
-    for (i = 0; i < STAGE; i = i + 1) begin
-      stage_end[i] = 1'b0;
-      stage_end_count[i] = stage_count_reg[i];
-      stage_end_trunc[i] = stage_trunc_reg[i];
-      for (l = 0; l < LINES; l = l + 1) begin
-        if (end_valid[l] && stage_valid_reg[i] && stage_arriving_reg[i] &&
-            stage_line_reg[i] == l[1:0]) begin
-          stage_end[i] = 1'b1;
-          stage_end_count[i] = end_count[l*CNT_W+:CNT_W];
-          stage_end_trunc[i] = end_trunc[l];
+  always @(*) begin : picks
+    integer line;
+    integer id;
+    reg [DEPTH-1:0] free;
+    free = ~used_reg;
+    for (line = 0; line < LINES; line = line + 1) begin
+      pick_valid[line] = 1'b0;
+      pick_id[line] = {ENTRY_W{1'b0}};
+      for (id = DEPTH - 1; id >= 0; id = id - 1) begin
+        if (free[id]) begin
+          pick_valid[line] = 1'b1;
+          pick_id[line] = id[ENTRY_W-1:0];
         end
       end
-    end
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      entry_arriving[i]  = 1'b0;
-      entry_end_count[i] = entry_count_reg[i];
-      for (l = 0; l < LINES; l = l + 1) begin
-        if (line_held_reg[l] && line_slot_reg[l] == entry_slot_reg[i]) begin
-          if (end_valid[l]) entry_end_count[i] = end_count[l*CNT_W+:CNT_W];
-          else entry_arriving[i] = 1'b1;
-        end
-      end
-    end
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      slot_end[i] = 1'b0;
-      slot_end_trunc[i] = 1'b0;
-      for (l = 0; l < LINES; l = l + 1) begin
-        if (end_valid[l] && line_held_reg[l] && line_slot_reg[l] == i[SLOT_W-1:0]) begin
-          slot_end[i] = 1'b1;
-          slot_end_trunc[i] = end_trunc[l];
-        end
-      end
+      if (pick_valid[line]) free[pick_id[line]] = 1'b0;
     end
   end
 
-  // DRAIN AND SHIFT INSERT
-  // A full index drains its stage in the cycle after a pop, so that the pop
-  // stays off the stage and the shift selects.
-  wire drain = stage_valid_reg[0] && entry_total_reg != DEPTH[6:0];
-  reg ahead[0:DEPTH];  // entry sorts before the drained packet
-  reg shift_ahead[0:DEPTH-1];
-  reg shift_valid[0:DEPTH-1];
-  reg shift_old[0:DEPTH-1];
-  reg [KEY_W-1:0] shift_key[0:DEPTH-1];
-  reg [CNT_W-1:0] shift_count[0:DEPTH-1];
-  reg [SLOT_W-1:0] shift_slot[0:DEPTH-1];
+  // MESSAGE STAGE
+  // Messages reach the entries' settled ends in the verdict stage, so a
+  // start sees those of its own port cycle and no later one.
+  reg [LINES-1:0] msg_valid_reg;
+  reg [CNT_W-1:0] msg_index_reg [0:LINES-1];
 
-  always @(*) begin : position
-    integer i;
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      ahead[i] = entry_valid_reg[i] && (
-          (entry_old_reg[i] && !stage_old_reg[0]) ||
-          (entry_old_reg[i] == stage_old_reg[0] && entry_key_reg[i] <= stage_key_reg[0]));
-    end
-    ahead[DEPTH] = 1'b0;
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      if (pop && i + 1 < DEPTH) begin
-        shift_ahead[i] = ahead[i+1];
-        shift_valid[i] = entry_valid_reg[i+1];
-        shift_old[i]   = entry_old_reg[i+1];
-        shift_key[i]   = entry_key_reg[i+1];
-        shift_count[i] = entry_end_count[i+1];
-        shift_slot[i]  = entry_slot_reg[i+1];
-      end else if (pop) begin
-        shift_ahead[i] = 1'b0;
-        shift_valid[i] = 1'b0;
-        shift_old[i]   = 1'b0;
-        shift_key[i]   = {KEY_W{1'b0}};
-        shift_count[i] = {CNT_W{1'b0}};
-        shift_slot[i]  = {SLOT_W{1'b0}};
-      end else begin
-        shift_ahead[i] = ahead[i];
-        shift_valid[i] = entry_valid_reg[i];
-        shift_old[i]   = entry_old_reg[i];
-        shift_key[i]   = entry_key_reg[i];
-        shift_count[i] = entry_end_count[i];
-        shift_slot[i]  = entry_slot_reg[i];
+  always @(posedge clk) begin : message_stage
+    integer line;
+    msg_valid_reg <= rst ? {LINES{1'b0}} : msg_valid & ~msg_drop;
+    for (line = 0; line < LINES; line = line + 1) msg_index_reg[line] <= msg_index[line*CNT_W+:CNT_W];
+  end
+
+  // RUN ENDS
+  // R only grows. The list's first run drops out for a cycle when a release
+  // moves E, so the highest R + 1 seen is kept and the lower one ignored.
+  // Intervals of the list are never merged, so the run also steps over an
+  // entry whose messages reach R + 1, one entry a cycle.
+  reg [K_W-1:0] run_next[0:1];  // R + 1 of each context
+  reg [K_W-1:0] run_kept_reg[0:1];
+
+  always @(*) begin : run_ends
+    integer ctx;
+    integer id;
+    reg [K_W-1:0] seen;
+    reg [K_W-1:0] base;
+    reg [DEPTH-1:0] hit;
+    reg [DEPTH-1:0] pick;
+    reg [K_W-1:0] step_to;
+    for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
+      seen = covered[ctx] ? first_hi[ctx*K_W+:K_W] + 1'b1 : expected_key[ctx*K_W+:K_W];
+      base = below_key(seen, run_kept_reg[ctx]) ? run_kept_reg[ctx] : seen;
+      for (id = 0; id < DEPTH; id = id + 1) begin
+        hit[id] = used_reg[id] && ctx_reg[id] == ctx[0] && !below_key(base, key_reg[id]) &&
+            !below_key(settled_reg[id], base);
       end
+
+      // The lowest entry that holds R + 1 is taken, and a longer copy in the
+      // next cycle.
+      pick = hit & (~hit + 1'b1);
+      step_to = {K_W{1'b0}};
+      for (id = 0; id < DEPTH; id = id + 1) begin
+        if (pick[id]) step_to = step_to | settled_reg[id];
+      end
+      run_next[ctx] = hit != {DEPTH{1'b0}} ? step_to + 1'b1 : base;
     end
   end
 
-  // STAGE PUSH AND DRAIN
-  reg stage_valid_next[0:STAGE-1];
-  reg stage_old_next[0:STAGE-1];
-  reg [KEY_W-1:0] stage_key_next[0:STAGE-1];
-  reg [CNT_W-1:0] stage_count_next[0:STAGE-1];
-  reg [CELL_W-1:0] stage_cell_next[0:STAGE-1];
-  reg [TQ_W-1:0] stage_tq_next[0:STAGE-1];
-  reg [1:0] stage_line_next[0:STAGE-1];
-  reg stage_arriving_next[0:STAGE-1];
-  reg stage_trunc_next[0:STAGE-1];
-  reg [2:0] stage_total;
-
-  always @(*) begin : stage_update
-    integer i, l;
-    stage_total = 3'd0;
-    for (i = 0; i < STAGE; i = i + 1) begin
-      stage_valid_next[i] = 1'b0;
-      stage_old_next[i] = 1'b0;
-      stage_key_next[i] = {KEY_W{1'b0}};
-      stage_count_next[i] = {CNT_W{1'b0}};
-      stage_cell_next[i] = {CELL_W{1'b0}};
-      stage_tq_next[i] = {TQ_W{1'b0}};
-      stage_line_next[i] = 2'd0;
-      stage_arriving_next[i] = 1'b0;
-      stage_trunc_next[i] = 1'b0;
-    end
-
-    // what stays, moved down past the drained entry
-    for (i = 0; i < STAGE; i = i + 1) begin
-      if (stage_valid_reg[i] && !(drain && i == 0)) begin
-        stage_valid_next[stage_total[1:0]] = 1'b1;
-        stage_old_next[stage_total[1:0]] = stage_old_reg[i] || age;
-        stage_key_next[stage_total[1:0]] = stage_key_reg[i];
-        stage_count_next[stage_total[1:0]] = stage_end_count[i];
-        stage_cell_next[stage_total[1:0]] = stage_cell_reg[i];
-        stage_tq_next[stage_total[1:0]] = stage_tq_reg[i];
-        stage_line_next[stage_total[1:0]] = stage_line_reg[i];
-        stage_arriving_next[stage_total[1:0]] = stage_arriving_reg[i] && !stage_end[i];
-        stage_trunc_next[stage_total[1:0]] = stage_end_trunc[i];
-        stage_total = stage_total + 1'b1;
-      end
-    end
-
-    // packets of the insert stage in line order
-    for (l = 0; l < LINES; l = l + 1) begin
-      if (ins_valid[l]) begin
-        // a line starts at most one packet in three cycles, so the stage never overflows
-        if (stage_total != STAGE[2:0]) begin
-          stage_valid_next[stage_total[1:0]] = 1'b1;
-          stage_old_next[stage_total[1:0]] = ins_old[l];
-          stage_key_next[stage_total[1:0]] = line_key[l*KEY_W+:KEY_W];
-          stage_count_next[stage_total[1:0]] = ins_count[l*CNT_W+:CNT_W];
-          stage_cell_next[stage_total[1:0]] = line_cell[l*CELL_W+:CELL_W];
-          stage_tq_next[stage_total[1:0]] = line_tq[l*TQ_W+:TQ_W];
-          stage_line_next[stage_total[1:0]] = l[1:0];
-          stage_arriving_next[stage_total[1:0]] = ins_arriving[l];
-          stage_trunc_next[stage_total[1:0]] = ins_trunc[l];
-          stage_total = stage_total + 1'b1;
-        end
-      end
+  // A loss at a start or a refusal settles the numbers up to its end at
+  // once, while E waits for the run below them to be released.
+  always @(posedge clk) begin : run_kept
+    integer ctx;
+    for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
+      if (init_valid && init_ctx == ctx[0]) run_kept_reg[ctx] <= init_key;
+      else if (!feed_enable) run_kept_reg[ctx] <= expected_key[ctx*K_W+:K_W];
+      else if (loss_valid && front_ctx == ctx[0] && below_key(run_next[ctx], loss_to)) run_kept_reg[ctx] <= loss_to;
+      else if (timer_loss_valid && front_ctx == ctx[0] && below_key(run_next[ctx], timer_loss_to))
+        run_kept_reg[ctx] <= timer_loss_to;
+      else run_kept_reg[ctx] <= run_next[ctx];
     end
   end
 
-  // LOWEST FREE SLOT
-  reg [ DEPTH-1:0] slot_free_next;
-  reg [SLOT_W-1:0] free_slot_next;
+  assign run_key = {run_kept_reg[1], run_kept_reg[0]};
 
-  always @(*) begin : free_slots
-    integer i;
-    slot_free_next = slot_free_reg;
-    if (pop) slot_free_next[entry_slot_reg[0]] = 1'b1;
-    if (drain) slot_free_next[free_slot_reg] = 1'b0;
-    free_slot_next = {SLOT_W{1'b0}};
-    for (i = DEPTH - 1; i >= 0; i = i - 1) begin
-      if (slot_free_next[i]) free_slot_next = i[SLOT_W-1:0];
+  always @(*) begin : steady
+    integer ctx;
+    for (ctx = 0; ctx < 2; ctx = ctx + 1) run_steady[ctx] = run_next[ctx] == run_kept_reg[ctx];
+  end
+
+  // The sticky flag trails R by a cycle, so the starts also take the entries
+  // that R + 1 reaches now.
+  reg [DEPTH-1:0] ready_now;
+
+  always @(*) begin : ready_entries
+    integer id;
+    for (id = 0; id < DEPTH; id = id + 1) begin
+      ready_now[id] = ready_reg[id] || !below_key(run_next[ctx_reg[id]], key_reg[id]);
     end
   end
 
-  // ARRAY UPDATE
-  always @(posedge clk) begin : array_update
-    integer i, l;
-    if (rst || clear) begin
-      entry_total_reg <= 7'd0;
-      slot_free_reg   <= {DEPTH{1'b1}};
-      free_slot_reg   <= {SLOT_W{1'b0}};
-      for (i = 0; i < DEPTH; i = i + 1) begin
-        entry_valid_reg[i] <= 1'b0;
-        entry_old_reg[i] <= 1'b0;
-        entry_key_reg[i] <= {KEY_W{1'b0}};
-        entry_count_reg[i] <= {CNT_W{1'b0}};
-        entry_slot_reg[i] <= {SLOT_W{1'b0}};
-        slot_arriving_reg[i] <= 1'b0;
-        slot_trunc_reg[i] <= 1'b0;
-      end
-      for (i = 0; i < STAGE; i = i + 1) stage_valid_reg[i] <= 1'b0;
-      for (l = 0; l < LINES; l = l + 1) begin
-        line_held_reg[l] <= 1'b0;
-        line_slot_reg[l] <= {SLOT_W{1'b0}};
-      end
-    end else begin
-      entry_total_reg <= entry_total_reg + {6'd0, drain} - {6'd0, pop};
-      slot_free_reg   <= slot_free_next;
-      free_slot_reg   <= free_slot_next;
+  // READY ENTRIES STILL ARRIVING
+  // Ends of this cycle act before its starts.
+  reg [LINES-1:0] closing;
+  reg [DEPTH-1:0] closing_ids;
+  reg [1:0] ready_open;
 
-      for (i = 0; i < DEPTH; i = i + 1) begin
-        if (shift_ahead[i] || !drain) begin
-          entry_valid_reg[i] <= shift_valid[i];
-          entry_old_reg[i]   <= shift_old[i] || age;
-          entry_key_reg[i]   <= shift_key[i];
-          entry_count_reg[i] <= shift_count[i];
-          entry_slot_reg[i]  <= shift_slot[i];
-        end else if (i == 0 || shift_ahead[i-1]) begin
-          entry_valid_reg[i] <= 1'b1;
-          entry_old_reg[i]   <= stage_old_reg[0] || age;
-          entry_key_reg[i]   <= stage_key_reg[0];
-          entry_count_reg[i] <= stage_end_count[0];
-          entry_slot_reg[i]  <= free_slot_reg;
-        end else begin
-          entry_valid_reg[i] <= shift_valid[i-1];
-          entry_old_reg[i]   <= shift_old[i-1] || age;
-          entry_key_reg[i]   <= shift_key[i-1];
-          entry_count_reg[i] <= shift_count[i-1];
-          entry_slot_reg[i]  <= shift_slot[i-1];
-        end
-      end
-
-      for (i = 0; i < DEPTH; i = i + 1) begin
-        if (slot_end[i]) begin
-          slot_arriving_reg[i] <= 1'b0;
-          slot_trunc_reg[i] <= slot_end_trunc[i];
-        end
-      end
-      if (drain) begin
-        slot_arriving_reg[free_slot_reg] <= stage_arriving_reg[0] && !stage_end[0];
-        slot_trunc_reg[free_slot_reg] <= stage_end_trunc[0];
-      end
-
-      for (i = 0; i < STAGE; i = i + 1) stage_valid_reg[i] <= stage_valid_next[i];
-
-      for (l = 0; l < LINES; l = l + 1) begin
-        if (end_valid[l]) line_held_reg[l] <= 1'b0;
-      end
-      // a passed head can leave before its end
-      if (pop && slot_arriving_reg[head_slot]) line_held_reg[slot_line_reg[head_slot]] <= 1'b0;
-      if (drain && stage_arriving_reg[0] && !stage_end[0]) begin
-        line_held_reg[stage_line_reg[0]] <= 1'b1;
-        line_slot_reg[stage_line_reg[0]] <= free_slot_reg;
-      end
+  always @(*) begin : ready_arriving
+    integer line;
+    integer id;
+    closing_ids = {DEPTH{1'b0}};
+    for (line = 0; line < LINES; line = line + 1) begin
+      closing[line] = close_valid[line] && line_open_reg[line];
+      if (closing[line]) closing_ids[line_entry_reg[line]] = 1'b1;
     end
+    ready_open = 2'b00;
+    for (id = 0; id < DEPTH; id = id + 1) begin
+      if (used_reg[id] && ready_now[id] && !ended_reg[id] && !closing_ids[id]) ready_open[ctx_reg[id]] = 1'b1;
+    end
+    arriving = ready_open;
   end
 
-  always @(posedge clk) begin : table_data
-    integer i;
-    for (i = 0; i < STAGE; i = i + 1) begin
-      stage_old_reg[i] <= stage_old_next[i];
-      stage_key_reg[i] <= stage_key_next[i];
-      stage_count_reg[i] <= stage_count_next[i];
-      stage_cell_reg[i] <= stage_cell_next[i];
-      stage_tq_reg[i] <= stage_tq_next[i];
-      stage_line_reg[i] <= stage_line_next[i];
-      stage_arriving_reg[i] <= stage_arriving_next[i];
-      stage_trunc_reg[i] <= stage_trunc_next[i];
-    end
-    if (drain) begin
-      slot_cell_reg[free_slot_reg] <= stage_cell_reg[0];
-      slot_tq_reg[free_slot_reg]   <= stage_tq_reg[0];
-      slot_line_reg[free_slot_reg] <= stage_line_reg[0];
-    end
-  end
+  // RECENT HELD INSERTS
+  // The scan shows an entry three cycles after its insert, so the lowest
+  // held entry is also taken from the held inserts of those cycles and of
+  // the earlier lines of this cycle.
+  localparam integer RECENT = 3;
 
-  genvar c;
-  generate
-    for (c = 0; c < LINES; c = c + 1) begin : g_close
-      assign close[c] = pop && slot_arriving_reg[head_slot] && slot_line_reg[head_slot] == c;
-    end
-  endgenerate
+  reg [LINES-1:0] recent_valid_reg[0:RECENT-1];
+  reg [ENTRY_W-1:0] recent_id_reg[0:RECENT-1][0:LINES-1];
 
-  // HEAD
-  assign head_valid = entry_valid_reg[0];
-  assign head_old = entry_old_reg[0];
-  assign head_key = entry_key_reg[0];
-  assign head_count = entry_count_reg[0];
-  assign head_cell = slot_cell_reg[head_slot];
-  assign head_tq = slot_tq_reg[head_slot];
-  assign head_line = slot_line_reg[head_slot];
-  assign head_arriving = slot_arriving_reg[head_slot];
-  assign head_trunc = slot_trunc_reg[head_slot];
-  assign next_valid = entry_valid_reg[1];
-  assign next_old = entry_old_reg[1];
-  assign next_key = entry_key_reg[1];
-  assign head_from_stage = {drain && !ahead[1], drain && !ahead[0]};
-  assign stage_key = stage_key_reg[0];
-  assign stage_empty = !stage_valid_reg[0] && ins_valid == 3'b000;
-  assign moved = drain || pop || age || end_valid != 3'b000 || ins_valid != 3'b000;
-  assign used = entry_total_reg + {6'd0, stage_valid_reg[0]} + {6'd0, stage_valid_reg[1]} +
-      {6'd0, stage_valid_reg[2]} + {6'd0, ins_valid[0]} + {6'd0, ins_valid[1]} +
-      {6'd0, ins_valid[2]};
+  // START DECISIONS
+  // Starts are taken in line order. A start at or below the expected number,
+  // or at most one past the run received from it, is not held. A held start
+  // whose first number equals a held entry's is a copy and takes no window
+  // slot while it arrives.
+  reg [LINES-1:0] insert;
+  reg [LINES-1:0] insert_held;
+  reg [LINES-1:0] insert_reached;
+  reg [LINES-1:0] insert_counted;
+  reg [LINES-1:0] duplicate;
+  reg [2:0] counted_new;
+  reg window_loss;
+  reg [K_W-1:0] window_loss_to;
+  reg [K_W-1:0] window_loss_run;  // R after the loss
+  reg [1:0] window_loss_line;
+  reg [TQ_W-1:0] window_loss_tq;
 
-  // ORDER FOR THE BOUND CHECKER
-  // verilator lint_off UNUSEDSIGNAL
-  reg [DEPTH-1:0] chk_valid;
-  reg [DEPTH-1:0] chk_order;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always @(*) begin : order_flags
-    integer i;
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      chk_valid[i] = entry_valid_reg[i];
-      chk_order[i] = 1'b1;
-      if (i > 0 && entry_valid_reg[i])
-        chk_order[i] = (entry_old_reg[i-1] && !entry_old_reg[i]) ||
-            (entry_old_reg[i-1] == entry_old_reg[i] && entry_key_reg[i-1] <= entry_key_reg[i]);
-    end
-  end
-
-  // COVERAGE COMPARE
-  // An answer covers the packets held at the start of the query cycle, in
-  // the index and both stages, less a head popped in it, with the ends of that
-  // cycle and the next applied, so it still holds at the decision. Arriving
-  // packets are therefore finished in the second cycle from the line
-  // registers. Packets held in the query cycle or the next are still open on
-  // their lines at the decision, which covers them there. A session change in
-  // either cycle leaves nothing of the current session to report.
-  reg [CNT_W-1:0] group_extent_reg[0:LINES*GROUPS-1];
-  reg [CNT_W-1:0] head_extent_reg[0:LINES-1];
-  reg query_valid_reg[0:LINES-1];
-  reg lane_valid_reg[0:LINES*LINES-1];  // by query, then line
-  reg [CNT_W-1:0] lane_offset_reg[0:LINES*LINES-1];
-  reg [CNT_W-1:0] cover_extent_reg[0:LINES-1];
-
-  reg [CNT_W-1:0] group_extent[0:LINES*GROUPS-1];
-  reg [CNT_W-1:0] head_extent[0:LINES-1];
-  reg lane_valid[0:LINES*LINES-1];
-  reg [CNT_W-1:0] lane_offset[0:LINES*LINES-1];
-  reg [CNT_W-1:0] best_extent[0:LINES-1];
-
-  // arriving packets that stay open after this cycle
-  always @(*) begin : lane_first
-    integer p, l;
-    reg open;
-    reg [CNT_W:0] offset;
-    for (p = 0; p < LINES; p = p + 1) begin
-      for (l = 0; l < LINES; l = l + 1) begin
-        // A line with an open packet holds no other, so its new insert needs no test.
-        open = line_open[l] && !line_old[l] && !end_valid[l] && !close[l];
-        offset = offset_of(query_first[p*KEY_W+:KEY_W], key_base, line_key[l*KEY_W+:KEY_W]);
-        lane_valid[p*LINES+l] = query_valid[p] && open && offset[CNT_W];
-        lane_offset[p*LINES+l] = offset[CNT_W-1:0];
+  always @(*) begin : starts
+    integer line;
+    integer other;
+    integer id;
+    reg ctx;
+    reg [K_W-1:0] key;
+    reg [K_W-1:0] expected;
+    reg [K_W-1:0] run_end;
+    reg [K_W-1:0] last;
+    reg [1:0] open_now;
+    reg below;
+    reg early;
+    reg copy;
+    reg received;
+    reg full;
+    reg [K_W-1:0] lowest;
+    reg lowest_valid;
+    reg lowest_ended;
+    integer age;
+    reg [ENTRY_W-1:0] recent;
+    reg [ENTRY_W-1:0] lowest_id;
+    counted_new = 3'd0;
+    window_loss = 1'b0;
+    window_loss_to = {K_W{1'b0}};
+    window_loss_run = {K_W{1'b0}};
+    window_loss_line = 2'd0;
+    window_loss_tq = {TQ_W{1'b0}};
+    open_now = ready_open;
+    for (line = 0; line < LINES; line = line + 1) begin
+      ctx = pkt_ctx[line];
+      key = pkt_key[line*K_W+:K_W];
+      expected = expected_key[ctx*K_W+:K_W];
+      run_end = run_next[ctx] - 1'b1;
+      if (window_loss && ctx == front_ctx && below_key(run_end, window_loss_run)) run_end = window_loss_run;
+      last = key + {{(K_W - CNT_W) {1'b0}}, pkt_count[line*CNT_W+:CNT_W]} - 1'b1;
+      duplicate[line] = pkt_valid[line] && !pkt_drop[line] && (pkt_far[line] || !below_key(run_end, last));
+      late_recovery[line] = duplicate[line] && line[1:0] == `ATK_LINE_R;
+      below = pkt_far[line] || !below_key(expected, key);
+      early = !below && below_key(run_end + 1'b1, key);
+      copy = 1'b0;
+      received = 1'b0;
+      for (id = 0; id < DEPTH; id = id + 1) begin
+        if (used_reg[id] && ctx_reg[id] == ctx && key_reg[id] == key) copy = 1'b1;
+        if (used_reg[id] && ctx_reg[id] == ctx && !below_key(key, key_reg[id]) && !below_key(settled_reg[id], key))
+          received = 1'b1;
       end
-    end
-  end
-
-  always @(*) begin : cover_first
-    integer p, g, k, n, w;
-    reg [KEY_W-1:0] first;
-    reg [CNT_W-1:0] leaf  [0:GROUP-1];
-    for (p = 0; p < LINES; p = p + 1) begin
-      first = query_first[p*KEY_W+:KEY_W];
-      head_extent[p] = carried(
-        entry_valid_reg[0] && !entry_old_reg[0] && !entry_arriving[0],
-        offset_of(
-          first, key_base, entry_key_reg[0]
-        ),
-        entry_end_count[0]
-      );
-      for (g = 0; g < GROUPS; g = g + 1) begin
-        for (k = 0; k < GROUP; k = k + 1) begin
-          n = g * GROUP + k;
-          if (n > 0 && n < DEPTH) begin
-            leaf[k] = carried(
-              entry_valid_reg[n] && !entry_old_reg[n] && !entry_arriving[n],
-              offset_of(
-                first, key_base, entry_key_reg[n]
-              ),
-              entry_end_count[n]
-            );
-          end else if (n >= DEPTH && n < DEPTH + STAGE) begin
-            leaf[k] = carried(
-              stage_valid_reg[n-DEPTH] && !stage_old_reg[n-DEPTH] &&
-                    !(stage_arriving_reg[n-DEPTH] && !stage_end[n-DEPTH]),
-              offset_of(
-                first, key_base, stage_key_reg[n-DEPTH]
-              ),
-              stage_end_count[n-DEPTH]
-            );
-          end else if (n >= DEPTH + STAGE && n < LEAF_TOTAL) begin
-            leaf[k] = carried(
-              ins_valid[n-DEPTH-STAGE] && !ins_old[n-DEPTH-STAGE] && !ins_arriving[n-DEPTH-STAGE],
-              offset_of(
-                first, key_base, line_key[(n-DEPTH-STAGE)*KEY_W+:KEY_W]
-              ),
-              ins_count[(n-DEPTH-STAGE)*CNT_W+:CNT_W]
-            );
-          end else begin
-            leaf[k] = {CNT_W{1'b0}};
+      start_settled[line] = pkt_far[line] || !below_key(run_end, key) || received;
+      for (other = 0; other < line; other = other + 1) begin
+        if (insert[other] && pkt_ctx[other] == ctx && pkt_key[other*K_W+:K_W] == key) copy = 1'b1;
+      end
+      lowest_valid = above_valid && ctx == front_ctx;
+      lowest = above_key;
+      lowest_ended = ended_reg[above_id_reg] && used_reg[above_id_reg];
+      lowest_id = above_id_reg;
+      for (age = 0; age < RECENT; age = age + 1) begin
+        for (other = 0; other < LINES; other = other + 1) begin
+          recent = recent_id_reg[age][other];
+          if (recent_valid_reg[age][other] && used_reg[recent] && ctx_reg[recent] == ctx && !ready_now[recent] &&
+              (!lowest_valid || below_key(
+                  key_reg[recent], lowest
+              ))) begin
+            lowest_valid = 1'b1;
+            lowest = key_reg[recent];
+            lowest_ended = ended_reg[recent];
+            lowest_id = recent;
           end
         end
-        for (w = GROUP / 2; w >= 1; w = w / 2) begin
-          for (k = 0; k < w; k = k + 1) leaf[k] = larger(leaf[2*k], leaf[2*k+1]);
+      end
+      for (other = 0; other < line; other = other + 1) begin
+        if (insert[other] && insert_held[other] && pkt_ctx[other] == ctx && (!lowest_valid || below_key(
+                pkt_key[other*K_W+:K_W], lowest
+            ))) begin
+          lowest_valid = 1'b1;
+          lowest = pkt_key[other*K_W+:K_W];
+          lowest_ended = 1'b0;
         end
-        group_extent[p*GROUPS+g] = leaf[0];
+      end
+      full = {1'b0, slots_next} + {4'd0, counted_new} >= {1'b0, window};
+      insert[line] = pkt_valid[line] && !pkt_drop[line] && !duplicate[line] && pick_valid[line];
+      insert_held[line] = early;
+      insert_reached[line] = below;
+      insert_counted[line] = early && !copy;
+      reorder_drop[line] = 1'b0;
+      if (pkt_valid[line] && !pkt_drop[line] && !duplicate[line] && !pick_valid[line]) reorder_drop[line] = 1'b1;
+      if (insert[line] && early && !copy && full) begin
+        // window full
+        if (ctx != front_ctx || window_loss || !loss_room || open_now[ctx]) begin
+          reorder_drop[line] = 1'b1;
+        end else if (!lowest_valid || below_key(key, lowest)) begin
+          // the numbers below this packet are lost and it starts at E
+          window_loss = 1'b1;
+          window_loss_to = key;
+          window_loss_run = key - 1'b1;
+          window_loss_line = line[1:0];
+          window_loss_tq = pkt_tq[line*TQ_W+:TQ_W];
+          insert_held[line] = 1'b0;
+          insert_counted[line] = 1'b0;
+        end else if (lowest_ended) begin
+          // the lowest hole is lost, which frees the lowest held entry
+          window_loss = 1'b1;
+          window_loss_to = lowest;
+          // R also runs over what the lowest held entry received, and the
+          // packet is at the run when that reaches it.
+          window_loss_run = below_key(settled_reg[lowest_id], lowest) ? lowest - 1'b1 : settled_reg[lowest_id];
+          if (!below_key(window_loss_run + 1'b1, key)) begin
+            insert_held[line] = 1'b0;
+            insert_counted[line] = 1'b0;
+          end
+          window_loss_line = line[1:0];
+          window_loss_tq   = pkt_tq[line*TQ_W+:TQ_W];
+        end else begin
+          reorder_drop[line] = 1'b1;
+        end
+      end
+      if (reorder_drop[line]) insert[line] = 1'b0;
+      if (insert[line] && insert_counted[line]) counted_new = counted_new + 1'b1;
+      if (insert[line] && !insert_held[line]) open_now[ctx] = 1'b1;
+      start_valid[line] = pkt_valid[line];
+      start_drop[line]  = pkt_drop[line] || reorder_drop[line];
+      start_held[line]  = insert_held[line];
+    end
+  end
+
+  always @(posedge clk) begin : recent_inserts  // held inserts of the last three cycles
+    integer age;
+    integer line;
+    for (line = 0; line < LINES; line = line + 1) begin
+      recent_valid_reg[0][line] <= !rst && insert[line] && insert_held[line];
+      recent_id_reg[0][line] <= pick_id[line];
+      for (age = 1; age < RECENT; age = age + 1) begin
+        recent_valid_reg[age][line] <= !rst && recent_valid_reg[age-1][line];
+        recent_id_reg[age][line] <= recent_id_reg[age-1][line];
       end
     end
   end
 
-  // Across the groups every pair is compared at once and the one value that
-  // beats all others is selected, because a tree of compares does not fit the
-  // cycle.
-  always @(*) begin : cover_second
-    integer p, a, b, l;
-    reg [CNT_W-1:0] leaf[0:LEAVES-1];
-    reg beats[0:LEAVES*LEAVES-1];
-    reg wins;
-    reg [CNT_W-1:0] settled;
-    reg [CNT_W-1:0] count;
-    reg [CNT_W-1:0] lane[0:LINES-1];
-    for (p = 0; p < LINES; p = p + 1) begin
-      for (a = 0; a < GROUPS; a = a + 1) leaf[a] = group_extent_reg[p*GROUPS+a];
-      leaf[GROUPS] = head_extent_reg[p];
-      for (a = 0; a < LEAVES; a = a + 1) begin
-        for (b = 0; b < LEAVES; b = b + 1) begin
-          if (a < b) beats[a*LEAVES+b] = leaf[a] >= leaf[b];
-          else if (a > b) beats[a*LEAVES+b] = !beats[b*LEAVES+a];
-          else beats[a*LEAVES+b] = 1'b1;
-        end
+  // QUOTA REFUSALS
+  // A refusal of the front context with held entries declares the lowest
+  // hole lost.
+  always @(*) begin : losses
+    integer line;
+    loss_valid = window_loss;
+    loss_from = run_next[front_ctx];
+    loss_to = window_loss_to;
+    loss_reason = `ATK_LR_WINDOW;
+    loss_line = window_loss_line;
+    loss_tq = window_loss_tq;
+    for (line = LINES - 1; line >= 0; line = line - 1) begin
+      if (!window_loss && ref_valid[line] && !ref_drop[line] && ref_ctx[line] == front_ctx && !draining &&
+          above_valid && loss_room && !ready_open[front_ctx]) begin
+        loss_valid = 1'b1;
+        loss_to = above_key;
+        loss_reason = `ATK_LR_QUOTA;
+        loss_line = line[1:0];
+        loss_tq = pkt_tq[line*TQ_W+:TQ_W];
       end
-      settled = {CNT_W{1'b0}};
-      for (a = 0; a < LEAVES; a = a + 1) begin
-        wins = 1'b1;
-        for (b = 0; b < LEAVES; b = b + 1) wins = wins && beats[a*LEAVES+b];
-        if (wins) settled = settled | leaf[a];
-      end
-      for (l = 0; l < LINES; l = l + 1) begin
-        count   = end_valid[l] ? end_count[l*CNT_W+:CNT_W] : line_count[l*CNT_W+:CNT_W];
-        lane[l] = {CNT_W{1'b0}};
-        if (lane_valid_reg[p*LINES+l] && lane_offset_reg[p*LINES+l] < count)
-          lane[l] = count - lane_offset_reg[p*LINES+l];
-      end
-      best_extent[p] = larger(settled, larger(larger(lane[0], lane[1]), lane[2]));
     end
   end
 
-  always @(posedge clk) begin : cover_pipe
-    integer p, g, l;
-    if (rst) begin
-      for (p = 0; p < LINES; p = p + 1) begin
-        query_valid_reg[p] <= 1'b0;
-        for (l = 0; l < LINES; l = l + 1) lane_valid_reg[p*LINES+l] <= 1'b0;
-        head_extent_reg[p]  <= {CNT_W{1'b0}};
-        cover_extent_reg[p] <= {CNT_W{1'b0}};
-        for (g = 0; g < GROUPS; g = g + 1) group_extent_reg[p*GROUPS+g] <= {CNT_W{1'b0}};
+  // ENDS
+  reg [LINES-1:0] end_free;
+  reg [ENTRY_W-1:0] end_id[0:LINES-1];
+
+  always @(*) begin : ends
+    integer line;
+    for (line = 0; line < LINES; line = line + 1) begin
+      end_id[line] = line_entry_reg[line];
+      end_free[line] = close_valid[line] && line_open_reg[line] && !close_first[line];
+      free_valid[line] = end_free[line] || (close_valid[line] && line_started_reg[line] && !line_open_reg[line]);
+      free_cell[line*CELL_W+:CELL_W] = line_cell_reg[line];
+      free_trunc[line] = close_trunc[line];
+      free_held[line] = line_open_reg[line] && held_reg[end_id[line]];
+      trunc_valid[line] = close_valid[line] && line_open_reg[line] && close_trunc[line] && !close_cut[line];
+      trunc_ctx[line] = ctx_reg[end_id[line]];
+      trunc_key[line*K_W+:K_W] = last_reg[end_id[line]] + 1'b1;
+      trunc_line[line*2+:2] = line_reg[end_id[line]];
+      trunc_tq[line*TQ_W+:TQ_W] = tq_reg[end_id[line]];
+    end
+  end
+
+  // ENTRY UPDATE
+  wire changed = |(close_valid & line_open_reg) || remove_valid || |insert;
+
+  always @(posedge clk) begin : entries
+    integer line;
+    integer id;
+    reg [ENTRY_W-1:0] entry;
+    reg [STAMP_W-1:0] stamp;
+    reg ctx;
+    stamp = stamp_next_reg;
+
+    // sticky position against the expected number
+    for (id = 0; id < DEPTH; id = id + 1) begin
+      ctx = ctx_reg[id];
+      if (!below_key(expected_key[ctx*K_W+:K_W], key_reg[id])) reached_reg[id] <= 1'b1;
+      if (!below_key(run_next[ctx], key_reg[id])) ready_reg[id] <= 1'b1;
+      if (below_key(last_reg[id], expected_key[ctx*K_W+:K_W])) passed_reg[id] <= 1'b1;
+    end
+
+    // ends
+    for (line = 0; line < LINES; line = line + 1) begin
+      entry = end_id[line];
+      if (close_valid[line] && line_open_reg[line]) begin
+        ended_reg[entry] <= 1'b1;
+        trunc_reg[entry] <= close_trunc[line];
+        last_reg[entry] <= key_reg[entry] + {{(K_W - CNT_W) {1'b0}}, close_count[line*CNT_W+:CNT_W]} - 1'b1;
+        slot_valid_reg[entry] <= close_slot_valid[line];
+        slot_reg[entry] <= close_slot[line*SLOT_W+:SLOT_W];
+        if (end_free[line]) begin
+          used_reg[entry] <= 1'b0;
+        end
       end
+    end
+
+    // messages
+    for (line = 0; line < LINES; line = line + 1) begin
+      entry = line_entry_reg[line];
+      if (msg_valid_reg[line] && line_open_reg[line] && !insert[line])
+        settled_reg[entry] <= key_reg[entry] + {{(K_W - CNT_W) {1'b0}}, msg_index_reg[line]};
+    end
+
+    // removal by the release step
+    if (remove_valid) begin
+      used_reg[remove_id] <= 1'b0;
+    end
+
+    // inserts
+    for (line = 0; line < LINES; line = line + 1) begin
+      entry = pick_id[line];
+      if (insert[line]) begin
+        used_reg[entry] <= 1'b1;
+        ctx_reg[entry] <= pkt_ctx[line];
+        ended_reg[entry] <= 1'b0;
+        held_reg[entry] <= insert_held[line];
+        counted_reg[entry] <= insert_counted[line];
+        trunc_reg[entry] <= 1'b0;
+        reached_reg[entry] <= insert_reached[line];
+        ready_reg[entry] <= !insert_held[line];
+        passed_reg[entry] <= 1'b0;
+        slot_valid_reg[entry] <= 1'b0;
+        stamp_reg[entry] <= stamp;
+        stamp = stamp + 1'b1;
+        key_reg[entry] <= pkt_key[line*K_W+:K_W];
+        last_reg[entry] <= pkt_key[line*K_W+:K_W] + {{(K_W - CNT_W) {1'b0}}, pkt_count[line*CNT_W+:CNT_W]} - 1'b1;
+        settled_reg[entry] <= pkt_key[line*K_W+:K_W] - 1'b1;
+        if (msg_valid_reg[line])
+          settled_reg[entry] <= pkt_key[line*K_W+:K_W] + {{(K_W - CNT_W) {1'b0}}, msg_index_reg[line]};
+        cell_reg[entry] <= pkt_cell[line*CELL_W+:CELL_W];
+        line_reg[entry] <= line[1:0];
+        tq_reg[entry] <= pkt_tq[line*TQ_W+:TQ_W];
+        arrival_reg[entry] <= now_tq;
+      end
+    end
+
+    // a context set up afresh starts empty
+    if (init_valid) begin
+      for (id = 0; id < DEPTH; id = id + 1) begin
+        if (ctx_reg[id] == init_ctx && used_reg[id]) begin
+          used_reg[id] <= 1'b0;
+        end
+      end
+    end
+
+    for (line = 0; line < LINES; line = line + 1) begin
+      if (rst || !feed_enable) line_open_reg[line] <= 1'b0;
+      else if (pkt_valid[line]) line_open_reg[line] <= insert[line];
+      else if (close_valid[line]) line_open_reg[line] <= 1'b0;
+      if (pkt_valid[line]) line_entry_reg[line] <= pick_id[line];
+      // A packet still arriving at a disable is freed at its END.
+      if (rst) line_started_reg[line] <= 1'b0;
+      else if (pkt_valid[line]) line_started_reg[line] <= 1'b1;
+      else if (close_valid[line]) line_started_reg[line] <= 1'b0;
+      if (pkt_valid[line]) line_cell_reg[line] <= pkt_cell[line*CELL_W+:CELL_W];
+    end
+
+    if (rst || !feed_enable) begin
+      used_reg <= {DEPTH{1'b0}};
+      stamp_next_reg <= {STAMP_W{1'b0}};
     end else begin
-      for (p = 0; p < LINES; p = p + 1) begin
-        query_valid_reg[p] <= query_valid[p] && !clear && !age;
-        for (l = 0; l < LINES; l = l + 1) lane_valid_reg[p*LINES+l] <= lane_valid[p*LINES+l];
-        head_extent_reg[p] <= (query_valid[p] && !pop) ? head_extent[p] : {CNT_W{1'b0}};
-        for (g = 0; g < GROUPS; g = g + 1) begin
-          group_extent_reg[p*GROUPS+g] <= query_valid[p] ? group_extent[p*GROUPS+g] : {CNT_W{1'b0}};
+      stamp_next_reg <= stamp;
+    end
+  end
+
+  // WINDOW SLOTS
+  // A slot is taken by an early entry that is not a copy until E reaches
+  // its first number. The count trails the entries by a cycle, and the
+  // starts of that cycle are added to it.
+
+  always @(*) begin : slots
+    integer id;
+    slots_next = 7'd0;
+    for (id = 0; id < DEPTH; id = id + 1) begin
+      if (used_reg[id] && counted_reg[id] && !ready_now[id]) slots_next = slots_next + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || !feed_enable) held_count_reg <= 7'd0;
+    else held_count_reg <= slots_next;
+  end
+
+  // SCAN
+  // The trees run over registered entry flags in two registered steps, a
+  // group of eight and then the groups. Results trail the entries by two
+  // cycles.
+  assign scan_busy = busy_reg != 4'd0;
+
+  always @(posedge clk) begin : scan_groups
+    integer group;
+    integer member;
+    integer id;
+    reg front;
+    reg head_v;
+    reg [ENTRY_W-1:0] head_i;
+    reg [STAMP_W-1:0] head_s;
+    reg above_v;
+    reg [ENTRY_W-1:0] above_i;
+    reg [K_W-1:0] above_k;
+    reg [ENTRY_W-1:0] reveal_i;
+    reg [STAMP_W-1:0] reveal_s;
+    reg pass_v;
+    reg [ENTRY_W-1:0] pass_i;
+    reg front_v;
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      head_v   = 1'b0;
+      head_i   = {ENTRY_W{1'b0}};
+      head_s   = {STAMP_W{1'b0}};
+      above_v  = 1'b0;
+      above_i  = {ENTRY_W{1'b0}};
+      above_k  = {K_W{1'b0}};
+      reveal_i = {ENTRY_W{1'b0}};
+      reveal_s = {STAMP_W{1'b0}};
+      pass_v   = 1'b0;
+      pass_i   = {ENTRY_W{1'b0}};
+      front_v  = 1'b0;
+      for (member = 0; member < GROUP; member = member + 1) begin
+        id = group * GROUP + member;
+        if (id < DEPTH) begin
+          front = used_reg[id] && ctx_reg[id] == front_ctx;
+          if (front && reached_reg[id] && !passed_reg[id] && (!head_v || older(stamp_reg[id], head_s))) begin
+            head_v = 1'b1;
+            head_i = id[ENTRY_W-1:0];
+            head_s = stamp_reg[id];
+          end
+          if (front && !ready_reg[id]) begin
+            if (!above_v || below_key(key_reg[id], above_k)) begin
+              above_i = id[ENTRY_W-1:0];
+              above_k = key_reg[id];
+            end
+            if (!above_v || older(stamp_reg[id], reveal_s)) begin
+              reveal_i = id[ENTRY_W-1:0];
+              reveal_s = stamp_reg[id];
+            end
+            above_v = 1'b1;
+          end
+          if (used_reg[id] && ended_reg[id] && passed_reg[id] && !pass_v) begin
+            pass_v = 1'b1;
+            pass_i = id[ENTRY_W-1:0];
+          end
+          if (front) front_v = 1'b1;
         end
-        cover_extent_reg[p] <= (query_valid_reg[p] && !clear && !age) ? best_extent[p] :
-            {CNT_W{1'b0}};
       end
+      group_head_valid_reg[group] <= head_v;
+      group_head_id_reg[group] <= head_i;
+      group_head_stamp_reg[group] <= head_s;
+      group_above_valid_reg[group] <= above_v;
+      group_above_id_reg[group] <= above_i;
+      group_above_key_reg[group] <= above_k;
+      group_reveal_id_reg[group] <= reveal_i;
+      group_reveal_stamp_reg[group] <= reveal_s;
+      group_pass_valid_reg[group] <= pass_v;
+      group_pass_id_reg[group] <= pass_i;
+      group_front_reg[group] <= front_v;
     end
   end
 
-  always @(posedge clk) begin : lane_offsets
-    integer n;
-    for (n = 0; n < LINES * LINES; n = n + 1) lane_offset_reg[n] <= lane_offset[n];
+  always @(posedge clk) begin : scan_total
+    integer group;
+    reg head_v;
+    reg [ENTRY_W-1:0] head_i;
+    reg [STAMP_W-1:0] head_s;
+    reg above_v;
+    reg [ENTRY_W-1:0] above_i;
+    reg [K_W-1:0] above_k;
+    reg [ENTRY_W-1:0] reveal_i;
+    reg [STAMP_W-1:0] reveal_s;
+    reg pass_v;
+    reg [ENTRY_W-1:0] pass_i;
+    reg front_v;
+    head_v   = 1'b0;
+    head_i   = {ENTRY_W{1'b0}};
+    head_s   = {STAMP_W{1'b0}};
+    above_v  = 1'b0;
+    above_i  = {ENTRY_W{1'b0}};
+    above_k  = {K_W{1'b0}};
+    reveal_i = {ENTRY_W{1'b0}};
+    reveal_s = {STAMP_W{1'b0}};
+    pass_v   = 1'b0;
+    pass_i   = {ENTRY_W{1'b0}};
+    front_v  = 1'b0;
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      if (group_head_valid_reg[group] && (!head_v || older(group_head_stamp_reg[group], head_s))) begin
+        head_v = 1'b1;
+        head_i = group_head_id_reg[group];
+        head_s = group_head_stamp_reg[group];
+      end
+      if (group_above_valid_reg[group]) begin
+        if (!above_v || below_key(group_above_key_reg[group], above_k)) begin
+          above_i = group_above_id_reg[group];
+          above_k = group_above_key_reg[group];
+        end
+        if (!above_v || older(group_reveal_stamp_reg[group], reveal_s)) begin
+          reveal_i = group_reveal_id_reg[group];
+          reveal_s = group_reveal_stamp_reg[group];
+        end
+        above_v = 1'b1;
+      end
+      if (group_pass_valid_reg[group] && !pass_v) begin
+        pass_v = 1'b1;
+        pass_i = group_pass_id_reg[group];
+      end
+      if (group_front_reg[group]) front_v = 1'b1;
+    end
+    head_valid <= !rst && head_v;
+    head_id <= head_i;
+    above_valid <= !rst && above_v;
+    above_key <= above_k;
+    above_id_reg <= above_i;
+    reveal_id <= reveal_i;
+    pass_valid <= !rst && pass_v;
+    pass_id <= pass_i;
+    front_empty <= !front_v;
   end
 
-  genvar q;
-  generate
-    for (q = 0; q < LINES; q = q + 1) begin : g_cover
-      assign cover_hit[q] = cover_extent_reg[q] != {CNT_W{1'b0}};
-      assign cover_extent[q*CNT_W+:CNT_W] = cover_extent_reg[q];
-    end
-  endgenerate
+  // Releases and passes act only on results that saw every change before them.
+  always @(posedge clk) begin
+    if (rst) busy_reg <= 4'b1111;
+    else busy_reg <= {busy_reg[2:0], changed || init_valid || expected_moved};
+  end
 
 endmodule

@@ -2,220 +2,205 @@
 `include "atk_defs.vh"
 
 module atk_seq_records #(
-    parameter integer FEED  = 0,
-    parameter integer SEQ_W = 64
+    parameter integer FEED = 0
 ) (
     input  wire                      clk,
     input  wire                      rst,
-    // up to two holes a cycle, the first queued first
-    input  wire                      hole,
-    input  wire                      hole_gap,
-    input  wire                      hole_lost,
-    input  wire [               2:0] hole_reason,
-    input  wire [         SEQ_W-1:0] hole_first,
-    input  wire [         SEQ_W-1:0] hole_next,
-    input  wire [               1:0] hole_line,
-    input  wire [     `ATK_TQ_W-1:0] hole_tq,
-    input  wire                      more,
-    input  wire                      more_gap,
-    input  wire [               2:0] more_reason,
-    input  wire [         SEQ_W-1:0] more_first,
-    input  wire [         SEQ_W-1:0] more_next,
-    input  wire [               1:0] more_line,
-    input  wire [     `ATK_TQ_W-1:0] more_tq,
-    // DROP verdicts of reorder drops, one per line, recorded at the first of a packet
-    input  wire [               2:0] drop,
-    input  wire [               2:0] drop_start,
-    input  wire [       3*SEQ_W-1:0] drop_first,
+    input  wire [ 3*`ATK_PORT_W-1:0] line_ports,
+    // lost ranges, with a gap record first when flagged
+    input  wire                      lost_valid,
+    input  wire                      lost_gap,
+    input  wire [               2:0] lost_reason,
+    input  wire [              63:0] lost_first,
+    input  wire [              32:0] lost_span,
+    input  wire [               1:0] lost_line,
+    input  wire [     `ATK_TQ_W-1:0] lost_tq,
+    // gap records of the hole timer, never with a lost range
+    input  wire                      gap_valid,
+    input  wire [              63:0] gap_first,
+    input  wire [              32:0] gap_span,
+    input  wire [               1:0] gap_line,
+    input  wire [     `ATK_TQ_W-1:0] gap_tq,
+    output wire [               2:0] hole_count,   // holes waiting, the one in format excluded
+    // reorder drops
+    input  wire [               2:0] drop_valid,
+    input  wire [             191:0] drop_first,
     input  wire [3*`ATK_CNT16_W-1:0] drop_count,
-    input  wire [3*`ATK_PORT_W-1:0]  drop_port,
     input  wire [   3*`ATK_TQ_W-1:0] drop_tq,
     output reg                       m_rec_valid,
     output reg  [   `ATK_RING_W-1:0] m_rec_ring,
     output reg  [    `ATK_REC_W-1:0] m_rec_data,
     output reg                       cnt_gap,
-    output reg                       cnt_lost,
-    output wire                      hole_busy   // no room for one more hole
+    output reg                       cnt_lost
 );
 
-  localparam integer LINES = 3;
   localparam integer TQ_W = `ATK_TQ_W;
   localparam integer CNT_W = `ATK_CNT16_W;
-  localparam integer PORT_W = `ATK_PORT_W;
-  localparam integer LO_W = SEQ_W / 2;
-  localparam integer HI_W = SEQ_W - LO_W;
-  localparam integer HQ_DEPTH = 4;
-  localparam integer HQ_W = 5 + 2 * SEQ_W + 2 + TQ_W;
-  localparam integer DQ_DEPTH = 8;
-  localparam integer DQ_W = SEQ_W + CNT_W + 2 + PORT_W + TQ_W;
+  localparam integer K_W = 33;
+  localparam integer HOLES = 4;
+  localparam integer DROPS = 8;
+  localparam integer HOLE_W = 2 + 3 + 64 + K_W + 2 + TQ_W;  // gap, lost, reason, first, span, line, tq
+  localparam integer DROP_W = 2 + 64 + CNT_W + TQ_W;
 
   // HOLE QUEUE
-  // An entry becomes a gap record, a lost record or both. The last number is
-  // one below the number that closed the hole, taken in two half-width steps.
-  reg [HQ_W-1:0] hq_data_reg[0:HQ_DEPTH-1];
-  reg [1:0] hq_wr_reg;
-  reg [1:0] hq_rd_reg;
-  reg [2:0] hq_count_reg;
-  reg [1:0] fmt_step_reg;  // 0 idle, 1 low half, 2 gap record, 3 lost record
-  reg fmt_gap_reg;
-  reg fmt_lost_reg;
-  reg [2:0] fmt_reason_reg;
-  reg [SEQ_W-1:0] fmt_first_reg;
-  reg [SEQ_W-1:0] fmt_next_reg;
-  reg [1:0] fmt_line_reg;
-  reg [TQ_W-1:0] fmt_tq_reg;
-  reg [LO_W:0] fmt_lo_reg;
+  reg [HOLE_W-1:0] hole_reg[0:HOLES-1];
+  reg [1:0] hole_wr_reg;
+  reg [1:0] hole_rd_reg;
+  reg [2:0] hole_count_reg;
+  wire hole_push = lost_valid || gap_valid;
+  wire [HOLE_W-1:0] hole_entry = lost_valid ?
+      {lost_gap, 1'b1, lost_reason, lost_first, lost_span, lost_line, lost_tq} :
+      {1'b1, 1'b0, 3'd0, gap_first, gap_span, gap_line, gap_tq};
 
-  wire [HQ_W-1:0] hole_entry = {
-    hole_gap, hole_lost, hole_reason, hole_first, hole_next, hole_line, hole_tq
-  };
-  wire [HQ_W-1:0] more_entry = {
-    more_gap, 1'b1, more_reason, more_first, more_next, more_line, more_tq
-  };
-
-  // The entries are registered before the queues, so the decision's path
-  // ends at a flop and not at a queue's write mux.
-  reg hole_push_reg;
-  reg more_push_reg;
-  reg [HQ_W-1:0] hole_entry_reg;
-  reg [HQ_W-1:0] more_entry_reg;
-  reg [2:0] drop_push_reg;
-  reg [DQ_W-1:0] drop_entry_reg[0:LINES-1];
-  reg [2:0] drop_seen_reg;  // the line's packet has its record
-
-  always @(posedge clk) begin : entries
-    integer l;
-    hole_entry_reg <= hole_entry;
-    more_entry_reg <= more_entry;
-    for (l = 0; l < LINES; l = l + 1) begin
-      drop_entry_reg[l] <= {
-        drop_first[l*SEQ_W+:SEQ_W],
-        drop_count[l*CNT_W+:CNT_W],
-        l[1:0],
-        drop_port[l*PORT_W+:PORT_W],
-        drop_tq[l*TQ_W+:TQ_W]
-      };
-    end
-    if (rst) begin
-      hole_push_reg <= 1'b0;
-      more_push_reg <= 1'b0;
-      drop_push_reg <= 3'b000;
-      drop_seen_reg <= 3'b000;
-    end else begin
-      hole_push_reg <= hole;
-      more_push_reg <= more;
-      drop_push_reg <= drop & ~drop_seen_reg;
-      drop_seen_reg <= (drop_seen_reg | drop) & ~drop_start;
-    end
-  end
-
-  wire hq_pop = fmt_step_reg == 2'd0 && hq_count_reg != 3'd0;
-  wire [1:0] hq_pushes = {1'b0, hole_push_reg} + {1'b0, more_push_reg};
-
-  assign hole_busy = hq_count_reg + {1'b0, hq_pushes} >= HQ_DEPTH[2:0];
-  wire [SEQ_W-1:0] fmt_last = {
-    fmt_next_reg[SEQ_W-1:LO_W] - {{(HI_W - 1) {1'b0}}, fmt_lo_reg[LO_W]}, fmt_lo_reg[LO_W-1:0]
-  };
-  wire [63:0] fmt_first_full = {{(64 - SEQ_W) {1'b0}}, fmt_first_reg};
-  wire [63:0] fmt_last_full = {{(64 - SEQ_W) {1'b0}}, fmt_last};
-
-  always @(posedge clk) begin : hole_queue
-    if (hole_push_reg) hq_data_reg[hq_wr_reg] <= hole_entry_reg;
-    if (more_push_reg) hq_data_reg[hole_push_reg?hq_wr_reg+1'b1 : hq_wr_reg] <= more_entry_reg;
-    if (hq_pop) begin
-      {fmt_gap_reg, fmt_lost_reg, fmt_reason_reg, fmt_first_reg, fmt_next_reg, fmt_line_reg,
-       fmt_tq_reg} <= hq_data_reg[hq_rd_reg];
-    end
-    fmt_lo_reg <= {1'b0, fmt_next_reg[LO_W-1:0]} - {{LO_W{1'b0}}, 1'b1};
-    if (rst) begin
-      hq_wr_reg <= 2'd0;
-      hq_rd_reg <= 2'd0;
-      hq_count_reg <= 3'd0;
-      fmt_step_reg <= 2'd0;
-    end else begin
-      hq_wr_reg <= hq_wr_reg + hq_pushes;
-      if (hq_pop) hq_rd_reg <= hq_rd_reg + 1'b1;
-      hq_count_reg <= hq_count_reg + {1'b0, hq_pushes} - {2'd0, hq_pop};
-      if (hq_pop || fmt_step_reg != 2'd0) fmt_step_reg <= fmt_step_reg + 1'b1;
-    end
-  end
+  assign hole_count = hole_count_reg;
 
   // DROP QUEUE
-  // Up to three reorder drops a cycle, in line order. A drop record needs no
-  // formatting and leaves in a cycle with no hole record, so drops never
-  // wait behind the hole queue's formatting.
-  reg [DQ_W-1:0] dq_data_reg[0:DQ_DEPTH-1];
-  reg [2:0] dq_wr_reg;
-  reg [2:0] dq_rd_reg;
-  reg [3:0] dq_count_reg;
-  reg [2:0] dq_slot[0:LINES-1];
-  reg [1:0] dq_pushes;
+  reg [DROP_W-1:0] drop_reg[0:DROPS-1];
+  reg [2:0] drop_wr_reg;
+  reg [2:0] drop_rd_reg;
+  reg [3:0] drop_count_reg;
 
-  always @(*) begin : drop_slots
-    integer l;
-    dq_pushes = 2'd0;
-    for (l = 0; l < LINES; l = l + 1) begin
-      dq_slot[l] = dq_wr_reg + {1'b0, dq_pushes};
-      if (drop_push_reg[l]) dq_pushes = dq_pushes + 1'b1;
+  // FORMAT
+  // A hole takes up to four cycles: the low half of its last number, then
+  // the high half with the gap record, then the lost record.
+  reg [1:0] step_reg;  // 0 idle, 1 sum, 2 gap, 3 lost
+  reg [HOLE_W-1:0] work_reg;
+  reg [K_W:0] low_reg;
+  reg [63:0] last_reg;
+
+  wire work_gap = work_reg[HOLE_W-1];
+  wire work_lost = work_reg[HOLE_W-2];
+  wire [2:0] work_reason = work_reg[HOLE_W-3-:3];
+  wire [63:0] work_first = work_reg[HOLE_W-6-:64];
+  wire [K_W-1:0] work_span = work_reg[HOLE_W-70-:K_W];
+  wire [1:0] work_line = work_reg[TQ_W+1:TQ_W];
+  wire [TQ_W-1:0] work_tq = work_reg[TQ_W-1:0];
+
+  wire hole_pop = step_reg == 2'd0 && hole_count_reg != 3'd0;
+  wire drop_pop = !(step_reg == 2'd2 && work_gap) && step_reg != 2'd3 && drop_count_reg != 4'd0;
+
+  function automatic [`ATK_REC_W-1:0] sequence_record;
+    input [7:0] kind;
+    input [2:0] reason;
+    input [1:0] line;
+    input [63:0] first;
+    input [63:0] last;
+    input [TQ_W-1:0] tq;
+    begin
+      sequence_record = {`ATK_REC_W{1'b0}};
+      sequence_record[`ATK_REC_KIND] = kind;
+      sequence_record[`ATK_RF_LOST_REASON] = reason;
+      sequence_record[`ATK_REC_FEED] = FEED[7:0];
+      sequence_record[`ATK_REC_FEED2] = {6'd0, line};
+      sequence_record[`ATK_REC_SEQ_FIRST] = first;
+      sequence_record[`ATK_REC_SEQ_LAST] = last;
+      sequence_record[`ATK_REC_TQ_EVENT] = tq;
+    end
+  endfunction
+
+  always @(posedge clk) begin : queues
+    integer line;
+    reg [2:0] write;
+    reg [3:0] count;
+    if (hole_push) hole_reg[hole_wr_reg] <= hole_entry;
+    if (rst) begin
+      hole_wr_reg <= 2'd0;
+      hole_rd_reg <= 2'd0;
+      hole_count_reg <= 3'd0;
+    end else begin
+      hole_wr_reg <= hole_wr_reg + {1'b0, hole_push};
+      hole_rd_reg <= hole_rd_reg + {1'b0, hole_pop};
+      hole_count_reg <= hole_count_reg + {2'd0, hole_push} - {2'd0, hole_pop};
+    end
+
+    write = drop_wr_reg;
+    count = drop_count_reg;
+    for (line = 0; line < 3; line = line + 1) begin
+      if (drop_valid[line] && count < DROPS[3:0]) begin
+        drop_reg[write] <= {
+          line[1:0],
+          drop_first[line*64+:64],
+          drop_count[line*CNT_W+:CNT_W],
+          drop_tq[line*TQ_W+:TQ_W]
+        };
+        write = write + 1'b1;
+        count = count + 1'b1;
+      end
+    end
+    if (rst) begin
+      drop_wr_reg <= 3'd0;
+      drop_rd_reg <= 3'd0;
+      drop_count_reg <= 4'd0;
+    end else begin
+      drop_wr_reg <= write;
+      drop_rd_reg <= drop_rd_reg + {2'd0, drop_pop};
+      drop_count_reg <= count - {3'd0, drop_pop};
     end
   end
 
-  wire gap_out = fmt_step_reg == 2'd2 && fmt_gap_reg;
-  wire lost_out = fmt_step_reg == 2'd3 && fmt_lost_reg;
-  wire drop_out = !gap_out && !lost_out && dq_count_reg != 4'd0;
-
-  wire [SEQ_W-1:0] dq_first;
-  wire [CNT_W-1:0] dq_count;
-  wire [1:0] dq_line;
-  wire [PORT_W-1:0] dq_port;
-  wire [TQ_W-1:0] dq_tq;
-  assign {dq_first, dq_count, dq_line, dq_port, dq_tq} = dq_data_reg[dq_rd_reg];
-
-  always @(posedge clk) begin : drop_queue
-    integer l;
-    for (l = 0; l < LINES; l = l + 1) begin
-      if (drop_push_reg[l]) dq_data_reg[dq_slot[l]] <= drop_entry_reg[l];
-    end
+  always @(posedge clk) begin : format
+    reg [DROP_W-1:0] drop;
+    reg [1:0] line;
+    m_rec_valid <= 1'b0;
+    cnt_gap <= 1'b0;
+    cnt_lost <= 1'b0;
     if (rst) begin
-      dq_wr_reg <= 3'd0;
-      dq_rd_reg <= 3'd0;
-      dq_count_reg <= 4'd0;
+      step_reg <= 2'd0;
     end else begin
-      dq_wr_reg <= dq_wr_reg + {1'b0, dq_pushes};
-      if (drop_out) dq_rd_reg <= dq_rd_reg + 1'b1;
-      dq_count_reg <= dq_count_reg + {2'd0, dq_pushes} - {3'd0, drop_out};
-    end
-  end
-
-  // RECORDS
-  always @(posedge clk) begin : record_out
-    m_rec_data <= {`ATK_REC_W{1'b0}};
-    m_rec_data[`ATK_REC_FEED] <= FEED[7:0];
-    if (drop_out) begin
-      m_rec_ring <= `ATK_RING_OVERFLOW;
-      m_rec_data[`ATK_REC_KIND] <= `ATK_RK_REORDER;
-      m_rec_data[`ATK_REC_FEED2] <= {6'd0, dq_line};
-      m_rec_data[`ATK_REC_PORT] <= {{(8 - PORT_W) {1'b0}}, dq_port};
-      m_rec_data[`ATK_REC_SEQ_FIRST] <= {{(64 - SEQ_W) {1'b0}}, dq_first};
-      m_rec_data[`ATK_REC_SEQ_LAST] <= {48'd0, dq_count};
-      m_rec_data[`ATK_REC_TQ_EVENT] <= dq_tq;
-    end else begin
-      m_rec_ring <= `ATK_RING_GAP;
-      m_rec_data[`ATK_REC_KIND] <= (fmt_step_reg == 2'd2) ? `ATK_RK_GAP : `ATK_RK_LOST;
-      if (fmt_step_reg == 2'd3) m_rec_data[`ATK_RF_LOST_REASON] <= fmt_reason_reg;
-      m_rec_data[`ATK_REC_FEED2] <= {6'd0, fmt_line_reg};
-      m_rec_data[`ATK_REC_SEQ_FIRST] <= fmt_first_full;
-      m_rec_data[`ATK_REC_SEQ_LAST] <= fmt_last_full;
-      m_rec_data[`ATK_REC_TQ_EVENT] <= fmt_tq_reg;
-    end
-    if (rst) begin
-      m_rec_valid <= 1'b0;
-      cnt_gap <= 1'b0;
-      cnt_lost <= 1'b0;
-    end else begin
-      m_rec_valid <= gap_out || lost_out || drop_out;
-      cnt_gap <= gap_out;
-      cnt_lost <= lost_out;
+      case (step_reg)
+        2'd0: begin
+          if (hole_pop) begin
+            work_reg <= hole_reg[hole_rd_reg];
+            step_reg <= 2'd1;
+          end
+        end
+        2'd1: begin
+          low_reg  <= {1'b0, work_first[K_W-1:0]} + {1'b0, work_span} - 1'b1;
+          step_reg <= 2'd2;
+        end
+        2'd2: begin
+          last_reg <= {work_first[63:K_W] + {{(63 - K_W) {1'b0}}, low_reg[K_W]}, low_reg[K_W-1:0]};
+          if (work_gap) begin
+            m_rec_valid <= 1'b1;
+            m_rec_ring <= `ATK_RING_GAP;
+            m_rec_data <= sequence_record(
+                `ATK_RK_GAP,
+                3'd0,
+                work_line,
+                work_first,
+                {
+                  work_first[63:K_W] + {{(63 - K_W) {1'b0}}, low_reg[K_W]}, low_reg[K_W-1:0]
+                },
+                work_tq
+            );
+            cnt_gap <= 1'b1;
+          end
+          step_reg <= work_lost ? 2'd3 : 2'd0;
+        end
+        default: begin
+          m_rec_valid <= 1'b1;
+          m_rec_ring <= `ATK_RING_GAP;
+          m_rec_data <= sequence_record(
+              `ATK_RK_LOST, work_reason, work_line, work_first, last_reg, work_tq
+          );
+          cnt_lost <= 1'b1;
+          step_reg <= 2'd0;
+        end
+      endcase
+      if (drop_pop) begin
+        drop = drop_reg[drop_rd_reg];
+        line = drop[DROP_W-1-:2];
+        m_rec_valid <= 1'b1;
+        m_rec_ring <= `ATK_RING_OVERFLOW;
+        m_rec_data <= {`ATK_REC_W{1'b0}};
+        m_rec_data[`ATK_REC_KIND] <= `ATK_RK_REORDER;
+        m_rec_data[`ATK_REC_FEED] <= FEED[7:0];
+        m_rec_data[`ATK_REC_FEED2] <= {6'd0, line};
+        m_rec_data[`ATK_REC_PORT] <= {5'd0, line_ports[line*`ATK_PORT_W+:`ATK_PORT_W]};
+        m_rec_data[`ATK_REC_SEQ_FIRST] <= drop[DROP_W-3-:64];
+        m_rec_data[143:128] <= drop[CNT_W+TQ_W-1:TQ_W];
+        m_rec_data[`ATK_REC_TQ_EVENT] <= drop[TQ_W-1:0];
+      end
     end
   end
 

@@ -2,9 +2,11 @@
 `include "atk_defs.vh"
 
 module atk_sequencer #(
-    parameter integer FEED      = 0,
-    parameter integer NUM_PORTS = 8,
-    parameter integer SEQ_W     = 64
+    parameter integer FEED        = 0,
+    parameter integer NUM_PORTS   = 8,
+    parameter integer SEQ_W       = 64,
+    parameter integer INDEX_DEPTH = 80,
+    parameter integer LIST_DEPTH  = 96
 ) (
     input  wire                           clk,
     input  wire                           rst,
@@ -25,653 +27,821 @@ module atk_sequencer #(
     output wire [          `ATK_CF_W-1:0] cnt_feed
 );
 
-  // PARAMETERS
   localparam integer LINES = 3;
-  localparam integer EV_W = `ATK_EV_W;
+  localparam integer ENTRY_W = $clog2(INDEX_DEPTH);
+  localparam integer SLOT_W = $clog2(LIST_DEPTH);
   localparam integer CNT_W = `ATK_CNT16_W;
   localparam integer TQ_W = `ATK_TQ_W;
-  localparam integer REL_W = 20;  // line distances, saturated
-  localparam integer WIDE_W = 24;
-  localparam integer REFS = 9;  // expected, start, previous, other lines new and old, own, first
-  localparam integer KEY_W = (SEQ_W < 32) ? SEQ_W : 32;
-  localparam integer IDX_W = 32;  // index keys, numbers modulo 2^SEQ_W above the session base
-
-  // how expected moved in a cycle, as atk_seq_decide encodes it
-  localparam [2:0] CHG_ADVANCE = 3'd6;
-
-  // FUNCTIONS
-  `include "atk_seq_key.vh"
+  localparam integer K_W = 33;
 
   // CONFIGURATION
-  // The feed entry is registered here, so table writes reach the decision a
-  // cycle later and the configuration inputs time from a flop.
+  // The feed entry is registered here, so table writes reach the sequencer
+  // a cycle later.
   reg [`ATK_FT_W-1:0] cfg_reg;
+  reg [TQ_W-1:0] now_tq_reg;
+  wire [TQ_W-1:0] now_tq_next = now_ts[`ATK_TQ_LSB+TQ_W-1:`ATK_TQ_LSB];
 
   always @(posedge clk) begin
     if (rst) cfg_reg <= {`ATK_FT_W{1'b0}};
     else cfg_reg <= cfg_feed;
+    now_tq_reg <= now_ts[`ATK_TQ_LSB+TQ_W-1:`ATK_TQ_LSB];
   end
 
   // The buffer and output fields of the feed entry are not used here.
   // verilator lint_off UNUSEDSIGNAL
   wire [`ATK_FT_W-1:0] cfg_unused = cfg_reg;
+  wire [`ATK_TS_W-1:0] now_unused = now_ts;
+  wire [63:0] start_full = cfg_reg[`ATK_FT_START_SEQ];
   // verilator lint_on UNUSEDSIGNAL
   wire feed_enable = cfg_reg[`ATK_FT_ENABLE];
   wire [2:0] line_enable = cfg_reg[`ATK_FT_LINE_EN];
-  // Narrow builds keep only the low SEQ_W bits of a number.
-  // verilator lint_off UNUSEDSIGNAL
-  wire [63:0] start_full = cfg_reg[`ATK_FT_START_SEQ];
-  // verilator lint_on UNUSEDSIGNAL
-  wire [SEQ_W-1:0] start_seq = start_full[SEQ_W-1:0];
-  wire [31:0] silence_to = cfg_reg[`ATK_FT_SILENCE_TO];
-  wire [6:0] window = cfg_reg[`ATK_FT_WINDOW];
-  // With both timeouts zero the old rules hold whatever the window.
-  wire reorder_on = window != 7'd0 &&
-      (cfg_reg[`ATK_FT_REORDER_TO] != 32'd0 || cfg_reg[`ATK_FT_RECOVER_TO] != 32'd0);
-  wire [3*`ATK_PORT_W-1:0] line_ports = {
-    cfg_reg[`ATK_FT_PORT_R], cfg_reg[`ATK_FT_PORT_B], cfg_reg[`ATK_FT_PORT_A]
-  };
+  wire [3*`ATK_PORT_W-1:0] line_ports = {cfg_reg[`ATK_FT_PORT_R], cfg_reg[`ATK_FT_PORT_B], cfg_reg[`ATK_FT_PORT_A]};
 
-  // STATE READ BY THE CHECKERS
-  reg [SEQ_W-1:0] expected_reg;
-  reg owner_valid_reg;
-  reg [1:0] owner_line_reg;
-  reg [LINES-1:0] pkt_open_reg;
+  // LINES
+  wire [LINES-1:0] ev_valid;
+  wire [LINES*`ATK_EV_W-1:0] ev_data;
+  wire [LINES-1:0] ev_abandon;
 
-  // LINE INPUT AND MEASURES
-  wire [SEQ_W-1:0] prev_expected;
-  wire [2:0] early_pkt;
-  wire [LINES*SEQ_W-1:0] early_seq;
-  wire [2:0] near_pkt;
-  wire [2:0] dec_valid;
-  wire [LINES*EV_W-1:0] dec_data;
-  wire [LINES*REFS*REL_W-1:0] dec_rel;
-  wire [LINES*SEQ_W-1:0] dec_seq;
-  wire [LINES*SEQ_W-1:0] dec_seq_next;
-
-  atk_seq_measure #(
+  atk_seq_lines #(
       .FEED     (FEED),
-      .NUM_PORTS(NUM_PORTS),
-      .SEQ_W    (SEQ_W),
-      .REFS     (REFS),
-      .REL_W    (REL_W)
-  ) u_measure (
+      .NUM_PORTS(NUM_PORTS)
+  ) u_lines (
+      .clk        (clk),
+      .rst        (rst),
+      .s_ev_valid (s_ev_valid),
+      .s_ev_data  (s_ev_data),
+      .feed_enable(feed_enable),
+      .line_enable(line_enable),
+      .line_ports (line_ports),
+      .ev_valid   (ev_valid),
+      .ev_data    (ev_data),
+      .ev_abandon (ev_abandon)
+  );
+
+  // SESSIONS AND KEYS
+  wire [65:0] expected_key;
+  wire [127:0] expected_full;
+  wire old_done;
+  wire init_valid;
+  wire init_ctx;
+  wire [K_W-1:0] init_key;
+  wire [63:0] init_full;
+  wire cur_ctx;
+  wire old_open;
+  wire old_flush;
+  wire [LINES-1:0] pkt_valid;
+  wire [LINES-1:0] hb_valid;
+  wire [LINES-1:0] ref_valid;
+  wire [LINES-1:0] pkt_ctx;
+  wire [LINES-1:0] pkt_drop;
+  wire [LINES-1:0] pkt_far;
+  wire [LINES*K_W-1:0] pkt_key;
+  wire [LINES*CNT_W-1:0] pkt_count;
+  wire [LINES*`ATK_CELL_W-1:0] pkt_cell;
+  wire [LINES*TQ_W-1:0] pkt_tq;
+  wire [LINES*64-1:0] pkt_first;
+  wire [LINES-1:0] msg_valid;
+  wire [LINES-1:0] msg_ctx;
+  wire [LINES-1:0] msg_drop;
+  wire [LINES-1:0] msg_far;
+  wire [LINES*K_W-1:0] msg_key;
+  wire [LINES*CNT_W-1:0] msg_index;
+  wire [LINES-1:0] end_valid;
+  wire [LINES-1:0] end_trunc;
+  wire [LINES-1:0] end_cut;
+  wire [LINES*CNT_W-1:0] end_count;
+  wire cnt_stale;
+  wire cnt_session;
+
+  atk_seq_session #(
+      .SEQ_W(SEQ_W)
+  ) u_session (
       .clk          (clk),
       .rst          (rst),
-      .s_ev_valid   (s_ev_valid),
-      .s_ev_data    (s_ev_data),
       .feed_enable  (feed_enable),
-      .line_enable  (line_enable),
-      .line_ports   (line_ports),
-      .expected     (expected_reg),
-      .prev_expected(prev_expected),
-      .start_seq    (start_seq),
-      .early_pkt    (early_pkt),
-      .early_seq    (early_seq),
-      .near_pkt     (near_pkt),
-      .dec_valid    (dec_valid),
-      .dec_data     (dec_data),
-      .dec_rel      (dec_rel),
-      .dec_seq      (dec_seq),
-      .dec_seq_next (dec_seq_next)
+      .start_seq    (start_full[SEQ_W-1:0]),
+      .silence_to   (cfg_reg[`ATK_FT_SILENCE_TO]),
+      .drain_to     (cfg_reg[`ATK_FT_DRAIN_TO]),
+      .now_tq       (now_tq_reg),
+      .now_tq_next  (now_tq_next),
+      .ev_valid     (ev_valid),
+      .ev_data      (ev_data),
+      .ev_abandon   (ev_abandon),
+      .expected_key (expected_key),
+      .expected_full(expected_full),
+      .old_done     (old_done),
+      .init_valid   (init_valid),
+      .init_ctx     (init_ctx),
+      .init_key     (init_key),
+      .init_full    (init_full),
+      .cur_ctx      (cur_ctx),
+      .old_open     (old_open),
+      .old_flush    (old_flush),
+      .pkt_valid    (pkt_valid),
+      .hb_valid     (hb_valid),
+      .ref_valid    (ref_valid),
+      .pkt_ctx      (pkt_ctx),
+      .pkt_drop     (pkt_drop),
+      .pkt_far      (pkt_far),
+      .pkt_key      (pkt_key),
+      .pkt_count    (pkt_count),
+      .pkt_cell     (pkt_cell),
+      .pkt_tq       (pkt_tq),
+      .pkt_first    (pkt_first),
+      .msg_valid    (msg_valid),
+      .msg_ctx      (msg_ctx),
+      .msg_drop     (msg_drop),
+      .msg_far      (msg_far),
+      .msg_key      (msg_key),
+      .msg_index    (msg_index),
+      .end_valid    (end_valid),
+      .end_trunc    (end_trunc),
+      .end_cut      (end_cut),
+      .end_count    (end_count),
+      .cnt_stale    (cnt_stale),
+      .cnt_session  (cnt_session)
   );
 
-  reg [ EV_W-1:0] in3_data_reg[0:LINES-1];
-  reg [SEQ_W-1:0] ms2_seq_reg [0:LINES-1];
-  reg [LINES-1:0] msg3;
-  reg [LINES-1:0] pkt3;
-  reg [LINES-1:0] end3;
-  reg [LINES-1:0] trunc3;
+  wire front_ctx = old_open ? !cur_ctx : cur_ctx;
 
-  always @(*) begin : unpack_measures
-    integer i;
-    for (i = 0; i < LINES; i = i + 1) begin
-      in3_data_reg[i] = dec_data[i*EV_W+:EV_W];
-      ms2_seq_reg[i] = dec_seq[i*SEQ_W+:SEQ_W];
-      msg3[i] = dec_valid[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_MSG;
-      pkt3[i] = dec_valid[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_PKT;
-      end3[i] = dec_valid[i] && in3_data_reg[i][`ATK_EV_KIND] == `ATK_EV_END;
-      trunc3[i] = in3_data_reg[i][`ATK_EV_TRUNC];
-    end
-  end
-
-  // DECISION AND FEED STATE
-  wire [5:0] final_verdicts;
-  wire win_valid;
-  wire [1:0] win_line;
-  wire [CNT_W-1:0] win_index;
-  wire signed [WIDE_W-1:0] win_dist;
-  wire win_hole;
-  wire owner_open;
-  wire live_at_expected;
-  wire [REL_W-1:0] held_span;
-  wire look_valid;
-  wire [1:0] look_line;
-  wire held_write;
-  wire [1:0] held_write_line;
-  wire [SEQ_W-1:0] expected_next;
-  wire owner_valid_next;
-  wire [1:0] owner_line_next;
-  wire [LINES-1:0] pkt_open_next;
+  // COVERAGE LIST
+  wire [LINES-1:0] found_valid;
+  wire [LINES-1:0] found_head;
+  wire [LINES*SLOT_W-1:0] found_slot;
+  wire [LINES*K_W-1:0] found_hi;
+  wire [LINES-1:0] found_next_valid;
+  wire [LINES*SLOT_W-1:0] found_next_slot;
+  wire [LINES*K_W-1:0] found_next_lo;
+  wire [LINES*K_W-1:0] found_next_hi;
+  wire [LINES-1:0] found_ctx;
+  wire [LINES*K_W-1:0] found_key;
+  wire [1:0] first_valid;
+  wire [2*SLOT_W-1:0] first_slot;
+  wire [65:0] first_lo;
+  wire [65:0] first_hi;
+  wire [1:0] covered;
+  wire [LINES*SLOT_W-1:0] walk_from;
+  wire [LINES-1:0] after_valid;
+  wire [LINES*SLOT_W-1:0] after_slot;
+  wire [LINES*K_W-1:0] after_lo;
+  wire [LINES*K_W-1:0] after_hi;
+  wire [LINES-1:0] spare_valid;
+  wire [LINES*SLOT_W-1:0] spare_slot;
+  wire [LINES-1:0] grow_valid;
+  wire [LINES*SLOT_W-1:0] grow_slot;
+  wire [LINES*K_W-1:0] grow_hi;
+  wire [LINES-1:0] make_valid;
+  wire [LINES-1:0] make_ctx;
+  wire [LINES-1:0] make_after_head;
+  wire [LINES*SLOT_W-1:0] make_after;
+  wire [LINES-1:0] make_next_valid;
+  wire [LINES*SLOT_W-1:0] make_next;
+  wire [LINES*K_W-1:0] make_next_lo;
+  wire [LINES*K_W-1:0] make_key;
+  wire [LINES-1:0] held_valid;
+  wire [LINES*SLOT_W-1:0] held_slot;
+  wire list_release;
+  wire [SLOT_W-1:0] list_slot;
+  wire [K_W-1:0] list_to;
+  wire loss_now;
+  wire loss_now_ctx;
+  wire [K_W-1:0] loss_now_to;
   // verilator lint_off UNUSEDSIGNAL
-  wire [2:0] chg_kind;  // read by the bound checker
+  wire list_full;  // read by the bound checker
   // verilator lint_on UNUSEDSIGNAL
-  wire signed [REL_W-1:0] chg_step;
-  wire session_change;
-  wire [1:0] session_total;
-  wire [1:0] stale_total;
-  wire lost_take;
-  wire hb_win_valid;
-  wire [1:0] hb_win_line;
-  wire quiet;
-  wire [2:0] hold_request;
-  // The window places a start against the head by its key, not by this distance.
-  // verilator lint_off UNUSEDSIGNAL
-  wire [LINES*REL_W-1:0] hold_base;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [2:0] refused;
-  wire [2:0] past_held;
-  wire [2:0] ins_valid;
-  wire [2:0] idx_end;
-  wire [3*CNT_W-1:0] idx_end_count;
-  wire [SEQ_W-1:0] key_base;
-  wire fresh;
-  wire next_ahead_valid;
-  wire [2:0] chg1_kind;
-  wire [2:0] chg2_kind;
-  wire [LINES*SEQ_W-1:0] line_first;
-  wire [LINES*CNT_W-1:0] line_count;
-  wire [LINES*REL_W-1:0] line_base;
-  wire [LINES*IDX_W-1:0] line_keys;
-  wire [LINES*`ATK_CELL_W-1:0] line_cells;
-  wire [LINES*TQ_W-1:0] line_times;
-  wire [2:0] pkt_current;
-  wire [2:0] indexed;
-  wire [3*IDX_W-1:0] hold_keys;
-  wire [3*TQ_W-1:0] hold_times;
 
-  // hole timer
-  wire timer_immediate;
-  wire hole_open;
-  wire signed [REL_W-1:0] hole_dist;
-  wire lost_fire;
-  wire [SEQ_W-1:0] lost_mark;
-  wire signed [REL_W-1:0] lost_dist;
-
-  // held index and release
-  wire [2:0] cover_hit;
-  wire [LINES*CNT_W-1:0] cover_extent;
-  wire head_valid;
-  wire head_old;
-  wire [IDX_W-1:0] head_key;
-  wire [CNT_W-1:0] head_count;
-  wire [`ATK_CELL_W-1:0] head_cell;
-  wire [TQ_W-1:0] head_tq;
-  wire [1:0] head_line;
-  wire head_arriving;
-  wire head_trunc;
-  wire stage_empty;
-  wire [6:0] index_used;
-  wire index_moved;
-  wire [2:0] line_room;
-  wire [2:0] line_ticketed;
-  wire idx_pop;
-  wire rel_valid;
-  wire [`ATK_PO_W-1:0] rel_data;
-  wire release_take;
-  wire [CNT_W:0] release_step;
-  wire release_unindex;
-  wire [2:0] admit;
-  wire [2:0] drop_mark;
-  wire look_ahead;
-  wire signed [IDX_W-1:0] look_ahead_dist;
-  wire flush;
-  wire flush_ready;
-  wire flush_prev;
-  wire [SEQ_W-1:0] flush_expected;
-  wire flush_start;
-  wire flush_takeback;
-  wire [SEQ_W-1:0] flush_target;
-  wire flush_end;
-  wire restart;
-  wire next_valid;
-  wire next_old;
-  wire [IDX_W-1:0] next_key;
-  wire signed [IDX_W-1:0] head_ahead;
-  wire signed [REL_W-1:0] held_dist;
-  wire [SEQ_W-1:0] head_number;
-  wire head_live;
-  wire [3*IDX_W-1:0] head_rel;
-  wire [2:0] head_before;
-  wire claim_valid;
-  wire [`ATK_CNT16_W-1:0] claim_count;
-  wire [1:0] held_total;
-  wire force_loss;
-  wire [2:0] force_reason;
-
-  atk_seq_feed #(
-      .SEQ_W (SEQ_W),
-      .REFS  (REFS),
-      .REL_W (REL_W),
-      .WIDE_W(WIDE_W),
-      .IDX_W (IDX_W)
-  ) u_feed (
+  atk_seq_coverage #(
+      .DEPTH (LIST_DEPTH),
+      .SLOT_W(SLOT_W)
+  ) u_coverage (
       .clk             (clk),
       .rst             (rst),
-      .now_ts          (now_ts),
       .feed_enable     (feed_enable),
-      .reorder_on      (reorder_on),
-      .start_seq       (start_seq),
-      .silence_to      (silence_to),
-      .window          (window),
-      .expected        (expected_reg),
-      .owner_valid     (owner_valid_reg),
-      .owner_line      (owner_line_reg),
-      .pkt_open        (pkt_open_reg),
-      .early_pkt       (early_pkt),
-      .early_seq       (early_seq),
-      .near_pkt        (near_pkt),
-      .dec_valid       (dec_valid),
-      .dec_data        (dec_data),
-      .dec_rel         (dec_rel),
-      .dec_seq_next    (dec_seq_next),
-      .head_ahead      (head_ahead),
-      .head_valid      (head_valid),
-      .head_old        (head_old),
-      .head_count      (head_count),
-      .head_line       (head_line),
-      .head_arriving   (head_arriving),
-      .index_used      (index_used),
-      .index_moved     (index_moved),
-      .claim_valid     (claim_valid),
-      .claim_count     (claim_count),
-      .head_rel        (head_rel),
-      .head_before     (head_before),
-      .cover_hit       (cover_hit),
-      .cover_extent    (cover_extent),
-      .timer_immediate (timer_immediate),
-      .hole_open       (hole_open),
-      .hole_dist       (hole_dist),
-      .lost_fire       (lost_fire),
-      .lost_mark       (lost_mark),
-      .lost_dist       (lost_dist),
-      .release_take    (release_take),
-      .release_step    (release_step),
-      .release_unindex (release_unindex),
-      .idx_pop         (idx_pop),
-      .look_ahead      (look_ahead),
-      .flush           (flush),
-      .flush_ready     (flush_ready),
-      .flush_prev      (flush_prev),
-      .flush_expected  (flush_expected),
-      .admit           (admit),
-      .drop_mark       (drop_mark),
-      .flush_start     (flush_start),
-      .flush_takeback  (flush_takeback),
-      .flush_target    (flush_target),
-      .flush_end       (flush_end),
-      .restart         (restart),
-      .final_verdicts  (final_verdicts),
-      .win_valid       (win_valid),
-      .win_line        (win_line),
-      .win_index       (win_index),
-      .win_dist        (win_dist),
-      .win_hole        (win_hole),
-      .owner_open      (owner_open),
-      .live_at_expected(live_at_expected),
-      .held_span       (held_span),
-      .look_valid      (look_valid),
-      .look_line       (look_line),
-      .held_write      (held_write),
-      .held_write_line (held_write_line),
-      .expected_next   (expected_next),
-      .owner_valid_next(owner_valid_next),
-      .owner_line_next (owner_line_next),
-      .pkt_open_next   (pkt_open_next),
-      .chg_kind        (chg_kind),
-      .chg_step        (chg_step),
-      .session_change  (session_change),
-      .session_total   (session_total),
-      .stale_total     (stale_total),
-      .lost_take       (lost_take),
-      .hb_win_valid    (hb_win_valid),
-      .hb_win_line     (hb_win_line),
-      .quiet           (quiet),
-      .hold_request    (hold_request),
-      .hold_base       (hold_base),
-      .refused         (refused),
-      .past_held       (past_held),
-      .ins_valid       (ins_valid),
-      .idx_end         (idx_end),
-      .idx_end_count   (idx_end_count),
-      .prev_expected   (prev_expected),
-      .key_base        (key_base),
-      .fresh           (fresh),
-      .next_ahead_valid(next_ahead_valid),
-      .chg1_kind       (chg1_kind),
-      .chg2_kind       (chg2_kind),
-      .line_first      (line_first),
-      .line_count      (line_count),
-      .line_base       (line_base),
-      .line_keys       (line_keys),
-      .line_cells      (line_cells),
-      .line_times      (line_times),
-      .pkt_current     (pkt_current),
-      .indexed         (indexed),
-      .hold_keys       (hold_keys),
-      .hold_times      (hold_times)
+      .expected_key    (expected_key),
+      .init_valid      (init_valid),
+      .init_ctx        (init_ctx),
+      .search_valid    (pkt_valid & ~pkt_drop),
+      .search_ctx      (pkt_ctx),
+      .search_key      (pkt_key),
+      .found_valid     (found_valid),
+      .found_head      (found_head),
+      .found_slot      (found_slot),
+      .found_hi        (found_hi),
+      .found_next_valid(found_next_valid),
+      .found_next_slot (found_next_slot),
+      .found_next_lo   (found_next_lo),
+      .found_next_hi   (found_next_hi),
+      .found_ctx       (found_ctx),
+      .found_key       (found_key),
+      .first_valid     (first_valid),
+      .first_slot      (first_slot),
+      .first_lo        (first_lo),
+      .first_hi        (first_hi),
+      .covered         (covered),
+      .walk_from       (walk_from),
+      .after_valid     (after_valid),
+      .after_slot      (after_slot),
+      .after_lo        (after_lo),
+      .after_hi        (after_hi),
+      .spare_valid     (spare_valid),
+      .spare_slot      (spare_slot),
+      .grow_valid      (grow_valid),
+      .grow_slot       (grow_slot),
+      .grow_hi         (grow_hi),
+      .make_valid      (make_valid),
+      .make_ctx        (make_ctx),
+      .make_after_head (make_after_head),
+      .make_after      (make_after),
+      .make_next_valid (make_next_valid),
+      .make_next       (make_next),
+      .make_next_lo    (make_next_lo),
+      .make_key        (make_key),
+      .held_valid      (held_valid),
+      .held_slot       (held_slot),
+      .release_valid   (list_release),
+      .release_ctx     (front_ctx),
+      .release_slot    (list_slot),
+      .release_to      (list_to),
+      .loss_valid      (loss_now),
+      .loss_ctx        (loss_now_ctx),
+      .loss_to         (loss_now_to),
+      .full            (list_full)
   );
 
-  always @(posedge clk) begin : checked_state
+  // INDEX
+  wire [LINES-1:0] start_valid;
+  wire [LINES-1:0] start_drop;
+  wire [LINES-1:0] start_held;
+  wire [LINES-1:0] reorder_drop;
+  wire [LINES-1:0] late_recovery;
+  // The recovery line takes no part in the skew.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [LINES-1:0] start_settled;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [LINES-1:0] trunc_valid;
+  wire [LINES-1:0] trunc_ctx;
+  wire [LINES*K_W-1:0] trunc_key;
+  wire [LINES*2-1:0] trunc_line;
+  wire [LINES*TQ_W-1:0] trunc_tq;
+  wire start_loss_valid;
+  wire [K_W-1:0] start_loss_from;
+  wire [K_W-1:0] start_loss_to;
+  wire [2:0] start_loss_reason;
+  wire [1:0] start_loss_line;
+  wire [TQ_W-1:0] start_loss_tq;
+  wire start_loss_room;
+  wire skip_room;
+  wire timer_loss_valid;
+  wire [K_W-1:0] timer_loss_from;
+  wire [K_W-1:0] timer_loss_to;
+  wire [65:0] run_key;
+  wire [1:0] run_steady;
+  wire [1:0] arriving;
+  wire [LINES-1:0] close_valid;
+  wire [LINES-1:0] close_slot_valid;
+  wire [LINES*SLOT_W-1:0] close_slot;
+  wire [LINES-1:0] close_first;
+  wire head_valid;
+  wire [ENTRY_W-1:0] head_id;
+  wire above_valid;
+  wire [K_W-1:0] above_key;
+  wire [ENTRY_W-1:0] reveal_id;
+  wire pass_valid;
+  wire [ENTRY_W-1:0] pass_id;
+  wire front_empty;
+  wire scan_busy;
+  wire [ENTRY_W-1:0] read_id;
+  wire read_used;
+  wire read_ended;
+  wire read_held;
+  wire read_trunc;
+  wire [K_W-1:0] read_key;
+  wire [K_W-1:0] read_last;
+  wire read_slot_valid;
+  wire [SLOT_W-1:0] read_slot;
+  wire [`ATK_CELL_W-1:0] read_cell;
+  wire [1:0] read_line;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [TQ_W-1:0] read_tq;
+  wire [TQ_W-1:0] read_arrival;
+  wire [ENTRY_W-1:0] reveal_id_unused = reveal_id;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [1:0] reveal_line;
+  wire [TQ_W-1:0] reveal_tq;
+  wire [TQ_W-1:0] reveal_arrival;
+  wire remove_valid;
+  wire [ENTRY_W-1:0] remove_id;
+  wire [LINES-1:0] free_valid;
+  wire [LINES*`ATK_CELL_W-1:0] free_cell;
+  wire [LINES-1:0] free_trunc;
+  wire [LINES-1:0] free_held;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [6:0] held_count;  // read by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
+  wire moved;
+
+  // START STAGE
+  // Starts, heartbeats and refusals are decided four cycles after the port,
+  // when the list has taken the messages of their own port cycle. A start's
+  // first message can reach the verdicts in that same cycle.
+  localparam integer STAGE_W = 6 * LINES + LINES * (K_W + CNT_W + `ATK_CELL_W + TQ_W + 64) + TQ_W;
+
+  wire [STAGE_W-1:0] stage_in = {
+    pkt_valid,
+    hb_valid,
+    ref_valid,
+    pkt_ctx,
+    pkt_drop,
+    pkt_far,
+    pkt_key,
+    pkt_count,
+    pkt_cell,
+    pkt_tq,
+    pkt_first,
+    now_tq_reg
+  };
+  reg [STAGE_W-1:0] stage_reg[0:1];
+
+  always @(posedge clk) begin
+    stage_reg[0] <= stage_in;
+    stage_reg[1] <= stage_reg[0];
     if (rst) begin
-      expected_reg <= {SEQ_W{1'b0}};
-      owner_valid_reg <= 1'b0;
-      owner_line_reg <= 2'd0;
-      pkt_open_reg <= {LINES{1'b0}};
-    end else begin
-      expected_reg <= expected_next;
-      owner_valid_reg <= owner_valid_next;
-      owner_line_reg <= owner_line_next;
-      pkt_open_reg <= pkt_open_next;
+      stage_reg[0][STAGE_W-1-:3*LINES] <= {3 * LINES{1'b0}};
+      stage_reg[1][STAGE_W-1-:3*LINES] <= {3 * LINES{1'b0}};
     end
   end
 
-  // RELEASE AND WINDOW
+  wire [LINES-1:0] st_pkt_valid;
+  wire [LINES-1:0] st_hb_valid;
+  wire [LINES-1:0] st_ref_valid;
+  wire [LINES-1:0] st_ctx;
+  wire [LINES-1:0] st_drop;
+  wire [LINES-1:0] st_far;
+  wire [LINES*K_W-1:0] st_key;
+  wire [LINES*CNT_W-1:0] st_count;
+  wire [LINES*`ATK_CELL_W-1:0] st_cell;
+  wire [LINES*TQ_W-1:0] st_tq;
+  wire [LINES*64-1:0] st_first;
+  wire [TQ_W-1:0] st_now;  // block time of the session stage
+
+  assign {
+    st_pkt_valid, st_hb_valid, st_ref_valid, st_ctx, st_drop, st_far, st_key, st_count, st_cell, st_tq, st_first,
+    st_now
+  } = stage_reg[1];
+
+  // The index ends a packet a cycle after the verdict stage, in step with
+  // the starts of the END's own port cycle.
+  reg [LINES-1:0] close_valid_reg;
+  reg [LINES-1:0] close_slot_valid_reg;
+  reg [LINES*SLOT_W-1:0] close_slot_reg;
+  reg [LINES-1:0] close_first_reg;
+  reg [LINES-1:0] end_trunc_reg[0:1];
+  reg [LINES-1:0] end_cut_reg[0:1];
+  reg [LINES*CNT_W-1:0] end_count_reg[0:1];
+
+  always @(posedge clk) begin
+    close_valid_reg      <= rst ? {LINES{1'b0}} : close_valid;
+    close_slot_valid_reg <= close_slot_valid;
+    close_slot_reg       <= close_slot;
+    close_first_reg      <= close_first;
+    end_trunc_reg[0]     <= end_trunc;
+    end_cut_reg[0]       <= end_cut;
+    end_count_reg[0]     <= end_count;
+    end_trunc_reg[1]     <= end_trunc_reg[0];
+    end_cut_reg[1]       <= end_cut_reg[0];
+    end_count_reg[1]     <= end_count_reg[0];
+  end
+
+  atk_seq_index #(
+      .DEPTH  (INDEX_DEPTH),
+      .ENTRY_W(ENTRY_W),
+      .SLOT_W (SLOT_W)
+  ) u_index (
+      .clk             (clk),
+      .rst             (rst),
+      .feed_enable     (feed_enable),
+      .window          (cfg_reg[`ATK_FT_WINDOW]),
+      .expected_key    (expected_key),
+      .front_ctx       (front_ctx),
+      .draining        (old_open),
+      .init_valid      (init_valid),
+      .init_ctx        (init_ctx),
+      .init_key        (init_key),
+      .expected_moved  (moved),
+      .now_tq          (st_now),
+      .covered         (covered),
+      .first_hi        (first_hi),
+      .pkt_valid       (st_pkt_valid),
+      .pkt_ctx         (st_ctx),
+      .pkt_drop        (st_drop),
+      .pkt_far         (st_far),
+      .pkt_key         (st_key),
+      .pkt_count       (st_count),
+      .pkt_cell        (st_cell),
+      .pkt_tq          (st_tq),
+      .ref_valid       (st_ref_valid),
+      .ref_ctx         (st_ctx),
+      .ref_drop        (st_drop),
+      .msg_valid       (msg_valid),
+      .msg_drop        (msg_drop),
+      .msg_index       (msg_index),
+      .start_valid     (start_valid),
+      .start_drop      (start_drop),
+      .start_held      (start_held),
+      .reorder_drop    (reorder_drop),
+      .late_recovery   (late_recovery),
+      .start_settled   (start_settled),
+      .loss_valid      (start_loss_valid),
+      .loss_from       (start_loss_from),
+      .loss_to         (start_loss_to),
+      .loss_reason     (start_loss_reason),
+      .loss_line       (start_loss_line),
+      .loss_tq         (start_loss_tq),
+      .loss_room       (start_loss_room),
+      .timer_loss_valid(timer_loss_valid),
+      .timer_loss_to   (timer_loss_to),
+      .run_key         (run_key),
+      .run_steady      (run_steady),
+      .arriving        (arriving),
+      .close_valid     (close_valid_reg),
+      .close_trunc     (end_trunc_reg[1]),
+      .close_count     (end_count_reg[1]),
+      .close_slot_valid(close_slot_valid_reg),
+      .close_slot      (close_slot_reg),
+      .close_first     (close_first_reg),
+      .close_cut       (end_cut_reg[1]),
+      .trunc_valid     (trunc_valid),
+      .trunc_ctx       (trunc_ctx),
+      .trunc_key       (trunc_key),
+      .trunc_line      (trunc_line),
+      .trunc_tq        (trunc_tq),
+      .head_valid      (head_valid),
+      .head_id         (head_id),
+      .above_valid     (above_valid),
+      .above_key       (above_key),
+      .reveal_id       (reveal_id),
+      .pass_valid      (pass_valid),
+      .pass_id         (pass_id),
+      .front_empty     (front_empty),
+      .scan_busy       (scan_busy),
+      .read_id         (read_id),
+      .read_used       (read_used),
+      .read_ended      (read_ended),
+      .read_held       (read_held),
+      .read_trunc      (read_trunc),
+      .read_key        (read_key),
+      .read_last       (read_last),
+      .read_slot_valid (read_slot_valid),
+      .read_slot       (read_slot),
+      .read_cell       (read_cell),
+      .read_line       (read_line),
+      .read_tq         (read_tq),
+      .read_arrival    (read_arrival),
+      .reveal_line     (reveal_line),
+      .reveal_tq       (reveal_tq),
+      .reveal_arrival  (reveal_arrival),
+      .remove_valid    (remove_valid),
+      .remove_id       (remove_id),
+      .free_valid      (free_valid),
+      .free_cell       (free_cell),
+      .free_trunc      (free_trunc),
+      .free_held       (free_held),
+      .held_count      (held_count)
+  );
+
+  // VERDICTS
+  wire [1:0] cnt_delivered;
+  wire [1:0] cnt_duplicate;
+
+  atk_seq_verdicts #(
+      .SLOT_W(SLOT_W)
+  ) u_verdicts (
+      .clk             (clk),
+      .rst             (rst),
+      .feed_enable     (feed_enable),
+      .msg_valid       (msg_valid),
+      .msg_ctx         (msg_ctx),
+      .msg_drop        (msg_drop),
+      .msg_far         (msg_far),
+      .msg_key         (msg_key),
+      .end_valid       (end_valid),
+      .start_valid     (start_valid),
+      .start_drop      (start_drop),
+      .start_held      (start_held),
+      .found_valid     (found_valid),
+      .found_head      (found_head),
+      .found_slot      (found_slot),
+      .found_hi        (found_hi),
+      .found_next_valid(found_next_valid),
+      .found_next_slot (found_next_slot),
+      .found_next_lo   (found_next_lo),
+      .found_next_hi   (found_next_hi),
+      .found_ctx       (found_ctx),
+      .found_key       (found_key),
+      .expected_key    (expected_key),
+      .run_key         (run_key),
+      .first_valid     (first_valid),
+      .first_slot      (first_slot),
+      .first_lo        (first_lo),
+      .first_hi        (first_hi),
+      .walk_from       (walk_from),
+      .after_valid     (after_valid),
+      .after_slot      (after_slot),
+      .after_lo        (after_lo),
+      .after_hi        (after_hi),
+      .spare_valid     (spare_valid),
+      .spare_slot      (spare_slot),
+      .grow_valid      (grow_valid),
+      .grow_slot       (grow_slot),
+      .grow_hi         (grow_hi),
+      .make_valid      (make_valid),
+      .make_ctx        (make_ctx),
+      .make_after_head (make_after_head),
+      .make_after      (make_after),
+      .make_next_valid (make_next_valid),
+      .make_next       (make_next),
+      .make_next_lo    (make_next_lo),
+      .make_key        (make_key),
+      .held_valid      (held_valid),
+      .held_slot       (held_slot),
+      .close_valid     (close_valid),
+      .close_slot_valid(close_slot_valid),
+      .close_slot      (close_slot),
+      .close_first     (close_first),
+      .m_vd_valid      (m_vd_valid),
+      .m_vd_data       (m_vd_data),
+      .cnt_delivered   (cnt_delivered),
+      .cnt_duplicate   (cnt_duplicate)
+  );
+
+  // HOLES
+  wire lost_valid;
+  wire lost_gap;
+  wire [2:0] lost_reason;
+  wire [63:0] lost_first;
+  wire [K_W-1:0] lost_span;
+  wire [1:0] lost_line;
+  wire [TQ_W-1:0] lost_tq;
+  wire gap_valid;
+  wire [63:0] gap_first;
+  wire [K_W-1:0] gap_span;
+  wire [1:0] gap_line;
+  wire [TQ_W-1:0] gap_tq;
+  wire [2:0] hole_count;
+  wire events_now = |(st_pkt_valid | st_hb_valid | st_ref_valid | trunc_valid);
+
+  // The flush waits until the old session's starts that were still in the
+  // start stage at the drain end have their entries.
+  localparam integer FLUSH_WAIT = 4;
+
+  reg [FLUSH_WAIT-1:0] flush_wait_reg;
+
+  always @(posedge clk) begin
+    if (rst || !old_open) flush_wait_reg <= {FLUSH_WAIT{1'b0}};
+    else flush_wait_reg <= {flush_wait_reg[FLUSH_WAIT-2:0], old_flush};
+  end
+
+  wire flush_go = old_open && flush_wait_reg[FLUSH_WAIT-1];
+
+  atk_seq_holes u_holes (
+      .clk              (clk),
+      .rst              (rst),
+      .feed_enable      (feed_enable),
+      .reorder_to       (cfg_reg[`ATK_FT_REORDER_TO]),
+      .recover_to       (cfg_reg[`ATK_FT_RECOVER_TO]),
+      .now_tq           (now_tq_reg),
+      .event_now        (st_now),
+      .front_ctx        (front_ctx),
+      .flush            (flush_go),
+      .flush_done       (old_done),
+      .init_valid       (init_valid),
+      .init_ctx         (init_ctx),
+      .expected_key     (expected_key),
+      .expected_full    (expected_full),
+      .run_key          (run_key),
+      .run_steady       (run_steady),
+      .arriving         (arriving),
+      .events_now       (events_now),
+      .hb_valid         (st_hb_valid),
+      .hb_ctx           (st_ctx),
+      .hb_drop          (st_drop),
+      .hb_key           (st_key),
+      .hb_tq            (st_tq),
+      .trunc_valid      (trunc_valid),
+      .trunc_ctx        (trunc_ctx),
+      .trunc_key        (trunc_key),
+      .trunc_line       (trunc_line),
+      .trunc_tq         (trunc_tq),
+      .scan_busy        (scan_busy),
+      .above_valid      (above_valid),
+      .above_key        (above_key),
+      .reveal_line      (reveal_line),
+      .reveal_tq        (reveal_tq),
+      .reveal_arrival   (reveal_arrival),
+      .front_empty      (front_empty),
+      .start_loss_valid (start_loss_valid),
+      .start_loss_from  (start_loss_from),
+      .start_loss_to    (start_loss_to),
+      .start_loss_reason(start_loss_reason),
+      .start_loss_line  (start_loss_line),
+      .start_loss_tq    (start_loss_tq),
+      .start_loss_room  (start_loss_room),
+      .timer_loss_valid (timer_loss_valid),
+      .timer_loss_from  (timer_loss_from),
+      .timer_loss_to    (timer_loss_to),
+      .skip_room        (skip_room),
+      .hole_count       (hole_count),
+      .lost_valid       (lost_valid),
+      .lost_gap         (lost_gap),
+      .lost_reason      (lost_reason),
+      .lost_first       (lost_first),
+      .lost_span        (lost_span),
+      .lost_line        (lost_line),
+      .lost_tq          (lost_tq),
+      .gap_valid        (gap_valid),
+      .gap_first        (gap_first),
+      .gap_span         (gap_span),
+      .gap_line         (gap_line),
+      .gap_tq           (gap_tq)
+  );
+
+  // RELEASE STEP
+  wire release_valid;
+  wire release_room;
+  wire [`ATK_PO_W-1:0] release_data;
+
   atk_seq_release #(
-      .SEQ_W(SEQ_W),
-      .IDX_W(IDX_W)
+      .ENTRY_W(ENTRY_W),
+      .SLOT_W (SLOT_W)
   ) u_release (
-      .clk            (clk),
-      .rst            (rst),
-      .feed_enable    (feed_enable),
-      .reorder_on     (reorder_on),
-      .window         (window),
-      .head_valid     (head_valid),
-      .head_old       (head_old),
-      .head_key       (head_key),
-      .head_ahead     (head_ahead),
-      .head_count     (head_count),
-      .head_cell      (head_cell),
-      .head_line      (head_line),
-      .head_arriving  (head_arriving),
-      .head_trunc     (head_trunc),
-      .next_valid     (next_valid),
-      .next_old       (next_old),
-      .next_key       (next_key),
-      .stage_empty    (stage_empty),
-      .index_used     (index_used),
-      .ahead_known    (fresh || next_ahead_valid),
-      .expected_key   (index_key(expected_reg - key_base)),
-      .quiet          (quiet),
-      .owner_open     (owner_open),
-      .owner_line     (owner_line_reg),
-      .end3           (end3),
-      .line_room      (line_room),
-      .line_ticketed  (line_ticketed),
-      .hold_request   (hold_request),
-      .start_keys     (hold_keys),
-      .refused        (refused),
-      .session_change (session_change),
-      .hole_open      (hole_open),
-      .flush_start    (flush_start),
-      .flush_takeback (flush_takeback),
-      .flush_target   (flush_target),
-      .flush_end      (flush_end),
-      .flush          (flush),
-      .flush_ready    (flush_ready),
-      .flush_prev     (flush_prev),
-      .flush_expected (flush_expected),
-      .idx_pop        (idx_pop),
-      .rel_valid      (rel_valid),
-      .rel_data       (rel_data),
-      .release_take   (release_take),
-      .release_step   (release_step),
-      .release_unindex(release_unindex),
-      .look_ahead     (look_ahead),
-      .look_ahead_dist(look_ahead_dist),
-      .admit          (admit),
-      .drop_mark      (drop_mark),
-      .held_total     (held_total),
-      .force_loss     (force_loss),
-      .force_reason   (force_reason)
+      .clk             (clk),
+      .rst             (rst),
+      .feed_enable     (feed_enable),
+      .front_ctx       (front_ctx),
+      .init_valid      (init_valid),
+      .init_ctx        (init_ctx),
+      .init_key        (init_key),
+      .init_full       (init_full),
+      .expected_key    (expected_key),
+      .expected_full   (expected_full),
+      .moved           (moved),
+      .scan_busy       (scan_busy),
+      .head_valid      (head_valid),
+      .head_id         (head_id),
+      .pass_valid      (pass_valid),
+      .pass_id         (pass_id),
+      .read_id         (read_id),
+      .read_used       (read_used),
+      .read_ended      (read_ended),
+      .read_held       (read_held),
+      .read_trunc      (read_trunc),
+      .read_key        (read_key),
+      .read_last       (read_last),
+      .read_slot_valid (read_slot_valid),
+      .read_slot       (read_slot),
+      .read_cell       (read_cell),
+      .read_line       (read_line),
+      .remove_valid    (remove_valid),
+      .remove_id       (remove_id),
+      .list_release    (list_release),
+      .list_slot       (list_slot),
+      .list_to         (list_to),
+      .start_loss_valid(start_loss_valid),
+      .start_loss_from (start_loss_from),
+      .start_loss_to   (start_loss_to),
+      .timer_loss_valid(timer_loss_valid),
+      .timer_loss_from (timer_loss_from),
+      .timer_loss_to   (timer_loss_to),
+      .skip_room       (skip_room),
+      .loss_now        (loss_now),
+      .loss_now_ctx    (loss_now_ctx),
+      .loss_now_to     (loss_now_to),
+      .out_valid       (release_valid),
+      .out_room        (release_room),
+      .out_data        (release_data)
   );
 
-  // HELD PACKETS
-  atk_seq_held #(
-      .SEQ_W(SEQ_W),
-      .REL_W(REL_W),
-      .IDX_W(IDX_W)
-  ) u_held (
-      .clk            (clk),
-      .rst            (rst),
-      .reorder_on     (reorder_on),
-      .flush          (flush),
-      .session_change (session_change),
-      .expected       (expected_reg),
-      .key_base       (key_base),
-      .early_pkt      (early_pkt),
-      .early_seq      (early_seq),
-      .new_valid      (ins_valid),
-      .end_valid      (idx_end),
-      .end_count      (idx_end_count),
-      .end_trunc      ({trunc3[2], trunc3[1], trunc3[0]}),
-      .pop            (idx_pop),
-      .look_ahead     (look_ahead),
-      .look_ahead_dist(look_ahead_dist),
-      .line_keys      (line_keys),
-      .line_counts    (line_count),
-      .line_cells     (line_cells),
-      .line_times     (line_times),
-      .cover_hit      (cover_hit),
-      .cover_extent   (cover_extent),
-      .head_valid     (head_valid),
-      .head_old       (head_old),
-      .head_live      (head_live),
-      .head_key       (head_key),
-      .head_count     (head_count),
-      .head_cell      (head_cell),
-      .head_tq        (head_tq),
-      .head_line      (head_line),
-      .head_arriving  (head_arriving),
-      .head_trunc     (head_trunc),
-      .next_valid     (next_valid),
-      .next_old       (next_old),
-      .next_key       (next_key),
-      .stage_empty    (stage_empty),
-      .moved          (index_moved),
-      .used           (index_used),
-      .head_ahead     (head_ahead),
-      .held_dist      (held_dist),
-      .head_number    (head_number),
-      .head_rel       (head_rel),
-      .head_before    (head_before),
-      .claim_valid    (claim_valid),
-      .claim_count    (claim_count)
-  );
-
-  // LINE FIELDS
-  reg [SEQ_W-1:0] pkt_first[0:LINES-1];
-  reg [TQ_W-1:0] pkt_tq[0:LINES-1];
-  reg signed [REL_W-1:0] base[0:LINES-1];
-
-  always @(*) begin : unpack_lines
-    integer i;
-    for (i = 0; i < LINES; i = i + 1) begin
-      pkt_first[i] = line_first[i*SEQ_W+:SEQ_W];
-      pkt_tq[i] = line_times[i*TQ_W+:TQ_W];
-      base[i] = line_base[i*REL_W+:REL_W];
-    end
-  end
-
-  // PACKET OUTCOMES
-  wire late_recovery;
-  wire win_first;
-  atk_seq_outcome u_outcome (
-      .clk(clk),
-      .rst(rst),
-      .win_valid(win_valid),
-      .win_line(win_line),
-      .win_index(win_index),
-      .hole(win_hole),
-      .lost_take(lost_take),
-      .pkt_start(pkt3),
-      .pkt_end(end3 & ~indexed),
-      .pkt_trunc(trunc3),
-      .line_open(pkt_open_reg),
-      .pkt_cell(line_cells),
-      .rel_valid(rel_valid),
-      .rel_line(head_line),
-      .rel_data(rel_data),
-      .line_room(line_room),
-      .line_ticketed(line_ticketed),
-      .win_first(win_first),
-      .late_recovery(late_recovery),
-      .m_po_valid(m_po_valid),
-      .m_po_ready(m_po_ready),
-      .m_po_data(m_po_data)
-  );
-
-  // HOLES, TIMEOUTS AND RECORDS
+  // RECORDS
   wire cnt_gap;
   wire cnt_lost;
-  reg [3*SEQ_W-1:0] drop_first;
-  reg [3*CNT_W-1:0] drop_count;
-  reg [3*TQ_W-1:0] drop_tq;
-  reg [2:0] drop_verdict;
 
-  // A reorder drop is recorded at its first DROP verdict, where it is also
-  // counted, with the number of that message and the rest of the count.
-  always @(*) begin : drop_fields
-    integer i;
-    reg [CNT_W-1:0] index;
-    for (i = 0; i < LINES; i = i + 1) begin
-      index = in3_data_reg[i][`ATK_EV_INDEX];
-      drop_verdict[i] = reorder_on && msg3[i] && pkt_current[i] && final_verdicts[i*2+:2] == `ATK_VD_DROP;
-      drop_first[i*SEQ_W+:SEQ_W] = ms2_seq_reg[i];
-      drop_count[i*CNT_W+:CNT_W] = line_count[i*CNT_W+:CNT_W] - index;
-      drop_tq[i*TQ_W+:TQ_W] = pkt_tq[i];
-    end
-  end
-
-  atk_seq_holes #(
-      .FEED  (FEED),
-      .SEQ_W (SEQ_W),
-      .REL_W (REL_W),
-      .WIDE_W(WIDE_W),
-      .KEY_W (IDX_W)
-  ) u_holes (
-      .clk(clk),
-      .rst(rst),
-      .now_tq(now_ts[`ATK_TQ_LSB+:TQ_W]),
-      .reorder_to(cfg_reg[`ATK_FT_REORDER_TO]),
-      .window(cfg_reg[`ATK_FT_WINDOW]),
-      .recover_to(cfg_reg[`ATK_FT_RECOVER_TO]),
-      .expected(expected_reg),
-      .live_at_expected(live_at_expected || held_span != {REL_W{1'b0}}),
-      .win_valid(win_valid),
-      .win_line(win_line),
-      .win_dist(win_dist),
-      .win_number(ms2_seq_reg[win_line]),
-      .win_tq(pkt_tq[win_line]),
-      .hb_valid(hb_win_valid),
-      .hb_line(hb_win_line),
-      .hb_dist(base[hb_win_line]),
-      .hb_number(pkt_first[hb_win_line]),
-      .hb_tq(pkt_tq[hb_win_line]),
-      .held_valid(reorder_on && head_live && head_ahead > 0),
-      .held_dist(held_dist),
-      .held_number(head_number),
-      .held_line(head_line),
-      .held_tq(head_tq),
-      .ins_valid(ins_valid),
-      .ins_key(hold_keys),
-      .ins_tq(hold_times),
-      .expected_key(index_key(expected_reg - key_base)),
-      .hold(reorder_on && (!fresh || chg1_kind == CHG_ADVANCE || chg2_kind == CHG_ADVANCE)),
-      .force_loss(force_loss || flush),
-      .force_reason(flush ? `ATK_LR_SESSION : force_reason),
-      .advance_valid(release_take),
-      .advance_step(chg_step),
-      .drop(drop_verdict),
-      .drop_start(pkt3),
-      .drop_first(drop_first),
-      .drop_count(drop_count),
-      .drop_port(line_ports),
-      .drop_tq(drop_tq),
-      .restart(restart),
-      .flushing(flush),
-      .clear(!feed_enable),
-      .immediate(timer_immediate),
-      .hole_open(hole_open),
-      .hole_dist(hole_dist),
-      .lost_mark(lost_mark),
-      .lost_dist(lost_dist),
-      .lost_fire(lost_fire),
+  atk_seq_records #(
+      .FEED(FEED)
+  ) u_records (
+      .clk        (clk),
+      .rst        (rst),
+      .line_ports (line_ports),
+      .lost_valid (lost_valid),
+      .lost_gap   (lost_gap),
+      .lost_reason(lost_reason),
+      .lost_first (lost_first),
+      .lost_span  (lost_span),
+      .lost_line  (lost_line),
+      .lost_tq    (lost_tq),
+      .gap_valid  (gap_valid),
+      .gap_first  (gap_first),
+      .gap_span   (gap_span),
+      .gap_line   (gap_line),
+      .gap_tq     (gap_tq),
+      .hole_count (hole_count),
+      .drop_valid (reorder_drop),
+      .drop_first (st_first),
+      .drop_count (st_count),
+      .drop_tq    (st_tq),
       .m_rec_valid(m_rec_valid),
-      .m_rec_ring(m_rec_ring),
-      .m_rec_data(m_rec_data),
-      .cnt_gap(cnt_gap),
-      .cnt_lost(cnt_lost)
+      .m_rec_ring (m_rec_ring),
+      .m_rec_data (m_rec_data),
+      .cnt_gap    (cnt_gap),
+      .cnt_lost   (cnt_lost)
   );
 
-  // A/B SKEW
-  wire skew_hit = m_sk_valid;
-  wire win_write = win_first && win_line != `ATK_LINE_R && win_index == {CNT_W{1'b0}};
-  wire hist_write = win_write || held_write;
-  wire [1:0] hist_line = win_write ? win_line : held_write_line;
+  // SKEW
+  wire cnt_skew;
 
   atk_seq_skew #(
       .FEED (FEED),
-      .KEY_W(KEY_W)
+      .DEPTH(`ATK_SEQ_HISTORY)
   ) u_skew (
-      .clk       (clk),
-      .rst       (rst),
-      .look_valid(look_valid),
-      .look_key  (pkt_first[look_line][KEY_W-1:0]),
-      .look_tq   (pkt_tq[look_line]),
-      .look_b    (look_line[0]),
-      .write     (hist_write),
-      .write_key (pkt_first[hist_line][KEY_W-1:0]),
-      .write_tq  (pkt_tq[hist_line]),
-      .write_b   (hist_line[0]),
-      .clear     (session_change),
-      .m_sk_valid(m_sk_valid),
-      .m_sk_data (m_sk_data)
+      .clk        (clk),
+      .rst        (rst),
+      .feed_enable(feed_enable),
+      .pkt_valid  (st_pkt_valid[1:0]),
+      .pkt_ctx    (st_ctx[1:0]),
+      .pkt_drop   (st_drop[1:0]),
+      .pkt_key    (st_key[2*K_W-1:0]),
+      .pkt_tq     (st_tq[2*TQ_W-1:0]),
+      .pkt_settled(start_settled[1:0]),
+      .clear_valid(old_done),
+      .clear_ctx  (!cur_ctx),
+      .m_sk_valid (m_sk_valid),
+      .m_sk_data  (m_sk_data),
+      .cnt_skew   (cnt_skew)
   );
 
-  // VERDICTS AND COUNTERS
-  // Held packets are counted a cycle after the decision, to keep the count off
-  // its path. At most one packet a line is held in a cycle.
-  reg [1:0] held_count_reg;
+  // OUTCOMES
+  atk_seq_outcomes u_outcomes (
+      .clk          (clk),
+      .rst          (rst),
+      .release_valid(release_valid),
+      .release_data (release_data),
+      .release_room (release_room),
+      .free_valid   (free_valid),
+      .free_cell    (free_cell),
+      .free_trunc   (free_trunc),
+      .free_held    (free_held),
+      .m_po_valid   (m_po_valid),
+      .m_po_ready   (m_po_ready),
+      .m_po_data    (m_po_data)
+  );
 
-  always @(posedge clk) begin
-    if (rst) held_count_reg <= 2'd0;
-    else held_count_reg <= held_total + {1'b0, past_held[0]} + {1'b0, past_held[1]} + {1'b0, past_held[2]};
+  // COUNTERS
+  // Held starts and reorder drops of one cycle are spread over the
+  // following cycles.
+  reg [3:0] held_owed_reg;
+  reg [3:0] reorder_owed_reg;
+  reg [3:0] late_owed_reg;
+  reg [1:0] late_now;
+  reg [`ATK_CF_W-1:0] cnt_reg;
+  reg [1:0] held_now;
+  reg [1:0] reorder_now;
+
+  always @(*) begin : pulses
+    integer line;
+    held_now = 2'd0;
+    reorder_now = 2'd0;
+    late_now = 2'd0;
+    for (line = 0; line < LINES; line = line + 1) begin
+      if (start_valid[line] && !start_drop[line] && start_held[line]) held_now = held_now + 1'b1;
+      if (reorder_drop[line]) reorder_now = reorder_now + 1'b1;
+      if (late_recovery[line]) late_now = late_now + 1'b1;
+    end
   end
 
-  atk_seq_counters #(
-      .REL_W(REL_W)
-  ) u_counters (
-      .clk(clk),
-      .rst(rst),
-      .msg(msg3),
-      .pkt(pkt3),
-      .current(pkt_current),
-      .verdict(final_verdicts),
-      .stale_total(stale_total),
-      .session_total(session_total),
-      .held_total(held_count_reg),
-      .gap(cnt_gap),
-      .lost(cnt_lost),
-      .reorder_on(reorder_on),
-      .late_at_end(late_recovery),
-      .recovery_open(pkt_open_reg[`ATK_LINE_R]),
-      .recovery_base(base[`ATK_LINE_R]),
-      .recovery_count(line_count[`ATK_LINE_R*CNT_W+:CNT_W]),
-      .skew(skew_hit),
-      .m_vd_valid(m_vd_valid),
-      .m_vd_data(m_vd_data),
-      .cnt_feed(cnt_feed)
-  );
+  always @(posedge clk) begin
+    if (rst) begin
+      held_owed_reg <= 4'd0;
+      reorder_owed_reg <= 4'd0;
+      late_owed_reg <= 4'd0;
+      cnt_reg <= {`ATK_CF_W{1'b0}};
+    end else begin
+      held_owed_reg <= held_owed_reg + {2'd0, held_now} - {3'd0, held_owed_reg != 4'd0};
+      reorder_owed_reg <= reorder_owed_reg + {2'd0, reorder_now} - {3'd0, reorder_owed_reg != 4'd0};
+      late_owed_reg <= late_owed_reg + {2'd0, late_now} - {3'd0, late_owed_reg != 4'd0};
+      cnt_reg <= {`ATK_CF_W{1'b0}};
+      cnt_reg[`ATK_CF_DELIVERED] <= cnt_delivered;
+      cnt_reg[`ATK_CF_DUPLICATE] <= cnt_duplicate;
+      cnt_reg[`ATK_CF_HELD] <= held_owed_reg != 4'd0;
+      cnt_reg[`ATK_CF_GAPS] <= cnt_gap;
+      cnt_reg[`ATK_CF_LOST] <= cnt_lost;
+      cnt_reg[`ATK_CF_STALE] <= cnt_stale;
+      cnt_reg[`ATK_CF_SESSIONS] <= cnt_session;
+      cnt_reg[`ATK_CF_REORDER] <= reorder_owed_reg != 4'd0;
+      cnt_reg[`ATK_CF_SKEW] <= cnt_skew;
+      cnt_reg[`ATK_CF_LATE_RECOV] <= late_owed_reg != 4'd0;
+    end
+  end
+
+  assign cnt_feed = cnt_reg;
+
 
 endmodule

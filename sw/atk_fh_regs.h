@@ -129,6 +129,7 @@
 #define ATK_FH_FEED_REORDER_TO    0x18u
 #define ATK_FH_FEED_RECOVER_TO    0x1Cu
 #define ATK_FH_FEED_SILENCE_TO    0x20u
+#define ATK_FH_FEED_DRAIN_TO      0x24u
 #define ATK_FH_FEED_CELLS         0x28u
 #define ATK_FH_FEED_CELLS_PEAK    0x2Cu
 #define ATK_FH_FEED_STATUS        0x30u

@@ -9,6 +9,7 @@ _Static_assert(ATK_FH_STATUS_SNAPSHOT_PENDING == 0x4u, "STATUS SNAPSHOT_PENDING"
 _Static_assert(ATK_FH_RING(3) + ATK_FH_RING_STATUS == 0x1D8u, "ring 3 STATUS");
 _Static_assert(ATK_FH_PORT(7) + ATK_FH_PORT_BYTE_TIME == 0x274u, "port 7 BYTE_TIME");
 _Static_assert(ATK_FH_FEED(31) + ATK_FH_FEED_SILENCE_TO == 0x17E0u, "feed 31 SILENCE_TO");
+_Static_assert(ATK_FH_FEED(31) + ATK_FH_FEED_DRAIN_TO == 0x17E4u, "feed 31 DRAIN_TO");
 _Static_assert(ATK_FH_FEED(0) + ATK_FH_FEED_CELLS == 0x1028u, "feed 0 CELLS");
 _Static_assert(ATK_FH_FEED(31) + ATK_FH_FEED_CELLS_PEAK == 0x17ECu, "feed 31 CELLS_PEAK");
 _Static_assert(ATK_FH_FEED_CELLS_MASK == 0x7FFu, "CELLS field");

@@ -438,7 +438,7 @@ module tb;
     end else if (a >= 'h1000 && a < 'h2000) begin
       entry = (a - 'h1000) / 'h40;
       word  = (a % 'h40) / 4;
-      if (entry < NUM_FEEDS && (word <= 8 || word == 12)) return K_FEED;
+      if (entry < NUM_FEEDS && (word <= 9 || word == 12)) return K_FEED;
       if (entry < NUM_FEEDS && (word * 4 == FEED_CELLS || word * 4 == FEED_CELLS_PEAK))
         return K_OCCUPANCY;
     end else if (a >= 'h2000 && a < 'h3000) begin
@@ -703,7 +703,7 @@ module tb;
     map_list.push_back(A_HIST_HI);
     map_list.push_back(A_FREE_CELLS);
     for (int f = 0; f < NUM_FEEDS; f++) begin
-      for (int w = 0; w <= 8; w++) map_list.push_back(feed_addr(f, 4 * w));
+      for (int w = 0; w <= 9; w++) map_list.push_back(feed_addr(f, 4 * w));
       map_list.push_back(feed_addr(f, FEED_CELLS));
       map_list.push_back(feed_addr(f, FEED_CELLS_PEAK));
       map_list.push_back(feed_addr(f, 'h30));
@@ -943,8 +943,8 @@ module tb;
     end
     for (int f = 0; f < NUM_FEEDS; f++) begin
       logic [`ATK_FT_W-1:0] e = '0;
-      bit [31:0] w[9];
-      for (int n = 0; n < 9; n++) w[n] = mreg[feed_addr(f, 4*n)];
+      bit [31:0] w[10];
+      for (int n = 0; n < 10; n++) w[n] = mreg[feed_addr(f, 4*n)];
       e[`ATK_FT_ENABLE] = w[0][0];
       e[`ATK_FT_OUT_EN] = w[0][1];
       e[`ATK_FT_LINE_EN] = w[1][2:0];
@@ -959,6 +959,7 @@ module tb;
       e[`ATK_FT_REORDER_TO] = w[6];
       e[`ATK_FT_RECOVER_TO] = w[7];
       e[`ATK_FT_SILENCE_TO] = w[8];
+      e[`ATK_FT_DRAIN_TO] = w[9];
       checks++;
       if (cfg_feed[f*`ATK_FT_W+:`ATK_FT_W] !== e) fail($sformatf("cfg_feed[%0d] mismatch", f));
     end
@@ -1251,8 +1252,8 @@ module tb;
     read_check('h404);
     read_check('h410);
     read_check('h600);
-    read_check(feed_addr(0, 'h24));
-    read_check(feed_addr(NUM_FEEDS - 1, 'h24));
+    read_check(feed_addr(0, 'h38));
+    read_check(feed_addr(NUM_FEEDS - 1, 'h38));
     read_check(feed_addr(0, 'h34));
     read_check(feed_addr(NUM_FEEDS - 1, 'h3C));
     read_check(group_addr(0, 'hC));
@@ -1270,7 +1271,7 @@ module tb;
     read_check('hFFFC);
     write_check('h028, 32'hFFFF_FFFF);
     write_check('hFFFC, 32'h1);
-    write_check(feed_addr(0, 'h24), 32'h1);
+    write_check(feed_addr(0, 'h38), 32'h1);
     write_check(feed_addr(0, 'h34), 32'h1);
   endtask
 
@@ -1296,6 +1297,7 @@ module tb;
     write_check(feed_addr(f, 4), 32'h0000_0001);
     write_check(feed_addr(f, 8), 32'd8);
     write_check(feed_addr(f, 'h10), 32'd77);
+    write_check(feed_addr(f, 'h24), 32'd300);
     write_check(feed_addr(f, 0), 32'h2, 4'h1);
     write_check(feed_addr(f, 8), 32'd65);
     write_check(feed_addr(f, 8), 32'd64);
@@ -1324,6 +1326,10 @@ module tb;
     write_check(template_addr(2, 4), 32'h0);
     write_check(group_addr(8, 0), 32'h1 | (f << 16));
     write_check(feed_addr(f, 0), 32'h0);
+    // drain time taken while the feed is disabled
+    write_check(feed_addr(f, 'h24), 32'h8000_012C);
+    read_check(feed_addr(f, 'h24));
+    check_outputs();
     // domains and the pair map
     write_check(domain_addr(d, 0), 32'h1);
     write_check(domain_addr(d, 4), 32'h0000_0503);

@@ -102,8 +102,10 @@ class Config:
         for port in range(self.num_ports):
             entry = port_spec.get(port, port_spec.get(str(port), {}))
             byte_ns = float(entry.get("byte_time_ns", default_byte_ns))
+            # wire_byte_ns paces the port's frames in the MAC model, for a port slower than the build's.
             self.ports.append(dict(enable=int(entry.get("enable", 1)),
-                                   byte_time=int(round(byte_ns * 65536))))
+                                   byte_time=int(round(byte_ns * 65536)),
+                                   wire_tenth_ps=int(round(float(entry.get("wire_byte_ns", 0)) * 10000))))
 
         # GROUPS
         self.groups = []
@@ -124,7 +126,7 @@ class Config:
                                        port_r=0, lane=feed % self.num_ports,
                                        out_en=0, window=0, adm_quota=0,
                                        out_quota=0, start_seq=0, reorder_to=0,
-                                       recover_to=0, silence_to=0))
+                                       recover_to=0, silence_to=0, drain_to=0))
                 continue
             lines = entry.get("lines", ["A", "B"])
             line_en = sum(1 << LINES[line] for line in lines)
@@ -141,7 +143,8 @@ class Config:
                 start_seq=int(entry.get("start_seq", 1)),
                 reorder_to=int(entry.get("reorder_to_ns", 0)),
                 recover_to=int(entry.get("recover_to_ns", 0)),
-                silence_to=int(entry.get("silence_to_ns", 0))))
+                silence_to=int(entry.get("silence_to_ns", 0)),
+                drain_to=int(entry.get("drain_to_ns", 0))))
 
         # TEMPLATES
         self.templates = []
@@ -216,7 +219,10 @@ class Config:
                           ("start_seq", "ATK_FT_START_SEQ"),
                           ("reorder_to", "ATK_FT_REORDER_TO"),
                           ("recover_to", "ATK_FT_RECOVER_TO"),
-                          ("silence_to", "ATK_FT_SILENCE_TO")):
+                          ("silence_to", "ATK_FT_SILENCE_TO"), ("drain_to", "ATK_FT_DRAIN_TO")):
+            # The drain time field may be absent from an older atk_defs.vh only while it is unused.
+            if name not in FIELDS and key == "drain_to" and not entry[key]:
+                continue
             word = put(word, name, entry[key])
         return word
 

@@ -6,8 +6,7 @@ from collections import defaultdict
 import atk_config
 from atk_config import FIELDS, VALUES
 from atk_hash import key_hash
-from atk_seq_model import TQ_PER_CYCLE, ReorderSequencer, reorder_feed
-from atk_seq_model import Track as ReorderTrack
+from atk_seq_model import DELIVER, HELD, TQ_PER_CYCLE, SequencerModel
 
 MASK64 = (1 << 64) - 1
 MASK40 = (1 << 40) - 1
@@ -66,10 +65,11 @@ def schedule(cfg, frames):
         requested = offset_q16 * 10000 // 65536
         start = max(requested, port_free[frame["port"]])
         length = len(frame["raw"])
-        port_free[frame["port"]] = start + (length + FRAME_OVERHEAD) * byte_time
+        wire = cfg.ports[frame["port"]].get("wire_tenth_ps") or byte_time
+        port_free[frame["port"]] = start + (length + FRAME_OVERHEAD) * wire
         beats = []
         for index in range((length + width - 1) // width):
-            done = start + min((index + 1) * width, length) * byte_time
+            done = start + min((index + 1) * width, length) * wire
             beats.append(-(-done // CLOCK_TENTH_PS))
         frame["beat_cycles"] = beats
         frame["start_tenth_ps"] = start
@@ -365,121 +365,130 @@ class Bank:
 
 
 # SEQUENCER
-class Sequencer:
-    def __init__(self, model, feed):
+def feed_model_cfg(feed_cfg):
+    return dict(window=feed_cfg["window"], reorder_to=feed_cfg["reorder_to"], recover_to=feed_cfg["recover_to"],
+                start_seq=feed_cfg["start_seq"], silence_to=feed_cfg["silence_to"],
+                drain_to=feed_cfg.get("drain_to", 0), enable=1,
+                ports=(feed_cfg["port_a"], feed_cfg["port_b"], feed_cfg["port_r"]))
+
+
+# Cycles from a cut-off packet's last payload beat until its cells are back and ABANDONING clears:
+# its END and outcome, the lane's walk over up to six cells and 4 * NUM_PORTS to the free list.
+ABANDON_SETTLE = 400
+
+
+class FeedRun:
+    """One feed's sequencer model driven with the events of its parsed frames."""
+
+    def __init__(self, model, feed, base_tq):
         self.model = model
         self.feed = feed
-        self.session = None
-        self.previous = None
-        self.previous_expected = 0
-        self.expected = None
-        self.history = {}           # first seq -> (line, tq) of first-copy packets
-        self.last_tq = 0
+        self.feed_cfg = model.cfg.feeds[feed]
+        self.base_tq = base_tq
+        self.seq = SequencerModel(feed_model_cfg(self.feed_cfg))
+        self.out_en = bool(self.feed_cfg["out_en"])
+        self.cells = {}
+        self.seen = dict(verdicts=0, outcomes=0, records=0, skews=0, trace=0)
+        self.abandon_end = None     # last payload cycle of the packets cut off by the last disable
 
-    def reason(self):
-        """Holes declared at once: reason window when a timeout is set but the window is 0."""
-        feed_cfg = self.model.cfg.feeds[self.feed]
-        if feed_cfg["reorder_to"] or feed_cfg["recover_to"]:
-            return VALUES["ATK_LR_WINDOW"]
-        return VALUES["ATK_LR_IMMEDIATE"]
+    def now(self, cycle):
+        return int(self.base_tq + cycle * TQ_PER_CYCLE)
 
-    def lost(self, first, last, line, reason, tq_event):
+    def cells_in_use(self):
+        return sum(self.cells[id(packet.tag)] for packet in self.seq.packets
+                   if packet.outcome is None and id(packet.tag) in self.cells)
+
+    def abandoning(self, cycle):
+        """STATUS.ABANDONING in a cycle. The bit clears within ABANDON_SETTLE cycles of the last
+        payload beat of a cut-off packet, and a host access inside that span has no single answer."""
+        if self.abandon_end is None or cycle > self.abandon_end + ABANDON_SETTLE:
+            return False
+        if cycle > self.abandon_end:
+            raise ValueError("feed %d: access at cycle %d while ABANDONING may be clearing (%d)"
+                             % (self.feed, cycle, self.abandon_end))
+        return True
+
+    def refuses(self, entry, cycle):
+        """A LINES write needs the feed disabled and ABANDONING clear, a CTRL write that sets
+        ENABLE only ABANDONING clear."""
+        if entry.get("reg") == "lines":
+            return self.seq.enabled or self.abandoning(cycle)
+        return bool(int(entry["ctrl"]) & 1) and self.abandoning(cycle)
+
+    def step(self, cycle, events=()):
+        self.seq.step(cycle, self.now(cycle), events)
+        self.collect()
+
+    def advance(self, target):
+        """Idle cycles before target in which a release, flush step, drain end or timeout falls."""
+        seq = self.seq
+        cycle = seq.cycle + 1
+        while cycle < target:
+            if seq.busy():
+                self.step(cycle)
+                cycle += 1
+                continue
+            due = seq.wakeup()
+            if due is None:
+                return
+            wait = signed40(due - self.now(cycle))
+            cycle = max(cycle, cycle + int(wait // TQ_PER_CYCLE)) if wait > 0 else cycle
+            if cycle >= target:
+                return
+            self.step(cycle)
+            cycle += 1
+
+    def collect(self):
+        seq, model, feed = self.seq, self.model, self.feed
+        model.trace_cycle = seq.cycle
+        for line in seq.trace_lines[self.seen["trace"]:]:
+            model.trace.append("feed %d %s" % (feed, line))
+        self.seen["trace"] = len(seq.trace_lines)
+        for _, packet, index, code in seq.verdicts[self.seen["verdicts"]:]:
+            if code in (DELIVER, HELD):
+                parsed = packet.tag
+                model.deliver(feed, parsed, parsed.msgs[index])
+        self.seen["verdicts"] = len(seq.verdicts)
+        for _, packet, out in seq.outcomes[self.seen["outcomes"]:]:
+            if not out["count"]:
+                continue
+            parsed = packet.tag
+            if not self.out_en:
+                model.count_feed(feed, "OUT_DISCARD")
+                continue
+            model.count_feed(feed, "OUT_PACKETS")
+            model.streams[feed].append(dict(payload=parsed.payload, first=out["first"], count=out["count"],
+                                            gap=out["gap"], recovered=parsed.line == LINE_R,
+                                            truncated=parsed.truncated))
+        self.seen["outcomes"] = len(seq.outcomes)
         reason_lsb = FIELDS["ATK_RF_LOST_REASON"][1] - FIELDS["ATK_REC_FLAGS"][1]
-        model = self.model
-        model.count_feed(self.feed, "GAPS")
-        model.record(2, dict(kind=VALUES["ATK_RK_GAP"], flags=0, feed=self.feed, feed2=line,
-                             seq_first=first, seq_last=last, tq_event=tq_event))
-        model.count_feed(self.feed, "LOST")
-        model.record(2, dict(kind=VALUES["ATK_RK_LOST"], flags=reason << reason_lsb, feed=self.feed,
-                             feed2=line, seq_first=first, seq_last=last, tq_event=tq_event))
+        for cycle, ring, fields in seq.records[self.seen["records"]:]:
+            record = dict(kind=fields["kind"], flags=fields["reason"] << reason_lsb if fields["kind"] == VALUES[
+                "ATK_RK_LOST"] else 0, feed=feed, feed2=fields["line"], seq_first=fields["seq_first"],
+                seq_last=fields["seq_last"], tq_event=fields["tq"])
+            if ring == 3:
+                record["port"] = fields["port"]
+            model.record(ring, record, cycle=cycle, source=("feed", feed))
+        self.seen["records"] = len(seq.records)
+        for _, value in seq.skews[self.seen["skews"]:]:
+            model.skew(feed, value)
+        self.seen["skews"] = len(seq.skews)
 
-    def packet(self, parsed):
-        model = self.model
-        cfg = model.cfg
-        feed_cfg = cfg.feeds[self.feed]
-        gap = False
-
-        # SESSION
-        # The previous session is stale until the current one has been silent for SILENCE_TO.
-        if parsed.session != self.session:
-            silent_tq = (parsed.pkt_tq - self.last_tq) & MASK40
-            if parsed.session == self.previous and silent_tq * 0.25 < feed_cfg["silence_to"]:
-                model.count_feed(self.feed, "STALE")
-                return dict(first=0, count=0, gap=False)
-            # The first session after enable starts at its first packet, a session taken back resumes
-            # where it was left, and any other new session starts at START_SEQ.
-            if self.session is None:
-                new_expected = parsed.seq
-            elif parsed.session == self.previous:
-                new_expected = self.previous_expected
-            else:
-                new_expected = feed_cfg["start_seq"]
-            self.previous, self.previous_expected = self.session, self.expected
-            self.session = parsed.session
-            self.expected = new_expected
-            self.history = {}
-            model.count_feed(self.feed, "SESSIONS")
-        self.last_tq = parsed.pkt_tq
-
-        if parsed.kind == "heartbeat":
-            if parsed.seq > self.expected:
-                self.lost(self.expected, parsed.seq - 1, parsed.line,
-                          self.reason(), parsed.pkt_tq)
-                self.expected = parsed.seq
-                model.pending_gap[self.feed] = True
-            return None
-
-        valid = len(parsed.msgs)
-        first = parsed.seq
-        end = first + valid
-        if valid == 0:
-            return dict(first=0, count=0, gap=False)
-
-        if first > self.expected:
-            self.lost(self.expected, first - 1, parsed.line, self.reason(),
-                      parsed.pkt_tq)
-            self.expected = first
-            model.pending_gap[self.feed] = True
-
-        deliver_from = max(self.expected - first, 0)
-        delivered = max(end - max(self.expected, first), 0)
-        duplicates = valid - delivered
-        if duplicates:
-            model.count_feed(self.feed, "DUPLICATE", duplicates)
-
-        # A/B SKEW
-        # The sample follows the verdict of message 0, so a packet that delivers a later part of its
-        # range is sampled too.
-        if (deliver_from or not delivered) and parsed.line in (LINE_A, LINE_B):
-            copy = self.history.get(first)
-            if copy is not None and copy[0] != parsed.line:
-                tq_a, tq_b = (copy[1], parsed.pkt_tq) if copy[0] == LINE_A \
-                    else (parsed.pkt_tq, copy[1])
-                model.skew(self.feed, signed40(tq_b - tq_a))
-        if delivered == 0:
-            return dict(first=0, count=0, gap=False)
-
-        model.count_feed(self.feed, "DELIVERED", delivered)
-        if deliver_from == 0 and parsed.line in (LINE_A, LINE_B):
-            self.history[first] = (parsed.line, parsed.pkt_tq)
-        self.expected = end
-        gap = model.pending_gap.pop(self.feed, False)
-        for msg in parsed.msgs[deliver_from:]:
-            model.deliver(self.feed, parsed, msg)
-        return dict(first=deliver_from, count=delivered, gap=gap)
+    def finish(self):
+        self.advance(1 << 62)
+        for name, value in self.seq.counts.items():
+            self.model.count_feed(self.feed, name, value)
 
 
 # TOP
 class Model:
     def __init__(self, cfg):
         self.cfg = cfg
-        self.sequencers = [Sequencer(self, f) for f in range(cfg.num_feeds)]
         self.banks = [Bank(self, b) for b in range(cfg.num_banks)]
         self.rings = [[] for _ in range(4)]
         self.streams = [[] for _ in range(cfg.num_feeds)]
         self.counters = defaultdict(int)
         self.join_ops = []
-        self.pending_gap = {}
         self.join_hist = defaultdict(list)
         self.skew_hist = defaultdict(list)
         self.matches = []
@@ -489,7 +498,7 @@ class Model:
         self.trace_cycle = 0
         self.refused_controls = []  # feed control entries answered with SLVERR
         self.abandoned = []         # (feed, disable cycle, last payload cycle, released)
-        self.timeout_from = None    # first cycle a record made by a timeout may come in
+        self.feed_runs = {}
 
     # COUNTERS AND RECORDS
     def count_port(self, port, name, amount=1):
@@ -513,8 +522,6 @@ class Model:
         place exactly.
         """
         entry = dict(fields)
-        if cycle is None and "cycle" not in entry and self.timeout_from is not None:
-            cycle, latest = self.timeout_from, self.trace_cycle
         if cycle is not None or "cycle" not in entry:
             entry["cycle"] = self.trace_cycle if cycle is None else cycle
         entry["latest"] = entry["cycle"] if latest is None else latest
@@ -524,7 +531,6 @@ class Model:
         self.rings[ring].append(entry)
 
     def skew(self, feed, value):
-        self.count_feed(feed, "SKEW")
         self.skew_hist[feed].append(value)
 
     def match(self, op, fields):
@@ -605,7 +611,6 @@ class Model:
     def run(self, frames, drain_ns=None, control=()):
         cfg = self.cfg
         parsed_all = []
-        reorder_all = []
         base_tq = tq_of(frames[0]["base_sof"]) if frames else 0
         for index, frame in enumerate(frames):
             parsed = parse_frame(cfg, frame)
@@ -635,36 +640,8 @@ class Model:
                 continue
             for msg in parsed.msgs:
                 msg["key"] = self.message_key(parsed.feed, msg)
-            if reorder_feed(feed_cfg):
-                reorder_all.append(parsed)
-                continue
-            if kind == "heartbeat":
-                self.count_port(port, "HEARTBEATS")
-                parsed_all.append(parsed)
-                continue
-            if self.admit(parsed, feed_cfg):
-                parsed_all.append(parsed)
-
-        # Sequencers see packets in the order of their first event. On a tie the copy whose
-        # headers were decided first leads, because its walker started earlier.
-        def first_event(parsed):
-            cycle = parsed.msgs[0]["cycle"] if parsed.msgs else parsed.pkt_cycle
-            return (cycle, parsed.decision_cycle, parsed.line, parsed.port)
-
-        for parsed in sorted(parsed_all, key=first_event):
-            self.trace_cycle = first_event(parsed)[0]
-            outcome = self.sequencers[parsed.feed].packet(parsed)
-            if outcome is None or outcome["count"] == 0:
-                continue
-            if not cfg.feeds[parsed.feed]["out_en"]:
-                self.count_feed(parsed.feed, "OUT_DISCARD")
-                continue
-            self.count_feed(parsed.feed, "OUT_PACKETS")
-            self.streams[parsed.feed].append(dict(
-                payload=parsed.payload, first=outcome["first"], count=outcome["count"],
-                gap=outcome["gap"], recovered=parsed.line == LINE_R,
-                truncated=parsed.truncated))
-        self.run_reorder(reorder_all, control, base_tq)
+            parsed_all.append(parsed)
+        self.run_sequencers(parsed_all, control, base_tq)
 
         # Banks take operations in arrival order, source order within a cycle. Operations of one
         # cycle go in bank order, because the match filter numbers a cycle's records that way.
@@ -686,110 +663,105 @@ class Model:
         return ring_outcome(self.rings[ring], 1 << entry["size_log2"], enable=entry["enable"],
                             **rule)
 
-    def run_reorder(self, parsed_all, control, base_tq):
-        """Feeds with timeouts run event by event: header, each message, packet end, control writes."""
+    def run_sequencers(self, parsed_all, control, base_tq):
+        """Each feed's sequencer runs cycle by cycle on the PKT, MSG, END and REFUSED events of its frames
+        and on the feed's CTRL writes. Admission asks the feed's quota at the PKT cycle."""
         cfg = self.cfg
-        events = []
-        for number, parsed in enumerate(parsed_all):
-            tie = (parsed.decision_cycle, parsed.line, parsed.port, number)
-            # Within a cycle: messages, then ends, then packet starts. A packet's own
-            # messages follow its start by at least a cycle.
-            events.append(((parsed.pkt_cycle, 2, 0) + tie, "header", parsed, None))
+        events = defaultdict(lambda: defaultdict(list))
+        for parsed in parsed_all:
+            feed_events = events[parsed.feed]
+            feed_events[parsed.pkt_cycle].append(("header", parsed, None))
+            last = parsed.pkt_cycle
             for msg in parsed.msgs:
-                cycle = max(msg["cycle"], parsed.pkt_cycle + 1)
-                events.append(((cycle, 0, parsed.seq + msg["index"]) + tie, "message", parsed,
-                               msg))
+                last = max(msg["cycle"], last + 1)
+                feed_events[last].append(("message", parsed, msg))
             if parsed.kind == "packet":
-                cycle = max(parsed.end_cycle, parsed.pkt_cycle + 1)
-                events.append(((cycle, 1, 0) + tie, "end", parsed, None))
+                feed_events[max(parsed.end_cycle, last + 1)].append(("end", parsed, None))
         for number, entry in enumerate(control):
-            events.append(((int(entry["cycle"]), -1, 0, 0, 0, 0, number), "control", entry, None))
-        events.sort(key=lambda event: event[0])
+            events[int(entry["feed"])][int(entry["cycle"])].append(("control", entry, number))
+        for feed in sorted(events):
+            feed_cfg = cfg.feeds[feed]
+            if not feed_cfg["enable"]:
+                continue
+            run = self.feed_runs[feed] = FeedRun(self, feed, base_tq)
+            open_packets = {}
+            for cycle in sorted(events[feed]):
+                run.advance(cycle)
+                items = events[feed][cycle]
+                for kind, item, number in items:
+                    if kind == "control":
+                        self.feed_control(run, item, number, cycle, open_packets)
+                step = []
+                for kind, parsed, msg in items:
+                    if kind == "message":
+                        if not getattr(parsed, "abandoned", False):
+                            step.append(dict(kind="MSG", line=parsed.line, index=msg["index"]))
+                    elif kind == "end":
+                        open_packets.pop(id(parsed), None)
+                        if getattr(parsed, "abandoned", False):
+                            step.append(dict(kind="END", line=parsed.line, index=0, trunc=1))
+                        else:
+                            step.append(dict(kind="END", line=parsed.line, index=len(parsed.msgs),
+                                             trunc=int(parsed.truncated)))
+                    elif kind == "header":
+                        event = self.header_event(run, parsed)
+                        if event is not None:
+                            step.append(event)
+                            if event["kind"] == "PKT" and parsed.kind == "packet":
+                                open_packets[id(parsed)] = parsed
+                run.step(cycle, step)
+            run.finish()
 
-        sequencers = {}
-        tracks = {}
-        open_packets = {}
-        for feed, feed_cfg in enumerate(cfg.feeds):
-            if feed_cfg["enable"] and reorder_feed(feed_cfg):
-                sequencers[feed] = self.sequencers[feed] = ReorderSequencer(self, feed)
-        # A timeout fires at the next event in the model, so its record may come at any cycle
-        # since the event before.
-        previous = 0
-        for key, kind, item, msg in events:
-            now = base_tq + key[0] * TQ_PER_CYCLE
-            self.trace_cycle = key[0]
-            # Timeouts due in this cycle come after its messages and ends.
-            self.timeout_from = previous
-            for sequencer in sequencers.values():
-                sequencer.advance(now - TQ_PER_CYCLE)
-            self.timeout_from = None
-            previous = key[0]
-            if kind == "control":
-                sequencer = sequencers.get(int(item["feed"]))
-                if sequencer is None:
-                    continue
-                if sequencer.refuses(item, key[0]):
-                    sequencer.trace("refused %s" % item.get("reg", "ctrl"))
-                    self.refused_controls.append(key[-1])
-                    continue
-                if item.get("reg") == "lines":
-                    continue
-                enabled = sequencer.enabled
-                sequencer.control(int(item["ctrl"]))
-                if enabled and not sequencer.enabled:
-                    self.abandon(sequencer, open_packets, key[0])
-                continue
-            parsed = item
-            sequencer = sequencers[parsed.feed]
-            if kind == "header":
-                if not sequencer.enabled:
-                    self.count_port(parsed.port, "IGNORED")
-                    continue
-                if parsed.kind == "heartbeat":
-                    self.count_port(parsed.port, "HEARTBEATS")
-                    sequencer.header(ReorderTrack(parsed), now)
-                    continue
-                feed_cfg = cfg.feeds[parsed.feed]
-                if not self.admit(parsed, feed_cfg, sequencer.cells_in_use()):
-                    need = -(-parsed.payload_len // atk_config.CELL_BYTES)
-                    sequencer.refused(parsed, need + sequencer.cells_in_use()
-                                      > feed_cfg["adm_quota"])
-                    continue
-                track = ReorderTrack(parsed)
-                tracks[id(parsed)] = (sequencer, track)
-                open_packets[id(parsed)] = parsed
-                sequencer.header(track, now)
-                continue
-            if kind == "end":
-                open_packets.pop(id(parsed), None)
-            if getattr(parsed, "abandoned", False):
-                continue
-            entry = tracks.get(id(parsed))
-            if entry is None or entry[0] is not sequencer:
-                continue
-            if kind == "message":
-                sequencer.message(entry[1], msg, now)
-            else:
-                sequencer.end(entry[1], now)
-        self.timeout_from, self.trace_cycle = previous, float("inf")
-        for sequencer in sequencers.values():
-            sequencer.advance(float("inf"))
-        self.timeout_from, self.trace_cycle = None, previous
+    def feed_control(self, run, entry, number, cycle, open_packets):
+        """A host write to the feed's CTRL or LINES. Writes refused with SLVERR change nothing."""
+        if run.refuses(entry, cycle):
+            self.trace.append("feed %d %d refused %s" % (run.feed, cycle, entry.get("reg", "ctrl")))
+            self.refused_controls.append(number)
+            return
+        if entry.get("reg") == "lines":
+            return
+        enabled = run.seq.enabled
+        run.seq.set_enable(int(entry["ctrl"]) & 1, cycle)
+        run.out_en = bool(int(entry["ctrl"]) & 2)
+        if enabled and not run.seq.enabled:
+            self.abandon(run, open_packets, cycle)
 
-    def abandon(self, sequencer, open_packets, cycle):
+    def header_event(self, run, parsed):
+        """The PKT or REFUSED event of a frame, after the port's checks and admission."""
+        port = parsed.port
+        if not run.seq.enabled:
+            self.count_port(port, "IGNORED")
+            return None
+        event = dict(line=parsed.line, session=parsed.session, seq=parsed.seq, count=parsed.count,
+                     tq=parsed.pkt_tq, tag=parsed, kind="PKT")
+        if parsed.kind == "heartbeat":
+            self.count_port(port, "HEARTBEATS")
+            event["heartbeat"] = 1
+            return event
+        feed_cfg = self.cfg.feeds[parsed.feed]
+        in_use = run.cells_in_use()
+        if not self.admit(parsed, feed_cfg, in_use):
+            need = -(-parsed.payload_len // atk_config.CELL_BYTES)
+            if need + in_use > feed_cfg["adm_quota"]:
+                event["kind"] = "REFUSED"
+                return event
+            return None
+        run.cells[id(parsed)] = -(-parsed.payload_len // atk_config.CELL_BYTES)
+        return event
+
+    def abandon(self, run, open_packets, cycle):
         """Packets of a feed disabled in cycle D that are still open in their ports. One that has
         released no message by the end of D releases none, and its END (INDEX 0, TRUNC set) counts
         neither TRUNCATED nor MALFORMED. Its count-0 outcome is never streamed, and it gives no join
         operation and no record. One that has released messages ends as before."""
-        sequencer.abandon_end = None
+        run.abandon_end = None
         for parsed in open_packets.values():
-            if parsed.feed != sequencer.feed:
-                continue
-            sequencer.abandon_end = max(sequencer.abandon_end or 0, parsed.end_cycle)
+            run.abandon_end = max(run.abandon_end or 0, parsed.end_cycle)
             released = sum(1 for msg in parsed.msgs
                            if max(msg["cycle"], parsed.pkt_cycle + 1) <= cycle)
             self.abandoned.append((parsed.feed, cycle, parsed.end_cycle, released))
-            sequencer.trace("abandoned %s%d released %d" % ("ABR"[parsed.line], parsed.seq, released))
+            self.trace.append("feed %d %d abandoned %s%d released %d"
+                              % (run.feed, cycle, "ABR"[parsed.line], parsed.seq, released))
             if released:
                 continue
             parsed.abandoned = True

@@ -131,6 +131,8 @@ def config_writes(cfg):
         w((feed(index, 0x18), entry["reorder_to"]))
         w((feed(index, 0x1C), entry["recover_to"]))
         w((feed(index, 0x20), entry["silence_to"]))
+        if entry.get("drain_to"):
+            w((feed(index, 0x24), entry["drain_to"]))
         w((feed(index, 0x00), 1 | entry["out_en"] << 1))
 
     for index, entry in enumerate(cfg.rings):

@@ -1,551 +1,658 @@
-"""Sequencer of a feed with a reorder or recovery timeout: held index, coverage, holes and their ages."""
+"""Sequencer of one feed, cycle by cycle from its port events: first arrival wins, store and forward."""
 
-from atk_config import CELL_BYTES, FIELDS, VALUES
+from collections import Counter
 
 LINE_A, LINE_B, LINE_R = 0, 1, 2
+LAT = 4
+INDEX_SIZE = 80
+HISTORY_DEPTH = 16
+DELIVER, DUP, HELD, DROP = 0, 1, 2, 3
+VERDICT_NAMES = {DELIVER: "DELIVER", DUP: "DUP", HELD: "HELD", DROP: "DROP"}
+KIND_GAP, KIND_LOST, KIND_REORDER = 4, 5, 7
+RING_GAP, RING_OVERFLOW = 2, 3
+TIMEOUT, WINDOW, QUOTA, SESSION, IMMEDIATE = 0, 1, 2, 3, 4
 MASK40 = (1 << 40) - 1
+MASK64 = (1 << 64) - 1
+FAULT_DISTANCE = 1 << 31
+TQ_PER_NS = 4
 TQ_PER_CYCLE = 4 * 2.6042
-HISTORY_DEPTH = 4
-# Cycles from a cut-off packet's last payload beat until its cells are back and ABANDONING clears:
-# its END and outcome, the lane's walk over up to six cells and 4 * NUM_PORTS to the free list.
-ABANDON_SETTLE = 400
-REASON_LSB = FIELDS["ATK_RF_LOST_REASON"][1] - FIELDS["ATK_REC_FLAGS"][1]
-
-
-def reorder_feed(feed_cfg):
-    """Feeds with window 0 or both timeouts zero keep the sequencer that declares every hole at once."""
-    return bool(feed_cfg["window"] and (feed_cfg["reorder_to"] or feed_cfg["recover_to"]))
-
-
-def name(track):
-    return "%s%d+%d" % ("ABR"[track.line], track.first, track.parsed.count)
-
 
 def signed40(value):
     value &= MASK40
     return value - (1 << 40) if value & (1 << 39) else value
 
 
-class Track:
-    """One admitted packet or heartbeat of the feed, from its PKT event to its END."""
+def age_of(now, time):
+    return max(signed40(now - time), 0)
 
-    def __init__(self, parsed):
-        self.parsed = parsed
-        self.line = parsed.line
-        self.first = parsed.seq
-        self.announced_end = parsed.seq + parsed.count
-        self.valid_end = parsed.seq + len(parsed.msgs)
-        self.arrival = parsed.pkt_tq
-        self.cells = -(-parsed.payload_len // CELL_BYTES)
+
+class Settled:
+    """Disjoint closed intervals of settled numbers; the first one holds everything below E."""
+
+    def __init__(self, expected):
+        self.spans = [[-(1 << 70), expected - 1]]
+
+    def run_end(self):
+        return self.spans[0][1]
+
+    def __contains__(self, number):
+        return any(low <= number <= high for low, high in self.spans)
+
+    def add(self, low, high):
+        spans = [[low, high]]
+        for span in self.spans:
+            if span[1] < low - 1 or span[0] > high + 1:
+                spans.append(span)
+            else:
+                spans[0] = [min(span[0], spans[0][0]), max(span[1], spans[0][1])]
+        self.spans = sorted(spans)
+
+
+class Packet:
+    """One PKT event taken by the sequencer, a heartbeat or a REFUSED event included."""
+
+    def __init__(self, event, serial, cycle, now):
+        self.line = event["line"]
+        self.session = event["session"]
+        self.first = event["seq"]
+        self.count = event["count"]
+        self.cell = event.get("cell", 0)
+        self.tq = event.get("tq", 0) & MASK40
+        self.tag = event.get("tag")
+        self.heartbeat = bool(event.get("heartbeat"))
+        self.serial = serial
+        self.start_cycle = cycle
+        self.start_now = now
+        self.context = None
+        self.role = None            # entry, duplicate, stale, fault, reorder
+        self.early = False
+        self.copy = False
+        self.ready = False
+        self.key = None
+        self.late = False
         self.received = 0
+        self.first_copies = 0
         self.ended = False
-        self.role = None            # duplicate, live, held, reorder, stale, heartbeat
-        self.covered = None         # highest number an earlier packet carries (held, reorder)
-        self.coverer = None
-        self.order = None
-        self.stream = None
+        self.valid = 0
+        self.trunc = False
+        self.cut = False
+        self.abandoned = False
+        self.reveal = None          # (start time, line, packet time)
+        self.outcome = None
 
-    def carry_end(self):
-        return self.valid_end if self.ended else self.announced_end
+    def last_valid(self):
+        return self.first + self.valid - 1
 
     def last(self):
-        return self.carry_end() - 1
+        """The announced last number while the packet arrives, the last valid one after its END."""
+        return self.last_valid() if self.ended else self.first + self.count - 1
 
-    def carries(self, number):
-        return self.first <= number < self.carry_end()
+    def order(self):
+        return (self.key, self.serial)
+
+    def name(self):
+        return "%s%d+%d" % ("ABR"[self.line], self.first, self.count)
 
 
-class ReorderSequencer:
-    def __init__(self, model, feed):
-        self.model = model
-        self.feed = feed
-        self.cfg = model.cfg.feeds[feed]
-        self.enabled = True
-        self.out_en = bool(self.cfg["out_en"])
-        self.abandon_end = None     # last payload cycle of the packets cut off by the last disable
-        self.reset()
+class Context:
+    """E, the settled numbers, the entries and the heartbeat mark of one session."""
 
-    def reset(self):
-        self.session = None
-        self.previous = None
-        self.previous_expected = 0
-        self.expected = None
-        self.last_now = 0           # now at the last live packet, for the silence timer
-        self.owner = None
+    def __init__(self, session, expected):
+        self.session = session
+        self.expected = expected
+        self.settled = Settled(expected)
+        self.lost = []              # [first, last] of lost records at or above E
         self.entries = []
-        self.order = 0
-        self.mark = None            # heartbeat mark: (number, time, line)
+        self.mark = None            # (number, reveal)
         self.reported_last = None
-        self.history = []           # (first, line, time) of first copies
-        self.tracks = []            # admitted packets still arriving or held
+        self.change_now = None
+        self.flushing = False
 
-    # RECORDS AND COUNTERS
-    def trace(self, text):
-        self.model.trace_feed(self.feed, "E=%s %s" % (self.expected, text))
-
-    def count(self, name, amount=1):
-        self.model.count_feed(self.feed, name, amount)
-
-    def record(self, kind, first, last, line, time, reason=0):
-        self.trace("%s %d-%d line %d reason %d" % (kind[7:], first, last, line, reason))
-        self.model.record(2, dict(kind=VALUES[kind], flags=reason << REASON_LSB, feed=self.feed,
-                                  feed2=line, seq_first=first, seq_last=last,
-                                  tq_event=int(time) & MASK40))
+    def run_end(self):
+        return self.settled.run_end()
 
     def reported(self):
-        return self.reported_last is not None and self.expected <= self.reported_last
+        return self.reported_last is not None and self.run_end() + 1 <= self.reported_last
 
-    def gap(self, last, line, time):
+    def ordered(self):
+        return sorted(self.entries, key=Packet.order)
+
+
+class SequencerModel:
+    def __init__(self, cfg):
+        self.cfg = dict(window=0, reorder_to=0, recover_to=0, start_seq=1, silence_to=0, drain_to=0,
+                        enable=1, ports=(0, 1, 2))
+        self.cfg.update(cfg)
+        self.verdicts = []          # (cycle, packet, index, code)
+        self.outcomes = []          # (cycle, packet, fields)
+        self.records = []           # (cycle, ring, fields)
+        self.skews = []             # (cycle, signed value)
+        self.counts = Counter()
+        self.trace_lines = []
+        self.serial = 0
+        self.cycle = 0
+        self.now = 0
+        self.open = [None, None, None]
+        self.packets = []
+        self.pending_gap = False
+        self.in_timeouts = False
+        self.enabled = bool(self.cfg["enable"])
+        self.clear_feed()
+
+    def clear_feed(self):
+        self.current = None
+        self.old = None
+        self.previous = None        # (session, saved E)
+        self.last_live = None
+        self.history = []           # (line, session, first, packet time)
+
+    # OUTPUTS
+    def trace(self, text):
+        self.trace_lines.append("%d %s" % (self.cycle, text))
+
+    def count(self, name, amount=1):
+        self.counts[name] += amount
+
+    def outcome(self, packet, first=0, count=0):
+        if packet.outcome is not None:
+            return
+        gap = False
+        if count:
+            gap, self.pending_gap = self.pending_gap, False
+        packet.outcome = dict(cell=packet.cell, first=first, count=count, gap=gap, recovered=packet.line == LINE_R,
+                              held=packet.early, line=packet.line, trunc=packet.trunc)
+        self.outcomes.append((self.cycle, packet, packet.outcome))
+        self.trace("outcome %s first %d count %d" % (packet.name(), first, count))
+
+    def record(self, ring, fields):
+        self.records.append((self.cycle, ring, fields))
+
+    def timeouts_zero(self):
+        return self.cfg["reorder_to"] == 0 and self.cfg["recover_to"] == 0
+
+    def contexts(self):
+        return [context for context in (self.old, self.current) if context is not None]
+
+    # RUN AND HOLES
+    def settle(self, context, low, high):
+        context.settled.add(low, high)
+        run_end = context.run_end()
+        for entry in context.entries:
+            if not entry.ready and entry.first <= run_end + 1:
+                entry.ready = True
+        if context.mark is not None and context.mark[0] <= run_end + 1:
+            context.mark = None
+
+    def lowest_waiting(self, context):
+        """The lowest early entry that is not ready, first in index order on a tie."""
+        waiting = [entry for entry in context.entries if not entry.ready]
+        return min(waiting, key=Packet.order) if waiting else None
+
+    def ready_arriving(self, context):
+        return any(entry.ready and not entry.ended for entry in context.entries)
+
+    def hole(self, context, extra=None):
+        """The open hole as (end, reveal) with end exclusive, or None. extra is a window-full packet."""
+        if self.ready_arriving(context):
+            return None
+        start = context.run_end() + 1
+        items = [(entry.first, 0, entry.serial, entry.reveal) for entry in context.entries if not entry.ready]
+        if context.mark is not None and context.mark[0] > start:
+            items.append((context.mark[0], 1, 0, context.mark[1]))
+        if extra is not None and extra[0] > start:
+            items.append((extra[0], 2, 0, extra[1]))
+        if not items:
+            return None
+        # The earliest start time of the waiting entries, the mark and a window-full packet gives the
+        # record's line and time: an entry, then the mark, then the window-full packet on a tie, and the
+        # entry that started first.
+        end = min(item[0] for item in items)
+        return end, min(items, key=lambda item: (item[3][0], item[1], item[2]))[3]
+
+    def gap_record(self, context, last, reveal):
         self.count("GAPS")
-        self.reported_last = last
-        self.record("ATK_RK_GAP", self.expected, last, line, time)
+        context.reported_last = last
+        self.hole_record(KIND_GAP, context, last, reveal, 0)
 
-    def declare_lost(self, last, reason, line, time):
-        if not self.reported():
-            self.gap(last, line, time)
+    def hole_record(self, kind, context, last, reveal, reason):
+        first = context.run_end() + 1
+        self.trace("%s %d-%d reason %d" % ("gap" if kind == KIND_GAP else "lost", first, last, reason))
+        # due marks a record of the timeouts step, which the design may send up to 24 cycles late.
+        self.record(RING_GAP, dict(kind=kind, reason=reason, line=reveal[1], port=0, seq_first=first & MASK64,
+                                   seq_last=last & MASK64, tq=reveal[2], due=self.in_timeouts))
+
+    def declare(self, context, end, reveal, reason):
+        """A gap record unless reported, then one lost record for R + 1 to end - 1, settled at once. A reported
+        hole is cut at its gap record's last number."""
+        if context.reported():
+            end = min(end, context.reported_last + 1)
+        first, last = context.run_end() + 1, end - 1
+        if not context.reported():
+            self.gap_record(context, last, reveal)
         self.count("LOST")
-        self.record("ATK_RK_LOST", self.expected, last, line, time, VALUES[reason])
-        self.expected = last + 1
-        self.model.pending_gap[self.feed] = True
-        self.clear_mark()
+        self.hole_record(KIND_LOST, context, last, reveal, reason)
+        context.lost.append([first, last])
+        self.settle(context, first, last)
+        self.skip_lost(context)
 
-    def clear_mark(self):
-        if self.mark is not None and self.mark[0] <= self.expected:
-            self.mark = None
-
-    # STATE QUERIES
-    def owner_open(self):
-        owner = self.owner
-        return owner is not None and not owner.ended and self.expected <= owner.last()
-
-    def head(self):
-        if not self.entries:
-            return None
-        return min(self.entries, key=lambda entry: (entry.first, entry.order))
-
-    def window_full(self):
-        return len(self.entries) >= self.cfg["window"]
-
-    def claimed(self, number):
-        return any(max(entry.covered, entry.first - 1) < number <= entry.last()
-                   for entry in self.entries)
-
-    def entry_carries(self, number):
-        return any(entry.carries(number) for entry in self.entries)
-
-    def hole(self, extra=None, forced=False):
-        """The hole at E as (last, time, line), or None; extra is a further mark (number, time, line).
-
-        A forced loss (window full, quota) is not held off by a live copy that carries E and has not
-        delivered yet."""
-        expected = self.expected
-        if expected is None or self.owner_open() or self.entry_carries(expected):
-            return None
-        if not forced and any(track.role == "live" and not track.ended and track.carries(expected)
-                              for track in self.tracks):
-            return None
-        marks = [(entry.first, entry.arrival, entry.line) for entry in self.entries
-                 if entry.first > expected]
-        if self.mark is not None and self.mark[0] > expected:
-            marks.append(self.mark)
-        if extra is not None and extra[0] > expected:
-            marks.append(extra)
-        if not marks:
-            return None
-        end = min(mark[0] for mark in marks)
-        revealing = min(marks, key=lambda mark: mark[1])
-        return end - 1, revealing[1], revealing[2]
-
-    def cells_in_use(self):
-        return sum(track.cells for track in self.tracks if track.parsed.kind == "packet"
-                   and (track.role == "held" and track in self.entries or not track.ended))
-
-    # STREAM
-    def run(self, track, number, count):
-        """Add count numbers from number to the packet's delivered run."""
-        if track.stream is not None:
-            track.stream["count"] += count
-            return
-        parsed = track.parsed
-        self.trace("run %s from %d" % (name(track), number))
-        track.stream = dict(payload=parsed.payload, first=number - parsed.seq, count=count,
-                            gap=self.model.pending_gap.pop(self.feed, False),
-                            recovered=parsed.line == LINE_R, truncated=parsed.truncated)
-        if self.out_en:
-            self.count("OUT_PACKETS")
-            self.model.streams[self.feed].append(track.stream)
-        else:
-            self.count("OUT_DISCARD")
-
-    # VERDICTS
-    def join(self, track, msg):
-        self.trace("%s %d %s" % (name(track), track.first + msg["index"],
-                                 "HELD" if track.role == "held" else "DELIVER"))
-        self.count("DELIVERED")
-        if track.line != LINE_R:
-            self.model.deliver(self.feed, track.parsed, msg)
-        if msg["index"] == 0 and track.line in (LINE_A, LINE_B):
-            self.history.append((track.first, track.line, track.arrival))
-            del self.history[:-HISTORY_DEPTH]
-
-    def duplicate(self, track, msg):
-        self.trace("%s %d DUP" % (name(track), track.first + msg["index"]))
-        self.count("DUPLICATE")
-        if msg["index"] != 0 or track.line not in (LINE_A, LINE_B):
-            return
-        coverer = track.coverer
-        if coverer is not None and coverer in self.entries and coverer.line == LINE_B - track.line \
-                and coverer.first == track.first:
-            found = (coverer.line, coverer.arrival)
-        else:
-            found = next(((line, time) for first, line, time in self.history
-                          if first == track.first and line != track.line), None)
-        if found is None:
-            return
-        line, time = found
-        tq_a, tq_b = (time, track.arrival) if line == LINE_A else (track.arrival, time)
-        self.model.skew(self.feed, signed40(tq_b - tq_a))
-
-    # TIMEOUTS
-    def advance(self, now):
-        if not self.enabled:
-            return
-        reorder = self.cfg["reorder_to"] * 4
-        recover = self.cfg["recover_to"] * 4
-        while True:
-            hole = self.hole()
-            if hole is None:
+    def declare_below(self, context, limit, reason, extra=None):
+        """Declare the holes from R + 1 one by one, cut at the mark, until R + 1 reaches limit."""
+        while context.run_end() + 1 < limit:
+            found = self.hole(context, extra)
+            if found is None:
                 return
-            last, time, line = hole
-            if not self.reported() and now >= time + reorder:
-                self.gap(last, line, time)
-            if now < time + reorder + recover:
-                return
-            self.declare_lost(last, "ATK_LR_TIMEOUT", line, time)
-            self.settle()
+            end, reveal = found
+            self.declare(context, min(end, limit), reveal, reason)
 
-    # RELEASE AND TAKEOVER
-    def release_step(self):
-        """Pass or release the head; True when something changed. While an owner is open only a
-        passed head leaves."""
-        head = self.head()
-        if head is None or self.owner_open() and head.last() >= self.expected:
-            return False
-        if head.last() < self.expected:
-            self.trace("pass %s" % name(head))
-            self.entries.remove(head)
-            if head.ended:
-                self.tracks.remove(head)
+    def skip_lost(self, context):
+        moved = True
+        while moved:
+            moved = False
+            for span in list(context.lost):
+                if span[1] < context.expected:
+                    context.lost.remove(span)
+                elif span[0] <= context.expected:
+                    context.expected = span[1] + 1
+                    context.lost.remove(span)
+                    self.pending_gap = True
+                    moved = True
+
+    # RELEASE
+    def head(self, context):
+        """The reached entry that is not passed and started first."""
+        reached = [entry for entry in context.entries
+                   if entry.first <= context.expected <= entry.last()]
+        return min(reached, key=lambda entry: entry.serial) if reached else None
+
+    def passed(self, context):
+        """The ended entry below E that started first."""
+        passed = [entry for entry in context.entries if entry.ended and entry.last() < context.expected]
+        return min(passed, key=lambda entry: entry.serial) if passed else None
+
+    def can_release(self, context):
+        head = self.head(context)
+        return head is not None and head.ended or self.passed(context) is not None
+
+    def release_head(self, context):
+        """Release the head once it has ended or pass an ended entry below E, whichever started first;
+        True when one left."""
+        head = self.head(context)
+        passed = self.passed(context)
+        if head is None or not head.ended or passed is not None and passed.serial < head.serial:
+            head = passed
+            if head is None:
+                return False
+            context.entries.remove(head)
+            self.trace("pass %s" % head.name())
+            self.outcome(head)
             return True
-        if head.first <= self.expected and head.ended:
-            self.trace("release %s" % name(head))
-            self.run(head, self.expected, head.valid_end - self.expected)
-            self.entries.remove(head)
-            self.tracks.remove(head)
-            self.expected = head.valid_end
-            self.clear_mark()
-            return True
-        return False
-
-    def takeover(self):
-        if self.owner_open() or self.entry_carries(self.expected):
-            return False
-        for track in sorted(self.tracks, key=lambda t: t.line):
-            if track.role != "live" or track.ended:
-                continue
-            received_end = track.first + track.received
-            if track.first <= self.expected < received_end:
-                self.trace("takeover %s" % name(track))
-                self.owner = track
-                self.run(track, self.expected, received_end - self.expected)
-                self.expected = received_end
-                self.clear_mark()
-                return True
-        return False
-
-    def settle(self):
-        while self.release_step() or self.takeover():
-            pass
-
-    # WINDOW FULL AND QUOTA
-    def declare_below(self, limit, reason, extra=None):
-        """Declare holes lost one at a time until E reaches limit."""
-        while self.expected < limit:
-            hole = self.hole(extra, forced=True)
-            if hole is None:
-                return
-            last, time, line = hole
-            self.declare_lost(min(last, limit - 1), reason, line, time)
-
-    def window_full_start(self, track):
-        """The four cases of a packet above E that finds the window full."""
-        head = self.head()
-        self.trace("window full at %s" % name(track))
-        mark = (track.first, track.arrival, track.line)
-        if track.coverer is not None:
-            if track.announced_end - 1 > track.covered:
-                self.reorder_drop(track, track.covered + 1 - track.first)
-            else:
-                track.role = "duplicate"
-            return
-        if not self.owner_open() and (head is None or track.first < head.first):
-            self.declare_below(track.first, "ATK_LR_WINDOW", mark)
-            track.role = "live"
-            return
-        if not self.owner_open() and head is not None and track.first > head.first \
-                and head.ended:
-            self.declare_below(head.first, "ATK_LR_WINDOW", mark)
-            self.release_step()
-            self.hold(track)
-            self.settle()
-            return
-        self.reorder_drop(track)
-
-    def refused(self, parsed, quota):
-        """A quota refusal on a feed with held packets declares the holes below the head lost."""
-        if not quota or not self.entries or self.expected is None or not self.enabled:
-            return
-        if parsed.session != self.session or self.owner_open():
-            return
-        head = self.head()
-        self.trace("refused %s%d" % ("ABR"[parsed.line], parsed.seq))
-        if head.first > self.expected and self.hole() is not None:
-            self.declare_below(head.first, "ATK_LR_QUOTA")
-            self.settle()
-
-    def reorder_drop(self, track, index=0):
-        """A reorder drop from message index on; its record names that number and the rest of the count."""
-        self.trace("reorder drop %s" % name(track))
-        track.role = "reorder"
-        self.count("REORDER")
-        parsed = track.parsed
-        port = (self.cfg["port_a"], self.cfg["port_b"], self.cfg["port_r"])[parsed.line]
-        self.model.record(3, dict(kind=VALUES["ATK_RK_REORDER"], flags=0, feed=self.feed,
-                                  feed2=parsed.line, port=port, seq_first=parsed.seq + index,
-                                  seq_last=parsed.count - index, tq_event=parsed.pkt_tq))
-
-    def hold(self, track):
-        self.trace("hold %s covered %s" % (name(track), track.covered))
-        track.role = "held"
-        self.entries.append(track)
-        self.count("HELD")
-
-    # SESSIONS
-    def flush(self):
-        """Cut the old session's arriving packets, then release and declare until nothing is left."""
-        for track in self.tracks:
-            if not track.ended:
-                track.ended = True
-                track.valid_end = track.first + track.received
-                if track.role != "held":
-                    track.role = "stale"
-        if self.owner is not None:
-            self.owner = None
-        while True:
-            if self.release_step():
-                continue
-            hole = self.hole()
-            if hole is None:
-                break
-            last, time, line = hole
-            self.declare_lost(last, "ATK_LR_SESSION", line, time)
-        self.entries = []
-        self.tracks = []
-        self.mark = None
-
-    def change_session(self, track):
-        """Start the packet's session; return None when nothing was flushed, else the number of old
-        entries, which the flush still holds when the starting packet is decided."""
-        parsed = track.parsed
-        busy = None
-        marked = self.mark is not None and self.mark[0] > self.expected
-        if self.session is not None and (self.entries or marked):
-            busy = len(self.entries)
-        if self.session is not None:
-            self.flush()
-        if self.session is None:
-            new_expected = parsed.seq
-        elif parsed.session == self.previous:
-            new_expected = self.previous_expected
-        else:
-            new_expected = self.cfg["start_seq"]
-        self.previous, self.previous_expected = self.session, self.expected
-        self.session = parsed.session
-        self.expected = new_expected
-        self.owner = None
-        self.reported_last = None
-        self.history = []
-        self.trace("session %s" % parsed.session.decode(errors="replace"))
-        self.count("SESSIONS")
-        return busy
-
-    # EVENTS
-    def header(self, track, now):
-        parsed = track.parsed
-        held_in_flush = None
-        if parsed.session != self.session:
-            silent_tq = (int(now) - self.last_now) & MASK40
-            if parsed.session == self.previous and silent_tq * 0.25 < self.cfg["silence_to"]:
-                self.count("STALE")
-                track.role = "stale"
-                return
-            # A packet that opens a session while the old one still flushes waits in the index.
-            held_in_flush = self.change_session(track)
-        self.last_now = int(now)
-        self.order += 1
-        track.order = self.order
-        if parsed.kind == "heartbeat":
-            self.trace("heartbeat %s%d" % ("ABR"[parsed.line], parsed.seq))
-            track.role = "heartbeat"
-            # A heartbeat that starts a flush only refreshes liveness, and the flush clears the mark.
-            if held_in_flush is None and parsed.seq > self.expected:
-                if self.mark is None:
-                    self.mark = (parsed.seq, track.arrival, parsed.line)
-                else:
-                    number = max(self.mark[0], parsed.seq)
-                    time, line = min((self.mark[1], self.mark[2]), (track.arrival, parsed.line))
-                    self.mark = (number, time, line)
-            return
-        self.tracks.append(track)
-        if held_in_flush is not None and track.announced_end > self.expected:
-            if held_in_flush + len(self.entries) >= self.cfg["window"]:
-                self.reorder_drop(track)
-                track.covered = self.expected - 1
-                return
-            track.covered = self.expected - 1
-            self.hold(track)
-            self.settle()
-            return
-        self.start(track)
-
-    def start(self, track):
-        self.trace("start %s" % name(track))
-        expected = self.expected
-        if track.announced_end <= expected:
-            track.role = "duplicate"
-            if track.line == LINE_R:
-                self.count("LATE_RECOV")
-            return
-        if track.first <= expected:
-            track.role = "live"
-            return
-        track.covered = expected - 1
-        owner = self.owner if self.owner_open() else None
-        if owner is not None and owner.carries(track.first):
-            track.covered, track.coverer = owner.last(), owner
-        for entry in self.entries:
-            if entry.carries(track.first) and entry.last() > track.covered:
-                track.covered, track.coverer = entry.last(), entry
-        if self.window_full():
-            self.window_full_start(track)
-            return
-        self.hold(track)
-
-    def message(self, track, msg, now):
-        if track not in self.tracks or not self.enabled:
-            return
-        track.received = msg["index"] + 1
-        number = track.first + msg["index"]
-        role = track.role
-
-        if role == "stale":
-            return
-        if role in ("held", "reorder"):
-            if number <= track.covered:
-                self.duplicate(track, msg)
-            elif role == "held":
-                self.join(track, msg)
-            return
-        if role == "duplicate":
-            self.duplicate(track, msg)
-            return
-
-        expected = self.expected
-        owner = self.owner if self.owner_open() else None
-        other_owner = owner is not None and owner is not track
-        at_expected = [entry for entry in self.entries if entry.carries(expected)]
-        if number < expected:
-            self.duplicate(track, msg)
-        elif other_owner and number <= owner.last():
-            self.duplicate(track, msg)
-        elif owner is not track and number > expected and self.entry_carries(number):
-            self.duplicate(track, msg)
-        elif owner is not track and number > expected and (other_owner or at_expected):
-            # A live copy that runs past the packet carrying E is held from here.
-            if self.window_full():
-                self.reorder_drop(track, msg["index"])
-                track.covered = number - 1
-                return
-            coverers = at_expected + ([owner] if other_owner else [])
-            track.coverer = max(coverers, key=lambda packet: packet.last())
-            track.covered = track.coverer.last()
-            self.hold(track)
-            self.join(track, msg)
-        elif owner is not track and number == expected and at_expected:
-            self.duplicate(track, msg)
-        elif number == expected:
-            if self.claimed(number):
-                self.duplicate(track, msg)
-            else:
-                self.join(track, msg)
-            self.owner = track
-            self.run(track, number, 1)
-            self.expected = number + 1
-            self.clear_mark()
-            self.settle()
-        else:
-            self.duplicate(track, msg)
-
-    def end(self, track, now):
-        if track not in self.tracks:
-            return
-        self.trace("end %s valid %d" % (name(track), len(track.parsed.msgs)))
-        track.ended = True
-        if track.parsed.truncated:
-            for entry in self.entries:
-                if entry.coverer is track and entry.covered > track.valid_end - 1:
-                    entry.covered = track.valid_end - 1
-        if track.role != "held" or track not in self.entries:
-            self.tracks.remove(track)
-        self.settle()
-
-    # ABANDONED PACKETS
-    def abandoning(self, cycle):
-        """STATUS.ABANDONING in a cycle. The bit clears within ABANDON_SETTLE cycles of the last
-        payload beat of a cut-off packet, and a host access inside that span has no single answer."""
-        if self.abandon_end is None or cycle > self.abandon_end + ABANDON_SETTLE:
-            return False
-        if cycle > self.abandon_end:
-            raise ValueError("feed %d: access at cycle %d while ABANDONING may be clearing (%d)"
-                             % (self.feed, cycle, self.abandon_end))
+        context.entries.remove(head)
+        start = context.expected
+        self.trace("release %s from %d" % (head.name(), start))
+        self.outcome(head, start - head.first, head.first + head.valid - start)
+        context.expected = head.first + head.valid
+        self.skip_lost(context)
         return True
 
-    def refuses(self, entry, cycle):
-        """A LINES write needs the feed disabled and ABANDONING clear, a CTRL write that sets
-        ENABLE only ABANDONING clear."""
-        if entry.get("reg") == "lines":
-            return self.enabled or self.abandoning(cycle)
-        return bool(int(entry["ctrl"]) & 1) and self.abandoning(cycle)
+    def flush_step(self):
+        old = self.old
+        if self.release_head(old):
+            return
+        found = self.hole(old)
+        if found is not None:
+            self.declare(old, found[0], found[1], SESSION)
+            return
+        if old.entries:
+            raise AssertionError("flush: entry %s above E %d with no hole" % (old.ordered()[0].name(), old.expected))
+        self.trace("flush done, E %d saved" % old.expected)
+        self.previous = (old.session, old.expected)
+        self.history = [item for item in self.history if item[1] != old.session]
+        self.old = None
 
-    def control(self, ctrl):
-        """A CTRL write: bit 0 enables the feed, bit 1 its output."""
-        enable, self.out_en = bool(ctrl & 1), bool(ctrl & 2)
-        self.trace("control %d" % ctrl)
-        if enable and not self.enabled:
-            self.enabled = True
-            self.reset()
-        elif not enable and self.enabled:
-            self.disable()
+    # TIMEOUTS
+    def timeouts(self, context):
+        self.in_timeouts = True
+        try:
+            self.timeouts_of(context)
+        finally:
+            self.in_timeouts = False
 
-    def disable(self):
-        # The owner's outcome leaves at its END with the run delivered so far, so a write that also
-        # clears OUT_EN discards it.
-        owner = self.owner
-        if owner is not None and not owner.ended and owner.stream is not None and not self.out_en:
-            streams = self.model.streams[self.feed]
-            if any(packet is owner.stream for packet in streams):
-                streams[:] = [packet for packet in streams if packet is not owner.stream]
-                self.count("OUT_PACKETS", -1)
-                self.count("OUT_DISCARD")
-        self.enabled = False
-        self.reset()
+    def timeouts_of(self, context):
+        reorder = self.cfg["reorder_to"] * TQ_PER_NS
+        lost_at = reorder + self.cfg["recover_to"] * TQ_PER_NS
+        reason = IMMEDIATE if self.timeouts_zero() else TIMEOUT
+        while True:
+            found = self.hole(context)
+            if found is None:
+                return
+            end, reveal = found
+            age = age_of(self.now, reveal[0])
+            if not context.reported() and age >= reorder:
+                self.gap_record(context, end - 1, reveal)
+            if age < lost_at:
+                return
+            self.declare(context, end, reveal, reason)
+
+    def drain_end(self):
+        old = self.old
+        if old is None or old.flushing:
+            return
+        if age_of(self.now, old.change_now) < self.cfg["drain_to"] * TQ_PER_NS:
+            return
+        self.trace("drain of the old session ends")
+        old.flushing = True
+        for entry in old.entries:
+            if not entry.ended:
+                entry.ended = True
+                entry.cut = True
+                entry.valid = entry.received
+                entry.trunc = entry.valid < entry.count
+
+    # VERDICTS
+    def message(self, packet, index):
+        packet.received = index + 1
+        number = packet.first + index
+        context = packet.context
+        if not self.enabled or packet.abandoned:
+            code = DROP
+        elif packet.role in ("stale", "fault", "reorder") or packet.cut:
+            code = DROP
+        elif number in context.settled:
+            code = DUP
+        else:
+            self.settle(context, number, number)
+            packet.first_copies += 1
+            code = HELD if packet.early else DELIVER
+        if code in (DELIVER, HELD):
+            self.count("DELIVERED")
+        elif code == DUP:
+            self.count("DUPLICATE")
+        self.verdicts.append((self.cycle + LAT, packet, index, code))
+        self.trace("%s %d %s" % (packet.name(), number, VERDICT_NAMES[code]))
+
+    # ENDS
+    def end(self, packet, valid, trunc):
+        if packet.cut or packet.outcome is not None and packet.role == "entry":
+            return
+        packet.ended = True
+        packet.valid = valid
+        packet.trunc = bool(trunc)
+        if packet.role != "entry" or packet.abandoned:
+            self.outcome(packet)
+            return
+        context = packet.context
+        if packet.first_copies == 0:
+            self.trace("nothing received %s" % packet.name())
+            context.entries.remove(packet)
+            self.outcome(packet)
+        if packet.trunc:
+            self.raise_mark(context, packet.first + packet.count, (self.now, packet.line, packet.tq))
+
+    # STARTS
+    def classify(self, packet):
+        """The context of a PKT, heartbeat or REFUSED event after the session rules, or None (stale)."""
+        session = packet.session
+        current, old = self.current, self.old
+        if current is not None and session == current.session:
+            return current
+        if old is not None and session == old.session and not old.flushing:
+            return old
+        if current is None:
+            self.trace("first session at %d" % packet.first)
+            self.current = Context(session, packet.first)
+            self.count("SESSIONS")
+            return self.current
+        if old is not None:
+            return None
+        expected = self.cfg["start_seq"]
+        if self.previous is not None and session == self.previous[0]:
+            if age_of(self.now, self.last_live) < self.cfg["silence_to"] * TQ_PER_NS:
+                return None
+            expected = self.previous[1]
+            self.trace("takeback at %d" % expected)
+        else:
+            self.trace("session change, E %d" % expected)
+        current.change_now = self.now
+        self.old = current
+        self.current = Context(session, expected)
+        self.count("SESSIONS")
+        return self.current
+
+    def index_used(self):
+        return sum(len(context.entries) for context in self.contexts())
+
+    def window_used(self):
+        return sum(1 for context in self.contexts() for entry in context.entries
+                   if entry.early and not entry.ready and not entry.copy)
+
+    def insert(self, context, packet, early):
+        packet.role = "entry"
+        packet.early = early
+        packet.ready = not early
+        packet.key = packet.first if early else context.run_end() + 1
+        packet.reveal = (self.now, packet.line, packet.tq)
+        context.entries.append(packet)
+        if early:
+            self.count("HELD")
+        self.trace("%s %s key %d" % ("hold" if early else "run", packet.name(), packet.key))
+
+    def index_order(self):
+        ordered = []
+        for context in self.contexts():
+            ordered.extend(context.ordered())
+        return ordered
+
+    def reorder_drop(self, packet):
+        self.trace("reorder drop %s" % packet.name())
+        packet.role = "reorder"
+        self.count("REORDER")
+        self.record(RING_OVERFLOW, dict(kind=KIND_REORDER, reason=0, line=packet.line,
+                                        port=self.cfg["ports"][packet.line], seq_first=packet.first & MASK64,
+                                        seq_last=packet.count, tq=packet.tq))
+
+    def too_far(self, context, number):
+        return FAULT_DISTANCE <= (number - context.expected) & MASK64 < 1 << 63
+
+    def start(self, packet):
+        context = self.classify(packet)
+        if context is None:
+            self.trace("stale %s" % packet.name())
+            packet.role = "stale"
+            self.count("STALE")
+            return
+        packet.context = context
+        if context is self.current:
+            self.last_live = self.now
+        if packet.heartbeat:
+            self.heartbeat(context, packet)
+            return
+        self.skew(packet, context)
+        first, run_end = packet.first, context.run_end()
+        if self.too_far(context, first):
+            self.trace("session fault %s" % packet.name())
+            packet.role = "fault"
+            self.count("STALE")
+            return
+        if first + packet.count - 1 <= run_end:
+            packet.role = "duplicate"
+            if packet.line == LINE_R:
+                packet.late = True
+                self.count("LATE_RECOV")
+            self.trace("duplicate packet %s" % packet.name())
+            return
+        if self.index_used() >= INDEX_SIZE:
+            self.reorder_drop(packet)
+            return
+        if first <= run_end + 1:
+            self.insert(context, packet, False)
+            return
+        packet.copy = any(entry.first == first for entry in context.entries)
+        if packet.copy or self.window_used() < self.cfg["window"]:
+            self.insert(context, packet, True)
+            return
+        self.window_full(context, packet)
+
+    def window_full(self, context, packet):
+        first = packet.first
+        reveal = (self.now, packet.line, packet.tq)
+        lowest = self.lowest_waiting(context)
+        if self.ready_arriving(context) or context is self.current and self.old is not None:
+            self.reorder_drop(packet)
+            return
+        if lowest is None or first < lowest.first:
+            self.trace("window full below the held entries at %s" % packet.name())
+            self.declare_below(context, first, WINDOW, (first, reveal))
+            self.insert(context, packet, False)
+            return
+        if not lowest.ended:
+            self.reorder_drop(packet)
+            return
+        self.trace("window full above %s at %s" % (lowest.name(), packet.name()))
+        self.declare_below(context, lowest.first, WINDOW, (first, reveal))
+        self.insert(context, packet, first > context.run_end() + 1)
+
+    def raise_mark(self, context, number, reveal):
+        if number <= context.run_end() + 1:
+            return
+        if context.mark is None:
+            context.mark = (number, reveal)
+        else:
+            earlier = reveal if reveal[0] < context.mark[1][0] else context.mark[1]
+            context.mark = (max(context.mark[0], number), earlier)
+
+    def heartbeat(self, context, packet):
+        number = packet.first
+        self.trace("heartbeat %s%d" % ("ABR"[packet.line], number))
+        if self.too_far(context, number):
+            self.trace("session fault")
+            self.count("STALE")
+            return
+        self.raise_mark(context, number, (self.now, packet.line, packet.tq))
+
+    def refused(self, packet):
+        context = self.classify(packet)
+        if context is None:
+            return
+        if context is self.current:
+            self.last_live = self.now
+        if context is not self.current or self.old is not None or self.ready_arriving(context):
+            return
+        lowest = self.lowest_waiting(context)
+        if lowest is None:
+            return
+        self.trace("quota refusal %s" % packet.name())
+        self.declare_below(context, lowest.first, QUOTA)
+
+    def skew(self, packet, context):
+        if packet.line not in (LINE_A, LINE_B):
+            return
+        other = LINE_B - packet.line
+        partner = next((time for line, session, first, time in reversed(self.history)
+                        if line == other and session == context.session and first == packet.first), None)
+        if partner is not None:
+            tq_a, tq_b = (partner, packet.tq) if other == LINE_A else (packet.tq, partner)
+            value = signed40(tq_b - tq_a)
+            self.skews.append((self.cycle, value))
+            self.count("SKEW")
+            self.trace("skew %d" % value)
+        elif packet.first in context.settled:
+            self.count("SKEW")
+            self.trace("lagging copy without a partner")
+        self.history.append((packet.line, context.session, packet.first, packet.tq))
+        del self.history[:-HISTORY_DEPTH]
+
+    # FEED ENABLE
+    def set_enable(self, enable, cycle=None):
+        """ENABLE as it reads from the cycle given on; taken before that cycle's events."""
+        if cycle is not None:
+            self.cycle = cycle
+        enable = bool(enable)
+        if enable == self.enabled:
+            return
+        self.enabled = enable
+        self.trace("feed %s" % ("enabled" if enable else "disabled"))
+        if enable:
+            self.clear_feed()
+            return
+        for entry in sorted(self.index_order(), key=lambda entry: entry.serial):
+            entry.abandoned = True
+            if entry.ended:
+                self.outcome(entry)
+        for packet in self.open:
+            if packet is not None:
+                packet.abandoned = True
+        self.clear_feed()
+
+    # CYCLE
+    def step(self, cycle, now, events=()):
+        """One clock cycle: messages, ends, drain end with timeouts or a flush step, the release step,
+        then starts, each group in line order."""
+        self.cycle = cycle
+        self.now = now
+        order = {"MSG": 0, "END": 1, "PKT": 2, "REFUSED": 2}
+        events = sorted(events, key=lambda event: (order[event["kind"]], event["line"], event.get("index", 0)))
+        for event in events:
+            if event["kind"] == "MSG":
+                self.serial += 1
+                packet = self.open[event["line"]]
+                if packet is not None:
+                    self.message(packet, event["index"])
+        for event in events:
+            if event["kind"] == "END":
+                self.serial += 1
+                packet = self.open[event["line"]]
+                if packet is not None:
+                    self.end(packet, event["index"], event.get("trunc", 0))
+                    self.open[event["line"]] = None
+        if self.enabled:
+            self.drain_end()
+            if self.old is not None:
+                self.timeouts(self.old)
+                if self.old.flushing:
+                    self.flush_step()
+                else:
+                    self.release_head(self.old)
+            elif self.current is not None:
+                self.timeouts(self.current)
+                self.release_head(self.current)
+        for event in events:
+            if event["kind"] not in ("PKT", "REFUSED"):
+                continue
+            self.serial += 1
+            if not self.enabled:
+                continue
+            packet = Packet(event, self.serial, cycle, now)
+            if event["kind"] == "REFUSED":
+                packet.role = "refused"
+                self.refused(packet)
+                continue
+            if not packet.heartbeat:
+                self.packets.append(packet)
+                self.open[packet.line] = packet
+            self.trace("start %s" % packet.name())
+            self.start(packet)
+
+    def busy(self):
+        """True when the next cycle can change state without any event."""
+        if not self.enabled:
+            return False
+        if self.old is not None and self.old.flushing:
+            return True
+        context = self.old if self.old is not None else self.current
+        return context is not None and self.can_release(context)
+
+    def wakeup(self):
+        """Earliest now at which a drain ends or a gap or lost record is due, or None."""
+        if not self.enabled:
+            return None
+        reorder = self.cfg["reorder_to"] * TQ_PER_NS
+        lost_at = reorder + self.cfg["recover_to"] * TQ_PER_NS
+        times = []
+        if self.old is not None and not self.old.flushing:
+            times.append(self.old.change_now + self.cfg["drain_to"] * TQ_PER_NS)
+        context = self.old if self.old is not None else self.current
+        if context is not None and not context.flushing:
+            found = self.hole(context)
+            if found is not None:
+                times.append(found[1][0] + (lost_at if context.reported() else reorder))
+        return min(times) if times else None

@@ -26,10 +26,10 @@ def base_config(**extra):
     return atk_config.Config("large", spec)
 
 
-def frame(dst_ip, seq, keys, vlan=False, session=b"S" * 10):
+def frame(dst_ip, seq, keys, vlan=False, session=b"S" * 10, length=14):
     payload = session + struct.pack(">QH", seq, len(keys))
     for key in keys:
-        body = bytes([0x41]) + key.to_bytes(8, "big") + bytes(5)
+        body = bytes([0x41]) + key.to_bytes(8, "big") + bytes(length - 9)
         payload += struct.pack(">H", len(body)) + body
     udp = struct.pack(">HHHH", 40000, 30001, 8 + len(payload), 0) + payload
     ip = bytearray(struct.pack(">BBHHHBBH4s4s", 0x45, 0, 20 + len(udp), 1, 0, 16, 17, 0,
@@ -45,6 +45,21 @@ def frame(dst_ip, seq, keys, vlan=False, session=b"S" * 10):
 def run(cfg, frames):
     atk_model.schedule(cfg, frames)
     return atk_model.Model(cfg).run(frames)
+
+
+def feed0_frames(specs):
+    """Frames of feed 0 on line A from (time in ns, first number, keys, message length)."""
+    return [dict(port=0, sof=(1000 + at) << 16, raw=frame("239.1.1.1", seq, keys, length=length))
+            for at, seq, keys, length in specs]
+
+
+def joined(model):
+    return sorted((op["port"], int.from_bytes(op["key"][:8], "big")) for op in model.join_ops)
+
+
+def stream(model):
+    return [(struct.unpack(">Q", packet["payload"][10:18])[0] + packet["first"], packet["count"])
+            for packet in model.streams[0]]
 
 
 def test_crc_check_values():
@@ -122,6 +137,58 @@ def test_eviction_takes_older_of_two_oldest():
                           bucket1=5, cycle=number))
     evicted = bank.model.rings[3]
     assert len(evicted) == 1 and evicted[0]["fp"] == 1
+
+
+# FEED DISABLE
+def test_disable_before_first_message_abandons_packet():
+    cfg = base_config()
+    frames = feed0_frames([(0, 1, [1], 14), (1000, 2, [2], 1300), (20000, 3, [3], 14)])
+    atk_model.schedule(cfg, frames)
+    cut = frames[1]["beat_cycles"][len(frames[1]["beat_cycles"]) // 2]
+    control = [dict(cycle=cut, feed=0, ctrl=2), dict(cycle=cut + 10, feed=0, ctrl=3),
+               dict(cycle=cut + 20, feed=0, reg="lines"), dict(cycle=5000, feed=0, ctrl=3)]
+    model = atk_model.Model(cfg).run(frames, control=control)
+    assert model.refused_controls == [1, 2]
+    assert [(feed, released) for feed, _, _, released in model.abandoned] == [(0, 0)]
+    assert stream(model) == [(1, 1), (3, 1)]
+    assert model.rings[2] == []
+    assert joined(model) == [(0, 1), (0, 3)]
+    assert model.counters[("port", 0, "MESSAGES")] == 2
+    assert model.counters[("port", 0, "TRUNCATED")] == 0
+
+
+def test_disable_after_first_message_ends_packet_as_before():
+    cfg = base_config()
+    frames = feed0_frames([(0, 1, [1, 2], 600)])
+    atk_model.schedule(cfg, frames)
+    parsed = atk_model.parse_frame(cfg, frames[0])
+    first, second = (parsed.msgs[index]["cycle"] for index in (0, 1))
+    model = atk_model.Model(cfg).run(frames, control=[dict(cycle=(first + second) // 2, feed=0, ctrl=2)])
+    # still arriving at the disable, so its outcome has count 0
+    assert [released for _, _, _, released in model.abandoned] == [1]
+    assert stream(model) == []
+    assert joined(model) == [(0, 1)]
+    assert model.counters[("port", 0, "MESSAGES")] == 2
+
+
+def test_enable_accepted_once_abandoned_packet_settled():
+    cfg = base_config()
+    frames = feed0_frames([(0, 1, [1], 1300)])
+    atk_model.schedule(cfg, frames)
+    cut = frames[0]["beat_cycles"][len(frames[0]["beat_cycles"]) // 2]
+    end = frames[0]["beat_cycles"][-1]
+    late = end + atk_model.ABANDON_SETTLE + 1
+    model = atk_model.Model(cfg).run(frames, control=[dict(cycle=cut, feed=0, ctrl=2),
+                                                      dict(cycle=late, feed=0, ctrl=3)])
+    assert model.refused_controls == []
+    assert model.feed_runs[0].seq.enabled
+    try:
+        atk_model.Model(cfg).run(frames, control=[dict(cycle=cut, feed=0, ctrl=2),
+                                                  dict(cycle=end + 1, feed=0, ctrl=3)])
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("an enable while ABANDONING may be clearing has no single answer")
 
 
 def ring_records(cycles):

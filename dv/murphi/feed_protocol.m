@@ -1,848 +1,949 @@
 -- Feed protocol of one sequencer at message level, one rule a clock cycle.
 
 const
-  NUM_SEQ: 3;           -- numbers 1 to NUM_SEQ in every session
-  NUM_PKT: 3;           -- most packets a line sends in a session
-  WINDOW: 2;            -- largest window, insert stage included
-  STAGE: 3;
-  START_SEQ: 1;         -- first number of a new session
+  NUM_SEQ: 3;           -- numbers 1 to NUM_SEQ in a session
+  PAST: NUM_SEQ + 1;
   NUM_SESS: 2;
+  MAX_PKT: 3;           -- most packets a line sends in a session
+  INDEX_SIZE: 4;        -- index entries; a start beyond is a reorder drop
+  START_SEQ: 1;
   LINE_A: 0;
   LINE_B: 1;
   LINE_R: 2;
-  NO_LINE: 3;
-  NONE: NUM_SEQ + 2;    -- no hole mark
+  NONE: INDEX_SIZE;
+
+  -- set-ups
+  SU_REORDER: 0;        -- window 2, (1) (2,3) on A and B, R (1,2,3)
+  SU_CUTS: 1;           -- window 2, A (1,2) (3), B (1) (2,3), R (2)
+  SU_SINGLE: 2;         -- window 1, (1) (2) (3) on A and B, R (2)
+  SU_NO_WINDOW: 3;      -- window 0, (1,2) (3) on A and B, R (3)
+  SU_IMMEDIATE: 4;      -- window 2, both timeouts 0, (1) (2,3) on A and B, R (2)
+  SU_SESSION: 5;        -- window 1, (1) (2) in two sessions, A changes first
+  SU_TAKEBACK: 6;       -- window 2, (1) (2) on A and B, one stray packet (1) on A
+  NUM_SETUPS: 7;
 
 type
-  seq_t: 0..NUM_SEQ + 2;
-  idx_t: 0..NUM_SEQ;
-  pkt_t: 0..NUM_PKT;
+  seq_t: 0..PAST;
+  cnt_t: 0..NUM_SEQ;
   sess_t: 0..NUM_SESS;
   line_t: 0..2;
-  lref_t: 0..3;
-  slot_t: 0..WINDOW - 1;
-  fill_t: 0..WINDOW;
-  spos_t: 0..STAGE - 1;
-  owed_t: 0..7;
+  slot_t: 0..INDEX_SIZE - 1;
+  fill_t: 0..INDEX_SIZE;
+  pos_t: 0..MAX_PKT;
+  ctx_t: 0..1;          -- 0 current session, 1 old session in its drain and flush
   kind_t: enum {EV_NONE, EV_PKT, EV_HB, EV_MSG, EV_END};
-  verdict_t: enum {VD_DELIVER, VD_DUP, VD_HELD, VD_DROP};
-  role_t: enum {RO_LIVE, RO_HELD, RO_COPY, RO_DROP};
+  class_t: enum {CL_CURRENT, CL_OLD, CL_STALE};
+  -- ENTRY: has an index entry, DUPLICATE: duplicate packet, DROPPED: stale or
+  -- reorder drop, outcome at END; CUT: cut at the drain end, outcome from its entry
+  port_kind_t: enum {PK_ENTRY, PK_DUPLICATE, PK_DROPPED, PK_CUT};
 
   -- one line of the venue
   source_t: record
     sess: sess_t;
-    pos: pkt_t;         -- packets sent or lost
+    pos: pos_t;         -- next packet of the line's layout
     open: boolean;
-    idx: idx_t;
+    idx: cnt_t;
     trunc: boolean;
-    hb_left: 0..1;
-    switch_left: 0..1;
+    hb_due: boolean;
   end;
 
-  -- what the sequencer keeps for the packet a line is in
-  line_state_t: record
+  -- the packet a line is in, as the sequencer sees it
+  port_t: record
     open: boolean;
+    kind: port_kind_t;
     sess: sess_t;
     first: seq_t;
-    count: idx_t;
-    rcvd: idx_t;
-    role: role_t;
-    cov: seq_t;         -- held or copy: covered number
-    cov_line: lref_t;   -- coverer still arriving on this line
-    out_at_end: boolean;
+    count: cnt_t;
+    rcvd: cnt_t;
   end;
 
-  -- held index and insert stage, sorted by session, first number and start
+  context_t: record
+    sess: sess_t;       -- 0: closed
+    expected: seq_t;
+    received: array [seq_t] of boolean;   -- at or above E
+    declared: array [seq_t] of boolean;   -- lost, at or above E
+    mark: seq_t;        -- heartbeat mark, 0 when clear
+    gap_end: seq_t;     -- the hole is reported while R + 1 <= gap_end
+  end;
+
+  -- index entries in start order
   entry_t: record
     sess: sess_t;
     first: seq_t;
-    last: seq_t;
-    line: line_t;
-    done: boolean;      -- range final (ended or cut)
-    ended: boolean;     -- END taken, payload complete
-    cov: seq_t;
-    cov_line: lref_t;
-    staged: boolean;
-    spos: spos_t;
-  end;
-
-  event_t: record
-    kind: kind_t;
-    sess: sess_t;
-    first: seq_t;
-    count: idx_t;
+    last: seq_t;        -- announced while arriving, last valid after the END
+    line: line_t;       -- until its END
+    ended: boolean;     -- range final: END or cut
+    written: boolean;   -- END taken
+    early: boolean;
+    copy: boolean;
+    fresh: boolean;     -- received a message
   end;
 
 var
+  setup: 0..NUM_SETUPS - 1;
+  window: 0..2;
+  immediate: boolean;   -- both timeouts 0
+
+  -- venue
   src: array [line_t] of source_t;
-  window: 1..WINDOW;
-  layout: 0..2;         -- packets (1) (2,3), (1) (2) (3) or (1,2) (3)
-  recov_left: 0..1;
-  recov_phase: 0..1;
-  recov_first: seq_t;
-  recov_count: idx_t;
-  recov_sess: sess_t;
+  faults_left: 0..2;
+  hb_left: 0..1;
+  rec_left: 0..1;
+  stray_left: 0..1;
+  stray_pos: pos_t;
+  silence_left: 0..1;
   finished_tick: boolean;
 
   -- sequencer
-  started: boolean;
-  expected: seq_t;
-  cur: sess_t;
+  ctx: array [ctx_t] of context_t;
+  flushing: boolean;
   prev: sess_t;
   prev_expected: seq_t;
   silent: boolean;
-  silence_left: 0..1;   -- the current session falls silent once in a run
-  owner_line: lref_t;
-  owner_end: seq_t;
-  ln: array [line_t] of line_state_t;
+  port: array [line_t] of port_t;
   ent: array [slot_t] of entry_t;
   ent_n: fill_t;
-  stage_n: 0..STAGE;
-  hb_mark: seq_t;       -- NONE when clear
-  gap_end: seq_t;       -- hole reported while expected <= gap_end
-  flush_to: sess_t;     -- 0: no flush
-  flush_back: boolean;
-  flush_expected: seq_t; -- E of the new session
 
   -- scoreboard
-  delivered: array [sess_t] of array [seq_t] of boolean;
-  lost: array [sess_t] of array [seq_t] of 0..2;
-  joined: array [sess_t] of array [seq_t] of 0..2;
-  received: array [sess_t] of array [seq_t] of boolean;   -- a kept packet has the message
-  low: array [sess_t] of seq_t;       -- numbers below are outside the check
-  owed: owed_t;                       -- packets started and still without an outcome
+  arrived: array [sess_t] of array [seq_t] of boolean;   -- received and not yet streamed or lost
+  streamed: array [sess_t] of array [seq_t] of boolean;
+  lost: array [sess_t] of array [seq_t] of boolean;
+  gapped: array [sess_t] of array [seq_t] of boolean;
+  joined: array [sess_t] of array [seq_t] of boolean;
+  last_streamed: array [sess_t] of seq_t;
+  low: array [sess_t] of seq_t;   -- numbers below are outside the check
+  owed: 0..15;                    -- admitted packets without an outcome
 
--- PACKET LAYOUT
-function num_pkt(): pkt_t;
+-- VENUE LAYOUT
+function pattern_count(l: line_t; s: sess_t; p: pos_t): cnt_t;
 begin
-  if layout = 1 then return 3; else return 2; endif;
+  switch setup
+  case SU_REORDER, SU_IMMEDIATE:
+    if p = 0 then return 1; endif;
+    if p = 1 then return 2; endif;
+  case SU_CUTS:
+    if l = LINE_A then
+      if p = 0 then return 2; endif;
+      if p = 1 then return 1; endif;
+    else
+      if p = 0 then return 1; endif;
+      if p = 1 then return 2; endif;
+    endif;
+  case SU_SINGLE:
+    if p < 3 then return 1; endif;
+  case SU_NO_WINDOW:
+    if p = 0 then return 2; endif;
+    if p = 1 then return 1; endif;
+  case SU_SESSION:
+    if p < 2 then return 1; endif;
+  case SU_TAKEBACK:
+    if s = 2 then
+      if p = 0 then return 1; endif;
+    elsif p < 2 then
+      return 1;
+    endif;
+  endswitch;
+  return 0;
 end;
 
-function pkt_first(p: pkt_t): seq_t;
+-- the retransmission on line R
+function rec_first(): seq_t;
 begin
-  switch layout
-  case 0: if p = 0 then return 1; else return 2; endif;
-  case 1: return p + 1;
-  else if p = 0 then return 1; else return 3; endif;
+  switch setup
+  case SU_REORDER: return 1;
+  case SU_NO_WINDOW: return 3;
+  else return 2;
   endswitch;
 end;
 
-function pkt_count(p: pkt_t): idx_t;
+function rec_count(): cnt_t;
 begin
-  switch layout
-  case 0: if p = 0 then return 1; else return 2; endif;
-  case 1: return 1;
-  else if p = 0 then return 2; else return 1; endif;
-  endswitch;
+  if setup = SU_REORDER then return 3; endif;
+  return 1;
+end;
+
+function pkt_first(l: line_t; s: sess_t; p: pos_t): seq_t;
+var f: seq_t;
+begin
+  f := 1;
+  for q: pos_t do
+    if q < p then f := f + pattern_count(l, s, q); endif;
+  endfor;
+  return f;
+end;
+
+-- last number of a session's layout
+function top(s: sess_t): seq_t;
+var f: seq_t;
+begin
+  f := 0;
+  for q: pos_t do
+    f := f + pattern_count(LINE_A, s, q);
+  endfor;
+  return f;
+end;
+
+function src_count(l: line_t): cnt_t;
+begin
+  if l = LINE_R then
+    if src[l].pos = 0 then return rec_count(); endif;
+    return 0;
+  endif;
+  return pattern_count(l, src[l].sess, src[l].pos);
+end;
+
+function src_first(l: line_t): seq_t;
+begin
+  if l = LINE_R then return rec_first(); endif;
+  return pkt_first(l, src[l].sess, src[l].pos);
+end;
+
+function next_kind(l: line_t): kind_t;
+begin
+  if src[l].open then
+    if !src[l].trunc & src[l].idx < src_count(l) then return EV_MSG; endif;
+    return EV_END;
+  endif;
+  if src[l].hb_due then return EV_HB; endif;
+  if src_count(l) > 0 then return EV_PKT; endif;
+  return EV_NONE;
 end;
 
 -- SCOREBOARD
-procedure declare_lost(s: sess_t; lo: seq_t; hi: seq_t);
+procedure sb_message(s: sess_t; n: seq_t; first_copy: boolean; l: line_t);
+var expect: boolean;
+begin
+  expect := n >= low[s] & !arrived[s][n] & !streamed[s][n] & !lost[s][n];
+  assert first_copy = expect "verdict differs from first arrival";
+  if first_copy & l != LINE_R then
+    assert !joined[s][n] "number joined twice";
+    joined[s][n] := true;
+  endif;
+  if !streamed[s][n] & !lost[s][n] then arrived[s][n] := true; endif;
+end;
+
+procedure sb_stream(s: sess_t; n: seq_t);
+begin
+  assert !streamed[s][n] "number streamed twice";
+  assert !lost[s][n] "lost number streamed";
+  assert arrived[s][n] "number streamed with no message behind it";
+  assert n > last_streamed[s] "stream out of order";
+  assert ctx[1].sess = 0 | ctx[1].sess = s "new session streamed ahead of the old one";
+  streamed[s][n] := true;
+  arrived[s][n] := false;
+  last_streamed[s] := n;
+end;
+
+procedure sb_gap(s: sess_t; lo: seq_t; hi: seq_t);
+begin
+  assert lo <= hi "empty gap record";
+  for n: seq_t do
+    if n >= lo & n <= hi then
+      assert !streamed[s][n] & !lost[s][n] "gap record of a settled number";
+      assert !gapped[s][n] "number inside two gap records";
+      gapped[s][n] := true;
+    endif;
+  endfor;
+end;
+
+procedure sb_lost(s: sess_t; lo: seq_t; hi: seq_t);
 begin
   assert lo <= hi "empty lost record";
   for n: seq_t do
     if n >= lo & n <= hi then
-      assert !delivered[s][n] "lost number was delivered";
-      assert lost[s][n] = 0 "number inside two lost records";
-      lost[s][n] := lost[s][n] + 1;
+      assert !streamed[s][n] "streamed number declared lost";
+      assert !lost[s][n] "number inside two lost records";
+      assert !arrived[s][n] "received number declared lost";
+      assert gapped[s][n] "lost record without its gap record";
+      lost[s][n] := true;
     endif;
   endfor;
 end;
 
-procedure deliver(s: sess_t; n: seq_t);
+-- A count-0 outcome frees the cells, so it must wait for the writer's END.
+procedure send_outcome(count_zero: boolean; ended: boolean; written: boolean);
 begin
-  assert !delivered[s][n] "number delivered twice";
-  assert received[s][n] "number delivered with no message behind it";
-  assert lost[s][n] = 0 "lost number delivered";
-  for m: seq_t do
-    assert !(m > n & delivered[s][m]) "delivery out of order";
-  endfor;
-  delivered[s][n] := true;
-end;
-
-procedure join(s: sess_t; n: seq_t);
-begin
-  assert joined[s][n] = 0 "number joined twice";
-  joined[s][n] := joined[s][n] + 1;
-end;
-
-procedure send_outcome(count_zero: boolean; ended: boolean);
-begin
-  assert !(count_zero & !ended) "cells freed before the packet ended";
+  assert ended "outcome before the packet's range is final";
+  assert !count_zero | written "count-0 outcome before the packet's END";
   assert owed > 0 "more outcomes than packets";
   owed := owed - 1;
 end;
 
+-- CONTEXTS
+function ctx_of(s: sess_t): ctx_t;
+begin
+  if ctx[1].sess != 0 & ctx[1].sess = s then return 1; endif;
+  return 0;
+end;
+
+-- E of this context may move: the old context, or the current one with no old one
+function ctx_live(c: ctx_t): boolean;
+begin
+  return ctx[c].sess != 0 & (c = 1 | ctx[1].sess = 0);
+end;
+
+function settled(c: ctx_t; n: seq_t): boolean;
+begin
+  return n < ctx[c].expected | ctx[c].received[n] | ctx[c].declared[n];
+end;
+
+-- R + 1: the lowest number that is not settled
+function run_next(c: ctx_t): seq_t;
+var n: seq_t;
+begin
+  n := ctx[c].expected;
+  while n < PAST & (ctx[c].received[n] | ctx[c].declared[n]) do n := n + 1; end;
+  return n;
+end;
+
+-- Settled marks below E are of no further use and are cleared to keep states few.
+procedure set_expected(c: ctx_t; n: seq_t);
+var e: seq_t;
+begin
+  e := n;
+  while e < PAST & ctx[c].declared[e] do e := e + 1; end;
+  ctx[c].expected := e;
+  for m: seq_t do
+    if m < e then
+      ctx[c].received[m] := false;
+      ctx[c].declared[m] := false;
+    endif;
+  endfor;
+end;
+
+-- The mark and the reported gap are cleared once R + 1 passes them.
+procedure run_moved(c: ctx_t);
+var r: seq_t;
+begin
+  r := run_next(c);
+  if ctx[c].mark != 0 & ctx[c].mark <= r then ctx[c].mark := 0; endif;
+  if ctx[c].gap_end < r then ctx[c].gap_end := 0; endif;
+end;
+
+procedure raise_mark(c: ctx_t; h: seq_t);
+begin
+  if h > run_next(c) then
+    cover ctx[c].mark != 0 "mark raised again";
+    if h > ctx[c].mark then ctx[c].mark := h; endif;
+  endif;
+end;
+
 -- INDEX
-function carries(e: entry_t; n: seq_t): boolean;
+function ready(k: slot_t): boolean;
 begin
-  return e.first <= n & n <= e.last;
+  return ent[k].first <= run_next(ctx_of(ent[k].sess));
 end;
 
-function entry_carries(s: sess_t; n: seq_t): boolean;
+-- Window slots are counted in first numbers, so a copy keeps the slot when the
+-- entry that took it is freed at its END.
+function slots_taken(): fill_t;
+var n: fill_t;
+var seen: boolean;
 begin
-  for i: slot_t do
-    if i < ent_n then
-      if ent[i].sess = s & carries(ent[i], n) then return true; endif;
+  n := 0;
+  for k: slot_t do
+    if k < ent_n then
+      if ent[k].early & !ready(k) then
+        seen := false;
+        for i: slot_t do
+          if i < k then
+            if ent[i].early & ent[i].sess = ent[k].sess & ent[i].first = ent[k].first then seen := true; endif;
+          endif;
+        endfor;
+        if !seen then n := n + 1; endif;
+      endif;
     endif;
   endfor;
-  return false;
+  return n;
 end;
 
-function entry_claims(s: sess_t; n: seq_t): boolean;
+function same_first(k: slot_t): fill_t;
+var n: fill_t;
 begin
+  n := 0;
   for i: slot_t do
     if i < ent_n then
-      if ent[i].sess = s & carries(ent[i], n) & n > ent[i].cov then return true; endif;
+      if ent[i].sess = ent[k].sess & ent[i].first = ent[k].first then n := n + 1; endif;
     endif;
   endfor;
-  return false;
+  return n;
 end;
 
-function head_first(s: sess_t): seq_t;
+function early_entries(): fill_t;
+var n: fill_t;
 begin
-  for i: slot_t do
-    if i < ent_n then
-      if ent[i].sess = s then return ent[i].first; endif;
+  n := 0;
+  for k: slot_t do
+    if k < ent_n then
+      if ent[k].early then n := n + 1; endif;
+    endif;
+  endfor;
+  return n;
+end;
+
+function arriving_slot(l: line_t): fill_t;
+begin
+  for k: slot_t do
+    if k < ent_n then
+      if !ent[k].written then
+        if ent[k].line = l then return k; endif;
+      endif;
     endif;
   endfor;
   return NONE;
 end;
 
-function has_entries(s: sess_t): boolean;
+function ready_arriving(c: ctx_t): boolean;
 begin
-  return head_first(s) != NONE;
-end;
-
-function find_entry(l: line_t): fill_t;
-begin
-  for i: slot_t do
-    if i < ent_n then
-      if !ent[i].ended then
-        if ent[i].line = l then return i; endif;
-      endif;
-    endif;
-  endfor;
-  return WINDOW;
-end;
-
-procedure remove_entry(k: slot_t);
-var staged: boolean;
-var spos: spos_t;
-begin
-  staged := ent[k].staged;
-  if staged then spos := ent[k].spos; endif;
-  for i: slot_t do
-    if i >= k & i + 1 < ent_n then
-      ent[i] := ent[i + 1];
-    endif;
-  endfor;
-  ent_n := ent_n - 1;
-  undefine ent[ent_n];
-  if staged then
-    stage_n := stage_n - 1;
-    for i: slot_t do
-      if i < ent_n then
-        if ent[i].staged & ent[i].spos > spos then ent[i].spos := ent[i].spos - 1; endif;
-      endif;
-    endfor;
-  endif;
-end;
-
--- Old session before new, then first number; a tie goes behind, so start order holds.
-function goes_before(a: entry_t; b: entry_t): boolean;
-begin
-  if a.sess != b.sess then return a.sess = cur; endif;
-  return a.first < b.first;
-end;
-
-procedure insert_entry(e: entry_t);
-var k: fill_t;
-begin
-  assert ent_n < window "window exceeded";
-  assert stage_n < STAGE "insert stage overflow";
-  k := ent_n;
-  for i: slot_t do
-    if i < ent_n & k = ent_n then
-      if goes_before(e, ent[i]) then k := i; endif;
-    endif;
-  endfor;
-  for j: slot_t do
-    if WINDOW - 1 - j > k & WINDOW - 1 - j <= ent_n then
-      ent[WINDOW - 1 - j] := ent[WINDOW - 2 - j];
-    endif;
-  endfor;
-  ent[k] := e;
-  ent[k].staged := true;
-  ent[k].spos := stage_n;
-  ent_n := ent_n + 1;
-  stage_n := stage_n + 1;
-  cover stage_n = 2 "two packets in the insert stage";
-end;
-
-procedure drain_stage();
-begin
-  if stage_n > 0 then
-    for i: slot_t do
-      if i < ent_n then
-        if ent[i].staged then
-          if ent[i].spos = 0 then
-            ent[i].staged := false;
-            undefine ent[i].spos;
-          else
-            ent[i].spos := ent[i].spos - 1;
-          endif;
-        endif;
-      endif;
-    endfor;
-    stage_n := stage_n - 1;
-  endif;
-end;
-
--- Covered number of a new held packet: the owner and earlier entries that carry f.
-procedure coverage(s: sess_t; f: seq_t; base: seq_t; var c: seq_t; var cl: lref_t);
-begin
-  c := base;
-  cl := NO_LINE;
-  if s = cur & owner_line != NO_LINE & expected <= owner_end & flush_to = 0 then
-    if ln[owner_line].first <= f & f <= owner_end & owner_end > c then
-      c := owner_end;
-      cl := owner_line;
-    endif;
-  endif;
-  for i: slot_t do
-    if i < ent_n then
-      if ent[i].sess = s & carries(ent[i], f) & ent[i].last > c then
-        c := ent[i].last;
-        if ent[i].done then cl := NO_LINE; else cl := ent[i].line; endif;
-      endif;
-    endif;
-  endfor;
-end;
-
--- SEQUENCER STATE
-function owner_open(): boolean;
-begin
-  return owner_line != NO_LINE & expected <= owner_end;
-end;
-
-function live_carries_expected(): boolean;
-begin
-  for l: line_t do
-    if ln[l].open & ln[l].role = RO_LIVE & ln[l].sess = cur then
-      if ln[l].first <= expected & expected < ln[l].first + ln[l].count then return true; endif;
+  for k: slot_t do
+    if k < ent_n then
+      if ent[k].sess = ctx[c].sess & !ent[k].ended & ready(k) then return true; endif;
     endif;
   endfor;
   return false;
 end;
 
-function hole_end_mark(): seq_t;
-var x: seq_t;
+-- lowest early entry of the session that is not ready
+function lowest_waiting(c: ctx_t): fill_t;
+var x: fill_t;
 begin
-  x := head_first(cur);
-  if hb_mark != NONE & hb_mark < x then x := hb_mark; endif;
+  x := NONE;
+  for k: slot_t do
+    if k < ent_n then
+      if ent[k].sess = ctx[c].sess & !ready(k) then
+        if x = NONE then
+          x := k;
+        elsif ent[k].first < ent[x].first then
+          x := k;
+        endif;
+      endif;
+    endif;
+  endfor;
   return x;
 end;
 
-function hole_open(): boolean;
-var x: seq_t;
+function has_entry(s: sess_t; f: seq_t): boolean;
 begin
-  x := hole_end_mark();
-  return started & !owner_open() & !live_carries_expected() & !entry_carries(cur, expected)
-         & x != NONE & x > expected;
-end;
-
--- Marks below E are of no further use and are cleared to keep states few.
-procedure set_expected(n: seq_t);
-begin
-  expected := n;
-  for m: seq_t do
-    if m < expected then received[cur][m] := false; endif;
+  for k: slot_t do
+    if k < ent_n then
+      if ent[k].sess = s & ent[k].first = f then return true; endif;
+    endif;
   endfor;
-  if hb_mark != NONE & hb_mark <= expected then hb_mark := NONE; endif;
-  if gap_end < expected then gap_end := 0; endif;
+  return false;
 end;
 
--- One hole, E to x - 1: a gap record unless reported, then its lost record.
-procedure declare_hole(x: seq_t);
+function valid_last(k: slot_t): seq_t;
 begin
-  declare_lost(cur, expected, x - 1);
-  gap_end := x - 1;
-  set_expected(x);
+  if ent[k].ended then return ent[k].last; endif;
+  return port[ent[k].line].first + port[ent[k].line].rcvd - 1;
 end;
 
--- Holes from E up to limit - 1, one at a time, split at the heartbeat mark.
-procedure declare_upto(limit: seq_t);
+function carried(s: sess_t; n: seq_t): boolean;
+begin
+  for k: slot_t do
+    if k < ent_n then
+      if ent[k].sess = s & ent[k].first <= n & n <= valid_last(k) then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+procedure add_entry(l: line_t; s: sess_t; f: seq_t; n: cnt_t; early: boolean; copy: boolean);
+begin
+  undefine ent[ent_n];
+  ent[ent_n].sess := s;
+  ent[ent_n].first := f;
+  ent[ent_n].last := f + n - 1;
+  ent[ent_n].line := l;
+  ent[ent_n].ended := false;
+  ent[ent_n].written := false;
+  ent[ent_n].early := early;
+  ent[ent_n].copy := copy;
+  ent[ent_n].fresh := false;
+  ent_n := ent_n + 1;
+  port[l].kind := PK_ENTRY;
+end;
+
+procedure delete_entry(k: slot_t);
+begin
+  for i: slot_t do
+    if i >= k & i + 1 < ent_n then ent[i] := ent[i + 1]; endif;
+  endfor;
+  ent_n := ent_n - 1;
+  undefine ent[ent_n];
+end;
+
+procedure release_entry(k: slot_t);
+begin
+  send_outcome(false, ent[k].ended, ent[k].written);
+  delete_entry(k);
+end;
+
+-- An entry freed or passed before its END sends its outcome at the END.
+procedure free_entry(k: slot_t);
+begin
+  if ent[k].written then
+    send_outcome(true, ent[k].ended, true);
+  else
+    cover true "outcome of a cut packet waits for its END";
+    port[ent[k].line].kind := PK_DROPPED;
+  endif;
+  delete_entry(k);
+end;
+
+-- HOLES
+-- X: the lower of the lowest waiting entry's first number and the mark, 0 when neither
+function hole_end(c: ctx_t): seq_t;
+var k: fill_t;
 var x: seq_t;
 begin
-  while expected < limit do
-    x := limit;
-    if hb_mark != NONE & hb_mark > expected & hb_mark < x then x := hb_mark; endif;
-    declare_hole(x);
+  x := 0;
+  k := lowest_waiting(c);
+  if k != NONE then x := ent[k].first; endif;
+  if ctx[c].mark != 0 & (x = 0 | ctx[c].mark < x) then x := ctx[c].mark; endif;
+  return x;
+end;
+
+function hole_open(c: ctx_t): boolean;
+begin
+  if ctx[c].sess = 0 then return false; endif;
+  return !ready_arriving(c) & hole_end(c) != 0;
+end;
+
+function reported(c: ctx_t): boolean;
+begin
+  return ctx[c].gap_end >= run_next(c);
+end;
+
+-- One lost record from R + 1 to hi, after a gap record when the hole has none.
+procedure declare_hole(c: ctx_t; hi: seq_t);
+var r: seq_t;
+begin
+  r := run_next(c);
+  if !reported(c) then
+    sb_gap(ctx[c].sess, r, hi);
+    ctx[c].gap_end := hi;
+  endif;
+  sb_lost(ctx[c].sess, r, hi);
+  for n: seq_t do
+    if n >= r & n <= hi then ctx[c].declared[n] := true; endif;
+  endfor;
+  set_expected(c, ctx[c].expected);
+  run_moved(c);
+end;
+
+-- Numbers from R + 1 up to limit - 1, cut at the mark and at the end of a reported gap.
+procedure declare_upto(c: ctx_t; limit: seq_t);
+var hi: seq_t;
+begin
+  while run_next(c) < limit do
+    hi := limit - 1;
+    if ctx[c].mark > run_next(c) & ctx[c].mark <= hi then
+      cover true "loss cut at the heartbeat mark";
+      hi := ctx[c].mark - 1;
+    endif;
+    if reported(c) & ctx[c].gap_end < hi then
+      cover true "loss cut at the end of a reported gap";
+      hi := ctx[c].gap_end;
+    endif;
+    declare_hole(c, hi);
   end;
 end;
 
--- A live packet that already received E delivers from it when nothing else carries E.
-procedure takeover();
-var done: boolean;
+-- RELEASE
+-- head: the reached entry that is not passed and started first
+function head_slot(c: ctx_t): fill_t;
 begin
-  done := false;
-  if started & flush_to = 0 & !owner_open() & !entry_carries(cur, expected) then
-    for l: line_t do
-      if !done & ln[l].open & ln[l].role = RO_LIVE & ln[l].sess = cur then
-        if ln[l].first <= expected & expected < ln[l].first + ln[l].rcvd then
-          for n: seq_t do
-            if n >= expected & n < ln[l].first + ln[l].rcvd then deliver(cur, n); endif;
-          endfor;
-          cover true "live copy takes over at expected";
-          owner_line := l;
-          owner_end := ln[l].first + ln[l].count - 1;
-          set_expected(ln[l].first + ln[l].rcvd);
-          done := true;
-        endif;
-      endif;
-    endfor;
-  endif;
-end;
-
--- A coverer's range is final: copies it covered are claimed past its valid end.
-procedure coverer_final(l: line_t; valid_last: seq_t);
-begin
-  for k: line_t do
-    if ln[k].open & ln[k].cov_line = l then
-      cover ln[k].cov > valid_last & ln[k].role = RO_HELD "arriving copy claims the rest of a truncated coverer";
-      if ln[k].cov > valid_last then ln[k].cov := valid_last; endif;
-      ln[k].cov_line := NO_LINE;
-    endif;
-  endfor;
-  for i: slot_t do
-    if i < ent_n then
-      if ent[i].cov_line = l then
-        cover ent[i].cov > valid_last & ent[i].ended "ended copy claims the rest of a truncated coverer";
-        if ent[i].cov > valid_last then ent[i].cov := valid_last; endif;
-        ent[i].cov_line := NO_LINE;
+  for k: slot_t do
+    if k < ent_n then
+      if ent[k].sess = ctx[c].sess & ent[k].first <= ctx[c].expected & ent[k].last >= ctx[c].expected then
+        return k;
       endif;
     endif;
   endfor;
+  return NONE;
 end;
 
--- Release step: the head is passed, or released when it carries E and is final.
-procedure release_step();
-var h: entry_t;
+function pass_slot(c: ctx_t): fill_t;
 begin
-  if ent_n > 0 & !owner_open() then
-    h := ent[0];
-    if h.sess = cur & !h.staged then
-      if h.last < expected then
-        cover !h.ended "arriving held packet passed";
-        if h.ended then
-          send_outcome(true, true);
-        else
-          ln[h.line].out_at_end := true;
-        endif;
-        remove_entry(0);
-      elsif h.first <= expected & h.done then
-        cover h.first < expected "held packet released from inside its range";
-        cover h.last < h.first + 1 & h.first = expected & h.ended "held packet released";
-        for n: seq_t do
-          if n >= expected & n <= h.last then deliver(cur, n); endif;
-        endfor;
-        send_outcome(false, h.ended);
-        set_expected(h.last + 1);
-        remove_entry(0);
-      endif;
+  for k: slot_t do
+    if k < ent_n then
+      if ent[k].sess = ctx[c].sess & ent[k].ended & ent[k].last < ctx[c].expected then return k; endif;
     endif;
-  endif;
-end;
-
--- The old session becomes the previous one and the new one starts.
-procedure session_switch();
-begin
-  cover has_entries(flush_to) "new-session packets held behind the flush";
-  cover flush_back "previous session taken back";
-  for m: seq_t do
-    received[cur][m] := false;
   endfor;
-  prev := cur;
-  prev_expected := expected;
-  cur := flush_to;
-  set_expected(flush_expected);
-  if !flush_back then low[cur] := START_SEQ; endif;
-  hb_mark := NONE;
-  gap_end := 0;
-  silent := false;
-  flush_to := 0;
-  flush_back := false;
-  undefine flush_expected;
+  return NONE;
 end;
 
-function flush_done(): boolean;
-begin
-  return !has_entries(cur) & (hb_mark = NONE | hb_mark <= expected);
-end;
-
--- Session flush, one step a cycle, then the switch.
-procedure flush_step();
-begin
-  if hole_open() then
-    cover true "session flush declares a hole";
-    declare_hole(hole_end_mark());
-  elsif has_entries(cur) then
-    cover true "session flush releases or passes a held packet";
-    release_step();
-  else
-    session_switch();
-  endif;
-end;
-
--- A session change cuts the old session's packets on the other lines.
-procedure session_change(l: line_t; s: sess_t);
+function step_ready(c: ctx_t): boolean;
 var k: fill_t;
-var valid_last: seq_t;
 begin
-  for o: line_t do
-    if o != l & ln[o].open & ln[o].sess = cur then
-      valid_last := ln[o].first + ln[o].rcvd - 1;
-      if ln[o].role = RO_HELD then
-        k := find_entry(o);
-        cover k != WINDOW "session change cuts an arriving held packet";
-        if k != WINDOW then
-          ent[k].last := valid_last;
-          ent[k].done := true;
-        endif;
-      endif;
-      coverer_final(o, valid_last);
-      if owner_line = o then
-        send_outcome(false, false);
-        ln[o].out_at_end := false;
-      endif;
-      ln[o].role := RO_DROP;
+  k := head_slot(c);
+  if k != NONE then
+    if ent[k].ended then return true; endif;
+  endif;
+  return pass_slot(c) != NONE;
+end;
+
+-- one release or pass; returns false when neither was possible
+function release_step(c: ctx_t): boolean;
+var k: fill_t;
+var e: seq_t;
+begin
+  e := ctx[c].expected;
+  k := head_slot(c);
+  if k != NONE then
+    if ent[k].ended then
+      cover ent[k].first < e "head released from inside its range";
+      cover ent[k].early "early packet released";
+      for n: seq_t do
+        if n >= e & n <= ent[k].last then sb_stream(ctx[c].sess, n); endif;
+      endfor;
+      set_expected(c, ent[k].last + 1);
+      cover ctx[c].expected > ent[k].last + 1 "E skips a lost record after a release";
+      release_entry(k);
+      return true;
     endif;
-  endfor;
-  owner_line := NO_LINE;
-  undefine owner_end;
-  flush_to := s;
-  flush_back := (s = prev);
-  if flush_back then flush_expected := prev_expected; else flush_expected := START_SEQ; endif;
+    cover step_ready(c) "ended entry waits behind an arriving head";
+  endif;
+  k := pass_slot(c);
+  if k != NONE then
+    cover true "entry passed";
+    free_entry(k);
+    return true;
+  endif;
+  return false;
 end;
 
-procedure first_session(s: sess_t; first: seq_t);
-begin
-  cur := s;
-  started := true;
-  expected := first;
-  low[s] := first;
-  silent := false;
-end;
-
--- Returns the role class of a start: 0 current, 1 stale, 2 new session held
-function classify(l: line_t; s: sess_t; first: seq_t): 0..2;
-begin
-  if !started then
-    first_session(s, first);
-    return 0;
-  endif;
-  if flush_to != 0 then
-    if s = flush_to then return 2; else return 1; endif;
-  endif;
-  if s = cur then
-    silent := false;
-    return 0;
-  endif;
-  if s = prev & !silent then return 1; endif;
-  session_change(l, s);
-  if flush_done() then
-    session_switch();
-    return 0;
-  endif;
-  return 2;
-end;
-
-procedure new_entry(l: line_t; s: sess_t; c: seq_t; cl: lref_t);
-var e: entry_t;
-begin
-  undefine e;
-  e.sess := s;
-  e.first := ln[l].first;
-  e.last := ln[l].first + ln[l].count - 1;
-  e.line := l;
-  e.done := false;
-  e.ended := false;
-  e.cov := c;
-  e.cov_line := cl;
-  insert_entry(e);
-  ln[l].role := RO_HELD;
-  ln[l].cov := c;
-  ln[l].cov_line := cl;
-  ln[l].out_at_end := false;
-end;
-
-procedure packet_start(l: line_t; ev: event_t);
-var class: 0..2;
-var f: seq_t;
-var last: seq_t;
-var c: seq_t;
-var cl: lref_t;
+-- highest known number of the old context
+function highest(c: ctx_t): seq_t;
 var h: seq_t;
 begin
-  owed := owed + 1;
-  class := classify(l, ev.sess, ev.first);
-  f := ev.first;
-  last := ev.first + ev.count - 1;
-  ln[l].open := true;
-  ln[l].sess := ev.sess;
-  ln[l].first := f;
-  ln[l].count := ev.count;
-  ln[l].rcvd := 0;
-  ln[l].cov_line := NO_LINE;
-  ln[l].out_at_end := true;
-  undefine ln[l].cov;
-  if class = 1 then
-    ln[l].role := RO_DROP;
-  elsif class = 2 & last < flush_expected then
-    ln[l].role := RO_COPY;
-    ln[l].cov := last;
-  elsif class = 2 then
-    if ent_n < window then
-      coverage(ev.sess, f, flush_expected - 1, c, cl);
-      new_entry(l, ev.sess, c, cl);
-    else
-      ln[l].role := RO_DROP;
+  h := 0;
+  for i: slot_t do
+    if i < ent_n then
+      if ent[i].sess = ctx[c].sess & ent[i].ended & ent[i].last > h then h := ent[i].last; endif;
     endif;
-  elsif last < expected then
-    ln[l].role := RO_COPY;
-    ln[l].cov := last;
-  elsif f <= expected then
-    ln[l].role := RO_LIVE;
+  endfor;
+  if ctx[c].mark > 0 & ctx[c].mark - 1 > h then h := ctx[c].mark - 1; endif;
+  return h;
+end;
+
+function has_entries(s: sess_t): boolean;
+begin
+  for i: slot_t do
+    if i < ent_n then
+      if ent[i].sess = s then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- One flush step of the old context: a release or pass, a hole, or the end of the flush.
+procedure flush_step();
+var h: seq_t;
+var x: seq_t;
+begin
+  if release_step(1) then
+    cover true "flush releases or passes an entry";
+    return;
+  endif;
+  h := highest(1);
+  if hole_open(1) then
+    cover true "flush declares an open hole";
+    cover lowest_waiting(1) = NONE "flush declares numbers only the mark showed";
+    x := hole_end(1);
+    if x > h + 1 then x := h + 1; endif;
+    declare_upto(1, x);
+  elsif !has_entries(ctx[1].sess) then
+    cover true "flush ends";
+    assert ctx[1].expected = run_next(1) "flush ends short of R + 1";
+    prev := ctx[1].sess;
+    prev_expected := ctx[1].expected;
+    undefine ctx[1];
+    ctx[1].sess := 0;
+    flushing := false;
   else
-    coverage(cur, f, expected - 1, c, cl);
-    h := head_first(cur);
-    if ent_n < window then
-      cover c >= last "wholly covered copy held";
-      new_entry(l, cur, c, cl);
-    elsif c >= f then
-      cover true "window full, covered copy not held";
-      ln[l].role := RO_COPY;
-      ln[l].cov := c;
-      ln[l].cov_line := cl;
-    elsif !owner_open() & f < h then
-      cover h != NONE "window full, packet below the head";
-      declare_upto(f);
-      ln[l].role := RO_LIVE;
-    elsif !owner_open() & ent[0].done & !ent[0].staged then
-      cover true "window full, packet above the head";
-      declare_upto(h);
-      release_step();
-      assert ent_n < window "window-full release freed no slot";
-      new_entry(l, cur, c, cl);
-    else
-      cover true "window full, reorder drop";
-      ln[l].role := RO_DROP;
-    endif;
+    error "flush has nothing to do and entries left";
   endif;
 end;
 
-procedure heartbeat(l: line_t; ev: event_t);
-var class: 0..2;
+-- Old-session packets still arriving count as ended at the drain end.
+procedure drain_end();
+var k: fill_t;
 begin
-  class := classify(l, ev.sess, ev.first);
-  if class = 0 & ev.first > expected then
-    if hb_mark = NONE | ev.first > hb_mark then hb_mark := ev.first; endif;
-  endif;
-end;
-
-procedure cycle(ev: array [line_t] of event_t);
-var
-  seq: array [line_t] of seq_t;
-  vd: array [line_t] of verdict_t;
-  cand: array [line_t] of boolean;
-  conv: array [line_t] of boolean;
-  conv_c: array [line_t] of seq_t;
-  conv_cl: array [line_t] of lref_t;
-  win: lref_t;
-  k: fill_t;
-  valid_last: seq_t;
-  was_owner: boolean;
-begin
-  -- protocol order on every line
+  flushing := true;
   for l: line_t do
-    switch ev[l].kind
+    if port[l].open & port[l].sess = ctx[1].sess then
+      cover port[l].kind = PK_ENTRY "arriving packet cut at the drain end";
+      if port[l].kind = PK_ENTRY then
+        k := arriving_slot(l);
+        ent[k].ended := true;
+        ent[k].last := port[l].first + port[l].rcvd - 1;
+        port[l].kind := PK_CUT;
+        if !ent[k].fresh then free_entry(k); endif;
+      elsif port[l].kind = PK_DUPLICATE then
+        port[l].kind := PK_DROPPED;
+      endif;
+    endif;
+  endfor;
+end;
+
+-- SESSIONS
+procedure open_context(s: sess_t; e: seq_t);
+begin
+  ctx[0].sess := s;
+  ctx[0].expected := e;
+  for n: seq_t do
+    ctx[0].received[n] := false;
+    ctx[0].declared[n] := false;
+  endfor;
+  ctx[0].mark := 0;
+  ctx[0].gap_end := 0;
+end;
+
+procedure session_change(s: sess_t);
+begin
+  ctx[1] := ctx[0];
+  flushing := false;
+  if s = prev then
+    cover true "previous session taken back";
+    open_context(s, prev_expected);
+    prev := 0;
+    undefine prev_expected;
+  else
+    cover true "new session";
+    open_context(s, START_SEQ);
+    low[s] := START_SEQ;
+  endif;
+  silent := false;
+end;
+
+function classify(s: sess_t; f: seq_t): class_t;
+begin
+  if ctx[0].sess = 0 then
+    open_context(s, f);
+    low[s] := f;
+    return CL_CURRENT;
+  endif;
+  if s = ctx[0].sess then
+    silent := false;
+    return CL_CURRENT;
+  endif;
+  if ctx[1].sess != 0 then
+    if s = ctx[1].sess & !flushing then
+      cover true "old-session start during the drain";
+      return CL_OLD;
+    endif;
+    cover true "stale start during a drain or flush";
+    return CL_STALE;
+  endif;
+  if s = prev & !silent then
+    cover true "stale start of the previous session";
+    return CL_STALE;
+  endif;
+  session_change(s);
+  return CL_CURRENT;
+end;
+
+-- STARTS
+procedure window_full(l: line_t; c: ctx_t; s: sess_t; f: seq_t; n: cnt_t);
+var k: fill_t;
+begin
+  if !ctx_live(c) then
+    cover true "window full in the new session during the drain";
+    return;
+  endif;
+  if ready_arriving(c) then
+    cover true "window full while a ready packet arrives";
+    return;
+  endif;
+  k := lowest_waiting(c);
+  if k = NONE then
+    cover window = 0 "no window, hole below the start declared";
+    declare_upto(c, f);
+    add_entry(l, s, f, n, false, false);
+  elsif f < ent[k].first then
+    cover true "window full, start below the lowest waiting entry";
+    declare_upto(c, f);
+    add_entry(l, s, f, n, false, false);
+  elsif ent[k].ended then
+    cover true "window full, lowest waiting entry made ready";
+    declare_upto(c, ent[k].first);
+    add_entry(l, s, f, n, f > run_next(c), false);
+  else
+    cover true "window full, lowest waiting entry still arriving";
+  endif;
+end;
+
+procedure packet_start(l: line_t; s: sess_t; f: seq_t; n: cnt_t);
+var cl: class_t;
+var c: ctx_t;
+var r: seq_t;
+begin
+  owed := owed + 1;
+  port[l].open := true;
+  port[l].kind := PK_DROPPED;
+  port[l].sess := s;
+  port[l].first := f;
+  port[l].count := n;
+  port[l].rcvd := 0;
+  cl := classify(s, f);
+  if cl = CL_STALE then return; endif;
+  if cl = CL_OLD then c := 1; else c := 0; endif;
+  r := run_next(c);
+  if f + n - 1 < r then
+    cover l = LINE_R "late recovery";
+    cover l != LINE_R "duplicate packet";
+    port[l].kind := PK_DUPLICATE;
+  elsif ent_n = INDEX_SIZE then
+    cover true "index full";
+  elsif f <= r then
+    cover f > ctx[c].expected "start above E at the run";
+    cover f < ctx[c].expected "start below E";
+    add_entry(l, s, f, n, false, false);
+  elsif has_entry(s, f) then
+    cover slots_taken() = window "copy with every window slot taken";
+    add_entry(l, s, f, n, true, true);
+  elsif slots_taken() < window then
+    cover ready_arriving(c) "early beside an arriving ready packet";
+    add_entry(l, s, f, n, true, false);
+  else
+    window_full(l, c, s, f, n);
+  endif;
+  cover port[l].kind = PK_DROPPED "reorder drop";
+  assert port[l].kind != PK_DROPPED | f > run_next(c) | ent_n = INDEX_SIZE
+    "a packet that follows the settled numbers without a gap was dropped";
+end;
+
+procedure heartbeat(s: sess_t; h: seq_t);
+var cl: class_t;
+begin
+  cl := classify(s, h);
+  if cl = CL_CURRENT then
+    raise_mark(0, h);
+  elsif cl = CL_OLD then
+    raise_mark(1, h);
+  endif;
+end;
+
+-- CYCLE
+procedure cycle(ev: array [line_t] of kind_t);
+var c: ctx_t;
+var n: seq_t;
+var k: fill_t;
+var fc: boolean;
+var done: boolean;
+begin
+  -- protocol
+  for l: line_t do
+    switch ev[l]
     case EV_MSG, EV_END:
-      assert ln[l].open "message or end outside a packet";
+      assert port[l].open "message or END outside a packet";
     case EV_PKT, EV_HB:
-      assert !ln[l].open "packet inside a packet";
+      assert !port[l].open "start inside a packet";
     else
     endswitch;
   endfor;
+  cover forall l: line_t do ev[l] = EV_MSG endforall "messages on three lines in one cycle";
+  cover forall l: line_t do ev[l] = EV_PKT endforall "starts on three lines in one cycle";
 
-  -- message decisions on the state at the start of the cycle
-  win := NO_LINE;
+  -- messages in line order
   for l: line_t do
-    cand[l] := false;
-    conv[l] := false;
-    undefine conv_c[l];
-    undefine conv_cl[l];
-    undefine seq[l];
-    undefine vd[l];
-    if ev[l].kind = EV_MSG then
-      seq[l] := ln[l].first + ln[l].rcvd;
-      if ln[l].role != RO_DROP then received[ln[l].sess][seq[l]] := true; endif;
-      switch ln[l].role
-      case RO_DROP:
-        vd[l] := VD_DROP;
-      case RO_COPY:
-        if seq[l] <= ln[l].cov then vd[l] := VD_DUP; else vd[l] := VD_DROP; endif;
-      case RO_HELD:
-        if seq[l] > ln[l].cov then vd[l] := VD_HELD; else vd[l] := VD_DUP; endif;
-      case RO_LIVE:
-        if seq[l] < expected then
-          vd[l] := VD_DUP;
-        elsif owner_open() & owner_line != l & seq[l] <= owner_end then
-          vd[l] := VD_DUP;
-        elsif seq[l] > expected & entry_carries(cur, seq[l]) then
-          vd[l] := VD_DUP;
-        elsif seq[l] > expected & (owner_open() & owner_line != l | entry_carries(cur, expected)) then
-          conv[l] := true;
-          coverage(cur, expected, expected - 1, conv_c[l], conv_cl[l]);
-        elsif seq[l] = expected & owner_line != l & entry_carries(cur, expected) then
-          vd[l] := VD_DUP;
+    if ev[l] = EV_MSG then
+      n := port[l].first + port[l].rcvd;
+      if port[l].kind = PK_ENTRY | port[l].kind = PK_DUPLICATE then
+        c := ctx_of(port[l].sess);
+        fc := !settled(c, n);
+        cover !fc & n >= ctx[c].expected & ctx[c].received[n] "copy overtaken inside its packet";
+        cover fc & l = LINE_R "first copy on the recovery line";
+        sb_message(port[l].sess, n, fc, l);
+        if port[l].kind = PK_DUPLICATE then
+          assert !fc "duplicate packet received a number";
         else
-          assert seq[l] = expected "live message ahead of expected with nothing carrying it";
-          cand[l] := true;
-          if win = NO_LINE then win := l; endif;
+          k := arriving_slot(l);
+          cover fc & n > port[l].first & !ent[k].fresh "first copy after a duplicate in one packet";
+          cover fc & ent[k].early "HELD";
+          if fc then
+            ctx[c].received[n] := true;
+            ent[k].fresh := true;
+            run_moved(c);
+          endif;
         endif;
-      endswitch;
-    endif;
-  endfor;
-
-  -- one delivery at E, through held ranges
-  if win != NO_LINE then
-    cover entry_claims(cur, seq[win]) "owner delivers through a held range";
-    deliver(cur, seq[win]);
-    if entry_claims(cur, seq[win]) then vd[win] := VD_DUP; else vd[win] := VD_DELIVER; endif;
-    if !owner_open() then
-      owner_line := win;
-      owner_end := ln[win].first + ln[win].count - 1;
-    endif;
-    set_expected(seq[win] + 1);
-    for l: line_t do
-      if cand[l] & l != win then vd[l] := VD_DUP; endif;
-    endfor;
-  endif;
-
-  -- live copies that run past the owner are held there
-  for l: line_t do
-    if conv[l] then
-      cover owner_line = NO_LINE "live copy held past an arriving held head";
-      cover owner_line != NO_LINE "live copy held past the owner";
-      if ent_n < window then
-        new_entry(l, cur, conv_c[l], conv_cl[l]);
-        vd[l] := VD_HELD;
       else
-        ln[l].role := RO_DROP;
-        vd[l] := VD_DROP;
+        cover true "DROP";
       endif;
+      port[l].rcvd := port[l].rcvd + 1;
     endif;
   endfor;
 
+  -- ends
   for l: line_t do
-    if ev[l].kind = EV_MSG then
-      if (vd[l] = VD_DELIVER | vd[l] = VD_HELD) & l != LINE_R then
-        join(ln[l].sess, seq[l]);
-      endif;
-      ln[l].rcvd := ln[l].rcvd + 1;
-    endif;
-  endfor;
-
-  -- packet ends
-  for l: line_t do
-    if ev[l].kind = EV_END then
-      valid_last := ln[l].first + ln[l].rcvd - 1;
-      k := find_entry(l);
-      if k != WINDOW then
-        if !ent[k].done then ent[k].last := valid_last; endif;
-        ent[k].done := true;
+    if ev[l] = EV_END then
+      switch port[l].kind
+      case PK_ENTRY:
+        k := arriving_slot(l);
+        c := ctx_of(port[l].sess);
         ent[k].ended := true;
+        ent[k].written := true;
+        ent[k].last := port[l].first + port[l].rcvd - 1;
         undefine ent[k].line;
-      endif;
-      was_owner := (owner_line = l);
-      if was_owner then
-        owner_line := NO_LINE;
-        undefine owner_end;
-      endif;
-      coverer_final(l, valid_last);
-      if ln[l].out_at_end then send_outcome(!was_owner, true); endif;
-      undefine ln[l];
-      ln[l].open := false;
-      ln[l].cov_line := NO_LINE;
-      ln[l].out_at_end := false;
-    endif;
-  endfor;
-  takeover();
-
-  -- release or flush, then the insert stage
-  if flush_to != 0 then
-    flush_step();
-  else
-    release_step();
-    takeover();
-  endif;
-  drain_stage();
-
-  -- packet starts and heartbeats, in line order
-  cover forall l: line_t do ev[l].kind = EV_PKT endforall "three lines start packets in one cycle";
-  cover ev[LINE_A].kind = EV_PKT & ev[LINE_B].kind = EV_PKT & stage_n = 0 & ent_n = 0 & expected = 1 & started "two starts in one cycle on an empty index";
-  for l: line_t do
-    if ev[l].kind = EV_PKT then
-      packet_start(l, ev[l]);
-    elsif ev[l].kind = EV_HB then
-      heartbeat(l, ev[l]);
-    endif;
-  endfor;
-end;
-
--- SOURCES
-function next_event(l: line_t; want_hb: boolean): event_t;
-var ev: event_t;
-var p: pkt_t;
-begin
-  undefine ev;
-  ev.kind := EV_NONE;
-  if !src[l].open then
-    if want_hb then
-      if src[l].hb_left > 0 then
-        ev.kind := EV_HB;
-        ev.sess := src[l].sess;
-        if src[l].pos = num_pkt() then
-          ev.first := NUM_SEQ + 1;
-        else
-          ev.first := pkt_first(src[l].pos);
+        if port[l].rcvd < port[l].count then
+          cover true "truncated END raises the mark";
+          raise_mark(c, port[l].first + port[l].count);
         endif;
-      endif;
-    elsif src[l].pos < num_pkt() then
-      p := src[l].pos;
-      ev.kind := EV_PKT;
-      ev.sess := src[l].sess;
-      ev.first := pkt_first(p);
-      ev.count := pkt_count(p);
+        if !ent[k].fresh then
+          cover ent[k].copy "copy freed at its END";
+          cover ent[k].early & !ent[k].copy & same_first(k) > 1 & !ready(k) "copy keeps the slot of an entry freed at its END";
+          free_entry(k);
+        endif;
+      case PK_CUT:
+        k := arriving_slot(l);
+        if k != NONE then
+          ent[k].written := true;
+          undefine ent[k].line;
+        endif;
+      else
+        send_outcome(true, true, true);
+      endswitch;
+      undefine port[l];
+      port[l].open := false;
     endif;
-  elsif !src[l].trunc & src[l].idx < pkt_count(src[l].pos) then
-    ev.kind := EV_MSG;
-  else
-    ev.kind := EV_END;
+  endfor;
+
+  -- release or flush step
+  if ctx[1].sess != 0 then
+    if flushing then
+      flush_step();
+    else
+      done := release_step(1);
+    endif;
+  elsif ctx[0].sess != 0 then
+    done := release_step(0);
   endif;
-  return ev;
+
+  -- starts and heartbeats in line order
+  for l: line_t do
+    if ev[l] = EV_PKT then
+      packet_start(l, src[l].sess, src_first(l), src_count(l));
+    elsif ev[l] = EV_HB then
+      if src_count(l) > 0 then
+        heartbeat(src[l].sess, src_first(l));
+      else
+        heartbeat(src[l].sess, top(src[l].sess) + 1);
+      endif;
+    endif;
+  endfor;
 end;
 
-procedure advance(l: line_t; ev: event_t);
+procedure advance(l: line_t; ev: kind_t);
 begin
-  switch ev.kind
+  switch ev
   case EV_PKT:
     src[l].open := true;
     src[l].idx := 0;
     src[l].trunc := false;
   case EV_HB:
-    src[l].hb_left := 0;
+    src[l].hb_due := false;
   case EV_MSG:
     src[l].idx := src[l].idx + 1;
   case EV_END:
@@ -850,218 +951,220 @@ begin
     src[l].pos := src[l].pos + 1;
     undefine src[l].idx;
     undefine src[l].trunc;
+    if l = LINE_R then
+      undefine src[l].sess;
+    elsif l = LINE_A & setup = SU_TAKEBACK & src[l].sess = 2 then
+      src[l].sess := 1;
+      src[l].pos := stray_pos;
+      undefine stray_pos;
+    endif;
   else
   endswitch;
-end;
-
--- Line R sends one retransmission: (1,2,3), (2) or (2,3) by set-up.
-function recov_event(): event_t;
-var ev: event_t;
-begin
-  undefine ev;
-  ev.kind := EV_NONE;
-  if recov_phase = 1 then
-    if !ln[LINE_R].open then
-      ev.kind := EV_PKT;
-      ev.sess := recov_sess;
-      ev.first := recov_first;
-      ev.count := recov_count;
-    elsif ln[LINE_R].rcvd < recov_count then
-      ev.kind := EV_MSG;
-    else
-      ev.kind := EV_END;
-    endif;
-  endif;
-  return ev;
 end;
 
 function pending_work(): boolean;
 begin
-  return ent_n > 0 | flush_to != 0;
+  if ctx[1].sess != 0 then return flushing | step_ready(1); endif;
+  if ctx[0].sess != 0 then return step_ready(0); endif;
+  return false;
 end;
 
--- An offered line must have something to send, so no two rules give one step.
-function offer_ok(oa: boolean; ob: boolean; orr: boolean; ha: boolean): boolean;
+-- An offered line must have an event, so no two rules give one step.
+function offer_ok(a: boolean; b: boolean; r: boolean): boolean;
 begin
-  if ha & !(oa & !src[LINE_A].open & src[LINE_A].hb_left > 0) then return false; endif;
-  for l: line_t do
-    if (l = LINE_A & oa | l = LINE_B & ob) & !src[l].open & src[l].pos = num_pkt() & !(l = LINE_A & ha) then
-      return false;
-    endif;
-  endfor;
-  if orr & recov_phase = 0 then return false; endif;
-  return oa | ob | orr | pending_work();
+  if a & next_kind(LINE_A) = EV_NONE then return false; endif;
+  if b & next_kind(LINE_B) = EV_NONE then return false; endif;
+  if r & next_kind(LINE_R) = EV_NONE then return false; endif;
+  return a | b | r | pending_work();
 end;
 
 -- RULES
-ruleset oa: boolean; ob: boolean; orr: boolean; ha: boolean do
+ruleset a: boolean; b: boolean; r: boolean do
   rule "cycle"
-    offer_ok(oa, ob, orr, ha)
+    offer_ok(a, b, r)
   ==>
-  var ev: array [line_t] of event_t;
+  var ev: array [line_t] of kind_t;
   begin
-    for l: line_t do
-      undefine ev[l];
-      ev[l].kind := EV_NONE;
-    endfor;
-    if oa then ev[LINE_A] := next_event(LINE_A, ha); endif;
-    if ob then ev[LINE_B] := next_event(LINE_B, false); endif;
-    if orr then ev[LINE_R] := recov_event(); endif;
+    for l: line_t do ev[l] := EV_NONE; endfor;
+    if a then ev[LINE_A] := next_kind(LINE_A); endif;
+    if b then ev[LINE_B] := next_kind(LINE_B); endif;
+    if r then ev[LINE_R] := next_kind(LINE_R); endif;
     cycle(ev);
-    if oa then advance(LINE_A, ev[LINE_A]); endif;
-    if ob then advance(LINE_B, ev[LINE_B]); endif;
-    if orr & ev[LINE_R].kind = EV_END then
-      recov_phase := 0;
-      undefine recov_first;
-      undefine recov_count;
-      undefine recov_sess;
-    endif;
+    for l: line_t do
+      if ev[l] != EV_NONE then advance(l, ev[l]); endif;
+    endfor;
   endrule;
 endruleset;
 
--- Line B loses packets only with one-message packets, to keep the run short.
-ruleset l: 0..1 do
+ruleset l: line_t do
   rule "packet lost"
-    !src[l].open & src[l].pos < num_pkt() & (l = LINE_A | layout = 1)
+    faults_left > 0 & !src[l].open & src_count(l) > 0 & (l != LINE_A | src[l].sess != 2 | setup != SU_TAKEBACK)
   ==>
+    faults_left := faults_left - 1;
     src[l].pos := src[l].pos + 1;
+    if l = LINE_R then undefine src[l].sess; endif;
+  endrule;
+
+  rule "packet truncated"
+    faults_left > 0 & src[l].open & !src[l].trunc & src[l].idx < src_count(l)
+  ==>
+    faults_left := faults_left - 1;
+    src[l].trunc := true;
   endrule;
 endruleset;
 
-rule "packet truncated on line A"
-  layout != 1 & src[LINE_A].open & !src[LINE_A].trunc & src[LINE_A].idx < pkt_count(src[LINE_A].pos)
-==>
-  src[LINE_A].trunc := true;
-endrule;
+ruleset l: 0..1 do
+  rule "heartbeat"
+    hb_left > 0 & !src[l].open & !src[l].hb_due
+  ==>
+    hb_left := hb_left - 1;
+    src[l].hb_due := true;
+  endrule;
 
--- Line B keeps the old session. Line A sends only (2,3) in the new one, so the
--- new session opens with a hole at START_SEQ.
-rule "venue changes session on line A"
-  !src[LINE_A].open & src[LINE_A].switch_left > 0
-==>
-  src[LINE_A].sess := NUM_SESS + 1 - src[LINE_A].sess;
-  src[LINE_A].pos := 1;
-  src[LINE_A].switch_left := 0;
-endrule;
+  -- line A changes session first, and B follows when it likes
+  rule "line changes session"
+    setup = SU_SESSION & !src[l].open & !src[l].hb_due & src[l].sess = 1 & (l = LINE_A | src[LINE_A].sess = 2)
+  ==>
+    src[l].sess := 2;
+    src[l].pos := 0;
+  endrule;
+endruleset;
 
-rule "retransmission requested"
-  recov_left > 0 & recov_phase = 0 & started & flush_to = 0 & !ln[LINE_R].open
+rule "stray packet on line A"
+  stray_left > 0 & !src[LINE_A].open & !src[LINE_A].hb_due & ctx[0].sess != 0
 ==>
-  recov_left := 0;
-  recov_phase := 1;
-  recov_sess := cur;
-  switch layout
-  case 0:
-    recov_first := 1;
-    recov_count := 3;
-  case 1:
-    recov_first := 2;
-    recov_count := 1;
-  else
-    recov_first := 2;
-    recov_count := 2;
-  endswitch;
+  stray_left := 0;
+  stray_pos := src[LINE_A].pos;
+  src[LINE_A].sess := 2;
+  src[LINE_A].pos := 0;
 endrule;
 
 rule "current session silent"
-  prev != 0 & !silent & flush_to = 0 & silence_left > 0
+  silence_left > 0 & prev != 0 & ctx[1].sess = 0 & !silent
+  & forall l: line_t do !(port[l].open & port[l].sess = ctx[0].sess) endforall
 ==>
-  silent := true;
   silence_left := 0;
+  silent := true;
 endrule;
 
--- Timeouts are free events: any open hole may reach either age at any time.
-rule "reorder timeout"
-  flush_to = 0 & hole_open() & !(gap_end >= expected)
+rule "retransmission"
+  rec_left > 0 & src[LINE_R].pos = 1 & ctx[0].sess != 0 & ctx[1].sess = 0
 ==>
-  cover hb_mark != NONE & hb_mark < head_first(cur) "hole ends below a heartbeat under the head";
-  gap_end := hole_end_mark() - 1;
+  rec_left := 0;
+  src[LINE_R].pos := 0;
+  src[LINE_R].sess := ctx[0].sess;
 endrule;
 
-rule "recovery timeout"
-  flush_to = 0 & hole_open() & gap_end >= expected
+rule "drain ends"
+  ctx[1].sess != 0 & !flushing
 ==>
-  cover has_entries(cur) "lost timeout below a held head";
-  declare_hole(hole_end_mark());
+  drain_end();
 endrule;
 
-rule "quota refusal with held packets"
-  flush_to = 0 & has_entries(cur) & hole_open() & hole_end_mark() <= head_first(cur)
+-- Timeouts are free events: a hole may reach either age at any time.
+ruleset c: ctx_t do
+  rule "reorder timeout"
+    !immediate & ctx_live(c) & hole_open(c) & !reported(c)
+  ==>
+  var hi: seq_t;
+  begin
+    hi := hole_end(c) - 1;
+    cover ctx[c].mark != 0 & lowest_waiting(c) != NONE "hole ends below a heartbeat under a waiting entry";
+    cover ready_arriving(c) = false & head_slot(c) != NONE "hole above an ended head not yet released";
+    sb_gap(ctx[c].sess, run_next(c), hi);
+    ctx[c].gap_end := hi;
+  endrule;
+
+  rule "recovery timeout"
+    !immediate & ctx_live(c) & hole_open(c) & reported(c)
+  ==>
+  var hi: seq_t;
+  begin
+    hi := hole_end(c) - 1;
+    cover ctx[c].gap_end < hi "lost record ends at the reported gap";
+    cover c = 1 "lost timeout in the old session";
+    cover run_next(c) > ctx[c].expected "loss above E";
+    if ctx[c].gap_end < hi then hi := ctx[c].gap_end; endif;
+    declare_hole(c, hi);
+  endrule;
+
+  rule "hole declared at once"
+    immediate & ctx_live(c) & hole_open(c)
+  ==>
+    declare_hole(c, hole_end(c) - 1);
+  endrule;
+endruleset;
+
+rule "quota refusal"
+  window > 0 & ctx[0].sess != 0 & ctx[1].sess = 0 & !ready_arriving(0) & lowest_waiting(0) != NONE
 ==>
-  declare_upto(head_first(cur));
+  cover ctx[0].mark != 0 "quota refusal with a heartbeat mark";
+  declare_upto(0, ent[lowest_waiting(0)].first);
 endrule;
 
 -- Every source ran out and nothing is held or open. The toggle keeps this
 -- state from being reported as a deadlock, so any other stuttering state is one.
 rule "sources finished"
-  forall l: line_t do
-    !src[l].open & (l = LINE_R | src[l].pos = num_pkt()) & !ln[l].open
-  endforall
-  & recov_phase = 0 & ent_n = 0 & flush_to = 0 & !hole_open()
+  forall l: line_t do !src[l].open & !port[l].open & next_kind(l) = EV_NONE endforall
+  & ent_n = 0 & ctx[1].sess = 0 & !hole_open(0)
 ==>
   assert owed = 0 "packet without an outcome";
   finished_tick := !finished_tick;
 endrule;
 
 -- START
--- Three set-ups: window 2 with packets (1) (2,3), truncation, a heartbeat and a
--- session change on A, retransmission (1,2,3); window 1 with packets (1) (2) (3),
--- losses on A and B, retransmission (2); window 2 with packets (1,2) (3),
--- truncation on A, retransmission (2,3).
-ruleset c: 0..2 do
+ruleset u: 0..NUM_SETUPS - 1 do
   startstate "enable"
   begin
-    layout := c;
-    if c = 1 then window := 1; else window := 2; endif;
+    setup := u;
+    switch u
+    case SU_SINGLE, SU_SESSION: window := 1;
+    case SU_NO_WINDOW: window := 0;
+    else window := 2;
+    endswitch;
+    immediate := (u = SU_IMMEDIATE);
     for l: line_t do
       undefine src[l];
       src[l].open := false;
-      src[l].hb_left := 0;
-      src[l].switch_left := 0;
-      src[l].pos := NUM_PKT;
-      undefine ln[l];
-      ln[l].open := false;
-      ln[l].cov_line := NO_LINE;
-      ln[l].out_at_end := false;
+      src[l].hb_due := false;
+      src[l].sess := 1;
+      src[l].pos := 0;
+      undefine port[l];
+      port[l].open := false;
     endfor;
-    if c = 0 then
-      src[LINE_A].hb_left := 1;
-      src[LINE_A].switch_left := 1;
-    endif;
-    src[LINE_A].sess := 1;
-    src[LINE_A].pos := 0;
-    src[LINE_B].sess := 1;
-    src[LINE_B].pos := 0;
-    recov_left := 1;
-    recov_phase := 0;
-    undefine recov_first;
-    undefine recov_count;
-    undefine recov_sess;
+    undefine src[LINE_R].sess;
+    src[LINE_R].pos := 1;
+    undefine stray_pos;
+    switch u
+    case SU_TAKEBACK, SU_NO_WINDOW: faults_left := 1;
+    else faults_left := 2;
+    endswitch;
+    switch u
+    case SU_SINGLE, SU_REORDER, SU_IMMEDIATE, SU_SESSION: hb_left := 1;
+    else hb_left := 0;
+    endswitch;
+    if u = SU_SESSION | u = SU_TAKEBACK then rec_left := 0; else rec_left := 1; endif;
+    if u = SU_TAKEBACK then stray_left := 1; silence_left := 1; else stray_left := 0; silence_left := 0; endif;
     finished_tick := false;
-    started := false;
-    expected := 0;
-    cur := 0;
+
+    undefine ctx;
+    ctx[0].sess := 0;
+    ctx[1].sess := 0;
+    flushing := false;
     prev := 0;
-    prev_expected := 0;
+    undefine prev_expected;
     silent := false;
-    silence_left := 1;
-    owner_line := NO_LINE;
-    undefine owner_end;
     undefine ent;
     ent_n := 0;
-    stage_n := 0;
-    hb_mark := NONE;
-    gap_end := 0;
-    flush_to := 0;
-    flush_back := false;
-    undefine flush_expected;
     for s: sess_t do
       for n: seq_t do
-        delivered[s][n] := false;
-        lost[s][n] := 0;
-        joined[s][n] := 0;
-        received[s][n] := false;
+        arrived[s][n] := false;
+        streamed[s][n] := false;
+        lost[s][n] := false;
+        gapped[s][n] := false;
+        joined[s][n] := false;
       endfor;
+      last_streamed[s] := 0;
       low[s] := 0;
     endfor;
     owed := 0;
@@ -1069,21 +1172,43 @@ ruleset c: 0..2 do
 endruleset;
 
 -- PROPERTIES
-invariant "every number below expected is delivered or in exactly one lost record"
-  forall s: sess_t do
-    forall n: seq_t do
-      (s != 0 & n >= low[s] & (s = cur & n < expected | s = prev & n < prev_expected))
-        -> (delivered[s][n] ? lost[s][n] = 0 : lost[s][n] = 1)
-    endforall
-  endforall;
+function accounted(s: sess_t; e: seq_t): boolean;
+begin
+  for n: seq_t do
+    if n >= 1 & n <= NUM_SEQ then
+      if n >= low[s] & n < e then
+        if streamed[s][n] = lost[s][n] then return false; endif;
+      elsif n >= e then
+        if streamed[s][n] then return false; endif;
+      endif;
+    endif;
+  endfor;
+  return true;
+end;
 
-invariant "nothing at or above expected is delivered or lost"
-  forall n: seq_t do
-    (started & n >= expected) -> (!delivered[cur][n] & lost[cur][n] = 0)
-  endforall;
+function received_kept(c: ctx_t): boolean;
+begin
+  if ctx[c].sess = 0 then return true; endif;
+  for n: seq_t do
+    if n >= ctx[c].expected & ctx[c].received[n] then
+      if !carried(ctx[c].sess, n) then return false; endif;
+    endif;
+  endfor;
+  return true;
+end;
 
-invariant "an open owner is a live packet of the current session"
-  owner_line != NO_LINE -> (ln[owner_line].open & ln[owner_line].sess = cur & ln[owner_line].role = RO_LIVE);
+invariant "every number below E is streamed or in exactly one lost record, and none above is streamed"
+  forall c: ctx_t do ctx[c].sess != 0 -> accounted(ctx[c].sess, ctx[c].expected) endforall
+  & (prev != 0 -> accounted(prev, prev_expected));
 
-invariant "the window counts the insert stage"
-  ent_n <= window & stage_n <= ent_n;
+invariant "every received number at or above E is carried by an entry"
+  forall c: ctx_t do received_kept(c) endforall;
+
+invariant "a joined number is never lost"
+  forall s: sess_t do forall n: seq_t do joined[s][n] -> !lost[s][n] endforall endforall;
+
+invariant "waiting first numbers within the window"
+  slots_taken() <= window;
+
+invariant "early entries within three times the window"
+  early_entries() <= 3 * window;

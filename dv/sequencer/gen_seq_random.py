@@ -1,16 +1,16 @@
 #!/usr/bin/env python3
-"""Random feed traffic for the sequencer testbench, with expected results from the sequencer model."""
+"""Sequencer traffic for the sequencer testbench, with expected results from the sequencer model."""
 
 import argparse
 import os
 import random
 import sys
 from collections import Counter
-from types import SimpleNamespace
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
-from atk_seq_model import LINE_A, LINE_B, LINE_R, REASON_LSB, ReorderSequencer, Track  # noqa: E402
+import atk_seq_model as seq  # noqa: E402
+from atk_seq_model import LINE_A, LINE_B, LINE_R  # noqa: E402
 
 FEED = 3
 NOW0 = 0x0000_1000_0000_0000
@@ -20,11 +20,15 @@ MASK40 = (1 << 40) - 1
 START_SEQ = 1
 FIRST_SESSION_BASE = 100000
 SILENCE_NS = 0xFFFFFFFF
-KIND_PKT, KIND_MSG, KIND_END = 0, 1, 2
-VERDICT = {"DELIVER": 0, "DUP": 1, "HELD": 2, "DROP": 3}
+KIND_PKT, KIND_MSG, KIND_END, KIND_REFUSED = 0, 1, 2, 3
+KIND_NAMES = {KIND_PKT: "PKT", KIND_MSG: "MSG", KIND_END: "END", KIND_REFUSED: "REFUSED"}
 MAX_PACKETS = 1000
 # A line starts at most one packet or heartbeat every three cycles.
 PKT_SPACING = 3
+# A due record may leave up to this many cycles late, so no start, end or heartbeat may fall there.
+RECORD_SLACK = 24
+GAP, LOST, REORDER = 4, 5, 7
+TIMEOUT, WINDOW, QUOTA, SESSION, IMMEDIATE = 0, 1, 2, 3, 4
 
 
 def now_tq(cycle):
@@ -39,10 +43,18 @@ def cycles_of(ns):
     return int(ns / CYCLE_NS) + 1
 
 
+def due(at, ns):
+    """First cycle whose now_tq is 4 * ns past that of cycle at."""
+    cycle = at
+    while now_tq(cycle) - now_tq(at) < 4 * ns:
+        cycle += 1
+    return cycle
+
+
 # CASES
-# exact: the model's verdicts, outcomes, records, skews and counters are expected. Those cases keep
-# every timeout inside an idle time, messages of two lines out of one cycle and the outcome port
-# ready, because the model steps messages one at a time and releases a run of heads at once.
+# exact: the model's verdicts, outcomes, records, skews and counters are expected. Those cases keep their
+# timeouts away from starts, ends and heartbeats (RECORD_SLACK), and the outcome port ready. The others
+# are checked by the testbench's own rules only.
 CASES = []
 
 
@@ -54,19 +66,18 @@ def case(name, window, reorder_ns, recover_ns, exact, seeds, **knobs):
 
 for size in (1, 2, 8, 64):
     case(f"exact_w{size}", size, 1000, 500, True, (1, 2, 3))
-# With REORDER_TO zero a gap record follows every hole that the hole timer sees, and it may miss one
-# open for up to 8 cycles, so this case is checked by the scoreboard only.
 case("recover_only_w8", 8, 0, 500, False, (1,))
-case("exact_w8_session", 8, 1000, 500, True, (1, 2), sessions=2)
-case("exact_w2_session", 2, 1000, 500, True, (3,), sessions=2)
+# B's copies of the old session's last packets arrive inside the drain.
+case("exact_w8_session", 8, 1000, 500, True, (1, 2), sessions=2, drain_ns=300)
+case("exact_w2_session", 2, 1000, 500, True, (3,), sessions=2, drain_ns=300)
 for size in (1, 2, 8, 64):
     case(f"race_w{size}", size, 40, 40, False, (1, 2))
-case("race_w8_session", 8, 60, 30, False, (1,), sessions=2)
+case("race_w8_session", 8, 60, 30, False, (1,), sessions=2, drain_ns=100)
 # Packet times up to 200 cycles earlier than the PKT, so they fall with arrival order now and then, and
-# recovery packets that span up to four of a burst's packets, through several held ranges.
+# recovery packets that span up to four of a burst's packets, over several held ones.
 case("exact_w8_fall", 8, 1000, 500, True, (1, 2), fall=2000)
 case("exact_w8_span", 8, 1000, 500, True, (1, 2), span=4, recovery=0.8)
-# Truncated owners and heads with a copy still arriving that has received expected: takeovers.
+# A's copy slow and truncated while B's overtakes it, and a recovery packet below A's held one.
 case("exact_w8_takeover", 8, 1000, 500, True, (1, 2), pattern="takeover")
 case("zero_w8", 8, 0, 0, False, (1, 2))
 case("zero_w8_session", 8, 0, 0, False, (3,), sessions=2)
@@ -74,157 +85,416 @@ case("nowindow_timeouts", 0, 400, 400, False, (1,))
 
 
 # DIRECTED CASES
-# Short stimuli for rules that random traffic rarely reaches. Lines of the text:
-#   p LINE first count valid pkt_cycle msg_cycles [end=cycle] [tq=cycle] [s=session]
-#   h LINE number cycle [tq=cycle] [s=session]
+# Short stimuli, one for each rule, meeting request and review row that random traffic seldom reaches.
+# Lines of the text:
+#   p LINE first count pkt_cycle msg_cycles|- [end=cycle] [tq=cycle] [s=session]
+#   h LINE number cycle [s=session]
+#   r LINE first count cycle [s=session]      (REFUSED)
+#   c cycle enable                            (the feed's ENABLE from that cycle on)
 #   acct session low high
-# Packet time is now_tq of the PKT cycle, or of the tq cycle when given, plus the line. The expected
-# verdicts (D, H, U for DUP, X for DROP), outcomes (first, count, held), records (ring, kind, first,
-# last, reason and optionally the revealing line) and counters are worked by hand from the rules, and
-# the model must agree with them before its results are written.
+# Cycles count from DIRECTED_START cycles after reset. The packet time is now_tq of the PKT cycle (or of the
+# tq cycle) plus the line. The verdicts (D, H, U for
+# DUP, X for DROP) and outcomes (first, count, held) of the packets in text order, the records as a set
+# (ring, kind, first, last or count, reason, line) and the counters given are worked by hand from the
+# specification, and the model must agree with them before its results are written.
 DIRECTED = {}
+DIRECTED_START = 10
 
 
 def directed(name, window, text, verdicts, outcomes, records, counts, reorder_ns=1000, recover_ns=500,
-             silence_ns=SILENCE_NS):
+             silence_ns=SILENCE_NS, drain_ns=0, skews=None):
     DIRECTED[name] = dict(name=name, window=window, reorder_ns=reorder_ns, recover_ns=recover_ns, exact=True,
                           directed=True, seed=0, text=text, verdicts=verdicts, outcomes=outcomes,
-                          records=records, counts=counts, silence_ns=silence_ns)
+                          records=records, counts=counts, silence_ns=silence_ns, drain_ns=drain_ns, skews=skews)
 
 
-GAP, LOST, REORDER = 4, 5, 7
-TIMEOUT, WINDOW, SESSION = 0, 1, 3
+def gap(first, last, line):
+    return (2, GAP, first, last, 0, "ABR".index(line))
 
-# T4 through two held ranges: B owns from 10 and delivers 14-15 and 18-21 of A's entries with DUP; the
-# second entry runs past the owner and is released from 22.
-directed("t4_two_held_ranges", 8, """
-    p A 9 1 1 10 11
-    p A 14 2 2 20 21,22
-    p A 18 6 6 24 25,26,27,28,29,30
-    p B 10 12 12 34 35,36,37,38,39,40,41,42,43,44,45,46
-    h A 24 80
-    acct 1 9 23
-""", verdicts=["D", "HH", "HHHHHH", "DDDDUUDDUUUU"],
-    outcomes=[(0, 1, 0), (0, 0, 0), (4, 2, 1), (0, 12, 0)], records=[],
-    counts=dict(DELIVERED=15, DUPLICATE=6, HELD=2, REORDER=0))
 
-# Takeover after a truncated owner: A owns 10-13 and ends after 11. B has already received 12 and 13
-# (DUP while A was open), so B takes over and delivers them at once.
-directed("takeover_truncated_owner", 8, """
-    p A 9 1 1 10 11
-    p A 10 4 2 18 19,21 end=25
-    p B 10 4 4 19 20,22,23,24 end=30
-    h A 14 60
-    acct 1 9 13
-""", verdicts=["D", "DD", "UUUU"], outcomes=[(0, 1, 0), (0, 2, 0), (2, 2, 0)], records=[],
-    counts=dict(DELIVERED=3, DUPLICATE=4, HELD=0))
+def lost(first, last, reason, line):
+    return (2, LOST, first, last, reason, "ABR".index(line))
 
-# Takeover after a truncated head: R's held 11-14 carries E and ends after 12, so it is released with two
-# messages and B, still arriving with 13 and 14 received, takes over.
-directed("takeover_truncated_head", 8, """
-    p A 9 1 1 10 11
-    p R 11 4 2 20 21,50 end=51
-    p A 10 1 1 25 26
-    p B 11 4 4 30 31,32,33,34 end=60
-    h A 15 80
-    acct 1 9 14
-""", verdicts=["D", "HH", "D", "UUUU"], outcomes=[(0, 1, 0), (0, 2, 1), (0, 1, 0), (2, 2, 0)], records=[],
-    counts=dict(DELIVERED=4, DUPLICATE=4, HELD=1))
 
-# M2 past a head still arriving at E while another entry carries the copy's next numbers: B's 13 and 14
-# are DUP (A's entry carries them), and B is held only from 15, covered up to the head's last number.
-directed("m2_past_head_entry_carries", 8, """
-    p A 9 1 1 10 11
-    p R 11 2 2 20 21,70 end=71
-    p A 13 2 2 24 25,26
-    p B 10 1 1 30 31
-    p B 11 5 5 40 41,42,43,44,45
-    h A 16 90
-    acct 1 9 15
-""", verdicts=["D", "HH", "HH", "D", "UUUUH"],
-    outcomes=[(0, 1, 0), (0, 2, 1), (0, 0, 0), (0, 1, 0), (2, 3, 1)], records=[],
-    counts=dict(DELIVERED=7, DUPLICATE=4, HELD=3))
+def reorder(first, count, line):
+    return (3, REORDER, first, count, 0, "ABR".index(line))
 
-# A live copy dropped part way: window 1 is full, B owns 10-11 and R's copy runs past it at 12.
-directed("copy_dropped_part_way", 1, """
-    p A 9 1 1 10 11
-    p A 20 1 1 15 16
-    p B 10 2 2 30 31,40
-    p R 10 4 4 32 33,34,35,36
-    h A 21 60
-    acct 1 9 20
-""", verdicts=["D", "H", "DD", "UUXX"], outcomes=[(0, 1, 0), (0, 1, 1), (0, 2, 0), (0, 0, 0)],
-    records=[(3, REORDER, 12, 2, 0), (2, GAP, 12, 19, 0), (2, LOST, 12, 19, TIMEOUT)],
-    counts=dict(DELIVERED=4, DUPLICATE=2, HELD=1, REORDER=1))
 
-# Session change while the old session's held packet is still arriving: it is cut after 12-13 and
-# released by the flush, and its last message gets DROP. B's new-session packet is held behind it.
-directed("flush_held_still_arriving", 8, """
-    p A 9 1 1 10 11
-    p A 12 3 3 20 21,22,90 end=91
-    p B 1 2 2 40 41,42 s=2
-    acct 1 9 13
+# FIRST ARRIVAL
+directed("same_cycle_messages", 2, """
+    p A 10 2 0 2,3
+    p B 10 2 0 2,3
+    p R 10 2 0 2,3
+    acct 1 10 11
+""", ["DD", "UU", "UU"], [(0, 2, 0), (0, 0, 0), (0, 0, 0)], [],
+    dict(DELIVERED=2, DUPLICATE=4, SKEW=1, LATE_RECOV=0, HELD=0))
+
+directed("first_arrival_copies", 2, """
+    p A 10 3 0 1,2,3
+    p B 10 3 1 5,6,7
+    acct 1 10 12
+""", ["DDD", "UUU"], [(0, 3, 0), (0, 0, 0)], [], dict(DELIVERED=3, DUPLICATE=3, SESSIONS=1, SKEW=1))
+
+# A's port is slower: B overtakes it inside the packet, and B's next packet starts right after the numbers B
+# received while A's copy is still the head. With window 0 it is not early.
+directed("b_overtakes_a_window0", 0, """
+    p A 10 4 0 2,6,10,14
+    p B 10 4 1 2,3,4,5
+    p B 14 2 7 8,9
+    acct 1 10 15
+""", ["DUUU", "UDDD", "DD"], [(0, 4, 0), (0, 0, 0), (0, 2, 0)], [],
+    dict(DELIVERED=6, DUPLICATE=4, HELD=0, REORDER=0))
+
+directed("a_truncated_b_intact", 2, """
+    p A 10 4 0 2,3
+    p B 10 4 1 5,6,7,8
+    acct 1 10 13
+""", ["DD", "UUDD"], [(0, 2, 0), (2, 2, 0)], [], dict(DELIVERED=4, DUPLICATE=2, GAPS=0, LOST=0))
+
+directed("head_received_nothing", 2, """
+    p B 10 2 0 5,6
+    p A 10 2 1 2,3
+    acct 1 10 11
+""", ["UU", "DD"], [(0, 0, 0), (0, 2, 0)], [], dict(DELIVERED=2, DUPLICATE=2))
+
+# HELD PACKETS, HOLES AND TIMEOUTS
+directed("held_then_filled", 2, """
+    p A 1 1 0 1
+    p A 3 1 5 6
+    p B 2 1 10 11
+    acct 1 1 3
+""", ["D", "H", "D"], [(0, 1, 0), (0, 1, 1), (0, 1, 0)], [], dict(HELD=1, GAPS=0))
+
+directed("timeouts_gap_then_lost", 2, """
+    p A 1 1 0 1
+    p A 4 2 10 11,12
+    acct 1 1 5
+""", ["D", "HH"], [(0, 1, 0), (0, 2, 1)], [gap(2, 3, "A"), lost(2, 3, TIMEOUT, "A")], dict(GAPS=1, LOST=1))
+
+directed("fill_between_timeouts", 2, """
+    p A 1 1 0 1
+    p A 4 2 10 11,12
+    p R 2 2 460 461,462
+    acct 1 1 5
+""", ["D", "HH", "DD"], [(0, 1, 0), (0, 2, 1), (0, 2, 0)], [gap(2, 3, "A")], dict(GAPS=1, LOST=0))
+
+directed("partial_fill_reported", 2, """
+    p A 1 1 0 1
+    p A 4 2 10 11,12
+    p R 2 1 460 461
+    acct 1 1 5
+""", ["D", "HH", "D"], [(0, 1, 0), (0, 2, 1), (0, 1, 0)], [gap(2, 3, "A"), lost(3, 3, TIMEOUT, "A")],
+    dict(GAPS=1, LOST=1))
+
+directed("heartbeat_below_head", 2, """
+    p A 100 1 0 1
+    h B 153 10
+    p A 206 3 20 21,22,23
+    acct 1 100 208
+""", ["D", "HHH"], [(0, 1, 0), (0, 3, 1)],
+    [gap(101, 152, "B"), lost(101, 152, TIMEOUT, "B"), gap(153, 205, "A"), lost(153, 205, TIMEOUT, "A")],
+    dict(GAPS=2, LOST=2))
+
+directed("heartbeat_2_30_ahead", 2, f"""
+    p A 1 1 0 1
+    h A {2 + (1 << 30)} 10
+    h B {2 + (1 << 31)} 20
+    p A {2 + (1 << 30)} 1 700 701
+    acct 1 1 {2 + (1 << 30)}
+""", ["D", "D"], [(0, 1, 0), (0, 1, 0)], [gap(2, 1 + (1 << 30), "A"), lost(2, 1 + (1 << 30), TIMEOUT, "A")],
+    dict(STALE=1, GAPS=1, LOST=1))
+
+# A's truncated head raises the mark to 5 at its END, earlier than B's 5.
+directed("truncated_head_reveals", 2, """
+    p A 1 1 0 1
+    p A 2 3 10 11
+    p B 5 1 20 21
+    acct 1 1 5
+""", ["D", "D", "H"], [(0, 1, 0), (0, 1, 0), (0, 1, 1)], [gap(3, 4, "A"), lost(3, 4, TIMEOUT, "A")],
+    dict(HELD=1))
+
+directed("entry_earlier_than_truncation", 2, """
+    p A 1 1 0 1
+    p B 5 1 5 6
+    p A 2 3 10 11
+    acct 1 1 5
+""", ["D", "H", "D"], [(0, 1, 0), (0, 1, 1), (0, 1, 0)], [gap(3, 4, "B"), lost(3, 4, TIMEOUT, "B")],
+    dict(HELD=1))
+
+directed("timeouts_zero", 2, """
+    p A 1 1 0 1
+    p A 4 1 10 11
+    h A 7 100
+    p A 7 1 200 201
+    acct 1 1 7
+""", ["D", "H", "D"], [(0, 1, 0), (0, 1, 1), (0, 1, 0)],
+    [gap(2, 3, "A"), lost(2, 3, IMMEDIATE, "A"), gap(5, 6, "A"), lost(5, 6, IMMEDIATE, "A")], dict(HELD=1),
+    reorder_ns=0, recover_ns=0)
+
+directed("mark_entry_tie", 2, """
+    p A 1 1 0 1
+    h A 5 10
+    p B 7 1 10 11
+    acct 1 1 7
+""", ["D", "H"], [(0, 1, 0), (0, 1, 1)],
+    [gap(2, 4, "B"), lost(2, 4, TIMEOUT, "B"), gap(5, 6, "B"), lost(5, 6, TIMEOUT, "B")], dict(GAPS=2, LOST=2))
+
+# The hole 2-3 is due while 4-7 arrives: a loss never takes a number that an arriving packet can receive.
+LOSS_AT = due(10 + DIRECTED_START, 1500) - DIRECTED_START
+directed("loss_at_first_message", 2, f"""
+    p A 1 1 0 1
+    h B 6 10
+    p A 4 4 {LOSS_AT - 1} {LOSS_AT},{LOSS_AT + 1},{LOSS_AT + 2},{LOSS_AT + 3}
+    acct 1 1 7
+""", ["D", "HHHH"], [(0, 1, 0), (0, 4, 1)], [gap(2, 5, "B"), lost(2, 3, TIMEOUT, "B")], dict(GAPS=1, LOST=1))
+
+# WINDOW
+directed("window0_early", 0, """
+    p A 1 1 0 1
+    p A 4 1 10 11
+    acct 1 1 4
+""", ["D", "D"], [(0, 1, 0), (0, 1, 0)], [gap(2, 3, "A"), lost(2, 3, WINDOW, "A")], dict(HELD=0))
+
+directed("window_full_below_held", 1, """
+    p A 99 1 0 1
+    p A 102 1 10 11
+    p A 101 1 20 21
+    p B 100 1 30 31
+    acct 1 99 102
+""", ["D", "H", "D", "U"], [(0, 1, 0), (0, 1, 1), (0, 1, 0), (0, 0, 0)],
+    [gap(100, 100, "A"), lost(100, 100, WINDOW, "A")], dict(HELD=1))
+
+directed("window_full_above_ended", 1, """
+    p A 99 1 0 1
+    p A 102 1 10 11
+    p A 104 1 20 21
+    p B 103 1 30 31
+    acct 1 99 104
+""", ["D", "H", "H", "D"], [(0, 1, 0), (0, 1, 1), (0, 1, 1), (0, 1, 0)],
+    [gap(100, 101, "A"), lost(100, 101, WINDOW, "A")], dict(HELD=2))
+
+directed("window_full_head_arriving", 1, """
+    p A 99 1 0 1
+    p A 102 2 10 11,40
+    p B 104 1 20 21
+    p R 100 2 45 46,47
+    acct 1 99 103
+""", ["D", "HH", "X", "DD"], [(0, 1, 0), (0, 2, 1), (0, 0, 0), (0, 2, 0)], [reorder(104, 1, "B")],
+    dict(REORDER=1))
+
+directed("window_full_ready_arriving", 1, """
+    p A 99 1 0 1
+    p A 103 1 10 11
+    p B 100 2 20 21,60
+    p A 106 1 30 31
+    acct 1 99 103
+""", ["D", "H", "DD", "X"], [(0, 1, 0), (0, 1, 1), (0, 2, 0), (0, 0, 0)],
+    [reorder(106, 1, "A"), gap(102, 102, "A"), lost(102, 102, TIMEOUT, "A")], dict(REORDER=1))
+
+directed("held_copies_window1", 1, """
+    p A 1 1 0 1
+    p A 4 3 10 11,12,13
+    p B 4 3 12 15,16,17
+    p R 2 2 20 21,22
+    acct 1 1 6
+""", ["D", "HHH", "UUU", "DD"], [(0, 1, 0), (0, 3, 1), (0, 0, 1), (0, 2, 0)], [], dict(HELD=2, REORDER=0))
+
+directed("held_copies_window2", 2, """
+    p A 1 1 0 1
+    p A 4 3 10 11,30,31
+    p B 4 3 12 13,14,15
+    p R 8 1 14 15
+    p B 2 2 20 21,22
+    p R 9 1 24 25
+    p R 10 1 29 30
+    p B 7 1 35 36
+    acct 1 1 9
+""", ["D", "HUU", "UHH", "H", "DD", "H", "X", "D"],
+    [(0, 1, 0), (0, 3, 1), (0, 0, 1), (0, 1, 1), (0, 2, 0), (0, 1, 1), (0, 0, 0), (0, 1, 0)],
+    [reorder(10, 1, "R")], dict(HELD=4, REORDER=1))
+
+directed("quota_refusal", 2, """
+    p A 99 1 0 1
+    p A 102 1 10 11
+    r B 105 2 20
+    acct 1 99 102
+""", ["D", "H"], [(0, 1, 0), (0, 1, 1)], [gap(100, 101, "A"), lost(100, 101, QUOTA, "A")], dict(HELD=1))
+
+# RECOVERY LINE
+directed("late_recovery", 2, """
+    p A 1 3 0 1,2,3
+    p R 1 2 10 11,12
+    p R 3 2 20 21,22
+    acct 1 1 4
+""", ["DDD", "UU", "UD"], [(0, 3, 0), (0, 0, 0), (1, 1, 0)], [], dict(LATE_RECOV=1))
+
+directed("recovery_across_four_held", 4, """
+    p A 1 1 0 1
+    p A 5 1 10 11
+    p A 8 1 15 16
+    p A 11 1 20 21
+    p A 14 1 25 26
+    p R 2 14 30 31,32,33,34,35,36,37,38,39,40,41,42,43,44
+    acct 1 1 15
+""", ["D", "H", "H", "H", "H", "DDDUDDUDDUDDUD"], [(0, 1, 0)] + [(0, 0, 1)] * 4 + [(0, 14, 0)], [],
+    dict(HELD=4, DELIVERED=15, DUPLICATE=4))
+
+directed("recovery_across_alternate_held", 4, """
+    p A 1 1 0 1
+    p A 3 1 10 11
+    p A 5 1 15 16
+    p A 7 1 20 21
+    p A 9 1 25 26
+    p R 2 9 30 31,32,33,34,35,36,37,38,39
+    acct 1 1 10
+""", ["D", "H", "H", "H", "H", "DUDUDUDUD"], [(0, 1, 0)] + [(0, 0, 1)] * 4 + [(0, 9, 0)], [], dict(HELD=4))
+
+# MEETING REQUESTS
+directed("three_starts_one_cycle", 2, """
+    p A 1 1 0 1
+    p A 2 2 10 11,12
+    p B 2 2 10 11,12
+    p R 5 1 10 11
+    p B 4 1 20 21
+    acct 1 1 5
+""", ["D", "DD", "UU", "H", "D"], [(0, 1, 0), (0, 2, 0), (0, 0, 0), (0, 1, 1), (0, 1, 0)], [],
+    dict(HELD=1, SKEW=1))
+
+# R's start in the cycle of B's release does not depend on it: 4 became ready when B received 3.
+directed("release_and_start_one_cycle", 1, """
+    p A 1 1 0 1
+    p A 4 1 10 11
+    p B 2 2 20 21,22
+    p R 7 1 23 24
+    acct 1 1 7
+""", ["D", "H", "DD", "H"], [(0, 1, 0), (0, 1, 1), (0, 2, 0), (0, 1, 1)],
+    [gap(5, 6, "R"), lost(5, 6, TIMEOUT, "R")], dict(HELD=2))
+
+BASE_2_32 = (1 << 32) - 2
+directed("session_past_2_32", 2, f"""
+    p A {BASE_2_32} 1 0 1
+    p A {BASE_2_32 + 3} 2 10 11,12
+    p B {BASE_2_32 + 1} 2 20 21,22
+    acct 1 {BASE_2_32} {BASE_2_32 + 4}
+""", ["D", "HH", "DD"], [(0, 1, 0), (0, 2, 1), (0, 2, 0)], [], dict(HELD=1))
+
+directed("session_fault", 2, f"""
+    p A 1 1 0 1
+    p B {2 + (1 << 31)} 2 10 11,12
+    p A 2 1 20 21
+    acct 1 1 2
+""", ["D", "XX", "D"], [(0, 1, 0), (0, 0, 0), (0, 1, 0)], [], dict(STALE=1))
+
+directed("refused_first_session", 2, """
+    r B 5 2 0
+    p A 7 1 10 11
+    acct 1 5 7
+""", ["H"], [(0, 1, 1)], [gap(5, 6, "A"), lost(5, 6, TIMEOUT, "A")], dict(SESSIONS=1, STALE=0))
+
+# SESSIONS (S1 TO S3)
+# S1: A moves to S2 while B still carries S1 and brings 14-15, which A lost; the drain keeps S1 open.
+directed("s1_session_drain", 2, """
+    p A 10 2 0 1,2 s=1
+    p A 12 2 5 6,7 s=1
+    p A 1 2 10 11,12 s=2
+    p B 12 2 12 13,14 s=1
+    p B 14 2 16 17,18 s=1
+    p B 1 2 22 23,24 s=2
+    p B 16 1 40 41 s=1
+    acct 1 10 15
     acct 2 1 2
-""", verdicts=["D", "HHX", "HH"], outcomes=[(0, 1, 0), (0, 2, 1), (0, 2, 1)],
-    records=[(2, GAP, 10, 11, 0), (2, LOST, 10, 11, SESSION)],
-    counts=dict(DELIVERED=5, DUPLICATE=0, HELD=2, SESSIONS=2))
+""", ["DD", "DD", "DD", "UU", "DD", "UU", "X"],
+    [(0, 2, 0), (0, 2, 0), (0, 2, 0), (0, 0, 0), (0, 2, 0), (0, 0, 0), (0, 0, 0)], [],
+    dict(SESSIONS=2, STALE=1, SKEW=2), drain_ns=50, silence_ns=10000)
 
-# Packet times that fall with arrival order: B's 15 arrives after A's 20 with an earlier packet time, so
-# the hole 10-14 ages from B's time and the rest 16-19 from A's.
-directed("hole_age_falling_times", 8, """
-    p A 9 1 1 10 11
-    p A 20 1 1 100 101
-    p B 15 1 1 200 201 tq=50
-    h A 21 1200
-    acct 1 9 20
-""", verdicts=["D", "H", "H"], outcomes=[(0, 1, 0), (0, 1, 1), (0, 1, 1)],
-    records=[(2, GAP, 10, 14, 0, LINE_B), (2, LOST, 10, 14, TIMEOUT, LINE_B), (2, GAP, 16, 19, 0, LINE_A),
-             (2, LOST, 16, 19, TIMEOUT, LINE_A)],
-    counts=dict(DELIVERED=3, DUPLICATE=0, HELD=2))
-
-
-# Silence runs on now, not on packet times: S1's packet comes 470 cycles (1,224 ns) after S2 started
-# but carries a packet time from just after it, and still takes S1 back.
-directed("silence_on_now", 8, """
-    p A 9 1 1 10 11
-    p B 1 1 1 30 31 s=2
-    p A 10 1 1 500 501 tq=31
-    acct 1 9 10
+# S2: the gap record of 1000-1052 is out when S2 starts, and the flush declares it lost.
+directed("s2_flush_heartbeat_hole", 2, """
+    p A 999 1 0 1 s=1
+    h A 1053 10 s=1
+    p A 1 1 460 461 s=2
+    acct 1 999 1052
     acct 2 1 1
-""", verdicts=["D", "D", "D"], outcomes=[(0, 1, 0), (0, 1, 0), (0, 1, 0)], records=[],
-    counts=dict(SESSIONS=3, STALE=0), silence_ns=1000)
+""", ["D", "D"], [(0, 1, 0), (0, 1, 0)], [gap(1000, 1052, "A"), lost(1000, 1052, SESSION, "A")],
+    dict(SESSIONS=2, GAPS=1, LOST=1))
 
-# A covered copy with the window full drops the numbers above its covered number, and its record names
-# the first of them (window 1: A's 20-21 held, B's 20-23 covered up to 21).
-directed("covered_copy_dropped_record", 1, """
-    p A 9 1 1 10 11
-    p A 20 2 2 20 21,22
-    p B 20 4 4 30 31,32,33,34
-    h A 24 60
-    acct 1 9 23
-""", verdicts=["D", "HH", "UUXX"], outcomes=[(0, 1, 0), (0, 2, 1), (0, 0, 0)],
-    records=[(3, REORDER, 22, 2, 0, LINE_B), (2, GAP, 10, 19, 0, LINE_A), (2, LOST, 10, 19, TIMEOUT, LINE_A),
-             (2, GAP, 22, 23, 0, LINE_A), (2, LOST, 22, 23, TIMEOUT, LINE_A)],
-    counts=dict(REORDER=1, DUPLICATE=2, HELD=1))
+# S3: one stray S2 packet, then S1 is taken back at its saved E above and below 2^31.
+for label, first in (("above", 3000000000), ("below", 1000)):
+    directed(f"s3_takeback_{label}_2_31", 2, f"""
+        p A {first} 2 0 1,2 s=1
+        p B 1 1 10 11 s=2
+        p A {first + 2} 1 20 21 s=1
+        p A {first + 3} 2 60 61,62 s=1
+        acct 1 {first} {first + 4}
+        acct 2 1 1
+    """, ["DD", "D", "X", "HH"], [(0, 2, 0), (0, 1, 0), (0, 0, 0), (0, 2, 1)],
+        [gap(first + 2, first + 2, "A"), lost(first + 2, first + 2, TIMEOUT, "A")],
+        dict(SESSIONS=3, STALE=1), silence_ns=100)
+
+directed("third_session_stale", 2, """
+    p A 100 1 0 1 s=1
+    p A 1 1 10 11 s=2
+    p B 1 1 20 21 s=3
+    p B 2 1 60 61 s=3
+    acct 1 100 100
+    acct 3 1 2
+""", ["D", "D", "X", "H"], [(0, 1, 0), (0, 1, 0), (0, 0, 0), (0, 1, 1)],
+    [gap(1, 1, "B"), lost(1, 1, TIMEOUT, "B")], dict(SESSIONS=3, STALE=1), drain_ns=100)
+
+directed("drain_end_meets_old_start", 2, """
+    p A 1 1 0 1 s=1
+    p A 1 1 10 11 s=2
+    p B 2 1 30 31 s=1
+    acct 1 1 1
+""", ["D", "D", "X"], [(0, 1, 0), (0, 1, 0), (0, 0, 0)], [], dict(STALE=1), drain_ns=50, silence_ns=10000)
+
+directed("drain_end_cuts_packet", 2, """
+    p A 1 1 0 1 s=1
+    p A 1 1 10 11 s=2
+    p B 2 2 29 30,31 s=1
+    acct 1 1 2
+""", ["D", "D", "DX"], [(0, 1, 0), (0, 1, 0), (0, 1, 0)], [], dict(STALE=0), drain_ns=50, silence_ns=10000)
+
+# FEED DISABLE (S4, the sequencer's side)
+directed("s4_disable_enable", 2, """
+    p A 1 1 0 1
+    p A 4 1 10 11
+    p B 2 3 20 21,25,29
+    c 24 0
+    c 40 1
+    p A 7 1 45 46
+    acct 1 1 1
+    acct 1 7 7
+""", ["D", "H", "DXX", "D"], [(0, 1, 0), (0, 0, 1), (0, 0, 0), (0, 1, 0)], [], dict(SESSIONS=2))
 
 
-# Window 1 holds A's packet that ended before its first message. R's start declares the hole below it lost
-# and takes the slot, and the hole between them then times out from R's own packet time.
-directed("window_full_empty_head", 1, """
-    p A 9 1 1 10 11
-    p A 14 1 0 60 - end=61
-    p R 18 4 4 78 87,90,91,92 end=99
-    h A 22 119
-    acct 1 9 21
-""", verdicts=["D", "", "HHHH"], outcomes=[(0, 1, 0), (0, 0, 0), (0, 4, 1)],
-    records=[(2, GAP, 10, 13, 0, LINE_A), (2, LOST, 10, 13, WINDOW, LINE_A), (2, GAP, 14, 17, 0, LINE_R),
-             (2, LOST, 14, 17, TIMEOUT, LINE_R)],
-    counts=dict(DELIVERED=5, HELD=2, REORDER=0))
+# A/B SKEW (S5)
+def skew_text(lead, packets):
+    lines = []
+    for number in range(1, packets + 1):
+        lines.append(f"p A {number} 1 {10 * number} {10 * number + 1}")
+        lines.append(f"p B {number} 1 {10 * number + 10 * lead + 5} {10 * number + 10 * lead + 6}")
+    return "\n".join(lines + [f"acct 1 1 {packets}"])
+
+
+def skew_samples(lead, packets):
+    """A's copy is found when fewer than 16 starts lie between it and B's."""
+    samples = []
+    for number in range(1, packets + 1):
+        between = min(lead, packets - number) + min(lead, number - 1)
+        if between < 16:
+            b_cycle, a_cycle = DIRECTED_START + 10 * number + 10 * lead + 5, DIRECTED_START + 10 * number
+            samples.append(now_tq(b_cycle) + LINE_B - now_tq(a_cycle))
+    return samples
+
+
+for lead in (1, 4, 8, 20):
+    directed(f"s5_skew_lead{lead}", 0, skew_text(lead, 24), ["D", "U"] * 24, [(0, 1, 0), (0, 0, 0)] * 24, [],
+             dict(SKEW=24, DELIVERED=24, DUPLICATE=24), skews=skew_samples(lead, 24))
 
 
 # TRAFFIC
 class Packet:
-    def __init__(self, pid, line, session, first, count, valid, heartbeat=False):
+    def __init__(self, pid, line, session, first, count, valid, heartbeat=False, refused=False):
         self.pid = pid
         self.line = line
         self.session = session
@@ -232,6 +502,7 @@ class Packet:
         self.count = count
         self.valid = valid
         self.heartbeat = heartbeat
+        self.refused = refused
         self.back = 0               # tq units the packet time lies before the PKT cycle
         self.events = []            # (cycle, kind, index)
 
@@ -242,21 +513,19 @@ class Traffic:
         self.rng = random.Random(spec["seed"] * 7919 + spec["window"])
         self.packets = []
         self.busy = {line: set() for line in range(3)}
-        self.msg_cycles = set()
+        self.timing = {}            # (first, count) -> message cycles of A's copy
         self.free = [0, 0, 0]
         self.last_start = [-PKT_SPACING] * 3
         self.acct = []              # (session, low, high or 0)
+        self.controls = {}          # cycle -> ENABLE
 
     def place(self, line, cycle, kind):
-        """First cycle at or after cycle that the line has free, and no other line's message in exact cases."""
+        """First cycle at or after cycle that the line has free."""
         if kind == KIND_PKT:
             cycle = max(cycle, self.last_start[line] + PKT_SPACING)
-        while cycle in self.busy[line] or (kind == KIND_MSG and self.spec["exact"]
-                                           and cycle in self.msg_cycles):
+        while cycle in self.busy[line]:
             cycle += 1
         self.busy[line].add(cycle)
-        if kind == KIND_MSG:
-            self.msg_cycles.add(cycle)
         if kind == KIND_PKT:
             self.last_start[line] = cycle
         return cycle
@@ -270,9 +539,17 @@ class Traffic:
             packet.back = self.rng.randint(0, self.spec["fall"])
         cycle = self.place(line, max(start, self.free[line]), KIND_PKT)
         packet.events.append((cycle, KIND_PKT, 0))
+        # Same-cycle races: now and then B's copy takes A's message cycles where it can.
+        like = self.timing.get((first, count)) if line == LINE_B and self.rng.random() < self.spec.get("race", 0.5) \
+            else None
         for index in range(valid):
-            cycle = self.place(line, cycle + 1 + self.rng.randint(0, msg_gap), KIND_MSG)
+            want = cycle + 1 + self.rng.randint(0, msg_gap)
+            if like is not None and index < len(like) and like[index] > cycle:
+                want = like[index]
+            cycle = self.place(line, want, KIND_MSG)
             packet.events.append((cycle, KIND_MSG, index))
+        if line == LINE_A:
+            self.timing[(first, count)] = [at for at, kind, _ in packet.events if kind == KIND_MSG]
         cycle = self.place(line, cycle + 1, KIND_END)
         packet.events.append((cycle, KIND_END, valid))
         self.free[line] = cycle + 1
@@ -375,6 +652,7 @@ class Traffic:
                 count = rng.randint(1, max_count)
                 start = max(self.free) + 5
                 self.send(LINE_A, session, first, count, start)
+                # B's copies of the old session's last packets come inside the drain.
                 for old_first, old_count in old_burst[-2:]:
                     self.send(LINE_B, 1, old_first, old_count, start + 3)
                 first += count
@@ -452,6 +730,8 @@ class Traffic:
         return rows
 
 
+
+
 def directed_traffic(spec):
     traffic = Traffic(dict(spec, window=1))
     traffic.acct = []
@@ -465,196 +745,177 @@ def directed_traffic(spec):
         if words[0] == "acct":
             traffic.acct.append(tuple(int(word) for word in words[1:]))
             continue
+        if words[0] == "c":
+            traffic.controls[DIRECTED_START + int(words[1])] = int(words[2])
+            last = max(last, DIRECTED_START + int(words[1]))
+            continue
         line = "ABR".index(words[1])
         if words[0] == "h":
             packet = Packet(len(traffic.packets), line, session, int(words[2]), 0, 0, heartbeat=True)
             packet.events = [(int(words[3]), KIND_PKT, 0)]
+        elif words[0] == "r":
+            packet = Packet(len(traffic.packets), line, session, int(words[2]), int(words[3]), 0, refused=True)
+            packet.events = [(int(words[4]), KIND_REFUSED, 0)]
         else:
-            first, count, valid, start = (int(word) for word in words[2:6])
-            msgs = [int(word) for word in words[6].split(",")] if valid else []
+            first, count, start = (int(word) for word in words[2:5])
+            msgs = [] if words[5] == "-" else [int(word) for word in words[5].split(",")]
             end = int(options.get("end", (msgs or [start])[-1] + 1))
-            packet = Packet(len(traffic.packets), line, session, first, count, valid)
+            packet = Packet(len(traffic.packets), line, session, first, count, len(msgs))
             packet.events = ([(start, KIND_PKT, 0)] + [(at, KIND_MSG, index) for index, at in enumerate(msgs)]
-                             + [(end, KIND_END, valid)])
-        tq_cycle[packet.pid] = int(options.get("tq", packet.events[0][0]))
+                             + [(end, KIND_END, len(msgs))])
+        packet.events = [(DIRECTED_START + at, kind, index) for at, kind, index in packet.events]
+        tq_cycle[packet.pid] = DIRECTED_START + int(options.get("tq", packet.events[0][0] - DIRECTED_START))
         traffic.packets.append(packet)
         last = max(last, packet.events[-1][0])
     for packet in traffic.packets:
         packet.tq = (now_tq(tq_cycle[packet.pid]) + packet.line) & MASK40
     traffic.cycles = last + 3 * cycles_of(spec["reorder_ns"] + spec["recover_ns"]) + 400
+    check_port_rules(spec["name"], traffic)
     return traffic
+
+
+def check_port_rules(name, traffic):
+    """One event a cycle a line, starts three cycles apart, a first MSG after its PKT, events in order."""
+    seen, starts = set(), {}
+    for packet in traffic.packets:
+        cycles = [at for at, _, _ in packet.events]
+        if cycles != sorted(set(cycles)):
+            sys.exit(f"{name}: packet {packet.pid} has its events out of order")
+        for at in cycles:
+            if (at, packet.line) in seen:
+                sys.exit(f"{name}: two events on line {packet.line} in cycle {at}")
+            seen.add((at, packet.line))
+        starts.setdefault(packet.line, []).append((cycles[0], cycles[-1]))
+    for line, spans in starts.items():
+        spans.sort()
+        for (first, last), (later, _) in zip(spans, spans[1:]):
+            if later - first < PKT_SPACING or later <= last:
+                sys.exit(f"{name}: a start on line {line} in cycle {later} meets the packet of cycle {first}")
+
+
+# MODEL HARNESS
+class Result:
+    def __init__(self, model):
+        self.model = model
+        self.packets = {packet.tag.pid: packet for packet in model.packets}
+
+    def verdict(self, pid, index):
+        return self.codes.get((pid, index))
+
+    def fill(self):
+        self.codes = {(packet.tag.pid, index): code for _, packet, index, code in self.model.verdicts}
+        return self
+
+
+def model_events(traffic):
+    schedule = {}
+    for cycle, line, kind, index, packet in traffic.events():
+        if kind in (KIND_PKT, KIND_REFUSED):
+            event = dict(kind=KIND_NAMES[kind], line=line, session=packet.session, seq=packet.first,
+                         count=packet.count, cell=packet.pid % 1024, tq=packet.tq, heartbeat=int(packet.heartbeat),
+                         tag=packet)
+        elif kind == KIND_MSG:
+            event = dict(kind="MSG", line=line, index=index)
+        else:
+            event = dict(kind="END", line=line, index=index, trunc=int(packet.valid < packet.count))
+        schedule.setdefault(cycle, []).append(event)
+    return schedule
+
+
+def run_model(spec, traffic):
+    """The model over the traffic, stepping every cycle with an event and every idle cycle in which it
+    releases, flushes, ends a drain or makes a due record."""
+    model = seq.SequencerModel(dict(window=spec["window"], reorder_to=spec["reorder_ns"],
+                                    recover_to=spec["recover_ns"], start_seq=START_SEQ,
+                                    silence_to=spec.get("silence_ns", SILENCE_NS),
+                                    drain_to=spec.get("drain_ns", 0), ports=(0, 1, 2)))
+    schedule = model_events(traffic)
+    cycles = sorted(set(schedule) | set(traffic.controls)) + [traffic.cycles]
+    cycle = 0
+    for target in cycles:
+        while cycle < target:
+            if not model.busy():
+                wake = model.wakeup()
+                if wake is None:
+                    break
+                while cycle < target and now_tq(cycle) < wake:
+                    cycle += max(1, int((wake - now_tq(cycle)) / 10.5))
+                if cycle >= target:
+                    break
+            model.step(cycle, now_tq(cycle))
+            cycle += 1
+        if target == traffic.cycles:
+            break
+        if target in traffic.controls:
+            model.set_enable(traffic.controls[target], target)
+        model.step(target, now_tq(target), schedule.get(target, []))
+        cycle = target + 1
+    return Result(model).fill()
+
+
+def conflict_of(traffic, result):
+    """The first cycle of a due record with a start, heartbeat or REFUSED event within RECORD_SLACK after it."""
+    starts = sorted(cycle for cycle, _, kind, _, _ in traffic.events() if kind in (KIND_PKT, KIND_REFUSED))
+    for cycle, ring, fields in result.model.records:
+        if ring != 2 or not fields.get("due"):
+            continue
+        if any(cycle <= start <= cycle + RECORD_SLACK for start in starts):
+            return cycle
+    return None
+
+
+def settle_traffic(spec, traffic):
+    """Delay the traffic after every due record that a start could meet, until none can."""
+    for _ in range(500):
+        result = run_model(spec, traffic)
+        cycle = conflict_of(traffic, result)
+        if cycle is None:
+            return result
+        shift = RECORD_SLACK + 2
+        for packet in traffic.packets:
+            packet.events = [(at + shift if at >= cycle else at, kind, index) for at, kind, index in packet.events]
+            packet.tq = packet_time(packet)
+        traffic.controls = {at + shift if at >= cycle else at: value for at, value in traffic.controls.items()}
+        traffic.cycles += shift
+    sys.exit(f"{spec['name']}: traffic does not settle")
+
+
+LETTER = {seq.DELIVER: "D", seq.HELD: "H", seq.DUP: "U", seq.DROP: "X"}
 
 
 def check_directed(spec, traffic, result):
     """The model's results against the hand-worked ones; any difference stops the generator."""
-    block, sequencer, tracks, _ = result
-    packets = [packet for packet in traffic.packets if not packet.heartbeat]
-    letter = {"DELIVER": "D", "HELD": "H", "DUP": "U", "DROP": "X"}
+    packets = [packet for packet in traffic.packets if not packet.heartbeat and not packet.refused]
     wrong = []
+    if len(packets) != len(spec["verdicts"]) or len(packets) != len(spec["outcomes"]):
+        wrong.append("the worked verdicts or outcomes do not name every packet")
     for packet, want, outcome in zip(packets, spec["verdicts"], spec["outcomes"]):
-        got = "".join(letter[sequencer.verdicts.get((packet.pid, index), "DROP")]
-                      for index in range(packet.valid))
-        track = tracks.get(packet.pid)
-        stream = track.stream if track is not None else None
-        got_outcome = (0, 0, 0) if stream is None else (stream["first"], stream["count"], int(track.released))
+        got = "".join(LETTER.get(result.verdict(packet.pid, index), "-") for index in range(packet.valid))
+        out = result.packets[packet.pid].outcome if packet.pid in result.packets else None
+        got_outcome = None if out is None else (out["first"], out["count"], int(out["held"]))
         if got != want or got_outcome != outcome:
-            wrong.append(f"packet {packet.pid}: verdicts {got} outcome {got_outcome}, "
-                         f"worked {want} {outcome}")
-    got_records = [(ring, fields["kind"], fields["seq_first"], fields["seq_last"],
-                    fields["flags"] >> REASON_LSB, fields["feed2"]) for ring, fields in block.records]
-    trimmed = [got[:len(want)] for got, want in zip(sorted(got_records), sorted(spec["records"]))]
-    if len(got_records) != len(spec["records"]) or trimmed != sorted(spec["records"]):
-        wrong.append(f"records {got_records}, worked {spec['records']}")
+            wrong.append(f"packet {packet.pid}: verdicts {got} outcome {got_outcome}, worked {want} {outcome}")
+    got_records = sorted((ring, fields["kind"], fields["seq_first"], fields["seq_last"], fields["reason"],
+                          fields["line"]) for _, ring, fields in result.model.records)
+    if got_records != sorted(spec["records"]):
+        wrong.append(f"records {got_records}, worked {sorted(spec['records'])}")
     for name, value in spec["counts"].items():
-        if block.counts[name] != value:
-            wrong.append(f"{name} {block.counts[name]}, worked {value}")
+        if result.model.counts[name] != value:
+            wrong.append(f"{name} {result.model.counts[name]}, worked {value}")
+    if spec.get("skews") is not None:
+        got_skews = sorted(value for _, value in result.model.skews)
+        if got_skews != sorted(spec["skews"]):
+            wrong.append(f"skews {got_skews}, worked {sorted(spec['skews'])}")
+    if conflict_of(traffic, result) is not None:
+        wrong.append(f"a start falls within {RECORD_SLACK} cycles of the due record at {conflict_of(traffic, result)}")
     if wrong:
         sys.exit(f"{spec['name']}: the model differs from the worked case: " + "; ".join(wrong))
 
 
-# MODEL HARNESS
-class Block:
-    """What the sequencer model needs of the block model around it."""
-
-    def __init__(self, feed_cfg):
-        self.cfg = SimpleNamespace(feeds={FEED: feed_cfg})
-        self.pending_gap = {}
-        self.streams = {FEED: []}
-        self.records = []
-        self.skews = []
-        self.counts = Counter()
-        self.event_time = 0         # packet time of the item that revealed the hole or was dropped
-
-    def count_feed(self, feed, name, amount=1):
-        self.counts[name] += amount
-
-    def record(self, ring, fields):
-        fields = dict(fields, tq_event=self.event_time)
-        self.records.append((ring, fields))
-
-    def deliver(self, feed, parsed, msg):
-        pass
-
-    def trace_feed(self, feed, text):
-        pass
-
-    def skew(self, feed, value):
-        self.counts["SKEW"] += 1
-        self.skews.append(value & 0xFFFFFFFF)
-
-
-class Sequencer(ReorderSequencer):
-    """The model with each message's verdict and each run's kind written down."""
-
-    def __init__(self, block, feed):
-        super().__init__(block, feed)
-        self.verdicts = {}
-        self.steps = 0
-
-    def join(self, track, msg):
-        self.verdicts[(track.parsed.pid, msg["index"])] = "HELD" if track.role == "held" else "DELIVER"
-        super().join(track, msg)
-
-    def duplicate(self, track, msg):
-        self.verdicts[(track.parsed.pid, msg["index"])] = "DUP"
-        super().duplicate(track, msg)
-
-    def run(self, track, number, count):
-        if track.stream is None:
-            track.released = track.role == "held"
-        super().run(track, number, count)
-
-    # The model leaves a record's packet time at zero: it is taken from the hole that the record
-    # declares, or from the dropped packet.
-    def hole(self, *args, **kwargs):
-        found = super().hole(*args, **kwargs)
-        if found is not None:
-            self.model.event_time = found[1]
-        return found
-
-    def reorder_drop(self, track, index=0):
-        self.model.event_time = track.arrival
-        super().reorder_drop(track, index)
-
-    def release_step(self):
-        changed = super().release_step()
-        self.steps += changed
-        return changed
-
-
-def parsed_of(packet):
-    return SimpleNamespace(
-        pid=packet.pid, line=packet.line, session=b"S%09d" % packet.session, seq=packet.first,
-        count=packet.count, kind="heartbeat" if packet.heartbeat else "packet",
-        msgs=[dict(index=index) for index in range(packet.valid)],
-        truncated=packet.valid < packet.count, payload=b"", payload_len=20 + 10 * packet.count,
-        pkt_tq=packet.tq)
-
-
-PHASE = {KIND_MSG: 0, KIND_END: 1, KIND_PKT: 2}
-RELEASE_MARGIN = 4
-
-
-def event_key(cycle, kind, index, packet):
-    return (cycle, PHASE[kind], packet.first + index if kind == KIND_MSG else 0, packet.line)
-
-
-def run_model(spec, traffic):
-    """Run the model over the traffic; also return the first event after which the model released or
-    passed heads that the sequencer may not have released before the next event, as (sort key, steps)."""
-    feed_cfg = dict(window=spec["window"], reorder_to=spec["reorder_ns"], recover_to=spec["recover_ns"],
-                    start_seq=START_SEQ, silence_to=spec.get("silence_ns", SILENCE_NS), out_en=1, port_a=0,
-                    port_b=1, port_r=2)
-    block = Block(feed_cfg)
-    sequencer = Sequencer(block, FEED)
-    tracks = {}
-    order = []
-    for cycle, line, kind, index, packet in traffic.events():
-        order.append((event_key(cycle, kind, index, packet), kind, index, packet))
-    order.sort(key=lambda item: item[0])
-    conflict = None
-    for position, (key, kind, index, packet) in enumerate(order):
-        cycle = key[0]
-        steps = sequencer.steps
-        sequencer.advance(now_tq(cycle - 1))
-        if kind == KIND_PKT:
-            track = Track(parsed_of(packet))
-            tracks[packet.pid] = track
-            sequencer.header(track, now_tq(cycle))
-        elif kind == KIND_MSG:
-            sequencer.message(tracks[packet.pid], dict(index=index), now_tq(cycle))
-        else:
-            sequencer.end(tracks[packet.pid], now_tq(cycle))
-        steps = sequencer.steps - steps
-        if conflict is None and steps > 0 and position + 1 < len(order) \
-                and order[position + 1][0][0] <= cycle + steps + RELEASE_MARGIN:
-            conflict = (key, steps)
-    sequencer.advance(float("inf"))
-    return block, sequencer, tracks, conflict
-
-
-def settle_traffic(spec, traffic):
-    """Delay the traffic after every point where the model releases or passes heads.
-
-    The sequencer releases one head a cycle, and the cycle of the first release after a fill is not
-    fixed, so an event in the cycles after such a point can be decided against a different expected
-    number than in the model."""
-    for _ in range(500):
-        result = run_model(spec, traffic)
-        conflict = result[3]
-        if conflict is None:
-            return result
-        key, steps = conflict
-        for packet in traffic.packets:
-            packet.events = [(at + steps + RELEASE_MARGIN + 1 if event_key(at, kind, index, packet) > key else at, kind, index)
-                             for at, kind, index in packet.events]
-        traffic.cycles += steps + RELEASE_MARGIN + 1
-        for packet in traffic.packets:
-            packet.tq = packet_time(packet)
-    sys.exit(f"{spec['name']}: traffic does not settle")
-
-
 # OUTPUT
+COUNTERS = ("DELIVERED", "DUPLICATE", "HELD", "GAPS", "LOST", "STALE", "SESSIONS", "REORDER", "LATE_RECOV", "SKEW")
+
+
 def write_case(spec, out):
     if spec.get("directed"):
         traffic = directed_traffic(spec)
@@ -669,39 +930,34 @@ def write_case(spec, out):
     name = spec["name"]
     path = os.path.join(out, name + ".txt")
     with open(path, "w") as handle:
+        flag = 2 if spec.get("directed") else int(spec["exact"])
         handle.write(f"case {name} {spec['window']} {spec['reorder_ns']} {spec['recover_ns']} {START_SEQ} "
-                     f"{spec.get('silence_ns', SILENCE_NS)} {2 if spec.get('directed') else int(spec['exact'])} "
-                     f"{traffic.cycles}\n")
+                     f"{spec.get('silence_ns', SILENCE_NS)} {spec.get('drain_ns', 0)} {flag} {traffic.cycles}\n")
         for session, low, high in traffic.acct:
             handle.write(f"acct {session} {low} {high}\n")
+        for cycle, enable in sorted(traffic.controls.items()):
+            handle.write(f"ctl {cycle} {enable}\n")
         for cycle, line, kind, index, packet in traffic.events():
-            handle.write(f"ev {cycle} {line} {kind} {int(packet.heartbeat)} "
-                         f"{int(packet.valid < packet.count)} {packet.session} {packet.first} "
-                         f"{packet.count} {index} {packet.pid} {packet.tq}\n")
-        if spec["exact"]:
-            block, sequencer, tracks, _ = result
-            for packet in traffic.packets:
-                if packet.heartbeat:
-                    continue
-                for index in range(packet.valid):
-                    verdict = sequencer.verdicts.get((packet.pid, index), "DROP")
-                    handle.write(f"vd {packet.pid} {index} {VERDICT[verdict]}\n")
-                track = tracks.get(packet.pid)
-                stream = track.stream if track is not None else None
-                if stream is None:
-                    handle.write(f"po {packet.pid} 0 0 0\n")
-                else:
-                    handle.write(f"po {packet.pid} {stream['first']} {stream['count']} "
-                                 f"{int(track.released)}\n")
-            for ring, fields in block.records:
+            handle.write(f"ev {cycle} {line} {kind} {int(packet.heartbeat)} {int(packet.valid < packet.count)} "
+                         f"{packet.session} {packet.first} {packet.count} {index} {packet.pid} {packet.tq}\n")
+        if result is not None:
+            model = result.model
+            for _, packet, index, code in model.verdicts:
+                handle.write(f"vd {packet.tag.pid} {index} {code}\n")
+            order = 0
+            for cycle, packet, fields in model.outcomes:
+                early_out = int(packet.abandoned or packet.cut)
+                position = -1
+                if fields["count"]:
+                    position, order = order, order + 1
+                handle.write(f"po {packet.tag.pid} {fields['first']} {fields['count']} {int(fields['held'])} "
+                             f"{int(fields['gap'])} {early_out} {position}\n")
+            for _, ring, fields in model.records:
                 handle.write(f"rec {ring} {fields['kind']} {fields['seq_first']} {fields['seq_last']} "
-                             f"{fields['flags']} {fields['feed2']} {fields['tq_event']}\n")
-            for value in block.skews:
-                handle.write(f"sk {value}\n")
-            counts = block.counts
-            handle.write("cnt " + " ".join(str(counts[name]) for name in (
-                "DELIVERED", "DUPLICATE", "HELD", "GAPS", "LOST", "STALE", "SESSIONS", "REORDER",
-                "LATE_RECOV", "SKEW")) + "\n")
+                             f"{fields['reason']} {fields['line']} {fields['tq']}\n")
+            for _, value in model.skews:
+                handle.write(f"sk {value & 0xFFFFFFFF}\n")
+            handle.write("cnt " + " ".join(str(model.counts[name]) for name in COUNTERS) + "\n")
         handle.write("done\n")
     return name
 
@@ -711,17 +967,24 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--only", nargs="*", help="case names to write (all when left out)")
     parser.add_argument("--skip", nargs="*", default=[], help="case names to leave out")
+    parser.add_argument("--list", action="store_true", help="print the case names and stop")
     args = parser.parse_args()
+    specs = CASES + list(DIRECTED.values())
+    if args.list:
+        print("\n".join(spec["name"] for spec in specs))
+        return
+    known = {spec["name"] for spec in specs}
+    unknown = [name for name in (args.only or []) + args.skip if name not in known]
+    if unknown:
+        sys.exit(f"unknown cases {unknown}")
     os.makedirs(args.out, exist_ok=True)
     names = []
-    for spec in CASES + list(DIRECTED.values()):
+    for spec in specs:
         if args.only and spec["name"] not in args.only:
             continue
         if spec["name"] in args.skip:
             continue
         names.append(write_case(spec, args.out))
-    if args.only and len(names) != len(args.only):
-        sys.exit(f"unknown case among {args.only}")
     with open(os.path.join(args.out, "cases.lst"), "w") as handle:
         for name in names:
             handle.write(os.path.join(args.out, name + ".txt") + "\n")

@@ -21,7 +21,7 @@ def copy(line, t, keep=None, length=LENGTH):
 def packet(seq, count, copies, session="SESSION-01", feed=0, length=LENGTH):
     """Length is one message length or a list of them; copies of one number carry one key."""
     tag = sum(session.encode()) & 0xFFFF
-    msgs = [{"key": "%04x%04x%08x" % (tag, feed, seq + index), "len": size}
+    msgs = [{"key": "%04x%04x%08x" % (tag, feed, (seq + index) & 0xFFFFFFFF), "len": size}
             for index, size in enumerate(lengths_of(length, count))]
     return {"feed": feed, "session": session, "seq": seq, "msgs": msgs, "copies": copies}
 

@@ -44,12 +44,18 @@ def session_packets(rng, session, first_seq, count, start_ns, final, b_skew):
         if tail and index == count - 1:
             lost_a = False
         copies = []
-        for line, skew, lost in (("A", 0.0, lost_a), ("B", b_skew[0] + rng.random() * b_skew[1], lost_b)):
+        # Now and then B's copy leaves with A's, so their messages meet in one cycle.
+        b_at = b_skew[0] + rng.random() * b_skew[1]
+        together = rng.random() < 0.15
+        for line, skew, lost in (("A", 0.0, lost_a), ("B", b_at, lost_b)):
             if lost:
                 continue
             delay = SLOT_NS * rng.choice((1, 2)) if rng.random() < 0.1 else 0.0
             keep = rng.randint(1, msgs - 1) if msgs > 1 and rng.random() < 0.06 else None
-            copies.append(copy(line, base + skew + delay + rng.random() * 40, keep=keep))
+            jitter = rng.random() * 40
+            if together:
+                skew, delay, jitter = 0.0, 0.0, 0.0
+            copies.append(copy(line, base + skew + delay + jitter, keep=keep))
         if not tail:
             draw = rng.random()
             later = [at for limit, at in RECOVERY_NS if draw < limit]
@@ -154,6 +160,12 @@ def build_random(name, seed, skew=B_SKEW_NS, window=WINDOW):
         config["rings"][0] = {"size_log2": 12}
         result["stimulus_needs"] = {"feed": 0, "truncated": 1, "heartbeats": 1, "recovery": 1,
                                     "reordered": 1, "sessions": 2, "held": 1, "gaps": 1, "lost": 1}
+        # A draw must truncate a copy and send one of A and B together at least once.
+        copies = [item for entry in packets if entry.get("feed", 0) == 0 for item in entry["copies"]]
+        together = any(len({item["t"] for item in entry["copies"] if item["line"] in "AB"}) == 1
+                       and len(entry["copies"]) > 1 for entry in packets if entry.get("feed", 0) == 0)
+        if not any("truncate" in item for item in copies) or not together:
+            continue
         nominal = outcome(result, 1.0)
         if all(outcome(result, scale, shift) == nominal for scale, shift in VARIANTS):
             result["draw"] = attempt

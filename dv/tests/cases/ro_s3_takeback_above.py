@@ -1,0 +1,7 @@
+"""Takeback of a session whose E is above 2^31."""
+
+from ro_s3_takeback import build_takeback
+
+
+def build():
+    return build_takeback("ro_s3_takeback_above", 73, 3000000000)

@@ -100,9 +100,9 @@ the build; each is in the known issues below. The same holds for the random sequ
 
 The unit testbenches also build in Verilator with `make test SIMULATOR=verilator`, and a top-level scenario
 with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model` runs the Murphi
-models of the feed protocol and of the bank pipeline (Debian package `rumur`), and the proofs run by hand with
-SymbiYosys from `formal/` (`make formal-sequencer` for the sequencer); neither is part of CI. Synthesis runs
-with `make synth` and `make synth-units` (figures in `doc/synthesis.rst`).
+models of the feed protocol, the sequencer's coverage list and the bank pipeline (Debian package `rumur`), and
+the proofs run by hand with SymbiYosys from `formal/` (`make formal-sequencer` for the sequencer); neither is
+part of CI. Synthesis runs with `make synth` and `make synth-units` (figures in `doc/synthesis.rst`).
 
 ## Measured results
 
@@ -123,79 +123,64 @@ one cycle. Synthesis covers the slow corner only, without hold timing or layout.
 Each item is a test that fails, a target missed, a feature not yet built or a weakness found by a test or
 by reading the design.
 
-- The held index is built and used when a feed has a window and a timeout. Not yet built: no takeover follows
-  a truncated owner or a truncated head, so a live copy that has already received expected does not deliver
-  it at once and the numbers it carried are declared lost (`ro_takeover_truncated_owner`,
-  `ro_takeover_truncated_head`, and the known sequencer cases `takeover_*` and `exact_w8_takeover_*`).
-- An owner delivers through the range of the held head only (T4). When one run spans two held packets, the
-  owner delivers the second one's numbers with DELIVER, so they are joined twice, although each is still
-  delivered once (`ro_t4_two_held`, `t4_two_held_ranges`). Ended heads are passed beside an open owner only
-  while they are still arriving.
-- The message table decides each message by whether an entry carries it at that moment. The decision
-  approximates this from the held head and from a coverage answer taken at the packet's start, raised by
-  packets still open on other lines. A live copy past the head is therefore held even when another entry
-  carries that message, and its copy of those numbers is joined twice (`ro_m2_carried`,
-  `m2_past_head_entry_carries`). The prefix taken at the start is not lowered when the entry carrying it ends
-  truncated, so the live copy gets DUP there and the numbers end in a lost record without being joined.
-- The decision reads the held head's distance to expected from a register, which follows a new head at
-  once but is one cycle old after expected moves by a delivery, a heartbeat, a lost record or a release
-  without the look-ahead. The decision works around it for the cases the random tests found. A live copy
-  whose packet started before expected moved onto a head can still be judged against the old distance for
-  one cycle. Measuring it in the decision's own cycle misses the clock (`doc/synthesis.rst`).
-- The release step does not see the first part of the insert stage and stands in for it with the lowest key
-  admitted since the stage was last empty, taking those packets as still arriving, so a staged packet that
-  has already ended makes a window-full start a reorder drop (case 4) where case 3 applies. An owner that
-  expected passes in a start's own cycle still counts as open for that start. The REORDER pulse comes at
-  the first DROP verdict, not at the packet's start. A release can wait for the owner's END although
-  expected has passed the owner's last number.
-- The session flush does not cut a held packet of the old session that is still arriving, so the flush waits
-  for its END and releases the messages that arrived after the change (`ro_session_arriving`,
-  `flush_held_still_arriving`). A flush step that declares a hole takes about three cycles where the
-  specification allows one.
-- A hole's age is taken from the held packets that carried the highest number when they arrived, kept in a
-  list in number order. This is the earliest arrival above expected only when packet times rise with arrival
-  order (`ro_hole_age_falling`, `hole_age_falling_times`, `exact_w8_fall_*`).
+- The sequencer was rebuilt on the first-arrival rules, and not every test has run against it yet. Of the
+  top-level list, `tick_fast`, `refusal`, `ring_wrap`, `filter_threshold`, `filter_sampling`,
+  `snapshot_traffic`, `hist_two_lanes`, `hist_back_to_back`, `hist_peak_lane`, `csr_first_cycle`,
+  `ro_random_4` to `ro_random_7`, `ro_flush_window_full`,
+  `ro_reorder_drop_partway` and `ro_hole_age_flush` did not run against it, and of `TOP_KNOWN_FAIL` the
+  scenarios without a reason below did not run either. The random cases of `SEQ_RANDOM_KNOWN` that no item
+  below names fail on the same items and were not reduced further.
+- The sequencer pulses no SKEW for a lagging copy whose partner has left the history, so the counter is short
+  by those lookups (`ro_timeouts_zero`, `ro_timeouts_zero_handover`, `ro_t3_window1`, `ro_t3_window64`,
+  `ro_recovery_before_b`, `ro_quota_held`, `ro_random_2`, `ro_takeover_truncated_head`,
+  `ro_hole_age_falling`, and the sequencer cases
+  `s5_skew_lead20` and `window_full_below_held`). It keeps more than 16 starts in the skew history
+  (`s5_skew_lead8`), finds no partner in the old session during a drain (`s1_session_drain`), and pairs
+  starts of two sessions (`s3_takeback_*`).
+- STALE does not count a session fault of a packet or heartbeat (`session_fault`, `heartbeat_2_30_ahead`).
+- A REFUSED event does not open the first session (`refused_first_session`). A takeback restores the E saved
+  before the flush released the old head, so streamed numbers are declared lost again (`s3_takeback_*`). The
+  drain ends a cycle or more late, so an old-session start in the drain-end cycle is taken and a packet is
+  cut late (`drain_end_meets_old_start`, `drain_end_cuts_packet`).
+- A feed disable changes neither verdicts nor outcomes: messages after it are delivered and the ended and
+  arriving packets get no outcome (`s4_disable_enable`, `ro_feed_disable` with a cell leak).
+- A timeout declares a hole up to the mark when a packet above the hole started in the cycle before, so
+  numbers that packet then receives are declared lost (`loss_at_first_message`). When a window-full loss
+  meets a gap record that is due, the hole gets two gap records (`nowindow_timeouts_s1`,
+  `recover_only_w8_s1`, `race_w1_s2`, `race_w2_s1`). Records with an empty range still come out
+  (`race_w1_s1`).
+- A duplicate copy that starts while the release step passes from one head to the next can be delivered
+  although a held packet received its numbers, so the numbers are joined twice (`exact_w8_s1`,
+  `exact_w64_*`, `race_w1_*`, `race_w2_*`, `zero_w8_session_s3`, and `ro_m2_carried` where the bound checker
+  fires).
+- The top-level model takes a message's cycle from the beat that holds its last byte, and a port sends MSG
+  events after its admission answer, so where copies of one number meet within a few cycles the model can
+  pick the other copy. Fed with the ports' own event logs, the sequencer model gives the design's verdicts in
+  `ab_zero_skew_vlan`, `ro_b_overtakes_a` and `ro_takeover_truncated_owner`, which fail on this alone (their
+  skew histograms also differ, not yet explained). `ro_random_1`, `ro_random_2` and `ro_random_3` each have
+  one skew sample one unit above the model's, not yet reduced.
+- A packet cut by the drain end is streamed with the truncated flag, while the output stream table gives that
+  flag for the parser's truncation only (`ro_session_arriving`). The specification does not yet say which.
 - The sequencer proof (`make formal-sequencer`) fails. Its `bmc` task (every delivery and loss property)
   passes to depth 12, one step before the first release and gap record, its `cover` task reaches every cover
   by depth 21, and its `records` task fails at step 17 on `a_lost_shape`: a live message one above expected
   is delivered in the cycle after expected reached a held head, because the head's distance is read a cycle
   late, and the hole below it is recorded with an empty range. Figures are in `doc/verification.rst`
   (Sequencer proof).
-- The release step admits at most three starts past a full window that are each owed a released head. A
-  fourth such start is a reorder drop, a limit the specification does not give. A reorder drop that ends
-  with no message gets no record and is not counted in REORDER. The bound checker allows the index and the
-  insert stage to exceed the window by the owed starts, for a few cycles.
-- `known-seq_random` fails on all 23 of its cases with 516 errors in all: the `exact_w1_*`, `exact_w2_*`,
-  `exact_w8_s2/s3`, session, falling-time, span and takeover cases, and the directed T4, takeover, M2, flush
-  and hole-age cases. The `exact_*` cases differ from the model in verdicts, outcomes, the revealing line
-  and time of window-full losses, late-recovery counts and skew samples (no skew sample is taken for a copy
-  covered by a held entry of another line). Fourteen case files and two directed cases it held before,
-  the race cases among them, now pass and run in `test-seq_random`.
 - `atk_sequencer.v` keeps the configuration, the registers that the bound checker reads and the wiring of
   its units (617 lines of logic). The decision with the feed and line state it reads is in `atk_seq_feed.v`,
   the held index with its insert stages in `atk_seq_held.v`, the held-packet part of the decision in
   `atk_seq_decide_held.v` and the release step in `atk_seq_release.v`. `atk_seq_decide.v` (about 700 lines
   of logic) and `atk_sequencer.v` are still over the house limit of about 600.
-- With both timeouts zero (or a window of 0) holes are declared at once. Reading the design, the sequencer
-  can then declare one number lost at a handover when one line overtakes the owner inside the owner's
-  packet, although the overtaking copy carried it. `ro_timeouts_zero_handover` (a copy overtaking at a
-  packet boundary) passes, and the top-level model cannot express an overtake inside a packet.
-- The sequencer declares a heartbeat hole of 2^19 numbers or more at once because its distance registers are
-  20 bits (`ro_heartbeat_far`). The session-fault rule (a packet 2^31 or more ahead of expected) measures the
-  packet against expected two cycles before its decision. A window-full or quota loss does not wait for room
-  in the hole queue; an assertion checks that the queue never overflows and has not fired. The reorder-drop
-  queue (eight entries, three a cycle) has an overflow assertion, and the queue of releases and passes
-  (four entries) has none.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
   its output is disabled and its delivery list empty.
-- `ro_s4_disable_mid_write` disables a feed while a port holds a packet that has released no message and
-  while another packet's stream is stalled halfway, then enables it again as soon as STATUS.ABANDONING reads
-  0. No scenario disables a feed between a packet's first and last message (that path is covered only by
-  `ro_feed_disable`, which cuts off no packet), and the reference model handles abandoned packets only on
-  feeds with a reorder window and timeouts. The model's clearing time of ABANDONING (400 cycles after the cut
-  packet's last payload beat) is an estimate, not a figure the specification gives.
+- `ro_s4_disable_mid_write` disables a feed while a port holds a packet that has released no message and while
+  another packet's stream is stalled halfway, then enables it again as soon as STATUS.ABANDONING reads 0. No
+  scenario disables a feed between a packet's first and last message (that path is covered only by
+  `ro_feed_disable`, which cuts off no packet). The model's clearing time of ABANDONING (400 cycles after the
+  cut packet's last payload beat) is an estimate, not a figure the specification gives.
 - STATUS.ABANDONING clears when the lane has handed the last cell of the feed's last abandoned packet to its
   free queue. The cells reach the free list up to 4 x NUM_PORTS cycles later, so an admission right after the
   enable can still find them counted against the feed's quota.
@@ -233,13 +218,6 @@ by reading the design.
   `doc/synthesis.rst`. The held index and its stages make the large build 7.06 million cells, 1.08 million
   registers and 1,731,897 um2, 39 % more area than the third run, and the run needed about 17.7 GB of
   memory. The index's largest flop array is 2,560 bits (`doc/synthesis.rst`, "Held index").
-- The held index keeps keys relative to the session's first expected number in 32 bits and sorts them by
-  magnitude, so a session that runs more than 2^32 numbers past its start sorts wrongly (`ro_session_long`:
-  expected goes back and two packets are never streamed), and sessions of any length must work. The fix is
-  to rebase the keys: once the key of expected reaches 2^31 and no entry key is below it, bit 31 of every key
-  (the index's and the hole timer's) is cleared and 2^31 added to the base, in one cycle. It is not built.
-  The index also keeps only two sessions apart (old and new), which holds because a second session change
-  waits for the flush.
 - Planted faults (`make mutants`, table `dv/mutants/mutants.tsv`): of the 29 rows, 25 are killed and 4
   survive: M12 and M14 (buffer: reset values that are overwritten before use; M12 passed a bounded equivalence
   run of 13 cycles, M14 has only a written argument), M31 (buffer: the reset value of the bank time slot, not
@@ -252,10 +230,15 @@ by reading the design.
   with no packet abandoned, so the discard lists are not covered),
   and the sequencer proof at 8-bit numbers (`make formal-sequencer`, which fails as the item above says).
   The buffer's no-leak task was stopped at step 43 without a result. Line and branch coverage is not collected.
-- The Murphi feed-protocol model (`make model`, about two minutes) runs numbers 1 to 3 with windows of 1 and 2
-  and leaves out reordering inside one line, truncation on B and R, windows above 2, disable and enable, skew,
-  counters, backpressure and the at-once mode. The bank pipeline model finishes only at three keys and a single
-  time value, so it leaves out the window, the earlier-copy shift, eviction, the stash and relocation.
+- The Murphi models (`make model`, 2 min 39 s on a shared machine) check the redesigned sequencer's rules at
+  small size: the feed-protocol model with numbers 1 to 3, windows of 0, 1 and 2, an index of four entries, a
+  session change and a takeback, and the coverage-list model with numbers 1 to 4, two intervals and three
+  lines' cursors. They leave out packet times and ages, windows above 2, reordering inside one line, feed
+  disable, skew, counters and the queues' back-pressure. Two rules of the feed-protocol model differ from the
+  specification and wait for its decision: window slots are counted in waiting first numbers, and a packet
+  cut at the drain end sends its count-0 outcome at its END. The bank pipeline model finishes only at three
+  keys and a single time value, so it leaves out the window, the earlier-copy shift, eviction, the stash and
+  relocation.
 - `tb_bank` takes the timing of sweeps and the choice of the stash entry and way to relocate from the design;
   only the outcomes are checked against its model. The model of `tb_join` tracks keys but not where they sit,
   so it never covers eviction or aging.
