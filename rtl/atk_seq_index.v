@@ -15,12 +15,8 @@ module atk_seq_index #(
     input  wire                      draining,          // an old session is open
     input  wire                      init_valid,
     input  wire                      init_ctx,
-    input  wire [              32:0] init_key,
     input  wire                      expected_moved,
     input  wire [     `ATK_TQ_W-1:0] now_tq,
-    // received run at the expected number
-    input  wire [               1:0] covered,
-    input  wire [              65:0] first_hi,
     // packet starts, four cycles after the port
     input  wire [               2:0] pkt_valid,
     input  wire [               2:0] pkt_ctx,
@@ -51,12 +47,19 @@ module atk_seq_index #(
     output reg  [               1:0] loss_line,
     output reg  [     `ATK_TQ_W-1:0] loss_tq,
     input  wire                      loss_room,         // the records can take two holes
-    // a loss of the hole timer, taken in this cycle
-    input  wire                      timer_loss_valid,
-    input  wire [              32:0] timer_loss_to,
-    // run ends for the verdicts and the holes
-    output wire [              65:0] run_key,           // R + 1 of each context, as the last cycle left it
-    output reg  [               1:0] run_steady,        // R + 1 takes no step in this cycle
+    output reg  [              32:0] loss_run,          // R after the loss
+    // run ends
+    input  wire [              65:0] run_key,           // R + 1 of each context after the start stage's messages
+    input  wire [      DEPTH*33-1:0] entry_reach,       // end of the settled run from each first number
+    output wire [         DEPTH-1:0] entry_used,
+    output wire [         DEPTH-1:0] entry_ctx,
+    output reg  [      DEPTH*33-1:0] entry_key,
+    output wire [               2:0] insert_valid,
+    output wire [     3*ENTRY_W-1:0] insert_id,
+    output wire [               2:0] insert_ctx,
+    output reg  [               2:0] insert_covered,
+    output reg  [              98:0] insert_reach,
+    output reg  [               2:0] msg_settle,        // the message stage's message belongs to an entry
     output reg  [               1:0] arriving,          // a ready entry is still arriving
     // packet ends, four cycles after the port
     input  wire [               2:0] close_valid,
@@ -190,6 +193,7 @@ module atk_seq_index #(
   reg [GROUPS-1:0] group_above_valid_reg;
   reg [ENTRY_W-1:0] group_above_id_reg[0:GROUPS-1];
   reg [K_W-1:0] group_above_key_reg[0:GROUPS-1];
+  reg [STAMP_W-1:0] group_above_stamp_reg[0:GROUPS-1];
   reg [ENTRY_W-1:0] group_reveal_id_reg[0:GROUPS-1];
   reg [STAMP_W-1:0] group_reveal_stamp_reg[0:GROUPS-1];
   reg [GROUPS-1:0] group_pass_valid_reg;
@@ -235,60 +239,18 @@ module atk_seq_index #(
     for (line = 0; line < LINES; line = line + 1) msg_index_reg[line] <= msg_index[line*CNT_W+:CNT_W];
   end
 
-  // RUN ENDS
-  // R only grows. The list's first run drops out for a cycle when a release
-  // moves E, so the highest R + 1 seen is kept and the lower one ignored.
-  // Intervals of the list are never merged, so the run also steps over an
-  // entry whose messages reach R + 1, one entry a cycle.
-  reg [K_W-1:0] run_next[0:1];  // R + 1 of each context
-  reg [K_W-1:0] run_kept_reg[0:1];
+  // ENTRY VIEW
+  reg [K_W-1:0] reach[0:DEPTH-1];
 
-  always @(*) begin : run_ends
-    integer ctx;
+  assign entry_used = used_reg;
+  assign entry_ctx  = ctx_reg;
+
+  always @(*) begin : entry_view
     integer id;
-    reg [K_W-1:0] seen;
-    reg [K_W-1:0] base;
-    reg [DEPTH-1:0] hit;
-    reg [DEPTH-1:0] pick;
-    reg [K_W-1:0] step_to;
-    for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
-      seen = covered[ctx] ? first_hi[ctx*K_W+:K_W] + 1'b1 : expected_key[ctx*K_W+:K_W];
-      base = below_key(seen, run_kept_reg[ctx]) ? run_kept_reg[ctx] : seen;
-      for (id = 0; id < DEPTH; id = id + 1) begin
-        hit[id] = used_reg[id] && ctx_reg[id] == ctx[0] && !below_key(base, key_reg[id]) &&
-            !below_key(settled_reg[id], base);
-      end
-
-      // The lowest entry that holds R + 1 is taken, and a longer copy in the
-      // next cycle.
-      pick = hit & (~hit + 1'b1);
-      step_to = {K_W{1'b0}};
-      for (id = 0; id < DEPTH; id = id + 1) begin
-        if (pick[id]) step_to = step_to | settled_reg[id];
-      end
-      run_next[ctx] = hit != {DEPTH{1'b0}} ? step_to + 1'b1 : base;
+    for (id = 0; id < DEPTH; id = id + 1) begin
+      entry_key[id*K_W+:K_W] = key_reg[id];
+      reach[id] = entry_reach[id*K_W+:K_W];
     end
-  end
-
-  // A loss at a start or a refusal settles the numbers up to its end at
-  // once, while E waits for the run below them to be released.
-  always @(posedge clk) begin : run_kept
-    integer ctx;
-    for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
-      if (init_valid && init_ctx == ctx[0]) run_kept_reg[ctx] <= init_key;
-      else if (!feed_enable) run_kept_reg[ctx] <= expected_key[ctx*K_W+:K_W];
-      else if (loss_valid && front_ctx == ctx[0] && below_key(run_next[ctx], loss_to)) run_kept_reg[ctx] <= loss_to;
-      else if (timer_loss_valid && front_ctx == ctx[0] && below_key(run_next[ctx], timer_loss_to))
-        run_kept_reg[ctx] <= timer_loss_to;
-      else run_kept_reg[ctx] <= run_next[ctx];
-    end
-  end
-
-  assign run_key = {run_kept_reg[1], run_kept_reg[0]};
-
-  always @(*) begin : steady
-    integer ctx;
-    for (ctx = 0; ctx < 2; ctx = ctx + 1) run_steady[ctx] = run_next[ctx] == run_kept_reg[ctx];
   end
 
   // The sticky flag trails R by a cycle, so the starts also take the entries
@@ -298,7 +260,7 @@ module atk_seq_index #(
   always @(*) begin : ready_entries
     integer id;
     for (id = 0; id < DEPTH; id = id + 1) begin
-      ready_now[id] = ready_reg[id] || !below_key(run_next[ctx_reg[id]], key_reg[id]);
+      ready_now[id] = ready_reg[id] || !below_key(run_key[ctx_reg[id]*K_W+:K_W], key_reg[id]);
     end
   end
 
@@ -348,6 +310,12 @@ module atk_seq_index #(
   reg [K_W-1:0] window_loss_run;  // R after the loss
   reg [1:0] window_loss_line;
   reg [TQ_W-1:0] window_loss_tq;
+  reg quota_loss;
+  reg [K_W-1:0] quota_loss_to;
+  reg [K_W-1:0] quota_loss_run;
+  reg [1:0] quota_loss_line;
+  reg [TQ_W-1:0] quota_loss_tq;
+  wire above_fresh = used_reg[above_id_reg] && key_reg[above_id_reg] == above_key && !ready_now[above_id_reg];
 
   always @(*) begin : starts
     integer line;
@@ -369,8 +337,18 @@ module atk_seq_index #(
     reg lowest_ended;
     integer age;
     reg [ENTRY_W-1:0] recent;
-    reg [ENTRY_W-1:0] lowest_id;
+    reg lowest_unknown;
+    reg item_valid;
+    reg [1:0] item_line;
+    reg [TQ_W-1:0] item_tq;
+    reg [K_W-1:0] found_reach;
+    reg [K_W-1:0] lowest_reach;
     counted_new = 3'd0;
+    quota_loss = 1'b0;
+    quota_loss_to = {K_W{1'b0}};
+    quota_loss_run = {K_W{1'b0}};
+    quota_loss_line = 2'd0;
+    quota_loss_tq = {TQ_W{1'b0}};
     window_loss = 1'b0;
     window_loss_to = {K_W{1'b0}};
     window_loss_run = {K_W{1'b0}};
@@ -381,7 +359,7 @@ module atk_seq_index #(
       ctx = pkt_ctx[line];
       key = pkt_key[line*K_W+:K_W];
       expected = expected_key[ctx*K_W+:K_W];
-      run_end = run_next[ctx] - 1'b1;
+      run_end = run_key[ctx*K_W+:K_W] - 1'b1;
       if (window_loss && ctx == front_ctx && below_key(run_end, window_loss_run)) run_end = window_loss_run;
       last = key + {{(K_W - CNT_W) {1'b0}}, pkt_count[line*CNT_W+:CNT_W]} - 1'b1;
       duplicate[line] = pkt_valid[line] && !pkt_drop[line] && (pkt_far[line] || !below_key(run_end, last));
@@ -390,40 +368,72 @@ module atk_seq_index #(
       early = !below && below_key(run_end + 1'b1, key);
       copy = 1'b0;
       received = 1'b0;
+      found_reach = {K_W{1'b0}};
       for (id = 0; id < DEPTH; id = id + 1) begin
         if (used_reg[id] && ctx_reg[id] == ctx && key_reg[id] == key) copy = 1'b1;
-        if (used_reg[id] && ctx_reg[id] == ctx && !below_key(key, key_reg[id]) && !below_key(settled_reg[id], key))
+        if (used_reg[id] && ctx_reg[id] == ctx && !below_key(
+                key, key_reg[id]
+            ) && !below_key(
+                settled_reg[id], key
+            )) begin
           received = 1'b1;
+          found_reach = found_reach | reach[id];
+        end
       end
+      // Every entry holding the first number lies in one settled run.
+      insert_covered[line] = received;
+      insert_reach[line*K_W+:K_W] = received ? found_reach : key - 1'b1;
       start_settled[line] = pkt_far[line] || !below_key(run_end, key) || received;
       for (other = 0; other < line; other = other + 1) begin
         if (insert[other] && pkt_ctx[other] == ctx && pkt_key[other*K_W+:K_W] == key) copy = 1'b1;
       end
+      // The scan trails the entries, so its lowest entry may have become
+      // ready or left since. The lowest held entry is then not known.
       lowest_valid = above_valid && ctx == front_ctx;
+      lowest_unknown = lowest_valid && !above_fresh;
       lowest = above_key;
-      lowest_ended = ended_reg[above_id_reg] && used_reg[above_id_reg];
-      lowest_id = above_id_reg;
-      for (age = 0; age < RECENT; age = age + 1) begin
+      lowest_ended = (ended_reg[above_id_reg] || closing_ids[above_id_reg]) && used_reg[above_id_reg];
+      lowest_reach = reach[above_id_reg];
+      // The scan also misses the start times of the recent held entries,
+      // which a loss record carries when no older entry waits.
+      item_valid = 1'b0;
+      item_line = 2'd0;
+      item_tq = {TQ_W{1'b0}};
+      for (age = RECENT - 1; age >= 0; age = age - 1) begin
         for (other = 0; other < LINES; other = other + 1) begin
           recent = recent_id_reg[age][other];
+          if (recent_valid_reg[age][other] && used_reg[recent] && ctx_reg[recent] == ctx && !ready_now[recent] &&
+              !item_valid) begin
+            item_valid = 1'b1;
+            item_line = line_reg[recent];
+            item_tq = tq_reg[recent];
+          end
           if (recent_valid_reg[age][other] && used_reg[recent] && ctx_reg[recent] == ctx && !ready_now[recent] &&
               (!lowest_valid || below_key(
                   key_reg[recent], lowest
               ))) begin
             lowest_valid = 1'b1;
+            lowest_unknown = 1'b0;
             lowest = key_reg[recent];
-            lowest_ended = ended_reg[recent];
-            lowest_id = recent;
+            lowest_ended = ended_reg[recent] || closing_ids[recent];
+            lowest_reach = reach[recent];
           end
         end
       end
       for (other = 0; other < line; other = other + 1) begin
+        if (insert[other] && insert_held[other] && pkt_ctx[other] == ctx && !item_valid) begin
+          item_valid = 1'b1;
+          item_line = other[1:0];
+          item_tq = pkt_tq[other*TQ_W+:TQ_W];
+        end
         if (insert[other] && insert_held[other] && pkt_ctx[other] == ctx && (!lowest_valid || below_key(
                 pkt_key[other*K_W+:K_W], lowest
             ))) begin
           lowest_valid = 1'b1;
+          lowest_unknown = 1'b0;
           lowest = pkt_key[other*K_W+:K_W];
           lowest_ended = 1'b0;
+          lowest_reach = insert_reach[other*K_W+:K_W];
         end
       end
       full = {1'b0, slots_next} + {4'd0, counted_new} >= {1'b0, window};
@@ -442,23 +452,25 @@ module atk_seq_index #(
           window_loss = 1'b1;
           window_loss_to = key;
           window_loss_run = key - 1'b1;
-          window_loss_line = line[1:0];
-          window_loss_tq = pkt_tq[line*TQ_W+:TQ_W];
+          window_loss_line = above_valid || !item_valid ? line[1:0] : item_line;
+          window_loss_tq = above_valid || !item_valid ? pkt_tq[line*TQ_W+:TQ_W] : item_tq;
           insert_held[line] = 1'b0;
           insert_counted[line] = 1'b0;
+        end else if (lowest_unknown) begin
+          reorder_drop[line] = 1'b1;
         end else if (lowest_ended) begin
           // the lowest hole is lost, which frees the lowest held entry
           window_loss = 1'b1;
           window_loss_to = lowest;
-          // R also runs over what the lowest held entry received, and the
-          // packet is at the run when that reaches it.
-          window_loss_run = below_key(settled_reg[lowest_id], lowest) ? lowest - 1'b1 : settled_reg[lowest_id];
+          // R also runs over the settled run from the lowest held entry, and
+          // the packet is at the run when that reaches it.
+          window_loss_run = lowest_reach;
           if (!below_key(window_loss_run + 1'b1, key)) begin
             insert_held[line] = 1'b0;
             insert_counted[line] = 1'b0;
           end
-          window_loss_line = line[1:0];
-          window_loss_tq   = pkt_tq[line*TQ_W+:TQ_W];
+          window_loss_line = above_valid || !item_valid ? line[1:0] : item_line;
+          window_loss_tq   = above_valid || !item_valid ? pkt_tq[line*TQ_W+:TQ_W] : item_tq;
         end else begin
           reorder_drop[line] = 1'b1;
         end
@@ -469,7 +481,25 @@ module atk_seq_index #(
       start_valid[line] = pkt_valid[line];
       start_drop[line]  = pkt_drop[line] || reorder_drop[line];
       start_held[line]  = insert_held[line];
+
+      // quota refusal
+      if (ref_valid[line] && !ref_drop[line] && ref_ctx[line] == front_ctx && !draining && !window_loss && !quota_loss &&
+          lowest_valid && !lowest_unknown && loss_room && !open_now[ctx]) begin
+        quota_loss = 1'b1;
+        quota_loss_to = lowest;
+        quota_loss_run = lowest_reach;
+        quota_loss_line = line[1:0];
+        quota_loss_tq = pkt_tq[line*TQ_W+:TQ_W];
+      end
     end
+  end
+
+  // Messages settle numbers of the entry open on their line, or of the
+  // entry that their packet's start takes in this cycle.
+  always @(*) begin : settles
+    integer line;
+    for (line = 0; line < LINES; line = line + 1)
+    msg_settle[line] = pkt_valid[line] ? insert[line] : line_open_reg[line];
   end
 
   always @(posedge clk) begin : recent_inserts  // held inserts of the last three cycles
@@ -485,27 +515,17 @@ module atk_seq_index #(
     end
   end
 
-  // QUOTA REFUSALS
-  // A refusal of the front context with held entries declares the lowest
-  // hole lost.
+  // LOSSES
+  // A start at a full window and a quota refusal each declare the numbers
+  // from R + 1, at most one of them a cycle.
   always @(*) begin : losses
-    integer line;
-    loss_valid = window_loss;
-    loss_from = run_next[front_ctx];
-    loss_to = window_loss_to;
-    loss_reason = `ATK_LR_WINDOW;
-    loss_line = window_loss_line;
-    loss_tq = window_loss_tq;
-    for (line = LINES - 1; line >= 0; line = line - 1) begin
-      if (!window_loss && ref_valid[line] && !ref_drop[line] && ref_ctx[line] == front_ctx && !draining &&
-          above_valid && loss_room && !ready_open[front_ctx]) begin
-        loss_valid = 1'b1;
-        loss_to = above_key;
-        loss_reason = `ATK_LR_QUOTA;
-        loss_line = line[1:0];
-        loss_tq = pkt_tq[line*TQ_W+:TQ_W];
-      end
-    end
+    loss_valid = window_loss || quota_loss;
+    loss_from = run_key[front_ctx*K_W+:K_W];
+    loss_to = window_loss ? window_loss_to : quota_loss_to;
+    loss_run = window_loss ? window_loss_run : quota_loss_run;
+    loss_reason = window_loss ? `ATK_LR_WINDOW : `ATK_LR_QUOTA;
+    loss_line = window_loss ? window_loss_line : quota_loss_line;
+    loss_tq = window_loss ? window_loss_tq : quota_loss_tq;
   end
 
   // ENDS
@@ -530,6 +550,10 @@ module atk_seq_index #(
   end
 
   // ENTRY UPDATE
+  assign insert_valid = insert;
+  assign insert_ctx   = pkt_ctx;
+  assign insert_id    = {pick_id[2], pick_id[1], pick_id[0]};
+
   wire changed = |(close_valid & line_open_reg) || remove_valid || |insert;
 
   always @(posedge clk) begin : entries
@@ -544,7 +568,7 @@ module atk_seq_index #(
     for (id = 0; id < DEPTH; id = id + 1) begin
       ctx = ctx_reg[id];
       if (!below_key(expected_key[ctx*K_W+:K_W], key_reg[id])) reached_reg[id] <= 1'b1;
-      if (!below_key(run_next[ctx], key_reg[id])) ready_reg[id] <= 1'b1;
+      if (ready_now[id]) ready_reg[id] <= 1'b1;
       if (below_key(last_reg[id], expected_key[ctx*K_W+:K_W])) passed_reg[id] <= 1'b1;
     end
 
@@ -667,6 +691,7 @@ module atk_seq_index #(
     reg above_v;
     reg [ENTRY_W-1:0] above_i;
     reg [K_W-1:0] above_k;
+    reg [STAMP_W-1:0] above_s;
     reg [ENTRY_W-1:0] reveal_i;
     reg [STAMP_W-1:0] reveal_s;
     reg pass_v;
@@ -679,6 +704,7 @@ module atk_seq_index #(
       above_v  = 1'b0;
       above_i  = {ENTRY_W{1'b0}};
       above_k  = {K_W{1'b0}};
+      above_s  = {STAMP_W{1'b0}};
       reveal_i = {ENTRY_W{1'b0}};
       reveal_s = {STAMP_W{1'b0}};
       pass_v   = 1'b0;
@@ -694,9 +720,15 @@ module atk_seq_index #(
             head_s = stamp_reg[id];
           end
           if (front && !ready_reg[id]) begin
-            if (!above_v || below_key(key_reg[id], above_k)) begin
+            // copies in start order
+            if (!above_v || below_key(
+                    key_reg[id], above_k
+                ) || key_reg[id] == above_k && older(
+                    stamp_reg[id], above_s
+                )) begin
               above_i = id[ENTRY_W-1:0];
               above_k = key_reg[id];
+              above_s = stamp_reg[id];
             end
             if (!above_v || older(stamp_reg[id], reveal_s)) begin
               reveal_i = id[ENTRY_W-1:0];
@@ -717,6 +749,7 @@ module atk_seq_index #(
       group_above_valid_reg[group] <= above_v;
       group_above_id_reg[group] <= above_i;
       group_above_key_reg[group] <= above_k;
+      group_above_stamp_reg[group] <= above_s;
       group_reveal_id_reg[group] <= reveal_i;
       group_reveal_stamp_reg[group] <= reveal_s;
       group_pass_valid_reg[group] <= pass_v;
@@ -733,6 +766,7 @@ module atk_seq_index #(
     reg above_v;
     reg [ENTRY_W-1:0] above_i;
     reg [K_W-1:0] above_k;
+    reg [STAMP_W-1:0] above_s;
     reg [ENTRY_W-1:0] reveal_i;
     reg [STAMP_W-1:0] reveal_s;
     reg pass_v;
@@ -744,6 +778,7 @@ module atk_seq_index #(
     above_v  = 1'b0;
     above_i  = {ENTRY_W{1'b0}};
     above_k  = {K_W{1'b0}};
+    above_s  = {STAMP_W{1'b0}};
     reveal_i = {ENTRY_W{1'b0}};
     reveal_s = {STAMP_W{1'b0}};
     pass_v   = 1'b0;
@@ -756,9 +791,14 @@ module atk_seq_index #(
         head_s = group_head_stamp_reg[group];
       end
       if (group_above_valid_reg[group]) begin
-        if (!above_v || below_key(group_above_key_reg[group], above_k)) begin
+        if (!above_v || below_key(
+                group_above_key_reg[group], above_k
+            ) || group_above_key_reg[group] == above_k && older(
+                group_above_stamp_reg[group], above_s
+            )) begin
           above_i = group_above_id_reg[group];
           above_k = group_above_key_reg[group];
+          above_s = group_above_stamp_reg[group];
         end
         if (!above_v || older(group_reveal_stamp_reg[group], reveal_s)) begin
           reveal_i = group_reveal_id_reg[group];

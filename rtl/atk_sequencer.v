@@ -179,7 +179,10 @@ module atk_sequencer #(
   wire [2*SLOT_W-1:0] first_slot;
   wire [65:0] first_lo;
   wire [65:0] first_hi;
+  // The run ends are kept by the run unit from the messages themselves.
+  // verilator lint_off UNUSEDSIGNAL
   wire [1:0] covered;
+  // verilator lint_on UNUSEDSIGNAL
   wire [LINES*SLOT_W-1:0] walk_from;
   wire [LINES-1:0] after_valid;
   wire [LINES*SLOT_W-1:0] after_slot;
@@ -294,8 +297,20 @@ module atk_sequencer #(
   wire timer_loss_valid;
   wire [K_W-1:0] timer_loss_from;
   wire [K_W-1:0] timer_loss_to;
+  wire [K_W-1:0] start_loss_run;
   wire [65:0] run_key;
   wire [1:0] run_steady;
+  wire [65:0] lost_key;
+  wire [INDEX_DEPTH-1:0] entry_used;
+  wire [INDEX_DEPTH-1:0] entry_ctx;
+  wire [INDEX_DEPTH*K_W-1:0] entry_key;
+  wire [INDEX_DEPTH*K_W-1:0] entry_reach;
+  wire [LINES-1:0] insert_valid;
+  wire [LINES*ENTRY_W-1:0] insert_id;
+  wire [LINES-1:0] insert_ctx;
+  wire [LINES-1:0] insert_covered;
+  wire [LINES*K_W-1:0] insert_reach;
+  wire [LINES-1:0] msg_settle;
   wire [1:0] arriving;
   wire [LINES-1:0] close_valid;
   wire [LINES-1:0] close_slot_valid;
@@ -426,11 +441,8 @@ module atk_sequencer #(
       .draining        (old_open),
       .init_valid      (init_valid),
       .init_ctx        (init_ctx),
-      .init_key        (init_key),
       .expected_moved  (moved),
       .now_tq          (st_now),
-      .covered         (covered),
-      .first_hi        (first_hi),
       .pkt_valid       (st_pkt_valid),
       .pkt_ctx         (st_ctx),
       .pkt_drop        (st_drop),
@@ -458,10 +470,18 @@ module atk_sequencer #(
       .loss_line       (start_loss_line),
       .loss_tq         (start_loss_tq),
       .loss_room       (start_loss_room),
-      .timer_loss_valid(timer_loss_valid),
-      .timer_loss_to   (timer_loss_to),
+      .loss_run        (start_loss_run),
       .run_key         (run_key),
-      .run_steady      (run_steady),
+      .entry_reach     (entry_reach),
+      .entry_used      (entry_used),
+      .entry_ctx       (entry_ctx),
+      .entry_key       (entry_key),
+      .insert_valid    (insert_valid),
+      .insert_id       (insert_id),
+      .insert_ctx      (insert_ctx),
+      .insert_covered  (insert_covered),
+      .insert_reach    (insert_reach),
+      .msg_settle      (msg_settle),
       .arriving        (arriving),
       .close_valid     (close_valid_reg),
       .close_trunc     (end_trunc_reg[1]),
@@ -509,6 +529,41 @@ module atk_sequencer #(
       .held_count      (held_count)
   );
 
+  // RUN ENDS
+  atk_seq_run #(
+      .DEPTH  (INDEX_DEPTH),
+      .ENTRY_W(ENTRY_W)
+  ) u_run (
+      .clk             (clk),
+      .rst             (rst),
+      .feed_enable     (feed_enable),
+      .expected_key    (expected_key),
+      .front_ctx       (front_ctx),
+      .init_valid      (init_valid),
+      .init_ctx        (init_ctx),
+      .init_key        (init_key),
+      .entry_used      (entry_used),
+      .entry_ctx       (entry_ctx),
+      .entry_key       (entry_key),
+      .entry_reach     (entry_reach),
+      .insert_valid    (insert_valid),
+      .insert_id       (insert_id),
+      .insert_ctx      (insert_ctx),
+      .insert_covered  (insert_covered),
+      .insert_reach    (insert_reach),
+      .msg_valid       (msg_valid & ~msg_drop),
+      .msg_ctx         (msg_ctx),
+      .msg_key         (msg_key),
+      .msg_settle      (msg_settle),
+      .loss_valid      (start_loss_valid),
+      .loss_run        (start_loss_run),
+      .timer_loss_valid(timer_loss_valid),
+      .timer_loss_to   (timer_loss_to),
+      .run_key         (run_key),
+      .run_steady      (run_steady),
+      .lost_key        (lost_key)
+  );
+
   // VERDICTS
   wire [1:0] cnt_delivered;
   wire [1:0] cnt_duplicate;
@@ -539,7 +594,7 @@ module atk_sequencer #(
       .found_ctx       (found_ctx),
       .found_key       (found_key),
       .expected_key    (expected_key),
-      .run_key         (run_key),
+      .run_key         (lost_key),
       .first_valid     (first_valid),
       .first_slot      (first_slot),
       .first_lo        (first_lo),
