@@ -57,15 +57,7 @@ endif
 SEQ_RANDOM_GEN   = $(PYTHON) dv/sequencer/gen_seq_random.py
 # The cases below fail against the first-arrival sequencer for the reasons in the README's known issues, and
 # leave this list as they pass.
-SEQ_RANDOM_KNOWN ?= exact_w1_s1 exact_w1_s2 exact_w1_s3 exact_w2_s1 exact_w2_s2 exact_w2_s3 exact_w8_s2 \
-                    exact_w8_s3 exact_w8_session_s1 exact_w8_session_s2 exact_w2_session_s3 exact_w8_fall_s1 \
-                    exact_w8_fall_s2 exact_w8_span_s1 exact_w8_span_s2 exact_w8_takeover_s1 \
-                    exact_w8_takeover_s2 exact_w8_s1 exact_w64_s1 exact_w64_s2 exact_w64_s3 recover_only_w8_s1 \
-                    race_w1_s1 race_w1_s2 race_w2_s1 race_w2_s2 zero_w8_session_s3 nowindow_timeouts_s1 \
-                    heartbeat_2_30_ahead loss_at_first_message window_full_below_held session_fault \
-                    refused_first_session s1_session_drain s3_takeback_above_2_31 s3_takeback_below_2_31 \
-                    drain_end_meets_old_start drain_end_cuts_packet s4_disable_enable s5_skew_lead8 \
-                    s5_skew_lead20
+SEQ_RANDOM_KNOWN ?= race_w1_s2 drain_end_cuts_packet s4_disable_enable
 SEQ_RANDOM_ONLY  ?=
 UNIT_ARGS_seq_random = $(SEQ_RANDOM_ARGS)
 
