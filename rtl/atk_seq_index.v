@@ -17,6 +17,9 @@ module atk_seq_index #(
     input  wire                      init_ctx,
     input  wire                      expected_moved,
     input  wire [     `ATK_TQ_W-1:0] now_tq,
+    // packet starts, three cycles after the port for the searches
+    input  wire [               2:0] ahead_ctx,
+    input  wire [              98:0] ahead_key,
     // packet starts, four cycles after the port
     input  wire [               2:0] pkt_valid,
     input  wire [               2:0] pkt_ctx,
@@ -50,6 +53,7 @@ module atk_seq_index #(
     output reg  [              32:0] loss_run,          // R after the loss
     // run ends
     input  wire [              65:0] run_key,           // R + 1 of each context after the start stage's messages
+    input  wire [              65:0] run_next_key,      // R + 1 of the next cycle
     input  wire [      DEPTH*33-1:0] entry_reach,       // end of the settled run from each first number
     output wire [         DEPTH-1:0] entry_used,
     output wire [         DEPTH-1:0] entry_ctx,
@@ -253,16 +257,9 @@ module atk_seq_index #(
     end
   end
 
-  // The sticky flag trails R by a cycle, so the starts also take the entries
-  // that R + 1 reaches now.
-  reg [DEPTH-1:0] ready_now;
-
-  always @(*) begin : ready_entries
-    integer id;
-    for (id = 0; id < DEPTH; id = id + 1) begin
-      ready_now[id] = ready_reg[id] || !below_key(run_key[ctx_reg[id]*K_W+:K_W], key_reg[id]);
-    end
-  end
+  // The sticky flag is set from R + 1 of the next cycle, so it is exact in
+  // the start cycle without a compare there.
+  wire [DEPTH-1:0] ready_now = ready_reg;
 
   // READY ENTRIES STILL ARRIVING
   // Ends of this cycle act before its starts.
@@ -293,6 +290,40 @@ module atk_seq_index #(
 
   reg [LINES-1:0] recent_valid_reg[0:RECENT-1];
   reg [ENTRY_W-1:0] recent_id_reg[0:RECENT-1][0:LINES-1];
+
+  // SEARCH AHEAD
+  // The copy and received searches of a start run a cycle ahead on the
+  // table as it was then. The start cycle drops entries inserted since and
+  // adds the inserts and messages of that cycle.
+  reg [DEPTH-1:0] copy_hit_reg[0:LINES-1];
+  reg [DEPTH-1:0] range_hit_reg[0:LINES-1];
+  reg [DEPTH-1:0] inserted_reg;
+  reg [LINES-1:0] last_insert_reg;
+  reg [LINES-1:0] last_ctx_reg;
+  reg [K_W-1:0] last_key_reg[0:LINES-1];
+  reg [LINES-1:0] last_settle_reg;
+  reg [LINES-1:0] last_msg_ctx_reg;
+  reg [K_W-1:0] last_msg_key_reg[0:LINES-1];
+  reg [ENTRY_W-1:0] last_msg_entry_reg[0:LINES-1];
+
+  always @(posedge clk) begin : search_ahead
+    integer line;
+    integer id;
+    reg ctx;
+    reg [K_W-1:0] key;
+    for (line = 0; line < LINES; line = line + 1) begin
+      ctx = ahead_ctx[line];
+      key = ahead_key[line*K_W+:K_W];
+      for (id = 0; id < DEPTH; id = id + 1) begin
+        copy_hit_reg[line][id] <= used_reg[id] && ctx_reg[id] == ctx && key_reg[id] == key;
+        range_hit_reg[line][id] <= used_reg[id] && ctx_reg[id] == ctx && !below_key(
+            key, key_reg[id]
+        ) && !below_key(
+            settled_reg[id], key
+        );
+      end
+    end
+  end
 
   // START DECISIONS
   // Starts are taken in line order. A start at or below the expected number,
@@ -366,18 +397,20 @@ module atk_seq_index #(
       late_recovery[line] = duplicate[line] && line[1:0] == `ATK_LINE_R;
       below = pkt_far[line] || !below_key(expected, key);
       early = !below && below_key(run_end + 1'b1, key);
-      copy = 1'b0;
+      copy = |(copy_hit_reg[line] & used_reg & ~inserted_reg);
       received = 1'b0;
       found_reach = {K_W{1'b0}};
       for (id = 0; id < DEPTH; id = id + 1) begin
-        if (used_reg[id] && ctx_reg[id] == ctx && key_reg[id] == key) copy = 1'b1;
-        if (used_reg[id] && ctx_reg[id] == ctx && !below_key(
-                key, key_reg[id]
-            ) && !below_key(
-                settled_reg[id], key
-            )) begin
+        if (range_hit_reg[line][id] && used_reg[id] && !inserted_reg[id]) begin
           received = 1'b1;
           found_reach = found_reach | reach[id];
+        end
+      end
+      for (other = 0; other < LINES; other = other + 1) begin
+        if (last_insert_reg[other] && last_ctx_reg[other] == ctx && last_key_reg[other] == key) copy = 1'b1;
+        if (last_settle_reg[other] && last_msg_ctx_reg[other] == ctx && last_msg_key_reg[other] == key) begin
+          received = 1'b1;
+          found_reach = found_reach | reach[last_msg_entry_reg[other]];
         end
       end
       // Every entry holding the first number lies in one settled run.
@@ -502,6 +535,22 @@ module atk_seq_index #(
     msg_settle[line] = pkt_valid[line] ? insert[line] : line_open_reg[line];
   end
 
+  always @(posedge clk) begin : last_changes
+    integer line;
+    inserted_reg <= {DEPTH{1'b0}};
+    for (line = 0; line < LINES; line = line + 1) begin
+      if (insert[line]) inserted_reg[pick_id[line]] <= 1'b1;
+      last_insert_reg[line] <= !rst && insert[line];
+      last_ctx_reg[line] <= pkt_ctx[line];
+      last_key_reg[line] <= pkt_key[line*K_W+:K_W];
+      last_settle_reg[line] <= !rst && msg_valid_reg[line] && msg_settle[line];
+      last_msg_ctx_reg[line] <= pkt_valid[line] ? pkt_ctx[line] : ctx_reg[line_entry_reg[line]];
+      last_msg_key_reg[line] <= (pkt_valid[line] ? pkt_key[line*K_W+:K_W] : key_reg[line_entry_reg[line]]) +
+          {{(K_W - CNT_W) {1'b0}}, msg_index_reg[line]};
+      last_msg_entry_reg[line] <= pkt_valid[line] ? pick_id[line] : line_entry_reg[line];
+    end
+  end
+
   always @(posedge clk) begin : recent_inserts  // held inserts of the last three cycles
     integer age;
     integer line;
@@ -568,7 +617,7 @@ module atk_seq_index #(
     for (id = 0; id < DEPTH; id = id + 1) begin
       ctx = ctx_reg[id];
       if (!below_key(expected_key[ctx*K_W+:K_W], key_reg[id])) reached_reg[id] <= 1'b1;
-      if (ready_now[id]) ready_reg[id] <= 1'b1;
+      if (!below_key(run_next_key[ctx*K_W+:K_W], key_reg[id])) ready_reg[id] <= 1'b1;
       if (below_key(last_reg[id], expected_key[ctx*K_W+:K_W])) passed_reg[id] <= 1'b1;
     end
 
@@ -610,7 +659,9 @@ module atk_seq_index #(
         counted_reg[entry] <= insert_counted[line];
         trunc_reg[entry] <= 1'b0;
         reached_reg[entry] <= insert_reached[line];
-        ready_reg[entry] <= !insert_held[line];
+        ready_reg[entry] <= !insert_held[line] || !below_key(
+            run_next_key[pkt_ctx[line]*K_W+:K_W], pkt_key[line*K_W+:K_W]
+        );
         passed_reg[entry] <= 1'b0;
         slot_valid_reg[entry] <= 1'b0;
         stamp_reg[entry] <= stamp;

@@ -36,6 +36,7 @@ module atk_seq_run #(
     input  wire [         32:0] timer_loss_to,
     // R + 1 of each context
     output wire [         65:0] run_key,           // after the messages of the start stage
+    output wire [         65:0] run_next_key,      // of the next cycle
     output reg  [          1:0] run_steady,        // R + 1 takes no step in this cycle
     output reg  [         65:0] lost_key           // with the loss of this cycle, for the verdicts
 );
@@ -253,6 +254,7 @@ module atk_seq_run #(
   end
 
   assign run_key = {run_reg[1], run_reg[0]};
+  assign run_next_key = {run_next[1], run_next[0]};
 
   always @(*) begin : outputs
     integer ctx;

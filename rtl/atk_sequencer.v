@@ -299,6 +299,7 @@ module atk_sequencer #(
   wire [K_W-1:0] timer_loss_to;
   wire [K_W-1:0] start_loss_run;
   wire [65:0] run_key;
+  wire [65:0] run_next_key;
   wire [1:0] run_steady;
   wire [65:0] lost_key;
   wire [INDEX_DEPTH-1:0] entry_used;
@@ -398,6 +399,9 @@ module atk_sequencer #(
   wire [LINES*TQ_W-1:0] st_tq;
   wire [LINES*64-1:0] st_first;
   wire [TQ_W-1:0] st_now;  // block time of the session stage
+  // context and first number of the starts a cycle ahead, for the index searches
+  wire [LINES-1:0] ahead_ctx = stage_reg[0][STAGE_W-1-3*LINES-:LINES];
+  wire [LINES*K_W-1:0] ahead_key = stage_reg[0][STAGE_W-1-6*LINES-:LINES*K_W];
 
   assign {
     st_pkt_valid, st_hb_valid, st_ref_valid, st_ctx, st_drop, st_far, st_key, st_count, st_cell, st_tq, st_first,
@@ -443,6 +447,8 @@ module atk_sequencer #(
       .init_ctx        (init_ctx),
       .expected_moved  (moved),
       .now_tq          (st_now),
+      .ahead_ctx       (ahead_ctx),
+      .ahead_key       (ahead_key),
       .pkt_valid       (st_pkt_valid),
       .pkt_ctx         (st_ctx),
       .pkt_drop        (st_drop),
@@ -472,6 +478,7 @@ module atk_sequencer #(
       .loss_room       (start_loss_room),
       .loss_run        (start_loss_run),
       .run_key         (run_key),
+      .run_next_key    (run_next_key),
       .entry_reach     (entry_reach),
       .entry_used      (entry_used),
       .entry_ctx       (entry_ctx),
@@ -560,6 +567,7 @@ module atk_sequencer #(
       .timer_loss_valid(timer_loss_valid),
       .timer_loss_to   (timer_loss_to),
       .run_key         (run_key),
+      .run_next_key    (run_next_key),
       .run_steady      (run_steady),
       .lost_key        (lost_key)
   );
