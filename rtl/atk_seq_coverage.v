@@ -394,6 +394,17 @@ module atk_seq_coverage #(
             if (grow_valid[line] && grow_slot[line*SLOT_W+:SLOT_W] == link_reg[target])
               first_hi[slot*K_W+:K_W] <= grow_hi[line*K_W+:K_W];
           end
+          // An interval made after it in this cycle is not linked yet and
+          // becomes the first one, or it would drop out of the list.
+          for (line = 0; line < LINES; line = line + 1) begin
+            if (make_valid[line] && make_ctx[line] == slot[0] && !make_after_head[line] &&
+                make_after[line*SLOT_W+:SLOT_W] == target) begin
+              first_valid[slot] <= 1'b1;
+              first_slot[slot*SLOT_W+:SLOT_W] <= spare_slot[line*SLOT_W+:SLOT_W];
+              first_lo[slot*K_W+:K_W] <= make_key[line*K_W+:K_W];
+              first_hi[slot*K_W+:K_W] <= make_key[line*K_W+:K_W];
+            end
+          end
         end
         for (line = 0; line < LINES; line = line + 1) begin
           if (grow_valid[line] && first_valid[slot] &&
