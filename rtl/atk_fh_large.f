@@ -31,6 +31,7 @@ rtl/atk_ring_dma_axi.v
 rtl/atk_rr_arb.v
 rtl/atk_seq_lines.v
 rtl/atk_seq_session.v
+rtl/atk_seq_free_pick.v
 rtl/atk_seq_coverage.v
 rtl/atk_seq_verdicts.v
 rtl/atk_seq_index.v

@@ -103,6 +103,8 @@ module atk_seq_coverage #(
       first_hi[65:33], expected_key[65:33]
   );
 
+  wire [65:0] expected_less = {expected_key[65:33] - 1'b1, expected_key[32:0] - 1'b1};  // E - 1
+
   // READS
   always @(*) begin : walk_reads
     integer line;
@@ -232,26 +234,18 @@ module atk_seq_coverage #(
   // SPARES
   // Each line keeps one free slot reserved, so a new interval never waits
   // for an allocation.
-  reg [SLOT_W-1:0] pick_slot  [0:LINES-1];
-  reg [ LINES-1:0] pick_valid;
+  wire [LINES-1:0] pick_valid;
+  wire [LINES*SLOT_W-1:0] pick_slot;
 
-  always @(*) begin : picks
-    integer line;
-    integer slot;
-    reg [DEPTH-1:0] free;
-    free = ~used_reg;
-    for (line = 0; line < LINES; line = line + 1) begin
-      pick_valid[line] = 1'b0;
-      pick_slot[line]  = {SLOT_W{1'b0}};
-      for (slot = DEPTH - 1; slot >= 0; slot = slot - 1) begin
-        if (free[slot]) begin
-          pick_valid[line] = 1'b1;
-          pick_slot[line]  = slot[SLOT_W-1:0];
-        end
-      end
-      if (pick_valid[line]) free[pick_slot[line]] = 1'b0;
-    end
-  end
+  atk_seq_free_pick #(
+      .DEPTH(DEPTH),
+      .ID_W (SLOT_W),
+      .PICKS(LINES)
+  ) u_pick (
+      .free      (~used_reg),
+      .pick_valid(pick_valid),
+      .pick_id   (pick_slot)
+  );
 
   assign full = ~&spare_valid;
 
@@ -269,19 +263,61 @@ module atk_seq_coverage #(
     if (first_valid[1]) referenced[first_slot[2*SLOT_W-1:SLOT_W]] = 1'b1;
   end
 
-  // RELEASE
+  // RELEASE AND LOSS READS
+  // A release or a loss moves the first interval of one context a cycle, so
+  // both contexts share these reads.
+  reg [SLOT_W-1:0] release_next;
+  reg [K_W-1:0] release_hi;
+  reg [K_W-1:0] release_next_lo;
+  reg [K_W-1:0] release_next_hi;
   reg release_grown;
+  reg [SLOT_W-1:0] loss_first;
+  reg [K_W-1:0] loss_first_end;  // first interval's end plus one
+  reg loss_next_valid;
+  reg [SLOT_W-1:0] loss_next;
+  reg [K_W-1:0] loss_next_lo;
+  reg [K_W-1:0] loss_next_hi;
 
-  always @(*) begin : release_ends
+  always @(*) begin : moves
     integer line;
+    release_next = link_reg[release_slot];
+    release_hi = hi_reg[release_slot];
+    release_next_lo = lo_reg[release_next];
+    release_next_hi = hi_reg[release_next];
     release_grown = 1'b0;
+    loss_first = first_slot[loss_ctx*SLOT_W+:SLOT_W];
+    loss_first_end = first_hi[loss_ctx*K_W+:K_W] + 1'b1;
+    loss_next_valid = link_valid_reg[loss_first];
+    loss_next = link_reg[loss_first];
+    loss_next_lo = lo_reg[loss_next];
+    loss_next_hi = hi_reg[loss_next];
     for (line = 0; line < LINES; line = line + 1) begin
-      if (grow_valid[line] && grow_slot[line*SLOT_W+:SLOT_W] == release_slot) release_grown = 1'b1;
+      if (grow_valid[line] && grow_slot[line*SLOT_W+:SLOT_W] == release_slot) begin
+        release_grown = 1'b1;
+        release_hi = grow_hi[line*K_W+:K_W];
+      end
+      if (grow_valid[line] && grow_slot[line*SLOT_W+:SLOT_W] == release_next)
+        release_next_hi = grow_hi[line*K_W+:K_W];
+      if (grow_valid[line] && grow_slot[line*SLOT_W+:SLOT_W] == loss_next)
+        loss_next_hi = grow_hi[line*K_W+:K_W];
+    end
+
+    // An interval made after the first one in this cycle is not linked yet
+    // and follows it, or it would drop out of the list.
+    for (line = 0; line < LINES; line = line + 1) begin
+      if (make_valid[line] && make_ctx[line] == loss_ctx && !make_after_head[line] &&
+          make_after[line*SLOT_W+:SLOT_W] == loss_first) begin
+        loss_next_valid = 1'b1;
+        loss_next = spare_slot[line*SLOT_W+:SLOT_W];
+        loss_next_lo = make_key[line*K_W+:K_W];
+        loss_next_hi = make_key[line*K_W+:K_W];
+      end
     end
   end
 
   wire release_touch = link_valid_reg[release_slot] && !release_grown &&
-      succ_lo_reg[release_slot] == release_to && hi_reg[release_slot] + 1'b1 == release_to;
+      release_next_lo == release_to && release_hi + 1'b1 == release_to;
+  wire loss_empties = loss_valid && first_valid[loss_ctx] && below_key(loss_first_end, loss_to);
 
   // TABLE UPDATE
   always @(posedge clk) begin : table_update
@@ -321,9 +357,7 @@ module atk_seq_coverage #(
     // dead intervals
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin
       ctx = ctx_reg[slot];
-      dead_reg[slot] <= listed_reg[slot] && below_key(
-          hi_reg[slot] + 1'b1, expected_key[ctx*K_W+:K_W]
-      );
+      dead_reg[slot] <= listed_reg[slot] && below_key(hi_reg[slot], expected_less[ctx*K_W+:K_W]);
     end
 
     // slot ownership
@@ -340,7 +374,7 @@ module atk_seq_coverage #(
         for (line = 0; line < LINES; line = line + 1) begin
           if (make_valid[line] && spare_slot[line*SLOT_W+:SLOT_W] == slot[SLOT_W-1:0])
             listed_reg[slot] <= 1'b1;
-          if ((!spare_valid[line] || make_valid[line]) && pick_valid[line] && pick_slot[line] == slot[SLOT_W-1:0])
+          if ((!spare_valid[line] || make_valid[line]) && pick_valid[line] && pick_slot[line*SLOT_W+:SLOT_W] == slot[SLOT_W-1:0])
             used_reg[slot] <= 1'b1;
         end
       end
@@ -351,7 +385,7 @@ module atk_seq_coverage #(
       if (rst || !feed_enable) spare_valid[line] <= 1'b0;
       else if (!spare_valid[line] || make_valid[line]) spare_valid[line] <= pick_valid[line];
       if (!spare_valid[line] || make_valid[line])
-        spare_slot[line*SLOT_W+:SLOT_W] <= pick_slot[line];
+        spare_slot[line*SLOT_W+:SLOT_W] <= pick_slot[line*SLOT_W+:SLOT_W];
     end
 
     // first intervals
@@ -362,49 +396,22 @@ module atk_seq_coverage #(
         // The released interval ends just below the next one, which then
         // leads. Left as an empty first interval, it would take a message at
         // the new expected number as a first copy.
-        target = link_reg[release_slot];
         first_valid[slot] <= 1'b1;
-        first_slot[slot*SLOT_W+:SLOT_W] <= target;
-        first_lo[slot*K_W+:K_W] <= lo_reg[target];
-        first_hi[slot*K_W+:K_W] <= hi_reg[target];
-        for (line = 0; line < LINES; line = line + 1) begin
-          if (grow_valid[line] && grow_slot[line*SLOT_W+:SLOT_W] == target)
-            first_hi[slot*K_W+:K_W] <= grow_hi[line*K_W+:K_W];
-        end
+        first_slot[slot*SLOT_W+:SLOT_W] <= release_next;
+        first_lo[slot*K_W+:K_W] <= release_next_lo;
+        first_hi[slot*K_W+:K_W] <= release_next_hi;
       end else if (release_valid && release_ctx == slot[0]) begin
         first_valid[slot] <= 1'b1;
         first_slot[slot*SLOT_W+:SLOT_W] <= release_slot;
         first_lo[slot*K_W+:K_W] <= release_to;
-        first_hi[slot*K_W+:K_W] <= hi_reg[release_slot];
-        for (line = 0; line < LINES; line = line + 1) begin
-          if (grow_valid[line] && grow_slot[line*SLOT_W+:SLOT_W] == release_slot)
-            first_hi[slot*K_W+:K_W] <= grow_hi[line*K_W+:K_W];
-        end
+        first_hi[slot*K_W+:K_W] <= release_hi;
       end else begin
-        if (loss_valid && loss_ctx == slot[0] && first_valid[slot] && below_key(
-                first_hi[slot*K_W+:K_W] + 1'b1, loss_to
-            )) begin
+        if (loss_empties && loss_ctx == slot[0]) begin
           // the emptied first interval falls below the loss
-          target = first_slot[slot*SLOT_W+:SLOT_W];
-          first_valid[slot] <= link_valid_reg[target];
-          first_slot[slot*SLOT_W+:SLOT_W] <= link_reg[target];
-          first_lo[slot*K_W+:K_W] <= lo_reg[link_reg[target]];
-          first_hi[slot*K_W+:K_W] <= hi_reg[link_reg[target]];
-          for (line = 0; line < LINES; line = line + 1) begin
-            if (grow_valid[line] && grow_slot[line*SLOT_W+:SLOT_W] == link_reg[target])
-              first_hi[slot*K_W+:K_W] <= grow_hi[line*K_W+:K_W];
-          end
-          // An interval made after it in this cycle is not linked yet and
-          // becomes the first one, or it would drop out of the list.
-          for (line = 0; line < LINES; line = line + 1) begin
-            if (make_valid[line] && make_ctx[line] == slot[0] && !make_after_head[line] &&
-                make_after[line*SLOT_W+:SLOT_W] == target) begin
-              first_valid[slot] <= 1'b1;
-              first_slot[slot*SLOT_W+:SLOT_W] <= spare_slot[line*SLOT_W+:SLOT_W];
-              first_lo[slot*K_W+:K_W] <= make_key[line*K_W+:K_W];
-              first_hi[slot*K_W+:K_W] <= make_key[line*K_W+:K_W];
-            end
-          end
+          first_valid[slot] <= loss_next_valid;
+          first_slot[slot*SLOT_W+:SLOT_W] <= loss_next;
+          first_lo[slot*K_W+:K_W] <= loss_next_lo;
+          first_hi[slot*K_W+:K_W] <= loss_next_hi;
         end
         for (line = 0; line < LINES; line = line + 1) begin
           if (grow_valid[line] && first_valid[slot] &&

@@ -2,6 +2,7 @@
 -Idv/sequencer
 rtl/atk_seq_lines.v
 rtl/atk_seq_session.v
+rtl/atk_seq_free_pick.v
 rtl/atk_seq_coverage.v
 rtl/atk_seq_verdicts.v
 rtl/atk_seq_index.v
