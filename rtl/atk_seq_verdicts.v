@@ -19,7 +19,10 @@ module atk_seq_verdicts #(
     input  wire [         2:0] start_valid,
     input  wire [         2:0] start_drop,        // stale, fault or not admitted to the index
     input  wire [         2:0] start_held,
-    input  wire [         2:0] start_settled,     // first number settled, with a loss of this cycle
+    // loss of a start or a refusal of this cycle, ahead of R + 1
+    input  wire                front_ctx,
+    input  wire                loss_valid,
+    input  wire [        32:0] loss_to,
     // cursors found by the coverage search, three cycles after the port
     input  wire [         2:0] found_valid,
     input  wire [         2:0] found_head,
@@ -175,9 +178,9 @@ module atk_seq_verdicts #(
   // as a first copy in this cycle is a duplicate for the later lines, and
   // those lines follow the earlier line's cursor. A number between the
   // cursor's intervals and below R + 1 was declared lost and not yet
-  // skipped by E. It is a duplicate and the cursor stays. The first message
-  // meets its own start, which an earlier line's window loss of the same
-  // cycle can settle, so that start's view of R decides it.
+  // skipped by E. It is a duplicate and the cursor stays. Starts are decided
+  // a cycle behind the messages of their port cycle, so a loss declared by a
+  // start in this cycle already counts.
   reg [LINES-1:0] is_first;
   reg [LINES-1:0] is_dup;
   reg [LINES-1:0] is_drop;
@@ -214,7 +217,8 @@ module atk_seq_verdicts #(
         end
       end
       is_drop[line] = msg_valid_reg[line] && (msg_drop_reg[line] || drop_now[line]);
-      lost = below_key(key, run_of[line]) || (start_valid[line] && start_settled[line]);
+      lost = below_key(key, run_of[line]) ||
+          (loss_valid && msg_ctx_reg[line] == front_ctx && below_key(key, loss_to));
       is_first[line] = msg_valid_reg[line] && !is_drop[line] && !below && !in_cur && !walk_dup && !taken && !lost;
       is_dup[line] = msg_valid_reg[line] && !is_drop[line] && !is_first[line];
       follows[line] = is_dup[line] && !below && !in_cur && !walk_dup && taken;

@@ -274,7 +274,10 @@ module atk_sequencer #(
   wire [LINES-1:0] start_held;
   wire [LINES-1:0] reorder_drop;
   wire [LINES-1:0] late_recovery;
+  // The recovery line takes no part in the skew.
+  // verilator lint_off UNUSEDSIGNAL
   wire [LINES-1:0] start_settled;
+  // verilator lint_on UNUSEDSIGNAL
   wire [LINES-1:0] trunc_valid;
   wire [LINES-1:0] trunc_ctx;
   wire [LINES*K_W-1:0] trunc_key;
@@ -525,7 +528,9 @@ module atk_sequencer #(
       .start_valid     (start_valid),
       .start_drop      (start_drop),
       .start_held      (start_held),
-      .start_settled   (start_settled),
+      .front_ctx       (front_ctx),
+      .loss_valid      (start_loss_valid),
+      .loss_to         (start_loss_to),
       .found_valid     (found_valid),
       .found_head      (found_head),
       .found_slot      (found_slot),
