@@ -130,49 +130,57 @@ module atk_seq_coverage #(
   reg [SLOT_W-1:0] search_slot_reg[0:LINES-1];
   reg [K_W-1:0] search_key_reg[0:LINES-1];
 
-  // a predecessor moved onto an interval made after it in this cycle
-  function automatic [SLOT_W:0] follow_makes;  // {head, slot}
-    input [K_W-1:0] key;
-    input ctx;
-    input head_in;
-    input [SLOT_W-1:0] slot_in;
-    input [LINES-1:0] makes;
-    input [LINES-1:0] makes_ctx;
-    input [LINES-1:0] makes_after_head;
-    input [LINES*SLOT_W-1:0] makes_after;
-    input [LINES*K_W-1:0] made_keys;
-    input [LINES*SLOT_W-1:0] made_slots;
+  // MADE INTERVALS
+  // Intervals made after one predecessor in one cycle are chained in number
+  // order. Each is traced back to that predecessor, so a search moves onto
+  // the highest of them at or below its number in one step.
+  reg [LINES-1:0] root_head;
+  reg [SLOT_W-1:0] root_slot[0:LINES-1];
+  reg [LINES-1:0] made_above[0:LINES-1];  // made_above[a][b]: a's key above b's
+
+  always @(*) begin : roots
     integer pass;
+    integer made;
     integer other;
-    reg head;
-    reg [SLOT_W-1:0] slot;
-    begin
-      head = head_in;
-      slot = slot_in;
-      for (pass = 0; pass < LINES; pass = pass + 1) begin
+    reg [LINES-1:0] head_in;
+    reg [SLOT_W-1:0] slot_in[0:LINES-1];
+    for (made = 0; made < LINES; made = made + 1) begin
+      root_head[made] = make_after_head[made];
+      root_slot[made] = make_after[made*SLOT_W+:SLOT_W];
+    end
+    for (pass = 0; pass < LINES - 1; pass = pass + 1) begin
+      for (made = 0; made < LINES; made = made + 1) begin
+        head_in[made] = root_head[made];
+        slot_in[made] = root_slot[made];
+      end
+      for (made = 0; made < LINES; made = made + 1) begin
         for (other = 0; other < LINES; other = other + 1) begin
-          if (makes[other] && makes_ctx[other] == ctx &&
-              (head ? makes_after_head[other] :
-               !makes_after_head[other] && makes_after[other*SLOT_W+:SLOT_W] == slot) &&
-              !below_key(
-                  key, made_keys[other*K_W+:K_W]
-              )) begin
-            head = 1'b0;
-            slot = made_slots[other*SLOT_W+:SLOT_W];
+          if (other != made && make_valid[other] && !head_in[made] &&
+              slot_in[made] == spare_slot[other*SLOT_W+:SLOT_W]) begin
+            root_head[made] = head_in[other];
+            root_slot[made] = slot_in[other];
           end
         end
       end
-      follow_makes = {head, slot};
     end
-  endfunction
+    for (made = 0; made < LINES; made = made + 1) begin
+      for (other = 0; other < LINES; other = other + 1) begin
+        made_above[made][other] = below_key(make_key[other*K_W+:K_W], make_key[made*K_W+:K_W]);
+      end
+    end
+  end
 
   always @(posedge clk) begin : search
     integer line;
     integer slot;
+    integer made;
+    integer other;
     reg ctx;
     reg [K_W-1:0] key;
     reg [DEPTH-1:0] hit;
     reg [SLOT_W-1:0] pick;
+    reg [LINES-1:0] over;  // made intervals the start lies in or above
+    reg top;
     reg head;
     reg below;
     for (line = 0; line < LINES; line = line + 1) begin
@@ -186,19 +194,23 @@ module atk_seq_coverage #(
         if (hit[slot]) pick = pick | slot[SLOT_W-1:0];
       end
       head = below || hit == {DEPTH{1'b0}};
-      if (!below)
-        {head, pick} = follow_makes(
-          key,
-          ctx,
-          head,
-          pick,
-          make_valid,
-          make_ctx,
-          make_after_head,
-          make_after,
-          make_key,
-          spare_slot
-        );
+
+      // made in this cycle after the found interval
+      for (made = 0; made < LINES; made = made + 1) begin
+        over[made] = !below && make_valid[made] && make_ctx[made] == ctx &&
+            (head ? root_head[made] : !root_head[made] && root_slot[made] == pick) &&
+            !below_key(key, make_key[made*K_W+:K_W]);
+      end
+      for (made = 0; made < LINES; made = made + 1) begin
+        top = over[made];
+        for (other = 0; other < LINES; other = other + 1) begin
+          if (over[other] && made_above[other][made]) top = 1'b0;
+        end
+        if (top) begin
+          head = 1'b0;
+          pick = spare_slot[made*SLOT_W+:SLOT_W];
+        end
+      end
       search_reg[line] <= !rst && search_valid[line];
       search_head_reg[line] <= head;
       search_ctx_reg[line] <= ctx;

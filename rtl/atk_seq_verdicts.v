@@ -240,6 +240,8 @@ module atk_seq_verdicts #(
   reg [LINES-1:0] next_is_make;
   reg [1:0] next_make_line[0:LINES-1];
 
+  reg [LINES-1:0] key_above[0:LINES-1];  // key_above[a][b]: a's key above b's
+
   always @(*) begin : chain
     integer line;
     integer other;
@@ -247,6 +249,8 @@ module atk_seq_verdicts #(
     for (line = 0; line < LINES; line = line + 1) begin
       pred_head[line] = eff_head[line];
       pred_slot[line] = cur_slot_reg[line];
+      for (other = 0; other < LINES; other = other + 1)
+      key_above[line][other] = below_key(msg_key_reg[other], msg_key_reg[line]);
     end
     for (line = 0; line < LINES; line = line + 1) begin
       link_after_make[line] = 1'b0;
@@ -413,8 +417,12 @@ module atk_seq_verdicts #(
 
   always @(*) begin : next_state
     integer line;
-    integer pass;
+    integer made;
     integer other;
+    reg [LINES-1:0] over;  // intervals made this cycle at or below the awaited number
+    reg top;
+    reg move_head;
+    reg [SLOT_W-1:0] move_cur;
     reg [K_W-1:0] key;
     reg ctx;
     reg waiting;
@@ -453,26 +461,30 @@ module atk_seq_verdicts #(
       // interval of its first number. Intervals made this cycle at or below
       // that number take the cursor with them, or the message would open a
       // second interval over numbers already received.
-      if (waiting) begin
-        for (pass = 0; pass < LINES; pass = pass + 1) begin
-          for (other = 0; other < LINES; other = other + 1) begin
-            if (make_valid[other] && make_ctx[other] == ctx &&
-                (new_head[line] ? make_after_head[other] :
-                 !make_after_head[other] && make_after[other*SLOT_W+:SLOT_W] == new_cur[line]) &&
-                !below_key(
-                    key, msg_key_reg[other]
-                )) begin
-              new_head[line] = 1'b0;
-              new_cur[line] = spare_slot[other*SLOT_W+:SLOT_W];
-              hi = msg_key_reg[other];
-              nxt_valid = make_next_valid[other];
-              nxt = make_next[other*SLOT_W+:SLOT_W];
-              nxt_lo = make_next_lo[other*K_W+:K_W];
-              nxt_hi = make_next_hi[other];
-            end
-          end
+      for (other = 0; other < LINES; other = other + 1) begin
+        over[other] = waiting && make_valid[other] && make_ctx[other] == ctx &&
+            (new_head[line] ? pred_head[other] : !pred_head[other] && pred_slot[other] == new_cur[line]) &&
+            !below_key(key, msg_key_reg[other]);
+      end
+      move_head = new_head[line];
+      move_cur  = new_cur[line];
+      for (other = 0; other < LINES; other = other + 1) begin
+        top = over[other];
+        for (made = 0; made < LINES; made = made + 1) begin
+          if (over[made] && key_above[made][other]) top = 1'b0;
+        end
+        if (top) begin
+          move_head = 1'b0;
+          move_cur = spare_slot[other*SLOT_W+:SLOT_W];
+          hi = msg_key_reg[other];
+          nxt_valid = make_next_valid[other];
+          nxt = make_next[other*SLOT_W+:SLOT_W];
+          nxt_lo = make_next_lo[other*K_W+:K_W];
+          nxt_hi = make_next_hi[other];
         end
       end
+      new_head[line] = move_head;
+      new_cur[line] = move_cur;
       {hi, nxt_valid, nxt, nxt_lo, nxt_hi} = apply_changes(
         new_cur[line],
         new_head[line],
