@@ -1499,7 +1499,10 @@ valid messages it carries f to f + v - 1. Its start order is the cycle of its
 PKT event, and line A before B before R within a cycle.
 
 Every cycle in this section is a port cycle, the cycle in which an event is on
-its port's bus. The sequencer may decide a start, heartbeat or REFUSED event
+its port's bus. A port's events wait for its admission response, so how many
+cycles a message takes from the wire to its MSG event depends on the other
+ports' admissions and is bounded only as the packet buffer's admission states.
+The sequencer may decide a start, heartbeat or REFUSED event
 some cycles later, provided that the decision and the verdicts of the packet's
 messages are those of the order given here. An event's time is ``now_tq =
 now_ts[53:14]`` of the cycle after its port cycle. It is the start time of a

@@ -2,6 +2,22 @@
 import argparse
 import os
 import random
+import re
+
+
+# FEED TABLE ENTRY WIDTH
+def defs_value(name):
+    path = os.path.join(os.path.dirname(__file__), "..", "..", "rtl", "atk_defs.vh")
+    with open(path) as handle:
+        for line in handle:
+            match = re.match(r"`define\s+" + name + r"\s+(\d+)\b", line.strip())
+            if match:
+                return int(match.group(1))
+    raise SystemExit(f"{name} not found in {path}")
+
+
+FEED_ENTRY_W = defs_value("ATK_FT_W")
+
 
 # EVENT AND RECORD LAYOUT
 EV_PKT, EV_MSG, EV_END, EV_REFUSED = 0, 1, 2, 3
@@ -73,8 +89,8 @@ class Config:
         for f in range(self.b["feeds"]):
             enable, line_en, pa, pb, pr = self.feeds.get(f, (0, 0, 0, 0, 0))
             entry = enable | line_en << 1 | pa << 4 | pb << 7 | pr << 10
-            value |= entry << (f * 206)
-        return value, self.b["feeds"] * 206
+            value |= entry << (f * FEED_ENTRY_W)
+        return value, self.b["feeds"] * FEED_ENTRY_W
 
     def template_bits(self):
         value = 0
