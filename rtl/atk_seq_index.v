@@ -530,7 +530,11 @@ module atk_seq_index #(
   end
 
   // ENTRY UPDATE
-  wire changed = |(close_valid & line_open_reg) || remove_valid || |insert;
+  reg enabled_reg;
+
+  always @(posedge clk) enabled_reg <= !rst && feed_enable;
+
+  wire changed = |(close_valid & line_open_reg) || remove_valid || |insert || (enabled_reg && !feed_enable);
 
   always @(posedge clk) begin : entries
     integer line;
@@ -624,12 +628,20 @@ module atk_seq_index #(
       if (pkt_valid[line]) line_cell_reg[line] <= pkt_cell[line*CELL_W+:CELL_W];
     end
 
-    if (rst || !feed_enable) begin
-      used_reg <= {DEPTH{1'b0}};
-      stamp_next_reg <= {STAMP_W{1'b0}};
-    end else begin
-      stamp_next_reg <= stamp;
+    // feed disable
+    // Ended entries stay until the release step passes them with a count of
+    // zero, so the buffer frees their cells. Arriving ones leave at once and
+    // get their outcome at their END.
+    if (!feed_enable) begin
+      for (id = 0; id < DEPTH; id = id + 1) begin
+        if (ended_reg[id] || closing_ids[id]) passed_reg[id] <= 1'b1;
+        else used_reg[id] <= 1'b0;
+      end
     end
+
+    if (rst) used_reg <= {DEPTH{1'b0}};
+    if (rst || !feed_enable) stamp_next_reg <= {STAMP_W{1'b0}};
+    else stamp_next_reg <= stamp;
   end
 
   // WINDOW SLOTS

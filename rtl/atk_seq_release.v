@@ -125,7 +125,7 @@ module atk_seq_release #(
     use_pass = !(head_valid && !scan_busy);
     do_loss = start_loss_valid || timer_loss_valid;
     do_skip = !do_loss && skip_ready;
-    do_release = !do_loss && !do_skip && !use_pass && head_ready && out_room;
+    do_release = !do_loss && !do_skip && !use_pass && head_ready && out_room && feed_enable;
     do_pass = !do_loss && !do_skip && use_pass && pass_ready && out_room;
   end
 

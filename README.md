@@ -142,8 +142,6 @@ by reading the design.
   before the flush released the old head, so streamed numbers are declared lost again (`s3_takeback_*`). The
   drain ends a cycle or more late, so an old-session start in the drain-end cycle is taken and a packet is
   cut late (`drain_end_meets_old_start`, `drain_end_cuts_packet`).
-- A feed disable changes neither verdicts nor outcomes: messages after it are delivered and the ended and
-  arriving packets get no outcome (`s4_disable_enable`, `ro_feed_disable` with a cell leak).
 - A timeout declares a hole up to the mark when a packet above the hole started in the cycle before, so
   numbers that packet then receives are declared lost (`loss_at_first_message`). When a window-full loss
   meets a gap record that is due, the hole gets two gap records (`nowindow_timeouts_s1`,
