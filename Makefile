@@ -50,7 +50,7 @@ model:
 
 # PROOFS
 # Run by hand and not in CI. Each task must end in PASS, so a failed, undecided or timed-out task fails the
-# target. The tasks setup, walk, found and reset1 each keep the trigger of a known fault (README, known issues).
+# target.
 FORMAL_SEQ_TASKS := bmc stream quota cover reset1
 
 .PHONY: formal-sequencer

@@ -404,6 +404,10 @@ module atk_seq_holes (
     end
 
     if (rst || !feed_enable) decl_busy_reg <= 1'b0;
+    if (rst) begin
+      lost_valid <= 1'b0;
+      gap_valid  <= 1'b0;
+    end
   end
 
   always @(posedge clk) begin : reported_gaps

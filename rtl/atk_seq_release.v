@@ -217,8 +217,13 @@ module atk_seq_release #(
         if (change && front_ctx == ctx[0]) key_reg[ctx] <= new_key;
       end
     end
-    moved <= change;
+    moved <= !rst && change;
     acted_reg <= !rst && (do_loss || do_skip || do_release || do_pass);
+    if (rst) begin
+      remove_valid <= 1'b0;
+      list_release <= 1'b0;
+      out_valid <= 1'b0;
+    end
   end
 
   always @(posedge clk) begin : skips

@@ -368,8 +368,13 @@ module atk_seq_session #(
     saved_full_reg <= saved_full_next;
     if (rst || seen_current || (init_next && !old_open)) last_seen_reg <= now_tq;
     if (rst || (old_open_next && !old_open)) drain_start_reg <= now_tq;
-    silent_reg  <= (seen_current || (init_next && !old_open)) ? silent_set : silent_kept;
-    drained_reg <= (old_open_next && !old_open) ? drained_set : drained_kept;
+    if (rst) begin
+      silent_reg  <= 1'b0;
+      drained_reg <= 1'b0;
+    end else begin
+      silent_reg  <= (seen_current || (init_next && !old_open)) ? silent_set : silent_kept;
+      drained_reg <= (old_open_next && !old_open) ? drained_set : drained_kept;
+    end
   end
 
   // START KEYS
@@ -442,9 +447,9 @@ module atk_seq_session #(
     for (line = 0; line < LINES; line = line + 1) begin
       event_data = ev_data[line*EV_W+:EV_W];
       kind = event_data[`ATK_EV_KIND];
-      pkt_valid[line] <= ev_valid[line] && kind == `ATK_EV_PKT && !event_data[`ATK_EV_HEARTBEAT];
-      hb_valid[line] <= ev_valid[line] && kind == `ATK_EV_PKT && event_data[`ATK_EV_HEARTBEAT];
-      ref_valid[line] <= ev_valid[line] && kind == `ATK_EV_REFUSED;
+      pkt_valid[line] <= !rst && ev_valid[line] && kind == `ATK_EV_PKT && !event_data[`ATK_EV_HEARTBEAT];
+      hb_valid[line] <= !rst && ev_valid[line] && kind == `ATK_EV_PKT && event_data[`ATK_EV_HEARTBEAT];
+      ref_valid[line] <= !rst && ev_valid[line] && kind == `ATK_EV_REFUSED;
       pkt_ctx[line] <= start_ctx[line];
       pkt_drop[line] <= start_class_drop[line] || start_fault[line];
       pkt_far[line] <= start_far[line];
@@ -454,15 +459,15 @@ module atk_seq_session #(
       pkt_tq[line*TQ_W+:TQ_W] <= event_data[`ATK_EV_TQ];
       pkt_first[line*64+:64] <= event_data[`ATK_EV_SEQ];
 
-      msg_valid[line] <= ev_valid[line] && kind == `ATK_EV_MSG;
+      msg_valid[line] <= !rst && ev_valid[line] && kind == `ATK_EV_MSG;
       msg_ctx[line] <= open_ctx_reg[line];
       msg_drop[line] <= open_drop_reg[line] || cut_now[line] || !feed_enable;
       msg_far[line] <= open_far_reg[line];
       msg_key[line*K_W+:K_W] <= open_key_reg[line] + {{(K_W - CNT_W) {1'b0}}, event_data[`ATK_EV_INDEX]};
       msg_index[line*CNT_W+:CNT_W] <= event_data[`ATK_EV_INDEX];
 
-      end_valid[line] <= (ev_valid[line] && kind == `ATK_EV_END && !open_cut_reg[line]) || cut_now[line];
-      end_cut[line] <= cut_now[line];
+      end_valid[line] <= !rst && ((ev_valid[line] && kind == `ATK_EV_END && !open_cut_reg[line]) || cut_now[line]);
+      end_cut[line] <= !rst && cut_now[line];
       end_trunc[line] <= cut_now[line] || event_data[`ATK_EV_TRUNC];
       end_count[line*CNT_W+:CNT_W] <= cut_now[line] ? open_seen_reg[line] : event_data[`ATK_EV_INDEX];
 
