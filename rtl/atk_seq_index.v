@@ -66,6 +66,7 @@ module atk_seq_index #(
     input  wire [      3*SLOT_W-1:0] close_slot,
     input  wire [               2:0] close_first,
     input  wire [               2:0] close_cut,
+    input  wire [               2:0] close_late,        // END of a packet cut before it
     // a truncated packet's announced end raises the mark
     output reg  [               2:0] trunc_valid,
     output reg  [               2:0] trunc_ctx,
@@ -164,6 +165,7 @@ module atk_seq_index #(
   reg [LINES-1:0] line_open_reg;
   reg [ENTRY_W-1:0] line_entry_reg[0:LINES-1];
   reg [LINES-1:0] line_started_reg;  // an admitted packet is open on the line
+  reg [LINES-1:0] line_held_reg;
   reg [CELL_W-1:0] line_cell_reg[0:LINES-1];
 
   assign held_count = held_count_reg;
@@ -517,10 +519,14 @@ module atk_seq_index #(
     for (line = 0; line < LINES; line = line + 1) begin
       end_id[line] = line_entry_reg[line];
       end_free[line] = close_valid[line] && line_open_reg[line] && !close_first[line];
-      free_valid[line] = end_free[line] || (close_valid[line] && line_started_reg[line] && !line_open_reg[line]);
+      // A cut packet that received nothing leaves the index at the cut and
+      // gets its outcome at its END, because the port's writer owns its
+      // cells until then.
+      free_valid[line] = (end_free[line] && !close_cut[line]) ||
+          ((close_valid[line] || close_late[line]) && line_started_reg[line] && !line_open_reg[line]);
       free_cell[line*CELL_W+:CELL_W] = line_cell_reg[line];
       free_trunc[line] = close_trunc[line];
-      free_held[line] = line_open_reg[line] && held_reg[end_id[line]];
+      free_held[line] = line_held_reg[line];
       trunc_valid[line] = close_valid[line] && line_open_reg[line] && close_trunc[line] && !close_cut[line];
       trunc_ctx[line] = ctx_reg[end_id[line]];
       trunc_key[line*K_W+:K_W] = last_reg[end_id[line]] + 1'b1;
@@ -624,8 +630,10 @@ module atk_seq_index #(
       // A packet still arriving at a disable is freed at its END.
       if (rst) line_started_reg[line] <= 1'b0;
       else if (pkt_valid[line]) line_started_reg[line] <= 1'b1;
-      else if (close_valid[line]) line_started_reg[line] <= 1'b0;
+      else if (close_late[line] || close_valid[line] && !(close_cut[line] && end_free[line]))
+        line_started_reg[line] <= 1'b0;
       if (pkt_valid[line]) line_cell_reg[line] <= pkt_cell[line*CELL_W+:CELL_W];
+      if (pkt_valid[line]) line_held_reg[line] <= insert[line] && insert_held[line];
     end
 
     // feed disable

@@ -49,6 +49,7 @@ module atk_seq_session #(
     output reg  [               2:0] end_valid,
     output reg  [               2:0] end_trunc,
     output reg  [               2:0] end_cut,        // closed by the flush, before its END
+    output reg  [               2:0] end_late,       // END of a packet the flush cut
     output reg  [3*`ATK_CNT16_W-1:0] end_count,      // valid messages
     output reg                       cnt_stale,
     output reg                       cnt_session
@@ -431,12 +432,24 @@ module atk_seq_session #(
   reg  [CNT_W-1:0] open_seen_reg [0:LINES-1];  // messages so far
 
   // A flush cuts the old session's open packets at their messages so far.
+  // An END of the same cycle comes first, so its packet is not cut.
   wire [LINES-1:0] cut_now;
+  reg  [LINES-1:0] end_now;
+
+  always @(*) begin : ends_now
+    integer line;
+    reg [EV_W-1:0] event_data;
+    for (line = 0; line < LINES; line = line + 1) begin
+      event_data = ev_data[line*EV_W+:EV_W];
+      end_now[line] = ev_valid[line] && event_data[`ATK_EV_KIND] == `ATK_EV_END;
+    end
+  end
 
   genvar gline;
   generate
     for (gline = 0; gline < LINES; gline = gline + 1) begin : g_cut
-      assign cut_now[gline] = open_reg[gline] && !open_drop_reg[gline] && open_ctx_reg[gline] != cur_ctx && old_flush;
+      assign cut_now[gline] = open_reg[gline] && !open_drop_reg[gline] && open_ctx_reg[gline] != cur_ctx && old_flush &&
+          !end_now[gline];
     end
   endgenerate
 
@@ -468,7 +481,9 @@ module atk_seq_session #(
 
       end_valid[line] <= !rst && ((ev_valid[line] && kind == `ATK_EV_END && !open_cut_reg[line]) || cut_now[line]);
       end_cut[line] <= !rst && cut_now[line];
-      end_trunc[line] <= cut_now[line] || event_data[`ATK_EV_TRUNC];
+      end_late[line] <= !rst && ev_valid[line] && kind == `ATK_EV_END && open_cut_reg[line];
+      // A cut is no truncation: the payload is stored whole.
+      end_trunc[line] <= !cut_now[line] && event_data[`ATK_EV_TRUNC];
       end_count[line*CNT_W+:CNT_W] <= cut_now[line] ? open_seen_reg[line] : event_data[`ATK_EV_INDEX];
 
       // A disable abandons the open packets, and they keep DROP to their END.

@@ -109,6 +109,7 @@ module atk_sequencer #(
   wire [LINES-1:0] end_valid;
   wire [LINES-1:0] end_trunc;
   wire [LINES-1:0] end_cut;
+  wire [LINES-1:0] end_late;
   wire [LINES*CNT_W-1:0] end_count;
   wire cnt_stale;
   wire cnt_session;
@@ -157,6 +158,7 @@ module atk_sequencer #(
       .end_valid    (end_valid),
       .end_trunc    (end_trunc),
       .end_cut      (end_cut),
+      .end_late     (end_late),
       .end_count    (end_count),
       .cnt_stale    (cnt_stale),
       .cnt_session  (cnt_session)
@@ -397,6 +399,7 @@ module atk_sequencer #(
   reg [LINES-1:0] close_first_reg;
   reg [LINES-1:0] end_trunc_reg[0:1];
   reg [LINES-1:0] end_cut_reg[0:1];
+  reg [LINES-1:0] end_late_reg[0:1];
   reg [LINES*CNT_W-1:0] end_count_reg[0:1];
 
   always @(posedge clk) begin
@@ -410,6 +413,8 @@ module atk_sequencer #(
     end_trunc_reg[1]     <= end_trunc_reg[0];
     end_cut_reg[1]       <= end_cut_reg[0];
     end_count_reg[1]     <= end_count_reg[0];
+    end_late_reg[0]      <= rst ? {LINES{1'b0}} : end_late;
+    end_late_reg[1]      <= rst ? {LINES{1'b0}} : end_late_reg[0];
   end
 
   atk_seq_index #(
@@ -470,6 +475,7 @@ module atk_sequencer #(
       .close_slot      (close_slot_reg),
       .close_first     (close_first_reg),
       .close_cut       (end_cut_reg[1]),
+      .close_late      (end_late_reg[1]),
       .trunc_valid     (trunc_valid),
       .trunc_ctx       (trunc_ctx),
       .trunc_key       (trunc_key),

@@ -140,8 +140,8 @@ by reading the design.
 - STALE does not count a session fault of a packet or heartbeat (`session_fault`, `heartbeat_2_30_ahead`).
 - A REFUSED event does not open the first session (`refused_first_session`). A takeback restores the E saved
   before the flush released the old head, so streamed numbers are declared lost again (`s3_takeback_*`). The
-  drain ends a cycle or more late, so an old-session start in the drain-end cycle is taken and a packet is
-  cut late (`drain_end_meets_old_start`, `drain_end_cuts_packet`).
+  drain ends a cycle or more late, so an old-session start in the drain-end cycle is taken
+  (`drain_end_meets_old_start`).
 - A timeout declares a hole up to the mark when a packet above the hole started in the cycle before, so
   numbers that packet then receives are declared lost (`loss_at_first_message`). When a window-full loss
   meets a gap record that is due, the hole gets two gap records (`nowindow_timeouts_s1`,
@@ -157,8 +157,6 @@ by reading the design.
   `ab_zero_skew_vlan`, `ro_b_overtakes_a` and `ro_takeover_truncated_owner`, which fail on this alone (their
   skew histograms also differ, not yet explained). `ro_random_1`, `ro_random_2` and `ro_random_3` each have
   one skew sample one unit above the model's, not yet reduced.
-- A packet cut by the drain end is streamed with the truncated flag, while the output stream table gives that
-  flag for the parser's truncation only (`ro_session_arriving`). The specification does not yet say which.
 - The sequencer proof (`make formal-sequencer`) fails. Its `bmc` task (every delivery and loss property)
   passes to depth 12, one step before the first release and gap record, its `cover` task reaches every cover
   by depth 21, and its `records` task fails at step 17 on `a_lost_shape`: a live message one above expected
