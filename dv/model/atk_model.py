@@ -96,6 +96,7 @@ class Parsed:
         self.port = 0
         self.frame_index = 0
         self.end_cycle = 0
+        self.port_cycles = None     # (cycle, kind, msg) of the events the port sent, when known
 
 
 def parse_frame(cfg, frame):
@@ -480,6 +481,75 @@ class FeedRun:
             self.model.count_feed(self.feed, name, value)
 
 
+# PORT EVENT TIMING
+EV_PKT, EV_MSG, EV_END, EV_REFUSED = 0, 1, 2, 3
+
+
+def assign_port_events(parsed_all, port_events):
+    """Give every parsed packet and heartbeat the cycles of the events its port sent for it.
+
+    The specification times sequencer decisions by the port cycle of each event and leaves the port's
+    latency open, so the cycles come from the event buses. A PKT or REFUSED event goes to the next
+    frame of its port with the same feed, line, number and heartbeat flag. MSG and END events go to
+    the oldest open packet of their port, feed and line, and must come in index order. Returns the
+    differences found, which the caller reports as failures.
+    """
+    problems = []
+    by_port = defaultdict(list)
+    for parsed in parsed_all:
+        by_port[parsed.port].append(parsed)
+    for port in sorted(set(by_port) | set(port_events)):
+        frames = by_port.get(port, [])
+        position = 0
+        open_packets = []
+        for cycle, kind, feed, line, index, heartbeat, seq in port_events.get(port, []):
+            if kind in (EV_PKT, EV_REFUSED):
+                found = None
+                for look in range(position, len(frames)):
+                    parsed = frames[look]
+                    if (parsed.feed, parsed.line, parsed.seq & MASK64, parsed.kind == "heartbeat") == \
+                            (feed, line, seq, bool(heartbeat)):
+                        found = look
+                        break
+                if found is None:
+                    problems.append("port %d cycle %d: %s event of feed %d line %d number %d matches no frame"
+                                    % (port, cycle, "REFUSED" if kind == EV_REFUSED else "PKT", feed, line,
+                                       seq))
+                    continue
+                position = found + 1
+                parsed = frames[found]
+                parsed.port_cycles = [(cycle, "header", None)]
+                if kind == EV_PKT and not heartbeat:
+                    open_packets.append(parsed)
+                continue
+            owner = next((parsed for parsed in open_packets
+                          if (parsed.feed, parsed.line) == (feed, line)), None)
+            if owner is None:
+                problems.append("port %d cycle %d: %s event of feed %d line %d without an open packet"
+                                % (port, cycle, "MSG" if kind == EV_MSG else "END", feed, line))
+                continue
+            if kind == EV_MSG:
+                taken = sum(1 for _, what, _ in owner.port_cycles if what == "message")
+                if index != taken or index >= len(owner.msgs):
+                    problems.append("port %d cycle %d: MSG index %d of %d+%d, %d expected"
+                                    % (port, cycle, index, owner.seq, owner.count, taken))
+                    continue
+                owner.port_cycles.append((cycle, "message", owner.msgs[index]))
+            elif kind == EV_END:
+                owner.port_cycles.append((cycle, "end", None))
+                open_packets.remove(owner)
+    for parsed in parsed_all:
+        if parsed.port_cycles is None:
+            continue
+        previous = None
+        for cycle, _, _ in parsed.port_cycles:
+            if previous is not None and cycle <= previous:
+                problems.append("port %d: events of %d+%d share cycle %d"
+                                % (parsed.port, parsed.seq, parsed.count, cycle))
+            previous = cycle
+    return problems
+
+
 # TOP
 class Model:
     def __init__(self, cfg):
@@ -499,6 +569,7 @@ class Model:
         self.refused_controls = []  # feed control entries answered with SLVERR
         self.abandoned = []         # (feed, disable cycle, last payload cycle, released)
         self.feed_runs = {}
+        self.port_timing = None
 
     # COUNTERS AND RECORDS
     def count_port(self, port, name, amount=1):
@@ -608,7 +679,10 @@ class Model:
             self.count_port(port, "MALFORMED")
         return True
 
-    def run(self, frames, drain_ns=None, control=()):
+    def run(self, frames, drain_ns=None, control=(), port_events=None):
+        """port_events, when given, holds each port's PKT, MSG, END and REFUSED events as the block
+        sent them (cycle from traffic start, kind, feed, line, index, heartbeat flag, first number).
+        The sequencers then take every event in its port cycle instead of the cycle of its beat."""
         cfg = self.cfg
         parsed_all = []
         base_tq = tq_of(frames[0]["base_sof"]) if frames else 0
@@ -641,6 +715,8 @@ class Model:
             for msg in parsed.msgs:
                 msg["key"] = self.message_key(parsed.feed, msg)
             parsed_all.append(parsed)
+        if port_events is not None:
+            self.port_timing = assign_port_events(parsed_all, port_events)
         self.run_sequencers(parsed_all, control, base_tq)
 
         # Banks take operations in arrival order, source order within a cycle. Operations of one
@@ -670,6 +746,10 @@ class Model:
         events = defaultdict(lambda: defaultdict(list))
         for parsed in parsed_all:
             feed_events = events[parsed.feed]
+            if parsed.port_cycles is not None:
+                for cycle, kind, msg in parsed.port_cycles:
+                    feed_events[cycle].append((kind, parsed, msg))
+                continue
             feed_events[parsed.pkt_cycle].append(("header", parsed, None))
             last = parsed.pkt_cycle
             for msg in parsed.msgs:
@@ -705,6 +785,10 @@ class Model:
                                              trunc=int(parsed.truncated)))
                     elif kind == "header":
                         event = self.header_event(run, parsed)
+                        if event is not None and self.port_timing is not None and parsed.port_cycles is None:
+                            self.port_timing.append("port %d: no %s event for %d+%d of feed %d line %d"
+                                                    % (parsed.port, event["kind"], parsed.seq, parsed.count,
+                                                       parsed.feed, parsed.line))
                         if event is not None:
                             step.append(event)
                             if event["kind"] == "PKT" and parsed.kind == "packet":
@@ -757,8 +841,12 @@ class Model:
         run.abandon_end = None
         for parsed in open_packets.values():
             run.abandon_end = max(run.abandon_end or 0, parsed.end_cycle)
-            released = sum(1 for msg in parsed.msgs
-                           if max(msg["cycle"], parsed.pkt_cycle + 1) <= cycle)
+            if parsed.port_cycles is not None:
+                released = sum(1 for when, kind, _ in parsed.port_cycles
+                               if kind == "message" and when <= cycle)
+            else:
+                released = sum(1 for msg in parsed.msgs
+                               if max(msg["cycle"], parsed.pkt_cycle + 1) <= cycle)
             self.abandoned.append((parsed.feed, cycle, parsed.end_cycle, released))
             self.trace.append("feed %d %d abandoned %s%d released %d"
                               % (run.feed, cycle, "ABR"[parsed.line], parsed.seq, released))

@@ -278,6 +278,30 @@ def test_histogram_bins():
     assert words[64:] == [2, (1 << 64) - 3, 5, 2]
 
 
+def test_port_event_cycles_decide_races():
+    # A's copy ends first on the wire, but B's port sends its MSG events earlier: B's messages are the
+    # first copies and are joined, A's are DUP.
+    cfg = base_config()
+    frames = [dict(port=0, sof=1000 << 16, raw=frame("239.1.1.1", 1, [1, 2])),
+              dict(port=1, sof=1010 << 16, raw=frame("239.1.1.2", 1, [1, 2]))]
+    atk_model.schedule(cfg, frames)
+    PKT, MSG, END = atk_model.EV_PKT, atk_model.EV_MSG, atk_model.EV_END
+    events = {0: [(40, PKT, 0, 0, 0, 0, 1), (50, MSG, 0, 0, 0, 0, 0), (52, MSG, 0, 0, 1, 0, 0),
+                  (53, END, 0, 0, 2, 0, 0)],
+              1: [(30, PKT, 0, 1, 0, 0, 1), (50, MSG, 0, 1, 0, 0, 0), (51, MSG, 0, 1, 1, 0, 0),
+                  (52, END, 0, 1, 2, 0, 0)]}
+    model = atk_model.Model(cfg).run(frames, port_events=events)
+    assert model.port_timing == []
+    # Message 1 comes in one cycle on both lines, so A takes it, and B's message 2 comes a cycle earlier.
+    assert joined(model) == [(0, 1), (1, 2)]
+    assert [(p["first"], p["count"]) for p in model.streams[0]] == [(0, 2)]
+
+    # An event that no frame explains is reported.
+    events[1].append((60, PKT, 0, 1, 0, 0, 7))
+    model = atk_model.Model(cfg).run(frames, port_events=events)
+    assert len(model.port_timing) == 1 and "matches no frame" in model.port_timing[0]
+
+
 if __name__ == "__main__":
     count = 0
     for name, function in sorted(globals().items()):

@@ -1558,6 +1558,74 @@ def check_same_cycle_starts(scenario, outdir, failures):
                      "needs %d" % (len(cycles), ports, int(rule.get("min_cycles", 1))))
 
 
+# PORT EVENT TIMING
+def read_port_events(cfg, outdir, go_cycle):
+    """Events of the final phase on every port's event bus, with cycles counted from its traffic start."""
+    events = {}
+    for port in range(cfg.num_ports):
+        path = os.path.join(outdir, "events%d.log" % port)
+        if not os.path.exists(path):
+            raise RuntimeError("port %d wrote no event log" % port)
+        rows = []
+        with open(path) as handle:
+            for line in handle:
+                values = [int(value) for value in line.split()]
+                if len(values) != 7:
+                    raise RuntimeError("events%d.log: unparsed line %r" % (port, line))
+                if values[0] >= go_cycle:
+                    rows.append(tuple([values[0] - go_cycle] + values[1:]))
+        events[port] = rows
+    return events
+
+
+def port_timed_model(args, scenario, cfg, frames, final_phase, model, outdir, text, failures):
+    """Run the model again with every event in the cycle its port sent it. When that changes what the
+    testbench checks during the simulation, the simulation runs again with the new expectations, and
+    its event buses must repeat the first run's exactly."""
+    go_cycle = go_cycle_of(text)
+    if go_cycle is None:
+        return text, "no traffic start in the simulator log", model
+    try:
+        events = read_port_events(cfg, outdir, go_cycle)
+    except RuntimeError as problem:
+        return text, str(problem), model
+    timed = atk_model.Model(cfg).run([f for f in frames if f["phase"] == final_phase],
+                                     control=scenario.get("feed_control", []), port_events=events)
+    for problem in timed.port_timing[:20]:
+        failures.add("event bus: " + problem)
+    if len(timed.port_timing) > 20:
+        failures.add("event bus: %d more differences" % (len(timed.port_timing) - 20))
+    write_model_summary(timed, outdir)
+    expected = {feed: timed.stream_beats(feed) for feed in range(cfg.num_feeds)}
+    commands, _ = command_list(scenario, cfg, timed, frames)
+    if expected == {feed: model.stream_beats(feed) for feed in range(cfg.num_feeds)} and \
+            commands == command_list(scenario, cfg, model, frames)[0]:
+        print("model with port event cycles: same expectations")
+        return text, None, timed
+    print("model with port event cycles: %d stream packets, %d matches, rings %s" % (
+        sum(len(s) for s in timed.streams), len(timed.matches), [len(r) for r in timed.rings]))
+    if args.compare_only:
+        return text, "the simulation ran with other expectations than the port-timed model", timed
+    expect_files(cfg, timed, outdir)
+    write_hex(os.path.join(outdir, "cmds.hex"), commands, 16)
+    print("simulation runs again with the port-timed expectations")
+    text, error = sim_run(args, scenario, outdir, build_of(scenario), final_phase)
+    if error:
+        return text, error, timed
+    again = go_cycle_of(text)
+    try:
+        repeat = read_port_events(cfg, outdir, again) if again is not None else None
+    except RuntimeError as problem:
+        return text, str(problem), timed
+    if repeat != events:
+        return text, "the event buses differ between the two simulations", timed
+    return text, None, timed
+
+
+def build_of(scenario):
+    return scenario.get("build", "large")
+
+
 # MAIN
 def main():
     parser = argparse.ArgumentParser()
@@ -1621,6 +1689,9 @@ def main():
             text, error = log.read(), None
     else:
         text, error = sim_run(args, scenario, outdir, build, final_phase)
+    if not error:
+        text, error, model = port_timed_model(args, scenario, cfg, frames, final_phase, model, outdir,
+                                              text, failures)
     if error:
         failures.add(error)
     else:
