@@ -570,6 +570,7 @@ class Model:
         self.abandoned = []         # (feed, disable cycle, last payload cycle, released)
         self.feed_runs = {}
         self.port_timing = None
+        self.parsed = []
 
     # COUNTERS AND RECORDS
     def count_port(self, port, name, amount=1):
@@ -715,6 +716,7 @@ class Model:
             for msg in parsed.msgs:
                 msg["key"] = self.message_key(parsed.feed, msg)
             parsed_all.append(parsed)
+        self.parsed = parsed_all
         if port_events is not None:
             self.port_timing = assign_port_events(parsed_all, port_events)
         self.run_sequencers(parsed_all, control, base_tq)

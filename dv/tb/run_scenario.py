@@ -1558,6 +1558,30 @@ def check_same_cycle_starts(scenario, outdir, failures):
                      "needs %d" % (len(cycles), ports, int(rule.get("min_cycles", 1))))
 
 
+# MESSAGES OF ONE NUMBER IN ONE CYCLE
+def check_same_cycle_messages(scenario, model, failures):
+    """Coverage of the stimulus: numbers of the feed whose MSG events came on lines A and B in one port
+    cycle, so that the sequencer had to decide the race by line order."""
+    rule = scenario["same_cycle_messages"]
+    feed = int(rule["feed"])
+    if model.port_timing is None:
+        failures.add("same-cycle messages: the model has no port event cycles")
+        return
+    cycles = collections.defaultdict(lambda: collections.defaultdict(set))
+    for parsed in model.parsed:
+        if parsed.feed != feed or parsed.port_cycles is None or parsed.line == 2:
+            continue
+        for cycle, kind, msg in parsed.port_cycles:
+            if kind == "message":
+                cycles[(parsed.session, parsed.seq + msg["index"])][parsed.line].add(cycle)
+    numbers = sorted(number for (_, number), lines in cycles.items() if lines[0] & lines[1])
+    print("numbers of feed %d with A and B messages in one cycle: %d%s" % (
+        feed, len(numbers), " (%s)" % " ".join(str(number) for number in numbers[:12]) if numbers else ""))
+    if len(numbers) < int(rule.get("min_numbers", 1)):
+        failures.add("same-cycle messages: %d numbers of feed %d came on A and B in one cycle, the stimulus "
+                     "needs %d" % (len(numbers), feed, int(rule.get("min_numbers", 1))))
+
+
 # PORT EVENT TIMING
 def read_port_events(cfg, outdir, go_cycle):
     """Events of the final phase on every port's event bus, with cycles counted from its traffic start."""
@@ -1755,6 +1779,8 @@ def main():
             check_abandon_polls(cfg, scenario, model, frames, outdir, final_phase, failures)
         if scenario.get("same_cycle_starts"):
             check_same_cycle_starts(scenario, outdir, failures)
+        if scenario.get("same_cycle_messages"):
+            check_same_cycle_messages(scenario, model, failures)
         if scenario.get("coincidence"):
             check_coincidence(cfg, scenario, model, outdir,
                               counter_values(cfg, scenario, csr_values), failures)

@@ -44,7 +44,8 @@ def session_packets(rng, session, first_seq, count, start_ns, final, b_skew):
         if tail and index == count - 1:
             lost_a = False
         copies = []
-        # Now and then B's copy leaves with A's, so their messages meet in one cycle.
+        # Now and then B's copy leaves with A's. A's copy then carries a VLAN tag, so the two ports walk
+        # the messages with different beat boundaries and some of them meet in one cycle.
         b_at = b_skew[0] + rng.random() * b_skew[1]
         together = rng.random() < 0.15
         for line, skew, lost in (("A", 0.0, lost_a), ("B", b_at, lost_b)):
@@ -55,7 +56,12 @@ def session_packets(rng, session, first_seq, count, start_ns, final, b_skew):
             jitter = rng.random() * 40
             if together:
                 skew, delay, jitter = 0.0, 0.0, 0.0
-            copies.append(copy(line, base + skew + delay + jitter, keep=keep))
+            item = copy(line, base + skew + delay + jitter, keep=keep)
+            if together and line == "A":
+                item["vlan"] = [100]
+                if keep is not None:
+                    item["truncate"] += 4
+            copies.append(item)
         if not tail:
             draw = rng.random()
             later = [at for limit, at in RECOVERY_NS if draw < limit]
@@ -160,6 +166,7 @@ def build_random(name, seed, skew=B_SKEW_NS, window=WINDOW):
         config["rings"][0] = {"size_log2": 12}
         result["stimulus_needs"] = {"feed": 0, "truncated": 1, "heartbeats": 1, "recovery": 1,
                                     "reordered": 1, "sessions": 2, "held": 1, "gaps": 1, "lost": 1}
+        result["same_cycle_messages"] = {"feed": 0, "min_numbers": 1}
         # A draw must truncate a copy and send one of A and B together at least once.
         copies = [item for entry in packets if entry.get("feed", 0) == 0 for item in entry["copies"]]
         together = any(len({item["t"] for item in entry["copies"] if item["line"] in "AB"}) == 1
