@@ -211,9 +211,9 @@ Top-level scenarios
 
 Feed 0 has lines A, B and recovery on ports 0, 1 and 2, and every message carries a key of its own. The
 top-level model feeds each feed's sequencer model with the PKT, MSG, END and REFUSED events of its frames
-at the cycles of the MAC model, and with the feed's CTRL writes. Admission asks the feed quota with the
-cells of the feed's packets that have no outcome yet. A port can be given its own wire speed
-(``wire_byte_ns``) in the MAC model.
+in the cycles the ports sent them (see Port event cycles below), and with the feed's CTRL writes.
+Admission asks the feed quota with the cells of the feed's packets that have no outcome yet. A port can be
+given its own wire speed (``wire_byte_ns``) in the MAC model.
 
 A disable cuts off every packet of the feed that is still open in its port. When such a packet has released
 no message by the disable's cycle, the model drops its messages from the port counters, the joins and the
@@ -284,7 +284,10 @@ These scenarios are new:
 The earlier reorder scenarios (``ro_recovery_after_b`` to ``ro_timeouts_zero_handover``, and those in
 ``TOP_KNOWN_FAIL``) keep their stimulus and seeds and take their expectations from the new model. The
 random scenarios ``ro_random_1`` to ``ro_random_7`` keep their seeds and now send B's copy with A's now and
-then, so that their messages meet in one cycle; a draw must also truncate a copy.
+then, with a VLAN tag on A's copy so that some of their messages meet in one cycle. Each asks for one such
+number (``same_cycle_messages``), and a draw must also truncate a copy. Because the draw takes one more
+random value a packet, their traffic differs from the reorder build's scenarios of the same name.
+``ab_zero_skew_vlan`` asks for three numbers met in one cycle.
 
 What has not run
 ~~~~~~~~~~~~~~~~
@@ -853,13 +856,39 @@ Flow
   preamble and gap a frame, 2.6042 ns clock). A frame starts at its sof offset from the first frame of the
   run, or later when the line is still busy. The MAC models present each beat no earlier than its
   scheduled cycle and hold it while ``tready`` is low.
-* The model orders the sequencers' work by the cycle of each packet's first message end, and the banks'
-  work by the cycle of each message's last byte, ports in ascending order within a cycle. These orders are
-  exact only up to the pipeline, so tests keep copies of one key or one sequence number at least a few
-  cycles apart, except where a tie is the point of the test. Ports are granted admission one a cycle, so
-  packets of several ports never start in one cycle at the top level, and their order within a few cycles
-  is unknown to the model. First messages of several ports can still meet in one cycle.
+* The sequencers' work is ordered by the port cycle of each event, as the specification times it (see
+  Port event cycles). The banks' work is ordered by the cycle of each message's last byte, ports in
+  ascending order within a cycle, which is exact only up to the pipeline, so tests keep copies of one key
+  at least a few cycles apart unless a tie is the point of the test.
 * Generated pcaps and every other file of a run stay in ``build/dv/run/<name>/``.
+
+Port event cycles
+~~~~~~~~~~~~~~~~~
+
+The specification decides verdicts, starts and same-cycle races by the port cycle of each event, and does
+not fix how long a port takes from the wire to its events. A port's PKT waits for its admission response,
+and the allocator serves the ports one a cycle in turn, so the latency depends on the other ports' traffic.
+Two copies sent at the same time on two ports are therefore admitted a cycle apart, and their messages can
+meet in one cycle only where the two ports walk them with different beat boundaries.
+
+The model therefore takes its event cycles from the simulation. A monitor bound to every port logs each
+event on its bus, and after the simulation the runner gives every event of the final phase to its frame:
+
+- A PKT or REFUSED event goes to the next frame of its port with the same feed, line, first number and
+  heartbeat flag. An event that matches no frame fails the run.
+- MSG and END events go to the oldest open packet of their port, feed and line. MSG indices must come in
+  order, and END must carry every valid message or, for a packet abandoned before its first message, none.
+- A port sends at most one event a cycle, a packet's first MSG comes at least one cycle after its PKT, and
+  no MSG comes before the cycle in which the beat holding its last byte was scheduled.
+- An admitted packet or heartbeat of the model that has no event fails the run.
+
+The model then runs again with these cycles, and every sequencer result (verdict, join, outcome, record
+and skew sample) is compared with it. When its streams or its host commands differ from the ones the
+testbench was given, the simulation runs again with the new files, and its event logs must repeat the
+first run's exactly. Event latency is checked at the top level only by the bounds above. The admission
+bounds of the packet buffer are not visible in the event log and are left to the buffer's own tests.
+A scenario can ask for ``same_cycle_messages``, the least number of sequence numbers of a feed whose A and
+B messages reached the sequencer in one cycle, and the run fails below it.
 
 Checks
 ~~~~~~

@@ -536,17 +536,33 @@ def assign_port_events(parsed_all, port_events):
                     continue
                 owner.port_cycles.append((cycle, "message", owner.msgs[index]))
             elif kind == EV_END:
-                owner.port_cycles.append((cycle, "end", None))
+                owner.port_cycles.append((cycle, "end", index))
                 open_packets.remove(owner)
+    # One event a cycle on a port
+    for port, rows in port_events.items():
+        cycles = [row[0] for row in rows]
+        for earlier, later in zip(cycles, cycles[1:]):
+            if later <= earlier:
+                problems.append("port %d: events in cycles %d and %d" % (port, earlier, later))
+
+    # A packet's events against its frame. A message cannot leave before the beat that ends it, and
+    # an END gives every message or, for a packet abandoned before its first, none.
     for parsed in parsed_all:
         if parsed.port_cycles is None:
             continue
-        previous = None
-        for cycle, _, _ in parsed.port_cycles:
-            if previous is not None and cycle <= previous:
-                problems.append("port %d: events of %d+%d share cycle %d"
-                                % (parsed.port, parsed.seq, parsed.count, cycle))
-            previous = cycle
+        name = "port %d %d+%d" % (parsed.port, parsed.seq, parsed.count)
+        start = parsed.port_cycles[0][0]
+        messages = [(cycle, msg) for cycle, kind, msg in parsed.port_cycles if kind == "message"]
+        if messages and messages[0][0] < start + 1:
+            problems.append("%s: first MSG in cycle %d, its PKT in %d" % (name, messages[0][0], start))
+        for cycle, msg in messages:
+            if cycle < msg["cycle"]:
+                problems.append("%s: MSG %d in cycle %d, before its last beat (%d)"
+                                % (name, msg["index"], cycle, msg["cycle"]))
+        ends = [index for _, kind, index in parsed.port_cycles if kind == "end"]
+        if ends and ends[0] not in (len(parsed.msgs), 0) or ends and ends[0] == 0 and messages:
+            problems.append("%s: END with INDEX %d after %d MSG events, %d valid messages"
+                            % (name, ends[0], len(messages), len(parsed.msgs)))
     return problems
 
 
