@@ -12,4 +12,5 @@ rtl/atk_seq_skew.v
 rtl/atk_seq_outcomes.v
 rtl/atk_sequencer.v
 dv/checkers/atk_sequencer_chk.sv
+dv/checkers/atk_seq_order_chk.sv
 dv/sequencer/tb_atk_seq_random.sv
