@@ -746,6 +746,8 @@ def main():
                         help="folder for the random source")
     parser.add_argument("--add", action="store_true",
                         help="append a later draw to an existing table")
+    parser.add_argument("--units", default="",
+                        help="draw only for these units (default every unit)")
     parser.add_argument("--candidates", type=Path, help="write every candidate line here")
     args = parser.parse_args()
 
@@ -757,6 +759,11 @@ def main():
     operators = read_operators(args.operators)
     order, owner, unowned = unit_files(root)
     tests = {unit: f"test-{unit}" for unit in order}
+    chosen = args.units.split() or order
+    unknown = [unit for unit in chosen if unit not in order]
+    if unknown:
+        sys.exit(f"draw: no unit test named {' '.join(unknown)}")
+    drawn_units = [unit for unit in order if unit in chosen]
     taken = {(row["file"], int(row["line"])) for row in existing}
 
     pool = {"control": {unit: [] for unit in order}, "data": {unit: [] for unit in order}}
@@ -779,11 +786,11 @@ def main():
     drawn = []
     summary = []
     for line_class, total in (("control", args.control), ("data", args.data)):
-        counts = {unit: len(pool[line_class][unit]) for unit in order}
-        share = quotas(total, counts, order)
+        counts = {unit: len(pool[line_class][unit]) for unit in drawn_units}
+        share = quotas(total, counts, drawn_units)
         summary.append(f"{line_class} " + ", ".join(
-            f"{unit} {share[unit]}/{counts[unit]}" for unit in order))
-        for unit in order:
+            f"{unit} {share[unit]}/{counts[unit]}" for unit in drawn_units))
+        for unit in drawn_units:
             if share[unit] == 0:
                 continue
             by_key = {f"{c['file']}:{c['line']}": c for c in pool[line_class][unit]}
