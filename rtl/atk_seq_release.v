@@ -125,7 +125,7 @@ module atk_seq_release #(
     use_pass = !(head_valid && !scan_busy);
     do_loss = start_loss_valid || timer_loss_valid;
     do_skip = !do_loss && skip_ready;
-    do_release = !do_loss && !do_skip && !use_pass && head_ready && out_room;
+    do_release = !do_loss && !do_skip && !use_pass && head_ready && out_room && feed_enable;
     do_pass = !do_loss && !do_skip && use_pass && pass_ready && out_room;
   end
 
@@ -217,8 +217,13 @@ module atk_seq_release #(
         if (change && front_ctx == ctx[0]) key_reg[ctx] <= new_key;
       end
     end
-    moved <= change;
+    moved <= !rst && change;
     acted_reg <= !rst && (do_loss || do_skip || do_release || do_pass);
+    if (rst) begin
+      remove_valid <= 1'b0;
+      list_release <= 1'b0;
+      out_valid <= 1'b0;
+    end
   end
 
   always @(posedge clk) begin : skips

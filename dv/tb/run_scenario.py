@@ -1558,6 +1558,98 @@ def check_same_cycle_starts(scenario, outdir, failures):
                      "needs %d" % (len(cycles), ports, int(rule.get("min_cycles", 1))))
 
 
+# MESSAGES OF ONE NUMBER IN ONE CYCLE
+def check_same_cycle_messages(scenario, model, failures):
+    """Coverage of the stimulus: numbers of the feed whose MSG events came on lines A and B in one port
+    cycle, so that the sequencer had to decide the race by line order."""
+    rule = scenario["same_cycle_messages"]
+    feed = int(rule["feed"])
+    if model.port_timing is None:
+        failures.add("same-cycle messages: the model has no port event cycles")
+        return
+    cycles = collections.defaultdict(lambda: collections.defaultdict(set))
+    for parsed in model.parsed:
+        if parsed.feed != feed or parsed.port_cycles is None or parsed.line == 2:
+            continue
+        for cycle, kind, msg in parsed.port_cycles:
+            if kind == "message":
+                cycles[(parsed.session, parsed.seq + msg["index"])][parsed.line].add(cycle)
+    numbers = sorted(number for (_, number), lines in cycles.items() if lines[0] & lines[1])
+    print("numbers of feed %d with A and B messages in one cycle: %d%s" % (
+        feed, len(numbers), " (%s)" % " ".join(str(number) for number in numbers[:12]) if numbers else ""))
+    if len(numbers) < int(rule.get("min_numbers", 1)):
+        failures.add("same-cycle messages: %d numbers of feed %d came on A and B in one cycle, the stimulus "
+                     "needs %d" % (len(numbers), feed, int(rule.get("min_numbers", 1))))
+
+
+# PORT EVENT TIMING
+def read_port_events(cfg, outdir, go_cycle):
+    """Events of the final phase on every port's event bus, with cycles counted from its traffic start."""
+    events = {}
+    for port in range(cfg.num_ports):
+        path = os.path.join(outdir, "events%d.log" % port)
+        if not os.path.exists(path):
+            raise RuntimeError("port %d wrote no event log" % port)
+        rows = []
+        with open(path) as handle:
+            for line in handle:
+                values = [int(value) for value in line.split()]
+                if len(values) != 7:
+                    raise RuntimeError("events%d.log: unparsed line %r" % (port, line))
+                if values[0] >= go_cycle:
+                    rows.append(tuple([values[0] - go_cycle] + values[1:]))
+        events[port] = rows
+    return events
+
+
+def port_timed_model(args, scenario, cfg, frames, final_phase, model, outdir, text, failures):
+    """Run the model again with every event in the cycle its port sent it. When that changes what the
+    testbench checks during the simulation, the simulation runs again with the new expectations, and
+    its event buses must repeat the first run's exactly."""
+    go_cycle = go_cycle_of(text)
+    if go_cycle is None:
+        return text, "no traffic start in the simulator log", model
+    try:
+        events = read_port_events(cfg, outdir, go_cycle)
+    except RuntimeError as problem:
+        return text, str(problem), model
+    timed = atk_model.Model(cfg).run([f for f in frames if f["phase"] == final_phase],
+                                     control=scenario.get("feed_control", []), port_events=events)
+    for problem in timed.port_timing[:20]:
+        failures.add("event bus: " + problem)
+    if len(timed.port_timing) > 20:
+        failures.add("event bus: %d more differences" % (len(timed.port_timing) - 20))
+    write_model_summary(timed, outdir)
+    expected = {feed: timed.stream_beats(feed) for feed in range(cfg.num_feeds)}
+    commands, _ = command_list(scenario, cfg, timed, frames)
+    if expected == {feed: model.stream_beats(feed) for feed in range(cfg.num_feeds)} and \
+            commands == command_list(scenario, cfg, model, frames)[0]:
+        print("model with port event cycles: same expectations")
+        return text, None, timed
+    print("model with port event cycles: %d stream packets, %d matches, rings %s" % (
+        sum(len(s) for s in timed.streams), len(timed.matches), [len(r) for r in timed.rings]))
+    if args.compare_only:
+        return text, "the simulation ran with other expectations than the port-timed model", timed
+    expect_files(cfg, timed, outdir)
+    write_hex(os.path.join(outdir, "cmds.hex"), commands, 16)
+    print("simulation runs again with the port-timed expectations")
+    text, error = sim_run(args, scenario, outdir, build_of(scenario), final_phase)
+    if error:
+        return text, error, timed
+    again = go_cycle_of(text)
+    try:
+        repeat = read_port_events(cfg, outdir, again) if again is not None else None
+    except RuntimeError as problem:
+        return text, str(problem), timed
+    if repeat != events:
+        return text, "the event buses differ between the two simulations", timed
+    return text, None, timed
+
+
+def build_of(scenario):
+    return scenario.get("build", "large")
+
+
 # MAIN
 def main():
     parser = argparse.ArgumentParser()
@@ -1621,6 +1713,9 @@ def main():
             text, error = log.read(), None
     else:
         text, error = sim_run(args, scenario, outdir, build, final_phase)
+    if not error:
+        text, error, model = port_timed_model(args, scenario, cfg, frames, final_phase, model, outdir,
+                                              text, failures)
     if error:
         failures.add(error)
     else:
@@ -1684,6 +1779,8 @@ def main():
             check_abandon_polls(cfg, scenario, model, frames, outdir, final_phase, failures)
         if scenario.get("same_cycle_starts"):
             check_same_cycle_starts(scenario, outdir, failures)
+        if scenario.get("same_cycle_messages"):
+            check_same_cycle_messages(scenario, model, failures)
         if scenario.get("coincidence"):
             check_coincidence(cfg, scenario, model, outdir,
                               counter_values(cfg, scenario, csr_values), failures)
