@@ -518,13 +518,21 @@ the interval after it, with both ends in registers. A message with key s gets:
 - DUP when an earlier line (A, B, R) takes s as a first copy in the same cycle,
   and the line then follows that line's cursor;
 - DUP when s lies between the cursor's intervals and below R + 1 as the index
-  left it at the end of the last cycle. Such a number was declared lost and E
+  left it at the end of the last cycle, or below the end of a loss that a start
+  or a refusal declares in this cycle. Such a number was declared lost and E
   has not yet skipped it. The cursor stays.
+
+A start is decided a cycle after the messages of its own port cycle, in the
+cycle of the next port cycle's messages, so the loss of a start counts for the
+messages of its cycle. For example, the first message of B's packet is a DUP
+when A's window-full loss of the same port cycle covers B's first number.
 
 Intervals are never merged. Two intervals that touch stay apart, and a cursor
 that reaches the end of one walks onto the next with a DUP. A new interval is
 taken from a spare slot that each line keeps reserved, so making one never
-waits for an allocation. When two lines make intervals after the same
+waits for an allocation. The spares are picked by ``atk_seq_free_pick``, the
+lowest free slots in line order, which the index uses for its free entries as
+well. When two lines make intervals after the same
 predecessor in one cycle, they are chained in number order. Every change of a
 cycle (growth, new interval) is applied to every cursor and to the first
 interval as it is registered, so the next verdict again needs only the
@@ -536,14 +544,19 @@ is read as the head, and a dead slot is freed when no cursor, search or first
 interval refers to it. A release makes the interval holding the released run's
 end the first interval and trims its lo to the new E, which may leave it empty
 (``hi = lo - 1``); a walk onto an empty interval is a first copy. A loss that
-leaves such an interval dead moves the first interval to its link.
+leaves such an interval dead moves the first interval to its link, or to an
+interval made after it in the same cycle, whose link is not yet written.
+Releases and losses move one context's first interval a cycle, so both
+contexts share one read port for the interval after it.
 
 The search at a start finds, in one compare of every slot, the interval whose
 lo is at or below the first number and whose next interval's lo is above it.
 Each slot keeps its next interval's lo for this. A start at or below E gets the
 head. Intervals made in the search cycle are followed by the search, and those
 made from the install cycle until the packet's first message by the verdicts,
-so the cursor stands before its first number when that message comes. A
+so the cursor stands before its first number when that message comes. Both
+trace each made interval back to the predecessor it was chained after and
+take the highest one at or below the first number in one step. A
 release whose interval ends just below the next interval makes that one the
 first interval, as an empty first interval in front of it would take the new
 E as a first copy.
