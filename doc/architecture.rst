@@ -749,8 +749,10 @@ by hand: a copy a cycle behind, B overtaking A inside a packet, a held packet
 released, a hole timed out, a truncated head with B's later copy, A truncated
 with B's copy still arriving, three starts in one cycle, a recovery packet
 across one-message held packets, a session across 2^32, a heartbeat 2^30
-ahead, ``WINDOW`` 0 with a slow A, a window loss at ``WINDOW`` 0 and a session
-change with a drain. The bound checker asserts the verdict latency, the
+ahead, ``WINDOW`` 0 with a slow A, a window loss at ``WINDOW`` 0, a session
+change with a drain, a window loss that covers another line's start of the same
+cycle, and a loss that empties the first interval in the cycle a new interval
+is made after it. The bound checker asserts the verdict latency, the
 ``m_po`` handshake, the window and list bounds, the drop queue, that no number
 is joined twice on A and B, that no number is streamed or lost twice and that
 streamed runs rise.

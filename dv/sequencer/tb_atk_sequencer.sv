@@ -460,6 +460,42 @@ module tb;
     expect_outcome_count(3);
     expect_record_count(0);
 
+    // A's start at 107 finds the window full and its held 105 ended, so 102
+    // to 104 are lost and R runs to 106. B's start at 102 in the same cycle
+    // is then a duplicate packet, and its first message, which meets that
+    // start decision, is a DUP too.
+    start_case("loss_covers_b_start");
+    configure(1, 1000, 1000);
+    void'(packet(0, 2, 100, 2, 1, 181));
+    void'(packet(0, 10, 105, 2, 1, 182));
+    void'(packet(0, 30, 107, 2, 1, 183));
+    done = packet(1, 30, 102, 3, 1, 184);
+    run_until(done + 40);
+    expect_verdicts(0, "DDHHDD");
+    expect_verdicts(1, "uuu");
+    expect_outcome(181, 0, 2);
+    expect_outcome(184, 0, 0);
+    expect_record(0, `ATK_RK_GAP, 102, 104);
+    expect_record(1, `ATK_RK_LOST, 102, 104, `ATK_LR_WINDOW);
+
+    // B's start at 103 declares 102 lost in the cycle A makes the interval
+    // of 106 after the empty first interval, which the loss then leaves.
+    // R's later packet from 104 must walk onto A's 106 to 108.
+    start_case("loss_meets_new_interval");
+    configure(1, 1000, 1000);
+    void'(packet(0, 2, 100, 2, 1, 191));
+    void'(packet(0, 30, 106, 3, 1, 192));
+    void'(packet(1, 30, 103, 1, 1, 193, -1, 80'h1, 3));
+    done = packet(2, 60, 104, 5, 1, 194);
+    run_until(done + 40);
+    expect_verdicts(0, "DDHHH");
+    expect_verdicts(1, "D");
+    expect_verdicts(2, "DDuuu");
+    expect_outcome(191, 0, 2);
+    expect_outcome(193, 0, 1, 0, 1);
+    expect_record(0, `ATK_RK_GAP, 102, 102);
+    expect_record(1, `ATK_RK_LOST, 102, 102, `ATK_LR_WINDOW);
+
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("PASS");
     else $display("FAIL");
