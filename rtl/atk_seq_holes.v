@@ -48,6 +48,10 @@ module atk_seq_holes (
     input  wire [            2:0] start_loss_reason,
     input  wire [            1:0] start_loss_line,
     input  wire [  `ATK_TQ_W-1:0] start_loss_tq,
+    input  wire                   recent_valid,       // a held insert that the scan does not show yet
+    input  wire [            1:0] recent_line,
+    input  wire [  `ATK_TQ_W-1:0] recent_tq,
+    input  wire [  `ATK_TQ_W-1:0] recent_arrival,
     output wire                   start_loss_room,    // records and skips can take a loss now
     // a loss of the hole timer or the flush, taken in this cycle
     output reg                    timer_loss_valid,
@@ -215,26 +219,21 @@ module atk_seq_holes (
   // DECLARATIONS
   // A loss is sent as its first piece in the cycle it is taken. Further
   // pieces wait here, with the mark and the reported gap as they stood then,
-  // as R + 1 has already moved past them.
+  // as R + 1 has already moved past them. The revealing item of a piece
+  // below the mark and of one above it are picked at the start, because the
+  // order of the items' times does not change while the pieces wait.
   reg decl_busy_reg;
   reg [K_W-1:0] decl_from_reg;
   reg [K_W-1:0] decl_to_reg;
   reg [2:0] decl_reason_reg;
   reg decl_mark_valid_reg;
   reg [K_W-1:0] decl_mark_key_reg;
-  reg [TQ_W-1:0] decl_mark_time_reg;
-  reg [TQ_W-1:0] decl_mark_tq_reg;
-  reg [1:0] decl_mark_line_reg;
   reg decl_rep_valid_reg;
   reg [K_W-1:0] decl_rep_last_reg;
-  reg decl_entry_valid_reg;
-  reg [TQ_W-1:0] decl_entry_time_reg;
-  reg [TQ_W-1:0] decl_entry_tq_reg;
-  reg [1:0] decl_entry_line_reg;
-  reg decl_extra_valid_reg;
-  reg [TQ_W-1:0] decl_extra_time_reg;
-  reg [TQ_W-1:0] decl_extra_tq_reg;
-  reg [1:0] decl_extra_line_reg;
+  reg [TQ_W-1:0] decl_below_tq_reg;  // revealing item below the mark
+  reg [1:0] decl_below_line_reg;
+  reg [TQ_W-1:0] decl_above_tq_reg;  // revealing item above it
+  reg [1:0] decl_above_line_reg;
   reg [63:0] decl_full_reg;  // full number of the next piece's first
 
   // record queue room, counting the record on its way
@@ -299,6 +298,13 @@ module atk_seq_holes (
   end
 
   // FIRST PIECE OF A LOSS AT A START
+  // A loss that declares nothing sends no record.
+  // Held inserts that the scan does not show yet are newer than every entry
+  // it shows, so they reveal the hole only when it shows none.
+  wire entry_valid = above_valid || recent_valid;
+  wire [1:0] entry_line = above_valid ? reveal_line : recent_line;
+  wire [TQ_W-1:0] entry_tq = above_valid ? reveal_tq : recent_tq;
+  wire [TQ_W-1:0] entry_arrival = above_valid ? reveal_arrival : recent_arrival;
   wire start_mark_on = mark_valid_next[front_ctx] && below_key(start_loss_from, mark_key_next[front_ctx]);
   wire [K_W+2:0] start_piece = piece(
       start_loss_from, start_loss_to, start_mark_on, mark_key_next[front_ctx], reported, reported_last_reg[front_ctx]
@@ -306,13 +312,17 @@ module atk_seq_holes (
   wire [K_W-1:0] start_end = start_piece[K_W+2:3];
   wire [1:0] start_item = earliest(
       now_tq,
-      above_valid,
-      reveal_arrival,
+      entry_valid,
+      entry_arrival,
       start_mark_on,
       mark_arrival_next[front_ctx],
       start_loss_reason == `ATK_LR_WINDOW,
       event_now
   );
+  wire start_above_entry = entry_valid && !(start_loss_reason == `ATK_LR_WINDOW &&
+      now_tq - event_now > now_tq - entry_arrival);
+  wire [1:0] start_line = start_item[0] ? entry_line : start_item[1] ? mark_line_next[front_ctx] : start_loss_line;
+  wire [TQ_W-1:0] start_tq = start_item[0] ? entry_tq : start_item[1] ? mark_tq_next[front_ctx] : start_loss_tq;
 
   // LATER PIECES
   wire decl_mark_on = decl_mark_valid_reg && below_key(decl_from_reg, decl_mark_key_reg);
@@ -320,15 +330,6 @@ module atk_seq_holes (
       decl_from_reg, decl_to_reg, decl_mark_on, decl_mark_key_reg, decl_rep_valid_reg, decl_rep_last_reg
   );
   wire [K_W-1:0] decl_end = decl_piece[K_W+2:3];
-  wire [1:0] decl_item = earliest(
-      now_tq,
-      decl_entry_valid_reg,
-      decl_entry_time_reg,
-      decl_mark_on,
-      decl_mark_time_reg,
-      decl_extra_valid_reg,
-      decl_extra_time_reg
-  );
   wire decl_send = decl_busy_reg && holes_free != 3'd0;
 
   wire [2:0] reason_now = immediate ? `ATK_LR_IMMEDIATE : lost_due_now ? `ATK_LR_TIMEOUT : `ATK_LR_SESSION;
@@ -343,43 +344,36 @@ module atk_seq_holes (
     if (start_loss_valid) begin
       from = start_loss_from;
       stop = start_end;
-      lost_valid <= 1'b1;
+      lost_valid <= below_key(from, stop);
       lost_gap <= start_piece[2];
       lost_reason <= start_loss_reason;
       lost_first <= expected_full[front_ctx*64+:64] + {{(64 - K_W) {1'b0}}, from - expected};
       lost_span <= stop - from;
-      lost_line <= start_item[0] ? reveal_line : start_item[1] ? mark_line_next[front_ctx] : start_loss_line;
-      lost_tq <= start_item[0] ? reveal_tq : start_item[1] ? mark_tq_next[front_ctx] : start_loss_tq;
+      lost_line <= start_line;
+      lost_tq <= start_tq;
       decl_busy_reg <= stop != start_loss_to;
       decl_from_reg <= stop;
       decl_to_reg <= start_loss_to;
       decl_reason_reg <= start_loss_reason;
       decl_mark_valid_reg <= start_mark_on && !start_piece[1];
       decl_mark_key_reg <= mark_key_next[front_ctx];
-      decl_mark_time_reg <= mark_arrival_next[front_ctx];
-      decl_mark_tq_reg <= mark_tq_next[front_ctx];
-      decl_mark_line_reg <= mark_line_next[front_ctx];
       decl_rep_valid_reg <= reported && !start_piece[0];
       decl_rep_last_reg <= reported_last_reg[front_ctx];
-      decl_entry_valid_reg <= above_valid;
-      decl_entry_time_reg <= reveal_arrival;
-      decl_entry_tq_reg <= reveal_tq;
-      decl_entry_line_reg <= reveal_line;
-      decl_extra_valid_reg <= start_loss_reason == `ATK_LR_WINDOW;
-      decl_extra_time_reg <= event_now;
-      decl_extra_tq_reg <= start_loss_tq;
-      decl_extra_line_reg <= start_loss_line;
+      decl_below_line_reg <= start_line;
+      decl_below_tq_reg <= start_tq;
+      decl_above_line_reg <= start_above_entry ? entry_line : start_loss_line;
+      decl_above_tq_reg <= start_above_entry ? entry_tq : start_loss_tq;
       decl_full_reg <= expected_full[front_ctx*64+:64] + {{(64 - K_W) {1'b0}}, stop - expected};
     end else if (decl_send) begin
       from = decl_from_reg;
       stop = decl_end;
-      lost_valid <= 1'b1;
+      lost_valid <= below_key(from, stop);
       lost_gap <= decl_piece[2];
       lost_reason <= decl_reason_reg;
       lost_first <= decl_full_reg;
       lost_span <= stop - from;
-      lost_line <= decl_item[0] ? decl_entry_line_reg : decl_item[1] ? decl_mark_line_reg : decl_extra_line_reg;
-      lost_tq <= decl_item[0] ? decl_entry_tq_reg : decl_item[1] ? decl_mark_tq_reg : decl_extra_tq_reg;
+      lost_line <= decl_mark_on ? decl_below_line_reg : decl_above_line_reg;
+      lost_tq <= decl_mark_on ? decl_below_tq_reg : decl_above_tq_reg;
       decl_busy_reg <= stop != decl_to_reg;
       decl_from_reg <= stop;
       decl_full_reg <= decl_full_reg + {{(64 - K_W) {1'b0}}, stop - from};

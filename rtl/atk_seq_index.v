@@ -50,6 +50,10 @@ module atk_seq_index #(
     output reg  [               2:0] loss_reason,
     output reg  [               1:0] loss_line,
     output reg  [     `ATK_TQ_W-1:0] loss_tq,
+    output reg                       loss_reveal_valid, // a held insert the scan does not show yet
+    output reg  [               1:0] loss_reveal_line,
+    output reg  [     `ATK_TQ_W-1:0] loss_reveal_tq,
+    output reg  [     `ATK_TQ_W-1:0] loss_reveal_arrival,
     input  wire                      loss_room,         // the records can take two holes
     // a loss of the hole timer, taken in this cycle
     input  wire                      timer_loss_valid,
@@ -506,6 +510,41 @@ module atk_seq_index #(
         loss_reason = `ATK_LR_QUOTA;
         loss_line = line[1:0];
         loss_tq = pkt_tq[line*TQ_W+:TQ_W];
+      end
+    end
+  end
+
+  // REVEALING ENTRY OF A LOSS
+  // The scan does not show the held inserts of the last three cycles, nor
+  // those of the lines before the loss in this cycle. The oldest of them
+  // reveals the hole when the scan shows no waiting entry.
+  always @(*) begin : loss_reveal
+    integer age;
+    integer line;
+    reg [ENTRY_W-1:0] recent;
+    loss_reveal_valid = 1'b0;
+    loss_reveal_line = 2'd0;
+    loss_reveal_tq = {TQ_W{1'b0}};
+    loss_reveal_arrival = {TQ_W{1'b0}};
+    for (age = RECENT - 1; age >= 0; age = age - 1) begin
+      for (line = 0; line < LINES; line = line + 1) begin
+        recent = recent_id_reg[age][line];
+        if (!loss_reveal_valid && recent_valid_reg[age][line] && used_reg[recent] && ctx_reg[recent] == front_ctx &&
+            !ready_now[recent]) begin
+          loss_reveal_valid = 1'b1;
+          loss_reveal_line = line_reg[recent];
+          loss_reveal_tq = tq_reg[recent];
+          loss_reveal_arrival = arrival_reg[recent];
+        end
+      end
+    end
+    for (line = 0; line < LINES; line = line + 1) begin
+      if (!loss_reveal_valid && line[1:0] < loss_line && insert[line] && insert_held[line] &&
+          pkt_ctx[line] == front_ctx) begin
+        loss_reveal_valid = 1'b1;
+        loss_reveal_line = line[1:0];
+        loss_reveal_tq = pkt_tq[line*TQ_W+:TQ_W];
+        loss_reveal_arrival = now_tq;
       end
     end
   end

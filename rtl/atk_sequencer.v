@@ -291,6 +291,10 @@ module atk_sequencer #(
   wire [2:0] start_loss_reason;
   wire [1:0] start_loss_line;
   wire [TQ_W-1:0] start_loss_tq;
+  wire loss_reveal_valid;
+  wire [1:0] loss_reveal_line;
+  wire [TQ_W-1:0] loss_reveal_tq;
+  wire [TQ_W-1:0] loss_reveal_arrival;
   wire start_loss_room;
   wire skip_room;
   wire timer_loss_valid;
@@ -462,6 +466,10 @@ module atk_sequencer #(
       .loss_reason     (start_loss_reason),
       .loss_line       (start_loss_line),
       .loss_tq         (start_loss_tq),
+      .loss_reveal_valid(loss_reveal_valid),
+      .loss_reveal_line(loss_reveal_line),
+      .loss_reveal_tq  (loss_reveal_tq),
+      .loss_reveal_arrival(loss_reveal_arrival),
       .loss_room       (start_loss_room),
       .timer_loss_valid(timer_loss_valid),
       .timer_loss_to   (timer_loss_to),
@@ -651,6 +659,10 @@ module atk_sequencer #(
       .start_loss_reason(start_loss_reason),
       .start_loss_line  (start_loss_line),
       .start_loss_tq    (start_loss_tq),
+      .recent_valid     (loss_reveal_valid),
+      .recent_line      (loss_reveal_line),
+      .recent_tq        (loss_reveal_tq),
+      .recent_arrival   (loss_reveal_arrival),
       .start_loss_room  (start_loss_room),
       .timer_loss_valid (timer_loss_valid),
       .timer_loss_from  (timer_loss_from),
