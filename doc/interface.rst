@@ -1928,7 +1928,9 @@ as ended with the messages that arrived before the cut as its valid messages,
 and its messages from the next cycle on get DROP. The flush never waits for an
 END. A cut entry that leaves the index with count 0 sends its outcome at its
 packet's END, because the port's writer owns the packet's cells until then. The
-END of a cut packet gives nothing else. Old-session events from that cycle on
+END of a cut packet gives nothing else. A cut is not a truncation, because the
+payload is stored whole, so the outcome of a cut packet has ``ATK_PO_TRUNC``
+clear and its count tells how many messages were streamed. Old-session events from that cycle on
 are stale. The old session is then flushed through the release step, one step
 a cycle:
 
@@ -2059,7 +2061,8 @@ Every admitted packet (PKT without the heartbeat flag) gets exactly one outcome.
    * - ``ATK_PO_LINE``
      - line of the packet
    * - ``ATK_PO_TRUNC``
-     - the packet ended before its count
+     - the port's END had TRUNC set (the packet ended before its count). A cut
+       at the drain end leaves it clear
 
 A released packet's outcome is sent at its release. An outcome of count 0 is
 sent at the packet's END (no message received, duplicate packet, stale, session
