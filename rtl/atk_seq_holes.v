@@ -60,18 +60,14 @@ module atk_seq_holes (
     input  wire                   skip_room,
     // gap and lost records
     input  wire [            2:0] hole_count,         // holes in the record queue
-    output reg                    lost_valid,
-    output reg                    lost_gap,
-    output reg  [            2:0] lost_reason,
-    output reg  [           63:0] lost_first,
-    output reg  [           32:0] lost_span,
-    output reg  [            1:0] lost_line,
-    output reg  [  `ATK_TQ_W-1:0] lost_tq,
-    output reg                    gap_valid,
-    output reg  [           63:0] gap_first,
-    output reg  [           32:0] gap_span,
-    output reg  [            1:0] gap_line,
-    output reg  [  `ATK_TQ_W-1:0] gap_tq
+    output reg                    rec_valid,
+    output reg                    rec_gap,            // a gap record first
+    output reg                    rec_lost,           // then a lost record
+    output reg  [            2:0] rec_reason,
+    output reg  [           63:0] rec_first,
+    output reg  [           32:0] rec_span,
+    output reg  [            1:0] rec_line,
+    output reg  [  `ATK_TQ_W-1:0] rec_tq
 );
 
   localparam integer LINES = 3;
@@ -237,7 +233,7 @@ module atk_seq_holes (
   reg [63:0] decl_full_reg;  // full number of the next piece's first
 
   // record queue room, counting the record on its way
-  wire [2:0] in_flight = {2'd0, lost_valid || gap_valid};
+  wire [2:0] in_flight = {2'd0, rec_valid};
   wire [2:0] holes_free = HOLES - hole_count - in_flight;
 
   assign start_loss_room = !decl_busy_reg && holes_free >= 3'd2 && skip_room;
@@ -334,23 +330,26 @@ module atk_seq_holes (
 
   wire [2:0] reason_now = immediate ? `ATK_LR_IMMEDIATE : lost_due_now ? `ATK_LR_TIMEOUT : `ATK_LR_SESSION;
 
+  // One 64-bit sum gives the first number of every record but a later
+  // piece's, which keeps its own.
+  wire [K_W-1:0] record_from = start_loss_valid ? start_loss_from : run;
+  wire [63:0] record_first = expected_full[front_ctx*64+:64] + {{(64 - K_W) {1'b0}}, record_from - expected};
+
   always @(posedge clk) begin : records
-    reg [K_W-1:0] from;
     reg [K_W-1:0] stop;
-    lost_valid <= 1'b0;
-    gap_valid  <= 1'b0;
+    rec_valid <= 1'b0;
 
     // a loss at a start: its first piece now, the rest kept
     if (start_loss_valid) begin
-      from = start_loss_from;
       stop = start_end;
-      lost_valid <= below_key(from, stop);
-      lost_gap <= start_piece[2];
-      lost_reason <= start_loss_reason;
-      lost_first <= expected_full[front_ctx*64+:64] + {{(64 - K_W) {1'b0}}, from - expected};
-      lost_span <= stop - from;
-      lost_line <= start_line;
-      lost_tq <= start_tq;
+      rec_valid <= below_key(record_from, stop);
+      rec_gap <= start_piece[2];
+      rec_lost <= 1'b1;
+      rec_reason <= start_loss_reason;
+      rec_first <= record_first;
+      rec_span <= stop - record_from;
+      rec_line <= start_line;
+      rec_tq <= start_tq;
       decl_busy_reg <= stop != start_loss_to;
       decl_from_reg <= stop;
       decl_to_reg <= start_loss_to;
@@ -363,45 +362,37 @@ module atk_seq_holes (
       decl_below_tq_reg <= start_tq;
       decl_above_line_reg <= start_above_entry ? entry_line : start_loss_line;
       decl_above_tq_reg <= start_above_entry ? entry_tq : start_loss_tq;
-      decl_full_reg <= expected_full[front_ctx*64+:64] + {{(64 - K_W) {1'b0}}, stop - expected};
+      decl_full_reg <= record_first + {{(64 - K_W) {1'b0}}, stop - record_from};
     end else if (decl_send) begin
-      from = decl_from_reg;
       stop = decl_end;
-      lost_valid <= below_key(from, stop);
-      lost_gap <= decl_piece[2];
-      lost_reason <= decl_reason_reg;
-      lost_first <= decl_full_reg;
-      lost_span <= stop - from;
-      lost_line <= decl_mark_on ? decl_below_line_reg : decl_above_line_reg;
-      lost_tq <= decl_mark_on ? decl_below_tq_reg : decl_above_tq_reg;
+      rec_valid <= below_key(decl_from_reg, stop);
+      rec_gap <= decl_piece[2];
+      rec_lost <= 1'b1;
+      rec_reason <= decl_reason_reg;
+      rec_first <= decl_full_reg;
+      rec_span <= stop - decl_from_reg;
+      rec_line <= decl_mark_on ? decl_below_line_reg : decl_above_line_reg;
+      rec_tq <= decl_mark_on ? decl_below_tq_reg : decl_above_tq_reg;
       decl_busy_reg <= stop != decl_to_reg;
       decl_from_reg <= stop;
-      decl_full_reg <= decl_full_reg + {{(64 - K_W) {1'b0}}, stop - from};
+      decl_full_reg <= decl_full_reg + {{(64 - K_W) {1'b0}}, stop - decl_from_reg};
       if (decl_piece[1]) decl_mark_valid_reg <= 1'b0;
       if (decl_piece[0]) decl_rep_valid_reg <= 1'b0;
-    end else if (lost_fire) begin
-      from = run;
-      stop = timer_piece[K_W+2:3];
-      lost_valid <= 1'b1;
-      lost_gap <= timer_piece[2];
-      lost_reason <= reason_now;
-      lost_first <= expected_full[front_ctx*64+:64] + {{(64 - K_W) {1'b0}}, from - expected};
-      lost_span <= stop - from;
-      lost_line <= hole_line;
-      lost_tq <= hole_tq;
-    end else if (gap_fire) begin
-      gap_valid <= 1'b1;
-      gap_first <= expected_full[front_ctx*64+:64] + {{(64 - K_W) {1'b0}}, run - expected};
-      gap_span <= hole_end - run;
-      gap_line <= hole_line;
-      gap_tq <= hole_tq;
+    end else if (lost_fire || gap_fire) begin
+      // a lost record of the timer or the flush, or a gap record alone
+      stop = lost_fire ? timer_piece[K_W+2:3] : hole_end;
+      rec_valid <= 1'b1;
+      rec_gap <= lost_fire ? timer_piece[2] : 1'b1;
+      rec_lost <= lost_fire;
+      rec_reason <= lost_fire ? reason_now : 3'd0;
+      rec_first <= record_first;
+      rec_span <= stop - run;
+      rec_line <= hole_line;
+      rec_tq <= hole_tq;
     end
 
     if (rst || !feed_enable) decl_busy_reg <= 1'b0;
-    if (rst) begin
-      lost_valid <= 1'b0;
-      gap_valid  <= 1'b0;
-    end
+    if (rst) rec_valid <= 1'b0;
   end
 
   always @(posedge clk) begin : reported_gaps

@@ -7,20 +7,15 @@ module atk_seq_records #(
     input  wire                      clk,
     input  wire                      rst,
     input  wire [ 3*`ATK_PORT_W-1:0] line_ports,
-    // lost ranges, with a gap record first when flagged
-    input  wire                      lost_valid,
-    input  wire                      lost_gap,
-    input  wire [               2:0] lost_reason,
-    input  wire [              63:0] lost_first,
-    input  wire [              32:0] lost_span,
-    input  wire [               1:0] lost_line,
-    input  wire [     `ATK_TQ_W-1:0] lost_tq,
-    // gap records of the hole timer, never with a lost range
-    input  wire                      gap_valid,
-    input  wire [              63:0] gap_first,
-    input  wire [              32:0] gap_span,
-    input  wire [               1:0] gap_line,
-    input  wire [     `ATK_TQ_W-1:0] gap_tq,
+    // holes: a gap record, a lost record or both
+    input  wire                      hole_valid,
+    input  wire                      hole_gap,
+    input  wire                      hole_lost,
+    input  wire [               2:0] hole_reason,
+    input  wire [              63:0] hole_first,
+    input  wire [              32:0] hole_span,
+    input  wire [               1:0] hole_line,
+    input  wire [     `ATK_TQ_W-1:0] hole_tq,
     output wire [               2:0] hole_count,   // holes waiting, the one in format excluded
     // reorder drops
     input  wire [               2:0] drop_valid,
@@ -47,10 +42,8 @@ module atk_seq_records #(
   reg [1:0] hole_wr_reg;
   reg [1:0] hole_rd_reg;
   reg [2:0] hole_count_reg;
-  wire hole_push = lost_valid || gap_valid;
-  wire [HOLE_W-1:0] hole_entry = lost_valid ?
-      {lost_gap, 1'b1, lost_reason, lost_first, lost_span, lost_line, lost_tq} :
-      {1'b1, 1'b0, 3'd0, gap_first, gap_span, gap_line, gap_tq};
+  wire hole_push = hole_valid;
+  wire [HOLE_W-1:0] hole_entry = {hole_gap, hole_lost, hole_reason, hole_first, hole_span, hole_line, hole_tq};
 
   assign hole_count = hole_count_reg;
 
@@ -62,11 +55,10 @@ module atk_seq_records #(
 
   // FORMAT
   // A hole takes up to four cycles: the low half of its last number, then
-  // the high half with the gap record, then the lost record.
+  // the gap record, then the lost record, both with the high half.
   reg [1:0] step_reg;  // 0 idle, 1 sum, 2 gap, 3 lost
   reg [HOLE_W-1:0] work_reg;
   reg [K_W:0] low_reg;
-  reg [63:0] last_reg;
 
   wire work_gap = work_reg[HOLE_W-1];
   wire work_lost = work_reg[HOLE_W-2];
@@ -75,6 +67,7 @@ module atk_seq_records #(
   wire [K_W-1:0] work_span = work_reg[HOLE_W-70-:K_W];
   wire [1:0] work_line = work_reg[TQ_W+1:TQ_W];
   wire [TQ_W-1:0] work_tq = work_reg[TQ_W-1:0];
+  wire [63:0] work_last = {work_first[63:K_W] + {{(63 - K_W) {1'b0}}, low_reg[K_W]}, low_reg[K_W-1:0]};
 
   wire hole_pop = step_reg == 2'd0 && hole_count_reg != 3'd0;
   wire drop_pop = !(step_reg == 2'd2 && work_gap) && step_reg != 2'd3 && drop_count_reg != 4'd0;
@@ -159,20 +152,10 @@ module atk_seq_records #(
           step_reg <= 2'd2;
         end
         2'd2: begin
-          last_reg <= {work_first[63:K_W] + {{(63 - K_W) {1'b0}}, low_reg[K_W]}, low_reg[K_W-1:0]};
           if (work_gap) begin
             m_rec_valid <= 1'b1;
             m_rec_ring <= `ATK_RING_GAP;
-            m_rec_data <= sequence_record(
-                `ATK_RK_GAP,
-                3'd0,
-                work_line,
-                work_first,
-                {
-                  work_first[63:K_W] + {{(63 - K_W) {1'b0}}, low_reg[K_W]}, low_reg[K_W-1:0]
-                },
-                work_tq
-            );
+            m_rec_data <= sequence_record(`ATK_RK_GAP, 3'd0, work_line, work_first, work_last, work_tq);
             cnt_gap <= 1'b1;
           end
           step_reg <= work_lost ? 2'd3 : 2'd0;
@@ -180,9 +163,7 @@ module atk_seq_records #(
         default: begin
           m_rec_valid <= 1'b1;
           m_rec_ring <= `ATK_RING_GAP;
-          m_rec_data <= sequence_record(
-              `ATK_RK_LOST, work_reason, work_line, work_first, last_reg, work_tq
-          );
+          m_rec_data <= sequence_record(`ATK_RK_LOST, work_reason, work_line, work_first, work_last, work_tq);
           cnt_lost <= 1'b1;
           step_reg <= 2'd0;
         end

@@ -592,18 +592,17 @@ module atk_sequencer #(
   );
 
   // HOLES
-  wire lost_valid;
-  wire lost_gap;
-  wire [2:0] lost_reason;
-  wire [63:0] lost_first;
-  wire [K_W-1:0] lost_span;
-  wire [1:0] lost_line;
-  wire [TQ_W-1:0] lost_tq;
-  wire gap_valid;
-  wire [63:0] gap_first;
-  wire [K_W-1:0] gap_span;
-  wire [1:0] gap_line;
-  wire [TQ_W-1:0] gap_tq;
+  wire hole_valid;
+  wire hole_gap;
+  wire hole_lost;
+  wire [2:0] hole_reason;
+  wire [63:0] hole_first;
+  wire [K_W-1:0] hole_span;
+  wire [1:0] hole_line;
+  wire [TQ_W-1:0] hole_tq;
+  // verilator lint_off UNUSEDSIGNAL
+  wire lost_valid = hole_valid && hole_lost;  // read by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
   wire [2:0] hole_count;
   wire events_now = |(st_pkt_valid | st_hb_valid | st_ref_valid | trunc_valid);
 
@@ -672,18 +671,14 @@ module atk_sequencer #(
       .timer_loss_to    (timer_loss_to),
       .skip_room        (skip_room),
       .hole_count       (hole_count),
-      .lost_valid       (lost_valid),
-      .lost_gap         (lost_gap),
-      .lost_reason      (lost_reason),
-      .lost_first       (lost_first),
-      .lost_span        (lost_span),
-      .lost_line        (lost_line),
-      .lost_tq          (lost_tq),
-      .gap_valid        (gap_valid),
-      .gap_first        (gap_first),
-      .gap_span         (gap_span),
-      .gap_line         (gap_line),
-      .gap_tq           (gap_tq)
+      .rec_valid        (hole_valid),
+      .rec_gap          (hole_gap),
+      .rec_lost         (hole_lost),
+      .rec_reason       (hole_reason),
+      .rec_first        (hole_first),
+      .rec_span         (hole_span),
+      .rec_line         (hole_line),
+      .rec_tq           (hole_tq)
   );
 
   // RELEASE STEP
@@ -752,18 +747,14 @@ module atk_sequencer #(
       .clk        (clk),
       .rst        (rst),
       .line_ports (line_ports),
-      .lost_valid (lost_valid),
-      .lost_gap   (lost_gap),
-      .lost_reason(lost_reason),
-      .lost_first (lost_first),
-      .lost_span  (lost_span),
-      .lost_line  (lost_line),
-      .lost_tq    (lost_tq),
-      .gap_valid  (gap_valid),
-      .gap_first  (gap_first),
-      .gap_span   (gap_span),
-      .gap_line   (gap_line),
-      .gap_tq     (gap_tq),
+      .hole_valid (hole_valid),
+      .hole_gap   (hole_gap),
+      .hole_lost  (hole_lost),
+      .hole_reason(hole_reason),
+      .hole_first (hole_first),
+      .hole_span  (hole_span),
+      .hole_line  (hole_line),
+      .hole_tq    (hole_tq),
       .hole_count (hole_count),
       .drop_valid (reorder_drop),
       .drop_first (st_first),
