@@ -44,10 +44,13 @@ def session_packets(rng, session, first_seq, count, start_ns, final, b_skew):
         if tail and index == count - 1:
             lost_a = False
         copies = []
-        # Now and then B's copy leaves with A's. A's copy then carries a VLAN tag, so the two ports walk
-        # the messages with different beat boundaries and some of them meet in one cycle.
+        # Now and then B's copy leaves with A's, with twelve messages or more and a VLAN tag on A's copy.
+        # The two ports are admitted a cycle apart and release the first messages back to back, so only
+        # messages that follow the wire meet in one cycle, and the tag moves A's beat boundaries.
         b_at = b_skew[0] + rng.random() * b_skew[1]
         together = rng.random() < 0.15
+        if together:
+            msgs = max(msgs, 12)
         for line, skew, lost in (("A", 0.0, lost_a), ("B", b_at, lost_b)):
             if lost:
                 continue
