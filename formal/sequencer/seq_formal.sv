@@ -207,18 +207,20 @@ module seq_formal (
     else if (ev_valid != 3'b000) quiet_reg <= 1'b0;
   end
 
-  // KNOWN FAULT LEFT OUT
-  // A REFUSED event does not see a start of an earlier line in its own
-  // cycle, and may declare lost a number that the new packet then receives.
-  // The tasks other than quota keep REFUSED events away from the cycle of a
-  // start on an earlier line and from the two cycles after any start, which
-  // the index scan may not show yet. The task quota keeps them.
+  // KNOWN FAULTS LEFT OUT
+  // The task past keeps away the triggers of the faults that the other
+  // tasks find first, so that it can look deeper. A REFUSED event there
+  // comes neither in the cycle of a start on an earlier line nor in the
+  // two cycles after any start, and two lines never start packets in one
+  // cycle, because a later line's start misses a window-full loss that an
+  // earlier line's start declares in that cycle.
   logic [1:0] recent_start_reg;  // a PKT in the last two cycles
 
   always_ff @(posedge clk) recent_start_reg <= rst ? 2'b00 : {recent_start_reg[0], ev_pkt != 3'b000};
 
-`ifndef ATK_FORMAL_QUOTA
+`ifdef ATK_FORMAL_PAST
   always_comb begin
+    assume (ev_pkt == 3'b000 || ev_pkt == 3'b001 || ev_pkt == 3'b010 || ev_pkt == 3'b100);
     for (int l = 0; l < 3; l++) begin
       if (ev_valid[l] && ev_kind_in[l] == `ATK_EV_REFUSED) begin
         assume (recent_start_reg == 2'b00);
@@ -344,6 +346,7 @@ module seq_formal (
   logic err_stream_order;
   logic err_stream_lost;
   logic err_stream_unreceived;
+  logic err_gap_flag;
 
   always_comb begin
     po_base = po_data[4:0];
@@ -360,6 +363,7 @@ module seq_formal (
     err_stream_order = po_run && po_low < run_next_reg[po_session];
     err_stream_lost = po_run && (po_mask & lost_reg) != '0;
     err_stream_unreceived = po_run && (po_mask & ~received_next) != '0;
+    err_gap_flag = po_run && po_low > run_next_reg[po_session] && !po_data[`ATK_PO_GAP];
   end
 
   // LOST RECORDS
@@ -443,8 +447,6 @@ module seq_formal (
       4'd4 + 4'(dut.u_records.hole_pop);
 
   // PROPERTIES
-  // The tasks stream and quota keep only the properties of the runs and
-  // the lost records, which the other bounded tasks do not reach.
   always_ff @(posedge clk) begin
     if (!rst) begin
       a_stream_once : assert (!err_stream_twice);
@@ -452,6 +454,7 @@ module seq_formal (
       a_stream_not_lost : assert (!err_stream_lost);
       a_stream_received : assert (!err_stream_unreceived);
       a_run_shape : assert (!err_run_shape);
+      a_gap_flag : assert (!err_gap_flag);
       a_lost_once : assert (!err_lost_twice);
       a_lost_order : assert (!err_lost_order);
       a_lost_shape : assert (!err_lost_shape);
@@ -460,32 +463,49 @@ module seq_formal (
       a_settled : assert ((settled & ~(streamed_reg | lost_reg)) == '0);
       a_outcome_due : assert (!(po_take && pending_reg == 6'd0));
       a_hole_room : assert (!err_hole_room);
-`ifndef ATK_FORMAL_STREAM
       a_join_once : assert (!err_join_twice);
       a_receive_once : assert (!err_receive_twice);
       a_receive_not_lost : assert (!err_receive_lost);
       a_verdict_delay : assert (vd_valid == pipe_valid_reg[LAT-1]);
       a_quiet : assert (!(quiet_reg && (po_valid || rec_valid || vd_valid != 3'b000)));
       a_list_room : assert (!err_list_room);
-`endif
     end
   end
 
   // REACHABILITY
   logic rec_gap;
   logic [2:0] rec_reason;
+  logic [2:0] copy_start;
+  logic session2_run_reg;  // a run of session 2 has left
 
   assign rec_gap = rec_valid && rec_ring == `ATK_RING_GAP && rec_data[`ATK_REC_KIND] == `ATK_RK_GAP;
   assign rec_reason = rec_data[`ATK_RF_LOST_REASON];
+
+  always_comb begin
+    for (int l = 0; l < 3; l++) begin
+      copy_start[l] = 1'b0;
+      for (int e = 0; e < 3; e++)
+        if (e != l && ev_pkt[l] && open_reg[e] && first_reg[e] == ev_first_in[l]) copy_start[l] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) session2_run_reg <= 1'b0;
+    else if (po_run && po_session) session2_run_reg <= 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst) begin
       c_run : cover (po_run);
       c_release : cover (po_run && po_data[`ATK_PO_HELD]);
+      c_recovery_run : cover (po_run && po_data[`ATK_PO_RECOVERED]);
+      c_copy : cover (copy_start != 3'b000);
+      c_three_starts : cover (ev_pkt == 3'b111);
       c_gap : cover (rec_gap);
       c_lost_timeout : cover (rec_lost && rec_reason == `ATK_LR_TIMEOUT);
       c_window_full : cover (rec_lost && rec_reason == `ATK_LR_WINDOW);
       c_session_change : cover (po_run && po_session);
+      c_takeback : cover (po_run && !po_session && session2_run_reg);
       c_lost_session : cover (rec_lost && rec_reason == `ATK_LR_SESSION);
       c_lost_immediate : cover (rec_lost && rec_reason == `ATK_LR_IMMEDIATE);
       c_lost_quota : cover (rec_lost && rec_reason == `ATK_LR_QUOTA);

@@ -1,37 +1,31 @@
 [tasks]
-bmc gates
-stream gates zero
-quota gates zero
+bmc gates zero
+past gates zero
 reset1
 cover zero
 
 [options]
 timeout 3600
 bmc: mode bmc
-bmc: depth 13
-stream: mode bmc
-stream: depth 20
-quota: mode bmc
-quota: depth 18
-cover: mode cover
-cover: depth 26
+bmc: depth 20
+past: mode bmc
+past: depth 24
 reset1: mode bmc
 reset1: depth 8
+cover: mode cover
+cover: depth 36
 bmc: vcd_sim on
-stream: vcd_sim on
-quota: vcd_sim on
+past: vcd_sim on
 
 [engines]
 bmc: abc &get; &scorr; &put; dc2; bmc3
-stream: abc &get; &scorr; &put; dc2; bmc3
-quota: abc &get; &scorr; &put; dc2; bmc3
+past: abc &get; &scorr; &put; dc2; bmc3
 reset1: smtbmc yices
 cover: smtbmc yices
 
 [script]
-bmc: read_slang atk_seq_lines.v atk_seq_session.v atk_seq_coverage.v atk_seq_index.v atk_seq_verdicts.v atk_seq_holes.v atk_seq_release.v atk_seq_records.v atk_seq_skew.v atk_seq_outcomes.v atk_sequencer.v seq_formal.sv --top seq_formal
-stream: read_slang -D ATK_FORMAL_RESET1 -D ATK_FORMAL_STREAM atk_seq_lines.v atk_seq_session.v atk_seq_coverage.v atk_seq_index.v atk_seq_verdicts.v atk_seq_holes.v atk_seq_release.v atk_seq_records.v atk_seq_skew.v atk_seq_outcomes.v atk_sequencer.v seq_formal.sv --top seq_formal
-quota: read_slang -D ATK_FORMAL_RESET1 -D ATK_FORMAL_STREAM -D ATK_FORMAL_QUOTA atk_seq_lines.v atk_seq_session.v atk_seq_coverage.v atk_seq_index.v atk_seq_verdicts.v atk_seq_holes.v atk_seq_release.v atk_seq_records.v atk_seq_skew.v atk_seq_outcomes.v atk_sequencer.v seq_formal.sv --top seq_formal
+bmc: read_slang -D ATK_FORMAL_RESET1 atk_seq_lines.v atk_seq_session.v atk_seq_coverage.v atk_seq_index.v atk_seq_verdicts.v atk_seq_holes.v atk_seq_release.v atk_seq_records.v atk_seq_skew.v atk_seq_outcomes.v atk_sequencer.v seq_formal.sv --top seq_formal
+past: read_slang -D ATK_FORMAL_RESET1 -D ATK_FORMAL_PAST atk_seq_lines.v atk_seq_session.v atk_seq_coverage.v atk_seq_index.v atk_seq_verdicts.v atk_seq_holes.v atk_seq_release.v atk_seq_records.v atk_seq_skew.v atk_seq_outcomes.v atk_sequencer.v seq_formal.sv --top seq_formal
 reset1: read_slang -D ATK_FORMAL_RESET1 atk_seq_lines.v atk_seq_session.v atk_seq_coverage.v atk_seq_index.v atk_seq_verdicts.v atk_seq_holes.v atk_seq_release.v atk_seq_records.v atk_seq_skew.v atk_seq_outcomes.v atk_sequencer.v seq_formal.sv --top seq_formal
 cover: read_slang -D ATK_FORMAL_RESET1 atk_seq_lines.v atk_seq_session.v atk_seq_coverage.v atk_seq_index.v atk_seq_verdicts.v atk_seq_holes.v atk_seq_release.v atk_seq_records.v atk_seq_skew.v atk_seq_outcomes.v atk_sequencer.v seq_formal.sv --top seq_formal
 prep -top seq_formal
