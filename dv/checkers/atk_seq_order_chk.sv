@@ -154,6 +154,7 @@ module atk_seq_order_chk #(
   logic err_stream_lost;
   logic err_stream_unreceived;
   logic err_run_shape;
+  logic err_gap_flag;
   logic err_outcome_due;
   int err_cell;
   logic err_lost_once;
@@ -217,6 +218,7 @@ module atk_seq_order_chk #(
     err_stream_lost <= 1'b0;
     err_stream_unreceived <= 1'b0;
     err_run_shape <= 1'b0;
+    err_gap_flag <= 1'b0;
     err_outcome_due <= 1'b0;
     err_lost_once <= 1'b0;
     err_lost_order <= 1'b0;
@@ -293,6 +295,7 @@ module atk_seq_order_chk #(
               high = distance(slot, packet.first + 64'(first) + 64'(count) - 64'd1);
               if (overlaps(runs[slot], low, high)) err_stream_once <= 1'b1;
               if (low < run_next[slot]) err_stream_order <= 1'b1;
+              if (low > run_next[slot] && !m_po_data[`ATK_PO_GAP]) err_gap_flag <= 1'b1;
               if (overlaps(losses[slot], low, high)) err_stream_lost <= 1'b1;
               for (number_t number = low; number <= high; number++)
                 if (!received[slot].exists(number)) err_stream_unreceived <= 1'b1;
@@ -366,6 +369,10 @@ module atk_seq_order_chk #(
   a_run_shape :
   assert property (@(posedge clk) disable iff (rst) !err_run_shape)
   else $error("atk_seq_order_chk: feed %0d run past its packet's announced count", FEED);
+
+  a_gap_flag :
+  assert property (@(posedge clk) disable iff (rst) !err_gap_flag)
+  else $error("atk_seq_order_chk: feed %0d run skips numbers without the gap flag", FEED);
 
   a_outcome_due :
   assert property (@(posedge clk) disable iff (rst) !err_outcome_due)
