@@ -1499,7 +1499,10 @@ valid messages it carries f to f + v - 1. Its start order is the cycle of its
 PKT event, and line A before B before R within a cycle.
 
 Every cycle in this section is a port cycle, the cycle in which an event is on
-its port's bus. The sequencer may decide a start, heartbeat or REFUSED event
+its port's bus. A port's events wait for its admission response, so how many
+cycles a message takes from the wire to its MSG event depends on the other
+ports' admissions and is bounded only as the packet buffer's admission states.
+The sequencer may decide a start, heartbeat or REFUSED event
 some cycles later, provided that the decision and the verdicts of the packet's
 messages are those of the order given here. An event's time is ``now_tq =
 now_ts[53:14]`` of the cycle after its port cycle. It is the start time of a
@@ -1928,7 +1931,9 @@ as ended with the messages that arrived before the cut as its valid messages,
 and its messages from the next cycle on get DROP. The flush never waits for an
 END. A cut entry that leaves the index with count 0 sends its outcome at its
 packet's END, because the port's writer owns the packet's cells until then. The
-END of a cut packet gives nothing else. Old-session events from that cycle on
+END of a cut packet gives nothing else. A cut is not a truncation, because the
+payload is stored whole, so the outcome of a cut packet has ``ATK_PO_TRUNC``
+clear and its count tells how many messages were streamed. Old-session events from that cycle on
 are stale. The old session is then flushed through the release step, one step
 a cycle:
 
@@ -2059,7 +2064,8 @@ Every admitted packet (PKT without the heartbeat flag) gets exactly one outcome.
    * - ``ATK_PO_LINE``
      - line of the packet
    * - ``ATK_PO_TRUNC``
-     - the packet ended before its count
+     - the port's END had TRUNC set (the packet ended before its count). A cut
+       at the drain end leaves it clear
 
 A released packet's outcome is sent at its release. An outcome of count 0 is
 sent at the packet's END (no message received, duplicate packet, stale, session

@@ -11,8 +11,8 @@ module atk_seq_index #(
     input  wire                      feed_enable,
     input  wire [               6:0] window,
     input  wire [              65:0] expected_key,
-    input  wire                      front_ctx,         // context served by the release step
-    input  wire                      draining,          // an old session is open
+    input  wire                      front_ctx,            // context served by the release step
+    input  wire                      draining,             // an old session is open
     input  wire                      init_valid,
     input  wire                      init_ctx,
     input  wire                      expected_moved,
@@ -39,22 +39,26 @@ module atk_seq_index #(
     output reg  [               2:0] start_valid,
     output reg  [               2:0] start_drop,
     output reg  [               2:0] start_held,
-    output reg  [               2:0] reorder_drop,      // dropped for a full window or index
+    output reg  [               2:0] reorder_drop,         // dropped for a full window or index
     output reg  [               2:0] late_recovery,
-    output reg  [               2:0] start_settled,     // the first number was settled, for the skew
+    output reg  [               2:0] start_settled,        // the first number was settled, for the skew
     // a loss that a start or a refusal needs at once
     output reg                       loss_valid,
-    output reg  [              32:0] loss_from,         // R + 1 before the loss
+    output reg  [              32:0] loss_from,            // R + 1 before the loss
     output reg  [              32:0] loss_to,
     output reg  [               2:0] loss_reason,
     output reg  [               1:0] loss_line,
     output reg  [     `ATK_TQ_W-1:0] loss_tq,
-    input  wire                      loss_room,         // the records can take two holes
-    output reg  [              32:0] loss_run,          // R after the loss
+    output reg                       loss_reveal_valid,    // a held insert the scan does not show yet
+    output reg  [               1:0] loss_reveal_line,
+    output reg  [     `ATK_TQ_W-1:0] loss_reveal_tq,
+    output reg  [     `ATK_TQ_W-1:0] loss_reveal_arrival,
+    input  wire                      loss_room,            // the records can take two holes
+    output reg  [              32:0] loss_run,             // R after the loss
     // run ends
-    input  wire [              65:0] run_key,           // R + 1 of each context after the start stage's messages
-    input  wire [              65:0] run_next_key,      // R + 1 of the next cycle
-    input  wire [      DEPTH*33-1:0] entry_reach,       // end of the settled run from each first number
+    input  wire [              65:0] run_key,              // R + 1 of each context after the start stage's messages
+    input  wire [              65:0] run_next_key,         // R + 1 of the next cycle
+    input  wire [      DEPTH*33-1:0] entry_reach,          // end of the settled run from each first number
     output wire [         DEPTH-1:0] entry_used,
     output wire [         DEPTH-1:0] entry_ctx,
     output reg  [      DEPTH*33-1:0] entry_key,
@@ -63,8 +67,8 @@ module atk_seq_index #(
     output wire [               2:0] insert_ctx,
     output reg  [               2:0] insert_covered,
     output reg  [              98:0] insert_reach,
-    output reg  [               2:0] msg_settle,        // the message stage's message belongs to an entry
-    output reg  [               1:0] arriving,          // a ready entry is still arriving
+    output reg  [               2:0] msg_settle,           // the message stage's message belongs to an entry
+    output reg  [               1:0] arriving,             // a ready entry is still arriving
     // packet ends, four cycles after the port
     input  wire [               2:0] close_valid,
     input  wire [               2:0] close_trunc,
@@ -73,6 +77,7 @@ module atk_seq_index #(
     input  wire [      3*SLOT_W-1:0] close_slot,
     input  wire [               2:0] close_first,
     input  wire [               2:0] close_cut,
+    input  wire [               2:0] close_late,           // END of a packet cut before it
     // a truncated packet's announced end raises the mark
     output reg  [               2:0] trunc_valid,
     output reg  [               2:0] trunc_ctx,
@@ -82,13 +87,13 @@ module atk_seq_index #(
     // scan results, a few cycles behind the entries
     output reg                       head_valid,
     output reg  [       ENTRY_W-1:0] head_id,
-    output reg                       above_valid,       // an entry above the expected number
-    output reg  [              32:0] above_key,         // lowest first number above it
-    output reg  [       ENTRY_W-1:0] reveal_id,         // earliest arrival above it
+    output reg                       above_valid,          // an entry above the expected number
+    output reg  [              32:0] above_key,            // lowest first number above it
+    output reg  [       ENTRY_W-1:0] reveal_id,            // earliest arrival above it
     output reg                       pass_valid,
     output reg  [       ENTRY_W-1:0] pass_id,
-    output reg                       front_empty,       // no entry of the front context
-    output wire                      scan_busy,         // entries changed since the scan
+    output reg                       front_empty,          // no entry of the front context
+    output wire                      scan_busy,            // entries changed since the scan
     // entry read port
     input  wire [       ENTRY_W-1:0] read_id,
     output wire                      read_used,
@@ -171,6 +176,7 @@ module atk_seq_index #(
   reg [LINES-1:0] line_open_reg;
   reg [ENTRY_W-1:0] line_entry_reg[0:LINES-1];
   reg [LINES-1:0] line_started_reg;  // an admitted packet is open on the line
+  reg [LINES-1:0] line_held_reg;
   reg [CELL_W-1:0] line_cell_reg[0:LINES-1];
 
   assign held_count = held_count_reg;
@@ -369,9 +375,6 @@ module atk_seq_index #(
     integer age;
     reg [ENTRY_W-1:0] recent;
     reg lowest_unknown;
-    reg item_valid;
-    reg [1:0] item_line;
-    reg [TQ_W-1:0] item_tq;
     reg [K_W-1:0] found_reach;
     reg [K_W-1:0] lowest_reach;
     counted_new = 3'd0;
@@ -427,20 +430,9 @@ module atk_seq_index #(
       lowest = above_key;
       lowest_ended = (ended_reg[above_id_reg] || closing_ids[above_id_reg]) && used_reg[above_id_reg];
       lowest_reach = reach[above_id_reg];
-      // The scan also misses the start times of the recent held entries,
-      // which a loss record carries when no older entry waits.
-      item_valid = 1'b0;
-      item_line = 2'd0;
-      item_tq = {TQ_W{1'b0}};
       for (age = RECENT - 1; age >= 0; age = age - 1) begin
         for (other = 0; other < LINES; other = other + 1) begin
           recent = recent_id_reg[age][other];
-          if (recent_valid_reg[age][other] && used_reg[recent] && ctx_reg[recent] == ctx && !ready_now[recent] &&
-              !item_valid) begin
-            item_valid = 1'b1;
-            item_line = line_reg[recent];
-            item_tq = tq_reg[recent];
-          end
           if (recent_valid_reg[age][other] && used_reg[recent] && ctx_reg[recent] == ctx && !ready_now[recent] &&
               (!lowest_valid || below_key(
                   key_reg[recent], lowest
@@ -454,11 +446,6 @@ module atk_seq_index #(
         end
       end
       for (other = 0; other < line; other = other + 1) begin
-        if (insert[other] && insert_held[other] && pkt_ctx[other] == ctx && !item_valid) begin
-          item_valid = 1'b1;
-          item_line = other[1:0];
-          item_tq = pkt_tq[other*TQ_W+:TQ_W];
-        end
         if (insert[other] && insert_held[other] && pkt_ctx[other] == ctx && (!lowest_valid || below_key(
                 pkt_key[other*K_W+:K_W], lowest
             ))) begin
@@ -485,8 +472,8 @@ module atk_seq_index #(
           window_loss = 1'b1;
           window_loss_to = key;
           window_loss_run = key - 1'b1;
-          window_loss_line = above_valid || !item_valid ? line[1:0] : item_line;
-          window_loss_tq = above_valid || !item_valid ? pkt_tq[line*TQ_W+:TQ_W] : item_tq;
+          window_loss_line = line[1:0];
+          window_loss_tq = pkt_tq[line*TQ_W+:TQ_W];
           insert_held[line] = 1'b0;
           insert_counted[line] = 1'b0;
         end else if (lowest_unknown) begin
@@ -502,8 +489,8 @@ module atk_seq_index #(
             insert_held[line] = 1'b0;
             insert_counted[line] = 1'b0;
           end
-          window_loss_line = above_valid || !item_valid ? line[1:0] : item_line;
-          window_loss_tq   = above_valid || !item_valid ? pkt_tq[line*TQ_W+:TQ_W] : item_tq;
+          window_loss_line = line[1:0];
+          window_loss_tq   = pkt_tq[line*TQ_W+:TQ_W];
         end else begin
           reorder_drop[line] = 1'b1;
         end
@@ -577,6 +564,41 @@ module atk_seq_index #(
     loss_tq = window_loss ? window_loss_tq : quota_loss_tq;
   end
 
+  // REVEALING ENTRY OF A LOSS
+  // The scan does not show the held inserts of the last three cycles, nor
+  // those of the lines before the loss in this cycle. The oldest of them
+  // reveals the hole when the scan shows no waiting entry.
+  always @(*) begin : loss_reveal
+    integer age;
+    integer line;
+    reg [ENTRY_W-1:0] recent;
+    loss_reveal_valid = 1'b0;
+    loss_reveal_line = 2'd0;
+    loss_reveal_tq = {TQ_W{1'b0}};
+    loss_reveal_arrival = {TQ_W{1'b0}};
+    for (age = RECENT - 1; age >= 0; age = age - 1) begin
+      for (line = 0; line < LINES; line = line + 1) begin
+        recent = recent_id_reg[age][line];
+        if (!loss_reveal_valid && recent_valid_reg[age][line] && used_reg[recent] && ctx_reg[recent] == front_ctx &&
+            !ready_now[recent]) begin
+          loss_reveal_valid = 1'b1;
+          loss_reveal_line = line_reg[recent];
+          loss_reveal_tq = tq_reg[recent];
+          loss_reveal_arrival = arrival_reg[recent];
+        end
+      end
+    end
+    for (line = 0; line < LINES; line = line + 1) begin
+      if (!loss_reveal_valid && line[1:0] < loss_line && insert[line] && insert_held[line] &&
+          pkt_ctx[line] == front_ctx) begin
+        loss_reveal_valid = 1'b1;
+        loss_reveal_line = line[1:0];
+        loss_reveal_tq = pkt_tq[line*TQ_W+:TQ_W];
+        loss_reveal_arrival = now_tq;
+      end
+    end
+  end
+
   // ENDS
   reg [LINES-1:0] end_free;
   reg [ENTRY_W-1:0] end_id[0:LINES-1];
@@ -586,10 +608,14 @@ module atk_seq_index #(
     for (line = 0; line < LINES; line = line + 1) begin
       end_id[line] = line_entry_reg[line];
       end_free[line] = close_valid[line] && line_open_reg[line] && !close_first[line];
-      free_valid[line] = end_free[line] || (close_valid[line] && line_started_reg[line] && !line_open_reg[line]);
+      // A cut packet that received nothing leaves the index at the cut and
+      // gets its outcome at its END, because the port's writer owns its
+      // cells until then.
+      free_valid[line] = (end_free[line] && !close_cut[line]) ||
+          ((close_valid[line] || close_late[line]) && line_started_reg[line] && !line_open_reg[line]);
       free_cell[line*CELL_W+:CELL_W] = line_cell_reg[line];
       free_trunc[line] = close_trunc[line];
-      free_held[line] = line_open_reg[line] && held_reg[end_id[line]];
+      free_held[line] = line_held_reg[line];
       trunc_valid[line] = close_valid[line] && line_open_reg[line] && close_trunc[line] && !close_cut[line];
       trunc_ctx[line] = ctx_reg[end_id[line]];
       trunc_key[line*K_W+:K_W] = last_reg[end_id[line]] + 1'b1;
@@ -603,7 +629,11 @@ module atk_seq_index #(
   assign insert_ctx   = pkt_ctx;
   assign insert_id    = {pick_id[2], pick_id[1], pick_id[0]};
 
-  wire changed = |(close_valid & line_open_reg) || remove_valid || |insert;
+  reg enabled_reg;
+
+  always @(posedge clk) enabled_reg <= !rst && feed_enable;
+
+  wire changed = |(close_valid & line_open_reg) || remove_valid || |insert || (enabled_reg && !feed_enable);
 
   always @(posedge clk) begin : entries
     integer line;
@@ -695,16 +725,26 @@ module atk_seq_index #(
       // A packet still arriving at a disable is freed at its END.
       if (rst) line_started_reg[line] <= 1'b0;
       else if (pkt_valid[line]) line_started_reg[line] <= 1'b1;
-      else if (close_valid[line]) line_started_reg[line] <= 1'b0;
+      else if (close_late[line] || close_valid[line] && !(close_cut[line] && end_free[line]))
+        line_started_reg[line] <= 1'b0;
       if (pkt_valid[line]) line_cell_reg[line] <= pkt_cell[line*CELL_W+:CELL_W];
+      if (pkt_valid[line]) line_held_reg[line] <= insert[line] && insert_held[line];
     end
 
-    if (rst || !feed_enable) begin
-      used_reg <= {DEPTH{1'b0}};
-      stamp_next_reg <= {STAMP_W{1'b0}};
-    end else begin
-      stamp_next_reg <= stamp;
+    // feed disable
+    // Ended entries stay until the release step passes them with a count of
+    // zero, so the buffer frees their cells. Arriving ones leave at once and
+    // get their outcome at their END.
+    if (!feed_enable) begin
+      for (id = 0; id < DEPTH; id = id + 1) begin
+        if (ended_reg[id] || closing_ids[id]) passed_reg[id] <= 1'b1;
+        else used_reg[id] <= 1'b0;
+      end
     end
+
+    if (rst) used_reg <= {DEPTH{1'b0}};
+    if (rst || !feed_enable) stamp_next_reg <= {STAMP_W{1'b0}};
+    else stamp_next_reg <= stamp;
   end
 
   // WINDOW SLOTS

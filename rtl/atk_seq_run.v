@@ -37,8 +37,7 @@ module atk_seq_run #(
     // R + 1 of each context
     output wire [         65:0] run_key,           // after the messages of the start stage
     output wire [         65:0] run_next_key,      // of the next cycle
-    output reg  [          1:0] run_steady,        // R + 1 takes no step in this cycle
-    output reg  [         65:0] lost_key           // with the loss of this cycle, for the verdicts
+    output reg  [          1:0] run_steady         // R + 1 takes no step in this cycle
 );
 
   localparam integer LINES = 3;
@@ -260,9 +259,6 @@ module atk_seq_run #(
     integer ctx;
     for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
       run_steady[ctx] = !run_moved[ctx];
-      lost_key[ctx*K_W+:K_W] = run_reg[ctx];
-      if (front_ctx == ctx[0] && loss_valid && below_key(run_reg[ctx] - 1'b1, loss_run))
-        lost_key[ctx*K_W+:K_W] = loss_run + 1'b1;
     end
   end
 

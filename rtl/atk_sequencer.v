@@ -109,6 +109,7 @@ module atk_sequencer #(
   wire [LINES-1:0] end_valid;
   wire [LINES-1:0] end_trunc;
   wire [LINES-1:0] end_cut;
+  wire [LINES-1:0] end_late;
   wire [LINES*CNT_W-1:0] end_count;
   wire cnt_stale;
   wire cnt_session;
@@ -157,6 +158,7 @@ module atk_sequencer #(
       .end_valid    (end_valid),
       .end_trunc    (end_trunc),
       .end_cut      (end_cut),
+      .end_late     (end_late),
       .end_count    (end_count),
       .cnt_stale    (cnt_stale),
       .cnt_session  (cnt_session)
@@ -292,6 +294,10 @@ module atk_sequencer #(
   wire [2:0] start_loss_reason;
   wire [1:0] start_loss_line;
   wire [TQ_W-1:0] start_loss_tq;
+  wire loss_reveal_valid;
+  wire [1:0] loss_reveal_line;
+  wire [TQ_W-1:0] loss_reveal_tq;
+  wire [TQ_W-1:0] loss_reveal_arrival;
   wire start_loss_room;
   wire skip_room;
   wire timer_loss_valid;
@@ -301,7 +307,6 @@ module atk_sequencer #(
   wire [65:0] run_key;
   wire [65:0] run_next_key;
   wire [1:0] run_steady;
-  wire [65:0] lost_key;
   wire [INDEX_DEPTH-1:0] entry_used;
   wire [INDEX_DEPTH-1:0] entry_ctx;
   wire [INDEX_DEPTH*K_W-1:0] entry_key;
@@ -416,6 +421,7 @@ module atk_sequencer #(
   reg [LINES-1:0] close_first_reg;
   reg [LINES-1:0] end_trunc_reg[0:1];
   reg [LINES-1:0] end_cut_reg[0:1];
+  reg [LINES-1:0] end_late_reg[0:1];
   reg [LINES*CNT_W-1:0] end_count_reg[0:1];
 
   always @(posedge clk) begin
@@ -429,6 +435,8 @@ module atk_sequencer #(
     end_trunc_reg[1]     <= end_trunc_reg[0];
     end_cut_reg[1]       <= end_cut_reg[0];
     end_count_reg[1]     <= end_count_reg[0];
+    end_late_reg[0]      <= rst ? {LINES{1'b0}} : end_late;
+    end_late_reg[1]      <= rst ? {LINES{1'b0}} : end_late_reg[0];
   end
 
   atk_seq_index #(
@@ -436,104 +444,109 @@ module atk_sequencer #(
       .ENTRY_W(ENTRY_W),
       .SLOT_W (SLOT_W)
   ) u_index (
-      .clk             (clk),
-      .rst             (rst),
-      .feed_enable     (feed_enable),
-      .window          (cfg_reg[`ATK_FT_WINDOW]),
-      .expected_key    (expected_key),
-      .front_ctx       (front_ctx),
-      .draining        (old_open),
-      .init_valid      (init_valid),
-      .init_ctx        (init_ctx),
-      .expected_moved  (moved),
-      .now_tq          (st_now),
-      .ahead_ctx       (ahead_ctx),
-      .ahead_key       (ahead_key),
-      .pkt_valid       (st_pkt_valid),
-      .pkt_ctx         (st_ctx),
-      .pkt_drop        (st_drop),
-      .pkt_far         (st_far),
-      .pkt_key         (st_key),
-      .pkt_count       (st_count),
-      .pkt_cell        (st_cell),
-      .pkt_tq          (st_tq),
-      .ref_valid       (st_ref_valid),
-      .ref_ctx         (st_ctx),
-      .ref_drop        (st_drop),
-      .msg_valid       (msg_valid),
-      .msg_drop        (msg_drop),
-      .msg_index       (msg_index),
-      .start_valid     (start_valid),
-      .start_drop      (start_drop),
-      .start_held      (start_held),
-      .reorder_drop    (reorder_drop),
-      .late_recovery   (late_recovery),
-      .start_settled   (start_settled),
-      .loss_valid      (start_loss_valid),
-      .loss_from       (start_loss_from),
-      .loss_to         (start_loss_to),
-      .loss_reason     (start_loss_reason),
-      .loss_line       (start_loss_line),
-      .loss_tq         (start_loss_tq),
-      .loss_room       (start_loss_room),
-      .loss_run        (start_loss_run),
-      .run_key         (run_key),
-      .run_next_key    (run_next_key),
-      .entry_reach     (entry_reach),
-      .entry_used      (entry_used),
-      .entry_ctx       (entry_ctx),
-      .entry_key       (entry_key),
-      .insert_valid    (insert_valid),
-      .insert_id       (insert_id),
-      .insert_ctx      (insert_ctx),
-      .insert_covered  (insert_covered),
-      .insert_reach    (insert_reach),
-      .msg_settle      (msg_settle),
-      .arriving        (arriving),
-      .close_valid     (close_valid_reg),
-      .close_trunc     (end_trunc_reg[1]),
-      .close_count     (end_count_reg[1]),
-      .close_slot_valid(close_slot_valid_reg),
-      .close_slot      (close_slot_reg),
-      .close_first     (close_first_reg),
-      .close_cut       (end_cut_reg[1]),
-      .trunc_valid     (trunc_valid),
-      .trunc_ctx       (trunc_ctx),
-      .trunc_key       (trunc_key),
-      .trunc_line      (trunc_line),
-      .trunc_tq        (trunc_tq),
-      .head_valid      (head_valid),
-      .head_id         (head_id),
-      .above_valid     (above_valid),
-      .above_key       (above_key),
-      .reveal_id       (reveal_id),
-      .pass_valid      (pass_valid),
-      .pass_id         (pass_id),
-      .front_empty     (front_empty),
-      .scan_busy       (scan_busy),
-      .read_id         (read_id),
-      .read_used       (read_used),
-      .read_ended      (read_ended),
-      .read_held       (read_held),
-      .read_trunc      (read_trunc),
-      .read_key        (read_key),
-      .read_last       (read_last),
-      .read_slot_valid (read_slot_valid),
-      .read_slot       (read_slot),
-      .read_cell       (read_cell),
-      .read_line       (read_line),
-      .read_tq         (read_tq),
-      .read_arrival    (read_arrival),
-      .reveal_line     (reveal_line),
-      .reveal_tq       (reveal_tq),
-      .reveal_arrival  (reveal_arrival),
-      .remove_valid    (remove_valid),
-      .remove_id       (remove_id),
-      .free_valid      (free_valid),
-      .free_cell       (free_cell),
-      .free_trunc      (free_trunc),
-      .free_held       (free_held),
-      .held_count      (held_count)
+      .clk                (clk),
+      .rst                (rst),
+      .feed_enable        (feed_enable),
+      .window             (cfg_reg[`ATK_FT_WINDOW]),
+      .expected_key       (expected_key),
+      .front_ctx          (front_ctx),
+      .draining           (old_open),
+      .init_valid         (init_valid),
+      .init_ctx           (init_ctx),
+      .expected_moved     (moved),
+      .now_tq             (st_now),
+      .ahead_ctx          (ahead_ctx),
+      .ahead_key          (ahead_key),
+      .pkt_valid          (st_pkt_valid),
+      .pkt_ctx            (st_ctx),
+      .pkt_drop           (st_drop),
+      .pkt_far            (st_far),
+      .pkt_key            (st_key),
+      .pkt_count          (st_count),
+      .pkt_cell           (st_cell),
+      .pkt_tq             (st_tq),
+      .ref_valid          (st_ref_valid),
+      .ref_ctx            (st_ctx),
+      .ref_drop           (st_drop),
+      .msg_valid          (msg_valid),
+      .msg_drop           (msg_drop),
+      .msg_index          (msg_index),
+      .start_valid        (start_valid),
+      .start_drop         (start_drop),
+      .start_held         (start_held),
+      .reorder_drop       (reorder_drop),
+      .late_recovery      (late_recovery),
+      .start_settled      (start_settled),
+      .loss_valid         (start_loss_valid),
+      .loss_from          (start_loss_from),
+      .loss_to            (start_loss_to),
+      .loss_reason        (start_loss_reason),
+      .loss_line          (start_loss_line),
+      .loss_tq            (start_loss_tq),
+      .loss_reveal_valid  (loss_reveal_valid),
+      .loss_reveal_line   (loss_reveal_line),
+      .loss_reveal_tq     (loss_reveal_tq),
+      .loss_reveal_arrival(loss_reveal_arrival),
+      .loss_room          (start_loss_room),
+      .loss_run           (start_loss_run),
+      .run_key            (run_key),
+      .run_next_key       (run_next_key),
+      .entry_reach        (entry_reach),
+      .entry_used         (entry_used),
+      .entry_ctx          (entry_ctx),
+      .entry_key          (entry_key),
+      .insert_valid       (insert_valid),
+      .insert_id          (insert_id),
+      .insert_ctx         (insert_ctx),
+      .insert_covered     (insert_covered),
+      .insert_reach       (insert_reach),
+      .msg_settle         (msg_settle),
+      .arriving           (arriving),
+      .close_valid        (close_valid_reg),
+      .close_trunc        (end_trunc_reg[1]),
+      .close_count        (end_count_reg[1]),
+      .close_slot_valid   (close_slot_valid_reg),
+      .close_slot         (close_slot_reg),
+      .close_first        (close_first_reg),
+      .close_cut          (end_cut_reg[1]),
+      .close_late         (end_late_reg[1]),
+      .trunc_valid        (trunc_valid),
+      .trunc_ctx          (trunc_ctx),
+      .trunc_key          (trunc_key),
+      .trunc_line         (trunc_line),
+      .trunc_tq           (trunc_tq),
+      .head_valid         (head_valid),
+      .head_id            (head_id),
+      .above_valid        (above_valid),
+      .above_key          (above_key),
+      .reveal_id          (reveal_id),
+      .pass_valid         (pass_valid),
+      .pass_id            (pass_id),
+      .front_empty        (front_empty),
+      .scan_busy          (scan_busy),
+      .read_id            (read_id),
+      .read_used          (read_used),
+      .read_ended         (read_ended),
+      .read_held          (read_held),
+      .read_trunc         (read_trunc),
+      .read_key           (read_key),
+      .read_last          (read_last),
+      .read_slot_valid    (read_slot_valid),
+      .read_slot          (read_slot),
+      .read_cell          (read_cell),
+      .read_line          (read_line),
+      .read_tq            (read_tq),
+      .read_arrival       (read_arrival),
+      .reveal_line        (reveal_line),
+      .reveal_tq          (reveal_tq),
+      .reveal_arrival     (reveal_arrival),
+      .remove_valid       (remove_valid),
+      .remove_id          (remove_id),
+      .free_valid         (free_valid),
+      .free_cell          (free_cell),
+      .free_trunc         (free_trunc),
+      .free_held          (free_held),
+      .held_count         (held_count)
   );
 
   // RUN ENDS
@@ -568,8 +581,7 @@ module atk_sequencer #(
       .timer_loss_to   (timer_loss_to),
       .run_key         (run_key),
       .run_next_key    (run_next_key),
-      .run_steady      (run_steady),
-      .lost_key        (lost_key)
+      .run_steady      (run_steady)
   );
 
   // VERDICTS
@@ -591,6 +603,9 @@ module atk_sequencer #(
       .start_valid     (start_valid),
       .start_drop      (start_drop),
       .start_held      (start_held),
+      .front_ctx       (front_ctx),
+      .loss_valid      (start_loss_valid),
+      .loss_to         (start_loss_to),
       .found_valid     (found_valid),
       .found_head      (found_head),
       .found_slot      (found_slot),
@@ -602,7 +617,7 @@ module atk_sequencer #(
       .found_ctx       (found_ctx),
       .found_key       (found_key),
       .expected_key    (expected_key),
-      .run_key         (lost_key),
+      .run_key         (run_key),
       .first_valid     (first_valid),
       .first_slot      (first_slot),
       .first_lo        (first_lo),
@@ -638,18 +653,17 @@ module atk_sequencer #(
   );
 
   // HOLES
-  wire lost_valid;
-  wire lost_gap;
-  wire [2:0] lost_reason;
-  wire [63:0] lost_first;
-  wire [K_W-1:0] lost_span;
-  wire [1:0] lost_line;
-  wire [TQ_W-1:0] lost_tq;
-  wire gap_valid;
-  wire [63:0] gap_first;
-  wire [K_W-1:0] gap_span;
-  wire [1:0] gap_line;
-  wire [TQ_W-1:0] gap_tq;
+  wire hole_valid;
+  wire hole_gap;
+  wire hole_lost;
+  wire [2:0] hole_reason;
+  wire [63:0] hole_first;
+  wire [K_W-1:0] hole_span;
+  wire [1:0] hole_line;
+  wire [TQ_W-1:0] hole_tq;
+  // verilator lint_off UNUSEDSIGNAL
+  wire lost_valid = hole_valid && hole_lost;  // read by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
   wire [2:0] hole_count;
   wire events_now = |(st_pkt_valid | st_hb_valid | st_ref_valid | trunc_valid);
 
@@ -708,24 +722,24 @@ module atk_sequencer #(
       .start_loss_reason(start_loss_reason),
       .start_loss_line  (start_loss_line),
       .start_loss_tq    (start_loss_tq),
+      .recent_valid     (loss_reveal_valid),
+      .recent_line      (loss_reveal_line),
+      .recent_tq        (loss_reveal_tq),
+      .recent_arrival   (loss_reveal_arrival),
       .start_loss_room  (start_loss_room),
       .timer_loss_valid (timer_loss_valid),
       .timer_loss_from  (timer_loss_from),
       .timer_loss_to    (timer_loss_to),
       .skip_room        (skip_room),
       .hole_count       (hole_count),
-      .lost_valid       (lost_valid),
-      .lost_gap         (lost_gap),
-      .lost_reason      (lost_reason),
-      .lost_first       (lost_first),
-      .lost_span        (lost_span),
-      .lost_line        (lost_line),
-      .lost_tq          (lost_tq),
-      .gap_valid        (gap_valid),
-      .gap_first        (gap_first),
-      .gap_span         (gap_span),
-      .gap_line         (gap_line),
-      .gap_tq           (gap_tq)
+      .rec_valid        (hole_valid),
+      .rec_gap          (hole_gap),
+      .rec_lost         (hole_lost),
+      .rec_reason       (hole_reason),
+      .rec_first        (hole_first),
+      .rec_span         (hole_span),
+      .rec_line         (hole_line),
+      .rec_tq           (hole_tq)
   );
 
   // RELEASE STEP
@@ -794,18 +808,14 @@ module atk_sequencer #(
       .clk        (clk),
       .rst        (rst),
       .line_ports (line_ports),
-      .lost_valid (lost_valid),
-      .lost_gap   (lost_gap),
-      .lost_reason(lost_reason),
-      .lost_first (lost_first),
-      .lost_span  (lost_span),
-      .lost_line  (lost_line),
-      .lost_tq    (lost_tq),
-      .gap_valid  (gap_valid),
-      .gap_first  (gap_first),
-      .gap_span   (gap_span),
-      .gap_line   (gap_line),
-      .gap_tq     (gap_tq),
+      .hole_valid (hole_valid),
+      .hole_gap   (hole_gap),
+      .hole_lost  (hole_lost),
+      .hole_reason(hole_reason),
+      .hole_first (hole_first),
+      .hole_span  (hole_span),
+      .hole_line  (hole_line),
+      .hole_tq    (hole_tq),
       .hole_count (hole_count),
       .drop_valid (reorder_drop),
       .drop_first (st_first),

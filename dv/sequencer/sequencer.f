@@ -2,6 +2,7 @@
 -Idv/sequencer
 rtl/atk_seq_lines.v
 rtl/atk_seq_session.v
+rtl/atk_seq_free_pick.v
 rtl/atk_seq_coverage.v
 rtl/atk_seq_verdicts.v
 rtl/atk_seq_index.v
@@ -13,4 +14,5 @@ rtl/atk_seq_skew.v
 rtl/atk_seq_outcomes.v
 rtl/atk_sequencer.v
 dv/checkers/atk_sequencer_chk.sv
+dv/checkers/atk_seq_order_chk.sv
 dv/sequencer/tb_atk_sequencer.sv
