@@ -377,6 +377,7 @@ module atk_seq_index #(
     reg lowest_unknown;
     reg [K_W-1:0] found_reach;
     reg [K_W-1:0] lowest_reach;
+    reg [K_W-1:0] lowest_next;
     counted_new = 3'd0;
     quota_loss = 1'b0;
     quota_loss_to = {K_W{1'b0}};
@@ -394,7 +395,9 @@ module atk_seq_index #(
       key = pkt_key[line*K_W+:K_W];
       expected = expected_key[ctx*K_W+:K_W];
       run_end = run_key[ctx*K_W+:K_W] - 1'b1;
-      if (window_loss && ctx == front_ctx && below_key(run_end, window_loss_run)) run_end = window_loss_run;
+      // a loss of an earlier line, which always ends above R + 1
+      if (window_loss && ctx == front_ctx) run_end = window_loss_run;
+      if (quota_loss && ctx == front_ctx) run_end = quota_loss_run;
       last = key + {{(K_W - CNT_W) {1'b0}}, pkt_count[line*CNT_W+:CNT_W]} - 1'b1;
       duplicate[line] = pkt_valid[line] && !pkt_drop[line] && (pkt_far[line] || !below_key(run_end, last));
       late_recovery[line] = duplicate[line] && line[1:0] == `ATK_LINE_R;
@@ -430,6 +433,7 @@ module atk_seq_index #(
       lowest = above_key;
       lowest_ended = (ended_reg[above_id_reg] || closing_ids[above_id_reg]) && used_reg[above_id_reg];
       lowest_reach = reach[above_id_reg];
+      lowest_next = reach[above_id_reg] + 1'b1;
       for (age = RECENT - 1; age >= 0; age = age - 1) begin
         for (other = 0; other < LINES; other = other + 1) begin
           recent = recent_id_reg[age][other];
@@ -442,6 +446,7 @@ module atk_seq_index #(
             lowest = key_reg[recent];
             lowest_ended = ended_reg[recent] || closing_ids[recent];
             lowest_reach = reach[recent];
+            lowest_next = reach[recent] + 1'b1;
           end
         end
       end
@@ -454,6 +459,7 @@ module atk_seq_index #(
           lowest = pkt_key[other*K_W+:K_W];
           lowest_ended = 1'b0;
           lowest_reach = insert_reach[other*K_W+:K_W];
+          lowest_next = insert_reach[other*K_W+:K_W] + 1'b1;
         end
       end
       full = {1'b0, slots_next} + {4'd0, counted_new} >= {1'b0, window};
@@ -465,7 +471,7 @@ module atk_seq_index #(
       if (pkt_valid[line] && !pkt_drop[line] && !duplicate[line] && !pick_valid[line]) reorder_drop[line] = 1'b1;
       if (insert[line] && early && !copy && full) begin
         // window full
-        if (ctx != front_ctx || window_loss || !loss_room || open_now[ctx]) begin
+        if (ctx != front_ctx || window_loss || quota_loss || !loss_room || open_now[ctx]) begin
           reorder_drop[line] = 1'b1;
         end else if (!lowest_valid || below_key(key, lowest)) begin
           // the numbers below this packet are lost and it starts at E
@@ -485,7 +491,7 @@ module atk_seq_index #(
           // R also runs over the settled run from the lowest held entry, and
           // the packet is at the run when that reaches it.
           window_loss_run = lowest_reach;
-          if (!below_key(window_loss_run + 1'b1, key)) begin
+          if (!below_key(lowest_next, key)) begin
             insert_held[line] = 1'b0;
             insert_counted[line] = 1'b0;
           end
