@@ -294,8 +294,73 @@ module atk_seq_index #(
   // the earlier lines of this cycle.
   localparam integer RECENT = 3;
 
+  localparam integer CANDIDATES = 1 + RECENT * LINES;
+
   reg [LINES-1:0] recent_valid_reg[0:RECENT-1];
   reg [ENTRY_W-1:0] recent_id_reg[0:RECENT-1][0:LINES-1];
+  reg [K_W-1:0] recent_key_reg[0:RECENT-1][0:LINES-1];
+
+  // Candidates in start order: the scan's entry, then the recent inserts
+  // from the oldest. All keys are registers, so the pairwise compares run in
+  // parallel and the lowest is picked by a one-hot vote.
+  reg base_valid;
+  reg base_unknown;
+  reg [K_W-1:0] base_key;
+  reg base_ended;
+  reg [K_W-1:0] base_reach;
+  reg [K_W-1:0] base_next;
+
+  wire above_fresh = used_reg[above_id_reg] && key_reg[above_id_reg] == above_key && !ready_now[above_id_reg];
+
+  always @(*) begin : lowest_held
+    integer age;
+    integer line;
+    integer cand;
+    integer other;
+    reg [CANDIDATES-1:0] valid;
+    reg [CANDIDATES-1:0] win;
+    reg [K_W-1:0] keys[0:CANDIDATES-1];
+    reg [ENTRY_W-1:0] ids[0:CANDIDATES-1];
+    reg beaten;
+    valid[0] = above_valid;
+    keys[0]  = above_key;
+    ids[0]   = above_id_reg;
+    for (age = RECENT - 1; age >= 0; age = age - 1) begin
+      for (line = 0; line < LINES; line = line + 1) begin
+        cand = 1 + (RECENT - 1 - age) * LINES + line;
+        ids[cand] = recent_id_reg[age][line];
+        keys[cand] = recent_key_reg[age][line];
+        valid[cand] = recent_valid_reg[age][line] && used_reg[ids[cand]] && ctx_reg[ids[cand]] == front_ctx &&
+            !ready_now[ids[cand]];
+      end
+    end
+    for (cand = 0; cand < CANDIDATES; cand = cand + 1) begin
+      beaten = 1'b0;
+      for (other = 0; other < CANDIDATES; other = other + 1) begin
+        if (other != cand && valid[other] && (below_key(
+                keys[other], keys[cand]
+            ) || other < cand && keys[other] == keys[cand]))
+          beaten = 1'b1;
+      end
+      win[cand] = valid[cand] && !beaten;
+    end
+    base_valid = |valid;
+    // The scan trails the entries, so its lowest entry may have become
+    // ready or left since. The lowest held entry is then not known.
+    base_unknown = win[0] && !above_fresh;
+    base_key = {K_W{1'b0}};
+    base_ended = 1'b0;
+    base_reach = {K_W{1'b0}};
+    base_next = {K_W{1'b0}};
+    for (cand = 0; cand < CANDIDATES; cand = cand + 1) begin
+      if (win[cand]) begin
+        base_key   = base_key | keys[cand];
+        base_ended = base_ended | ((ended_reg[ids[cand]] || closing_ids[ids[cand]]) && used_reg[ids[cand]]);
+        base_reach = base_reach | reach[ids[cand]];
+        base_next  = base_next | (reach[ids[cand]] + 1'b1);
+      end
+    end
+  end
 
   // SEARCH AHEAD
   // The copy and received searches of a start run a cycle ahead on the
@@ -352,7 +417,6 @@ module atk_seq_index #(
   reg [K_W-1:0] quota_loss_run;
   reg [1:0] quota_loss_line;
   reg [TQ_W-1:0] quota_loss_tq;
-  wire above_fresh = used_reg[above_id_reg] && key_reg[above_id_reg] == above_key && !ready_now[above_id_reg];
 
   always @(*) begin : starts
     integer line;
@@ -372,8 +436,6 @@ module atk_seq_index #(
     reg [K_W-1:0] lowest;
     reg lowest_valid;
     reg lowest_ended;
-    integer age;
-    reg [ENTRY_W-1:0] recent;
     reg lowest_unknown;
     reg [K_W-1:0] found_reach;
     reg [K_W-1:0] lowest_reach;
@@ -426,30 +488,12 @@ module atk_seq_index #(
       for (other = 0; other < line; other = other + 1) begin
         if (insert[other] && pkt_ctx[other] == ctx && pkt_key[other*K_W+:K_W] == key) copy = 1'b1;
       end
-      // The scan trails the entries, so its lowest entry may have become
-      // ready or left since. The lowest held entry is then not known.
-      lowest_valid = above_valid && ctx == front_ctx;
-      lowest_unknown = lowest_valid && !above_fresh;
-      lowest = above_key;
-      lowest_ended = (ended_reg[above_id_reg] || closing_ids[above_id_reg]) && used_reg[above_id_reg];
-      lowest_reach = reach[above_id_reg];
-      lowest_next = reach[above_id_reg] + 1'b1;
-      for (age = RECENT - 1; age >= 0; age = age - 1) begin
-        for (other = 0; other < LINES; other = other + 1) begin
-          recent = recent_id_reg[age][other];
-          if (recent_valid_reg[age][other] && used_reg[recent] && ctx_reg[recent] == ctx && !ready_now[recent] &&
-              (!lowest_valid || below_key(
-                  key_reg[recent], lowest
-              ))) begin
-            lowest_valid = 1'b1;
-            lowest_unknown = 1'b0;
-            lowest = key_reg[recent];
-            lowest_ended = ended_reg[recent] || closing_ids[recent];
-            lowest_reach = reach[recent];
-            lowest_next = reach[recent] + 1'b1;
-          end
-        end
-      end
+      lowest_valid = base_valid;
+      lowest_unknown = base_unknown;
+      lowest = base_key;
+      lowest_ended = base_ended;
+      lowest_reach = base_reach;
+      lowest_next = base_next;
       for (other = 0; other < line; other = other + 1) begin
         if (insert[other] && insert_held[other] && pkt_ctx[other] == ctx && (!lowest_valid || below_key(
                 pkt_key[other*K_W+:K_W], lowest
@@ -550,9 +594,11 @@ module atk_seq_index #(
     for (line = 0; line < LINES; line = line + 1) begin
       recent_valid_reg[0][line] <= !rst && insert[line] && insert_held[line];
       recent_id_reg[0][line] <= pick_id[line];
+      recent_key_reg[0][line] <= pkt_key[line*K_W+:K_W];
       for (age = 1; age < RECENT; age = age + 1) begin
         recent_valid_reg[age][line] <= !rst && recent_valid_reg[age-1][line];
         recent_id_reg[age][line] <= recent_id_reg[age-1][line];
+        recent_key_reg[age][line] <= recent_key_reg[age-1][line];
       end
     end
   end
