@@ -1631,15 +1631,6 @@ slot of its own, and it keeps the slot when the entry it copied is freed first
 when its entries become ready, so a loss that reaches it frees its slot at
 once.
 
-R as a start sees it can lag. R moves over the numbers received in a cycle at
-once, but over the settled numbers of entries that it reaches after a fill
-(a chain of held packets that touch) one entry a cycle. A start in those cycles
-is decided against the R reached so far, so it can be early where it would be at
-the run, or take an entry where it would be a duplicate packet. A loss in those
-cycles declares nothing that is settled (see Holes and timeouts). A model
-accepts either decision for a start within one cycle per entry crossed of the
-fill.
-
 Packet index
 ~~~~~~~~~~~~
 
@@ -1731,7 +1722,8 @@ Window full
 
 An early packet that is not a copy and finds every window slot taken is decided
 in the first row that applies. Let L be the lowest early entry of its session
-that is not ready, and X the lower of L's first number and the heartbeat mark.
+that is not ready (among entries with that first number, the one that started
+first), and X the lower of L's first number and the heartbeat mark.
 
 .. list-table::
    :header-rows: 1
@@ -1801,7 +1793,7 @@ time.
 
 Every loss (timeout, window, quota or flush) takes R + 1 after the messages of
 its own cycle and ends below the lowest settled number above R + 1, so a loss
-never declares a settled number, even while R lags.
+never declares a settled number.
 
 Timeouts run on ``now`` in every cycle, whether or not any line is active. The
 age is ``(now_tq - reveal) mod 2^40`` read as signed, and a negative age counts
