@@ -11,16 +11,15 @@ module atk_seq_index #(
     input  wire                      feed_enable,
     input  wire [               6:0] window,
     input  wire [              65:0] expected_key,
-    input  wire                      front_ctx,         // context served by the release step
-    input  wire                      draining,          // an old session is open
+    input  wire                      front_ctx,            // context served by the release step
+    input  wire                      draining,             // an old session is open
     input  wire                      init_valid,
     input  wire                      init_ctx,
-    input  wire [              32:0] init_key,
     input  wire                      expected_moved,
     input  wire [     `ATK_TQ_W-1:0] now_tq,
-    // received run at the expected number
-    input  wire [               1:0] covered,
-    input  wire [              65:0] first_hi,
+    // packet starts, three cycles after the port for the searches
+    input  wire [               2:0] ahead_ctx,
+    input  wire [              98:0] ahead_key,
     // packet starts, four cycles after the port
     input  wire [               2:0] pkt_valid,
     input  wire [               2:0] pkt_ctx,
@@ -40,28 +39,36 @@ module atk_seq_index #(
     output reg  [               2:0] start_valid,
     output reg  [               2:0] start_drop,
     output reg  [               2:0] start_held,
-    output reg  [               2:0] reorder_drop,      // dropped for a full window or index
+    output reg  [               2:0] reorder_drop,         // dropped for a full window or index
     output reg  [               2:0] late_recovery,
-    output reg  [               2:0] start_settled,     // the first number was settled, for the skew
+    output reg  [               2:0] start_settled,        // the first number was settled, for the skew
     // a loss that a start or a refusal needs at once
     output reg                       loss_valid,
-    output reg  [              32:0] loss_from,         // R + 1 before the loss
+    output reg  [              32:0] loss_from,            // R + 1 before the loss
     output reg  [              32:0] loss_to,
     output reg  [               2:0] loss_reason,
     output reg  [               1:0] loss_line,
     output reg  [     `ATK_TQ_W-1:0] loss_tq,
-    output reg                       loss_reveal_valid, // a held insert the scan does not show yet
+    output reg                       loss_reveal_valid,    // a held insert the scan does not show yet
     output reg  [               1:0] loss_reveal_line,
     output reg  [     `ATK_TQ_W-1:0] loss_reveal_tq,
     output reg  [     `ATK_TQ_W-1:0] loss_reveal_arrival,
-    input  wire                      loss_room,         // the records can take two holes
-    // a loss of the hole timer, taken in this cycle
-    input  wire                      timer_loss_valid,
-    input  wire [              32:0] timer_loss_to,
-    // run ends for the verdicts and the holes
-    output wire [              65:0] run_key,           // R + 1 of each context, as the last cycle left it
-    output reg  [               1:0] run_steady,        // R + 1 takes no step in this cycle
-    output reg  [               1:0] arriving,          // a ready entry is still arriving
+    input  wire                      loss_room,            // the records can take two holes
+    output reg  [              32:0] loss_run,             // R after the loss
+    // run ends
+    input  wire [              65:0] run_key,              // R + 1 of each context after the start stage's messages
+    input  wire [              65:0] run_next_key,         // R + 1 of the next cycle
+    input  wire [      DEPTH*33-1:0] entry_reach,          // end of the settled run from each first number
+    output wire [         DEPTH-1:0] entry_used,
+    output wire [         DEPTH-1:0] entry_ctx,
+    output reg  [      DEPTH*33-1:0] entry_key,
+    output wire [               2:0] insert_valid,
+    output wire [     3*ENTRY_W-1:0] insert_id,
+    output wire [               2:0] insert_ctx,
+    output reg  [               2:0] insert_covered,
+    output reg  [              98:0] insert_reach,
+    output reg  [               2:0] msg_settle,           // the message stage's message belongs to an entry
+    output reg  [               1:0] arriving,             // a ready entry is still arriving
     // packet ends, four cycles after the port
     input  wire [               2:0] close_valid,
     input  wire [               2:0] close_trunc,
@@ -70,7 +77,7 @@ module atk_seq_index #(
     input  wire [      3*SLOT_W-1:0] close_slot,
     input  wire [               2:0] close_first,
     input  wire [               2:0] close_cut,
-    input  wire [               2:0] close_late,        // END of a packet cut before it
+    input  wire [               2:0] close_late,           // END of a packet cut before it
     // a truncated packet's announced end raises the mark
     output reg  [               2:0] trunc_valid,
     output reg  [               2:0] trunc_ctx,
@@ -80,13 +87,13 @@ module atk_seq_index #(
     // scan results, a few cycles behind the entries
     output reg                       head_valid,
     output reg  [       ENTRY_W-1:0] head_id,
-    output reg                       above_valid,       // an entry above the expected number
-    output reg  [              32:0] above_key,         // lowest first number above it
-    output reg  [       ENTRY_W-1:0] reveal_id,         // earliest arrival above it
+    output reg                       above_valid,          // an entry above the expected number
+    output reg  [              32:0] above_key,            // lowest first number above it
+    output reg  [       ENTRY_W-1:0] reveal_id,            // earliest arrival above it
     output reg                       pass_valid,
     output reg  [       ENTRY_W-1:0] pass_id,
-    output reg                       front_empty,       // no entry of the front context
-    output wire                      scan_busy,         // entries changed since the scan
+    output reg                       front_empty,          // no entry of the front context
+    output wire                      scan_busy,            // entries changed since the scan
     // entry read port
     input  wire [       ENTRY_W-1:0] read_id,
     output wire                      read_used,
@@ -196,6 +203,7 @@ module atk_seq_index #(
   reg [GROUPS-1:0] group_above_valid_reg;
   reg [ENTRY_W-1:0] group_above_id_reg[0:GROUPS-1];
   reg [K_W-1:0] group_above_key_reg[0:GROUPS-1];
+  reg [STAMP_W-1:0] group_above_stamp_reg[0:GROUPS-1];
   reg [ENTRY_W-1:0] group_reveal_id_reg[0:GROUPS-1];
   reg [STAMP_W-1:0] group_reveal_stamp_reg[0:GROUPS-1];
   reg [GROUPS-1:0] group_pass_valid_reg;
@@ -241,72 +249,23 @@ module atk_seq_index #(
     for (line = 0; line < LINES; line = line + 1) msg_index_reg[line] <= msg_index[line*CNT_W+:CNT_W];
   end
 
-  // RUN ENDS
-  // R only grows. The list's first run drops out for a cycle when a release
-  // moves E, so the highest R + 1 seen is kept and the lower one ignored.
-  // Intervals of the list are never merged, so the run also steps over an
-  // entry whose messages reach R + 1, one entry a cycle.
-  reg [K_W-1:0] run_next[0:1];  // R + 1 of each context
-  reg [K_W-1:0] run_kept_reg[0:1];
+  // ENTRY VIEW
+  reg [K_W-1:0] reach[0:DEPTH-1];
 
-  always @(*) begin : run_ends
-    integer ctx;
-    integer id;
-    reg [K_W-1:0] seen;
-    reg [K_W-1:0] base;
-    reg [DEPTH-1:0] hit;
-    reg [DEPTH-1:0] pick;
-    reg [K_W-1:0] step_to;
-    for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
-      seen = covered[ctx] ? first_hi[ctx*K_W+:K_W] + 1'b1 : expected_key[ctx*K_W+:K_W];
-      base = below_key(seen, run_kept_reg[ctx]) ? run_kept_reg[ctx] : seen;
-      for (id = 0; id < DEPTH; id = id + 1) begin
-        hit[id] = used_reg[id] && ctx_reg[id] == ctx[0] && !below_key(base, key_reg[id]) &&
-            !below_key(settled_reg[id], base);
-      end
+  assign entry_used = used_reg;
+  assign entry_ctx  = ctx_reg;
 
-      // The lowest entry that holds R + 1 is taken, and a longer copy in the
-      // next cycle.
-      pick = hit & (~hit + 1'b1);
-      step_to = {K_W{1'b0}};
-      for (id = 0; id < DEPTH; id = id + 1) begin
-        if (pick[id]) step_to = step_to | settled_reg[id];
-      end
-      run_next[ctx] = hit != {DEPTH{1'b0}} ? step_to + 1'b1 : base;
-    end
-  end
-
-  // A loss at a start or a refusal settles the numbers up to its end at
-  // once, while E waits for the run below them to be released.
-  always @(posedge clk) begin : run_kept
-    integer ctx;
-    for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
-      if (init_valid && init_ctx == ctx[0]) run_kept_reg[ctx] <= init_key;
-      else if (!feed_enable) run_kept_reg[ctx] <= expected_key[ctx*K_W+:K_W];
-      else if (loss_valid && front_ctx == ctx[0] && below_key(run_next[ctx], loss_to)) run_kept_reg[ctx] <= loss_to;
-      else if (timer_loss_valid && front_ctx == ctx[0] && below_key(run_next[ctx], timer_loss_to))
-        run_kept_reg[ctx] <= timer_loss_to;
-      else run_kept_reg[ctx] <= run_next[ctx];
-    end
-  end
-
-  assign run_key = {run_kept_reg[1], run_kept_reg[0]};
-
-  always @(*) begin : steady
-    integer ctx;
-    for (ctx = 0; ctx < 2; ctx = ctx + 1) run_steady[ctx] = run_next[ctx] == run_kept_reg[ctx];
-  end
-
-  // The sticky flag trails R by a cycle, so the starts also take the entries
-  // that R + 1 reaches now.
-  reg [DEPTH-1:0] ready_now;
-
-  always @(*) begin : ready_entries
+  always @(*) begin : entry_view
     integer id;
     for (id = 0; id < DEPTH; id = id + 1) begin
-      ready_now[id] = ready_reg[id] || !below_key(run_next[ctx_reg[id]], key_reg[id]);
+      entry_key[id*K_W+:K_W] = key_reg[id];
+      reach[id] = entry_reach[id*K_W+:K_W];
     end
   end
+
+  // The sticky flag is set from R + 1 of the next cycle, so it is exact in
+  // the start cycle without a compare there.
+  wire [DEPTH-1:0] ready_now = ready_reg;
 
   // READY ENTRIES STILL ARRIVING
   // Ends of this cycle act before its starts.
@@ -335,8 +294,107 @@ module atk_seq_index #(
   // the earlier lines of this cycle.
   localparam integer RECENT = 3;
 
+  localparam integer CANDIDATES = 1 + RECENT * LINES;
+
   reg [LINES-1:0] recent_valid_reg[0:RECENT-1];
   reg [ENTRY_W-1:0] recent_id_reg[0:RECENT-1][0:LINES-1];
+  reg [K_W-1:0] recent_key_reg[0:RECENT-1][0:LINES-1];
+
+  // Candidates in start order: the scan's entry, then the recent inserts
+  // from the oldest. All keys are registers, so the pairwise compares run in
+  // parallel and the lowest is picked by a one-hot vote.
+  reg base_valid;
+  reg base_unknown;
+  reg [K_W-1:0] base_key;
+  reg base_ended;
+  reg [K_W-1:0] base_reach;
+  reg [K_W-1:0] base_next;
+
+  wire above_fresh = used_reg[above_id_reg] && key_reg[above_id_reg] == above_key && !ready_now[above_id_reg];
+
+  always @(*) begin : lowest_held
+    integer age;
+    integer line;
+    integer cand;
+    integer other;
+    reg [CANDIDATES-1:0] valid;
+    reg [CANDIDATES-1:0] win;
+    reg [K_W-1:0] keys[0:CANDIDATES-1];
+    reg [ENTRY_W-1:0] ids[0:CANDIDATES-1];
+    reg beaten;
+    valid[0] = above_valid;
+    keys[0]  = above_key;
+    ids[0]   = above_id_reg;
+    for (age = RECENT - 1; age >= 0; age = age - 1) begin
+      for (line = 0; line < LINES; line = line + 1) begin
+        cand = 1 + (RECENT - 1 - age) * LINES + line;
+        ids[cand] = recent_id_reg[age][line];
+        keys[cand] = recent_key_reg[age][line];
+        valid[cand] = recent_valid_reg[age][line] && used_reg[ids[cand]] && ctx_reg[ids[cand]] == front_ctx &&
+            !ready_now[ids[cand]];
+      end
+    end
+    for (cand = 0; cand < CANDIDATES; cand = cand + 1) begin
+      beaten = 1'b0;
+      for (other = 0; other < CANDIDATES; other = other + 1) begin
+        if (other != cand && valid[other] && (below_key(
+                keys[other], keys[cand]
+            ) || other < cand && keys[other] == keys[cand]))
+          beaten = 1'b1;
+      end
+      win[cand] = valid[cand] && !beaten;
+    end
+    base_valid = |valid;
+    // The scan trails the entries, so its lowest entry may have become
+    // ready or left since. The lowest held entry is then not known.
+    base_unknown = win[0] && !above_fresh;
+    base_key = {K_W{1'b0}};
+    base_ended = 1'b0;
+    base_reach = {K_W{1'b0}};
+    base_next = {K_W{1'b0}};
+    for (cand = 0; cand < CANDIDATES; cand = cand + 1) begin
+      if (win[cand]) begin
+        base_key   = base_key | keys[cand];
+        base_ended = base_ended | ((ended_reg[ids[cand]] || closing_ids[ids[cand]]) && used_reg[ids[cand]]);
+        base_reach = base_reach | reach[ids[cand]];
+        base_next  = base_next | (reach[ids[cand]] + 1'b1);
+      end
+    end
+  end
+
+  // SEARCH AHEAD
+  // The copy and received searches of a start run a cycle ahead on the
+  // table as it was then. The start cycle drops entries inserted since and
+  // adds the inserts and messages of that cycle.
+  reg [DEPTH-1:0] copy_hit_reg[0:LINES-1];
+  reg [DEPTH-1:0] range_hit_reg[0:LINES-1];
+  reg [DEPTH-1:0] inserted_reg;
+  reg [LINES-1:0] last_insert_reg;
+  reg [LINES-1:0] last_ctx_reg;
+  reg [K_W-1:0] last_key_reg[0:LINES-1];
+  reg [LINES-1:0] last_settle_reg;
+  reg [LINES-1:0] last_msg_ctx_reg;
+  reg [K_W-1:0] last_msg_key_reg[0:LINES-1];
+  reg [ENTRY_W-1:0] last_msg_entry_reg[0:LINES-1];
+
+  always @(posedge clk) begin : search_ahead
+    integer line;
+    integer id;
+    reg ctx;
+    reg [K_W-1:0] key;
+    for (line = 0; line < LINES; line = line + 1) begin
+      ctx = ahead_ctx[line];
+      key = ahead_key[line*K_W+:K_W];
+      for (id = 0; id < DEPTH; id = id + 1) begin
+        copy_hit_reg[line][id] <= used_reg[id] && ctx_reg[id] == ctx && key_reg[id] == key;
+        range_hit_reg[line][id] <= used_reg[id] && ctx_reg[id] == ctx && !below_key(
+            key, key_reg[id]
+        ) && !below_key(
+            settled_reg[id], key
+        );
+      end
+    end
+  end
 
   // START DECISIONS
   // Starts are taken in line order. A start at or below the expected number,
@@ -354,6 +412,11 @@ module atk_seq_index #(
   reg [K_W-1:0] window_loss_run;  // R after the loss
   reg [1:0] window_loss_line;
   reg [TQ_W-1:0] window_loss_tq;
+  reg quota_loss;
+  reg [K_W-1:0] quota_loss_to;
+  reg [K_W-1:0] quota_loss_run;
+  reg [1:0] quota_loss_line;
+  reg [TQ_W-1:0] quota_loss_tq;
 
   always @(*) begin : starts
     integer line;
@@ -373,10 +436,16 @@ module atk_seq_index #(
     reg [K_W-1:0] lowest;
     reg lowest_valid;
     reg lowest_ended;
-    integer age;
-    reg [ENTRY_W-1:0] recent;
-    reg [ENTRY_W-1:0] lowest_id;
+    reg lowest_unknown;
+    reg [K_W-1:0] found_reach;
+    reg [K_W-1:0] lowest_reach;
+    reg [K_W-1:0] lowest_next;
     counted_new = 3'd0;
+    quota_loss = 1'b0;
+    quota_loss_to = {K_W{1'b0}};
+    quota_loss_run = {K_W{1'b0}};
+    quota_loss_line = 2'd0;
+    quota_loss_tq = {TQ_W{1'b0}};
     window_loss = 1'b0;
     window_loss_to = {K_W{1'b0}};
     window_loss_run = {K_W{1'b0}};
@@ -387,49 +456,54 @@ module atk_seq_index #(
       ctx = pkt_ctx[line];
       key = pkt_key[line*K_W+:K_W];
       expected = expected_key[ctx*K_W+:K_W];
-      run_end = run_next[ctx] - 1'b1;
-      if (window_loss && ctx == front_ctx && below_key(run_end, window_loss_run)) run_end = window_loss_run;
+      run_end = run_key[ctx*K_W+:K_W] - 1'b1;
+      // a loss of an earlier line, which always ends above R + 1
+      if (window_loss && ctx == front_ctx) run_end = window_loss_run;
+      if (quota_loss && ctx == front_ctx) run_end = quota_loss_run;
       last = key + {{(K_W - CNT_W) {1'b0}}, pkt_count[line*CNT_W+:CNT_W]} - 1'b1;
       duplicate[line] = pkt_valid[line] && !pkt_drop[line] && (pkt_far[line] || !below_key(run_end, last));
       late_recovery[line] = duplicate[line] && line[1:0] == `ATK_LINE_R;
       below = pkt_far[line] || !below_key(expected, key);
       early = !below && below_key(run_end + 1'b1, key);
-      copy = 1'b0;
+      copy = |(copy_hit_reg[line] & used_reg & ~inserted_reg);
       received = 1'b0;
+      found_reach = {K_W{1'b0}};
       for (id = 0; id < DEPTH; id = id + 1) begin
-        if (used_reg[id] && ctx_reg[id] == ctx && key_reg[id] == key) copy = 1'b1;
-        if (used_reg[id] && ctx_reg[id] == ctx && !below_key(key, key_reg[id]) && !below_key(settled_reg[id], key))
+        if (range_hit_reg[line][id] && used_reg[id] && !inserted_reg[id]) begin
           received = 1'b1;
+          found_reach = found_reach | reach[id];
+        end
       end
+      for (other = 0; other < LINES; other = other + 1) begin
+        if (last_insert_reg[other] && last_ctx_reg[other] == ctx && last_key_reg[other] == key) copy = 1'b1;
+        if (last_settle_reg[other] && last_msg_ctx_reg[other] == ctx && last_msg_key_reg[other] == key) begin
+          received = 1'b1;
+          found_reach = found_reach | reach[last_msg_entry_reg[other]];
+        end
+      end
+      // Every entry holding the first number lies in one settled run.
+      insert_covered[line] = received;
+      insert_reach[line*K_W+:K_W] = received ? found_reach : key - 1'b1;
       start_settled[line] = pkt_far[line] || !below_key(run_end, key) || received;
       for (other = 0; other < line; other = other + 1) begin
         if (insert[other] && pkt_ctx[other] == ctx && pkt_key[other*K_W+:K_W] == key) copy = 1'b1;
       end
-      lowest_valid = above_valid && ctx == front_ctx;
-      lowest = above_key;
-      lowest_ended = ended_reg[above_id_reg] && used_reg[above_id_reg];
-      lowest_id = above_id_reg;
-      for (age = 0; age < RECENT; age = age + 1) begin
-        for (other = 0; other < LINES; other = other + 1) begin
-          recent = recent_id_reg[age][other];
-          if (recent_valid_reg[age][other] && used_reg[recent] && ctx_reg[recent] == ctx && !ready_now[recent] &&
-              (!lowest_valid || below_key(
-                  key_reg[recent], lowest
-              ))) begin
-            lowest_valid = 1'b1;
-            lowest = key_reg[recent];
-            lowest_ended = ended_reg[recent];
-            lowest_id = recent;
-          end
-        end
-      end
+      lowest_valid = base_valid;
+      lowest_unknown = base_unknown;
+      lowest = base_key;
+      lowest_ended = base_ended;
+      lowest_reach = base_reach;
+      lowest_next = base_next;
       for (other = 0; other < line; other = other + 1) begin
         if (insert[other] && insert_held[other] && pkt_ctx[other] == ctx && (!lowest_valid || below_key(
                 pkt_key[other*K_W+:K_W], lowest
             ))) begin
           lowest_valid = 1'b1;
+          lowest_unknown = 1'b0;
           lowest = pkt_key[other*K_W+:K_W];
           lowest_ended = 1'b0;
+          lowest_reach = insert_reach[other*K_W+:K_W];
+          lowest_next = insert_reach[other*K_W+:K_W] + 1'b1;
         end
       end
       full = {1'b0, slots_next} + {4'd0, counted_new} >= {1'b0, window};
@@ -441,7 +515,7 @@ module atk_seq_index #(
       if (pkt_valid[line] && !pkt_drop[line] && !duplicate[line] && !pick_valid[line]) reorder_drop[line] = 1'b1;
       if (insert[line] && early && !copy && full) begin
         // window full
-        if (ctx != front_ctx || window_loss || !loss_room || open_now[ctx]) begin
+        if (ctx != front_ctx || window_loss || quota_loss || !loss_room || open_now[ctx]) begin
           reorder_drop[line] = 1'b1;
         end else if (!lowest_valid || below_key(key, lowest)) begin
           // the numbers below this packet are lost and it starts at E
@@ -452,14 +526,16 @@ module atk_seq_index #(
           window_loss_tq = pkt_tq[line*TQ_W+:TQ_W];
           insert_held[line] = 1'b0;
           insert_counted[line] = 1'b0;
+        end else if (lowest_unknown) begin
+          reorder_drop[line] = 1'b1;
         end else if (lowest_ended) begin
           // the lowest hole is lost, which frees the lowest held entry
           window_loss = 1'b1;
           window_loss_to = lowest;
-          // R also runs over what the lowest held entry received, and the
-          // packet is at the run when that reaches it.
-          window_loss_run = below_key(settled_reg[lowest_id], lowest) ? lowest - 1'b1 : settled_reg[lowest_id];
-          if (!below_key(window_loss_run + 1'b1, key)) begin
+          // R also runs over the settled run from the lowest held entry, and
+          // the packet is at the run when that reaches it.
+          window_loss_run = lowest_reach;
+          if (!below_key(lowest_next, key)) begin
             insert_held[line] = 1'b0;
             insert_counted[line] = 1'b0;
           end
@@ -475,6 +551,40 @@ module atk_seq_index #(
       start_valid[line] = pkt_valid[line];
       start_drop[line]  = pkt_drop[line] || reorder_drop[line];
       start_held[line]  = insert_held[line];
+
+      // quota refusal
+      if (ref_valid[line] && !ref_drop[line] && ref_ctx[line] == front_ctx && !draining && !window_loss && !quota_loss &&
+          lowest_valid && !lowest_unknown && loss_room && !open_now[ctx]) begin
+        quota_loss = 1'b1;
+        quota_loss_to = lowest;
+        quota_loss_run = lowest_reach;
+        quota_loss_line = line[1:0];
+        quota_loss_tq = pkt_tq[line*TQ_W+:TQ_W];
+      end
+    end
+  end
+
+  // Messages settle numbers of the entry open on their line, or of the
+  // entry that their packet's start takes in this cycle.
+  always @(*) begin : settles
+    integer line;
+    for (line = 0; line < LINES; line = line + 1)
+    msg_settle[line] = pkt_valid[line] ? insert[line] : line_open_reg[line];
+  end
+
+  always @(posedge clk) begin : last_changes
+    integer line;
+    inserted_reg <= {DEPTH{1'b0}};
+    for (line = 0; line < LINES; line = line + 1) begin
+      if (insert[line]) inserted_reg[pick_id[line]] <= 1'b1;
+      last_insert_reg[line] <= !rst && insert[line];
+      last_ctx_reg[line] <= pkt_ctx[line];
+      last_key_reg[line] <= pkt_key[line*K_W+:K_W];
+      last_settle_reg[line] <= !rst && msg_valid_reg[line] && msg_settle[line];
+      last_msg_ctx_reg[line] <= pkt_valid[line] ? pkt_ctx[line] : ctx_reg[line_entry_reg[line]];
+      last_msg_key_reg[line] <= (pkt_valid[line] ? pkt_key[line*K_W+:K_W] : key_reg[line_entry_reg[line]]) +
+          {{(K_W - CNT_W) {1'b0}}, msg_index_reg[line]};
+      last_msg_entry_reg[line] <= pkt_valid[line] ? pick_id[line] : line_entry_reg[line];
     end
   end
 
@@ -484,34 +594,26 @@ module atk_seq_index #(
     for (line = 0; line < LINES; line = line + 1) begin
       recent_valid_reg[0][line] <= !rst && insert[line] && insert_held[line];
       recent_id_reg[0][line] <= pick_id[line];
+      recent_key_reg[0][line] <= pkt_key[line*K_W+:K_W];
       for (age = 1; age < RECENT; age = age + 1) begin
         recent_valid_reg[age][line] <= !rst && recent_valid_reg[age-1][line];
         recent_id_reg[age][line] <= recent_id_reg[age-1][line];
+        recent_key_reg[age][line] <= recent_key_reg[age-1][line];
       end
     end
   end
 
-  // QUOTA REFUSALS
-  // A refusal of the front context with held entries declares the lowest
-  // hole lost.
+  // LOSSES
+  // A start at a full window and a quota refusal each declare the numbers
+  // from R + 1, at most one of them a cycle.
   always @(*) begin : losses
-    integer line;
-    loss_valid = window_loss;
-    loss_from = run_next[front_ctx];
-    loss_to = window_loss_to;
-    loss_reason = `ATK_LR_WINDOW;
-    loss_line = window_loss_line;
-    loss_tq = window_loss_tq;
-    for (line = LINES - 1; line >= 0; line = line - 1) begin
-      if (!window_loss && ref_valid[line] && !ref_drop[line] && ref_ctx[line] == front_ctx && !draining &&
-          above_valid && loss_room && !ready_open[front_ctx]) begin
-        loss_valid = 1'b1;
-        loss_to = above_key;
-        loss_reason = `ATK_LR_QUOTA;
-        loss_line = line[1:0];
-        loss_tq = pkt_tq[line*TQ_W+:TQ_W];
-      end
-    end
+    loss_valid = window_loss || quota_loss;
+    loss_from = run_key[front_ctx*K_W+:K_W];
+    loss_to = window_loss ? window_loss_to : quota_loss_to;
+    loss_run = window_loss ? window_loss_run : quota_loss_run;
+    loss_reason = window_loss ? `ATK_LR_WINDOW : `ATK_LR_QUOTA;
+    loss_line = window_loss ? window_loss_line : quota_loss_line;
+    loss_tq = window_loss ? window_loss_tq : quota_loss_tq;
   end
 
   // REVEALING ENTRY OF A LOSS
@@ -575,6 +677,10 @@ module atk_seq_index #(
   end
 
   // ENTRY UPDATE
+  assign insert_valid = insert;
+  assign insert_ctx   = pkt_ctx;
+  assign insert_id    = {pick_id[2], pick_id[1], pick_id[0]};
+
   reg enabled_reg;
 
   always @(posedge clk) enabled_reg <= !rst && feed_enable;
@@ -593,7 +699,7 @@ module atk_seq_index #(
     for (id = 0; id < DEPTH; id = id + 1) begin
       ctx = ctx_reg[id];
       if (!below_key(expected_key[ctx*K_W+:K_W], key_reg[id])) reached_reg[id] <= 1'b1;
-      if (!below_key(run_next[ctx], key_reg[id])) ready_reg[id] <= 1'b1;
+      if (!below_key(run_next_key[ctx*K_W+:K_W], key_reg[id])) ready_reg[id] <= 1'b1;
       if (below_key(last_reg[id], expected_key[ctx*K_W+:K_W])) passed_reg[id] <= 1'b1;
     end
 
@@ -635,7 +741,9 @@ module atk_seq_index #(
         counted_reg[entry] <= insert_counted[line];
         trunc_reg[entry] <= 1'b0;
         reached_reg[entry] <= insert_reached[line];
-        ready_reg[entry] <= !insert_held[line];
+        ready_reg[entry] <= !insert_held[line] || !below_key(
+            run_next_key[pkt_ctx[line]*K_W+:K_W], pkt_key[line*K_W+:K_W]
+        );
         passed_reg[entry] <= 1'b0;
         slot_valid_reg[entry] <= 1'b0;
         stamp_reg[entry] <= stamp;
@@ -726,6 +834,7 @@ module atk_seq_index #(
     reg above_v;
     reg [ENTRY_W-1:0] above_i;
     reg [K_W-1:0] above_k;
+    reg [STAMP_W-1:0] above_s;
     reg [ENTRY_W-1:0] reveal_i;
     reg [STAMP_W-1:0] reveal_s;
     reg pass_v;
@@ -738,6 +847,7 @@ module atk_seq_index #(
       above_v  = 1'b0;
       above_i  = {ENTRY_W{1'b0}};
       above_k  = {K_W{1'b0}};
+      above_s  = {STAMP_W{1'b0}};
       reveal_i = {ENTRY_W{1'b0}};
       reveal_s = {STAMP_W{1'b0}};
       pass_v   = 1'b0;
@@ -753,9 +863,15 @@ module atk_seq_index #(
             head_s = stamp_reg[id];
           end
           if (front && !ready_reg[id]) begin
-            if (!above_v || below_key(key_reg[id], above_k)) begin
+            // copies in start order
+            if (!above_v || below_key(
+                    key_reg[id], above_k
+                ) || key_reg[id] == above_k && older(
+                    stamp_reg[id], above_s
+                )) begin
               above_i = id[ENTRY_W-1:0];
               above_k = key_reg[id];
+              above_s = stamp_reg[id];
             end
             if (!above_v || older(stamp_reg[id], reveal_s)) begin
               reveal_i = id[ENTRY_W-1:0];
@@ -776,6 +892,7 @@ module atk_seq_index #(
       group_above_valid_reg[group] <= above_v;
       group_above_id_reg[group] <= above_i;
       group_above_key_reg[group] <= above_k;
+      group_above_stamp_reg[group] <= above_s;
       group_reveal_id_reg[group] <= reveal_i;
       group_reveal_stamp_reg[group] <= reveal_s;
       group_pass_valid_reg[group] <= pass_v;
@@ -792,6 +909,7 @@ module atk_seq_index #(
     reg above_v;
     reg [ENTRY_W-1:0] above_i;
     reg [K_W-1:0] above_k;
+    reg [STAMP_W-1:0] above_s;
     reg [ENTRY_W-1:0] reveal_i;
     reg [STAMP_W-1:0] reveal_s;
     reg pass_v;
@@ -803,6 +921,7 @@ module atk_seq_index #(
     above_v  = 1'b0;
     above_i  = {ENTRY_W{1'b0}};
     above_k  = {K_W{1'b0}};
+    above_s  = {STAMP_W{1'b0}};
     reveal_i = {ENTRY_W{1'b0}};
     reveal_s = {STAMP_W{1'b0}};
     pass_v   = 1'b0;
@@ -815,9 +934,14 @@ module atk_seq_index #(
         head_s = group_head_stamp_reg[group];
       end
       if (group_above_valid_reg[group]) begin
-        if (!above_v || below_key(group_above_key_reg[group], above_k)) begin
+        if (!above_v || below_key(
+                group_above_key_reg[group], above_k
+            ) || group_above_key_reg[group] == above_k && older(
+                group_above_stamp_reg[group], above_s
+            )) begin
           above_i = group_above_id_reg[group];
           above_k = group_above_key_reg[group];
+          above_s = group_above_stamp_reg[group];
         end
         if (!above_v || older(group_reveal_stamp_reg[group], reveal_s)) begin
           reveal_i = group_reveal_id_reg[group];
