@@ -551,7 +551,8 @@ contexts share one read port for the interval after it.
 
 The search at a start finds, in one compare of every slot, the interval whose
 lo is at or below the first number and whose next interval's lo is above it.
-Each slot keeps its next interval's lo for this. A start at or below E gets the
+The compare of the next interval is read back through each slot's link, so a
+slot keeps no copy of its next interval's lo. A start at or below E gets the
 head. Intervals made in the search cycle are followed by the search, and those
 made from the install cycle until the packet's first message by the verdicts,
 so the cursor stands before its first number when that message comes. Both

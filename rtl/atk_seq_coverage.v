@@ -52,7 +52,6 @@ module atk_seq_coverage #(
     input  wire [3*SLOT_W-1:0] make_after,
     input  wire [         2:0] make_next_valid,
     input  wire [3*SLOT_W-1:0] make_next,
-    input  wire [        98:0] make_next_lo,
     input  wire [        98:0] make_key,
     // intervals still read by the lines' cursors
     input  wire [         2:0] held_valid,
@@ -90,7 +89,6 @@ module atk_seq_coverage #(
   reg [K_W-1:0] hi_reg[0:DEPTH-1];
   reg [DEPTH-1:0] link_valid_reg;
   reg [SLOT_W-1:0] link_reg[0:DEPTH-1];
-  reg [K_W-1:0] succ_lo_reg[0:DEPTH-1];  // lo of the linked slot, for the search
 
   assign covered[0] = first_valid[0] && !below_key(
       expected_key[32:0], first_lo[32:0]
@@ -123,7 +121,8 @@ module atk_seq_coverage #(
   // SEARCH
   // Each line's start finds the interval with the highest lo at or below its
   // first number: the one whose own lo is at or below it and whose next
-  // interval's lo is not.
+  // interval's lo is not. Every slot's lo is compared once, and the compare
+  // of the next interval is read back through the slot's link.
   reg [LINES-1:0] search_reg;
   reg [LINES-1:0] search_head_reg;
   reg [LINES-1:0] search_ctx_reg;
@@ -178,6 +177,7 @@ module atk_seq_coverage #(
     reg ctx;
     reg [K_W-1:0] key;
     reg [DEPTH-1:0] hit;
+    reg [DEPTH-1:0] at_or_above;
     reg [SLOT_W-1:0] pick;
     reg [LINES-1:0] over;  // made intervals the start lies in or above
     reg top;
@@ -189,8 +189,11 @@ module atk_seq_coverage #(
       below = !below_key(expected_key[ctx*K_W+:K_W], key);
       pick  = {SLOT_W{1'b0}};
       for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-        hit[slot] = listed_reg[slot] && !dead_reg[slot] && ctx_reg[slot] == ctx && !below_key(
-            key, lo_reg[slot]) && !(link_valid_reg[slot] && !below_key(key, succ_lo_reg[slot]));
+        at_or_above[slot] = !below_key(key, lo_reg[slot]);
+      end
+      for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+        hit[slot] = listed_reg[slot] && !dead_reg[slot] && ctx_reg[slot] == ctx && at_or_above[slot] &&
+            !(link_valid_reg[slot] && at_or_above[link_reg[slot]]);
         if (hit[slot]) pick = pick | slot[SLOT_W-1:0];
       end
       head = below || hit == {DEPTH{1'b0}};
@@ -353,12 +356,10 @@ module atk_seq_coverage #(
         ctx_reg[made] <= make_ctx[line];
         link_valid_reg[made] <= make_next_valid[line];
         link_reg[made] <= make_next[line*SLOT_W+:SLOT_W];
-        succ_lo_reg[made] <= make_next_lo[line*K_W+:K_W];
         if (!make_after_head[line]) begin
           target = make_after[line*SLOT_W+:SLOT_W];
           link_valid_reg[target] <= 1'b1;
           link_reg[target] <= made;
-          succ_lo_reg[target] <= make_key[line*K_W+:K_W];
         end
       end
     end

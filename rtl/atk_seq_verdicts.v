@@ -61,7 +61,6 @@ module atk_seq_verdicts #(
     output reg  [3*SLOT_W-1:0] make_after,
     output reg  [         2:0] make_next_valid,
     output reg  [3*SLOT_W-1:0] make_next,
-    output reg  [        98:0] make_next_lo,
     output reg  [        98:0] make_key,
     // intervals the cursors stand in
     output reg  [         2:0] held_valid,
@@ -281,6 +280,7 @@ module atk_seq_verdicts #(
     end
   end
 
+  reg [LINES*K_W-1:0] make_next_lo;
   reg [K_W-1:0] make_next_hi[0:LINES-1];
 
   always @(*) begin : changes

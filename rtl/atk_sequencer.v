@@ -198,7 +198,6 @@ module atk_sequencer #(
   wire [LINES*SLOT_W-1:0] make_after;
   wire [LINES-1:0] make_next_valid;
   wire [LINES*SLOT_W-1:0] make_next;
-  wire [LINES*K_W-1:0] make_next_lo;
   wire [LINES*K_W-1:0] make_key;
   wire [LINES-1:0] held_valid;
   wire [LINES*SLOT_W-1:0] held_slot;
@@ -256,7 +255,6 @@ module atk_sequencer #(
       .make_after      (make_after),
       .make_next_valid (make_next_valid),
       .make_next       (make_next),
-      .make_next_lo    (make_next_lo),
       .make_key        (make_key),
       .held_valid      (held_valid),
       .held_slot       (held_slot),
@@ -569,7 +567,6 @@ module atk_sequencer #(
       .make_after      (make_after),
       .make_next_valid (make_next_valid),
       .make_next       (make_next),
-      .make_next_lo    (make_next_lo),
       .make_key        (make_key),
       .held_valid      (held_valid),
       .held_slot       (held_slot),
