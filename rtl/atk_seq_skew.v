@@ -25,6 +25,7 @@ module atk_seq_skew #(
 
   localparam integer K_W = 33;
   localparam integer TQ_W = `ATK_TQ_W;
+  localparam integer SKEW_W = 32;  // a sample keeps the low 32 bits of the difference
 
   // HISTORY
   // Entry 0 is the newest. A write shifts the entries down to the first free
@@ -33,7 +34,7 @@ module atk_seq_skew #(
   reg [DEPTH-1:0] line_reg;  // 0 for A, 1 for B
   reg [DEPTH-1:0] ctx_reg;
   reg [K_W-1:0] key_reg[0:DEPTH-1];
-  reg [TQ_W-1:0] tq_reg[0:DEPTH-1];
+  reg [SKEW_W-1:0] tq_reg[0:DEPTH-1];
 
   // LOOKUP AND WRITE
   // A looks up and is written first, so B of the same cycle finds A.
@@ -41,9 +42,9 @@ module atk_seq_skew #(
   reg [DEPTH-1:0] line_next;
   reg [DEPTH-1:0] ctx_next;
   reg [K_W-1:0] key_next[0:DEPTH-1];
-  reg [TQ_W-1:0] tq_next[0:DEPTH-1];
+  reg [SKEW_W-1:0] tq_next[0:DEPTH-1];
   reg [1:0] found;
-  reg [TQ_W-1:0] partner_tq[0:1];
+  reg [SKEW_W-1:0] partner_tq[0:1];
 
   always @(*) begin : lookup
     integer line;
@@ -62,7 +63,7 @@ module atk_seq_skew #(
       take = pkt_valid[line] && !pkt_drop[line];
       key = pkt_key[line*K_W+:K_W];
       found[line] = 1'b0;
-      partner_tq[line] = {TQ_W{1'b0}};
+      partner_tq[line] = {SKEW_W{1'b0}};
       for (slot = DEPTH - 1; slot >= 0; slot = slot - 1) begin
         if (take && valid_next[slot] && line_next[slot] != line[0] && ctx_next[slot] == pkt_ctx[line] &&
             key_next[slot] == key) begin
@@ -88,7 +89,7 @@ module atk_seq_skew #(
         line_next[0]  = line[0];
         ctx_next[0]   = pkt_ctx[line];
         key_next[0]   = key;
-        tq_next[0]    = pkt_tq[line*TQ_W+:TQ_W];
+        tq_next[0]    = pkt_tq[line*TQ_W+:SKEW_W];
       end
     end
     if (clear_valid) valid_next = valid_next & ~(clear_ctx ? ctx_next : ~ctx_next);
@@ -109,7 +110,7 @@ module atk_seq_skew #(
   // LAGGING COPIES
   reg [1:0] lag_reg;  // counted
   reg [1:0] sample_reg;
-  reg [TQ_W-1:0] skew_reg[0:1];
+  reg [SKEW_W-1:0] skew_reg[0:1];
 
   always @(posedge clk) begin : lagging
     integer line;
@@ -117,8 +118,8 @@ module atk_seq_skew #(
       lag_reg[line] <= !rst && feed_enable && pkt_valid[line] && !pkt_drop[line] &&
           (found[line] || pkt_settled[line]);
       sample_reg[line] <= found[line];
-      skew_reg[line] <= line == 0 ? partner_tq[line] - pkt_tq[line*TQ_W+:TQ_W] :
-          pkt_tq[line*TQ_W+:TQ_W] - partner_tq[line];
+      skew_reg[line] <= line == 0 ? partner_tq[line] - pkt_tq[line*TQ_W+:SKEW_W] :
+          pkt_tq[line*TQ_W+:SKEW_W] - partner_tq[line];
     end
   end
 
@@ -127,7 +128,7 @@ module atk_seq_skew #(
   // A's leaves before the next pair comes.
   reg wait_reg;
   reg wait_sample_reg;
-  reg [31:0] wait_skew_reg;
+  reg [SKEW_W-1:0] wait_skew_reg;
 
   always @(posedge clk) begin : samples
     if (rst) begin
@@ -143,10 +144,10 @@ module atk_seq_skew #(
       wait_reg <= lag_reg[0] && lag_reg[1];
       m_sk_valid <= lag_reg[0] ? sample_reg[0] : lag_reg[1] && sample_reg[1];
       cnt_skew <= lag_reg[0] || lag_reg[1];
-      m_sk_data <= {lag_reg[0] ? skew_reg[0][31:0] : skew_reg[1][31:0], FEED[`ATK_FEED_W-1:0]};
+      m_sk_data <= {lag_reg[0] ? skew_reg[0] : skew_reg[1], FEED[`ATK_FEED_W-1:0]};
     end
     wait_sample_reg <= sample_reg[1];
-    wait_skew_reg   <= skew_reg[1][31:0];
+    wait_skew_reg   <= skew_reg[1];
   end
 
 endmodule
