@@ -159,11 +159,11 @@ module atk_seq_holes (
   // A hole stays reported while R + 1 is at or below its gap record's last
   // number.
   reg [1:0] reported_valid_reg;
-  reg [K_W-1:0] reported_last_reg[0:1];
+  reg [K_W-1:0] reported_end_reg[0:1];  // one past the gap record's last number
 
   wire [K_W-1:0] run = run_key[front_ctx*K_W+:K_W];
   wire [K_W-1:0] expected = expected_key[front_ctx*K_W+:K_W];
-  wire reported = reported_valid_reg[front_ctx] && !below_key(reported_last_reg[front_ctx], run);
+  wire reported = reported_valid_reg[front_ctx] && below_key(run, reported_end_reg[front_ctx]);
 
   // PIECES
   // Numbers declared at once are cut at the mark and at the end of a
@@ -174,14 +174,14 @@ module atk_seq_holes (
     input mark_v;
     input [K_W-1:0] mark_k;
     input rep_v;
-    input [K_W-1:0] rep_last;
+    input [K_W-1:0] rep_end;
     reg [K_W-1:0] stop;
     reg in_gap;
     begin
       stop   = limit;
-      in_gap = rep_v && !below_key(rep_last, from);
+      in_gap = rep_v && below_key(from, rep_end);
       if (mark_v && below_key(from, mark_k) && below_key(mark_k, stop)) stop = mark_k;
-      if (in_gap && below_key(rep_last + 1'b1, stop)) stop = rep_last + 1'b1;
+      if (in_gap && below_key(rep_end, stop)) stop = rep_end;
       piece = {stop, !in_gap, mark_v && !below_key(stop, mark_k), in_gap};
     end
   endfunction
@@ -225,12 +225,13 @@ module atk_seq_holes (
   reg decl_mark_valid_reg;
   reg [K_W-1:0] decl_mark_key_reg;
   reg decl_rep_valid_reg;
-  reg [K_W-1:0] decl_rep_last_reg;
+  reg [K_W-1:0] decl_rep_end_reg;
   reg [TQ_W-1:0] decl_below_tq_reg;  // revealing item below the mark
   reg [1:0] decl_below_line_reg;
   reg [TQ_W-1:0] decl_above_tq_reg;  // revealing item above it
   reg [1:0] decl_above_line_reg;
-  reg [63:0] decl_full_reg;  // full number of the next piece's first
+  reg [K_W-1:0] decl_base_key_reg;  // the loss's first number, as a key and in full
+  reg [63:0] decl_base_full_reg;
 
   // record queue room, counting the record on its way
   wire [2:0] in_flight = {2'd0, rec_valid};
@@ -283,7 +284,7 @@ module atk_seq_holes (
   // The timer sends one piece a loss and keeps nothing of the cuts.
   // verilator lint_off UNUSEDSIGNAL
   wire [K_W+2:0] timer_piece = piece(
-      run, hole_end, mark_on, mark_key_reg[front_ctx], reported, reported_last_reg[front_ctx]
+      run, hole_end, mark_on, mark_key_reg[front_ctx], reported, reported_end_reg[front_ctx]
   );
   // verilator lint_on UNUSEDSIGNAL
 
@@ -303,7 +304,7 @@ module atk_seq_holes (
   wire [TQ_W-1:0] entry_arrival = above_valid ? reveal_arrival : recent_arrival;
   wire start_mark_on = mark_valid_next[front_ctx] && below_key(start_loss_from, mark_key_next[front_ctx]);
   wire [K_W+2:0] start_piece = piece(
-      start_loss_from, start_loss_to, start_mark_on, mark_key_next[front_ctx], reported, reported_last_reg[front_ctx]
+      start_loss_from, start_loss_to, start_mark_on, mark_key_next[front_ctx], reported, reported_end_reg[front_ctx]
   );
   wire [K_W-1:0] start_end = start_piece[K_W+2:3];
   wire [1:0] start_item = earliest(
@@ -323,9 +324,12 @@ module atk_seq_holes (
   // LATER PIECES
   wire decl_mark_on = decl_mark_valid_reg && below_key(decl_from_reg, decl_mark_key_reg);
   wire [K_W+2:0] decl_piece = piece(
-      decl_from_reg, decl_to_reg, decl_mark_on, decl_mark_key_reg, decl_rep_valid_reg, decl_rep_last_reg
+      decl_from_reg, decl_to_reg, decl_mark_on, decl_mark_key_reg, decl_rep_valid_reg, decl_rep_end_reg
   );
   wire [K_W-1:0] decl_end = decl_piece[K_W+2:3];
+  // The first number is taken from the loss's start, so it does not wait
+  // for the piece's end.
+  wire [63:0] decl_first = decl_base_full_reg + {{(64 - K_W) {1'b0}}, decl_from_reg - decl_base_key_reg};
   wire decl_send = decl_busy_reg && holes_free != 3'd0;
 
   wire [2:0] reason_now = immediate ? `ATK_LR_IMMEDIATE : lost_due_now ? `ATK_LR_TIMEOUT : `ATK_LR_SESSION;
@@ -357,25 +361,25 @@ module atk_seq_holes (
       decl_mark_valid_reg <= start_mark_on && !start_piece[1];
       decl_mark_key_reg <= mark_key_next[front_ctx];
       decl_rep_valid_reg <= reported && !start_piece[0];
-      decl_rep_last_reg <= reported_last_reg[front_ctx];
+      decl_rep_end_reg <= reported_end_reg[front_ctx];
       decl_below_line_reg <= start_line;
       decl_below_tq_reg <= start_tq;
       decl_above_line_reg <= start_above_entry ? entry_line : start_loss_line;
       decl_above_tq_reg <= start_above_entry ? entry_tq : start_loss_tq;
-      decl_full_reg <= record_first + {{(64 - K_W) {1'b0}}, stop - record_from};
+      decl_base_key_reg <= record_from;
+      decl_base_full_reg <= record_first;
     end else if (decl_send) begin
       stop = decl_end;
       rec_valid <= below_key(decl_from_reg, stop);
       rec_gap <= decl_piece[2];
       rec_lost <= 1'b1;
       rec_reason <= decl_reason_reg;
-      rec_first <= decl_full_reg;
+      rec_first <= decl_first;
       rec_span <= stop - decl_from_reg;
       rec_line <= decl_mark_on ? decl_below_line_reg : decl_above_line_reg;
       rec_tq <= decl_mark_on ? decl_below_tq_reg : decl_above_tq_reg;
       decl_busy_reg <= stop != decl_to_reg;
       decl_from_reg <= stop;
-      decl_full_reg <= decl_full_reg + {{(64 - K_W) {1'b0}}, stop - decl_from_reg};
       if (decl_piece[1]) decl_mark_valid_reg <= 1'b0;
       if (decl_piece[0]) decl_rep_valid_reg <= 1'b0;
     end else if (lost_fire || gap_fire) begin
@@ -402,10 +406,10 @@ module atk_seq_holes (
         reported_valid_reg[ctx] <= 1'b0;
       end else if (front_ctx == ctx[0] && gap_fire) begin
         reported_valid_reg[ctx] <= 1'b1;
-        reported_last_reg[ctx]  <= hole_end - 1'b1;
+        reported_end_reg[ctx]   <= hole_end;
       end else if (front_ctx == ctx[0] && lost_fire && timer_piece[2]) begin
         reported_valid_reg[ctx] <= 1'b1;
-        reported_last_reg[ctx]  <= timer_piece[K_W+2:3] - 1'b1;
+        reported_end_reg[ctx]   <= timer_piece[K_W+2:3];
       end
     end
   end
