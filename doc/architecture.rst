@@ -623,6 +623,11 @@ an entry that is not ready or the heartbeat mark lies above R + 1. It runs from
 R + 1 to just below the lower of the two. Its item is the earlier of the
 earliest waiting entry and the mark, an entry on a tie.
 
+The index scan shows an entry three cycles after its insert. A loss at a start
+or a refusal therefore also gets the oldest held insert of those three cycles
+and of the lines before it in its own cycle, which the holes unit takes as the
+waiting entry when the scan shows none.
+
 The timer registers the age. It sends a gap record at ``4 * REORDER_TO`` and a
 loss at ``4 * (REORDER_TO + RECOVER_TO)`` in ``tq`` units, both at once when
 both are zero (reason ``ATK_LR_IMMEDIATE``). A timer loss is one piece, cut at
@@ -638,7 +643,11 @@ heartbeats and truncating ends of its own cycle leave it, and at the end of a
 reported gap. The first piece is sent in the loss cycle and the others, at
 most two, follow one a cycle. A start that needs a loss while pieces wait is a
 reorder drop. Each piece carries the earliest of the waiting entries, the mark
-while it lies above the piece, and for a window loss the declaring packet.
+while it lies above the piece, and for a window loss the declaring packet. The
+item of a piece below the mark and of one above it are both picked in the loss
+cycle, because the order of the items' times cannot change while the pieces
+wait. A later piece's first number is the loss's first number plus its
+distance from it. A loss that declares nothing sends no record.
 
 A heartbeat or a truncated end above R + 1 raises the mark to the higher
 number and keeps the first reveal time. The mark clears when R + 1 reaches it.
@@ -687,7 +696,11 @@ number) and the current one becomes the old context, open for ``DRAIN_TO``.
 Its packets are sequenced as usual during the drain. When the drain ends, its
 open packets are cut at their messages so far, its remaining holes are
 declared lost with the session reason, and its entries are released and
-passed ahead of the new session's. Then the old context closes and its E and
+passed ahead of the new session's. A packet whose END falls in the drain-end
+cycle is not cut. A cut packet's outcome has TRUNC clear. One that received
+nothing leaves the index at the cut, and the index keeps its line's cell until
+the END of the packet, which the session unit forwards, and only then sends
+its count-0 outcome. Then the old context closes and its E and
 base stay saved. A start of the previous session after the drain is stale,
 unless the current session has been silent for ``SILENCE_TO``; then the
 previous session is taken back at its saved E and base in the other context,
@@ -697,15 +710,23 @@ context is still open is dropped as stale.
 Records, skew and outcomes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Holes wait in a queue of four and take up to four cycles each (the 64-bit last
-number in two halves, the gap record, the lost record). Reorder drops have a
-queue of eight. The skew history keeps the last 16 first messages of packets
-on A and B (line, first key, time). A first message meets the latest entry of
-the other line with the same first key, or the other line's first message of
-the same cycle, and gives ``tq(B) - tq(A)``. The met entry leaves the history.
-Outcomes of releases and passes wait in one queue in stream order, and packets
-freed at their END in a queue per line, which the output takes in turn after
-the release queue.
+The holes unit hands each hole to the records on one port, as a gap record, a
+lost record or both. Holes wait in a queue of four and take up to four cycles
+each (the low half of the last number, then the gap record and the lost
+record, which both form the high half). Reorder drops have a queue of eight.
+The skew history keeps the last 16 packet starts on A and B that are not
+dropped (line, context, first key and the low 32 bits of the packet time). A
+start looks up the latest entry of the other line with the same context and
+first key and is then written in front. A is taken before B, so B finds A's
+start of the same cycle. A found entry gives ``tq(B) - tq(A)``, and the entries
+of a context leave when its flush ends. Outcomes of releases and passes wait in
+one queue in stream order, and packets freed at their END in a queue per line,
+which the output takes in turn after the release queue.
+
+When the feed is disabled, the index keeps its ended entries and marks them
+passed, so the release step passes them one at a time with a count of zero.
+Entries still arriving leave at once and get their count-0 outcome at their
+END. No head is released while the feed is disabled.
 
 Bounds
 ~~~~~~
