@@ -52,7 +52,7 @@ model:
 # Run by hand and not in CI. Each task must end in PASS, so a failed, undecided or timed-out task fails the
 # target. The task past keeps away the triggers of the faults that bmc finds first and is run alone
 # (make formal-sequencer-past) to look deeper.
-FORMAL_SEQ_TASKS := bmc reset1 cover
+FORMAL_SEQ_TASKS := bmc joins reset1 cover
 
 .PHONY: formal-sequencer
 formal-sequencer: $(addprefix formal-sequencer-,$(FORMAL_SEQ_TASKS))

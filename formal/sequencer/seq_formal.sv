@@ -447,8 +447,20 @@ module seq_formal (
       4'd4 + 4'(dut.u_records.hole_pop);
 
   // PROPERTIES
+  // The bounded tasks take the verdict properties and the stream and loss
+  // properties apart, because with both the solver time grows more than
+  // tenfold a step from step 9 on.
   always_ff @(posedge clk) begin
     if (!rst) begin
+`ifndef ATK_FORMAL_STREAM_ONLY
+      a_join_once : assert (!err_join_twice);
+      a_receive_once : assert (!err_receive_twice);
+      a_receive_not_lost : assert (!err_receive_lost);
+      a_verdict_delay : assert (vd_valid == pipe_valid_reg[LAT-1]);
+      a_quiet : assert (!(quiet_reg && (po_valid || rec_valid || vd_valid != 3'b000)));
+      a_list_room : assert (!err_list_room);
+`endif
+`ifndef ATK_FORMAL_JOINS_ONLY
       a_stream_once : assert (!err_stream_twice);
       a_stream_order : assert (!err_stream_order);
       a_stream_not_lost : assert (!err_stream_lost);
@@ -463,12 +475,7 @@ module seq_formal (
       a_settled : assert ((settled & ~(streamed_reg | lost_reg)) == '0);
       a_outcome_due : assert (!(po_take && pending_reg == 6'd0));
       a_hole_room : assert (!err_hole_room);
-      a_join_once : assert (!err_join_twice);
-      a_receive_once : assert (!err_receive_twice);
-      a_receive_not_lost : assert (!err_receive_lost);
-      a_verdict_delay : assert (vd_valid == pipe_valid_reg[LAT-1]);
-      a_quiet : assert (!(quiet_reg && (po_valid || rec_valid || vd_valid != 3'b000)));
-      a_list_room : assert (!err_list_room);
+`endif
     end
   end
 

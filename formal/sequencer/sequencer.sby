@@ -1,5 +1,6 @@
 [tasks]
 bmc gates zero
+joins gates zero
 past gates zero
 reset1
 cover zero
@@ -8,6 +9,8 @@ cover zero
 timeout 3600
 bmc: mode bmc
 bmc: depth 20
+joins: mode bmc
+joins: depth 14
 past: mode bmc
 past: depth 24
 reset1: mode bmc
@@ -15,17 +18,20 @@ reset1: depth 8
 cover: mode cover
 cover: depth 36
 bmc: vcd_sim on
+joins: vcd_sim on
 past: vcd_sim on
 
 [engines]
 bmc: abc &get; &scorr; &put; dc2; bmc3
+joins: abc &get; &scorr; &put; dc2; bmc3
 past: abc &get; &scorr; &put; dc2; bmc3
 reset1: smtbmc yices
 cover: smtbmc yices
 
 [script]
-bmc: read_slang -D ATK_FORMAL_RESET1 atk_seq_lines.v atk_seq_session.v atk_seq_free_pick.v atk_seq_coverage.v atk_seq_index.v atk_seq_verdicts.v atk_seq_holes.v atk_seq_release.v atk_seq_records.v atk_seq_skew.v atk_seq_outcomes.v atk_sequencer.v seq_formal.sv --top seq_formal
-past: read_slang -D ATK_FORMAL_RESET1 -D ATK_FORMAL_PAST atk_seq_lines.v atk_seq_session.v atk_seq_free_pick.v atk_seq_coverage.v atk_seq_index.v atk_seq_verdicts.v atk_seq_holes.v atk_seq_release.v atk_seq_records.v atk_seq_skew.v atk_seq_outcomes.v atk_sequencer.v seq_formal.sv --top seq_formal
+bmc: read_slang -D ATK_FORMAL_RESET1 -D ATK_FORMAL_STREAM_ONLY atk_seq_lines.v atk_seq_session.v atk_seq_free_pick.v atk_seq_coverage.v atk_seq_index.v atk_seq_verdicts.v atk_seq_holes.v atk_seq_release.v atk_seq_records.v atk_seq_skew.v atk_seq_outcomes.v atk_sequencer.v seq_formal.sv --top seq_formal
+joins: read_slang -D ATK_FORMAL_RESET1 -D ATK_FORMAL_JOINS_ONLY atk_seq_lines.v atk_seq_session.v atk_seq_free_pick.v atk_seq_coverage.v atk_seq_index.v atk_seq_verdicts.v atk_seq_holes.v atk_seq_release.v atk_seq_records.v atk_seq_skew.v atk_seq_outcomes.v atk_sequencer.v seq_formal.sv --top seq_formal
+past: read_slang -D ATK_FORMAL_RESET1 -D ATK_FORMAL_PAST -D ATK_FORMAL_STREAM_ONLY atk_seq_lines.v atk_seq_session.v atk_seq_free_pick.v atk_seq_coverage.v atk_seq_index.v atk_seq_verdicts.v atk_seq_holes.v atk_seq_release.v atk_seq_records.v atk_seq_skew.v atk_seq_outcomes.v atk_sequencer.v seq_formal.sv --top seq_formal
 reset1: read_slang -D ATK_FORMAL_RESET1 atk_seq_lines.v atk_seq_session.v atk_seq_free_pick.v atk_seq_coverage.v atk_seq_index.v atk_seq_verdicts.v atk_seq_holes.v atk_seq_release.v atk_seq_records.v atk_seq_skew.v atk_seq_outcomes.v atk_sequencer.v seq_formal.sv --top seq_formal
 cover: read_slang -D ATK_FORMAL_RESET1 atk_seq_lines.v atk_seq_session.v atk_seq_free_pick.v atk_seq_coverage.v atk_seq_index.v atk_seq_verdicts.v atk_seq_holes.v atk_seq_release.v atk_seq_records.v atk_seq_skew.v atk_seq_outcomes.v atk_sequencer.v seq_formal.sv --top seq_formal
 prep -top seq_formal
