@@ -255,7 +255,10 @@ These scenarios are new:
      - a session across 2^32 with reordering; a heartbeat 2^30 ahead
      -
    * - ``ro_three_starts``
-     - A, B and recovery start in one cycle in six rounds (the run checks the event buses for it)
+     - A, B and recovery frames sent together in six rounds, each packet with a 300-byte first message, so
+       that the three first MSGs reach the sequencer in one cycle (checked on the event buses). Their PKTs
+       come a cycle apart, because admission serves one port a cycle, so three starts in one cycle are
+       covered only by the unit cases (``three_starts_one_cycle`` and the random cases)
      - T5
    * - ``ro_s1_session_drain``
      - A leads B by 1.5 us over long and short packets, A loses the old session's last packet, DRAIN_TO 4 us
