@@ -217,24 +217,22 @@ module atk_seq_index #(
 
   // FREE ENTRIES
   reg [ENTRY_W-1:0] pick_id[0:LINES-1];
-  reg [LINES-1:0] pick_valid;
+  wire [LINES-1:0] pick_valid;
+  wire [LINES*ENTRY_W-1:0] pick_ids;
 
-  always @(*) begin : picks
+  atk_seq_free_pick #(
+      .DEPTH(DEPTH),
+      .ID_W (ENTRY_W),
+      .PICKS(LINES)
+  ) u_pick (
+      .free      (~used_reg),
+      .pick_valid(pick_valid),
+      .pick_id   (pick_ids)
+  );
+
+  always @(*) begin : pick_list
     integer line;
-    integer id;
-    reg [DEPTH-1:0] free;
-    free = ~used_reg;
-    for (line = 0; line < LINES; line = line + 1) begin
-      pick_valid[line] = 1'b0;
-      pick_id[line] = {ENTRY_W{1'b0}};
-      for (id = DEPTH - 1; id >= 0; id = id - 1) begin
-        if (free[id]) begin
-          pick_valid[line] = 1'b1;
-          pick_id[line] = id[ENTRY_W-1:0];
-        end
-      end
-      if (pick_valid[line]) free[pick_id[line]] = 1'b0;
-    end
+    for (line = 0; line < LINES; line = line + 1) pick_id[line] = pick_ids[line*ENTRY_W+:ENTRY_W];
   end
 
   // MESSAGE STAGE
@@ -679,7 +677,7 @@ module atk_seq_index #(
   // ENTRY UPDATE
   assign insert_valid = insert;
   assign insert_ctx   = pkt_ctx;
-  assign insert_id    = {pick_id[2], pick_id[1], pick_id[0]};
+  assign insert_id    = pick_ids;
 
   reg enabled_reg;
 
