@@ -115,34 +115,6 @@ module atk_seq_run #(
     for (id = 0; id < DEPTH; id = id + 1) reach_flat[id*K_W+:K_W] = reach_reg[id];
   end
 
-  // MESSAGE RUNS
-  // A message that settles a new number s joins the run ending at s - 1
-  // to the run from s + 1, and so on through the other messages of the
-  // cycle.
-  reg [K_W-1:0] after_key [0:LINES-1];
-  reg [K_W-1:0] joined_end[0:LINES-1];
-
-  always @(*) begin : message_runs
-    integer line;
-    integer other;
-    integer pass;
-    reg [K_W-1:0] value;
-    for (line = 0; line < LINES; line = line + 1) begin
-      after_key[line] = run_from(msg_key_reg[line] + 1'b1, msg_ctx_reg[line], entry_used, entry_ctx, entry_key,
-                                 covered_reg, reach_flat);
-    end
-    for (line = 0; line < LINES; line = line + 1) begin
-      value = after_key[line];
-      for (pass = 0; pass < LINES - 1; pass = pass + 1) begin
-        for (other = 0; other < LINES; other = other + 1) begin
-          if (settle[other] && msg_ctx_reg[other] == msg_ctx_reg[line] && value + 1'b1 == msg_key_reg[other])
-            value = after_key[other];
-        end
-      end
-      joined_end[line] = value;
-    end
-  end
-
   // a run end after the messages of this cycle
   function automatic [K_W-1:0] extend_end;
     input [K_W-1:0] run_end;
@@ -176,6 +148,8 @@ module atk_seq_run #(
     end
   endfunction
 
+  reg [K_W-1:0] after_key[0:LINES-1];
+  reg [K_W-1:0] joined_end[0:LINES-1];
   reg [LINES*K_W-1:0] keys_flat;
   reg [LINES*K_W-1:0] joined_flat;
 
@@ -184,6 +158,50 @@ module atk_seq_run #(
     for (line = 0; line < LINES; line = line + 1) begin
       keys_flat[line*K_W+:K_W]   = msg_key_reg[line];
       joined_flat[line*K_W+:K_W] = joined_end[line];
+    end
+  end
+
+  // MESSAGE RUNS
+  // A message that settles a new number s joins the run ending at s - 1
+  // to the run from s + 1, and so on through the other messages of the
+  // cycle. The run after each message's number is looked up in the cycle
+  // before its stage, and brought up to date with that cycle's messages.
+  reg [K_W-1:0] after_early_reg[0:LINES-1];
+  reg [LINES-1:0] settle_last_reg;
+  reg [LINES-1:0] ctx_last_reg;
+  reg [LINES*K_W-1:0] keys_last_reg;
+  reg [LINES*K_W-1:0] joined_last_reg;
+
+  always @(posedge clk) begin : lookup_ahead
+    integer line;
+    for (line = 0; line < LINES; line = line + 1) begin
+      after_early_reg[line] <= run_from(msg_key[line*K_W+:K_W] + 1'b1, msg_ctx[line], entry_used, entry_ctx, entry_key,
+                                        covered_reg, reach_flat);
+    end
+    settle_last_reg <= rst ? {LINES{1'b0}} : settle;
+    ctx_last_reg <= msg_ctx_reg;
+    keys_last_reg <= keys_flat;
+    joined_last_reg <= joined_flat;
+  end
+
+  always @(*) begin : message_runs
+    integer line;
+    integer other;
+    integer pass;
+    reg [K_W-1:0] value;
+    for (line = 0; line < LINES; line = line + 1) begin
+      after_key[line] = extend_end(after_early_reg[line], msg_ctx_reg[line], settle_last_reg, ctx_last_reg,
+                                   keys_last_reg, joined_last_reg);
+    end
+    for (line = 0; line < LINES; line = line + 1) begin
+      value = after_key[line];
+      for (pass = 0; pass < LINES - 1; pass = pass + 1) begin
+        for (other = 0; other < LINES; other = other + 1) begin
+          if (settle[other] && msg_ctx_reg[other] == msg_ctx_reg[line] && value + 1'b1 == msg_key_reg[other])
+            value = after_key[other];
+        end
+      end
+      joined_end[line] = value;
     end
   end
 
