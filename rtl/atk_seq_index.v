@@ -85,14 +85,14 @@ module atk_seq_index #(
     output reg  [               5:0] trunc_line,
     output reg  [   3*`ATK_TQ_W-1:0] trunc_tq,
     // scan results, a few cycles behind the entries
-    output reg                       head_valid,
-    output reg  [       ENTRY_W-1:0] head_id,
-    output reg                       above_valid,          // an entry above the expected number
-    output reg  [              32:0] above_key,            // lowest first number above it
-    output reg  [       ENTRY_W-1:0] reveal_id,            // earliest arrival above it
-    output reg                       pass_valid,
-    output reg  [       ENTRY_W-1:0] pass_id,
-    output reg                       front_empty,          // no entry of the front context
+    output wire                      head_valid,
+    output wire [       ENTRY_W-1:0] head_id,
+    output wire                      above_valid,          // an entry above the expected number
+    output wire [              32:0] above_key,            // lowest first number above it
+    output wire [       ENTRY_W-1:0] reveal_id,            // earliest arrival above it
+    output wire                      pass_valid,
+    output wire [       ENTRY_W-1:0] pass_id,
+    output wire                      front_empty,          // no entry of the front context
     output wire                      scan_busy,            // entries changed since the scan
     // entry read port
     input  wire [       ENTRY_W-1:0] read_id,
@@ -128,8 +128,6 @@ module atk_seq_index #(
   localparam integer CELL_W = `ATK_CELL_W;
   localparam integer TQ_W = `ATK_TQ_W;
   localparam integer STAMP_W = 24;
-  localparam integer GROUP = 8;
-  localparam integer GROUPS = (DEPTH + GROUP - 1) / GROUP;
 
   function automatic below_key;
     input [K_W-1:0] left;
@@ -141,15 +139,6 @@ module atk_seq_index #(
     end
   endfunction
 
-  function automatic older;  // stamp left started before stamp right
-    input [STAMP_W-1:0] left;
-    input [STAMP_W-1:0] right;
-    reg [STAMP_W-1:0] difference;
-    begin
-      difference = left - right;
-      older = difference[STAMP_W-1];
-    end
-  endfunction
 
   // ENTRIES
   reg [DEPTH-1:0] used_reg;
@@ -197,20 +186,7 @@ module atk_seq_index #(
   assign reveal_tq = tq_reg[reveal_id];
   assign reveal_arrival = arrival_reg[reveal_id];
 
-  reg [GROUPS-1:0] group_head_valid_reg;
-  reg [ENTRY_W-1:0] group_head_id_reg[0:GROUPS-1];
-  reg [STAMP_W-1:0] group_head_stamp_reg[0:GROUPS-1];
-  reg [GROUPS-1:0] group_above_valid_reg;
-  reg [ENTRY_W-1:0] group_above_id_reg[0:GROUPS-1];
-  reg [K_W-1:0] group_above_key_reg[0:GROUPS-1];
-  reg [STAMP_W-1:0] group_above_stamp_reg[0:GROUPS-1];
-  reg [ENTRY_W-1:0] group_reveal_id_reg[0:GROUPS-1];
-  reg [STAMP_W-1:0] group_reveal_stamp_reg[0:GROUPS-1];
-  reg [GROUPS-1:0] group_pass_valid_reg;
-  reg [ENTRY_W-1:0] group_pass_id_reg[0:GROUPS-1];
-  reg [GROUPS-1:0] group_front_reg;
-  reg [ENTRY_W-1:0] above_id_reg;
-  reg [3:0] busy_reg;
+  wire [ENTRY_W-1:0] above_id_reg;
 
 
   reg [6:0] slots_next;
@@ -816,158 +792,39 @@ module atk_seq_index #(
   end
 
   // SCAN
-  // The trees run over registered entry flags in two registered steps, a
-  // group of eight and then the groups. Results trail the entries by two
-  // cycles.
-  assign scan_busy = busy_reg != 4'd0;
+  reg [DEPTH*STAMP_W-1:0] stamp_flat;
 
-  always @(posedge clk) begin : scan_groups
-    integer group;
-    integer member;
+  always @(*) begin : stamps
     integer id;
-    reg front;
-    reg head_v;
-    reg [ENTRY_W-1:0] head_i;
-    reg [STAMP_W-1:0] head_s;
-    reg above_v;
-    reg [ENTRY_W-1:0] above_i;
-    reg [K_W-1:0] above_k;
-    reg [STAMP_W-1:0] above_s;
-    reg [ENTRY_W-1:0] reveal_i;
-    reg [STAMP_W-1:0] reveal_s;
-    reg pass_v;
-    reg [ENTRY_W-1:0] pass_i;
-    reg front_v;
-    for (group = 0; group < GROUPS; group = group + 1) begin
-      head_v   = 1'b0;
-      head_i   = {ENTRY_W{1'b0}};
-      head_s   = {STAMP_W{1'b0}};
-      above_v  = 1'b0;
-      above_i  = {ENTRY_W{1'b0}};
-      above_k  = {K_W{1'b0}};
-      above_s  = {STAMP_W{1'b0}};
-      reveal_i = {ENTRY_W{1'b0}};
-      reveal_s = {STAMP_W{1'b0}};
-      pass_v   = 1'b0;
-      pass_i   = {ENTRY_W{1'b0}};
-      front_v  = 1'b0;
-      for (member = 0; member < GROUP; member = member + 1) begin
-        id = group * GROUP + member;
-        if (id < DEPTH) begin
-          front = used_reg[id] && ctx_reg[id] == front_ctx;
-          if (front && reached_reg[id] && !passed_reg[id] && (!head_v || older(stamp_reg[id], head_s))) begin
-            head_v = 1'b1;
-            head_i = id[ENTRY_W-1:0];
-            head_s = stamp_reg[id];
-          end
-          if (front && !ready_reg[id]) begin
-            // copies in start order
-            if (!above_v || below_key(
-                    key_reg[id], above_k
-                ) || key_reg[id] == above_k && older(
-                    stamp_reg[id], above_s
-                )) begin
-              above_i = id[ENTRY_W-1:0];
-              above_k = key_reg[id];
-              above_s = stamp_reg[id];
-            end
-            if (!above_v || older(stamp_reg[id], reveal_s)) begin
-              reveal_i = id[ENTRY_W-1:0];
-              reveal_s = stamp_reg[id];
-            end
-            above_v = 1'b1;
-          end
-          if (used_reg[id] && ended_reg[id] && passed_reg[id] && !pass_v) begin
-            pass_v = 1'b1;
-            pass_i = id[ENTRY_W-1:0];
-          end
-          if (front) front_v = 1'b1;
-        end
-      end
-      group_head_valid_reg[group] <= head_v;
-      group_head_id_reg[group] <= head_i;
-      group_head_stamp_reg[group] <= head_s;
-      group_above_valid_reg[group] <= above_v;
-      group_above_id_reg[group] <= above_i;
-      group_above_key_reg[group] <= above_k;
-      group_above_stamp_reg[group] <= above_s;
-      group_reveal_id_reg[group] <= reveal_i;
-      group_reveal_stamp_reg[group] <= reveal_s;
-      group_pass_valid_reg[group] <= pass_v;
-      group_pass_id_reg[group] <= pass_i;
-      group_front_reg[group] <= front_v;
-    end
+    for (id = 0; id < DEPTH; id = id + 1) stamp_flat[id*STAMP_W+:STAMP_W] = stamp_reg[id];
   end
 
-  always @(posedge clk) begin : scan_total
-    integer group;
-    reg head_v;
-    reg [ENTRY_W-1:0] head_i;
-    reg [STAMP_W-1:0] head_s;
-    reg above_v;
-    reg [ENTRY_W-1:0] above_i;
-    reg [K_W-1:0] above_k;
-    reg [STAMP_W-1:0] above_s;
-    reg [ENTRY_W-1:0] reveal_i;
-    reg [STAMP_W-1:0] reveal_s;
-    reg pass_v;
-    reg [ENTRY_W-1:0] pass_i;
-    reg front_v;
-    head_v   = 1'b0;
-    head_i   = {ENTRY_W{1'b0}};
-    head_s   = {STAMP_W{1'b0}};
-    above_v  = 1'b0;
-    above_i  = {ENTRY_W{1'b0}};
-    above_k  = {K_W{1'b0}};
-    above_s  = {STAMP_W{1'b0}};
-    reveal_i = {ENTRY_W{1'b0}};
-    reveal_s = {STAMP_W{1'b0}};
-    pass_v   = 1'b0;
-    pass_i   = {ENTRY_W{1'b0}};
-    front_v  = 1'b0;
-    for (group = 0; group < GROUPS; group = group + 1) begin
-      if (group_head_valid_reg[group] && (!head_v || older(group_head_stamp_reg[group], head_s))) begin
-        head_v = 1'b1;
-        head_i = group_head_id_reg[group];
-        head_s = group_head_stamp_reg[group];
-      end
-      if (group_above_valid_reg[group]) begin
-        if (!above_v || below_key(
-                group_above_key_reg[group], above_k
-            ) || group_above_key_reg[group] == above_k && older(
-                group_above_stamp_reg[group], above_s
-            )) begin
-          above_i = group_above_id_reg[group];
-          above_k = group_above_key_reg[group];
-          above_s = group_above_stamp_reg[group];
-        end
-        if (!above_v || older(group_reveal_stamp_reg[group], reveal_s)) begin
-          reveal_i = group_reveal_id_reg[group];
-          reveal_s = group_reveal_stamp_reg[group];
-        end
-        above_v = 1'b1;
-      end
-      if (group_pass_valid_reg[group] && !pass_v) begin
-        pass_v = 1'b1;
-        pass_i = group_pass_id_reg[group];
-      end
-      if (group_front_reg[group]) front_v = 1'b1;
-    end
-    head_valid <= !rst && head_v;
-    head_id <= head_i;
-    above_valid <= !rst && above_v;
-    above_key <= above_k;
-    above_id_reg <= above_i;
-    reveal_id <= reveal_i;
-    pass_valid <= !rst && pass_v;
-    pass_id <= pass_i;
-    front_empty <= !front_v;
-  end
-
-  // Releases and passes act only on results that saw every change before them.
-  always @(posedge clk) begin
-    if (rst) busy_reg <= 4'b1111;
-    else busy_reg <= {busy_reg[2:0], changed || init_valid || expected_moved};
-  end
+  atk_seq_scan #(
+      .DEPTH  (DEPTH),
+      .ENTRY_W(ENTRY_W)
+  ) u_scan (
+      .clk        (clk),
+      .rst        (rst),
+      .front_ctx  (front_ctx),
+      .changed    (changed || init_valid || expected_moved),
+      .used       (used_reg),
+      .ctx        (ctx_reg),
+      .reached    (reached_reg),
+      .passed     (passed_reg),
+      .ended      (ended_reg),
+      .ready      (ready_reg),
+      .keys       (entry_key),
+      .stamps     (stamp_flat),
+      .head_valid (head_valid),
+      .head_id    (head_id),
+      .above_valid(above_valid),
+      .above_key  (above_key),
+      .above_id   (above_id_reg),
+      .reveal_id  (reveal_id),
+      .pass_valid (pass_valid),
+      .pass_id    (pass_id),
+      .front_empty(front_empty),
+      .scan_busy  (scan_busy)
+  );
 
 endmodule
