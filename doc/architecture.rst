@@ -418,7 +418,7 @@ Sequencer microarchitecture
 ---------------------------
 
 The sequencer decides every message by first arrival and forwards packets in
-number order through an index. It is split into ten units, and the top level
+number order through an index. It is split into twelve units, and the top level
 only wires them and keeps the counter pulses.
 
 .. list-table::
@@ -437,7 +437,11 @@ only wires them and keeps the counter pulses.
    * - ``atk_seq_verdicts``
      - line cursors, verdicts, list changes, packet ends
    * - ``atk_seq_index``
-     - packet entries, start decisions (held, copy, window), scan trees
+     - packet entries, start decisions (held, copy, window)
+   * - ``atk_seq_scan``
+     - scan trees over the entries: head, lowest held entry, an entry to pass
+   * - ``atk_seq_run``
+     - R of each context, the settled run from each entry's first number
    * - ``atk_seq_release``
      - expected numbers, releases, passes, skips over lost ranges
    * - ``atk_seq_holes``
@@ -561,13 +565,33 @@ release whose interval ends just below the next interval makes that one the
 first interval, as an empty first interval in front of it would take the new
 E as a first copy.
 
-The list also keeps R for each context. R is raised to E - 1, moves over a
-listed interval whose lo is R + 1 (one such step a cycle), and over the numbers
-received in the cycle, each of which the verdicts give with the end of the
-interval it joins. The index takes R after the messages of the cycle, so a
-start sees them as the specification orders. A chain of more than two touching
-intervals that R reaches at once is crossed one interval a cycle, and a start
-in those cycles sees a lower R.
+Run end
+~~~~~~~
+
+R is kept by its own unit from the messages, not from the list. Above R + 1
+every settled number belongs to an early entry, because a ready entry never
+runs ahead of R and a loss always starts at R + 1. So the unit keeps, for every
+entry, the end of the settled run that starts at its first number (one below
+the first number while that is not settled). Copies share their first number
+and so their run.
+
+A message that settles a new number s finds the entry runs that end at s - 1
+and moves their end to the run from s + 1. That run is read from the entry
+whose first number is s + 1, and followed through the other messages of the
+cycle (at most two more joins). R grows in the same way when s is R + 1, and
+after a loss it takes the run of the entry at the loss end. A new entry starts
+from the run of the entries that already hold its first number.
+
+The lookup of the entry whose first number is s + 1 runs a cycle ahead, on the
+session unit's registered number, and the stage brings the run it found up to
+date with the previous stage's messages.
+
+Every change is taken in the message's stage (port cycle + 3), so R and the
+entry runs are exact in the next cycle, in which the starts of the message's
+own port cycle are decided. A start reads R from a register. A chain of touching
+held entries is crossed in one cycle, whatever its length. The unit also gives
+R + 1 of the next cycle, from which the index sets each entry's ready flag, so
+the start cycle needs no compare of the entries against R.
 
 Packet index
 ~~~~~~~~~~~~
@@ -600,11 +624,18 @@ window full:
 - declares R + 1 up to just below itself lost (reason window) and is at the
   run, when it starts below the lowest held entry or nothing is held;
 - declares R + 1 up to just below the lowest held entry lost when that entry
-  has ended. R then also covers what that entry received, and the start is at
-  the run when R + 1 reaches its first number;
+  has ended (an END of the same cycle counts). R then also covers the settled
+  run from that entry's first number, and the start is at the run when R + 1
+  reaches its first number;
 - is a reorder drop otherwise, or when a second window loss would be needed in
   the same cycle, or when the records, the skip queue or an unfinished cut
   cannot take the loss.
+
+Among copies, the lowest held entry is the one that started first. The scan
+shows it two cycles late, so it is also taken from the held starts of the last
+three cycles. When the scan's entry has since become ready or left, the lowest
+held entry is not known, and a window loss above it or a quota loss is not
+taken (the start is a reorder drop, the refusal has no effect on the holes).
 
 A start that finds the index full is a reorder drop. A packet that received no
 first copy is freed at its END with an outcome of count 0, unless it is the
@@ -661,34 +692,70 @@ and no waiting cut, and E has reached R + 1.
 Timing of the start decision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The start decision, R's step and the losses share one cycle today, and the
-sequencer misses 2.60 ns by far. We plan these changes for the next round:
+The start decision and R's step used to share one cycle. These changes were
+built:
 
-- Copy search, free-entry pick and index full move to port cycle + 3, the
-  cycle before the decision. None of them depends on R. The copy compare of
-  the first key against the 80 entries is registered per line, and the entries
-  inserted in between are compared against the registered starts. Three free entries are picked a cycle ahead,
-  and a used count gives index full.
-- The loss is registered. R, the skip queue, the holes unit and E take it a
-  cycle later, and the next cycle's starts see only a bypass of the loss end
-  (a 33-bit maximum) instead of the path through the release step.
-- R's step becomes a pipelined search. Each entry compares its first key and
-  its received end against the registered R + 1, and a chain of touching held
-  entries is followed in the background from the lowest waiting entry, so the
-  start cycle adds one compare and a multiplexer to the list's first run. This
-  also removes the case where a start in the cycle that closes a gap sees a
-  lower R than a chain of two held entries gives.
-- The window count becomes a register updated by inserts, entries becoming
-  ready and removals, instead of a sum over 80 flags in the start cycle.
-- Later, entries kept in key order (a rank per entry, changed by the inserts)
-  would turn the lowest waiting entry and the head into fixed reads, and the
-  list's slot table could be split by context to halve the search.
+- R is kept by the run unit (see Run end) and read from a register. The start
+  no longer steps R over the list or the entries.
+- Each entry's ready flag is set from R + 1 of the next cycle, and the window
+  count sums registered flags.
+- The copy search and the search for entries that already hold the start's
+  first number run in port cycle + 3, on the session stage's copy of the start.
+  The start cycle masks the entries inserted since and adds the inserts and
+  settled messages of that cycle.
+- The scan's lowest held entry and the held inserts of the last three cycles
+  keep their first numbers in registers, and the lowest of them is found once a
+  cycle by parallel compares and a one-hot vote.
+- A loss of an earlier line ends above R + 1, so the later lines of the cycle
+  take its run end without a compare.
+- The run unit looks up the run after a message's number a cycle ahead.
 
-Synthesis of the sequencer alone (``make synth-unit-atk_sequencer``) gave a
-worst slack of -4,476 ps and 52,172 um2 before the holes ran from R + 1, and
--5,046 ps and 54,762 um2 after. Both worst paths start at E
-(``u_release.key_reg``), run through R's step and the start decision, and end
-at a cursor of the verdicts (``u_verdicts.nxt_hi_reg``), 188 cells deep.
+Not built: the free-entry pick and the index-full test still run in the start
+cycle (three chained picks over 80 entries), the loss is not registered (the
+release step, the holes unit, the run unit and the verdicts take it in its own
+cycle), and the window count is a sum, not a register kept by the changes.
+Entries kept in key order and a list split by context were not tried.
+
+.. list-table:: ``make synth-unit-atk_sequencer``, default effort, four threads of a loaded machine
+   :header-rows: 1
+
+   * - build
+     - slack, layout estimate (ps)
+     - slack, ideal clock (ps)
+     - area (um2)
+     - worst path (layout estimate)
+   * - R stepped one interval a cycle, the rebuild as first merged
+     - -7,059.9
+     - -8,454.2
+     - 58,332
+     - ``u_release.key_reg`` to ``u_verdicts.nxt_hi_reg``, 279 cells
+   * - exact run end from the run unit
+     - -5,461.8
+     - -6,785.2
+     - 67,920
+     - ``u_run.run_reg`` to ``u_verdicts.nxt_hi_reg``, 229 cells
+   * - searches a cycle ahead, ready flags from the next run end
+     - -4,994.7
+     - -6,493.5
+     - 68,514
+     - ``u_index.recent_id_reg`` to ``u_verdicts.nxt_hi_reg``, 222 cells
+   * - with the other units' fixes merged in, lowest held entry by a vote over registered keys
+     - -2,662.1
+     - -3,524.8
+     - 66,727
+     - ``u_run.msg_key_reg`` to ``u_index.ready_reg``, 132 cells
+
+An earlier run of the first build reported -5,046 ps and 54,762 um2. We did
+not find why our run of the same sources differs. Until the vote, every worst
+path ended at a cursor of the verdicts, because the start decision's outputs
+(drop, held and the loss of the cycle) reach the cursors' next state in the
+same cycle. The worst path now runs from a message's number through the run
+unit's lookup of the run after it, the joins and R + 1 of the next cycle into
+the entries' ready flags. The run of the merged sources between the third and
+fourth rows was stopped by the machine running out of memory. The
+run unit's per-entry runs (80 entries of 33 bits and their compares) cost
+about 9,600 um2. The sequencer misses 2.60 ns, and its area is more than three
+times that of the first held-index build (20,307 um2).
 
 Sessions
 ~~~~~~~~
