@@ -744,14 +744,25 @@ Entries kept in key order and a list split by context were not tried.
      - -3,524.8
      - 66,727
      - ``u_run.msg_key_reg`` to ``u_index.ready_reg``, 132 cells
+   * - run after a message's number looked up a cycle ahead
+     - -2,974.6
+     - -3,926.7
+     - 65,415
+     - ``u_index.used_reg`` to ``u_index.ready_reg``, 156 cells
 
 An earlier run of the first build reported -5,046 ps and 54,762 um2. We did
 not find why our run of the same sources differs. Until the vote, every worst
 path ended at a cursor of the verdicts, because the start decision's outputs
 (drop, held and the loss of the cycle) reach the cursors' next state in the
-same cycle. The worst path now runs from a message's number through the run
-unit's lookup of the run after it, the joins and R + 1 of the next cycle into
-the entries' ready flags. The run of the merged sources between the third and
+same cycle. After the vote the worst path ran from a message's number through the
+run unit's lookup of the run after it, the joins and R + 1 of the next cycle
+into the entries' ready flags. With that lookup a cycle ahead it runs from the
+entries' used flags through the start decision and its loss into R + 1 of the
+next cycle and the ready flags. That path was hidden behind the message path
+before, and the 312 ps that the last row lost against the one above are within
+what we saw between runs. The next step is to take the ready flags of a loss
+from the loss's candidates (a start's first number or the lowest held entry's
+run), which are known before the decision. The run of the merged sources between the third and
 fourth rows was stopped by the machine running out of memory. The
 run unit's per-entry runs (80 entries of 33 bits and their compares) cost
 about 9,600 um2. The sequencer misses 2.60 ns, and its area is more than three
