@@ -295,13 +295,18 @@ random value a packet, their traffic differs from the reorder build's scenarios 
 What has not run
 ~~~~~~~~~~~~~~~~
 
-None of the sequencer cases and none of the reorder scenarios has run against the new sequencer, which is
-being written at the same time. ``test-model`` passes. The generator and testbench ran once against the
-reorder build only to show that every case builds, runs and is compared: 79 case files, of which the
-directed cases whose rules the two builds share pass and the others differ as the changed rules predict.
-The top-level scenarios ran with ``run_scenario.py --model-only``, which builds the pcap and the model's
-expectations and checks the stimulus needs. ``ro_s4_disable_reenable`` enables the feed again after a fixed
-2 us, and ``ro_s4_disable_mid_write`` waits for STATUS.ABANDONING to clear. The Murphi models'
+When these cases were written, none of the sequencer cases and none of the reorder scenarios had run
+against the new sequencer. ``test-model`` passes. The generator and testbench ran once against the reorder
+build only to show that every case builds, runs and is compared: 79 case files, of which the directed cases
+whose rules the two builds share pass and the others differ as the changed rules predict.
+
+At the top level, every scenario of the table above, the random scenarios, ``ab_zero_skew_vlan``,
+``ro_feed_disable``, ``session`` and the reorder scenarios of ``TOP_KNOWN_FAIL`` have since run in the
+simulator with the port-timed model against the first-arrival sequencer, and all of them pass. The sequencer
+changed several times during those runs, so some of them ran against an earlier version of it. The reorder
+scenarios that were in ``TOP_SCENARIOS`` before the rebuild have not all been run again with the port-timed
+model. ``ro_s4_disable_reenable`` enables the feed again after a fixed 2 us, and ``ro_s4_disable_mid_write``
+waits for STATUS.ABANDONING to clear. The Murphi models'
 counterexamples are not yet directed cases, because none had been published when these cases were written.
 
 Murphi models
