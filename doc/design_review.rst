@@ -2,11 +2,17 @@ Design review
 =============
 
 The plan was reviewed by reading, twice before and during the design work and once more when the reorder design
-changed. Each row below is a fault that the
-reviewers showed with a concrete case, restated in the project's terms, with the fix that the design carries and
-the test or run that covers it. Rows R1 to R14 come from the first review, rows S1 to S6 from the second and rows T1 to T7 from the review of
-the reorder change. The review of the sequencer redesign has a table of its own below. The test column names make targets and top-level scenarios (``dv/tests/cases/``). Where a
-test is planned and not yet written, the column says so.
+changed. Each row below is a fault that the reviewers showed with a concrete case, restated in the project's terms,
+with the fix that the design carries and the test or run that covers it. Rows R1 to R14 come from the first review,
+rows S1 to S6 from the second and rows T1 to T7 from the review of the reorder change. The review of the sequencer
+redesign has a table of its own below.
+
+The sequencer has since been rebuilt on first-arrival verdicts and a store-and-forward packet index. In the
+sequencer rows (R5 to R7, S2, S4, S5 and T1 to T6) the fix column therefore gives the rule of the rebuilt
+sequencer that handles the case, and the test column names tests written for it. The test column names make
+targets, top-level scenarios (``dv/tests/cases/``) and unit cases by name: the directed cases of
+``test-sequencer`` (``dv/sequencer/tb_atk_sequencer.sv``) and the cases of ``test-seq_random``
+(``dv/sequencer/gen_seq_random.py``).
 
 .. list-table::
    :header-rows: 1
@@ -48,27 +54,36 @@ test is planned and not yet written, the column says so.
      - A with one VLAN tag and B untagged at zero skew. Message ends alternate between the lines and both
        copies deliver parts of one packet, so the output stream repeats some numbers and omits others.
      - high
-     - The first line to deliver from a packet owns its range until the packet ends or is truncated. Other
-       lines' copies in that range are duplicates.
-     - ``test-top-ab_zero_skew_vlan``, zero-skew interleave case of ``test-sequencer``, ``test-top-ro_timeouts_zero_handover``
-       (ownership handed over inside B's packet with both timeouts zero, passes) and
-       ``test-top-ro_takeover_truncated_owner`` (a copy ahead of a truncated owner takes over, known failure)
+     - First arrival wins. A message is received only when no line has received its number, and its later
+       copies on every line get DUP. The stream leaves from the packet index, one whole packet at a time after
+       its END, so two lines never stream parts of one range.
+     - ``test-top-ab_zero_skew_vlan``; ``copy_behind`` and ``b_overtakes_a`` (A's messages every fourth cycle)
+       of ``test-sequencer``; ``same_cycle_messages``, ``first_arrival_copies`` and ``b_overtakes_a_window0``
+       of ``test-seq_random``; ``test-top-ro_b_overtakes_a`` (A's port at 10GbE, B's at 25GbE, window 0),
+       ``test-top-ro_timeouts_zero_handover`` (B's one packet overtakes A at the boundary of A's two packets)
+       and ``test-top-ro_takeover_truncated_owner`` (B in short messages passes a truncated A)
    * - R6
      - A held packet is released when the hole before it fills, then truncates. Expected has already jumped past
        its end, so the cut-off numbers are neither delivered nor lost.
      - high
-     - A held head is released only when complete, expected advances by valid messages, and a truncated head
-       leaves a new hole.
-     - truncation case of ``test-sequencer`` with holes declared at once; held form in ``test-top-ro_r6_truncated_head``;
-       takeover by a copy that has passed the cut in ``test-top-ro_takeover_truncated_head`` (known failure)
+     - A packet is streamed only after its END, from the higher of E and its first number to its last valid
+       number. A truncated head therefore leaves E at its first missing number, a later copy continues from
+       there, and a truncated END raises the heartbeat mark to the announced end.
+     - ``truncated_head`` of ``test-sequencer`` (A cut after 3 of 6, B's later copy streams the rest);
+       ``truncated_head_reveals`` and ``entry_earlier_than_truncation`` of ``test-seq_random``;
+       ``test-top-ro_r6_truncated_head`` (held head filled below while it arrives, then cut after 30 of 53);
+       ``test-top-ro_takeover_truncated_head`` (held head at E cut while B's copy has passed the cut)
    * - R7
      - A session change with two holes open declares only the first one lost.
      - high
-     - The old session is flushed through the release step. Every hole gets a gap record if it had none and
-       one lost record with the session-change reason.
-     - session change with packets in flight in ``test-sequencer`` and ``test-top-session``, with holes declared at once; held form in ``test-top-ro_session_two_holes`` (passes) and the session-flush case of ``test-sequencer`` (two holes and two held packets, new-session packet held behind them), and the session change in the feed-protocol model; a held packet still arriving at the change in
-       ``test-top-ro_session_arriving`` and a window full of old-session entries at the change in
-       ``test-top-ro_flush_window_full`` (the first a known failure, the second passes)
+     - The old session is flushed through the release step when its drain ends. Every hole gets a gap record
+       if it had none and one lost record with the session reason.
+     - ``session_change`` of ``test-sequencer`` (one hole, gap and session-reason lost record after the drain);
+       ``s2_flush_heartbeat_hole`` of ``test-seq_random``; ``test-top-ro_session_two_holes`` (two holes with
+       held packets on both sides), ``test-top-ro_flush_window_full`` (the old session's entries fill the
+       window at the change), ``test-top-ro_session_arriving`` (an old-session held packet still arriving at
+       the change) and ``test-top-ro_hole_age_flush``; the session change and the takeback of the
+       feed-protocol model
    * - R8
      - A consumer holds ``m_axis_tready`` low for milliseconds. Its feed's packets fill the buffer, and the
        buffer quota then refuses them.
@@ -126,7 +141,8 @@ test is planned and not yet written, the column says so.
        session, and every packet of the live session is then dropped as stale.
      - high
      - A packet of the previous session takes that session back as a normal session change once the current session has been silent on every line for the feed's SILENCE_TO. Until then it is stale.
-     - previous-session case of ``test-sequencer``, ``test-top-session``
+     - ``s3_takeback_above_2_31``, ``s3_takeback_below_2_31`` and ``third_session_stale`` of
+       ``test-seq_random``, ``test-top-session``
    * - S3
      - At 74% occupancy with two-choice placement a few percent of inserts find both buckets full and evict an
        entry that is still inside its window.
@@ -137,14 +153,18 @@ test is planned and not yet written, the column says so.
      - Line A delivers packets 102, 101, 100 in that order. With per-line arrival lists, 101 is below the line's
        last held packet and is dropped, although it arrived intact.
      - medium
-     - Held packets of a feed sit in one index of up to 64 entries ordered by session and first number, so an early packet is inserted at its place.
-     - ``test-top-ro_t3_window1`` (arrival 102, 101, 100) and the same arrival with window 1 in ``test-sequencer``
+     - Every admitted packet that is not a duplicate enters one index of 80 entries a feed, shared by both
+       sessions. The head and the lowest waiting entry are found by first number and start order, so the
+       order in which held packets arrive does not matter.
+     - ``test-top-ro_t3_window1`` (arrival 102, 101, 100) and ``window_full_below_held`` of
+       ``test-seq_random`` (102, 101, then B's 100, with window 1)
    * - S5
      - A new session's first packet is lost on A. Setting expected to the first packet seen skips the
        numbers before it, and B's intact copy of them is dropped as a duplicate without any gap record.
      - high
      - Each feed has a START_SEQ register (reset 1). A new session opens a normal hole from it. The first packet's own number is used only for the first session after the feed is enabled.
-     - new-session case of ``test-sequencer``, ``test-top-session``
+     - ``test-top-session`` (the third session starts at 5 with START_SEQ 1, and 1 to 4 form a hole),
+       ``session_change`` of ``test-sequencer`` (START_SEQ 500)
    * - S6
      - ``rst`` is asserted in the middle of a DMA write burst while the host interconnect is not reset. The
        next burst's beats complete the old one and land at old addresses.
@@ -160,68 +180,76 @@ test is planned and not yet written, the column says so.
        covered and freed. A's P3 then truncates after 235, so 236-258 are lost or delivered with no payload
        behind them.
      - high
-     - A covered copy keeps its cells and its index entry until both it and its coverer have ended. When the
-       coverer truncates, the copy's covered number drops to the coverer's last valid message, and its later
-       messages are held and joined. An entry is freed only when expected has passed it.
-     - ``test-top-ro_t1_truncated_coverer`` (every number delivered once, streams, records and counters equal to
-       the model) and the truncated-coverer case of ``test-sequencer``; covered-copy truncation in the
-       feed-protocol model
+     - Nothing is freed at a start, and announced counts settle nothing. B's copy is an early copy: it takes an
+       entry and no window slot, and its messages get DUP where A's copy received the number first. When A's
+       copy truncates, B's later messages are the first copies of 236 to 258, so they get HELD and are joined
+       at arrival. A's entry is streamed to its last valid number and B's from there. An entry is freed at its
+       END only when it received nothing.
+     - ``test-top-ro_t1_truncated_coverer`` (A's copy of 107-159 cut after 30 messages while B's copy, 100 ns
+       behind, is held); ``test-top-ro_a_truncated_b_intact`` (A cut after 10, 25, 1 and 40 of 53 messages, B
+       150 ns behind at the run); ``a_truncated_b_intact`` and ``truncated_head`` of ``test-sequencer``;
+       ``a_truncated_b_intact`` of ``test-seq_random``
    * - T2
      - Heartbeat 153 at T0, P3 (206-258) held, P1 and P2 lost on both lines. The lost timeout reports 100-152
        and moves expected to the head, so 153-205 are neither delivered nor lost.
      - high
-     - The hole ends below the lower of the head and the heartbeat mark. The lost timeout moves expected to the
-       hole's end plus one, and what lies above is the next hole with the age of the entries above it.
-     - ``test-top-ro_t2_heartbeat_below_head`` (both timeouts non-zero) and ``test-top-ro_heartbeat_idle``
-       (nothing held, loss declared during idle time, passes); hole age when held packets arrive in the
-       opposite order of their packet times in ``test-top-ro_hole_age_falling`` (known failure), during a
-       session flush in ``test-top-ro_hole_age_flush`` (passes), and a heartbeat hole of 2^20 numbers in
-       ``test-top-ro_heartbeat_far`` (known failure)
+     - A hole runs from R + 1 to just below the lower of the lowest waiting entry and the heartbeat mark, and
+       ages from the earlier of their reveal times. Its lost record ends there, E skips it, and what lies above
+       is the next hole with the reveal time of the entries above it.
+     - ``test-top-ro_t2_heartbeat_below_head`` and ``heartbeat_below_head`` of ``test-seq_random`` (both the
+       row's case); ``mark_entry_tie`` of ``test-seq_random``; ``test-top-ro_heartbeat_idle`` (loss declared in
+       idle time); ``test-top-ro_hole_age_falling`` (held packets in the opposite order of their packet
+       times); ``test-top-ro_heartbeat_far`` (2^20 ahead, B fills the start of the hole);
+       ``test-top-ro_heartbeat_2_30``, ``heartbeat_far`` of ``test-sequencer`` and ``heartbeat_2_30_ahead``
+       of ``test-seq_random`` (2^30 ahead, one lost record)
    * - T3
      - Window 1, 102 held, 101 arrives. The hole 100-101 is declared lost, and 101 is then a duplicate of a lost
        number.
      - medium
-     - A packet below the head that finds the window full declares only the holes below it lost (reason
-       window) and delivers at expected. A packet above the head forces the holes below the head lost, the
-       head is released and the packet takes its slot.
-     - ``test-top-ro_t3_window1`` (arrival 102, 101, 100), ``test-top-ro_t3_window64`` (64 held) and
-       ``test-top-ro_window_full_above``; reorder-drop records of copies dropped part-way in
-       ``test-top-ro_reorder_drop_partway`` (passes)
+     - An early packet that finds the window full below the lowest waiting entry declares only R + 1 up to its
+       own first number minus one lost (reason window) and is at the run. One above an ended lowest entry
+       declares up to that entry and takes its slot, and one above an arriving lowest entry is a reorder drop.
+       In the row's case 100 is lost, 101 and then 102 are streamed, and a late 100 is a duplicate packet.
+     - ``test-top-ro_t3_window1`` (99, then 102, 101, 100 and 103 on A); ``test-top-ro_t3_window64`` (64
+       packets held in reverse order, then 101, 100 and 166); ``test-top-ro_window_full_above``;
+       ``window_full_below_held``, ``window_full_above_ended`` and ``window_full_head_arriving`` of
+       ``test-seq_random``; ``window_zero_loss`` of ``test-sequencer``
    * - T4
      - P3 (161-163) held, recovery sends 153-170 in one packet. It delivers 153-160 and stops at the head, and
        its rest would need a second run, so the stream goes out of order or drops it.
      - high
-     - A packet delivering at expected delivers through the held ranges above it. The messages a held packet
-       claims get DUP and are not joined again, and a held packet that expected passes is freed or released from
-       the first number it still adds. Every outcome carries one run.
-     - ``test-top-ro_t4_straddle`` (recovery packet spanning a held packet, and an early packet spanning one)
-       and the two owner-through-a-held-range cases of ``test-sequencer``, where the run passes through the
-       head's range only (README known issues); recovery span over a held packet in the feed-protocol model;
-       one run through two held packets in ``test-top-ro_t4_two_held`` (known failure)
+     - There is no delivery through held ranges. The recovery packet gets DUP on 161-163, which P3 received
+       first, and is streamed from 153 to 170 at its END. P3 is then passed with count 0, and a held packet
+       that reaches past the run is released from E. Every outcome carries one run.
+     - ``test-top-ro_t4_straddle`` (the row's case, and B's early 177-190 across a held 180-182);
+       ``test-top-ro_t4_two_held`` (B's 181-190 across a held 184-185 and into a held 188-195, which is
+       released from 191); ``test-top-ro_recovery_four_held`` (recovery 11-90 across four held packets with a
+       lost packet below each); ``test-top-ro_recovery_alternate_held`` (recovery 2-42 across 20 one-message
+       packets held at every other number); ``recovery_across_singles`` of ``test-sequencer``;
+       ``recovery_across_four_held`` and ``recovery_across_alternate_held`` of ``test-seq_random``
    * - T5
      - A's P6 and B's P5 are both early and uncovered, and their first messages arrive in the same cycle. One
        insert a cycle misses one of them, its cells leak and its numbers are joined and later declared lost.
      - high
-     - A three-entry insert stage in line order, searched by the coverage compare and counted in the window,
-       drains one entry a cycle. A line starts at most one packet every three cycles, so the stage never
-       overflows. Every line that starts a packet asks the coverage compare in the same cycle.
-     - same-cycle early packets on A, B and recovery in ``test-sequencer``, with copies on the three lines
-       that only the index covers, and in ``test-top-ro_t5_same_cycle`` (first messages of three early packets
-       in one cycle, twice, seen on the ports' event buses); three queries a cycle in ``test-seq_index``; the
-       check after the drain of every top-level scenario that every buffer cell is free; planned: same-cycle
-       starts in the feed-protocol model, whose insert stage never holds three entries
+     - Up to three starts enter the index in their start cycle, in line order, and each is decided against the
+       state the lines before it left. A line starts at most one packet every three cycles.
+     - ``three_starts`` of ``test-sequencer`` (PKT events of A, B and R in one cycle with one first number);
+       ``three_starts_one_cycle`` and ``same_cycle_messages`` of ``test-seq_random``, whose random cases also
+       fail without a start on three lines in one cycle; ``test-top-ro_t5_same_cycle`` and
+       ``test-top-ro_three_starts`` (first messages of A's, B's and R's packets in one cycle, at least two and
+       three times, from the ports' event logs; the ports admit one packet a cycle, so their PKT events are a
+       cycle apart); the check after the drain of every top-level scenario that every buffer cell is free;
+       the feed-protocol model, where any subset of the lines can start in one cycle
    * - T6
      - Entries of 91 to 113 bits give 190 to 230 Kbit of flops and a flop array over 4,096 bits a feed, and
        three compare ports a feed need over 10K comparators of 32 bits.
      - medium
-     - Only the keys (under 64 bits an entry) sit in the sorted array, the rest in a per-feed slot table, and
-       no flop array passes 4,096 bits. Each line has its own compare port over the 64 entries and the stage,
-       two cycles deep.
-     - synthesis of the index alone and of the sequencer at the large build (synthesis notes, "Held index"):
-       the index meets alone, has 8,284 registers and its largest flop array is 2,560 bits; the sequencer met
-       with 54.0 ps under the estimate and misses by 768.1 ps since the release step's look-ahead (README
-       known issues). It triples the sequencer's area, about 415,000 um2 over 32 feeds, and the
-       whole large build has not been run with it
+     - The rebuilt sequencer has no compare of a message against the index. Each line keeps a cursor, so a
+       verdict is two compares. The coverage list is searched only at packet starts, through one search port a
+       feed, and the 80 index entries are unsorted, with two registered scan-tree steps.
+     - ``make synth-unit-atk_sequencer``. The architecture (section "Timing of the start decision") gives
+       -5,046 ps of slack and 54,762 um2 for the sequencer alone at the default effort. It does not give the
+       register count or the largest flop array, and we did not run synthesis for this table.
    * - T7
      - A 1,000-byte message at 10GbE reaches the bank about 880 ns after its time, so a copy at a delay equal to
        the window finds its entry already aged.
@@ -236,10 +264,9 @@ Review of the sequencer redesign
 --------------------------------
 
 The sequencer was redesigned to give verdicts by first arrival and to store and forward every packet through
-the sorted index, in place of announced-range coverage, line ownership and takeovers. One reviewer read the
+the packet index, in place of announced-range coverage, line ownership and takeovers. One reviewer read the
 change against the requirements and the whole plan. Its rows keep the ids S1 to S5 of that review and are not
-the rows S1 to S6 of the second review above. None of the tests below is written yet. The names are fixed here
-so that the testbenches can take them.
+the rows S1 to S6 of the second review above.
 
 .. list-table::
    :header-rows: 1
@@ -260,9 +287,12 @@ so that the testbenches can take them.
      - Each feed keeps two session contexts from the session-change packet on. The old one stays open for the
        feed's DRAIN_TO, and its packets are sequenced and joined. The flush runs when the drain ends, and the
        new session's packets are released after it.
-     - planned, not yet written: ``test-top-ro_s1_drain_skew`` (A leading B by more than one packet time,
-       long and short packets, A losing the old session's last packet; every number streamed or lost once,
-       joins from the leading copy, equal to the model) and the drain case of ``test-sequencer``
+     - ``test-top-ro_s1_session_drain`` (A leads B by 1.5 us with packets of 3 and 53 messages, and A loses the
+       old session's last packet, which B brings inside a 4 us drain; streams, records, counters and joins per
+       port against the model); ``s1_session_drain`` of ``test-seq_random`` (B brings 14-15 of the old session
+       after A has moved on, and B's old-session packet after the drain end is stale);
+       ``drain_end_meets_old_start`` and ``drain_end_cuts_packet`` of ``test-seq_random`` (an old-session start
+       in the cycle of the drain end is stale, and an old-session packet arriving then is cut)
    * - S2
      - E is 1000 with nothing indexed, 1000-1052 are lost on both lines, and heartbeat 1053 gives a gap record
        at the reorder timeout. A new session starts before the recovery timeout, E jumps to the start number and
@@ -271,17 +301,20 @@ so that the testbenches can take them.
      - The flush declares everything from the old run end up to the old session's highest known number (the
        highest valid end of its entries, or its mark minus one) lost, one lost record with the session reason
        per hole after its gap record if it had none, and clears the mark.
-     - planned, not yet written: ``test-top-ro_s2_flush_heartbeat_hole`` (the heartbeat-before-idle case
-       followed by a session change before the recovery timeout) and the lost-record property of the
-       sequencer proof across a session change
+     - ``test-top-ro_s2_flush_heartbeat`` (1000-1009 streamed, heartbeat 1053 at 1 us, gap record of
+       1010-1052 at the 5 us reorder timeout, new session at 10 us, before the lost timeout);
+       ``s2_flush_heartbeat_hole`` of ``test-seq_random`` (the row's numbers)
    * - S3
      - S1 runs at E of about 3.0e9, one stray packet of another session arrives, and S1 is taken back after the
        silence at E = 1. Every S1 packet is then a session fault and the feed goes dark.
      - high
      - E and the key base are saved when a session becomes the previous one and restored on a takeback. The
        numbers dropped as stale meanwhile form an ordinary hole.
-     - planned, not yet written: ``test-top-ro_s3_takeback_high`` (E above 2^31) and
-       ``test-top-ro_s3_takeback_low`` (E below 2^31); no range streamed twice or lost wrongly
+     - ``test-top-ro_s3_takeback_above`` (S1 from 3,000,000,000) and ``test-top-ro_s3_takeback_below`` (S1
+       from 1000): one stray packet at 4 us, S1 stale until the stray session has been silent for 3.5 us, then
+       taken back, with streams and records against the model; ``s3_takeback_above_2_31`` and
+       ``s3_takeback_below_2_31`` of ``test-seq_random`` (the stale number is one hole with a gap and a
+       lost record, and the taken-back packet is held above it)
    * - S4
      - A feed is disabled with one packet half written and another half streamed. The writer pops cells of a
        returned reservation and the lane frees its packet again, so cells are allocated twice or leak, and a
@@ -291,24 +324,40 @@ so that the testbenches can take them.
        DROP for later messages, the parser releases no more of their messages, the writer frees the chain and
        the unused reservation at ``tlast``, and a lane finishes its packet and frees it once. Enable waits for
        a status bit that shows no abandoned packet left.
-     - planned, not yet written: ``test-top-ro_s4_disable_mid_write`` and
-       ``test-top-ro_s4_disable_mid_stream`` (re-enable as soon as the bit allows, with the buffer's
-       no-double-allocation and no-leak checks bound at the top level)
+     - ``test-top-ro_s4_disable_mid_write`` (disable inside a 1,300-byte message while an earlier packet's
+       stream is stalled at its sink, ENABLE and LINES writes refused while ABANDONING is set, enable after the
+       poll reads it clear); ``test-top-ro_s4_disable_reenable`` (disable inside a 600-byte message while
+       another packet streams, enable 2 us later); ``test-top-ro_feed_disable`` (disables with packets held and
+       inside a streamed packet, with OUT_EN kept and cleared); ``s4_disable_enable`` of ``test-seq_random``
+       (the sequencer's side). The buffer's bound checker and the cell check after the drain run in every
+       scenario.
    * - S5
      - 300-byte packets with A leading by 300 ns. A's packet is released before B's starts, a history of
        recently passed packets holds only lagging B copies, and no skew sample is ever taken.
      - medium
      - A history of the last 16 packet starts on A and B per feed, written at every start. A lagging copy whose
        partner has left the history gives no sample and is counted in the feed's SKEW counter.
-     - planned, not yet written: ``test-top-ro_s5_skew_history`` (skew histogram of a feed with A leading by 1,
-       4 and 20 packet times, against the model; no sample and a counted lookup at 20)
+     - ``test-top-ro_s5_skew_leads`` (three feeds with A leading by 1, 4 and 20 packet times of 400 ns; skew
+       histograms and SKEW counters against the model, no sample at 20); ``s5_skew_lead1``, ``s5_skew_lead4``,
+       ``s5_skew_lead8`` and ``s5_skew_lead20`` of ``test-seq_random`` (24 one-message packets on A and B, the
+       samples against the generator's own count of the starts between the copies)
+
+We ran every test that the sequencer rows of both tables name, in the team simulator with seed 1, while the
+rebuilt sequencer was still being fixed (Verification, section "Sequencer tests", gives the runs). Each
+top-level scenario named in rows R5 to R7, S2, S4, S5 and T1 to T7 of the first table and S1 to S5 of this
+one passed on the sequencer it ran on. ``ro_three_starts`` first failed only on its own stimulus check (no
+cycle with three first messages) and passed once its first message was made long. Among the unit cases,
+``test-sequencer`` and ``test-seq_random`` pass. Of the cases named here, ``s1_session_drain``,
+``s3_takeback_above_2_31``, ``s3_takeback_below_2_31``, ``drain_end_meets_old_start``, ``s5_skew_lead8``,
+``s5_skew_lead20``, ``heartbeat_2_30_ahead`` and ``window_full_below_held`` are still in
+``SEQ_RANDOM_KNOWN`` and pass in ``known-seq_random``, so they can leave the list. T6 rests on synthesis, which we did not run.
 
 Reorder scenarios outside the review rows
 -----------------------------------------
 
 The reorder change also asked for top-level scenarios of the mission's corner cases and of the window,
-quota and timeout settings. Those that no row above names are listed here. ``ro_m2_carried``
-and ``ro_session_long`` fail (see "Verification", section "Reorder tests") and the others pass.
+quota and timeout settings, and the rebuild added scenarios for its own rules. Those that no row above names
+are listed here.
 
 .. list-table::
    :header-rows: 1
@@ -322,12 +371,25 @@ and ``ro_session_long`` fail (see "Verification", section "Reorder tests") and t
    * - ``test-top-ro_recovery_before_b``
      - The same gap filled by the recovery line before B's copy arrives
    * - ``test-top-ro_quota_held``
-     - Admission quota full with held packets: the refusal declares the hole below the head lost
+     - Admission quota full with held packets: the refusal declares the hole below the lowest held packet lost
    * - ``test-top-ro_timeouts_zero``
-     - Both timeouts zero with a window of 8: nothing is held and every hole is declared at once
-   * - ``test-top-ro_feed_disable``
-     - Feed disabled under traffic, once with packets held and once inside a packet it is delivering, and
-       enabled again
+     - Both timeouts zero with a window of 8: every hole is declared at once
+   * - ``test-top-ro_held_copies_w1``, ``test-top-ro_held_copies_w2``
+     - A and B copies of held packets at windows 1 and 2: a copy takes no window slot of its own
+   * - ``test-top-ro_loss_at_arrival``
+     - A heartbeat reveals a hole, and the packet above it starts 0.5 us before the lost timeout: the loss
+       takes only the numbers below it
+   * - ``test-top-ro_session_past_2_32``
+     - A session that crosses 2^32 with held packets on both sides of it
+   * - ``test-top-ro_session_long``
+     - A session that runs more than 2^32 numbers past its first number, with held packets on both sides
+       of that point
+   * - ``test-top-ro_m2_carried``
+     - A live copy that runs past a held packet still arriving at E, over numbers that another held packet
+       received
+   * - ``test-top-ro_reorder_drop_partway``
+     - Window of two with B's copy in short messages running ahead of A's held packet, then packets whose
+       first numbers other held packets received
    * - ``test-top-ro_random_1`` to ``test-top-ro_random_3``
      - Random feed protocol on three fixed seeds: A, B and recovery with independent losses, reordering
        inside the window, truncations, heartbeats and a session change, with every stream, record, counter
@@ -336,9 +398,3 @@ and ``ro_session_long`` fail (see "Verification", section "Reorder tests") and t
      - The same on three more seeds with B's copies 1.0 to 1.4 us behind A's
    * - ``test-top-ro_random_7``
      - The same with a window of 3, where packets find the window full
-   * - ``test-top-ro_session_long``
-     - A session that runs more than 2^32 numbers past its first number, with held packets on both sides
-       of that point
-   * - ``test-top-ro_m2_carried``
-     - A live copy that runs past a held head still arriving at E, over numbers that another held packet
-       carries (protocol model case M2)
