@@ -75,7 +75,7 @@ Sequencer tests
 
 The sequencer is checked against the rules of "Line arbiter and sequencer" in the interface specification:
 first arrival wins, packets are stored and streamed through the index after their END, and holes are
-declared lost from the run end R. Four places check it besides the proof and the Murphi models.
+declared lost from the run end R. Five places check it besides the proof and the Murphi models.
 
 * ``test-model`` runs ``dv/model/test_atk_seq_model.py``: 43 cases of the sequencer model, each worked by hand
   from the specification, at the model's own ports (events by cycle, ``now`` of 10 units a cycle). There is
@@ -83,6 +83,8 @@ declared lost from the run end R. Four places check it besides the proof and the
   pass, window full in each of its rows, quota, holes and both timeouts, heartbeats and the mark,
   truncation raising the mark, sessions with drain, flush and takeback, disable, skew history) and for the
   meeting requests the specification lists.
+* ``test-sequencer`` runs the directed cases of ``dv/sequencer/tb_atk_sequencer.sv`` (18 cases, 109 checks),
+  each with its verdicts, outcomes and records worked by hand.
 * ``test-seq_random`` drives the sequencer's ports from case files written by
   ``dv/sequencer/gen_seq_random.py`` and checks the verdicts, outcomes, records, skew samples and counter
   pulses. Every case runs alone with ``make test-seq_random SEQ_RANDOM_ONLY=name``.
@@ -201,9 +203,10 @@ The random cases keep their names and seeds: ``exact_w{1,2,8,64}_s{1,2,3}``, ``e
 timeouts fall among the events). Traffic comes in bursts with losses, reordering, truncations, heartbeats,
 recovery ranges and starts on three lines in one cycle, and B's copy now and then takes A's message cycles,
 so that messages of one number meet in one cycle. The session cases open the new session on A while B
-still sends the old one's last packets inside a drain of 300 ns. The takeover cases send A's copy slow and
-truncated while B's overtakes it. A random case fails when it has no truncation, heartbeat, three-line
-start, recovery packet or same-cycle messages, or when no hole timed out. In the exact cases the generator
+still sends the old one's last packets inside a drain of 300 ns. The cases named takeover, a name kept from
+the reorder build, send A's copy slow and truncated while B's overtakes it. A random case fails when it has
+no truncation, heartbeat, three-line start, recovery packet or same-cycle messages, or when no hole timed
+out. In the exact cases the generator
 delays the rest of the traffic behind every due record that a start could otherwise meet within 24 cycles.
 
 Top-level scenarios
@@ -255,7 +258,9 @@ These scenarios are new:
      - a session across 2^32 with reordering; a heartbeat 2^30 ahead
      -
    * - ``ro_three_starts``
-     - A, B and recovery start in one cycle in six rounds (the run checks the event buses for it)
+     - A's and B's copies of one range and R's held packet start together in six rounds. The ports admit
+       one packet a cycle, so the run checks the ports' event logs for at least three cycles with a first
+       message on all three ports
      - T5
    * - ``ro_s1_session_drain``
      - A leads B by 1.5 us over long and short packets, A loses the old session's last packet, DRAIN_TO 4 us
@@ -289,17 +294,37 @@ number (``same_cycle_messages``), and a draw must also truncate a copy. Because 
 random value a packet, their traffic differs from the reorder build's scenarios of the same name.
 ``ab_zero_skew_vlan`` asks for three numbers met in one cycle.
 
-What has not run
-~~~~~~~~~~~~~~~~
+Runs
+~~~~
 
-None of the sequencer cases and none of the reorder scenarios has run against the new sequencer, which is
-being written at the same time. ``test-model`` passes. The generator and testbench ran once against the
-reorder build only to show that every case builds, runs and is compared: 79 case files, of which the
-directed cases whose rules the two builds share pass and the others differ as the changed rules predict.
-The top-level scenarios ran with ``run_scenario.py --model-only``, which builds the pcap and the model's
-expectations and checks the stimulus needs. ``ro_s4_disable_reenable`` enables the feed again after a fixed
-2 us, and ``ro_s4_disable_mid_write`` waits for STATUS.ABANDONING to clear. The Murphi models'
-counterexamples are not yet directed cases, because none had been published when these cases were written.
+We ran the sequencer's tests in the team simulator with seed 1, on a machine shared with other jobs, while
+the rebuilt sequencer was still being fixed. Each result below therefore holds for the sequencer it ran on,
+and the unit results are from the latest of those.
+
+* ``test-sequencer`` passes its 18 cases, and ``test-seq_random`` the 40 cases outside
+  ``SEQ_RANDOM_KNOWN``.
+* ``known-seq_random`` runs the 39 listed cases. Ten fail with 55 errors: ``exact_w1_s1`` (2),
+  ``exact_w1_s3`` (17), ``exact_w2_s1`` (6), ``exact_w2_s2`` (8), ``exact_w2_s3`` (3), ``exact_w8_s3``
+  (4), ``exact_w2_session_s3`` (5), ``race_w1_s2`` (5), ``exact_w8_fall_s2`` (2) and ``exact_w8_span_s2``
+  (3). Among them the bound checker's window bound (held packets past the window) fires seven times. The
+  other 29 pass and can leave the list.
+* ``test-model`` passes (21 cases of the top-level model and 43 of the sequencer model).
+* Every top-level scenario that the design review's sequencer rows name ran (``make test-top-<name>``)
+  and passes: ``ro_s1_session_drain``, ``ro_s2_flush_heartbeat``,
+  ``ro_s3_takeback_above``, ``ro_s3_takeback_below``, ``ro_s4_disable_mid_write``,
+  ``ro_s4_disable_reenable``, ``ro_feed_disable``, ``ro_s5_skew_leads``, ``ro_t1_truncated_coverer``,
+  ``ro_a_truncated_b_intact``, ``ro_t2_heartbeat_below_head``, ``ro_heartbeat_idle``,
+  ``ro_hole_age_falling``, ``ro_hole_age_flush``, ``ro_heartbeat_far``, ``ro_heartbeat_2_30``,
+  ``ro_t3_window1``, ``ro_t3_window64``, ``ro_window_full_above``, ``ro_t4_straddle``, ``ro_t4_two_held``,
+  ``ro_recovery_four_held``, ``ro_recovery_alternate_held``, ``ro_t5_same_cycle``, ``ro_three_starts``,
+  ``ro_aging_boundary_long``, ``ab_zero_skew_vlan``, ``ro_b_overtakes_a``, ``ro_takeover_truncated_owner``,
+  ``ro_takeover_truncated_head``, ``ro_timeouts_zero_handover``, ``ro_r6_truncated_head``,
+  ``ro_session_two_holes``, ``ro_flush_window_full``, ``ro_session_arriving`` and ``session``.
+  ``ro_three_starts`` first failed only on its stimulus check (no cycle with a first message on all three
+  ports) and passed once its first message was made long. The scenarios of ``TOP_KNOWN_FAIL`` among
+  them can leave that list.
+
+The Murphi models' counterexamples are not yet directed cases under their own names.
 
 Murphi models
 -------------
@@ -1473,10 +1498,11 @@ The top-level scenarios have not been run in Verilator with the checkers bound.
 Planted faults
 --------------
 
-We measure the strength of the unit tests with one-line faults planted in the RTL. The 30 lines
-were drawn once by script across the units that have a unit test, 15 on control logic and 15 on
-data, in proportion to each unit's share of candidate lines. Row M20 has since left the table
-with its line, so 29 rows remain. Each line gets one fault from a fixed
+We measure the strength of the unit tests with one-line faults planted in the RTL. The first 30
+lines were drawn by script across the units that have a unit test, 15 on control logic and 15 on
+data, in proportion to each unit's share of candidate lines. Seven rows have since left the table
+with their lines (M02 to M05 with the rebuilt sequencer), and two later draws added two buffer rows
+and four sequencer rows, so 29 rows remain. Each line gets one fault from a fixed
 list of operators. The faults are deliberate test bugs and live only in the table
 ``dv/mutants/mutants.tsv``. Each one is planted in a copy of the RTL and run against the unit's
 make target, never switched on in the product.
@@ -1553,10 +1579,10 @@ The runner writes one line per row to ``dv/mutants/results.tsv``.
 Reset-value survivors
 ---------------------
 
-Four rows of the planted-fault table change only the reset value of one register. For each we
+Five rows of the planted-fault table change only the reset value of one register. For each we
 read the logic around the register and asked whether the new value can reach a port after reset.
-One of them can and now has a test. The other three cannot, and for those we give the argument and
-the bounded equivalence run we made of the unit with and without the fault.
+Two of them can. M20 now has a test, and M34 has none yet. The other three cannot, and for those we
+give the argument and the bounded equivalence run we made of the unit with and without the fault.
 
 .. list-table::
    :header-rows: 1
@@ -1581,6 +1607,10 @@ the bounded equivalence run we made of the unit with and without the fault.
      - ``pending_reg`` (``atk_ingress_header``)
      - survives, not observable
      - argument below, bounded equivalence of the header unit (see the run table)
+   * - M34
+     - ``ev_valid`` (``atk_seq_lines``)
+     - survives, observable at the top level
+     - argument below, no test and no proof run
 
 M20, first snapshot after reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1638,6 +1668,20 @@ The miter is ``dv/ingress/formal/header_reset_miter.sv`` with ``header_reset.sby
 compares every output of the unit from the cycle after the forced first reset, with reset free
 later, and zero start values for the unreset header registers. The faulty copy is made by
 ``sed`` from the RTL (line 88 and the module name), and the run table gives the exact commands.
+
+M34, line event valid
+~~~~~~~~~~~~~~~~~~~~~
+
+With ``ev_valid`` reset to ones, the lines unit hands one event a line to the session unit in the
+first cycle after reset, carrying whatever its port's event bus held in the last reset cycle. Both
+sequencer testbenches drive zero data while their valid bits are low, which reads as a PKT of
+session 0. The feed's configuration register is reset, so ``feed_enable`` is still low in that cycle
+and the lines unit marks the PKT abandoned. Nothing in either testbench shows the fault, and
+``test-sequencer`` and ``test-seq_random`` both pass with it. It is not harmless in the block. The ports' event
+data registers are not reset, so after a reset under traffic the bus can hold a MSG or END. The
+session unit passes both on without looking at the line's open state, so a verdict or an outcome
+follows with no packet behind it. A unit case that holds a MSG on an idle event bus across reset would
+catch it.
 
 Runs
 ~~~~
