@@ -2204,7 +2204,12 @@ changes E and frees entries but never R or a verdict.
    * - a drain end and an old-session start
      - the drain end first: the start is stale
    * - a REFUSED event and a start
-     - in line order, each against the state the lines before it left
+     - in line order, each against the state the lines before it left, so a
+       quota loss moves R for the later lines' starts
+   * - two losses from starts or refusals
+     - at most one loss is declared a cycle. A window-full start that would need
+       a second one is a reorder drop, and a REFUSED event that would need a
+       second one has no effect on the holes
    * - a heartbeat and a start on another line
      - in line order: a heartbeat on a line before the start raises the mark
        first, so a window-full loss of that start is cut at the mark
@@ -2239,6 +2244,12 @@ Limits
      - four releases and passes, and four packets freed at their END a line
    * - PKT, heartbeat and REFUSED events
      - one every three cycles a line
+   * - L under window full and quota refusals
+     - taken from a scan that trails the entries by up to three cycles. When the
+       entry it found has become ready or left in those cycles and no entry
+       inserted since is lower, L is treated as absent for a window-full start
+       whose first number lies above R + 1's run (a reorder drop) and for a
+       REFUSED event (no effect)
    * - distance from E
      - below 2^31 for packets and heartbeats
    * - releases, passes and flush steps
