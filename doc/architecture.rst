@@ -418,7 +418,7 @@ Sequencer microarchitecture
 ---------------------------
 
 The sequencer decides every message by first arrival and forwards packets in
-number order through an index. It is split into ten units, and the top level
+number order through an index. It is split into twelve units, and the top level
 only wires them and keeps the counter pulses.
 
 .. list-table::
@@ -437,7 +437,11 @@ only wires them and keeps the counter pulses.
    * - ``atk_seq_verdicts``
      - line cursors, verdicts, list changes, packet ends
    * - ``atk_seq_index``
-     - packet entries, start decisions (held, copy, window), scan trees
+     - packet entries, start decisions (held, copy, window)
+   * - ``atk_seq_scan``
+     - scan trees over the entries: head, lowest held entry, an entry to pass
+   * - ``atk_seq_run``
+     - R of each context, the settled run from each entry's first number
    * - ``atk_seq_release``
      - expected numbers, releases, passes, skips over lost ranges
    * - ``atk_seq_holes``
@@ -551,7 +555,8 @@ contexts share one read port for the interval after it.
 
 The search at a start finds, in one compare of every slot, the interval whose
 lo is at or below the first number and whose next interval's lo is above it.
-Each slot keeps its next interval's lo for this. A start at or below E gets the
+The compare of the next interval is read back through each slot's link, so a
+slot keeps no copy of its next interval's lo. A start at or below E gets the
 head. Intervals made in the search cycle are followed by the search, and those
 made from the install cycle until the packet's first message by the verdicts,
 so the cursor stands before its first number when that message comes. Both
@@ -561,13 +566,33 @@ release whose interval ends just below the next interval makes that one the
 first interval, as an empty first interval in front of it would take the new
 E as a first copy.
 
-The list also keeps R for each context. R is raised to E - 1, moves over a
-listed interval whose lo is R + 1 (one such step a cycle), and over the numbers
-received in the cycle, each of which the verdicts give with the end of the
-interval it joins. The index takes R after the messages of the cycle, so a
-start sees them as the specification orders. A chain of more than two touching
-intervals that R reaches at once is crossed one interval a cycle, and a start
-in those cycles sees a lower R.
+Run end
+~~~~~~~
+
+R is kept by its own unit from the messages, not from the list. Above R + 1
+every settled number belongs to an early entry, because a ready entry never
+runs ahead of R and a loss always starts at R + 1. So the unit keeps, for every
+entry, the end of the settled run that starts at its first number (one below
+the first number while that is not settled). Copies share their first number
+and so their run.
+
+A message that settles a new number s finds the entry runs that end at s - 1
+and moves their end to the run from s + 1. That run is read from the entry
+whose first number is s + 1, and followed through the other messages of the
+cycle (at most two more joins). R grows in the same way when s is R + 1, and
+after a loss it takes the run of the entry at the loss end. A new entry starts
+from the run of the entries that already hold its first number.
+
+The lookup of the entry whose first number is s + 1 runs a cycle ahead, on the
+session unit's registered number, and the stage brings the run it found up to
+date with the previous stage's messages.
+
+Every change is taken in the message's stage (port cycle + 3), so R and the
+entry runs are exact in the next cycle, in which the starts of the message's
+own port cycle are decided. A start reads R from a register. A chain of touching
+held entries is crossed in one cycle, whatever its length. The unit also gives
+R + 1 of the next cycle, from which the index sets each entry's ready flag, so
+the start cycle needs no compare of the entries against R.
 
 Packet index
 ~~~~~~~~~~~~
@@ -600,11 +625,18 @@ window full:
 - declares R + 1 up to just below itself lost (reason window) and is at the
   run, when it starts below the lowest held entry or nothing is held;
 - declares R + 1 up to just below the lowest held entry lost when that entry
-  has ended. R then also covers what that entry received, and the start is at
-  the run when R + 1 reaches its first number;
+  has ended (an END of the same cycle counts). R then also covers the settled
+  run from that entry's first number, and the start is at the run when R + 1
+  reaches its first number;
 - is a reorder drop otherwise, or when a second window loss would be needed in
   the same cycle, or when the records, the skip queue or an unfinished cut
   cannot take the loss.
+
+Among copies, the lowest held entry is the one that started first. The scan
+shows it two cycles late, so it is also taken from the held starts of the last
+three cycles. When the scan's entry has since become ready or left, the lowest
+held entry is not known, and a window loss above it or a quota loss is not
+taken (the start is a reorder drop, the refusal has no effect on the holes).
 
 A start that finds the index full is a reorder drop. A packet that received no
 first copy is freed at its END with an outcome of count 0, unless it is the
@@ -636,6 +668,11 @@ an entry that is not ready or the heartbeat mark lies above R + 1. It runs from
 R + 1 to just below the lower of the two. Its item is the earlier of the
 earliest waiting entry and the mark, an entry on a tie.
 
+The index scan shows an entry three cycles after its insert. A loss at a start
+or a refusal therefore also gets the oldest held insert of those three cycles
+and of the lines before it in its own cycle, which the holes unit takes as the
+waiting entry when the scan shows none.
+
 The timer registers the age. It sends a gap record at ``4 * REORDER_TO`` and a
 loss at ``4 * (REORDER_TO + RECOVER_TO)`` in ``tq`` units, both at once when
 both are zero (reason ``ATK_LR_IMMEDIATE``). A timer loss is one piece, cut at
@@ -651,7 +688,11 @@ heartbeats and truncating ends of its own cycle leave it, and at the end of a
 reported gap. The first piece is sent in the loss cycle and the others, at
 most two, follow one a cycle. A start that needs a loss while pieces wait is a
 reorder drop. Each piece carries the earliest of the waiting entries, the mark
-while it lies above the piece, and for a window loss the declaring packet.
+while it lies above the piece, and for a window loss the declaring packet. The
+item of a piece below the mark and of one above it are both picked in the loss
+cycle, because the order of the items' times cannot change while the pieces
+wait. A later piece's first number is the loss's first number plus its
+distance from it. A loss that declares nothing sends no record.
 
 A heartbeat or a truncated end above R + 1 raises the mark to the higher
 number and keeps the first reveal time. The mark clears when R + 1 reaches it.
@@ -661,34 +702,81 @@ and no waiting cut, and E has reached R + 1.
 Timing of the start decision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The start decision, R's step and the losses share one cycle today, and the
-sequencer misses 2.60 ns by far. We plan these changes for the next round:
+The start decision and R's step used to share one cycle. These changes were
+built:
 
-- Copy search, free-entry pick and index full move to port cycle + 3, the
-  cycle before the decision. None of them depends on R. The copy compare of
-  the first key against the 80 entries is registered per line, and the entries
-  inserted in between are compared against the registered starts. Three free entries are picked a cycle ahead,
-  and a used count gives index full.
-- The loss is registered. R, the skip queue, the holes unit and E take it a
-  cycle later, and the next cycle's starts see only a bypass of the loss end
-  (a 33-bit maximum) instead of the path through the release step.
-- R's step becomes a pipelined search. Each entry compares its first key and
-  its received end against the registered R + 1, and a chain of touching held
-  entries is followed in the background from the lowest waiting entry, so the
-  start cycle adds one compare and a multiplexer to the list's first run. This
-  also removes the case where a start in the cycle that closes a gap sees a
-  lower R than a chain of two held entries gives.
-- The window count becomes a register updated by inserts, entries becoming
-  ready and removals, instead of a sum over 80 flags in the start cycle.
-- Later, entries kept in key order (a rank per entry, changed by the inserts)
-  would turn the lowest waiting entry and the head into fixed reads, and the
-  list's slot table could be split by context to halve the search.
+- R is kept by the run unit (see Run end) and read from a register. The start
+  no longer steps R over the list or the entries.
+- Each entry's ready flag is set from R + 1 of the next cycle, and the window
+  count sums registered flags.
+- The copy search and the search for entries that already hold the start's
+  first number run in port cycle + 3, on the session stage's copy of the start.
+  The start cycle masks the entries inserted since and adds the inserts and
+  settled messages of that cycle.
+- The scan's lowest held entry and the held inserts of the last three cycles
+  keep their first numbers in registers, and the lowest of them is found once a
+  cycle by parallel compares and a one-hot vote.
+- A loss of an earlier line ends above R + 1, so the later lines of the cycle
+  take its run end without a compare.
+- The run unit looks up the run after a message's number a cycle ahead.
 
-Synthesis of the sequencer alone (``make synth-unit-atk_sequencer``) gave a
-worst slack of -4,476 ps and 52,172 um2 before the holes ran from R + 1, and
--5,046 ps and 54,762 um2 after. Both worst paths start at E
-(``u_release.key_reg``), run through R's step and the start decision, and end
-at a cursor of the verdicts (``u_verdicts.nxt_hi_reg``), 188 cells deep.
+Not built: the free-entry pick and the index-full test still run in the start
+cycle (three chained picks over 80 entries), the loss is not registered (the
+release step, the holes unit, the run unit and the verdicts take it in its own
+cycle), and the window count is a sum, not a register kept by the changes.
+Entries kept in key order and a list split by context were not tried.
+
+.. list-table:: ``make synth-unit-atk_sequencer``, default effort, four threads of a loaded machine
+   :header-rows: 1
+
+   * - build
+     - slack, layout estimate (ps)
+     - slack, ideal clock (ps)
+     - area (um2)
+     - worst path (layout estimate)
+   * - R stepped one interval a cycle, the rebuild as first merged
+     - -7,059.9
+     - -8,454.2
+     - 58,332
+     - ``u_release.key_reg`` to ``u_verdicts.nxt_hi_reg``, 279 cells
+   * - exact run end from the run unit
+     - -5,461.8
+     - -6,785.2
+     - 67,920
+     - ``u_run.run_reg`` to ``u_verdicts.nxt_hi_reg``, 229 cells
+   * - searches a cycle ahead, ready flags from the next run end
+     - -4,994.7
+     - -6,493.5
+     - 68,514
+     - ``u_index.recent_id_reg`` to ``u_verdicts.nxt_hi_reg``, 222 cells
+   * - with the other units' fixes merged in, lowest held entry by a vote over registered keys
+     - -2,662.1
+     - -3,524.8
+     - 66,727
+     - ``u_run.msg_key_reg`` to ``u_index.ready_reg``, 132 cells
+   * - run after a message's number looked up a cycle ahead
+     - -2,974.6
+     - -3,926.7
+     - 65,415
+     - ``u_index.used_reg`` to ``u_index.ready_reg``, 156 cells
+
+An earlier run of the first build reported -5,046 ps and 54,762 um2. We did
+not find why our run of the same sources differs. Until the vote, every worst
+path ended at a cursor of the verdicts, because the start decision's outputs
+(drop, held and the loss of the cycle) reach the cursors' next state in the
+same cycle. After the vote the worst path ran from a message's number through the
+run unit's lookup of the run after it, the joins and R + 1 of the next cycle
+into the entries' ready flags. With that lookup a cycle ahead it runs from the
+entries' used flags through the start decision and its loss into R + 1 of the
+next cycle and the ready flags. That path was hidden behind the message path
+before, and the 312 ps that the last row lost against the one above are within
+what we saw between runs. The next step is to take the ready flags of a loss
+from the loss's candidates (a start's first number or the lowest held entry's
+run), which are known before the decision. The run of the merged sources between the third and
+fourth rows was stopped by the machine running out of memory. The
+run unit's per-entry runs (80 entries of 33 bits and their compares) cost
+about 9,600 um2. The sequencer misses 2.60 ns, and its area is more than three
+times that of the first held-index build (20,307 um2).
 
 Sessions
 ~~~~~~~~
@@ -700,7 +788,11 @@ number) and the current one becomes the old context, open for ``DRAIN_TO``.
 Its packets are sequenced as usual during the drain. When the drain ends, its
 open packets are cut at their messages so far, its remaining holes are
 declared lost with the session reason, and its entries are released and
-passed ahead of the new session's. Then the old context closes and its E and
+passed ahead of the new session's. A packet whose END falls in the drain-end
+cycle is not cut. A cut packet's outcome has TRUNC clear. One that received
+nothing leaves the index at the cut, and the index keeps its line's cell until
+the END of the packet, which the session unit forwards, and only then sends
+its count-0 outcome. Then the old context closes and its E and
 base stay saved. A start of the previous session after the drain is stale,
 unless the current session has been silent for ``SILENCE_TO``; then the
 previous session is taken back at its saved E and base in the other context,
@@ -710,15 +802,23 @@ context is still open is dropped as stale.
 Records, skew and outcomes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Holes wait in a queue of four and take up to four cycles each (the 64-bit last
-number in two halves, the gap record, the lost record). Reorder drops have a
-queue of eight. The skew history keeps the last 16 first messages of packets
-on A and B (line, first key, time). A first message meets the latest entry of
-the other line with the same first key, or the other line's first message of
-the same cycle, and gives ``tq(B) - tq(A)``. The met entry leaves the history.
-Outcomes of releases and passes wait in one queue in stream order, and packets
-freed at their END in a queue per line, which the output takes in turn after
-the release queue.
+The holes unit hands each hole to the records on one port, as a gap record, a
+lost record or both. Holes wait in a queue of four and take up to four cycles
+each (the low half of the last number, then the gap record and the lost
+record, which both form the high half). Reorder drops have a queue of eight.
+The skew history keeps the last 16 packet starts on A and B that are not
+dropped (line, context, first key and the low 32 bits of the packet time). A
+start looks up the latest entry of the other line with the same context and
+first key and is then written in front. A is taken before B, so B finds A's
+start of the same cycle. A found entry gives ``tq(B) - tq(A)``, and the entries
+of a context leave when its flush ends. Outcomes of releases and passes wait in
+one queue in stream order, and packets freed at their END in a queue per line,
+which the output takes in turn after the release queue.
+
+When the feed is disabled, the index keeps its ended entries and marks them
+passed, so the release step passes them one at a time with a count of zero.
+Entries still arriving leave at once and get their count-0 outcome at their
+END. No head is released while the feed is disabled.
 
 Bounds
 ~~~~~~
