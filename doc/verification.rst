@@ -1500,9 +1500,9 @@ Planted faults
 
 We measure the strength of the unit tests with one-line faults planted in the RTL. The first 30
 lines were drawn by script across the units that have a unit test, 15 on control logic and 15 on
-data, in proportion to each unit's share of candidate lines. Seven rows have since left the table
-with their lines (M02 to M05 with the rebuilt sequencer), and two later draws added two buffer rows
-and four sequencer rows, so 29 rows remain. Each line gets one fault from a fixed
+data, in proportion to each unit's share of candidate lines. Eight rows have since left the table
+with their lines (M02 to M05 and M33 with the rebuilt sequencer), and three later draws added two
+buffer rows and five sequencer rows, so 29 rows remain. Each line gets one fault from a fixed
 list of operators. The faults are deliberate test bugs and live only in the table
 ``dv/mutants/mutants.tsv``. Each one is planted in a copy of the RTL and run against the unit's
 make target, never switched on in the product.
@@ -1575,6 +1575,12 @@ The runner writes one line per row to ``dv/mutants/results.tsv``.
      - yes
    * - survived, build error, time-out, line gone, not run (the unit test fails without a fault)
      - no
+
+Of the sequencer rows drawn after the rebuild, M35 and M36 are killed by ``test-sequencer``. M34 and M37
+survive it and ``test-seq_random`` as well, so the sequencer is left out of ``MUTANT_CI_UNITS``. M34 is
+a reset value (below). M37 widens the zero fill of a new session's 64-bit base by one bit, which falls
+off the top of the register, so we read it as equivalent at every ``SEQ_W``. We ran no proof of it. The
+draw offered it because ``change_constant`` treats the width in a replication count as a value.
 
 Reset-value survivors
 ---------------------
