@@ -20,6 +20,7 @@ module tb;
   } event_t;
 
   event_t schedule[$];
+  logic [NUM_PORTS*EV_W-1:0] idle_data = '0;  // on the buses while valid is low
   longint cycle = 0;
   int errors = 0;
   int checks = 0;
@@ -103,6 +104,7 @@ module tb;
   logic [`ATK_PO_W-1:0] outcomes[$];
   logic [255:0] records[$];
   logic [`ATK_SK_W-1:0] skews[$];
+  int pulses = 0;
 
   always @(posedge clk) begin
     cycle  <= cycle + 1;
@@ -120,11 +122,12 @@ module tb;
     if (m_po_valid && m_po_ready) outcomes.push_back(m_po_data);
     if (m_rec_valid) records.push_back(m_rec_data);
     if (m_sk_valid) skews.push_back(m_sk_data);
+    if (cnt_feed != '0) pulses++;
   end
 
   always @(negedge clk) begin
     s_ev_valid = '0;
-    s_ev_data  = '0;
+    s_ev_data  = idle_data;
     foreach (schedule[i]) begin
       if (schedule[i].cycle == cycle) begin
         s_ev_valid[schedule[i].port] = 1'b1;
@@ -133,7 +136,7 @@ module tb;
     end
   end
 
-  task automatic start_case(string name);
+  task automatic start_case(string name, int reset_cycles = 4);
     foreach (outcomes[i])
       $display(
           "  outcome cell %0d first %0d count %0d",
@@ -154,9 +157,10 @@ module tb;
     records.delete();
     skews.delete();
     foreach (verdicts[i]) verdicts[i] = "";
+    pulses = 0;
     @(negedge clk);
     rst = 1'b1;
-    repeat (4) @(negedge clk);
+    repeat (reset_cycles) @(negedge clk);
     rst = 1'b0;
     @(posedge clk);
     cycle = 0;
@@ -227,6 +231,26 @@ module tb;
     if (records.size() != total) begin
       errors++;
       $display("FAIL %0d records, expected %0d", records.size(), total);
+    end
+  endtask
+
+  // nothing at all since the reset
+  task automatic expect_quiet();
+    checks++;
+    if (verdicts[0] != "" || verdicts[1] != "" || verdicts[2] != "" || outcomes.size() != 0 ||
+        records.size() != 0 || skews.size() != 0 || pulses != 0) begin
+      errors++;
+      $display("FAIL after reset: verdicts %s/%s/%s, %0d outcomes, %0d records, %0d skews, %0d pulses",
+               verdicts[0], verdicts[1], verdicts[2], outcomes.size(), records.size(), skews.size(),
+               pulses);
+    end
+  endtask
+
+  task automatic expect_skew_count(int total);
+    checks++;
+    if (skews.size() != total) begin
+      errors++;
+      $display("FAIL %0d skew samples, expected %0d", skews.size(), total);
     end
   endtask
 
@@ -495,6 +519,63 @@ module tb;
     expect_outcome(193, 0, 1, 0, 1);
     expect_record(0, `ATK_RK_GAP, 102, 102);
     expect_record(1, `ATK_RK_LOST, 102, 102, `ATK_LR_WINDOW);
+
+    // Events of this feed stay on the buses with valid low through a reset
+    // and after it. The sequencer must take none of them, so the first
+    // packet afterwards opens the session at its own number 100 rather than
+    // at the stale 90.
+    for (int line = 0; line < 3; line++) begin
+      automatic logic [EV_W-1:0] data = base_event(line, `ATK_EV_PKT);
+      data[`ATK_EV_CELL] = 10'(1 + line);
+      data[`ATK_EV_TQ] = 40'd5;
+      data[`ATK_EV_COUNT] = 16'd4;
+      data[`ATK_EV_SEQ] = 64'd90;
+      data[`ATK_EV_SESSION] = 80'h1;
+      idle_data[line*EV_W+:EV_W] = data;
+    end
+    configure(4, 100, 100);
+    start_case("stale_packets_one_cycle_reset", 1);
+    run_until(20);
+    expect_quiet();
+    done = packet(0, 22, 100, 4, 1, 211);
+    done = packet(1, 23, 100, 4, 1, 212);
+    run_until(done + 200);
+    expect_verdicts(0, "DDDD");
+    expect_verdicts(1, "uuuu");
+    expect_outcome(211, 0, 4);
+    expect_outcome(212, 0, 0);
+    expect_outcome_count(2);
+    expect_record_count(0);
+    expect_skew_count(1);
+
+    // The same with a longer reset, and a stale message, end and heartbeat.
+    idle_data = '0;
+    idle_data[0*EV_W+:EV_W] = base_event(0, `ATK_EV_MSG);
+    begin
+      automatic logic [EV_W-1:0] data = base_event(1, `ATK_EV_END);
+      data[`ATK_EV_INDEX] = 16'd4;
+      idle_data[1*EV_W+:EV_W] = data;
+      data = base_event(2, `ATK_EV_PKT);
+      data[`ATK_EV_HEARTBEAT] = 1'b1;
+      data[`ATK_EV_TQ] = 40'd5;
+      data[`ATK_EV_SEQ] = 64'd200;
+      data[`ATK_EV_SESSION] = 80'h1;
+      idle_data[2*EV_W+:EV_W] = data;
+    end
+    start_case("stale_events_long_reset", 6);
+    run_until(20);
+    expect_quiet();
+    done = packet(0, 22, 100, 4, 1, 221);
+    done = packet(1, 23, 100, 4, 1, 222);
+    run_until(done + 200);
+    expect_verdicts(0, "DDDD");
+    expect_verdicts(1, "uuuu");
+    expect_outcome(221, 0, 4);
+    expect_outcome(222, 0, 0);
+    expect_outcome_count(2);
+    expect_record_count(0);
+    expect_skew_count(1);
+    idle_data = '0;
 
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("PASS");
