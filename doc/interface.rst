@@ -2247,9 +2247,9 @@ Limits
    * - L under window full and quota refusals
      - taken from a scan that trails the entries by up to three cycles. When the
        entry it found has become ready or left in those cycles and no entry
-       inserted since is lower, L is treated as absent for a window-full start
-       whose first number lies above R + 1's run (a reorder drop) and for a
-       REFUSED event (no effect)
+       inserted since is lower, L is unknown for that cycle. A window-full
+       start above the entries inserted since is then a reorder drop, and a
+       REFUSED event has no effect on the holes
    * - distance from E
      - below 2^31 for packets and heartbeats
    * - releases, passes and flush steps
