@@ -1576,9 +1576,8 @@ The runner writes one line per row to ``dv/mutants/results.tsv``.
    * - survived, build error, time-out, line gone, not run (the unit test fails without a fault)
      - no
 
-Of the sequencer rows drawn after the rebuild, M35 and M36 are killed by ``test-sequencer``. M34 and M37
-survive it and ``test-seq_random`` as well, so the sequencer is left out of ``MUTANT_CI_UNITS``. M34 is
-a reset value (below). M37 widens the zero fill of a new session's 64-bit base by one bit, which falls
+Of the sequencer rows drawn after the rebuild, M34, M35 and M36 are killed by ``test-sequencer``. M37
+survives it and ``test-seq_random`` as well, so the sequencer is left out of ``MUTANT_CI_UNITS``. M37 widens the zero fill of a new session's 64-bit base by one bit, which falls
 off the top of the register, so we read it as equivalent at every ``SEQ_W``. We ran no proof of it. The
 draw offered it because ``change_constant`` treats the width in a replication count as a value.
 
@@ -1587,7 +1586,7 @@ Reset-value survivors
 
 Five rows of the planted-fault table change only the reset value of one register. For each we
 read the logic around the register and asked whether the new value can reach a port after reset.
-Two of them can. M20 now has a test, and M34 has none yet. The other three cannot, and for those we
+Two of them can, and both now have a test. The other three cannot, and for those we
 give the argument and the bounded equivalence run we made of the unit with and without the fault.
 
 .. list-table::
@@ -1615,8 +1614,9 @@ give the argument and the bounded equivalence run we made of the unit with and w
      - argument below, bounded equivalence of the header unit (see the run table)
    * - M34
      - ``ev_valid`` (``atk_seq_lines``)
-     - survives, observable at the top level
-     - argument below, no test and no proof run
+     - killed once a case was added
+     - argument below, ``stale_packets_one_cycle_reset`` and ``stale_events_long_reset`` of
+       ``test-sequencer``
 
 M20, first snapshot after reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1680,14 +1680,16 @@ M34, line event valid
 
 With ``ev_valid`` reset to ones, the lines unit hands one event a line to the session unit in the
 first cycle after reset, carrying whatever its port's event bus held in the last reset cycle. Both
-sequencer testbenches drive zero data while their valid bits are low, which reads as a PKT of
+sequencer testbenches drove zero data while their valid bits were low, which reads as a PKT of
 session 0. The feed's configuration register is reset, so ``feed_enable`` is still low in that cycle
-and the lines unit marks the PKT abandoned. Nothing in either testbench shows the fault, and
-``test-sequencer`` and ``test-seq_random`` both pass with it. It is not harmless in the block. The ports' event
-data registers are not reset, so after a reset under traffic the bus can hold a MSG or END. The
+and the lines unit marks the PKT abandoned. So the testbenches did not show the fault, and
+``test-sequencer`` and ``test-seq_random`` both passed with it. It is not harmless in the block. The
+ports' event data registers are not reset, so after a reset under traffic the bus can hold a MSG or
+END. The
 session unit passes both on without looking at the line's open state, so a verdict or an outcome
-follows with no packet behind it. A unit case that holds a MSG on an idle event bus across reset would
-catch it.
+follows with no packet behind it. The cases ``stale_packets_one_cycle_reset`` and
+``stale_events_long_reset`` of ``test-sequencer`` now hold stale events on the buses through a reset,
+and they kill it.
 
 Runs
 ~~~~
