@@ -346,11 +346,8 @@ We ran every test that the sequencer rows of both tables name, in the team simul
 rebuilt sequencer was still being fixed (Verification, section "Sequencer tests", gives the runs). Each
 top-level scenario named in rows R5 to R7, S2, S4, S5 and T1 to T7 of the first table and S1 to S5 of this
 one passed on the sequencer it ran on. ``ro_three_starts`` first failed only on its own stimulus check (no
-cycle with three first messages) and passed once its first message was made long. Among the unit cases,
-``test-sequencer`` and ``test-seq_random`` pass. Of the cases named here, ``s1_session_drain``,
-``s3_takeback_above_2_31``, ``s3_takeback_below_2_31``, ``drain_end_meets_old_start``, ``s5_skew_lead8``,
-``s5_skew_lead20``, ``heartbeat_2_30_ahead`` and ``window_full_below_held`` are still in
-``SEQ_RANDOM_KNOWN`` and pass in ``known-seq_random``, so they can leave the list. T6 rests on synthesis, which we did not run.
+cycle with three first messages) and passed once its first message was made long. Every unit case named
+here passes in ``test-sequencer`` and ``test-seq_random``. T6 rests on synthesis, which we did not run.
 
 Reorder scenarios outside the review rows
 -----------------------------------------

@@ -83,8 +83,8 @@ declared lost from the run end R. Five places check it besides the proof and the
   pass, window full in each of its rows, quota, holes and both timeouts, heartbeats and the mark,
   truncation raising the mark, sessions with drain, flush and takeback, disable, skew history) and for the
   meeting requests the specification lists.
-* ``test-sequencer`` runs the directed cases of ``dv/sequencer/tb_atk_sequencer.sv`` (18 cases, 109 checks),
-  each with its verdicts, outcomes and records worked by hand.
+* ``test-sequencer`` runs the directed cases of ``dv/sequencer/tb_atk_sequencer.sv``, each with its
+  verdicts, outcomes and records worked by hand.
 * ``test-seq_random`` drives the sequencer's ports from case files written by
   ``dv/sequencer/gen_seq_random.py`` and checks the verdicts, outcomes, records, skew samples and counter
   pulses. Every case runs alone with ``make test-seq_random SEQ_RANDOM_ONLY=name``.
@@ -294,24 +294,17 @@ number (``same_cycle_messages``), and a draw must also truncate a copy. Because 
 random value a packet, their traffic differs from the reorder build's scenarios of the same name.
 ``ab_zero_skew_vlan`` asks for three numbers met in one cycle.
 
-Runs
-~~~~
+Test runs
+~~~~~~~~~
 
 We ran the sequencer's tests in the team simulator with seed 1, on a machine shared with other jobs, while
-the rebuilt sequencer was still being fixed. Each result below therefore holds for the sequencer it ran on,
-and the unit results are from the latest of those.
+the rebuilt sequencer was still being fixed. Each result below therefore holds for the sequencer it ran on.
+The unit results are from the latest merge, on which ``SEQ_RANDOM_KNOWN`` is empty.
 
-* ``test-sequencer`` passes its 18 cases, and ``test-seq_random`` the 40 cases outside
-  ``SEQ_RANDOM_KNOWN``.
-* ``known-seq_random`` runs the 39 listed cases. Ten fail with 55 errors: ``exact_w1_s1`` (2),
-  ``exact_w1_s3`` (17), ``exact_w2_s1`` (6), ``exact_w2_s2`` (8), ``exact_w2_s3`` (3), ``exact_w8_s3``
-  (4), ``exact_w2_session_s3`` (5), ``race_w1_s2`` (5), ``exact_w8_fall_s2`` (2) and ``exact_w8_span_s2``
-  (3). Among them the bound checker's window bound (held packets past the window) fires seven times. The
-  other 29 pass and can leave the list.
+* ``test-sequencer`` passes its 20 cases (125 checks), and ``test-seq_random`` all 79 case files.
 * ``test-model`` passes (21 cases of the top-level model and 43 of the sequencer model).
 * Every top-level scenario that the design review's sequencer rows name ran (``make test-top-<name>``)
-  and passes: ``ro_s1_session_drain``, ``ro_s2_flush_heartbeat``,
-  ``ro_s3_takeback_above``, ``ro_s3_takeback_below``, ``ro_s4_disable_mid_write``,
+  and passes: ``ro_s1_session_drain``, ``ro_s2_flush_heartbeat``, ``ro_s3_takeback_above``, ``ro_s3_takeback_below``, ``ro_s4_disable_mid_write``,
   ``ro_s4_disable_reenable``, ``ro_feed_disable``, ``ro_s5_skew_leads``, ``ro_t1_truncated_coverer``,
   ``ro_a_truncated_b_intact``, ``ro_t2_heartbeat_below_head``, ``ro_heartbeat_idle``,
   ``ro_hole_age_falling``, ``ro_hole_age_flush``, ``ro_heartbeat_far``, ``ro_heartbeat_2_30``,
