@@ -691,6 +691,29 @@ worst slack of -4,476 ps and 52,172 um2 before the holes ran from R + 1, and
 (``u_release.key_reg``), run through R's step and the start decision, and end
 at a cursor of the verdicts (``u_verdicts.nxt_hi_reg``), 188 cells deep.
 
+The same target run again on a loaded machine gave -7,060 ps and 58,332 um2
+for the rebuild's first state, and -7,116 ps and 58,908 um2 with the list and
+verdict changes below and the other units' changes merged with them. The worst
+path still ends at ``u_verdicts.nxt_hi_reg`` through R's step and the start
+decision. The two units alone, before and after those changes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - before
+     - after
+   * - ``make synth-unit-atk_seq_coverage``
+     - 19,788 um2, -449 ps
+     - 18,482 um2, -285 ps
+   * - ``make synth-unit-atk_seq_verdicts``
+     - 1,103 um2, -1,546 ps
+     - 998 um2, -533 ps
+
+The list lost its per-slot copy of the next interval's lo (3,168 flops), and
+the search and the verdicts follow intervals made in the same cycle in one
+step instead of three chained passes.
+
 Sessions
 ~~~~~~~~
 
