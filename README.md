@@ -147,10 +147,6 @@ by reading the design.
   meets a gap record that is due, the hole gets two gap records (`nowindow_timeouts_s1`,
   `recover_only_w8_s1`, `race_w1_s2`, `race_w2_s1`). Records with an empty range still come out
   (`race_w1_s1`).
-- A duplicate copy that starts while the release step passes from one head to the next can be delivered
-  although a held packet received its numbers, so the numbers are joined twice (`exact_w8_s1`,
-  `exact_w64_*`, `race_w1_*`, `race_w2_*`, `zero_w8_session_s3`, and `ro_m2_carried` where the bound checker
-  fires).
 - The top-level model takes a message's cycle from the beat that holds its last byte, and a port sends MSG
   events after its admission answer, so where copies of one number meet within a few cycles the model can
   pick the other copy. Fed with the ports' own event logs, the sequencer model gives the design's verdicts in
