@@ -130,18 +130,16 @@ by reading the design.
   `ro_reorder_drop_partway` and `ro_hole_age_flush` did not run against it, and of `TOP_KNOWN_FAIL` the
   scenarios without a reason below did not run either. The random cases of `SEQ_RANDOM_KNOWN` that no item
   below names fail on the same items and were not reduced further.
-- The sequencer pulses no SKEW for a lagging copy whose partner has left the history, so the counter is short
-  by those lookups (`ro_timeouts_zero`, `ro_timeouts_zero_handover`, `ro_t3_window1`, `ro_t3_window64`,
-  `ro_recovery_before_b`, `ro_quota_held`, `ro_random_2`, `ro_takeover_truncated_head`,
-  `ro_hole_age_falling`, and the sequencer cases
-  `s5_skew_lead20` and `window_full_below_held`). It keeps more than 16 starts in the skew history
-  (`s5_skew_lead8`), finds no partner in the old session during a drain (`s1_session_drain`), and pairs
-  starts of two sessions (`s3_takeback_*`).
-- STALE does not count a session fault of a packet or heartbeat (`session_fault`, `heartbeat_2_30_ahead`).
-- A REFUSED event does not open the first session (`refused_first_session`). A takeback restores the E saved
-  before the flush released the old head, so streamed numbers are declared lost again (`s3_takeback_*`). The
-  drain ends a cycle or more late, so an old-session start in the drain-end cycle is taken
-  (`drain_end_meets_old_start`).
+- `ro_random_2` and `ro_takeover_truncated_head` were listed for a SKEW counter short by the lookups whose
+  partner had left the history, and have not been rerun on the current sequencer. The other scenarios and
+  sequencer cases of that item pass.
+- `ro_random_1` and `ro_three_starts` run without a sequencer mismatch but fail their stimulus checks: no
+  number of `ro_random_1` reaches the sequencer on A and B in one cycle, and no cycle of `ro_three_starts`
+  has first messages on all three ports.
+- After a feed disable the release step passes the ended entries about one every five cycles, so a full
+  index takes some 400 cycles where the specification allows 100, and STATUS.ABANDONING does not wait for
+  them. An enable before the last pass clears the index and leaves those packets' cells held. No test
+  fills the index before a disable.
 - A timeout declares a hole up to the mark when a packet above the hole started in the cycle before, so
   numbers that packet then receives are declared lost (`loss_at_first_message`). When a window-full loss
   meets a gap record that is due, the hole gets two gap records (`nowindow_timeouts_s1`,
