@@ -2256,7 +2256,8 @@ Limits
    * - release after the head has ended
      - within 16 cycles while the outcome queue has room
    * - outcomes after a disable
-     - every ended entry within 100 cycles, every arriving packet at its END
+     - every ended entry within 8 cycles an entry while the outcome queue has
+       room (640 cycles for a full index), every arriving packet at its END
    * - sessions
      - a current, an old (during drain and flush) and a previous; a third
        session is stale until the flush ends

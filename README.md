@@ -136,10 +136,10 @@ by reading the design.
 - `ro_random_1` and `ro_three_starts` run without a sequencer mismatch but fail their stimulus checks: no
   number of `ro_random_1` reaches the sequencer on A and B in one cycle, and no cycle of `ro_three_starts`
   has first messages on all three ports.
-- After a feed disable the release step passes the ended entries about one every five cycles, so a full
-  index takes some 400 cycles where the specification allows 100, and STATUS.ABANDONING does not wait for
-  them. An enable before the last pass clears the index and leaves those packets' cells held. No test
-  fills the index before a disable.
+- After a feed disable the release step passes the ended entries one every six cycles or so, and
+  STATUS.ABANDONING does not wait for them yet. An enable before the last pass clears the index and leaves
+  those packets' cells held. No test fills the index before a disable, and none checks that ENABLE is
+  refused during the passes.
 - A timeout declares a hole up to the mark when a packet above the hole started in the cycle before, so
   numbers that packet then receives are declared lost (`loss_at_first_message`). When a window-full loss
   meets a gap record that is due, the hole gets two gap records (`nowindow_timeouts_s1`,
