@@ -57,11 +57,7 @@ endif
 SEQ_RANDOM_GEN   = $(PYTHON) dv/sequencer/gen_seq_random.py
 # The cases below fail against the first-arrival sequencer for the reasons in the README's known issues, and
 # leave this list as they pass.
-SEQ_RANDOM_KNOWN ?= exact_w1_s1 exact_w1_s2 exact_w1_s3 exact_w2_s1 exact_w2_s2 exact_w2_s3 exact_w8_s2 \
-                    exact_w8_s3 exact_w8_session_s1 exact_w8_session_s2 exact_w2_session_s3 exact_w8_fall_s1 \
-                    exact_w8_fall_s2 exact_w8_span_s1 exact_w8_span_s2 exact_w8_takeover_s1 exact_w8_takeover_s2 \
-                    exact_w8_s1 exact_w64_s1 exact_w64_s2 exact_w64_s3 recover_only_w8_s1 race_w1_s1 race_w1_s2 \
-                    race_w2_s1 race_w2_s2 zero_w8_session_s3 nowindow_timeouts_s1 loss_at_first_message
+SEQ_RANDOM_KNOWN ?=
 SEQ_RANDOM_ONLY  ?=
 UNIT_ARGS_seq_random = $(SEQ_RANDOM_ARGS)
 
@@ -116,9 +112,9 @@ TOP_SCENARIOS  ?= smoke smoke_small three_feed window_edge wrap tick_fast heartb
                   ro_hole_age_falling ro_timeouts_zero_handover ro_held_copies_w1 ro_held_copies_w2 \
                   ro_loss_at_arrival ro_session_past_2_32 ro_heartbeat_2_30 ro_s1_session_drain \
                   ro_s2_flush_heartbeat ro_s3_takeback_above ro_s3_takeback_below ro_s4_disable_reenable \
-                  ro_s5_skew_leads
+                  ro_s5_skew_leads ab_zero_skew_vlan
 # Known failures and their reasons are in the README's known issues.
-TOP_KNOWN_FAIL ?= ab_zero_skew_vlan ro_random_1 ro_takeover_truncated_owner ro_takeover_truncated_head \
+TOP_KNOWN_FAIL ?= ro_random_1 ro_takeover_truncated_owner ro_takeover_truncated_head \
                   ro_m2_carried ro_b_overtakes_a ro_random_2 ro_random_3 ro_three_starts
 TOP_SIM_CMD    := $(SIM_RUN) $(INC) -f {flist} $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) {seed} \
                   $(call SIM_RANDOM_INIT,{seed},atk_fh_{build})

@@ -181,7 +181,10 @@ module atk_sequencer #(
   wire [2*SLOT_W-1:0] first_slot;
   wire [65:0] first_lo;
   wire [65:0] first_hi;
+  // The run ends are kept by the run unit from the messages themselves.
+  // verilator lint_off UNUSEDSIGNAL
   wire [1:0] covered;
+  // verilator lint_on UNUSEDSIGNAL
   wire [LINES*SLOT_W-1:0] walk_from;
   wire [LINES-1:0] after_valid;
   wire [LINES*SLOT_W-1:0] after_slot;
@@ -198,7 +201,6 @@ module atk_sequencer #(
   wire [LINES*SLOT_W-1:0] make_after;
   wire [LINES-1:0] make_next_valid;
   wire [LINES*SLOT_W-1:0] make_next;
-  wire [LINES*K_W-1:0] make_next_lo;
   wire [LINES*K_W-1:0] make_key;
   wire [LINES-1:0] held_valid;
   wire [LINES*SLOT_W-1:0] held_slot;
@@ -256,7 +258,6 @@ module atk_sequencer #(
       .make_after      (make_after),
       .make_next_valid (make_next_valid),
       .make_next       (make_next),
-      .make_next_lo    (make_next_lo),
       .make_key        (make_key),
       .held_valid      (held_valid),
       .held_slot       (held_slot),
@@ -300,8 +301,20 @@ module atk_sequencer #(
   wire timer_loss_valid;
   wire [K_W-1:0] timer_loss_from;
   wire [K_W-1:0] timer_loss_to;
+  wire [K_W-1:0] start_loss_run;
   wire [65:0] run_key;
+  wire [65:0] run_next_key;
   wire [1:0] run_steady;
+  wire [INDEX_DEPTH-1:0] entry_used;
+  wire [INDEX_DEPTH-1:0] entry_ctx;
+  wire [INDEX_DEPTH*K_W-1:0] entry_key;
+  wire [INDEX_DEPTH*K_W-1:0] entry_reach;
+  wire [LINES-1:0] insert_valid;
+  wire [LINES*ENTRY_W-1:0] insert_id;
+  wire [LINES-1:0] insert_ctx;
+  wire [LINES-1:0] insert_covered;
+  wire [LINES*K_W-1:0] insert_reach;
+  wire [LINES-1:0] msg_settle;
   wire [1:0] arriving;
   wire [LINES-1:0] close_valid;
   wire [LINES-1:0] close_slot_valid;
@@ -389,6 +402,9 @@ module atk_sequencer #(
   wire [LINES*TQ_W-1:0] st_tq;
   wire [LINES*64-1:0] st_first;
   wire [TQ_W-1:0] st_now;  // block time of the session stage
+  // context and first number of the starts a cycle ahead, for the index searches
+  wire [LINES-1:0] ahead_ctx = stage_reg[0][STAGE_W-1-3*LINES-:LINES];
+  wire [LINES*K_W-1:0] ahead_key = stage_reg[0][STAGE_W-1-6*LINES-:LINES*K_W];
 
   assign {
     st_pkt_valid, st_hb_valid, st_ref_valid, st_ctx, st_drop, st_far, st_key, st_count, st_cell, st_tq, st_first,
@@ -426,101 +442,144 @@ module atk_sequencer #(
       .ENTRY_W(ENTRY_W),
       .SLOT_W (SLOT_W)
   ) u_index (
+      .clk                (clk),
+      .rst                (rst),
+      .feed_enable        (feed_enable),
+      .window             (cfg_reg[`ATK_FT_WINDOW]),
+      .expected_key       (expected_key),
+      .front_ctx          (front_ctx),
+      .draining           (old_open),
+      .init_valid         (init_valid),
+      .init_ctx           (init_ctx),
+      .expected_moved     (moved),
+      .now_tq             (st_now),
+      .ahead_ctx          (ahead_ctx),
+      .ahead_key          (ahead_key),
+      .pkt_valid          (st_pkt_valid),
+      .pkt_ctx            (st_ctx),
+      .pkt_drop           (st_drop),
+      .pkt_far            (st_far),
+      .pkt_key            (st_key),
+      .pkt_count          (st_count),
+      .pkt_cell           (st_cell),
+      .pkt_tq             (st_tq),
+      .ref_valid          (st_ref_valid),
+      .ref_ctx            (st_ctx),
+      .ref_drop           (st_drop),
+      .msg_valid          (msg_valid),
+      .msg_drop           (msg_drop),
+      .msg_index          (msg_index),
+      .start_valid        (start_valid),
+      .start_drop         (start_drop),
+      .start_held         (start_held),
+      .reorder_drop       (reorder_drop),
+      .late_recovery      (late_recovery),
+      .start_settled      (start_settled),
+      .loss_valid         (start_loss_valid),
+      .loss_from          (start_loss_from),
+      .loss_to            (start_loss_to),
+      .loss_reason        (start_loss_reason),
+      .loss_line          (start_loss_line),
+      .loss_tq            (start_loss_tq),
+      .loss_reveal_valid  (loss_reveal_valid),
+      .loss_reveal_line   (loss_reveal_line),
+      .loss_reveal_tq     (loss_reveal_tq),
+      .loss_reveal_arrival(loss_reveal_arrival),
+      .loss_room          (start_loss_room),
+      .loss_run           (start_loss_run),
+      .run_key            (run_key),
+      .run_next_key       (run_next_key),
+      .entry_reach        (entry_reach),
+      .entry_used         (entry_used),
+      .entry_ctx          (entry_ctx),
+      .entry_key          (entry_key),
+      .insert_valid       (insert_valid),
+      .insert_id          (insert_id),
+      .insert_ctx         (insert_ctx),
+      .insert_covered     (insert_covered),
+      .insert_reach       (insert_reach),
+      .msg_settle         (msg_settle),
+      .arriving           (arriving),
+      .close_valid        (close_valid_reg),
+      .close_trunc        (end_trunc_reg[1]),
+      .close_count        (end_count_reg[1]),
+      .close_slot_valid   (close_slot_valid_reg),
+      .close_slot         (close_slot_reg),
+      .close_first        (close_first_reg),
+      .close_cut          (end_cut_reg[1]),
+      .close_late         (end_late_reg[1]),
+      .trunc_valid        (trunc_valid),
+      .trunc_ctx          (trunc_ctx),
+      .trunc_key          (trunc_key),
+      .trunc_line         (trunc_line),
+      .trunc_tq           (trunc_tq),
+      .head_valid         (head_valid),
+      .head_id            (head_id),
+      .above_valid        (above_valid),
+      .above_key          (above_key),
+      .reveal_id          (reveal_id),
+      .pass_valid         (pass_valid),
+      .pass_id            (pass_id),
+      .front_empty        (front_empty),
+      .scan_busy          (scan_busy),
+      .read_id            (read_id),
+      .read_used          (read_used),
+      .read_ended         (read_ended),
+      .read_held          (read_held),
+      .read_trunc         (read_trunc),
+      .read_key           (read_key),
+      .read_last          (read_last),
+      .read_slot_valid    (read_slot_valid),
+      .read_slot          (read_slot),
+      .read_cell          (read_cell),
+      .read_line          (read_line),
+      .read_tq            (read_tq),
+      .read_arrival       (read_arrival),
+      .reveal_line        (reveal_line),
+      .reveal_tq          (reveal_tq),
+      .reveal_arrival     (reveal_arrival),
+      .remove_valid       (remove_valid),
+      .remove_id          (remove_id),
+      .free_valid         (free_valid),
+      .free_cell          (free_cell),
+      .free_trunc         (free_trunc),
+      .free_held          (free_held),
+      .held_count         (held_count)
+  );
+
+  // RUN ENDS
+  atk_seq_run #(
+      .DEPTH  (INDEX_DEPTH),
+      .ENTRY_W(ENTRY_W)
+  ) u_run (
       .clk             (clk),
       .rst             (rst),
       .feed_enable     (feed_enable),
-      .window          (cfg_reg[`ATK_FT_WINDOW]),
       .expected_key    (expected_key),
       .front_ctx       (front_ctx),
-      .draining        (old_open),
       .init_valid      (init_valid),
       .init_ctx        (init_ctx),
       .init_key        (init_key),
-      .expected_moved  (moved),
-      .now_tq          (st_now),
-      .covered         (covered),
-      .first_hi        (first_hi),
-      .pkt_valid       (st_pkt_valid),
-      .pkt_ctx         (st_ctx),
-      .pkt_drop        (st_drop),
-      .pkt_far         (st_far),
-      .pkt_key         (st_key),
-      .pkt_count       (st_count),
-      .pkt_cell        (st_cell),
-      .pkt_tq          (st_tq),
-      .ref_valid       (st_ref_valid),
-      .ref_ctx         (st_ctx),
-      .ref_drop        (st_drop),
-      .msg_valid       (msg_valid),
-      .msg_drop        (msg_drop),
-      .msg_index       (msg_index),
-      .start_valid     (start_valid),
-      .start_drop      (start_drop),
-      .start_held      (start_held),
-      .reorder_drop    (reorder_drop),
-      .late_recovery   (late_recovery),
-      .start_settled   (start_settled),
+      .entry_used      (entry_used),
+      .entry_ctx       (entry_ctx),
+      .entry_key       (entry_key),
+      .entry_reach     (entry_reach),
+      .insert_valid    (insert_valid),
+      .insert_id       (insert_id),
+      .insert_ctx      (insert_ctx),
+      .insert_covered  (insert_covered),
+      .insert_reach    (insert_reach),
+      .msg_valid       (msg_valid & ~msg_drop),
+      .msg_ctx         (msg_ctx),
+      .msg_key         (msg_key),
+      .msg_settle      (msg_settle),
       .loss_valid      (start_loss_valid),
-      .loss_from       (start_loss_from),
-      .loss_to         (start_loss_to),
-      .loss_reason     (start_loss_reason),
-      .loss_line       (start_loss_line),
-      .loss_tq         (start_loss_tq),
-      .loss_reveal_valid(loss_reveal_valid),
-      .loss_reveal_line(loss_reveal_line),
-      .loss_reveal_tq  (loss_reveal_tq),
-      .loss_reveal_arrival(loss_reveal_arrival),
-      .loss_room       (start_loss_room),
+      .loss_run        (start_loss_run),
       .timer_loss_valid(timer_loss_valid),
       .timer_loss_to   (timer_loss_to),
       .run_key         (run_key),
-      .run_steady      (run_steady),
-      .arriving        (arriving),
-      .close_valid     (close_valid_reg),
-      .close_trunc     (end_trunc_reg[1]),
-      .close_count     (end_count_reg[1]),
-      .close_slot_valid(close_slot_valid_reg),
-      .close_slot      (close_slot_reg),
-      .close_first     (close_first_reg),
-      .close_cut       (end_cut_reg[1]),
-      .close_late      (end_late_reg[1]),
-      .trunc_valid     (trunc_valid),
-      .trunc_ctx       (trunc_ctx),
-      .trunc_key       (trunc_key),
-      .trunc_line      (trunc_line),
-      .trunc_tq        (trunc_tq),
-      .head_valid      (head_valid),
-      .head_id         (head_id),
-      .above_valid     (above_valid),
-      .above_key       (above_key),
-      .reveal_id       (reveal_id),
-      .pass_valid      (pass_valid),
-      .pass_id         (pass_id),
-      .front_empty     (front_empty),
-      .scan_busy       (scan_busy),
-      .read_id         (read_id),
-      .read_used       (read_used),
-      .read_ended      (read_ended),
-      .read_held       (read_held),
-      .read_trunc      (read_trunc),
-      .read_key        (read_key),
-      .read_last       (read_last),
-      .read_slot_valid (read_slot_valid),
-      .read_slot       (read_slot),
-      .read_cell       (read_cell),
-      .read_line       (read_line),
-      .read_tq         (read_tq),
-      .read_arrival    (read_arrival),
-      .reveal_line     (reveal_line),
-      .reveal_tq       (reveal_tq),
-      .reveal_arrival  (reveal_arrival),
-      .remove_valid    (remove_valid),
-      .remove_id       (remove_id),
-      .free_valid      (free_valid),
-      .free_cell       (free_cell),
-      .free_trunc      (free_trunc),
-      .free_held       (free_held),
-      .held_count      (held_count)
+      .run_next_key    (run_next_key),
+      .run_steady      (run_steady)
   );
 
   // VERDICTS
@@ -577,7 +636,6 @@ module atk_sequencer #(
       .make_after      (make_after),
       .make_next_valid (make_next_valid),
       .make_next       (make_next),
-      .make_next_lo    (make_next_lo),
       .make_key        (make_key),
       .held_valid      (held_valid),
       .held_slot       (held_slot),

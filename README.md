@@ -140,11 +140,6 @@ by reading the design.
   STATUS.ABANDONING does not wait for them yet. An enable before the last pass clears the index and leaves
   those packets' cells held. No test fills the index before a disable, and none checks that ENABLE is
   refused during the passes.
-- A timeout declares a hole up to the mark when a packet above the hole started in the cycle before, so
-  numbers that packet then receives are declared lost (`loss_at_first_message`). When a window-full loss
-  meets a gap record that is due, the hole gets two gap records (`nowindow_timeouts_s1`,
-  `recover_only_w8_s1`, `race_w1_s2`, `race_w2_s1`). Records with an empty range still come out
-  (`race_w1_s1`).
 - A duplicate copy that starts while the release step passes from one head to the next can be delivered
   although a held packet received its numbers, so the numbers are joined twice (`exact_w8_s1`,
   `exact_w64_*`, `race_w1_*`, `race_w2_*`, `zero_w8_session_s3`, and `ro_m2_carried` where the bound checker
@@ -152,7 +147,7 @@ by reading the design.
 - The top-level model takes a message's cycle from the beat that holds its last byte, and a port sends MSG
   events after its admission answer, so where copies of one number meet within a few cycles the model can
   pick the other copy. Fed with the ports' own event logs, the sequencer model gives the design's verdicts in
-  `ab_zero_skew_vlan`, `ro_b_overtakes_a` and `ro_takeover_truncated_owner`, which fail on this alone (their
+  `ro_b_overtakes_a` and `ro_takeover_truncated_owner`, which fail on this alone (their
   skew histograms also differ, not yet explained). `ro_random_1`, `ro_random_2` and `ro_random_3` each have
   one skew sample one unit above the model's, not yet reduced.
 - The sequencer proof (`make formal-sequencer`) fails. Its `bmc` task (every delivery and loss property)
@@ -178,9 +173,6 @@ by reading the design.
 - STATUS.ABANDONING clears when the lane has handed the last cell of the feed's last abandoned packet to its
   free queue. The cells reach the free list up to 4 x NUM_PORTS cycles later, so an admission right after the
   enable can still find them counted against the feed's quota.
-- Reading the design: ABANDONING does not wait for the sequencer to pass the packets it held at the disable
-  (one a cycle, up to 64). A feed with held packets and nothing open in its ports can be enabled again while
-  the release step is still passing them, and the sequencer's behaviour then is not tested.
 - The sequencer takes the PKT of an admitted packet while its feed is disabled, so that the packet gets its
   outcome. The sequencer's proof and the feed-protocol model do not include disable and enable.
 - `snapshot_scrub` writes its second TAKE about 3,700 cycles after the first, inside the scrub but not early
