@@ -133,9 +133,9 @@ by reading the design.
 - `ro_random_2` and `ro_takeover_truncated_head` were listed for a SKEW counter short by the lookups whose
   partner had left the history, and have not been rerun on the current sequencer. The other scenarios and
   sequencer cases of that item pass.
-- `ro_random_1` and `ro_three_starts` run without a sequencer mismatch but fail their stimulus checks: no
-  number of `ro_random_1` reaches the sequencer on A and B in one cycle, and no cycle of `ro_three_starts`
-  has first messages on all three ports.
+- `ro_random_1`, `ro_random_4` and `ro_three_starts` run without a sequencer mismatch but fail their
+  stimulus checks: no number of `ro_random_1` or `ro_random_4` reaches the sequencer on A and B in one
+  cycle, and no cycle of `ro_three_starts` has first messages on all three ports.
 - After a feed disable the release step passes the ended entries one every six cycles or so, and
   STATUS.ABANDONING does not wait for them yet. An enable before the last pass clears the index and leaves
   those packets' cells held. No test fills the index before a disable, and none checks that ENABLE is
