@@ -130,27 +130,24 @@ by reading the design.
   `ro_reorder_drop_partway` and `ro_hole_age_flush` did not run against it, and of `TOP_KNOWN_FAIL` the
   scenarios without a reason below did not run either. The random cases of `SEQ_RANDOM_KNOWN` that no item
   below names fail on the same items and were not reduced further.
-- The sequencer pulses no SKEW for a lagging copy whose partner has left the history, so the counter is short
-  by those lookups (`ro_timeouts_zero`, `ro_timeouts_zero_handover`, `ro_t3_window1`, `ro_t3_window64`,
-  `ro_recovery_before_b`, `ro_quota_held`, `ro_random_2`, `ro_takeover_truncated_head`,
-  `ro_hole_age_falling`, and the sequencer cases
-  `s5_skew_lead20` and `window_full_below_held`). It keeps more than 16 starts in the skew history
-  (`s5_skew_lead8`), finds no partner in the old session during a drain (`s1_session_drain`), and pairs
-  starts of two sessions (`s3_takeback_*`).
-- STALE does not count a session fault of a packet or heartbeat (`session_fault`, `heartbeat_2_30_ahead`).
-- A REFUSED event does not open the first session (`refused_first_session`). A takeback restores the E saved
-  before the flush released the old head, so streamed numbers are declared lost again (`s3_takeback_*`). The
-  drain ends a cycle or more late, so an old-session start in the drain-end cycle is taken
-  (`drain_end_meets_old_start`).
-- A timeout declares a hole up to the mark when a packet above the hole started in the cycle before, so
-  numbers that packet then receives are declared lost (`loss_at_first_message`). When a window-full loss
-  meets a gap record that is due, the hole gets two gap records (`nowindow_timeouts_s1`,
-  `recover_only_w8_s1`, `race_w1_s2`, `race_w2_s1`). Records with an empty range still come out
-  (`race_w1_s1`).
+- `ro_random_2` and `ro_takeover_truncated_head` were listed for a SKEW counter short by the lookups whose
+  partner had left the history, and have not been rerun on the current sequencer. The other scenarios and
+  sequencer cases of that item pass.
+- `ro_random_1`, `ro_random_4` and `ro_three_starts` run without a sequencer mismatch but fail their
+  stimulus checks: no number of `ro_random_1` or `ro_random_4` reaches the sequencer on A and B in one
+  cycle, and no cycle of `ro_three_starts` has first messages on all three ports.
+- After a feed disable the release step passes the ended entries one every six cycles or so, and
+  STATUS.ABANDONING does not wait for them yet. An enable before the last pass clears the index and leaves
+  those packets' cells held. No test fills the index before a disable, and none checks that ENABLE is
+  refused during the passes.
+- A duplicate copy that starts while the release step passes from one head to the next can be delivered
+  although a held packet received its numbers, so the numbers are joined twice (`exact_w8_s1`,
+  `exact_w64_*`, `race_w1_*`, `race_w2_*`, `zero_w8_session_s3`, and `ro_m2_carried` where the bound checker
+  fires).
 - The top-level model takes a message's cycle from the beat that holds its last byte, and a port sends MSG
   events after its admission answer, so where copies of one number meet within a few cycles the model can
   pick the other copy. Fed with the ports' own event logs, the sequencer model gives the design's verdicts in
-  `ab_zero_skew_vlan`, `ro_b_overtakes_a` and `ro_takeover_truncated_owner`, which fail on this alone (their
+  `ro_b_overtakes_a` and `ro_takeover_truncated_owner`, which fail on this alone (their
   skew histograms also differ, not yet explained). `ro_random_1`, `ro_random_2` and `ro_random_3` each have
   one skew sample one unit above the model's, not yet reduced.
 - The sequencer proof (`make formal-sequencer`) fails. Its `bmc` task (every delivery and loss property)
@@ -176,9 +173,6 @@ by reading the design.
 - STATUS.ABANDONING clears when the lane has handed the last cell of the feed's last abandoned packet to its
   free queue. The cells reach the free list up to 4 x NUM_PORTS cycles later, so an admission right after the
   enable can still find them counted against the feed's quota.
-- Reading the design: ABANDONING does not wait for the sequencer to pass the packets it held at the disable
-  (one a cycle, up to 64). A feed with held packets and nothing open in its ports can be enabled again while
-  the release step is still passing them, and the sequencer's behaviour then is not tested.
 - The sequencer takes the PKT of an admitted packet while its feed is disabled, so that the packet gets its
   outcome. The sequencer's proof and the feed-protocol model do not include disable and enable.
 - `snapshot_scrub` writes its second TAKE about 3,700 cycles after the first, inside the scrub but not early
