@@ -1,7 +1,7 @@
 # PLANTED FAULTS
 # Units whose own tests pass and whose rows are all killed or waived. The units left out have survivors
 # listed in the README's known issues.
-MUTANT_CI_UNITS ?= lib xbar bank records stats csr
+MUTANT_CI_UNITS ?= lib sequencer xbar bank records stats csr
 MUTANT_JOBS     ?= 3
 MUTANT_ARGS     ?=
 
