@@ -75,7 +75,7 @@ Sequencer tests
 
 The sequencer is checked against the rules of "Line arbiter and sequencer" in the interface specification:
 first arrival wins, packets are stored and streamed through the index after their END, and holes are
-declared lost from the run end R. Four places check it besides the proof and the Murphi models.
+declared lost from the run end R. Five places check it besides the proof and the Murphi models.
 
 * ``test-model`` runs ``dv/model/test_atk_seq_model.py``: 43 cases of the sequencer model, each worked by hand
   from the specification, at the model's own ports (events by cycle, ``now`` of 10 units a cycle). There is
@@ -83,6 +83,8 @@ declared lost from the run end R. Four places check it besides the proof and the
   pass, window full in each of its rows, quota, holes and both timeouts, heartbeats and the mark,
   truncation raising the mark, sessions with drain, flush and takeback, disable, skew history) and for the
   meeting requests the specification lists.
+* ``test-sequencer`` runs the directed cases of ``dv/sequencer/tb_atk_sequencer.sv``, each with its
+  verdicts, outcomes and records worked by hand.
 * ``test-seq_random`` drives the sequencer's ports from case files written by
   ``dv/sequencer/gen_seq_random.py`` and checks the verdicts, outcomes, records, skew samples and counter
   pulses. Every case runs alone with ``make test-seq_random SEQ_RANDOM_ONLY=name``.
@@ -201,9 +203,10 @@ The random cases keep their names and seeds: ``exact_w{1,2,8,64}_s{1,2,3}``, ``e
 timeouts fall among the events). Traffic comes in bursts with losses, reordering, truncations, heartbeats,
 recovery ranges and starts on three lines in one cycle, and B's copy now and then takes A's message cycles,
 so that messages of one number meet in one cycle. The session cases open the new session on A while B
-still sends the old one's last packets inside a drain of 300 ns. The takeover cases send A's copy slow and
-truncated while B's overtakes it. A random case fails when it has no truncation, heartbeat, three-line
-start, recovery packet or same-cycle messages, or when no hole timed out. In the exact cases the generator
+still sends the old one's last packets inside a drain of 300 ns. The cases named takeover, a name kept from
+the reorder build, send A's copy slow and truncated while B's overtakes it. A random case fails when it has
+no truncation, heartbeat, three-line start, recovery packet or same-cycle messages, or when no hole timed
+out. In the exact cases the generator
 delays the rest of the traffic behind every due record that a start could otherwise meet within 24 cycles.
 
 Top-level scenarios
@@ -292,22 +295,34 @@ number (``same_cycle_messages``), and a draw must also truncate a copy. Because 
 random value a packet, their traffic differs from the reorder build's scenarios of the same name.
 ``ab_zero_skew_vlan`` asks for three numbers met in one cycle.
 
-What has not run
-~~~~~~~~~~~~~~~~
+Test runs
+~~~~~~~~~
 
-When these cases were written, none of the sequencer cases and none of the reorder scenarios had run
-against the new sequencer. ``test-model`` passes. The generator and testbench ran once against the reorder
-build only to show that every case builds, runs and is compared: 79 case files, of which the directed cases
-whose rules the two builds share pass and the others differ as the changed rules predict.
+We ran the sequencer's tests in the team simulator with seed 1, on a machine shared with other jobs, while
+the rebuilt sequencer was still being fixed. Each result below therefore holds for the sequencer it ran on.
+The unit results are from the latest merge, on which ``SEQ_RANDOM_KNOWN`` is empty.
 
-At the top level, every scenario of the table above, the random scenarios, ``ab_zero_skew_vlan``,
-``ro_feed_disable``, ``session`` and the reorder scenarios of ``TOP_KNOWN_FAIL`` have since run in the
-simulator with the port-timed model against the first-arrival sequencer, and all of them pass. The sequencer
-changed several times during those runs, so some of them ran against an earlier version of it. The reorder
-scenarios that were in ``TOP_SCENARIOS`` before the rebuild have not all been run again with the port-timed
-model. ``ro_s4_disable_reenable`` enables the feed again after a fixed 2 us, and ``ro_s4_disable_mid_write``
-waits for STATUS.ABANDONING to clear. The Murphi models'
-counterexamples are not yet directed cases, because none had been published when these cases were written.
+* ``test-sequencer`` passes its 20 cases (125 checks), and ``test-seq_random`` all 79 case files.
+* ``test-model`` passes (21 cases of the top-level model and 43 of the sequencer model).
+* Every top-level scenario that the design review's sequencer rows name ran (``make test-top-<name>``)
+  and passes: ``ro_s1_session_drain``, ``ro_s2_flush_heartbeat``, ``ro_s3_takeback_above``, ``ro_s3_takeback_below``, ``ro_s4_disable_mid_write``,
+  ``ro_s4_disable_reenable``, ``ro_feed_disable``, ``ro_s5_skew_leads``, ``ro_t1_truncated_coverer``,
+  ``ro_a_truncated_b_intact``, ``ro_t2_heartbeat_below_head``, ``ro_heartbeat_idle``,
+  ``ro_hole_age_falling``, ``ro_hole_age_flush``, ``ro_heartbeat_far``, ``ro_heartbeat_2_30``,
+  ``ro_t3_window1``, ``ro_t3_window64``, ``ro_window_full_above``, ``ro_t4_straddle``, ``ro_t4_two_held``,
+  ``ro_recovery_four_held``, ``ro_recovery_alternate_held``, ``ro_t5_same_cycle``, ``ro_three_starts``,
+  ``ro_aging_boundary_long``, ``ab_zero_skew_vlan``, ``ro_b_overtakes_a``, ``ro_takeover_truncated_owner``,
+  ``ro_takeover_truncated_head``, ``ro_timeouts_zero_handover``, ``ro_r6_truncated_head``,
+  ``ro_session_two_holes``, ``ro_flush_window_full``, ``ro_session_arriving`` and ``session``.
+  ``ro_three_starts`` first failed only on its stimulus check (no cycle with a first message on all three
+  ports) and passed once its first message was made long. The scenarios of ``TOP_KNOWN_FAIL`` among
+  them can leave that list.
+* With the port-timed model these also ran and pass: ``ro_random_1`` to ``ro_random_7`` (each with A and
+  B messages of one number in one cycle), ``ro_held_copies_w1``, ``ro_held_copies_w2``,
+  ``ro_loss_at_arrival``, ``ro_session_past_2_32``, ``ro_quota_held``, ``ro_recovery_before_b``,
+  ``ro_timeouts_zero`` and ``ro_m2_carried``. Some ran against an earlier version of the sequencer.
+
+The Murphi models' counterexamples are not yet directed cases under their own names.
 
 Murphi models
 -------------
@@ -1481,10 +1496,11 @@ The top-level scenarios have not been run in Verilator with the checkers bound.
 Planted faults
 --------------
 
-We measure the strength of the unit tests with one-line faults planted in the RTL. The 30 lines
-were drawn once by script across the units that have a unit test, 15 on control logic and 15 on
-data, in proportion to each unit's share of candidate lines. Row M20 has since left the table
-with its line, so 29 rows remain. Each line gets one fault from a fixed
+We measure the strength of the unit tests with one-line faults planted in the RTL. The first 30
+lines were drawn by script across the units that have a unit test, 15 on control logic and 15 on
+data, in proportion to each unit's share of candidate lines. Eight rows have since left the table
+with their lines (M02 to M05 and M33 with the rebuilt sequencer), and three later draws added two
+buffer rows and five sequencer rows, so 29 rows remain. Each line gets one fault from a fixed
 list of operators. The faults are deliberate test bugs and live only in the table
 ``dv/mutants/mutants.tsv``. Each one is planted in a copy of the RTL and run against the unit's
 make target, never switched on in the product.
@@ -1558,13 +1574,18 @@ The runner writes one line per row to ``dv/mutants/results.tsv``.
    * - survived, build error, time-out, line gone, not run (the unit test fails without a fault)
      - no
 
+Of the sequencer rows drawn after the rebuild, M34, M35 and M36 are killed by ``test-sequencer``. M37
+survives it and ``test-seq_random`` as well, so the sequencer is left out of ``MUTANT_CI_UNITS``. M37 widens the zero fill of a new session's 64-bit base by one bit, which falls
+off the top of the register, so we read it as equivalent at every ``SEQ_W``. We ran no proof of it. The
+draw offered it because ``change_constant`` treats the width in a replication count as a value.
+
 Reset-value survivors
 ---------------------
 
-Four rows of the planted-fault table change only the reset value of one register. For each we
+Five rows of the planted-fault table change only the reset value of one register. For each we
 read the logic around the register and asked whether the new value can reach a port after reset.
-One of them can and now has a test. The other three cannot, and for those we give the argument and
-the bounded equivalence run we made of the unit with and without the fault.
+Two of them can, and both now have a test. The other three cannot, and for those we
+give the argument and the bounded equivalence run we made of the unit with and without the fault.
 
 .. list-table::
    :header-rows: 1
@@ -1589,6 +1610,11 @@ the bounded equivalence run we made of the unit with and without the fault.
      - ``pending_reg`` (``atk_ingress_header``)
      - survives, not observable
      - argument below, bounded equivalence of the header unit (see the run table)
+   * - M34
+     - ``ev_valid`` (``atk_seq_lines``)
+     - killed once a case was added
+     - argument below, ``stale_packets_one_cycle_reset`` and ``stale_events_long_reset`` of
+       ``test-sequencer``
 
 M20, first snapshot after reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1646,6 +1672,22 @@ The miter is ``dv/ingress/formal/header_reset_miter.sv`` with ``header_reset.sby
 compares every output of the unit from the cycle after the forced first reset, with reset free
 later, and zero start values for the unreset header registers. The faulty copy is made by
 ``sed`` from the RTL (line 88 and the module name), and the run table gives the exact commands.
+
+M34, line event valid
+~~~~~~~~~~~~~~~~~~~~~
+
+With ``ev_valid`` reset to ones, the lines unit hands one event a line to the session unit in the
+first cycle after reset, carrying whatever its port's event bus held in the last reset cycle. Both
+sequencer testbenches drove zero data while their valid bits were low, which reads as a PKT of
+session 0. The feed's configuration register is reset, so ``feed_enable`` is still low in that cycle
+and the lines unit marks the PKT abandoned. So the testbenches did not show the fault, and
+``test-sequencer`` and ``test-seq_random`` both passed with it. It is not harmless in the block. The
+ports' event data registers are not reset, so after a reset under traffic the bus can hold a MSG or
+END. The
+session unit passes both on without looking at the line's open state, so a verdict or an outcome
+follows with no packet behind it. The cases ``stale_packets_one_cycle_reset`` and
+``stale_events_long_reset`` of ``test-sequencer`` now hold stale events on the buses through a reset,
+and they kill it.
 
 Runs
 ~~~~
