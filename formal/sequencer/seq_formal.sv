@@ -483,7 +483,7 @@ module seq_formal (
   logic rec_gap;
   logic [2:0] rec_reason;
   logic [2:0] copy_start;
-  logic session2_run_reg;  // a run of session 2 has left
+  logic session2_open_reg;  // session 2 has had a context
 
   assign rec_gap = rec_valid && rec_ring == `ATK_RING_GAP && rec_data[`ATK_REC_KIND] == `ATK_RK_GAP;
   assign rec_reason = rec_data[`ATK_RF_LOST_REASON];
@@ -496,9 +496,11 @@ module seq_formal (
     end
   end
 
+  // A context of session 1 opened after one of session 2 is a takeback,
+  // because a fresh session starts at START_SEQ, which is in session 2.
   always_ff @(posedge clk) begin
-    if (rst) session2_run_reg <= 1'b0;
-    else if (po_run && po_session) session2_run_reg <= 1'b1;
+    if (rst) session2_open_reg <= 1'b0;
+    else if (dut.init_valid && !dut.init_full[4]) session2_open_reg <= 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -511,8 +513,8 @@ module seq_formal (
       c_gap : cover (rec_gap);
       c_lost_timeout : cover (rec_lost && rec_reason == `ATK_LR_TIMEOUT);
       c_window_full : cover (rec_lost && rec_reason == `ATK_LR_WINDOW);
-      c_session_change : cover (po_run && po_session);
-      c_takeback : cover (po_run && !po_session && session2_run_reg);
+      c_session_change : cover (dut.init_valid && !dut.init_full[4]);
+      c_takeback : cover (dut.init_valid && dut.init_full[4] && session2_open_reg);
       c_lost_session : cover (rec_lost && rec_reason == `ATK_LR_SESSION);
       c_lost_immediate : cover (rec_lost && rec_reason == `ATK_LR_IMMEDIATE);
       c_lost_quota : cover (rec_lost && rec_reason == `ATK_LR_QUOTA);

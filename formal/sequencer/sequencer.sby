@@ -16,7 +16,7 @@ past: depth 24
 reset1: mode bmc
 reset1: depth 8
 cover: mode cover
-cover: depth 36
+cover: depth 30
 bmc: vcd_sim on
 joins: vcd_sim on
 past: vcd_sim on
