@@ -208,19 +208,16 @@ module seq_formal (
   end
 
   // KNOWN FAULTS LEFT OUT
-  // The task past keeps away the triggers of the faults that the other
-  // tasks find first, so that it can look deeper. A REFUSED event there
-  // comes neither in the cycle of a start on an earlier line nor in the
-  // two cycles after any start, and two lines never start packets in one
-  // cycle, because a later line's start misses a window-full loss that an
-  // earlier line's start declares in that cycle.
+  // The task past keeps away the trigger of the fault that bmc finds
+  // first, so that it can look deeper. A REFUSED event there comes neither
+  // in the cycle of a start on an earlier line nor in the two cycles after
+  // any start.
   logic [1:0] recent_start_reg;  // a PKT in the last two cycles
 
   always_ff @(posedge clk) recent_start_reg <= rst ? 2'b00 : {recent_start_reg[0], ev_pkt != 3'b000};
 
 `ifdef ATK_FORMAL_PAST
   always_comb begin
-    assume (ev_pkt == 3'b000 || ev_pkt == 3'b001 || ev_pkt == 3'b010 || ev_pkt == 3'b100);
     for (int l = 0; l < 3; l++) begin
       if (ev_valid[l] && ev_kind_in[l] == `ATK_EV_REFUSED) begin
         assume (recent_start_reg == 2'b00);

@@ -12,7 +12,7 @@ bmc: depth 20
 joins: mode bmc
 joins: depth 14
 past: mode bmc
-past: depth 24
+past: depth 20
 reset1: mode bmc
 reset1: depth 8
 cover: mode cover
