@@ -593,140 +593,119 @@ with the fix that the model uses. The last three come from the coverage model.
 Sequencer proof
 ---------------
 
-The proof in ``formal/sequencer`` (``make formal-sequencer``) drives one sequencer from free inputs and checks
-its delivery accounting at its ports. It is run by hand with SymbiYosys and is not part of CI. Every task must
-end in PASS, so a failed, stopped or undecided task fails the target.
+The proof in ``formal/sequencer`` (``make formal-sequencer``) drives one sequencer from free events and
+checks at its ports that the stream, the lost records and the joins follow the first-arrival rules. It is
+run by hand with SymbiYosys and is not part of CI. Every task must end in PASS, so a failed, stopped or
+undecided task fails the target.
 
 Set-up
 ~~~~~~
 
-* Line A and the recovery line share port 0, and line B is on port 1. Numbers are 8 bits wide and a packet
-  has up to three messages. The window is 0, 2, 3 or 4 and each timeout is 0 or 1 ns, fixed for a run.
-* Events start in the second cycle after reset, because the sequencer registers its feed entry. Every line
-  sends PKT, MSG in index order and END. Heartbeats and REFUSED events are free.
-* A line carries at most one PKT event every three cycles, heartbeats included, as the specification
-  requires (section "Window full and quota refusals"). The cover ``c_start_every_third`` shows a line
-  starting packets three cycles apart.
-* Session 1 starts first and keeps its numbers in 16 to 31, session 2 keeps them in 1 to 15, and a new
-  session starts at 1. The two sessions never share a number and nothing wraps, so a lost record belongs to
-  the session of its numbers. ``SILENCE_TO`` is 0.
-* The head cell of a packet holds its first number and a 4-bit serial that no packet still waiting for its
-  outcome or its verdicts holds, so that an outcome names its packet.
-* Packet times take 3 bits and ``now`` takes any value of 4 bits (in ``tq`` units) in every cycle, so a
-  timeout can fire in any cycle. The other event fields are zero.
-* The held index and the list of first arrivals in the hole timer have 8 entries instead of 64, set by
-  ``defparam`` in the harness. A window of at most 4 with the three-entry insert stage never needs more.
-  The assertions ``a_index_room`` and ``a_arrival_room`` fail if either array fills, so within the bound the
-  smaller arrays behave as the full ones. A cover run with 64 entries, made before the three-cycle rule
-  and without the covers ``c_lost_immediate`` and ``c_start_every_third``, reached each of its eight
-  covers in the same step as the run with 8.
+* Lines A, B and R are on ports 0, 1 and 2. Numbers are 8 bits wide and a packet announces one to three
+  messages. Count 0 makes a PKT a heartbeat. REFUSED events are free.
+* The window is 2, 3 or 4, and each of ``REORDER_TO``, ``RECOVER_TO`` and ``DRAIN_TO`` is 0 or 1 ns, fixed
+  for a run. ``now`` grows by 0 to 3 ``tq`` a cycle, so a 1 ns timeout can expire two cycles after its hole
+  opens. ``SILENCE_TO`` is 0, so a previous-session event takes its session back at once.
+* Session 1 keeps its numbers in 16 to 31 and session 2 in 0 to 15, and the session of a packet follows from
+  its first number. Session 1 starts first, and a change to session 2 starts at ``START_SEQ`` = 1. The two
+  sessions never share a number and nothing wraps.
+* Every line sends PKT, MSG in index order and END, may end a packet early, and starts at most once every
+  three cycles, as the specification requires (section "Line selection"). Packet times are zero.
+* The head cell of a packet holds its first number and count, so an outcome names its packet. Copies on A
+  and B share a cell, which the checks allow because they read only the number range.
+* The outcome port may stall only while at most one ended packet is owed its outcome.
+* The index and the coverage list have 8 entries instead of 80. A start beyond the index is a reorder drop,
+  which the rules allow for any index size, and ``a_list_room`` fails if the list ever lacks a free entry.
+* The tasks ``bmc``, ``joins``, ``past`` and ``cover`` start every register at zero and hold reset for one
+  cycle. The task ``reset1`` starts every register at any value and holds reset for one cycle.
+* Feed disable, the skew samples, the counters, packet times and the record fields other than the range and
+  reason are left to the simulations.
 
-Delivery is counted from three streams. A number is delivered by a DELIVER verdict when the verdict is given,
-or by the run of an outcome (first index and count) when the outcome is taken. A released packet delivers its
-whole run this way, and an owner's run delivers the numbers that got no DELIVER verdict, which is how delivery
-through a held range and a takeover show at the ports. A DELIVER verdict that comes after its packet's outcome
-must lie in that run and is counted once. Runs of outcomes with a count above 0 leave in number order, so the
-order of the runs is the order of the stream.
-
-Records and outcomes leave on separate ports with no bound between them. A number is therefore checked for
-completeness only once both the runs and the lost records have passed it, and a number skipped in the last
-cycles of the bound is not found.
+A run is the range an outcome with a count above 0 streams (first index and count). A number is received
+when its message gets DELIVER or HELD, and joined when that message is on line A or B. Runs and lost records
+leave on separate ports with no bound between them, so a number is checked for completeness only once both
+the runs and the lost records of its session have passed it. A run is checked against the verdicts given by
+the cycle in which it is taken. The specification does not order an outcome after its messages' verdicts,
+so a release sooner than ``ATK_SEQ_LAT`` cycles after the last MSG would fire ``a_stream_received`` without
+a fault. The design releases later than that.
 
 .. list-table::
    :header-rows: 1
 
    * - assertion
      - fails when
-     - tasks
-   * - ``a_deliver_once``
-     - a number is delivered a second time
-     - ``bmc``
-   * - ``a_deliver_order``
-     - a DELIVER verdict is not above the previous one of its session
-     - ``bmc``
-   * - ``a_deliver_in_run``
-     - a DELIVER verdict after its packet's outcome lies outside that outcome's run
-     - ``bmc``
-   * - ``a_run_order``
+   * - ``a_stream_once``
+     - a run holds a number that an earlier run holds
+   * - ``a_stream_order``
      - a run does not start above the previous run of its session
-     - ``bmc``
+   * - ``a_stream_not_lost``, ``a_lost_not_streamed``
+     - a run holds a number of a lost record, or a lost record a streamed number
+   * - ``a_stream_received``
+     - a run holds a number that no line has received
    * - ``a_run_shape``
-     - a run leaves its packet's messages or leaves out a message that got DELIVER
-     - ``bmc``
-   * - ``a_outcome_due``
-     - an outcome names a packet that has had its outcome or was never admitted
-     - ``bmc``
-   * - ``a_deliver_not_lost``
-     - a delivered number is inside a lost record
-     - ``bmc``
-   * - ``a_deliver_one_line``
-     - two lines get DELIVER in one cycle
-     - ``bmc``
+     - a run ends past its packet's announced count
+   * - ``a_gap_flag``
+     - a run skips numbers of its session without ``ATK_PO_GAP``
    * - ``a_lost_once``, ``a_lost_order``
      - a lost record overlaps an earlier one or does not start above the previous one of its session
-     - ``bmc``, ``records``
    * - ``a_lost_shape``
-     - a lost record is empty, ends above 31 or spans both sessions
-     - ``bmc``, ``records``
+     - a lost record ends below its first number, above 31 or in the other session
+   * - ``a_lost_not_received``, ``a_receive_not_lost``
+     - a lost record holds a received number, or a lost number is received later
    * - ``a_settled``
-     - a number of a session below both the end of the last run and the end of the last lost record is
-       neither delivered nor lost
-     - ``bmc``
-   * - ``a_index_room``, ``a_arrival_room``
-     - the held index or the list of first arrivals holds 8 entries
-     - ``bmc``, ``records``
-   * - ``a_drop_room``
-     - a reorder drop is pushed into a full drop queue
-     - ``bmc``, ``records``
+     - a number below both the end of the last run and the end of the last lost record of its session is
+       neither streamed nor lost
+   * - ``a_join_once``, ``a_receive_once``
+     - a number is joined twice, or received twice
+   * - ``a_verdict_delay``
+     - a verdict does not come exactly ``ATK_SEQ_LAT`` cycles after its MSG
+   * - ``a_quiet``
+     - a verdict, outcome or record leaves before any event has come
+   * - ``a_outcome_due``
+     - an outcome leaves with no admitted packet waiting for one
+   * - ``a_list_room``, ``a_hole_room``
+     - the coverage list has no free entry for a new interval, or the hole queue takes a push while full
 
 Tasks
 ~~~~~
 
-The bounded tasks run on the bit-level netlist. The script flattens and maps the design to gates and turns
-every undefined bit into a free input, which allows more behaviour than the RTL and never less. ABC then
-merges registers that are equal in every reachable state (``scorr``), rewrites the logic (``dc2``) and runs
-``bmc3``. The cover task runs on the word-level model with Yices.
-
-The ``records`` task keeps only the assertions on lost records and the room assertions, so that it reaches
-the first lost records. Each property is decided at the larger depth of the tasks that hold it. A depth of N
-checks steps 0 to N-1, where step 0 is the reset cycle.
-
-Proof runs
-~~~~~~~~~~
-
-We ran ``make formal-sequencer`` task by task on a shared machine that other jobs kept loaded, so the wall
-times are long against the process times. The model build (elaboration, mapping and the AIG) takes about
-four minutes of each bounded task.
+The bounded tasks flatten the design, map it to gates, turn every undefined bit into a free input and run
+ABC's ``bmc3`` after ``scorr`` and ``dc2``. The ``cover`` and ``reset1`` tasks run on the word-level model
+with Yices. A depth of N checks steps 0 to N-1, where step 0 is the reset cycle and the first event can
+come in step 2.
 
 .. list-table::
    :header-rows: 1
 
    * - task
-     - engine
+     - start
+     - what it leaves out
      - depth
-     - result
-     - wall time
-     - process time
    * - ``bmc``
-     - ABC ``bmc3``
-     - 12
-     - pass
-     - 14 min 18 s
-     - 6 min 31 s
-   * - ``records``
-     - ABC ``bmc3``
-     - 18
-     - fail in step 17 on ``a_lost_shape``
-     - 13 min 50 s
-     - 8 min 16 s
+     - zero, one reset cycle
+     - the verdict properties
+     - 20
+   * - ``joins``
+     - zero, one reset cycle
+     - the stream and loss properties
+     - 14
+   * - ``past``
+     - zero, one reset cycle
+     - the verdict properties, two starts in one cycle, and a REFUSED event in the cycle of an earlier
+       line's start or in the two cycles after any start (the triggers of faults that ``bmc`` met first)
+     - 24
+   * - ``reset1``
+     - any value, one reset cycle
+     - nothing
+     - 8
    * - ``cover``
-     - Yices
-     - 21
-     - pass, every cover reached
-     - 3 min 55 s
-     - 2 min 57 s
+     - zero, one reset cycle
+     - nothing
+     - 30
 
-The first step in which the cover task reaches each cover:
+The ``past`` task is not in ``make formal-sequencer`` and is run as ``make formal-sequencer-past``. With
+both property groups in one task the solver took 36 s for step 9 and more than ten times as long for each
+later step, so the groups are split. The ``reset1`` and ``cover`` tasks hold both.
 
 .. list-table::
    :header-rows: 1
@@ -734,108 +713,170 @@ The first step in which the cover task reaches each cover:
    * - cover
      - behaviour
      - step
-   * - ``c_start_every_third``
-     - line B starts a packet three cycles after its previous start
-     - 6
+   * - ``c_three_starts``
+     - A, B and R start packets in one cycle
+     - 3
+   * - ``c_copy``
+     - a line starts a packet whose first number another line's open packet has
+     - 4
    * - ``c_session_change``
-     - a run of session 2 after a run of session 1
-     - 11
+     - a context of session 2 opens
+     - 5
    * - ``c_reorder_drop``
-     - a reorder-drop record on ring 3
+     - a reorder-drop record
      - 12
+   * - ``c_takeback``
+     - a context of session 1 opens after one of session 2, at its saved expected number
+     - 13
    * - ``c_gap``
      - a gap record
-     - 12
-   * - ``c_release``
-     - a held packet released with a run
-     - 12
-   * - ``c_lost_immediate``, ``c_lost_window``
-     - a lost record with both timeouts zero, and one with the window reason
-     - 13
-   * - ``c_window_full``
-     - a lost record with the window reason at window 2
      - 15
-   * - ``c_lost_session``
-     - a lost record with the session reason
+   * - ``c_window_full``, ``c_lost_timeout``, ``c_lost_immediate``, ``c_lost_quota``
+     - a lost record with the window reason, after both timeouts, with both timeouts zero, and from a
+       REFUSED event
+     - 16
+   * - ``c_run``, ``c_recovery_run``, ``c_lost_session``
+     - a run, a run of a recovery packet, and a lost record of a flush
      - 17
-   * - ``c_lost_timeout``
-     - a lost record after both timeouts
+   * - ``c_release``
+     - a run of a held packet
+     - 19
+
+The first run leaves in step 17, so ``bmc`` at depth 20 checks the runs of its last three steps only. A run
+of session 2 and a run after a takeback were not reached by step 21 in an earlier cover run of one hour on
+189f979, so the stream properties are not checked across a session change.
+
+Runs
+~~~~
+
+We ran the tasks one or two at a time on a shared machine whose load stayed between 40 and 60 on 8 cores, so
+the wall times are several times the process times. The model build (elaboration, mapping and the AIG) takes
+10 to 15 minutes of each bounded task at that load. The sequencer is named by the commit it was taken from.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - sequencer
+     - depth
+     - result
+     - wall time
+     - process time
+   * - ``reset1``
+     - 189f979
+     - 8
+     - fail in step 4 on ``a_verdict_delay``
+     - 1 min 10 s
+     - not kept
+   * - ``quota`` of the earlier harness (stream and loss properties, REFUSED events free)
+     - 189f979
+     - 18
+     - fail in step 16 on ``a_lost_not_received``
+     - 41 min 39 s
+     - 8 min 21 s
+   * - ``stream`` of the earlier harness
+     - 189f979
      - 20
+     - stopped by us after 23 min, no result
+     - 23 min
+     - not kept
+   * - ``cover``, with runs of session 2 and after a takeback as its session covers
+     - 189f979
+     - 36
+     - stopped by the one-hour limit in step 21, 12 of 14 covers reached
+     - 60 min
+     - not kept
+   * - ``bmc`` with both property groups
+     - 88d3f23
+     - 20
+     - stopped by us after steps 0 to 9 passed
+     - 27 min
+     - not kept
+   * - ``reset1``
+     - 88d3f23
+     - 8
+     - pass
+     - 3 min 46 s
+     - 42 s
+   * - ``reset1``
+     - a68148d
+     - 8
+     - pass
+     - 2 min 23 s
+     - 46 s
+   * - ``cover``
+     - a68148d
+     - 30
+     - pass, every cover reached by step 19
+     - 19 min 22 s
+     - 6 min 35 s
+   * - ``bmc``
+     - a68148d
+     - 20
+     - fail in step 16 on ``a_lost_not_received``
+     - 32 min 12 s
+     - 12 min 21 s
+   * - ``joins``
+     - a68148d
+     - 14
+     - steps 0 to 10 pass, step 11 still running when this was written
+     - over 35 min
+     - not kept
+   * - ``past``
+     - a68148d
+     - 20
+     - not finished when this was written
+     - 
+     - 
 
-What the bounds reach
-~~~~~~~~~~~~~~~~~~~~~
+So on a68148d the stream and loss properties hold through step 15, which is before the first run can leave,
+and the verdict properties through step 10. No task has an unbounded result. Induction was not tried,
+because it needs invariants that tie the index, the coverage list and the harness's shadow state together,
+which we have not written.
 
-The ``bmc`` task checks every property through step 11. That covers live deliveries from both lines and the
-recovery line, duplicates and held verdicts, the outcomes of live packets and the first run of a second
-session. It ends one step before the first release, gap record and reorder drop can leave, so the release
-path is not checked by ``a_deliver_once``, ``a_run_order`` or ``a_settled``. The ``records`` task checks
-the shape, order and overlap of lost records through step 15 (a run at depth 16 passes in 2 min 38 s), which holds the lost records with the window reason and with both timeouts zero. Lost
-records with the session reason (step 17) and after both timeouts (step 20) are shown only by the cover
-task. Completeness (``a_settled``) and the overlap of runs with lost records are checked only where no lost
-record can yet leave.
+Faults found
+~~~~~~~~~~~~
 
-The ``bmc`` and ``records`` rows are ``make formal-sequencer-bmc`` and ``make formal-sequencer-records`` on
-the merged sequencer, both run at once on a machine loaded by other jobs, and the ``cover`` row is
-``make formal-sequencer-cover`` on the sequencer before the decision and release fixes.
-
-At depth 18 the ``records`` task fails, so ``make formal-sequencer`` fails. In its trace a live message one
-above expected is delivered in the cycle after expected reached a held head, because the decision reads the
-head's distance a cycle late, and the hole below it is then recorded with an empty range (its last number
-one below its first). Before the release step's window fix the task failed in the same step on
-``a_index_room``, as follows. In that trace the window is 3
-and expected stays at 27. Lines A, B and the recovery line start eight packets above it in cycles 2 to 11,
-and every one ends with no message. No owner is open, and no number is declared lost and no packet released
-or dropped. The index and the insert stage hold 4 entries from cycle 11 and the index holds 8 in cycle 16,
-where the proof's index is full. The specification (section "Window full and quota refusals") allows at
-most 3. The full 64-entry index would take the same packets, so this is not an effect of the smaller array.
-An earlier run, with REFUSED events also kept three cycles apart, failed the same way with a window of 4. The
-release step now counts the starts admitted past the window that are still owed a head and releases a head
-for each, and a directed case of the sequencer testbench (window full above held packets that end with no
-message) checks it.
-
-With every assertion the solver time grows by more than ten times a step from step 10 on (15 s up to step 10
-and 192 s for step 11 in ``bmc``), and the assertions on verdicts, runs and settled numbers take almost all
-of it. A run that checked steps 12 to 14 with every assertion was still in step 12 after 17 minutes and was
-stopped. These trials were made before the PKT spacing rule was added. We also tried the word-level engines (Yices and Bitwuzla through ``smtbmc``) and ABC's ``pdr``.
-The word-level engines took longer than ``bmc3`` in steps 10 and 11, and ``pdr`` (with the window fixed at
-2) gave up on 14 of the 15 outputs in its first pass and was stopped after 10 minutes. A proof by induction
-was not tried, because it needs strengthening invariants on the decision's state that we have not written.
-
-When a bounded task fails, ABC finds the trace on the reduced netlist and SymbiYosys simulates it on the
-full model (``vcd_sim``) to write the VCD. The replay with Yices that SymbiYosys uses otherwise crashed on the
-``records`` trace. If the simulation does not show the failing assertion, the task can be run again without
-``&get; &scorr; &put; dc2;`` in its engine line.
+* One-cycle reset, 189f979. ``reset1`` failed in step 4 on ``a_verdict_delay``. The session unit's decoded
+  MSG register took a MSG that the lines unit's event register held from before the reset, in the reset
+  cycle itself, and a verdict left three cycles later with no MSG. With the session and release units'
+  reset groups of ee7fa2b the task passes at depth 8.
+* REFUSED events, 189f979 and a68148d. On 189f979 the ``quota`` task failed in step 16 on
+  ``a_lost_not_received``. B's REFUSED in step 5 found no entry (A's 18 and R's 21-23 had ended without a
+  message and been freed in step 3), and R's 20 started in the same cycle on a later line, so it should have
+  no effect. The design declared 18-20 lost, ending below the freed entry's first number, and R's 20 was
+  received inside it. On a68148d ``bmc`` fails in step 16 on the same assertion. A's 18 starts in step 5
+  beside B's REFUSED, so L is 18 and only 17 should be declared lost. The design declared 17-23, missing
+  A's start and running past R's arriving 23-24 into 23, which R had received in step 4. The ``past`` task
+  keeps REFUSED events away from starts to look beyond this fault.
+* A later line's start against an earlier line's window-full loss in the same cycle, 189f979. The
+  earlier session's ``stream`` task failed in step 16 on this race (A's 30 declares 17-28 lost and R's 24 in
+  the same cycle still gets DELIVER). We did not rerun that task. The order checker shows the same race in
+  ``nowindow_timeouts_s1`` (cycles 12181 and 12591) and ``exact_w1_s1`` (cycle 29256), where B's or R's
+  first message gets DELIVER and then lies in A's lost record. On 88d3f23 neither case fires it.
 
 Checker in simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-``atk_sequencer_chk`` holds the same properties as concurrent assertions on the ports of every sequencer, in
-``test-sequencer`` and in every top-level scenario, and a firing assertion fails the run. It keeps, next to
-them, the older assertions on the internal expected number. The checkers bound to the record unit also
-fail when the hole queue or the reorder-drop queue (eight entries, up to three pushes a cycle) takes a push
-while full. A drop may take the slot that the record leaving in the same cycle frees. The simulation differs from the proof in these
-points:
+``atk_seq_order_chk`` holds the same stream, loss and join properties as concurrent assertions and is bound
+to every sequencer in ``test-sequencer``, ``test-seq_random``, ``known-seq_random`` and every top-level
+scenario, where a firing assertion fails the run. It differs from the proof in these points:
 
-* Numbers are compared modulo 2^``SEQ_W``.
-* The session of a run or of a DELIVER verdict is its packet's. The session of a lost record is that of the
-  packet or heartbeat whose packet time it carries (``ATK_REC_TQ_EVENT``). When two sessions have used that
-  time since the last reset or enable, the record is not attributed, the ranges of every session are
-  dropped, and the count is printed at the end of the run.
-* The ranges of a session are dropped when an event of another session has come since its own last one,
-  because a session that is left can come back at ``START_SEQ``. The checker keeps four sessions.
-* A stream that runs 512 ranges ahead of the other drops the older half.
+* Numbers are kept as distances from the expected number at which their session started, modulo
+  2^``SEQ_W``, in up to four session slots. A takeback keeps the slot, and a session that starts afresh
+  clears it.
+* A lost record belongs to the session that was releasing when its loss was made, read from the session
+  unit.
+* At the end of a run it prints the runs, lost records and received messages it checked for each feed.
 
-After ranges are dropped, completeness starts again from the later of the next run and the next lost record,
-so dropping makes the check weaker and never makes it fire. A feed that sends no lost record settles no
-number, and then only order and overlap are checked. At the end of a run the checker prints, for each feed
-that had any, the runs, lost records and numbers it settled.
-
-With these assertions ``test-sequencer`` passes (1,869 runs, 236 lost records and 5,427 numbers settled),
-and so does every regular top-level scenario. After the drop-queue assertion was added we ran
-``test-sequencer``, ``test-seq_random``, ``test-top-ro_random_1`` and ``test-top-ro_session_two_holes``, and
-all four pass. On the sequencer before the split, ``ro_t4_straddle`` fires
-them: the recovery packet 153-170 gets DELIVER up to 170 while its outcome has a count of 15, and 161-163
-are declared lost inside that run. After the split it passes and nothing fires.
+With it, ``test-sequencer`` (33 runs, 4 lost records, 100 received messages) and ``test-seq_random`` (1,981
+runs, 202 lost records, 4,786 received messages) pass on 88d3f23. In ``known-seq_random`` it fires on
+189f979 in ``exact_w1_s1``, ``race_w1_s2`` and ``nowindow_timeouts_s1``. The last compares no verdicts and
+passes its own checks, so only the checker shows its fault there. On 88d3f23 it fires in ``race_w1_s2``
+alone, on the overlapping gap and lost records that start at 100741 (one of them ends at 2^33 + 100737).
+At the top level ``smoke``, ``session`` and ``ro_session_two_holes`` pass with it on 189f979 and
+``ro_t4_straddle`` on 88d3f23. ``ro_random_4`` fails on 189f979 on its known record and counter
+mismatches, and the checker does not fire. No other scenario has run with it.
 
 Top-level verification
 ----------------------

@@ -157,12 +157,12 @@ by reading the design.
   `ab_zero_skew_vlan`, `ro_b_overtakes_a` and `ro_takeover_truncated_owner`, which fail on this alone (their
   skew histograms also differ, not yet explained). `ro_random_1`, `ro_random_2` and `ro_random_3` each have
   one skew sample one unit above the model's, not yet reduced.
-- The sequencer proof (`make formal-sequencer`) fails. Its `bmc` task (every delivery and loss property)
-  passes to depth 12, one step before the first release and gap record, its `cover` task reaches every cover
-  by depth 21, and its `records` task fails at step 17 on `a_lost_shape`: a live message one above expected
-  is delivered in the cycle after expected reached a held head, because the head's distance is read a cycle
-  late, and the hole below it is recorded with an empty range. Figures are in `doc/verification.rst`
-  (Sequencer proof).
+- The sequencer proof (`make formal-sequencer`) fails. On the sequencer of a68148d its `bmc` task fails at
+  step 16: a REFUSED event misses an earlier line's start in its own cycle and declares lost a number that a
+  line has received. Its `joins` task passes to step 10 of 14 so far, and `reset1` (depth 8) and `cover`
+  (every cover by step 19) pass.
+  It is bounded only, and the runs of session 2 and after a takeback lie beyond its depth. Figures
+  and the faults it found are in the Verification document (Sequencer proof).
 - `atk_sequencer.v` keeps the configuration, the registers that the bound checker reads and the wiring of
   its units (617 lines of logic). The decision with the feed and line state it reads is in `atk_seq_feed.v`,
   the held index with its insert stages in `atk_seq_held.v`, the held-packet part of the decision in
@@ -224,7 +224,7 @@ by reading the design.
   against a one-operation model (bounded, depth 22 and once 25; eight buckets of two ways, three keys, window
   1; it leaves out the sweeper, the stash, relocation and eviction), the buffer's ownership proof (depth 36,
   with no packet abandoned, so the discard lists are not covered),
-  and the sequencer proof at 8-bit numbers (`make formal-sequencer`, which fails as the item above says).
+  and the sequencer proof at 8-bit numbers (`make formal-sequencer`, bounded as the item above says).
   The buffer's no-leak task was stopped at step 43 without a result. Line and branch coverage is not collected.
 - The Murphi models (`make model`, 2 min 39 s on a shared machine) check the redesigned sequencer's rules at
   small size: the feed-protocol model with numbers 1 to 3, windows of 0, 1 and 2, an index of four entries, a
