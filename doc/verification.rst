@@ -875,7 +875,8 @@ runs, 202 lost records, 4,786 received messages) pass on a68148d. In ``known-seq
 passes its own checks, so only the checker shows its fault there. On 88d3f23 it fires in ``race_w1_s2``
 alone, on overlapping gap and lost records that start at 100741 (one ends at 2^33 + 100737), and on
 a68148d it fires in none of the 41 cases. At the top level ``smoke``, ``session`` and
-``ro_session_two_holes`` pass with it on 189f979 and ``ro_t4_straddle`` on 88d3f23. ``ro_random_4`` fails
+``ro_session_two_holes`` pass with it on 189f979, ``ro_t4_straddle`` on 88d3f23, and ``refusal`` and
+``ro_flush_window_full`` on 2534cec. ``ro_random_4`` fails
 on 189f979 on its known record and counter mismatches, and the checker does not fire. No other scenario
 has run with it.
 
