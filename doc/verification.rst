@@ -819,8 +819,8 @@ the wall times are several times the process times. The model build (elaboration
    * - ``joins``
      - a68148d
      - 14
-     - steps 0 to 10 pass, step 11 still running when this was written
-     - over 35 min
+     - stopped by the one-hour limit in step 11, steps 0 to 10 pass (392 s of solver time for step 10)
+     - 60 min
      - not kept
    * - ``past``
      - a68148d
@@ -869,12 +869,13 @@ scenario, where a firing assertion fails the run. It differs from the proof in t
   unit.
 * At the end of a run it prints the runs, lost records and received messages it checked for each feed.
 
-With it, ``test-sequencer`` (39 runs, 6 lost records, 114 received messages) and ``test-seq_random`` (1,981
-runs, 202 lost records, 4,786 received messages) pass on a68148d. In ``known-seq_random`` it fires on
+With it, ``test-sequencer`` (39 runs, 6 lost records, 114 received messages) and ``test-seq_random`` (7,261
+runs, 824 lost records, 17,971 received messages, with the cases that have left the known list) pass on
+2534cec. In ``known-seq_random`` it fires on
 189f979 in ``exact_w1_s1``, ``race_w1_s2`` and ``nowindow_timeouts_s1``. The last compares no verdicts and
 passes its own checks, so only the checker shows its fault there. On 88d3f23 it fires in ``race_w1_s2``
 alone, on overlapping gap and lost records that start at 100741 (one ends at 2^33 + 100737), and on
-a68148d it fires in none of the 41 cases. At the top level ``smoke``, ``session`` and
+a68148d it fires in none of the 41 cases. On 2534cec the known list is empty. At the top level ``smoke``, ``session`` and
 ``ro_session_two_holes`` pass with it on 189f979, ``ro_t4_straddle`` on 88d3f23, and ``refusal`` and
 ``ro_flush_window_full`` on 2534cec. ``ro_random_4`` fails
 on 189f979 on its known record and counter mismatches, and the checker does not fire. No other scenario
