@@ -822,15 +822,29 @@ the wall times are several times the process times. The model build (elaboration
      - stopped by the one-hour limit in step 11, steps 0 to 10 pass (392 s of solver time for step 10)
      - 60 min
      - not kept
-   * - ``past``
-     - a68148d
+   * - ``reset1``
+     - 2534cec
+     - 8
+     - pass
+     - 5 min 51 s
+     - 51 s
+   * - ``bmc``
+     - 2534cec
      - 20
-     - not finished when this was written
-     - 
-     - 
+     - stopped by us in step 13, steps 0 to 12 pass
+     - 45 min
+     - not kept
+   * - ``past``
+     - 2534cec
+     - 20
+     - stopped by us in step 16, steps 0 to 15 pass
+     - 45 min
+     - not kept
 
 So on a68148d the stream and loss properties hold through step 15, which is before the first run can leave,
-and the verdict properties through step 10. No task has an unbounded result. Induction was not tried,
+and the verdict properties through step 10. On 2534cec, which carries the fixes for the faults below, the
+stream and loss properties hold through step 12 with REFUSED events free and through step 15 without the
+REFUSED race, and ``bmc`` had not yet reached step 16, where it failed on a68148d. No task has an unbounded result. Induction was not tried,
 because it needs invariants that tie the index, the coverage list and the harness's shadow state together,
 which we have not written.
 

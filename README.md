@@ -157,10 +157,11 @@ by reading the design.
   `ab_zero_skew_vlan`, `ro_b_overtakes_a` and `ro_takeover_truncated_owner`, which fail on this alone (their
   skew histograms also differ, not yet explained). `ro_random_1`, `ro_random_2` and `ro_random_3` each have
   one skew sample one unit above the model's, not yet reduced.
-- The sequencer proof (`make formal-sequencer`) fails. On the sequencer of a68148d its `bmc` task fails at
-  step 16: a REFUSED event misses an earlier line's start in its own cycle and declares lost a number that a
-  line has received. Its `joins` task passes to step 10 of 14 so far, and `reset1` (depth 8) and `cover`
-  (every cover by step 19) pass.
+- The sequencer proof (`make formal-sequencer`) fails, because no run has reached its depth. On the
+  sequencer of 2534cec its `bmc` task (depth 20) passed steps 0 to 12 and `past` steps 0 to 15 before we
+  stopped them, `reset1` (depth 8) passes, and `cover` passes on a68148d with every cover by step 19. On
+  a68148d `bmc` failed at step 16 on a REFUSED event beside an earlier line's start (not yet rerun to that
+  step since), and `joins` (depth 14) passed steps 0 to 10 in its hour.
   It is bounded only, and the runs of session 2 and after a takeback lie beyond its depth. Figures
   and the faults it found are in the Verification document (Sequencer proof).
 - `atk_sequencer.v` keeps the configuration, the registers that the bound checker reads and the wiring of
