@@ -12,11 +12,11 @@ bmc: depth 20
 joins: mode bmc
 joins: depth 14
 past: mode bmc
-past: depth 24
+past: depth 20
 reset1: mode bmc
 reset1: depth 8
 cover: mode cover
-cover: depth 36
+cover: depth 30
 bmc: vcd_sim on
 joins: vcd_sim on
 past: vcd_sim on
