@@ -258,9 +258,10 @@ These scenarios are new:
      - a session across 2^32 with reordering; a heartbeat 2^30 ahead
      -
    * - ``ro_three_starts``
-     - A's and B's copies of one range and R's held packet start together in six rounds. The ports admit
-       one packet a cycle, so the run checks the ports' event logs for at least three cycles with a first
-       message on all three ports
+     - A, B and recovery frames sent together in six rounds, each packet with a 300-byte first message, so
+       that the three first MSGs reach the sequencer in one cycle (checked on the event buses). Their PKTs
+       come a cycle apart, because admission serves one port a cycle, so three starts in one cycle are
+       covered only by the unit cases (``three_starts_one_cycle`` and the random cases)
      - T5
    * - ``ro_s1_session_drain``
      - A leads B by 1.5 us over long and short packets, A loses the old session's last packet, DRAIN_TO 4 us
@@ -316,6 +317,10 @@ The unit results are from the latest merge, on which ``SEQ_RANDOM_KNOWN`` is emp
   ``ro_three_starts`` first failed only on its stimulus check (no cycle with a first message on all three
   ports) and passed once its first message was made long. The scenarios of ``TOP_KNOWN_FAIL`` among
   them can leave that list.
+* With the port-timed model these also ran and pass: ``ro_random_1`` to ``ro_random_7`` (each with A and
+  B messages of one number in one cycle), ``ro_held_copies_w1``, ``ro_held_copies_w2``,
+  ``ro_loss_at_arrival``, ``ro_session_past_2_32``, ``ro_quota_held``, ``ro_recovery_before_b``,
+  ``ro_timeouts_zero`` and ``ro_m2_carried``. Some ran against an earlier version of the sequencer.
 
 The Murphi models' counterexamples are not yet directed cases under their own names.
 
