@@ -100,22 +100,23 @@ endif
 # TOP_KNOWN_FAIL fail for a reason listed in the README's known issues; they run and report, and do not stop
 # the build.
 TOP_SCENARIOS  ?= smoke smoke_small three_feed window_edge wrap tick_fast heartbeat session refusal ring_full \
-                  axi_error reset_mid headers stalled_feed reset_core_alone reset_axi_alone ro_heartbeat_idle \
-                  ro_aging_boundary_long ro_t2_heartbeat_below_head ro_r6_truncated_head ro_recovery_after_b \
-                  ro_window_full_above ro_session_two_holes ro_t5_same_cycle ring_wrap filter_threshold \
-                  filter_sampling snapshot_traffic snapshot_scrub hist_two_lanes hist_back_to_back \
-                  hist_peak_lane csr_first_cycle ro_t1_truncated_coverer ro_t4_straddle ro_random_5 \
-                  ro_random_6 ro_random_7 ro_flush_window_full ro_reorder_drop_partway ro_hole_age_flush \
-                  ro_t4_two_held ro_session_long ro_heartbeat_far ro_a_truncated_b_intact ro_recovery_four_held \
-                  ro_recovery_alternate_held ro_s4_disable_mid_write ro_feed_disable ro_session_arriving \
-                  ro_quota_held ro_recovery_before_b ro_t3_window1 ro_t3_window64 ro_timeouts_zero \
-                  ro_hole_age_falling ro_timeouts_zero_handover ro_held_copies_w1 ro_held_copies_w2 \
-                  ro_loss_at_arrival ro_session_past_2_32 ro_heartbeat_2_30 ro_s1_session_drain \
-                  ro_s2_flush_heartbeat ro_s3_takeback_above ro_s3_takeback_below ro_s4_disable_reenable \
-                  ro_s5_skew_leads ab_zero_skew_vlan
+                 axi_error reset_mid headers stalled_feed reset_core_alone reset_axi_alone ro_heartbeat_idle \
+                 ro_aging_boundary_long ro_t2_heartbeat_below_head ro_r6_truncated_head ro_recovery_after_b \
+                 ro_window_full_above ro_session_two_holes ro_t5_same_cycle ring_wrap filter_threshold \
+                 filter_sampling snapshot_traffic snapshot_scrub hist_two_lanes hist_back_to_back \
+                 hist_peak_lane csr_first_cycle ro_t1_truncated_coverer ro_t4_straddle ro_random_5 ro_random_6 \
+                 ro_random_7 ro_flush_window_full ro_reorder_drop_partway ro_hole_age_flush ro_t4_two_held \
+                 ro_session_long ro_heartbeat_far ro_a_truncated_b_intact ro_recovery_four_held \
+                 ro_recovery_alternate_held ro_s4_disable_mid_write ro_feed_disable ro_session_arriving \
+                 ro_quota_held ro_recovery_before_b ro_t3_window1 ro_t3_window64 ro_timeouts_zero \
+                 ro_hole_age_falling ro_timeouts_zero_handover ro_held_copies_w1 ro_held_copies_w2 \
+                 ro_loss_at_arrival ro_session_past_2_32 ro_heartbeat_2_30 ro_s1_session_drain \
+                 ro_s2_flush_heartbeat ro_s3_takeback_above ro_s3_takeback_below ro_s4_disable_reenable \
+                 ro_s5_skew_leads ab_zero_skew_vlan ro_random_1 ro_random_4 ro_takeover_truncated_owner \
+                 ro_takeover_truncated_head ro_m2_carried ro_b_overtakes_a ro_random_2 ro_random_3 \
+                 ro_three_starts
 # Known failures and their reasons are in the README's known issues.
-TOP_KNOWN_FAIL ?= ro_random_1 ro_random_4 ro_takeover_truncated_owner ro_takeover_truncated_head \
-                  ro_m2_carried ro_b_overtakes_a ro_random_2 ro_random_3 ro_three_starts
+TOP_KNOWN_FAIL ?=
 TOP_SIM_CMD    := $(SIM_RUN) $(INC) -f {flist} $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) {seed} \
                   $(call SIM_RANDOM_INIT,{seed},atk_fh_{build})
 TOP_RUN         = $(PYTHON) dv/tb/run_scenario.py --out $(BUILD)/top/$(1) --seed $(SEED) \

@@ -41,20 +41,19 @@ What is built and runs in the tests today:
 - Key extractor and hasher per port: templates on (feed, type) with four fields of up to 32 bytes, CRC-64/ECMA-182
   and CRC-32C with the domain seed, bank, two buckets and a 48-bit fingerprint.
 - Timebase anchored to the frame starts, with time-step detection and a loop that is only a split add.
-- Sequencer per feed: A, B and recovery lines with a fixed verdict latency, first copy wins, line ownership of a
-  packet, A/B skew samples, session change with a start number, stale-session drop and taking the previous
-  session back after a silence. With a reorder window and a timeout set, packets that arrive ahead of the
-  expected number wait in a per-feed held index of up to 64 entries (insert stages, coverage of
-  later copies, release of the head at expected, truncated head shrinking), holes age on the block time and
-  get their gap record at the reorder timeout and their lost record at the sum of both timeouts, also while
-  every line is idle, and the window-full, quota and reorder-drop rules apply. The owner delivers through the
-  held head's range (T4), a truncated coverer hands the rest of its copy back (T1), a live copy that runs past
-  the carrier of expected is held from there, heads are released one a cycle, and a session change flushes
-  the old session's holes and held packets through the release step (R7). A feed can be disabled and
-  enabled while its lines carry traffic: the ports cut off the feed's packets that have not released a
-  message, the buffer frees them without streaming them, the feed's STATUS register shows ABANDONING until
-  they are gone, and an enable is refused until then. Parts of the reorder design are still missing (see
-  known issues).
+- Sequencer per feed on first-arrival rules: A, B and recovery lines with a fixed verdict latency of 4 cycles. A
+  message is a first copy when its number is at or above the expected number and no packet of the session has
+  received it, and in one cycle A goes before B before R. First copies on A and B are joined. The received
+  numbers above expected are kept as a list of intervals with a cursor per line, so every verdict takes two
+  compares. Every admitted packet enters a per-feed index of 80 entries at its start and is streamed after its
+  END in number order. Early packets wait within the reorder window, a hole gets its gap record at the reorder
+  timeout and its lost record at the sum of both timeouts (both at once with both timeouts 0), and the
+  window-full, quota and reorder-drop rules apply. A session change keeps the old session open for the drain
+  time, flushes it and takes it back after a silence at its saved expected number. A/B skew samples come from a
+  16-deep history of packet starts on A and B. A feed can be disabled and enabled while its lines carry
+  traffic: the ports cut off the feed's packets that have not released a message, the buffer frees them
+  without streaming them, the sequencer passes the packets it holds, the feed's STATUS register shows
+  ABANDONING until they are gone, and an enable is refused until then.
 - Shared packet buffer: 256-byte cells over single-port banks with rotating cell starts, free list, per-feed
   admission quota, delivery lists, a discard list per lane for packets cut off by a feed disable, and one
   output lane per port with a per-feed skid, output enable and an output quota that drops the oldest
@@ -89,14 +88,14 @@ rows of the units that have no survivor). `.ci/run` installs what these use and 
 six jobs side by side.
 
 `make test` runs the register-header compile check, the hand-worked cases of the Python reference model
-(`test-model`), the unit testbenches (`test-lib`, `test-ingress`, `test-sequencer`, `test-seq_index`, `test-seq_random`, `test-xbar`, `test-bank`,
+(`test-model`), the unit testbenches (`test-lib`, `test-ingress`, `test-sequencer`, `test-seq_random`, `test-xbar`, `test-bank`,
 `test-join`, `test-buffer`, `test-buffer_large`, `test-records`, `test-stats`, `test-csr`), the top-level
 scenarios of `dv/tests/cases/` against the Python reference model (`test-top`) and the throughput run
 (`test-throughput`). All run in the team simulator with fixed seeds, the top-level ones from a random state of
 every flop. The unit testbenches and the top-level testbench bind the checkers of `dv/checkers/`, and a checker
-that fires fails the test. Scenarios listed in `TOP_KNOWN_FAIL` (`dv/tests.mk`) run and report but do not stop
-the build; each is in the known issues below. The same holds for the random sequencer cases in
-`SEQ_RANDOM_KNOWN` and the directed sequencer cases that fail today, which `known-seq_random` runs.
+that fires fails the test. A scenario listed in `TOP_KNOWN_FAIL` or a sequencer case in `SEQ_RANDOM_KNOWN`
+(`dv/tests.mk`) runs and reports without stopping the build, and has its reason in the known issues below.
+Both lists are empty.
 
 The unit testbenches also build in Verilator with `make test SIMULATOR=verilator`, and a top-level scenario
 with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model` runs the Murphi
@@ -113,7 +112,7 @@ part of CI. Synthesis runs with `make synth` and `make synth-units` (figures in 
 | latency | a match decided within 32 cycles of the message's last beat | 200,000 matches, median 16, maximum 27 cycles | `make test-throughput` |
 | join eviction near 75% occupancy | every match inside the window reports its delay | one large-build bank at 74% (12,124 live of 16,384 entries), random keys: 49,157 inserts, 5,540 stashed, 5,536 relocated, 0 evicted, every second copy found its entry | `make test-bank` |
 | short packets at line rate | no input stall | back-to-back 92-byte frames on every port with no stall, both builds | `make test-buffer`, `make test-buffer_large` |
-| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units), except the sequencer, which misses by 132.5 ps at the higher effort set for it (it met by 0.2 ps before the latest decision and release fixes). The whole large build misses by 900.2 ps on a sequencer's decision (see known issues) | `make synth-units`, `make synth-unit-atk_sequencer`, `make synth` |
+| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the sequencer meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units). The rebuilt sequencer misses by 2,662.1 ps at its best measured state and 2,974.6 ps at its last, at 65,415 um2. The whole large build has not been synthesized with it (see known issues) | `make synth-units`, `make synth-unit-atk_sequencer` |
 
 The latency figure comes from a monitor on the banks' records and the MAC model's schedule, so it can be off by
 one cycle. Synthesis covers the slow corner only, without hold timing or layout.
@@ -123,33 +122,15 @@ one cycle. Synthesis covers the slow corner only, without hold timing or layout.
 Each item is a test that fails, a target missed, a feature not yet built or a weakness found by a test or
 by reading the design.
 
-- The sequencer was rebuilt on the first-arrival rules, and not every test has run against it yet. Of the
-  top-level list, `tick_fast`, `refusal`, `ring_wrap`, `filter_threshold`, `filter_sampling`,
-  `snapshot_traffic`, `hist_two_lanes`, `hist_back_to_back`, `hist_peak_lane`, `csr_first_cycle`,
-  `ro_random_4` to `ro_random_7`, `ro_flush_window_full`,
-  `ro_reorder_drop_partway` and `ro_hole_age_flush` did not run against it, and of `TOP_KNOWN_FAIL` the
-  scenarios without a reason below did not run either. The random cases of `SEQ_RANDOM_KNOWN` that no item
-  below names fail on the same items and were not reduced further.
-- `ro_random_2` and `ro_takeover_truncated_head` were listed for a SKEW counter short by the lookups whose
-  partner had left the history, and have not been rerun on the current sequencer. The other scenarios and
-  sequencer cases of that item pass.
-- `ro_random_1`, `ro_random_4` and `ro_three_starts` run without a sequencer mismatch but fail their
-  stimulus checks: no number of `ro_random_1` or `ro_random_4` reaches the sequencer on A and B in one
-  cycle, and no cycle of `ro_three_starts` has first messages on all three ports.
-- After a feed disable the release step passes the ended entries one every six cycles or so, and
-  STATUS.ABANDONING does not wait for them yet. An enable before the last pass clears the index and leaves
-  those packets' cells held. No test fills the index before a disable, and none checks that ENABLE is
-  refused during the passes.
-- A duplicate copy that starts while the release step passes from one head to the next can be delivered
-  although a held packet received its numbers, so the numbers are joined twice (`exact_w8_s1`,
-  `exact_w64_*`, `race_w1_*`, `race_w2_*`, `zero_w8_session_s3`, and `ro_m2_carried` where the bound checker
-  fires).
-- The top-level model takes a message's cycle from the beat that holds its last byte, and a port sends MSG
-  events after its admission answer, so where copies of one number meet within a few cycles the model can
-  pick the other copy. Fed with the ports' own event logs, the sequencer model gives the design's verdicts in
-  `ro_b_overtakes_a` and `ro_takeover_truncated_owner`, which fail on this alone (their
-  skew histograms also differ, not yet explained). `ro_random_1`, `ro_random_2` and `ro_random_3` each have
-  one skew sample one unit above the model's, not yet reduced.
+- After a feed disable the release step passes the ended entries (at most 8 cycles an entry), and
+  STATUS.ABANDONING does not wait for them. An enable before the last pass clears the index and leaves those
+  packets' cells held. No test fills the index before a disable, and none checks an enable during the passes.
+- Reading the design: the index takes L (window full and quota refusals) from a scan that trails the entries
+  by up to three cycles. When the entry it found has just become ready or left and no later insert is lower,
+  a window-full start above the later inserts is a reorder drop and a REFUSED event has no effect, where the
+  rule without that delay would declare a loss. The specification states this as a limit. No test shows it.
+- `atk_sequencer.v` (830 lines of logic, most of them the wiring of its units) and `atk_seq_index.v`
+  (692) are over the house limit of about 600 lines.
 - The sequencer proof (`make formal-sequencer`) fails, because no run has reached its depth. On the
   sequencer of 2534cec its `bmc` task (depth 20) passed steps 0 to 12 and `past` steps 0 to 15 before we
   stopped them, `reset1` (depth 8) passes, and `cover` passes on a68148d with every cover by step 19. On
@@ -157,11 +138,6 @@ by reading the design.
   step since), and `joins` (depth 14) passed steps 0 to 10 in its hour.
   It is bounded only, and the runs of session 2 and after a takeback lie beyond its depth. Figures
   and the faults it found are in the Verification document (Sequencer proof).
-- `atk_sequencer.v` keeps the configuration, the registers that the bound checker reads and the wiring of
-  its units (617 lines of logic). The decision with the feed and line state it reads is in `atk_seq_feed.v`,
-  the held index with its insert stages in `atk_seq_held.v`, the held-packet part of the decision in
-  `atk_seq_decide_held.v` and the release step in `atk_seq_release.v`. `atk_seq_decide.v` (about 700 lines
-  of logic) and `atk_sequencer.v` are still over the house limit of about 600.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
@@ -189,50 +165,49 @@ by reading the design.
 - Output quota drops keep the admission quota from ever being reached only while the admission quota is at
   least the output quota plus (2 x NUM_PORTS + 2) times the largest packet in cells.
 - Timing at 2.60 ns (slow corner only, no hold, no layout) is missed. Every unit but the sequencer meets under
-  the layout estimate. The sequencer misses by 132.5 ps under the estimate and 477.9 ps with an ideal clock
-  (`make synth-unit-atk_sequencer`, at the higher synthesis effort that `tools/synth.mk` sets for it), from
-  the third line's event register (`u_measure.in3_data_reg`) through the decision, the hold request and the
-  window's admission into a covered count in `atk_seq_feed.v`. Two attempts were made on this clock. The second moved
-  the held insert a cycle after the decision into a registered stage and met by 0.2 ps (at the higher
-  effort, -261.1 ps at the default), and the decision and release fixes merged after it added the key
-  compares of the release step's admission and the coverage answer kept from a packet's start to that
-  path. The whole large build misses by 900.2 ps under the estimate and 1,660.1 ps with an ideal clock in
-  its fourth run (`make synth`, default effort, 42 minutes, on the sequencer of the registered insert stage
-  before its decision moved into `atk_seq_feed.v`), on the same decision in a sequencer. With one path that
-  far out, synthesis stops working on the others, so that run says nothing about them. The third run,
-  without the held index, missed by 104.5 ps on a join bank's aging test. In the units alone the buffer's
-  allocator (-197 ps) and fetch path (-246 ps) stay below -100 ps between registers, with their reasons in
-  `doc/synthesis.rst`. The held index and its stages make the large build 7.06 million cells, 1.08 million
-  registers and 1,731,897 um2, 39 % more area than the third run, and the run needed about 17.7 GB of
-  memory. The index's largest flop array is 2,560 bits (`doc/synthesis.rst`, "Held index").
-- Planted faults (`make mutants`, table `dv/mutants/mutants.tsv`): of the 29 rows, 25 are killed and 4
-  survive: M12 and M14 (buffer: reset values that are overwritten before use; M12 passed a bounded equivalence
-  run of 13 cycles, M14 has only a written argument), M31 (buffer: the reset value of the bank time slot, not
-  yet analysed) and M26 (ingress header: a reset value that cannot reach a port, with a bounded equivalence run
-  of 24 cycles in `dv/ingress/formal/`). None is waived and none has an unbounded proof, so the rows of the
-  buffer and ingress units are not in `make mutants-ci`.
+  the layout estimate (`make synth-units`). In the units alone the buffer's allocator (-197 ps) and fetch path
+  (-246 ps) stay below -100 ps between registers, with their reasons in `doc/synthesis.rst`. The rebuilt
+  sequencer misses by far, and two attempts have been made on it (`make synth-unit-atk_sequencer`, default
+  effort, on a heavily loaded machine). The first cut measured -7,059.9 ps and 58,332 um2 when rerun today.
+  The second attempt made R exact from the messages, moved the copy and received searches a cycle ahead,
+  set the ready flags from the next run end and picked the lowest held entry by parallel compares over
+  registered keys. Its best state measured -2,662.1 ps and 66,727 um2, and the last state measured -2,974.6 ps
+  and 65,415 um2, with the worst path from the start decision through a loss and the next R + 1 to the ready
+  flags (`u_index.used_reg` to `u_index.ready_reg`, 156 cells). The area is more than three times the first
+  held-index build's 20,307 um2. The free-entry pick and index full a cycle earlier, a registered loss and a
+  window count kept in a register were planned and not built. The changes of the other sequencer units
+  merged after that run were not synthesized together with it.
+- The whole large build was last synthesized with the previous sequencer (`make synth`, 900.2 ps short on that
+  sequencer's decision, 1,731,897 um2, about 17.7 GB of memory) and has not been run with the rebuilt one.
+- Planted faults (`make mutants`, table `dv/mutants/mutants.tsv`): of the 29 rows, M37 (sequencer) is waived as
+  equivalent, because its elaborated netlist is the same as the product's (`dv/mutants/same_netlist.py`), and
+  4 survive: M12 and M14 (buffer: reset values that are overwritten before use; M12 passed a bounded
+  equivalence run of 13 cycles, M14 has only a written argument), M31 (buffer: the reset value of the bank
+  time slot, not yet analysed) and M26 (ingress header: a reset value that cannot reach a port, with a
+  bounded equivalence run of 24 cycles in `dv/ingress/formal/`). None of these four has an unbounded proof,
+  so the rows of the buffer and ingress units are not in `make mutants-ci`.
 - Proofs and coverage are not in CI. Run by hand: the crossbar proof (bounded, depth 11), the bank proof
   against a one-operation model (bounded, depth 22 and once 25; eight buckets of two ways, three keys, window
   1; it leaves out the sweeper, the stash, relocation and eviction), the buffer's ownership proof (depth 36,
   with no packet abandoned, so the discard lists are not covered),
   and the sequencer proof at 8-bit numbers (`make formal-sequencer`, bounded as the item above says).
   The buffer's no-leak task was stopped at step 43 without a result. Line and branch coverage is not collected.
-- The Murphi models (`make model`, 2 min 39 s on a shared machine) check the redesigned sequencer's rules at
-  small size: the feed-protocol model with numbers 1 to 3, windows of 0, 1 and 2, an index of four entries, a
-  session change and a takeback, and the coverage-list model with numbers 1 to 4, two intervals and three
-  lines' cursors. They leave out packet times and ages, windows above 2, reordering inside one line, feed
-  disable, skew, counters and the queues' back-pressure. Two rules of the feed-protocol model differ from the
-  specification and wait for its decision: window slots are counted in waiting first numbers, and a packet
-  cut at the drain end sends its count-0 outcome at its END. The bank pipeline model finishes only at three
-  keys and a single time value, so it leaves out the window, the earlier-copy shift, eviction, the stash and
-  relocation.
+- The Murphi models (`make model`) check the sequencer's rules at small size: the feed-protocol model with
+  numbers 1 to 3, windows of 0, 1 and 2, an index of four entries, a session change and a takeback, and the
+  coverage-list model with numbers 1 to 4, two intervals and three lines' cursors. They leave out packet times
+  and ages, windows above 2, reordering inside one line, feed disable, skew, counters and the queues'
+  back-pressure. `make model` took 2 min 39 s on a shared machine and 9 min 42 s at a load of about 45,
+  against a limit of five minutes, and has not been timed on a quiet machine. The bank pipeline model
+  finishes only at three keys and a single time value, so it leaves out the window, the earlier-copy shift,
+  eviction, the stash and relocation.
 - `tb_bank` takes the timing of sweeps and the choice of the stash entry and way to relocate from the design;
   only the outcomes are checked against its model. The model of `tb_join` tracks keys but not where they sit,
   so it never covers eviction or aging.
-- The random reorder scenarios keep only draws whose results do not move with small timing shifts, so they
-  avoid same-cycle races. Ports are granted admission
-  one a cycle, so packets of several ports never start in one cycle at the top level, and `ro_t5_same_cycle`
-  meets only their first messages in one cycle.
+- Ports are granted admission one a cycle, so packets of several ports never start in one cycle at the top
+  level. Three starts in one cycle and two losses in one cycle are tested at the unit only, and
+  `ro_three_starts` meets only the three lines' first messages in one cycle. The random reorder scenarios keep
+  their seeds but draw one more value a packet than before the rebuild, so their traffic is not the traffic
+  they ran on the previous sequencer.
 - The ring comparison leaves some records open. The model orders records only to within 4 cycles, and places a
   record's arrival at the ring only to within 64 cycles of the write that moved a consumer or restarted a
   ring, so records near the last free slot, the producer of a stop, a consumer move or a restart, or at a time
@@ -244,9 +219,10 @@ by reading the design.
 - The specification does not say what the port field of a join record holds, nor the bits outside the fields
   of any record but the refusal record. The comparison leaves them out. They were zero in every record of the
   top-level scenarios.
-- The top-level reference model orders events by the estimated beat cycle, so it is exact only when copies of
-  one key or one sequence number are a few cycles apart. For feeds with holes declared at once it measures
-  the silence of the previous session between packet times, where the specification measures it on `now`.
+- The top-level model takes the cycles of the PKT, MSG, END and REFUSED events from the ports' event buses and
+  decides every sequencer outcome from them, because a port's event latency depends on the admissions of the
+  other ports and the specification bounds it only. The top level therefore checks each event's contents and
+  order but not its cycle, and the sequencer's same-cycle rules are checked exactly only at the unit.
 - After `axi_rst` alone the testbench cannot offer a write response in the first cycle, because its memory
   model is reset with it and has nothing left to answer.
 - The live path from a message's last beat to the join operation leaving its port takes 9 cycles, one more than
