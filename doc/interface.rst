@@ -346,7 +346,9 @@ Reset and initialization
 which is a plain reset of the whole block, or each alone. While ``rst`` is high, no port accepts or offers a
 transfer: ``s_axis_tready``, ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low,
 ``m_axis_tvalid``, ``s_axil_bvalid`` and ``s_axil_rvalid`` are low, and the DMA starts no burst. These outputs
-are gated with ``rst`` itself, so they are low from the first cycle of a reset.
+are gated with ``rst`` itself, so they are low from the first cycle of a reset. A reset of one cycle is
+enough, and nothing that a port, the sequencer or the rings send afterwards comes from an event taken before
+it.
 
 After ``rst`` falls, the CSR answers from the first cycle. The join banks clear their rows (one a cycle, ``2 *
 NUM_BUCKETS`` cycles), the buffer fills its free list (``NUM_CELLS`` cycles) and the statistics unit clears its
@@ -1701,6 +1703,8 @@ E skips numbers declared lost: whenever E reaches the first number of a lost
 record, it moves to one past its last number, and the next outcome with a count
 above 0 has ``ATK_PO_GAP`` set. A lost record leaves when it is declared and its
 numbers are settled from that cycle, while E skips them only when it gets there.
+A run that starts above the end of the previous run of its session therefore
+always has ``ATK_PO_GAP`` set.
 At most four lost ranges wait above E, and a timeout or flush step that would
 add a fifth waits. So the gap marker sits on the first packet
 streamed after the missing numbers, whenever their record was sent. A truncated
@@ -1793,7 +1797,7 @@ time.
 
 Every loss (timeout, window, quota or flush) takes R + 1 after the messages of
 its own cycle and ends below the lowest settled number above R + 1, so a loss
-never declares a settled number.
+never declares a settled number. A loss whose range is empty sends no record.
 
 Timeouts run on ``now`` in every cycle, whether or not any line is active. The
 age is ``(now_tq - reveal) mod 2^40`` read as signed, and a negative age counts
@@ -1935,7 +1939,8 @@ a cycle:
   and then one lost record with reason ``ATK_LR_SESSION``, cut at the mark and
   at the end of a reported gap as for every declaration.
 
-A flush step that needs a record waits while the record queue is full. When no
+An END in the drain-end cycle is taken before the cut, so that packet has
+ended and is not cut. A flush step that needs a record waits while the record queue is full. When no
 old entry is left and the mark is clear, the flush ends. Numbers above every
 entry are known only through the mark, so the flush needs no other hole. The old
 session becomes the previous one with its final E (and key base) saved, its
@@ -2062,7 +2067,8 @@ Every admitted packet (PKT without the heartbeat flag) gets exactly one outcome.
 A released packet's outcome is sent at its release. An outcome of count 0 is
 sent at the packet's END (no message received, duplicate packet, stale, session
 fault, reorder drop, abandoned, cut by a flush), at the pass of an ended entry,
-or at a disable for an ended entry. It is never sent before the packet's END.
+or at a disable for an ended entry. It is never sent before the packet's END,
+and a release is never sent before the verdicts of the packet's messages.
 Outcomes with a count above 0 leave in stream order, which is number order, so
 the buffer's delivery list follows the numbers. Outcomes of count 0 leave in the
 order they are made. A model should compare the outcomes with a count above 0 as
