@@ -186,23 +186,14 @@ threads of a shared machine.
      - 858.3
      - 1.6
    * - ``atk_sequencer``
-     - 159,368
-     - 19,754
-     - 2
-     - 21,909
-     - -132.5
-     - -477.9
-     - -477.9
-     - 798.3
-   * - ``atk_seq_index``
-     - 114,226
-     - 8,143
+     - 500,440
+     - 44,135
      - 0
-     - 13,493
-     - 16.0
-     - -280.2
-     - 18.5
-     - 64.7
+     - 65,415
+     - -2,974.6
+     - -3,926.7
+     - -3,926.7
+     - 576.1
    * - ``atk_join_xbar``
      - 129,017
      - 18,632
@@ -278,7 +269,7 @@ threads of a shared machine.
 
 The rows of ``atk_join_xbar`` and ``atk_join_bank`` come from a later run,
 ``make synth-units SYNTH_UNITS="atk_join_xbar atk_join_bank"``, after the changes described under "Crossbar
-and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). The ``atk_seq_index`` row comes from ``make synth-unit-atk_seq_index`` with the insert stage a cycle after the decision (see "Held index" below, on four threads), and the ``atk_sequencer`` row from ``make synth-unit-atk_sequencer`` after the decision and release fixes that followed the insert stage, at the higher effort that ``tools/synth.mk`` sets for this unit (see "Insert stage a cycle after the decision"), on four threads of a loaded machine. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
+and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). The ``atk_sequencer`` row is the rebuilt sequencer (see "Rebuilt sequencer" below), from ``make synth-unit-atk_sequencer`` at the default effort on four threads of a heavily loaded machine. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
 machine under heavy load.
 
 The ``atk_pkt_buffer`` row was measured again after the change of its pop path, with
@@ -473,6 +464,76 @@ timed.
     The worst path between registers is now the 32-bit high limb of a sum into the write data of a summary
     macro (``g_lane[0].lane.w_hi_in_reg`` to ``summary_ram`` ``wdata_in``), -80.3 ps with an ideal clock. The
     macro's input pin is timed from its Liberty file, and the unit has 31.9 ps under the estimate.
+
+Rebuilt sequencer
+~~~~~~~~~~~~~~~~~
+
+The sequencer was rebuilt on first-arrival verdicts, a coverage list with line cursors and a packet index
+that stores and forwards every packet. Its units are ``atk_seq_lines``, ``atk_seq_session``,
+``atk_seq_coverage``, ``atk_seq_verdicts``, ``atk_seq_index`` (with ``atk_seq_scan`` and
+``atk_seq_free_pick``), ``atk_seq_run``, ``atk_seq_release``, ``atk_seq_holes``, ``atk_seq_records``,
+``atk_seq_skew`` and ``atk_seq_outcomes``. No unit sets its own effort any more, so every run below is at the
+default effort. All runs are ``make synth-unit-atk_sequencer`` on four threads of a machine at a load of 40 to
+60, so their run times are long.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - area (um2)
+     - slack, layout estimate (ps)
+     - worst path
+   * - first cut of the rebuild, rerun
+     - 58,332
+     - -7,059.9
+     - E in the release step through R's step and the start decision to a verdict cursor
+       (``u_release.key_reg`` to ``u_verdicts.nxt_hi_reg``, 279 cells)
+   * - R kept exact from the messages (``atk_seq_run``)
+     - 67,920
+     - -5,461.8
+     - ``u_run.run_reg`` to ``u_verdicts.nxt_hi_reg``, 229 cells
+   * - copy and received searches a cycle ahead
+     - 68,514
+     - -4,994.7
+     - ``u_index.recent_id_reg`` to ``u_verdicts.nxt_hi_reg``, 222 cells
+   * - lowest held entry by parallel compares over registered keys
+     - 66,727
+     - -2,662.1
+     - ``u_run.msg_key_reg`` to ``u_index.ready_reg``, 132 cells
+   * - run lookup of a message a cycle ahead (table row)
+     - 65,415
+     - -2,974.6
+     - ``u_index.used_reg`` to ``u_index.ready_reg``, 156 cells, through the start decision, its loss and
+       the next R + 1 into the ready flags
+
+This was the second attempt at 2.60 ns for the sequencer, and it misses. The area is more than three times
+the 20,307 um2 of the first held-index build, and a sequencer is about half a million cells, so the large
+build with 32 of them was not synthesized. The changes to the list, the verdicts, the holes and the records
+merged after the last run were measured in their own units only (``make synth-unit-<unit>``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - before (um2, ps)
+     - after (um2, ps)
+   * - ``atk_seq_coverage``
+     - 19,788, -449
+     - 18,482, -285
+   * - ``atk_seq_verdicts``
+     - 1,103, -1,546
+     - 998, -533
+   * - ``atk_seq_holes``
+     - 1,415, -1,620 between registers
+     - 1,143, -877 between registers
+
+Planned and not built: the free-entry pick and the index-full test a cycle before the decision, the loss
+registered with a bypass of its end, and the window count kept in a register.
+
+The sections "Held index" and "Insert stage a cycle after the decision" below, and the sequencer paths
+named under "Large build" and "Division in the sequencer", describe the previous sequencer. Its units
+(``atk_seq_feed``, ``atk_seq_decide``, ``atk_seq_held``, ``atk_seq_insert``, ``atk_seq_measure`` and
+others) were removed in the rebuild, and the figures are kept as the record of those runs.
 
 Held index
 ~~~~~~~~~~
