@@ -1,10 +1,9 @@
-"""Window of two: copies dropped from a message inside the packet, each with its reorder-drop record."""
+"""Window of two: starts that meet a full window, each reorder drop with its record."""
 
 from reorder_feed import copy, packet, scenario
 
-# First a live copy in 11-byte messages runs past the head still arriving at E while the window is
-# full, so it is dropped from 151. Then a packet whose first number a held packet carries finds the
-# window full and is dropped above the covered number.
+# First a copy in 11-byte messages runs past the head still arriving at E while the window is full.
+# Then packets whose first numbers lie inside held packets start against a full window.
 SHORT = 9
 LONG = 40
 

@@ -1,4 +1,4 @@
-"""An owner delivering through two held packets in one run, the second passed and then released from inside."""
+"""Long B packets across two held packets each, so every number is received once, joined once and streamed once."""
 
 from reorder_feed import copy, packet, scenario
 

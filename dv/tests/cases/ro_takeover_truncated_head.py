@@ -1,9 +1,9 @@
-"""A held head still arriving at E truncates, and a live copy that has passed its cut takes over."""
+"""A held packet at E truncates while B's copy in short messages runs past its cut, so B receives the numbers after the cut."""
 
 from reorder_feed import copy, packet, scenario
 
 # Recovery fills 100-109 while A's 110-200 is held, so the head carries E. B's copy, in 11-byte messages,
-# then runs ahead of A with DUP verdicts. Message 142 of B is long, so A's END after 129 falls between
+# then runs ahead of A, with DUP verdicts for the numbers A received. Message 142 of B is long, so A's END after 129 falls between
 # B's messages 141 and 142.
 SHORT = 9
 LONG = 40

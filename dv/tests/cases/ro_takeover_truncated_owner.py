@@ -1,9 +1,9 @@
-"""A live copy in shorter messages runs ahead of a truncated owner and takes over at its END."""
+"""A truncated A packet with B's copy in shorter messages ahead of it: B's rest is received at arrival and streamed after A's part."""
 
 from reorder_feed import copy, packet, scenario
 
-# B carries the keys of A's messages in 11 bytes instead of 42, so it passes the owner in numbers while
-# its messages are still DUP. Message 191 is long, so A's END falls between B's messages 190 and 191
+# B carries the keys of A's messages in 11 bytes instead of 42, so it passes A in numbers while A's
+# messages still come first. Message 191 is long, so A's END falls between B's messages 190 and 191
 # with about 30 ns either side.
 SHORT = 9
 LONG = 40

@@ -1,10 +1,10 @@
-"""Both timeouts zero: B's single packet overtakes A at the boundary between A's two packets."""
+"""Both timeouts zero: B's single packet overtakes A at the boundary between A's two packets and receives the numbers it reaches first."""
 
 from reorder_feed import copy, packet, scenario
 
 # A's second packet starts about 33 ns after its first one ends, and B's copy of both, 0 to 22 ns
-# behind A, reaches the first number of A's second packet first. Each round hands the ownership from A
-# to B inside B's packet.
+# behind A, reaches the first number of A's second packet first. In each round B receives the numbers
+# from there on.
 LAGS_NS = (0.0, 3.0, 7.0, 11.0, 15.0, 19.0, 22.0)
 
 
