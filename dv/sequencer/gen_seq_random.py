@@ -96,16 +96,19 @@ case("nowindow_timeouts", 0, 400, 400, False, (1,))
 # tq cycle) plus the line. The verdicts (D, H, U for
 # DUP, X for DROP) and outcomes (first, count, held) of the packets in text order, the records as a set
 # (ring, kind, first, last or count, reason, line) and the counters given are worked by hand from the
-# specification, and the model must agree with them before its results are written.
+# specification, and the model must agree with them before its results are written. at_end lists the packets
+# (by text position) whose outcome must leave in the cycle of their END. The testbench accepts an outcome of a
+# cut packet at any time, so only the model is checked there.
 DIRECTED = {}
 DIRECTED_START = 10
 
 
 def directed(name, window, text, verdicts, outcomes, records, counts, reorder_ns=1000, recover_ns=500,
-             silence_ns=SILENCE_NS, drain_ns=0, skews=None):
+             silence_ns=SILENCE_NS, drain_ns=0, skews=None, at_end=()):
     DIRECTED[name] = dict(name=name, window=window, reorder_ns=reorder_ns, recover_ns=recover_ns, exact=True,
                           directed=True, seed=0, text=text, verdicts=verdicts, outcomes=outcomes,
-                          records=records, counts=counts, silence_ns=silence_ns, drain_ns=drain_ns, skews=skews)
+                          records=records, counts=counts, silence_ns=silence_ns, drain_ns=drain_ns, skews=skews,
+                          at_end=at_end)
 
 
 def gap(first, last, line):
@@ -490,6 +493,91 @@ def skew_samples(lead, packets):
 for lead in (1, 4, 8, 20):
     directed(f"s5_skew_lead{lead}", 0, skew_text(lead, 24), ["D", "U"] * 24, [(0, 1, 0), (0, 0, 0)] * 24, [],
              dict(SKEW=24, DELIVERED=24, DUPLICATE=24), skews=skew_samples(lead, 24))
+
+
+# MODEL COUNTEREXAMPLES
+# The cases of the counterexample table, by its names. The table's cycles are c1 on; the ends and the later
+# messages that complete each packet are added here.
+directed("seq_window_copy_counts", 1, """
+    p B 1 1 1 6
+    p A 2 1 2 5
+    p R 2 1 2 3
+    acct 1 1 2
+""", ["D", "U", "H"], [(0, 1, 0), (0, 0, 1), (0, 1, 1)], [],
+    dict(DELIVERED=2, DUPLICATE=1, HELD=2, REORDER=0, GAPS=0, LOST=0))
+
+directed("seq_window0_contiguous_start", 0, """
+    p B 1 2 1 2,3
+    p A 3 1 3 4
+    acct 1 1 3
+""", ["DD", "D"], [(0, 2, 0), (0, 1, 0)], [], dict(DELIVERED=3, HELD=0, REORDER=0, GAPS=0, LOST=0))
+
+
+# The table's model has a four-entry index. With 80 entries A's slow head holds B's 1 to 78 and R's copy of
+# 2, and B's 79 at R + 1 finds the index full. A's message and R's come after that start.
+def slow_head_text(packets):
+    lines = [f"p A 1 1 1 {3 * packets + 7}"]
+    for number in range(1, packets + 2):
+        lines.append(f"p B {number} 1 {3 * number - 2} {3 * number - 1}")
+    lines.append(f"p R 2 1 4 {3 * packets + 4}")
+    return "\n".join(lines + [f"acct 1 1 {packets}"])
+
+
+SLOW_HEAD_PACKETS = seq.INDEX_SIZE - 2
+directed("seq_slow_head_stack", 1, slow_head_text(SLOW_HEAD_PACKETS),
+         ["U"] + ["D"] * SLOW_HEAD_PACKETS + ["X", "U"],
+         [(0, 0, 0)] + [(0, 1, 0)] * SLOW_HEAD_PACKETS + [(0, 0, 0), (0, 0, 0)],
+         [reorder(SLOW_HEAD_PACKETS + 1, 1, "B")],
+         dict(DELIVERED=SLOW_HEAD_PACKETS, DUPLICATE=2, REORDER=1, HELD=0, SKEW=1))
+
+directed("seq_first_session_line_order", 2, """
+    p A 2 2 1 2,3
+    p B 1 1 1 2
+    acct 1 2 3
+""", ["DD", "U"], [(0, 2, 0), (0, 0, 0)], [], dict(DELIVERED=2, DUPLICATE=1, SESSIONS=1, SKEW=1))
+
+# A's 3 starts in c5, not c4, to keep A's starts three cycles apart.
+directed("seq_window_copy_keeps_slot", 1, """
+    p B 1 1 1 8
+    p A 2 1 2 - end=3
+    p R 2 1 2 6
+    p A 3 1 5 6
+    acct 1 1 2
+""", ["D", "", "H", "X"], [(0, 1, 0), (0, 0, 1), (0, 1, 1), (0, 0, 0)], [reorder(3, 1, "A")],
+    dict(DELIVERED=2, HELD=2, REORDER=1, GAPS=0, LOST=0))
+
+# The drain ends in c2. A's END comes late, after B's release.
+directed("seq_cut_outcome_at_end", 1, """
+    p A 1 1 1 3 end=12 s=2
+    p B 1 1 1 2 s=1
+    acct 1 1 1
+""", ["X", "D"], [(0, 0, 0), (0, 1, 0)], [], dict(SESSIONS=2, STALE=0, DELIVERED=1), at_end=[0])
+
+# A heartbeat in c1 opens the session at 1, so the table's cycles move on by two.
+directed("cov_insert_below_cursors", 2, """
+    h A 1 1
+    p B 3 1 3 11
+    p R 4 1 3 12
+    p A 1 2 4 7,8
+    acct 1 1 4
+""", ["H", "H", "DD"], [(0, 1, 1), (0, 1, 1), (0, 2, 0)], [], dict(DELIVERED=4, HELD=2, DUPLICATE=0))
+
+directed("cov_same_cycle_number", 2, """
+    p A 1 1 0 1
+    p B 1 2 0 2,5
+    p R 2 1 3 5
+    acct 1 1 2
+""", ["D", "UD", "U"], [(0, 1, 0), (1, 1, 0), (0, 0, 0)], [], dict(DELIVERED=2, DUPLICATE=2, SKEW=1))
+
+# Both timeouts are zero, so the hole below R's 4 is declared as soon as it is open. It opens only when A's
+# and B's copies of 1 have ended, and what is lost is 2-3.
+directed("cov_loss_same_cycle", 2, """
+    p A 1 1 1 3
+    p R 4 1 1 2
+    p B 1 1 2 4
+    acct 1 1 4
+""", ["D", "H", "U"], [(0, 1, 0), (0, 1, 1), (0, 0, 0)], [gap(2, 3, "R"), lost(2, 3, IMMEDIATE, "R")],
+    dict(DELIVERED=2, DUPLICATE=1, HELD=1, GAPS=1, LOST=1, SKEW=1), reorder_ns=0, recover_ns=0)
 
 
 # TRAFFIC
@@ -895,6 +983,12 @@ def check_directed(spec, traffic, result):
         got_outcome = None if out is None else (out["first"], out["count"], int(out["held"]))
         if got != want or got_outcome != outcome:
             wrong.append(f"packet {packet.pid}: verdicts {got} outcome {got_outcome}, worked {want} {outcome}")
+    sent = {packet.tag.pid: cycle for cycle, packet, _ in result.model.outcomes}
+    for position in spec["at_end"]:
+        packet = packets[position]
+        if sent.get(packet.pid) != packet.events[-1][0]:
+            wrong.append(f"packet {packet.pid}: outcome in cycle {sent.get(packet.pid)}, worked at its END in cycle "
+                         f"{packet.events[-1][0]}")
     got_records = sorted((ring, fields["kind"], fields["seq_first"], fields["seq_last"], fields["reason"],
                           fields["line"]) for _, ring, fields in result.model.records)
     if got_records != sorted(spec["records"]):
@@ -968,6 +1062,9 @@ def main():
     parser.add_argument("--only", nargs="*", help="case names to write (all when left out)")
     parser.add_argument("--skip", nargs="*", default=[], help="case names to leave out")
     parser.add_argument("--list", action="store_true", help="print the case names and stop")
+    parser.add_argument("--keep-going", action="store_true",
+                        help="leave out a case whose model results differ from the worked ones, write the others, "
+                             "and fail at the end")
     args = parser.parse_args()
     specs = CASES + list(DIRECTED.values())
     if args.list:
@@ -978,17 +1075,25 @@ def main():
     if unknown:
         sys.exit(f"unknown cases {unknown}")
     os.makedirs(args.out, exist_ok=True)
-    names = []
+    names, failed = [], []
     for spec in specs:
         if args.only and spec["name"] not in args.only:
             continue
         if spec["name"] in args.skip:
             continue
-        names.append(write_case(spec, args.out))
+        try:
+            names.append(write_case(spec, args.out))
+        except SystemExit as stop:
+            if not args.keep_going:
+                raise
+            print(stop.code, file=sys.stderr)
+            failed.append(spec["name"])
     with open(os.path.join(args.out, "cases.lst"), "w") as handle:
         for name in names:
             handle.write(os.path.join(args.out, name + ".txt") + "\n")
     print(f"{len(names)} cases in {args.out}")
+    if failed:
+        sys.exit(f"not written: {' '.join(failed)}")
 
 
 if __name__ == "__main__":
