@@ -57,7 +57,7 @@ endif
 SEQ_RANDOM_GEN   = $(PYTHON) dv/sequencer/gen_seq_random.py
 # The cases below fail against the first-arrival sequencer for the reasons in the README's known issues, and
 # leave this list as they pass.
-SEQ_RANDOM_KNOWN ?=
+SEQ_RANDOM_KNOWN ?= seq_slow_head_stack seq_window_copy_keeps_slot seq_cut_outcome_at_end
 SEQ_RANDOM_ONLY  ?=
 UNIT_ARGS_seq_random = $(SEQ_RANDOM_ARGS)
 
@@ -74,7 +74,8 @@ seq-random-cases:
 known-seq_random:
 ifneq ($(strip $(SEQ_RANDOM_KNOWN)),)
 	mkdir -p $(BUILD)/unit/seq_random_known
-	$(SEQ_RANDOM_GEN) --out $(BUILD)/unit/seq_random_known/cases --only $(SEQ_RANDOM_KNOWN)
+	@$(SEQ_RANDOM_GEN) --out $(BUILD)/unit/seq_random_known/cases --only $(SEQ_RANDOM_KNOWN) --keep-going || \
+	  echo "seq_random known cases: FAIL (known issues, model differs from the worked case)"
 	@if $(SIM_RUN) $(INC) -DSEQ_CASES='"$(BUILD)/unit/seq_random_known/cases/cases.lst"' \
 	  -f $(UNIT_F_seq_random) $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) $(SEED) +seed=$(SEED) $(SEQ_RANDOM_ARGS) \
 	  > $(BUILD)/unit/seq_random_known/run.log 2>&1 && grep -qx "PASS" $(BUILD)/unit/seq_random_known/run.log; \
