@@ -549,11 +549,13 @@ What the models leave out
 Counterexamples
 ~~~~~~~~~~~~~~~
 
-Each case gives the events by cycle and line (c1 is the first cycle, a number in parentheses is a packet's
-range) and the outcome that the unit test should expect. The first two were found in the feed-protocol model
-against the architecture's rules, before the specification was written, and the specification's rules avoid
-them. The next four come from the specification's rules: a limit, a consequence worth a test, and two faults
-with the fix that the model uses. The last three come from the coverage model.
+Each case is a directed case of the sequencer's random-case generator under its name. It runs in ``make
+test-seq_random``, or in ``make test-known-fail`` while it is listed as a known failure. The table gives the
+events by cycle and line (c1 is the first cycle, a number in parentheses is a packet's range) and the outcome
+that the case expects. The first two were found in the feed-protocol model against the architecture's rules,
+before the specification was written, and the specification's rules avoid them. The next four come from the
+specification's rules: a limit, a consequence worth a test, and two faults with the fix that the model uses.
+The last three come from the coverage model.
 
 .. list-table::
    :header-rows: 1
