@@ -952,20 +952,20 @@ error. The warnings are of two kinds.
      - ``shadow`` at ``index_reg`` (10 bits, 589 counters)
      - Harmless. The value is used only under ``hit_reg``, which is set only for an index in range.
    * - ``atk_sequencer``
-     - ``atk_sequencer.v:578`` to ``583``, ``atk_seq_verdicts.v:68``, ``82``, ``atk_seq_decide.v:382``, ``383``,
-       ``558``, ``atk_seq_release.v:104``, ``105``, ``atk_seq_outcome.v:82``, ``186``
-     - arrays of three lines (or 3 x 3, 3 x 4) at a two-bit line number
-     - Harmless. ``owner_line``, ``win_line``, ``hb_win_line``, ``head_line`` and the line numbers derived from
-       them are only ever given the values 0 to 2.
+     - ``atk_seq_session.v:394`` to ``396``
+     - ``key_from``, ``far_from`` and ``fault_from`` (nine entries) at line x 3 + source
+     - Harmless. The source is 0 to 2, so the index is at most 8.
    * - ``atk_sequencer``
-     - ``atk_seq_decide.v:290`` to ``297``
-     - ``pm2_rel`` inside ``rebase``
-     - Harmless. The calling block (``decide``) also reads ``pm2_rel`` directly, so it wakes on every change.
+     - ``atk_seq_coverage.v:113`` to ``117``, ``196``
+     - the slot table (96 slots) at a seven-bit slot number
+     - Harmless. Slot numbers come only from the free pick and the links, which hold slots below 96.
    * - ``atk_sequencer``
-     - ``atk_seq_release.v:79``
-     - ``head_ahead`` inside ``above_head``
-     - Not judged harmless. The calling block (``admission``) reads ``head_ahead`` only through the function,
-       so an event-driven simulator does not wake it when the head distance alone changes.
+     - ``atk_seq_index.v:173`` to ``184``
+     - the entry table (80 entries) at a seven-bit entry number
+     - Harmless. Entry numbers come only from the free pick and the scan, which give entries below 80.
+
+These sequencer rows come from ``make synth-lint-atk_sequencer`` on the rebuilt sequencer (20 warnings, all
+of the first kind).
 
 Limits of these results
 -----------------------
