@@ -245,11 +245,12 @@ targets, top-level scenarios (``dv/tests/cases/``) and unit cases by name: the d
        three compare ports a feed need over 10K comparators of 32 bits.
      - medium
      - The rebuilt sequencer has no compare of a message against the index. Each line keeps a cursor, so a
-       verdict is two compares. The coverage list is searched only at packet starts, through one search port a
-       feed, and the 80 index entries are unsorted, with two registered scan-tree steps.
-     - ``make synth-unit-atk_sequencer``. The architecture (section "Timing of the start decision") gives
-       -5,046 ps of slack and 54,762 um2 for the sequencer alone at the default effort. It does not give the
-       register count or the largest flop array, and we did not run synthesis for this table.
+       verdict is two compares. The coverage list is searched only at packet starts, through a search port a
+       line, and the 80 index entries are unsorted, with two registered scan-tree steps.
+     - ``make synth-unit-atk_sequencer`` gave 44,135 registers and 65,415 um2 for the sequencer alone at the
+       default effort, and misses 2.60 ns by 2,974.6 ps (synthesis notes, "Rebuilt sequencer"). The largest
+       flop array was not read from that run. The fault is therefore not fixed in area: a feed still needs
+       more flops than the first held-index build.
    * - T7
      - A 1,000-byte message at 10GbE reaches the bank about 880 ns after its time, so a copy at a delay equal to
        the window finds its entry already aged.
@@ -347,7 +348,7 @@ rebuilt sequencer was still being fixed (Verification, section "Sequencer tests"
 top-level scenario named in rows R5 to R7, S2, S4, S5 and T1 to T7 of the first table and S1 to S5 of this
 one passed on the sequencer it ran on. ``ro_three_starts`` first failed only on its own stimulus check (no
 cycle with three first messages) and passed once its first message was made long. Every unit case named
-here passes in ``test-sequencer`` and ``test-seq_random``. T6 rests on synthesis, which we did not run.
+here passes in ``test-sequencer`` and ``test-seq_random``. T6 rests on the synthesis runs of the rebuilt sequencer.
 
 Reorder scenarios outside the review rows
 -----------------------------------------
