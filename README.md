@@ -52,8 +52,8 @@ What is built and runs in the tests today:
   time, flushes it and takes it back after a silence at its saved expected number. A/B skew samples come from a
   16-deep history of packet starts on A and B. A feed can be disabled and enabled while its lines carry
   traffic: the ports cut off the feed's packets that have not released a message, the buffer frees them
-  without streaming them, the sequencer passes the packets it holds, the feed's STATUS register shows
-  ABANDONING until they are gone, and an enable is refused until then.
+  without streaming them, the feed's STATUS register shows ABANDONING until they are gone, and an enable is
+  refused until then. The sequencer passes the packets it holds with an outcome of count 0.
 - Shared packet buffer: 256-byte cells over single-port banks with rotating cell starts, free list, per-feed
   admission quota, delivery lists, a discard list per lane for packets cut off by a feed disable, and one
   output lane per port with a per-feed skid, output enable and an output quota that drops the oldest
