@@ -355,7 +355,7 @@ E, the heartbeat mark and the end of the reported gap), the previous session wit
 four entries in start order. It follows the specification's rules for the run end R, early and duplicate
 packets, copies, window full, holes from R + 1, E skipping lost records, the head by start order, passes,
 truncated ENDs raising the mark, the drain with old-session packets cut at its end, the flush, stale packets
-and the takeback. Two rules differ from the specification and are proposed as fixes (cases
+and the takeback. Two of its rules were taken into the specification from the model (cases
 ``seq_window_copy_keeps_slot`` and ``seq_cut_outcome_at_end`` below): window slots are counted in the first
 numbers of waiting early entries, and a count-0 outcome of an entry freed or passed before its packet's END
 waits for that END.
