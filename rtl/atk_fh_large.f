@@ -35,6 +35,7 @@ rtl/atk_seq_free_pick.v
 rtl/atk_seq_coverage.v
 rtl/atk_seq_verdicts.v
 rtl/atk_seq_scan.v
+rtl/atk_seq_starts.v
 rtl/atk_seq_index.v
 rtl/atk_seq_run.v
 rtl/atk_seq_holes.v

@@ -36,25 +36,25 @@ module atk_seq_index #(
     input  wire [               2:0] msg_valid,
     input  wire [               2:0] msg_drop,
     input  wire [3*`ATK_CNT16_W-1:0] msg_index,
-    output reg  [               2:0] start_valid,
-    output reg  [               2:0] start_drop,
-    output reg  [               2:0] start_held,
-    output reg  [               2:0] reorder_drop,         // dropped for a full window or index
-    output reg  [               2:0] late_recovery,
-    output reg  [               2:0] start_settled,        // the first number was settled, for the skew
+    output wire [               2:0] start_valid,
+    output wire [               2:0] start_drop,
+    output wire [               2:0] start_held,
+    output wire [               2:0] reorder_drop,         // dropped for a full window or index
+    output wire [               2:0] late_recovery,
+    output wire [               2:0] start_settled,        // the first number was settled, for the skew
     // a loss that a start or a refusal needs at once
-    output reg                       loss_valid,
-    output reg  [              32:0] loss_from,            // R + 1 before the loss
-    output reg  [              32:0] loss_to,
-    output reg  [               2:0] loss_reason,
-    output reg  [               1:0] loss_line,
-    output reg  [     `ATK_TQ_W-1:0] loss_tq,
+    output wire                      loss_valid,
+    output wire [              32:0] loss_from,            // R + 1 before the loss
+    output wire [              32:0] loss_to,
+    output wire [               2:0] loss_reason,
+    output wire [               1:0] loss_line,
+    output wire [     `ATK_TQ_W-1:0] loss_tq,
     output reg                       loss_reveal_valid,    // a held insert the scan does not show yet
     output reg  [               1:0] loss_reveal_line,
     output reg  [     `ATK_TQ_W-1:0] loss_reveal_tq,
     output reg  [     `ATK_TQ_W-1:0] loss_reveal_arrival,
     input  wire                      loss_room,            // the records can take two holes
-    output reg  [              32:0] loss_run,             // R after the loss
+    output wire [              32:0] loss_run,             // R after the loss
     // run ends
     input  wire [              65:0] run_key,              // R + 1 of each context after the start stage's messages
     input  wire [              65:0] run_next_key,         // R + 1 of the next cycle
@@ -65,9 +65,9 @@ module atk_seq_index #(
     output wire [               2:0] insert_valid,
     output wire [     3*ENTRY_W-1:0] insert_id,
     output wire [               2:0] insert_ctx,
-    output reg  [               2:0] insert_covered,
-    output reg  [              98:0] insert_reach,
-    output reg  [               2:0] msg_settle,           // the message stage's message belongs to an entry
+    output wire [               2:0] insert_covered,
+    output wire [              98:0] insert_reach,
+    output wire [               2:0] msg_settle,           // the message stage's message belongs to an entry
     output reg  [               1:0] arriving,             // a ready entry is still arriving
     // packet ends, four cycles after the port
     input  wire [               2:0] close_valid,
@@ -336,231 +336,90 @@ module atk_seq_index #(
     end
   end
 
-  // SEARCH AHEAD
-  // The copy and received searches of a start run a cycle ahead on the
-  // table as it was then. The start cycle drops entries inserted since and
-  // adds the inserts and messages of that cycle.
-  reg [DEPTH-1:0] copy_hit_reg[0:LINES-1];
-  reg [DEPTH-1:0] range_hit_reg[0:LINES-1];
-  reg [DEPTH-1:0] inserted_reg;
-  reg [LINES-1:0] last_insert_reg;
-  reg [LINES-1:0] last_ctx_reg;
-  reg [K_W-1:0] last_key_reg[0:LINES-1];
-  reg [LINES-1:0] last_settle_reg;
-  reg [LINES-1:0] last_msg_ctx_reg;
-  reg [K_W-1:0] last_msg_key_reg[0:LINES-1];
-  reg [ENTRY_W-1:0] last_msg_entry_reg[0:LINES-1];
-
-  always @(posedge clk) begin : search_ahead
-    integer line;
-    integer id;
-    reg ctx;
-    reg [K_W-1:0] key;
-    for (line = 0; line < LINES; line = line + 1) begin
-      ctx = ahead_ctx[line];
-      key = ahead_key[line*K_W+:K_W];
-      for (id = 0; id < DEPTH; id = id + 1) begin
-        copy_hit_reg[line][id] <= used_reg[id] && ctx_reg[id] == ctx && key_reg[id] == key;
-        range_hit_reg[line][id] <= used_reg[id] && ctx_reg[id] == ctx && !below_key(
-            key, key_reg[id]
-        ) && !below_key(
-            settled_reg[id], key
-        );
-      end
-    end
-  end
-
   // START DECISIONS
-  // Starts are taken in line order. A start at or below the expected number,
-  // or at most one past the run received from it, is not held. A held start
-  // whose first number equals a held entry's is a copy and takes no window
-  // slot while it arrives.
-  reg [LINES-1:0] insert;
-  reg [LINES-1:0] insert_held;
-  reg [LINES-1:0] insert_reached;
-  reg [LINES-1:0] insert_counted;
-  reg [LINES-1:0] duplicate;
-  reg [2:0] counted_new;
-  reg window_loss;
-  reg [K_W-1:0] window_loss_to;
-  reg [K_W-1:0] window_loss_run;  // R after the loss
-  reg [1:0] window_loss_line;
-  reg [TQ_W-1:0] window_loss_tq;
-  reg quota_loss;
-  reg [K_W-1:0] quota_loss_to;
-  reg [K_W-1:0] quota_loss_run;
-  reg [1:0] quota_loss_line;
-  reg [TQ_W-1:0] quota_loss_tq;
+  wire [LINES-1:0] insert;
+  wire [LINES-1:0] insert_held;
+  wire [LINES-1:0] insert_reached;
+  wire [LINES-1:0] insert_counted;
+  reg [DEPTH*K_W-1:0] entry_settled;
+  reg [LINES*ENTRY_W-1:0] line_entry;
+  reg [LINES*CNT_W-1:0] msg_counts;
 
-  always @(*) begin : starts
+  always @(*) begin : start_view
     integer line;
-    integer other;
     integer id;
-    reg ctx;
-    reg [K_W-1:0] key;
-    reg [K_W-1:0] expected;
-    reg [K_W-1:0] run_end;
-    reg [K_W-1:0] last;
-    reg [1:0] open_now;
-    reg below;
-    reg early;
-    reg copy;
-    reg received;
-    reg full;
-    reg [K_W-1:0] lowest;
-    reg lowest_valid;
-    reg lowest_ended;
-    reg lowest_unknown;
-    reg [K_W-1:0] found_reach;
-    reg [K_W-1:0] lowest_reach;
-    reg [K_W-1:0] lowest_next;
-    counted_new = 3'd0;
-    quota_loss = 1'b0;
-    quota_loss_to = {K_W{1'b0}};
-    quota_loss_run = {K_W{1'b0}};
-    quota_loss_line = 2'd0;
-    quota_loss_tq = {TQ_W{1'b0}};
-    window_loss = 1'b0;
-    window_loss_to = {K_W{1'b0}};
-    window_loss_run = {K_W{1'b0}};
-    window_loss_line = 2'd0;
-    window_loss_tq = {TQ_W{1'b0}};
-    open_now = ready_open;
+    for (id = 0; id < DEPTH; id = id + 1) entry_settled[id*K_W+:K_W] = settled_reg[id];
     for (line = 0; line < LINES; line = line + 1) begin
-      ctx = pkt_ctx[line];
-      key = pkt_key[line*K_W+:K_W];
-      expected = expected_key[ctx*K_W+:K_W];
-      run_end = run_key[ctx*K_W+:K_W] - 1'b1;
-      // a loss of an earlier line, which always ends above R + 1
-      if (window_loss && ctx == front_ctx) run_end = window_loss_run;
-      if (quota_loss && ctx == front_ctx) run_end = quota_loss_run;
-      last = key + {{(K_W - CNT_W) {1'b0}}, pkt_count[line*CNT_W+:CNT_W]} - 1'b1;
-      duplicate[line] = pkt_valid[line] && !pkt_drop[line] && (pkt_far[line] || !below_key(run_end, last));
-      late_recovery[line] = duplicate[line] && line[1:0] == `ATK_LINE_R;
-      below = pkt_far[line] || !below_key(expected, key);
-      early = !below && below_key(run_end + 1'b1, key);
-      copy = |(copy_hit_reg[line] & used_reg & ~inserted_reg);
-      received = 1'b0;
-      found_reach = {K_W{1'b0}};
-      for (id = 0; id < DEPTH; id = id + 1) begin
-        if (range_hit_reg[line][id] && used_reg[id] && !inserted_reg[id]) begin
-          received = 1'b1;
-          found_reach = found_reach | reach[id];
-        end
-      end
-      for (other = 0; other < LINES; other = other + 1) begin
-        if (last_insert_reg[other] && last_ctx_reg[other] == ctx && last_key_reg[other] == key) copy = 1'b1;
-        if (last_settle_reg[other] && last_msg_ctx_reg[other] == ctx && last_msg_key_reg[other] == key) begin
-          received = 1'b1;
-          found_reach = found_reach | reach[last_msg_entry_reg[other]];
-        end
-      end
-      // Every entry holding the first number lies in one settled run.
-      insert_covered[line] = received;
-      insert_reach[line*K_W+:K_W] = received ? found_reach : key - 1'b1;
-      start_settled[line] = pkt_far[line] || !below_key(run_end, key) || received;
-      for (other = 0; other < line; other = other + 1) begin
-        if (insert[other] && pkt_ctx[other] == ctx && pkt_key[other*K_W+:K_W] == key) copy = 1'b1;
-      end
-      lowest_valid = base_valid;
-      lowest_unknown = base_unknown;
-      lowest = base_key;
-      lowest_ended = base_ended;
-      lowest_reach = base_reach;
-      lowest_next = base_next;
-      for (other = 0; other < line; other = other + 1) begin
-        if (insert[other] && insert_held[other] && pkt_ctx[other] == ctx && (!lowest_valid || below_key(
-                pkt_key[other*K_W+:K_W], lowest
-            ))) begin
-          lowest_valid = 1'b1;
-          lowest_unknown = 1'b0;
-          lowest = pkt_key[other*K_W+:K_W];
-          lowest_ended = 1'b0;
-          lowest_reach = insert_reach[other*K_W+:K_W];
-          lowest_next = insert_reach[other*K_W+:K_W] + 1'b1;
-        end
-      end
-      full = {1'b0, slots_next} + {4'd0, counted_new} >= {1'b0, window};
-      insert[line] = pkt_valid[line] && !pkt_drop[line] && !duplicate[line] && pick_valid[line];
-      insert_held[line] = early;
-      insert_reached[line] = below;
-      insert_counted[line] = early && !copy;
-      reorder_drop[line] = 1'b0;
-      if (pkt_valid[line] && !pkt_drop[line] && !duplicate[line] && !pick_valid[line]) reorder_drop[line] = 1'b1;
-      if (insert[line] && early && !copy && full) begin
-        // window full
-        if (ctx != front_ctx || window_loss || quota_loss || !loss_room || open_now[ctx]) begin
-          reorder_drop[line] = 1'b1;
-        end else if (!lowest_valid || below_key(key, lowest)) begin
-          // the numbers below this packet are lost and it starts at E
-          window_loss = 1'b1;
-          window_loss_to = key;
-          window_loss_run = key - 1'b1;
-          window_loss_line = line[1:0];
-          window_loss_tq = pkt_tq[line*TQ_W+:TQ_W];
-          insert_held[line] = 1'b0;
-          insert_counted[line] = 1'b0;
-        end else if (lowest_unknown) begin
-          reorder_drop[line] = 1'b1;
-        end else if (lowest_ended) begin
-          // the lowest hole is lost, which frees the lowest held entry
-          window_loss = 1'b1;
-          window_loss_to = lowest;
-          // R also runs over the settled run from the lowest held entry, and
-          // the packet is at the run when that reaches it.
-          window_loss_run = lowest_reach;
-          if (!below_key(lowest_next, key)) begin
-            insert_held[line] = 1'b0;
-            insert_counted[line] = 1'b0;
-          end
-          window_loss_line = line[1:0];
-          window_loss_tq   = pkt_tq[line*TQ_W+:TQ_W];
-        end else begin
-          reorder_drop[line] = 1'b1;
-        end
-      end
-      if (reorder_drop[line]) insert[line] = 1'b0;
-      if (insert[line] && insert_counted[line]) counted_new = counted_new + 1'b1;
-      if (insert[line] && !insert_held[line]) open_now[ctx] = 1'b1;
-      start_valid[line] = pkt_valid[line];
-      start_drop[line]  = pkt_drop[line] || reorder_drop[line];
-      start_held[line]  = insert_held[line];
-
-      // quota refusal
-      if (ref_valid[line] && !ref_drop[line] && ref_ctx[line] == front_ctx && !draining && !window_loss && !quota_loss &&
-          lowest_valid && !lowest_unknown && loss_room && !open_now[ctx]) begin
-        quota_loss = 1'b1;
-        quota_loss_to = lowest;
-        quota_loss_run = lowest_reach;
-        quota_loss_line = line[1:0];
-        quota_loss_tq = pkt_tq[line*TQ_W+:TQ_W];
-      end
+      line_entry[line*ENTRY_W+:ENTRY_W] = line_entry_reg[line];
+      msg_counts[line*CNT_W+:CNT_W] = msg_index_reg[line];
     end
   end
 
-  // Messages settle numbers of the entry open on their line, or of the
-  // entry that their packet's start takes in this cycle.
-  always @(*) begin : settles
-    integer line;
-    for (line = 0; line < LINES; line = line + 1)
-    msg_settle[line] = pkt_valid[line] ? insert[line] : line_open_reg[line];
-  end
+  atk_seq_starts #(
+      .DEPTH  (DEPTH),
+      .ENTRY_W(ENTRY_W)
+  ) u_starts (
+      .clk           (clk),
+      .rst           (rst),
+      .window        (window),
+      .expected_key  (expected_key),
+      .front_ctx     (front_ctx),
+      .draining      (draining),
+      .loss_room     (loss_room),
+      .run_key       (run_key),
+      .ahead_ctx     (ahead_ctx),
+      .ahead_key     (ahead_key),
+      .pkt_valid     (pkt_valid),
+      .pkt_ctx       (pkt_ctx),
+      .pkt_drop      (pkt_drop),
+      .pkt_far       (pkt_far),
+      .pkt_key       (pkt_key),
+      .pkt_count     (pkt_count),
+      .pkt_tq        (pkt_tq),
+      .ref_valid     (ref_valid),
+      .ref_ctx       (ref_ctx),
+      .ref_drop      (ref_drop),
+      .msg_valid     (msg_valid_reg),
+      .msg_index     (msg_counts),
+      .line_open     (line_open_reg),
+      .line_entry    (line_entry),
+      .entry_used    (used_reg),
+      .entry_ctx     (ctx_reg),
+      .entry_key     (entry_key),
+      .entry_settled (entry_settled),
+      .entry_reach   (entry_reach),
+      .pick_valid    (pick_valid),
+      .pick_ids      (pick_ids),
+      .ready_open    (ready_open),
+      .slots_next    (slots_next),
+      .base_valid    (base_valid),
+      .base_unknown  (base_unknown),
+      .base_key      (base_key),
+      .base_ended    (base_ended),
+      .base_reach    (base_reach),
+      .base_next     (base_next),
+      .insert        (insert),
+      .insert_held   (insert_held),
+      .insert_reached(insert_reached),
+      .insert_counted(insert_counted),
+      .insert_covered(insert_covered),
+      .insert_reach  (insert_reach),
+      .msg_settle    (msg_settle),
+      .start_valid   (start_valid),
+      .start_drop    (start_drop),
+      .start_held    (start_held),
+      .reorder_drop  (reorder_drop),
+      .late_recovery (late_recovery),
+      .start_settled (start_settled),
+      .loss_valid    (loss_valid),
+      .loss_from     (loss_from),
+      .loss_to       (loss_to),
+      .loss_reason   (loss_reason),
+      .loss_line     (loss_line),
+      .loss_tq       (loss_tq),
+      .loss_run      (loss_run)
+  );
 
-  always @(posedge clk) begin : last_changes
-    integer line;
-    inserted_reg <= {DEPTH{1'b0}};
-    for (line = 0; line < LINES; line = line + 1) begin
-      if (insert[line]) inserted_reg[pick_id[line]] <= 1'b1;
-      last_insert_reg[line] <= !rst && insert[line];
-      last_ctx_reg[line] <= pkt_ctx[line];
-      last_key_reg[line] <= pkt_key[line*K_W+:K_W];
-      last_settle_reg[line] <= !rst && msg_valid_reg[line] && msg_settle[line];
-      last_msg_ctx_reg[line] <= pkt_valid[line] ? pkt_ctx[line] : ctx_reg[line_entry_reg[line]];
-      last_msg_key_reg[line] <= (pkt_valid[line] ? pkt_key[line*K_W+:K_W] : key_reg[line_entry_reg[line]]) +
-          {{(K_W - CNT_W) {1'b0}}, msg_index_reg[line]};
-      last_msg_entry_reg[line] <= pkt_valid[line] ? pick_id[line] : line_entry_reg[line];
-    end
-  end
 
   always @(posedge clk) begin : recent_inserts  // held inserts of the last three cycles
     integer age;
@@ -577,18 +436,6 @@ module atk_seq_index #(
     end
   end
 
-  // LOSSES
-  // A start at a full window and a quota refusal each declare the numbers
-  // from R + 1, at most one of them a cycle.
-  always @(*) begin : losses
-    loss_valid = window_loss || quota_loss;
-    loss_from = run_key[front_ctx*K_W+:K_W];
-    loss_to = window_loss ? window_loss_to : quota_loss_to;
-    loss_run = window_loss ? window_loss_run : quota_loss_run;
-    loss_reason = window_loss ? `ATK_LR_WINDOW : `ATK_LR_QUOTA;
-    loss_line = window_loss ? window_loss_line : quota_loss_line;
-    loss_tq = window_loss ? window_loss_tq : quota_loss_tq;
-  end
 
   // REVEALING ENTRY OF A LOSS
   // The scan does not show the held inserts of the last three cycles, nor
