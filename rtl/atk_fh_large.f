@@ -43,6 +43,7 @@ rtl/atk_seq_release.v
 rtl/atk_seq_records.v
 rtl/atk_seq_skew.v
 rtl/atk_seq_outcomes.v
+rtl/atk_seq_reorder.v
 rtl/atk_sequencer.v
 rtl/atk_skid.v
 rtl/atk_stats_lane.v

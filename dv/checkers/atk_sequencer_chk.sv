@@ -230,5 +230,5 @@ bind atk_sequencer atk_sequencer_chk #(
     .held_count   (held_count),
     .list_full    (list_full),
     .list_make    (make_valid),
-    .rec_drop_full(u_records.drop_count_reg == 4'd8 && |reorder_drop)
+    .rec_drop_full(u_reorder.u_records.drop_count_reg == 4'd8 && |reorder_drop)
 );

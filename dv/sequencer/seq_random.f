@@ -14,6 +14,7 @@ rtl/atk_seq_release.v
 rtl/atk_seq_records.v
 rtl/atk_seq_skew.v
 rtl/atk_seq_outcomes.v
+rtl/atk_seq_reorder.v
 rtl/atk_sequencer.v
 dv/checkers/atk_sequencer_chk.sv
 dv/checkers/atk_seq_order_chk.sv

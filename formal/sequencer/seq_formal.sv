@@ -440,8 +440,8 @@ module seq_formal (
   logic err_hole_room;
 
   assign err_list_room = (dut.u_coverage.make_valid & ~dut.u_coverage.spare_valid) != 3'b000;
-  assign err_hole_room = {1'b0, dut.u_records.hole_count_reg} + 4'(dut.u_records.hole_push) >
-      4'd4 + 4'(dut.u_records.hole_pop);
+  assign err_hole_room = {1'b0, dut.u_reorder.u_records.hole_count_reg} + 4'(dut.u_reorder.u_records.hole_push) >
+      4'd4 + 4'(dut.u_reorder.u_records.hole_pop);
 
   // PROPERTIES
   // The bounded tasks take the verdict properties and the stream and loss
