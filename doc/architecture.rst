@@ -418,8 +418,10 @@ Sequencer microarchitecture
 ---------------------------
 
 The sequencer decides every message by first arrival and forwards packets in
-number order through an index. It is split into twelve units, and the top level
-only wires them and keeps the counter pulses.
+number order through an index. It is split into fourteen units. The top level
+wires the lines, the sessions, the coverage list, the verdicts and the order
+path, and keeps the counter pulses. The order path wires the start stage and
+the units that hold, release and record the packets.
 
 .. list-table::
    :header-rows: 1
@@ -436,8 +438,15 @@ only wires them and keeps the counter pulses.
        the first interval of each context
    * - ``atk_seq_verdicts``
      - line cursors, verdicts, list changes, packet ends
+   * - ``atk_seq_reorder``
+     - start stage, packet ends into the index, and the wiring of the index,
+       run, holes, release, records, skew and outcome units
    * - ``atk_seq_index``
-     - packet entries, start decisions (held, copy, window)
+     - packet entries, lowest held entry, losses revealed by recent inserts,
+       packet ends
+   * - ``atk_seq_starts``
+     - start decisions (held, copy, window, quota), the copy and received
+       searches a cycle ahead
    * - ``atk_seq_scan``
      - scan trees over the entries: head, lowest held entry, an entry to pass
    * - ``atk_seq_run``

@@ -129,8 +129,6 @@ by reading the design.
   by up to three cycles. When the entry it found has just become ready or left and no later insert is lower,
   a window-full start above the later inserts is a reorder drop and a REFUSED event has no effect, where the
   rule without that delay would declare a loss. The specification states this as a limit. No test shows it.
-- `atk_sequencer.v` (830 lines of logic, most of them the wiring of its units) and `atk_seq_index.v`
-  (692) are over the house limit of about 600 lines.
 - The sequencer proof (`make formal-sequencer`) fails, because no run has reached its depth. On the
   sequencer of 2534cec its `bmc` task (depth 20) passed steps 0 to 12 and `past` steps 0 to 15 before we
   stopped them, `reset1` (depth 8) passes, and `cover` passes on a68148d with every cover by step 19. On
