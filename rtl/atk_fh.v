@@ -167,6 +167,7 @@ module atk_fh #(
   wire [ NUM_FEEDS*`ATK_REC_W-1:0] frec_data;
   wire [            NUM_FEEDS-1:0] sk_valid;
   wire [  NUM_FEEDS*`ATK_SK_W-1:0] sk_data;
+  wire [            NUM_FEEDS-1:0] seq_passing;
 
   // CROSSBAR TO BANKS, BANKS TO RECORDS AND STATISTICS
   wire [            NUM_BANKS-1:0] bop_valid;
@@ -300,7 +301,8 @@ module atk_fh #(
           .m_rec_data (frec_data[f*`ATK_REC_W+:`ATK_REC_W]),
           .m_sk_valid (sk_valid[f]),
           .m_sk_data  (sk_data[f*`ATK_SK_W+:`ATK_SK_W]),
-          .cnt_feed   (cnt_feed[f*`ATK_CF_W+:`ATK_CF_W])
+          .cnt_feed   (cnt_feed[f*`ATK_CF_W+:`ATK_CF_W]),
+          .passing    (seq_passing[f])
       );
     end
   endgenerate
@@ -499,7 +501,8 @@ module atk_fh #(
 
   // ABANDONED PACKETS PER FEED
   // The buffer shows a marked packet before its port stops showing it, so the
-  // union has no gap.
+  // union has no gap. The sequencers add their ended entries until the buffer
+  // has taken their passes.
   reg [NUM_FEEDS-1:0] port_abandoning_any;
   reg [NUM_FEEDS-1:0] feed_abandoning_reg;
 
@@ -514,7 +517,7 @@ module atk_fh #(
     if (rst) begin
       feed_abandoning_reg <= {NUM_FEEDS{1'b0}};
     end else begin
-      feed_abandoning_reg <= port_abandoning_any | buffer_abandoned;
+      feed_abandoning_reg <= port_abandoning_any | buffer_abandoned | seq_passing;
     end
   end
 

@@ -13,7 +13,8 @@ module atk_seq_outcomes (
     input  wire [              2:0] free_held,
     output reg                      m_po_valid,
     input  wire                     m_po_ready,
-    output reg  [    `ATK_PO_W-1:0] m_po_data
+    output reg  [    `ATK_PO_W-1:0] m_po_data,
+    output wire                     release_left    // a release or pass not yet taken
 );
 
   localparam integer LINES = 3;
@@ -104,5 +105,15 @@ module atk_seq_outcomes (
     end
     if (pop_valid) m_po_data <= data_reg[{30'd0, pop_queue}*DEPTH+{30'd0, rd_reg[pop_queue]}];
   end
+
+  // RELEASES NOT YET TAKEN
+  reg out_release_reg;  // m_po holds a release or pass
+
+  always @(posedge clk) begin
+    if (rst) out_release_reg <= 1'b0;
+    else if (out_free) out_release_reg <= pop_valid && pop_queue == 2'd0;
+  end
+
+  assign release_left = count_reg[0] != 3'd0 || m_po_valid && out_release_reg;
 
 endmodule

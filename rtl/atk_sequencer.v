@@ -24,7 +24,8 @@ module atk_sequencer #(
     output wire [         `ATK_REC_W-1:0] m_rec_data,
     output wire                           m_sk_valid,
     output wire [          `ATK_SK_W-1:0] m_sk_data,
-    output wire [          `ATK_CF_W-1:0] cnt_feed
+    output wire [          `ATK_CF_W-1:0] cnt_feed,
+    output wire                           passing
 );
 
   localparam integer LINES = 3;
@@ -848,6 +849,13 @@ module atk_sequencer #(
       .cnt_skew   (cnt_skew)
   );
 
+  // PASSES AFTER A DISABLE
+  // Every index entry counts, so the flag is up in the first disabled cycle,
+  // before the closing entries are marked ended.
+  wire release_left;
+
+  assign passing = !feed_enable && (|entry_used || release_left);
+
   // OUTCOMES
   atk_seq_outcomes u_outcomes (
       .clk          (clk),
@@ -861,7 +869,8 @@ module atk_sequencer #(
       .free_held    (free_held),
       .m_po_valid   (m_po_valid),
       .m_po_ready   (m_po_ready),
-      .m_po_data    (m_po_data)
+      .m_po_data    (m_po_data),
+      .release_left (release_left)
   );
 
   // COUNTERS

@@ -21,6 +21,7 @@ logic [255:0] m_rec_data;
 logic m_sk_valid;
 logic [`ATK_SK_W-1:0] m_sk_data;
 logic [`ATK_CF_W-1:0] cnt_feed;
+logic passing;
 
 atk_sequencer #(
     .FEED     (FEED),
@@ -43,7 +44,8 @@ atk_sequencer #(
     .m_rec_data (m_rec_data),
     .m_sk_valid (m_sk_valid),
     .m_sk_data  (m_sk_data),
-    .cnt_feed   (cnt_feed)
+    .cnt_feed   (cnt_feed),
+    .passing    (passing)
 );
 
 // RANDOM SOURCE

@@ -112,7 +112,8 @@ module seq_formal (
       .m_rec_data (rec_data),
       .m_sk_valid (),
       .m_sk_data  (),
-      .cnt_feed   ()
+      .cnt_feed   (),
+      .passing    ()
   );
 
   // LINE STATE
