@@ -841,7 +841,11 @@ which the output takes in turn after the release queue.
 When the feed is disabled, the index keeps its ended entries and marks them
 passed, so the release step passes them one at a time with a count of zero.
 Entries still arriving leave at once and get their count-0 outcome at their
-END. No head is released while the feed is disabled.
+END. No head is released while the feed is disabled. The sequencer raises
+``passing`` for STATUS.ABANDONING while a disabled feed's index holds any entry
+or the release queue or ``m_po`` still holds a release or pass. Any used entry
+counts, not only ended ones, because an entry whose END closes in the first
+disabled cycle is marked ended only at the end of that cycle.
 
 Bounds
 ~~~~~~

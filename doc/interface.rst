@@ -747,7 +747,7 @@ Feed ``f`` sits at ``0x1000 + f * 0x40``.
      - 0
    * - 0x30
      - STATUS
-     - [0] ABANDONING, packets cut off by the last disable are still in the block
+     - [0] ABANDONING, packets cut off or held at the last disable are still in the block
      - 0
 
 CELLS, CELLS_PEAK and STATUS are RO, and every other feed register is RW. Offsets 0x34 to 0x3C are unmapped.
@@ -1467,6 +1467,11 @@ Ports
      - out
      - ``ATK_CF_W``
      - counter pulses
+   * - ``passing``
+     - out
+     - 1
+     - the feed is disabled and its index holds an entry, or the outcome of a
+       release or pass is not yet taken
 
 Line selection
 ~~~~~~~~~~~~~~
@@ -1983,33 +1988,48 @@ all their cells. Outcomes already sent are streamed as usual. Records already
 queued are sent, and no new hole, gap or lost record is made. Other feeds are
 not touched.
 
-STATUS.ABANDONING of the feed is set while an abandoned packet is left in the
-block:
+STATUS.ABANDONING of the feed is set while an abandoned packet or an entry of
+the feed's sequencer is left in the block:
 
 - every abandoned packet and heartbeat, in its port, from D until its END (or
   its REFUSED event, or the heartbeat's PKT) has been on the port's event bus;
 - a packet that released no message, in the buffer, from the port's mark until
   its lane has freed its last cell. The freed cells reach the free list at most
-  4 * NUM_PORTS cycles later.
+  4 * NUM_PORTS cycles later;
+- every entry of the feed's index, in the sequencer, from D until the index is
+  empty and the buffer has taken the outcome of the last release or pass. The
+  passes take at most 8 cycles an entry while the buffer takes the outcomes
+  (640 cycles for a full index).
+
+The sequencer shows its part on ``passing``. The output rises in the cycle
+after ``cfg_feed`` shows ENABLE clear, because the entry is registered, and
+falls in the cycle after the handshake of the last such outcome on ``m_po``.
+The passed packets go on the feed's delivery list like any outcome of count 0,
+and the lane frees them when they reach its head. ABANDONING does not wait for
+that, because a packet with a count above 0 ahead of them may wait for its
+consumer.
 
 The bit is set by D + 2, so every access that starts after the disable's
 response sees it. It does not rise when no packet or heartbeat of the feed was
-waiting or being walked in a port at D. Once clear it stays clear until the
-next disable, because the ports accept no packet of a disabled feed. While it
-is set, a CTRL write that sets ``ENABLE`` is refused (SLVERR, nothing changes),
-and so is a LINES write, because the sequencer follows the abandoned packets on
-the ports they came from. The host that wants the feed back polls STATUS until
+waiting or being walked in a port at D and the feed's index was empty. Once
+clear it stays clear until the next disable, because the ports accept no packet
+of a disabled feed, and an entry made after D leaves the index in the next
+cycle while its packet is still covered by its port or the buffer. While it is
+set, a CTRL write that sets ``ENABLE`` is refused (SLVERR, nothing changes), and
+so is a LINES write, because the sequencer follows the abandoned packets on the
+ports they came from. The host that wants the feed back polls STATUS until
 it reads 0 and then writes CTRL. A packet that had released messages is covered
 only up to its END. If its outcome has a count above 0, it is then streamed at
 its consumer's pace whatever ABANDONING shows.
 
 Setting ``ENABLE`` again clears the sessions, E, the index, the heartbeat mark
 and the skew history. Because the enable waits for ABANDONING, no event of a
-packet decided before the disable reaches the sequencer after the enable, and
-every packet cut off before its first message has had its outcome and has freed
-its cells. The first packet after the enable starts the first session at its own
-first number. A packet from before the disable that still waits for its consumer
-comes first on the stream.
+packet decided before the disable reaches the sequencer after the enable, every
+packet cut off before its first message has had its outcome and has freed its
+cells, and every ended entry has been passed to the buffer. The first packet
+after the enable starts the first session at its own first number. A packet
+from before the disable that still waits for its consumer comes first on the
+stream.
 
 A/B skew
 ~~~~~~~~
