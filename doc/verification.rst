@@ -222,12 +222,21 @@ A disable cuts off every packet of the feed that is still open in its port. When
 no message by the disable's cycle, the model drops its messages from the port counters, the joins and the
 sequencer, does not count its END as truncated and streams nothing of it. A packet that has released a
 message ends as before, and its later messages get DROP. The model takes ABANDONING as set from the
-disable until 400 cycles after the last payload beat of a cut-off packet, and refuses a CTRL write that sets
-ENABLE or a LINES write inside that span. The bit clears at some point in those 400 cycles, so the model
-rejects a scenario that places a host write between the last payload beat and the end of the span. A
+disable until 400 cycles after the later of two cycles: the last payload beat of a cut-off packet, and the
+disable plus 8 cycles for every ended entry of the feed's index at the disable (the passes' limit in the
+Interface specification, section Feed disable and enable). It refuses a CTRL write that sets ENABLE or a
+LINES write inside that span. The bit clears at some point in those 400 cycles, so the model
+rejects a scenario that places a host write between the later cycle and the end of the span. A
 ``feed_control`` entry with ``after_poll`` is written once a poll of STATUS reads ABANDONING clear, and the
 runner checks that the poll saw the bit set, ended after that last beat and before the cycle the model
 gives the write.
+
+``ro_feed_disable`` ends with a disable while feed 0 holds five ended packets above a lost one and no port
+holds a packet of the feed, so only the sequencer's passes keep ABANDONING set. The enable written eight
+cycles later must get SLVERR, the one 2 us later is taken, and no cell may be held after the drain. At the
+sequencer, ``disable_passes_held`` of ``test-sequencer`` checks ``passing`` in every cycle: clear up to the
+disable, set from the next cycle while six held packets are passed with count 0 and ``m_po_ready`` is low
+for 60 cycles, and clear from the cycle after the last outcome is taken.
 
 These scenarios are new:
 
@@ -302,7 +311,7 @@ We ran the sequencer's tests in the team simulator with seed 1, on a machine sha
 the rebuilt sequencer was still being fixed. Each result below therefore holds for the sequencer it ran on.
 The unit results are from the latest merge, on which ``SEQ_RANDOM_KNOWN`` is empty.
 
-* ``test-sequencer`` passes its 20 cases (125 checks), and ``test-seq_random`` all 79 case files.
+* ``test-sequencer`` passes its 21 cases (136 checks), and ``test-seq_random`` all 79 case files.
 * ``test-model`` passes (21 cases of the top-level model and 43 of the sequencer model).
 * Every top-level scenario that the design review's sequencer rows name ran (``make test-top-<name>``)
   and passes: ``ro_s1_session_drain``, ``ro_s2_flush_heartbeat``, ``ro_s3_takeback_above``, ``ro_s3_takeback_below``, ``ro_s4_disable_mid_write``,

@@ -376,6 +376,8 @@ def feed_model_cfg(feed_cfg):
 # Cycles from a cut-off packet's last payload beat until its cells are back and ABANDONING clears:
 # its END and outcome, the lane's walk over up to six cells and 4 * NUM_PORTS to the free list.
 ABANDON_SETTLE = 400
+# The sequencer passes the ended entries it holds at a disable within this many cycles each.
+PASS_CYCLES = 8
 
 
 class FeedRun:
@@ -401,7 +403,8 @@ class FeedRun:
 
     def abandoning(self, cycle):
         """STATUS.ABANDONING in a cycle. The bit clears within ABANDON_SETTLE cycles of the last
-        payload beat of a cut-off packet, and a host access inside that span has no single answer."""
+        payload beat of a cut-off packet or of the latest pass of an ended entry, and a host access
+        inside that span has no single answer."""
         if self.abandon_end is None or cycle > self.abandon_end + ABANDON_SETTLE:
             return False
         if cycle > self.abandon_end:
@@ -823,10 +826,11 @@ class Model:
         if entry.get("reg") == "lines":
             return
         enabled = run.seq.enabled
+        ended = sum(1 for held in run.seq.index_order() if held.ended)
         run.seq.set_enable(int(entry["ctrl"]) & 1, cycle)
         run.out_en = bool(int(entry["ctrl"]) & 2)
         if enabled and not run.seq.enabled:
-            self.abandon(run, open_packets, cycle)
+            self.abandon(run, open_packets, cycle, ended)
 
     def header_event(self, run, parsed):
         """The PKT or REFUSED event of a frame, after the port's checks and admission."""
@@ -851,12 +855,13 @@ class Model:
         run.cells[id(parsed)] = -(-parsed.payload_len // atk_config.CELL_BYTES)
         return event
 
-    def abandon(self, run, open_packets, cycle):
+    def abandon(self, run, open_packets, cycle, ended=0):
         """Packets of a feed disabled in cycle D that are still open in their ports. One that has
         released no message by the end of D releases none, and its END (INDEX 0, TRUNC set) counts
         neither TRUNCATED nor MALFORMED. Its count-0 outcome is never streamed, and it gives no join
-        operation and no record. One that has released messages ends as before."""
-        run.abandon_end = None
+        operation and no record. One that has released messages ends as before. The ended entries
+        of the index keep ABANDONING set until their passes, taken here at their latest."""
+        run.abandon_end = cycle + PASS_CYCLES * ended if ended else None
         for parsed in open_packets.values():
             run.abandon_end = max(run.abandon_end or 0, parsed.end_cycle)
             if parsed.port_cycles is not None:

@@ -105,6 +105,8 @@ module tb;
   logic [255:0] records[$];
   logic [`ATK_SK_W-1:0] skews[$];
   int pulses = 0;
+  bit passing_seen[longint];  // passing by cycle
+  longint last_take = -1;  // cycle of the last outcome taken
 
   always @(posedge clk) begin
     cycle  <= cycle + 1;
@@ -123,6 +125,8 @@ module tb;
     if (m_rec_valid) records.push_back(m_rec_data);
     if (m_sk_valid) skews.push_back(m_sk_data);
     if (cnt_feed != '0) pulses++;
+    passing_seen[cycle] = passing;
+    if (m_po_valid && m_po_ready) last_take = cycle;
   end
 
   always @(negedge clk) begin
@@ -257,6 +261,8 @@ module tb;
   // CASES
   initial begin
     longint done;
+    longint disable_at;
+    int passing_wrong;
     s_ev_valid = '0;
     s_ev_data = '0;
     m_po_ready = 1'b1;
@@ -576,6 +582,50 @@ module tb;
     expect_record_count(0);
     expect_skew_count(1);
     idle_data = '0;
+
+    // A disable with six ended held entries: each is passed with count 0, and
+    // passing stays up from the cycle after the disable until the cycle after
+    // the last pass is taken, also while m_po_ready is low.
+    start_case("disable_passes_held");
+    configure(16, 1000, 1000);
+    passing_seen.delete();
+    void'(packet(0, 2, 100, 2, 1, 301));
+    void'(packet(0, 12, 104, 2, 1, 302));
+    void'(packet(0, 22, 106, 2, 1, 303));
+    void'(packet(1, 32, 108, 2, 1, 304));
+    void'(packet(0, 42, 110, 2, 1, 305));
+    void'(packet(1, 52, 112, 2, 1, 306));
+    done = packet(0, 62, 114, 2, 1, 307);
+    run_until(done + 20);
+    @(negedge clk);
+    m_po_ready = 1'b0;
+    run_until(done + 30);
+    @(negedge clk);
+    cfg_feed[`ATK_FT_ENABLE] = 1'b0;
+    disable_at = cycle;
+    run_until(disable_at + 60);
+    @(negedge clk);
+    m_po_ready = 1'b1;
+    run_until(disable_at + 300);
+    expect_verdicts(0, "DDHHHHHHHH");
+    expect_verdicts(1, "HHHH");
+    expect_outcome(301, 0, 2);
+    for (int held = 302; held <= 307; held++) expect_outcome(held, 0, 0);
+    expect_outcome_count(7);
+    checks++;
+    passing_wrong = 0;
+    foreach (passing_seen[at]) begin
+      if (passing_seen[at] != (at > disable_at && at <= last_take)) begin
+        if (passing_wrong == 0) $display("FAIL passing %0d in cycle %0d", passing_seen[at], at);
+        passing_wrong++;
+      end
+    end
+    if (last_take <= disable_at + 60 || passing_wrong != 0) begin
+      errors++;
+      $display("FAIL passing wrong in %0d cycles, disable in %0d, last outcome taken in %0d", passing_wrong,
+               disable_at, last_take);
+    end
+    configure(4, 1000, 1000);
 
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("PASS");

@@ -1,15 +1,20 @@
 """Feed 0 is disabled while its lines carry traffic, first with packets held, then twice in the middle of a
-packet it is delivering, once with its output kept and once with its output cleared; feed 1 streams on."""
+packet it is delivering, once with its output kept and once with its output cleared, and at last with packets
+held again, when an enable written during the passes is refused; feed 1 streams on."""
 
 from reorder_feed import copy, packet, scenario
 
 CLOCK_NS = 2.6042
-SLOTS = 34
+SLOTS = 38
 LONG_SLOTS = (22, 28)
 # Each write lands between frames of feed 0, or inside the second message of a long packet. The write at
 # 22.3 us keeps OUT_EN, so the interrupted packet is streamed whole; the one at 28.3 us clears it as well,
-# so that packet is discarded.
-CONTROL_NS = ((9650.0, 0), (19650.0, 3), (22308.0, 2), (24650.0, 3), (28308.0, 0), (30650.0, 3))
+# so that packet is discarded. The enable at 38.671 us comes eight cycles after the last disable, while the
+# sequencer still passes the held packets of slots 33 to 37 and no port holds a packet of the feed. It is the
+# last write but one, so the time it takes does not move the writes that land inside a packet.
+CONTROL_NS = ((9650.0, 0), (19650.0, 3), (22308.0, 2), (24650.0, 3), (28308.0, 0), (30650.0, 3),
+              (38650.0, 0), (38671.0, 3), (40650.0, 3))
+LOST_SLOTS = (5, 32)
 
 
 def build():
@@ -17,8 +22,8 @@ def build():
     seq = 1
     for index in range(SLOTS):
         base = 1000.0 * index
-        # Slot 5 is lost on both lines, so feed 0 holds every later packet until the first disable.
-        copies = [] if index == 5 else [copy("A", base), copy("B", base + 300)]
+        # Slots 5 and 32 are lost on both lines, so feed 0 holds every later packet until the next disable.
+        copies = [] if index in LOST_SLOTS else [copy("A", base), copy("B", base + 300)]
         if index in (12, 27):
             copies.append(copy("R", base + 500))
         if index in LONG_SLOTS:

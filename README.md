@@ -122,9 +122,11 @@ one cycle. Synthesis covers the slow corner only, without hold timing or layout.
 Each item is a test that fails, a target missed, a feature not yet built or a weakness found by a test or
 by reading the design.
 
-- After a feed disable the release step passes the ended entries (at most 8 cycles an entry), and
-  STATUS.ABANDONING does not wait for them. An enable before the last pass clears the index and leaves those
-  packets' cells held. No test fills the index before a disable, and none checks an enable during the passes.
+- After a feed disable STATUS.ABANDONING waits for the sequencer's passes of its ended entries until the
+  buffer has taken their outcomes, not until their cells are freed. A passed packet is freed when it reaches
+  the head of the feed's delivery list, so behind a packet that waits for its consumer its cells stay counted
+  after the enable. `disable_passes_held` of `test-sequencer` passes six held entries and `ro_feed_disable`
+  five, so no test fills the index (80 entries, up to 640 cycles of passes) before a disable.
 - Reading the design: the index takes L (window full and quota refusals) from a scan that trails the entries
   by up to three cycles. When the entry it found has just become ready or left and no later insert is lower,
   a window-full start above the later inserts is a reorder drop and a REFUSED event has no effect, where the
@@ -146,7 +148,8 @@ by reading the design.
   another packet's stream is stalled halfway, then enables it again as soon as STATUS.ABANDONING reads 0. No
   scenario disables a feed between a packet's first and last message (that path is covered only by
   `ro_feed_disable`, which cuts off no packet). The model's clearing time of ABANDONING (400 cycles after the
-  cut packet's last payload beat) is an estimate, not a figure the specification gives.
+  cut packet's last payload beat or after the last pass at 8 cycles an entry) is an estimate, not a figure the
+  specification gives.
 - STATUS.ABANDONING clears when the lane has handed the last cell of the feed's last abandoned packet to its
   free queue. The cells reach the free list up to 4 x NUM_PORTS cycles later, so an admission right after the
   enable can still find them counted against the feed's quota.
