@@ -364,7 +364,7 @@ E, the heartbeat mark and the end of the reported gap), the previous session wit
 four entries in start order. It follows the specification's rules for the run end R, early and duplicate
 packets, copies, window full, holes from R + 1, E skipping lost records, the head by start order, passes,
 truncated ENDs raising the mark, the drain with old-session packets cut at its end, the flush, stale packets
-and the takeback. Two rules differ from the specification and are proposed as fixes (cases
+and the takeback. Two of its rules were taken into the specification from the model (cases
 ``seq_window_copy_keeps_slot`` and ``seq_cut_outcome_at_end`` below): window slots are counted in the first
 numbers of waiting early entries, and a count-0 outcome of an entry freed or passed before its packet's END
 waits for that END.
@@ -558,11 +558,13 @@ What the models leave out
 Counterexamples
 ~~~~~~~~~~~~~~~
 
-Each case gives the events by cycle and line (c1 is the first cycle, a number in parentheses is a packet's
-range) and the outcome that the unit test should expect. The first two were found in the feed-protocol model
-against the architecture's rules, before the specification was written, and the specification's rules avoid
-them. The next four come from the specification's rules: a limit, a consequence worth a test, and two faults
-with the fix that the model uses. The last three come from the coverage model.
+Each case is a directed case of the sequencer's random-case generator under its name. It runs in ``make
+test-seq_random``, or in ``make test-known-fail`` while it is listed as a known failure. The table gives the
+events by cycle and line (c1 is the first cycle, a number in parentheses is a packet's range) and the outcome
+that the case expects. The first two were found in the feed-protocol model against the architecture's rules,
+before the specification was written, and the specification's rules avoid them. The next four come from the
+specification's rules: a limit, a consequence worth a test, and two faults with the fix that the model uses.
+The last three come from the coverage model.
 
 .. list-table::
    :header-rows: 1
