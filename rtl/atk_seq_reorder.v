@@ -74,6 +74,7 @@ module atk_seq_reorder #(
     output wire                      m_po_valid,
     input  wire                      m_po_ready,
     output wire [     `ATK_PO_W-1:0] m_po_data,
+    output wire                      passing,
     output wire                      m_rec_valid,
     output wire [   `ATK_RING_W-1:0] m_rec_ring,
     output wire [    `ATK_REC_W-1:0] m_rec_data,
@@ -169,7 +170,18 @@ module atk_seq_reorder #(
   localparam integer STAGE_W = 6 * LINES + LINES * (K_W + CNT_W + `ATK_CELL_W + TQ_W + 64) + TQ_W;
 
   wire [STAGE_W-1:0] stage_in = {
-    pkt_valid, hb_valid, ref_valid, pkt_ctx, pkt_drop, pkt_far, pkt_key, pkt_count, pkt_cell, pkt_tq, pkt_first, now_tq
+    pkt_valid,
+    hb_valid,
+    ref_valid,
+    pkt_ctx,
+    pkt_drop,
+    pkt_far,
+    pkt_key,
+    pkt_count,
+    pkt_cell,
+    pkt_tq,
+    pkt_first,
+    now_tq
   };
   reg [STAGE_W-1:0] stage_reg[0:1];
 
@@ -570,6 +582,13 @@ module atk_seq_reorder #(
       .cnt_skew   (cnt_skew)
   );
 
+  // PASSES AFTER A DISABLE
+  // Every index entry counts, so the flag is up in the first disabled cycle,
+  // before the closing entries are marked ended.
+  wire release_left;
+
+  assign passing = !feed_enable && (|entry_used || release_left);
+
   // OUTCOMES
   atk_seq_outcomes u_outcomes (
       .clk          (clk),
@@ -583,6 +602,7 @@ module atk_seq_reorder #(
       .free_held    (free_held),
       .m_po_valid   (m_po_valid),
       .m_po_ready   (m_po_ready),
-      .m_po_data    (m_po_data)
+      .m_po_data    (m_po_data),
+      .release_left (release_left)
   );
 endmodule

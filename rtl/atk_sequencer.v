@@ -24,7 +24,8 @@ module atk_sequencer #(
     output wire [         `ATK_REC_W-1:0] m_rec_data,
     output wire                           m_sk_valid,
     output wire [          `ATK_SK_W-1:0] m_sk_data,
-    output wire [          `ATK_CF_W-1:0] cnt_feed
+    output wire [          `ATK_CF_W-1:0] cnt_feed,
+    output wire                           passing
 );
 
   localparam integer LINES = 3;
@@ -55,7 +56,9 @@ module atk_sequencer #(
   // verilator lint_on UNUSEDSIGNAL
   wire feed_enable = cfg_reg[`ATK_FT_ENABLE];
   wire [2:0] line_enable = cfg_reg[`ATK_FT_LINE_EN];
-  wire [3*`ATK_PORT_W-1:0] line_ports = {cfg_reg[`ATK_FT_PORT_R], cfg_reg[`ATK_FT_PORT_B], cfg_reg[`ATK_FT_PORT_A]};
+  wire [3*`ATK_PORT_W-1:0] line_ports = {
+    cfg_reg[`ATK_FT_PORT_R], cfg_reg[`ATK_FT_PORT_B], cfg_reg[`ATK_FT_PORT_A]
+  };
 
   // LINES
   wire [LINES-1:0] ev_valid;
@@ -360,6 +363,7 @@ module atk_sequencer #(
       .m_po_valid      (m_po_valid),
       .m_po_ready      (m_po_ready),
       .m_po_data       (m_po_data),
+      .passing         (passing),
       .m_rec_valid     (m_rec_valid),
       .m_rec_ring      (m_rec_ring),
       .m_rec_data      (m_rec_data),
