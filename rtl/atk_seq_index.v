@@ -192,9 +192,12 @@ module atk_seq_index #(
   reg [6:0] slots_next;
 
   // FREE ENTRIES
+  // A start takes the first free entry that no earlier line of its cycle
+  // took, so a line is never refused while one entry is left.
   reg [ENTRY_W-1:0] pick_id[0:LINES-1];
-  wire [LINES-1:0] pick_valid;
-  wire [LINES*ENTRY_W-1:0] pick_ids;
+  reg [LINES*ENTRY_W-1:0] pick_ids;
+  wire [LINES-1:0] free_valid_list;
+  wire [LINES*ENTRY_W-1:0] free_id_list;
 
   atk_seq_free_pick #(
       .DEPTH(DEPTH),
@@ -202,14 +205,9 @@ module atk_seq_index #(
       .PICKS(LINES)
   ) u_pick (
       .free      (~used_reg),
-      .pick_valid(pick_valid),
-      .pick_id   (pick_ids)
+      .pick_valid(free_valid_list),
+      .pick_id   (free_id_list)
   );
-
-  always @(*) begin : pick_list
-    integer line;
-    for (line = 0; line < LINES; line = line + 1) pick_id[line] = pick_ids[line*ENTRY_W+:ENTRY_W];
-  end
 
   // MESSAGE STAGE
   // Messages reach the entries' settled ends in the verdict stage, so a
@@ -414,7 +412,10 @@ module atk_seq_index #(
     reg [K_W-1:0] found_reach;
     reg [K_W-1:0] lowest_reach;
     reg [K_W-1:0] lowest_next;
+    reg [1:0] taken;
+    reg room;
     counted_new = 3'd0;
+    taken = 2'd0;
     quota_loss = 1'b0;
     quota_loss_to = {K_W{1'b0}};
     quota_loss_run = {K_W{1'b0}};
@@ -481,12 +482,15 @@ module atk_seq_index #(
         end
       end
       full = {1'b0, slots_next} + {4'd0, counted_new} >= {1'b0, window};
-      insert[line] = pkt_valid[line] && !pkt_drop[line] && !duplicate[line] && pick_valid[line];
+      room = free_valid_list[taken];
+      pick_id[line] = free_id_list[taken*ENTRY_W+:ENTRY_W];
+      pick_ids[line*ENTRY_W+:ENTRY_W] = pick_id[line];
+      insert[line] = pkt_valid[line] && !pkt_drop[line] && !duplicate[line] && room;
       insert_held[line] = early;
       insert_reached[line] = below;
       insert_counted[line] = early && !copy;
       reorder_drop[line] = 1'b0;
-      if (pkt_valid[line] && !pkt_drop[line] && !duplicate[line] && !pick_valid[line]) reorder_drop[line] = 1'b1;
+      if (pkt_valid[line] && !pkt_drop[line] && !duplicate[line] && !room) reorder_drop[line] = 1'b1;
       if (insert[line] && early && !copy && full) begin
         // window full
         if (ctx != front_ctx || window_loss || quota_loss || !loss_room || open_now[ctx]) begin
@@ -521,6 +525,7 @@ module atk_seq_index #(
       end
       if (reorder_drop[line]) insert[line] = 1'b0;
       if (insert[line] && insert_counted[line]) counted_new = counted_new + 1'b1;
+      if (insert[line]) taken = taken + 1'b1;
       if (insert[line] && !insert_held[line]) open_now[ctx] = 1'b1;
       start_valid[line] = pkt_valid[line];
       start_drop[line]  = pkt_drop[line] || reorder_drop[line];
