@@ -12,6 +12,7 @@ module atk_seq_coverage #(
     // context set-up clears its list
     input  wire                init_valid,
     input  wire                init_ctx,
+    input  wire                init_other,        // the other context too
     // packet starts, two cycles after the port
     input  wire [         2:0] search_valid,
     input  wire [         2:0] search_ctx,
@@ -379,7 +380,7 @@ module atk_seq_coverage #(
         used_reg[slot]   <= 1'b0;
         listed_reg[slot] <= 1'b0;
       end else begin
-        if ((dead_reg[slot] && !referenced[slot]) || (init_valid && ctx_reg[slot] == init_ctx &&
+        if ((dead_reg[slot] && !referenced[slot]) || (init_valid && (ctx_reg[slot] == init_ctx || init_other) &&
                                                       listed_reg[slot])) begin
           used_reg[slot]   <= 1'b0;
           listed_reg[slot] <= 1'b0;
@@ -403,7 +404,7 @@ module atk_seq_coverage #(
 
     // first intervals
     for (slot = 0; slot < 2; slot = slot + 1) begin
-      if (rst || !feed_enable || (init_valid && init_ctx == slot[0])) begin
+      if (rst || !feed_enable || (init_valid && (init_ctx == slot[0] || init_other))) begin
         first_valid[slot] <= 1'b0;
       end else if (release_valid && release_ctx == slot[0] && release_touch) begin
         // The released interval ends just below the next one, which then

@@ -14,6 +14,7 @@ module atk_seq_holes (
     output reg                    flush_done,
     input  wire                   init_valid,
     input  wire                   init_ctx,
+    input  wire                   init_other,         // the other context too
     input  wire [           65:0] expected_key,
     input  wire [          127:0] expected_full,
     // run ends from the index
@@ -146,7 +147,7 @@ module atk_seq_holes (
   always @(posedge clk) begin : mark_update
     integer ctx;
     for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
-      if (rst || !feed_enable || (init_valid && init_ctx == ctx[0])) mark_valid_reg[ctx] <= 1'b0;
+      if (rst || !feed_enable || (init_valid && (init_ctx == ctx[0] || init_other))) mark_valid_reg[ctx] <= 1'b0;
       else mark_valid_reg[ctx] <= mark_valid_next[ctx];
       mark_key_reg[ctx] <= mark_key_next[ctx];
       mark_arrival_reg[ctx] <= mark_arrival_next[ctx];
@@ -402,7 +403,7 @@ module atk_seq_holes (
   always @(posedge clk) begin : reported_gaps
     integer ctx;
     for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
-      if (rst || !feed_enable || (init_valid && init_ctx == ctx[0])) begin
+      if (rst || !feed_enable || (init_valid && (init_ctx == ctx[0] || init_other))) begin
         reported_valid_reg[ctx] <= 1'b0;
       end else if (front_ctx == ctx[0] && gap_fire) begin
         reported_valid_reg[ctx] <= 1'b1;

@@ -15,6 +15,7 @@ module atk_seq_index #(
     input  wire                      draining,             // an old session is open
     input  wire                      init_valid,
     input  wire                      init_ctx,
+    input  wire                      init_other,           // the other context too
     input  wire                      expected_moved,
     input  wire [     `ATK_TQ_W-1:0] now_tq,
     // packet starts, three cycles after the port for the searches
@@ -742,7 +743,7 @@ module atk_seq_index #(
     // a context set up afresh starts empty
     if (init_valid) begin
       for (id = 0; id < DEPTH; id = id + 1) begin
-        if (ctx_reg[id] == init_ctx && used_reg[id]) begin
+        if ((ctx_reg[id] == init_ctx || init_other) && used_reg[id]) begin
           used_reg[id] <= 1'b0;
         end
       end

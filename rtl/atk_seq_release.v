@@ -14,6 +14,8 @@ module atk_seq_release #(
     input  wire                   init_ctx,
     input  wire [           32:0] init_key,
     input  wire [           63:0] init_full,
+    input  wire                   init_other,        // the other context too, at key zero
+    input  wire [           63:0] other_full,
     output wire [           65:0] expected_key,
     output wire [          127:0] expected_full,
     output reg                    moved,             // an expected number moved
@@ -208,6 +210,10 @@ module atk_seq_release #(
         key_reg[ctx]   <= init_key;
         full_reg[ctx]  <= init_full;
         carry_reg[ctx] <= 1'b0;
+      end else if (init_other) begin
+        key_reg[ctx]   <= {K_W{1'b0}};
+        full_reg[ctx]  <= other_full;
+        carry_reg[ctx] <= 1'b0;
       end else begin
         low = {1'b0, full_reg[ctx][K_W-1:0]} + ((change && front_ctx == ctx[0]) ?
                                                  {1'b0, new_key - key_reg[ctx]} : {(K_W + 1) {1'b0}});
@@ -228,7 +234,7 @@ module atk_seq_release #(
 
   always @(posedge clk) begin : skips
     integer skip;
-    if (rst || !feed_enable || init_valid && skip_count_reg != 3'd0 && skip_ctx_reg[0] == init_ctx) begin
+    if (rst || !feed_enable || init_valid && skip_count_reg != 3'd0 && (skip_ctx_reg[0] == init_ctx || init_other)) begin
       skip_count_reg <= 3'd0;
     end else if (do_loss && !loss_at_expected) begin
       skip_count_reg <= skip_count_reg + 1'b1;

@@ -12,6 +12,7 @@ module atk_seq_run #(
     input  wire                 front_ctx,
     input  wire                 init_valid,
     input  wire                 init_ctx,
+    input  wire                 init_other,        // the other context too, at key zero
     input  wire [         32:0] init_key,
     // index entries
     input  wire [    DEPTH-1:0] entry_used,
@@ -265,6 +266,7 @@ module atk_seq_run #(
     integer ctx;
     for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
       if (init_valid && init_ctx == ctx[0]) run_reg[ctx] <= init_key;
+      else if (init_other) run_reg[ctx] <= {K_W{1'b0}};
       else if (rst || !feed_enable) run_reg[ctx] <= expected_key[ctx*K_W+:K_W];
       else run_reg[ctx] <= run_next[ctx];
     end

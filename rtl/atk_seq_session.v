@@ -25,6 +25,8 @@ module atk_seq_session #(
     output reg                       init_ctx,
     output reg  [              32:0] init_key,
     output reg  [              63:0] init_full,
+    output wire                      init_other,     // the other context is set up too, at key zero
+    output wire [              63:0] other_full,     // expected number of the other context
     output reg                       cur_ctx,
     output reg                       old_open,       // the other context holds the old session
     output reg                       old_flush,      // its drain has ended
@@ -207,13 +209,15 @@ module atk_seq_session #(
   reg init_ctx_next;
   reg [K_W-1:0] init_key_next;
   reg [63:0] init_full_next;
+  reg init_other_next;
+  reg [63:0] other_full_next;
   reg [LINES-1:0] start_class_drop;
   reg [LINES-1:0] start_ctx;
   reg [LINES-1:0] start_first;  // first session after enable, key zero
   reg [1:0] start_src[0:LINES-1];
   reg [LINES-1:0] start_from_line;  // key taken from an earlier line's first session
   reg [1:0] start_from[0:LINES-1];
-  reg session_pulse;
+  reg [1:0] session_total;
   reg seen_current;
 
   always @(*) begin : classify
@@ -244,7 +248,9 @@ module atk_seq_session #(
     init_ctx_next = 1'b0;
     init_key_next = {K_W{1'b0}};
     init_full_next = 64'd0;
-    session_pulse = 1'b0;
+    init_other_next = 1'b0;
+    other_full_next = 64'd0;
+    session_total = 2'd0;
     seen_current = 1'b0;
     for (line = 0; line < LINES; line = line + 1) begin
       event_data = ev_data[line*EV_W+:EV_W];
@@ -269,7 +275,7 @@ module atk_seq_session #(
           init_ctx_next = cur_ctx_next;
           init_key_next = {K_W{1'b0}};
           init_full_next = {{(64 - SEQ_W) {1'b0}}, event_data[`ATK_EV_SEQ]};
-          session_pulse = 1'b1;
+          session_total = session_total + 1'b1;
           cur_from_line = 1'b1;
           cur_from = line[1:0];
         end else if (session == cur_session_next) begin
@@ -303,7 +309,7 @@ module atk_seq_session #(
             cur_ctx_next = !cur_ctx_next;
             old_open_next = 1'b1;
             old_flush_next = 1'b0;
-            session_pulse = 1'b1;
+            session_total = session_total + 1'b1;
           end
         end else if (!old_open_next) begin
           // new session in the other context, the current one drains
@@ -314,6 +320,10 @@ module atk_seq_session #(
           cur_src = SRC_START;
           cur_from_line = 1'b0;
           base_next[!cur_ctx_next] = start_full;
+          // A first session opened by an earlier line of this cycle keeps
+          // its own set-up, so both contexts start in one cycle.
+          init_other_next = init_next;
+          other_full_next = init_full_next;
           init_next = 1'b1;
           init_ctx_next = !cur_ctx_next;
           init_key_next = {K_W{1'b0}};
@@ -327,7 +337,7 @@ module atk_seq_session #(
           cur_ctx_next = !cur_ctx_next;
           old_open_next = 1'b1;
           old_flush_next = 1'b0;
-          session_pulse = 1'b1;
+          session_total = session_total + 1'b1;
         end
         if (session_class == CLASS_CURRENT) seen_current = 1'b1;
       end
@@ -516,20 +526,26 @@ module atk_seq_session #(
   assign init_ctx   = init_ctx_next;
   assign init_key   = init_key_next;
   assign init_full  = init_full_next;
+  assign init_other = !rst && feed_enable && init_other_next;
+  assign other_full = other_full_next;
 
   // COUNTER PULSES
-  // Stale starts of one cycle are spread over the following cycles.
+  // Stale starts and session changes of one cycle are spread over the
+  // following cycles.
   reg [3:0] stale_owed_reg;
+  reg [1:0] session_owed_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       stale_owed_reg <= 4'd0;
+      session_owed_reg <= 2'd0;
       cnt_stale <= 1'b0;
       cnt_session <= 1'b0;
     end else begin
       cnt_stale <= stale_owed_reg != 4'd0 || stale_total != 2'd0;
       stale_owed_reg <= stale_owed_reg + {2'd0, stale_total} - {3'd0, stale_owed_reg != 4'd0 || stale_total != 2'd0};
-      cnt_session <= session_pulse;
+      cnt_session <= session_owed_reg != 2'd0 || session_total != 2'd0;
+      session_owed_reg <= session_owed_reg + session_total - {1'b0, session_owed_reg != 2'd0 || session_total != 2'd0};
     end
   end
 

@@ -86,6 +86,8 @@ module atk_sequencer #(
   wire init_ctx;
   wire [K_W-1:0] init_key;
   wire [63:0] init_full;
+  wire init_other;
+  wire [63:0] other_full;
   wire cur_ctx;
   wire old_open;
   wire old_flush;
@@ -135,6 +137,8 @@ module atk_sequencer #(
       .init_ctx     (init_ctx),
       .init_key     (init_key),
       .init_full    (init_full),
+      .init_other   (init_other),
+      .other_full   (other_full),
       .cur_ctx      (cur_ctx),
       .old_open     (old_open),
       .old_flush    (old_flush),
@@ -224,6 +228,7 @@ module atk_sequencer #(
       .expected_key    (expected_key),
       .init_valid      (init_valid),
       .init_ctx        (init_ctx),
+      .init_other      (init_other),
       .search_valid    (pkt_valid & ~pkt_drop),
       .search_ctx      (pkt_ctx),
       .search_key      (pkt_key),
@@ -451,6 +456,7 @@ module atk_sequencer #(
       .draining           (old_open),
       .init_valid         (init_valid),
       .init_ctx           (init_ctx),
+      .init_other         (init_other),
       .expected_moved     (moved),
       .now_tq             (st_now),
       .ahead_ctx          (ahead_ctx),
@@ -559,6 +565,7 @@ module atk_sequencer #(
       .front_ctx       (front_ctx),
       .init_valid      (init_valid),
       .init_ctx        (init_ctx),
+      .init_other      (init_other),
       .init_key        (init_key),
       .entry_used      (entry_used),
       .entry_ctx       (entry_ctx),
@@ -690,6 +697,7 @@ module atk_sequencer #(
       .flush_done       (old_done),
       .init_valid       (init_valid),
       .init_ctx         (init_ctx),
+      .init_other       (init_other),
       .expected_key     (expected_key),
       .expected_full    (expected_full),
       .run_key          (run_key),
@@ -754,8 +762,10 @@ module atk_sequencer #(
       .front_ctx       (front_ctx),
       .init_valid      (init_valid),
       .init_ctx        (init_ctx),
+      .init_other      (init_other),
       .init_key        (init_key),
       .init_full       (init_full),
+      .other_full      (other_full),
       .expected_key    (expected_key),
       .expected_full   (expected_full),
       .moved           (moved),

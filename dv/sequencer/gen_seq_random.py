@@ -553,6 +553,16 @@ directed("seq_cut_outcome_at_end", 1, """
     acct 1 1 1
 """, ["X", "D"], [(0, 0, 0), (0, 1, 0)], [], dict(SESSIONS=2, STALE=0, DELIVERED=1), at_end=[0])
 
+# A's start opens session 2 and B's, in the same cycle, changes to session 1, so two changes are counted. The
+# two packets of number 1 lie in different sessions and make no skew sample.
+directed("seq_two_sessions_one_cycle", 1, """
+    p A 1 1 1 3 s=2
+    p B 1 1 1 2 s=1
+    acct 1 1 1
+    acct 2 1 1
+""", ["D", "D"], [(0, 1, 0), (0, 1, 0)], [], dict(SESSIONS=2, STALE=0, DELIVERED=2, DUPLICATE=0, SKEW=0),
+    drain_ns=50, silence_ns=10000, skews=[])
+
 # A heartbeat in c1 opens the session at 1, so the table's cycles move on by two.
 directed("cov_insert_below_cursors", 2, """
     h A 1 1
