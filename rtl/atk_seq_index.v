@@ -112,9 +112,11 @@ module atk_seq_index #(
     output wire [               1:0] reveal_line,
     output wire [     `ATK_TQ_W-1:0] reveal_tq,
     output wire [     `ATK_TQ_W-1:0] reveal_arrival,
+    output reg                       read_waiting,         // a cut packet before its END
     // removal by the release step
     input  wire                      remove_valid,
     input  wire [       ENTRY_W-1:0] remove_id,
+    input  wire                      remove_owed,          // a pass left the outcome to the END
     // packets freed at their end, outcome of count zero
     output reg  [               2:0] free_valid,
     output reg  [ 3*`ATK_CELL_W-1:0] free_cell,
@@ -631,6 +633,24 @@ module atk_seq_index #(
     end
   end
 
+  // CUT PACKETS
+  // A cut entry that is passed before its packet's END sends its outcome at
+  // that END, because the port's writer owns the cells until then. An END
+  // in the pass cycle is taken first, and the pass then sends it.
+  reg [LINES-1:0] cut_wait_reg;  // a cut entry in the index, END not yet seen
+  reg [LINES-1:0] cut_owed_reg;  // passed, outcome due at the END
+  reg [LINES-1:0] cut_owed_now;
+
+  always @(*) begin : cut_waiting
+    integer line;
+    read_waiting = 1'b0;
+    for (line = 0; line < LINES; line = line + 1) begin
+      if (cut_wait_reg[line] && !close_late[line] && line_entry_reg[line] == read_id) read_waiting = 1'b1;
+      cut_owed_now[line] = cut_owed_reg[line] ||
+          (remove_valid && remove_owed && cut_wait_reg[line] && line_entry_reg[line] == remove_id);
+    end
+  end
+
   // ENDS
   reg [LINES-1:0] end_free;
   reg [ENTRY_W-1:0] end_id[0:LINES-1];
@@ -644,7 +664,8 @@ module atk_seq_index #(
       // gets its outcome at its END, because the port's writer owns its
       // cells until then.
       free_valid[line] = (end_free[line] && !close_cut[line]) ||
-          ((close_valid[line] || close_late[line]) && line_started_reg[line] && !line_open_reg[line]);
+          ((close_valid[line] || close_late[line]) && line_started_reg[line] && !line_open_reg[line]) ||
+          (close_late[line] && cut_owed_now[line]);
       free_cell[line*CELL_W+:CELL_W] = line_cell_reg[line];
       free_trunc[line] = close_trunc[line];
       free_held[line] = line_held_reg[line];
@@ -760,6 +781,12 @@ module atk_seq_index #(
       else if (close_late[line] || close_valid[line] && !(close_cut[line] && end_free[line]))
         line_started_reg[line] <= 1'b0;
       if (pkt_valid[line]) line_cell_reg[line] <= pkt_cell[line*CELL_W+:CELL_W];
+      if (rst) cut_wait_reg[line] <= 1'b0;
+      else if (close_valid[line] && close_cut[line] && line_open_reg[line] && !end_free[line])
+        cut_wait_reg[line] <= 1'b1;
+      else if (close_late[line] || (remove_valid && line_entry_reg[line] == remove_id)) cut_wait_reg[line] <= 1'b0;
+      if (rst || close_late[line]) cut_owed_reg[line] <= 1'b0;
+      else cut_owed_reg[line] <= cut_owed_now[line];
       if (pkt_valid[line]) line_held_reg[line] <= insert[line] && insert_held[line];
     end
 

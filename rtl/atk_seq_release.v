@@ -36,8 +36,10 @@ module atk_seq_release #(
     input  wire [     SLOT_W-1:0] read_slot,
     input  wire [`ATK_CELL_W-1:0] read_cell,
     input  wire [            1:0] read_line,
+    input  wire                   read_waiting,      // a cut packet before its END
     output reg                    remove_valid,
     output reg  [    ENTRY_W-1:0] remove_id,
+    output reg                    remove_owed,       // its outcome is left to its END
     // the list follows a release
     output reg                    list_release,
     output reg  [     SLOT_W-1:0] list_slot,
@@ -188,10 +190,11 @@ module atk_seq_release #(
       out_data[`ATK_PO_TRUNC] <= read_trunc;
     end
 
+    remove_owed <= !rst && do_pass && read_waiting;
     if (do_pass) begin
       remove_valid <= 1'b1;
       remove_id <= pass_id;
-      out_valid <= 1'b1;
+      out_valid <= !read_waiting;
       out_data <= {`ATK_PO_W{1'b0}};
       out_data[`ATK_PO_CELL] <= read_cell;
       out_data[`ATK_PO_RECOVERED] <= read_line == `ATK_LINE_R;

@@ -353,8 +353,10 @@ module atk_sequencer #(
   wire [1:0] reveal_line;
   wire [TQ_W-1:0] reveal_tq;
   wire [TQ_W-1:0] reveal_arrival;
+  wire read_waiting;
   wire remove_valid;
   wire [ENTRY_W-1:0] remove_id;
+  wire remove_owed;
   wire [LINES-1:0] free_valid;
   wire [LINES*`ATK_CELL_W-1:0] free_cell;
   wire [LINES-1:0] free_trunc;
@@ -539,6 +541,7 @@ module atk_sequencer #(
       .read_slot          (read_slot),
       .read_cell          (read_cell),
       .read_line          (read_line),
+      .read_waiting       (read_waiting),
       .read_tq            (read_tq),
       .read_arrival       (read_arrival),
       .reveal_line        (reveal_line),
@@ -546,6 +549,7 @@ module atk_sequencer #(
       .reveal_arrival     (reveal_arrival),
       .remove_valid       (remove_valid),
       .remove_id          (remove_id),
+      .remove_owed        (remove_owed),
       .free_valid         (free_valid),
       .free_cell          (free_cell),
       .free_trunc         (free_trunc),
@@ -785,8 +789,10 @@ module atk_sequencer #(
       .read_slot       (read_slot),
       .read_cell       (read_cell),
       .read_line       (read_line),
+      .read_waiting    (read_waiting),
       .remove_valid    (remove_valid),
       .remove_id       (remove_id),
+      .remove_owed     (remove_owed),
       .list_release    (list_release),
       .list_slot       (list_slot),
       .list_to         (list_to),

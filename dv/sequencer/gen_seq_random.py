@@ -97,8 +97,9 @@ case("nowindow_timeouts", 0, 400, 400, False, (1,))
 # DUP, X for DROP) and outcomes (first, count, held) of the packets in text order, the records as a set
 # (ring, kind, first, last or count, reason, line) and the counters given are worked by hand from the
 # specification, and the model must agree with them before its results are written. at_end lists the packets
-# (by text position) whose outcome must leave in the cycle of their END. The testbench accepts an outcome of a
-# cut packet at any time, so only the model is checked there.
+# (by text position) whose outcome must leave in the cycle of their END. The testbench accepts an outcome with a
+# count above 0 of a cut packet before its END, and no outcome of count 0 before the END, so the cycle itself
+# is checked on the model only.
 DIRECTED = {}
 DIRECTED_START = 10
 
@@ -552,6 +553,17 @@ directed("seq_cut_outcome_at_end", 1, """
     p B 1 1 1 2 s=1
     acct 1 1 1
 """, ["X", "D"], [(0, 0, 0), (0, 1, 0)], [], dict(SESSIONS=2, STALE=0, DELIVERED=1), at_end=[0])
+
+# B's copy receives 2 before A's, A is released with 1-2, and B is cut at the drain end in c11 and passed in
+# the flush. Its count-0 outcome waits for its END in c40.
+directed("seq_cut_pass_at_end", 2, """
+    p A 1 2 0 1,5 s=1
+    p B 1 2 1 2,3 end=40 s=1
+    p A 1 1 10 11 s=2
+    acct 1 1 2
+    acct 2 1 1
+""", ["DU", "UD", "D"], [(0, 2, 0), (0, 0, 0), (0, 1, 0)], [],
+    dict(SESSIONS=2, STALE=0, DELIVERED=3, DUPLICATE=2, SKEW=1), at_end=[1])
 
 # A's start opens session 2 and B's, in the same cycle, changes to session 1, so two changes are counted. The
 # two packets of number 1 lie in different sessions and make no skew sample.

@@ -467,7 +467,7 @@ module tb;
             if (count != 0 && exp_po_position[pcell] != n_run_outcomes)
               fail($sformatf("cell %0d run outcome is number %0d in stream order, model %0d", pcell, n_run_outcomes,
                              exp_po_position[pcell]));
-            if (!pkt.ended && !exp_po_early[pcell])
+            if (!pkt.ended && !(exp_po_early[pcell] && count != 0))
               fail($sformatf("outcome for cell %0d before its END, the model sends it after", pcell));
           end
         end
