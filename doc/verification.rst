@@ -600,6 +600,17 @@ The last three come from the coverage model.
      - A's packet is cut with nothing received. Its count-0 outcome is sent at A's END, and the flush does not
        wait for it. As the specification stands, the outcome frees the cells while A's writer still owns them.
      - specification, drain end (S1, S4)
+   * - ``seq_cut_pass_at_end``
+     - Window 2. c0: A (1,2) of session 1. c1: B (1,2) of session 1, messages in c2 and c3, END in c40. A
+       message 1 in c1 and 2 in c5. c10: A (1) of session 2.
+     - B receives 2 before A, A is released with 1-2, and B is cut at the drain end and passed in the flush.
+       Its count-0 outcome leaves at its END and not at the pass.
+     - specification, drain end
+   * - ``seq_two_sessions_one_cycle``
+     - c1: A (1) of session 2 and B (1) of session 1.
+     - A's start opens session 2 and B's changes to session 1 in the same cycle. SESSIONS counts 2, both
+       packets are streamed, and the two packets of number 1 make no skew sample.
+     - specification, sessions and A/B skew
    * - ``cov_insert_below_cursors``
      - c1: B (3), R (4). c2: A (1). c3, c4: idle while the starts are searched. c5: A message 1.
      - A's first copy of 1 makes a new interval below the cursors of B and R, which both move past it. B's 3

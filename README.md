@@ -95,7 +95,7 @@ scenarios of `dv/tests/cases/` against the Python reference model (`test-top`) a
 every flop. The unit testbenches and the top-level testbench bind the checkers of `dv/checkers/`, and a checker
 that fires fails the test. A scenario listed in `TOP_KNOWN_FAIL` or a sequencer case in `SEQ_RANDOM_KNOWN`
 (`dv/tests.mk`) runs and reports without stopping the build, and has its reason in the known issues below.
-Both lists are empty.
+`TOP_KNOWN_FAIL` is empty, and `SEQ_RANDOM_KNOWN` holds three directed sequencer cases.
 
 The unit testbenches also build in Verilator with `make test SIMULATOR=verilator`, and a top-level scenario
 with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model` runs the Murphi
@@ -138,6 +138,19 @@ by reading the design.
   step since), and `joins` (depth 14) passed steps 0 to 10 in its hour.
   It is bounded only, and the runs of session 2 and after a takeback lie beyond its depth. Figures
   and the faults it found are in the Verification document (Sequencer proof).
+- The directed sequencer cases `seq_window_copy_keeps_slot`, `seq_cut_outcome_at_end` and
+  `seq_cut_pass_at_end` are in `SEQ_RANDOM_KNOWN`, because the Python sequencer model differs from their
+  hand-worked results and the generator does not write them. The model frees a window slot when the entry
+  that a copy copied is freed, and it sends the count-0 outcome of a cut packet at the flush and not at the
+  packet's END. Against a model with the outcome rule changed (run by hand, not part of the project) the RTL
+  passes both cut cases. `seq_window_copy_keeps_slot` also fails against the RTL, as the next item says.
+- The RTL frees a copy's window slot when the entry it copied is freed at its END with nothing received, where
+  the specification keeps the slot for the copy. A fix hands the slot to a waiting copy of the same first
+  number, but with the model unchanged it makes six exact random cases of `test-seq_random` differ from the
+  model, so it is not merged. Tried against a model with the slot rule changed, it still failed
+  `exact_w1_s2`: the index takes L and the revealing packet from the scan, which names the copy only about
+  three cycles after the free, and a window-full loss in that time named the freed entry as its revealing
+  packet.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
