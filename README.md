@@ -147,9 +147,12 @@ by reading the design.
 - The RTL frees a copy's window slot when the entry it copied is freed at its END with nothing received, where
   the specification keeps the slot for the copy. A fix hands the slot to a waiting copy of the same first
   number, but with the model unchanged it makes six exact random cases of `test-seq_random` differ from the
-  model, so it is not merged. Tried against a model with the slot rule changed, it still failed
-  `exact_w1_s2`: the index takes L and the revealing packet from the scan, which names the copy only about
-  three cycles after the free, and a window-full loss in that time named the freed entry as its revealing
+  model, so it is not merged. Run by hand against a model with the slot rule and the cut outcome rule
+  changed, it passed every case of `test-seq_random` and the three listed ones except `exact_w1_s2` and
+  `exact_w2_s1`. In `exact_w2_s1` a window-full start comes a cycle after the handover, finds L unknown
+  because the scan trails the entries, and is a reorder drop, as the specification's limit on L allows. The
+  model does not follow that limit and takes the window-full loss. Taking L from the copies until the scan
+  names one fixed `exact_w2_s1`, but the loss in `exact_w1_s2` then named the freed entry as its revealing
   packet.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
