@@ -6,120 +6,123 @@ module atk_seq_index #(
     parameter integer ENTRY_W = 7,
     parameter integer SLOT_W  = 7
 ) (
-    input  wire                      clk,
-    input  wire                      rst,
-    input  wire                      feed_enable,
-    input  wire [               6:0] window,
-    input  wire [              65:0] expected_key,
-    input  wire                      front_ctx,            // context served by the release step
-    input  wire                      draining,             // an old session is open
-    input  wire                      init_valid,
-    input  wire                      init_ctx,
-    input  wire                      expected_moved,
-    input  wire [     `ATK_TQ_W-1:0] now_tq,
+    input wire clk,
+    input wire rst,
+    input wire feed_enable,
+    input wire [6:0] window,
+    input wire [65:0] expected_key,
+    input wire front_ctx,  // context served by the release step
+    input wire draining,  // an old session is open
+    input wire init_valid,
+    input wire init_ctx,
+    input wire init_other,  // the other context too
+    input wire expected_moved,
+    input wire [`ATK_TQ_W-1:0] now_tq,
     // packet starts, three cycles after the port for the searches
-    input  wire [               2:0] ahead_ctx,
-    input  wire [              98:0] ahead_key,
+    input wire [2:0] ahead_ctx,
+    input wire [98:0] ahead_key,
     // packet starts, four cycles after the port
-    input  wire [               2:0] pkt_valid,
-    input  wire [               2:0] pkt_ctx,
-    input  wire [               2:0] pkt_drop,
-    input  wire [               2:0] pkt_far,
-    input  wire [              98:0] pkt_key,
-    input  wire [3*`ATK_CNT16_W-1:0] pkt_count,
-    input  wire [ 3*`ATK_CELL_W-1:0] pkt_cell,
-    input  wire [   3*`ATK_TQ_W-1:0] pkt_tq,
-    input  wire [               2:0] ref_valid,
-    input  wire [               2:0] ref_ctx,
-    input  wire [               2:0] ref_drop,
+    input wire [2:0] pkt_valid,
+    input wire [2:0] pkt_ctx,
+    input wire [2:0] pkt_drop,
+    input wire [2:0] pkt_far,
+    input wire [98:0] pkt_key,
+    input wire [3*`ATK_CNT16_W-1:0] pkt_count,
+    input wire [3*`ATK_CELL_W-1:0] pkt_cell,
+    input wire [3*`ATK_TQ_W-1:0] pkt_tq,
+    input wire [2:0] ref_valid,
+    input wire [2:0] ref_ctx,
+    input wire [2:0] ref_drop,
     // messages, two cycles after the port
-    input  wire [               2:0] msg_valid,
-    input  wire [               2:0] msg_drop,
-    input  wire [3*`ATK_CNT16_W-1:0] msg_index,
-    output wire [               2:0] start_valid,
-    output wire [               2:0] start_drop,
-    output wire [               2:0] start_held,
-    output wire [               2:0] reorder_drop,         // dropped for a full window or index
-    output wire [               2:0] late_recovery,
-    output wire [               2:0] start_settled,        // the first number was settled, for the skew
+    input wire [2:0] msg_valid,
+    input wire [2:0] msg_drop,
+    input wire [3*`ATK_CNT16_W-1:0] msg_index,
+    output wire [2:0] start_valid,
+    output wire [2:0] start_drop,
+    output wire [2:0] start_held,
+    output wire [2:0] reorder_drop,  // dropped for a full window or index
+    output wire [2:0] late_recovery,
+    output wire [2:0] start_settled,  // the first number was settled, for the skew
     // a loss that a start or a refusal needs at once
-    output wire                      loss_valid,
-    output wire [              32:0] loss_from,            // R + 1 before the loss
-    output wire [              32:0] loss_to,
-    output wire [               2:0] loss_reason,
-    output wire [               1:0] loss_line,
-    output wire [     `ATK_TQ_W-1:0] loss_tq,
-    output reg                       loss_reveal_valid,    // a held insert the scan does not show yet
-    output reg  [               1:0] loss_reveal_line,
-    output reg  [     `ATK_TQ_W-1:0] loss_reveal_tq,
-    output reg  [     `ATK_TQ_W-1:0] loss_reveal_arrival,
-    input  wire                      loss_room,            // the records can take two holes
-    output wire [              32:0] loss_run,             // R after the loss
+    output wire loss_valid,
+    output wire [32:0] loss_from,  // R + 1 before the loss
+    output wire [32:0] loss_to,
+    output wire [2:0] loss_reason,
+    output wire [1:0] loss_line,
+    output wire [`ATK_TQ_W-1:0] loss_tq,
+    output reg loss_reveal_valid,  // a held insert the scan does not show yet
+    output reg [1:0] loss_reveal_line,
+    output reg [`ATK_TQ_W-1:0] loss_reveal_tq,
+    output reg [`ATK_TQ_W-1:0] loss_reveal_arrival,
+    input wire loss_room,  // the records can take two holes
+    output wire [32:0] loss_run,  // R after the loss
     // run ends
-    input  wire [              65:0] run_key,              // R + 1 of each context after the start stage's messages
-    input  wire [              65:0] run_next_key,         // R + 1 of the next cycle
-    input  wire [      DEPTH*33-1:0] entry_reach,          // end of the settled run from each first number
-    output wire [         DEPTH-1:0] entry_used,
-    output wire [         DEPTH-1:0] entry_ctx,
-    output reg  [      DEPTH*33-1:0] entry_key,
-    output wire [               2:0] insert_valid,
-    output wire [     3*ENTRY_W-1:0] insert_id,
-    output wire [               2:0] insert_ctx,
-    output wire [               2:0] insert_covered,
-    output wire [              98:0] insert_reach,
-    output wire [               2:0] msg_settle,           // the message stage's message belongs to an entry
-    output reg  [               1:0] arriving,             // a ready entry is still arriving
+    input wire [65:0] run_key,  // R + 1 of each context after the start stage's messages
+    input wire [65:0] run_next_key,  // R + 1 of the next cycle
+    input wire [DEPTH*33-1:0] entry_reach,  // end of the settled run from each first number
+    output wire [DEPTH-1:0] entry_used,
+    output wire [DEPTH-1:0] entry_ctx,
+    output reg [DEPTH*33-1:0] entry_key,
+    output wire [2:0] insert_valid,
+    output wire [3*ENTRY_W-1:0] insert_id,
+    output wire [2:0] insert_ctx,
+    output wire [2:0] insert_covered,
+    output wire [98:0] insert_reach,
+    output wire [2:0] msg_settle,  // the message stage's message belongs to an entry
+    output reg [1:0] arriving,  // a ready entry is still arriving
     // packet ends, four cycles after the port
-    input  wire [               2:0] close_valid,
-    input  wire [               2:0] close_trunc,
-    input  wire [3*`ATK_CNT16_W-1:0] close_count,
-    input  wire [               2:0] close_slot_valid,
-    input  wire [      3*SLOT_W-1:0] close_slot,
-    input  wire [               2:0] close_first,
-    input  wire [               2:0] close_cut,
-    input  wire [               2:0] close_late,           // END of a packet cut before it
+    input wire [2:0] close_valid,
+    input wire [2:0] close_trunc,
+    input wire [3*`ATK_CNT16_W-1:0] close_count,
+    input wire [2:0] close_slot_valid,
+    input wire [3*SLOT_W-1:0] close_slot,
+    input wire [2:0] close_first,
+    input wire [2:0] close_cut,
+    input wire [2:0] close_late,  // END of a packet cut before it
     // a truncated packet's announced end raises the mark
-    output reg  [               2:0] trunc_valid,
-    output reg  [               2:0] trunc_ctx,
-    output reg  [              98:0] trunc_key,
-    output reg  [               5:0] trunc_line,
-    output reg  [   3*`ATK_TQ_W-1:0] trunc_tq,
+    output reg [2:0] trunc_valid,
+    output reg [2:0] trunc_ctx,
+    output reg [98:0] trunc_key,
+    output reg [5:0] trunc_line,
+    output reg [3*`ATK_TQ_W-1:0] trunc_tq,
     // scan results, a few cycles behind the entries
-    output wire                      head_valid,
-    output wire [       ENTRY_W-1:0] head_id,
-    output wire                      above_valid,          // an entry above the expected number
-    output wire [              32:0] above_key,            // lowest first number above it
-    output wire [       ENTRY_W-1:0] reveal_id,            // earliest arrival above it
-    output wire                      pass_valid,
-    output wire [       ENTRY_W-1:0] pass_id,
-    output wire                      front_empty,          // no entry of the front context
-    output wire                      scan_busy,            // entries changed since the scan
+    output wire head_valid,
+    output wire [ENTRY_W-1:0] head_id,
+    output wire above_valid,  // an entry above the expected number
+    output wire [32:0] above_key,  // lowest first number above it
+    output wire [ENTRY_W-1:0] reveal_id,  // earliest arrival above it
+    output wire pass_valid,
+    output wire [ENTRY_W-1:0] pass_id,
+    output wire front_empty,  // no entry of the front context
+    output wire scan_busy,  // entries changed since the scan
     // entry read port
-    input  wire [       ENTRY_W-1:0] read_id,
-    output wire                      read_used,
-    output wire                      read_ended,
-    output wire                      read_held,
-    output wire                      read_trunc,
-    output wire [              32:0] read_key,
-    output wire [              32:0] read_last,
-    output wire                      read_slot_valid,
-    output wire [        SLOT_W-1:0] read_slot,
-    output wire [   `ATK_CELL_W-1:0] read_cell,
-    output wire [               1:0] read_line,
-    output wire [     `ATK_TQ_W-1:0] read_tq,
-    output wire [     `ATK_TQ_W-1:0] read_arrival,
-    output wire [               1:0] reveal_line,
-    output wire [     `ATK_TQ_W-1:0] reveal_tq,
-    output wire [     `ATK_TQ_W-1:0] reveal_arrival,
+    input wire [ENTRY_W-1:0] read_id,
+    output wire read_used,
+    output wire read_ended,
+    output wire read_held,
+    output wire read_trunc,
+    output wire [32:0] read_key,
+    output wire [32:0] read_last,
+    output wire read_slot_valid,
+    output wire [SLOT_W-1:0] read_slot,
+    output wire [`ATK_CELL_W-1:0] read_cell,
+    output wire [1:0] read_line,
+    output wire [`ATK_TQ_W-1:0] read_tq,
+    output wire [`ATK_TQ_W-1:0] read_arrival,
+    output wire [1:0] reveal_line,
+    output wire [`ATK_TQ_W-1:0] reveal_tq,
+    output wire [`ATK_TQ_W-1:0] reveal_arrival,
+    output reg read_waiting,  // a cut packet before its END
     // removal by the release step
-    input  wire                      remove_valid,
-    input  wire [       ENTRY_W-1:0] remove_id,
+    input wire remove_valid,
+    input wire [ENTRY_W-1:0] remove_id,
+    input wire remove_owed,  // a pass left the outcome to the END
     // packets freed at their end, outcome of count zero
-    output reg  [               2:0] free_valid,
-    output reg  [ 3*`ATK_CELL_W-1:0] free_cell,
-    output reg  [               2:0] free_trunc,
-    output reg  [               2:0] free_held,
-    output wire [               6:0] held_count
+    output reg [2:0] free_valid,
+    output reg [3*`ATK_CELL_W-1:0] free_cell,
+    output reg [2:0] free_trunc,
+    output reg [2:0] free_held,
+    output wire [6:0] held_count
 );
 
   localparam integer LINES = 3;
@@ -192,9 +195,12 @@ module atk_seq_index #(
   reg [6:0] slots_next;
 
   // FREE ENTRIES
+  // A start takes the first free entry that no earlier line of its cycle
+  // took, so a line is never refused while one entry is left.
   reg [ENTRY_W-1:0] pick_id[0:LINES-1];
-  wire [LINES-1:0] pick_valid;
-  wire [LINES*ENTRY_W-1:0] pick_ids;
+  wire [LINES*ENTRY_W-1:0] take_ids;
+  wire [LINES-1:0] free_valid_list;
+  wire [LINES*ENTRY_W-1:0] free_id_list;
 
   atk_seq_free_pick #(
       .DEPTH(DEPTH),
@@ -202,13 +208,13 @@ module atk_seq_index #(
       .PICKS(LINES)
   ) u_pick (
       .free      (~used_reg),
-      .pick_valid(pick_valid),
-      .pick_id   (pick_ids)
+      .pick_valid(free_valid_list),
+      .pick_id   (free_id_list)
   );
 
-  always @(*) begin : pick_list
+  always @(*) begin : take_list
     integer line;
-    for (line = 0; line < LINES; line = line + 1) pick_id[line] = pick_ids[line*ENTRY_W+:ENTRY_W];
+    for (line = 0; line < LINES; line = line + 1) pick_id[line] = take_ids[line*ENTRY_W+:ENTRY_W];
   end
 
   // MESSAGE STAGE
@@ -220,7 +226,8 @@ module atk_seq_index #(
   always @(posedge clk) begin : message_stage
     integer line;
     msg_valid_reg <= rst ? {LINES{1'b0}} : msg_valid & ~msg_drop;
-    for (line = 0; line < LINES; line = line + 1) msg_index_reg[line] <= msg_index[line*CNT_W+:CNT_W];
+    for (line = 0; line < LINES; line = line + 1)
+    msg_index_reg[line] <= msg_index[line*CNT_W+:CNT_W];
   end
 
   // ENTRY VIEW
@@ -257,7 +264,8 @@ module atk_seq_index #(
     end
     ready_open = 2'b00;
     for (id = 0; id < DEPTH; id = id + 1) begin
-      if (used_reg[id] && ready_now[id] && !ended_reg[id] && !closing_ids[id]) ready_open[ctx_reg[id]] = 1'b1;
+      if (used_reg[id] && ready_now[id] && !ended_reg[id] && !closing_ids[id])
+        ready_open[ctx_reg[id]] = 1'b1;
     end
     arriving = ready_open;
   end
@@ -328,10 +336,10 @@ module atk_seq_index #(
     base_next = {K_W{1'b0}};
     for (cand = 0; cand < CANDIDATES; cand = cand + 1) begin
       if (win[cand]) begin
-        base_key   = base_key | keys[cand];
+        base_key = base_key | keys[cand];
         base_ended = base_ended | ((ended_reg[ids[cand]] || closing_ids[ids[cand]]) && used_reg[ids[cand]]);
         base_reach = base_reach | reach[ids[cand]];
-        base_next  = base_next | (reach[ids[cand]] + 1'b1);
+        base_next = base_next | (reach[ids[cand]] + 1'b1);
       end
     end
   end
@@ -388,8 +396,9 @@ module atk_seq_index #(
       .entry_key     (entry_key),
       .entry_settled (entry_settled),
       .entry_reach   (entry_reach),
-      .pick_valid    (pick_valid),
-      .pick_ids      (pick_ids),
+      .pick_valid    (free_valid_list),
+      .pick_ids      (free_id_list),
+      .take_ids      (take_ids),
       .ready_open    (ready_open),
       .slots_next    (slots_next),
       .base_valid    (base_valid),
@@ -472,6 +481,25 @@ module atk_seq_index #(
     end
   end
 
+  // CUT PACKETS
+  // A cut entry that is passed before its packet's END sends its outcome at
+  // that END, because the port's writer owns the cells until then. An END
+  // in the pass cycle is taken first, and the pass then sends it.
+  reg [LINES-1:0] cut_wait_reg;  // a cut entry in the index, END not yet seen
+  reg [LINES-1:0] cut_owed_reg;  // passed, outcome due at the END
+  reg [LINES-1:0] cut_owed_now;
+
+  always @(*) begin : cut_waiting
+    integer line;
+    read_waiting = 1'b0;
+    for (line = 0; line < LINES; line = line + 1) begin
+      if (cut_wait_reg[line] && !close_late[line] && line_entry_reg[line] == read_id)
+        read_waiting = 1'b1;
+      cut_owed_now[line] = cut_owed_reg[line] ||
+          (remove_valid && remove_owed && cut_wait_reg[line] && line_entry_reg[line] == remove_id);
+    end
+  end
+
   // ENDS
   reg [LINES-1:0] end_free;
   reg [ENTRY_W-1:0] end_id[0:LINES-1];
@@ -485,7 +513,8 @@ module atk_seq_index #(
       // gets its outcome at its END, because the port's writer owns its
       // cells until then.
       free_valid[line] = (end_free[line] && !close_cut[line]) ||
-          ((close_valid[line] || close_late[line]) && line_started_reg[line] && !line_open_reg[line]);
+          ((close_valid[line] || close_late[line]) && line_started_reg[line] && !line_open_reg[line]) ||
+          (close_late[line] && cut_owed_now[line]);
       free_cell[line*CELL_W+:CELL_W] = line_cell_reg[line];
       free_trunc[line] = close_trunc[line];
       free_held[line] = line_held_reg[line];
@@ -500,7 +529,7 @@ module atk_seq_index #(
   // ENTRY UPDATE
   assign insert_valid = insert;
   assign insert_ctx   = pkt_ctx;
-  assign insert_id    = pick_ids;
+  assign insert_id    = take_ids;
 
   reg enabled_reg;
 
@@ -584,7 +613,7 @@ module atk_seq_index #(
     // a context set up afresh starts empty
     if (init_valid) begin
       for (id = 0; id < DEPTH; id = id + 1) begin
-        if (ctx_reg[id] == init_ctx && used_reg[id]) begin
+        if ((ctx_reg[id] == init_ctx || init_other) && used_reg[id]) begin
           used_reg[id] <= 1'b0;
         end
       end
@@ -601,6 +630,13 @@ module atk_seq_index #(
       else if (close_late[line] || close_valid[line] && !(close_cut[line] && end_free[line]))
         line_started_reg[line] <= 1'b0;
       if (pkt_valid[line]) line_cell_reg[line] <= pkt_cell[line*CELL_W+:CELL_W];
+      if (rst) cut_wait_reg[line] <= 1'b0;
+      else if (close_valid[line] && close_cut[line] && line_open_reg[line] && !end_free[line])
+        cut_wait_reg[line] <= 1'b1;
+      else if (close_late[line] || (remove_valid && line_entry_reg[line] == remove_id))
+        cut_wait_reg[line] <= 1'b0;
+      if (rst || close_late[line]) cut_owed_reg[line] <= 1'b0;
+      else cut_owed_reg[line] <= cut_owed_now[line];
       if (pkt_valid[line]) line_held_reg[line] <= insert[line] && insert_held[line];
     end
 

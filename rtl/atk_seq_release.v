@@ -14,6 +14,8 @@ module atk_seq_release #(
     input  wire                   init_ctx,
     input  wire [           32:0] init_key,
     input  wire [           63:0] init_full,
+    input  wire                   init_other,        // the other context too, at key zero
+    input  wire [           63:0] other_full,
     output wire [           65:0] expected_key,
     output wire [          127:0] expected_full,
     output reg                    moved,             // an expected number moved
@@ -34,8 +36,10 @@ module atk_seq_release #(
     input  wire [     SLOT_W-1:0] read_slot,
     input  wire [`ATK_CELL_W-1:0] read_cell,
     input  wire [            1:0] read_line,
+    input  wire                   read_waiting,      // a cut packet before its END
     output reg                    remove_valid,
     output reg  [    ENTRY_W-1:0] remove_id,
+    output reg                    remove_owed,       // its outcome is left to its END
     // the list follows a release
     output reg                    list_release,
     output reg  [     SLOT_W-1:0] list_slot,
@@ -186,10 +190,11 @@ module atk_seq_release #(
       out_data[`ATK_PO_TRUNC] <= read_trunc;
     end
 
+    remove_owed <= !rst && do_pass && read_waiting;
     if (do_pass) begin
       remove_valid <= 1'b1;
       remove_id <= pass_id;
-      out_valid <= 1'b1;
+      out_valid <= !read_waiting;
       out_data <= {`ATK_PO_W{1'b0}};
       out_data[`ATK_PO_CELL] <= read_cell;
       out_data[`ATK_PO_RECOVERED] <= read_line == `ATK_LINE_R;
@@ -207,6 +212,10 @@ module atk_seq_release #(
       if (init_valid && init_ctx == ctx[0]) begin
         key_reg[ctx]   <= init_key;
         full_reg[ctx]  <= init_full;
+        carry_reg[ctx] <= 1'b0;
+      end else if (init_other) begin
+        key_reg[ctx]   <= {K_W{1'b0}};
+        full_reg[ctx]  <= other_full;
         carry_reg[ctx] <= 1'b0;
       end else begin
         low = {1'b0, full_reg[ctx][K_W-1:0]} + ((change && front_ctx == ctx[0]) ?
@@ -228,7 +237,7 @@ module atk_seq_release #(
 
   always @(posedge clk) begin : skips
     integer skip;
-    if (rst || !feed_enable || init_valid && skip_count_reg != 3'd0 && skip_ctx_reg[0] == init_ctx) begin
+    if (rst || !feed_enable || init_valid && skip_count_reg != 3'd0 && (skip_ctx_reg[0] == init_ctx || init_other)) begin
       skip_count_reg <= 3'd0;
     end else if (do_loss && !loss_at_expected) begin
       skip_count_reg <= skip_count_reg + 1'b1;

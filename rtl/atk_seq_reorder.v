@@ -18,8 +18,10 @@ module atk_seq_reorder #(
     // sessions and keys
     input  wire                      init_valid,
     input  wire                      init_ctx,
+    input  wire                      init_other,
     input  wire [              32:0] init_key,
     input  wire [              63:0] init_full,
+    input  wire [              63:0] other_full,
     input  wire                      cur_ctx,
     input  wire                      old_open,
     input  wire                      old_flush,
@@ -157,6 +159,8 @@ module atk_seq_reorder #(
   wire [TQ_W-1:0] reveal_arrival;
   wire remove_valid;
   wire [ENTRY_W-1:0] remove_id;
+  wire read_waiting;
+  wire remove_owed;
   wire [LINES-1:0] free_valid;
   wire [LINES*`ATK_CELL_W-1:0] free_cell;
   wire [LINES-1:0] free_trunc;
@@ -255,6 +259,7 @@ module atk_seq_reorder #(
       .draining           (old_open),
       .init_valid         (init_valid),
       .init_ctx           (init_ctx),
+      .init_other         (init_other),
       .expected_moved     (moved),
       .now_tq             (st_now),
       .ahead_ctx          (ahead_ctx),
@@ -337,6 +342,7 @@ module atk_seq_reorder #(
       .read_slot          (read_slot),
       .read_cell          (read_cell),
       .read_line          (read_line),
+      .read_waiting       (read_waiting),
       .read_tq            (read_tq),
       .read_arrival       (read_arrival),
       .reveal_line        (reveal_line),
@@ -344,6 +350,7 @@ module atk_seq_reorder #(
       .reveal_arrival     (reveal_arrival),
       .remove_valid       (remove_valid),
       .remove_id          (remove_id),
+      .remove_owed        (remove_owed),
       .free_valid         (free_valid),
       .free_cell          (free_cell),
       .free_trunc         (free_trunc),
@@ -363,6 +370,7 @@ module atk_seq_reorder #(
       .front_ctx       (front_ctx),
       .init_valid      (init_valid),
       .init_ctx        (init_ctx),
+      .init_other      (init_other),
       .init_key        (init_key),
       .entry_used      (entry_used),
       .entry_ctx       (entry_ctx),
@@ -427,6 +435,7 @@ module atk_seq_reorder #(
       .flush_done       (old_done),
       .init_valid       (init_valid),
       .init_ctx         (init_ctx),
+      .init_other       (init_other),
       .expected_key     (expected_key),
       .expected_full    (expected_full),
       .run_key          (run_key),
@@ -491,8 +500,10 @@ module atk_seq_reorder #(
       .front_ctx       (front_ctx),
       .init_valid      (init_valid),
       .init_ctx        (init_ctx),
+      .init_other      (init_other),
       .init_key        (init_key),
       .init_full       (init_full),
+      .other_full      (other_full),
       .expected_key    (expected_key),
       .expected_full   (expected_full),
       .moved           (moved),
@@ -512,8 +523,10 @@ module atk_seq_reorder #(
       .read_slot       (read_slot),
       .read_cell       (read_cell),
       .read_line       (read_line),
+      .read_waiting    (read_waiting),
       .remove_valid    (remove_valid),
       .remove_id       (remove_id),
+      .remove_owed     (remove_owed),
       .list_release    (list_release),
       .list_slot       (list_slot),
       .list_to         (list_to),

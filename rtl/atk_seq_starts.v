@@ -40,6 +40,7 @@ module atk_seq_starts #(
     input  wire [      DEPTH*33-1:0] entry_reach,
     input  wire [               2:0] pick_valid,
     input  wire [     3*ENTRY_W-1:0] pick_ids,
+    output reg  [     3*ENTRY_W-1:0] take_ids,        // entry each line's start takes
     input  wire [               1:0] ready_open,
     input  wire [               6:0] slots_next,
     // lowest held entry before this cycle's starts
@@ -106,7 +107,6 @@ module atk_seq_starts #(
   always @(*) begin : line_view
     integer line;
     for (line = 0; line < LINES; line = line + 1) begin
-      pick_id[line]   = pick_ids[line*ENTRY_W+:ENTRY_W];
       line_id[line]   = line_entry[line*ENTRY_W+:ENTRY_W];
       msg_count[line] = msg_index[line*CNT_W+:CNT_W];
     end
@@ -168,6 +168,8 @@ module atk_seq_starts #(
     integer line;
     integer other;
     integer id;
+    reg [1:0] taken;
+    reg room;
     reg ctx;
     reg [K_W-1:0] key;
     reg [K_W-1:0] expected;
@@ -187,6 +189,7 @@ module atk_seq_starts #(
     reg [K_W-1:0] lowest_reach;
     reg [K_W-1:0] lowest_next;
     counted_new = 3'd0;
+    taken = 2'd0;
     quota_loss = 1'b0;
     quota_loss_to = {K_W{1'b0}};
     quota_loss_run = {K_W{1'b0}};
@@ -207,7 +210,8 @@ module atk_seq_starts #(
       if (window_loss && ctx == front_ctx) run_end = window_loss_run;
       if (quota_loss && ctx == front_ctx) run_end = quota_loss_run;
       last = key + {{(K_W - CNT_W) {1'b0}}, pkt_count[line*CNT_W+:CNT_W]} - 1'b1;
-      duplicate[line] = pkt_valid[line] && !pkt_drop[line] && (pkt_far[line] || !below_key(run_end, last));
+      duplicate[line] = pkt_valid[line] && !pkt_drop[line] &&
+          (pkt_far[line] || !below_key(run_end, last));
       late_recovery[line] = duplicate[line] && line[1:0] == `ATK_LINE_R;
       below = pkt_far[line] || !below_key(expected, key);
       early = !below && below_key(run_end + 1'b1, key);
@@ -221,7 +225,8 @@ module atk_seq_starts #(
         end
       end
       for (other = 0; other < LINES; other = other + 1) begin
-        if (last_insert_reg[other] && last_ctx_reg[other] == ctx && last_key_reg[other] == key) copy = 1'b1;
+        if (last_insert_reg[other] && last_ctx_reg[other] == ctx && last_key_reg[other] == key)
+          copy = 1'b1;
         if (last_settle_reg[other] && last_msg_ctx_reg[other] == ctx && last_msg_key_reg[other] == key) begin
           received = 1'b1;
           found_reach = found_reach | reach[last_msg_entry_reg[other]];
@@ -253,12 +258,17 @@ module atk_seq_starts #(
         end
       end
       full = {1'b0, slots_next} + {4'd0, counted_new} >= {1'b0, window};
-      insert[line] = pkt_valid[line] && !pkt_drop[line] && !duplicate[line] && pick_valid[line];
+      // a start takes the first free entry no earlier line of its cycle took
+      room = pick_valid[taken];
+      pick_id[line] = pick_ids[taken*ENTRY_W+:ENTRY_W];
+      take_ids[line*ENTRY_W+:ENTRY_W] = pick_id[line];
+      insert[line] = pkt_valid[line] && !pkt_drop[line] && !duplicate[line] && room;
       insert_held[line] = early;
       insert_reached[line] = below;
       insert_counted[line] = early && !copy;
       reorder_drop[line] = 1'b0;
-      if (pkt_valid[line] && !pkt_drop[line] && !duplicate[line] && !pick_valid[line]) reorder_drop[line] = 1'b1;
+      if (pkt_valid[line] && !pkt_drop[line] && !duplicate[line] && !room)
+        reorder_drop[line] = 1'b1;
       if (insert[line] && early && !copy && full) begin
         // window full
         if (ctx != front_ctx || window_loss || quota_loss || !loss_room || open_now[ctx]) begin
@@ -293,6 +303,7 @@ module atk_seq_starts #(
       end
       if (reorder_drop[line]) insert[line] = 1'b0;
       if (insert[line] && insert_counted[line]) counted_new = counted_new + 1'b1;
+      if (insert[line]) taken = taken + 1'b1;
       if (insert[line] && !insert_held[line]) open_now[ctx] = 1'b1;
       start_valid[line] = pkt_valid[line];
       start_drop[line]  = pkt_drop[line] || reorder_drop[line];
@@ -314,7 +325,8 @@ module atk_seq_starts #(
   // entry that their packet's start takes in this cycle.
   always @(*) begin : settles
     integer line;
-    for (line = 0; line < LINES; line = line + 1) msg_settle[line] = pkt_valid[line] ? insert[line] : line_open[line];
+    for (line = 0; line < LINES; line = line + 1)
+    msg_settle[line] = pkt_valid[line] ? insert[line] : line_open[line];
   end
 
   always @(posedge clk) begin : last_changes

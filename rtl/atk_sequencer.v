@@ -89,6 +89,8 @@ module atk_sequencer #(
   wire init_ctx;
   wire [K_W-1:0] init_key;
   wire [63:0] init_full;
+  wire init_other;
+  wire [63:0] other_full;
   wire cur_ctx;
   wire old_open;
   wire old_flush;
@@ -138,6 +140,8 @@ module atk_sequencer #(
       .init_ctx     (init_ctx),
       .init_key     (init_key),
       .init_full    (init_full),
+      .init_other   (init_other),
+      .other_full   (other_full),
       .cur_ctx      (cur_ctx),
       .old_open     (old_open),
       .old_flush    (old_flush),
@@ -227,6 +231,7 @@ module atk_sequencer #(
       .expected_key    (expected_key),
       .init_valid      (init_valid),
       .init_ctx        (init_ctx),
+      .init_other      (init_other),
       .search_valid    (pkt_valid & ~pkt_drop),
       .search_ctx      (pkt_ctx),
       .search_key      (pkt_key),
@@ -314,8 +319,10 @@ module atk_sequencer #(
       .old_done        (old_done),
       .init_valid      (init_valid),
       .init_ctx        (init_ctx),
+      .init_other      (init_other),
       .init_key        (init_key),
       .init_full       (init_full),
+      .other_full      (other_full),
       .cur_ctx         (cur_ctx),
       .old_open        (old_open),
       .old_flush       (old_flush),
