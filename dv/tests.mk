@@ -57,7 +57,7 @@ endif
 SEQ_RANDOM_GEN   = $(PYTHON) dv/sequencer/gen_seq_random.py
 # The cases below fail against the first-arrival sequencer for the reasons in the README's known issues, and
 # leave this list as they pass.
-SEQ_RANDOM_KNOWN ?= seq_window_copy_keeps_slot seq_cut_outcome_at_end seq_cut_pass_at_end
+SEQ_RANDOM_KNOWN ?= seq_window_copy_keeps_slot
 SEQ_RANDOM_ONLY  ?=
 UNIT_ARGS_seq_random = $(SEQ_RANDOM_ARGS)
 

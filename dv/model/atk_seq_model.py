@@ -76,6 +76,8 @@ class Packet:
         self.valid = 0
         self.trunc = False
         self.cut = False
+        self.closed = False         # the port's END has been taken
+        self.waiting = None         # a cut packet's count-0 outcome, held for its END
         self.abandoned = False
         self.reveal = None          # (start time, line, packet time)
         self.outcome = None
@@ -154,7 +156,12 @@ class SequencerModel:
         self.counts[name] += amount
 
     def outcome(self, packet, first=0, count=0):
-        if packet.outcome is not None:
+        if packet.outcome is not None or packet.waiting is not None:
+            return
+        # The port's writer owns a cut packet's cells until its END, so a count-0 outcome waits for it.
+        if packet.cut and not packet.closed and count == 0:
+            packet.waiting = (first, count)
+            self.trace("outcome %s waits for its END" % packet.name())
             return
         gap = False
         if count:
@@ -346,7 +353,7 @@ class SequencerModel:
                 entry.ended = True
                 entry.cut = True
                 entry.valid = entry.received
-                entry.trunc = entry.valid < entry.count
+                entry.trunc = False
 
     # VERDICTS
     def message(self, packet, index):
@@ -372,7 +379,14 @@ class SequencerModel:
 
     # ENDS
     def end(self, packet, valid, trunc):
-        if packet.cut or packet.outcome is not None and packet.role == "entry":
+        packet.closed = True
+        if packet.cut:
+            if packet.waiting is not None:
+                first, count = packet.waiting
+                packet.waiting = None
+                self.outcome(packet, first, count)
+            return
+        if packet.outcome is not None and packet.role == "entry":
             return
         packet.ended = True
         packet.valid = valid

@@ -610,6 +610,22 @@ def test_drain_end_cuts_arriving_packet():
     check(result.outcome_cycles(), [2, 32, 30], result)
 
 
+def test_cut_outcome_waits_for_end():
+    # S2 opens first and S1 changes the session in the same cycle. The drain ends in cycle 2, before A's
+    # first message, so A's packet is cut with nothing received and passed by the flush. Its outcome of
+    # count 0 waits for A's END in cycle 12, and the flush and B's release do not wait for it.
+    case = Case(window=1, drain_ns=2)
+    case.pkt("A", 1, 1, 1, [3], end=12, session=2)
+    case.pkt("B", 1, 1, 1, [2], session=1)
+    result = case.run()
+    check(result.verdicts(), ["X", "D"], result)
+    check(result.outcomes(), [(0, 0, False), (0, 1, False)], result)
+    check(result.outcome_cycles(), [12, 4], result)
+    check(result.stream(), [(1, 1, 1, False)], result)
+    check(result.packets[0].outcome["trunc"], False, result)
+    check((result.records(), result.count("SESSIONS"), result.count("STALE")), ([], 2, 0), result)
+
+
 # FEED DISABLE
 def test_disable_and_enable():
     # The disable frees A's ended entry at once and abandons B's arriving one, which sends its outcome of
