@@ -600,14 +600,16 @@ The last three come from the coverage model.
      - Window 1. c1: B (1). A loses (1). c2: A (2), R (2), the copy. c3: A's (2) ends truncated before its
        first message. c4: A (3).
      - A's (2) is freed at its END and R's copy keeps its slot, so A's (3) finds the window full and, B's (1)
-       still arriving, is a reorder drop. As the specification stands, A's (3) takes a slot and two first
-       numbers (2 and 3) wait with a window of 1.
+       still arriving, is a reorder drop. The specification counts the window slots in the distinct first
+       numbers of the waiting early entries (Packet starts), so two first numbers never wait with a window
+       of 1.
      - specification, window slots
    * - ``seq_cut_outcome_at_end``
      - Window 1. c1: A (1) of session 2 and B (1) of session 1. A's start opens session 2, and B's then starts
        session 1, so session 2 drains. The drain ends before A's first message.
      - A's packet is cut with nothing received. Its count-0 outcome is sent at A's END, and the flush does not
-       wait for it. As the specification stands, the outcome frees the cells while A's writer still owns them.
+       wait for it. The specification holds such an outcome for the END (Sessions), because A's writer owns
+       the cells until then, and gives it ``ATK_PO_TRUNC`` clear.
      - specification, drain end (S1, S4)
    * - ``seq_cut_pass_at_end``
      - Window 2. c0: A (1,2) of session 1. c1: B (1,2) of session 1, messages in c2 and c3, END in c40. A
