@@ -138,22 +138,16 @@ by reading the design.
   step since), and `joins` (depth 14) passed steps 0 to 10 in its hour.
   It is bounded only, and the runs of session 2 and after a takeback lie beyond its depth. Figures
   and the faults it found are in the Verification document (Sequencer proof).
-- The directed sequencer cases `seq_window_copy_keeps_slot`, `seq_cut_outcome_at_end` and
-  `seq_cut_pass_at_end` are in `SEQ_RANDOM_KNOWN`, because the Python sequencer model differs from their
-  hand-worked results and the generator does not write them. The model frees a window slot when the entry
-  that a copy copied is freed, and it sends the count-0 outcome of a cut packet at the flush and not at the
-  packet's END. Against a model with the outcome rule changed (run by hand, not part of the project) the RTL
-  passes both cut cases. `seq_window_copy_keeps_slot` also fails against the RTL, as the next item says.
-- The RTL frees a copy's window slot when the entry it copied is freed at its END with nothing received, where
-  the specification keeps the slot for the copy. A fix hands the slot to a waiting copy of the same first
-  number, but with the model unchanged it makes six exact random cases of `test-seq_random` differ from the
-  model, so it is not merged. Run by hand against a model with the slot rule and the cut outcome rule
-  changed, it passed every case of `test-seq_random` and the three listed ones except `exact_w1_s2` and
-  `exact_w2_s1`. In `exact_w2_s1` a window-full start comes a cycle after the handover, finds L unknown
-  because the scan trails the entries, and is a reorder drop, as the specification's limit on L allows. The
-  model does not follow that limit and takes the window-full loss. Taking L from the copies until the scan
-  names one fixed `exact_w2_s1`, but the loss in `exact_w1_s2` then named the freed entry as its revealing
-  packet.
+- A copy's window slot: the specification keeps the slot of an original freed at its END for its copy (Packet
+  starts), and neither the RTL nor the Python sequencer model does, so both free it. The directed case
+  `seq_window_copy_keeps_slot` is in `SEQ_RANDOM_KNOWN`, because the model differs from its hand-worked result
+  and the generator does not write it. Changing the model alone makes six exact random cases of
+  `test-seq_random` differ from the RTL. An RTL change that hands the slot to the copy, run by hand against a
+  changed model, then fails `exact_w1_s2` and `exact_w2_s1`: a window-full start a cycle after the handover
+  finds L unknown, because the scan trails the entries, and is a reorder drop, which the specification's
+  limit on L allows and the model does not follow. Neither change is merged.
+- Reading the design: a cut packet whose count-0 outcome waits for its END takes the TRUNC flag of that END,
+  where the specification gives a cut packet TRUNC clear. No test checks it.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
