@@ -470,9 +470,11 @@ Rebuilt sequencer
 
 The sequencer was rebuilt on first-arrival verdicts, a coverage list with line cursors and a packet index
 that stores and forwards every packet. Its units are ``atk_seq_lines``, ``atk_seq_session``,
-``atk_seq_coverage``, ``atk_seq_verdicts``, ``atk_seq_index`` (with ``atk_seq_scan`` and
-``atk_seq_free_pick``), ``atk_seq_run``, ``atk_seq_release``, ``atk_seq_holes``, ``atk_seq_records``,
-``atk_seq_skew`` and ``atk_seq_outcomes``. No unit sets its own effort any more, so every run below is at the
+``atk_seq_coverage``, ``atk_seq_verdicts``, ``atk_seq_reorder`` (which holds the index with
+``atk_seq_starts``, ``atk_seq_scan`` and ``atk_seq_free_pick``, and ``atk_seq_run``, ``atk_seq_release``,
+``atk_seq_holes``, ``atk_seq_records``, ``atk_seq_skew`` and ``atk_seq_outcomes``). The runs below were
+made before the index's start decisions moved into ``atk_seq_starts`` and the rest into
+``atk_seq_reorder``, so their paths name ``u_index`` and ``u_run`` one level higher. No unit sets its own effort any more, so every run below is at the
 default effort. All runs are ``make synth-unit-atk_sequencer`` on four threads of a machine at a load of 40 to
 60, so their run times are long.
 
@@ -509,7 +511,9 @@ default effort. All runs are ``make synth-unit-atk_sequencer`` on four threads o
 This was the second attempt at 2.60 ns for the sequencer, and it misses. The area is more than three times
 the 20,307 um2 of the first held-index build, and a sequencer is about half a million cells, so the large
 build with 32 of them was not synthesized. The changes to the list, the verdicts, the holes and the records
-merged after the last run were measured in their own units only (``make synth-unit-<unit>``):
+merged after the last run were measured in their own units only (``make synth-unit-<unit>``). The
+fixes merged last (the free entry a start takes, the second context set up in one cycle, a cut packet's
+outcome at its END and the flag for ABANDONING) were not synthesized:
 
 .. list-table::
    :header-rows: 1
