@@ -136,10 +136,11 @@ by reading the design.
   stopped them, `reset1` (depth 8) passes, and `cover` passes on a68148d with every cover by step 19. On
   a68148d `bmc` failed at step 16 on a REFUSED event beside an earlier line's start (not yet rerun to that
   step since), and `joins` (depth 14) passed steps 0 to 10 in its hour.
-  It is bounded only, and the runs of session 2 and after a takeback lie beyond its depth. No task has
-  run on the sequencer as merged last (after the split into the reorder and starts units, the ABANDONING
-  flag and the fixes of the free entry, the second context and the cut outcome). Figures and the faults it
-  found are in the Verification document (Sequencer proof).
+  It is bounded only, and the runs of session 2 and after a takeback lie beyond its depth. On the
+  sequencer as merged last (after the split into the reorder and starts units, the ABANDONING flag and the
+  fixes of the free entry, the second context and the cut outcome) `reset1` passes and `cover` reaches
+  every cover by step 17 (7 min 44 s), and `bmc` and `joins` have not run. Figures and the faults it found
+  are in the Verification document (Sequencer proof).
 - A copy's window slot: the specification keeps the slot of an original freed at its END for its copy (Packet
   starts), and neither the RTL nor the Python sequencer model does, so both free it. The directed case
   `seq_window_copy_keeps_slot` is in `SEQ_RANDOM_KNOWN`, because the model differs from its hand-worked result
