@@ -417,185 +417,485 @@ has 5,400 cells, and its worst path is the ``now`` loop. A build for speed was e
 Sequencer microarchitecture
 ---------------------------
 
-The sequencer is a four-stage pipeline with the decision in the third stage.
-Events of the three lines move through it side by side, and a packet start is
-measured against the feed state in the first two stages while its messages are
-still on the bus.
+The sequencer decides every message by first arrival and forwards packets in
+number order through an index. It is split into fourteen units. The top level
+wires the lines, the sessions, the coverage list, the verdicts and the order
+path, and keeps the counter pulses. The order path wires the start stage and
+the units that hold, release and record the packets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - work
+   * - ``atk_seq_lines``
+     - port select per line, feed, line and enable filter, registered
+   * - ``atk_seq_session``
+     - session classes, the two contexts, drain and silence timers, keys, the
+       open packet of each line
+   * - ``atk_seq_coverage``
+     - received intervals as a linked list, three search ports, spare slots,
+       the first interval of each context
+   * - ``atk_seq_verdicts``
+     - line cursors, verdicts, list changes, packet ends
+   * - ``atk_seq_reorder``
+     - start stage, packet ends into the index, and the wiring of the index,
+       run, holes, release, records, skew and outcome units
+   * - ``atk_seq_index``
+     - packet entries, lowest held entry, losses revealed by recent inserts,
+       packet ends
+   * - ``atk_seq_starts``
+     - start decisions (held, copy, window, quota), the copy and received
+       searches a cycle ahead
+   * - ``atk_seq_scan``
+     - scan trees over the entries: head, lowest held entry, an entry to pass
+   * - ``atk_seq_run``
+     - R of each context, the settled run from each entry's first number
+   * - ``atk_seq_release``
+     - expected numbers, releases, passes, skips over lost ranges
+   * - ``atk_seq_holes``
+     - hole at R + 1, its timer, cuts of a loss, heartbeat marks, gap and lost
+       records, the flush of an old session
+   * - ``atk_seq_records``
+     - gap, lost and reorder-drop records
+   * - ``atk_seq_skew``
+     - 16-deep history of A and B starts, skew samples
+   * - ``atk_seq_outcomes``
+     - outcome queues and ``m_po``
+
+Pipeline
+~~~~~~~~
 
 .. list-table::
    :header-rows: 1
 
    * - cycle
-     - stage
-     - work
+     - PKT
+     - MSG and END
    * - c
-     - bus
-     - event registered by the port
+     - event on the bus
+     - event on the bus
    * - c + 1
-     - line input
-     - port select per line, feed, line and enable filter, registered
+     - line stage
+     - line stage
    * - c + 2
-     - low half
-     - packet start: low half of seven subtractions; message: low half of
-       ``first + index`` and ``first + index + 1``
+     - session class, 33-bit key, range class
+     - key of the message (first key plus index)
    * - c + 3
-     - high half
-     - high halves with the borrow or carry, clamp to 20 bits
-   * - c + 3
-     - decision
-     - verdicts, winner, expected, owner, sessions, outcome and hole queues
+     - search compare, start decision, index insert
+     - registered
    * - c + 4
-     - output
-     - ``m_vd_*`` and ``cnt_feed`` registered
+     - cursor installed from the search
+     - verdict, list change, packet end
+   * - c + 5
+     -
+     - ``m_vd`` registered
 
-The high half of the measure is registered at the end of c + 3 into the
-decision inputs of the packet start, which is decided in cycle c + 3 of its own
-event. Records and skew samples leave a few cycles later through their own
-stages.
+A MSG can follow its PKT in the next cycle, so its verdict is taken in cycle
+c + 4 of the PKT, the first cycle the installed cursor is there. This is why
+each line has its own search port: a search shared by the three lines would
+install the third line's cursor two cycles late.
 
-Expected-number loop
-~~~~~~~~~~~~~~~~~~~~
+Keys
+~~~~
 
-No 64-bit compare closes in the decision. For every line the loop keeps
-``base = first number - expected``, clamped to 20 bits, and for every pair of
-lines the distance between their first numbers. A message is compared as
-``base + index`` (22 bits), an owner's end as ``distance + index - count + 1``,
-and two candidates against each other as ``distance + index - index``. When a
-line delivers message i, every line's base becomes ``distance - (i + 1)``, so
-the loop never accumulates and a clamped distance stays clamped. The 64-bit
-expected number itself is only loaded (from the message's precomputed
-``s + 1``, the heartbeat number, the start number or the previous session) and
-is read only by the measure and the hole queue.
+Every number inside a context is kept as a 33-bit key, the low bits of the
+number minus the context's base (the number the context started at). All
+orders are taken from the sign of a 33-bit difference, so keys wrap freely and
+a session of any length sorts correctly without a rebase. This holds because
+every live key lies between E - 2^16 and E + 2^31. A start more than 2^16
+below E is marked far (every message is a duplicate) and one 2^31 or more
+above E is a session fault. The range class needs the full numbers: the
+session unit takes the first number against the context's full E in two
+halves, the high half computed with and without the low half's borrow, so no
+carry runs through 64 bits. The release unit keeps the full E beside the key
+and adds a move to it in a 33-bit step with the carry into the high half a
+cycle later.
 
-Clamping is safe because an index is below 2^16: a base clamped at
-2^19 - 1 stays ahead of expected for every index, and one clamped at
--(2^19 - 1) stays behind it.
+Coverage list and cursors
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measure and replay
-~~~~~~~~~~~~~~~~~~
+The list holds the received numbers at or above E as disjoint intervals
+``[lo, hi]`` in a slot table with a link per slot. A pseudo-interval (the
+head) stands for everything below E, so its end is E - 1 and its link is the
+context's first interval, which the coverage unit keeps in registers.
 
-A packet start is measured two cycles before it is decided, so expected may
-have moved in between. Each start is measured against nine references:
+Each line's cursor is the interval holding its last number (or the head) and
+the interval after it, with both ends in registers. A message with key s gets:
+
+- DUP when s is below E, or at or below the cursor's end;
+- DUP when s is the next interval's lo and that interval is not empty, and the
+  cursor walks onto it;
+- otherwise a first copy, which extends the cursor's interval when s is its end
+  plus one and makes a new interval after it in every other case;
+- DUP when an earlier line (A, B, R) takes s as a first copy in the same cycle,
+  and the line then follows that line's cursor;
+- DUP when s lies between the cursor's intervals and below R + 1 as the index
+  left it at the end of the last cycle, or below the end of a loss that a start
+  or a refusal declares in this cycle. Such a number was declared lost and E
+  has not yet skipped it. The cursor stays.
+
+A start is decided a cycle after the messages of its own port cycle, in the
+cycle of the next port cycle's messages, so the loss of a start counts for the
+messages of its cycle. For example, the first message of B's packet is a DUP
+when A's window-full loss of the same port cycle covers B's first number.
+
+Intervals are never merged. Two intervals that touch stay apart, and a cursor
+that reaches the end of one walks onto the next with a DUP. A new interval is
+taken from a spare slot that each line keeps reserved, so making one never
+waits for an allocation. The spares are picked by ``atk_seq_free_pick``, the
+lowest free slots in line order, which the index uses for its free entries as
+well. When two lines make intervals after the same
+predecessor in one cycle, they are chained in number order. Every change of a
+cycle (growth, new interval) is applied to every cursor and to the first
+interval as it is registered, so the next verdict again needs only the
+registered ends. A walk reads the interval after the walk target through a
+read port of the slot table.
+
+An interval is dead once its end is below E - 1. A cursor in a dead interval
+is read as the head, and a dead slot is freed when no cursor, search or first
+interval refers to it. A release makes the interval holding the released run's
+end the first interval and trims its lo to the new E, which may leave it empty
+(``hi = lo - 1``); a walk onto an empty interval is a first copy. A loss that
+leaves such an interval dead moves the first interval to its link, or to an
+interval made after it in the same cycle, whose link is not yet written.
+Releases and losses move one context's first interval a cycle, so both
+contexts share one read port for the interval after it.
+
+The search at a start finds, in one compare of every slot, the interval whose
+lo is at or below the first number and whose next interval's lo is above it.
+The compare of the next interval is read back through each slot's link, so a
+slot keeps no copy of its next interval's lo. A start at or below E gets the
+head. Intervals made in the search cycle are followed by the search, and those
+made from the install cycle until the packet's first message by the verdicts,
+so the cursor stands before its first number when that message comes. Both
+trace each made interval back to the predecessor it was chained after and
+take the highest one at or below the first number in one step. A
+release whose interval ends just below the next interval makes that one the
+first interval, as an empty first interval in front of it would take the new
+E as a first copy.
+
+Run end
+~~~~~~~
+
+R is kept by its own unit from the messages, not from the list. Above R + 1
+every settled number belongs to an early entry, because a ready entry never
+runs ahead of R and a loss always starts at R + 1. So the unit keeps, for every
+entry, the end of the settled run that starts at its first number (one below
+the first number while that is not settled). Copies share their first number
+and so their run.
+
+A message that settles a new number s finds the entry runs that end at s - 1
+and moves their end to the run from s + 1. That run is read from the entry
+whose first number is s + 1, and followed through the other messages of the
+cycle (at most two more joins). R grows in the same way when s is R + 1, and
+after a loss it takes the run of the entry at the loss end. A new entry starts
+from the run of the entries that already hold its first number.
+
+The lookup of the entry whose first number is s + 1 runs a cycle ahead, on the
+session unit's registered number, and the stage brings the run it found up to
+date with the previous stage's messages.
+
+Every change is taken in the message's stage (port cycle + 3), so R and the
+entry runs are exact in the next cycle, in which the starts of the message's
+own port cycle are decided. A start reads R from a register. A chain of touching
+held entries is crossed in one cycle, whatever its length. The unit also gives
+R + 1 of the next cycle, from which the index sets each entry's ready flag, so
+the start cycle needs no compare of the entries against R.
+
+Packet index
+~~~~~~~~~~~~
+
+Every admitted start enters the index in cycle c + 3, in line order, into a
+free entry. An entry holds its first key, its last key (announced, then valid
+at its END), a 24-bit start stamp, the cell, line, packet time, arrival time
+(``now``), flags, and at its END the slot of the interval that holds its last
+message. Entries are not kept sorted. Instead two registered tree steps (groups
+of eight, then the groups) find from the flags:
+
+- the head, the earliest stamp among entries whose first key has reached E and
+  whose last key has not been passed;
+- the lowest first key above E and the earliest arrival above E, which bound
+  and time the hole;
+- one entry that has ended wholly below E, to pass;
+- whether the front context has any entry, for a flush.
+
+Two sticky flags per entry (first number reached, every number passed) are
+compared against E every cycle. The scan trails the entries by three cycles,
+and the release step waits for it after any change.
+
+A start is decided in the cycle it enters. It is held when its first key is
+above E and more than one past the received run at E (the first interval's
+end when it covers E). A held start whose first key equals a held entry's, or
+an earlier line's of the same cycle, is a copy and takes no window slot until
+its END, and only if it received a first copy. A held non-copy that finds the
+window full:
+
+- declares R + 1 up to just below itself lost (reason window) and is at the
+  run, when it starts below the lowest held entry or nothing is held;
+- declares R + 1 up to just below the lowest held entry lost when that entry
+  has ended (an END of the same cycle counts). R then also covers the settled
+  run from that entry's first number, and the start is at the run when R + 1
+  reaches its first number;
+- is a reorder drop otherwise, or when a second window loss would be needed in
+  the same cycle, or when the records, the skip queue or an unfinished cut
+  cannot take the loss.
+
+Among copies, the lowest held entry is the one that started first. The scan
+shows it two cycles late, so it is also taken from the held starts of the last
+three cycles. When the scan's entry has since become ready or left, the lowest
+held entry is not known, and a window loss above it or a quota loss is not
+taken (the start is a reorder drop, the refusal has no effect on the holes).
+
+A start that finds the index full is a reorder drop. A packet that received no
+first copy is freed at its END with an outcome of count 0, unless it is the
+head.
+
+Release step
+~~~~~~~~~~~~
+
+One action a cycle on the front context (the old context while it is open),
+then a wait of a cycle, in this order: a loss, a skip, a release of the head, a
+pass. A release takes the head once it has ended and its last key is at or
+above E. Its outcome has first index ``E - first`` (zero when the head starts
+at E) and count ``last - max(E, first) + 1``, and E becomes ``last + 1``.
+
+Every loss runs from R + 1, either from a start or a refusal (decided by the
+index) or from the hole timer. When it starts at E and the step did not act in
+the cycle before, E moves to its end at once. Otherwise the range waits in a
+queue of four skips, and E jumps over it when a release brings E to its first
+number. The list sees a release a cycle late and takes one change of E a cycle,
+so a loss or a skip right after an action of the step waits. The release step
+sends no records.
+
+Holes and timers
+~~~~~~~~~~~~~~~~
+
+The holes unit owns the gap and lost records. A hole is open in the front
+context when no ready entry is arriving, R + 1 takes no step in the cycle, and
+an entry that is not ready or the heartbeat mark lies above R + 1. It runs from
+R + 1 to just below the lower of the two. Its item is the earlier of the
+earliest waiting entry and the mark, an entry on a tie.
+
+The index scan shows an entry three cycles after its insert. A loss at a start
+or a refusal therefore also gets the oldest held insert of those three cycles
+and of the lines before it in its own cycle, which the holes unit takes as the
+waiting entry when the scan shows none.
+
+The timer registers the age. It sends a gap record at ``4 * REORDER_TO`` and a
+loss at ``4 * (REORDER_TO + RECOVER_TO)`` in ``tq`` units, both at once when
+both are zero (reason ``ATK_LR_IMMEDIATE``). A timer loss is one piece, cut at
+the end of a reported gap, and the rest is the next hole with the same item. A
+gap stays reported while R + 1 is at or below its last number, kept per
+context. The timer acts only in a cycle with no start, heartbeat, refusal or
+truncating end in it or in the cycle before, because its registered view of the
+hole may be stale then. During a flush the same loss is taken whatever the
+age, with the session reason unless the timeouts are due.
+
+A loss from a start or a refusal is cut into pieces at the mark, as the
+heartbeats and truncating ends of its own cycle leave it, and at the end of a
+reported gap. The first piece is sent in the loss cycle and the others, at
+most two, follow one a cycle. A start that needs a loss while pieces wait is a
+reorder drop. Each piece carries the earliest of the waiting entries, the mark
+while it lies above the piece, and for a window loss the declaring packet. The
+item of a piece below the mark and of one above it are both picked in the loss
+cycle, because the order of the items' times cannot change while the pieces
+wait. A later piece's first number is the loss's first number plus its
+distance from it. A loss that declares nothing sends no record.
+
+A heartbeat or a truncated end above R + 1 raises the mark to the higher
+number and keeps the first reveal time. The mark clears when R + 1 reaches it.
+The old session's flush ends when the context has no entry, no hole, no mark
+and no waiting cut, and E has reached R + 1.
+
+Timing of the start decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The start decision and R's step used to share one cycle. These changes were
+built:
+
+- R is kept by the run unit (see Run end) and read from a register. The start
+  no longer steps R over the list or the entries.
+- Each entry's ready flag is set from R + 1 of the next cycle, and the window
+  count sums registered flags.
+- The copy search and the search for entries that already hold the start's
+  first number run in port cycle + 3, on the session stage's copy of the start.
+  The start cycle masks the entries inserted since and adds the inserts and
+  settled messages of that cycle.
+- The scan's lowest held entry and the held inserts of the last three cycles
+  keep their first numbers in registers, and the lowest of them is found once a
+  cycle by parallel compares and a one-hot vote.
+- A loss of an earlier line ends above R + 1, so the later lines of the cycle
+  take its run end without a compare.
+- The run unit looks up the run after a message's number a cycle ahead.
+
+Not built: the free-entry pick and the index-full test still run in the start
+cycle (three chained picks over 80 entries), the loss is not registered (the
+release step, the holes unit, the run unit and the verdicts take it in its own
+cycle), and the window count is a sum, not a register kept by the changes.
+Entries kept in key order and a list split by context were not tried.
+
+.. list-table:: ``make synth-unit-atk_sequencer``, default effort, four threads of a loaded machine
+   :header-rows: 1
+
+   * - build
+     - slack, layout estimate (ps)
+     - slack, ideal clock (ps)
+     - area (um2)
+     - worst path (layout estimate)
+   * - R stepped one interval a cycle, the rebuild as first merged
+     - -7,059.9
+     - -8,454.2
+     - 58,332
+     - ``u_release.key_reg`` to ``u_verdicts.nxt_hi_reg``, 279 cells
+   * - exact run end from the run unit
+     - -5,461.8
+     - -6,785.2
+     - 67,920
+     - ``u_run.run_reg`` to ``u_verdicts.nxt_hi_reg``, 229 cells
+   * - searches a cycle ahead, ready flags from the next run end
+     - -4,994.7
+     - -6,493.5
+     - 68,514
+     - ``u_index.recent_id_reg`` to ``u_verdicts.nxt_hi_reg``, 222 cells
+   * - with the other units' fixes merged in, lowest held entry by a vote over registered keys
+     - -2,662.1
+     - -3,524.8
+     - 66,727
+     - ``u_run.msg_key_reg`` to ``u_index.ready_reg``, 132 cells
+   * - run after a message's number looked up a cycle ahead
+     - -2,974.6
+     - -3,926.7
+     - 65,415
+     - ``u_index.used_reg`` to ``u_index.ready_reg``, 156 cells
+
+An earlier run of the first build reported -5,046 ps and 54,762 um2. We did
+not find why our run of the same sources differs. Until the vote, every worst
+path ended at a cursor of the verdicts, because the start decision's outputs
+(drop, held and the loss of the cycle) reach the cursors' next state in the
+same cycle. After the vote the worst path ran from a message's number through the
+run unit's lookup of the run after it, the joins and R + 1 of the next cycle
+into the entries' ready flags. With that lookup a cycle ahead it runs from the
+entries' used flags through the start decision and its loss into R + 1 of the
+next cycle and the ready flags. That path was hidden behind the message path
+before, and the 312 ps that the last row lost against the one above are within
+what we saw between runs. The next step is to take the ready flags of a loss
+from the loss's candidates (a start's first number or the lowest held entry's
+run), which are known before the decision. The run of the merged sources between the third and
+fourth rows was stopped by the machine running out of memory. The
+run unit's per-entry runs (80 entries of 33 bits and their compares) cost
+about 9,600 um2. The sequencer misses 2.60 ns, and its area is more than three
+times that of the first held-index build (20,307 um2).
+
+The same target run again on a loaded machine gave -7,060 ps and 58,332 um2
+for the rebuild's first state, and -7,116 ps and 58,908 um2 with the list and
+verdict changes below and the other units' changes merged with them. The worst
+path still ends at ``u_verdicts.nxt_hi_reg`` through R's step and the start
+decision. The two units alone, before and after those changes:
 
 .. list-table::
    :header-rows: 1
 
-   * - reference
-     - used when
-   * - expected
-     - nothing moved expected in the two cycles
-   * - ``START_SEQ``
-     - a new session starts
-   * - previous expected
-     - the previous session is taken back
-   * - other lines, new first numbers
-     - line distances; a first session started by another line
-   * - other lines, old first numbers
-     - replay of a delivery or heartbeat of another line
-   * - own previous first number
-     - replay of a delivery or heartbeat of the same line
-   * - oldest packet start in the pipeline
-     - a first session opened by that packet while this one was measured
+   * - target
+     - before
+     - after
+   * - ``make synth-unit-atk_seq_coverage``
+     - 19,788 um2, -449 ps
+     - 18,482 um2, -285 ps
+   * - ``make synth-unit-atk_seq_verdicts``
+     - 1,103 um2, -1,546 ps
+     - 998 um2, -533 ps
 
-The decision records the kind, line and offset of each cycle's change of
-expected for two cycles and rebuilds the base from the newest one. The old and
-new references differ only when another line starts a packet in the same
-cycle: its deliveries in the window still come from its previous packet, while
-the distances must follow the new one. A pending heartbeat is cancelled as soon
-as the next packet of its line enters the line input, so a heartbeat that is
-replayed is always the one the old reference saw.
+The list lost its per-slot copy of the next interval's lo (3,168 flops), and
+the search and the verdicts follow intervals made in the same cycle in one
+step instead of three chained passes.
 
-Outcomes
+Sessions
 ~~~~~~~~
 
-Each line builds the outcome of its open packet and pushes it into a
-four-entry queue at the packet's end. A 4-bit ticket is taken at the packet's
-first delivery (or at its end when it delivered nothing), and the output
-register takes the queue head whose ticket is next. At most 15 tickets are
-outstanding (three open packets and twelve queued), so four bits suffice.
+Two contexts, each with its base, E, list and entries. A start whose session
+is neither the current nor the previous one starts a new session in the other
+context at ``START_SEQ`` (the first session after enable at its own first
+number) and the current one becomes the old context, open for ``DRAIN_TO``.
+Its packets are sequenced as usual during the drain. When the drain ends, its
+open packets are cut at their messages so far, its remaining holes are
+declared lost with the session reason, and its entries are released and
+passed ahead of the new session's. A packet whose END falls in the drain-end
+cycle is not cut. A cut packet's outcome has TRUNC clear. One that received
+nothing leaves the index at the cut, and the index keeps its line's cell until
+the END of the packet, which the session unit forwards, and only then sends
+its count-0 outcome. Then the old context closes and its E and
+base stay saved. A start of the previous session after the drain is stale,
+unless the current session has been silent for ``SILENCE_TO``; then the
+previous session is taken back at its saved E and base in the other context,
+and the silent one drains and flushes in turn. A session change while the old
+context is still open is dropped as stale.
 
-Records and skew
-~~~~~~~~~~~~~~~~
+Records, skew and outcomes
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A hole pushes ``(expected, s, line, tq)`` into a four-entry queue. The
-formatter takes ``s - 1`` in two half-width steps and sends the gap record and
-then the lost record, four cycles a hole. The skew history has four entries
-compared on the low 32 bits of the first number, looked up one cycle after the
-duplicate and sampled the cycle after.
+The holes unit hands each hole to the records on one port, as a gap record, a
+lost record or both. Holes wait in a queue of four and take up to four cycles
+each (the low half of the last number, then the gap record and the lost
+record, which both form the high half). Reorder drops have a queue of eight.
+The skew history keeps the last 16 packet starts on A and B that are not
+dropped (line, context, first key and the low 32 bits of the packet time). A
+start looks up the latest entry of the other line with the same context and
+first key and is then written in front. A is taken before B, so B finds A's
+start of the same cycle. A found entry gives ``tq(B) - tq(A)``, and the entries
+of a context leave when its flush ends. Outcomes of releases and passes wait in
+one queue in stream order, and packets freed at their END in a queue per line,
+which the output takes in turn after the release queue.
 
-Timing notes
-~~~~~~~~~~~~
+When the feed is disabled, the index keeps its ended entries and marks them
+passed, so the release step passes them one at a time with a count of zero.
+Entries still arriving leave at once and get their count-0 outcome at their
+END. No head is released while the feed is disabled. The sequencer raises
+``passing`` for STATUS.ABANDONING while a disabled feed's index holds any entry
+or the release queue or ``m_po`` still holds a release or pass. Any used entry
+counts, not only ended ones, because an entry whose END closes in the first
+disabled cycle is marked ended only at the end of that cycle.
 
-- The session compare in the decision is an 80-bit equality against the
-  current and previous session, chained over the three lines for starts in one
-  cycle. It is an AND tree of XNORs, not a magnitude compare.
-- The widest arithmetic in the decision is 24 bits (base plus index, distance
-  minus offset), followed by a clamp.
-- Silence is ``now - last live`` in two 32-bit halves and a 32-bit compare,
-  three cycles behind ``now_ts``, masked for four cycles after a live packet.
+Bounds
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - size
+   * - index entries
+     - 80 (``INDEX_DEPTH``): a window of 64 and 16 for copies and starts at or
+       below E
+   * - list slots
+     - 96 (``LIST_DEPTH``): an interval per entry, a spare per line and dead
+       slots not yet freed
+   * - skew history
+     - 16 starts
+   * - hole queue, drop queue
+     - 4, 8
+   * - outcome queues
+     - 4 each
 
 Verification
 ~~~~~~~~~~~~
 
-The unit testbench (``dv/sequencer``) compares every verdict, outcome, record,
-skew sample and counter with a reference model written from the rules, and a
-scoreboard checks at-most-once, increasing order and exact loss accounting per
-session. Directed tests and what they show:
+``make test-sequencer`` runs the directed cases of the testbench, each worked
+by hand: a copy a cycle behind, B overtaking A inside a packet, a held packet
+released, a hole timed out, a truncated head with B's later copy, A truncated
+with B's copy still arriving, three starts in one cycle, a recovery packet
+across one-message held packets, a session across 2^32, a heartbeat 2^30
+ahead, ``WINDOW`` 0 with a slow A, a window loss at ``WINDOW`` 0, a session
+change with a drain, a window loss that covers another line's start of the same
+cycle, and a loss that empties the first interval in the cycle a new interval
+is made after it. The bound checker asserts the verdict latency, the
+``m_po`` handshake, the window and list bounds, the drop queue, that no number
+is joined twice on A and B, that no number is streamed or lost twice and that
+streamed runs rise.
 
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - shows
-   * - single line
-     - contiguous delivery, outcomes, no records
-   * - zero skew A/B interleave
-     - R5: A and B alternate in the lead message by message, one owner per
-       packet, no hole, one skew sample per duplicate packet
-   * - holes
-     - gap and lost records with exact ranges
-   * - heartbeat
-     - a heartbeat reveals a lost final packet, an old heartbeat only
-       refreshes, and a heartbeat waits for an open owner
-   * - truncation
-     - R6: a truncated owner leaves a hole that the other line's copy fills
-   * - new session from the start number
-     - a new session opens its hole from ``START_SEQ``, the late copy is a
-       duplicate
-   * - previous session taken back
-     - a late packet of an old session after enable does not silence the
-       feed, and the live session is taken back after ``SILENCE_TO``
-   * - session change with packets in flight
-     - R7 in this version: old-session packets become stale, with no number
-       left unaccounted
-   * - recovery line
-     - recovery delivers like a line and a late copy is counted
-   * - same cycle
-     - lines colliding in one cycle: lowest number wins, owner range decides
-       the losers
-
-Four random tests then run several hundred packets each with losses,
-truncations, heartbeats, retransmissions, three sessions, noise on the buses
-and outcome backpressure.
-
-Bounded proof
-~~~~~~~~~~~~~
-
-``formal/sequencer`` checks the sequencer at ``SEQ_W`` = 8 with two ports (A and
-R on port 0, B on port 1), numbers below 64, packets of up to three messages
-and two sessions. Events follow the PKT, MSG, END order on every line and are
-otherwise free. A running count starts at the expected number of each session
-and must equal the first number of every hole (which must go forward) and the
-number of every delivery, so numbers are delivered at most once, in increasing
-order, and every number below expected is delivered or inside exactly one hole.
-The hole queue is the point of observation, ahead of the record formatter. It
-is a bounded check of depth 12 (BMC with yices), run with
-``sby -f formal/sequencer/sequencer.sby`` from the repository root.
-
-The first run found a fault: a packet measured while the first session was
-being opened by another line was rebased on that line's next packet. The
-ninth reference fixed it, and the case is the directed test "first session
-with packets in flight".
+The sequencer proof in ``formal/sequencer`` drives these units from their
+ports. Its properties, depths and the faults it has found are in the
+verification notes, section "Sequencer proof".
 
 Packet buffer microarchitecture
 -------------------------------

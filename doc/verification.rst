@@ -28,13 +28,12 @@ Unit testbenches
      - every verdict, outcome, record, skew sample and counter against a rule model; at-most-once delivery,
        increasing order and exact loss accounting; each Murphi counterexample as a directed case
    * - ``test-seq_random``
-     - sequencer with held packets
-     - generated A, B and recovery traffic at windows of 1, 2, 8 and 64 with both timeouts set, both zero, or
-       no window, on fixed seeds: random arrival order, losses on each line, truncations, heartbeats,
-       recovery ranges, starts on three lines in one cycle and a session change. A scoreboard from the ports
-       checks every case, and the model's verdicts, outcomes, records and counters are compared where the
-       traffic keeps clear of timing that the specification leaves open; directed cases for M1, M2, T1, T4 and
-       the hole rules
+     - sequencer
+     - directed cases worked by hand for every rule, meeting request and review row S1 to S5, and generated
+       A, B and recovery traffic at windows of 1, 2, 8 and 64 with both timeouts set, both zero, or no
+       window, on fixed seeds, with same-cycle races. A scoreboard from the ports checks every case, and the
+       model's verdicts, outcomes, records, skew samples and counters are compared in the exact and directed
+       cases (see "Sequencer tests")
    * - ``test-xbar``
      - join crossbar
      - per-bank order, no drop or duplicate under backpressure, the wait bound
@@ -71,460 +70,689 @@ Unit testbenches
        and joined while the statistics unit is not ready, access in the first cycle after reset, the
        occupancy registers' read delay
 
-Reorder tests
--------------
+Sequencer tests
+---------------
 
-The reorder rules are checked in three places besides the top-level scenarios.
+The sequencer is checked against the rules of "Line arbiter and sequencer" in the interface specification:
+first arrival wins, packets are stored and streamed through the index after their END, and holes are
+declared lost from the run end R. Five places check it besides the proof and the Murphi models.
 
-* The feed-protocol model (``make model``) checks the rules at message level with windows of one and two. Its
-  two counterexamples changed the specification (new-session packets covered from the new session's expected
-  number, and a live copy that runs past a held head still arriving is held). Both are directed cases of
-  ``test-seq_random`` (M1 with a taken-back session, M2 after a release and after a flush).
-* ``test-sequencer`` runs directed timeout cases (heartbeat holes, gap and lost records at both timeouts,
-  fills that shrink a hole, session change with an open hole), a feed disabled under traffic, and random runs
-  with both timeouts at windows of 0, 1, 2 and 64. Its end-to-end checks hold for any window: each number is
-  delivered at most once and in increasing order, every number is delivered or inside exactly one lost record,
-  and every admitted packet gets one outcome after its END. Directed cases with held packets, whose expected
-  records and outcomes were worked by hand from the specification:
+* ``test-model`` runs ``dv/model/test_atk_seq_model.py``: 43 cases of the sequencer model, each worked by hand
+  from the specification, at the model's own ports (events by cycle, ``now`` of 10 units a cycle). There is
+  a case for every rule (verdicts, duplicate packets, early packets and copies, keys and heads, release and
+  pass, window full in each of its rows, quota, holes and both timeouts, heartbeats and the mark,
+  truncation raising the mark, sessions with drain, flush and takeback, disable, skew history) and for the
+  meeting requests the specification lists.
+* ``test-sequencer`` runs the directed cases of ``dv/sequencer/tb_atk_sequencer.sv``, each with its
+  verdicts, outcomes and records worked by hand.
+* ``test-seq_random`` drives the sequencer's ports from case files written by
+  ``dv/sequencer/gen_seq_random.py`` and checks the verdicts, outcomes, records, skew samples and counter
+  pulses. Every case runs alone with ``make test-seq_random SEQ_RANDOM_ONLY=name``.
+* The top-level reorder scenarios compare streams, records, counters and histograms with the top-level
+  model, whose sequencer part is the same model.
+* The bound checker of the sequencer and the proof are in the RTL's own plan (below).
 
-  - arrival 102, 101, 100 with a window of 1, and early packets starting on A, B and recovery in one cycle (T5);
-  - a reorder drop in the cycle in which a window-full packet splits a hole at the heartbeat mark (all three
-    records come out);
-  - 40, 30 and 20 held in falling order, with the holes between them aged from the arrival of 40;
-  - four held packets released in four consecutive cycles;
-  - a session change with two holes and two held packets (R7), and the new session's packet held behind them;
-  - 64 held packets behind a hole and one more above them, which waits in the insert stage of a full index;
-  - copies started on the three lines in one cycle that only the index covers, with their DUP and HELD verdicts.
+Testbench checks
+~~~~~~~~~~~~~~~~
 
-* ``test-seq_index`` drives the held index alone. Directed cases, worked by hand, ask three lines in one cycle
-  against ended entries and against packets in the insert stage, and cover an end, a session change, an
-  insert and a pop around the query. A random run of 40,000 cycles then checks the order, the head and three
-  coverage answers a cycle against a sorted list, with a new session base every cycle.
-* ``test-seq_random`` drives generated traffic from a case file per seed, written by
-  ``dv/sequencer/gen_seq_random.py``. Its scoreboard holds for any window and timing: each number is
-  delivered at most once and in increasing order, over DELIVER verdicts and over the runs of the outcomes in
-  the order they leave; each number is joined (DELIVER or HELD on A or B) at most once; each outcome's run
-  agrees with its packet's verdicts; every lost record follows a gap record for its first number and names an
-  allowed reason; and at the end, after the timeouts have fired behind a last heartbeat, every number of the
-  session is delivered or inside exactly one lost record. For the cases named ``exact_*`` the generator also
-  runs the Python model and writes its verdicts, outcome runs, records with their line and packet time, skew
-  samples and counters. Those cases keep every timeout inside an idle time, never put messages of two lines
-  into one cycle, keep the outcome port ready and leave four cycles after every release or pass in the model
-  before the next event, because the model takes the messages of a cycle one at a time and releases a run of
-  heads at once. Cases that fail on a known issue run in ``known-seq_random``, which does not stop the build.
-* The sequencer proof (``formal/sequencer``, see "Sequencer proof" below) runs with A, B and recovery, 8-bit
-  numbers and a window of 0, 2, 3 or 4, and counts the runs of released packets as deliveries. The same
-  properties are concurrent assertions in the sequencer's bound checker, which runs in the simulator.
+The testbench keeps its own scoreboard from the ports, which holds for any case:
 
-The top-level scenarios below are written and run against the Python model with both timeouts non-zero
-unless the row says otherwise. Feed 0 has lines A, B and recovery on ports 0, 1 and 2. Every message
-carries a key of its own, so each joined copy leaves an unmatched record with its time on ring 1, and the
-records show which copy of a number was joined. The scenarios also compare HELD, REORDER and LATE_RECOV,
-which the other scenarios leave out. The model runs such a feed event by event (PKT, every message, END and
-CTRL writes during traffic) and fires its timeouts on the block time between events, so holes are also
-declared during idle time. The builders shared by the cases are ``reorder_feed.py`` and
-``reorder_random.py``. Every scenario writes the model's decisions (cycle, E, verdicts, holds, releases and
-records) to ``model_trace.log`` in its run folder. The scenarios of the first table pass on the merged
-sequencer. Those of the second table fail and are listed in ``TOP_KNOWN_FAIL``, with the difference seen and
-its cause.
+- a verdict exactly ``ATK_SEQ_LAT`` cycles after its MSG, and every MSG gets one;
+- each number received (DELIVER or HELD) at most once in a session, on any line;
+- every admitted packet gets exactly one outcome, after its END unless a session change or a disable came
+  in between;
+- runs of the outcomes in strictly increasing order, inside the packet's valid messages, with no DROP inside
+  a run;
+- a packet with HELD verdicts has ``ATK_PO_HELD`` set and one with DELIVER verdicts has it clear, and the HELD
+  counter is at least the number of packets with HELD verdicts;
+- gap records never overlap, every lost record follows a gap record of its first number, names a reason that
+  the case allows and meets no run or other lost record;
+- for each number range the case accounts for, every number streamed or inside exactly one lost record, and
+  every streamed number received by some line;
+- the DELIVERED, DUPLICATE, GAPS, LOST and REORDER counters equal the verdicts and records, and SKEW is at
+  least the number of samples.
+
+For the exact and directed cases the model's results are compared as well: every verdict, every outcome
+(first index, count, held and gap flags) with the outcomes of a count above 0 in stream order, the records
+of each ring and the skew samples as sets, and the counter totals. An outcome that the model sends before its
+packet's END (a cut or a disable) is allowed to come early only there.
+
+Directed cases
+~~~~~~~~~~~~~~
+
+Each directed case gives its events by cycle and its expected verdicts, outcomes, records and counters,
+worked by hand from the specification. The generator runs the model over the case and stops when the
+model differs from the worked values, so these are also checks of the model. It also stops when a start,
+heartbeat or REFUSED event lies within 24 cycles after a due gap or lost record, because the design may send
+such a record up to 24 cycles late.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - what it checks
+   * - ``same_cycle_messages``, ``first_arrival_copies``
+     - messages of one number on A, B and R in one cycle (A's received, the others DUP); a later copy all DUP
+       and freed at its END
+   * - ``b_overtakes_a_window0``
+     - B overtakes A inside a packet (A's messages slower), and B's next packet starts at the run while A's
+       copy is still the head, with a window of 0: nothing held, lost or dropped
+   * - ``a_truncated_b_intact``
+     - A's copy cut after two messages: B's rest received at its arrival, the stream A's part then B's rest
+   * - ``head_received_nothing``
+     - a head whose every message was DUP is freed at its END, and the copy behind it is released
+   * - ``held_then_filled``, ``timeouts_gap_then_lost``, ``fill_between_timeouts``, ``partial_fill_reported``
+     - a held packet released after a fill; gap then lost records; a fill between the timeouts keeping the
+       gap record only; a partial fill keeping the reported state
+   * - ``heartbeat_below_head``, ``heartbeat_2_30_ahead``, ``mark_entry_tie``
+     - two holes split at a heartbeat mark with their own reveal times (T2); a heartbeat 2^30 ahead declared
+       in one lost record, and one 2^31 ahead a session fault; the entry gives the reveal on a tie
+   * - ``truncated_head_reveals``, ``entry_earlier_than_truncation``
+     - a truncating END raises the mark, and the earlier of the mark and the entry above reveals the hole
+   * - ``timeouts_zero``, ``window0_early``
+     - both timeouts zero (the early packet held, then its hole declared with the immediate reason); window 0
+       (the hole below an early packet declared at its start with the window reason)
+   * - ``loss_at_first_message``
+     - a hole due while the packet above it arrives: only the numbers below it are lost
+   * - ``window_full_below_held``, ``window_full_above_ended``, ``window_full_head_arriving``,
+       ``window_full_ready_arriving``
+     - the rows of "Window full": loss up to the packet (T3), loss up to an ended lowest entry that then
+       leaves the window, reorder drop behind an arriving lowest entry, reorder drop while a ready entry
+       arrives
+   * - ``held_copies_window1``, ``held_copies_window2``
+     - A and B copies of a held packet take one slot, at windows of 1 and 2, and in the second B's copy
+       overtakes A's
+   * - ``quota_refusal``, ``refused_first_session``
+     - a REFUSED event declares the holes below the lowest held entry (quota reason); a REFUSED event opens
+       the first session
+   * - ``late_recovery``, ``recovery_across_four_held``, ``recovery_across_alternate_held``
+     - a recovery duplicate packet counted late; one recovery packet across four held packets with gaps
+       between, and across held one-message packets at every other number
+   * - ``three_starts_one_cycle``, ``release_and_start_one_cycle``
+     - three starts in one cycle decided in line order; a start in the cycle of a release does not depend
+       on it
+   * - ``session_past_2_32``, ``session_fault``
+     - a session that crosses 2^32 with held packets on both sides; a packet 2^31 ahead dropped as stale
+   * - ``s1_session_drain``
+     - S1: the old session's lagging line sequenced during the drain and fills what the leading line lost,
+       the new session judged against its own E and streamed after the flush, an old-session packet after
+       the drain stale
+   * - ``s2_flush_heartbeat_hole``
+     - S2: a hole only a heartbeat revealed, with its gap record out, declared lost by the flush with the
+       session reason
+   * - ``s3_takeback_above_2_31``, ``s3_takeback_below_2_31``
+     - S3: a stray session, a stale packet, then the takeback at the saved E above and below 2^31 with the
+       stale numbers an ordinary hole
+   * - ``third_session_stale``, ``drain_end_meets_old_start``, ``drain_end_cuts_packet``
+     - a third session stale during a drain; a drain end and an old-session start in one cycle; an
+       old-session packet cut at the drain end
+   * - ``s4_disable_enable``
+     - S4 at the sequencer's side: a disable abandons the entries with outcomes of count 0 and DROPs the
+       arriving packet's later messages, and the enable starts a first session afresh
+   * - ``s5_skew_lead1``, ``s5_skew_lead4``, ``s5_skew_lead8``, ``s5_skew_lead20``
+     - S5: A leading by 1, 4, 8 and 20 packets; samples while fewer than 16 starts lie between the copies,
+       the expected values computed from the testbench's time base, and every lagging lookup counted
+
+Random cases
+~~~~~~~~~~~~
+
+The random cases keep their names and seeds: ``exact_w{1,2,8,64}_s{1,2,3}``, ``exact_w8_session_s{1,2}``,
+``exact_w2_session_s3``, ``exact_w8_fall_s{1,2}``, ``exact_w8_span_s{1,2}``, ``exact_w8_takeover_s{1,2}``
+(model compared), and ``race_w{1,2,8,64}_s{1,2}``, ``race_w8_session_s1``, ``recover_only_w8_s1``,
+``zero_w8_s{1,2}``, ``zero_w8_session_s3`` and ``nowindow_timeouts_s1`` (scoreboard only, because their
+timeouts fall among the events). Traffic comes in bursts with losses, reordering, truncations, heartbeats,
+recovery ranges and starts on three lines in one cycle, and B's copy now and then takes A's message cycles,
+so that messages of one number meet in one cycle. The session cases open the new session on A while B
+still sends the old one's last packets inside a drain of 300 ns. The cases named takeover, a name kept from
+the reorder build, send A's copy slow and truncated while B's overtakes it. A random case fails when it has
+no truncation, heartbeat, three-line start, recovery packet or same-cycle messages, or when no hole timed
+out. In the exact cases the generator
+delays the rest of the traffic behind every due record that a start could otherwise meet within 24 cycles.
+
+Top-level scenarios
+~~~~~~~~~~~~~~~~~~~
+
+Feed 0 has lines A, B and recovery on ports 0, 1 and 2, and every message carries a key of its own. The
+top-level model feeds each feed's sequencer model with the PKT, MSG, END and REFUSED events of its frames
+in the cycles the ports sent them (see Port event cycles below), and with the feed's CTRL writes.
+Admission asks the feed quota with the cells of the feed's packets that have no outcome yet. A port can be
+given its own wire speed (``wire_byte_ns``) in the MAC model.
 
 A disable cuts off every packet of the feed that is still open in its port. When such a packet has released
 no message by the disable's cycle, the model drops its messages from the port counters, the joins and the
 sequencer, does not count its END as truncated and streams nothing of it. A packet that has released a
 message ends as before, and its later messages get DROP. The model takes ABANDONING as set from the
-disable until 400 cycles after the last payload beat of a cut-off packet, and refuses a CTRL write that sets
-ENABLE or a LINES write inside that span. The bit clears at some point in those 400 cycles, so the model
-rejects a scenario that places a host write between the last payload beat and the end of the span. A
+disable until 400 cycles after the later of two cycles: the last payload beat of a cut-off packet, and the
+disable plus 8 cycles for every ended entry of the feed's index at the disable (the passes' limit in the
+Interface specification, section Feed disable and enable). It refuses a CTRL write that sets ENABLE or a
+LINES write inside that span. The bit clears at some point in those 400 cycles, so the model
+rejects a scenario that places a host write between the later cycle and the end of the span. A
 ``feed_control`` entry with ``after_poll`` is written once a poll of STATUS reads ABANDONING clear, and the
 runner checks that the poll saw the bit set, ended after that last beat and before the cycle the model
 gives the write.
 
-At one line rate, a copy of equal message lengths that starts after the packet carrying E can never
-overtake it in numbers, because a live copy must start after E has reached its first number. Scenarios
-that need a copy running ahead (the takeover and a copy held or dropped past the head) therefore send B's
-copy with the same keys in 11-byte messages against 42-byte messages on the other line. The message that
-arrives about when the slower copy ends is made long, so that no decision depends on the order of events
-a few cycles apart.
+``ro_feed_disable`` ends with a disable while feed 0 holds five ended packets above a lost one and no port
+holds a packet of the feed, so only the sequencer's passes keep ABANDONING set. The enable written eight
+cycles later must get SLVERR, the one 2 us later is taken, and no cell may be held after the drain. At the
+sequencer, ``disable_passes_held`` of ``test-sequencer`` checks ``passing`` in every cycle: clear up to the
+disable, set from the next cycle while six held packets are passed with count 0 and ``m_po_ready`` is low
+for 60 cycles, and clear from the cycle after the last outcome is taken.
+
+These scenarios are new:
 
 .. list-table::
    :header-rows: 1
 
-   * - test
-     - stimulus
-     - what it checks
-     - review finding
-   * - ``ro_recovery_after_b``
-     - A loses one packet in each of four rounds and its next packets are held. B fills the hole after the
-       gap record in two rounds and before it in two, and the recovery copy comes later still.
-     - One gap record in two rounds and no lost record, held packets released in order behind the fill,
-       the recovery copies counted as late recoveries and never joined.
+   * - scenario
+     - stimulus and check
+     - review row
+   * - ``ro_b_overtakes_a``
+     - A's port at 10GbE and B's at 25GbE with window 0: B overtakes inside each packet and its next packet
+       is at the run while A's copy is the head; nothing lost or dropped
      -
-   * - ``ro_recovery_before_b``
-     - As above, with the recovery line filling the hole and B's copy later.
-     - Recovery fills the hole (recovered flag on the stream, not joined), B's copy is a duplicate.
-     -
-   * - ``ro_heartbeat_idle``
-     - The last packet is lost on both lines, a heartbeat names the next number, then the lines are idle
-       for 57 us with timeouts of 10 us each.
-     - Gap and lost records made during the idle time, on ``now``, and the gap marker on the next packet.
-     - T2
-   * - ``ro_session_two_holes``
-     - 100-109 and 120-129 missing, 110-119 and 130-139 held on both lines, then a new session.
-     - Each hole gets one gap record and one lost record with the session reason, held packets released in
-       order, the new session's first packet held behind the flush and streamed after the old session.
-     - R7
-   * - ``ro_t1_truncated_coverer``
-     - A's held copy of 107-159 is truncated after 30 messages while B's copy, started 100 ns later, is
-       arriving.
-     - Every number delivered once, B's copy released from 137, its messages from 137 on joined.
+   * - ``ro_a_truncated_b_intact``
+     - A's copies cut inside a message now and then, B's whole: streams and joins against the model
      - T1
-   * - ``ro_t2_heartbeat_below_head``
-     - Heartbeat 153, then 206-258 held 3 us later, both lines losing 100-205.
-     - Two holes split at the heartbeat, each with its own age and records, expected never jumps to the head.
-     - T2
-   * - ``ro_t3_window1``
-     - Window 1, arrival 102, 101, 100 on one line after 99.
-     - 100 declared lost with the window reason, 101 delivered, 102 released, 100 a duplicate.
-     - T3, S4
-   * - ``ro_t3_window64``
-     - Window 64 filled with 102 to 165 in reverse order, then 101 and 100.
-     - Only 100 declared lost, 101 delivered at expected, the 64 held packets released in order.
-     - T3, S4
-   * - ``ro_window_full_above``
-     - Window 2 and a packet above the head, with the head complete and then with the head still arriving.
-     - Holes below the head lost with the window reason and the head released; then a reorder drop with its
-       ring 3 record and counter.
-     - T3
-   * - ``ro_t4_straddle``
-     - A recovery packet 153-170 over a held 161-163, and B's early 177-190 over a held 180-182.
-     - One run a packet, the passed packet freed, numbers claimed by both held packets joined twice as the
-       specification's limits allow.
+   * - ``ro_recovery_four_held``, ``ro_recovery_alternate_held``
+     - one recovery packet across four held packets with losses between, and across 20 held one-message
+       packets at every other number
      - T4
-   * - ``ro_t5_same_cycle``
-     - Early packets 120, 110 and 130 on A, B and recovery with their first messages in one cycle, then 145,
-       140 and 150 the same way, then fills. Each first message is 400 bytes long.
-     - Every packet held and released in order, no cell left, and the first messages of each group in one
-       cycle on the three ports' event buses (the run fails otherwise).
+   * - ``ro_held_copies_w1``, ``ro_held_copies_w2``
+     - A and B copies of held packets at windows 1 and 2
+     -
+   * - ``ro_loss_at_arrival``
+     - a heartbeat hole declared while the packet above it arrives
+     - T2
+   * - ``ro_session_past_2_32``, ``ro_heartbeat_2_30``
+     - a session across 2^32 with reordering; a heartbeat 2^30 ahead
+     -
+   * - ``ro_three_starts``
+     - A, B and recovery frames sent together in six rounds, each packet with a 300-byte first message, so
+       that the three first MSGs reach the sequencer in one cycle (checked on the event buses). Their PKTs
+       come a cycle apart, because admission serves one port a cycle, so three starts in one cycle are
+       covered only by the unit cases (``three_starts_one_cycle`` and the random cases)
      - T5
-   * - ``ro_r6_truncated_head``
-     - B fills 100-109 while A's held 110-162 still arrives, then A's copy ends after 30 messages.
-     - The head released with its valid messages only, B's copy delivering the new hole from 140.
-     - R6
-   * - ``ro_quota_held``
-     - Admission quota of three cells taken by three held packets, then a packet that needs a fourth.
-     - The refusal record, the hole below the head lost with the quota reason, the head released.
-     -
-   * - ``ro_timeouts_zero``
-     - Losses and reordering with both timeouts zero and a window of 8.
-     - Holes declared at once with the immediate reason, nothing held.
-     -
-   * - ``ro_feed_disable``
-     - Feed 0 holds eight packets behind a loss when its CTRL is cleared, its lines keep sending for 10 us,
-       and it is enabled again. Later it is disabled twice in the middle of the second message of a packet
-       it is delivering, first with OUT_EN kept (CTRL 2) and then with CTRL 0, and enabled again after
-       each. Feed 1 carries the same keys throughout.
-     - Held packets freed with no stream and no record, the first interrupted packet streamed whole with the
-       one message it delivered and the second discarded (OUT_DISCARD 1), frames of the disabled feed
-       counted as ignored, each enable starting a session at its first packet, feed 1 unchanged.
-     -
+   * - ``ro_s1_session_drain``
+     - A leads B by 1.5 us over long and short packets, A loses the old session's last packet, DRAIN_TO 4 us
+     - S1
+   * - ``ro_s2_flush_heartbeat``
+     - heartbeat hole with its gap record out, then a session change before the recovery timeout
+     - S2
+   * - ``ro_s3_takeback_above``, ``ro_s3_takeback_below``
+     - a stray session packet, stale packets, then the takeback at E above and below 2^31
+     - S3
+   * - ``ro_s4_disable_reenable``
+     - feed 0 disabled in the middle of a long packet being written and of one being streamed, enabled again
+       2 us later; feed 1 streams on
+     - S4
    * - ``ro_s4_disable_mid_write``
-     - Feed 0's sink holds ``tready`` low from the middle of a 1,404-byte packet's stream for 6.3 us.
-       Feed 0 is disabled with CTRL 2 while port 0 still receives a packet whose only message is 1,300
-       bytes long, so it has released nothing, and B's copy of that packet starts after the disable.
-       The host then writes CTRL 3, LINES and CTRL 1, polls STATUS until ABANDONING reads 0 and writes
-       CTRL 3. Feed 0 restarts at number 500, and A later loses a packet that B carries. Feed 1 carries
-       the same keys throughout.
-     - The CTRL writes that set ENABLE and the LINES write get SLVERR while ABANDONING is set. The poll
-       sees the bit set first and clear only after the cut packet's last payload beat. The cut packet
-       gives no message, join, record or stream and counts neither TRUNCATED nor MALFORMED, and its B copy
-       is ignored. The stalled packet and the one behind it are streamed whole after the hold and ahead of
-       the new session, which starts at 500 with no gap record. The run fails unless the hold starts
-       inside a packet's stream and the enable lies where the model places it.
-     -
-   * - ``ro_aging_boundary_long``
-     - Small build, 1,452-byte messages at 10GbE, copies at exactly the domain window (and two just past it),
-       AGING_GUARD at its minimum of 5,053 units, a sweeper slot every cycle.
-     - Every copy at the window matches.
-     - T7
-   * - ``ro_random_1``, ``ro_random_2``, ``ro_random_3``
-     - 92 packets of 1 to 6 messages on fixed seeds, window 10, in bursts of four every 8 us so that every
-       gap and lost time falls where no frame arrives: independent losses on A and B, reordering of one or
-       two packets, truncations, heartbeats, recovery copies before the gap record, between the timeouts and
-       after the loss, and a session change with holes open. Feed 1 carries every message again 1.5 us
-       later. A draw whose feed 0 results change with both timeouts 3% off, or with any port's frames 25 ns
-       early or late, is replaced by the next.
-     - Every stream, record, counter and histogram against the model. The runner counts what feed 0's
-       frames exercise (truncated packets, heartbeats, recovery packets, packets that arrive below an
-       earlier first number of their line, two sessions, held packets, gap and lost records) and fails a
-       draw that misses one.
-     -
-   * - ``ro_random_5``, ``ro_random_6``
-     - As ``ro_random_1``, with B's copies 1.0 to 1.4 us behind A's instead of 250 to 450 ns, so that a B
-       copy usually arrives after A's next packets and fills holes that they revealed.
-     - As ``ro_random_1``.
-     -
-   * - ``ro_random_4``
-     - As ``ro_random_5``, on a further seed.
-     - As ``ro_random_1``. B copies whose coverer is a held recovery packet take no skew sample.
-     -
-   * - ``ro_random_7``
-     - As ``ro_random_1``, with a window of 3. Three packets find the window full and declare holes lost
-       with the window reason, and at the session change three old-session entries fill the window.
-     - As ``ro_random_1``. B's first new-session packet is a reorder drop and its numbers are declared lost
-       later.
-     - R7
-   * - ``ro_flush_window_full``
-     - As ``ro_hole_age_flush``, with the old session's held packets on A and B, so that its eight entries
-       fill the window of 8 when A's 20-29 starts the change.
-     - A's 20-29 is a reorder drop with its ring 3 record, B's 10-19 is held, the hole 1-9 is aged from B
-       and 20-29 are declared lost later.
-     - R7
-   * - ``ro_reorder_drop_partway``
-     - Window 2. B's copy of 100-170 in 11-byte messages passes A's arriving head at 151 while the window
-       is full. Later B's 210-219 starts when A's held 210-214 carries its first number and the window is
-       full.
-     - B dropped from 151 with a reorder-drop record for 151 and count 20, then B's 210-214 DUP and 215-219
-       DROP with a record for 215 and count 5. REORDER counts 2.
-     - T3
-   * - ``ro_hole_age_flush``
-     - Both timeouts 5 us. A session change flushes four holes and four held packets on A. A's 20-29 of
-       the new session starts the change and B's 10-19 comes 15 ns later, inside the flush.
-     - Both held, and the hole 1-9 of the new session aged from A's earlier packet time.
-     - T2
-   * - ``ro_timeouts_zero_handover``
-     - Both timeouts zero, window 8. In seven rounds A sends two packets of ten messages back to back and B
-       sends the same twenty numbers in one packet, 0 to 22 ns behind A.
-     - B's copy reaches the first number of A's second packet first and delivers it with the rest of its
-       range (first index 10, count 10), A's second packet is a duplicate, no number is declared lost, and
-       each round takes one skew sample from B's message 0.
-     - R5
+     - feed 0's sink stalled inside a stream, feed 0 disabled while port 0 still receives a packet that has
+       released nothing, B's copy of it after the disable; enable and LINES writes refused while
+       ABANDONING is set, the enable after a poll of STATUS, a restart at number 500; the cut packet gives
+       no message, join, record, stream or TRUNCATED count, and the stalled packets stream ahead of the
+       new session
+     - S4
+   * - ``ro_s5_skew_leads``
+     - three feeds whose A line leads by 1, 4 and 20 packet times; skew histograms against the model
+     - S5
 
-Known failures among the reorder scenarios:
+The earlier reorder scenarios (``ro_recovery_after_b`` to ``ro_timeouts_zero_handover``, and those in
+``TOP_KNOWN_FAIL``) keep their stimulus and seeds and take their expectations from the new model. The
+random scenarios ``ro_random_1`` to ``ro_random_7`` keep their seeds and now send B's copy with A's now and
+then, with a VLAN tag on A's copy so that some of their messages meet in one cycle. Each asks for one such
+number (``same_cycle_messages``), and a draw must also truncate a copy. Because the draw takes one more
+random value a packet, their traffic differs from the reorder build's scenarios of the same name.
+``ab_zero_skew_vlan`` asks for three numbers met in one cycle.
 
-.. list-table::
-   :header-rows: 1
+Test runs
+~~~~~~~~~
 
-   * - test
-     - stimulus
-     - what it checks
-     - seen on the merged sequencer
-     - review finding
-   * - ``ro_t4_two_held``
-     - B alone sends 153-175 over A and B's held 161-163 and 166-168. Then B sends 181-190 over held
-       184-185 and 188-195.
-     - One run a packet through both held ranges, the claimed numbers DUP on the owner and joined once, the
-       second held packet passed in the first round and released from 191 in the second.
-     - Streams equal the model, but the owner's copies of 166-168 and 188-190 get DELIVER and are joined a
-       second time (port 1 JOINED 28 against 22, six bank duplicates).
-     - T4
-   * - ``ro_takeover_truncated_owner``
-     - A's 100-219 in 42-byte messages is the owner and is truncated after 129. B's copy in 11-byte
-       messages, 50 ns later, has received 190 when A ends.
-     - B takes over at A's END, delivers 130-190 at once without joining them and 191-219 with DELIVER, in
-       one outcome from index 30. No record.
-     - A gap and a lost record for 130-190, and B's outcome starts at 191 with the gap flag.
-     - R5
-   * - ``ro_takeover_truncated_head``
-     - A's held 110-200 in 42-byte messages, truncated after 129. Recovery fills 100-109 while it arrives,
-       and B's copy of 100-200 in 11-byte messages has received 141 when A ends.
-     - The head released with 110-129, then B takes over, delivers 130-141 at once and the rest with
-       DELIVER, in one outcome from index 30. No record.
-     - A gap and a lost record for 130-141, and B's outcome starts at 142 with the gap flag.
-     - R6
-   * - ``ro_m2_carried``
-     - Recovery's 110-150 held and arriving when A fills 100-109. A's 151-160 is then held, and B's copy of
-       100-170 in 11-byte messages passes the head at 151.
-     - B's 151-160 DUP because A's entry carries them, B held from 161 with its messages joined, A's
-       151-160 joined, B's entry released from 110 at its END. No late recovery.
-     - 151-160 are joined from B's copy and not from A's held packet, and LATE_RECOV counts 1.
-     -
-   * - ``ro_session_arriving``
-     - A's held 110-160 of the old session, whose message 130 is 400 bytes long, is still arriving when
-       B's first packet of a new session starts.
-     - The hole 100-109 declared lost with the session reason, A's packet cut at 129 and released with
-       20 messages, B's packet held behind the flush and released from the new session's START_SEQ.
-     - The records match, but A's packet is released with 110-160, because the flush waits for its END.
-     - R7
-   * - ``ro_hole_age_falling``
-     - Both timeouts 5 us. A's early 130-139 waits behind a long duplicate frame on its port, so its PKT
-       comes after B's early 120-129 while its packet time is 200 ns earlier. A second round does the same
-       with 150 and 160, and recovery fills part of the hole before its gap record.
-     - Gap and lost records for 100-119 and for 145-149 with A's packet time and line.
-     - Both holes are aged from B's packet, so the records carry B's time and line and come 200 and 150 ns
-       late.
-     - T2
-   * - ``ro_heartbeat_far``
-     - A heartbeat 2^20 numbers ahead of E on A and B, then B's copy of the first ten missing numbers 2 us
-       later, well before the gap timeout of 20 us.
-     - B's copy delivered and joined, the rest of the hole declared lost with reason TIMEOUT during the
-       idle time.
-     - The whole hole is declared lost at once with reason WINDOW, so B's copy is a duplicate.
-     - T2
-   * - ``ro_session_long``
-     - Timeouts of 2 us. Four heartbeats of at most 2^30 numbers take E from 11 to 2^32 - 20, then held
-       packets and fills on both sides of 2^32 + 1, where a number's distance from the session's first
-       number passes 32 bits. The keys are the numbers themselves.
-     - Every number from 2^32 - 20 on delivered in order, no record after the heartbeat holes.
-     - The heartbeat holes are declared at once with reason WINDOW, and past 2^32 the sequencer's checker
-       fires (E goes back, a lost record whose last number is below its first), and two packets are never
-       streamed.
-     -
+We ran the sequencer's tests in the team simulator with seed 1, on a machine shared with other jobs, while
+the rebuilt sequencer was still being fixed. Each result below therefore holds for the sequencer it ran on.
+The unit results are from the latest merge, on which ``SEQ_RANDOM_KNOWN`` is empty.
 
-The throughput test (``test-throughput``) runs with a window of 64 on every feed, ``REORDER_TO`` 20 us and
-``RECOVER_TO`` 100 us. It passed on the sequencer without the held index, with the figures under "Measured
-targets" below.
+* ``test-sequencer`` passes its 21 cases (136 checks), and ``test-seq_random`` all 79 case files.
+* ``test-model`` passes (21 cases of the top-level model and 43 of the sequencer model).
+* Every top-level scenario that the design review's sequencer rows name ran (``make test-top-<name>``)
+  and passes: ``ro_s1_session_drain``, ``ro_s2_flush_heartbeat``, ``ro_s3_takeback_above``, ``ro_s3_takeback_below``, ``ro_s4_disable_mid_write``,
+  ``ro_s4_disable_reenable``, ``ro_feed_disable``, ``ro_s5_skew_leads``, ``ro_t1_truncated_coverer``,
+  ``ro_a_truncated_b_intact``, ``ro_t2_heartbeat_below_head``, ``ro_heartbeat_idle``,
+  ``ro_hole_age_falling``, ``ro_hole_age_flush``, ``ro_heartbeat_far``, ``ro_heartbeat_2_30``,
+  ``ro_t3_window1``, ``ro_t3_window64``, ``ro_window_full_above``, ``ro_t4_straddle``, ``ro_t4_two_held``,
+  ``ro_recovery_four_held``, ``ro_recovery_alternate_held``, ``ro_t5_same_cycle``, ``ro_three_starts``,
+  ``ro_aging_boundary_long``, ``ab_zero_skew_vlan``, ``ro_b_overtakes_a``, ``ro_takeover_truncated_owner``,
+  ``ro_takeover_truncated_head``, ``ro_timeouts_zero_handover``, ``ro_r6_truncated_head``,
+  ``ro_session_two_holes``, ``ro_flush_window_full``, ``ro_session_arriving`` and ``session``.
+  ``ro_three_starts`` first failed only on its stimulus check (no cycle with a first message on all three
+  ports) and passed once its first message was made long. The scenarios of ``TOP_KNOWN_FAIL`` among
+  them can leave that list.
+* With the port-timed model these also ran and pass: ``ro_random_1`` to ``ro_random_7`` (each with A and
+  B messages of one number in one cycle), ``ro_held_copies_w1``, ``ro_held_copies_w2``,
+  ``ro_loss_at_arrival``, ``ro_session_past_2_32``, ``ro_quota_held``, ``ro_recovery_before_b``,
+  ``ro_timeouts_zero`` and ``ro_m2_carried``. Some ran against an earlier version of the sequencer.
+
+The Murphi models' counterexamples are not yet directed cases under their own names.
+
+Murphi models
+-------------
+
+Two Murphi models check the sequencer's rules as the interface specification gives them ("Line arbiter and
+sequencer"), and a third checks the join bank's pipeline. ``make model`` translates each with rumur,
+compiles the checker with ``-O2 -mcx16`` and runs it on four threads (``THREADS`` in ``dv/murphi/Makefile``).
+A model passes only when its checker reports no error. A failed assertion or invariant, a stuttering state
+other than the end of the run, and a cover statement that is never reached are all errors. Every rule case of
+the two sequencer models has its own cover statement. Fields that are idle (a closed packet, an empty index
+slot, a closed session context) are undefined, so that they do not multiply the states.
+
+Neither model is connected to the RTL. Each counterexample is written down below as a short case with the name
+of the unit test it should become.
 
 Feed-protocol model
 ~~~~~~~~~~~~~~~~~~~
 
-The interface specification lists what the feed-protocol model leaves out of the rules (section "Findings of
-the protocol model"). We read ``dv/murphi/feed_protocol.m`` for what it leaves out of the checks as well:
+``dv/murphi/feed_protocol.m`` runs one feed at message level. One rule is one clock cycle, in which any subset
+of lines A, B and R sends its next event (PKT, heartbeat, MSG or END). Inside a rule the steps follow the
+specification's order: messages on A, B and R, ENDs, the release or flush step, then starts and heartbeats on
+A, B and R. The other events are free rules that fire between cycles: a packet lost or truncated on any line,
+a heartbeat, the reorder and recovery timeouts, a quota refusal, the drain end, the current session falling
+silent, a retransmission on R and a line changing session. A free rule between two cycles stands for an idle
+cycle in which only that step acts, which the specification allows, so timeouts and the drain end are checked
+whenever they fire and not when they are due.
 
-* Outcomes are only counted. Their first index and count, their order on the port and their flags (gap,
-  held, recovered, truncated) are not modelled, so the order of the runs is checked only by the proof and
-  the checker.
-* Lost records carry a range and no reason, line or packet time.
-* Verdicts are given in the cycle of their message, with no verdict delay.
-* The model is not connected to the RTL. Its two counterexamples are to become directed cases of the
-  sequencer testbench.
+The sequencer side keeps a current and an old session context (E, the received and lost numbers at or above
+E, the heartbeat mark and the end of the reported gap), the previous session with its saved E, and an index of
+four entries in start order. It follows the specification's rules for the run end R, early and duplicate
+packets, copies, window full, holes from R + 1, E skipping lost records, the head by start order, passes,
+truncated ENDs raising the mark, the drain with old-session packets cut at its end, the flush, stale packets
+and the takeback. Two of its rules were taken into the specification from the model (cases
+``seq_window_copy_keeps_slot`` and ``seq_cut_outcome_at_end`` below): window slots are counted in the first
+numbers of waiting early entries, and a count-0 outcome of an entry freed or passed before its packet's END
+waits for that END.
+
+Numbers run from 1 to 3 in every session and ``START_SEQ`` is 1. One run starts from seven set-ups. A fault is
+a packet lost or truncated at any message, on any line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - set-up
+     - window
+     - A and B send
+     - R sends
+     - faults
+     - heartbeats
+     - also
+   * - reorder
+     - 2
+     - (1) (2,3)
+     - (1,2,3)
+     - 2
+     - 1
+     -
+   * - cuts
+     - 2
+     - A (1,2) (3), B (1) (2,3)
+     - (2)
+     - 2
+     - 0
+     -
+   * - single
+     - 1
+     - (1) (2) (3)
+     - (2)
+     - 2
+     - 1
+     -
+   * - no window
+     - 0
+     - (1,2) (3)
+     - (3)
+     - 1
+     - 0
+     -
+   * - at once
+     - 2
+     - (1) (2,3)
+     - (2)
+     - 2
+     - 1
+     - both timeouts 0, so a hole gets its gap and lost records together
+   * - session
+     - 1
+     - (1) (2) in sessions 1 and 2
+     - none
+     - 2
+     - 1
+     - A changes to session 2, then B when it likes; drain and flush
+   * - takeback
+     - 2
+     - (1) (2)
+     - none
+     - 1
+     - 0
+     - one stray packet (1) of session 2 on A, one silence of the current session
+
+A scoreboard beside the sequencer works out first arrival on its own: a number is a first copy when no kept
+packet of its session has received it and it is neither streamed nor lost. The model checks that:
+
+* every verdict of a kept or duplicate packet agrees with first arrival, three messages of one number in one
+  cycle included;
+* each number is joined at most once, and joined exactly when its first copy is on A or B;
+* each number is streamed at most once, in increasing order, only when a packet received it, and an old
+  session's numbers ahead of the new session's;
+* every number below E is streamed or inside exactly one lost record and never both, and no number at or above
+  E is streamed;
+* a lost number was never received or joined and was in a gap record first, and no number is in two gap
+  records;
+* every received number at or above E is carried by an index entry, so every joined number is streamed;
+* every admitted packet gets exactly one outcome, a release only once the packet's range is final and a
+  count-0 outcome only after its END;
+* the waiting first numbers never exceed the window, and early entries never exceed three times the window
+  (one entry a line for each waiting first number);
+* a packet that starts at or below R + 1 is dropped only when the index is full, so ``WINDOW`` 0 drops or
+  loses nothing that follows the settled numbers;
+* a flush step always has a release, a pass, a hole or its end to do;
+* no state other than the end of the traffic is stuck, and the end has every entry released or freed.
+
+The index of four entries is reached: a start that finds it full is a reorder drop, which the model covers.
+In the specification the index holds 80 entries for a window of 64.
+
+Coverage-list model
+~~~~~~~~~~~~~~~~~~~
+
+``dv/murphi/coverage_list.m`` follows one session's coverage list and the lines' cursors cycle by cycle. The
+list is a sorted array of disjoint intervals of the settled numbers at or above E, and intervals that touch are
+merged. Each line's cursor holds the highest number up to which the line's next messages are settled (hi),
+whether hi ends the interval before it, and the position of the next interval, whose first number is the
+second compare (nx).
+
+* A start waits for the one search port of the feed, which serves one start a cycle, oldest first and in line
+  order within a cycle. A line's messages wait until its start has been searched.
+* A message is a first copy unless it is below E, at or below hi, equal to nx, or equal to a first copy of a
+  line before it in the same cycle. Its cursor then moves into the next interval, or the list extends an
+  interval, merges two, lowers one or inserts one.
+* Every change is broadcast to every cursor, a cursor searched in the same cycle included.
+* A release moves E over received numbers and then past lost ones, which trims or drops the head interval.
+* A loss declares from R + 1 to a number chosen freely, as a hole timer with an old view would, and is cut at
+  the first interval above R + 1 as the list stands after the messages of its cycle. It either moves E or
+  extends the interval that starts at E.
+
+Line A sends two packets (first number 1 or 2, then 3 or 4), B one (1 or 3) and R one (2 or 4), each up to
+number 4 and ended at any message. One release and one loss fire at any cycle boundary. The list holds two
+intervals, the most that four numbers need, and the model covers the list reaching them. It checks that:
+
+* every verdict agrees with first arrival on plain sets of received and lost numbers, updated in line order;
+* the list update of each message agrees with its verdict;
+* the list holds exactly the settled numbers at or above E, merged;
+* every cursor agrees with the list: its next messages up to hi are settled, hi + 1 is settled only when it
+  equals nx, nx is the first interval above hi, and hi ends the interval before it when the cursor says so;
+* the list never holds more intervals than packets that received a number at or above E, which is at most one
+  interval per index entry;
+* a release never moves R + 1, and a loss never declares a received number.
+
+Runs
+~~~~
+
+``make model`` on this machine, shared with other jobs at a load of about 25 on eight cores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - states
+     - rules fired
+     - checker time
+   * - feed protocol
+     - 1,087,068
+     - 5,362,206
+     - 70 s
+   * - coverage list
+     - 399,726
+     - 3,327,242
+     - 30 s
+   * - bank pipeline
+     - 56,988
+     - 512,892
+     - 3 s
+
+The whole target, translation and compilation included, took 2 min 39 s.
+
+We planted faults by hand in copies of the models outside the repository. Each was caught in a few steps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - fault
+     - caught by
+   * - feed protocol
+     - the release step releases a head that is still arriving
+     - an outcome before the packet's range is final (B starts 1, and B's entry goes in the cycle of its message)
+   * - feed protocol
+     - verdicts ignore the messages of the other lines in the same cycle
+     - a verdict that differs from first arrival (A and B send message 1 in one cycle, and both are received)
+   * - coverage list
+     - no forwarding of a first copy to a later line in the same cycle
+     - a verdict that differs from first arrival
+   * - coverage list
+     - an insert is not broadcast to cursors above it
+     - a cursor that disagrees with the list
+   * - coverage list
+     - a loss takes R + 1 from the cycle before and acts after the messages of its own cycle
+     - a received number declared lost
+
+What the models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Packet times, reveal times, ages and the delays of the hole timer, the release step and the record and
+  outcome queues. Timeouts and the drain end fire at any time, and the queues never fill.
+* Windows above 2, numbers above 3 in the feed-protocol model and above 4 in the coverage model, reordering
+  inside one line, and more than one retransmission.
+* Feed disable and enable, the skew history, counters, REFUSED events as session events, session faults, the
+  key base and distances past 2^31.
+* Outcome fields other than the count, and record fields other than the range. Reasons are not checked.
+* In the coverage model, sessions, the index and the hole rules. Losses and releases there are free, which
+  is more than the specification allows. Several list changes in one cycle are applied one after another in
+  line order, and the verdict latency and the cycles between a start and its first message are not modelled.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Each case is a directed case of the sequencer's random-case generator under its name. It runs in ``make
+test-seq_random``, or in ``make test-known-fail`` while it is listed as a known failure. The table gives the
+events by cycle and line (c1 is the first cycle, a number in parentheses is a packet's range) and the outcome
+that the case expects. The first two were found in the feed-protocol model against the architecture's rules,
+before the specification was written, and the specification's rules avoid them. The next four come from the
+specification's rules: a limit, a consequence worth a test, and two faults with the fix that the model uses.
+The last three come from the coverage model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test case
+     - events
+     - expected
+     - origin
+   * - ``seq_window_copy_counts``
+     - Window 1. c1: B (1). A loses (1). c2: A (2), R (2), the copy. c3: R message 2, received before A's. c4:
+       R END.
+     - R's copy ends with a first copy and takes no slot, so one first number (2) waits in a window of 1.
+       Under "a copy counts from its END" R's (2) took a second slot.
+     - architecture, window with copies
+   * - ``seq_window0_contiguous_start``
+     - Window 0. c1: B (1,2). c2: B message 1. A loses (1,2). c3: B message 2, A (3), before B's END.
+     - A's (3) starts at R + 1, so it is not early, takes no slot and gets DELIVER. Nothing is lost or dropped
+       and the stream is 1, 2 from B, then 3 from A. As early above E it was a reorder drop, and the
+       architecture's window-full rule would have declared the received 1 and 2 lost.
+     - architecture, ``WINDOW`` 0
+   * - ``seq_slow_head_stack``
+     - Window 1. c1: A (1), B (1). c2: B message 1. c3: B END. c4: B (2), R (2). c5: B message 2. c6: B END. A
+       sends nothing yet.
+     - A's (1) is the head until its END. B's (1), B's (2) and R's (2) wait behind it, so B's (3) at c7 finds
+       the model's four-entry index full and is a reorder drop, although 3 = R + 1. With 80 entries the same
+       needs 16 such packets behind one slow head.
+     - specification, head by start order (a limit)
+   * - ``seq_first_session_line_order``
+     - A loses (1). c1: A (2,3), B (1).
+     - A's start opens the session at E = 2. B's message 1 is DUP, is not joined, and gets no record.
+     - specification, first session
+   * - ``seq_window_copy_keeps_slot``
+     - Window 1. c1: B (1). A loses (1). c2: A (2), R (2), the copy. c3: A's (2) ends truncated before its
+       first message. c4: A (3).
+     - A's (2) is freed at its END and R's copy keeps its slot, so A's (3) finds the window full and, B's (1)
+       still arriving, is a reorder drop. The specification counts the window slots in the distinct first
+       numbers of the waiting early entries (Packet starts), so two first numbers never wait with a window
+       of 1.
+     - specification, window slots
+   * - ``seq_cut_outcome_at_end``
+     - Window 1. c1: A (1) of session 2 and B (1) of session 1. A's start opens session 2, and B's then starts
+       session 1, so session 2 drains. The drain ends before A's first message.
+     - A's packet is cut with nothing received. Its count-0 outcome is sent at A's END, and the flush does not
+       wait for it. The specification holds such an outcome for the END (Sessions), because A's writer owns
+       the cells until then, and gives it ``ATK_PO_TRUNC`` clear.
+     - specification, drain end (S1, S4)
+   * - ``seq_cut_pass_at_end``
+     - Window 2. c0: A (1,2) of session 1. c1: B (1,2) of session 1, messages in c2 and c3, END in c40. A
+       message 1 in c1 and 2 in c5. c10: A (1) of session 2.
+     - B receives 2 before A, A is released with 1-2, and B is cut at the drain end and passed in the flush.
+       Its count-0 outcome leaves at its END and not at the pass.
+     - specification, drain end
+   * - ``seq_two_sessions_one_cycle``
+     - c1: A (1) of session 2 and B (1) of session 1.
+     - A's start opens session 2 and B's changes to session 1 in the same cycle. SESSIONS counts 2, both
+       packets are streamed, and the two packets of number 1 make no skew sample.
+     - specification, sessions and A/B skew
+   * - ``cov_insert_below_cursors``
+     - c1: B (3), R (4). c2: A (1). c3, c4: idle while the starts are searched. c5: A message 1.
+     - A's first copy of 1 makes a new interval below the cursors of B and R, which both move past it. B's 3
+       and R's 4 are first copies later.
+     - coverage model, broadcast of an insert
+   * - ``cov_same_cycle_number``
+     - B and R are at number 2 with cursors that do not cover it. One cycle: B message 2, R message 2.
+     - B's is a first copy and is joined. R's is DUP through the same-cycle compare with B.
+     - coverage model, same-cycle compare
+   * - ``cov_loss_same_cycle``
+     - c1: A (1), R (4). c2: B (1). The hole timer sees R + 1 = 1. c3: A message 1, and the loss acts.
+     - A's message 1 is a first copy. The loss takes R + 1 after the messages of its cycle (2) and declares
+       nothing below the next interval, so 1 is never both received and lost.
+     - coverage model, a loss in the cycle a message of its number arrives
 
 Sequencer proof
 ---------------
 
-The proof in ``formal/sequencer`` (``make formal-sequencer``) drives one sequencer from free inputs and checks
-its delivery accounting at its ports. It is run by hand with SymbiYosys and is not part of CI. Every task must
-end in PASS, so a failed, stopped or undecided task fails the target.
+The proof in ``formal/sequencer`` (``make formal-sequencer``) drives one sequencer from free events and
+checks at its ports that the stream, the lost records and the joins follow the first-arrival rules. It is
+run by hand with SymbiYosys and is not part of CI. Every task must end in PASS, so a failed, stopped or
+undecided task fails the target.
 
 Set-up
 ~~~~~~
 
-* Line A and the recovery line share port 0, and line B is on port 1. Numbers are 8 bits wide and a packet
-  has up to three messages. The window is 0, 2, 3 or 4 and each timeout is 0 or 1 ns, fixed for a run.
-* Events start in the second cycle after reset, because the sequencer registers its feed entry. Every line
-  sends PKT, MSG in index order and END. Heartbeats and REFUSED events are free.
-* A line carries at most one PKT event every three cycles, heartbeats included, as the specification
-  requires (section "Window full and quota refusals"). The cover ``c_start_every_third`` shows a line
-  starting packets three cycles apart.
-* Session 1 starts first and keeps its numbers in 16 to 31, session 2 keeps them in 1 to 15, and a new
-  session starts at 1. The two sessions never share a number and nothing wraps, so a lost record belongs to
-  the session of its numbers. ``SILENCE_TO`` is 0.
-* The head cell of a packet holds its first number and a 4-bit serial that no packet still waiting for its
-  outcome or its verdicts holds, so that an outcome names its packet.
-* Packet times take 3 bits and ``now`` takes any value of 4 bits (in ``tq`` units) in every cycle, so a
-  timeout can fire in any cycle. The other event fields are zero.
-* The held index and the list of first arrivals in the hole timer have 8 entries instead of 64, set by
-  ``defparam`` in the harness. A window of at most 4 with the three-entry insert stage never needs more.
-  The assertions ``a_index_room`` and ``a_arrival_room`` fail if either array fills, so within the bound the
-  smaller arrays behave as the full ones. A cover run with 64 entries, made before the three-cycle rule
-  and without the covers ``c_lost_immediate`` and ``c_start_every_third``, reached each of its eight
-  covers in the same step as the run with 8.
+* Lines A, B and R are on ports 0, 1 and 2. Numbers are 8 bits wide and a packet announces one to three
+  messages. Count 0 makes a PKT a heartbeat. REFUSED events are free.
+* The window is 2, 3 or 4, and each of ``REORDER_TO``, ``RECOVER_TO`` and ``DRAIN_TO`` is 0 or 1 ns, fixed
+  for a run. ``now`` grows by 0 to 3 ``tq`` a cycle, so a 1 ns timeout can expire two cycles after its hole
+  opens. ``SILENCE_TO`` is 0, so a previous-session event takes its session back at once.
+* Session 1 keeps its numbers in 16 to 31 and session 2 in 0 to 15, and the session of a packet follows from
+  its first number. Session 1 starts first, and a change to session 2 starts at ``START_SEQ`` = 1. The two
+  sessions never share a number and nothing wraps.
+* Every line sends PKT, MSG in index order and END, may end a packet early, and starts at most once every
+  three cycles, as the specification requires (section "Line selection"). Packet times are zero.
+* The head cell of a packet holds its first number and count, so an outcome names its packet. Copies on A
+  and B share a cell, which the checks allow because they read only the number range.
+* The outcome port may stall only while at most one ended packet is owed its outcome.
+* The index and the coverage list have 8 entries instead of 80. A start beyond the index is a reorder drop,
+  which the rules allow for any index size, and ``a_list_room`` fails if the list ever lacks a free entry.
+* The tasks ``bmc``, ``joins``, ``past`` and ``cover`` start every register at zero and hold reset for one
+  cycle. The task ``reset1`` starts every register at any value and holds reset for one cycle.
+* Feed disable, the skew samples, the counters, packet times and the record fields other than the range and
+  reason are left to the simulations.
 
-Delivery is counted from three streams. A number is delivered by a DELIVER verdict when the verdict is given,
-or by the run of an outcome (first index and count) when the outcome is taken. A released packet delivers its
-whole run this way, and an owner's run delivers the numbers that got no DELIVER verdict, which is how delivery
-through a held range and a takeover show at the ports. A DELIVER verdict that comes after its packet's outcome
-must lie in that run and is counted once. Runs of outcomes with a count above 0 leave in number order, so the
-order of the runs is the order of the stream.
-
-Records and outcomes leave on separate ports with no bound between them. A number is therefore checked for
-completeness only once both the runs and the lost records have passed it, and a number skipped in the last
-cycles of the bound is not found.
+A run is the range an outcome with a count above 0 streams (first index and count). A number is received
+when its message gets DELIVER or HELD, and joined when that message is on line A or B. Runs and lost records
+leave on separate ports with no bound between them, so a number is checked for completeness only once both
+the runs and the lost records of its session have passed it. A run is checked against the verdicts given by
+the cycle in which it is taken. The specification does not order an outcome after its messages' verdicts,
+so a release sooner than ``ATK_SEQ_LAT`` cycles after the last MSG would fire ``a_stream_received`` without
+a fault. The design releases later than that.
 
 .. list-table::
    :header-rows: 1
 
    * - assertion
      - fails when
-     - tasks
-   * - ``a_deliver_once``
-     - a number is delivered a second time
-     - ``bmc``
-   * - ``a_deliver_order``
-     - a DELIVER verdict is not above the previous one of its session
-     - ``bmc``
-   * - ``a_deliver_in_run``
-     - a DELIVER verdict after its packet's outcome lies outside that outcome's run
-     - ``bmc``
-   * - ``a_run_order``
+   * - ``a_stream_once``
+     - a run holds a number that an earlier run holds
+   * - ``a_stream_order``
      - a run does not start above the previous run of its session
-     - ``bmc``
+   * - ``a_stream_not_lost``, ``a_lost_not_streamed``
+     - a run holds a number of a lost record, or a lost record a streamed number
+   * - ``a_stream_received``
+     - a run holds a number that no line has received
    * - ``a_run_shape``
-     - a run leaves its packet's messages or leaves out a message that got DELIVER
-     - ``bmc``
-   * - ``a_outcome_due``
-     - an outcome names a packet that has had its outcome or was never admitted
-     - ``bmc``
-   * - ``a_deliver_not_lost``
-     - a delivered number is inside a lost record
-     - ``bmc``
-   * - ``a_deliver_one_line``
-     - two lines get DELIVER in one cycle
-     - ``bmc``
+     - a run ends past its packet's announced count
+   * - ``a_gap_flag``
+     - a run skips numbers of its session without ``ATK_PO_GAP``
    * - ``a_lost_once``, ``a_lost_order``
      - a lost record overlaps an earlier one or does not start above the previous one of its session
-     - ``bmc``, ``records``
    * - ``a_lost_shape``
-     - a lost record is empty, ends above 31 or spans both sessions
-     - ``bmc``, ``records``
+     - a lost record ends below its first number, above 31 or in the other session
+   * - ``a_lost_not_received``, ``a_receive_not_lost``
+     - a lost record holds a received number, or a lost number is received later
    * - ``a_settled``
-     - a number of a session below both the end of the last run and the end of the last lost record is
-       neither delivered nor lost
-     - ``bmc``
-   * - ``a_index_room``, ``a_arrival_room``
-     - the held index or the list of first arrivals holds 8 entries
-     - ``bmc``, ``records``
-   * - ``a_drop_room``
-     - a reorder drop is pushed into a full drop queue
-     - ``bmc``, ``records``
+     - a number below both the end of the last run and the end of the last lost record of its session is
+       neither streamed nor lost
+   * - ``a_join_once``, ``a_receive_once``
+     - a number is joined twice, or received twice
+   * - ``a_verdict_delay``
+     - a verdict does not come exactly ``ATK_SEQ_LAT`` cycles after its MSG
+   * - ``a_quiet``
+     - a verdict, outcome or record leaves before any event has come
+   * - ``a_outcome_due``
+     - an outcome leaves with no admitted packet waiting for one
+   * - ``a_list_room``, ``a_hole_room``
+     - the coverage list has no free entry for a new interval, or the hole queue takes a push while full
 
 Tasks
 ~~~~~
 
-The bounded tasks run on the bit-level netlist. The script flattens and maps the design to gates and turns
-every undefined bit into a free input, which allows more behaviour than the RTL and never less. ABC then
-merges registers that are equal in every reachable state (``scorr``), rewrites the logic (``dc2``) and runs
-``bmc3``. The cover task runs on the word-level model with Yices.
-
-The ``records`` task keeps only the assertions on lost records and the room assertions, so that it reaches
-the first lost records. Each property is decided at the larger depth of the tasks that hold it. A depth of N
-checks steps 0 to N-1, where step 0 is the reset cycle.
-
-Proof runs
-~~~~~~~~~~
-
-We ran ``make formal-sequencer`` task by task on a shared machine that other jobs kept loaded, so the wall
-times are long against the process times. The model build (elaboration, mapping and the AIG) takes about
-four minutes of each bounded task.
+The bounded tasks flatten the design, map it to gates, turn every undefined bit into a free input and run
+ABC's ``bmc3`` after ``scorr`` and ``dc2``. The ``cover`` and ``reset1`` tasks run on the word-level model
+with Yices. A depth of N checks steps 0 to N-1, where step 0 is the reset cycle and the first event can
+come in step 2.
 
 .. list-table::
    :header-rows: 1
 
    * - task
-     - engine
+     - start
+     - what it leaves out
      - depth
-     - result
-     - wall time
-     - process time
    * - ``bmc``
-     - ABC ``bmc3``
-     - 12
-     - pass
-     - 14 min 18 s
-     - 6 min 31 s
-   * - ``records``
-     - ABC ``bmc3``
-     - 18
-     - fail in step 17 on ``a_lost_shape``
-     - 13 min 50 s
-     - 8 min 16 s
+     - zero, one reset cycle
+     - the verdict properties
+     - 20
+   * - ``joins``
+     - zero, one reset cycle
+     - the stream and loss properties
+     - 14
+   * - ``past``
+     - zero, one reset cycle
+     - the verdict properties, two starts in one cycle, and a REFUSED event in the cycle of an earlier
+       line's start or in the two cycles after any start (the triggers of faults that ``bmc`` met first)
+     - 24
+   * - ``reset1``
+     - any value, one reset cycle
+     - nothing
+     - 8
    * - ``cover``
-     - Yices
-     - 21
-     - pass, every cover reached
-     - 3 min 55 s
-     - 2 min 57 s
+     - zero, one reset cycle
+     - nothing
+     - 30
 
-The first step in which the cover task reaches each cover:
+The ``past`` task is not in ``make formal-sequencer`` and is run as ``make formal-sequencer-past``. With
+both property groups in one task the solver took 36 s for step 9 and more than ten times as long for each
+later step, so the groups are split. The ``reset1`` and ``cover`` tasks hold both.
 
 .. list-table::
    :header-rows: 1
@@ -532,108 +760,187 @@ The first step in which the cover task reaches each cover:
    * - cover
      - behaviour
      - step
-   * - ``c_start_every_third``
-     - line B starts a packet three cycles after its previous start
-     - 6
+   * - ``c_three_starts``
+     - A, B and R start packets in one cycle
+     - 3
+   * - ``c_copy``
+     - a line starts a packet whose first number another line's open packet has
+     - 4
    * - ``c_session_change``
-     - a run of session 2 after a run of session 1
-     - 11
+     - a context of session 2 opens
+     - 5
    * - ``c_reorder_drop``
-     - a reorder-drop record on ring 3
+     - a reorder-drop record
      - 12
+   * - ``c_takeback``
+     - a context of session 1 opens after one of session 2, at its saved expected number
+     - 13
    * - ``c_gap``
      - a gap record
-     - 12
-   * - ``c_release``
-     - a held packet released with a run
-     - 12
-   * - ``c_lost_immediate``, ``c_lost_window``
-     - a lost record with both timeouts zero, and one with the window reason
-     - 13
-   * - ``c_window_full``
-     - a lost record with the window reason at window 2
      - 15
-   * - ``c_lost_session``
-     - a lost record with the session reason
+   * - ``c_window_full``, ``c_lost_timeout``, ``c_lost_immediate``, ``c_lost_quota``
+     - a lost record with the window reason, after both timeouts, with both timeouts zero, and from a
+       REFUSED event
+     - 16
+   * - ``c_run``, ``c_recovery_run``, ``c_lost_session``
+     - a run, a run of a recovery packet, and a lost record of a flush
      - 17
-   * - ``c_lost_timeout``
-     - a lost record after both timeouts
+   * - ``c_release``
+     - a run of a held packet
+     - 19
+
+The first run leaves in step 17, so ``bmc`` at depth 20 checks the runs of its last three steps only. A run
+of session 2 and a run after a takeback were not reached by step 21 in an earlier cover run of one hour on
+189f979, so the stream properties are not checked across a session change.
+
+Runs
+~~~~
+
+We ran the tasks one or two at a time on a shared machine whose load stayed between 40 and 60 on 8 cores, so
+the wall times are several times the process times. The model build (elaboration, mapping and the AIG) takes
+10 to 15 minutes of each bounded task at that load. The sequencer is named by the commit it was taken from.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - sequencer
+     - depth
+     - result
+     - wall time
+     - process time
+   * - ``reset1``
+     - 189f979
+     - 8
+     - fail in step 4 on ``a_verdict_delay``
+     - 1 min 10 s
+     - not kept
+   * - ``quota`` of the earlier harness (stream and loss properties, REFUSED events free)
+     - 189f979
+     - 18
+     - fail in step 16 on ``a_lost_not_received``
+     - 41 min 39 s
+     - 8 min 21 s
+   * - ``stream`` of the earlier harness
+     - 189f979
      - 20
+     - stopped by us after 23 min, no result
+     - 23 min
+     - not kept
+   * - ``cover``, with runs of session 2 and after a takeback as its session covers
+     - 189f979
+     - 36
+     - stopped by the one-hour limit in step 21, 12 of 14 covers reached
+     - 60 min
+     - not kept
+   * - ``bmc`` with both property groups
+     - 88d3f23
+     - 20
+     - stopped by us after steps 0 to 9 passed
+     - 27 min
+     - not kept
+   * - ``reset1``
+     - 88d3f23
+     - 8
+     - pass
+     - 3 min 46 s
+     - 42 s
+   * - ``reset1``
+     - a68148d
+     - 8
+     - pass
+     - 2 min 23 s
+     - 46 s
+   * - ``cover``
+     - a68148d
+     - 30
+     - pass, every cover reached by step 19
+     - 19 min 22 s
+     - 6 min 35 s
+   * - ``bmc``
+     - a68148d
+     - 20
+     - fail in step 16 on ``a_lost_not_received``
+     - 32 min 12 s
+     - 12 min 21 s
+   * - ``joins``
+     - a68148d
+     - 14
+     - stopped by the one-hour limit in step 11, steps 0 to 10 pass (392 s of solver time for step 10)
+     - 60 min
+     - not kept
+   * - ``reset1``
+     - 2534cec
+     - 8
+     - pass
+     - 5 min 51 s
+     - 51 s
+   * - ``bmc``
+     - 2534cec
+     - 20
+     - stopped by us in step 13, steps 0 to 12 pass
+     - 45 min
+     - not kept
+   * - ``past``
+     - 2534cec
+     - 20
+     - stopped by us in step 16, steps 0 to 15 pass
+     - 45 min
+     - not kept
 
-What the bounds reach
-~~~~~~~~~~~~~~~~~~~~~
+So on a68148d the stream and loss properties hold through step 15, which is before the first run can leave,
+and the verdict properties through step 10. On 2534cec, which carries the fixes for the faults below, the
+stream and loss properties hold through step 12 with REFUSED events free and through step 15 without the
+REFUSED race, and ``bmc`` had not yet reached step 16, where it failed on a68148d. No task has an unbounded result. Induction was not tried,
+because it needs invariants that tie the index, the coverage list and the harness's shadow state together,
+which we have not written.
 
-The ``bmc`` task checks every property through step 11. That covers live deliveries from both lines and the
-recovery line, duplicates and held verdicts, the outcomes of live packets and the first run of a second
-session. It ends one step before the first release, gap record and reorder drop can leave, so the release
-path is not checked by ``a_deliver_once``, ``a_run_order`` or ``a_settled``. The ``records`` task checks
-the shape, order and overlap of lost records through step 15 (a run at depth 16 passes in 2 min 38 s), which holds the lost records with the window reason and with both timeouts zero. Lost
-records with the session reason (step 17) and after both timeouts (step 20) are shown only by the cover
-task. Completeness (``a_settled``) and the overlap of runs with lost records are checked only where no lost
-record can yet leave.
+Faults found
+~~~~~~~~~~~~
 
-The ``bmc`` and ``records`` rows are ``make formal-sequencer-bmc`` and ``make formal-sequencer-records`` on
-the merged sequencer, both run at once on a machine loaded by other jobs, and the ``cover`` row is
-``make formal-sequencer-cover`` on the sequencer before the decision and release fixes.
-
-At depth 18 the ``records`` task fails, so ``make formal-sequencer`` fails. In its trace a live message one
-above expected is delivered in the cycle after expected reached a held head, because the decision reads the
-head's distance a cycle late, and the hole below it is then recorded with an empty range (its last number
-one below its first). Before the release step's window fix the task failed in the same step on
-``a_index_room``, as follows. In that trace the window is 3
-and expected stays at 27. Lines A, B and the recovery line start eight packets above it in cycles 2 to 11,
-and every one ends with no message. No owner is open, and no number is declared lost and no packet released
-or dropped. The index and the insert stage hold 4 entries from cycle 11 and the index holds 8 in cycle 16,
-where the proof's index is full. The specification (section "Window full and quota refusals") allows at
-most 3. The full 64-entry index would take the same packets, so this is not an effect of the smaller array.
-An earlier run, with REFUSED events also kept three cycles apart, failed the same way with a window of 4. The
-release step now counts the starts admitted past the window that are still owed a head and releases a head
-for each, and a directed case of the sequencer testbench (window full above held packets that end with no
-message) checks it.
-
-With every assertion the solver time grows by more than ten times a step from step 10 on (15 s up to step 10
-and 192 s for step 11 in ``bmc``), and the assertions on verdicts, runs and settled numbers take almost all
-of it. A run that checked steps 12 to 14 with every assertion was still in step 12 after 17 minutes and was
-stopped. These trials were made before the PKT spacing rule was added. We also tried the word-level engines (Yices and Bitwuzla through ``smtbmc``) and ABC's ``pdr``.
-The word-level engines took longer than ``bmc3`` in steps 10 and 11, and ``pdr`` (with the window fixed at
-2) gave up on 14 of the 15 outputs in its first pass and was stopped after 10 minutes. A proof by induction
-was not tried, because it needs strengthening invariants on the decision's state that we have not written.
-
-When a bounded task fails, ABC finds the trace on the reduced netlist and SymbiYosys simulates it on the
-full model (``vcd_sim``) to write the VCD. The replay with Yices that SymbiYosys uses otherwise crashed on the
-``records`` trace. If the simulation does not show the failing assertion, the task can be run again without
-``&get; &scorr; &put; dc2;`` in its engine line.
+* One-cycle reset, 189f979. ``reset1`` failed in step 4 on ``a_verdict_delay``. The session unit's decoded
+  MSG register took a MSG that the lines unit's event register held from before the reset, in the reset
+  cycle itself, and a verdict left three cycles later with no MSG. With the session and release units'
+  reset groups of ee7fa2b the task passes at depth 8.
+* REFUSED events, 189f979 and a68148d. On 189f979 the ``quota`` task failed in step 16 on
+  ``a_lost_not_received``. B's REFUSED in step 5 found no entry (A's 18 and R's 21-23 had ended without a
+  message and been freed in step 3), and R's 20 started in the same cycle on a later line, so it should have
+  no effect. The design declared 18-20 lost, ending below the freed entry's first number, and R's 20 was
+  received inside it. On a68148d ``bmc`` fails in step 16 on the same assertion. A's 18 starts in step 5
+  beside B's REFUSED, so L is 18 and only 17 should be declared lost. The design declared 17-23, missing
+  A's start and running past R's arriving 23-24 into 23, which R had received in step 4. The ``past`` task
+  keeps REFUSED events away from starts to look beyond this fault.
+* A later line's start against an earlier line's window-full loss in the same cycle, 189f979. The
+  earlier session's ``stream`` task failed in step 16 on this race (A's 30 declares 17-28 lost and R's 24 in
+  the same cycle still gets DELIVER). We did not rerun that task. The order checker shows the same race in
+  ``nowindow_timeouts_s1`` (cycles 12181 and 12591) and ``exact_w1_s1`` (cycle 29256), where B's or R's
+  first message gets DELIVER and then lies in A's lost record. On 88d3f23 neither case fires it.
 
 Checker in simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-``atk_sequencer_chk`` holds the same properties as concurrent assertions on the ports of every sequencer, in
-``test-sequencer`` and in every top-level scenario, and a firing assertion fails the run. It keeps, next to
-them, the older assertions on the internal expected number. The checkers bound to the record unit also
-fail when the hole queue or the reorder-drop queue (eight entries, up to three pushes a cycle) takes a push
-while full. A drop may take the slot that the record leaving in the same cycle frees. The simulation differs from the proof in these
-points:
+``atk_seq_order_chk`` holds the same stream, loss and join properties as concurrent assertions and is bound
+to every sequencer in ``test-sequencer``, ``test-seq_random``, ``known-seq_random`` and every top-level
+scenario, where a firing assertion fails the run. It differs from the proof in these points:
 
-* Numbers are compared modulo 2^``SEQ_W``.
-* The session of a run or of a DELIVER verdict is its packet's. The session of a lost record is that of the
-  packet or heartbeat whose packet time it carries (``ATK_REC_TQ_EVENT``). When two sessions have used that
-  time since the last reset or enable, the record is not attributed, the ranges of every session are
-  dropped, and the count is printed at the end of the run.
-* The ranges of a session are dropped when an event of another session has come since its own last one,
-  because a session that is left can come back at ``START_SEQ``. The checker keeps four sessions.
-* A stream that runs 512 ranges ahead of the other drops the older half.
+* Numbers are kept as distances from the expected number at which their session started, modulo
+  2^``SEQ_W``, in up to four session slots. A takeback keeps the slot, and a session that starts afresh
+  clears it.
+* A lost record belongs to the session that was releasing when its loss was made, read from the session
+  unit.
+* At the end of a run it prints the runs, lost records and received messages it checked for each feed.
 
-After ranges are dropped, completeness starts again from the later of the next run and the next lost record,
-so dropping makes the check weaker and never makes it fire. A feed that sends no lost record settles no
-number, and then only order and overlap are checked. At the end of a run the checker prints, for each feed
-that had any, the runs, lost records and numbers it settled.
-
-With these assertions ``test-sequencer`` passes (1,869 runs, 236 lost records and 5,427 numbers settled),
-and so does every regular top-level scenario. After the drop-queue assertion was added we ran
-``test-sequencer``, ``test-seq_random``, ``test-top-ro_random_1`` and ``test-top-ro_session_two_holes``, and
-all four pass. On the sequencer before the split, ``ro_t4_straddle`` fires
-them: the recovery packet 153-170 gets DELIVER up to 170 while its outcome has a count of 15, and 161-163
-are declared lost inside that run. After the split it passes and nothing fires.
+With it, ``test-sequencer`` (39 runs, 6 lost records, 114 received messages) and ``test-seq_random`` (7,261
+runs, 824 lost records, 17,971 received messages, with the cases that have left the known list) pass on
+2534cec. In ``known-seq_random`` it fires on
+189f979 in ``exact_w1_s1``, ``race_w1_s2`` and ``nowindow_timeouts_s1``. The last compares no verdicts and
+passes its own checks, so only the checker shows its fault there. On 88d3f23 it fires in ``race_w1_s2``
+alone, on overlapping gap and lost records that start at 100741 (one ends at 2^33 + 100737), and on
+a68148d it fires in none of the 41 cases. On 2534cec the known list is empty. At the top level ``smoke``, ``session`` and
+``ro_session_two_holes`` pass with it on 189f979, ``ro_t4_straddle`` on 88d3f23, and ``refusal`` and
+``ro_flush_window_full`` on 2534cec. ``ro_random_4`` fails
+on 189f979 on its known record and counter mismatches, and the checker does not fire. No other scenario
+has run with it.
 
 Top-level verification
 ----------------------
@@ -654,13 +961,39 @@ Flow
   preamble and gap a frame, 2.6042 ns clock). A frame starts at its sof offset from the first frame of the
   run, or later when the line is still busy. The MAC models present each beat no earlier than its
   scheduled cycle and hold it while ``tready`` is low.
-* The model orders the sequencers' work by the cycle of each packet's first message end, and the banks'
-  work by the cycle of each message's last byte, ports in ascending order within a cycle. These orders are
-  exact only up to the pipeline, so tests keep copies of one key or one sequence number at least a few
-  cycles apart, except where a tie is the point of the test. Ports are granted admission one a cycle, so
-  packets of several ports never start in one cycle at the top level, and their order within a few cycles
-  is unknown to the model. First messages of several ports can still meet in one cycle.
+* The sequencers' work is ordered by the port cycle of each event, as the specification times it (see
+  Port event cycles). The banks' work is ordered by the cycle of each message's last byte, ports in
+  ascending order within a cycle, which is exact only up to the pipeline, so tests keep copies of one key
+  at least a few cycles apart unless a tie is the point of the test.
 * Generated pcaps and every other file of a run stay in ``build/dv/run/<name>/``.
+
+Port event cycles
+~~~~~~~~~~~~~~~~~
+
+The specification decides verdicts, starts and same-cycle races by the port cycle of each event, and does
+not fix how long a port takes from the wire to its events. A port's PKT waits for its admission response,
+and the allocator serves the ports one a cycle in turn, so the latency depends on the other ports' traffic.
+Two copies sent at the same time on two ports are therefore admitted a cycle apart, and their messages can
+meet in one cycle only where the two ports walk them with different beat boundaries.
+
+The model therefore takes its event cycles from the simulation. A monitor bound to every port logs each
+event on its bus, and after the simulation the runner gives every event of the final phase to its frame:
+
+- A PKT or REFUSED event goes to the next frame of its port with the same feed, line, first number and
+  heartbeat flag. An event that matches no frame fails the run.
+- MSG and END events go to the oldest open packet of their port, feed and line. MSG indices must come in
+  order, and END must carry every valid message or, for a packet abandoned before its first message, none.
+- A port sends at most one event a cycle, a packet's first MSG comes at least one cycle after its PKT, and
+  no MSG comes before the cycle in which the beat holding its last byte was scheduled.
+- An admitted packet or heartbeat of the model that has no event fails the run.
+
+The model then runs again with these cycles, and every sequencer result (verdict, join, outcome, record
+and skew sample) is compared with it. When its streams or its host commands differ from the ones the
+testbench was given, the simulation runs again with the new files, and its event logs must repeat the
+first run's exactly. Event latency is checked at the top level only by the bounds above. The admission
+bounds of the packet buffer are not visible in the event log and are left to the buffer's own tests.
+A scenario can ask for ``same_cycle_messages``, the least number of sequence numbers of a feed whose A and
+B messages reached the sequencer in one cycle, and the run fails below it.
 
 Checks
 ~~~~~~
@@ -1245,10 +1578,11 @@ The top-level scenarios have not been run in Verilator with the checkers bound.
 Planted faults
 --------------
 
-We measure the strength of the unit tests with one-line faults planted in the RTL. The 30 lines
-were drawn once by script across the units that have a unit test, 15 on control logic and 15 on
-data, in proportion to each unit's share of candidate lines. Row M20 has since left the table
-with its line, so 29 rows remain. Each line gets one fault from a fixed
+We measure the strength of the unit tests with one-line faults planted in the RTL. The first 30
+lines were drawn by script across the units that have a unit test, 15 on control logic and 15 on
+data, in proportion to each unit's share of candidate lines. Eight rows have since left the table
+with their lines (M02 to M05 and M33 with the rebuilt sequencer), and three later draws added two
+buffer rows and five sequencer rows, so 29 rows remain. Each line gets one fault from a fixed
 list of operators. The faults are deliberate test bugs and live only in the table
 ``dv/mutants/mutants.tsv``. Each one is planted in a copy of the RTL and run against the unit's
 make target, never switched on in the product.
@@ -1322,13 +1656,18 @@ The runner writes one line per row to ``dv/mutants/results.tsv``.
    * - survived, build error, time-out, line gone, not run (the unit test fails without a fault)
      - no
 
+Of the sequencer rows drawn after the rebuild, M34, M35 and M36 are killed by ``test-sequencer``. M37
+survives it and ``test-seq_random`` as well, so the sequencer is left out of ``MUTANT_CI_UNITS``. M37 widens the zero fill of a new session's 64-bit base by one bit, which falls
+off the top of the register, so we read it as equivalent at every ``SEQ_W``. We ran no proof of it. The
+draw offered it because ``change_constant`` treats the width in a replication count as a value.
+
 Reset-value survivors
 ---------------------
 
-Four rows of the planted-fault table change only the reset value of one register. For each we
+Five rows of the planted-fault table change only the reset value of one register. For each we
 read the logic around the register and asked whether the new value can reach a port after reset.
-One of them can and now has a test. The other three cannot, and for those we give the argument and
-the bounded equivalence run we made of the unit with and without the fault.
+Two of them can, and both now have a test. The other three cannot, and for those we
+give the argument and the bounded equivalence run we made of the unit with and without the fault.
 
 .. list-table::
    :header-rows: 1
@@ -1353,6 +1692,11 @@ the bounded equivalence run we made of the unit with and without the fault.
      - ``pending_reg`` (``atk_ingress_header``)
      - survives, not observable
      - argument below, bounded equivalence of the header unit (see the run table)
+   * - M34
+     - ``ev_valid`` (``atk_seq_lines``)
+     - killed once a case was added
+     - argument below, ``stale_packets_one_cycle_reset`` and ``stale_events_long_reset`` of
+       ``test-sequencer``
 
 M20, first snapshot after reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1410,6 +1754,22 @@ The miter is ``dv/ingress/formal/header_reset_miter.sv`` with ``header_reset.sby
 compares every output of the unit from the cycle after the forced first reset, with reset free
 later, and zero start values for the unreset header registers. The faulty copy is made by
 ``sed`` from the RTL (line 88 and the module name), and the run table gives the exact commands.
+
+M34, line event valid
+~~~~~~~~~~~~~~~~~~~~~
+
+With ``ev_valid`` reset to ones, the lines unit hands one event a line to the session unit in the
+first cycle after reset, carrying whatever its port's event bus held in the last reset cycle. Both
+sequencer testbenches drove zero data while their valid bits were low, which reads as a PKT of
+session 0. The feed's configuration register is reset, so ``feed_enable`` is still low in that cycle
+and the lines unit marks the PKT abandoned. So the testbenches did not show the fault, and
+``test-sequencer`` and ``test-seq_random`` both passed with it. It is not harmless in the block. The
+ports' event data registers are not reset, so after a reset under traffic the bus can hold a MSG or
+END. The
+session unit passes both on without looking at the line's open state, so a verdict or an outcome
+follows with no packet behind it. The cases ``stale_packets_one_cycle_reset`` and
+``stale_events_long_reset`` of ``test-sequencer`` now hold stale events on the buses through a reset,
+and they kill it.
 
 Runs
 ~~~~

@@ -1,659 +1,713 @@
-// Held packets of one feed, sorted by session, first number and start order.
+// Packet index of one feed: every admitted packet from its start to its release or pass.
 `include "atk_defs.vh"
 
 module atk_seq_index #(
-    parameter integer DEPTH    = 64,
-    parameter integer KEY_W    = 32,
-    parameter integer NUMBER_W = 32,  // numbers wrap at this width when it is below KEY_W
-    parameter integer SLOT_W   = 6
+    parameter integer DEPTH   = 80,
+    parameter integer ENTRY_W = 7,
+    parameter integer SLOT_W  = 7
 ) (
     input wire clk,
     input wire rst,
-    input wire clear,  // feed disabled
-    input wire age,  // session change, every entry becomes old
-    // packets held in this cycle, up to one per line
-    input wire [2:0] new_valid,
-    // each line's packet, from the cycle after its start
-    input wire [3*KEY_W-1:0] line_key,  // first number minus the session base
-    input wire [3*`ATK_CNT16_W-1:0] line_count,
-    input wire [3*`ATK_CELL_W-1:0] line_cell,
-    input wire [3*`ATK_TQ_W-1:0] line_tq,
-    // end of a line's held packet
-    input wire [2:0] end_valid,
-    input wire [3*`ATK_CNT16_W-1:0] end_count,  // valid messages
-    input wire [2:0] end_trunc,
-    // head leaves the index
-    input wire pop,
-    // coverage, one query per line, answered two cycles later
-    input wire [2:0] query_valid,
-    input wire [3*KEY_W-1:0] query_first,  // first numbers, low KEY_W bits
-    input wire [KEY_W-1:0] key_base,  // session base of the keys, low KEY_W bits
-    output wire [2:0] cover_hit,
-    output wire [3*`ATK_CNT16_W-1:0] cover_extent,  // numbers carried from the query key on
-    // head
+    input wire feed_enable,
+    input wire [6:0] window,
+    input wire [65:0] expected_key,
+    input wire front_ctx,  // context served by the release step
+    input wire draining,  // an old session is open
+    input wire init_valid,
+    input wire init_ctx,
+    input wire init_other,  // the other context too
+    input wire expected_moved,
+    input wire [`ATK_TQ_W-1:0] now_tq,
+    // packet starts, three cycles after the port for the searches
+    input wire [2:0] ahead_ctx,
+    input wire [98:0] ahead_key,
+    // packet starts, four cycles after the port
+    input wire [2:0] pkt_valid,
+    input wire [2:0] pkt_ctx,
+    input wire [2:0] pkt_drop,
+    input wire [2:0] pkt_far,
+    input wire [98:0] pkt_key,
+    input wire [3*`ATK_CNT16_W-1:0] pkt_count,
+    input wire [3*`ATK_CELL_W-1:0] pkt_cell,
+    input wire [3*`ATK_TQ_W-1:0] pkt_tq,
+    input wire [2:0] ref_valid,
+    input wire [2:0] ref_ctx,
+    input wire [2:0] ref_drop,
+    // messages, two cycles after the port
+    input wire [2:0] msg_valid,
+    input wire [2:0] msg_drop,
+    input wire [3*`ATK_CNT16_W-1:0] msg_index,
+    output wire [2:0] start_valid,
+    output wire [2:0] start_drop,
+    output wire [2:0] start_held,
+    output wire [2:0] reorder_drop,  // dropped for a full window or index
+    output wire [2:0] late_recovery,
+    output wire [2:0] start_settled,  // the first number was settled, for the skew
+    // a loss that a start or a refusal needs at once
+    output wire loss_valid,
+    output wire [32:0] loss_from,  // R + 1 before the loss
+    output wire [32:0] loss_to,
+    output wire [2:0] loss_reason,
+    output wire [1:0] loss_line,
+    output wire [`ATK_TQ_W-1:0] loss_tq,
+    output reg loss_reveal_valid,  // a held insert the scan does not show yet
+    output reg [1:0] loss_reveal_line,
+    output reg [`ATK_TQ_W-1:0] loss_reveal_tq,
+    output reg [`ATK_TQ_W-1:0] loss_reveal_arrival,
+    input wire loss_room,  // the records can take two holes
+    output wire [32:0] loss_run,  // R after the loss
+    // run ends
+    input wire [65:0] run_key,  // R + 1 of each context after the start stage's messages
+    input wire [65:0] run_next_key,  // R + 1 of the next cycle
+    input wire [DEPTH*33-1:0] entry_reach,  // end of the settled run from each first number
+    output wire [DEPTH-1:0] entry_used,
+    output wire [DEPTH-1:0] entry_ctx,
+    output reg [DEPTH*33-1:0] entry_key,
+    output wire [2:0] insert_valid,
+    output wire [3*ENTRY_W-1:0] insert_id,
+    output wire [2:0] insert_ctx,
+    output wire [2:0] insert_covered,
+    output wire [98:0] insert_reach,
+    output wire [2:0] msg_settle,  // the message stage's message belongs to an entry
+    output reg [1:0] arriving,  // a ready entry is still arriving
+    // packet ends, four cycles after the port
+    input wire [2:0] close_valid,
+    input wire [2:0] close_trunc,
+    input wire [3*`ATK_CNT16_W-1:0] close_count,
+    input wire [2:0] close_slot_valid,
+    input wire [3*SLOT_W-1:0] close_slot,
+    input wire [2:0] close_first,
+    input wire [2:0] close_cut,
+    input wire [2:0] close_late,  // END of a packet cut before it
+    // a truncated packet's announced end raises the mark
+    output reg [2:0] trunc_valid,
+    output reg [2:0] trunc_ctx,
+    output reg [98:0] trunc_key,
+    output reg [5:0] trunc_line,
+    output reg [3*`ATK_TQ_W-1:0] trunc_tq,
+    // scan results, a few cycles behind the entries
     output wire head_valid,
-    output wire head_old,
-    output wire [KEY_W-1:0] head_key,
-    output wire [`ATK_CNT16_W-1:0] head_count,
-    output wire [`ATK_CELL_W-1:0] head_cell,
-    output wire [`ATK_TQ_W-1:0] head_tq,
-    output wire [1:0] head_line,
-    output wire head_arriving,
-    output wire head_trunc,
-    // entry behind the head
-    output wire next_valid,
-    output wire next_old,
-    output wire [KEY_W-1:0] next_key,
-    // head of the next cycle, taken from the stage without and with a pop
-    output wire [1:0] head_from_stage,
-    output wire [KEY_W-1:0] stage_key,
-    output wire stage_empty,
-    output wire moved,  // the array changed in this cycle
-    output wire [6:0] used  // entries in the index and the stage
+    output wire [ENTRY_W-1:0] head_id,
+    output wire above_valid,  // an entry above the expected number
+    output wire [32:0] above_key,  // lowest first number above it
+    output wire [ENTRY_W-1:0] reveal_id,  // earliest arrival above it
+    output wire pass_valid,
+    output wire [ENTRY_W-1:0] pass_id,
+    output wire front_empty,  // no entry of the front context
+    output wire scan_busy,  // entries changed since the scan
+    // entry read port
+    input wire [ENTRY_W-1:0] read_id,
+    output wire read_used,
+    output wire read_ended,
+    output wire read_held,
+    output wire read_trunc,
+    output wire [32:0] read_key,
+    output wire [32:0] read_last,
+    output wire read_slot_valid,
+    output wire [SLOT_W-1:0] read_slot,
+    output wire [`ATK_CELL_W-1:0] read_cell,
+    output wire [1:0] read_line,
+    output wire [`ATK_TQ_W-1:0] read_tq,
+    output wire [`ATK_TQ_W-1:0] read_arrival,
+    output wire [1:0] reveal_line,
+    output wire [`ATK_TQ_W-1:0] reveal_tq,
+    output wire [`ATK_TQ_W-1:0] reveal_arrival,
+    output reg read_waiting,  // a cut packet before its END
+    // removal by the release step
+    input wire remove_valid,
+    input wire [ENTRY_W-1:0] remove_id,
+    input wire remove_owed,  // a pass left the outcome to the END
+    // packets freed at their end, outcome of count zero
+    output reg [2:0] free_valid,
+    output reg [3*`ATK_CELL_W-1:0] free_cell,
+    output reg [2:0] free_trunc,
+    output reg [2:0] free_held,
+    output wire [6:0] held_count
 );
 
   localparam integer LINES = 3;
+  localparam integer K_W = 33;
   localparam integer CNT_W = `ATK_CNT16_W;
   localparam integer CELL_W = `ATK_CELL_W;
   localparam integer TQ_W = `ATK_TQ_W;
-  localparam integer STAGE = 3;
-  localparam integer GROUP = 8;  // entries per first-stage maximum, a power of two
-  localparam integer LEAF_TOTAL = DEPTH + STAGE + LINES;  // entries, sorting stage, insert stage
-  localparam integer GROUPS = (LEAF_TOTAL + GROUP - 1) / GROUP;
-  localparam integer LEAVES = GROUPS + 1;  // groups and the head
+  localparam integer STAMP_W = 24;
 
-  function automatic [CNT_W-1:0] larger;
-    input [CNT_W-1:0] left;
-    input [CNT_W-1:0] right;
+  function automatic below_key;
+    input [K_W-1:0] left;
+    input [K_W-1:0] right;
+    reg [K_W-1:0] difference;
     begin
-      larger = (left > right) ? left : right;
+      difference = left - right;
+      below_key  = difference[K_W-1];
     end
   endfunction
 
-  localparam [KEY_W-1:0] NUMBER_MASK = (NUMBER_W >= KEY_W) ? {KEY_W{1'b1}} : ((1 << NUMBER_W) - 1);
 
-  // A query number minus the base minus an entry key, as a flag that its
-  // high part is zero and its low part. The base is taken in one carry-save
-  // step with the key, and the high part is tested for zero without a carry
-  // chain, so only the low part waits for carries.
-  function automatic [CNT_W:0] offset_of;
-    input [KEY_W-1:0] first;
-    input [KEY_W-1:0] base;
-    input [KEY_W-1:0] key;
-    reg [KEY_W-1:0] sum;
-    reg [KEY_W-2:0] carry;  // the top carry leaves the word
-    reg [CNT_W:0] low;
-    reg [KEY_W-CNT_W-1:0] high_sum;
-    reg [KEY_W-CNT_W-1:0] high_carry;
-    reg [KEY_W-CNT_W-1:0] high_in;  // carries that make the high part zero
-    reg [KEY_W-1:0] offset;
-    begin
-      if (NUMBER_W >= KEY_W) begin
-        sum = first ^ ~base ^ ~key;
-        carry = (first[KEY_W-2:0] & ~base[KEY_W-2:0]) | (first[KEY_W-2:0] & ~key[KEY_W-2:0]) |
-            (~base[KEY_W-2:0] & ~key[KEY_W-2:0]);
-        low = {1'b0, sum[CNT_W-1:0]} + {1'b0, carry[CNT_W-2:0], 1'b1} + 1'b1;
-        high_sum = sum[KEY_W-1:CNT_W];
-        high_carry = carry[KEY_W-2:CNT_W-1];
-        // a + b + c is zero exactly when every bit of a ^ b equals the carry
-        // that a | b of the bit below (c at the bottom) would bring
-        high_in = {high_sum[KEY_W-CNT_W-2:0] | high_carry[KEY_W-CNT_W-2:0], low[CNT_W]};
-        offset_of = {(high_sum ^ high_carry) == high_in, low[CNT_W-1:0]};
-      end else begin
-        offset = ((first - base) & NUMBER_MASK) - key;
-        offset_of = {offset[KEY_W-1:CNT_W] == 0, offset[CNT_W-1:0]};
-      end
-    end
-  endfunction
+  // ENTRIES
+  reg [DEPTH-1:0] used_reg;
+  reg [DEPTH-1:0] ctx_reg;
+  reg [DEPTH-1:0] ended_reg;
+  reg [DEPTH-1:0] held_reg;
+  reg [DEPTH-1:0] counted_reg;
+  reg [DEPTH-1:0] trunc_reg;
+  reg [DEPTH-1:0] reached_reg;  // first number at or below the expected number
+  reg [DEPTH-1:0] ready_reg;  // first number at or below the run end plus one
+  reg [DEPTH-1:0] passed_reg;  // every number below it
+  reg [DEPTH-1:0] slot_valid_reg;
+  reg [STAMP_W-1:0] stamp_reg[0:DEPTH-1];
+  reg [K_W-1:0] key_reg[0:DEPTH-1];
+  reg [K_W-1:0] last_reg[0:DEPTH-1];
+  reg [K_W-1:0] settled_reg[0:DEPTH-1];  // last number its messages have reached
+  reg [SLOT_W-1:0] slot_reg[0:DEPTH-1];
+  reg [CELL_W-1:0] cell_reg[0:DEPTH-1];
+  reg [1:0] line_reg[0:DEPTH-1];
+  reg [TQ_W-1:0] tq_reg[0:DEPTH-1];
+  reg [TQ_W-1:0] arrival_reg[0:DEPTH-1];
+  reg [STAMP_W-1:0] stamp_next_reg;
+  reg [6:0] held_count_reg;
+  reg [LINES-1:0] line_open_reg;
+  reg [ENTRY_W-1:0] line_entry_reg[0:LINES-1];
+  reg [LINES-1:0] line_started_reg;  // an admitted packet is open on the line
+  reg [LINES-1:0] line_held_reg;
+  reg [CELL_W-1:0] line_cell_reg[0:LINES-1];
 
-  // numbers a packet carries from the query number on, zero when it does not carry it
-  function automatic [CNT_W-1:0] carried;
-    input in_use;
-    input [CNT_W:0] offset;
-    input [CNT_W-1:0] count;
-    begin
-      if (in_use && offset[CNT_W] && offset[CNT_W-1:0] < count) carried = count - offset[CNT_W-1:0];
-      else carried = {CNT_W{1'b0}};
-    end
-  endfunction
+  assign held_count = held_count_reg;
 
-  // SORTED KEYS
-  reg entry_valid_reg[0:DEPTH-1];
-  reg entry_old_reg[0:DEPTH-1];
-  reg [KEY_W-1:0] entry_key_reg[0:DEPTH-1];
-  reg [CNT_W-1:0] entry_count_reg[0:DEPTH-1];
-  reg [SLOT_W-1:0] entry_slot_reg[0:DEPTH-1];
-  reg [6:0] entry_total_reg;
-  wire [SLOT_W-1:0] head_slot = entry_slot_reg[0];
+  assign read_used = used_reg[read_id];
+  assign read_ended = ended_reg[read_id];
+  assign read_held = held_reg[read_id];
+  assign read_trunc = trunc_reg[read_id];
+  assign read_key = key_reg[read_id];
+  assign read_last = last_reg[read_id];
+  assign read_slot_valid = slot_valid_reg[read_id];
+  assign read_slot = slot_reg[read_id];
+  assign read_cell = cell_reg[read_id];
+  assign read_line = line_reg[read_id];
+  assign read_tq = tq_reg[read_id];
+  assign read_arrival = arrival_reg[read_id];
+  assign reveal_line = line_reg[reveal_id];
+  assign reveal_tq = tq_reg[reveal_id];
+  assign reveal_arrival = arrival_reg[reveal_id];
 
-  // SLOT TABLE
-  reg [CELL_W-1:0] slot_cell_reg[0:DEPTH-1];
-  reg [TQ_W-1:0] slot_tq_reg[0:DEPTH-1];
-  reg [1:0] slot_line_reg[0:DEPTH-1];
-  reg slot_arriving_reg[0:DEPTH-1];
-  reg slot_trunc_reg[0:DEPTH-1];
-  reg [DEPTH-1:0] slot_free_reg;
-  reg [SLOT_W-1:0] free_slot_reg;  // lowest free slot
+  wire [ENTRY_W-1:0] above_id_reg;
 
-  // INSERT STAGE
-  reg stage_valid_reg[0:STAGE-1];
-  reg stage_old_reg[0:STAGE-1];
-  reg [KEY_W-1:0] stage_key_reg[0:STAGE-1];
-  reg [CNT_W-1:0] stage_count_reg[0:STAGE-1];
-  reg [CELL_W-1:0] stage_cell_reg[0:STAGE-1];
-  reg [TQ_W-1:0] stage_tq_reg[0:STAGE-1];
-  reg [1:0] stage_line_reg[0:STAGE-1];
-  reg stage_arriving_reg[0:STAGE-1];
-  reg stage_trunc_reg[0:STAGE-1];
 
-  // arriving packets that left the stage, by line
-  reg line_held_reg[0:LINES-1];
-  reg [SLOT_W-1:0] line_slot_reg[0:LINES-1];
+  reg [6:0] slots_next;
 
-  // INSERT STAGE IN LINE ORDER
-  // The decision's packets wait here for a cycle, so that the decision does
-  // not reach the sorting stage. They are searched by the coverage compare
-  // and counted in the window.
-  wire [LINES-1:0] close;  // an arriving head leaves as passed
-  wire [2:0] ins_valid;
-  wire [2:0] ins_old;
-  wire [3*CNT_W-1:0] ins_count;
-  wire [2:0] ins_arriving;
-  wire [2:0] ins_trunc;
-  wire [LINES-1:0] line_open;
-  wire [LINES-1:0] line_old;
+  // FREE ENTRIES
+  // A start takes the first free entry that no earlier line of its cycle
+  // took, so a line is never refused while one entry is left.
+  reg [ENTRY_W-1:0] pick_id[0:LINES-1];
+  wire [LINES*ENTRY_W-1:0] take_ids;
+  wire [LINES-1:0] free_valid_list;
+  wire [LINES*ENTRY_W-1:0] free_id_list;
 
-  atk_seq_insert u_insert (
-      .clk         (clk),
-      .rst         (rst),
-      .clear       (clear),
-      .age         (age),
-      .new_valid   (new_valid),
-      .end_valid   (end_valid),
-      .end_count   (end_count),
-      .end_trunc   (end_trunc),
-      .close       (close),
-      .line_count  (line_count),
-      .ins_valid   (ins_valid),
-      .ins_old     (ins_old),
-      .ins_count   (ins_count),
-      .ins_arriving(ins_arriving),
-      .ins_trunc   (ins_trunc),
-      .line_open   (line_open),
-      .line_old    (line_old)
+  atk_seq_free_pick #(
+      .DEPTH(DEPTH),
+      .ID_W (ENTRY_W),
+      .PICKS(LINES)
+  ) u_pick (
+      .free      (~used_reg),
+      .pick_valid(free_valid_list),
+      .pick_id   (free_id_list)
   );
 
-  // END OF A HELD PACKET
-  // A packet that ends while in the stage is updated there, otherwise its
-  // entry is found by comparing its slot with the line's.
-  reg stage_end[0:STAGE-1];
-  reg [CNT_W-1:0] stage_end_count[0:STAGE-1];
-  reg stage_end_trunc[0:STAGE-1];
-  reg entry_arriving[0:DEPTH-1];  // still arriving after this cycle
-  reg [CNT_W-1:0] entry_end_count[0:DEPTH-1];
-  reg slot_end[0:DEPTH-1];
-  reg slot_end_trunc[0:DEPTH-1];
+  always @(*) begin : take_list
+    integer line;
+    for (line = 0; line < LINES; line = line + 1) pick_id[line] = take_ids[line*ENTRY_W+:ENTRY_W];
+  end
+
+  // MESSAGE STAGE
+  // Messages reach the entries' settled ends in the verdict stage, so a
+  // start sees those of its own port cycle and no later one.
+  reg [LINES-1:0] msg_valid_reg;
+  reg [CNT_W-1:0] msg_index_reg [0:LINES-1];
+
+  always @(posedge clk) begin : message_stage
+    integer line;
+    msg_valid_reg <= rst ? {LINES{1'b0}} : msg_valid & ~msg_drop;
+    for (line = 0; line < LINES; line = line + 1)
+    msg_index_reg[line] <= msg_index[line*CNT_W+:CNT_W];
+  end
+
+  // ENTRY VIEW
+  reg [K_W-1:0] reach[0:DEPTH-1];
+
+  assign entry_used = used_reg;
+  assign entry_ctx  = ctx_reg;
+
+  always @(*) begin : entry_view
+    integer id;
+    for (id = 0; id < DEPTH; id = id + 1) begin
+      entry_key[id*K_W+:K_W] = key_reg[id];
+      reach[id] = entry_reach[id*K_W+:K_W];
+    end
+  end
+
+  // The sticky flag is set from R + 1 of the next cycle, so it is exact in
+  // the start cycle without a compare there.
+  wire [DEPTH-1:0] ready_now = ready_reg;
+
+  // READY ENTRIES STILL ARRIVING
+  // Ends of this cycle act before its starts.
+  reg [LINES-1:0] closing;
+  reg [DEPTH-1:0] closing_ids;
+  reg [1:0] ready_open;
+
+  always @(*) begin : ready_arriving
+    integer line;
+    integer id;
+    closing_ids = {DEPTH{1'b0}};
+    for (line = 0; line < LINES; line = line + 1) begin
+      closing[line] = close_valid[line] && line_open_reg[line];
+      if (closing[line]) closing_ids[line_entry_reg[line]] = 1'b1;
+    end
+    ready_open = 2'b00;
+    for (id = 0; id < DEPTH; id = id + 1) begin
+      if (used_reg[id] && ready_now[id] && !ended_reg[id] && !closing_ids[id])
+        ready_open[ctx_reg[id]] = 1'b1;
+    end
+    arriving = ready_open;
+  end
+
+  // RECENT HELD INSERTS
+  // The scan shows an entry three cycles after its insert, so the lowest
+  // held entry is also taken from the held inserts of those cycles and of
+  // the earlier lines of this cycle.
+  localparam integer RECENT = 3;
+
+  localparam integer CANDIDATES = 1 + RECENT * LINES;
+
+  reg [LINES-1:0] recent_valid_reg[0:RECENT-1];
+  reg [ENTRY_W-1:0] recent_id_reg[0:RECENT-1][0:LINES-1];
+  reg [K_W-1:0] recent_key_reg[0:RECENT-1][0:LINES-1];
+
+  // Candidates in start order: the scan's entry, then the recent inserts
+  // from the oldest. All keys are registers, so the pairwise compares run in
+  // parallel and the lowest is picked by a one-hot vote.
+  reg base_valid;
+  reg base_unknown;
+  reg [K_W-1:0] base_key;
+  reg base_ended;
+  reg [K_W-1:0] base_reach;
+  reg [K_W-1:0] base_next;
+
+  wire above_fresh = used_reg[above_id_reg] && key_reg[above_id_reg] == above_key && !ready_now[above_id_reg];
+
+  always @(*) begin : lowest_held
+    integer age;
+    integer line;
+    integer cand;
+    integer other;
+    reg [CANDIDATES-1:0] valid;
+    reg [CANDIDATES-1:0] win;
+    reg [K_W-1:0] keys[0:CANDIDATES-1];
+    reg [ENTRY_W-1:0] ids[0:CANDIDATES-1];
+    reg beaten;
+    valid[0] = above_valid;
+    keys[0]  = above_key;
+    ids[0]   = above_id_reg;
+    for (age = RECENT - 1; age >= 0; age = age - 1) begin
+      for (line = 0; line < LINES; line = line + 1) begin
+        cand = 1 + (RECENT - 1 - age) * LINES + line;
+        ids[cand] = recent_id_reg[age][line];
+        keys[cand] = recent_key_reg[age][line];
+        valid[cand] = recent_valid_reg[age][line] && used_reg[ids[cand]] && ctx_reg[ids[cand]] == front_ctx &&
+            !ready_now[ids[cand]];
+      end
+    end
+    for (cand = 0; cand < CANDIDATES; cand = cand + 1) begin
+      beaten = 1'b0;
+      for (other = 0; other < CANDIDATES; other = other + 1) begin
+        if (other != cand && valid[other] && (below_key(
+                keys[other], keys[cand]
+            ) || other < cand && keys[other] == keys[cand]))
+          beaten = 1'b1;
+      end
+      win[cand] = valid[cand] && !beaten;
+    end
+    base_valid = |valid;
+    // The scan trails the entries, so its lowest entry may have become
+    // ready or left since. The lowest held entry is then not known.
+    base_unknown = win[0] && !above_fresh;
+    base_key = {K_W{1'b0}};
+    base_ended = 1'b0;
+    base_reach = {K_W{1'b0}};
+    base_next = {K_W{1'b0}};
+    for (cand = 0; cand < CANDIDATES; cand = cand + 1) begin
+      if (win[cand]) begin
+        base_key = base_key | keys[cand];
+        base_ended = base_ended | ((ended_reg[ids[cand]] || closing_ids[ids[cand]]) && used_reg[ids[cand]]);
+        base_reach = base_reach | reach[ids[cand]];
+        base_next = base_next | (reach[ids[cand]] + 1'b1);
+      end
+    end
+  end
+
+  // START DECISIONS
+  wire [LINES-1:0] insert;
+  wire [LINES-1:0] insert_held;
+  wire [LINES-1:0] insert_reached;
+  wire [LINES-1:0] insert_counted;
+  reg [DEPTH*K_W-1:0] entry_settled;
+  reg [LINES*ENTRY_W-1:0] line_entry;
+  reg [LINES*CNT_W-1:0] msg_counts;
+
+  always @(*) begin : start_view
+    integer line;
+    integer id;
+    for (id = 0; id < DEPTH; id = id + 1) entry_settled[id*K_W+:K_W] = settled_reg[id];
+    for (line = 0; line < LINES; line = line + 1) begin
+      line_entry[line*ENTRY_W+:ENTRY_W] = line_entry_reg[line];
+      msg_counts[line*CNT_W+:CNT_W] = msg_index_reg[line];
+    end
+  end
+
+  atk_seq_starts #(
+      .DEPTH  (DEPTH),
+      .ENTRY_W(ENTRY_W)
+  ) u_starts (
+      .clk           (clk),
+      .rst           (rst),
+      .window        (window),
+      .expected_key  (expected_key),
+      .front_ctx     (front_ctx),
+      .draining      (draining),
+      .loss_room     (loss_room),
+      .run_key       (run_key),
+      .ahead_ctx     (ahead_ctx),
+      .ahead_key     (ahead_key),
+      .pkt_valid     (pkt_valid),
+      .pkt_ctx       (pkt_ctx),
+      .pkt_drop      (pkt_drop),
+      .pkt_far       (pkt_far),
+      .pkt_key       (pkt_key),
+      .pkt_count     (pkt_count),
+      .pkt_tq        (pkt_tq),
+      .ref_valid     (ref_valid),
+      .ref_ctx       (ref_ctx),
+      .ref_drop      (ref_drop),
+      .msg_valid     (msg_valid_reg),
+      .msg_index     (msg_counts),
+      .line_open     (line_open_reg),
+      .line_entry    (line_entry),
+      .entry_used    (used_reg),
+      .entry_ctx     (ctx_reg),
+      .entry_key     (entry_key),
+      .entry_settled (entry_settled),
+      .entry_reach   (entry_reach),
+      .pick_valid    (free_valid_list),
+      .pick_ids      (free_id_list),
+      .take_ids      (take_ids),
+      .ready_open    (ready_open),
+      .slots_next    (slots_next),
+      .base_valid    (base_valid),
+      .base_unknown  (base_unknown),
+      .base_key      (base_key),
+      .base_ended    (base_ended),
+      .base_reach    (base_reach),
+      .base_next     (base_next),
+      .insert        (insert),
+      .insert_held   (insert_held),
+      .insert_reached(insert_reached),
+      .insert_counted(insert_counted),
+      .insert_covered(insert_covered),
+      .insert_reach  (insert_reach),
+      .msg_settle    (msg_settle),
+      .start_valid   (start_valid),
+      .start_drop    (start_drop),
+      .start_held    (start_held),
+      .reorder_drop  (reorder_drop),
+      .late_recovery (late_recovery),
+      .start_settled (start_settled),
+      .loss_valid    (loss_valid),
+      .loss_from     (loss_from),
+      .loss_to       (loss_to),
+      .loss_reason   (loss_reason),
+      .loss_line     (loss_line),
+      .loss_tq       (loss_tq),
+      .loss_run      (loss_run)
+  );
+
+
+  always @(posedge clk) begin : recent_inserts  // held inserts of the last three cycles
+    integer age;
+    integer line;
+    for (line = 0; line < LINES; line = line + 1) begin
+      recent_valid_reg[0][line] <= !rst && insert[line] && insert_held[line];
+      recent_id_reg[0][line] <= pick_id[line];
+      recent_key_reg[0][line] <= pkt_key[line*K_W+:K_W];
+      for (age = 1; age < RECENT; age = age + 1) begin
+        recent_valid_reg[age][line] <= !rst && recent_valid_reg[age-1][line];
+        recent_id_reg[age][line] <= recent_id_reg[age-1][line];
+        recent_key_reg[age][line] <= recent_key_reg[age-1][line];
+      end
+    end
+  end
+
+
+  // REVEALING ENTRY OF A LOSS
+  // The scan does not show the held inserts of the last three cycles, nor
+  // those of the lines before the loss in this cycle. The oldest of them
+  // reveals the hole when the scan shows no waiting entry.
+  always @(*) begin : loss_reveal
+    integer age;
+    integer line;
+    reg [ENTRY_W-1:0] recent;
+    loss_reveal_valid = 1'b0;
+    loss_reveal_line = 2'd0;
+    loss_reveal_tq = {TQ_W{1'b0}};
+    loss_reveal_arrival = {TQ_W{1'b0}};
+    for (age = RECENT - 1; age >= 0; age = age - 1) begin
+      for (line = 0; line < LINES; line = line + 1) begin
+        recent = recent_id_reg[age][line];
+        if (!loss_reveal_valid && recent_valid_reg[age][line] && used_reg[recent] && ctx_reg[recent] == front_ctx &&
+            !ready_now[recent]) begin
+          loss_reveal_valid = 1'b1;
+          loss_reveal_line = line_reg[recent];
+          loss_reveal_tq = tq_reg[recent];
+          loss_reveal_arrival = arrival_reg[recent];
+        end
+      end
+    end
+    for (line = 0; line < LINES; line = line + 1) begin
+      if (!loss_reveal_valid && line[1:0] < loss_line && insert[line] && insert_held[line] &&
+          pkt_ctx[line] == front_ctx) begin
+        loss_reveal_valid = 1'b1;
+        loss_reveal_line = line[1:0];
+        loss_reveal_tq = pkt_tq[line*TQ_W+:TQ_W];
+        loss_reveal_arrival = now_tq;
+      end
+    end
+  end
+
+  // CUT PACKETS
+  // A cut entry that is passed before its packet's END sends its outcome at
+  // that END, because the port's writer owns the cells until then. An END
+  // in the pass cycle is taken first, and the pass then sends it.
+  reg [LINES-1:0] cut_wait_reg;  // a cut entry in the index, END not yet seen
+  reg [LINES-1:0] cut_owed_reg;  // passed, outcome due at the END
+  reg [LINES-1:0] cut_owed_now;
+
+  always @(*) begin : cut_waiting
+    integer line;
+    read_waiting = 1'b0;
+    for (line = 0; line < LINES; line = line + 1) begin
+      if (cut_wait_reg[line] && !close_late[line] && line_entry_reg[line] == read_id)
+        read_waiting = 1'b1;
+      cut_owed_now[line] = cut_owed_reg[line] ||
+          (remove_valid && remove_owed && cut_wait_reg[line] && line_entry_reg[line] == remove_id);
+    end
+  end
+
+  // ENDS
+  reg [LINES-1:0] end_free;
+  reg [ENTRY_W-1:0] end_id[0:LINES-1];
 
   always @(*) begin : ends
-    integer i, l;
-    for (i = 0; i < STAGE; i = i + 1) begin
-      stage_end[i] = 1'b0;
-      stage_end_count[i] = stage_count_reg[i];
-      stage_end_trunc[i] = stage_trunc_reg[i];
-      for (l = 0; l < LINES; l = l + 1) begin
-        if (end_valid[l] && stage_valid_reg[i] && stage_arriving_reg[i] &&
-            stage_line_reg[i] == l[1:0]) begin
-          stage_end[i] = 1'b1;
-          stage_end_count[i] = end_count[l*CNT_W+:CNT_W];
-          stage_end_trunc[i] = end_trunc[l];
+    integer line;
+    for (line = 0; line < LINES; line = line + 1) begin
+      end_id[line] = line_entry_reg[line];
+      end_free[line] = close_valid[line] && line_open_reg[line] && !close_first[line];
+      // A cut packet that received nothing leaves the index at the cut and
+      // gets its outcome at its END, because the port's writer owns its
+      // cells until then.
+      free_valid[line] = (end_free[line] && !close_cut[line]) ||
+          ((close_valid[line] || close_late[line]) && line_started_reg[line] && !line_open_reg[line]) ||
+          (close_late[line] && cut_owed_now[line]);
+      free_cell[line*CELL_W+:CELL_W] = line_cell_reg[line];
+      free_trunc[line] = close_trunc[line];
+      free_held[line] = line_held_reg[line];
+      trunc_valid[line] = close_valid[line] && line_open_reg[line] && close_trunc[line] && !close_cut[line];
+      trunc_ctx[line] = ctx_reg[end_id[line]];
+      trunc_key[line*K_W+:K_W] = last_reg[end_id[line]] + 1'b1;
+      trunc_line[line*2+:2] = line_reg[end_id[line]];
+      trunc_tq[line*TQ_W+:TQ_W] = tq_reg[end_id[line]];
+    end
+  end
+
+  // ENTRY UPDATE
+  assign insert_valid = insert;
+  assign insert_ctx   = pkt_ctx;
+  assign insert_id    = take_ids;
+
+  reg enabled_reg;
+
+  always @(posedge clk) enabled_reg <= !rst && feed_enable;
+
+  wire changed = |(close_valid & line_open_reg) || remove_valid || |insert || (enabled_reg && !feed_enable);
+
+  always @(posedge clk) begin : entries
+    integer line;
+    integer id;
+    reg [ENTRY_W-1:0] entry;
+    reg [STAMP_W-1:0] stamp;
+    reg ctx;
+    stamp = stamp_next_reg;
+
+    // sticky position against the expected number
+    for (id = 0; id < DEPTH; id = id + 1) begin
+      ctx = ctx_reg[id];
+      if (!below_key(expected_key[ctx*K_W+:K_W], key_reg[id])) reached_reg[id] <= 1'b1;
+      if (!below_key(run_next_key[ctx*K_W+:K_W], key_reg[id])) ready_reg[id] <= 1'b1;
+      if (below_key(last_reg[id], expected_key[ctx*K_W+:K_W])) passed_reg[id] <= 1'b1;
+    end
+
+    // ends
+    for (line = 0; line < LINES; line = line + 1) begin
+      entry = end_id[line];
+      if (close_valid[line] && line_open_reg[line]) begin
+        ended_reg[entry] <= 1'b1;
+        trunc_reg[entry] <= close_trunc[line];
+        last_reg[entry] <= key_reg[entry] + {{(K_W - CNT_W) {1'b0}}, close_count[line*CNT_W+:CNT_W]} - 1'b1;
+        slot_valid_reg[entry] <= close_slot_valid[line];
+        slot_reg[entry] <= close_slot[line*SLOT_W+:SLOT_W];
+        if (end_free[line]) begin
+          used_reg[entry] <= 1'b0;
         end
       end
     end
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      entry_arriving[i]  = 1'b0;
-      entry_end_count[i] = entry_count_reg[i];
-      for (l = 0; l < LINES; l = l + 1) begin
-        if (line_held_reg[l] && line_slot_reg[l] == entry_slot_reg[i]) begin
-          if (end_valid[l]) entry_end_count[i] = end_count[l*CNT_W+:CNT_W];
-          else entry_arriving[i] = 1'b1;
+
+    // messages
+    for (line = 0; line < LINES; line = line + 1) begin
+      entry = line_entry_reg[line];
+      if (msg_valid_reg[line] && line_open_reg[line] && !insert[line])
+        settled_reg[entry] <= key_reg[entry] + {{(K_W - CNT_W) {1'b0}}, msg_index_reg[line]};
+    end
+
+    // removal by the release step
+    if (remove_valid) begin
+      used_reg[remove_id] <= 1'b0;
+    end
+
+    // inserts
+    for (line = 0; line < LINES; line = line + 1) begin
+      entry = pick_id[line];
+      if (insert[line]) begin
+        used_reg[entry] <= 1'b1;
+        ctx_reg[entry] <= pkt_ctx[line];
+        ended_reg[entry] <= 1'b0;
+        held_reg[entry] <= insert_held[line];
+        counted_reg[entry] <= insert_counted[line];
+        trunc_reg[entry] <= 1'b0;
+        reached_reg[entry] <= insert_reached[line];
+        ready_reg[entry] <= !insert_held[line] || !below_key(
+            run_next_key[pkt_ctx[line]*K_W+:K_W], pkt_key[line*K_W+:K_W]
+        );
+        passed_reg[entry] <= 1'b0;
+        slot_valid_reg[entry] <= 1'b0;
+        stamp_reg[entry] <= stamp;
+        stamp = stamp + 1'b1;
+        key_reg[entry] <= pkt_key[line*K_W+:K_W];
+        last_reg[entry] <= pkt_key[line*K_W+:K_W] + {{(K_W - CNT_W) {1'b0}}, pkt_count[line*CNT_W+:CNT_W]} - 1'b1;
+        settled_reg[entry] <= pkt_key[line*K_W+:K_W] - 1'b1;
+        if (msg_valid_reg[line])
+          settled_reg[entry] <= pkt_key[line*K_W+:K_W] + {{(K_W - CNT_W) {1'b0}}, msg_index_reg[line]};
+        cell_reg[entry] <= pkt_cell[line*CELL_W+:CELL_W];
+        line_reg[entry] <= line[1:0];
+        tq_reg[entry] <= pkt_tq[line*TQ_W+:TQ_W];
+        arrival_reg[entry] <= now_tq;
+      end
+    end
+
+    // a context set up afresh starts empty
+    if (init_valid) begin
+      for (id = 0; id < DEPTH; id = id + 1) begin
+        if ((ctx_reg[id] == init_ctx || init_other) && used_reg[id]) begin
+          used_reg[id] <= 1'b0;
         end
       end
     end
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      slot_end[i] = 1'b0;
-      slot_end_trunc[i] = 1'b0;
-      for (l = 0; l < LINES; l = l + 1) begin
-        if (end_valid[l] && line_held_reg[l] && line_slot_reg[l] == i[SLOT_W-1:0]) begin
-          slot_end[i] = 1'b1;
-          slot_end_trunc[i] = end_trunc[l];
-        end
+
+    for (line = 0; line < LINES; line = line + 1) begin
+      if (rst || !feed_enable) line_open_reg[line] <= 1'b0;
+      else if (pkt_valid[line]) line_open_reg[line] <= insert[line];
+      else if (close_valid[line]) line_open_reg[line] <= 1'b0;
+      if (pkt_valid[line]) line_entry_reg[line] <= pick_id[line];
+      // A packet still arriving at a disable is freed at its END.
+      if (rst) line_started_reg[line] <= 1'b0;
+      else if (pkt_valid[line]) line_started_reg[line] <= 1'b1;
+      else if (close_late[line] || close_valid[line] && !(close_cut[line] && end_free[line]))
+        line_started_reg[line] <= 1'b0;
+      if (pkt_valid[line]) line_cell_reg[line] <= pkt_cell[line*CELL_W+:CELL_W];
+      if (rst) cut_wait_reg[line] <= 1'b0;
+      else if (close_valid[line] && close_cut[line] && line_open_reg[line] && !end_free[line])
+        cut_wait_reg[line] <= 1'b1;
+      else if (close_late[line] || (remove_valid && line_entry_reg[line] == remove_id))
+        cut_wait_reg[line] <= 1'b0;
+      if (rst || close_late[line]) cut_owed_reg[line] <= 1'b0;
+      else cut_owed_reg[line] <= cut_owed_now[line];
+      if (pkt_valid[line]) line_held_reg[line] <= insert[line] && insert_held[line];
+    end
+
+    // feed disable
+    // Ended entries stay until the release step passes them with a count of
+    // zero, so the buffer frees their cells. Arriving ones leave at once and
+    // get their outcome at their END.
+    if (!feed_enable) begin
+      for (id = 0; id < DEPTH; id = id + 1) begin
+        if (ended_reg[id] || closing_ids[id]) passed_reg[id] <= 1'b1;
+        else used_reg[id] <= 1'b0;
       end
+    end
+
+    if (rst) used_reg <= {DEPTH{1'b0}};
+    if (rst || !feed_enable) stamp_next_reg <= {STAMP_W{1'b0}};
+    else stamp_next_reg <= stamp;
+  end
+
+  // WINDOW SLOTS
+  // A slot is taken by an early entry that is not a copy until E reaches
+  // its first number. The count trails the entries by a cycle, and the
+  // starts of that cycle are added to it.
+
+  always @(*) begin : slots
+    integer id;
+    slots_next = 7'd0;
+    for (id = 0; id < DEPTH; id = id + 1) begin
+      if (used_reg[id] && counted_reg[id] && !ready_now[id]) slots_next = slots_next + 1'b1;
     end
   end
 
-  // DRAIN AND SHIFT INSERT
-  // A full index drains its stage in the cycle after a pop, so that the pop
-  // stays off the stage and the shift selects.
-  wire drain = stage_valid_reg[0] && entry_total_reg != DEPTH[6:0];
-  reg ahead[0:DEPTH];  // entry sorts before the drained packet
-  reg shift_ahead[0:DEPTH-1];
-  reg shift_valid[0:DEPTH-1];
-  reg shift_old[0:DEPTH-1];
-  reg [KEY_W-1:0] shift_key[0:DEPTH-1];
-  reg [CNT_W-1:0] shift_count[0:DEPTH-1];
-  reg [SLOT_W-1:0] shift_slot[0:DEPTH-1];
-
-  always @(*) begin : position
-    integer i;
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      ahead[i] = entry_valid_reg[i] && (
-          (entry_old_reg[i] && !stage_old_reg[0]) ||
-          (entry_old_reg[i] == stage_old_reg[0] && entry_key_reg[i] <= stage_key_reg[0]));
-    end
-    ahead[DEPTH] = 1'b0;
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      if (pop && i + 1 < DEPTH) begin
-        shift_ahead[i] = ahead[i+1];
-        shift_valid[i] = entry_valid_reg[i+1];
-        shift_old[i]   = entry_old_reg[i+1];
-        shift_key[i]   = entry_key_reg[i+1];
-        shift_count[i] = entry_end_count[i+1];
-        shift_slot[i]  = entry_slot_reg[i+1];
-      end else if (pop) begin
-        shift_ahead[i] = 1'b0;
-        shift_valid[i] = 1'b0;
-        shift_old[i]   = 1'b0;
-        shift_key[i]   = {KEY_W{1'b0}};
-        shift_count[i] = {CNT_W{1'b0}};
-        shift_slot[i]  = {SLOT_W{1'b0}};
-      end else begin
-        shift_ahead[i] = ahead[i];
-        shift_valid[i] = entry_valid_reg[i];
-        shift_old[i]   = entry_old_reg[i];
-        shift_key[i]   = entry_key_reg[i];
-        shift_count[i] = entry_end_count[i];
-        shift_slot[i]  = entry_slot_reg[i];
-      end
-    end
+  always @(posedge clk) begin
+    if (rst || !feed_enable) held_count_reg <= 7'd0;
+    else held_count_reg <= slots_next;
   end
 
-  // STAGE PUSH AND DRAIN
-  reg stage_valid_next[0:STAGE-1];
-  reg stage_old_next[0:STAGE-1];
-  reg [KEY_W-1:0] stage_key_next[0:STAGE-1];
-  reg [CNT_W-1:0] stage_count_next[0:STAGE-1];
-  reg [CELL_W-1:0] stage_cell_next[0:STAGE-1];
-  reg [TQ_W-1:0] stage_tq_next[0:STAGE-1];
-  reg [1:0] stage_line_next[0:STAGE-1];
-  reg stage_arriving_next[0:STAGE-1];
-  reg stage_trunc_next[0:STAGE-1];
-  reg [2:0] stage_total;
+  // SCAN
+  reg [DEPTH*STAMP_W-1:0] stamp_flat;
 
-  always @(*) begin : stage_update
-    integer i, l;
-    stage_total = 3'd0;
-    for (i = 0; i < STAGE; i = i + 1) begin
-      stage_valid_next[i] = 1'b0;
-      stage_old_next[i] = 1'b0;
-      stage_key_next[i] = {KEY_W{1'b0}};
-      stage_count_next[i] = {CNT_W{1'b0}};
-      stage_cell_next[i] = {CELL_W{1'b0}};
-      stage_tq_next[i] = {TQ_W{1'b0}};
-      stage_line_next[i] = 2'd0;
-      stage_arriving_next[i] = 1'b0;
-      stage_trunc_next[i] = 1'b0;
-    end
-
-    // what stays, moved down past the drained entry
-    for (i = 0; i < STAGE; i = i + 1) begin
-      if (stage_valid_reg[i] && !(drain && i == 0)) begin
-        stage_valid_next[stage_total[1:0]] = 1'b1;
-        stage_old_next[stage_total[1:0]] = stage_old_reg[i] || age;
-        stage_key_next[stage_total[1:0]] = stage_key_reg[i];
-        stage_count_next[stage_total[1:0]] = stage_end_count[i];
-        stage_cell_next[stage_total[1:0]] = stage_cell_reg[i];
-        stage_tq_next[stage_total[1:0]] = stage_tq_reg[i];
-        stage_line_next[stage_total[1:0]] = stage_line_reg[i];
-        stage_arriving_next[stage_total[1:0]] = stage_arriving_reg[i] && !stage_end[i];
-        stage_trunc_next[stage_total[1:0]] = stage_end_trunc[i];
-        stage_total = stage_total + 1'b1;
-      end
-    end
-
-    // packets of the insert stage in line order
-    for (l = 0; l < LINES; l = l + 1) begin
-      if (ins_valid[l]) begin
-        // a line starts at most one packet in three cycles, so the stage never overflows
-        if (stage_total != STAGE[2:0]) begin
-          stage_valid_next[stage_total[1:0]] = 1'b1;
-          stage_old_next[stage_total[1:0]] = ins_old[l];
-          stage_key_next[stage_total[1:0]] = line_key[l*KEY_W+:KEY_W];
-          stage_count_next[stage_total[1:0]] = ins_count[l*CNT_W+:CNT_W];
-          stage_cell_next[stage_total[1:0]] = line_cell[l*CELL_W+:CELL_W];
-          stage_tq_next[stage_total[1:0]] = line_tq[l*TQ_W+:TQ_W];
-          stage_line_next[stage_total[1:0]] = l[1:0];
-          stage_arriving_next[stage_total[1:0]] = ins_arriving[l];
-          stage_trunc_next[stage_total[1:0]] = ins_trunc[l];
-          stage_total = stage_total + 1'b1;
-        end
-      end
-    end
+  always @(*) begin : stamps
+    integer id;
+    for (id = 0; id < DEPTH; id = id + 1) stamp_flat[id*STAMP_W+:STAMP_W] = stamp_reg[id];
   end
 
-  // LOWEST FREE SLOT
-  reg [ DEPTH-1:0] slot_free_next;
-  reg [SLOT_W-1:0] free_slot_next;
-
-  always @(*) begin : free_slots
-    integer i;
-    slot_free_next = slot_free_reg;
-    if (pop) slot_free_next[entry_slot_reg[0]] = 1'b1;
-    if (drain) slot_free_next[free_slot_reg] = 1'b0;
-    free_slot_next = {SLOT_W{1'b0}};
-    for (i = DEPTH - 1; i >= 0; i = i - 1) begin
-      if (slot_free_next[i]) free_slot_next = i[SLOT_W-1:0];
-    end
-  end
-
-  // ARRAY UPDATE
-  always @(posedge clk) begin : array_update
-    integer i, l;
-    if (rst || clear) begin
-      entry_total_reg <= 7'd0;
-      slot_free_reg   <= {DEPTH{1'b1}};
-      free_slot_reg   <= {SLOT_W{1'b0}};
-      for (i = 0; i < DEPTH; i = i + 1) begin
-        entry_valid_reg[i] <= 1'b0;
-        entry_old_reg[i] <= 1'b0;
-        entry_key_reg[i] <= {KEY_W{1'b0}};
-        entry_count_reg[i] <= {CNT_W{1'b0}};
-        entry_slot_reg[i] <= {SLOT_W{1'b0}};
-        slot_arriving_reg[i] <= 1'b0;
-        slot_trunc_reg[i] <= 1'b0;
-      end
-      for (i = 0; i < STAGE; i = i + 1) stage_valid_reg[i] <= 1'b0;
-      for (l = 0; l < LINES; l = l + 1) begin
-        line_held_reg[l] <= 1'b0;
-        line_slot_reg[l] <= {SLOT_W{1'b0}};
-      end
-    end else begin
-      entry_total_reg <= entry_total_reg + {6'd0, drain} - {6'd0, pop};
-      slot_free_reg   <= slot_free_next;
-      free_slot_reg   <= free_slot_next;
-
-      for (i = 0; i < DEPTH; i = i + 1) begin
-        if (shift_ahead[i] || !drain) begin
-          entry_valid_reg[i] <= shift_valid[i];
-          entry_old_reg[i]   <= shift_old[i] || age;
-          entry_key_reg[i]   <= shift_key[i];
-          entry_count_reg[i] <= shift_count[i];
-          entry_slot_reg[i]  <= shift_slot[i];
-        end else if (i == 0 || shift_ahead[i-1]) begin
-          entry_valid_reg[i] <= 1'b1;
-          entry_old_reg[i]   <= stage_old_reg[0] || age;
-          entry_key_reg[i]   <= stage_key_reg[0];
-          entry_count_reg[i] <= stage_end_count[0];
-          entry_slot_reg[i]  <= free_slot_reg;
-        end else begin
-          entry_valid_reg[i] <= shift_valid[i-1];
-          entry_old_reg[i]   <= shift_old[i-1] || age;
-          entry_key_reg[i]   <= shift_key[i-1];
-          entry_count_reg[i] <= shift_count[i-1];
-          entry_slot_reg[i]  <= shift_slot[i-1];
-        end
-      end
-
-      for (i = 0; i < DEPTH; i = i + 1) begin
-        if (slot_end[i]) begin
-          slot_arriving_reg[i] <= 1'b0;
-          slot_trunc_reg[i] <= slot_end_trunc[i];
-        end
-      end
-      if (drain) begin
-        slot_arriving_reg[free_slot_reg] <= stage_arriving_reg[0] && !stage_end[0];
-        slot_trunc_reg[free_slot_reg] <= stage_end_trunc[0];
-      end
-
-      for (i = 0; i < STAGE; i = i + 1) stage_valid_reg[i] <= stage_valid_next[i];
-
-      for (l = 0; l < LINES; l = l + 1) begin
-        if (end_valid[l]) line_held_reg[l] <= 1'b0;
-      end
-      // a passed head can leave before its end
-      if (pop && slot_arriving_reg[head_slot]) line_held_reg[slot_line_reg[head_slot]] <= 1'b0;
-      if (drain && stage_arriving_reg[0] && !stage_end[0]) begin
-        line_held_reg[stage_line_reg[0]] <= 1'b1;
-        line_slot_reg[stage_line_reg[0]] <= free_slot_reg;
-      end
-    end
-  end
-
-  always @(posedge clk) begin : table_data
-    integer i;
-    for (i = 0; i < STAGE; i = i + 1) begin
-      stage_old_reg[i] <= stage_old_next[i];
-      stage_key_reg[i] <= stage_key_next[i];
-      stage_count_reg[i] <= stage_count_next[i];
-      stage_cell_reg[i] <= stage_cell_next[i];
-      stage_tq_reg[i] <= stage_tq_next[i];
-      stage_line_reg[i] <= stage_line_next[i];
-      stage_arriving_reg[i] <= stage_arriving_next[i];
-      stage_trunc_reg[i] <= stage_trunc_next[i];
-    end
-    if (drain) begin
-      slot_cell_reg[free_slot_reg] <= stage_cell_reg[0];
-      slot_tq_reg[free_slot_reg]   <= stage_tq_reg[0];
-      slot_line_reg[free_slot_reg] <= stage_line_reg[0];
-    end
-  end
-
-  genvar c;
-  generate
-    for (c = 0; c < LINES; c = c + 1) begin : g_close
-      assign close[c] = pop && slot_arriving_reg[head_slot] && slot_line_reg[head_slot] == c;
-    end
-  endgenerate
-
-  // HEAD
-  assign head_valid = entry_valid_reg[0];
-  assign head_old = entry_old_reg[0];
-  assign head_key = entry_key_reg[0];
-  assign head_count = entry_count_reg[0];
-  assign head_cell = slot_cell_reg[head_slot];
-  assign head_tq = slot_tq_reg[head_slot];
-  assign head_line = slot_line_reg[head_slot];
-  assign head_arriving = slot_arriving_reg[head_slot];
-  assign head_trunc = slot_trunc_reg[head_slot];
-  assign next_valid = entry_valid_reg[1];
-  assign next_old = entry_old_reg[1];
-  assign next_key = entry_key_reg[1];
-  assign head_from_stage = {drain && !ahead[1], drain && !ahead[0]};
-  assign stage_key = stage_key_reg[0];
-  assign stage_empty = !stage_valid_reg[0] && ins_valid == 3'b000;
-  assign moved = drain || pop || age || end_valid != 3'b000 || ins_valid != 3'b000;
-  assign used = entry_total_reg + {6'd0, stage_valid_reg[0]} + {6'd0, stage_valid_reg[1]} +
-      {6'd0, stage_valid_reg[2]} + {6'd0, ins_valid[0]} + {6'd0, ins_valid[1]} +
-      {6'd0, ins_valid[2]};
-
-  // ORDER FOR THE BOUND CHECKER
-  // verilator lint_off UNUSEDSIGNAL
-  reg [DEPTH-1:0] chk_valid;
-  reg [DEPTH-1:0] chk_order;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always @(*) begin : order_flags
-    integer i;
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      chk_valid[i] = entry_valid_reg[i];
-      chk_order[i] = 1'b1;
-      if (i > 0 && entry_valid_reg[i])
-        chk_order[i] = (entry_old_reg[i-1] && !entry_old_reg[i]) ||
-            (entry_old_reg[i-1] == entry_old_reg[i] && entry_key_reg[i-1] <= entry_key_reg[i]);
-    end
-  end
-
-  // COVERAGE COMPARE
-  // An answer covers the packets held at the start of the query cycle, in
-  // the index and both stages, less a head popped in it, with the ends of that
-  // cycle and the next applied, so it still holds at the decision. Arriving
-  // packets are therefore finished in the second cycle from the line
-  // registers. Packets held in the query cycle or the next are still open on
-  // their lines at the decision, which covers them there. A session change in
-  // either cycle leaves nothing of the current session to report.
-  reg [CNT_W-1:0] group_extent_reg[0:LINES*GROUPS-1];
-  reg [CNT_W-1:0] head_extent_reg[0:LINES-1];
-  reg query_valid_reg[0:LINES-1];
-  reg lane_valid_reg[0:LINES*LINES-1];  // by query, then line
-  reg [CNT_W-1:0] lane_offset_reg[0:LINES*LINES-1];
-  reg [CNT_W-1:0] cover_extent_reg[0:LINES-1];
-
-  reg [CNT_W-1:0] group_extent[0:LINES*GROUPS-1];
-  reg [CNT_W-1:0] head_extent[0:LINES-1];
-  reg lane_valid[0:LINES*LINES-1];
-  reg [CNT_W-1:0] lane_offset[0:LINES*LINES-1];
-  reg [CNT_W-1:0] best_extent[0:LINES-1];
-
-  // arriving packets that stay open after this cycle
-  always @(*) begin : lane_first
-    integer p, l;
-    reg open;
-    reg [CNT_W:0] offset;
-    for (p = 0; p < LINES; p = p + 1) begin
-      for (l = 0; l < LINES; l = l + 1) begin
-        // A line with an open packet holds no other, so its new insert needs no test.
-        open = line_open[l] && !line_old[l] && !end_valid[l] && !close[l];
-        offset = offset_of(query_first[p*KEY_W+:KEY_W], key_base, line_key[l*KEY_W+:KEY_W]);
-        lane_valid[p*LINES+l] = query_valid[p] && open && offset[CNT_W];
-        lane_offset[p*LINES+l] = offset[CNT_W-1:0];
-      end
-    end
-  end
-
-  always @(*) begin : cover_first
-    integer p, g, k, n, w;
-    reg [KEY_W-1:0] first;
-    reg [CNT_W-1:0] leaf  [0:GROUP-1];
-    for (p = 0; p < LINES; p = p + 1) begin
-      first = query_first[p*KEY_W+:KEY_W];
-      head_extent[p] = carried(
-        entry_valid_reg[0] && !entry_old_reg[0] && !entry_arriving[0],
-        offset_of(
-          first, key_base, entry_key_reg[0]
-        ),
-        entry_end_count[0]
-      );
-      for (g = 0; g < GROUPS; g = g + 1) begin
-        for (k = 0; k < GROUP; k = k + 1) begin
-          n = g * GROUP + k;
-          if (n > 0 && n < DEPTH) begin
-            leaf[k] = carried(
-              entry_valid_reg[n] && !entry_old_reg[n] && !entry_arriving[n],
-              offset_of(
-                first, key_base, entry_key_reg[n]
-              ),
-              entry_end_count[n]
-            );
-          end else if (n >= DEPTH && n < DEPTH + STAGE) begin
-            leaf[k] = carried(
-              stage_valid_reg[n-DEPTH] && !stage_old_reg[n-DEPTH] &&
-                    !(stage_arriving_reg[n-DEPTH] && !stage_end[n-DEPTH]),
-              offset_of(
-                first, key_base, stage_key_reg[n-DEPTH]
-              ),
-              stage_end_count[n-DEPTH]
-            );
-          end else if (n >= DEPTH + STAGE && n < LEAF_TOTAL) begin
-            leaf[k] = carried(
-              ins_valid[n-DEPTH-STAGE] && !ins_old[n-DEPTH-STAGE] && !ins_arriving[n-DEPTH-STAGE],
-              offset_of(
-                first, key_base, line_key[(n-DEPTH-STAGE)*KEY_W+:KEY_W]
-              ),
-              ins_count[(n-DEPTH-STAGE)*CNT_W+:CNT_W]
-            );
-          end else begin
-            leaf[k] = {CNT_W{1'b0}};
-          end
-        end
-        for (w = GROUP / 2; w >= 1; w = w / 2) begin
-          for (k = 0; k < w; k = k + 1) leaf[k] = larger(leaf[2*k], leaf[2*k+1]);
-        end
-        group_extent[p*GROUPS+g] = leaf[0];
-      end
-    end
-  end
-
-  // Across the groups every pair is compared at once and the one value that
-  // beats all others is selected, because a tree of compares does not fit the
-  // cycle.
-  always @(*) begin : cover_second
-    integer p, a, b, l;
-    reg [CNT_W-1:0] leaf[0:LEAVES-1];
-    reg beats[0:LEAVES*LEAVES-1];
-    reg wins;
-    reg [CNT_W-1:0] settled;
-    reg [CNT_W-1:0] count;
-    reg [CNT_W-1:0] lane[0:LINES-1];
-    for (p = 0; p < LINES; p = p + 1) begin
-      for (a = 0; a < GROUPS; a = a + 1) leaf[a] = group_extent_reg[p*GROUPS+a];
-      leaf[GROUPS] = head_extent_reg[p];
-      for (a = 0; a < LEAVES; a = a + 1) begin
-        for (b = 0; b < LEAVES; b = b + 1) begin
-          if (a < b) beats[a*LEAVES+b] = leaf[a] >= leaf[b];
-          else if (a > b) beats[a*LEAVES+b] = !beats[b*LEAVES+a];
-          else beats[a*LEAVES+b] = 1'b1;
-        end
-      end
-      settled = {CNT_W{1'b0}};
-      for (a = 0; a < LEAVES; a = a + 1) begin
-        wins = 1'b1;
-        for (b = 0; b < LEAVES; b = b + 1) wins = wins && beats[a*LEAVES+b];
-        if (wins) settled = settled | leaf[a];
-      end
-      for (l = 0; l < LINES; l = l + 1) begin
-        count   = end_valid[l] ? end_count[l*CNT_W+:CNT_W] : line_count[l*CNT_W+:CNT_W];
-        lane[l] = {CNT_W{1'b0}};
-        if (lane_valid_reg[p*LINES+l] && lane_offset_reg[p*LINES+l] < count)
-          lane[l] = count - lane_offset_reg[p*LINES+l];
-      end
-      best_extent[p] = larger(settled, larger(larger(lane[0], lane[1]), lane[2]));
-    end
-  end
-
-  always @(posedge clk) begin : cover_pipe
-    integer p, g, l;
-    if (rst) begin
-      for (p = 0; p < LINES; p = p + 1) begin
-        query_valid_reg[p] <= 1'b0;
-        for (l = 0; l < LINES; l = l + 1) lane_valid_reg[p*LINES+l] <= 1'b0;
-        head_extent_reg[p]  <= {CNT_W{1'b0}};
-        cover_extent_reg[p] <= {CNT_W{1'b0}};
-        for (g = 0; g < GROUPS; g = g + 1) group_extent_reg[p*GROUPS+g] <= {CNT_W{1'b0}};
-      end
-    end else begin
-      for (p = 0; p < LINES; p = p + 1) begin
-        query_valid_reg[p] <= query_valid[p] && !clear && !age;
-        for (l = 0; l < LINES; l = l + 1) lane_valid_reg[p*LINES+l] <= lane_valid[p*LINES+l];
-        head_extent_reg[p] <= (query_valid[p] && !pop) ? head_extent[p] : {CNT_W{1'b0}};
-        for (g = 0; g < GROUPS; g = g + 1) begin
-          group_extent_reg[p*GROUPS+g] <= query_valid[p] ? group_extent[p*GROUPS+g] : {CNT_W{1'b0}};
-        end
-        cover_extent_reg[p] <= (query_valid_reg[p] && !clear && !age) ? best_extent[p] :
-            {CNT_W{1'b0}};
-      end
-    end
-  end
-
-  always @(posedge clk) begin : lane_offsets
-    integer n;
-    for (n = 0; n < LINES * LINES; n = n + 1) lane_offset_reg[n] <= lane_offset[n];
-  end
-
-  genvar q;
-  generate
-    for (q = 0; q < LINES; q = q + 1) begin : g_cover
-      assign cover_hit[q] = cover_extent_reg[q] != {CNT_W{1'b0}};
-      assign cover_extent[q*CNT_W+:CNT_W] = cover_extent_reg[q];
-    end
-  endgenerate
+  atk_seq_scan #(
+      .DEPTH  (DEPTH),
+      .ENTRY_W(ENTRY_W)
+  ) u_scan (
+      .clk        (clk),
+      .rst        (rst),
+      .front_ctx  (front_ctx),
+      .changed    (changed || init_valid || expected_moved),
+      .used       (used_reg),
+      .ctx        (ctx_reg),
+      .reached    (reached_reg),
+      .passed     (passed_reg),
+      .ended      (ended_reg),
+      .ready      (ready_reg),
+      .keys       (entry_key),
+      .stamps     (stamp_flat),
+      .head_valid (head_valid),
+      .head_id    (head_id),
+      .above_valid(above_valid),
+      .above_key  (above_key),
+      .above_id   (above_id_reg),
+      .reveal_id  (reveal_id),
+      .pass_valid (pass_valid),
+      .pass_id    (pass_id),
+      .front_empty(front_empty),
+      .scan_busy  (scan_busy)
+  );
 
 endmodule
