@@ -71,15 +71,7 @@ module atk_seq_coverage #(
   localparam integer LINES = 3;
   localparam integer K_W = 33;
 
-  function automatic below_key;
-    input [K_W-1:0] left;
-    input [K_W-1:0] right;
-    reg [K_W-1:0] difference;
-    begin
-      difference = left - right;
-      below_key  = difference[K_W-1];
-    end
-  endfunction
+  `include "atk_seq_key.vh"
 
   // SLOT TABLE
   reg [DEPTH-1:0] used_reg;  // listed or held as a line's spare

@@ -76,15 +76,7 @@ module atk_seq_holes (
   localparam integer TQ_W = `ATK_TQ_W;
   localparam [2:0] HOLES = 3'd4;
 
-  function automatic below_key;
-    input [K_W-1:0] left;
-    input [K_W-1:0] right;
-    reg [K_W-1:0] difference;
-    begin
-      difference = left - right;
-      below_key  = difference[K_W-1];
-    end
-  endfunction
+  `include "atk_seq_key.vh"
 
   // HEARTBEAT MARKS
   // One mark a context: the highest number announced above R + 1, and the

@@ -132,15 +132,7 @@ module atk_seq_index #(
   localparam integer TQ_W = `ATK_TQ_W;
   localparam integer STAMP_W = 24;
 
-  function automatic below_key;
-    input [K_W-1:0] left;
-    input [K_W-1:0] right;
-    reg [K_W-1:0] difference;
-    begin
-      difference = left - right;
-      below_key  = difference[K_W-1];
-    end
-  endfunction
+  `include "atk_seq_key.vh"
 
 
   // ENTRIES

@@ -64,15 +64,7 @@ module atk_seq_release #(
   localparam integer K_W = 33;
   localparam integer CNT_W = `ATK_CNT16_W;
 
-  function automatic below_key;
-    input [K_W-1:0] left;
-    input [K_W-1:0] right;
-    reg [K_W-1:0] difference;
-    begin
-      difference = left - right;
-      below_key  = difference[K_W-1];
-    end
-  endfunction
+  `include "atk_seq_key.vh"
 
   // EXPECTED NUMBERS
   // The full number follows the key through a 33-bit step and a carry into

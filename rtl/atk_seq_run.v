@@ -44,15 +44,7 @@ module atk_seq_run #(
   localparam integer LINES = 3;
   localparam integer K_W = 33;
 
-  function automatic below_key;
-    input [K_W-1:0] left;
-    input [K_W-1:0] right;
-    reg [K_W-1:0] difference;
-    begin
-      difference = left - right;
-      below_key  = difference[K_W-1];
-    end
-  endfunction
+  `include "atk_seq_key.vh"
 
   // MESSAGE STAGE
   reg [LINES-1:0] msg_valid_reg;

@@ -34,15 +34,7 @@ module atk_seq_scan #(
   localparam integer GROUP = 8;
   localparam integer GROUPS = (DEPTH + GROUP - 1) / GROUP;
 
-  function automatic below_key;
-    input [K_W-1:0] left;
-    input [K_W-1:0] right;
-    reg [K_W-1:0] difference;
-    begin
-      difference = left - right;
-      below_key  = difference[K_W-1];
-    end
-  endfunction
+  `include "atk_seq_key.vh"
 
   function automatic older;  // stamp left started before stamp right
     input [STAMP_W-1:0] left;

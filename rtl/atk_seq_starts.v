@@ -77,15 +77,7 @@ module atk_seq_starts #(
   localparam integer CNT_W = `ATK_CNT16_W;
   localparam integer TQ_W = `ATK_TQ_W;
 
-  function automatic below_key;
-    input [K_W-1:0] left;
-    input [K_W-1:0] right;
-    reg [K_W-1:0] difference;
-    begin
-      difference = left - right;
-      below_key  = difference[K_W-1];
-    end
-  endfunction
+  `include "atk_seq_key.vh"
 
   // ENTRY AND LINE VIEW
   reg [K_W-1:0] keys[0:DEPTH-1];

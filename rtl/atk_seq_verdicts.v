@@ -80,16 +80,7 @@ module atk_seq_verdicts #(
   localparam integer LINES = 3;
   localparam integer K_W = 33;
 
-  // relative order of keys modulo 2^33
-  function automatic below_key;  // left < right
-    input [K_W-1:0] left;
-    input [K_W-1:0] right;
-    reg [K_W-1:0] difference;
-    begin
-      difference = left - right;
-      below_key  = difference[K_W-1];
-    end
-  endfunction
+  `include "atk_seq_key.vh"
 
   // VERDICT STAGE INPUTS
   reg [LINES-1:0] msg_valid_reg;

@@ -48,6 +48,7 @@ gates: opt -fast
 
 [files]
 rtl/atk_defs.vh
+rtl/atk_seq_key.vh
 rtl/atk_seq_lines.v
 rtl/atk_seq_session.v
 rtl/atk_seq_free_pick.v
