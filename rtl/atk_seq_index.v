@@ -508,7 +508,7 @@ module atk_seq_index #(
           ((close_valid[line] || close_late[line]) && line_started_reg[line] && !line_open_reg[line]) ||
           (close_late[line] && cut_owed_now[line]);
       free_cell[line*CELL_W+:CELL_W] = line_cell_reg[line];
-      free_trunc[line] = close_trunc[line];
+      free_trunc[line] = close_trunc[line] && !close_late[line];  // a cut is no truncation
       free_held[line] = line_held_reg[line];
       trunc_valid[line] = close_valid[line] && line_open_reg[line] && close_trunc[line] && !close_cut[line];
       trunc_ctx[line] = ctx_reg[end_id[line]];
