@@ -36,6 +36,7 @@ rtl/atk_seq_coverage.v
 rtl/atk_seq_verdicts.v
 rtl/atk_seq_scan.v
 rtl/atk_seq_starts.v
+rtl/atk_seq_window.v
 rtl/atk_seq_index.v
 rtl/atk_seq_run.v
 rtl/atk_seq_holes.v

@@ -140,7 +140,6 @@ module atk_seq_index #(
   reg [DEPTH-1:0] ctx_reg;
   reg [DEPTH-1:0] ended_reg;
   reg [DEPTH-1:0] held_reg;
-  reg [DEPTH-1:0] counted_reg;
   reg [DEPTH-1:0] trunc_reg;
   reg [DEPTH-1:0] reached_reg;  // first number at or below the expected number
   reg [DEPTH-1:0] ready_reg;  // first number at or below the run end plus one
@@ -181,10 +180,14 @@ module atk_seq_index #(
   assign reveal_tq = tq_reg[reveal_id];
   assign reveal_arrival = arrival_reg[reveal_id];
 
-  wire [ENTRY_W-1:0] above_id_reg;
-
-
-  reg [6:0] slots_next;
+  // lowest held entry and slots taken, before this cycle's starts
+  wire [6:0] slots_next;
+  reg [DEPTH-1:0] leaving_ids;
+  wire [LINES*DEPTH-1:0] mate_ids;
+  wire base_valid;
+  wire [K_W-1:0] base_key;
+  wire base_ended;
+  wire [K_W-1:0] base_reach;
 
   // FREE ENTRIES
   // A start takes the first free entry that no earlier line of its cycle
@@ -218,12 +221,10 @@ module atk_seq_index #(
   always @(posedge clk) begin : message_stage
     integer line;
     msg_valid_reg <= rst ? {LINES{1'b0}} : msg_valid & ~msg_drop;
-    for (line = 0; line < LINES; line = line + 1)
-    msg_index_reg[line] <= msg_index[line*CNT_W+:CNT_W];
+    for (line = 0; line < LINES; line = line + 1) msg_index_reg[line] <= msg_index[line*CNT_W+:CNT_W];
   end
 
   // ENTRY VIEW
-  reg [K_W-1:0] reach[0:DEPTH-1];
 
   assign entry_used = used_reg;
   assign entry_ctx  = ctx_reg;
@@ -232,7 +233,6 @@ module atk_seq_index #(
     integer id;
     for (id = 0; id < DEPTH; id = id + 1) begin
       entry_key[id*K_W+:K_W] = key_reg[id];
-      reach[id] = entry_reach[id*K_W+:K_W];
     end
   end
 
@@ -256,85 +256,16 @@ module atk_seq_index #(
     end
     ready_open = 2'b00;
     for (id = 0; id < DEPTH; id = id + 1) begin
-      if (used_reg[id] && ready_now[id] && !ended_reg[id] && !closing_ids[id])
-        ready_open[ctx_reg[id]] = 1'b1;
+      if (used_reg[id] && ready_now[id] && !ended_reg[id] && !closing_ids[id]) ready_open[ctx_reg[id]] = 1'b1;
     end
     arriving = ready_open;
   end
 
   // RECENT HELD INSERTS
-  // The scan shows an entry three cycles after its insert, so the lowest
-  // held entry is also taken from the held inserts of those cycles and of
-  // the earlier lines of this cycle.
   localparam integer RECENT = 3;
-
-  localparam integer CANDIDATES = 1 + RECENT * LINES;
 
   reg [LINES-1:0] recent_valid_reg[0:RECENT-1];
   reg [ENTRY_W-1:0] recent_id_reg[0:RECENT-1][0:LINES-1];
-  reg [K_W-1:0] recent_key_reg[0:RECENT-1][0:LINES-1];
-
-  // Candidates in start order: the scan's entry, then the recent inserts
-  // from the oldest. All keys are registers, so the pairwise compares run in
-  // parallel and the lowest is picked by a one-hot vote.
-  reg base_valid;
-  reg base_unknown;
-  reg [K_W-1:0] base_key;
-  reg base_ended;
-  reg [K_W-1:0] base_reach;
-  reg [K_W-1:0] base_next;
-
-  wire above_fresh = used_reg[above_id_reg] && key_reg[above_id_reg] == above_key && !ready_now[above_id_reg];
-
-  always @(*) begin : lowest_held
-    integer age;
-    integer line;
-    integer cand;
-    integer other;
-    reg [CANDIDATES-1:0] valid;
-    reg [CANDIDATES-1:0] win;
-    reg [K_W-1:0] keys[0:CANDIDATES-1];
-    reg [ENTRY_W-1:0] ids[0:CANDIDATES-1];
-    reg beaten;
-    valid[0] = above_valid;
-    keys[0]  = above_key;
-    ids[0]   = above_id_reg;
-    for (age = RECENT - 1; age >= 0; age = age - 1) begin
-      for (line = 0; line < LINES; line = line + 1) begin
-        cand = 1 + (RECENT - 1 - age) * LINES + line;
-        ids[cand] = recent_id_reg[age][line];
-        keys[cand] = recent_key_reg[age][line];
-        valid[cand] = recent_valid_reg[age][line] && used_reg[ids[cand]] && ctx_reg[ids[cand]] == front_ctx &&
-            !ready_now[ids[cand]];
-      end
-    end
-    for (cand = 0; cand < CANDIDATES; cand = cand + 1) begin
-      beaten = 1'b0;
-      for (other = 0; other < CANDIDATES; other = other + 1) begin
-        if (other != cand && valid[other] && (below_key(
-                keys[other], keys[cand]
-            ) || other < cand && keys[other] == keys[cand]))
-          beaten = 1'b1;
-      end
-      win[cand] = valid[cand] && !beaten;
-    end
-    base_valid = |valid;
-    // The scan trails the entries, so its lowest entry may have become
-    // ready or left since. The lowest held entry is then not known.
-    base_unknown = win[0] && !above_fresh;
-    base_key = {K_W{1'b0}};
-    base_ended = 1'b0;
-    base_reach = {K_W{1'b0}};
-    base_next = {K_W{1'b0}};
-    for (cand = 0; cand < CANDIDATES; cand = cand + 1) begin
-      if (win[cand]) begin
-        base_key = base_key | keys[cand];
-        base_ended = base_ended | ((ended_reg[ids[cand]] || closing_ids[ids[cand]]) && used_reg[ids[cand]]);
-        base_reach = base_reach | reach[ids[cand]];
-        base_next = base_next | (reach[ids[cand]] + 1'b1);
-      end
-    end
-  end
 
   // START DECISIONS
   wire [LINES-1:0] insert;
@@ -385,20 +316,20 @@ module atk_seq_index #(
       .line_entry    (line_entry),
       .entry_used    (used_reg),
       .entry_ctx     (ctx_reg),
+      .entry_leaving (leaving_ids),
       .entry_key     (entry_key),
       .entry_settled (entry_settled),
       .entry_reach   (entry_reach),
       .pick_valid    (free_valid_list),
       .pick_ids      (free_id_list),
       .take_ids      (take_ids),
+      .mate_ids      (mate_ids),
       .ready_open    (ready_open),
       .slots_next    (slots_next),
       .base_valid    (base_valid),
-      .base_unknown  (base_unknown),
       .base_key      (base_key),
       .base_ended    (base_ended),
       .base_reach    (base_reach),
-      .base_next     (base_next),
       .insert        (insert),
       .insert_held   (insert_held),
       .insert_reached(insert_reached),
@@ -422,17 +353,15 @@ module atk_seq_index #(
   );
 
 
-  always @(posedge clk) begin : recent_inserts  // held inserts of the last three cycles
+  always @(posedge clk) begin : recent_inserts
     integer age;
     integer line;
     for (line = 0; line < LINES; line = line + 1) begin
       recent_valid_reg[0][line] <= !rst && insert[line] && insert_held[line];
       recent_id_reg[0][line] <= pick_id[line];
-      recent_key_reg[0][line] <= pkt_key[line*K_W+:K_W];
       for (age = 1; age < RECENT; age = age + 1) begin
         recent_valid_reg[age][line] <= !rst && recent_valid_reg[age-1][line];
         recent_id_reg[age][line] <= recent_id_reg[age-1][line];
-        recent_key_reg[age][line] <= recent_key_reg[age-1][line];
       end
     end
   end
@@ -485,8 +414,7 @@ module atk_seq_index #(
     integer line;
     read_waiting = 1'b0;
     for (line = 0; line < LINES; line = line + 1) begin
-      if (cut_wait_reg[line] && !close_late[line] && line_entry_reg[line] == read_id)
-        read_waiting = 1'b1;
+      if (cut_wait_reg[line] && !close_late[line] && line_entry_reg[line] == read_id) read_waiting = 1'b1;
       cut_owed_now[line] = cut_owed_reg[line] ||
           (remove_valid && remove_owed && cut_wait_reg[line] && line_entry_reg[line] == remove_id);
     end
@@ -517,6 +445,46 @@ module atk_seq_index #(
       trunc_tq[line*TQ_W+:TQ_W] = tq_reg[end_id[line]];
     end
   end
+
+  // LOWEST HELD ENTRY AND WINDOW SLOTS
+  always @(*) begin : leaving
+    integer line;
+    leaving_ids = {DEPTH{1'b0}};
+    for (line = 0; line < LINES; line = line + 1) begin
+      if (end_free[line]) leaving_ids[end_id[line]] = 1'b1;
+    end
+  end
+
+  atk_seq_window #(
+      .DEPTH  (DEPTH),
+      .ENTRY_W(ENTRY_W)
+  ) u_window (
+      .clk           (clk),
+      .rst           (rst),
+      .front_ctx     (front_ctx),
+      .entry_used    (used_reg),
+      .entry_ctx     (ctx_reg),
+      .entry_ready   (ready_now),
+      .entry_ended   (ended_reg),
+      .entry_key     (entry_key),
+      .entry_reach   (entry_reach),
+      .entry_closing (closing_ids),
+      .entry_leaving (leaving_ids),
+      .line_free     (end_free),
+      .line_entry    (line_entry),
+      .pkt_valid     (pkt_valid),
+      .pkt_ctx       (pkt_ctx),
+      .pkt_key       (pkt_key),
+      .mate_ids      (mate_ids),
+      .insert        (insert),
+      .insert_counted(insert_counted),
+      .insert_id     (take_ids),
+      .slots         (slots_next),
+      .lowest_valid  (base_valid),
+      .lowest_key    (base_key),
+      .lowest_ended  (base_ended),
+      .lowest_reach  (base_reach)
+  );
 
   // ENTRY UPDATE
   assign insert_valid = insert;
@@ -580,7 +548,6 @@ module atk_seq_index #(
         ctx_reg[entry] <= pkt_ctx[line];
         ended_reg[entry] <= 1'b0;
         held_reg[entry] <= insert_held[line];
-        counted_reg[entry] <= insert_counted[line];
         trunc_reg[entry] <= 1'b0;
         reached_reg[entry] <= insert_reached[line];
         ready_reg[entry] <= !insert_held[line] || !below_key(
@@ -625,8 +592,7 @@ module atk_seq_index #(
       if (rst) cut_wait_reg[line] <= 1'b0;
       else if (close_valid[line] && close_cut[line] && line_open_reg[line] && !end_free[line])
         cut_wait_reg[line] <= 1'b1;
-      else if (close_late[line] || (remove_valid && line_entry_reg[line] == remove_id))
-        cut_wait_reg[line] <= 1'b0;
+      else if (close_late[line] || (remove_valid && line_entry_reg[line] == remove_id)) cut_wait_reg[line] <= 1'b0;
       if (rst || close_late[line]) cut_owed_reg[line] <= 1'b0;
       else cut_owed_reg[line] <= cut_owed_now[line];
       if (pkt_valid[line]) line_held_reg[line] <= insert[line] && insert_held[line];
@@ -649,18 +615,6 @@ module atk_seq_index #(
   end
 
   // WINDOW SLOTS
-  // A slot is taken by an early entry that is not a copy until E reaches
-  // its first number. The count trails the entries by a cycle, and the
-  // starts of that cycle are added to it.
-
-  always @(*) begin : slots
-    integer id;
-    slots_next = 7'd0;
-    for (id = 0; id < DEPTH; id = id + 1) begin
-      if (used_reg[id] && counted_reg[id] && !ready_now[id]) slots_next = slots_next + 1'b1;
-    end
-  end
-
   always @(posedge clk) begin
     if (rst || !feed_enable) held_count_reg <= 7'd0;
     else held_count_reg <= slots_next;
@@ -694,7 +648,6 @@ module atk_seq_index #(
       .head_id    (head_id),
       .above_valid(above_valid),
       .above_key  (above_key),
-      .above_id   (above_id_reg),
       .reveal_id  (reveal_id),
       .pass_valid (pass_valid),
       .pass_id    (pass_id),

@@ -35,21 +35,21 @@ module atk_seq_starts #(
     input  wire [     3*ENTRY_W-1:0] line_entry,
     input  wire [         DEPTH-1:0] entry_used,
     input  wire [         DEPTH-1:0] entry_ctx,
+    input  wire [         DEPTH-1:0] entry_leaving,   // freed at its END in this cycle
     input  wire [      DEPTH*33-1:0] entry_key,
     input  wire [      DEPTH*33-1:0] entry_settled,
     input  wire [      DEPTH*33-1:0] entry_reach,
     input  wire [               2:0] pick_valid,
     input  wire [     3*ENTRY_W-1:0] pick_ids,
     output reg  [     3*ENTRY_W-1:0] take_ids,        // entry each line's start takes
+    output reg  [       3*DEPTH-1:0] mate_ids,        // entries with the start's first number
     input  wire [               1:0] ready_open,
     input  wire [               6:0] slots_next,
     // lowest held entry before this cycle's starts
     input  wire                      base_valid,
-    input  wire                      base_unknown,
     input  wire [              32:0] base_key,
     input  wire                      base_ended,
     input  wire [              32:0] base_reach,
-    input  wire [              32:0] base_next,
     output reg  [               2:0] insert,
     output reg  [               2:0] insert_held,
     output reg  [               2:0] insert_reached,
@@ -113,6 +113,7 @@ module atk_seq_starts #(
   reg [DEPTH-1:0] inserted_reg;
   reg [LINES-1:0] last_insert_reg;
   reg [LINES-1:0] last_ctx_reg;
+  reg [ENTRY_W-1:0] last_id_reg[0:LINES-1];
   reg [K_W-1:0] last_key_reg[0:LINES-1];
   reg [LINES-1:0] last_settle_reg;
   reg [LINES-1:0] last_msg_ctx_reg;
@@ -142,7 +143,7 @@ module atk_seq_starts #(
   // Starts are taken in line order. A start at or below the expected number,
   // or at most one past the run received from it, is not held. A held start
   // whose first number equals a held entry's is a copy and takes no window
-  // slot while it arrives.
+  // slot while it arrives. An entry freed at its END in this cycle has left.
   reg [LINES-1:0] duplicate;
   reg [2:0] counted_new;
   reg window_loss;
@@ -176,10 +177,8 @@ module atk_seq_starts #(
     reg [K_W-1:0] lowest;
     reg lowest_valid;
     reg lowest_ended;
-    reg lowest_unknown;
     reg [K_W-1:0] found_reach;
     reg [K_W-1:0] lowest_reach;
-    reg [K_W-1:0] lowest_next;
     counted_new = 3'd0;
     taken = 2'd0;
     quota_loss = 1'b0;
@@ -202,12 +201,11 @@ module atk_seq_starts #(
       if (window_loss && ctx == front_ctx) run_end = window_loss_run;
       if (quota_loss && ctx == front_ctx) run_end = quota_loss_run;
       last = key + {{(K_W - CNT_W) {1'b0}}, pkt_count[line*CNT_W+:CNT_W]} - 1'b1;
-      duplicate[line] = pkt_valid[line] && !pkt_drop[line] &&
-          (pkt_far[line] || !below_key(run_end, last));
+      duplicate[line] = pkt_valid[line] && !pkt_drop[line] && (pkt_far[line] || !below_key(run_end, last));
       late_recovery[line] = duplicate[line] && line[1:0] == `ATK_LINE_R;
       below = pkt_far[line] || !below_key(expected, key);
       early = !below && below_key(run_end + 1'b1, key);
-      copy = |(copy_hit_reg[line] & entry_used & ~inserted_reg);
+      mate_ids[line*DEPTH+:DEPTH] = copy_hit_reg[line] & entry_used & ~inserted_reg;
       received = 1'b0;
       found_reach = {K_W{1'b0}};
       for (id = 0; id < DEPTH; id = id + 1) begin
@@ -217,13 +215,17 @@ module atk_seq_starts #(
         end
       end
       for (other = 0; other < LINES; other = other + 1) begin
-        if (last_insert_reg[other] && last_ctx_reg[other] == ctx && last_key_reg[other] == key)
-          copy = 1'b1;
+        for (id = 0; id < DEPTH; id = id + 1) begin
+          if (last_insert_reg[other] && last_ctx_reg[other] == ctx && last_key_reg[other] == key &&
+              last_id_reg[other] == id[ENTRY_W-1:0])
+            mate_ids[line*DEPTH+id] = entry_used[id];
+        end
         if (last_settle_reg[other] && last_msg_ctx_reg[other] == ctx && last_msg_key_reg[other] == key) begin
           received = 1'b1;
           found_reach = found_reach | reach[last_msg_entry_reg[other]];
         end
       end
+      copy = |(mate_ids[line*DEPTH+:DEPTH] & ~entry_leaving);
       // Every entry holding the first number lies in one settled run.
       insert_covered[line] = received;
       insert_reach[line*K_W+:K_W] = received ? found_reach : key - 1'b1;
@@ -232,21 +234,17 @@ module atk_seq_starts #(
         if (insert[other] && pkt_ctx[other] == ctx && pkt_key[other*K_W+:K_W] == key) copy = 1'b1;
       end
       lowest_valid = base_valid;
-      lowest_unknown = base_unknown;
       lowest = base_key;
       lowest_ended = base_ended;
       lowest_reach = base_reach;
-      lowest_next = base_next;
       for (other = 0; other < line; other = other + 1) begin
         if (insert[other] && insert_held[other] && pkt_ctx[other] == ctx && (!lowest_valid || below_key(
                 pkt_key[other*K_W+:K_W], lowest
             ))) begin
           lowest_valid = 1'b1;
-          lowest_unknown = 1'b0;
           lowest = pkt_key[other*K_W+:K_W];
           lowest_ended = 1'b0;
           lowest_reach = insert_reach[other*K_W+:K_W];
-          lowest_next = insert_reach[other*K_W+:K_W] + 1'b1;
         end
       end
       full = {1'b0, slots_next} + {4'd0, counted_new} >= {1'b0, window};
@@ -259,8 +257,7 @@ module atk_seq_starts #(
       insert_reached[line] = below;
       insert_counted[line] = early && !copy;
       reorder_drop[line] = 1'b0;
-      if (pkt_valid[line] && !pkt_drop[line] && !duplicate[line] && !room)
-        reorder_drop[line] = 1'b1;
+      if (pkt_valid[line] && !pkt_drop[line] && !duplicate[line] && !room) reorder_drop[line] = 1'b1;
       if (insert[line] && early && !copy && full) begin
         // window full
         if (ctx != front_ctx || window_loss || quota_loss || !loss_room || open_now[ctx]) begin
@@ -274,8 +271,6 @@ module atk_seq_starts #(
           window_loss_tq = pkt_tq[line*TQ_W+:TQ_W];
           insert_held[line] = 1'b0;
           insert_counted[line] = 1'b0;
-        end else if (lowest_unknown) begin
-          reorder_drop[line] = 1'b1;
         end else if (lowest_ended) begin
           // the lowest hole is lost, which frees the lowest held entry
           window_loss = 1'b1;
@@ -283,7 +278,7 @@ module atk_seq_starts #(
           // R also runs over the settled run from the lowest held entry, and
           // the packet is at the run when that reaches it.
           window_loss_run = lowest_reach;
-          if (!below_key(lowest_next, key)) begin
+          if (!below_key(lowest_reach, key - 1'b1)) begin
             insert_held[line] = 1'b0;
             insert_counted[line] = 1'b0;
           end
@@ -303,7 +298,7 @@ module atk_seq_starts #(
 
       // quota refusal
       if (ref_valid[line] && !ref_drop[line] && ref_ctx[line] == front_ctx && !draining && !window_loss && !quota_loss &&
-          lowest_valid && !lowest_unknown && loss_room && !open_now[ctx]) begin
+          lowest_valid && loss_room && !open_now[ctx]) begin
         quota_loss = 1'b1;
         quota_loss_to = lowest;
         quota_loss_run = lowest_reach;
@@ -317,8 +312,7 @@ module atk_seq_starts #(
   // entry that their packet's start takes in this cycle.
   always @(*) begin : settles
     integer line;
-    for (line = 0; line < LINES; line = line + 1)
-    msg_settle[line] = pkt_valid[line] ? insert[line] : line_open[line];
+    for (line = 0; line < LINES; line = line + 1) msg_settle[line] = pkt_valid[line] ? insert[line] : line_open[line];
   end
 
   always @(posedge clk) begin : last_changes
@@ -328,6 +322,7 @@ module atk_seq_starts #(
       if (insert[line]) inserted_reg[pick_id[line]] <= 1'b1;
       last_insert_reg[line] <= !rst && insert[line];
       last_ctx_reg[line] <= pkt_ctx[line];
+      last_id_reg[line] <= pick_id[line];
       last_key_reg[line] <= pkt_key[line*K_W+:K_W];
       last_settle_reg[line] <= !rst && msg_valid[line] && msg_settle[line];
       last_msg_ctx_reg[line] <= pkt_valid[line] ? pkt_ctx[line] : entry_ctx[line_id[line]];

@@ -7,6 +7,7 @@ rtl/atk_seq_coverage.v
 rtl/atk_seq_verdicts.v
 rtl/atk_seq_scan.v
 rtl/atk_seq_starts.v
+rtl/atk_seq_window.v
 rtl/atk_seq_index.v
 rtl/atk_seq_run.v
 rtl/atk_seq_holes.v
@@ -18,4 +19,5 @@ rtl/atk_seq_reorder.v
 rtl/atk_sequencer.v
 dv/checkers/atk_sequencer_chk.sv
 dv/checkers/atk_seq_order_chk.sv
+dv/checkers/atk_seq_window_chk.sv
 dv/sequencer/tb_atk_seq_random.sv
