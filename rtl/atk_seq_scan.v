@@ -21,7 +21,6 @@ module atk_seq_scan #(
     output reg  [ ENTRY_W-1:0] head_id,
     output reg                 above_valid,  // an entry above the expected number
     output reg  [        32:0] above_key,    // lowest first number above it
-    output reg  [ ENTRY_W-1:0] above_id,
     output reg  [ ENTRY_W-1:0] reveal_id,    // earliest arrival above it
     output reg                 pass_valid,
     output reg  [ ENTRY_W-1:0] pass_id,
@@ -46,18 +45,61 @@ module atk_seq_scan #(
     end
   endfunction
 
-  reg [GROUPS-1:0] group_head_valid_reg;
-  reg [ENTRY_W-1:0] group_head_id_reg[0:GROUPS-1];
-  reg [STAMP_W-1:0] group_head_stamp_reg[0:GROUPS-1];
-  reg [GROUPS-1:0] group_above_valid_reg;
-  reg [ENTRY_W-1:0] group_above_id_reg[0:GROUPS-1];
-  reg [K_W-1:0] group_above_key_reg[0:GROUPS-1];
-  reg [STAMP_W-1:0] group_above_stamp_reg[0:GROUPS-1];
-  reg [ENTRY_W-1:0] group_reveal_id_reg[0:GROUPS-1];
-  reg [STAMP_W-1:0] group_reveal_stamp_reg[0:GROUPS-1];
-  reg [GROUPS-1:0] group_pass_valid_reg;
-  reg [ENTRY_W-1:0] group_pass_id_reg[0:GROUPS-1];
-  reg [GROUPS-1:0] group_front_reg;
+  // CANDIDATES
+  // A candidate packs what one entry or one group offers each tree, and the
+  // two steps merge candidates the same way.
+  localparam integer F_FRONT = 0;
+  localparam integer F_PASS_ID = F_FRONT + 1;
+  localparam integer F_PASS = F_PASS_ID + ENTRY_W;
+  localparam integer F_REVEAL_STAMP = F_PASS + 1;
+  localparam integer F_REVEAL_ID = F_REVEAL_STAMP + STAMP_W;
+  localparam integer F_ABOVE_STAMP = F_REVEAL_ID + ENTRY_W;
+  localparam integer F_ABOVE_KEY = F_ABOVE_STAMP + STAMP_W;
+  localparam integer F_ABOVE = F_ABOVE_KEY + K_W;
+  localparam integer F_HEAD_STAMP = F_ABOVE + 1;
+  localparam integer F_HEAD_ID = F_HEAD_STAMP + STAMP_W;
+  localparam integer F_HEAD = F_HEAD_ID + ENTRY_W;
+  localparam integer CAND_W = F_HEAD + 1;
+
+  function automatic [CAND_W-1:0] merge;  // front candidate, then one behind it
+    input [CAND_W-1:0] front;
+    input [CAND_W-1:0] behind;
+    reg [CAND_W-1:0] result;
+    begin
+      result = front;
+      if (behind[F_HEAD] && (!front[F_HEAD] || older(
+              behind[F_HEAD_STAMP+:STAMP_W], front[F_HEAD_STAMP+:STAMP_W]
+          ))) begin
+        result[F_HEAD] = 1'b1;
+        result[F_HEAD_ID+:ENTRY_W] = behind[F_HEAD_ID+:ENTRY_W];
+        result[F_HEAD_STAMP+:STAMP_W] = behind[F_HEAD_STAMP+:STAMP_W];
+      end
+      if (behind[F_ABOVE]) begin
+        // copies in start order
+        if (!front[F_ABOVE] || below_key(
+                behind[F_ABOVE_KEY+:K_W], front[F_ABOVE_KEY+:K_W]
+            ) || behind[F_ABOVE_KEY+:K_W] == front[F_ABOVE_KEY+:K_W] && older(
+                behind[F_ABOVE_STAMP+:STAMP_W], front[F_ABOVE_STAMP+:STAMP_W]
+            )) begin
+          result[F_ABOVE_KEY+:K_W] = behind[F_ABOVE_KEY+:K_W];
+          result[F_ABOVE_STAMP+:STAMP_W] = behind[F_ABOVE_STAMP+:STAMP_W];
+        end
+        if (!front[F_ABOVE] || older(behind[F_REVEAL_STAMP+:STAMP_W], front[F_REVEAL_STAMP+:STAMP_W])) begin
+          result[F_REVEAL_ID+:ENTRY_W] = behind[F_REVEAL_ID+:ENTRY_W];
+          result[F_REVEAL_STAMP+:STAMP_W] = behind[F_REVEAL_STAMP+:STAMP_W];
+        end
+        result[F_ABOVE] = 1'b1;
+      end
+      if (behind[F_PASS] && !front[F_PASS]) begin
+        result[F_PASS] = 1'b1;
+        result[F_PASS_ID+:ENTRY_W] = behind[F_PASS_ID+:ENTRY_W];
+      end
+      result[F_FRONT] = front[F_FRONT] || behind[F_FRONT];
+      merge = result;
+    end
+  endfunction
+
+  reg [CAND_W-1:0] group_reg[0:GROUPS-1];
   reg [3:0] busy_reg;
 
   // SCAN
@@ -71,142 +113,46 @@ module atk_seq_scan #(
     integer member;
     integer id;
     reg front;
-    reg head_v;
-    reg [ENTRY_W-1:0] head_i;
-    reg [STAMP_W-1:0] head_s;
-    reg above_v;
-    reg [ENTRY_W-1:0] above_i;
-    reg [K_W-1:0] above_k;
-    reg [STAMP_W-1:0] above_s;
-    reg [ENTRY_W-1:0] reveal_i;
-    reg [STAMP_W-1:0] reveal_s;
-    reg pass_v;
-    reg [ENTRY_W-1:0] pass_i;
-    reg front_v;
+    reg [CAND_W-1:0] entry;
+    reg [CAND_W-1:0] best;
     for (group = 0; group < GROUPS; group = group + 1) begin
-      head_v   = 1'b0;
-      head_i   = {ENTRY_W{1'b0}};
-      head_s   = {STAMP_W{1'b0}};
-      above_v  = 1'b0;
-      above_i  = {ENTRY_W{1'b0}};
-      above_k  = {K_W{1'b0}};
-      above_s  = {STAMP_W{1'b0}};
-      reveal_i = {ENTRY_W{1'b0}};
-      reveal_s = {STAMP_W{1'b0}};
-      pass_v   = 1'b0;
-      pass_i   = {ENTRY_W{1'b0}};
-      front_v  = 1'b0;
+      best = {CAND_W{1'b0}};
       for (member = 0; member < GROUP; member = member + 1) begin
         id = group * GROUP + member;
         if (id < DEPTH) begin
           front = used[id] && ctx[id] == front_ctx;
-          if (front && reached[id] && !passed[id] && (!head_v || older(stamps[id*STAMP_W+:STAMP_W], head_s))) begin
-            head_v = 1'b1;
-            head_i = id[ENTRY_W-1:0];
-            head_s = stamps[id*STAMP_W+:STAMP_W];
-          end
-          if (front && !ready[id]) begin
-            // copies in start order
-            if (!above_v || below_key(
-                    keys[id*K_W+:K_W], above_k
-                ) || keys[id*K_W+:K_W] == above_k && older(
-                    stamps[id*STAMP_W+:STAMP_W], above_s
-                )) begin
-              above_i = id[ENTRY_W-1:0];
-              above_k = keys[id*K_W+:K_W];
-              above_s = stamps[id*STAMP_W+:STAMP_W];
-            end
-            if (!above_v || older(stamps[id*STAMP_W+:STAMP_W], reveal_s)) begin
-              reveal_i = id[ENTRY_W-1:0];
-              reveal_s = stamps[id*STAMP_W+:STAMP_W];
-            end
-            above_v = 1'b1;
-          end
-          if (used[id] && ended[id] && passed[id] && !pass_v) begin
-            pass_v = 1'b1;
-            pass_i = id[ENTRY_W-1:0];
-          end
-          if (front) front_v = 1'b1;
+          entry = {CAND_W{1'b0}};
+          entry[F_HEAD] = front && reached[id] && !passed[id];
+          entry[F_HEAD_ID+:ENTRY_W] = id[ENTRY_W-1:0];
+          entry[F_HEAD_STAMP+:STAMP_W] = stamps[id*STAMP_W+:STAMP_W];
+          entry[F_ABOVE] = front && !ready[id];
+          entry[F_ABOVE_KEY+:K_W] = keys[id*K_W+:K_W];
+          entry[F_ABOVE_STAMP+:STAMP_W] = stamps[id*STAMP_W+:STAMP_W];
+          entry[F_REVEAL_ID+:ENTRY_W] = id[ENTRY_W-1:0];
+          entry[F_REVEAL_STAMP+:STAMP_W] = stamps[id*STAMP_W+:STAMP_W];
+          entry[F_PASS] = used[id] && ended[id] && passed[id];
+          entry[F_PASS_ID+:ENTRY_W] = id[ENTRY_W-1:0];
+          entry[F_FRONT] = front;
+          best = merge(best, entry);
         end
       end
-      group_head_valid_reg[group] <= head_v;
-      group_head_id_reg[group] <= head_i;
-      group_head_stamp_reg[group] <= head_s;
-      group_above_valid_reg[group] <= above_v;
-      group_above_id_reg[group] <= above_i;
-      group_above_key_reg[group] <= above_k;
-      group_above_stamp_reg[group] <= above_s;
-      group_reveal_id_reg[group] <= reveal_i;
-      group_reveal_stamp_reg[group] <= reveal_s;
-      group_pass_valid_reg[group] <= pass_v;
-      group_pass_id_reg[group] <= pass_i;
-      group_front_reg[group] <= front_v;
+      group_reg[group] <= best;
     end
   end
 
   always @(posedge clk) begin : scan_total
     integer group;
-    reg head_v;
-    reg [ENTRY_W-1:0] head_i;
-    reg [STAMP_W-1:0] head_s;
-    reg above_v;
-    reg [ENTRY_W-1:0] above_i;
-    reg [K_W-1:0] above_k;
-    reg [STAMP_W-1:0] above_s;
-    reg [ENTRY_W-1:0] reveal_i;
-    reg [STAMP_W-1:0] reveal_s;
-    reg pass_v;
-    reg [ENTRY_W-1:0] pass_i;
-    reg front_v;
-    head_v   = 1'b0;
-    head_i   = {ENTRY_W{1'b0}};
-    head_s   = {STAMP_W{1'b0}};
-    above_v  = 1'b0;
-    above_i  = {ENTRY_W{1'b0}};
-    above_k  = {K_W{1'b0}};
-    above_s  = {STAMP_W{1'b0}};
-    reveal_i = {ENTRY_W{1'b0}};
-    reveal_s = {STAMP_W{1'b0}};
-    pass_v   = 1'b0;
-    pass_i   = {ENTRY_W{1'b0}};
-    front_v  = 1'b0;
-    for (group = 0; group < GROUPS; group = group + 1) begin
-      if (group_head_valid_reg[group] && (!head_v || older(group_head_stamp_reg[group], head_s))) begin
-        head_v = 1'b1;
-        head_i = group_head_id_reg[group];
-        head_s = group_head_stamp_reg[group];
-      end
-      if (group_above_valid_reg[group]) begin
-        if (!above_v || below_key(
-                group_above_key_reg[group], above_k
-            ) || group_above_key_reg[group] == above_k && older(
-                group_above_stamp_reg[group], above_s
-            )) begin
-          above_i = group_above_id_reg[group];
-          above_k = group_above_key_reg[group];
-          above_s = group_above_stamp_reg[group];
-        end
-        if (!above_v || older(group_reveal_stamp_reg[group], reveal_s)) begin
-          reveal_i = group_reveal_id_reg[group];
-          reveal_s = group_reveal_stamp_reg[group];
-        end
-        above_v = 1'b1;
-      end
-      if (group_pass_valid_reg[group] && !pass_v) begin
-        pass_v = 1'b1;
-        pass_i = group_pass_id_reg[group];
-      end
-      if (group_front_reg[group]) front_v = 1'b1;
-    end
-    head_valid <= !rst && head_v;
-    head_id <= head_i;
-    above_valid <= !rst && above_v;
-    above_key <= above_k;
-    above_id <= above_i;
-    reveal_id <= reveal_i;
-    pass_valid <= !rst && pass_v;
-    pass_id <= pass_i;
-    front_empty <= !front_v;
+    reg [CAND_W-1:0] best;
+    best = {CAND_W{1'b0}};
+    for (group = 0; group < GROUPS; group = group + 1) best = merge(best, group_reg[group]);
+    head_valid <= !rst && best[F_HEAD];
+    head_id <= best[F_HEAD_ID+:ENTRY_W];
+    above_valid <= !rst && best[F_ABOVE];
+    above_key <= best[F_ABOVE_KEY+:K_W];
+    reveal_id <= best[F_REVEAL_ID+:ENTRY_W];
+    pass_valid <= !rst && best[F_PASS];
+    pass_id <= best[F_PASS_ID+:ENTRY_W];
+    front_empty <= !best[F_FRONT];
   end
 
   // Releases and passes act only on results that saw every change before them.
