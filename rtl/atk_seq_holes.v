@@ -49,10 +49,10 @@ module atk_seq_holes (
     input  wire [            2:0] start_loss_reason,
     input  wire [            1:0] start_loss_line,
     input  wire [  `ATK_TQ_W-1:0] start_loss_tq,
-    input  wire                   recent_valid,       // a held insert that the scan does not show yet
-    input  wire [            1:0] recent_line,
-    input  wire [  `ATK_TQ_W-1:0] recent_tq,
-    input  wire [  `ATK_TQ_W-1:0] recent_arrival,
+    input  wire                   first_valid,        // held entry that started first, at a start loss
+    input  wire [            1:0] first_line,
+    input  wire [  `ATK_TQ_W-1:0] first_tq,
+    input  wire [  `ATK_TQ_W-1:0] first_arrival,
     output wire                   start_loss_room,    // records and skips can take a loss now
     // a loss of the hole timer or the flush, taken in this cycle
     output reg                    timer_loss_valid,
@@ -289,12 +289,10 @@ module atk_seq_holes (
 
   // FIRST PIECE OF A LOSS AT A START
   // A loss that declares nothing sends no record.
-  // Held inserts that the scan does not show yet are newer than every entry
-  // it shows, so they reveal the hole only when it shows none.
-  wire entry_valid = above_valid || recent_valid;
-  wire [1:0] entry_line = above_valid ? reveal_line : recent_line;
-  wire [TQ_W-1:0] entry_tq = above_valid ? reveal_tq : recent_tq;
-  wire [TQ_W-1:0] entry_arrival = above_valid ? reveal_arrival : recent_arrival;
+  wire entry_valid = first_valid;
+  wire [1:0] entry_line = first_line;
+  wire [TQ_W-1:0] entry_tq = first_tq;
+  wire [TQ_W-1:0] entry_arrival = first_arrival;
   wire start_mark_on = mark_valid_next[front_ctx] && below_key(start_loss_from, mark_key_next[front_ctx]);
   wire [K_W+2:0] start_piece = piece(
       start_loss_from, start_loss_to, start_mark_on, mark_key_next[front_ctx], reported, reported_end_reg[front_ctx]

@@ -50,7 +50,7 @@ module atk_seq_index #(
     output wire [2:0] loss_reason,
     output wire [1:0] loss_line,
     output wire [`ATK_TQ_W-1:0] loss_tq,
-    output reg loss_reveal_valid,  // a held insert the scan does not show yet
+    output reg loss_reveal_valid,  // the held entry that reveals the loss
     output reg [1:0] loss_reveal_line,
     output reg [`ATK_TQ_W-1:0] loss_reveal_tq,
     output reg [`ATK_TQ_W-1:0] loss_reveal_arrival,
@@ -188,6 +188,7 @@ module atk_seq_index #(
   wire [K_W-1:0] base_key;
   wire base_ended;
   wire [K_W-1:0] base_reach;
+  wire [DEPTH-1:0] first_hot;
 
   // FREE ENTRIES
   // A start takes the first free entry that no earlier line of its cycle
@@ -260,12 +261,6 @@ module atk_seq_index #(
     end
     arriving = ready_open;
   end
-
-  // RECENT HELD INSERTS
-  localparam integer RECENT = 3;
-
-  reg [LINES-1:0] recent_valid_reg[0:RECENT-1];
-  reg [ENTRY_W-1:0] recent_id_reg[0:RECENT-1][0:LINES-1];
 
   // START DECISIONS
   wire [LINES-1:0] insert;
@@ -353,42 +348,21 @@ module atk_seq_index #(
   );
 
 
-  always @(posedge clk) begin : recent_inserts
-    integer age;
-    integer line;
-    for (line = 0; line < LINES; line = line + 1) begin
-      recent_valid_reg[0][line] <= !rst && insert[line] && insert_held[line];
-      recent_id_reg[0][line] <= pick_id[line];
-      for (age = 1; age < RECENT; age = age + 1) begin
-        recent_valid_reg[age][line] <= !rst && recent_valid_reg[age-1][line];
-        recent_id_reg[age][line] <= recent_id_reg[age-1][line];
-      end
-    end
-  end
-
-
   // REVEALING ENTRY OF A LOSS
-  // The scan does not show the held inserts of the last three cycles, nor
-  // those of the lines before the loss in this cycle. The oldest of them
-  // reveals the hole when the scan shows no waiting entry.
+  // The held entry that started first reveals the hole, and without one the
+  // first held insert of the lines before the loss in this cycle.
   always @(*) begin : loss_reveal
-    integer age;
+    integer id;
     integer line;
-    reg [ENTRY_W-1:0] recent;
-    loss_reveal_valid = 1'b0;
+    loss_reveal_valid = |first_hot;
     loss_reveal_line = 2'd0;
     loss_reveal_tq = {TQ_W{1'b0}};
     loss_reveal_arrival = {TQ_W{1'b0}};
-    for (age = RECENT - 1; age >= 0; age = age - 1) begin
-      for (line = 0; line < LINES; line = line + 1) begin
-        recent = recent_id_reg[age][line];
-        if (!loss_reveal_valid && recent_valid_reg[age][line] && used_reg[recent] && ctx_reg[recent] == front_ctx &&
-            !ready_now[recent]) begin
-          loss_reveal_valid = 1'b1;
-          loss_reveal_line = line_reg[recent];
-          loss_reveal_tq = tq_reg[recent];
-          loss_reveal_arrival = arrival_reg[recent];
-        end
+    for (id = 0; id < DEPTH; id = id + 1) begin
+      if (first_hot[id]) begin
+        loss_reveal_line = loss_reveal_line | line_reg[id];
+        loss_reveal_tq = loss_reveal_tq | tq_reg[id];
+        loss_reveal_arrival = loss_reveal_arrival | arrival_reg[id];
       end
     end
     for (line = 0; line < LINES; line = line + 1) begin
@@ -483,7 +457,8 @@ module atk_seq_index #(
       .lowest_valid  (base_valid),
       .lowest_key    (base_key),
       .lowest_ended  (base_ended),
-      .lowest_reach  (base_reach)
+      .lowest_reach  (base_reach),
+      .first_hot     (first_hot)
   );
 
   // ENTRY UPDATE

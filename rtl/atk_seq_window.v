@@ -32,7 +32,8 @@ module atk_seq_window #(
     output reg                  lowest_valid,
     output reg  [         32:0] lowest_key,
     output reg                  lowest_ended,
-    output reg  [         32:0] lowest_reach
+    output reg  [         32:0] lowest_reach,
+    output reg  [    DEPTH-1:0] first_hot        // held entry that started first
 );
 
   localparam integer LINES = 3;
@@ -64,53 +65,113 @@ module atk_seq_window #(
     end
   end
 
-  // ORDER MATRIX
-  // Bit j of ahead_reg[i] is set when entry j sorts before entry i by first
-  // number and then start order. A new entry sorts after every entry with a
-  // first number at or below its own, so one compare a pair sets its column
-  // and its row.
-  reg [DEPTH-1:0] ahead_reg [0:DEPTH-1];
-  reg [DEPTH-1:0] new_below [0:LINES-1];  // the new entry's number is below the entry's
-  reg [DEPTH-1:0] new_column[0:LINES-1];
+  // ORDER MATRICES
+  // Each pair of entries keeps one bit of each order, at the pair's place in
+  // a triangle: the lower entry sorts before the higher one by first number
+  // and then start order, and the lower one started first. A new entry sorts
+  // after every entry with a first number at or below its own and started
+  // after every entry, so one compare a pair writes the key order.
+  localparam integer PAIRS = DEPTH * (DEPTH - 1) / 2;
+
+  reg [PAIRS-1:0] key_order_reg;
+  reg [PAIRS-1:0] start_order_reg;
+  reg [DEPTH-1:0] new_hot[0:LINES-1];
+  reg [DEPTH-1:0] key_before[0:LINES-1];  // the entry sorts before the line's new entry
+  reg [DEPTH-1:0] start_before[0:LINES-1];  // the entry started before it
 
   always @(*) begin : order_writes
     integer line;
     integer other;
     integer id;
     for (line = 0; line < LINES; line = line + 1) begin
-      for (id = 0; id < DEPTH; id = id + 1) new_below[line][id] = below_key(new_key[line], keys[id]);
-      new_column[line] = ~new_below[line];
+      for (id = 0; id < DEPTH; id = id + 1) begin
+        new_hot[line][id] = insert[line] && new_id[line] == id[ENTRY_W-1:0];
+        key_before[line][id] = !below_key(new_key[line], keys[id]);
+      end
+      start_before[line] = {DEPTH{1'b1}};
 
       // inserts of the same cycle, in line order
       for (other = 0; other < LINES; other = other + 1) begin
-        if (other < line && insert[other]) new_column[line][new_id[other]] = !below_key(new_key[line], new_key[other]);
-        if (other > line && insert[other]) new_column[line][new_id[other]] = below_key(new_key[other], new_key[line]);
+        if (other < line && insert[other]) begin
+          key_before[line][new_id[other]]   = !below_key(new_key[line], new_key[other]);
+          start_before[line][new_id[other]] = 1'b1;
+        end
+        if (other > line && insert[other]) begin
+          key_before[line][new_id[other]]   = below_key(new_key[other], new_key[line]);
+          start_before[line][new_id[other]] = 1'b0;
+        end
       end
-      new_column[line][new_id[line]] = 1'b0;
     end
   end
 
-  always @(posedge clk) begin : order_matrix
+  always @(posedge clk) begin : order_matrices
     integer line;
-    integer id;
-    reg fresh;
-    for (id = 0; id < DEPTH; id = id + 1) begin
-      fresh = 1'b0;
-      for (line = 0; line < LINES; line = line + 1) begin
-        if (insert[line] && new_id[line] == id[ENTRY_W-1:0]) begin
-          ahead_reg[id] <= new_column[line];
-          fresh = 1'b1;
-        end
-      end
-      if (!fresh) begin
-        for (line = 0; line < LINES; line = line + 1) begin
-          if (insert[line]) ahead_reg[id][new_id[line]] <= new_below[line][id];
+    integer high;
+    integer low;
+    integer pair;
+    reg high_new;
+    reg low_new;
+    reg key_value;
+    reg start_value;
+    if (|insert) begin
+      pair = 0;
+      for (high = 1; high < DEPTH; high = high + 1) begin
+        for (low = 0; low < high; low = low + 1) begin
+          high_new = 1'b0;
+          low_new = 1'b0;
+          key_value = 1'b0;
+          start_value = 1'b0;
+          for (line = 0; line < LINES; line = line + 1) begin
+            if (new_hot[line][high]) begin
+              high_new = 1'b1;
+              key_value = key_value | key_before[line][low];
+              start_value = start_value | start_before[line][low];
+            end
+          end
+          if (!high_new) begin
+            for (line = 0; line < LINES; line = line + 1) begin
+              if (new_hot[line][low]) begin
+                low_new = 1'b1;
+                key_value = key_value | !key_before[line][high];
+                start_value = start_value | !start_before[line][high];
+              end
+            end
+          end
+          if (high_new || low_new) begin
+            key_order_reg[pair]   <= key_value;
+            start_order_reg[pair] <= start_value;
+          end
+          pair = pair + 1;
         end
       end
     end
   end
 
-  // LOWEST HELD ENTRY
+  // Bit j of row i is set when entry j comes before entry i.
+  reg [DEPTH-1:0] key_ahead  [0:DEPTH-1];
+  reg [DEPTH-1:0] start_ahead[0:DEPTH-1];
+
+  always @(*) begin : order_rows
+    integer high;
+    integer low;
+    integer pair;
+    pair = 0;
+    for (high = 0; high < DEPTH; high = high + 1) begin
+      key_ahead[high][high]   = 1'b0;
+      start_ahead[high][high] = 1'b0;
+    end
+    for (high = 1; high < DEPTH; high = high + 1) begin
+      for (low = 0; low < high; low = low + 1) begin
+        key_ahead[high][low] = key_order_reg[pair];
+        key_ahead[low][high] = !key_order_reg[pair];
+        start_ahead[high][low] = start_order_reg[pair];
+        start_ahead[low][high] = !start_order_reg[pair];
+        pair = pair + 1;
+      end
+    end
+  end
+
+  // LOWEST AND FIRST HELD ENTRIES
   // Entries freed at their END in this cycle have left, because ends act
   // before starts.
   reg [DEPTH-1:0] candidate;
@@ -122,11 +183,13 @@ module atk_seq_window #(
       candidate[id] = entry_used[id] && !entry_ready[id] && !entry_leaving[id] && entry_ctx[id] == front_ctx;
     end
     lowest_valid = |candidate;
-    lowest_key   = {K_W{1'b0}};
+    lowest_key = {K_W{1'b0}};
     lowest_ended = 1'b0;
     lowest_reach = {K_W{1'b0}};
+    first_hot = {DEPTH{1'b0}};
     for (id = 0; id < DEPTH; id = id + 1) begin
-      win[id] = candidate[id] && !(|(ahead_reg[id] & candidate));
+      win[id] = candidate[id] && !(|(key_ahead[id] & candidate));
+      first_hot[id] = candidate[id] && !(|(start_ahead[id] & candidate));
       if (win[id]) begin
         lowest_key   = lowest_key | keys[id];
         lowest_ended = lowest_ended | entry_ended[id] | entry_closing[id];

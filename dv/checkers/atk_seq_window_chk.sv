@@ -13,6 +13,7 @@ module atk_seq_window_chk #(
     input logic [            2:0] insert,
     input logic [  3*ENTRY_W-1:0] insert_id,
     input logic [      DEPTH-1:0] win,
+    input logic [      DEPTH-1:0] first_hot,
     input logic [            6:0] slots,
     input logic                   lowest_valid,
     input logic [           32:0] lowest_key
@@ -47,13 +48,17 @@ module atk_seq_window_chk #(
 
   // REFERENCE
   logic [DEPTH-1:0] expected_win;
+  logic [DEPTH-1:0] expected_first;
   logic [K_W-1:0] expected_key;
   int expected_slots;
 
   always_comb begin
     int best;
+    int first;
     logic [K_W-1:0] key;
     best = -1;
+    first = -1;
+    expected_first = '0;
     expected_win = '0;
     expected_key = '0;
     expected_slots = 0;
@@ -63,8 +68,10 @@ module atk_seq_window_chk #(
         if (best < 0 || below(key, entry_key[best*K_W+:K_W]) ||
             key == entry_key[best*K_W+:K_W] && order_of[id] < order_of[best])
           best = id;
+        if (first < 0 || order_of[id] < order_of[first]) first = id;
       end
     end
+    if (first >= 0) expected_first[first] = 1'b1;
     if (best >= 0) begin
       expected_win[best] = 1'b1;
       expected_key = entry_key[best*K_W+:K_W];
@@ -92,6 +99,10 @@ module atk_seq_window_chk #(
       lowest_valid == (expected_win != 0) && (!lowest_valid || lowest_key == expected_key))
   else $error("lowest held key %0d", lowest_key);
 
+  a_first_entry :
+  assert property (@(posedge clk) disable iff (rst) first_hot == expected_first)
+  else $error("first held entry %h, expected %h", first_hot, expected_first);
+
   a_slots :
   assert property (@(posedge clk) disable iff (rst) int'(slots) == expected_slots)
   else $error("window slots %0d, distinct waiting first numbers %0d", slots, expected_slots);
@@ -113,6 +124,7 @@ bind atk_seq_window atk_seq_window_chk #(
     .insert       (insert),
     .insert_id    (insert_id),
     .win          (win),
+    .first_hot    (first_hot),
     .slots        (slots),
     .lowest_valid (lowest_valid),
     .lowest_key   (lowest_key)
