@@ -493,7 +493,7 @@ intervals, the most that four numbers need, and the model covers the list reachi
 Runs
 ~~~~
 
-``make model`` on this machine, shared with other jobs at a load of about 25 on eight cores:
+``make model`` on this machine, on eight cores with two proof runs beside it (a load of about 3):
 
 .. list-table::
    :header-rows: 1
@@ -505,17 +505,18 @@ Runs
    * - feed protocol
      - 1,087,068
      - 5,362,206
-     - 70 s
+     - 36 s
    * - coverage list
      - 399,726
      - 3,327,242
-     - 30 s
+     - 19 s
    * - bank pipeline
      - 56,988
      - 512,892
      - 3 s
 
-The whole target, translation and compilation included, took 2 min 39 s.
+The whole target, translation and compilation included, took 2 min 0 s (4 min 28 s of processor time).
+Earlier runs at loads of about 25 and 45 took 2 min 39 s and 9 min 42 s.
 
 We planted faults by hand in copies of the models outside the repository. Each was caught in a few steps:
 

@@ -112,6 +112,7 @@ part of CI. Synthesis runs with `make synth` and `make synth-units` (figures in 
 | latency | a match decided within 32 cycles of the message's last beat | 200,000 matches, median 16, maximum 27 cycles | `make test-throughput` |
 | join eviction near 75% occupancy | every match inside the window reports its delay | one large-build bank at 74% (12,124 live of 16,384 entries), random keys: 49,157 inserts, 5,540 stashed, 5,536 relocated, 0 evicted, every second copy found its entry | `make test-bank` |
 | short packets at line rate | no input stall | back-to-back 92-byte frames on every port with no stall, both builds | `make test-buffer`, `make test-buffer_large` |
+| protocol models | `make model` under five minutes | 2 min 0 s on eight cores at a load of about 3 (feed-protocol model 1,087,068 states, coverage-list model 399,726) | `make model` |
 | clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the sequencer meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units). The rebuilt sequencer misses by 2,662.1 ps at its best measured state and 2,974.6 ps at its last, at 65,415 um2. The whole large build has not been synthesized with it (see known issues) | `make synth-units`, `make synth-unit-atk_sequencer` |
 
 The latency figure comes from a monitor on the banks' records and the MAC model's schedule, so it can be off by
@@ -210,8 +211,7 @@ by reading the design.
   numbers 1 to 3, windows of 0, 1 and 2, an index of four entries, a session change and a takeback, and the
   coverage-list model with numbers 1 to 4, two intervals and three lines' cursors. They leave out packet times
   and ages, windows above 2, reordering inside one line, feed disable, skew, counters and the queues'
-  back-pressure. `make model` took 2 min 39 s on a shared machine and 9 min 42 s at a load of about 45,
-  against a limit of five minutes, and has not been timed on a quiet machine. The bank pipeline model
+  back-pressure. The bank pipeline model
   finishes only at three keys and a single time value, so it leaves out the window, the earlier-copy shift,
   eviction, the stash and relocation.
 - `tb_bank` takes the timing of sweeps and the choice of the stash entry and way to relocate from the design;
