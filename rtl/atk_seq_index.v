@@ -95,9 +95,12 @@ module atk_seq_index #(
     output wire [ENTRY_W-1:0] pass_id,
     output wire front_empty,  // no entry of the front context
     output wire scan_busy,  // entries changed since the scan
+    output wire order_busy,  // E, the front or the enable changed since the scan
+    output wire head_arriving,  // the scan's head is in use and not ended
     // entry read port
     input wire [ENTRY_W-1:0] read_id,
     output wire read_used,
+    output wire read_young,  // inserted after the scan looked
     output wire read_ended,
     output wire read_held,
     output wire read_trunc,
@@ -166,6 +169,8 @@ module atk_seq_index #(
   assign held_count = held_count_reg;
 
   assign read_used = used_reg[read_id];
+  assign read_young = young_now[read_id];
+  assign head_arriving = used_reg[head_id] && !ended_reg[head_id] && !young_now[head_id];
   assign read_ended = ended_reg[read_id];
   assign read_held = held_reg[read_id];
   assign read_trunc = trunc_reg[read_id];
@@ -528,6 +533,45 @@ module atk_seq_index #(
   always @(posedge clk) enabled_reg <= !rst && feed_enable;
 
   wire changed = |(close_valid & line_open_reg) || remove_valid || |insert || (enabled_reg && !feed_enable);
+
+  // SCAN AGE
+  // Only a move of E, a change of the front or a disable can give the scan
+  // another head or another passed entry. Inserts start after every entry
+  // the scan saw, and an entry id taken by an insert since the scan looked
+  // reads as young, so the release step need not wait for them.
+  localparam integer SCAN_AGE = 4;
+
+  reg [DEPTH-1:0] young_reg[0:SCAN_AGE-1];
+  reg [DEPTH-1:0] young_now;
+  reg [SCAN_AGE-1:0] order_busy_reg;
+  reg front_ctx_reg;
+
+  always @(*) begin : young_entries
+    integer age;
+    young_now = {DEPTH{1'b0}};
+    for (age = 0; age < SCAN_AGE; age = age + 1) young_now = young_now | young_reg[age];
+  end
+
+  always @(posedge clk) begin : scan_age
+    integer age;
+    integer line;
+    reg [DEPTH-1:0] taken;
+    taken = {DEPTH{1'b0}};
+    for (line = 0; line < LINES; line = line + 1) begin
+      if (insert[line]) taken[take_ids[line*ENTRY_W+:ENTRY_W]] = 1'b1;
+    end
+    young_reg[0] <= rst ? {DEPTH{1'b0}} : taken;
+    for (age = 1; age < SCAN_AGE; age = age + 1) young_reg[age] <= rst ? {DEPTH{1'b0}} : young_reg[age-1];
+    front_ctx_reg <= front_ctx;
+    if (rst) order_busy_reg <= {SCAN_AGE{1'b1}};
+    else
+      order_busy_reg <= {
+        order_busy_reg[SCAN_AGE-2:0],
+        init_valid || expected_moved || front_ctx != front_ctx_reg || (enabled_reg && !feed_enable)
+      };
+  end
+
+  assign order_busy = order_busy_reg != {SCAN_AGE{1'b0}};
 
   always @(posedge clk) begin : entries
     integer line;

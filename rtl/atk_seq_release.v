@@ -20,13 +20,15 @@ module atk_seq_release #(
     output wire [          127:0] expected_full,
     output reg                    moved,             // an expected number moved
     // index scan and entry read port
-    input  wire                   scan_busy,
+    input  wire                   order_busy,
+    input  wire                   head_arriving,
     input  wire                   head_valid,
     input  wire [    ENTRY_W-1:0] head_id,
     input  wire                   pass_valid,
     input  wire [    ENTRY_W-1:0] pass_id,
     output wire [    ENTRY_W-1:0] read_id,
     input  wire                   read_used,
+    input  wire                   read_young,
     input  wire                   read_ended,
     input  wire                   read_held,
     input  wire                   read_trunc,
@@ -107,10 +109,10 @@ module atk_seq_release #(
   assign read_id = use_pass ? pass_id : head_id;
 
 
-  wire head_ready = head_valid && !scan_busy && !acted_reg && read_used && read_ended && !below_key(
+  wire head_ready = head_valid && !order_busy && !acted_reg && read_used && !read_young && read_ended && !below_key(
       read_last, front_key
   );
-  wire pass_ready = pass_valid && !scan_busy && !acted_reg && read_used && read_ended;
+  wire pass_ready = pass_valid && !order_busy && !acted_reg && read_used && !read_young && read_ended;
 
   reg do_loss;
   reg do_skip;
@@ -118,7 +120,7 @@ module atk_seq_release #(
   reg do_pass;
 
   always @(*) begin
-    use_pass = !(head_valid && !scan_busy);
+    use_pass = !(head_valid && !order_busy && !head_arriving);  // an arriving head lets passes by
     do_loss = start_loss_valid || timer_loss_valid;
     do_skip = !do_loss && skip_ready;
     do_release = !do_loss && !do_skip && !use_pass && head_ready && out_room && feed_enable;

@@ -138,6 +138,9 @@ module atk_seq_reorder #(
   wire [ENTRY_W-1:0] pass_id;
   wire front_empty;
   wire scan_busy;
+  wire order_busy;
+  wire head_arriving;
+  wire read_young;
   wire [ENTRY_W-1:0] read_id;
   wire read_used;
   wire read_ended;
@@ -331,8 +334,11 @@ module atk_seq_reorder #(
       .pass_id            (pass_id),
       .front_empty        (front_empty),
       .scan_busy          (scan_busy),
+      .order_busy         (order_busy),
+      .head_arriving      (head_arriving),
       .read_id            (read_id),
       .read_used          (read_used),
+      .read_young         (read_young),
       .read_ended         (read_ended),
       .read_held          (read_held),
       .read_trunc         (read_trunc),
@@ -507,13 +513,15 @@ module atk_seq_reorder #(
       .expected_key    (expected_key),
       .expected_full   (expected_full),
       .moved           (moved),
-      .scan_busy       (scan_busy),
+      .order_busy      (order_busy),
+      .head_arriving   (head_arriving),
       .head_valid      (head_valid),
       .head_id         (head_id),
       .pass_valid      (pass_valid),
       .pass_id         (pass_id),
       .read_id         (read_id),
       .read_used       (read_used),
+      .read_young      (read_young),
       .read_ended      (read_ended),
       .read_held       (read_held),
       .read_trunc      (read_trunc),
