@@ -1796,7 +1796,9 @@ number and the mark. Its reveal time is the earliest of the start times of the
 session's non-ready entries and the mark's time. The item that gives it is the
 hole's revealing packet or heartbeat (on a tie an entry before the mark, and the
 entry that started first). Because ``now`` only grows, the reveal time of what
-is left of a hole never moves later. A ready packet that starts closes the hole,
+is left of a hole never moves later, unless the entry that gave it is freed at
+its END with nothing received. The reveal time is then taken from the entries
+left and the mark. A ready packet that starts closes the hole,
 and if it ends without filling it, the hole opens again with the same reveal
 time.
 
@@ -2285,8 +2287,10 @@ Limits
    * - release after the head has ended
      - within 16 cycles while the outcome queue has room
    * - outcomes after a disable
-     - every ended entry within 8 cycles an entry while the outcome queue has
-       room (640 cycles for a full index), every arriving packet at its END
+     - N ended entries within 8 N cycles while the outcome queue has room
+       (640 cycles for a full index), counted from the cycle after the first
+       cycle in which ``cfg_feed`` shows ENABLE clear to the handshake of the
+       last pass on ``m_po``, and every arriving packet at its END
    * - sessions
      - a current, an old (during drain and flush) and a previous; a third
        session is stale until the flush ends
