@@ -436,8 +436,9 @@ class SequencerModel:
         return sum(len(context.entries) for context in self.contexts())
 
     def window_used(self):
-        return sum(1 for context in self.contexts() for entry in context.entries
-                   if entry.early and not entry.ready and not entry.copy)
+        # A slot is a first number, so a copy keeps it after the entry it copied is freed.
+        return sum(len({entry.first for entry in context.entries if entry.early and not entry.ready})
+                   for context in self.contexts())
 
     def insert(self, context, packet, early):
         packet.role = "entry"
