@@ -95,7 +95,7 @@ scenarios of `dv/tests/cases/` against the Python reference model (`test-top`) a
 every flop. The unit testbenches and the top-level testbench bind the checkers of `dv/checkers/`, and a checker
 that fires fails the test. A scenario listed in `TOP_KNOWN_FAIL` or a sequencer case in `SEQ_RANDOM_KNOWN`
 (`dv/tests.mk`) runs and reports without stopping the build, and has its reason in the known issues below.
-`TOP_KNOWN_FAIL` is empty, and `SEQ_RANDOM_KNOWN` holds one directed sequencer case.
+`TOP_KNOWN_FAIL` is empty, and `SEQ_RANDOM_KNOWN` holds the sequencer cases named in the known issues.
 
 The unit testbenches also build in Verilator with `make test SIMULATOR=verilator`, and a top-level scenario
 with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model` runs the Murphi
@@ -142,13 +142,11 @@ by reading the design.
   every cover by step 17 (7 min 44 s), and `bmc` and `joins` have not run. Figures and the faults it found
   are in the Verification document (Sequencer proof).
 - A copy's window slot: the specification keeps the slot of an original freed at its END for its copy (Packet
-  starts), and neither the RTL nor the Python sequencer model does, so both free it. The directed case
-  `seq_window_copy_keeps_slot` is in `SEQ_RANDOM_KNOWN`, because the model differs from its hand-worked result
-  and the generator does not write it. Changing the model alone makes six exact random cases of
-  `test-seq_random` differ from the RTL. An RTL change that hands the slot to the copy, run by hand against a
-  changed model, then fails `exact_w1_s2` and `exact_w2_s1`: a window-full start a cycle after the handover
-  finds L unknown, because the scan trails the entries, and is a reorder drop, which the specification's
-  limit on L allows and the model does not follow. Neither change is merged.
+  starts). The Python sequencer model follows it, and the RTL frees the slot with the original. A window-full
+  start after such a free takes the freed slot and is held, where the model declares the numbers below the
+  copy lost and starts the packet at the run. `seq_window_copy_keeps_slot` and six exact random cases
+  (`exact_w1_s2`, `exact_w1_s3`, `exact_w2_s1`, `exact_w2_s2`, `exact_w2_s3`, `exact_w2_session_s3`) fail on
+  it and are in `SEQ_RANDOM_KNOWN`.
 - Reading the design: a cut packet whose count-0 outcome waits for its END takes the TRUNC flag of that END,
   where the specification gives a cut packet TRUNC clear. No test checks it.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
