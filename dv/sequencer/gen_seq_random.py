@@ -97,7 +97,8 @@ case("nowindow_timeouts", 0, 400, 400, False, (1,))
 # DUP, X for DROP) and outcomes (first, count, held) of the packets in text order, the records as a set
 # (ring, kind, first, last or count, reason, line) and the counters given are worked by hand from the
 # specification, and the model must agree with them before its results are written. at_end lists the packets
-# (by text position) whose outcome must leave in the cycle of their END. The testbench accepts an outcome with a
+# (by text position) whose outcome must leave in the cycle of their END, and truncs, when given, the
+# ATK_PO_TRUNC flag of every packet's outcome. The testbench accepts an outcome with a
 # count above 0 of a cut packet before its END, and no outcome of count 0 before the END, so the cycle itself
 # is checked on the model only.
 DIRECTED = {}
@@ -105,11 +106,11 @@ DIRECTED_START = 10
 
 
 def directed(name, window, text, verdicts, outcomes, records, counts, reorder_ns=1000, recover_ns=500,
-             silence_ns=SILENCE_NS, drain_ns=0, skews=None, at_end=()):
+             silence_ns=SILENCE_NS, drain_ns=0, skews=None, at_end=(), truncs=None):
     DIRECTED[name] = dict(name=name, window=window, reorder_ns=reorder_ns, recover_ns=recover_ns, exact=True,
                           directed=True, seed=0, text=text, verdicts=verdicts, outcomes=outcomes,
                           records=records, counts=counts, silence_ns=silence_ns, drain_ns=drain_ns, skews=skews,
-                          at_end=at_end)
+                          at_end=at_end, truncs=truncs)
 
 
 def gap(first, last, line):
@@ -602,6 +603,142 @@ directed("cov_loss_same_cycle", 2, """
     dict(DELIVERED=2, DUPLICATE=1, HELD=1, GAPS=1, LOST=1, SKEW=1), reorder_ns=0, recover_ns=0)
 
 
+# WINDOW SLOTS AND L
+# A's 3 receives nothing and is freed at its END in c9 while R's copy keeps the slot. B's 6 starts in the
+# next cycle and finds the window full with R's copy as L, once ended and once still arriving.
+directed("window_full_copy_ended", 1, """
+    p B 1 1 0 1
+    p A 3 1 3 8
+    p R 3 1 4 5
+    p B 6 1 10 11
+    p A 4 2 15 16,17
+    acct 1 1 6
+""", ["D", "U", "H", "H", "DD"], [(0, 1, 0), (0, 0, 1), (0, 1, 1), (0, 1, 1), (0, 2, 0)],
+    [gap(2, 2, "R"), lost(2, 2, WINDOW, "R")], dict(DELIVERED=5, DUPLICATE=1, HELD=3, REORDER=0, GAPS=1, LOST=1))
+
+directed("window_full_copy_arriving", 1, """
+    p B 1 1 0 1
+    p A 3 1 3 8
+    p R 3 2 4 5,13
+    p B 6 1 10 11
+    p A 2 1 15 16
+    acct 1 1 4
+""", ["D", "U", "HH", "X", "D"], [(0, 1, 0), (0, 0, 1), (0, 2, 1), (0, 0, 0), (0, 1, 0)],
+    [reorder(6, 1, "B")], dict(DELIVERED=4, DUPLICATE=1, HELD=2, REORDER=1, GAPS=0, LOST=0))
+
+# R's 7 declares 2 lost and makes A's 3 ready. A's 9 then finds the window full again, with B's 5 as L, one
+# and two cycles later.
+for label, at in (("next_cycle", 9), ("two_cycles", 10)):
+    directed(f"window_full_after_loss_{label}", 2, f"""
+        p B 1 1 0 1
+        p A 3 1 3 4
+        p B 5 1 4 5
+        p R 7 1 8 9
+        p A 9 1 {at} {at + 1}
+        p B 6 1 13 14
+        p B 8 1 16 17
+        acct 1 1 9
+    """, ["D", "H", "H", "H", "H", "D", "D"],
+        [(0, 1, 0), (0, 1, 1), (0, 1, 1), (0, 1, 1), (0, 1, 1), (0, 1, 0), (0, 1, 0)],
+        [gap(2, 2, "A"), lost(2, 2, WINDOW, "A"), gap(4, 4, "B"), lost(4, 4, WINDOW, "B")],
+        dict(DELIVERED=7, HELD=4, REORDER=0, GAPS=2, LOST=2))
+
+# R's message 2 in c9 makes A's 3 ready. The REFUSED event in c10 comes after R's END, so nothing ready
+# arrives and B's 5 is L.
+directed("refused_after_fill", 2, """
+    p B 1 1 0 1
+    p A 3 1 3 4
+    p B 5 1 4 5
+    p R 2 1 8 9
+    r A 20 1 10
+    acct 1 1 5
+""", ["D", "H", "H", "D"], [(0, 1, 0), (0, 1, 1), (0, 1, 1), (0, 1, 0)],
+    [gap(4, 4, "B"), lost(4, 4, QUOTA, "B")], dict(DELIVERED=4, HELD=2, GAPS=1, LOST=1))
+
+directed("refused_after_window_loss", 2, """
+    p B 1 1 0 1
+    p A 3 1 3 4
+    p B 5 1 4 5
+    p R 7 1 8 9
+    r A 20 1 9
+    p B 6 1 12 13
+    acct 1 1 7
+""", ["D", "H", "H", "H", "D"], [(0, 1, 0), (0, 1, 1), (0, 1, 1), (0, 1, 1), (0, 1, 0)],
+    [gap(2, 2, "A"), lost(2, 2, WINDOW, "A"), gap(4, 4, "B"), lost(4, 4, QUOTA, "B")],
+    dict(DELIVERED=5, HELD=3, GAPS=2, LOST=2))
+
+# B and R copy A's held 3. B receives 3-4 and R receives 5, so A's copy gets DUP only and is freed at its END
+# in c13. B's copy, started before R's, is L for the new number.
+directed("held_copies_freed_original_window1", 1, """
+    p B 1 1 0 1
+    p A 3 2 3 11,12
+    p B 3 2 4 5,6
+    p R 3 3 5 8,9,10
+    p A 7 1 15 16
+    p B 6 1 18 19
+    acct 1 1 7
+""", ["D", "UU", "HH", "UUH", "H", "D"],
+    [(0, 1, 0), (0, 0, 1), (0, 2, 1), (2, 1, 1), (0, 1, 1), (0, 1, 0)],
+    [gap(2, 2, "B"), lost(2, 2, WINDOW, "B")], dict(DELIVERED=6, DUPLICATE=4, HELD=4, REORDER=0, GAPS=1, LOST=1))
+
+directed("held_copies_freed_original_window2", 2, """
+    p B 1 1 0 1
+    p A 3 2 3 11,12
+    p B 3 2 4 5,6
+    p R 3 3 5 8,9,10
+    p A 7 1 15 16
+    p B 9 1 18 19
+    p R 6 1 21 22
+    p A 8 1 24 25
+    acct 1 1 9
+""", ["D", "UU", "HH", "UUH", "H", "H", "D", "D"],
+    [(0, 1, 0), (0, 0, 1), (0, 2, 1), (2, 1, 1), (0, 1, 1), (0, 1, 1), (0, 1, 0), (0, 1, 0)],
+    [gap(2, 2, "B"), lost(2, 2, WINDOW, "B")], dict(DELIVERED=8, DUPLICATE=4, HELD=5, REORDER=0, GAPS=1, LOST=1))
+
+# A's packet of session 2 is cut at the drain end in c2 with nothing received. Its END in c12 is truncated,
+# and the count-0 outcome sent there has TRUNC clear.
+directed("cut_truncated_end", 1, """
+    p A 1 2 1 3 end=12 s=2
+    p B 1 1 1 2 s=1
+    acct 1 1 1
+""", ["X", "D"], [(0, 0, 0), (0, 1, 0)], [], dict(SESSIONS=2, STALE=0, DELIVERED=1), at_end=[0], truncs=[0, 0])
+
+
+# 64 held one-message packets at every third number from 3 fill the window, and 16 recovery copies of the
+# lowest ones receive their second number, so 80 ended entries wait above the hole at R + 1. A start at R + 1
+# then finds the index full, and the disable passes all 80 with count 0. The first case opens the session
+# with a heartbeat, the second with A's 1, which must be released within 16 cycles of its END in c2 while
+# the starts come one a cycle.
+FULL_HELD = 64
+FULL_COPIES = seq.INDEX_SIZE - FULL_HELD
+
+
+def full_index_text(opening):
+    lines = [opening]
+    for number in range(FULL_HELD):
+        start = 3 + 3 * (number // 2) + number % 2
+        lines.append(f"p {'AB'[number % 2]} {3 * (number + 1)} 1 {start} {start + 1}")
+    for number in range(FULL_COPIES):
+        start = 40 + 4 * number
+        lines.append(f"p R {3 * (number + 1)} 2 {start} {start + 1},{start + 2}")
+    probe = 1 if opening.startswith("h") else 2
+    lines += [f"p A {probe} 1 105 106", "c 110 0"]
+    return "\n".join(lines), probe
+
+
+def full_index_case(name, opening):
+    text, probe = full_index_text(opening)
+    head = [] if opening.startswith("h") else ["D"]
+    head_outcome = [] if opening.startswith("h") else [(0, 1, 0)]
+    directed(name, 64, text, head + ["H"] * FULL_HELD + ["UH"] * FULL_COPIES + ["X"],
+             head_outcome + [(0, 0, 1)] * seq.INDEX_SIZE + [(0, 0, 0)], [reorder(probe, 1, "A")],
+             dict(DELIVERED=len(head) + FULL_HELD + FULL_COPIES, DUPLICATE=FULL_COPIES, HELD=seq.INDEX_SIZE,
+                  REORDER=1, GAPS=0, LOST=0, SESSIONS=1))
+
+
+full_index_case("disable_full_index", "h A 1 0")
+full_index_case("full_index_after_head_release", "p A 1 1 0 1\nacct 1 1 1")
+
 # TRAFFIC
 class Packet:
     def __init__(self, pid, line, session, first, count, valid, heartbeat=False, refused=False):
@@ -1011,6 +1148,11 @@ def check_directed(spec, traffic, result):
         if sent.get(packet.pid) != packet.events[-1][0]:
             wrong.append(f"packet {packet.pid}: outcome in cycle {sent.get(packet.pid)}, worked at its END in cycle "
                          f"{packet.events[-1][0]}")
+    if spec["truncs"] is not None:
+        got_truncs = [int(result.packets[packet.pid].outcome["trunc"]) if packet.pid in result.packets
+                      and result.packets[packet.pid].outcome is not None else None for packet in packets]
+        if got_truncs != list(spec["truncs"]):
+            wrong.append(f"outcome TRUNC flags {got_truncs}, worked {list(spec['truncs'])}")
     got_records = sorted((ring, fields["kind"], fields["seq_first"], fields["seq_last"], fields["reason"],
                           fields["line"]) for _, ring, fields in result.model.records)
     if got_records != sorted(spec["records"]):
@@ -1067,7 +1209,7 @@ def write_case(spec, out):
                 if fields["count"]:
                     position, order = order, order + 1
                 handle.write(f"po {packet.tag.pid} {fields['first']} {fields['count']} {int(fields['held'])} "
-                             f"{int(fields['gap'])} {early_out} {position}\n")
+                             f"{int(fields['gap'])} {early_out} {position} {int(fields['trunc'])}\n")
             for _, ring, fields in model.records:
                 handle.write(f"rec {ring} {fields['kind']} {fields['seq_first']} {fields['seq_last']} "
                              f"{fields['reason']} {fields['line']} {fields['tq']}\n")

@@ -210,10 +210,18 @@ module tb;
   int exp_po_gap[int];
   int exp_po_early[int];
   int exp_po_position[int];
+  int exp_po_trunc[int];
   rec_t exp_rec[$];
   longint unsigned exp_sk[$];
   longint unsigned skews[$];
   int exp_cnt[10];
+
+  // passes after a disable
+  int disable_at;
+  bit owed[int];
+  bit arriving_at_disable;
+  int last_owed_at;
+  int owed_total;
 
   function automatic void clear_checker();
     pkts.delete();
@@ -245,7 +253,12 @@ module tb;
     exp_po_gap.delete();
     exp_po_early.delete();
     exp_po_position.delete();
+    exp_po_trunc.delete();
     exp_rec.delete();
+    disable_at = -1;
+    owed.delete();
+    arriving_at_disable = 0;
+    last_owed_at = -1;
     exp_sk.delete();
     skews.delete();
   endfunction
@@ -464,6 +477,9 @@ module tb;
               fail($sformatf("cell %0d outcome first %0d count %0d held %0d gap %0d, model %0d %0d %0d %0d", pcell,
                              first_index, count, held, gap, exp_po_first[pcell], exp_po_count[pcell],
                              exp_po_held[pcell], exp_po_gap[pcell]));
+            if (exp_po_trunc[pcell] != int'(m_po_data[`ATK_PO_TRUNC]))
+              fail($sformatf("cell %0d outcome truncated flag %0d, model %0d", pcell, m_po_data[`ATK_PO_TRUNC],
+                             exp_po_trunc[pcell]));
             if (count != 0 && exp_po_position[pcell] != n_run_outcomes)
               fail($sformatf("cell %0d run outcome is number %0d in stream order, model %0d", pcell, n_run_outcomes,
                              exp_po_position[pcell]));
@@ -532,6 +548,45 @@ module tb;
         end
       end else fail($sformatf("record kind %0d", rec.kind));
       got_rec.push_back(rec);
+    end
+  end
+
+  // PASSES AFTER A DISABLE
+  // The packets that had ended without an outcome when cfg_feed first showed ENABLE clear are the entries to
+  // pass. passing must be set from the next cycle until the last of their outcomes is taken, and clear in the
+  // cycle after that when no packet was still arriving at the disable. The handshakes are taken from the
+  // ports here, so the order of this block against the outcome monitor does not matter.
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (!cfg_feed[`ATK_FT_ENABLE] && disable_at < 0) begin
+        disable_at = cycle;
+        owed.delete();
+        arriving_at_disable = 0;
+        last_owed_at = -1;
+        foreach (pkts[pcell]) begin
+          if (pkts[pcell].ended && !pkts[pcell].out) owed[pcell] = 1;
+          if (!pkts[pcell].ended) arriving_at_disable = 1;
+        end
+        owed_total = owed.num();
+      end else if (cfg_feed[`ATK_FT_ENABLE]) begin
+        if (disable_at >= 0 && owed.num() != 0)
+          fail($sformatf("the feed was enabled with %0d ended packets not yet passed", owed.num()));
+        disable_at = -1;
+        owed.delete();
+      end
+      if (disable_at >= 0 && cycle > disable_at) begin
+        if (owed.num() != 0 && !passing)
+          fail($sformatf("passing clear with %0d ended packets not passed since the disable", owed.num()));
+        if (owed.num() == 0 && last_owed_at >= 0 && cycle == last_owed_at + 1 && !arriving_at_disable && passing)
+          fail("passing still set in the cycle after the last pass was taken");
+        if (owed.num() != 0 && ready_percent == 100 && cycle == disable_at + 8 * owed_total + 1)
+          fail($sformatf("%0d of %0d ended packets not passed within 8 cycles an entry of the disable", owed.num(),
+                         owed_total));
+      end
+      if (disable_at >= 0 && m_po_valid && m_po_ready && owed.exists(int'(m_po_data[`ATK_PO_CELL]))) begin
+        owed.delete(int'(m_po_data[`ATK_PO_CELL]));
+        if (owed.num() == 0) last_owed_at = cycle;
+      end
     end
   end
 
@@ -751,7 +806,7 @@ module tb;
     longint unsigned sk[$];
     acct_t file_accts[$];
     int vd[int][int];
-    int po_first[int], po_count[int], po_held[int], po_gap[int], po_early[int], po_position[int];
+    int po_first[int], po_count[int], po_held[int], po_gap[int], po_early[int], po_position[int], po_trunc[int];
     int cnt[10];
     bit done;
     fd = $fopen(path, "r");
@@ -820,15 +875,16 @@ module tb;
         if (code != 3) break;
         vd[pid%1024][index] = verdict;
       end else if (word == "po") begin
-        int pid, first, count, held, gap, early, position;
-        code = $fscanf(fd, "%d %d %d %d %d %d %d", pid, first, count, held, gap, early, position);
-        if (code != 7) break;
+        int pid, first, count, held, gap, early, position, trunc;
+        code = $fscanf(fd, "%d %d %d %d %d %d %d %d", pid, first, count, held, gap, early, position, trunc);
+        if (code != 8) break;
         po_first[pid%1024] = first;
         po_count[pid%1024] = count;
         po_held[pid%1024] = held;
         po_gap[pid%1024] = gap;
         po_early[pid%1024] = early;
         po_position[pid%1024] = position;
+        po_trunc[pid%1024] = trunc;
       end else if (word == "rec") begin
         rec_t rec;
         code = $fscanf(fd, "%d %d %d %d %d %d %d", rec.ring, rec.kind, rec.first, rec.last, rec.reason, rec.line,
@@ -869,6 +925,7 @@ module tb;
     exp_po_gap = po_gap;
     exp_po_early = po_early;
     exp_po_position = po_position;
+    exp_po_trunc = po_trunc;
     exp_rec = want_rec;
     exp_sk = sk;
     exp_cnt = cnt;
