@@ -110,10 +110,14 @@ The testbench keeps its own scoreboard from the ports, which holds for any case:
 - for each number range the case accounts for, every number streamed or inside exactly one lost record, and
   every streamed number received by some line;
 - the DELIVERED, DUPLICATE, GAPS, LOST and REORDER counters equal the verdicts and records, and SKEW is at
-  least the number of samples.
+  least the number of samples;
+- after a disable, ``passing`` set from the cycle after ``cfg_feed`` shows ENABLE clear until the outcome of
+  every packet that had ended without one by then is taken, and clear in the next cycle when no packet was
+  arriving at the disable. With ``m_po_ready`` high, those outcomes are taken within 8 cycles an entry of
+  that first cycle.
 
 For the exact and directed cases the model's results are compared as well: every verdict, every outcome
-(first index, count, held and gap flags) with the outcomes of a count above 0 in stream order, the records
+(first index, count, held, gap and TRUNC flags) with the outcomes of a count above 0 in stream order, the records
 of each ring and the skew samples as sets, and the counter totals. An outcome that the model sends before its
 packet's END (a cut or a disable) is allowed to come early only there.
 
@@ -192,6 +196,26 @@ such a record up to 24 cycles late.
    * - ``s5_skew_lead1``, ``s5_skew_lead4``, ``s5_skew_lead8``, ``s5_skew_lead20``
      - S5: A leading by 1, 4, 8 and 20 packets; samples while fewer than 16 starts lie between the copies,
        the expected values computed from the testbench's time base, and every lagging lookup counted
+   * - ``window_full_copy_ended``, ``window_full_copy_arriving``
+     - window 1: an original freed at its END with nothing received while its copy waits, and a window-full
+       start in the next cycle with the copy as L, once ended (loss below the copy, start held in its slot)
+       and once still arriving (reorder drop)
+   * - ``window_full_after_loss_next_cycle``, ``window_full_after_loss_two_cycles``
+     - window 2: a window-full loss makes L ready, and a second window-full start one or two cycles later
+       takes the next L and declares the numbers below it lost
+   * - ``refused_after_fill``, ``refused_after_window_loss``
+     - a REFUSED event in the cycle after L became ready, by a fill (after the filler's END) and by a
+       window-full loss: the next L gives the quota loss
+   * - ``held_copies_freed_original_window1``, ``held_copies_freed_original_window2``
+     - copies of a held packet on A, B and R with A's freed at its END, then a new number at windows of 1
+       and 2: B's copy, started first, is L, and R's copy is released after it from its own rest
+   * - ``cut_truncated_end``
+     - a packet cut at the drain end with nothing received, whose END has TRUNC set: the count-0 outcome
+       leaves at that END with ``ATK_PO_TRUNC`` clear
+   * - ``disable_full_index``, ``full_index_after_head_release``
+     - window 64: 64 held packets and 16 copies that received their second number fill the index, a start at
+       R + 1 is a reorder drop, and a disable passes all 80 with count 0. The second opens the session with
+       a packet that must be released within 16 cycles while a packet starts in nearly every cycle
 
 Random cases
 ~~~~~~~~~~~~

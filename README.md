@@ -125,12 +125,21 @@ by reading the design.
 - After a feed disable STATUS.ABANDONING waits for the sequencer's passes of its ended entries until the
   buffer has taken their outcomes, not until their cells are freed. A passed packet is freed when it reaches
   the head of the feed's delivery list, so behind a packet that waits for its consumer its cells stay counted
-  after the enable. `disable_passes_held` of `test-sequencer` passes six held entries and `ro_feed_disable`
-  five, so no test fills the index (80 entries, up to 640 cycles of passes) before a disable.
-- Reading the design: the index takes L (window full and quota refusals) from a scan that trails the entries
-  by up to three cycles. When the entry it found has just become ready or left and no later insert is lower,
-  a window-full start above the later inserts is a reorder drop and a REFUSED event has no effect, where the
-  rule without that delay would declare a loss. The specification states this as a limit. No test shows it.
+  after the enable. `disable_passes_held` of `test-sequencer` passes six held entries, `ro_feed_disable`
+  five, and `disable_full_index` of `test-seq_random` a full index of 80 ended entries (477 cycles).
+- The index takes L (window full and quota refusals) from a scan that trails the entries by up to three
+  cycles. When the entry it found has just become ready or left and no later insert is lower, a window-full
+  start above the later inserts is a reorder drop and a REFUSED event has no effect, where the rule without
+  that delay would declare a loss. The specification states this as a limit, and the Python sequencer model
+  follows the rule without it. `window_full_after_loss_next_cycle`, `window_full_after_loss_two_cycles`,
+  `refused_after_fill` and `refused_after_window_loss` fail on it and are in `SEQ_RANDOM_KNOWN`.
+- An ended head is released late while packets start: in `full_index_after_head_release` the first packet ends
+  in cycle 2 of the case and is released in cycle 111, while a packet starts in nearly every cycle, where
+  Release and pass gives 16 cycles. Its entry fills the index, so the last of 80 starts is a reorder drop. The case is
+  in `SEQ_RANDOM_KNOWN`. No case checks the release bound itself.
+- After a disable the first pass is late: in `s4_disable_enable` one ended entry is passed 9 cycles after
+  `cfg_feed` shows ENABLE clear, where the limit is 8 cycles an entry. The case is in `SEQ_RANDOM_KNOWN`. With 80
+  entries the passes end at 477 cycles, inside the limit of 640.
 - The sequencer proof (`make formal-sequencer`) fails, because no run has reached its depth. On the
   sequencer of 2534cec its `bmc` task (depth 20) passed steps 0 to 12 and `past` steps 0 to 15 before we
   stopped them, `reset1` (depth 8) passes, and `cover` passes on a68148d with every cover by step 19. On
@@ -144,11 +153,9 @@ by reading the design.
 - A copy's window slot: the specification keeps the slot of an original freed at its END for its copy (Packet
   starts). The Python sequencer model follows it, and the RTL frees the slot with the original. A window-full
   start after such a free takes the freed slot and is held, where the model declares the numbers below the
-  copy lost and starts the packet at the run. `seq_window_copy_keeps_slot` and six exact random cases
-  (`exact_w1_s2`, `exact_w1_s3`, `exact_w2_s1`, `exact_w2_s2`, `exact_w2_s3`, `exact_w2_session_s3`) fail on
-  it and are in `SEQ_RANDOM_KNOWN`.
-- Reading the design: a cut packet whose count-0 outcome waits for its END takes the TRUNC flag of that END,
-  where the specification gives a cut packet TRUNC clear. No test checks it.
+  copy lost and starts the packet at the run. `seq_window_copy_keeps_slot`, `window_full_copy_arriving` and
+  six exact random cases (`exact_w1_s2`, `exact_w1_s3`, `exact_w2_s1`, `exact_w2_s2`, `exact_w2_s3`,
+  `exact_w2_session_s3`) fail on it and are in `SEQ_RANDOM_KNOWN`.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
