@@ -113,13 +113,15 @@ The testbench keeps its own scoreboard from the ports, which holds for any case:
   least the number of samples;
 - after a disable, ``passing`` set from the cycle after ``cfg_feed`` shows ENABLE clear until the outcome of
   every packet that had ended without one by then is taken, and clear in the next cycle when no packet was
-  arriving at the disable. With ``m_po_ready`` high, those outcomes are taken within 8 cycles an entry of
-  that first cycle.
+  arriving at the disable. With ``m_po_ready`` high, N such outcomes are taken within 8 N cycles of the
+  cycle after that first cycle.
 
 For the exact and directed cases the model's results are compared as well: every verdict, every outcome
-(first index, count, held, gap and TRUNC flags) with the outcomes of a count above 0 in stream order, the records
-of each ring and the skew samples as sets, and the counter totals. An outcome that the model sends before its
-packet's END (a cut or a disable) is allowed to come early only there.
+(first index, count, held, gap and TRUNC flags) with the outcomes of a count above 0 in stream order, the
+records of each ring and the skew samples as sets, and the counter totals. In the directed cases a gap or
+lost record of a timeout must also leave within 24 cycles of the cycle in which the model makes it. An
+outcome that the model sends before its packet's END (a cut or a disable) is allowed to come early only
+there.
 
 Directed cases
 ~~~~~~~~~~~~~~
@@ -128,7 +130,8 @@ Each directed case gives its events by cycle and its expected verdicts, outcomes
 worked by hand from the specification. The generator runs the model over the case and stops when the
 model differs from the worked values, so these are also checks of the model. It also stops when a start,
 heartbeat or REFUSED event lies within 24 cycles after a due gap or lost record, because the design may send
-such a record up to 24 cycles late.
+such a record up to 24 cycles late, unless the case states that its starts give the same results
+whenever the record leaves.
 
 .. list-table::
    :header-rows: 1
@@ -216,6 +219,10 @@ such a record up to 24 cycles late.
      - window 64: 64 held packets and 16 copies that received their second number fill the index, a start at
        R + 1 is a reorder drop, and a disable passes all 80 with count 0. The second opens the session with
        a packet that must be released within 16 cycles while a packet starts in nearly every cycle
+   * - ``hole_timeout_under_starts``
+     - a copy of a held packet starts and is freed in every cycle while the gap and lost records of a hole
+       revealed by a heartbeat and the gap record of the next hole fall due, each within 24 cycles. The
+       copies stay copies whenever those records leave, so this case may place starts after a due record
 
 Random cases
 ~~~~~~~~~~~~

@@ -98,7 +98,8 @@ case("nowindow_timeouts", 0, 400, 400, False, (1,))
 # (ring, kind, first, last or count, reason, line) and the counters given are worked by hand from the
 # specification, and the model must agree with them before its results are written. at_end lists the packets
 # (by text position) whose outcome must leave in the cycle of their END, and truncs, when given, the
-# ATK_PO_TRUNC flag of every packet's outcome. The testbench accepts an outcome with a
+# ATK_PO_TRUNC flag of every packet's outcome. starts_near_records lets starts follow a due record, for a case
+# whose starts give the same results whenever that record leaves. The testbench accepts an outcome with a
 # count above 0 of a cut packet before its END, and no outcome of count 0 before the END, so the cycle itself
 # is checked on the model only.
 DIRECTED = {}
@@ -106,11 +107,11 @@ DIRECTED_START = 10
 
 
 def directed(name, window, text, verdicts, outcomes, records, counts, reorder_ns=1000, recover_ns=500,
-             silence_ns=SILENCE_NS, drain_ns=0, skews=None, at_end=(), truncs=None):
+             silence_ns=SILENCE_NS, drain_ns=0, skews=None, at_end=(), truncs=None, starts_near_records=False):
     DIRECTED[name] = dict(name=name, window=window, reorder_ns=reorder_ns, recover_ns=recover_ns, exact=True,
                           directed=True, seed=0, text=text, verdicts=verdicts, outcomes=outcomes,
                           records=records, counts=counts, silence_ns=silence_ns, drain_ns=drain_ns, skews=skews,
-                          at_end=at_end, truncs=truncs)
+                          at_end=at_end, truncs=truncs, starts_near_records=starts_near_records)
 
 
 def gap(first, last, line):
@@ -739,6 +740,26 @@ def full_index_case(name, opening):
 full_index_case("disable_full_index", "h A 1 0")
 full_index_case("full_index_after_head_release", "p A 1 1 0 1\nacct 1 1 1")
 
+# The hole 2-49 comes from B's heartbeat in c0, and B's 100-101 held from c40 keeps the second hole 50-99. From
+# c44 to c150 a copy of 100 starts in every cycle, receives nothing and is freed at its END, so the first gap
+# and lost records and the second gap record fall due while the index changes in every cycle. The copies stay
+# copies whichever cycle those records leave in, and they stop before the second lost record is due.
+HOLE_CHURN = range(44, 151)
+
+
+def hole_churn_text():
+    lines = ["p A 1 1 0 1", "h B 50 0", "p B 100 2 40 41,42"]
+    for at in HOLE_CHURN:
+        lines.append(f"p {'ABR'[at % 3]} 100 1 {at} {at + 1}")
+    return "\n".join(lines + ["acct 1 1 101"])
+
+
+directed("hole_timeout_under_starts", 64, hole_churn_text(),
+         ["D", "HH"] + ["U"] * len(HOLE_CHURN), [(0, 1, 0), (0, 2, 1)] + [(0, 0, 1)] * len(HOLE_CHURN),
+         [gap(2, 49, "B"), lost(2, 49, TIMEOUT, "B"), gap(50, 99, "B"), lost(50, 99, TIMEOUT, "B")],
+         dict(DELIVERED=3, DUPLICATE=len(HOLE_CHURN), HELD=1 + len(HOLE_CHURN), GAPS=2, LOST=2),
+         reorder_ns=200, recover_ns=100, starts_near_records=True)
+
 # TRAFFIC
 class Packet:
     def __init__(self, pid, line, session, first, count, valid, heartbeat=False, refused=False):
@@ -1164,7 +1185,7 @@ def check_directed(spec, traffic, result):
         got_skews = sorted(value for _, value in result.model.skews)
         if got_skews != sorted(spec["skews"]):
             wrong.append(f"skews {got_skews}, worked {sorted(spec['skews'])}")
-    if conflict_of(traffic, result) is not None:
+    if conflict_of(traffic, result) is not None and not spec["starts_near_records"]:
         wrong.append(f"a start falls within {RECORD_SLACK} cycles of the due record at {conflict_of(traffic, result)}")
     if wrong:
         sys.exit(f"{spec['name']}: the model differs from the worked case: " + "; ".join(wrong))
@@ -1210,9 +1231,9 @@ def write_case(spec, out):
                     position, order = order, order + 1
                 handle.write(f"po {packet.tag.pid} {fields['first']} {fields['count']} {int(fields['held'])} "
                              f"{int(fields['gap'])} {early_out} {position} {int(fields['trunc'])}\n")
-            for _, ring, fields in model.records:
+            for cycle, ring, fields in model.records:
                 handle.write(f"rec {ring} {fields['kind']} {fields['seq_first']} {fields['seq_last']} "
-                             f"{fields['reason']} {fields['line']} {fields['tq']}\n")
+                             f"{fields['reason']} {fields['line']} {fields['tq']} {cycle} {int(bool(fields.get('due')))}\n")
             for _, value in model.skews:
                 handle.write(f"sk {value & 0xFFFFFFFF}\n")
             handle.write("cnt " + " ".join(str(model.counts[name]) for name in COUNTERS) + "\n")

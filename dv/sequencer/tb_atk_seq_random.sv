@@ -163,6 +163,8 @@ module tb;
     int reason;
     int line;
     longint unsigned tq;
+    int cycle;
+    int due;  // the model's record of a timeout, which must leave within 24 cycles of its cycle
   } rec_t;
 
   typedef struct {
@@ -507,6 +509,8 @@ module tb;
       rec.reason = int'(m_rec_data[`ATK_RF_LOST_REASON]);
       rec.line = int'(m_rec_data[`ATK_REC_FEED2]);
       rec.tq = m_rec_data[`ATK_REC_TQ_EVENT];
+      rec.cycle = case_cycle;
+      rec.due = 0;
       if (trace)
         $display("%0d: record ring %0d kind %0d %0d..%0d reason %0d line %0d", case_cycle, rec.ring, rec.kind,
                  rec.first, rec.last, rec.reason, rec.line);
@@ -554,8 +558,9 @@ module tb;
   // PASSES AFTER A DISABLE
   // The packets that had ended without an outcome when cfg_feed first showed ENABLE clear are the entries to
   // pass. passing must be set from the next cycle until the last of their outcomes is taken, and clear in the
-  // cycle after that when no packet was still arriving at the disable. The handshakes are taken from the
-  // ports here, so the order of this block against the outcome monitor does not matter.
+  // cycle after that when no packet was still arriving at the disable. N of them are taken within 8 N cycles
+  // of that next cycle. The handshakes are taken from the ports here, so the order of this block against the
+  // outcome monitor does not matter.
   always @(posedge clk) begin
     if (!rst) begin
       if (!cfg_feed[`ATK_FT_ENABLE] && disable_at < 0) begin
@@ -579,7 +584,7 @@ module tb;
           fail($sformatf("passing clear with %0d ended packets not passed since the disable", owed.num()));
         if (owed.num() == 0 && last_owed_at >= 0 && cycle == last_owed_at + 1 && !arriving_at_disable && passing)
           fail("passing still set in the cycle after the last pass was taken");
-        if (owed.num() != 0 && ready_percent == 100 && cycle == disable_at + 8 * owed_total + 1)
+        if (owed.num() != 0 && ready_percent == 100 && cycle == disable_at + 1 + 8 * owed_total + 1)
           fail($sformatf("%0d of %0d ended packets not passed within 8 cycles an entry of the disable", owed.num(),
                          owed_total));
       end
@@ -705,6 +710,10 @@ module tb;
             && want[w].reason == got_rec[g].reason && want[w].line == got_rec[g].line && want[w].tq == got_rec[g].tq) begin
           matched[w] = 1;
           found = 1;
+          // Directed cases keep the hole open after a due record, so its 24 cycles are checked there.
+          if (!random_case && want[w].due && got_rec[g].cycle > want[w].cycle + 24)
+            fail($sformatf("%s left at cycle %0d, due at %0d", rec_text(got_rec[g]), got_rec[g].cycle,
+                           want[w].cycle));
         end
       if (!found && unmatched++ < 6) fail({"record not in the model: ", rec_text(got_rec[g])});
     end
@@ -887,9 +896,9 @@ module tb;
         po_trunc[pid%1024] = trunc;
       end else if (word == "rec") begin
         rec_t rec;
-        code = $fscanf(fd, "%d %d %d %d %d %d %d", rec.ring, rec.kind, rec.first, rec.last, rec.reason, rec.line,
-                       rec.tq);
-        if (code != 7) break;
+        code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", rec.ring, rec.kind, rec.first, rec.last, rec.reason,
+                       rec.line, rec.tq, rec.cycle, rec.due);
+        if (code != 9) break;
         want_rec.push_back(rec);
       end else if (word == "sk") begin
         longint unsigned value;

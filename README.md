@@ -138,9 +138,10 @@ by reading the design.
   in cycle 2 of the case and is released in cycle 111, while a packet starts in nearly every cycle, where
   Release and pass gives 16 cycles. Its entry fills the index, so the last of 80 starts is a reorder drop. The case is
   in `SEQ_RANDOM_KNOWN`. No case checks the release bound itself.
-- After a disable the first pass is late: in `s4_disable_enable` one ended entry is passed 9 cycles after
-  `cfg_feed` shows ENABLE clear, where the limit is 8 cycles an entry. The case is in `SEQ_RANDOM_KNOWN`. With 80
-  entries the passes end at 477 cycles, inside the limit of 640.
+- The hole timer waits while packets start: in `hole_timeout_under_starts` a copy starts and is freed in
+  every cycle while two gap records and a lost record fall due, and they leave 57 to 90 cycles after they
+  are due, where Holes and timeouts gives 24 cycles. The case is in `SEQ_RANDOM_KNOWN`. Other cases check
+  that bound only in directed cases, whose holes stay open after a record is due.
 - The sequencer proof (`make formal-sequencer`) fails, because no run has reached its depth. On the
   sequencer of 2534cec its `bmc` task (depth 20) passed steps 0 to 12 and `past` steps 0 to 15 before we
   stopped them, `reset1` (depth 8) passes, and `cover` passes on a68148d with every cover by step 19. On
