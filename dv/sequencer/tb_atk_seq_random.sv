@@ -163,6 +163,8 @@ module tb;
     int reason;
     int line;
     longint unsigned tq;
+    int cycle;
+    int due;  // the model's record of a timeout, which must leave within 24 cycles of its cycle
   } rec_t;
 
   typedef struct {
@@ -210,10 +212,18 @@ module tb;
   int exp_po_gap[int];
   int exp_po_early[int];
   int exp_po_position[int];
+  int exp_po_trunc[int];
   rec_t exp_rec[$];
   longint unsigned exp_sk[$];
   longint unsigned skews[$];
   int exp_cnt[10];
+
+  // passes after a disable
+  int disable_at;
+  bit owed[int];
+  bit arriving_at_disable;
+  int last_owed_at;
+  int owed_total;
 
   function automatic void clear_checker();
     pkts.delete();
@@ -245,7 +255,12 @@ module tb;
     exp_po_gap.delete();
     exp_po_early.delete();
     exp_po_position.delete();
+    exp_po_trunc.delete();
     exp_rec.delete();
+    disable_at = -1;
+    owed.delete();
+    arriving_at_disable = 0;
+    last_owed_at = -1;
     exp_sk.delete();
     skews.delete();
   endfunction
@@ -464,6 +479,9 @@ module tb;
               fail($sformatf("cell %0d outcome first %0d count %0d held %0d gap %0d, model %0d %0d %0d %0d", pcell,
                              first_index, count, held, gap, exp_po_first[pcell], exp_po_count[pcell],
                              exp_po_held[pcell], exp_po_gap[pcell]));
+            if (exp_po_trunc[pcell] != int'(m_po_data[`ATK_PO_TRUNC]))
+              fail($sformatf("cell %0d outcome truncated flag %0d, model %0d", pcell, m_po_data[`ATK_PO_TRUNC],
+                             exp_po_trunc[pcell]));
             if (count != 0 && exp_po_position[pcell] != n_run_outcomes)
               fail($sformatf("cell %0d run outcome is number %0d in stream order, model %0d", pcell, n_run_outcomes,
                              exp_po_position[pcell]));
@@ -491,6 +509,8 @@ module tb;
       rec.reason = int'(m_rec_data[`ATK_RF_LOST_REASON]);
       rec.line = int'(m_rec_data[`ATK_REC_FEED2]);
       rec.tq = m_rec_data[`ATK_REC_TQ_EVENT];
+      rec.cycle = case_cycle;
+      rec.due = 0;
       if (trace)
         $display("%0d: record ring %0d kind %0d %0d..%0d reason %0d line %0d", case_cycle, rec.ring, rec.kind,
                  rec.first, rec.last, rec.reason, rec.line);
@@ -532,6 +552,46 @@ module tb;
         end
       end else fail($sformatf("record kind %0d", rec.kind));
       got_rec.push_back(rec);
+    end
+  end
+
+  // PASSES AFTER A DISABLE
+  // The packets that had ended without an outcome when cfg_feed first showed ENABLE clear are the entries to
+  // pass. passing must be set from the next cycle until the last of their outcomes is taken, and clear in the
+  // cycle after that when no packet was still arriving at the disable. N of them are taken within 8 N cycles
+  // of that next cycle. The handshakes are taken from the ports here, so the order of this block against the
+  // outcome monitor does not matter.
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (!cfg_feed[`ATK_FT_ENABLE] && disable_at < 0) begin
+        disable_at = cycle;
+        owed.delete();
+        arriving_at_disable = 0;
+        last_owed_at = -1;
+        foreach (pkts[pcell]) begin
+          if (pkts[pcell].ended && !pkts[pcell].out) owed[pcell] = 1;
+          if (!pkts[pcell].ended) arriving_at_disable = 1;
+        end
+        owed_total = owed.num();
+      end else if (cfg_feed[`ATK_FT_ENABLE]) begin
+        if (disable_at >= 0 && owed.num() != 0)
+          fail($sformatf("the feed was enabled with %0d ended packets not yet passed", owed.num()));
+        disable_at = -1;
+        owed.delete();
+      end
+      if (disable_at >= 0 && cycle > disable_at) begin
+        if (owed.num() != 0 && !passing)
+          fail($sformatf("passing clear with %0d ended packets not passed since the disable", owed.num()));
+        if (owed.num() == 0 && last_owed_at >= 0 && cycle == last_owed_at + 1 && !arriving_at_disable && passing)
+          fail("passing still set in the cycle after the last pass was taken");
+        if (owed.num() != 0 && ready_percent == 100 && cycle == disable_at + 1 + 8 * owed_total + 1)
+          fail($sformatf("%0d of %0d ended packets not passed within 8 cycles an entry of the disable", owed.num(),
+                         owed_total));
+      end
+      if (disable_at >= 0 && m_po_valid && m_po_ready && owed.exists(int'(m_po_data[`ATK_PO_CELL]))) begin
+        owed.delete(int'(m_po_data[`ATK_PO_CELL]));
+        if (owed.num() == 0) last_owed_at = cycle;
+      end
     end
   end
 
@@ -650,6 +710,10 @@ module tb;
             && want[w].reason == got_rec[g].reason && want[w].line == got_rec[g].line && want[w].tq == got_rec[g].tq) begin
           matched[w] = 1;
           found = 1;
+          // Directed cases keep the hole open after a due record, so its 24 cycles are checked there.
+          if (!random_case && want[w].due && got_rec[g].cycle > want[w].cycle + 24)
+            fail($sformatf("%s left at cycle %0d, due at %0d", rec_text(got_rec[g]), got_rec[g].cycle,
+                           want[w].cycle));
         end
       if (!found && unmatched++ < 6) fail({"record not in the model: ", rec_text(got_rec[g])});
     end
@@ -751,7 +815,7 @@ module tb;
     longint unsigned sk[$];
     acct_t file_accts[$];
     int vd[int][int];
-    int po_first[int], po_count[int], po_held[int], po_gap[int], po_early[int], po_position[int];
+    int po_first[int], po_count[int], po_held[int], po_gap[int], po_early[int], po_position[int], po_trunc[int];
     int cnt[10];
     bit done;
     fd = $fopen(path, "r");
@@ -820,20 +884,21 @@ module tb;
         if (code != 3) break;
         vd[pid%1024][index] = verdict;
       end else if (word == "po") begin
-        int pid, first, count, held, gap, early, position;
-        code = $fscanf(fd, "%d %d %d %d %d %d %d", pid, first, count, held, gap, early, position);
-        if (code != 7) break;
+        int pid, first, count, held, gap, early, position, trunc;
+        code = $fscanf(fd, "%d %d %d %d %d %d %d %d", pid, first, count, held, gap, early, position, trunc);
+        if (code != 8) break;
         po_first[pid%1024] = first;
         po_count[pid%1024] = count;
         po_held[pid%1024] = held;
         po_gap[pid%1024] = gap;
         po_early[pid%1024] = early;
         po_position[pid%1024] = position;
+        po_trunc[pid%1024] = trunc;
       end else if (word == "rec") begin
         rec_t rec;
-        code = $fscanf(fd, "%d %d %d %d %d %d %d", rec.ring, rec.kind, rec.first, rec.last, rec.reason, rec.line,
-                       rec.tq);
-        if (code != 7) break;
+        code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", rec.ring, rec.kind, rec.first, rec.last, rec.reason,
+                       rec.line, rec.tq, rec.cycle, rec.due);
+        if (code != 9) break;
         want_rec.push_back(rec);
       end else if (word == "sk") begin
         longint unsigned value;
@@ -869,6 +934,7 @@ module tb;
     exp_po_gap = po_gap;
     exp_po_early = po_early;
     exp_po_position = po_position;
+    exp_po_trunc = po_trunc;
     exp_rec = want_rec;
     exp_sk = sk;
     exp_cnt = cnt;

@@ -95,7 +95,7 @@ scenarios of `dv/tests/cases/` against the Python reference model (`test-top`) a
 every flop. The unit testbenches and the top-level testbench bind the checkers of `dv/checkers/`, and a checker
 that fires fails the test. A scenario listed in `TOP_KNOWN_FAIL` or a sequencer case in `SEQ_RANDOM_KNOWN`
 (`dv/tests.mk`) runs and reports without stopping the build, and has its reason in the known issues below.
-`TOP_KNOWN_FAIL` is empty, and `SEQ_RANDOM_KNOWN` holds one directed sequencer case.
+`TOP_KNOWN_FAIL` is empty, and `SEQ_RANDOM_KNOWN` holds the sequencer cases named in the known issues.
 
 The unit testbenches also build in Verilator with `make test SIMULATOR=verilator`, and a top-level scenario
 with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model` runs the Murphi
@@ -126,12 +126,22 @@ by reading the design.
 - After a feed disable STATUS.ABANDONING waits for the sequencer's passes of its ended entries until the
   buffer has taken their outcomes, not until their cells are freed. A passed packet is freed when it reaches
   the head of the feed's delivery list, so behind a packet that waits for its consumer its cells stay counted
-  after the enable. `disable_passes_held` of `test-sequencer` passes six held entries and `ro_feed_disable`
-  five, so no test fills the index (80 entries, up to 640 cycles of passes) before a disable.
-- Reading the design: the index takes L (window full and quota refusals) from a scan that trails the entries
-  by up to three cycles. When the entry it found has just become ready or left and no later insert is lower,
-  a window-full start above the later inserts is a reorder drop and a REFUSED event has no effect, where the
-  rule without that delay would declare a loss. The specification states this as a limit. No test shows it.
+  after the enable. `disable_passes_held` of `test-sequencer` passes six held entries, `ro_feed_disable`
+  five, and `disable_full_index` of `test-seq_random` a full index of 80 ended entries (477 cycles).
+- The index takes L (window full and quota refusals) from a scan that trails the entries by up to three
+  cycles. When the entry it found has just become ready or left and no later insert is lower, a window-full
+  start above the later inserts is a reorder drop and a REFUSED event has no effect, where the rule without
+  that delay would declare a loss. The specification states this as a limit, and the Python sequencer model
+  follows the rule without it. `window_full_after_loss_next_cycle`, `window_full_after_loss_two_cycles`,
+  `refused_after_fill` and `refused_after_window_loss` fail on it and are in `SEQ_RANDOM_KNOWN`.
+- An ended head is released late while packets start: in `full_index_after_head_release` the first packet ends
+  in cycle 2 of the case and is released in cycle 111, while a packet starts in nearly every cycle, where
+  Release and pass gives 16 cycles. Its entry fills the index, so the last of 80 starts is a reorder drop. The case is
+  in `SEQ_RANDOM_KNOWN`. No case checks the release bound itself.
+- The hole timer waits while packets start: in `hole_timeout_under_starts` a copy starts and is freed in
+  every cycle while two gap records and a lost record fall due, and they leave 57 to 90 cycles after they
+  are due, where Holes and timeouts gives 24 cycles. The case is in `SEQ_RANDOM_KNOWN`. Other cases check
+  that bound only in directed cases, whose holes stay open after a record is due.
 - The sequencer proof (`make formal-sequencer`) fails, because no run has reached its depth. On the
   sequencer of 2534cec its `bmc` task (depth 20) passed steps 0 to 12 and `past` steps 0 to 15 before we
   stopped them, `reset1` (depth 8) passes, and `cover` passes on a68148d with every cover by step 19. On
@@ -143,15 +153,11 @@ by reading the design.
   every cover by step 17 (7 min 44 s), and `bmc` and `joins` have not run. Figures and the faults it found
   are in the Verification document (Sequencer proof).
 - A copy's window slot: the specification keeps the slot of an original freed at its END for its copy (Packet
-  starts), and neither the RTL nor the Python sequencer model does, so both free it. The directed case
-  `seq_window_copy_keeps_slot` is in `SEQ_RANDOM_KNOWN`, because the model differs from its hand-worked result
-  and the generator does not write it. Changing the model alone makes six exact random cases of
-  `test-seq_random` differ from the RTL. An RTL change that hands the slot to the copy, run by hand against a
-  changed model, then fails `exact_w1_s2` and `exact_w2_s1`: a window-full start a cycle after the handover
-  finds L unknown, because the scan trails the entries, and is a reorder drop, which the specification's
-  limit on L allows and the model does not follow. Neither change is merged.
-- Reading the design: a cut packet whose count-0 outcome waits for its END takes the TRUNC flag of that END,
-  where the specification gives a cut packet TRUNC clear. No test checks it.
+  starts). The Python sequencer model follows it, and the RTL frees the slot with the original. A window-full
+  start after such a free takes the freed slot and is held, where the model declares the numbers below the
+  copy lost and starts the packet at the run. `seq_window_copy_keeps_slot`, `window_full_copy_arriving` and
+  six exact random cases (`exact_w1_s2`, `exact_w1_s3`, `exact_w2_s1`, `exact_w2_s2`, `exact_w2_s3`,
+  `exact_w2_session_s3`) fail on it and are in `SEQ_RANDOM_KNOWN`.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
