@@ -442,13 +442,16 @@ the units that hold, release and record the packets.
      - start stage, packet ends into the index, and the wiring of the index,
        run, holes, release, records, skew and outcome units
    * - ``atk_seq_index``
-     - packet entries, lowest held entry, losses revealed by recent inserts,
-       packet ends
+     - packet entries, the revealing entry of a loss, packet ends
+   * - ``atk_seq_window``
+     - key-order and start-order bits of every pair of entries, the lowest and
+       the first held entry, window slots by first number
    * - ``atk_seq_starts``
      - start decisions (held, copy, window, quota), the copy and received
        searches a cycle ahead
    * - ``atk_seq_scan``
-     - scan trees over the entries: head, lowest held entry, an entry to pass
+     - scan trees over the entries: head, lowest key and earliest arrival above
+       E for the hole timer, an entry to pass
    * - ``atk_seq_run``
      - R of each context, the settled run from each entry's first number
    * - ``atk_seq_release``
@@ -627,9 +630,8 @@ and the release step waits for it after any change.
 A start is decided in the cycle it enters. It is held when its first key is
 above E and more than one past the received run at E (the first interval's
 end when it covers E). A held start whose first key equals a held entry's, or
-an earlier line's of the same cycle, is a copy and takes no window slot until
-its END, and only if it received a first copy. A held non-copy that finds the
-window full:
+an earlier line's of the same cycle, is a copy and takes no window slot. A held
+non-copy that finds the window full:
 
 - declares R + 1 up to just below itself lost (reason window) and is at the
   run, when it starts below the lowest held entry or nothing is held;
@@ -641,11 +643,27 @@ window full:
   the same cycle, or when the records, the skip queue or an unfinished cut
   cannot take the loss.
 
-Among copies, the lowest held entry is the one that started first. The scan
-shows it two cycles late, so it is also taken from the held starts of the last
-three cycles. When the scan's entry has since become ready or left, the lowest
-held entry is not known, and a window loss above it or a quota loss is not
-taken (the start is a reorder drop, the refusal has no effect on the holes).
+The window unit finds the lowest held entry L exactly in the start cycle. It
+keeps two bits for each pair of entries, 3,160 pairs in a triangle each: whether
+the lower-numbered entry sorts before the other by first key and then start
+order, and whether it started first. Both are written when an entry is
+inserted, with one compare of its first key against every entry and against
+the earlier lines of its cycle. A new entry sorts after every entry whose key
+is at or below its own and before the others, and it started after all of them.
+L is then the held entry of the front context that no other held entry
+precedes, an AND-OR over the registered bits and the current used, ready and
+context flags. The entry that started first, which reveals a loss, is found the
+same way from the start-order bits. An entry freed at its END in the start cycle
+is left out of both, because ends act before starts. The held inserts of the
+earlier lines of the cycle are compared in the start decision.
+
+A window slot is a first number. Each entry has a counted flag, set at its
+insert when it is early and not a copy. Each line keeps a mask of the entries
+that share the first key and context of the entry open on it, from the copy
+search at the start and the later inserts. When a counted entry is freed at its
+END while entries of its mask wait, the lowest-numbered of them takes the flag,
+and the count of that cycle already holds the number. A start of the same key
+in the cycle of the free is a copy only when such an entry waits.
 
 A start that finds the index full is a reorder drop. A packet that received no
 first copy is freed at its END with an outcome of count 0, unless it is the
@@ -677,10 +695,10 @@ an entry that is not ready or the heartbeat mark lies above R + 1. It runs from
 R + 1 to just below the lower of the two. Its item is the earlier of the
 earliest waiting entry and the mark, an entry on a tie.
 
-The index scan shows an entry three cycles after its insert. A loss at a start
-or a refusal therefore also gets the oldest held insert of those three cycles
-and of the lines before it in its own cycle, which the holes unit takes as the
-waiting entry when the scan shows none.
+A loss at a start or a refusal is revealed by the held entry that started
+first, from the window unit, or by the first held insert of the lines before it
+in its own cycle. The hole timer reads the scan's earliest arrival, which
+trails the entries by up to three cycles.
 
 The timer registers the age. It sends a gap record at ``4 * REORDER_TO`` and a
 loss at ``4 * (REORDER_TO + RECOVER_TO)`` in ``tq`` units, both at once when
@@ -722,9 +740,8 @@ built:
   first number run in port cycle + 3, on the session stage's copy of the start.
   The start cycle masks the entries inserted since and adds the inserts and
   settled messages of that cycle.
-- The scan's lowest held entry and the held inserts of the last three cycles
-  keep their first numbers in registers, and the lowest of them is found once a
-  cycle by parallel compares and a one-hot vote.
+- The lowest held entry is an AND-OR over registered order bits of every pair
+  of entries and the current entry flags, with no compare in the start cycle.
 - A loss of an earlier line ends above R + 1, so the later lines of the cycle
   take its run end without a compare.
 - The run unit looks up the run after a message's number a cycle ahead.

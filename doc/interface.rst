@@ -2245,6 +2245,11 @@ changes E and frees entries but never R or a verdict.
      - each raises the mark in turn, so the order is free
    * - a truncating END and a start
      - the END first: the mark is raised before the start is decided
+   * - an END that frees an entry and a start
+     - the END first. The freed entry is no longer in the index, so a start of
+       its first number is a copy only of the entries left, the slot stays
+       taken only while one of them waits, and L and the revealing entry of a
+       loss are taken without it
    * - a session change and a release
      - the release first, and the new context opens with the change
 
@@ -2272,12 +2277,6 @@ Limits
      - four releases and passes, and four packets freed at their END a line
    * - PKT, heartbeat and REFUSED events
      - one every three cycles a line
-   * - L under window full and quota refusals
-     - taken from a scan that trails the entries by up to three cycles. When the
-       entry it found has become ready or left in those cycles and no entry
-       inserted since is lower, L is unknown for that cycle. A window-full
-       start above the entries inserted since is then a reorder drop, and a
-       REFUSED event has no effect on the holes
    * - distance from E
      - below 2^31 for packets and heartbeats
    * - releases, passes and flush steps
