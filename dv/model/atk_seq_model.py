@@ -138,6 +138,7 @@ class SequencerModel:
         self.packets = []
         self.pending_gap = False
         self.in_timeouts = False
+        self.start_loss_cycle = None
         self.enabled = bool(self.cfg["enable"])
         self.clear_feed()
 
@@ -511,10 +512,13 @@ class SequencerModel:
         first = packet.first
         reveal = (self.now, packet.line, packet.tq)
         lowest = self.lowest_waiting(context)
-        if self.ready_arriving(context) or context is self.current and self.old is not None:
+        # Starts and refusals declare at most one loss a cycle, so a start that needs a second one is dropped.
+        if self.ready_arriving(context) or context is self.current and self.old is not None \
+                or self.start_loss_cycle == self.cycle:
             self.reorder_drop(packet)
             return
         if lowest is None or first < lowest.first:
+            self.start_loss_cycle = self.cycle
             self.trace("window full below the held entries at %s" % packet.name())
             self.declare_below(context, first, WINDOW, (first, reveal))
             self.insert(context, packet, False)
@@ -522,6 +526,7 @@ class SequencerModel:
         if not lowest.ended:
             self.reorder_drop(packet)
             return
+        self.start_loss_cycle = self.cycle
         self.trace("window full above %s at %s" % (lowest.name(), packet.name()))
         self.declare_below(context, lowest.first, WINDOW, (first, reveal))
         self.insert(context, packet, first > context.run_end() + 1)
@@ -553,8 +558,9 @@ class SequencerModel:
         if context is not self.current or self.old is not None or self.ready_arriving(context):
             return
         lowest = self.lowest_waiting(context)
-        if lowest is None:
+        if lowest is None or self.start_loss_cycle == self.cycle:
             return
+        self.start_loss_cycle = self.cycle
         self.trace("quota refusal %s" % packet.name())
         self.declare_below(context, lowest.first, QUOTA)
 

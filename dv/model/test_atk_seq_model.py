@@ -427,6 +427,57 @@ def test_quota_refusal_declares_below_held():
     check(result.outcome_cycles()[1], 21, result)
 
 
+
+def test_two_window_losses_one_cycle():
+    # B's 9 declares 2 lost and takes B's slot at 3, so R's 6 would need a second loss in the same cycle.
+    case = Case(window=2)
+    case.pkt("A", 1, 1, 0, [1])
+    case.pkt("B", 3, 1, 3, [4])
+    case.pkt("A", 5, 1, 6, [7])
+    case.pkt("B", 9, 1, 10, [11])
+    case.pkt("R", 6, 2, 10, [11, 12])
+    case.pkt("A", 8, 1, 20, [21])
+    case.pkt("B", 6, 2, 30, [31, 32])
+    result = case.run()
+    check(result.verdicts(), ["D", "H", "H", "H", "XX", "H", "DD"], result)
+    check(result.records(cycles=True), [(GAP, 2, 2, None, "B", 1030, 10), (LOST, 2, 2, WINDOW, "B", 1030, 10),
+                                        (REORDER, 6, 2, None, "R", 1100, 10),
+                                        (GAP, 4, 4, None, "A", 1060, 20), (LOST, 4, 4, WINDOW, "A", 1060, 20)],
+          result)
+    check(result.stream(), [(0, 1, 1, False), (1, 3, 1, True), (2, 5, 1, True), (6, 6, 2, False),
+                            (5, 8, 1, False), (3, 9, 1, False)], result)
+
+
+def test_refused_after_window_loss_same_cycle():
+    # A's window-full loss comes first, so B's REFUSED would need a second loss and leaves the hole at 4.
+    case = Case(window=1)
+    case.pkt("A", 1, 1, 0, [1])
+    case.pkt("B", 3, 1, 3, [4])
+    case.pkt("A", 5, 1, 10, [11])
+    case.refused("B", 7, 1, 10)
+    result = case.run()
+    check(result.verdicts(), ["D", "H", "H"], result)
+    check(result.records(cycles=True), [(GAP, 2, 2, None, "B", 1030, 10), (LOST, 2, 2, WINDOW, "B", 1030, 10),
+                                        (GAP, 4, 4, None, "A", 1100, 50), (LOST, 4, 4, TIMEOUT, "A", 1100, 90)],
+          result)
+
+
+def test_window_loss_frees_slot_for_later_line():
+    # A's 4 makes B's 3 ready and takes no slot, so B's 7 in the same cycle finds the slot free.
+    case = Case(window=1)
+    case.pkt("A", 1, 1, 0, [1])
+    case.pkt("B", 3, 1, 3, [4])
+    case.pkt("A", 4, 2, 10, [11, 12])
+    case.pkt("B", 7, 1, 10, [11])
+    case.pkt("R", 6, 1, 20, [21])
+    result = case.run()
+    check(result.verdicts(), ["D", "H", "DD", "H", "D"], result)
+    check(result.records(), [(GAP, 2, 2, None, "B", 1030), (LOST, 2, 2, WINDOW, "B", 1030)], result)
+    check(result.stream(), [(0, 1, 1, False), (1, 3, 1, True), (2, 4, 2, False), (4, 6, 1, False),
+                            (3, 7, 1, False)], result)
+    check((result.count("HELD"), result.count("REORDER")), (2, 0), result)
+
+
 # RECOVERY LINE
 def test_late_recovery():
     case = Case()
