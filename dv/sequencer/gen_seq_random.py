@@ -56,12 +56,18 @@ def due(at, ns):
 # timeouts away from starts, ends and heartbeats (RECORD_SLACK), and the outcome port ready. The others
 # are checked by the testbench's own rules only.
 CASES = []
+KINDS = []
+
+
+def case_spec(name, window, reorder_ns, recover_ns, exact, seed, knobs):
+    return dict(name=f"{name}_s{seed}", window=window, reorder_ns=reorder_ns, recover_ns=recover_ns, exact=exact,
+                seed=seed, **knobs)
 
 
 def case(name, window, reorder_ns, recover_ns, exact, seeds, **knobs):
+    KINDS.append((name, window, reorder_ns, recover_ns, exact, knobs))
     for seed in seeds:
-        CASES.append(dict(name=f"{name}_s{seed}", window=window, reorder_ns=reorder_ns,
-                          recover_ns=recover_ns, exact=exact, seed=seed, **knobs))
+        CASES.append(case_spec(name, window, reorder_ns, recover_ns, exact, seed, knobs))
 
 
 for size in (1, 2, 8, 64):
@@ -82,6 +88,26 @@ case("exact_w8_takeover", 8, 1000, 500, True, (1, 2), pattern="takeover")
 case("zero_w8", 8, 0, 0, False, (1, 2))
 case("zero_w8_session", 8, 0, 0, False, (3,), sessions=2)
 case("nowindow_timeouts", 0, 400, 400, False, (1,))
+# Kinds that run at probe seeds only.
+for size in (1, 2, 64):
+    case(f"zero_w{size}", size, 0, 0, False, ())
+case("exact_w64_session", 64, 1000, 500, True, (), sessions=2, drain_ns=300)
+case("race_w2_session", 2, 60, 30, False, (), sessions=2, drain_ns=100)
+
+
+def probe_cases(seeds):
+    """Every random kind at the given seeds, in place of the suite's own seeds."""
+    return [case_spec(name, window, reorder_ns, recover_ns, exact, seed, knobs)
+            for seed in seeds for name, window, reorder_ns, recover_ns, exact, knobs in KINDS]
+
+
+def seed_list(text):
+    """Seeds as 101..120 or 101,105,107."""
+    seeds = []
+    for part in text.split(","):
+        low, _, high = part.partition("..")
+        seeds += range(int(low), int(high or low) + 1)
+    return seeds
 
 
 # DIRECTED CASES
@@ -1250,8 +1276,10 @@ def main():
     parser.add_argument("--keep-going", action="store_true",
                         help="leave out a case whose model results differ from the worked ones, write the others, "
                              "and fail at the end")
+    parser.add_argument("--seeds", type=seed_list,
+                        help="random cases of every kind at these seeds (101..120 or 101,105) instead of the suite")
     args = parser.parse_args()
-    specs = CASES + list(DIRECTED.values())
+    specs = probe_cases(args.seeds) if args.seeds else CASES + list(DIRECTED.values())
     if args.list:
         print("\n".join(spec["name"] for spec in specs))
         return
