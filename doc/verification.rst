@@ -77,7 +77,7 @@ The sequencer is checked against the rules of "Line arbiter and sequencer" in th
 first arrival wins, packets are stored and streamed through the index after their END, and holes are
 declared lost from the run end R. Five places check it besides the proof and the Murphi models.
 
-* ``test-model`` runs ``dv/model/test_atk_seq_model.py``: 43 cases of the sequencer model, each worked by hand
+* ``test-model`` runs ``dv/model/test_atk_seq_model.py``: 47 cases of the sequencer model, each worked by hand
   from the specification, at the model's own ports (events by cycle, ``now`` of 10 units a cycle). There is
   a case for every rule (verdicts, duplicate packets, early packets and copies, keys and heads, release and
   pass, window full in each of its rows, quota, holes and both timeouts, heartbeats and the mark,
@@ -239,6 +239,28 @@ the reorder build, send A's copy slow and truncated while B's overtakes it. A ra
 no truncation, heartbeat, three-line start, recovery packet or same-cycle messages, or when no hole timed
 out. In the exact cases the generator
 delays the rest of the traffic behind every due record that a start could otherwise meet within 24 cycles.
+
+Probe at other seeds
+~~~~~~~~~~~~~~~~~~~~
+
+The probe runs every random kind at seeds that the suite does not use, to find what the fixed seeds miss.
+``gen_seq_random.py --seeds 101..110`` writes the kinds above and five that run only here
+(``zero_w{1,2,64}``, ``exact_w64_session`` and ``race_w2_session``), named like the suite's cases
+(``exact_w2_s101``), and leaves the suite's own cases and seeds as they are. ``make test-seq_probe`` runs
+the seeds of ``SEQ_PROBE_SEEDS`` (101 to 110 by default, 230 cases) in the random testbench. It is not part
+of ``make test``. The cases of ``SEQ_PROBE_KNOWN`` run apart and report, like those of ``SEQ_RANDOM_KNOWN``.
+
+We ran seeds 101 to 110 on the merge of the window unit (da12fec). 227 cases pass, and ``exact_w1_s103``,
+``exact_w1_s104`` and ``exact_w1_s107`` fail on one design fault, so they are in ``SEQ_PROBE_KNOWN``. In each,
+A's window-full start above an ended L makes L ready, R + 1 reaches A's first number and A takes a ready
+entry, so L's slot is free. B's early start in the same cycle must find the slot free and be held (Packet
+starts, and the three starts of Meeting requests), and the design makes it a reorder drop. Five packets
+show it at window 1 (A's 1, B's 3 held, then A's 4-5 and B's 7 in one cycle), and the same start one cycle
+later is held. While shrinking it we found that the sequencer model declared two window-full losses in one
+cycle, where Meeting requests allows one and makes the second start a reorder drop. The design follows the
+specification there. The model now declares at most one loss a cycle from starts and REFUSED events, and
+``test-model`` has both cases and the REFUSED one. No case file of the suite or of the probe changes with
+that fix.
 
 Top-level scenarios
 ~~~~~~~~~~~~~~~~~~~

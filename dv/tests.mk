@@ -89,6 +89,39 @@ else
 	@echo "seq_random known cases: none listed"
 endif
 
+# Sequencer probe: every random kind at seeds the suite does not run, outside `make test`. The cases in
+# SEQ_PROBE_KNOWN fail for the reason in the README's known issues (a window slot freed by an earlier line's
+# window-full loss in the same cycle); they run apart, report, and do not stop the build. SEQ_PROBE_ONLY=name
+# runs one probe case (or several) alone.
+SEQ_PROBE_SEEDS ?= 101..110
+SEQ_PROBE_KNOWN ?= exact_w1_s103 exact_w1_s104 exact_w1_s107
+SEQ_PROBE_ONLY  ?=
+SEQ_PROBE_DIR    = $(BUILD)/unit/seq_probe
+SEQ_PROBE_SIM    = $(SIM_RUN) $(INC) -DSEQ_CASES='"$(1)/cases/cases.lst"' -f $(UNIT_F_seq_random) $(SIM_TOP_FLAG) tb \
+                   $(SIM_SEED_FLAG) $(SEED) +seed=$(SEED) $(SEQ_RANDOM_ARGS) > $(1)/run.log 2>&1
+
+.PHONY: test-seq_probe known-seq_probe
+test-seq_probe: $(if $(strip $(SEQ_PROBE_ONLY)),,known-seq_probe)
+	mkdir -p $(SEQ_PROBE_DIR)
+	$(SEQ_RANDOM_GEN) --seeds $(SEQ_PROBE_SEEDS) --out $(SEQ_PROBE_DIR)/cases \
+	  $(if $(strip $(SEQ_PROBE_ONLY)),--only $(SEQ_PROBE_ONLY),$(if $(strip $(SEQ_PROBE_KNOWN)),--skip $(SEQ_PROBE_KNOWN)))
+	$(call SEQ_PROBE_SIM,$(SEQ_PROBE_DIR)) || { grep -E "^ERROR| errors$$" $(SEQ_PROBE_DIR)/run.log | head -60; exit 1; }
+	grep -qx "PASS" $(SEQ_PROBE_DIR)/run.log && ! grep -q "^FAIL" $(SEQ_PROBE_DIR)/run.log || \
+	  { tail -40 $(SEQ_PROBE_DIR)/run.log; exit 1; }
+	@echo "test seq_probe (seeds $(SEQ_PROBE_SEEDS)): PASS"
+
+known-seq_probe:
+ifneq ($(strip $(SEQ_PROBE_KNOWN)),)
+	mkdir -p $(SEQ_PROBE_DIR)_known
+	$(SEQ_RANDOM_GEN) --seeds $(SEQ_PROBE_SEEDS) --out $(SEQ_PROBE_DIR)_known/cases --only $(SEQ_PROBE_KNOWN)
+	@if $(call SEQ_PROBE_SIM,$(SEQ_PROBE_DIR)_known) && grep -qx "PASS" $(SEQ_PROBE_DIR)_known/run.log; \
+	then echo "seq_probe known cases: PASS (listed as known failures)"; \
+	else grep -E " errors$$" $(SEQ_PROBE_DIR)_known/run.log || true; \
+	echo "seq_probe known cases: FAIL (known issues: $(strip $(SEQ_PROBE_KNOWN)))"; fi
+else
+	@echo "seq_probe known cases: none listed"
+endif
+
 # The port testbench runs vectors that its generator writes for each case, in both builds.
 test-ingress:
 	mkdir -p $(BUILD)/unit/ingress

@@ -101,7 +101,9 @@ The unit testbenches also build in Verilator with `make test SIMULATOR=verilator
 with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model` runs the Murphi
 models of the feed protocol, the sequencer's coverage list and the bank pipeline (Debian package `rumur`), and
 the proofs run by hand with SymbiYosys from `formal/` (`make formal-sequencer` for the sequencer); neither is
-part of CI. Synthesis runs with `make synth` and `make synth-units` (figures in `doc/synthesis.rst`).
+part of CI. `make test-seq_probe` runs the random sequencer cases at seeds the suite does not use (Verification
+document, Probe at other seeds). It is not part of CI either, and its cases in `SEQ_PROBE_KNOWN` are named in the
+known issues. Synthesis runs with `make synth` and `make synth-units` (figures in `doc/synthesis.rst`).
 
 ## Measured results
 
@@ -158,6 +160,11 @@ by reading the design.
   copy lost and starts the packet at the run. `seq_window_copy_keeps_slot`, `window_full_copy_arriving` and
   six exact random cases (`exact_w1_s2`, `exact_w1_s3`, `exact_w2_s1`, `exact_w2_s2`, `exact_w2_s3`,
   `exact_w2_session_s3`) fail on it and are in `SEQ_RANDOM_KNOWN`.
+- A window slot freed by a window-full loss is still taken for a later line's start in the same cycle. When A's
+  start above an ended L makes L ready and R + 1 reaches A's first number, A takes a ready entry and no slot,
+  and an early start of B or R in that cycle should take the freed slot and be held (Packet starts, and the
+  three starts of Meeting requests). The RTL makes it a reorder drop. The same start one cycle later is held.
+  `exact_w1_s103`, `exact_w1_s104` and `exact_w1_s107` of the probe fail on it and are in `SEQ_PROBE_KNOWN`.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
