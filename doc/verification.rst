@@ -244,23 +244,33 @@ Probe at other seeds
 ~~~~~~~~~~~~~~~~~~~~
 
 The probe runs every random kind at seeds that the suite does not use, to find what the fixed seeds miss.
-``gen_seq_random.py --seeds 101..110`` writes the kinds above and five that run only here
+``gen_seq_random.py --seeds 101..120`` writes the kinds above and five that run only here
 (``zero_w{1,2,64}``, ``exact_w64_session`` and ``race_w2_session``), named like the suite's cases
 (``exact_w2_s101``), and leaves the suite's own cases and seeds as they are. ``make test-seq_probe`` runs
-the seeds of ``SEQ_PROBE_SEEDS`` (101 to 110 by default, 230 cases) in the random testbench. It is not part
-of ``make test``. The cases of ``SEQ_PROBE_KNOWN`` run apart and report, like those of ``SEQ_RANDOM_KNOWN``.
+the seeds of ``SEQ_PROBE_SEEDS`` (101 to 120 by default, 460 cases) in the random testbench, with the order
+checker bound. It is not part of ``make test``. The cases of ``SEQ_PROBE_KNOWN`` run apart and report, like
+those of ``SEQ_RANDOM_KNOWN``.
 
-We ran seeds 101 to 110 on the merge of the window unit (da12fec). 227 cases pass, and ``exact_w1_s103``,
-``exact_w1_s104`` and ``exact_w1_s107`` fail on one design fault, so they are in ``SEQ_PROBE_KNOWN``. In each,
-A's window-full start above an ended L makes L ready, R + 1 reaches A's first number and A takes a ready
-entry, so L's slot is free. B's early start in the same cycle must find the slot free and be held (Packet
-starts, and the three starts of Meeting requests), and the design makes it a reorder drop. Five packets
-show it at window 1 (A's 1, B's 3 held, then A's 4-5 and B's 7 in one cycle), and the same start one cycle
-later is held. While shrinking it we found that the sequencer model declared two window-full losses in one
-cycle, where Meeting requests allows one and makes the second start a reorder drop. The design follows the
+We ran seeds 101 to 120 on the merge of the window unit (da12fec). 455 cases pass and five fail on two
+design faults, so they are in ``SEQ_PROBE_KNOWN``:
+
+* ``exact_w1_s103``, ``exact_w1_s104``, ``exact_w1_s107`` and ``exact_w1_s120``. A's window-full start above
+  an ended L makes L ready, R + 1 reaches A's first number and A takes a ready entry, so L's slot is free.
+  B's early start in the same cycle must find the slot free and be held (Packet starts, and the three starts
+  of Meeting requests), and the design makes it a reorder drop. Five packets show it at window 1 (A's 1, B's
+  3 held, then A's 4-5 and B's 7 in one cycle). The same start one cycle later is held.
+* ``zero_w8_session_s120``, where only the order checker sees it (``a_lost_not_received``). Both timeouts
+  are zero, and a new-session entry held at 3 and a heartbeat mark at 6 both came before the old session's
+  flush ended (in the drain of a short case, in a flush slowed by the outcome port in the random one). The
+  design declares 2-5 lost when the flush ends, over the 3-4 that the entry received, where Holes and
+  timeouts gives 2 and then 5. Without the mark, with either after the flush or with timeouts above zero the
+  records are right.
+
+While shrinking the first we found that the sequencer model declared two window-full losses in one cycle,
+where Meeting requests allows one and makes the second start a reorder drop. The design follows the
 specification there. The model now declares at most one loss a cycle from starts and REFUSED events, and
-``test-model`` has both cases and the REFUSED one. No case file of the suite or of the probe changes with
-that fix.
+``test-model`` has that case, its REFUSED variant and the freed slot. No case file of the suite or of the
+probe changes with that fix.
 
 Top-level scenarios
 ~~~~~~~~~~~~~~~~~~~
