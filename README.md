@@ -130,16 +130,6 @@ by reading the design.
   the head of the feed's delivery list, so behind a packet that waits for its consumer its cells stay counted
   after the enable. `disable_passes_held` of `test-sequencer` passes six held entries, `ro_feed_disable`
   five, and `disable_full_index` of `test-seq_random` a full index of 80 ended entries (477 cycles).
-- The index takes L (window full and quota refusals) from a scan that trails the entries by up to three
-  cycles. When the entry it found has just become ready or left and no later insert is lower, a window-full
-  start above the later inserts is a reorder drop and a REFUSED event has no effect, where the rule without
-  that delay would declare a loss. The specification states this as a limit, and the Python sequencer model
-  follows the rule without it. `window_full_after_loss_next_cycle`, `window_full_after_loss_two_cycles`,
-  `refused_after_fill` and `refused_after_window_loss` fail on it and are in `SEQ_RANDOM_KNOWN`.
-- An ended head is released late while packets start: in `full_index_after_head_release` the first packet ends
-  in cycle 2 of the case and is released in cycle 111, while a packet starts in nearly every cycle, where
-  Release and pass gives 16 cycles. Its entry fills the index, so the last of 80 starts is a reorder drop. The case is
-  in `SEQ_RANDOM_KNOWN`. No case checks the release bound itself.
 - The hole timer waits while packets start: in `hole_timeout_under_starts` a copy starts and is freed in
   every cycle while two gap records and a lost record fall due, and they leave 57 to 90 cycles after they
   are due, where Holes and timeouts gives 24 cycles. The case is in `SEQ_RANDOM_KNOWN`. Other cases check
