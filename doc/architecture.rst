@@ -658,12 +658,22 @@ is left out of both, because ends act before starts. The held inserts of the
 earlier lines of the cycle are compared in the start decision.
 
 A window slot is a first number. Each entry has a counted flag, set at its
-insert when it is early and not a copy. Each line keeps a mask of the entries
-that share the first key and context of the entry open on it, from the copy
-search at the start and the later inserts. When a counted entry is freed at its
-END while entries of its mask wait, the lowest-numbered of them takes the flag,
-and the count of that cycle already holds the number. A start of the same key
-in the cycle of the free is a copy only when such an entry waits.
+insert when it is early and not a copy, and the count sums the flags of the
+waiting entries. Each line keeps a mask of the entries that share the first key
+and context of the entry open on it, from the copy search at the start and the
+later inserts. A counted entry can leave in three ways, and each hands the flag
+on to the lowest-numbered entry of its first number that stays:
+
+- freed at its END, through its line's mask. The count of that cycle already
+  holds the number, and a start of the same key in that cycle is a copy only
+  when such an entry waits;
+- removed by the release step, which during a disable passes entries that are
+  not ready. The entries of its key are found by a compare of the removed
+  entry's key against every entry in the removal cycle, off the start path;
+- dropped at a disable while it arrives, through its line's mask.
+
+When no entry of the number stays, a copy that starts in the same cycle takes
+the flag, because it saw the leaving entry and did not count itself.
 
 A start that finds the index full is a reorder drop. A packet that received no
 first copy is freed at its END with an outcome of count 0, unless it is the

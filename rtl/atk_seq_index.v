@@ -426,11 +426,17 @@ module atk_seq_index #(
   end
 
   // LOWEST HELD ENTRY AND WINDOW SLOTS
+  // Every arriving entry is open on its line, so a disable drops at most
+  // one entry a line.
+  reg [LINES-1:0] line_drop;
+
   always @(*) begin : leaving
     integer line;
     leaving_ids = {DEPTH{1'b0}};
     for (line = 0; line < LINES; line = line + 1) begin
       if (end_free[line]) leaving_ids[end_id[line]] = 1'b1;
+      line_drop[line] = !feed_enable && used_reg[end_id[line]] && !ended_reg[end_id[line]] &&
+          !closing_ids[end_id[line]];
     end
   end
 
@@ -450,7 +456,10 @@ module atk_seq_index #(
       .entry_closing (closing_ids),
       .entry_leaving (leaving_ids),
       .line_free     (end_free),
+      .line_drop     (line_drop),
       .line_entry    (line_entry),
+      .remove_valid  (remove_valid),
+      .remove_id     (remove_id),
       .pkt_valid     (pkt_valid),
       .pkt_ctx       (pkt_ctx),
       .pkt_key       (pkt_key),
@@ -620,11 +629,13 @@ module atk_seq_index #(
     // feed disable
     // Ended entries stay until the release step passes them with a count of
     // zero, so the buffer frees their cells. Arriving ones leave at once and
-    // get their outcome at their END.
+    // get their outcome at their END. An entry inserted while the feed is
+    // disabled is left alone here and leaves in the next cycle as an
+    // arriving one, whatever the free entry held before.
     if (!feed_enable) begin
       for (id = 0; id < DEPTH; id = id + 1) begin
-        if (ended_reg[id] || closing_ids[id]) passed_reg[id] <= 1'b1;
-        else used_reg[id] <= 1'b0;
+        if (used_reg[id] && (ended_reg[id] || closing_ids[id])) passed_reg[id] <= 1'b1;
+        else if (used_reg[id]) used_reg[id] <= 1'b0;
       end
     end
 

@@ -18,7 +18,11 @@ module atk_seq_window #(
     input  wire [    DEPTH-1:0] entry_leaving,   // freed at its END in this cycle
     // lines
     input  wire [          2:0] line_free,       // the line's entry is freed at its END
+    input  wire [          2:0] line_drop,       // the line's arriving entry leaves at a disable
     input  wire [3*ENTRY_W-1:0] line_entry,
+    // removal by the release step
+    input  wire                 remove_valid,
+    input  wire [  ENTRY_W-1:0] remove_id,
     // starts of this cycle
     input  wire [          2:0] pkt_valid,
     input  wire [          2:0] pkt_ctx,
@@ -228,31 +232,83 @@ module atk_seq_window #(
   end
 
   // WINDOW SLOTS
-  // A slot is a first number. An early entry that is not a copy takes it,
-  // and when that entry is freed at its END while copies wait, the lowest
-  // numbered copy carries it on.
+  // A slot is a first number. An early entry that is not a copy takes it.
+  // An entry leaves at its END, at a pass or release, or when a disable
+  // drops it while it arrives. When the entry holding the slot leaves while
+  // entries of its first number stay, the lowest-numbered of them carries
+  // it on. When none stays, a copy that starts in the same cycle takes it,
+  // because that copy saw the leaving entry and did not count itself.
   reg [DEPTH-1:0] counted_reg;
   reg [DEPTH-1:0] live;
   reg [DEPTH-1:0] heirs;
+  reg [LINES-1:0] new_heirs;
+  reg [DEPTH-1:0] removed_mates;
 
   always @(*) begin : slot_count
     integer line;
     integer id;
-    reg [DEPTH-1:0] waiting;
     reg [1:0] kept;
-    live  = entry_used & ~entry_ready & ~entry_leaving;
-    heirs = {DEPTH{1'b0}};
-    kept  = 2'd0;
+    live = entry_used & ~entry_ready & ~entry_leaving;
+    kept = 2'd0;
     for (line = 0; line < LINES; line = line + 1) begin
-      waiting = mates_reg[line] & live;
-      if (line_free[line] && counted_reg[line_id[line]]) begin
-        heirs = heirs | (waiting & (~waiting + ONE));
-        if (|waiting) kept = kept + 1'b1;
-      end
+      if (line_free[line] && counted_reg[line_id[line]] && |(mates_reg[line] & live)) kept = kept + 1'b1;
     end
     slots = {5'd0, kept};
     for (id = 0; id < DEPTH; id = id + 1) begin
       if (live[id] && counted_reg[id]) slots = slots + 1'b1;
+    end
+  end
+
+  always @(*) begin : slot_heirs
+    integer line;
+    integer other;
+    integer id;
+    reg [DEPTH-1:0] held;
+    reg [DEPTH-1:0] staying;
+    reg [DEPTH-1:0] next;
+    reg [K_W-1:0] removed_key;
+    reg removed_ctx;
+    reg handed;
+    held = entry_used & ~entry_ready;
+    staying = live;
+    if (remove_valid) staying[remove_id] = 1'b0;
+    for (line = 0; line < LINES; line = line + 1) begin
+      if (line_drop[line]) staying[line_id[line]] = 1'b0;
+    end
+
+    // mates of the entry the release step removes
+    removed_key = keys[remove_id];
+    removed_ctx = entry_ctx[remove_id];
+    for (id = 0; id < DEPTH; id = id + 1) begin
+      removed_mates[id] = entry_ctx[id] == removed_ctx && keys[id] == removed_key;
+    end
+
+    heirs = {DEPTH{1'b0}};
+    new_heirs = {LINES{1'b0}};
+    for (line = 0; line < LINES; line = line + 1) begin
+      next = mates_reg[line] & staying;
+      handed = |next;
+      if ((line_free[line] || line_drop[line]) && counted_reg[line_id[line]] && held[line_id[line]]) begin
+        heirs = heirs | (next & (~next + ONE));
+        for (other = 0; other < LINES; other = other + 1) begin
+          if (!handed && insert[other] && pkt_ctx[other] == line_ctx_reg[line] &&
+              new_key[other] == line_key_reg[line]) begin
+            new_heirs[other] = 1'b1;
+            handed = 1'b1;
+          end
+        end
+      end
+    end
+    next = removed_mates & staying;
+    handed = |next;
+    if (remove_valid && counted_reg[remove_id] && held[remove_id]) begin
+      heirs = heirs | (next & (~next + ONE));
+      for (other = 0; other < LINES; other = other + 1) begin
+        if (!handed && insert[other] && mates_found[other][remove_id]) begin
+          new_heirs[other] = 1'b1;
+          handed = 1'b1;
+        end
+      end
     end
   end
 
@@ -262,7 +318,8 @@ module atk_seq_window #(
     for (id = 0; id < DEPTH; id = id + 1) begin
       if (heirs[id]) counted_reg[id] <= 1'b1;
       for (line = 0; line < LINES; line = line + 1) begin
-        if (insert[line] && new_id[line] == id[ENTRY_W-1:0]) counted_reg[id] <= insert_counted[line];
+        if (insert[line] && new_id[line] == id[ENTRY_W-1:0])
+          counted_reg[id] <= insert_counted[line] || new_heirs[line];
       end
     end
     if (rst) counted_reg <= {DEPTH{1'b0}};
