@@ -164,6 +164,7 @@ module atk_seq_index #(
   reg [LINES-1:0] line_started_reg;  // an admitted packet is open on the line
   reg [LINES-1:0] line_held_reg;
   reg [CELL_W-1:0] line_cell_reg[0:LINES-1];
+  reg [DEPTH-1:0] young_now;  // inserted since the scan looked
 
   assign held_count = held_count_reg;
 
@@ -494,7 +495,6 @@ module atk_seq_index #(
   localparam integer SCAN_AGE = 4;
 
   reg [DEPTH-1:0] young_reg[0:SCAN_AGE-1];
-  reg [DEPTH-1:0] young_now;
   reg [SCAN_AGE-1:0] order_busy_reg;
   reg front_ctx_reg;
 
