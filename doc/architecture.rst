@@ -450,8 +450,7 @@ the units that hold, release and record the packets.
      - start decisions (held, copy, window, quota), the copy and received
        searches a cycle ahead
    * - ``atk_seq_scan``
-     - scan trees over the entries: head, lowest key and earliest arrival above
-       E for the hole timer, an entry to pass
+     - scan trees over the entries: head, an entry to pass
    * - ``atk_seq_run``
      - R of each context, the settled run from each entry's first number
    * - ``atk_seq_release``
@@ -618,8 +617,6 @@ of eight, then the groups) find from the flags:
 
 - the head, the earliest stamp among entries whose first key has reached E and
   whose last key has not been passed;
-- the lowest first key above E and the earliest arrival above E, which bound
-  and time the hole;
 - one entry that has ended wholly below E, to pass;
 - whether the front context has any entry, for a flush.
 
@@ -707,18 +704,32 @@ earliest waiting entry and the mark, an entry on a tie.
 
 A loss at a start or a refusal is revealed by the held entry that started
 first, from the window unit, or by the first held insert of the lines before it
-in its own cycle. The hole timer reads the scan's earliest arrival, which
-trails the entries by up to three cycles.
+in its own cycle. The hole takes its end and its item from the same unit: the
+lowest held entry and the held entry that started first, both exact after the
+ends of the cycle.
 
-The timer registers the age. It sends a gap record at ``4 * REORDER_TO`` and a
-loss at ``4 * (REORDER_TO + RECOVER_TO)`` in ``tq`` units, both at once when
-both are zero (reason ``ATK_LR_IMMEDIATE``). A timer loss is one piece, cut at
-the end of a reported gap, and the rest is the next hole with the same item. A
-gap stays reported while R + 1 is at or below its last number, kept per
-context. The timer acts only in a cycle with no start, heartbeat, refusal or
-truncating end in it or in the cycle before, because its registered view of the
-hole may be stale then. During a flush the same loss is taken whatever the
-age, with the session reason unless the timeouts are due.
+The timer registers the hole's end, item and age, and acts on them in the next
+cycle while R + 1, both held entries, the mark and the front context are
+unchanged and no truncating end comes in. It sends a gap record at ``4 *
+REORDER_TO`` and a loss at ``4 * (REORDER_TO + RECOVER_TO)`` in ``tq`` units,
+both at once when both are zero (reason ``ATK_LR_IMMEDIATE``). A timer loss is
+one piece, cut at the end of a reported gap, and the rest is the next hole with
+the same item. A gap stays reported while R + 1 is at or below its last number,
+kept per context. During a flush the same loss is taken whatever the age, with
+the session reason unless the timeouts are due.
+
+Starts act after the timer, so the timer does not wait for them. A gap record
+changes nothing a start reads. A loss moves R, so it waits for a heartbeat or
+a refusal in its cycle, a loss of a start, and a start that the move would
+decide otherwise. The starts unit marks each start that it decides alike after
+the loss: a stale or duplicate packet, a start of the other context that is at
+its run, a copy or finds room, and a held start of the front context that is a
+copy or finds room, provided its first number lies above R + 1 after the loss.
+That bound is the lowest held entry's settled run plus one when the hole ends
+there, else the hole's end. Room is taken from the count registered in the last
+cycle, which the starts since then raise by at most five. So copies that start
+in every cycle do not hold a record back, and only held starts at a full window
+in every cycle can.
 
 A loss from a start or a refusal is cut into pieces at the mark, as the
 heartbeats and truncating ends of its own cycle leave it, and at the end of a

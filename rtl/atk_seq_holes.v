@@ -21,7 +21,7 @@ module atk_seq_holes (
     input  wire [           65:0] run_key,            // R + 1 of each context
     input  wire [            1:0] run_steady,
     input  wire [            1:0] arriving,           // a ready entry is still arriving
-    input  wire                   events_now,         // a start, heartbeat, refusal or end in this cycle
+    input  wire [            2:0] ref_valid,          // refusals of this cycle
     // heartbeats, four cycles after the port
     input  wire [            2:0] hb_valid,
     input  wire [            2:0] hb_ctx,
@@ -36,12 +36,20 @@ module atk_seq_holes (
     input  wire [3*`ATK_TQ_W-1:0] trunc_tq,
     // index scan
     input  wire                   scan_busy,
-    input  wire                   above_valid,        // an entry that is not ready
-    input  wire [           32:0] above_key,          // lowest first number of those
-    input  wire [            1:0] reveal_line,        // earliest start among them
-    input  wire [  `ATK_TQ_W-1:0] reveal_tq,
-    input  wire [  `ATK_TQ_W-1:0] reveal_arrival,
     input  wire                   front_empty,
+    // held entries of the front context, after this cycle's ends
+    input  wire                   lowest_valid,
+    input  wire [           32:0] lowest_key,
+    input  wire [           32:0] lowest_reach,       // end of the settled run from its first number
+    input  wire                   held_steady,        // neither held entry changed since the last cycle
+    input  wire                   first_valid,        // held entry that started first
+    input  wire [            1:0] first_line,
+    input  wire [  `ATK_TQ_W-1:0] first_tq,
+    input  wire [  `ATK_TQ_W-1:0] first_arrival,
+    // starts of this cycle
+    input  wire [           98:0] start_key,
+    input  wire [            2:0] start_fixed,        // decided alike whatever a timer loss declares
+    input  wire [            2:0] start_above,        // alike while R + 1 stays below the first number
     // a loss at a start or a refusal, decided by the index
     input  wire                   start_loss_valid,
     input  wire [           32:0] start_loss_from,
@@ -49,10 +57,10 @@ module atk_seq_holes (
     input  wire [            2:0] start_loss_reason,
     input  wire [            1:0] start_loss_line,
     input  wire [  `ATK_TQ_W-1:0] start_loss_tq,
-    input  wire                   first_valid,        // held entry that started first, at a start loss
-    input  wire [            1:0] first_line,
-    input  wire [  `ATK_TQ_W-1:0] first_tq,
-    input  wire [  `ATK_TQ_W-1:0] first_arrival,
+    input  wire                   reveal_valid,       // held entry that reveals a start loss
+    input  wire [            1:0] reveal_line,
+    input  wire [  `ATK_TQ_W-1:0] reveal_tq,
+    input  wire [  `ATK_TQ_W-1:0] reveal_arrival,
     output wire                   start_loss_room,    // records and skips can take a loss now
     // a loss of the hole timer or the flush, taken in this cycle
     output reg                    timer_loss_valid,
@@ -233,51 +241,85 @@ module atk_seq_holes (
   assign start_loss_room = !decl_busy_reg && holes_free >= 3'd2 && skip_room;
 
   // HOLE
-  // The hole runs from R + 1 to just below the lowest entry that is not
-  // ready or the mark, while every ready entry has ended.
+  // The hole runs from R + 1 to just below the lowest held entry or the
+  // mark, while every ready entry has ended. The held entries are exact
+  // after the ends of the cycle.
   wire mark_on = mark_valid_reg[front_ctx] && below_key(run, mark_key_reg[front_ctx]);
-  wire mark_lower = mark_on && (!above_valid || below_key(mark_key_reg[front_ctx], above_key));
-  wire [K_W-1:0] hole_end = mark_lower ? mark_key_reg[front_ctx] : above_key;
-  wire hole_by_mark = mark_on && (!above_valid || now_tq - mark_arrival_reg[front_ctx] > now_tq - reveal_arrival);
-  wire [TQ_W-1:0] hole_time = hole_by_mark ? mark_arrival_reg[front_ctx] : reveal_arrival;
-  wire [TQ_W-1:0] hole_tq = hole_by_mark ? mark_tq_reg[front_ctx] : reveal_tq;
-  wire [1:0] hole_line = hole_by_mark ? mark_line_reg[front_ctx] : reveal_line;
-  wire open_now = feed_enable && !arriving[front_ctx] && run_steady[front_ctx] && !scan_busy &&
-      (above_valid || mark_on) && below_key(
-      run, hole_end
-  );
+  wire mark_lower = mark_on && (!lowest_valid || below_key(mark_key_reg[front_ctx], lowest_key));
+  wire [K_W-1:0] hole_end = mark_lower ? mark_key_reg[front_ctx] : lowest_key;
+  wire hole_by_mark = mark_on && (!first_valid || now_tq - mark_arrival_reg[front_ctx] > now_tq - first_arrival);
+  wire [TQ_W-1:0] hole_time = hole_by_mark ? mark_arrival_reg[front_ctx] : first_arrival;
+  wire [TQ_W-1:0] hole_tq = hole_by_mark ? mark_tq_reg[front_ctx] : first_tq;
+  wire [1:0] hole_line = hole_by_mark ? mark_line_reg[front_ctx] : first_line;
+  wire open_now = feed_enable && !arriving[front_ctx] && run_steady[front_ctx] && (lowest_valid || mark_on) &&
+      below_key(run, hole_end);
 
   // TIMER
-  // The age and its compares are registered. A record is sent only while
-  // R + 1 stays where the timer saw it and no event of this or the last
-  // cycle can have changed the hole.
+  // The hole, its item and its age are registered, and the timer acts on
+  // them in the next cycle while R + 1, the held entries, the mark and the
+  // front are as they were. It acts in a cycle with starts too, because
+  // starts come after it: a gap record changes nothing they read, and a
+  // loss waits only for a start that its move of R would decide otherwise.
   reg open_reg;
   reg [K_W-1:0] from_reg;
+  reg [K_W-1:0] end_reg;
+  reg by_entry_reg;  // the hole ends at the lowest held entry
+  reg mark_on_reg;
+  reg marks_reg;  // a heartbeat or truncating end may have moved the mark
+  reg front_reg;
   reg [TQ_W-1:0] age_reg;
-  reg events_reg;
+  reg [1:0] line_reg;
+  reg [TQ_W-1:0] tq_reg;
+
+  wire marks_now = |(hb_valid | trunc_valid);
+
+  always @(posedge clk) begin
+    open_reg <= !rst && open_now;
+    from_reg <= run;
+    end_reg <= hole_end;
+    by_entry_reg <= !mark_lower;
+    mark_on_reg <= mark_on;
+    marks_reg <= marks_now;
+    front_reg <= front_ctx;
+    age_reg <= now_tq - hole_time;
+    line_reg <= hole_line;
+    tq_reg <= hole_tq;
+  end
 
   wire immediate = reorder_to == 32'd0 && recover_to == 32'd0;
   wire [TQ_W-1:0] gap_due = {6'd0, reorder_to, 2'd0};
   wire [TQ_W-1:0] lost_due = {5'd0, {1'b0, reorder_to} + {1'b0, recover_to}, 2'd0};
 
-  always @(posedge clk) begin
-    open_reg <= !rst && open_now;
-    from_reg <= run;
-    age_reg <= now_tq - hole_time;
-    events_reg <= events_now;
+  wire age_ok = !age_reg[TQ_W-1];
+  wire timer_ok = open_reg && from_reg == run && front_reg == front_ctx && held_steady && !marks_reg &&
+      mark_on == mark_on_reg && feed_enable && !arriving[front_ctx] && run_steady[front_ctx] &&
+      !(|trunc_valid) && !decl_busy_reg && !start_loss_valid;
+
+  // A start keeps its decision when R + 1 after the loss stays below its
+  // first number. R runs on over the lowest held entry's settled run when
+  // the hole ends there.
+  wire [K_W-1:0] loss_bound = by_entry_reg ? lowest_reach + 1'b1 : end_reg;
+  reg starts_clear;
+
+  always @(*) begin : start_check
+    integer line;
+    starts_clear = 1'b1;
+    for (line = 0; line < LINES; line = line + 1) begin
+      if (!start_fixed[line] && !(start_above[line] && below_key(loss_bound, start_key[line*K_W+:K_W])))
+        starts_clear = 1'b0;
+    end
   end
 
-  wire age_ok = !age_reg[TQ_W-1];
-  wire timer_ok = open_reg && open_now && from_reg == run && !events_now && !events_reg && !decl_busy_reg;
   wire lost_due_now = immediate || (age_ok && age_reg >= lost_due);
-  wire lost_fire = timer_ok && (lost_due_now || flush) && holes_free != 3'd0 && skip_room;
+  wire lost_fire = timer_ok && (lost_due_now || flush) && !(|hb_valid) && !(|ref_valid) && starts_clear &&
+      holes_free != 3'd0 && skip_room;
   wire gap_fire = timer_ok && !lost_fire && !flush && !reported && (immediate || (age_ok && age_reg >= gap_due)) &&
       holes_free != 3'd0;
 
   // The timer sends one piece a loss and keeps nothing of the cuts.
   // verilator lint_off UNUSEDSIGNAL
   wire [K_W+2:0] timer_piece = piece(
-      run, hole_end, mark_on, mark_key_reg[front_ctx], reported, reported_end_reg[front_ctx]
+      run, end_reg, mark_on, mark_key_reg[front_ctx], reported, reported_end_reg[front_ctx]
   );
   // verilator lint_on UNUSEDSIGNAL
 
@@ -289,10 +331,10 @@ module atk_seq_holes (
 
   // FIRST PIECE OF A LOSS AT A START
   // A loss that declares nothing sends no record.
-  wire entry_valid = first_valid;
-  wire [1:0] entry_line = first_line;
-  wire [TQ_W-1:0] entry_tq = first_tq;
-  wire [TQ_W-1:0] entry_arrival = first_arrival;
+  wire entry_valid = reveal_valid;
+  wire [1:0] entry_line = reveal_line;
+  wire [TQ_W-1:0] entry_tq = reveal_tq;
+  wire [TQ_W-1:0] entry_arrival = reveal_arrival;
   wire start_mark_on = mark_valid_next[front_ctx] && below_key(start_loss_from, mark_key_next[front_ctx]);
   wire [K_W+2:0] start_piece = piece(
       start_loss_from, start_loss_to, start_mark_on, mark_key_next[front_ctx], reported, reported_end_reg[front_ctx]
@@ -375,15 +417,15 @@ module atk_seq_holes (
       if (decl_piece[0]) decl_rep_valid_reg <= 1'b0;
     end else if (lost_fire || gap_fire) begin
       // a lost record of the timer or the flush, or a gap record alone
-      stop = lost_fire ? timer_piece[K_W+2:3] : hole_end;
+      stop = lost_fire ? timer_piece[K_W+2:3] : end_reg;
       rec_valid <= 1'b1;
       rec_gap <= lost_fire ? timer_piece[2] : 1'b1;
       rec_lost <= lost_fire;
       rec_reason <= lost_fire ? reason_now : 3'd0;
       rec_first <= record_first;
       rec_span <= stop - run;
-      rec_line <= hole_line;
-      rec_tq <= hole_tq;
+      rec_line <= line_reg;
+      rec_tq <= tq_reg;
     end
 
     if (rst || !feed_enable) decl_busy_reg <= 1'b0;
@@ -397,7 +439,7 @@ module atk_seq_holes (
         reported_valid_reg[ctx] <= 1'b0;
       end else if (front_ctx == ctx[0] && gap_fire) begin
         reported_valid_reg[ctx] <= 1'b1;
-        reported_end_reg[ctx]   <= hole_end;
+        reported_end_reg[ctx]   <= end_reg;
       end else if (front_ctx == ctx[0] && lost_fire && timer_piece[2]) begin
         reported_valid_reg[ctx] <= 1'b1;
         reported_end_reg[ctx]   <= timer_piece[K_W+2:3];

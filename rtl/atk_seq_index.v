@@ -43,6 +43,8 @@ module atk_seq_index #(
     output wire [2:0] reorder_drop,  // dropped for a full window or index
     output wire [2:0] late_recovery,
     output wire [2:0] start_settled,  // the first number was settled, for the skew
+    output wire [2:0] start_fixed,  // decided alike whatever a timer loss declares
+    output wire [2:0] start_above,  // alike while R + 1 stays below its first number
     // a loss that a start or a refusal needs at once
     output wire loss_valid,
     output wire [32:0] loss_from,  // R + 1 before the loss
@@ -88,9 +90,6 @@ module atk_seq_index #(
     // scan results, a few cycles behind the entries
     output wire head_valid,
     output wire [ENTRY_W-1:0] head_id,
-    output wire above_valid,  // an entry above the expected number
-    output wire [32:0] above_key,  // lowest first number above it
-    output wire [ENTRY_W-1:0] reveal_id,  // earliest arrival above it
     output wire pass_valid,
     output wire [ENTRY_W-1:0] pass_id,
     output wire front_empty,  // no entry of the front context
@@ -112,10 +111,16 @@ module atk_seq_index #(
     output wire [1:0] read_line,
     output wire [`ATK_TQ_W-1:0] read_tq,
     output wire [`ATK_TQ_W-1:0] read_arrival,
-    output wire [1:0] reveal_line,
-    output wire [`ATK_TQ_W-1:0] reveal_tq,
-    output wire [`ATK_TQ_W-1:0] reveal_arrival,
     output reg read_waiting,  // a cut packet before its END
+    // held entries of the front context for the hole, after this cycle's ends
+    output wire lowest_valid,
+    output wire [32:0] lowest_key,
+    output wire [32:0] lowest_reach,
+    output reg first_valid,  // started first
+    output reg [1:0] first_line,
+    output reg [`ATK_TQ_W-1:0] first_tq,
+    output reg [`ATK_TQ_W-1:0] first_arrival,
+    output wire held_steady,  // neither entry changed since the last cycle
     // removal by the release step
     input wire remove_valid,
     input wire [ENTRY_W-1:0] remove_id,
@@ -182,9 +187,6 @@ module atk_seq_index #(
   assign read_line = line_reg[read_id];
   assign read_tq = tq_reg[read_id];
   assign read_arrival = arrival_reg[read_id];
-  assign reveal_line = line_reg[reveal_id];
-  assign reveal_tq = tq_reg[reveal_id];
-  assign reveal_arrival = arrival_reg[reveal_id];
 
   // lowest held entry and slots taken, before this cycle's starts
   wire [6:0] slots_next;
@@ -195,6 +197,7 @@ module atk_seq_index #(
   wire base_ended;
   wire [K_W-1:0] base_reach;
   wire [DEPTH-1:0] first_hot;
+  wire [DEPTH-1:0] lowest_hot;
 
   // FREE ENTRIES
   // A start takes the first free entry that no earlier line of its cycle
@@ -269,6 +272,9 @@ module atk_seq_index #(
   end
 
   // START DECISIONS
+  // The starts of the last cycle and the earlier lines of this one take at
+  // most five slots beyond the count registered last cycle.
+  wire window_room = {1'b0, held_count_reg} + 8'd5 < {1'b0, window};
   wire [LINES-1:0] insert;
   wire [LINES-1:0] insert_held;
   wire [LINES-1:0] insert_reached;
@@ -327,6 +333,7 @@ module atk_seq_index #(
       .mate_ids      (mate_ids),
       .ready_open    (ready_open),
       .slots_next    (slots_next),
+      .window_room   (window_room),
       .base_valid    (base_valid),
       .base_key      (base_key),
       .base_ended    (base_ended),
@@ -344,6 +351,8 @@ module atk_seq_index #(
       .reorder_drop  (reorder_drop),
       .late_recovery (late_recovery),
       .start_settled (start_settled),
+      .start_fixed   (start_fixed),
+      .start_above   (start_above),
       .loss_valid    (loss_valid),
       .loss_from     (loss_from),
       .loss_to       (loss_to),
@@ -357,20 +366,27 @@ module atk_seq_index #(
   // REVEALING ENTRY OF A LOSS
   // The held entry that started first reveals the hole, and without one the
   // first held insert of the lines before the loss in this cycle.
-  always @(*) begin : loss_reveal
+  always @(*) begin : first_held
     integer id;
-    integer line;
-    loss_reveal_valid = |first_hot;
-    loss_reveal_line = 2'd0;
-    loss_reveal_tq = {TQ_W{1'b0}};
-    loss_reveal_arrival = {TQ_W{1'b0}};
+    first_valid = |first_hot;
+    first_line = 2'd0;
+    first_tq = {TQ_W{1'b0}};
+    first_arrival = {TQ_W{1'b0}};
     for (id = 0; id < DEPTH; id = id + 1) begin
       if (first_hot[id]) begin
-        loss_reveal_line = loss_reveal_line | line_reg[id];
-        loss_reveal_tq = loss_reveal_tq | tq_reg[id];
-        loss_reveal_arrival = loss_reveal_arrival | arrival_reg[id];
+        first_line = first_line | line_reg[id];
+        first_tq = first_tq | tq_reg[id];
+        first_arrival = first_arrival | arrival_reg[id];
       end
     end
+  end
+
+  always @(*) begin : loss_reveal
+    integer line;
+    loss_reveal_valid = first_valid;
+    loss_reveal_line = first_line;
+    loss_reveal_tq = first_tq;
+    loss_reveal_arrival = first_arrival;
     for (line = 0; line < LINES; line = line + 1) begin
       if (!loss_reveal_valid && line[1:0] < loss_line && insert[line] && insert_held[line] &&
           pkt_ctx[line] == front_ctx) begin
@@ -473,8 +489,23 @@ module atk_seq_index #(
       .lowest_key    (base_key),
       .lowest_ended  (base_ended),
       .lowest_reach  (base_reach),
+      .lowest_hot    (lowest_hot),
       .first_hot     (first_hot)
   );
+
+  // HELD ENTRIES FOR THE HOLE
+  reg [DEPTH-1:0] lowest_hot_reg;
+  reg [DEPTH-1:0] first_hot_reg;
+
+  always @(posedge clk) begin
+    lowest_hot_reg <= lowest_hot;
+    first_hot_reg  <= first_hot;
+  end
+
+  assign lowest_valid = base_valid;
+  assign lowest_key = base_key;
+  assign lowest_reach = base_reach;
+  assign held_steady = lowest_hot == lowest_hot_reg && first_hot == first_hot_reg;
 
   // ENTRY UPDATE
   assign insert_valid = insert;
@@ -671,14 +702,9 @@ module atk_seq_index #(
       .reached    (reached_reg),
       .passed     (passed_reg),
       .ended      (ended_reg),
-      .ready      (ready_reg),
-      .keys       (entry_key),
       .stamps     (stamp_flat),
       .head_valid (head_valid),
       .head_id    (head_id),
-      .above_valid(above_valid),
-      .above_key  (above_key),
-      .reveal_id  (reveal_id),
       .pass_valid (pass_valid),
       .pass_id    (pass_id),
       .front_empty(front_empty),

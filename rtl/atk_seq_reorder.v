@@ -131,9 +131,6 @@ module atk_seq_reorder #(
   wire [1:0] arriving;
   wire head_valid;
   wire [ENTRY_W-1:0] head_id;
-  wire above_valid;
-  wire [K_W-1:0] above_key;
-  wire [ENTRY_W-1:0] reveal_id;
   wire pass_valid;
   wire [ENTRY_W-1:0] pass_id;
   wire front_empty;
@@ -155,11 +152,17 @@ module atk_seq_reorder #(
   // verilator lint_off UNUSEDSIGNAL
   wire [TQ_W-1:0] read_tq;
   wire [TQ_W-1:0] read_arrival;
-  wire [ENTRY_W-1:0] reveal_id_unused = reveal_id;
   // verilator lint_on UNUSEDSIGNAL
-  wire [1:0] reveal_line;
-  wire [TQ_W-1:0] reveal_tq;
-  wire [TQ_W-1:0] reveal_arrival;
+  wire lowest_valid;
+  wire [K_W-1:0] lowest_key;
+  wire [K_W-1:0] lowest_reach;
+  wire first_valid;
+  wire [1:0] first_line;
+  wire [TQ_W-1:0] first_tq;
+  wire [TQ_W-1:0] first_arrival;
+  wire held_steady;
+  wire [LINES-1:0] start_fixed;
+  wire [LINES-1:0] start_above;
   wire remove_valid;
   wire [ENTRY_W-1:0] remove_id;
   wire read_waiting;
@@ -287,6 +290,8 @@ module atk_seq_reorder #(
       .reorder_drop       (reorder_drop),
       .late_recovery      (late_recovery),
       .start_settled      (start_settled),
+      .start_fixed        (start_fixed),
+      .start_above        (start_above),
       .loss_valid         (start_loss_valid),
       .loss_from          (start_loss_from),
       .loss_to            (start_loss_to),
@@ -327,9 +332,6 @@ module atk_seq_reorder #(
       .trunc_tq           (trunc_tq),
       .head_valid         (head_valid),
       .head_id            (head_id),
-      .above_valid        (above_valid),
-      .above_key          (above_key),
-      .reveal_id          (reveal_id),
       .pass_valid         (pass_valid),
       .pass_id            (pass_id),
       .front_empty        (front_empty),
@@ -351,9 +353,14 @@ module atk_seq_reorder #(
       .read_waiting       (read_waiting),
       .read_tq            (read_tq),
       .read_arrival       (read_arrival),
-      .reveal_line        (reveal_line),
-      .reveal_tq          (reveal_tq),
-      .reveal_arrival     (reveal_arrival),
+      .lowest_valid       (lowest_valid),
+      .lowest_key         (lowest_key),
+      .lowest_reach       (lowest_reach),
+      .first_valid        (first_valid),
+      .first_line         (first_line),
+      .first_tq           (first_tq),
+      .first_arrival      (first_arrival),
+      .held_steady        (held_steady),
       .remove_valid       (remove_valid),
       .remove_id          (remove_id),
       .remove_owed        (remove_owed),
@@ -413,7 +420,6 @@ module atk_seq_reorder #(
   assign lost_valid = hole_valid && hole_lost;
 
   wire [2:0] hole_count;
-  wire events_now = |(st_pkt_valid | st_hb_valid | st_ref_valid | trunc_valid);
 
   // The flush waits until the old session's starts that were still in the
   // start stage at the drain end have their entries.
@@ -447,7 +453,7 @@ module atk_seq_reorder #(
       .run_key          (run_key),
       .run_steady       (run_steady),
       .arriving         (arriving),
-      .events_now       (events_now),
+      .ref_valid        (st_ref_valid & ~st_drop),
       .hb_valid         (st_hb_valid),
       .hb_ctx           (st_ctx),
       .hb_drop          (st_drop),
@@ -459,22 +465,28 @@ module atk_seq_reorder #(
       .trunc_line       (trunc_line),
       .trunc_tq         (trunc_tq),
       .scan_busy        (scan_busy),
-      .above_valid      (above_valid),
-      .above_key        (above_key),
-      .reveal_line      (reveal_line),
-      .reveal_tq        (reveal_tq),
-      .reveal_arrival   (reveal_arrival),
       .front_empty      (front_empty),
+      .lowest_valid     (lowest_valid),
+      .lowest_key       (lowest_key),
+      .lowest_reach     (lowest_reach),
+      .held_steady      (held_steady),
+      .first_valid      (first_valid),
+      .first_line       (first_line),
+      .first_tq         (first_tq),
+      .first_arrival    (first_arrival),
+      .start_key        (st_key),
+      .start_fixed      (start_fixed),
+      .start_above      (start_above),
       .start_loss_valid (start_loss_valid),
       .start_loss_from  (start_loss_from),
       .start_loss_to    (start_loss_to),
       .start_loss_reason(start_loss_reason),
       .start_loss_line  (start_loss_line),
       .start_loss_tq    (start_loss_tq),
-      .first_valid      (loss_reveal_valid),
-      .first_line       (loss_reveal_line),
-      .first_tq         (loss_reveal_tq),
-      .first_arrival    (loss_reveal_arrival),
+      .reveal_valid     (loss_reveal_valid),
+      .reveal_line      (loss_reveal_line),
+      .reveal_tq        (loss_reveal_tq),
+      .reveal_arrival   (loss_reveal_arrival),
       .start_loss_room  (start_loss_room),
       .timer_loss_valid (timer_loss_valid),
       .timer_loss_from  (timer_loss_from),

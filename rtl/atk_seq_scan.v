@@ -1,4 +1,4 @@
-// Scan trees of one feed's packet index: head, lowest held entry, an entry to pass.
+// Scan trees of one feed's packet index: head and an entry to pass.
 `include "atk_defs.vh"
 
 module atk_seq_scan #(
@@ -14,26 +14,18 @@ module atk_seq_scan #(
     input  wire [   DEPTH-1:0] reached,
     input  wire [   DEPTH-1:0] passed,
     input  wire [   DEPTH-1:0] ended,
-    input  wire [   DEPTH-1:0] ready,
-    input  wire [DEPTH*33-1:0] keys,
     input  wire [DEPTH*24-1:0] stamps,
     output reg                 head_valid,
     output reg  [ ENTRY_W-1:0] head_id,
-    output reg                 above_valid,  // an entry above the expected number
-    output reg  [        32:0] above_key,    // lowest first number above it
-    output reg  [ ENTRY_W-1:0] reveal_id,    // earliest arrival above it
     output reg                 pass_valid,
     output reg  [ ENTRY_W-1:0] pass_id,
     output reg                 front_empty,  // no entry of the front context
     output wire                scan_busy     // entries changed since the scan
 );
 
-  localparam integer K_W = 33;
   localparam integer STAMP_W = 24;
   localparam integer GROUP = 8;
   localparam integer GROUPS = (DEPTH + GROUP - 1) / GROUP;
-
-  `include "atk_seq_key.vh"
 
   function automatic older;  // stamp left started before stamp right
     input [STAMP_W-1:0] left;
@@ -51,12 +43,7 @@ module atk_seq_scan #(
   localparam integer F_FRONT = 0;
   localparam integer F_PASS_ID = F_FRONT + 1;
   localparam integer F_PASS = F_PASS_ID + ENTRY_W;
-  localparam integer F_REVEAL_STAMP = F_PASS + 1;
-  localparam integer F_REVEAL_ID = F_REVEAL_STAMP + STAMP_W;
-  localparam integer F_ABOVE_STAMP = F_REVEAL_ID + ENTRY_W;
-  localparam integer F_ABOVE_KEY = F_ABOVE_STAMP + STAMP_W;
-  localparam integer F_ABOVE = F_ABOVE_KEY + K_W;
-  localparam integer F_HEAD_STAMP = F_ABOVE + 1;
+  localparam integer F_HEAD_STAMP = F_PASS + 1;
   localparam integer F_HEAD_ID = F_HEAD_STAMP + STAMP_W;
   localparam integer F_HEAD = F_HEAD_ID + ENTRY_W;
   localparam integer CAND_W = F_HEAD + 1;
@@ -73,22 +60,6 @@ module atk_seq_scan #(
         result[F_HEAD] = 1'b1;
         result[F_HEAD_ID+:ENTRY_W] = behind[F_HEAD_ID+:ENTRY_W];
         result[F_HEAD_STAMP+:STAMP_W] = behind[F_HEAD_STAMP+:STAMP_W];
-      end
-      if (behind[F_ABOVE]) begin
-        // copies in start order
-        if (!front[F_ABOVE] || below_key(
-                behind[F_ABOVE_KEY+:K_W], front[F_ABOVE_KEY+:K_W]
-            ) || behind[F_ABOVE_KEY+:K_W] == front[F_ABOVE_KEY+:K_W] && older(
-                behind[F_ABOVE_STAMP+:STAMP_W], front[F_ABOVE_STAMP+:STAMP_W]
-            )) begin
-          result[F_ABOVE_KEY+:K_W] = behind[F_ABOVE_KEY+:K_W];
-          result[F_ABOVE_STAMP+:STAMP_W] = behind[F_ABOVE_STAMP+:STAMP_W];
-        end
-        if (!front[F_ABOVE] || older(behind[F_REVEAL_STAMP+:STAMP_W], front[F_REVEAL_STAMP+:STAMP_W])) begin
-          result[F_REVEAL_ID+:ENTRY_W] = behind[F_REVEAL_ID+:ENTRY_W];
-          result[F_REVEAL_STAMP+:STAMP_W] = behind[F_REVEAL_STAMP+:STAMP_W];
-        end
-        result[F_ABOVE] = 1'b1;
       end
       if (behind[F_PASS] && !front[F_PASS]) begin
         result[F_PASS] = 1'b1;
@@ -125,11 +96,6 @@ module atk_seq_scan #(
           entry[F_HEAD] = front && reached[id] && !passed[id];
           entry[F_HEAD_ID+:ENTRY_W] = id[ENTRY_W-1:0];
           entry[F_HEAD_STAMP+:STAMP_W] = stamps[id*STAMP_W+:STAMP_W];
-          entry[F_ABOVE] = front && !ready[id];
-          entry[F_ABOVE_KEY+:K_W] = keys[id*K_W+:K_W];
-          entry[F_ABOVE_STAMP+:STAMP_W] = stamps[id*STAMP_W+:STAMP_W];
-          entry[F_REVEAL_ID+:ENTRY_W] = id[ENTRY_W-1:0];
-          entry[F_REVEAL_STAMP+:STAMP_W] = stamps[id*STAMP_W+:STAMP_W];
           entry[F_PASS] = used[id] && ended[id] && passed[id];
           entry[F_PASS_ID+:ENTRY_W] = id[ENTRY_W-1:0];
           entry[F_FRONT] = front;
@@ -147,9 +113,6 @@ module atk_seq_scan #(
     for (group = 0; group < GROUPS; group = group + 1) best = merge(best, group_reg[group]);
     head_valid <= !rst && best[F_HEAD];
     head_id <= best[F_HEAD_ID+:ENTRY_W];
-    above_valid <= !rst && best[F_ABOVE];
-    above_key <= best[F_ABOVE_KEY+:K_W];
-    reveal_id <= best[F_REVEAL_ID+:ENTRY_W];
     pass_valid <= !rst && best[F_PASS];
     pass_id <= best[F_PASS_ID+:ENTRY_W];
     front_empty <= !best[F_FRONT];

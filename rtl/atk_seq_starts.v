@@ -45,6 +45,7 @@ module atk_seq_starts #(
     output reg  [       3*DEPTH-1:0] mate_ids,        // entries with the start's first number
     input  wire [               1:0] ready_open,
     input  wire [               6:0] slots_next,
+    input  wire                      window_room,     // no start of this cycle can find the window full
     // lowest held entry before this cycle's starts
     input  wire                      base_valid,
     input  wire [              32:0] base_key,
@@ -63,6 +64,8 @@ module atk_seq_starts #(
     output reg  [               2:0] reorder_drop,
     output reg  [               2:0] late_recovery,
     output reg  [               2:0] start_settled,
+    output reg  [               2:0] start_fixed,     // decided alike whatever a timer loss declares
+    output reg  [               2:0] start_above,     // alike while R + 1 stays below its first number
     output reg                       loss_valid,
     output reg  [              32:0] loss_from,
     output reg  [              32:0] loss_to,
@@ -288,6 +291,12 @@ module atk_seq_starts #(
           reorder_drop[line] = 1'b1;
         end
       end
+      // A timer loss of this cycle acts before the starts and moves only R
+      // of the front context, so a start whose decision reads neither R nor
+      // the window count need not wait for it.
+      start_fixed[line] = !pkt_valid[line] || pkt_drop[line] || (duplicate[line] && !pkt_far[line]) ||
+          (ctx != front_ctx && !pkt_far[line] && (!early || copy || window_room));
+      start_above[line] = ctx == front_ctx && !pkt_far[line] && early && (copy || window_room);
       if (reorder_drop[line]) insert[line] = 1'b0;
       if (insert[line] && insert_counted[line]) counted_new = counted_new + 1'b1;
       if (insert[line]) taken = taken + 1'b1;

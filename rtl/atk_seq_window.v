@@ -37,6 +37,7 @@ module atk_seq_window #(
     output reg  [         32:0] lowest_key,
     output reg                  lowest_ended,
     output reg  [         32:0] lowest_reach,
+    output wire [    DEPTH-1:0] lowest_hot,
     output reg  [    DEPTH-1:0] first_hot        // held entry that started first
 );
 
@@ -180,6 +181,8 @@ module atk_seq_window #(
   // before starts.
   reg [DEPTH-1:0] candidate;
   reg [DEPTH-1:0] win;
+
+  assign lowest_hot = win;
 
   always @(*) begin : lowest
     integer id;
