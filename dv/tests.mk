@@ -55,12 +55,9 @@ endif
 # (or several) alone, SEQ_RANDOM_ARGS=+trace lists its events, verdicts, outcomes and records, and
 # `$(PYTHON) dv/sequencer/gen_seq_random.py --out DIR --list` names every case.
 SEQ_RANDOM_GEN   = $(PYTHON) dv/sequencer/gen_seq_random.py
-# The cases below fail against the first-arrival sequencer for the reasons in the README's known issues, and
-# leave this list as they pass.
-SEQ_RANDOM_KNOWN ?= exact_w1_s2 exact_w1_s3 exact_w2_s1 exact_w2_s2 exact_w2_s3 exact_w2_session_s3 \
-                    seq_window_copy_keeps_slot window_full_copy_arriving window_full_after_loss_next_cycle \
-                    window_full_after_loss_two_cycles refused_after_fill refused_after_window_loss \
-                    full_index_after_head_release hole_timeout_under_starts
+# Cases that fail against the sequencer for a known issue of the README are listed here, and leave the list as
+# they pass.
+SEQ_RANDOM_KNOWN ?=
 SEQ_RANDOM_ONLY  ?=
 UNIT_ARGS_seq_random = $(SEQ_RANDOM_ARGS)
 
