@@ -728,8 +728,9 @@ copy or finds room, provided its first number lies above R + 1 after the loss.
 That bound is the lowest held entry's settled run plus one when the hole ends
 there, else the hole's end. Room is taken from the count registered in the last
 cycle, which the starts since then raise by at most five. So copies that start
-in every cycle do not hold a record back, and only held starts at a full window
-in every cycle can.
+in every cycle do not hold a record back. A lost record can still be held back
+past its bound when held starts at a nearly full window, heartbeats or refusals
+come in every cycle.
 
 A loss from a start or a refusal is cut into pieces at the mark, as the
 heartbeats and truncating ends of its own cycle leave it, and at the end of a
