@@ -450,8 +450,7 @@ the units that hold, release and record the packets.
      - start decisions (held, copy, window, quota), the copy and received
        searches a cycle ahead
    * - ``atk_seq_scan``
-     - scan trees over the entries: head, lowest key and earliest arrival above
-       E for the hole timer, an entry to pass
+     - scan trees over the entries: head, an entry to pass
    * - ``atk_seq_run``
      - R of each context, the settled run from each entry's first number
    * - ``atk_seq_release``
@@ -618,8 +617,6 @@ of eight, then the groups) find from the flags:
 
 - the head, the earliest stamp among entries whose first key has reached E and
   whose last key has not been passed;
-- the lowest first key above E and the earliest arrival above E, which bound
-  and time the hole;
 - one entry that has ended wholly below E, to pass;
 - whether the front context has any entry, for a flush.
 
@@ -658,12 +655,22 @@ is left out of both, because ends act before starts. The held inserts of the
 earlier lines of the cycle are compared in the start decision.
 
 A window slot is a first number. Each entry has a counted flag, set at its
-insert when it is early and not a copy. Each line keeps a mask of the entries
-that share the first key and context of the entry open on it, from the copy
-search at the start and the later inserts. When a counted entry is freed at its
-END while entries of its mask wait, the lowest-numbered of them takes the flag,
-and the count of that cycle already holds the number. A start of the same key
-in the cycle of the free is a copy only when such an entry waits.
+insert when it is early and not a copy, and the count sums the flags of the
+waiting entries. Each line keeps a mask of the entries that share the first key
+and context of the entry open on it, from the copy search at the start and the
+later inserts. A counted entry can leave in three ways, and each hands the flag
+on to the lowest-numbered entry of its first number that stays:
+
+- freed at its END, through its line's mask. The count of that cycle already
+  holds the number, and a start of the same key in that cycle is a copy only
+  when such an entry waits;
+- removed by the release step, which during a disable passes entries that are
+  not ready. The entries of its key are found by a compare of the removed
+  entry's key against every entry in the removal cycle, off the start path;
+- dropped at a disable while it arrives, through its line's mask.
+
+When no entry of the number stays, a copy that starts in the same cycle takes
+the flag, because it saw the leaving entry and did not count itself.
 
 A start that finds the index full is a reorder drop. A packet that received no
 first copy is freed at its END with an outcome of count 0, unless it is the
@@ -697,18 +704,33 @@ earliest waiting entry and the mark, an entry on a tie.
 
 A loss at a start or a refusal is revealed by the held entry that started
 first, from the window unit, or by the first held insert of the lines before it
-in its own cycle. The hole timer reads the scan's earliest arrival, which
-trails the entries by up to three cycles.
+in its own cycle. The hole takes its end and its item from the same unit: the
+lowest held entry and the held entry that started first, both exact after the
+ends of the cycle.
 
-The timer registers the age. It sends a gap record at ``4 * REORDER_TO`` and a
-loss at ``4 * (REORDER_TO + RECOVER_TO)`` in ``tq`` units, both at once when
-both are zero (reason ``ATK_LR_IMMEDIATE``). A timer loss is one piece, cut at
-the end of a reported gap, and the rest is the next hole with the same item. A
-gap stays reported while R + 1 is at or below its last number, kept per
-context. The timer acts only in a cycle with no start, heartbeat, refusal or
-truncating end in it or in the cycle before, because its registered view of the
-hole may be stale then. During a flush the same loss is taken whatever the
-age, with the session reason unless the timeouts are due.
+The timer registers the hole's end, item and age, and acts on them in the next
+cycle while R + 1, both held entries, the mark and the front context are
+unchanged and no truncating end comes in. It sends a gap record at ``4 *
+REORDER_TO`` and a loss at ``4 * (REORDER_TO + RECOVER_TO)`` in ``tq`` units,
+both at once when both are zero (reason ``ATK_LR_IMMEDIATE``). A timer loss is
+one piece, cut at the end of a reported gap, and the rest is the next hole with
+the same item. A gap stays reported while R + 1 is at or below its last number,
+kept per context. During a flush the same loss is taken whatever the age, with
+the session reason unless the timeouts are due.
+
+Starts act after the timer, so the timer does not wait for them. A gap record
+changes nothing a start reads. A loss moves R, so it waits for a heartbeat or
+a refusal in its cycle, a loss of a start, and a start that the move would
+decide otherwise. The starts unit marks each start that it decides alike after
+the loss: a stale or duplicate packet, a start of the other context that is at
+its run, a copy or finds room, and a held start of the front context that is a
+copy or finds room, provided its first number lies above R + 1 after the loss.
+That bound is the lowest held entry's settled run plus one when the hole ends
+there, else the hole's end. Room is taken from the count registered in the last
+cycle, which the starts since then raise by at most five. So copies that start
+in every cycle do not hold a record back. A lost record can still be held back
+past its bound when held starts at a nearly full window, heartbeats or refusals
+come in every cycle.
 
 A loss from a start or a refusal is cut into pieces at the mark, as the
 heartbeats and truncating ends of its own cycle leave it, and at the end of a
