@@ -95,7 +95,7 @@ scenarios of `dv/tests/cases/` against the Python reference model (`test-top`) a
 every flop. The unit testbenches and the top-level testbench bind the checkers of `dv/checkers/`, and a checker
 that fires fails the test. A scenario listed in `TOP_KNOWN_FAIL` or a sequencer case in `SEQ_RANDOM_KNOWN`
 (`dv/tests.mk`) runs and reports without stopping the build, and has its reason in the known issues below.
-`TOP_KNOWN_FAIL` is empty, and `SEQ_RANDOM_KNOWN` holds the sequencer cases named in the known issues.
+`TOP_KNOWN_FAIL` and `SEQ_RANDOM_KNOWN` are empty.
 
 The unit testbenches also build in Verilator with `make test SIMULATOR=verilator`, and a top-level scenario
 with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model` runs the Murphi
@@ -130,10 +130,11 @@ by reading the design.
   the head of the feed's delivery list, so behind a packet that waits for its consumer its cells stay counted
   after the enable. `disable_passes_held` of `test-sequencer` passes six held entries, `ro_feed_disable`
   five, and `disable_full_index` of `test-seq_random` a full index of 80 ended entries (477 cycles).
-- The hole timer waits while packets start: in `hole_timeout_under_starts` a copy starts and is freed in
-  every cycle while two gap records and a lost record fall due, and they leave 57 to 90 cycles after they
-  are due, where Holes and timeouts gives 24 cycles. The case is in `SEQ_RANDOM_KNOWN`. Other cases check
-  that bound only in directed cases, whose holes stay open after a record is due.
+- A lost record can wait past the 24 cycles of Holes and timeouts when held starts at a nearly full window,
+  heartbeats or REFUSED events come in every cycle, because the timer moves R only in a cycle whose start
+  decisions do not depend on it. Found by reading the design, and no case drives it. In
+  `hole_timeout_under_starts`, where a copy starts in every cycle, the records leave 8 to 11 cycles after
+  they are due.
 - The sequencer proof (`make formal-sequencer`) fails, because no run has reached its depth. On the
   sequencer of 2534cec its `bmc` task (depth 20) passed steps 0 to 12 and `past` steps 0 to 15 before we
   stopped them, `reset1` (depth 8) passes, and `cover` passes on a68148d with every cover by step 19. On
@@ -144,12 +145,6 @@ by reading the design.
   fixes of the free entry, the second context and the cut outcome) `reset1` passes and `cover` reaches
   every cover by step 17 (7 min 44 s), and `bmc` and `joins` have not run. Figures and the faults it found
   are in the Verification document (Sequencer proof).
-- A copy's window slot: the specification keeps the slot of an original freed at its END for its copy (Packet
-  starts). The Python sequencer model follows it, and the RTL frees the slot with the original. A window-full
-  start after such a free takes the freed slot and is held, where the model declares the numbers below the
-  copy lost and starts the packet at the run. `seq_window_copy_keeps_slot`, `window_full_copy_arriving` and
-  six exact random cases (`exact_w1_s2`, `exact_w1_s3`, `exact_w2_s1`, `exact_w2_s2`, `exact_w2_s3`,
-  `exact_w2_session_s3`) fail on it and are in `SEQ_RANDOM_KNOWN`.
 - A window slot freed by a window-full loss is still taken for a later line's start in the same cycle. When A's
   start above an ended L makes L ready and R + 1 reaches A's first number, A takes a ready entry and no slot,
   and an early start of B or R in that cycle should take the freed slot and be held (Packet starts, and the
