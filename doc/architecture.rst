@@ -665,6 +665,17 @@ END while entries of its mask wait, the lowest-numbered of them takes the flag,
 and the count of that cycle already holds the number. A start of the same key
 in the cycle of the free is a copy only when such an entry waits.
 
+A loss at a start or a REFUSED event frees, for the later lines of its cycle,
+the slots of the first numbers it makes ready. When R runs over L's settled run,
+these are the first numbers up to one past the run's end, and each of them has
+a run that ends where L's does. The window unit counts the slots outside that
+run with one compare of run ends per entry. It takes the run from the lowest
+waiting entry whose first number is settled, from registered flags, because an
+END never removes the last entry of a settled run, so the count does not wait
+for the ends and L of the cycle. A REFUSED event at an L that has received
+nothing frees L's number alone, and a held insert of an earlier line is freed
+when its run end equals L's.
+
 A start that finds the index full is a reorder drop. A packet that received no
 first copy is freed at its END with an outcome of count 0, unless it is the
 head.

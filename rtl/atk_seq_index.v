@@ -60,6 +60,7 @@ module atk_seq_index #(
     input wire [65:0] run_key,  // R + 1 of each context after the start stage's messages
     input wire [65:0] run_next_key,  // R + 1 of the next cycle
     input wire [DEPTH*33-1:0] entry_reach,  // end of the settled run from each first number
+    input wire [DEPTH-1:0] entry_covered,  // the first number is settled
     output wire [DEPTH-1:0] entry_used,
     output wire [DEPTH-1:0] entry_ctx,
     output reg [DEPTH*33-1:0] entry_key,
@@ -188,6 +189,7 @@ module atk_seq_index #(
 
   // lowest held entry and slots taken, before this cycle's starts
   wire [6:0] slots_next;
+  wire [6:0] slots_above;
   reg [DEPTH-1:0] leaving_ids;
   wire [LINES*DEPTH-1:0] mate_ids;
   wire base_valid;
@@ -327,6 +329,7 @@ module atk_seq_index #(
       .mate_ids      (mate_ids),
       .ready_open    (ready_open),
       .slots_next    (slots_next),
+      .slots_above   (slots_above),
       .base_valid    (base_valid),
       .base_key      (base_key),
       .base_ended    (base_ended),
@@ -464,7 +467,9 @@ module atk_seq_index #(
       .lowest_key    (base_key),
       .lowest_ended  (base_ended),
       .lowest_reach  (base_reach),
-      .first_hot     (first_hot)
+      .first_hot     (first_hot),
+      .entry_covered (entry_covered),
+      .slots_above   (slots_above)
   );
 
   // ENTRY UPDATE

@@ -122,6 +122,7 @@ module atk_seq_reorder #(
   wire [INDEX_DEPTH-1:0] entry_ctx;
   wire [INDEX_DEPTH*K_W-1:0] entry_key;
   wire [INDEX_DEPTH*K_W-1:0] entry_reach;
+  wire [INDEX_DEPTH-1:0] entry_covered;
   wire [LINES-1:0] insert_valid;
   wire [LINES*ENTRY_W-1:0] insert_id;
   wire [LINES-1:0] insert_ctx;
@@ -302,6 +303,7 @@ module atk_seq_reorder #(
       .run_key            (run_key),
       .run_next_key       (run_next_key),
       .entry_reach        (entry_reach),
+      .entry_covered      (entry_covered),
       .entry_used         (entry_used),
       .entry_ctx          (entry_ctx),
       .entry_key          (entry_key),
@@ -382,6 +384,7 @@ module atk_seq_reorder #(
       .entry_ctx       (entry_ctx),
       .entry_key       (entry_key),
       .entry_reach     (entry_reach),
+      .entry_covered   (entry_covered),
       .insert_valid    (insert_valid),
       .insert_id       (insert_id),
       .insert_ctx      (insert_ctx),

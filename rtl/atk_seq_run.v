@@ -19,6 +19,7 @@ module atk_seq_run #(
     input  wire [    DEPTH-1:0] entry_ctx,
     input  wire [ DEPTH*33-1:0] entry_key,
     output wire [ DEPTH*33-1:0] entry_reach,       // end of the settled run from the first number
+    output wire [    DEPTH-1:0] entry_covered,     // the first number is settled
     // inserts of this cycle
     input  wire [          2:0] insert_valid,
     input  wire [3*ENTRY_W-1:0] insert_id,
@@ -66,6 +67,8 @@ module atk_seq_run #(
   // where a message settles the number after their end.
   reg [K_W-1:0] reach_reg[0:DEPTH-1];
   reg [DEPTH-1:0] covered_reg;  // the first number is settled
+
+  assign entry_covered = covered_reg;
 
   genvar slot;
   generate

@@ -45,6 +45,7 @@ module atk_seq_starts #(
     output reg  [       3*DEPTH-1:0] mate_ids,        // entries with the start's first number
     input  wire [               1:0] ready_open,
     input  wire [               6:0] slots_next,
+    input  wire [               6:0] slots_above,     // slots left when R runs over L's settled run
     // lowest held entry before this cycle's starts
     input  wire                      base_valid,
     input  wire [              32:0] base_key,
@@ -144,6 +145,8 @@ module atk_seq_starts #(
   // or at most one past the run received from it, is not held. A held start
   // whose first number equals a held entry's is a copy and takes no window
   // slot while it arrives. An entry freed at its END in this cycle has left.
+  // A loss that runs R over L's settled run frees the slots of the first
+  // numbers it makes ready, for the later lines of the cycle.
   reg [LINES-1:0] duplicate;
   reg [2:0] counted_new;
   reg window_loss;
@@ -156,6 +159,24 @@ module atk_seq_starts #(
   reg [K_W-1:0] quota_loss_run;
   reg [1:0] quota_loss_line;
   reg [TQ_W-1:0] quota_loss_tq;
+
+  // The slots a line sees depend on the losses of the earlier lines, so the
+  // window is compared for each source and count of earlier counted inserts
+  // ahead of the decisions, which then only select.
+  localparam [1:0] SLOTS_NEXT = 2'd0, SLOTS_ABOVE = 2'd1, SLOTS_BARE = 2'd2;
+
+  reg [3:0] full_next;  // slots_next and 0 to 3 counted inserts
+  reg [3:0] full_above;  // after R runs over L's settled run
+  reg [3:0] full_bare;  // after a loss at an L without its first number
+
+  always @(*) begin : full_tests
+    integer count;
+    for (count = 0; count < 4; count = count + 1) begin
+      full_next[count]  = {1'b0, slots_next} + count[7:0] >= {1'b0, window};
+      full_above[count] = {1'b0, slots_above} + count[7:0] >= {1'b0, window};
+      full_bare[count]  = {1'b0, slots_next} + count[7:0] > {1'b0, window};
+    end
+  end
 
   always @(*) begin : starts
     integer line;
@@ -179,7 +200,10 @@ module atk_seq_starts #(
     reg lowest_ended;
     reg [K_W-1:0] found_reach;
     reg [K_W-1:0] lowest_reach;
+    reg lowest_new;  // an insert of an earlier line
+    reg [1:0] slots_from;
     counted_new = 3'd0;
+    slots_from = SLOTS_NEXT;
     taken = 2'd0;
     quota_loss = 1'b0;
     quota_loss_to = {K_W{1'b0}};
@@ -237,6 +261,7 @@ module atk_seq_starts #(
       lowest = base_key;
       lowest_ended = base_ended;
       lowest_reach = base_reach;
+      lowest_new = 1'b0;
       for (other = 0; other < line; other = other + 1) begin
         if (insert[other] && insert_held[other] && pkt_ctx[other] == ctx && (!lowest_valid || below_key(
                 pkt_key[other*K_W+:K_W], lowest
@@ -245,9 +270,14 @@ module atk_seq_starts #(
           lowest = pkt_key[other*K_W+:K_W];
           lowest_ended = 1'b0;
           lowest_reach = insert_reach[other*K_W+:K_W];
+          lowest_new = 1'b1;
         end
       end
-      full = {1'b0, slots_next} + {4'd0, counted_new} >= {1'b0, window};
+      case (slots_from)
+        SLOTS_ABOVE: full = full_above[counted_new[1:0]];
+        SLOTS_BARE: full = full_bare[counted_new[1:0]];
+        default: full = full_next[counted_new[1:0]];
+      endcase
       // a start takes the first free entry no earlier line of its cycle took
       room = pick_valid[taken];
       pick_id[line] = pick_ids[taken*ENTRY_W+:ENTRY_W];
@@ -278,6 +308,12 @@ module atk_seq_starts #(
           // R also runs over the settled run from the lowest held entry, and
           // the packet is at the run when that reaches it.
           window_loss_run = lowest_reach;
+          slots_from = SLOTS_ABOVE;
+          for (other = 0; other < line; other = other + 1) begin
+            if (insert[other] && insert_counted[other] && pkt_ctx[other] == ctx &&
+                insert_reach[other*K_W+:K_W] == lowest_reach)
+              counted_new = counted_new - 1'b1;
+          end
           if (!below_key(lowest_reach, key - 1'b1)) begin
             insert_held[line] = 1'b0;
             insert_counted[line] = 1'b0;
@@ -302,6 +338,13 @@ module atk_seq_starts #(
         quota_loss = 1'b1;
         quota_loss_to = lowest;
         quota_loss_run = lowest_reach;
+        // an L without its first number frees that number alone
+        if (!lowest_new) slots_from = below_key(lowest_reach, lowest) ? SLOTS_BARE : SLOTS_ABOVE;
+        for (other = 0; other < line; other = other + 1) begin
+          if (insert[other] && insert_counted[other] && pkt_ctx[other] == ctx &&
+              insert_reach[other*K_W+:K_W] == lowest_reach)
+            counted_new = counted_new - 1'b1;
+        end
         quota_loss_line = line[1:0];
         quota_loss_tq = pkt_tq[line*TQ_W+:TQ_W];
       end

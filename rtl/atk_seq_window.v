@@ -33,7 +33,10 @@ module atk_seq_window #(
     output reg  [         32:0] lowest_key,
     output reg                  lowest_ended,
     output reg  [         32:0] lowest_reach,
-    output reg  [    DEPTH-1:0] first_hot        // held entry that started first
+    output reg  [    DEPTH-1:0] first_hot,       // held entry that started first
+    // slots left by a loss that runs R over L's settled run
+    input  wire [    DEPTH-1:0] entry_covered,   // the first number is settled
+    output reg  [          6:0] slots_above
 );
 
   localparam integer LINES = 3;
@@ -266,6 +269,43 @@ module atk_seq_window #(
       end
     end
     if (rst) counted_reg <= {DEPTH{1'b0}};
+  end
+
+  // SLOTS ABOVE L'S RUN
+  // A loss that runs R to the end of L's settled run makes ready every entry
+  // whose first number lies in that run or right after it, and the run of
+  // each such entry ends where L's does. The count is used only for an L
+  // whose first number is settled, and an END never takes the last entry of
+  // a settled run away, so L's run is that of the lowest waiting entry with a
+  // settled first number. It is found from registered flags, to keep the
+  // count off the path through this cycle's ENDs and the lowest entry.
+  reg [DEPTH-1:0] run_waiting;
+  reg [DEPTH-1:0] run_low;
+  reg [K_W-1:0] run_end;
+  reg [DEPTH-1:0] run_inside;
+  reg [6:0] above_sum[0:DEPTH-1];
+
+  always @(*) begin : slots_above_run
+    integer id;
+    integer step;
+    for (id = 0; id < DEPTH; id = id + 1) begin
+      run_waiting[id] = entry_used[id] && !entry_ready[id] && entry_covered[id] && entry_ctx[id] == front_ctx;
+    end
+    run_end = {K_W{1'b0}};
+    for (id = 0; id < DEPTH; id = id + 1) begin
+      run_low[id] = run_waiting[id] && !(|(key_ahead[id] & run_waiting));
+      if (run_low[id]) run_end = run_end | reach[id];
+    end
+
+    // balanced adder tree, since the count lies on the start decisions
+    for (id = 0; id < DEPTH; id = id + 1) begin
+      run_inside[id] = entry_ctx[id] == front_ctx && reach[id] == run_end;
+      above_sum[id] = {6'd0, (live[id] && counted_reg[id] || heirs[id]) && !run_inside[id]};
+    end
+    for (step = 1; step < DEPTH; step = step * 2) begin
+      for (id = 0; id + step < DEPTH; id = id + 2 * step) above_sum[id] = above_sum[id] + above_sum[id+step];
+    end
+    slots_above = above_sum[0];
   end
 
 endmodule
