@@ -16,7 +16,9 @@ module atk_seq_window_chk #(
     input logic [      DEPTH-1:0] first_hot,
     input logic [            6:0] slots,
     input logic                   lowest_valid,
-    input logic [           32:0] lowest_key
+    input logic [           32:0] lowest_key,
+    input logic [           32:0] lowest_reach,
+    input logic [            6:0] slots_above
 );
 
   localparam int K_W = 33;
@@ -51,6 +53,7 @@ module atk_seq_window_chk #(
   logic [DEPTH-1:0] expected_first;
   logic [K_W-1:0] expected_key;
   int expected_slots;
+  int expected_above;
 
   always_comb begin
     int best;
@@ -62,6 +65,7 @@ module atk_seq_window_chk #(
     expected_win = '0;
     expected_key = '0;
     expected_slots = 0;
+    expected_above = 0;
     for (int id = 0; id < DEPTH; id++) begin
       if (entry_used[id] && !entry_ready[id] && !entry_leaving[id] && entry_ctx[id] == front_ctx) begin
         key = entry_key[id*K_W+:K_W];
@@ -87,6 +91,8 @@ module atk_seq_window_chk #(
           first = 1'b0;
       end
       if (first) expected_slots++;
+      if (first && !(entry_ctx[id] == front_ctx && !below(lowest_reach + 1'b1, entry_key[id*K_W+:K_W])))
+        expected_above++;
     end
   end
 
@@ -102,6 +108,13 @@ module atk_seq_window_chk #(
   a_first_entry :
   assert property (@(posedge clk) disable iff (rst) first_hot == expected_first)
   else $error("first held entry %h, expected %h", first_hot, expected_first);
+
+  // A loss that runs R to the end of L's run makes ready the first numbers up to one past it. The count is
+  // used only for an L whose first number is settled.
+  a_slots_above :
+  assert property (@(posedge clk) disable iff (rst)
+      !lowest_valid || below(lowest_reach, lowest_key) || int'(slots_above) == expected_above)
+  else $error("window slots above L's run %0d, expected %0d", slots_above, expected_above);
 
   a_slots :
   assert property (@(posedge clk) disable iff (rst) int'(slots) == expected_slots)
@@ -127,5 +140,7 @@ bind atk_seq_window atk_seq_window_chk #(
     .first_hot    (first_hot),
     .slots        (slots),
     .lowest_valid (lowest_valid),
-    .lowest_key   (lowest_key)
+    .lowest_key   (lowest_key),
+    .lowest_reach (lowest_reach),
+    .slots_above  (slots_above)
 );
