@@ -644,6 +644,94 @@ for label, at in (("next_cycle", 9), ("two_cycles", 10)):
         [gap(2, 2, "A"), lost(2, 2, WINDOW, "A"), gap(4, 4, "B"), lost(4, 4, WINDOW, "B")],
         dict(DELIVERED=7, HELD=4, REORDER=0, GAPS=2, LOST=2))
 
+# A's 4 finds the window full above B's ended 3: 2 is lost, 3 becomes ready and R + 1 reaches 4, so A's 4
+# takes no slot. B's 7 in the same cycle finds the slot of 3 free and is held. The second case moves the
+# lines, so R's 7 follows B's loss.
+directed("window_full_frees_slot_same_cycle", 1, """
+    p A 1 1 0 1
+    p B 3 1 3 4
+    p A 4 2 10 11,12
+    p B 7 1 10 11
+    p R 6 1 20 21
+    acct 1 1 7
+""", ["D", "H", "DD", "H", "D"], [(0, 1, 0), (0, 1, 1), (0, 2, 0), (0, 1, 1), (0, 1, 0)],
+    [gap(2, 2, "B"), lost(2, 2, WINDOW, "B")], dict(DELIVERED=6, HELD=2, REORDER=0, GAPS=1, LOST=1))
+
+directed("window_full_frees_slot_b_then_r", 1, """
+    p A 1 1 0 1
+    p A 3 1 3 4
+    p B 4 2 10 11,12
+    p R 7 1 10 11
+    p A 6 1 20 21
+    acct 1 1 7
+""", ["D", "H", "DD", "H", "D"], [(0, 1, 0), (0, 1, 1), (0, 2, 0), (0, 1, 1), (0, 1, 0)],
+    [gap(2, 2, "A"), lost(2, 2, WINDOW, "A")], dict(DELIVERED=6, HELD=2, REORDER=0, GAPS=1, LOST=1))
+
+# B's 3 receives 3-4 and A's 4 receives 5, so L's settled run 3-5 holds the first number of A's 4. A's 8
+# declares 2 lost, which makes both ready and frees both slots, and A's 8 takes one as an early packet. B's 11
+# in the same cycle takes the other.
+directed("window_full_frees_two_slots", 2, """
+    p A 1 1 0 1
+    p B 3 2 3 4,5
+    p A 4 2 6 7,8
+    p A 8 2 10 11,12
+    p B 11 1 10 11
+    p R 6 2 20 21,22
+    p B 10 1 25 26
+    acct 1 1 11
+""", ["D", "HH", "UH", "HH", "H", "DD", "D"],
+    [(0, 1, 0), (0, 2, 1), (1, 1, 1), (0, 2, 1), (0, 1, 1), (0, 2, 0), (0, 1, 0)],
+    [gap(2, 2, "B"), lost(2, 2, WINDOW, "B")], dict(DELIVERED=10, DUPLICATE=1, HELD=4, REORDER=0, GAPS=1, LOST=1))
+
+# A's 5 starts inside B's settled run 3-5 and takes the second slot. B's 9 then declares 2 lost, which makes
+# B's 3 and A's 5 ready, and R's 12 takes the slot that A's 5 took in the same cycle.
+directed("window_full_frees_earlier_line_slot", 2, """
+    p A 1 1 0 1
+    p B 3 3 3 4,5,6
+    p A 5 2 10 11,12
+    p B 9 1 10 11
+    p R 12 1 10 11
+    p R 7 2 20 21,22
+    p A 10 2 25 26,27
+    acct 1 1 12
+""", ["D", "HHH", "UH", "H", "H", "DD", "DD"],
+    [(0, 1, 0), (0, 3, 1), (1, 1, 1), (0, 1, 1), (0, 1, 1), (0, 2, 0), (0, 2, 0)],
+    [gap(2, 2, "B"), lost(2, 2, WINDOW, "B")], dict(DELIVERED=11, DUPLICATE=1, HELD=4, REORDER=0, GAPS=1, LOST=1))
+
+# A quota loss frees the slot in the same way, for B's 7 after A's REFUSED, and for R's 8 after B's REFUSED
+# makes A's 5 of the same cycle ready.
+directed("quota_loss_frees_slot_same_cycle", 1, """
+    p A 1 1 0 1
+    p B 3 1 3 4
+    r A 20 1 10
+    p B 7 1 10 11
+    p R 4 3 20 21,22,23
+    acct 1 1 7
+""", ["D", "H", "H", "DDD"], [(0, 1, 0), (0, 1, 1), (0, 1, 1), (0, 3, 0)],
+    [gap(2, 2, "B"), lost(2, 2, QUOTA, "B")], dict(DELIVERED=6, HELD=2, REORDER=0, GAPS=1, LOST=1))
+
+directed("quota_loss_frees_new_slot", 1, """
+    p A 1 1 0 1
+    p A 5 1 10 11
+    r B 20 1 10
+    p R 8 1 10 11
+    p B 6 2 20 21,22
+    acct 1 1 8
+""", ["D", "H", "H", "DD"], [(0, 1, 0), (0, 1, 1), (0, 1, 1), (0, 2, 0)],
+    [gap(2, 4, "A"), lost(2, 4, QUOTA, "A")], dict(DELIVERED=5, HELD=2, REORDER=0, GAPS=1, LOST=1))
+
+# B's 3 has received nothing when A's REFUSED declares 2 lost, so its first number alone leaves the window and
+# R's 7 takes the slot.
+directed("quota_loss_frees_arriving_slot", 1, """
+    p A 1 1 0 1
+    p B 3 2 3 15,16
+    r A 20 1 10
+    p R 7 1 10 11
+    p A 5 2 20 21,22
+    acct 1 1 7
+""", ["D", "HH", "H", "DD"], [(0, 1, 0), (0, 2, 1), (0, 1, 1), (0, 2, 0)],
+    [gap(2, 2, "B"), lost(2, 2, QUOTA, "B")], dict(DELIVERED=6, HELD=2, REORDER=0, GAPS=1, LOST=1))
+
 # R's message 2 in c9 makes A's 3 ready. The REFUSED event in c10 comes after R's END, so nothing ready
 # arrives and B's 5 is L.
 directed("refused_after_fill", 2, """
