@@ -62,6 +62,7 @@ module atk_seq_index #(
     input wire [65:0] run_key,  // R + 1 of each context after the start stage's messages
     input wire [65:0] run_next_key,  // R + 1 of the next cycle
     input wire [DEPTH*33-1:0] entry_reach,  // end of the settled run from each first number
+    input wire [DEPTH-1:0] entry_covered,  // the first number is settled
     output wire [DEPTH-1:0] entry_used,
     output wire [DEPTH-1:0] entry_ctx,
     output reg [DEPTH*33-1:0] entry_key,
@@ -190,6 +191,7 @@ module atk_seq_index #(
 
   // lowest held entry and slots taken, before this cycle's starts
   wire [6:0] slots_next;
+  wire [6:0] slots_above;
   reg [DEPTH-1:0] leaving_ids;
   wire [LINES*DEPTH-1:0] mate_ids;
   wire base_valid;
@@ -334,6 +336,7 @@ module atk_seq_index #(
       .ready_open    (ready_open),
       .slots_next    (slots_next),
       .window_room   (window_room),
+      .slots_above   (slots_above),
       .base_valid    (base_valid),
       .base_key      (base_key),
       .base_ended    (base_ended),
@@ -490,7 +493,9 @@ module atk_seq_index #(
       .lowest_ended  (base_ended),
       .lowest_reach  (base_reach),
       .lowest_hot    (lowest_hot),
-      .first_hot     (first_hot)
+      .first_hot     (first_hot),
+      .entry_covered (entry_covered),
+      .slots_above   (slots_above)
   );
 
   // HELD ENTRIES FOR THE HOLE
