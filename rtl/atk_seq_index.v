@@ -647,6 +647,9 @@ module atk_seq_index #(
     for (id = 0; id < DEPTH; id = id + 1) stamp_flat[id*STAMP_W+:STAMP_W] = stamp_reg[id];
   end
 
+  // The trees keep only the front context's entries and still show the old
+  // context for two cycles after the front changes. That change makes the
+  // scan busy as well, because the hole timer must not act on the old results.
   atk_seq_scan #(
       .DEPTH  (DEPTH),
       .ENTRY_W(ENTRY_W)
@@ -654,7 +657,7 @@ module atk_seq_index #(
       .clk        (clk),
       .rst        (rst),
       .front_ctx  (front_ctx),
-      .changed    (changed || init_valid || expected_moved),
+      .changed    (changed || init_valid || expected_moved || front_ctx != front_ctx_reg),
       .used       (used_reg),
       .ctx        (ctx_reg),
       .reached    (reached_reg),
