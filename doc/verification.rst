@@ -193,6 +193,9 @@ whenever the record leaves.
    * - ``third_session_stale``, ``drain_end_meets_old_start``, ``drain_end_cuts_packet``
      - a third session stale during a drain; a drain end and an old-session start in one cycle; an
        old-session packet cut at the drain end
+   * - ``flush_end_entry_and_mark_zero``
+     - both timeouts zero, and a new-session entry held at 3-4 and a heartbeat mark at 6 made during the
+       drain: when the flush ends, 2 and then 5 are declared lost at once, and 3-4 is released between them
    * - ``s4_disable_enable``
      - S4 at the sequencer's side: a disable abandons the entries with outcomes of count 0 and DROPs the
        arriving packet's later messages, and the enable starts a first session afresh

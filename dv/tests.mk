@@ -60,7 +60,7 @@ SEQ_RANDOM_GEN   = $(PYTHON) dv/sequencer/gen_seq_random.py
 SEQ_RANDOM_KNOWN ?= exact_w1_s2 exact_w1_s3 exact_w2_s1 exact_w2_s2 exact_w2_s3 exact_w2_session_s3 \
                     seq_window_copy_keeps_slot window_full_copy_arriving window_full_after_loss_next_cycle \
                     window_full_after_loss_two_cycles refused_after_fill refused_after_window_loss \
-                    full_index_after_head_release hole_timeout_under_starts
+                    full_index_after_head_release hole_timeout_under_starts flush_end_entry_and_mark_zero
 SEQ_RANDOM_ONLY  ?=
 UNIT_ARGS_seq_random = $(SEQ_RANDOM_ARGS)
 

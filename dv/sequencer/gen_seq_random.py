@@ -486,6 +486,19 @@ directed("drain_end_cuts_packet", 2, """
     acct 1 1 2
 """, ["D", "D", "DX"], [(0, 1, 0), (0, 1, 0), (0, 1, 0)], [], dict(STALE=0), drain_ns=50, silence_ns=10000)
 
+# R's 3-4 of S2 is held and heartbeat 6 raises S2's mark while S1 drains. With both timeouts zero the holes
+# 2-2 and 5-5 are declared when the flush ends, and 3-4 is released between them.
+directed("flush_end_entry_and_mark_zero", 2, """
+    p A 1 1 0 1 s=1
+    p A 1 1 10 11 s=2
+    p R 3 2 13 14,15 s=2
+    h A 6 20 s=2
+    acct 1 1 1
+    acct 2 1 5
+""", ["D", "D", "HH"], [(0, 1, 0), (0, 1, 0), (0, 2, 1)],
+    [gap(2, 2, "R"), lost(2, 2, IMMEDIATE, "R"), gap(5, 5, "A"), lost(5, 5, IMMEDIATE, "A")],
+    dict(SESSIONS=2, HELD=1, GAPS=2, LOST=2), reorder_ns=0, recover_ns=0, drain_ns=50, silence_ns=10000)
+
 # FEED DISABLE (S4, the sequencer's side)
 directed("s4_disable_enable", 2, """
     p A 1 1 0 1

@@ -144,6 +144,11 @@ by reading the design.
   every cycle while two gap records and a lost record fall due, and they leave 57 to 90 cycles after they
   are due, where Holes and timeouts gives 24 cycles. The case is in `SEQ_RANDOM_KNOWN`. Other cases check
   that bound only in directed cases, whose holes stay open after a record is due.
+- The hole timer also waits for the scan after every move of E. In `flush_end_entry_and_mark_zero` both
+  timeouts are zero and the old session's flush ends with R's 3-4 of the new session held and its heartbeat
+  mark at 6. The hole 5-5 opens only after the new session's head and 3-4 have been released, and its gap
+  and lost records leave 27 and 28 cycles after they are due, where Holes and timeouts gives 24 cycles. The
+  records themselves are right. The case is in `SEQ_RANDOM_KNOWN`.
 - The sequencer proof (`make formal-sequencer`) fails, because no run has reached its depth. On the
   sequencer of 2534cec its `bmc` task (depth 20) passed steps 0 to 12 and `past` steps 0 to 15 before we
   stopped them, `reset1` (depth 8) passes, and `cover` passes on a68148d with every cover by step 19. On
