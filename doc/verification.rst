@@ -255,7 +255,7 @@ checker bound. It is not part of ``make test``. The cases of ``SEQ_PROBE_KNOWN``
 those of ``SEQ_RANDOM_KNOWN``.
 
 We ran seeds 101 to 120 on the merge of the window unit (da12fec). 455 cases pass and five fail on two
-design faults, so they are in ``SEQ_PROBE_KNOWN``:
+design faults, and they went into ``SEQ_PROBE_KNOWN``:
 
 * ``exact_w1_s103``, ``exact_w1_s104``, ``exact_w1_s107`` and ``exact_w1_s120``. A's window-full start above
   an ended L makes L ready, R + 1 reaches A's first number and A takes a ready entry, so L's slot is free.
@@ -268,6 +268,10 @@ design faults, so they are in ``SEQ_PROBE_KNOWN``:
   design declares 2-5 lost when the flush ends, over the 3-4 that the entry received, where Holes and
   timeouts gives 2 and then 5. Without the mark, with either after the flush or with timeouts above zero the
   records are right.
+  The scan trees still showed the old context for two cycles after the flush end gave the front to the new
+  session, and the hole timer took that as no entry below the mark. A change of the front now makes the scan
+  busy. The case passes and has left ``SEQ_PROBE_KNOWN``, and ``flush_end_entry_and_mark_zero`` of
+  ``test-seq_random`` is its short case.
 
 While shrinking the first we found that the sequencer model declared two window-full losses in one cycle,
 where Meeting requests allows one and makes the second start a reorder drop. The design follows the

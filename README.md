@@ -171,12 +171,6 @@ by reading the design.
   three starts of Meeting requests). The RTL makes it a reorder drop. The same start one cycle later is held.
   `exact_w1_s103`, `exact_w1_s104`, `exact_w1_s107` and `exact_w1_s120` of the probe fail on it and are in
   `SEQ_PROBE_KNOWN`.
-- With both timeouts zero, a new session whose early entry and heartbeat mark (above the entry) both came
-  before the old session's flush ended gets a lost record up to the mark when the flush ends, over the numbers
-  the entry received. Holes and timeouts ends every loss below the lowest settled number above R + 1. With the
-  entry or the mark after the flush, or with timeouts above zero, the records are right. In
-  `zero_w8_session_s120` of the probe the sequencer's order checker fires on it (`a_lost_not_received`), so the
-  case is in `SEQ_PROBE_KNOWN`.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
