@@ -193,6 +193,9 @@ whenever the record leaves.
    * - ``third_session_stale``, ``drain_end_meets_old_start``, ``drain_end_cuts_packet``
      - a third session stale during a drain; a drain end and an old-session start in one cycle; an
        old-session packet cut at the drain end
+   * - ``flush_end_entry_and_mark_zero``
+     - both timeouts zero, and a new-session entry held at 3-4 and a heartbeat mark at 6 made during the
+       drain: when the flush ends, 2 and then 5 are declared lost at once, and 3-4 is released between them
    * - ``s4_disable_enable``
      - S4 at the sequencer's side: a disable abandons the entries with outcomes of count 0 and DROPs the
        arriving packet's later messages, and the enable starts a first session afresh
@@ -252,7 +255,7 @@ checker bound. It is not part of ``make test``. The cases of ``SEQ_PROBE_KNOWN``
 those of ``SEQ_RANDOM_KNOWN``.
 
 We ran seeds 101 to 120 on the merge of the window unit (da12fec). 455 cases pass and five fail on two
-design faults, so they are in ``SEQ_PROBE_KNOWN``:
+design faults, and they went into ``SEQ_PROBE_KNOWN``:
 
 * ``exact_w1_s103``, ``exact_w1_s104``, ``exact_w1_s107`` and ``exact_w1_s120``. A's window-full start above
   an ended L makes L ready, R + 1 reaches A's first number and A takes a ready entry, so L's slot is free.
@@ -265,6 +268,10 @@ design faults, so they are in ``SEQ_PROBE_KNOWN``:
   design declares 2-5 lost when the flush ends, over the 3-4 that the entry received, where Holes and
   timeouts gives 2 and then 5. Without the mark, with either after the flush or with timeouts above zero the
   records are right.
+  The scan trees still showed the old context for two cycles after the flush end gave the front to the new
+  session, and the hole timer took that as no entry below the mark. A change of the front now makes the scan
+  busy. The case passes and has left ``SEQ_PROBE_KNOWN``, and ``flush_end_entry_and_mark_zero`` of
+  ``test-seq_random`` is its short case.
 
 While shrinking the first we found that the sequencer model declared two window-full losses in one cycle,
 where Meeting requests allows one and makes the second start a reorder drop. The design follows the

@@ -135,6 +135,11 @@ by reading the design.
   decisions do not depend on it. Found by reading the design, and no case drives it. In
   `hole_timeout_under_starts`, where a copy starts in every cycle, the records leave 8 to 11 cycles after
   they are due.
+- The hole timer also waits for the scan after every move of E. In `flush_end_entry_and_mark_zero` both
+  timeouts are zero and the old session's flush ends with R's 3-4 of the new session held and its heartbeat
+  mark at 6. The hole 5-5 opens only after the new session's head and 3-4 have been released, and its gap
+  and lost records leave 27 and 28 cycles after they are due, where Holes and timeouts gives 24 cycles. The
+  records themselves are right. The case is in `SEQ_RANDOM_KNOWN`.
 - The sequencer proof (`make formal-sequencer`) fails, because no run has reached its depth. On the
   sequencer of 2534cec its `bmc` task (depth 20) passed steps 0 to 12 and `past` steps 0 to 15 before we
   stopped them, `reset1` (depth 8) passes, and `cover` passes on a68148d with every cover by step 19. On
@@ -151,12 +156,6 @@ by reading the design.
   three starts of Meeting requests). The RTL makes it a reorder drop. The same start one cycle later is held.
   `exact_w1_s103`, `exact_w1_s104`, `exact_w1_s107` and `exact_w1_s120` of the probe fail on it and are in
   `SEQ_PROBE_KNOWN`.
-- With both timeouts zero, a new session whose early entry and heartbeat mark (above the entry) both came
-  before the old session's flush ended gets a lost record up to the mark when the flush ends, over the numbers
-  the entry received. Holes and timeouts ends every loss below the lowest settled number above R + 1. With the
-  entry or the mark after the flush, or with timeouts above zero, the records are right. In
-  `zero_w8_session_s120` of the probe the sequencer's order checker fires on it (`a_lost_not_received`), so the
-  case is in `SEQ_PROBE_KNOWN`.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
