@@ -86,13 +86,12 @@ else
 	@echo "seq_random known cases: none listed"
 endif
 
-# Sequencer probe: every random kind at seeds the suite does not run, outside `make test`. The cases in
-# SEQ_PROBE_KNOWN fail for the reason in the README's known issues (a window slot freed by an earlier line's
-# window-full loss in the same cycle); they run apart, report, and do not stop the build. Other seeds need
-# their own known list.
+# Sequencer probe: every random kind at seeds the suite does not run, outside `make test`. Cases in
+# SEQ_PROBE_KNOWN fail for a reason in the README's known issues; they run apart, report, and do not stop the
+# build. Other seeds need their own known list.
 # SEQ_PROBE_ONLY=name runs one probe case (or several) alone.
 SEQ_PROBE_SEEDS ?= 101..120
-SEQ_PROBE_KNOWN ?= exact_w1_s103 exact_w1_s104 exact_w1_s107 exact_w1_s120
+SEQ_PROBE_KNOWN ?=
 SEQ_PROBE_ONLY  ?=
 SEQ_PROBE_DIR    = $(BUILD)/unit/seq_probe
 SEQ_PROBE_SIM    = $(SIM_RUN) $(INC) -DSEQ_CASES='"$(1)/cases/cases.lst"' -f $(UNIT_F_seq_random) $(SIM_TOP_FLAG) tb \

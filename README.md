@@ -102,8 +102,8 @@ with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `m
 models of the feed protocol, the sequencer's coverage list and the bank pipeline (Debian package `rumur`), and
 the proofs run by hand with SymbiYosys from `formal/` (`make formal-sequencer` for the sequencer); neither is
 part of CI. `make test-seq_probe` runs the random sequencer cases at seeds the suite does not use (Verification
-document, Probe at other seeds). It is not part of CI either, and its cases in `SEQ_PROBE_KNOWN` are named in the
-known issues. Synthesis runs with `make synth` and `make synth-units` (figures in `doc/synthesis.rst`).
+document, Probe at other seeds). It is not part of CI either, and `SEQ_PROBE_KNOWN` is empty.
+Synthesis runs with `make synth` and `make synth-units` (figures in `doc/synthesis.rst`).
 
 ## Measured results
 
@@ -150,12 +150,6 @@ by reading the design.
   fixes of the free entry, the second context and the cut outcome) `reset1` passes and `cover` reaches
   every cover by step 17 (7 min 44 s), and `bmc` and `joins` have not run. Figures and the faults it found
   are in the Verification document (Sequencer proof).
-- A window slot freed by a window-full loss is still taken for a later line's start in the same cycle. When A's
-  start above an ended L makes L ready and R + 1 reaches A's first number, A takes a ready entry and no slot,
-  and an early start of B or R in that cycle should take the freed slot and be held (Packet starts, and the
-  three starts of Meeting requests). The RTL makes it a reorder drop. The same start one cycle later is held.
-  `exact_w1_s103`, `exact_w1_s104`, `exact_w1_s107` and `exact_w1_s120` of the probe fail on it and are in
-  `SEQ_PROBE_KNOWN`.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
