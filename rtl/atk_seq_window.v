@@ -247,6 +247,7 @@ module atk_seq_window #(
   reg [DEPTH-1:0] counted_reg;
   reg [DEPTH-1:0] live;
   reg [DEPTH-1:0] heirs;
+  reg [DEPTH-1:0] end_heirs;  // heirs of entries freed at their END
   reg [LINES-1:0] new_heirs;
   reg [DEPTH-1:0] removed_mates;
 
@@ -290,12 +291,14 @@ module atk_seq_window #(
     end
 
     heirs = {DEPTH{1'b0}};
+    end_heirs = {DEPTH{1'b0}};
     new_heirs = {LINES{1'b0}};
     for (line = 0; line < LINES; line = line + 1) begin
       next = mates_reg[line] & staying;
       handed = |next;
       if ((line_free[line] || line_drop[line]) && counted_reg[line_id[line]] && held[line_id[line]]) begin
         heirs = heirs | (next & (~next + ONE));
+        if (line_free[line]) end_heirs = end_heirs | (next & (~next + ONE));
         for (other = 0; other < LINES; other = other + 1) begin
           if (!handed && insert[other] && pkt_ctx[other] == line_ctx_reg[line] &&
               new_key[other] == line_key_reg[line]) begin
@@ -360,7 +363,9 @@ module atk_seq_window #(
     // balanced adder tree, since the count lies on the start decisions
     for (id = 0; id < DEPTH; id = id + 1) begin
       run_inside[id] = entry_ctx[id] == front_ctx && reach[id] == run_end;
-      above_sum[id] = {6'd0, (live[id] && counted_reg[id] || heirs[id]) && !run_inside[id]};
+      // An entry removed by a pass or dropped at a disable still counts in its
+      // cycle, so only the heir of an entry freed at its END is added.
+      above_sum[id] = {6'd0, (live[id] && counted_reg[id] || end_heirs[id]) && !run_inside[id]};
     end
     for (step = 1; step < DEPTH; step = step * 2) begin
       for (id = 0; id + step < DEPTH; id = id + 2 * step) above_sum[id] = above_sum[id] + above_sum[id+step];
