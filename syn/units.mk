@@ -42,3 +42,9 @@ UNIT_PARAMS_atk_csr            := -GNUM_PORTS=8 -GNUM_FEEDS=32 -GNUM_BANKS=8 -GN
 UNIT_RESETS_atk_ring_dma := rst axi_rst
 UNIT_RESETS_atk_fh_large := rst axi_rst
 UNIT_RESETS_atk_fh_small := rst axi_rst
+
+# BLACK BOXES
+# The large build takes each sequencer as a black box timed by the model of
+# the unit's netlist, because 32 flat sequencers need more memory than the
+# machine has.
+UNIT_BOXES_atk_fh_large := atk_sequencer

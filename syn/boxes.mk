@@ -1,0 +1,23 @@
+# MODELS OF BLACK BOXES
+# OpenSTA writes a Liberty model of a unit's netlist, with the unit's own
+# delays between its pins and its registers.
+STA ?= sta
+
+$(SYNTH_DIR)/%/model.lib: $(SYNTH_DIR)/%/netlist.v syn/timing_model.tcl
+	@echo "timing model of $*"
+	@MODEL_TOP='$*' \
+	MODEL_NETLIST='$<' \
+	MODEL_SDC='$(call synth_sdc,$*)' \
+	MODEL_LIBS='$(strip $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))' \
+	MODEL_OUT='$@' \
+	$(SYNTH_GUARD) --record $(SYNTH_DIR)/$*/model_resources.txt -- \
+	  $(STA) -no_init -no_splash -exit syn/timing_model.tcl > $(SYNTH_DIR)/$*/model.log 2>&1 || \
+	  { tail -n 20 $(SYNTH_DIR)/$*/model.log; rm -f $@; exit 1; }
+	@grep "^model of" $(SYNTH_DIR)/$*/model.log
+	@cat $(SYNTH_DIR)/$*/model_resources.txt
+
+synth-model-%: $(SYNTH_DIR)/%/model.lib
+	@true
+
+# Keep the unit netlist that a model was made from.
+.PRECIOUS: $(SYNTH_DIR)/%/netlist.v $(SYNTH_DIR)/%/model.lib
