@@ -16,7 +16,25 @@ $(SYNTH_DIR)/%/model.lib: $(SYNTH_DIR)/%/netlist.v syn/timing_model.tcl
 	@grep "^model of" $(SYNTH_DIR)/$*/model.log
 	@cat $(SYNTH_DIR)/$*/model_resources.txt
 
-synth-model-%: $(SYNTH_DIR)/%/model.lib
+# CHECK OF A MODEL
+# A second model is built from the port slacks of the same netlist, and the
+# two must agree on every setup time and clock-to-output delay.
+$(SYNTH_DIR)/%/model_check.txt: $(SYNTH_DIR)/%/model.lib syn/box_model.tcl syn/model_check.py
+	@echo "check of the timing model of $*"
+	@MODEL_TOP='$*' \
+	MODEL_NETLIST='$(SYNTH_DIR)/$*/netlist.v' \
+	MODEL_SDC='$(call synth_sdc,$*)' \
+	MODEL_LIBS='$(strip $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))' \
+	MODEL_OUT='$(SYNTH_DIR)/$*/model_check.lib' \
+	$(SYNTH_GUARD) --record $(SYNTH_DIR)/$*/model_check_resources.txt -- \
+	  $(STA) -no_init -no_splash -exit syn/box_model.tcl > $(SYNTH_DIR)/$*/model_check.log 2>&1 || \
+	  { tail -n 20 $(SYNTH_DIR)/$*/model_check.log; exit 1; }
+	@$(PYTHON) syn/model_check.py $< $(SYNTH_DIR)/$*/model_check.lib > $@.tmp || \
+	  { cat $@.tmp; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+	@cat $@
+
+synth-model-%: $(SYNTH_DIR)/%/model_check.txt
 	@true
 
 # Keep the unit netlist that a model was made from.
