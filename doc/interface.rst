@@ -1796,7 +1796,9 @@ number and the mark. Its reveal time is the earliest of the start times of the
 session's non-ready entries and the mark's time. The item that gives it is the
 hole's revealing packet or heartbeat (on a tie an entry before the mark, and the
 entry that started first). Because ``now`` only grows, the reveal time of what
-is left of a hole never moves later. A ready packet that starts closes the hole,
+is left of a hole never moves later, unless the entry that gave it is freed at
+its END with nothing received. The reveal time is then taken from the entries
+left and the mark. A ready packet that starts closes the hole,
 and if it ends without filling it, the hole opens again with the same reveal
 time.
 
@@ -2243,6 +2245,11 @@ changes E and frees entries but never R or a verdict.
      - each raises the mark in turn, so the order is free
    * - a truncating END and a start
      - the END first: the mark is raised before the start is decided
+   * - an END that frees an entry and a start
+     - the END first. The freed entry is no longer in the index, so a start of
+       its first number is a copy only of the entries left, the slot stays
+       taken only while one of them waits, and L and the revealing entry of a
+       loss are taken without it
    * - a session change and a release
      - the release first, and the new context opens with the change
 
@@ -2270,12 +2277,6 @@ Limits
      - four releases and passes, and four packets freed at their END a line
    * - PKT, heartbeat and REFUSED events
      - one every three cycles a line
-   * - L under window full and quota refusals
-     - taken from a scan that trails the entries by up to three cycles. When the
-       entry it found has become ready or left in those cycles and no entry
-       inserted since is lower, L is unknown for that cycle. A window-full
-       start above the entries inserted since is then a reorder drop, and a
-       REFUSED event has no effect on the holes
    * - distance from E
      - below 2^31 for packets and heartbeats
    * - releases, passes and flush steps
@@ -2285,8 +2286,10 @@ Limits
    * - release after the head has ended
      - within 16 cycles while the outcome queue has room
    * - outcomes after a disable
-     - every ended entry within 8 cycles an entry while the outcome queue has
-       room (640 cycles for a full index), every arriving packet at its END
+     - N ended entries within 8 N cycles while the outcome queue has room
+       (640 cycles for a full index), counted from the cycle after the first
+       cycle in which ``cfg_feed`` shows ENABLE clear to the handshake of the
+       last pass on ``m_po``, and every arriving packet at its END
    * - sessions
      - a current, an old (during drain and flush) and a previous; a third
        session is stale until the flush ends

@@ -138,6 +138,9 @@ module atk_seq_reorder #(
   wire [ENTRY_W-1:0] pass_id;
   wire front_empty;
   wire scan_busy;
+  wire order_busy;
+  wire head_arriving;
+  wire read_young;
   wire [ENTRY_W-1:0] read_id;
   wire read_used;
   wire read_ended;
@@ -331,8 +334,11 @@ module atk_seq_reorder #(
       .pass_id            (pass_id),
       .front_empty        (front_empty),
       .scan_busy          (scan_busy),
+      .order_busy         (order_busy),
+      .head_arriving      (head_arriving),
       .read_id            (read_id),
       .read_used          (read_used),
+      .read_young         (read_young),
       .read_ended         (read_ended),
       .read_held          (read_held),
       .read_trunc         (read_trunc),
@@ -465,10 +471,10 @@ module atk_seq_reorder #(
       .start_loss_reason(start_loss_reason),
       .start_loss_line  (start_loss_line),
       .start_loss_tq    (start_loss_tq),
-      .recent_valid     (loss_reveal_valid),
-      .recent_line      (loss_reveal_line),
-      .recent_tq        (loss_reveal_tq),
-      .recent_arrival   (loss_reveal_arrival),
+      .first_valid      (loss_reveal_valid),
+      .first_line       (loss_reveal_line),
+      .first_tq         (loss_reveal_tq),
+      .first_arrival    (loss_reveal_arrival),
       .start_loss_room  (start_loss_room),
       .timer_loss_valid (timer_loss_valid),
       .timer_loss_from  (timer_loss_from),
@@ -507,13 +513,15 @@ module atk_seq_reorder #(
       .expected_key    (expected_key),
       .expected_full   (expected_full),
       .moved           (moved),
-      .scan_busy       (scan_busy),
+      .order_busy      (order_busy),
+      .head_arriving   (head_arriving),
       .head_valid      (head_valid),
       .head_id         (head_id),
       .pass_valid      (pass_valid),
       .pass_id         (pass_id),
       .read_id         (read_id),
       .read_used       (read_used),
+      .read_young      (read_young),
       .read_ended      (read_ended),
       .read_held       (read_held),
       .read_trunc      (read_trunc),

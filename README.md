@@ -95,7 +95,7 @@ scenarios of `dv/tests/cases/` against the Python reference model (`test-top`) a
 every flop. The unit testbenches and the top-level testbench bind the checkers of `dv/checkers/`, and a checker
 that fires fails the test. A scenario listed in `TOP_KNOWN_FAIL` or a sequencer case in `SEQ_RANDOM_KNOWN`
 (`dv/tests.mk`) runs and reports without stopping the build, and has its reason in the known issues below.
-`TOP_KNOWN_FAIL` is empty, and `SEQ_RANDOM_KNOWN` holds one directed sequencer case.
+`TOP_KNOWN_FAIL` is empty, and `SEQ_RANDOM_KNOWN` holds the sequencer cases named in the known issues.
 
 The unit testbenches also build in Verilator with `make test SIMULATOR=verilator`, and a top-level scenario
 with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model` runs the Murphi
@@ -112,6 +112,7 @@ part of CI. Synthesis runs with `make synth` and `make synth-units` (figures in 
 | latency | a match decided within 32 cycles of the message's last beat | 200,000 matches, median 16, maximum 27 cycles | `make test-throughput` |
 | join eviction near 75% occupancy | every match inside the window reports its delay | one large-build bank at 74% (12,124 live of 16,384 entries), random keys: 49,157 inserts, 5,540 stashed, 5,536 relocated, 0 evicted, every second copy found its entry | `make test-bank` |
 | short packets at line rate | no input stall | back-to-back 92-byte frames on every port with no stall, both builds | `make test-buffer`, `make test-buffer_large` |
+| protocol models | `make model` under five minutes | 2 min 0 s on eight cores at a load of about 3 (feed-protocol model 1,087,068 states, coverage-list model 399,726) | `make model` |
 | clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the sequencer meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units). The rebuilt sequencer misses by 2,662.1 ps at its best measured state and 2,974.6 ps at its last, at 65,415 um2. The whole large build has not been synthesized with it (see known issues) | `make synth-units`, `make synth-unit-atk_sequencer` |
 
 The latency figure comes from a monitor on the banks' records and the MAC model's schedule, so it can be off by
@@ -125,12 +126,22 @@ by reading the design.
 - After a feed disable STATUS.ABANDONING waits for the sequencer's passes of its ended entries until the
   buffer has taken their outcomes, not until their cells are freed. A passed packet is freed when it reaches
   the head of the feed's delivery list, so behind a packet that waits for its consumer its cells stay counted
-  after the enable. `disable_passes_held` of `test-sequencer` passes six held entries and `ro_feed_disable`
-  five, so no test fills the index (80 entries, up to 640 cycles of passes) before a disable.
-- Reading the design: the index takes L (window full and quota refusals) from a scan that trails the entries
-  by up to three cycles. When the entry it found has just become ready or left and no later insert is lower,
-  a window-full start above the later inserts is a reorder drop and a REFUSED event has no effect, where the
-  rule without that delay would declare a loss. The specification states this as a limit. No test shows it.
+  after the enable. `disable_passes_held` of `test-sequencer` passes six held entries, `ro_feed_disable`
+  five, and `disable_full_index` of `test-seq_random` a full index of 80 ended entries (477 cycles).
+- The index takes L (window full and quota refusals) from a scan that trails the entries by up to three
+  cycles. When the entry it found has just become ready or left and no later insert is lower, a window-full
+  start above the later inserts is a reorder drop and a REFUSED event has no effect, where the rule without
+  that delay would declare a loss. The specification states this as a limit, and the Python sequencer model
+  follows the rule without it. `window_full_after_loss_next_cycle`, `window_full_after_loss_two_cycles`,
+  `refused_after_fill` and `refused_after_window_loss` fail on it and are in `SEQ_RANDOM_KNOWN`.
+- An ended head is released late while packets start: in `full_index_after_head_release` the first packet ends
+  in cycle 2 of the case and is released in cycle 111, while a packet starts in nearly every cycle, where
+  Release and pass gives 16 cycles. Its entry fills the index, so the last of 80 starts is a reorder drop. The case is
+  in `SEQ_RANDOM_KNOWN`. No case checks the release bound itself.
+- The hole timer waits while packets start: in `hole_timeout_under_starts` a copy starts and is freed in
+  every cycle while two gap records and a lost record fall due, and they leave 57 to 90 cycles after they
+  are due, where Holes and timeouts gives 24 cycles. The case is in `SEQ_RANDOM_KNOWN`. Other cases check
+  that bound only in directed cases, whose holes stay open after a record is due.
 - The sequencer proof (`make formal-sequencer`) fails, because no run has reached its depth. On the
   sequencer of 2534cec its `bmc` task (depth 20) passed steps 0 to 12 and `past` steps 0 to 15 before we
   stopped them, `reset1` (depth 8) passes, and `cover` passes on a68148d with every cover by step 19. On
@@ -142,15 +153,11 @@ by reading the design.
   every cover by step 17 (7 min 44 s), and `bmc` and `joins` have not run. Figures and the faults it found
   are in the Verification document (Sequencer proof).
 - A copy's window slot: the specification keeps the slot of an original freed at its END for its copy (Packet
-  starts), and neither the RTL nor the Python sequencer model does, so both free it. The directed case
-  `seq_window_copy_keeps_slot` is in `SEQ_RANDOM_KNOWN`, because the model differs from its hand-worked result
-  and the generator does not write it. Changing the model alone makes six exact random cases of
-  `test-seq_random` differ from the RTL. An RTL change that hands the slot to the copy, run by hand against a
-  changed model, then fails `exact_w1_s2` and `exact_w2_s1`: a window-full start a cycle after the handover
-  finds L unknown, because the scan trails the entries, and is a reorder drop, which the specification's
-  limit on L allows and the model does not follow. Neither change is merged.
-- Reading the design: a cut packet whose count-0 outcome waits for its END takes the TRUNC flag of that END,
-  where the specification gives a cut packet TRUNC clear. No test checks it.
+  starts). The Python sequencer model follows it, and the RTL frees the slot with the original. A window-full
+  start after such a free takes the freed slot and is held, where the model declares the numbers below the
+  copy lost and starts the packet at the run. `seq_window_copy_keeps_slot`, `window_full_copy_arriving` and
+  six exact random cases (`exact_w1_s2`, `exact_w1_s3`, `exact_w2_s1`, `exact_w2_s2`, `exact_w2_s3`,
+  `exact_w2_session_s3`) fail on it and are in `SEQ_RANDOM_KNOWN`.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
@@ -210,8 +217,7 @@ by reading the design.
   numbers 1 to 3, windows of 0, 1 and 2, an index of four entries, a session change and a takeback, and the
   coverage-list model with numbers 1 to 4, two intervals and three lines' cursors. They leave out packet times
   and ages, windows above 2, reordering inside one line, feed disable, skew, counters and the queues'
-  back-pressure. `make model` took 2 min 39 s on a shared machine and 9 min 42 s at a load of about 45,
-  against a limit of five minutes, and has not been timed on a quiet machine. The bank pipeline model
+  back-pressure. The bank pipeline model
   finishes only at three keys and a single time value, so it leaves out the window, the earlier-copy shift,
   eviction, the stash and relocation.
 - `tb_bank` takes the timing of sweeps and the choice of the stash entry and way to relocate from the design;
