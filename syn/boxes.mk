@@ -5,6 +5,8 @@ STA ?= sta
 
 $(SYNTH_DIR)/%/model.lib: $(SYNTH_DIR)/%/netlist.v syn/timing_model.tcl
 	@echo "timing model of $*"
+	@grep -qx "boxes 0" $(SYNTH_DIR)/$*/summary.txt || \
+	  { echo "the netlist of $* holds black boxes or has no summary"; exit 1; }
 	@MODEL_TOP='$*' \
 	MODEL_NETLIST='$<' \
 	MODEL_SDC='$(call synth_sdc,$*)' \
@@ -18,7 +20,9 @@ $(SYNTH_DIR)/%/model.lib: $(SYNTH_DIR)/%/netlist.v syn/timing_model.tcl
 
 # CHECK OF A MODEL
 # A second model is built from the port slacks of the same netlist, and the
-# two must agree on every setup time and clock-to-output delay.
+# two must agree on every setup time and clock-to-output delay. OpenSTA's
+# model leaves out the clock-to-output arc of an output that an input also
+# reaches, so the check fails on such a unit instead of timing it short.
 $(SYNTH_DIR)/%/model_check.txt: $(SYNTH_DIR)/%/model.lib syn/box_model.tcl syn/model_check.py
 	@echo "check of the timing model of $*"
 	@MODEL_TOP='$*' \

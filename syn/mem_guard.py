@@ -51,6 +51,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--limit-gb", type=float, required=True, help="largest resident memory of the command")
     parser.add_argument("--floor-gb", type=float, required=True, help="least memory left free on the machine")
+    parser.add_argument("--time-limit-min", type=float, default=0.0, help="longest wall time, 0 for none")
     parser.add_argument("--record", required=True, help="file for the peak, the wall time and the end")
     parser.add_argument("--interval", type=float, default=2.0)
     parser.add_argument("command", nargs=argparse.REMAINDER)
@@ -73,10 +74,13 @@ def main():
         free_kb = available_kb()
         peak_kb = max(peak_kb, rss_kb)
         least_free_kb = min(least_free_kb, free_kb)
+        elapsed = time.monotonic() - started
         if rss_kb > limit_kb:
             reason = f"resident memory {rss_kb / 1048576:.1f} GB passed the limit of {args.limit_gb} GB"
         elif free_kb < floor_kb:
             reason = f"free memory {free_kb / 1048576:.1f} GB fell below {args.floor_gb} GB"
+        elif args.time_limit_min > 0 and elapsed > args.time_limit_min * 60:
+            reason = f"time-out after {args.time_limit_min:g} min"
         if reason:
             stop(process)
             break
@@ -84,6 +88,8 @@ def main():
 
     seconds = time.monotonic() - started
     status = EXIT_STOPPED if reason else process.returncode
+    if status < 0:
+        status = 128 - status
     end = f"stopped, {reason}" if reason else ("finished" if status == 0 else f"failed, exit {status}")
     with open(args.record, "w") as handle:
         handle.write(f"end {end}\n")
