@@ -22,6 +22,15 @@ def read_summary(path):
     for line in path.read_text().splitlines():
         key, _, value = line.partition(" ")
         fields[key] = value.strip()
+
+    # A run with black boxes is listed by the figures of the whole build.
+    if "build_slack" in fields:
+        for key in ("cells", "registers", "area", "slack", "sta_slack", "internal_slack"):
+            fields[key] = fields[f"build_{key}"]
+        for key in ("startpoint", "endpoint"):
+            fields[key] = f"{fields['build_run']}: {fields[f'build_{key}']}"
+        fields["depth"] = "-"
+        fields["path_cells"] = "see the summary of that run"
     return fields
 
 
