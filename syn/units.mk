@@ -46,5 +46,7 @@ UNIT_RESETS_atk_fh_small := rst axi_rst
 # BLACK BOXES
 # The large build takes each sequencer as a black box timed by the model of
 # the unit's netlist, because 32 flat sequencers need more memory than the
-# machine has.
+# machine has. The port ingress units and the join banks stay flat because
+# their models fail the check: an output that shares its net with loads inside
+# the unit comes out up to 29 ps (ingress) and 138 ps (bank, init_done) short.
 UNIT_BOXES_atk_fh_large := atk_sequencer
