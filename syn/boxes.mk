@@ -21,7 +21,8 @@ $(SYNTH_DIR)/%/model.lib: $(SYNTH_DIR)/%/netlist.v syn/timing_model.tcl
 # CHECK OF A MODEL
 # A second model is built from the port slacks of the same netlist, and the
 # two must agree on every setup time and clock-to-output delay. OpenSTA's
-# model leaves out the clock-to-output arc of an output that an input also
+# model can time an output short when its net also has loads inside the unit,
+# and can leave out the clock-to-output arc of an output that an input also
 # reaches, so the check fails on such a unit instead of timing it short.
 $(SYNTH_DIR)/%/model_check.txt: $(SYNTH_DIR)/%/model.lib syn/box_model.tcl syn/model_check.py
 	@echo "check of the timing model of $*"
