@@ -2,8 +2,8 @@ Synthesis results
 =================
 
 Every unit is synthesized alone at its large-build parameters, and the whole large build (``atk_fh_large``)
-once more as one design. All runs use the slow corner of ASAP7 and the 384 MHz clock (2600 ps). The figures
-here are the timing evidence before layout. The targets live in ``tools/synth.mk`` and the unit list with its
+once more, with its 32 sequencers as black boxes (see "Large build"). All runs use the slow corner of ASAP7
+and the 384 MHz clock (2600 ps). The figures here are the timing evidence before layout. The targets live in ``tools/synth.mk`` and the unit list with its
 parameters in ``syn/units.mk``.
 
 Set-up
@@ -54,13 +54,18 @@ Commands
    * - ``make synth-units``
      - every unit of ``syn/units.mk``, then the table below (``build/syn/table.rst``)
    * - ``make synth``
-     - the whole large build
+     - the whole large build, with the units of ``UNIT_BOXES_atk_fh_large`` (the sequencer) as black boxes.
+       ``BOXES=`` builds it flat, and ``BOXES="<unit> ..."`` names other boxes
+   * - ``make synth-model-<unit>``
+     - the unit's netlist, its timing model and the check of that model, as ``make synth`` builds them for a box
    * - ``make synth-lint``
      - the elaboration checks of ``make elab`` on each unit alone
    * - ``SYNTH_THREADS``, ``SYNTH_VTS``, ``SYNTH_EFFORT``
      - threads (4), threshold voltages (``RVT``), effort
 
-Each run writes into ``build/syn/<unit>/``:
+Every run is stopped when it holds more than 14 GB, when the machine has less than 2 GB free, or after
+180 minutes, and its make target then fails. So does a run whose reports lack a figure or a path. Each run
+writes into ``build/syn/<unit>/``:
 
 .. list-table::
    :header-rows: 1
@@ -81,6 +86,12 @@ Each run writes into ``build/syn/<unit>/``:
      - totals and cell usage
    * - ``run.log``
      - log of the run
+   * - ``resources.txt``
+     - how the run ended, its peak resident memory, the least free memory of the machine during the run, and the
+       wall time
+   * - ``model.lib``, ``model_check.lib``, ``model_check.txt``
+     - for a unit taken as a black box: the timing model that the build reads, the second model built from the
+       port slacks, and the comparison of the two
 
 Reading the slack
 ~~~~~~~~~~~~~~~~~
@@ -186,14 +197,14 @@ threads of a shared machine.
      - 858.3
      - 1.6
    * - ``atk_sequencer``
-     - 500,440
-     - 44,135
+     - 539,144
+     - 47,680
      - 0
-     - 65,415
-     - -2,974.6
-     - -3,926.7
-     - -3,926.7
-     - 576.1
+     - 69,636
+     - -2,955.7
+     - -4,257.7
+     - -4,257.7
+     - 252.0
    * - ``atk_join_xbar``
      - 129,017
      - 18,632
@@ -269,7 +280,8 @@ threads of a shared machine.
 
 The rows of ``atk_join_xbar`` and ``atk_join_bank`` come from a later run,
 ``make synth-units SYNTH_UNITS="atk_join_xbar atk_join_bank"``, after the changes described under "Crossbar
-and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). The ``atk_sequencer`` row is the rebuilt sequencer (see "Rebuilt sequencer" below), from ``make synth-unit-atk_sequencer`` at the default effort on four threads of a heavily loaded machine. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
+and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). The ``atk_sequencer`` row is the sequencer with the window unit (see "Rebuilt sequencer" below), from
+``make synth-unit-atk_sequencer`` at the default effort on four threads of a machine at a load of about 27. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
 machine under heavy load.
 
 The ``atk_pkt_buffer`` row was measured again after the change of its pop path, with
@@ -502,15 +514,20 @@ default effort. All runs are ``make synth-unit-atk_sequencer`` on four threads o
      - 66,727
      - -2,662.1
      - ``u_run.msg_key_reg`` to ``u_index.ready_reg``, 132 cells
-   * - run lookup of a message a cycle ahead (table row)
+   * - run lookup of a message a cycle ahead
      - 65,415
      - -2,974.6
      - ``u_index.used_reg`` to ``u_index.ready_reg``, 156 cells, through the start decision, its loss and
        the next R + 1 into the ready flags
+   * - window unit, lowest held entry and start losses from order matrices (table row)
+     - 69,636
+     - -2,955.7
+     - ``u_reorder.u_index.line_entry_reg[1][5]`` to ``u_reorder.u_index.ready_reg[24]``, 144 cells, from a
+       line's open entry through the start decision into the ready flag of the entry that a start takes
 
 This was the second attempt at 2.60 ns for the sequencer, and it misses. The area is more than three times
 the 20,307 um2 of the first held-index build, and a sequencer is about half a million cells, so the large
-build with 32 of them was not synthesized. The changes to the list, the verdicts, the holes and the records
+build with 32 of them flat was not synthesized. The changes to the list, the verdicts, the holes and the records
 merged after the last run were measured in their own units only (``make synth-unit-<unit>``). The
 fixes merged last (the free entry a start takes, the second context set up in one cycle, a cut packet's
 outcome at its END and the flag for ABANDONING) were not synthesized:
@@ -533,6 +550,15 @@ outcome at its END and the flag for ABANDONING) were not synthesized:
 
 Planned and not built: the free-entry pick and the index-full test a cycle before the decision, the loss
 registered with a bypass of its end, and the window count kept in a register.
+
+The last row is the sequencer as merged with the window unit (``atk_seq_window``), the start-order matrices
+and all fixes above. ``make synth-unit-atk_sequencer`` at the default effort gave 539,144 cells, 47,680
+registers and 69,636 um2. It misses 2.60 ns by 2,955.7 ps under the estimate and by 4,257.7 ps with an ideal
+clock, where the worst path runs from ``line_entry_reg[2][5]`` to ``ready_reg[23]`` of the same index, 165
+cells. Both worst paths are paths between registers, so the port budgets play no part. Synthesis reported the
+clock as out of reach, so other paths may miss by as much as these. The run took 252 s of wall time on four
+threads at a load of about 27 (433 s of processor time) and peaked at 2.4 GB. A second run of the same RTL
+gave the same figures.
 
 The sections "Held index" and "Insert stage a cycle after the decision" below, and the sequencer paths
 named under "Large build" and "Division in the sequencer", describe the previous sequencer. Its units
@@ -885,6 +911,90 @@ machine with under 1 GB free. Only the slow corner was run, hold was not timed a
   about 490,000 um2 (39 %) and 363,000 registers over the 32 feeds. The 64 more macros are the revealing
   lists, two per feed.
 
+Black boxes
+~~~~~~~~~~~
+
+One sequencer with the window unit is 539,144 cells and took 2.4 GB alone, and the fourth flat run already
+peaked at 17.7 GB, above the limit of 14 GB that every run now has. ``make synth`` therefore takes the units of
+``UNIT_BOXES_atk_fh_large`` (``syn/units.mk``) as black boxes. Each box unit is synthesized once, flat and at
+its large-build parameters (``FEED=0`` for the sequencer). OpenSTA writes a Liberty model of that netlist with
+the setup time of every input and the clock-to-output delay of every output, and a second model is built from
+the port slacks of the same netlist. The top run reads the first model only after the two agree within 1 ps on
+every setup time and 10 ps on every output delay (``model_check.txt``). The top run times every path that
+crosses a box through its model, so a box adds only its paths between registers, which its own run gives. The
+build's worst path is the worst of the top run and of the boxes' own runs, and ``summary.txt`` names it with its
+start, end and run (``build_slack``, ``build_run``, ``build_startpoint``, ``build_endpoint``).
+
+We checked the models of three units, each made with ``make synth-model-<unit>``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - setup times
+     - output delays
+     - input-to-output arcs
+     - largest output difference
+     - check
+     - model and check (s)
+   * - ``atk_sequencer``
+     - 2,158
+     - 284
+     - 0
+     - 7.6 ps (``m_rec_ring[0]``)
+     - pass
+     - 171 and 304
+   * - ``atk_join_bank``
+     - 2,454
+     - 230
+     - 16
+     - 138.1 ps (``init_done``)
+     - fail
+     - 83 and 196
+   * - ``atk_port_ingress``
+     - 13,725
+     - 790
+     - 1
+     - 29.2 ps (``m_ev_data[4]``), 15 outputs over 10 ps
+     - fail
+     - 423 and 876
+
+Setup times agree within 0.002 ps in all three. The failing outputs share their net with loads inside the unit.
+In the bank, ``init_done`` is driven by the same INVx8 as 325 loads inside, which takes it to 264.2 ps, where
+the written model gives 126.1 ps. A box with such a model would be timed short in the top run, so only the
+sequencer is a box, and the join banks and the port ingress units stay flat.
+
+The large build with the sequencers as boxes has not been completed. Three runs of ``make synth`` were
+stopped by the memory guard, each because the machine fell below its floor of 2 GB free while other jobs,
+mostly simulations, held about 10 GB, and never because the run itself passed 14 GB. Each time the make target failed
+and no summary was written. The later two runs were given ``-o syn/units.mk``, because only a comment of that
+file had changed since the sequencer netlist was built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - stopped after (s)
+     - held by the run (GB)
+     - free on the machine (GB)
+   * - first
+     - 690
+     - 7.09
+     - 1.93
+   * - second
+     - 350
+     - 4.70
+     - 1.96
+   * - third
+     - 599
+     - 8.02
+     - 1.72
+
+So this build has no figures yet. The ``atk_fh_large`` row of the unit table is still the third flat run, which
+had neither the held index nor the window unit. Because the build takes the worst of the top run and of the
+boxes' runs, its worst path under the estimate will be -2,955.7 ps or worse, the sequencer's own path from
+``u_reorder.u_index.line_entry_reg[1][5]`` to ``u_reorder.u_index.ready_reg[24]``.
+
 Flop arrays over 4,096 bits
 ---------------------------
 
@@ -978,3 +1088,8 @@ Limits of these results
 - The layout estimate is fitted to the team's router. The open flow builds longer wires and deeper clock trees,
   so its slack after layout can be lower.
 - No equivalence check of these netlists against the RTL was run.
+- A box is timed by the model of one netlist, built at ``FEED=0``. The feed number enters only compares with
+  constants and constant fields of the records, so the other feeds are taken to time alike. The top's netlist
+  holds each box as one cell and is no netlist of the whole build.
+- A box's estimate comes from its own run, where its ports carry the 40 % budgets of the constraints. The
+  sequencer's worst paths are between registers, so this does not enter its figures.
