@@ -269,18 +269,19 @@ threads of a shared machine.
      - 334.9
      - 90.5
    * - ``atk_fh_large``
-     - 3,429,523
-     - 720,264
-     - 2432
-     - 1,242,124
-     - -104.5
-     - -588.7
-     - -588.7
-     - 1177.7
+     - 19,579,768
+     - 1,989,686
+     - 2,432
+     - 3,303,673
+     - -2,955.7
+     - -4,257.7
+     - -4,257.7
+     - 703.8
 
 The rows of ``atk_join_xbar`` and ``atk_join_bank`` come from a later run,
 ``make synth-units SYNTH_UNITS="atk_join_xbar atk_join_bank"``, after the changes described under "Crossbar
-and bank changes" below. The ``atk_fh_large`` row is the third run of ``make synth`` (see "Large build"). The ``atk_sequencer`` row is the sequencer with the window unit (see "Rebuilt sequencer" below), from
+and bank changes" below. The ``atk_fh_large`` row is the whole build of the fourth run of ``make synth`` with
+the sequencers as black boxes (see "Black boxes"), where each box counts as its whole unit. The ``atk_sequencer`` row is the sequencer with the window unit (see "Rebuilt sequencer" below), from
 ``make synth-unit-atk_sequencer`` at the default effort on four threads of a machine at a load of about 27. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
 machine under heavy load.
 
@@ -964,36 +965,84 @@ In the bank, ``init_done`` is driven by the same INVx8 as 325 loads inside, whic
 the written model gives 126.1 ps. A box with such a model would be timed short in the top run, so only the
 sequencer is a box, and the join banks and the port ingress units stay flat.
 
-The large build with the sequencers as boxes has not been completed. Three runs of ``make synth`` were
-stopped by the memory guard, each because the machine fell below its floor of 2 GB free while other jobs,
-mostly simulations, held about 10 GB, and never because the run itself passed 14 GB. Each time the make target failed
-and no summary was written. The later two runs were given ``-o syn/units.mk``, because only a comment of that
-file had changed since the sequencer netlist was built.
+The first three runs of ``make synth`` with the sequencers as boxes were stopped by the memory guard, each
+because the machine fell below its floor of 2 GB free while other jobs, mostly simulations, held about 10 GB,
+and never because the run itself passed 14 GB. Each time the make target failed and no summary was written.
+The later runs were given ``-o syn/units.mk``, because only a comment of that file had changed since the
+sequencer netlist was built.
 
 .. list-table::
    :header-rows: 1
 
    * - run
-     - stopped after (s)
-     - held by the run (GB)
-     - free on the machine (GB)
+     - end
+     - wall time (s)
+     - peak of the run (GB)
+     - least free on the machine (GB)
    * - first
+     - stopped
      - 690
      - 7.09
      - 1.93
    * - second
+     - stopped
      - 350
      - 4.70
      - 1.96
    * - third
+     - stopped
      - 599
      - 8.02
      - 1.72
+   * - fourth
+     - finished
+     - 706
+     - 7.88
+     - 2.85
 
-So this build has no figures yet. The ``atk_fh_large`` row of the unit table is still the third flat run, which
-had neither the held index nor the window unit. Because the build takes the worst of the top run and of the
-boxes' runs, its worst path under the estimate will be -2,955.7 ps or worse, the sequencer's own path from
-``u_reorder.u_index.line_entry_reg[1][5]`` to ``u_reorder.u_index.ready_reg[24]``.
+The fourth run (``make synth -o syn/units.mk``, default effort, four threads at a load of about 30) gave the
+figures below. The build counts every box as its whole unit from the sequencer's own run
+(``make synth-unit-atk_sequencer``, whose netlist the model was made from). The top's own area includes the
+model area of each box.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - top run, 32 boxes
+     - whole build
+   * - cells
+     - 2,327,192
+     - 19,579,768
+   * - registers
+     - 463,926
+     - 1,989,686
+   * - macros
+     - 2,432
+     - 2,432
+   * - area
+     - 3,301,846 um2
+     - 3,303,673 um2
+   * - slack, layout estimate
+     - -38.5 ps
+     - -2,955.7 ps (sequencer run)
+   * - slack, ideal clock
+     - -883.7 ps
+     - -4,257.7 ps (sequencer run)
+
+- The build's worst path under the estimate is the sequencer's own, from
+  ``u_reorder.u_index.line_entry_reg[1][5]`` to ``u_reorder.u_index.ready_reg[24]`` (144 cells), in each of
+  the 32 sequencers. With an ideal clock it is the sequencer's path from ``line_entry_reg[2][5]`` to
+  ``ready_reg[23]`` (165 cells).
+- The top run's own worst path runs from the timebase (``u_core.u_timebase.out_lo_reg[14]``) to the
+  ``now_ts[14]`` pin of a sequencer, -38.5 ps under the estimate over two cells. The model gives ``now_ts`` a
+  setup time of up to 2,340 ps, so the pin leaves the top about 260 ps. With an ideal clock the same net
+  (``now_ts[16]``) is one INVx1 that drives the 32 sequencers without buffers (174 fF), -883.7 ps, which the
+  router will buffer.
+- The whole build is 3,303,673 um2, of which the 32 sequencers are 2,228,343 um2 (67 %). That is almost twice
+  the 1,731,897 um2 of the fourth flat run.
+- The top run took 706 s of wall time (1,212 s of processor time) and peaked at 7.9 GB. Building the box took
+  the sequencer run (252 s), its model (171 s) and the check of the model (304 s) before it.
 
 Flop arrays over 4,096 bits
 ---------------------------
