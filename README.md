@@ -135,11 +135,6 @@ by reading the design.
   decisions do not depend on it. Found by reading the design, and no case drives it. In
   `hole_timeout_under_starts`, where a copy starts in every cycle, the records leave 8 to 11 cycles after
   they are due.
-- The hole timer also waits for the scan after every move of E. In `flush_end_entry_and_mark_zero` both
-  timeouts are zero and the old session's flush ends with R's 3-4 of the new session held and its heartbeat
-  mark at 6. The hole 5-5 opens only after the new session's head and 3-4 have been released, and its gap
-  and lost records leave 27 and 28 cycles after they are due, where Holes and timeouts gives 24 cycles. The
-  records themselves are right. The case is in `SEQ_RANDOM_KNOWN`.
 - The sequencer proof (`make formal-sequencer`) fails, because no run has reached its depth. On the
   sequencer of 2534cec its `bmc` task (depth 20) passed steps 0 to 12 and `past` steps 0 to 15 before we
   stopped them, `reset1` (depth 8) passes, and `cover` passes on a68148d with every cover by step 19. On
