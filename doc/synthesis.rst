@@ -525,6 +525,12 @@ default effort. All runs are ``make synth-unit-atk_sequencer`` on four threads o
      - -2,955.7
      - ``u_reorder.u_index.line_entry_reg[1][5]`` to ``u_reorder.u_index.ready_reg[24]``, 144 cells, from a
        line's open entry through the start decision into the ready flag of the entry that a start takes
+   * - slots handed on at every removal, a hole timer on the window unit's entries, and slots freed by a loss
+       over L's run for the later lines of a cycle
+     - 69,619
+     - -2,862.6
+     - ``u_session.cur_ctx`` to ``u_reorder.u_index.ready_reg[45]``, 146 cells, from the front context through
+       the start decision into a ready flag
 
 This was the second attempt at 2.60 ns for the sequencer, and it misses. The area is more than three times
 the 20,307 um2 of the first held-index build, and a sequencer is about half a million cells, so the large
@@ -552,7 +558,7 @@ outcome at its END and the flag for ABANDONING) were not synthesized:
 Planned and not built: the free-entry pick and the index-full test a cycle before the decision, the loss
 registered with a bypass of its end, and the window count kept in a register.
 
-The last row is the sequencer as merged with the window unit (``atk_seq_window``), the start-order matrices
+The window-unit row is the sequencer as merged with the window unit (``atk_seq_window``), the start-order matrices
 and all fixes above. ``make synth-unit-atk_sequencer`` at the default effort gave 539,144 cells, 47,680
 registers and 69,636 um2. It misses 2.60 ns by 2,955.7 ps under the estimate and by 4,257.7 ps with an ideal
 clock, where the worst path runs from ``line_entry_reg[2][5]`` to ``ready_reg[23]`` of the same index, 165
@@ -560,6 +566,12 @@ cells. Both worst paths are paths between registers, so the port budgets play no
 clock as out of reach, so other paths may miss by as much as these. The run took 252 s of wall time on four
 threads at a load of about 27 (433 s of processor time) and peaked at 2.4 GB. A second run of the same RTL
 gave the same figures.
+
+The last row is the sequencer as it stands, measured with ``make synth-unit-atk_sequencer`` at the default
+effort on three threads at a load of about 30 (772 s of wall time): 537,915 cells, 47,057 registers and
+69,619 um2, a miss of 2,862.6 ps under the estimate and 4,207.0 ps with an ideal clock (``u_session.old_open``
+to ``u_reorder.u_index.ready_reg[45]``, 149 cells). The unit table and the large build still hold the run of the
+row before, whose netlist is the black box of ``make synth``.
 
 The sections "Held index" and "Insert stage a cycle after the decision" below, and the sequencer paths
 named under "Large build" and "Division in the sequencer", describe the previous sequencer. Its units
