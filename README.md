@@ -115,7 +115,7 @@ Synthesis runs with `make synth` and `make synth-units` (figures in `doc/synthes
 | join eviction near 75% occupancy | every match inside the window reports its delay | one large-build bank at 74% (12,124 live of 16,384 entries), random keys: 49,157 inserts, 5,540 stashed, 5,536 relocated, 0 evicted, every second copy found its entry | `make test-bank` |
 | short packets at line rate | no input stall | back-to-back 92-byte frames on every port with no stall, both builds | `make test-buffer`, `make test-buffer_large` |
 | protocol models | `make model` under five minutes | 2 min 0 s on eight cores at a load of about 3 (feed-protocol model 1,087,068 states, coverage-list model 399,726) | `make model` |
-| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the sequencer meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units). The rebuilt sequencer misses by 2,662.1 ps at its best measured state and 2,974.6 ps at its last, at 65,415 um2. The whole large build has not been synthesized with it (see known issues) | `make synth-units`, `make synth-unit-atk_sequencer` |
+| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the sequencer meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units). The sequencer misses by 2,862.6 ps at 69,619 um2. The large build, with its 32 sequencers as black boxes timed by the model of the sequencer's own netlist, misses by 2,955.7 ps, the sequencer's own worst path in the run whose netlist is the box; its top level alone misses by 38.5 ps | `make synth-units`, `make synth-unit-atk_sequencer`, `make synth` |
 
 The latency figure comes from a monitor on the banks' records and the MAC model's schedule, so it can be off by
 one cycle. Synthesis covers the slow corner only, without hold timing or layout.
@@ -175,18 +175,17 @@ by reading the design.
 - Timing at 2.60 ns (slow corner only, no hold, no layout) is missed. Every unit but the sequencer meets under
   the layout estimate (`make synth-units`). In the units alone the buffer's allocator (-197 ps) and fetch path
   (-246 ps) stay below -100 ps between registers, with their reasons in `doc/synthesis.rst`. The rebuilt
-  sequencer misses by far, and two attempts have been made on it (`make synth-unit-atk_sequencer`, default
-  effort, on a heavily loaded machine). The first cut measured -7,059.9 ps and 58,332 um2 when rerun today.
-  The second attempt made R exact from the messages, moved the copy and received searches a cycle ahead,
-  set the ready flags from the next run end and picked the lowest held entry by parallel compares over
-  registered keys. Its best state measured -2,662.1 ps and 66,727 um2, and the last state measured -2,974.6 ps
-  and 65,415 um2, with the worst path from the start decision through a loss and the next R + 1 to the ready
-  flags (`u_index.used_reg` to `u_index.ready_reg`, 156 cells). The area is more than three times the first
-  held-index build's 20,307 um2. The free-entry pick and index full a cycle earlier, a registered loss and a
-  window count kept in a register were planned and not built. The changes of the other sequencer units
-  merged after that run were not synthesized together with it.
-- The whole large build was last synthesized with the previous sequencer (`make synth`, 900.2 ps short on that
-  sequencer's decision, 1,731,897 um2, about 17.7 GB of memory) and has not been run with the rebuilt one.
+  sequencer misses by far after more than two attempts (`make synth-unit-atk_sequencer`, default effort, on
+  a heavily loaded machine). Its best state measured -2,662.1 ps at 66,727 um2, and the sequencer as it
+  stands -2,862.6 ps at 69,619 um2, with the worst path from the front context through the start decision
+  into the ready flags (`u_session.cur_ctx` to `u_index.ready_reg`, 146 cells). The area is more than three
+  times the first held-index build's 20,307 um2, so the area asked for, beside that build's, is missed too. The
+  free-entry pick and index full a cycle earlier, a registered loss and a window count kept in a register
+  were planned and not built. `make synth` takes the 32 sequencers as black boxes timed by the model of one
+  sequencer's netlist (FEED 0), from the run before the last sequencer fixes, so its worst path (-2,955.7 ps)
+  is that run's. Its top level alone misses by 38.5 ps, on the timebase's `now` that one inverter drives into
+  all 32 boxes. The join banks and the port ingress stay flat in that run, because their models failed the
+  check against their netlists.
 - Planted faults (`make mutants`, table `dv/mutants/mutants.tsv`): of the 29 rows, M37 (sequencer) is waived as
   equivalent, because its elaborated netlist is the same as the product's (`dv/mutants/same_netlist.py`), and
   4 survive: M12 and M14 (buffer: reset values that are overwritten before use; M12 passed a bounded
