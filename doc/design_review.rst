@@ -246,11 +246,13 @@ targets, top-level scenarios (``dv/tests/cases/``) and unit cases by name: the d
      - medium
      - The rebuilt sequencer has no compare of a message against the index. Each line keeps a cursor, so a
        verdict is two compares. The coverage list is searched only at packet starts, through a search port a
-       line, and the 80 index entries are unsorted, with two registered scan-tree steps.
-     - ``make synth-unit-atk_sequencer`` gave 44,135 registers and 65,415 um2 for the sequencer alone at the
-       default effort, and misses 2.60 ns by 2,974.6 ps (synthesis notes, "Rebuilt sequencer"). The largest
-       flop array was not read from that run. The fault is therefore not fixed in area: a feed still needs
-       more flops than the first held-index build.
+       line, and the 80 index entries are unsorted, with two registered scan-tree steps. The lowest held entry
+       comes from order bits of every pair of entries, written at each insert by one compare an entry.
+     - ``make synth-unit-atk_sequencer`` gave 47,057 registers and 69,619 um2 for the sequencer alone at the
+       default effort, and misses 2.60 ns by 2,862.6 ps (synthesis notes, "Rebuilt sequencer"). The window
+       unit adds two triangles of order bits, 3,160 bits each, which we read from its RTL and did not measure
+       apart. The fault is therefore not fixed in area: a feed still needs more flops than the first
+       held-index build.
    * - T7
      - A 1,000-byte message at 10GbE reaches the bank about 880 ns after its time, so a copy at a delay equal to
        the window finds its entry already aged.
