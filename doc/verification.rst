@@ -379,10 +379,15 @@ Test runs
 
 We ran the sequencer's tests in the team simulator with seed 1, on a machine shared with other jobs, while
 the rebuilt sequencer was still being fixed. Each result below therefore holds for the sequencer it ran on.
-The unit results are from the latest merge, on which ``SEQ_RANDOM_KNOWN`` is empty.
+The unit results are from the last change of the window unit (a slot removed by a pass counts once above
+L's run), on which ``SEQ_RANDOM_KNOWN`` and ``SEQ_PROBE_KNOWN`` are empty.
 
-* ``test-sequencer`` passes its 21 cases (136 checks), and ``test-seq_random`` all 79 case files.
-* ``test-model`` passes (21 cases of the top-level model and 43 of the sequencer model).
+* ``test-sequencer`` passes its 21 cases (136 checks), and ``make test-seq_random SEQ_RANDOM_KNOWN=`` all 110
+  case files with 0 errors and no assertion of the bound checkers.
+* The probe's cases that had failed (``exact_w1_s103``, ``exact_w1_s104``, ``exact_w1_s107``,
+  ``exact_w1_s120`` and ``zero_w8_session_s120``) pass on the sequencer just before that change, with
+  ``SEQ_PROBE_ONLY``. The whole probe of seeds 101 to 120 last ran on the merge of the window unit, as "Probe
+  at other seeds" gives, and not since.
 * Every top-level scenario that the design review's sequencer rows name ran (``make test-top-<name>``)
   and passes: ``ro_s1_session_drain``, ``ro_s2_flush_heartbeat``, ``ro_s3_takeback_above``, ``ro_s3_takeback_below``, ``ro_s4_disable_mid_write``,
   ``ro_s4_disable_reenable``, ``ro_feed_disable``, ``ro_s5_skew_leads``, ``ro_t1_truncated_coverer``,
@@ -400,8 +405,6 @@ The unit results are from the latest merge, on which ``SEQ_RANDOM_KNOWN`` is emp
   B messages of one number in one cycle), ``ro_held_copies_w1``, ``ro_held_copies_w2``,
   ``ro_loss_at_arrival``, ``ro_session_past_2_32``, ``ro_quota_held``, ``ro_recovery_before_b``,
   ``ro_timeouts_zero`` and ``ro_m2_carried``. Some ran against an earlier version of the sequencer.
-
-The Murphi models' counterexamples are not yet directed cases under their own names.
 
 Murphi models
 -------------
