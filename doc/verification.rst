@@ -786,6 +786,8 @@ The ``past`` task is not in ``make formal-sequencer`` and is run as ``make forma
 both property groups in one task the solver took 36 s for step 9 and more than ten times as long for each
 later step, so the groups are split. The ``reset1`` and ``cover`` tasks hold both.
 
+The steps are those of the ``cover`` run on da12fec.
+
 .. list-table::
    :header-rows: 1
 
@@ -801,27 +803,29 @@ later step, so the groups are split. The ``reset1`` and ``cover`` tasks hold bot
    * - ``c_session_change``
      - a context of session 2 opens
      - 5
-   * - ``c_reorder_drop``
-     - a reorder-drop record
+   * - ``c_reorder_drop``, ``c_gap``
+     - a reorder-drop record, and a gap record
      - 12
    * - ``c_takeback``
      - a context of session 1 opens after one of session 2, at its saved expected number
      - 13
-   * - ``c_gap``
-     - a gap record
+   * - ``c_lost_quota``
+     - a lost record from a REFUSED event
+     - 13
+   * - ``c_run``, ``c_recovery_run``
+     - a run, and a run of a recovery packet
      - 15
-   * - ``c_window_full``, ``c_lost_timeout``, ``c_lost_immediate``, ``c_lost_quota``
-     - a lost record with the window reason, after both timeouts, with both timeouts zero, and from a
-       REFUSED event
+   * - ``c_window_full``, ``c_lost_timeout``, ``c_lost_immediate``
+     - a lost record with the window reason, after both timeouts, and with both timeouts zero
      - 16
-   * - ``c_run``, ``c_recovery_run``, ``c_lost_session``
-     - a run, a run of a recovery packet, and a lost record of a flush
-     - 17
    * - ``c_release``
      - a run of a held packet
-     - 19
+     - 16
+   * - ``c_lost_session``
+     - a lost record of a flush
+     - 17
 
-The first run leaves in step 17, so ``bmc`` at depth 20 checks the runs of its last three steps only. A run
+The first run leaves in step 15, so ``bmc`` at depth 20 checks the runs of its last five steps only. A run
 of session 2 and a run after a takeback were not reached by step 21 in an earlier cover run of one hour on
 189f979, so the stream properties are not checked across a session change.
 
@@ -919,6 +923,30 @@ the wall times are several times the process times. The model build (elaboration
      - stopped by us in step 16, steps 0 to 15 pass
      - 45 min
      - not kept
+   * - ``reset1``
+     - da12fec
+     - 8
+     - pass
+     - 1 min 23 s
+     - 50 s
+   * - ``cover``
+     - da12fec
+     - 30
+     - pass, every cover reached by step 17
+     - 6 min 14 s
+     - 4 min 33 s
+   * - ``bmc``
+     - da12fec
+     - 20
+     - stopped by a SIGTERM in step 14, steps 0 to 13 pass (1,406 s of solver time for step 13)
+     - 2 h 3 min
+     - 1 h 51 min
+   * - ``joins``
+     - da12fec
+     - 14
+     - stopped by a SIGTERM in step 11, steps 0 to 10 pass (333 s of solver time for step 10)
+     - 2 h 3 min
+     - 1 h 51 min
 
 So on a68148d the stream and loss properties hold through step 15, which is before the first run can leave,
 and the verdict properties through step 10. On 2534cec, which carries the fixes for the faults below, the
@@ -927,9 +955,26 @@ REFUSED race, and ``bmc`` had not yet reached step 16, where it failed on a68148
 because it needs invariants that tie the index, the coverage list and the harness's shadow state together,
 which we have not written.
 
+On da12fec, the sequencer with the window unit, the four tasks of ``make formal-sequencer`` ran at once at
+a load of 18 to 33, and the model build took 5 minutes of each bounded task. That sequencer does not
+elaborate as committed (see Faults found), so the tasks ran from a copy of ``sequencer.sby`` whose
+``read_slang`` lines add ``--allow-use-before-declare``, with the RTL and the harness unchanged. ``bmc``
+and ``joins`` had a limit of 9,400 s instead of 3,600 s.
+
+* ``reset1`` and ``cover`` pass, and every cover is reached two steps sooner than on a68148d.
+* ``bmc`` and ``joins`` found no counterexample. Both were ended after 2 h 3 min by a SIGTERM from
+  outside the run, before their limit. ``bmc`` had passed steps 0 to 13, one step more than on 2534cec and
+  still short of the first run in step 15, and ``joins`` steps 0 to 10, as on a68148d.
+* ``past`` was not run on da12fec. Only ``reset1`` and ``cover`` reached their depth, so
+  ``make formal-sequencer`` still fails.
+
 Faults found
 ~~~~~~~~~~~~
 
+* Declaration order, da12fec. ``atk_seq_index.v`` reads ``young_now`` on lines 171 and 172 and declares it
+  on line 488, with the scan age registers. The language requires the declaration first, so ``read_slang``
+  stops with two errors and no task elaborates, and the slang step of ``make lint`` fails on the same lines.
+  The declarations need to move above the first use.
 * One-cycle reset, 189f979. ``reset1`` failed in step 4 on ``a_verdict_delay``. The session unit's decoded
   MSG register took a MSG that the lines unit's event register held from before the reset, in the reset
   cycle itself, and a verdict left three cycles later with no MSG. With the session and release units'
