@@ -1004,19 +1004,31 @@ elaborate as committed (see Faults found), so the tasks ran from a copy of ``seq
 and ``joins`` had a limit of 9,400 s instead of 3,600 s.
 
 * ``reset1`` and ``cover`` pass, and every cover is reached two steps sooner than on a68148d.
-* ``bmc`` and ``joins`` found no counterexample. Both were ended after 2 h 3 min by a SIGTERM from
-  outside the run, before their limit. ``bmc`` had passed steps 0 to 13, one step more than on 2534cec and
-  still short of the first run in step 15, and ``joins`` steps 0 to 10, as on a68148d.
-* ``past`` was not run on da12fec. Only ``reset1`` and ``cover`` reached their depth, so
-  ``make formal-sequencer`` still fails.
+* ``bmc`` and ``joins`` found no counterexample. We stopped both after 2 h 3 min, before their limit, to free
+  the machine for later runs. ``bmc`` had passed steps 0 to 13, one step more than on 2534cec and still
+  short of the first run in step 15, and ``joins`` steps 0 to 10, as on a68148d.
+* ``past`` was not run on da12fec.
+
+Later runs, with the declaration moved and the committed ``sequencer.sby``, at a load of about 30:
+
+* On 6884f79 (the window unit's slot hand-over, the hole timer on the window unit's entries and the slots
+  freed by a loss over L's run), ``reset1`` passes (2 min 42 s, 48 s of process time) and ``cover`` passes
+  with every cover reached by step 17, at the steps of the table above (18 min 24 s, 4 min 44 s).
+* On 2f536fb (the hole timer on the window unit's entries, before the slots freed by a loss over L's run),
+  ``bmc`` and ``joins`` ran with a limit of 9,000 s. Both were still running at the time of writing, ``bmc``
+  past step 12 and ``joins`` past step 10, with no counterexample.
+* The last change of the window unit (a slot removed by a pass counts once above L's run) has had no proof
+  run. ``past`` has not run on any of these.
+
+Only ``reset1`` and ``cover`` reach their depth, so ``make formal-sequencer`` still fails.
 
 Faults found
 ~~~~~~~~~~~~
 
-* Declaration order, da12fec. ``atk_seq_index.v`` reads ``young_now`` on lines 171 and 172 and declares it
+* Declaration order, da12fec. ``atk_seq_index.v`` read ``young_now`` on lines 171 and 172 and declared it
   on line 488, with the scan age registers. The language requires the declaration first, so ``read_slang``
-  stops with two errors and no task elaborates, and the slang step of ``make lint`` fails on the same lines.
-  The declarations need to move above the first use.
+  stopped with two errors and no task elaborated, and the slang step of ``make lint`` failed on the same
+  lines. The declaration now comes before the first use.
 * One-cycle reset, 189f979. ``reset1`` failed in step 4 on ``a_verdict_delay``. The session unit's decoded
   MSG register took a MSG that the lines unit's event register held from before the reset, in the reset
   cycle itself, and a verdict left three cycles later with no MSG. With the session and release units'
