@@ -135,16 +135,14 @@ by reading the design.
   decisions do not depend on it. Found by reading the design, and no case drives it. In
   `hole_timeout_under_starts`, where a copy starts in every cycle, the records leave 8 to 11 cycles after
   they are due.
-- The sequencer proof (`make formal-sequencer`) fails, because no run has reached its depth. On the
-  sequencer of 2534cec its `bmc` task (depth 20) passed steps 0 to 12 and `past` steps 0 to 15 before we
-  stopped them, `reset1` (depth 8) passes, and `cover` passes on a68148d with every cover by step 19. On
-  a68148d `bmc` failed at step 16 on a REFUSED event beside an earlier line's start (not yet rerun to that
-  step since), and `joins` (depth 14) passed steps 0 to 10 in its hour.
-  It is bounded only, and the runs of session 2 and after a takeback lie beyond its depth. On the
-  sequencer as merged last (after the split into the reorder and starts units, the ABANDONING flag and the
-  fixes of the free entry, the second context and the cut outcome) `reset1` passes and `cover` reaches
-  every cover by step 17 (7 min 44 s), and `bmc` and `joins` have not run. Figures and the faults it found
-  are in the Verification document (Sequencer proof).
+- The sequencer proof (`make formal-sequencer`) fails, because its `bmc` (depth 20) and `joins` (depth 14)
+  tasks have not reached their depth in any run. It is bounded only. `reset1` (depth 8) passes, and `cover`
+  reaches every cover by step 17, on 6884f79, one change of the window unit before the last. On 2f536fb, before
+  the slots freed by a loss over L's run, `bmc` has passed steps 0 to 12 and `joins` steps 0 to 10 with no
+  counterexample. On the merge of the window unit, da12fec, `bmc` passed steps 0 to 13. The first run leaves
+  in step 15, so no run is yet checked by `bmc`, and the runs of session 2 and after a takeback lie beyond
+  its depth. `past` has not run since 2534cec. The last change of the window unit has had no proof run.
+  Figures are in the Verification document (Sequencer proof).
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
