@@ -621,8 +621,10 @@ of eight, then the groups) find from the flags:
 - whether the front context has any entry, for a flush.
 
 Two sticky flags per entry (first number reached, every number passed) are
-compared against E every cycle. The scan trails the entries by three cycles,
-and the release step waits for it after any change.
+compared against E every cycle. The scan trails the entries by three cycles.
+The release step waits for it after a move of E, a change of the front context
+or a disable, and reads entries inserted since as young, so inserts and ENDs
+do not hold it back.
 
 A start is decided in the cycle it enters. It is held when its first key is
 above E and more than one past the received run at E (the first interval's
