@@ -143,6 +143,9 @@ by reading the design.
   in step 15, so no run is yet checked by `bmc`, and the runs of session 2 and after a takeback lie beyond
   its depth. `past` has not run since 2534cec. The last change of the window unit has had no proof run.
   Figures are in the Verification document (Sequencer proof).
+- The sequencer's units are meant to have a few dozen ports each. `atk_seq_index` has 114 (it wires the
+  window, starts and scan units to the entry flags and to the other units of the reorder step) and
+  `atk_seq_reorder` 73. Both stay under 600 lines of logic (595 and 585).
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
