@@ -291,14 +291,12 @@ module atk_seq_window #(
     end
 
     heirs = {DEPTH{1'b0}};
-    end_heirs = {DEPTH{1'b0}};
     new_heirs = {LINES{1'b0}};
     for (line = 0; line < LINES; line = line + 1) begin
       next = mates_reg[line] & staying;
       handed = |next;
       if ((line_free[line] || line_drop[line]) && counted_reg[line_id[line]] && held[line_id[line]]) begin
         heirs = heirs | (next & (~next + ONE));
-        if (line_free[line]) end_heirs = end_heirs | (next & (~next + ONE));
         for (other = 0; other < LINES; other = other + 1) begin
           if (!handed && insert[other] && pkt_ctx[other] == line_ctx_reg[line] &&
               new_key[other] == line_key_reg[line]) begin
@@ -318,6 +316,27 @@ module atk_seq_window #(
           handed = 1'b1;
         end
       end
+    end
+  end
+
+  // Heirs of entries freed at their END, apart from the copy search of this
+  // cycle's starts, which depends on the slot count.
+  always @(*) begin : slot_end_heirs
+    integer line;
+    reg [DEPTH-1:0] held;
+    reg [DEPTH-1:0] staying;
+    reg [DEPTH-1:0] next;
+    held = entry_used & ~entry_ready;
+    staying = live;
+    if (remove_valid) staying[remove_id] = 1'b0;
+    for (line = 0; line < LINES; line = line + 1) begin
+      if (line_drop[line]) staying[line_id[line]] = 1'b0;
+    end
+    end_heirs = {DEPTH{1'b0}};
+    for (line = 0; line < LINES; line = line + 1) begin
+      next = mates_reg[line] & staying;
+      if (line_free[line] && counted_reg[line_id[line]] && held[line_id[line]])
+        end_heirs = end_heirs | (next & (~next + ONE));
     end
   end
 
