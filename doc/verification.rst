@@ -1015,8 +1015,9 @@ Later runs, with the declaration moved and the committed ``sequencer.sby``, at a
   freed by a loss over L's run), ``reset1`` passes (2 min 42 s, 48 s of process time) and ``cover`` passes
   with every cover reached by step 17, at the steps of the table above (18 min 24 s, 4 min 44 s).
 * On 2f536fb (the hole timer on the window unit's entries, before the slots freed by a loss over L's run),
-  ``bmc`` and ``joins`` ran with a limit of 9,000 s. Both were still running at the time of writing, ``bmc``
-  past step 12 and ``joins`` past step 10, with no counterexample.
+  ``bmc`` and ``joins`` ran with a limit of 9,000 s. We stopped both after 1 h 37 min (20 minutes of it the
+  model build), to free the machine. ``bmc`` had passed steps 0 to 12 and ``joins`` steps 0 to 10, with no
+  counterexample.
 * The last change of the window unit (a slot removed by a pass counts once above L's run) has had no proof
   run. ``past`` has not run on any of these.
 
