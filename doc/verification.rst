@@ -1018,8 +1018,8 @@ Later runs, with the declaration moved and the committed ``sequencer.sby``, at a
   ``bmc`` and ``joins`` ran with a limit of 9,000 s. We stopped both after 1 h 37 min (20 minutes of it the
   model build), to free the machine. ``bmc`` had passed steps 0 to 12 and ``joins`` steps 0 to 10, with no
   counterexample.
-* The last change of the window unit (a slot removed by a pass counts once above L's run) has had no proof
-  run. ``past`` has not run on any of these.
+* The last two changes of the window unit (a slot removed by a pass counts once above L's run, and the
+  heirs of that count in a block of their own) have had no proof run. ``past`` has not run on any of these.
 
 Only ``reset1`` and ``cover`` reach their depth, so ``make formal-sequencer`` still fails.
 

@@ -137,11 +137,12 @@ by reading the design.
   they are due.
 - The sequencer proof (`make formal-sequencer`) fails, because its `bmc` (depth 20) and `joins` (depth 14)
   tasks have not reached their depth in any run. It is bounded only. `reset1` (depth 8) passes, and `cover`
-  reaches every cover by step 17, on 6884f79, one change of the window unit before the last. On 2f536fb, before
+  reaches every cover by step 17, on 6884f79, before the last two changes of the window unit. On 2f536fb, before
   the slots freed by a loss over L's run, `bmc` passed steps 0 to 12 and `joins` steps 0 to 10 with no
   counterexample before we stopped them. On the merge of the window unit, da12fec, `bmc` passed steps 0 to 13. The first run leaves
   in step 15, so no run is yet checked by `bmc`, and the runs of session 2 and after a takeback lie beyond
-  its depth. `past` has not run since 2534cec. The last change of the window unit has had no proof run.
+  its depth. `past` has not run since 2534cec. Those two changes (a slot removed by a pass counts once above L's run, and its END heirs in a block of
+  their own) have had no proof run.
   Figures are in the Verification document (Sequencer proof).
 - The sequencer's units are meant to have a few dozen ports each. `atk_seq_index` has 114 (it wires the
   window, starts and scan units to the entry flags and to the other units of the reorder step) and
