@@ -178,6 +178,13 @@ beats are popped while the packet still waits for its descriptor or its admissio
 The walk loop is the length mux, an 18-bit add and the compares against the window end and the payload
 end. Packet overhead is about four cycles (descriptor load, response, PKT, END).
 
+A heartbeat descriptor and an admission response wait for the start grant before the walker takes them. The
+grant is one round-robin arbiter (``atk_rr_arb``) at the top level over the ports' ``start_request``, with
+its grant registered so that no path runs from one port through the arbiter into another. The port being
+granted is left out of the next pick, so no slot is lost to a request that is being taken. A port can wait up
+to eight cycles in the large build. Minimum frames on all eight ports at 25GbE need 0.78 grants a cycle, and the beat FIFO covers the
+wait, so the grant does not cost line rate.
+
 The message time is computed behind the walker in two stages: the 16 x 24 product as two 16 x 12 halves,
 then their sum with sof[39:0]. The carry into sof[53:40] is added in the event register.
 

@@ -1091,6 +1091,10 @@ Ports
      - in
      - 1, 1, 1, 10
      - one response per request, in order, any latency, no ready
+   * - ``start_request``, ``start_grant``
+     - out/in
+     - 1, 1
+     - a PKT, heartbeat or REFUSED event waits to be sent; the event is sent in the cycle of the grant
    * - ``m_pl_valid``, ``m_pl_ready``, ``m_pl_data``, ``m_pl_keep``, ``m_pl_last``
      - out/in/out
      - 1, 1, DATA_W, DATA_W/8, 1
@@ -1208,8 +1212,17 @@ Events
 ~~~~~~
 
 One event at most is sent a cycle. An admitted packet gives one PKT, then its MSG events in index order,
-then one END (an abandoned packet may end early, see Abandoned packets). A packet refused by the feed quota gives one REFUSED event and nothing else. Fields not listed
-for a kind are zero.
+then one END (an abandoned packet may end early, see Abandoned packets). A packet refused by the feed quota
+gives one REFUSED event and nothing else. Fields not listed for a kind are zero.
+
+PKT, heartbeat and REFUSED events of all ports share one start grant at the top level, which passes one
+such event a cycle, in turn over the ports. A port raises ``start_request`` when a heartbeat or an admission
+response is next and holds it until it is granted. The grant is registered, and the event goes out (three
+cycles later on ``m_ev``, as every event) in the cycle its ``start_grant`` is high. So at most one PKT,
+heartbeat or REFUSED event of the block is on the ports' event buses in a cycle, and a port waits at most
+``NUM_PORTS`` cycles for the grant. The admission grant alone
+does not give this, because a response waits in the port's queue while the walker finishes the packet before
+it. The MSG and END events need no grant.
 
 .. list-table::
    :header-rows: 1

@@ -143,6 +143,10 @@ module atk_fh #(
   wire [            NUM_PORTS-1:0] admr_ok;
   wire [            NUM_PORTS-1:0] admr_quota;
   wire [NUM_PORTS*`ATK_CELL_W-1:0] admr_cell;
+  wire [            NUM_PORTS-1:0] start_request;
+  wire [            NUM_PORTS-1:0] start_pick;
+  wire                             start_any;
+  reg  [            NUM_PORTS-1:0] start_grant_reg;
   wire [            NUM_PORTS-1:0] pl_valid;
   wire [            NUM_PORTS-1:0] pl_ready;
   wire [     NUM_PORTS*DATA_W-1:0] pl_data;
@@ -216,6 +220,30 @@ module atk_fh #(
       .cnt_time_step  (cnt_glob[`ATK_CG_TIME_STEP])
   );
 
+  // START GRANT
+  // One PKT, heartbeat or REFUSED event a cycle for the whole block, in turn
+  // over the ports. The grant is registered so that no path runs from one
+  // port through the arbiter into another. A port keeps its request until it
+  // is granted, so a grant that finds the request gone is only a lost slot.
+  atk_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_start_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .req        (start_request & ~start_grant_reg),
+      .advance    (start_any),
+      .grant      (start_pick),
+      .grant_valid(start_any)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      start_grant_reg <= {NUM_PORTS{1'b0}};
+    end else begin
+      start_grant_reg <= start_pick;
+    end
+  end
+
   // PORTS
   generate
     for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
@@ -258,6 +286,8 @@ module atk_fh #(
           .s_admr_ok      (admr_ok[p]),
           .s_admr_quota   (admr_quota[p]),
           .s_admr_cell    (admr_cell[p*`ATK_CELL_W+:`ATK_CELL_W]),
+          .start_request  (start_request[p]),
+          .start_grant    (start_grant_reg[p]),
           .m_pl_valid     (pl_valid[p]),
           .m_pl_ready     (pl_ready[p]),
           .m_pl_data      (pl_data[p*DATA_W+:DATA_W]),

@@ -26,6 +26,9 @@ module atk_ingress_walker #(
     input  wire                   admr_quota,
     input  wire [`ATK_CELL_W-1:0] admr_cell,
     output wire                   admr_ready,
+    // one packet start a cycle for the whole block
+    output wire                   start_request,
+    input  wire                   start_grant,
     // room downstream
     input  wire                   msg_allow,
     input  wire [            3:0] pl_count,         // payload FIFO occupancy
@@ -228,10 +231,17 @@ module atk_ingress_walker #(
   end
 
   // PACKET CONTROL
-  wire idle_load = (state_reg == ST_IDLE) && desc_valid;
+  // A heartbeat and the response of an admitted or refused packet wait for the
+  // start grant, which every port shares, so that no two PKT, heartbeat or
+  // REFUSED events of the block meet in one cycle.
   wire desc_admit = desc_data[`ATK_ID_ADMIT];
   wire desc_heartbeat = desc_data[`ATK_ID_HEARTBEAT];
-  wire adm_take = (state_reg == ST_ADM) && admr_valid;
+  wire heartbeat_wait = (state_reg == ST_IDLE) && desc_valid && desc_heartbeat;
+  wire adm_wait = (state_reg == ST_ADM) && admr_valid;
+  assign start_request = heartbeat_wait | adm_wait;
+
+  wire idle_load = (state_reg == ST_IDLE) && desc_valid && (!desc_heartbeat || start_grant);
+  wire adm_take = adm_wait & start_grant;
   wire pkt_emit = adm_take & admr_ok;
   wire refuse = adm_take & ~admr_ok;
   wire heartbeat_emit = idle_load & desc_heartbeat;
@@ -259,7 +269,7 @@ module atk_ingress_walker #(
     end else begin
       case (state_reg)
         ST_IDLE: begin
-          if (desc_valid) begin
+          if (idle_load) begin
             state_reg <= desc_admit ? ST_ADM : ST_DRAIN;
             msg_ptr_reg <= {11'd0, desc_data[`ATK_ID_PL_START]} + 18'd20;
             index_reg <= 16'd0;
@@ -267,7 +277,7 @@ module atk_ingress_walker #(
           end
         end
         ST_ADM: begin
-          if (admr_valid) begin
+          if (adm_take) begin
             state_reg    <= admr_ok ? ST_WALK : ST_DRAIN;
             admitted_reg <= admr_ok;
           end

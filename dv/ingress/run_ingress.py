@@ -14,8 +14,8 @@ BUILD_PARAMS = {
               "NUM_TEMPLATES=16"],
 }
 
-LINE_RATE = ["+no_drop=1", "+pl_stall=0", "+jop_stall=0", "+adm_stall=0", "+adm_lat=1"]
-HEAVY = ["+pl_stall=60", "+jop_stall=70", "+adm_stall=50", "+adm_lat=30"]
+LINE_RATE = ["+no_drop=1", "+pl_stall=0", "+jop_stall=0", "+adm_stall=0", "+adm_lat=1", "+start_stall=0"]
+HEAVY = ["+pl_stall=60", "+jop_stall=70", "+adm_stall=50", "+adm_lat=30", "+start_stall=60"]
 
 # name, scenario, frames, plusargs
 CASES = [

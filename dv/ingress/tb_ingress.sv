@@ -47,6 +47,7 @@ module tb;
   int jop_stall;
   int adm_stall;
   int adm_lat;
+  int start_stall;
   int no_drop;
   int lat_limit;
   int max_cycles;
@@ -79,6 +80,8 @@ module tb;
   logic                               s_admr_ok;
   logic                               s_admr_quota;
   logic [                        9:0] s_admr_cell;
+  logic                               start_request;
+  logic                               start_grant;
   logic                               m_pl_valid;
   logic                               m_pl_ready;
   logic [                 DATA_W-1:0] m_pl_data;
@@ -134,6 +137,8 @@ module tb;
       .s_admr_ok    (s_admr_ok),
       .s_admr_quota (s_admr_quota),
       .s_admr_cell  (s_admr_cell),
+      .start_request(start_request),
+      .start_grant  (start_grant),
       .m_pl_valid   (m_pl_valid),
       .m_pl_ready   (m_pl_ready),
       .m_pl_data    (m_pl_data),
@@ -296,7 +301,7 @@ module tb;
         fail("s_axis_tready fell under line-rate traffic");
       end
 
-      if ($isunknown({s_axis_tready, m_sof_valid, m_ev_valid, m_adm_valid, m_pl_valid, m_jop_valid, m_rec_valid,
+      if ($isunknown({s_axis_tready, m_sof_valid, m_ev_valid, m_adm_valid, start_request, m_pl_valid, m_jop_valid, m_rec_valid,
                       m_abandon_valid, abandoning, cnt_port})) begin
         fail("control output unknown after reset");
       end
@@ -307,6 +312,8 @@ module tb;
       m_pl_ready  = ($urandom_range(99) >= pl_stall);
       m_jop_ready = ($urandom_range(99) >= jop_stall);
       m_adm_ready = ($urandom_range(99) >= adm_stall);
+      // the other ports' starts take the shared start grant
+      start_grant = ($urandom_range(99) >= start_stall);
 
       // sof
       if (m_sof_valid) begin
@@ -418,6 +425,7 @@ module tb;
     if (!$value$plusargs("jop_stall=%d", jop_stall)) jop_stall = 20;
     if (!$value$plusargs("adm_stall=%d", adm_stall)) adm_stall = 20;
     if (!$value$plusargs("adm_lat=%d", adm_lat)) adm_lat = 6;
+    if (!$value$plusargs("start_stall=%d", start_stall)) start_stall = 20;
     if (!$value$plusargs("no_drop=%d", no_drop)) no_drop = 0;
     if (!$value$plusargs("lat_limit=%d", lat_limit)) lat_limit = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
@@ -446,6 +454,7 @@ module tb;
     m_pl_ready    = 1'b0;
     m_jop_ready   = 1'b0;
     m_adm_ready   = 1'b0;
+    start_grant   = 1'b0;
 
     repeat (5) @(posedge clk);
     @(negedge clk);

@@ -1558,6 +1558,37 @@ def check_same_cycle_starts(scenario, outdir, failures):
                      "needs %d" % (len(cycles), ports, int(rule.get("min_cycles", 1))))
 
 
+# STARTS SHARING THE START GRANT
+def check_start_grant(scenario, cfg, outdir, text, failures):
+    """Starts of every port in distinct cycles, and coverage of the stimulus: heartbeats that started
+    within a cycle of another port's packet start, so that the two met at the grant."""
+    rule = scenario["start_grant"]
+    events = read_port_events(cfg, outdir, go_cycle_of(text))
+    starts = collections.defaultdict(list)
+    for port, rows in events.items():
+        for cycle, kind, _, _, _, heartbeat, _ in rows:
+            if kind in (0, 3):
+                starts[cycle].append((port, kind == 0 and heartbeat == 1))
+    crowded = sorted(cycle for cycle, items in starts.items() if len(items) > 1)
+    if crowded:
+        failures.add("start grant: %d cycles with more than one PKT, heartbeat or REFUSED event, "
+                     "first at cycle %d" % (len(crowded), crowded[0]))
+    met = 0
+    for cycle, items in starts.items():
+        for port, beat in items:
+            if not beat:
+                continue
+            near = starts.get(cycle - 1, []) + starts.get(cycle + 1, [])
+            if any(other != port and not other_beat for other, other_beat in near):
+                met += 1
+    beats = sum(1 for items in starts.values() for _, beat in items if beat)
+    print("start grant: %d starts, %d heartbeats, %d heartbeats a cycle from another port's packet "
+          "start" % (sum(len(items) for items in starts.values()), beats, met))
+    if met < int(rule.get("min_met", 1)):
+        failures.add("start grant: %d heartbeats met another port's packet start, the stimulus needs %d"
+                     % (met, int(rule.get("min_met", 1))))
+
+
 # MESSAGES OF ONE NUMBER IN ONE CYCLE
 def check_same_cycle_messages(scenario, model, failures):
     """Coverage of the stimulus: numbers of the feed whose MSG events came on lines A and B in one port
@@ -1781,6 +1812,8 @@ def main():
             check_same_cycle_starts(scenario, outdir, failures)
         if scenario.get("same_cycle_messages"):
             check_same_cycle_messages(scenario, model, failures)
+        if scenario.get("start_grant"):
+            check_start_grant(scenario, cfg, outdir, text, failures)
         if scenario.get("coincidence"):
             check_coincidence(cfg, scenario, model, outdir,
                               counter_values(cfg, scenario, csr_values), failures)

@@ -6,6 +6,7 @@ dv/tb/tb_bank_monitor.sv
 dv/tb/tb_event_monitor.sv
 dv/checkers/atk_csr_chk.sv
 dv/checkers/atk_delay_stats_chk.sv
+dv/checkers/atk_fh_chk.sv
 dv/checkers/atk_fifo_chk.sv
 dv/checkers/atk_ingress_parser_chk.sv
 dv/checkers/atk_ingress_walker_chk.sv
