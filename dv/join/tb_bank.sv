@@ -541,6 +541,9 @@ module tb_bank_case #(
   // second aged entry.
   localparam int SWEEP_TO_DECIDE = 4;
   int shown;
+  bit idle_count;
+  int idle_cycles;
+  int idle_sweeps;
   int sweep_index;
   bit sweep_revisit;
   int sweep_revisit_bucket;
@@ -578,6 +581,10 @@ module tb_bank_case #(
         void'(revisit_cycle.pop_front());
       end else if (u_dut.take_sweep) begin
         sweep_revisit = 0;
+      end
+      if (idle_count) begin
+        idle_cycles++;
+        if (u_dut.take_sweep) idle_sweeps++;
       end
       if (u_dut.take_reloc) begin
         int read_bkt[2];
@@ -682,6 +689,38 @@ module tb_bank_case #(
     wait_cycles(12);
     if (live != 0) fail($sformatf("%s: %0d entries never aged", what, live));
     check_quiet(what);
+  endtask
+
+  // An empty bank has no relocation to issue, so every cycle without a lookup
+  // must be a sweeper slot, whether or not the guaranteed slot is enabled.
+  task automatic check_idle_sweeps(string what);
+    drain();
+    wait_cycles(8);
+    idle_cycles = 0;
+    idle_sweeps = 0;
+    idle_count  = 1'b1;
+    wait_cycles(8 * NUM_BUCKETS);
+    idle_count = 1'b0;
+    if (live != 0) fail($sformatf("%s: %0d entries live in an idle bank", what, live));
+    if (idle_cycles == 0) fail($sformatf("%s: no idle cycle counted", what));
+    if (idle_sweeps != idle_cycles)
+      fail($sformatf("%s: %0d sweeps in %0d idle cycles of an empty bank", what, idle_sweeps,
+                     idle_cycles));
+  endtask
+
+  // IDLE SWEEPS
+  // With the guaranteed slot off, only idle cycles sweep, and they must still
+  // age every entry.
+  task automatic idle_sweep_case(int num_keys);
+    cfg_sweep_interval = 16'd0;
+    check_idle_sweeps("idle bank, no guaranteed slot");
+    for (int k = 0; k < num_keys; k++) begin
+      send_queue.push_back(make_op(48'h5100 + 48'(k), 1, 0, now_tq, 3, k % NUM_BUCKETS,
+                                   (k + 1) % NUM_BUCKETS));
+    end
+    flush_all("aging with no guaranteed slot");
+    check_idle_sweeps("idle bank after aging, no guaranteed slot");
+    cfg_sweep_interval = 16'd8;
   endtask
 
   // DIRECTED CASES
@@ -897,6 +936,7 @@ module tb_bank_case #(
     done = 1'b0;
     errors = 0;
     shown = 0;
+    idle_count = 1'b0;
     case_rst = 1'b0;
     gap_percent = 30;
     js_ready_percent = 100;
@@ -928,6 +968,8 @@ module tb_bank_case #(
       while (top_rst || !init_done) @(posedge clk);
       directed_cases();
       flush_all("directed cases");
+      check_idle_sweeps("idle bank after the directed cases");
+      idle_sweep_case(2 * NUM_BUCKETS);
       cfg_aging_guard = 32'd16;
       gap_percent = 20;
       js_ready_percent = 60;
