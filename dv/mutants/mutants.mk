@@ -1,7 +1,7 @@
 # PLANTED FAULTS
-# Units whose own tests pass and whose rows are all killed or waived. The units left out have survivors
-# listed in the README's known issues.
-MUTANT_CI_UNITS ?= lib sequencer xbar bank records stats csr
+# Every unit's rows run in CI. A survivor fails the target unless its proof passes in the same run or it
+# is one of the two waived rows.
+MUTANT_CI_UNITS ?= lib sequencer xbar bank buffer buffer_large records stats csr ingress
 MUTANT_JOBS     ?= 3
 MUTANT_ARGS     ?=
 
@@ -21,3 +21,21 @@ mutants:
 mutants-ci:
 	$(MUTANT_RUN) --units "$(MUTANT_CI_UNITS)" --ci-units "$(MUTANT_CI_UNITS)" \
 	  --results $(BUILD)/mutants/results-ci.tsv
+
+# EQUIVALENCE PROOFS
+# One miter a proved row, in dv/mutants/proofs/. The checks plant a killed row of the same file in
+# the faulty copy instead, and pass only when the miter then fails.
+MUTANT_PROOFS       := $(sort $(basename $(notdir $(wildcard dv/mutants/proofs/*.sby))))
+MUTANT_PROOF_CHECKS := M12:M13 M14:M15 M26:M27
+
+.PHONY: mutant-proofs mutant-proof-checks $(addprefix mutant-proof-,$(MUTANT_PROOFS))
+
+mutant-proofs: $(addprefix mutant-proof-,$(MUTANT_PROOFS))
+
+$(addprefix mutant-proof-,$(MUTANT_PROOFS)): mutant-proof-%:
+	$(PYTHON) dv/mutants/prove.py $* --build $(BUILD) --sby $(SBY)
+
+mutant-proof-checks:
+	$(foreach pair,$(MUTANT_PROOF_CHECKS),\
+	  $(PYTHON) dv/mutants/prove.py $(word 1,$(subst :, ,$(pair))) --plant $(word 2,$(subst :, ,$(pair))) \
+	    --build $(BUILD) --sby $(SBY) &&) true

@@ -19,6 +19,7 @@ import draw  # noqa: E402
 
 ROOT = draw.ROOT
 MAX_WAIVERS = 2
+PROOF = re.compile(r"^proved\b.*?\bmake (mutant-proof-\w+)")
 RESULT_COLUMNS = ["id", "unit", "test", "status", "seconds", "ci", "waiver", "note"]
 DEFAULT_CHECK = "slang --quiet --single-unit --timescale 1ns/1ps -Irtl -f {flist} --top tb"
 
@@ -112,6 +113,16 @@ def run_checks(commands, work, timeout):
     return True
 
 
+def proof_target(row):
+    """The make target of a row proved equivalent, or None for a plain waiver."""
+    match = PROOF.match(unescape(row.get("waiver", "") or ""))
+    return match.group(1) if match else None
+
+
+def is_waiver(row):
+    return bool(row.get("waiver")) and proof_target(row) is None
+
+
 def test_command(args, unit):
     command = [args.make, "--no-print-directory", f"test-{unit}", "BUILD=out"]
     command += args.make_var
@@ -197,6 +208,9 @@ class Campaign:
             result["status"] = "time-out"
         elif code == 0:
             result["status"] = "survived"
+            target = proof_target(row)
+            if target:
+                result["status"], result["note"] = self.run_proof(row, target, result["note"])
         elif build_error_in(work, unit, self.args.build_error_pattern):
             result["status"] = "build error"
         else:
@@ -204,6 +218,19 @@ class Campaign:
         if not self.args.keep:
             tidy(work, unit)
         return self.record(row, result)
+
+    def run_proof(self, row, target, note):
+        """A survivor with a proof counts only when the proof passes in this run."""
+        command = [self.args.make, "--no-print-directory", target,
+                   f"BUILD={self.args.build.resolve()}"]
+        log = self.work_root / row["id"] / "proof.log"
+        code, timed_out, seconds = run_command(command, self.root, log, self.args.proof_timeout)
+        words = [note] if note else []
+        if code == 0 and not timed_out:
+            words.append(f"{target} passes in {seconds:.0f} s")
+            return "proved", ", ".join(words)
+        words.append(f"{target} " + ("timed out" if timed_out else "fails"))
+        return "survived", ", ".join(words)
 
     def record(self, row, result):
         waiver = unescape(row.get("waiver", "") or "")
@@ -247,7 +274,7 @@ def main():
     parser.add_argument("--timeout", type=float, default=0,
                         help="wall-clock limit of one test in seconds (default from the baseline)")
     parser.add_argument("--timeout-factor", type=float, default=8.0)
-    parser.add_argument("--min-timeout", type=float, default=180.0)
+    parser.add_argument("--min-timeout", type=float, default=600.0)
     parser.add_argument("--make", default=os.environ.get("MAKE", "make"))
     parser.add_argument("--make-var", action="append", default=[],
                         help="NAME=VALUE passed to make, repeatable")
@@ -255,6 +282,8 @@ def main():
                         help="elaboration check run before the test ({flist}); empty to skip")
     parser.add_argument("--build-error-pattern", default="",
                         help="regular expression that marks a build error in a test log")
+    parser.add_argument("--proof-timeout", type=float, default=1800.0,
+                        help="wall-clock limit of one equivalence proof in seconds")
     parser.add_argument("--keep", action="store_true", help="keep compiled models")
     args = parser.parse_args()
     args.ci_units = set(args.ci_units.split())
@@ -262,7 +291,7 @@ def main():
     rows = draw.read_table(args.table)
     if not rows:
         sys.exit(f"run: no rows in {args.table}")
-    waived = [row["id"] for row in rows if row.get("waiver")]
+    waived = [row["id"] for row in rows if is_waiver(row)]
     if len(waived) > MAX_WAIVERS:
         sys.exit(f"run: {len(waived)} waived rows ({' '.join(waived)}), at most {MAX_WAIVERS}")
     units = set(args.units.split())
@@ -286,14 +315,19 @@ def main():
 
     # SUMMARY
     entries = [campaign.results[row["id"]] for row in selected]
-    statuses = {}
+    waiver_rows = {row["id"] for row in selected if is_waiver(row)}
+    counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0}
     for entry in entries:
-        statuses[entry["status"]] = statuses.get(entry["status"], 0) + 1
-    print("mutants: " + ", ".join(f"{count} {name}" for name, count in sorted(statuses.items()))
-          + f" of {len(entries)}")
+        name = entry["status"]
+        if name == "survived" and entry["id"] in waiver_rows:
+            name = "waived"
+        counts[name] = counts.get(name, 0) + 1
+    print("mutants: " + ", ".join(f"{count} {name}" for name, count in counts.items())
+          + f" of {len(entries)} rows, {len(waived)} of {MAX_WAIVERS} waivers used")
 
     failing = [entry for entry in entries
-               if entry["ci"] == "yes" and entry["status"] != "killed" and not entry["waiver"]]
+               if entry["ci"] == "yes" and entry["status"] not in ("killed", "proved")
+               and not (entry["status"] == "survived" and entry["id"] in waiver_rows)]
     broken = [unit for unit in needed
               if unit in args.ci_units and not campaign.baseline[unit]["passed"]]
     for entry in failing:

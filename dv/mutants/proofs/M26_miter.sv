@@ -2,7 +2,7 @@
 `include "atk_defs.vh"
 `include "atk_ingress_desc.vh"
 
-module header_reset_miter #(
+module M26_miter #(
     parameter integer DATA_W    = 128,
     parameter integer NUM_FEEDS = 32
 ) (
