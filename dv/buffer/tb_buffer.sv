@@ -200,9 +200,14 @@ module tb;
     return 8'((id * 29) + (k * 7) + (k >> 5));
   endfunction
 
+  // Only the first errors are printed. A fault that breaks every packet would
+  // otherwise write gigabytes of log before the watchdog.
+  localparam int SHOWN_ERRORS = 100;
+
   task automatic fail(string msg);
     errors++;
-    $error("%0t: %s", $time, msg);
+    if (errors <= SHOWN_ERRORS) $error("%0t: %s", $time, msg);
+    if (errors == SHOWN_ERRORS) $display("further errors are counted and not shown");
   endtask
 
   // CONFIGURATION
