@@ -132,9 +132,12 @@ def test_command(args, unit):
 def build_error_in(work, unit, pattern):
     if not pattern:
         return False
+    # Logs are read a line at a time, because a failing test can write gigabytes.
+    expression = re.compile(pattern)
     for log in [work / "make.log", *(work / "out" / "unit" / unit).rglob("*.log")]:
-        if re.search(pattern, log.read_text(errors="replace"), re.M):
-            return True
+        with log.open(errors="replace") as handle:
+            if any(expression.search(line) for line in handle):
+                return True
     return False
 
 
