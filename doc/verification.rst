@@ -41,8 +41,9 @@ Unit testbenches
      - join bank
      - every result against a one-operation-at-a-time model under back-to-back traffic on few buckets, window
        edge, time wrap, eviction (including the choice of table 1), eviction and relocation with rows and
-       stash kept full, the bucket of every sweep from the model, sweeper aging, reset in mid-traffic, the
-       three-member shift, occupancy at 74%
+       stash kept full, the bucket of every sweep from the model, sweeper aging, a sweep in every idle cycle
+       of an empty bank with and without the guaranteed slot, reset in mid-traffic, the three-member shift,
+       occupancy at 74%
    * - ``test-join``
      - join crossbar into two join banks
      - records and samples against a one-operation-at-a-time model fed at the crossbar's admission in port
@@ -1712,12 +1713,54 @@ Planted faults
 
 We measure the strength of the unit tests with one-line faults planted in the RTL. The first 30
 lines were drawn by script across the units that have a unit test, 15 on control logic and 15 on
-data, in proportion to each unit's share of candidate lines. Eight rows have since left the table
-with their lines (M02 to M05 and M33 with the rebuilt sequencer), and three later draws added two
-buffer rows and five sequencer rows, so 29 rows remain. Each line gets one fault from a fixed
+data, in proportion to each unit's share of candidate lines. Each line gets one fault from a fixed
 list of operators. The faults are deliberate test bugs and live only in the table
 ``dv/mutants/mutants.tsv``. Each one is planted in a copy of the RTL and run against the unit's
 make target, never switched on in the product.
+
+The table holds 31 rows. Rows that left it, and rows added since the first draw:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - change
+     - reason
+   * - M02 to M05
+     - left the table
+     - the sequencer rebuild removed their files and lines
+   * - M20
+     - left the table
+     - the statistics unit's held-snapshot register was removed (the row had been killed)
+   * - M33
+     - left the table
+     - its line was rewritten when R's step moved into the run unit
+   * - M31, M32
+     - drawn (seed 2)
+     - buffer lines, in place of M06 and M08
+   * - M34 to M36
+     - drawn (seed 3)
+     - sequencer lines in place of M02 to M05
+   * - M37
+     - drawn (seed 4)
+     - a sequencer data line in place of M33
+   * - M38, M39
+     - restored
+     - M06 and M08, dropped in error
+
+M06 and M08 had survived when they were dropped, on the ground that their lines had moved out of
+``atk_join_bank.v``. A moved line is followed, so both rows were lost without cause. When the
+decide and write stages were split into ``atk_join_decide.v``, the default of ``js_slot_next`` moved
+there unchanged, and the relocation search in the bank was rewritten to read the stash through the
+decide stage's ``stash_entry`` instead of ``stash_entry_reg``. M38 puts M06's fault (``&&`` to ``||``)
+on the relocation search as it now reads, and M39 puts M08's fault (``2'd0`` to ``2'd1``) on the
+moved default.
+
+Three rows had their text changed to follow a line whose text changed, with the same fault: M19 when
+the ring DMA's reset block was realigned (spacing only), M23 when the STATUS word gained
+``snapshot_pending_reg`` (the leading zero field, now ``29'd0`` to ``29'd1``), and M33 when R's
+step moved into the run unit, before the row left the table. No row present today was removed, and
+no row was redrawn beyond the draws in the table above.
 
 Operators
 ~~~~~~~~~
@@ -1768,74 +1811,197 @@ Rules
 * A row leaves the table only when it does not build or its line is gone.
 * A fault is killed when its test fails, including by the testbench's cycle watchdog. A build
   error or a wall-clock time-out is not a kill.
-* A survivor gets a new test or a proof of equivalence. At most two rows are waived, each with a
-  reason in the table.
+* A survivor gets a new test or a proof of equivalence by a tool. A proof is unbounded, is kept in
+  ``dv/mutants/proofs/`` with a make target, and is named in the row's waiver column, which states
+  what it compares. It counts only when it passes in the same run.
+* At most two rows are waived, each with its reason in the waiver column. A row whose equivalence
+  rests on an argument, or on a check other than a proof by miter, is a waiver.
 * A design is never made weaker so that a fault is caught.
-* A unit's rows join CI (``make mutants-ci``) in the landing where its own tests first pass.
+* Every unit's rows run in CI (``make mutants-ci``).
 
 Results
 ~~~~~~~
 
-The runner writes one line per row to ``dv/mutants/results.tsv``.
+The runner writes one line a row to ``dv/mutants/results.tsv`` (``make mutants``) or to
+``BUILD/mutants/results-ci.tsv`` (``make mutants-ci``) and ends with the count of each status.
 
 .. list-table::
    :header-rows: 1
 
-   * - result
-     - kill
+   * - status
+     - meaning
+     - passes CI
    * - killed
+     - the unit's test fails with the fault, including by its cycle watchdog
      - yes
-   * - survived, build error, time-out, line gone, not run (the unit test fails without a fault)
+   * - proved
+     - the test passes, and the row's proof target passes in the same run
+     - yes
+   * - waived
+     - the test passes, and the row carries a waiver with its reason
+     - yes (at most two rows)
+   * - survived
+     - the test passes with no waiver, or the row's proof fails or times out
+     - no
+   * - build error, time-out, line gone, not run
+     - the copy does not elaborate, the test ran past its wall-clock limit, the old text is gone,
+       or the unit's test fails without a fault
      - no
 
-Of the sequencer rows drawn after the rebuild, M34, M35 and M36 are killed by ``test-sequencer``. M37
-survives it and ``test-seq_random`` as well, so the sequencer is left out of ``MUTANT_CI_UNITS``. M37 widens the zero fill of a new session's 64-bit base by one bit, which falls
-off the top of the register, so we read it as equivalent at every ``SEQ_W``. We ran no proof of it. The
-draw offered it because ``change_constant`` treats the width in a replication count as a value.
+Survivors
+~~~~~~~~~
 
-Reset-value survivors
----------------------
-
-Five rows of the planted-fault table change only the reset value of one register. For each we
-read the logic around the register and asked whether the new value can reach a port after reset.
-Two of them can, and both now have a test. The other three cannot, and for those we
-give the argument and the bounded equivalence run we made of the unit with and without the fault.
+Eight rows of the table have passed their unit's test with the fault in place. M34 and M38 are now
+killed by new cases, four rows are proved equivalent and two are waived.
 
 .. list-table::
    :header-rows: 1
 
    * - row
-     - register
-     - outcome
+     - fault
+     - status
      - evidence
    * - M12
-     - ``rs_cell_reg`` (``atk_buf_queue``)
-     - survives, not observable
-     - argument below, bounded equivalence of the queue (see the run table)
+     - ``rs_cell_reg`` reset to ones (``atk_buf_queue``)
+     - proved
+     - ``make mutant-proof-M12``
    * - M14
-     - ``exp_rots_reg`` (``atk_out_lane``)
-     - survives, not observable
-     - argument below, no proof run
-   * - M20
-     - ``snap_pending_reg`` (``atk_delay_stats``)
-     - killed, then left the table with its line
-     - ``test first snapshot`` in the statistics testbench
+     - ``exp_rots_reg`` reset to ones (``atk_out_window``)
+     - proved
+     - ``make mutant-proof-M14``
    * - M26
-     - ``pending_reg`` (``atk_ingress_header``)
-     - survives, not observable
-     - argument below, bounded equivalence of the header unit (see the run table)
+     - ``pending_reg`` reset to one (``atk_ingress_header``)
+     - proved
+     - ``make mutant-proof-M26``
+   * - M31
+     - ``tslot_reg`` reset to ones (``atk_pkt_buffer``)
+     - waived
+     - argument below, no proof
    * - M34
-     - ``ev_valid`` (``atk_seq_lines``)
-     - killed once a case was added
-     - argument below, ``stale_packets_one_cycle_reset`` and ``stale_events_long_reset`` of
-       ``test-sequencer``
+     - ``ev_valid`` reset to ones (``atk_seq_lines``)
+     - killed
+     - ``stale_packets_one_cycle_reset`` and ``stale_events_long_reset`` of ``test-sequencer``
+   * - M37
+     - zero fill of the session base widened by one bit (``atk_seq_session``)
+     - waived
+     - same elaborated netlist (``same_netlist.py``)
+   * - M38
+     - relocation search with ``||`` (``atk_join_bank``)
+     - killed
+     - the idle-sweep check of ``test-bank``
+   * - M39
+     - ``js_slot_next`` default one (``atk_join_decide``)
+     - proved
+     - ``make mutant-proof-M39``
 
-M20, first snapshot after reset
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+M37 widens the zero fill of a new session's 64-bit base by one bit, which falls off the top of the
+register. ``dv/mutants/same_netlist.py M37 --top atk_seq_session`` elaborates and optimizes the module
+with Yosys from the product and from the faulty copy and finds the two netlists the same. That is a
+tool's check, but not a miter proof by eqy or mcy, so the row stays one of the two waivers. The
+draw offered the row because ``change_constant`` treats the width in a replication count as a value.
 
-With ``snap_pending_reg`` reset to one the unit swaps banks as soon as initialization ends, which
-starts a scrub and a drain that nobody asked for. A snapshot that arrives during that scrub is held
-until the scrub ends, so host reads keep returning the empty period.
+M38 lets the relocation search pick a stash entry that is empty and not busy, or valid and busy, so
+an empty stash asks for a relocation in every idle cycle and the sweeper loses those slots. The bank testbench now
+counts, in an empty and idle bank, the cycles with a sweep, with the guaranteed slot at 8 cycles and
+with it off (``cfg_sweep_interval`` zero), and ages a set of entries with the slot off. The
+specification has the sweeper take every cycle with neither a lookup nor a relocation, so every idle
+cycle of an empty bank must sweep. With the fault the count falls to 3 and then 0 of 32 cycles, and
+the entries never age.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+``dv/mutants/prove.py`` plants the row in a copy of its file, renames the copy's module with a
+``_fault`` suffix and runs the row's SymbiYosys miter from ``dv/mutants/proofs/`` in
+``BUILD/mutants/proof-<id>/``. The miter instantiates the module and its faulty copy on the same
+inputs, forces reset in the first cycle and leaves it free afterwards, and asserts that the outputs
+agree in every later cycle. Registers and RAM words without a reset are given a zero start value
+in both copies, and undefined bits of out-of-range selects are taken as zero in both. The proofs
+are unbounded (``mode prove``). Where the copies keep many equal registers, ABC's ``scorr`` first
+merges the register pairs it shows equal by two-step induction, and ``pdr`` proves what is left.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - module and sizes
+     - compared
+     - engine
+     - time in CI
+   * - M12
+     - ``atk_buf_queue``, 2 ports, 2 feeds, 16 cells
+     - every output, with ``pop_rsp_data`` and ``pop_rsp_trunc`` in cycles with a ``pop_rsp_valid``
+       bit set
+     - scorr, pdr
+     - 25 s
+   * - M14
+     - ``atk_out_window``, small build (lane 1 of 4, 64-bit data, 8 banks, 256 cells)
+     - every output
+     - pdr
+     - 9 s
+   * - M26
+     - ``atk_ingress_header``, small build (64-bit data, 8 feeds)
+     - every output
+     - scorr, pdr
+     - 787 s
+   * - M39
+     - ``atk_join_decide``, 8 buckets of 2 ways, with an 8-entry ``atk_fifo`` fed as the bank feeds
+       its sample FIFO
+     - every output but ``out_js_slot``, and every output of the FIFO
+     - scorr, pdr
+     - 216 s
+
+To show that a miter can fail, we ran M12's with M13 planted in place of M12, and M14's with M15.
+Both failed, as they must. ``make mutant-proof-checks`` runs these two and M26's with M27, which we
+have not run. ``atk_join_decide.v`` holds no other row, so M39's miter has no such check.
+
+The proofs leave some things out:
+
+* They start from one state, with every unreset register at zero, not from every start state.
+* M12's miter compares the pop response only while it is valid. The lanes use ``pop_rsp_data`` and
+  ``pop_rsp_trunc`` only through terms that contain ``pop_rsp_valid``. We read that in
+  ``atk_out_lane`` and did not prove it.
+* M39's miter holds the decide stage and a sample FIFO wired as in the bank, not the whole bank. In
+  the bank ``out_js_slot`` has no reader other than that FIFO.
+
+The arguments behind the four proved rows are short. ``rs_cell_reg`` is loaded on every pop, in the
+same edge that raises ``pop_rsp_valid`` and ``rs_pop_reg``. Every use inside the unit is gated by
+one of them, and the response fields are read by the lanes only while ``pop_rsp_valid`` is set.
+``exp_rots_reg`` is read only under ``exp_push``, which needs ``busy``, and ``busy`` rises only with
+``load_valid``, which loads the register. ``pending_reg`` gates only ``eval``, which stays low until
+the first beat after reset because reset clears ``ended_reg`` and ``frame_bytes_reg``, and that beat
+sets ``pending_reg`` in both versions. ``js_slot_next`` is given a value on every path that sets
+``js_valid_next``, so its default reaches only samples that are never pushed.
+
+M31, bank time slot
+~~~~~~~~~~~~~~~~~~~
+
+``tslot_reg`` counts cycles modulo the number of buffer banks. A writer records for each stripe the
+bank it wrote, ``tslot_reg`` plus its own slot, and a lane reads a beat when ``tslot_reg`` plus its
+slot, less the recorded bank, names that beat. The reset value therefore shifts every writer and
+every lane by the same amount. It only rotates which bank holds each beat, and the shift cancels at
+every read, so the ports see the same beats in the same cycles. We did not attempt a miter of the
+whole packet buffer with its banks, so the row is waived on this argument.
+
+Rows killed by a later case
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+M34 (line event valid). With ``ev_valid`` reset to ones, the lines unit hands one event a line to
+the session unit in the first cycle after reset, carrying whatever its port's event bus held in the
+last reset cycle. Both sequencer testbenches drove zero data while their valid bits were low, which
+reads as a PKT of session 0. The feed's configuration register is reset, so ``feed_enable`` is still
+low in that cycle and the lines unit marks the PKT abandoned. So the testbenches did not show the
+fault, and ``test-sequencer`` and ``test-seq_random`` both passed with it. It is not harmless in the
+block. The ports' event data registers are not reset, so after a reset under traffic the bus can
+hold a MSG or END. The session unit passes both on without looking at the line's open state, so a
+verdict or an outcome follows with no packet behind it. The cases ``stale_packets_one_cycle_reset``
+and ``stale_events_long_reset`` of ``test-sequencer`` now hold stale events on the buses through a
+reset, and they kill it.
+
+M20 (first snapshot after reset). With ``snap_pending_reg`` reset to one the unit swaps banks as
+soon as initialization ends, which starts a scrub and a drain that nobody asked for. A snapshot that
+arrives during that scrub is held until the scrub ends, so host reads keep returning the empty
+period.
 
 The new case ``test first snapshot`` runs right after ``init_done``. It sends four join samples
 to histogram 39 (domain 9, slot 3), waits until the banks are empty, pulses ``snapshot`` without
@@ -1846,102 +2012,17 @@ The held snapshot has since moved from the statistics unit to the CSR, and ``sna
 gone with it. The case stays. It now also checks that ``swap_ready`` is high right after
 initialization.
 
-M12, pop response cell
-~~~~~~~~~~~~~~~~~~~~~~
+In CI
+~~~~~
 
-``rs_cell_reg`` drives the low bits of ``pop_rsp_data``, the truncation select behind
-``pop_rsp_trunc`` and the clearing of the completion bit one cycle after a pop. It is loaded from
-``pop_cell`` on every cycle with ``pop_any``, and ``pop_rsp_valid`` and ``rs_pop_reg`` are set in the
-same edge. So whenever any ``pop_rsp_valid`` bit or ``rs_pop_reg`` is high the register holds the
-granted cell, whatever its reset value. The clearing is gated by ``rs_pop_reg``, and the lanes take
-``rsp_cell`` and ``pop_rsp_trunc`` only through ``rsp_stream`` and ``rsp_walk``, both of which contain
-``pop_rsp_valid``. The fault therefore changes the response only while it is not valid, and nothing
-at the buffer ports. The bounded run below was made before the truncation select and the clearing
-moved to this register, and it was not repeated.
+``make mutants-ci`` runs every row of every unit, three at a time (``MUTANT_JOBS``), then the proof
+target of each proved row that survived, and prints the count of each status. A survivor that is
+neither proved in that run nor waived fails the target. The last run gave:
 
-The bounded run compares every output of the original and the faulty queue, and
-``pop_rsp_data`` while a ``pop_rsp_valid`` bit is set, with reset forced in the first cycle and
-free afterwards. It uses small parameters (two ports, two feeds, 16 cells) and zero start values
-for the registers and RAM words that have no reset, which are the same in both copies.
+.. code-block:: text
 
-M14, expander rotations
-~~~~~~~~~~~~~~~~~~~~~~~
+   mutants: 25 killed, 4 proved, 2 waived, 0 survived of 31 rows, 2 of 2 waivers used
 
-``exp_rots_reg`` (in ``atk_out_window``) is read only through ``exp_rot``, and ``exp_rot`` enters the
-read window only under ``exp_push``, which requires ``busy``. ``busy`` is reset to zero and is set
-only by ``load_valid``, in the same edge that loads ``exp_rots_reg`` from ``load_rots``. The reset
-value is therefore overwritten before it can be used. We did not run a proof for this row because
-the lane has too many ports and unreset arrays for a miter in the time we had.
-
-M26, header pending flag
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-``pending_reg`` only gates ``eval = pending_reg & (ended_reg | complete)``. Reset clears
-``ended_reg`` and ``frame_bytes_reg``, so ``complete`` is low as well (it needs at least 64 bytes),
-and ``eval`` stays low until the first beat whatever ``pending_reg`` holds. The first beat after
-reset sees ``first_reg`` high and sets ``pending_reg`` to one in both versions, after which the two
-are identical. A reset in mid-frame takes the same path.
-
-The miter is ``dv/ingress/formal/header_reset_miter.sv`` with ``header_reset.sby`` beside it. It
-compares every output of the unit from the cycle after the forced first reset, with reset free
-later, and zero start values for the unreset header registers. The faulty copy is made by
-``sed`` from the RTL (line 88 and the module name), and the run table gives the exact commands.
-
-M34, line event valid
-~~~~~~~~~~~~~~~~~~~~~
-
-With ``ev_valid`` reset to ones, the lines unit hands one event a line to the session unit in the
-first cycle after reset, carrying whatever its port's event bus held in the last reset cycle. Both
-sequencer testbenches drove zero data while their valid bits were low, which reads as a PKT of
-session 0. The feed's configuration register is reset, so ``feed_enable`` is still low in that cycle
-and the lines unit marks the PKT abandoned. So the testbenches did not show the fault, and
-``test-sequencer`` and ``test-seq_random`` both passed with it. It is not harmless in the block. The
-ports' event data registers are not reset, so after a reset under traffic the bus can hold a MSG or
-END. The
-session unit passes both on without looking at the line's open state, so a verdict or an outcome
-follows with no packet behind it. The cases ``stale_packets_one_cycle_reset`` and
-``stale_events_long_reset`` of ``test-sequencer`` now hold stale events on the buses through a reset,
-and they kill it.
-
-Runs
-~~~~
-
-The faulty copies are made in the build folder and the runs are started there. The header miter is kept in
-``dv/ingress/formal/``. The queue miter of M12 was run once from a build folder and is not kept in the
-repository, so its result cannot be rerun from a clone.
-
-.. code-block:: sh
-
-   sed -e "88s/pending_reg     <= 1'b0;/pending_reg     <= 1'b1;/" \
-       -e 's/^module atk_ingress_header /module atk_ingress_header_fault /' \
-       rtl/atk_ingress_header.v > BUILD/formal/atk_ingress_header_fault.v
-   sed -e "225s/rs_cell_reg   <= {CELL_AW{1'b0}};/rs_cell_reg   <= {CELL_AW{1'b1}};/" \
-       -e 's/^module atk_buf_queue /module atk_buf_queue_fault /' \
-       rtl/atk_buf_queue.v > BUILD/formal/atk_buf_queue_fault.v
-   sby -f header_reset.sby
-   sby -f queue_reset_d13.sby
-
-.. list-table::
-   :header-rows: 1
-
-   * - row
-     - run
-     - depth (cycles from reset)
-     - result
-   * - M26
-     - header miter, SymbiYosys BMC with bitwuzla
-     - 24
-     - pass, no trace
-   * - M12
-     - queue miter, SymbiYosys BMC with bitwuzla
-     - 13
-     - pass, no trace
-   * - M20
-     - ``make test-stats`` on the faulty copy
-     - not applicable
-     - killed (``first snapshot: count 0/4``)
-
-Both proofs are bounded and the miters start from zero in the unreset state, so they support the
-arguments above rather than replace them. A longer header run (depth 40) was stopped by the solver
-running out of memory after step 28. Unbounded induction was not tried, because it would need
-equality invariants for every unreset register of the two copies.
+With three jobs the target took 946 s of wall time on a shared eight-core machine. M26's proof
+alone took 787 s of it, most of that in Yosys preparing the header unit's wide selects. The buffer
+rows that break every packet run until the testbench's cycle watchdog (M32 took 73 s).

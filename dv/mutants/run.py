@@ -214,6 +214,8 @@ class Campaign:
             target = proof_target(row)
             if target:
                 result["status"], result["note"] = self.run_proof(row, target, result["note"])
+            elif is_waiver(row):
+                result["status"] = "waived"
         elif build_error_in(work, unit, self.args.build_error_pattern):
             result["status"] = "build error"
         else:
@@ -318,19 +320,14 @@ def main():
 
     # SUMMARY
     entries = [campaign.results[row["id"]] for row in selected]
-    waiver_rows = {row["id"] for row in selected if is_waiver(row)}
     counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0}
     for entry in entries:
-        name = entry["status"]
-        if name == "survived" and entry["id"] in waiver_rows:
-            name = "waived"
-        counts[name] = counts.get(name, 0) + 1
+        counts[entry["status"]] = counts.get(entry["status"], 0) + 1
     print("mutants: " + ", ".join(f"{count} {name}" for name, count in counts.items())
           + f" of {len(entries)} rows, {len(waived)} of {MAX_WAIVERS} waivers used")
 
     failing = [entry for entry in entries
-               if entry["ci"] == "yes" and entry["status"] not in ("killed", "proved")
-               and not (entry["status"] == "survived" and entry["id"] in waiver_rows)]
+               if entry["ci"] == "yes" and entry["status"] not in ("killed", "proved", "waived")]
     broken = [unit for unit in needed
               if unit in args.ci_units and not campaign.baseline[unit]["passed"]]
     for entry in failing:
