@@ -65,7 +65,6 @@ module atk_buf_alloc #(
   localparam integer CNT_W = 12;  // accounting width, enough for every build
   localparam integer CELLS_W = `ATK_CELLS_W;
   localparam integer PORT_IW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-  localparam integer FEED_IW = (NUM_FEEDS > 1) ? $clog2(NUM_FEEDS) : 1;
   localparam integer PF_DEPTH = 4;
   localparam [CELL_AW-1:0] LAST_CELL = NUM_CELLS[CELL_AW-1:0] - 1'b1;
 
@@ -153,6 +152,7 @@ module atk_buf_alloc #(
   reg                     dec_valid_reg;
   reg  [     PORT_IW-1:0] dec_port_reg;
   reg  [ `ATK_FEED_W-1:0] dec_feed_reg;
+  reg  [   NUM_FEEDS-1:0] dec_hot_reg;  // dec_feed_reg decoded
   reg  [             8:0] dec_cells_reg;
   reg  [`ATK_CNT16_W-1:0] dec_bytes_reg;
   wire                    dec_hold;
@@ -175,17 +175,46 @@ module atk_buf_alloc #(
   wire [`ATK_CNT16_W-1:0] req_bytes = s_adm_bytes[adm_index*`ATK_CNT16_W+:`ATK_CNT16_W];
   wire [8:0] req_cells = (req_bytes == {`ATK_CNT16_W{1'b0}}) ? 9'd1 :
       {1'b0, req_bytes[15:8]} + {8'b0, req_bytes[7:0] != 8'd0};
+  wire [`ATK_FEED_W-1:0] req_feed = s_adm_feed[adm_index*`ATK_FEED_W+:`ATK_FEED_W];
+  wire [NUM_FEEDS-1:0] req_hot;
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_req_hot
+      assign req_hot[g] = (req_feed == g);
+    end
+  endgenerate
 
   // ADMISSION STAGE B
+  // The count and quota of the feed are picked by the registered one-hot feed,
+  // so that no feed decode sits between the decision and the count update.
   reg [CNT_W-1:0] used_reg[0:NUM_FEEDS-1];
   reg [CNT_W-1:0] avail_reg;
+  wire [NUM_FEEDS*11-1:0] adm_quota;
+  reg [CNT_W-1:0] dec_used;
+  reg [10:0] dec_quota;
 
-  wire [CNT_W-1:0] dec_used = used_reg[dec_feed_reg[FEED_IW-1:0]];
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the admission quota of the feed table is read here.
-  wire [`ATK_FT_W-1:0] dec_cfg = cfg_feed[dec_feed_reg*`ATK_FT_W+:`ATK_FT_W];
-  // verilator lint_on UNUSEDSIGNAL
-  wire [10:0] dec_quota = dec_cfg[`ATK_FT_ADM_QUOTA];
+  generate
+    for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_quota
+      // verilator lint_off UNUSEDSIGNAL
+      // Only the admission quota of the feed table is read here.
+      wire [`ATK_FT_W-1:0] entry = cfg_feed[g*`ATK_FT_W+:`ATK_FT_W];
+      // verilator lint_on UNUSEDSIGNAL
+      assign adm_quota[g*11+:11] = entry[`ATK_FT_ADM_QUOTA];
+    end
+  endgenerate
+
+  always @* begin
+    dec_used  = {CNT_W{1'b0}};
+    dec_quota = 11'd0;
+    for (i = 0; i < NUM_FEEDS; i = i + 1) begin
+      if (dec_hot_reg[i]) begin
+        dec_used  = dec_used | used_reg[i];
+        dec_quota = dec_quota | adm_quota[i*11+:11];
+      end
+    end
+  end
+
   wire [CNT_W-1:0] dec_need = dec_used + {3'b0, dec_cells_reg};
   wire dec_quota_ok = (dec_need <= {1'b0, dec_quota});
   wire dec_cells_ok = ({3'b0, dec_cells_reg} <= avail_reg);
@@ -287,6 +316,7 @@ module atk_buf_alloc #(
       dec_valid_reg    <= 1'b0;
       dec_port_reg     <= {PORT_IW{1'b0}};
       dec_feed_reg     <= {`ATK_FEED_W{1'b0}};
+      dec_hot_reg      <= {NUM_FEEDS{1'b0}};
       dec_cells_reg    <= 9'd0;
       dec_bytes_reg    <= {`ATK_CNT16_W{1'b0}};
       m_admr_valid     <= {NUM_PORTS{1'b0}};
@@ -309,7 +339,8 @@ module atk_buf_alloc #(
         dec_valid_reg <= adm_accept;
         if (adm_accept) begin
           dec_port_reg  <= adm_index;
-          dec_feed_reg  <= s_adm_feed[adm_index*`ATK_FEED_W+:`ATK_FEED_W];
+          dec_feed_reg  <= req_feed;
+          dec_hot_reg   <= req_hot;
           dec_cells_reg <= req_cells;
           dec_bytes_reg <= req_bytes;
         end
@@ -333,23 +364,28 @@ module atk_buf_alloc #(
   end
 
   // CELL ACCOUNTING
+  // The admitted cells are added last, so the decision only selects between
+  // two counts that are ready before it.
   integer f;
   reg [CNT_W-1:0] used_next[0:NUM_FEEDS-1];
 
   always @* begin
     for (f = 0; f < NUM_FEEDS; f = f + 1) begin
       used_next[f] = used_reg[f];
-      if (dec_take_cell && dec_feed_reg == f[`ATK_FEED_W-1:0]) begin
-        used_next[f] = used_next[f] + {3'b0, dec_cells_reg};
-      end
       if (free_push && free_push_feed == f[`ATK_FEED_W-1:0]) begin
         used_next[f] = used_next[f] - 1'b1;
       end
       if (ret_valid && ret_feed == f[`ATK_FEED_W-1:0]) begin
         used_next[f] = used_next[f] - {3'b0, ret_cells};
       end
+      if (dec_take_cell && dec_hot_reg[f]) begin
+        used_next[f] = used_next[f] + {3'b0, dec_cells_reg};
+      end
     end
   end
+
+  wire [CNT_W-1:0] avail_kept = avail_reg + {{(CNT_W - 1) {1'b0}}, fl_push} +
+      (ret_valid ? {3'b0, ret_cells} : {CNT_W{1'b0}});
 
   always @(posedge clk) begin
     if (rst) begin
@@ -358,9 +394,7 @@ module atk_buf_alloc #(
         used_reg[f] <= {CNT_W{1'b0}};
       end
     end else begin
-      avail_reg <= avail_reg + {{(CNT_W - 1) {1'b0}}, fl_push} +
-          (ret_valid ? {3'b0, ret_cells} : {CNT_W{1'b0}}) -
-          (dec_take_cell ? {3'b0, dec_cells_reg} : {CNT_W{1'b0}});
+      avail_reg <= dec_take_cell ? avail_kept - {3'b0, dec_cells_reg} : avail_kept;
       for (f = 0; f < NUM_FEEDS; f = f + 1) begin
         used_reg[f] <= used_next[f];
       end
@@ -392,7 +426,6 @@ module atk_buf_alloc #(
     end
   end
 
-  genvar g;
   generate
     for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_used
       assign feed_used[g*CNT_W+:CNT_W] = used_reg[g];
