@@ -249,10 +249,14 @@ NUM_BUF_BANKS
   wire [NUM_FEEDS-1:0] fetch_elig;
   wire [NUM_FEEDS-1:0] fetch_pick;
   wire fetch_any;
+  wire f0_fire;
   reg [FEED_IW-1:0] fetch_index;
+  reg [CELL_AW-1:0] fetch_cell;
   wire [SLOT_W-1:0] free_slot;
   wire free_slot_any;
 
+  // The gate only enables the fetch and the arbiter's step, so the free-slot
+  // search stays off the pick and the link RAM address.
   wire fetch_gate = free_slot_any & ~f1_valid_reg & ~exp_busy & ~wk_active_reg;
 
   generate
@@ -266,22 +270,24 @@ NUM_BUF_BANKS
   ) fetch_arb (
       .clk        (clk),
       .rst        (rst),
-      .req        (fetch_elig & {NUM_FEEDS{fetch_gate}}),
-      .advance    (fetch_any),
+      .req        (fetch_elig),
+      .advance    (f0_fire),
       .grant      (fetch_pick),
       .grant_valid(fetch_any)
   );
 
   always @* begin
     fetch_index = {FEED_IW{1'b0}};
+    fetch_cell  = {CELL_AW{1'b0}};
     for (i = 0; i < NUM_FEEDS; i = i + 1) begin
       if (fetch_pick[i]) begin
         fetch_index = i[FEED_IW-1:0];
+        fetch_cell  = fetch_cell | cur_cell_reg[i];
       end
     end
   end
 
-  wire              f0_fire = fetch_any;
+  assign f0_fire = fetch_any & fetch_gate;
 
   // LINK RAM COPY
   wire              wk_read = wk_active_reg & ~wk_rd_reg;
@@ -296,7 +302,7 @@ NUM_BUF_BANKS
       .wr_addr(link_wr_addr),
       .wr_data(link_wr_data),
       .rd_en  (f0_fire | wk_read),
-      .rd_addr(wk_read ? wk_cell_reg : cur_cell_reg[fetch_index]),
+      .rd_addr(wk_read ? wk_cell_reg : fetch_cell),
       .rd_data(link_rd_data)
   );
 
@@ -317,7 +323,7 @@ NUM_BUF_BANKS
       if (f0_fire) begin
         f1_feed_reg <= fetch_index;
         f1_slot_reg <= free_slot;
-        f1_cell_reg <= cur_cell_reg[fetch_index];
+        f1_cell_reg <= fetch_cell;
       end
     end
   end
