@@ -40,12 +40,14 @@ SYNTH_LEFS       = $(SYNTH_PLATFORM)/lef/asap7_tech_1x_201209.lef \
 
 # PER-UNIT CHOICES
 # A unit may name its own effort as UNIT_EFFORT_<unit>; none does now. An
-# effort given on the command line applies to every unit.
+# effort given on the command line applies to every unit. UNIT_PATHS_<unit>
+# (or PATHS) names endpoint groups whose worst register path the run reports.
 
 synth_params = $(if $(PARAMS),$(PARAMS),$(UNIT_PARAMS_$(1)))
 synth_effort = $(if $(filter command line,$(origin SYNTH_EFFORT)),$(SYNTH_EFFORT), \
                  $(or $(UNIT_EFFORT_$(1)),$(SYNTH_EFFORT)))
 synth_resets = $(if $(UNIT_RESETS_$(1)),$(UNIT_RESETS_$(1)),rst)
+synth_paths  = $(if $(PATHS),$(PATHS),$(UNIT_PATHS_$(1)))
 synth_sdc    = $(if $(SDC),$(SDC),$(if $(wildcard syn/$(1).sdc),syn/$(1).sdc,syn/atk_fh.sdc))
 
 # BLACK BOXES
@@ -79,6 +81,7 @@ define synth_run_boxes
 	SYNTH_THREADS='$(SYNTH_THREADS)' \
 	SYNTH_EFFORT='$(strip $(call synth_effort,$(1)))' \
 	SYNTH_MEM_MAX_BITS='$(SYNTH_MEM_MAX_BITS)' \
+	SYNTH_PATHS='$(call synth_paths,$(1))' \
 	$(SYNTH_GUARD) --record $(SYNTH_DIR)/$(1)/resources.txt -- \
 	  $(SYNTH_TOOL) $(SYNTH_SCRIPT) > $(SYNTH_DIR)/$(1)/run.log 2>&1 || \
 	  { tail -n 40 $(SYNTH_DIR)/$(1)/run.log; cat $(SYNTH_DIR)/$(1)/resources.txt; \

@@ -179,6 +179,28 @@ if {[llength $inner_starts] > 0 && [llength $inner_ends] > 0} {
   close [open $out_dir/internal.rpt w]
 }
 
+# NAMED PATHS
+# SYNTH_PATHS names groups of endpoints as name=pattern. paths.rpt gets the
+# worst path from a register or macro to each group with an ideal clock, and
+# the summary its slack. A group that matches no pin stops the run.
+set named_paths [dict create]
+set handle [open $out_dir/paths.rpt w]
+foreach item [setting SYNTH_PATHS] {
+  if {![regexp {^([^=]+)=(.+)$} $item -> name pattern]} {
+    error "synth.tcl: SYNTH_PATHS entry $item is not name=pattern"
+  }
+  set pins [get_pins -quiet -hierarchical $pattern]
+  if {[llength $pins] == 0} {
+    error "synth.tcl: no pin of $top matches $pattern ($name)"
+  }
+  report_checks -from $inner_starts -to $pins -path_count 1 -digits 1 > $out_dir/path_$name.rpt
+  dict set named_paths $name [first_path $out_dir/path_$name.rpt]
+  puts $handle "Group $name: $pattern, [llength $pins] pins"
+  puts $handle [read_text $out_dir/path_$name.rpt]
+  file delete $out_dir/path_$name.rpt
+}
+close $handle
+
 # SUMMARY
 # A figure or a path that a report lacks stops the run, so that a summary never
 # shows a zero or a blank in its place.
@@ -222,6 +244,11 @@ foreach {prefix path} [list "" $estimate sta_ $worst internal_ $inner] {
   puts $handle "${prefix}endpoint [dict get $path end]"
   puts $handle "${prefix}depth [dict get $path depth]"
   puts $handle "${prefix}path_cells [dict get $path cells]"
+}
+dict for {name path} $named_paths {
+  puts $handle "path_${name}_slack [dict get $path slack]"
+  puts $handle "path_${name}_startpoint [dict get $path start]"
+  puts $handle "path_${name}_endpoint [dict get $path end]"
 }
 puts $handle "seconds [format %.1f $seconds]"
 puts $handle "memory_mb [dict get $figures memory]"
