@@ -38,6 +38,13 @@ UNIT_PARAMS_atk_delay_stats    := -GNUM_BANKS=8 -GNUM_FEEDS=32 -GNUM_DOMAINS=64 
 UNIT_PARAMS_atk_csr            := -GNUM_PORTS=8 -GNUM_FEEDS=32 -GNUM_BANKS=8 -GNUM_DOMAINS=64 -GNUM_TEMPLATES=64 \
                                   -GNUM_CELLS=1024
 
+# PATHS TO WATCH
+# Endpoint groups whose worst register path each run of the unit reports
+# (paths.rpt and the summary), as name=pin pattern.
+UNIT_PATHS_atk_pkt_buffer := alloc_used=u_alloc.used_reg*/D alloc_avail=u_alloc.avail_reg*/D \
+                             link_address=*link_ram*/raddr_in*
+UNIT_PATHS_atk_fh_large   := now_sequencer=*u_sequencer/now_ts*
+
 # RESET INPUTS
 UNIT_RESETS_atk_ring_dma := rst axi_rst
 UNIT_RESETS_atk_fh_large := rst axi_rst
