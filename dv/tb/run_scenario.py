@@ -1661,6 +1661,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2)))
     parser.add_argument("--sim-cmd", default=os.environ.get("ATK_SIM_CMD", ""),
                         help="simulator command template with {flist}, {seed}, {build}")
+    parser.add_argument("--netlist", action="store_true",
+                        help="the simulator runs a netlist, which has no bound monitors, so the checks of "
+                             "the event buses and the bank logs do not run and those that need them fail")
     parser.add_argument("--model-only", action="store_true")
     parser.add_argument("--compare-only", action="store_true",
                         help="compare the logs of the last simulation in the output folder again")
@@ -1713,7 +1716,9 @@ def main():
             text, error = log.read(), None
     else:
         text, error = sim_run(args, scenario, outdir, build, final_phase)
-    if not error:
+    if not error and args.netlist:
+        print("netlist: no event bus logs, the model keeps the beat cycles of the events")
+    elif not error:
         text, error, model = port_timed_model(args, scenario, cfg, frames, final_phase, model, outdir,
                                               text, failures)
     if error:
