@@ -81,8 +81,6 @@ module atk_fh #(
 );
 
   localparam KEEP_W = DATA_W / 8;
-  localparam SEQ_GROUP = 8;  // sequencers behind one copy of now
-  localparam SEQ_GROUPS = (NUM_FEEDS + SEQ_GROUP - 1) / SEQ_GROUP;
 
   // CONFIGURATION
   wire [           64*`ATK_GT_W-1:0] cfg_group;
@@ -279,27 +277,24 @@ module atk_fh #(
     end
   endgenerate
 
-  // BLOCK TIME FOR THE SEQUENCERS
-  // Each group of sequencers takes now from a register of its own, placed near
-  // it, because one net from the timebase to every sequencer misses the clock.
-  // The sequencers therefore see now one cycle after the timebase gives it.
-  // The copies are kept apart, or synthesis joins them into one register.
-  (* keep *) reg [63:0] now_group_reg[0:SEQ_GROUPS-1];
-  integer    group;
-
-  always @(posedge clk) begin
-    for (group = 0; group < SEQ_GROUPS; group = group + 1) begin
-      if (rst) begin
-        now_group_reg[group] <= 64'd0;
-      end else begin
-        now_group_reg[group] <= now_ts;
-      end
-    end
-  end
-
   // SEQUENCERS
   generate
     for (f = 0; f < NUM_FEEDS; f = f + 1) begin : g_feed
+      // Each sequencer takes now from a register of its own at its input,
+      // because the sequencer uses the value in the cycle it arrives and one
+      // net from the timebase into every sequencer misses the clock. The
+      // sequencers therefore see now one cycle after the timebase gives it. The
+      // copies are kept apart, or synthesis joins them into one register.
+      (* keep *) reg [63:0] now_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          now_reg <= 64'd0;
+        end else begin
+          now_reg <= now_ts;
+        end
+      end
+
       atk_sequencer #(
           .FEED     (f),
           .NUM_PORTS(NUM_PORTS),
@@ -310,7 +305,7 @@ module atk_fh #(
           .s_ev_valid (ev_valid),
           .s_ev_data  (ev_data),
           .cfg_feed   (cfg_feed[f*`ATK_FT_W+:`ATK_FT_W]),
-          .now_ts     (now_group_reg[f/SEQ_GROUP]),
+          .now_ts     (now_reg),
           .m_vd_valid (vd_valid[f*3+:3]),
           .m_vd_data  (vd_data[f*6+:6]),
           .m_po_valid (po_valid[f]),
