@@ -312,8 +312,8 @@ The ``now`` loop is a 32-bit add on the low half with its carry registered, and 
 carry a cycle later. The output pairs the high half with the low half of the cycle before, so the two
 always agree. A load sets the low half to sof + tick, which the compare stage computes ahead.
 
-The top level copies ``now_ts`` into one register for each group of eight sequencers, and each copy drives
-only its own group. A single net from the timebase into all 32 sequencers missed the clock, because the
+The top level copies ``now_ts`` into one register at the input of each sequencer. A single net from the
+timebase into all 32 sequencers missed the clock, and so did one copy for each group of eight, because the
 sequencer uses the value in the cycle it arrives. The copies carry the ``keep`` attribute, so synthesis does
 not merge them back into one register.
 

@@ -1412,9 +1412,9 @@ Between loads ``now`` advances by ``cfg_tick`` every cycle. A sof on ``s_sof_*``
 ``cfg_tick`` shows in the step of ``now_ts`` three cycles later. ``now_valid`` rises with the first load and
 ``now_ts`` reads 0 before it.
 
-At the top level the ports and the join banks take ``now_ts`` as the timebase gives it. Each group of eight
-sequencers takes it through a register of its own, so a sequencer's ``now_ts`` in cycle k is the timebase's
-value of cycle k - 1. The lag of ``now`` in the aging guard is that of the banks and does not change.
+At the top level the ports and the join banks take ``now_ts`` as the timebase gives it. Each sequencer takes
+it through a register of its own, so a sequencer's ``now_ts`` in cycle k is the timebase's value of cycle
+k - 1. The lag of ``now`` in the aging guard is that of the banks and does not change.
 
 Line arbiter and sequencer
 --------------------------
