@@ -13,6 +13,7 @@ SEED       ?= 1
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/gate.mk
 
 BUILDS     := large small
 INC        := -Irtl
