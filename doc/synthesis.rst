@@ -60,6 +60,9 @@ Commands
      - the unit's netlist, its timing model and the check of that model, as ``make synth`` builds them for a box
    * - ``make synth-lint``
      - the elaboration checks of ``make elab`` on each unit alone
+   * - ``make gate-small``
+     - the small build's netlist in the simulator from unknown state: control outputs after reset
+       (``gate-small-reset``) and one top-level scenario (``gate-small-scenario``, ``smoke_small``). Not part of CI
    * - ``SYNTH_THREADS``, ``SYNTH_VTS``, ``SYNTH_EFFORT``
      - threads (4), threshold voltages (``RVT``), effort
 
@@ -84,6 +87,8 @@ writes into ``build/syn/<unit>/``:
      - five worst paths that start and end at a register or macro, ideal clock
    * - ``results.rpt``, ``area.rpt``, ``cells.rpt``
      - totals and cell usage
+   * - ``paths.rpt``
+     - worst register path into each endpoint group of ``UNIT_PATHS_<unit>`` (``syn/units.mk``), ideal clock
    * - ``run.log``
      - log of the run
    * - ``resources.txt``
@@ -224,14 +229,14 @@ threads of a shared machine.
      - -82.9
      - 45.0
    * - ``atk_pkt_buffer``
-     - 459,344
-     - 104,178
+     - 481,291
+     - 106,550
      - 176
-     - 184,370
-     - 24.2
-     - -214.5
-     - -196.7
-     - 128.6
+     - 187,171
+     - -89.9
+     - -292.9
+     - -292.9
+     - 56.7
    * - ``atk_record_writer``
      - 124,680
      - 33,329
@@ -285,10 +290,10 @@ the sequencers as black boxes (see "Black boxes"), where each box counts as its 
 ``make synth-unit-atk_sequencer`` at the default effort on four threads of a machine at a load of about 27. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
 machine under heavy load.
 
-The ``atk_pkt_buffer`` row was measured again after the change of its pop path, with
-``make synth-unit-atk_pkt_buffer`` (the rule that ``make synth-units`` runs for the unit) at the default limit of
-4,096 bits, on four threads of a loaded machine. Like the other rows it covers the slow corner only. Hold was not
-timed and no layout was run.
+The ``atk_pkt_buffer`` row was measured again after the allocator and fetch changes (see "Buffer allocator
+and cell fetch"), with ``make synth-unit-atk_pkt_buffer`` (the rule that ``make synth-units`` runs for the unit)
+at the default limit of 4,096 bits, on two threads of a loaded machine. Like the other rows it covers the slow
+corner only. Hold was not timed and no layout was run.
 
 The rows of ``atk_timebase``, ``atk_port_ingress``, ``atk_ingress_parser``, ``atk_ingress_walker``,
 ``atk_delay_stats`` and ``atk_csr`` were made again with ``make synth-unit UNIT=<unit>`` after the changes
@@ -299,7 +304,9 @@ Units that miss 2600 ps
 
 In the first run four units and one sub-block showed a negative layout estimate. Two units needed an RTL
 change, two missed by a few picoseconds on an input path, and the sub-block figure comes from timing it alone.
-All four units now meet (see "Crossbar and bank changes" for the join bank).
+All four units met after the changes below (see "Crossbar and bank changes" for the join bank). The packet
+buffer misses again, on its reset input, since the later changes of its RTL (see "Buffer allocator and cell
+fetch").
 
 ``atk_pkt_buffer``, -428 ps in the first run, now 24 ps
     In the first run the worst path went from ``cfg_feed`` (the lane, output enable and output quota fields) to
@@ -383,17 +390,13 @@ leave no margin.
      - ideal clock (ps)
      - logic
    * - ``atk_pkt_buffer``
-     - ``u_alloc.dec_feed_reg``
-     - ``u_alloc.used_reg``
-     - -197
-     - 50 cells, among them 13 full adders, the quota compare of stage B and then the feed's count update,
-       behind feed decodes that drive 33 and 22 loads without buffers
-   * - ``atk_pkt_buffer``
-     - ``u_stream.slot_busy_reg``
-     - ``link_ram`` read address
-     - -246 (second attempt)
-     - the free-slot search gates the 32-way fetch arbiter, whose pick selects the current cell onto the read
-       address of eight macro tiles, a net that drives them without buffers (318 ps in its last cell)
+     - ``u_queue.ap_data_reg``
+     - ``u_queue.q_hdone_reg``
+     - -292.9
+     - 30 cells, the cell of the appended outcome selects its abandon bit out of 1,024, which decides between
+       the delivery and the discard list and then the feed's head update. The cell bits drive the select
+       without buffers (658 ps in one INVx1 in the run before the allocator and fetch changes). The unit
+       misses under the estimate on its reset input (see "Buffer allocator and cell fetch")
    * - ``atk_join_xbar``
      - first run
      - 4.6
@@ -477,6 +480,55 @@ timed.
     The worst path between registers is now the 32-bit high limb of a sum into the write data of a summary
     macro (``g_lane[0].lane.w_hi_in_reg`` to ``summary_ram`` ``wdata_in``), -80.3 ps with an ideal clock. The
     macro's input pin is timed from its Liberty file, and the unit has 31.9 ps under the estimate.
+
+Buffer allocator and cell fetch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two paths of ``atk_pkt_buffer`` were listed under "Paths to watch" at -197 ps and -246 ps with an ideal clock,
+figures from the second attempt on the pop path. The RTL just before the changes below gave -8.0 ps and
+-215.7 ps on the same paths, because later changes of the buffer had moved them.
+
+- The allocator's decision (stage B) read the feed's count and quota through 32-to-1 selects on
+  ``dec_feed_reg``, compared, and the result then gated the admitted cells into the first of three additions
+  of the feed's count update. Stage A now also registers the feed one-hot (``dec_hot_reg``), both selects are
+  AND-OR trees on it, and the admitted cells are added last, so the decision only chooses between two counts
+  that are formed beside it. The free count is built the same way. The 32 flops are the only cost.
+- The lane's fetch gate (a free output slot, no fetch in flight, the expander and the walker idle) was part
+  of every request of the 32-way fetch arbiter, so the free-slot search ran ahead of the pick and the cell
+  select onto the link RAM address. The gate now only enables the fetch and the arbiter's step, and the
+  current cell is selected by the one-hot grant. The arbiter steps exactly as before, because its pointer
+  moves only on a fetch.
+
+Neither change moves a cycle at the ports. The figures come from ``make synth-unit-atk_pkt_buffer``, whose
+``paths.rpt`` and summary give the worst register path into each endpoint group of
+``UNIT_PATHS_atk_pkt_buffer`` (``syn/units.mk``), with an ideal clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - before
+     - after
+   * - ``alloc_used`` (``u_alloc.used_reg``)
+     - -8.0 ps, from ``dec_feed_reg``, 46 cells, 15 full adders
+     - 152.3 ps, from ``dec_hot_reg``, 37 cells, 18 full adders
+   * - ``alloc_avail`` (``u_alloc.avail_reg``)
+     - 172.9 ps
+     - 729.1 ps
+   * - ``link_address`` (``link_ram`` read address)
+     - -215.7 ps, from ``u_stream.slot_busy_reg``, 35 cells
+     - 235.3 ps, from ``u_stream.sl_count_reg``, 29 cells
+   * - worst register path of the unit
+     - -510.9 ps, ``u_queue.ap_data_reg`` to ``u_queue.q_hzero_reg``
+     - -292.9 ps, ``u_queue.ap_data_reg`` to ``u_queue.q_hdone_reg``
+   * - layout estimate of the unit
+     - -145.4 ps, ``rst`` to ``m_axis_tvalid[15]``
+     - -89.9 ps, ``rst`` to ``m_axis_tvalid[13]``
+
+The last two rows are paths that these changes did not touch. The queue's path is listed under "Paths to
+watch". Under the estimate the unit now misses on the reset input, which reaches the gates that hold the
+output valids low during reset. The constraints give a path from input to output 520 ps, and the buffer tree
+of the reset net takes most of it. Both paths moved with the netlist around them and have no RTL change yet.
 
 Rebuilt sequencer
 ~~~~~~~~~~~~~~~~~
@@ -1055,6 +1107,52 @@ model area of each box.
   the 1,731,897 um2 of the fourth flat run.
 - The top run took 706 s of wall time (1,212 s of processor time) and peaked at 7.9 GB. Building the box took
   the sequencer run (252 s), its model (171 s) and the check of the model (304 s) before it.
+
+Block time into the sequencers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer uses ``now_ts`` in the cycle it arrives, and its model gives the pin a setup time of about
+2,440 ps, so the net that brings it has about 160 ps with an ideal clock. In the fourth run one register of the
+timebase drove all 32 sequencers through one inverter. The top level now puts a copy of ``now_ts`` in a register
+in front of the sequencers, which adds one cycle of lag for them (Interface specification, Timebase). The
+copies carry the ``keep`` attribute, because synthesis would otherwise join equal registers into one. We ran
+``make synth -o build/syn/atk_sequencer/netlist.v`` for each step, since the sequencer's RTL and netlist did
+not change, and the group ``now_sequencer`` of ``UNIT_PATHS_atk_fh_large`` gives the worst path into the
+sequencers' ``now_ts`` pins with an ideal clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - worst path of the top, layout estimate
+     - ``now_sequencer``, ideal clock
+     - worst register path of the top, ideal clock
+   * - fourth run, no copy
+     - -38.5 ps, ``u_timebase.out_lo_reg`` to ``now_ts``
+     - -883.7 ps (one INVx1 into 32 sequencers)
+     - -883.7 ps, the same net
+   * - one copy for each group of eight
+     - -28.6 ps, ``now_group_reg[2]`` to ``now_ts`` of feed 16 (DFFHQNx1 and INVx4)
+     - 27.4 ps
+     - -382.1 ps, ``u_walker.msg_ptr_reg`` to ``u_beat_fifo.head_reg`` of port 2
+   * - one copy for each sequencer
+     - not among the worst listed, so no worse than the run's -14.9 ps, a join bank's aging test
+       (``g_bank[0].u_bank.cmp_op`` to ``dec_expired_b``, 44 cells, 31 of them full adders)
+     - 55.4 ps (DFFHQNx1 and INVx4 into one sequencer)
+     - -351.1 ps, the same aging test in ``g_bank[4]`` (from ``cmp_wr_fwd`` to ``dec_expired``)
+
+One copy for eight sequencers left the estimate 28.6 ps short, because the inverter behind the register still
+drives eight boxes across a wide area. With a copy for each sequencer the estimate no longer lists the path. It
+gives only the worst path of each kind, so the copy's own figure under the estimate is not known beyond that
+bound. The top now misses under the estimate by 14.9 ps on the aging test of a join bank, the path that the
+third flat run missed on. The bank alone meets on it with 3.1 ps, and the flat top builds its three-term add
+as a plain ripple. It has no RTL change yet. The build's worst path stays the sequencer's own
+(``build_slack``, -2,909.0 ps in both runs).
+
+The run with a copy for each sequencer gave 2,335,072 cells, 465,986 registers and 3,304,423 um2 for the top
+(19,559,200 cells and 3,306,337 um2 with the boxes counted whole). It took 681 s of wall time on four threads
+and peaked at 7.9 GB, and the group run 639 s on two threads at 6.6 GB. Three more runs were stopped by the
+memory guard, when other jobs took the machine's free memory down to between 0.5 GB and 1.6 GB.
 
 Flop arrays over 4,096 bits
 ---------------------------
