@@ -1154,6 +1154,23 @@ The run with a copy for each sequencer gave 2,335,072 cells, 465,986 registers a
 and peaked at 7.9 GB, and the group run 639 s on two threads at 6.6 GB. Three more runs were stopped by the
 memory guard, when other jobs took the machine's free memory down to between 0.5 GB and 1.6 GB.
 
+Netlist simulation
+------------------
+
+``make gate-small`` runs the netlist of the small build (``atk_fh_small``) in the simulator with the cell models
+of the PDK and our macro models, timing checks off, from unknown state. ``gate-small-reset`` holds both resets
+for eight cycles with every input idle and then checks the control outputs (valids, readies, ``tready``, the
+AXI valids and readies and ``irq``) in each of 400 cycles. ``gate-small-scenario`` runs ``smoke_small`` with
+the scenario runner's ``--netlist`` option. The netlist keeps no hierarchy, so the checkers and the monitors of
+the event buses and the banks are not bound, and the expectations come from the model with the events at the
+cycles of their beats. For ``smoke_small`` the port-timed model gives the same expectations.
+
+So far only the testbenches have run, on the RTL of the small build from unknown state. The reset check
+passes, and without a reset cycle it reports every control output unknown, as it should. ``smoke_small``
+passes with ``--netlist``. The netlist itself has not been built yet. Four runs of its synthesis were stopped by
+the memory guard after 212 s to 895 s, each time because other jobs took the machine below 2 GB free. The run
+itself peaked at up to 9.0 GB before it was stopped.
+
 Flop arrays over 4,096 bits
 ---------------------------
 
