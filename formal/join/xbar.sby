@@ -1,3 +1,6 @@
+[tasks]
+bmc
+
 [options]
 mode bmc
 depth 11
@@ -11,7 +14,7 @@ read_slang -I. --top xbar_props atk_skid.v atk_join_xbar.v xbar_props.sv
 prep -top xbar_props
 
 [files]
-../../rtl/atk_defs.vh
-../../rtl/atk_skid.v
-../../rtl/atk_join_xbar.v
-xbar_props.sv
+rtl/atk_defs.vh
+rtl/atk_skid.v
+rtl/atk_join_xbar.v
+formal/join/xbar_props.sv

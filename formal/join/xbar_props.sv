@@ -49,7 +49,7 @@ module xbar_props (
   logic [NUM_PORTS-1:0] held_valid;
   logic [NUM_PORTS-1:0] held_bank;
   logic [NUM_PORTS-1:0] live_bank;
-  int unsigned wait_count[NUM_PORTS];
+  logic [3:0] wait_count[NUM_PORTS];  // stops at 15
   logic [JOP_W-1:0] out_op[NUM_BANKS];
 
   always_comb for (int b = 0; b < NUM_BANKS; b++) out_op[b] = m_jop_data[b*JOP_W+:JOP_W];
@@ -73,13 +73,14 @@ module xbar_props (
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (rst) begin
         held_valid[p] <= 1'b0;
-        wait_count[p] <= 0;
+        wait_count[p] <= 4'd0;
         for (int b = 0; b < NUM_BANKS; b++) sent[p][b] <= 8'd0;
       end else begin
         held_valid[p] <= s_jop_valid[p] && !s_jop_ready[p];
         held_bank[p] <= live_bank[p];
         if (s_jop_valid[p] && s_jop_ready[p]) sent[p][live_bank[p]] <= sent[p][live_bank[p]] + 8'd1;
-        wait_count[p] <= (s_jop_valid[p] && !s_jop_ready[p]) ? wait_count[p] + 1 : 0;
+        if (!s_jop_valid[p] || s_jop_ready[p]) wait_count[p] <= 4'd0;
+        else if (wait_count[p] != 4'd15) wait_count[p] <= wait_count[p] + 4'd1;
       end
     end
   end
@@ -119,7 +120,7 @@ module xbar_props (
         end
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (all_ready) assert (wait_count[p] <= WAIT_BOUND);
+        if (all_ready) assert (wait_count[p] <= 4'(WAIT_BOUND));
       end
     end
   end
