@@ -1,7 +1,9 @@
 // Bound assertions of the join bank.
 `include "atk_defs.vh"
 module atk_join_bank_chk #(
-    parameter integer JS_W = 40
+    parameter integer JS_W = 40,
+    parameter integer NUM_BUCKETS = 2048,
+    parameter integer NUM_WAYS = 4
 ) (
     input logic            clk,
     input logic            rst,
@@ -19,7 +21,8 @@ module atk_join_bank_chk #(
     input logic            bubble_reg,
     input logic            sweep_due,
     input logic            out_js_valid,
-    input logic            js_fifo_ready
+    input logic            js_fifo_ready,
+    input logic [`ATK_CB_W-1:0] cnt_bank
 );
 
   // INITIALIZATION
@@ -54,10 +57,31 @@ module atk_join_bank_chk #(
   assert property (@(posedge clk) disable iff (rst)
       m_js_valid && !m_js_ready |=> m_js_valid && $stable(m_js_data));
 
+  // ENTRY ACCOUNT
+  // Every insert adds an entry and every completion, aging or eviction takes
+  // one away, so the count can never go below zero or past the two tables
+  // and the stash. An entry that left twice, or a leak that fills the bank
+  // without records, drives it out of that range.
+  localparam int CAPACITY = 2 * NUM_BUCKETS * NUM_WAYS + 2 * NUM_WAYS;
+  int live;
+
+  always_ff @(posedge clk) begin
+    if (rst) live <= 0;
+    else
+      live <= live + int'(cnt_bank[`ATK_CB_INSERTS]) - int'(cnt_bank[`ATK_CB_COMPLETIONS]) -
+          int'(cnt_bank[`ATK_CB_AGED]) - int'(cnt_bank[`ATK_CB_EVICTED]);
+  end
+
+  a_entry_leaves_once :
+  assert property (@(posedge clk) disable iff (rst) live >= 0 && live <= CAPACITY)
+  else $error("%0d entries counted live from the counter pulses", live);
+
 endmodule
 
 bind atk_join_bank atk_join_bank_chk #(
-    .JS_W(`ATK_JS_W)
+    .JS_W       (`ATK_JS_W),
+    .NUM_BUCKETS(NUM_BUCKETS),
+    .NUM_WAYS   (NUM_WAYS)
 ) u_join_bank_chk (
     .clk          (clk),
     .rst          (rst),
@@ -75,5 +99,6 @@ bind atk_join_bank atk_join_bank_chk #(
     .bubble_reg   (bubble_reg),
     .sweep_due    (sweep_due),
     .out_js_valid (out_js_valid),
-    .js_fifo_ready(js_fifo_ready)
+    .js_fifo_ready(js_fifo_ready),
+    .cnt_bank     (cnt_bank)
 );

@@ -1,3 +1,5 @@
+[tasks]
+bmc
 [options]
 mode bmc
 depth 22
@@ -13,10 +15,10 @@ memory_map t:$mem_v2 n:*g_array.mem %d
 opt -fast
 
 [files]
-../../rtl/atk_defs.vh
-../../rtl/atk_ram_pick.vh
-../../rtl/atk_ram_1r1w.v
-../../rtl/atk_fifo.v
-../../rtl/atk_join_decide.v
-../../rtl/atk_join_bank.v
-bank_props.sv
+rtl/atk_defs.vh
+rtl/atk_ram_pick.vh
+rtl/atk_ram_1r1w.v
+rtl/atk_fifo.v
+rtl/atk_join_decide.v
+rtl/atk_join_bank.v
+formal/join/bank_props.sv

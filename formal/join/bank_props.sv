@@ -191,9 +191,34 @@ module bank_props (
     end
   end
 
+  // ENTRY ACCOUNT
+  // Entries counted from the counter pulses, which leave with the records, so
+  // they are compared with the model's live keys of LATENCY cycles before.
+  logic signed [7:0] counted_live;
+  logic        [1:0] model_live;
+  logic        [1:0] model_live_past[LATENCY];
+  logic signed [7:0] leaving;
+
+  always_comb begin
+    model_live = 2'(ref_valid[0]) + 2'(ref_valid[1]) + 2'(ref_valid[2]);
+    leaving = 8'(cnt_bank[`ATK_CB_COMPLETIONS]) + 8'(cnt_bank[`ATK_CB_AGED]) + 8'(cnt_bank[`ATK_CB_EVICTED]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      counted_live <= 8'sd0;
+      for (int s = 0; s < LATENCY; s++) model_live_past[s] <= 2'd0;
+    end else begin
+      counted_live <= counted_live + 8'(cnt_bank[`ATK_CB_INSERTS]) - leaving;
+      model_live_past[0] <= model_live;
+      for (int s = 1; s < LATENCY; s++) model_live_past[s] <= model_live_past[s-1];
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (!rst) begin
+      assert (counted_live == 8'(model_live_past[LATENCY-1]));
       assert (m_rec_valid == exp_rec[LATENCY-1]);
       if (m_rec_valid) begin
         assert (m_rec_ring == exp_ring[LATENCY-1]);
