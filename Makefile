@@ -43,6 +43,7 @@ elab-%:
 # TESTS
 include dv/tests.mk
 include dv/mutants/mutants.mk
+include formal/formal.mk
 
 # MODELS
 model:
