@@ -82,6 +82,7 @@ module atk_pkt_buffer_chk #(
   bit abandoned[NUM_CELLS];  // head of a packet a port abandoned
   int abandoned_feed[NUM_CELLS];
   int abandoned_waiting[NUM_FEEDS];  // marked and not yet taken off a discard list
+  bit outcome_given[NUM_CELLS];  // head of a packet whose outcome was taken
   int owned_count;
 
   // The model is updated in place with blocking assignments. Only this block
@@ -94,6 +95,7 @@ module atk_pkt_buffer_chk #(
         taker[c] = -1;
         abandoned[c] = 1'b0;
         abandoned_feed[c] = 0;
+        outcome_given[c] = 1'b0;
       end
       for (int f = 0; f < NUM_FEEDS; f++) abandoned_waiting[f] = 0;
     end else begin
@@ -170,6 +172,7 @@ module atk_pkt_buffer_chk #(
           state[c] = CELL_FREE;
           head_of[c] = -1;
           taker[c] = -1;
+          outcome_given[c] = 1'b0;
         end
       end
 
@@ -190,6 +193,11 @@ module atk_pkt_buffer_chk #(
           state[alloc_cell] = CELL_WRITING;
           head_of[alloc_cell] = -1;
         end
+      end
+
+      // outcomes
+      for (int f = 0; f < NUM_FEEDS; f++) begin
+        if (s_po_valid[f] && s_po_ready[f]) outcome_given[int'(s_po_data[f*`ATK_PO_W+:CELL_AW])] = 1'b1;
       end
 
       // abandoned packets
@@ -229,6 +237,34 @@ module atk_pkt_buffer_chk #(
         abandoned_waiting[f]
     ) != 0 |-> feed_abandoned[f]);
   end
+
+  // NO LEAK AFTER A DRAIN
+  // Once every owned cell belongs to a stored packet whose outcome was taken,
+  // and no port, outcome or stream has moved for QUIET cycles, the lanes must
+  // have freed everything, delivered and discarded packets alike. QUIET covers
+  // the walk of the longest discard and the free path of 4 x NUM_PORTS cycles.
+  localparam int QUIET = 4 * NUM_PORTS + 64;
+  int quiet_count;
+  logic settled;
+  logic moving;
+
+  always_comb begin
+    settled = 1'b1;
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      if (state[c] != CELL_FREE && !(head_of[c] >= 0 && outcome_given[head_of[c]])) settled = 1'b0;
+    end
+    moving = (s_adm_valid != '0) || (m_admr_valid != '0) || (s_pl_valid != '0) ||
+        (s_po_valid != '0) || (m_axis_tvalid != '0) || (s_abandon_valid != '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || moving || !settled) quiet_count <= 0;
+    else if (quiet_count < QUIET) quiet_count <= quiet_count + 1;
+  end
+
+  a_drained_no_leak :
+  assert property (@(posedge clk) disable iff (rst) quiet_count == QUIET |-> owned_count == 0)
+  else $error("%0d cells still owned after the buffer went quiet", owned_count);
 
   always_comb begin
     owned_count = 0;

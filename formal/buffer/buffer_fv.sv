@@ -3,7 +3,9 @@
 
 module buffer_fv #(
     parameter integer STOP_CYCLE  = 40,  // no new traffic from here on
-    parameter integer PROBE_CYCLE = 90   // then a request for every cell
+    parameter integer PROBE_CYCLE = 90,  // then a request for every cell
+    parameter integer SHORT       = 0,   // two-cell packets always truncated
+    parameter integer ABANDON     = 0    // ports may abandon admitted packets
 ) (
     input wire clk,
 
@@ -14,7 +16,8 @@ module buffer_fv #(
     input wire [1:0] any_pl,
     input wire [1:0] any_po,
     input wire [1:0] any_zero,
-    input wire [1:0] any_ready
+    input wire [1:0] any_ready,
+    input wire [1:0] any_abandon
 );
 
   localparam integer NUM_PORTS = 2;
@@ -48,6 +51,9 @@ module buffer_fv #(
   reg  [           NUM_PORTS-1:0] s_pl_last;
   reg  [    NUM_PORTS*DATA_W/8-1:0] s_pl_keep;
   reg  [           NUM_FEEDS-1:0] s_po_valid;
+  reg  [           NUM_PORTS-1:0] s_abandon_valid;
+  reg  [NUM_PORTS*`ATK_CELL_W-1:0] s_abandon_cell;
+  wire [NUM_PORTS*`ATK_FEED_W-1:0] s_abandon_feed = {5'd1, 5'd0};
   wire [           NUM_FEEDS-1:0] s_po_ready;
   reg  [NUM_FEEDS*`ATK_PO_W-1:0] s_po_data;
   wire [    NUM_FEEDS*DATA_W-1:0] m_axis_tdata;
@@ -103,9 +109,9 @@ module buffer_fv #(
       .s_po_valid   (s_po_valid),
       .s_po_ready   (s_po_ready),
       .s_po_data    (s_po_data),
-      .s_abandon_valid({NUM_PORTS{1'b0}}),
-      .s_abandon_cell ({NUM_PORTS * `ATK_CELL_W{1'b0}}),
-      .s_abandon_feed ({NUM_PORTS * `ATK_FEED_W{1'b0}}),
+      .s_abandon_valid(s_abandon_valid),
+      .s_abandon_cell (s_abandon_cell),
+      .s_abandon_feed (s_abandon_feed),
       .feed_abandoned (),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tkeep (m_axis_tkeep),
@@ -140,6 +146,8 @@ module buffer_fv #(
   reg  [CELL_AW-1:0] oq_cell        [0:NUM_FEEDS-1][0:3];
   reg  [       2:0] oq_count       [0:NUM_FEEDS-1];
   reg               po_zero        [0:NUM_FEEDS-1];
+  reg               oq_drop        [0:NUM_FEEDS-1][0:3];  // abandoned, outcome of count 0
+  wire [1:0]        drop_now = (ABANDON != 0) ? any_abandon : 2'b00;
 
   integer p;
   integer k;
@@ -155,6 +163,8 @@ module buffer_fv #(
       s_po_valid     <= 2'b00;
       s_po_data      <= {NUM_FEEDS * `ATK_PO_W{1'b0}};
       probe_sent     <= 1'b0;
+      s_abandon_valid <= 2'b00;
+      s_abandon_cell <= {NUM_PORTS * `ATK_CELL_W{1'b0}};
       probe_answered <= 1'b0;
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         waiting_resp[p]  <= 1'b0;
@@ -179,7 +189,7 @@ module buffer_fv #(
           s_adm_feed[p*`ATK_FEED_W+:`ATK_FEED_W] <= p[4:0];
           s_adm_bytes[p*16+:16] <= any_size[p] ? 16'd260 : 16'd40;
           req_cells[p] <= any_size[p] ? 2'd2 : 2'd1;
-          req_trunc[p] <= any_trunc[p];
+          req_trunc[p] <= any_trunc[p] || (SHORT != 0 && any_size[p]);
         end else if (p == 0 && !s_adm_valid[0] && !waiting_resp[0] && probing && !probe_sent) begin
           s_adm_valid[0] <= 1'b1;
           s_adm_feed[0+:`ATK_FEED_W] <= 5'd0;
@@ -219,17 +229,25 @@ module buffer_fv #(
         end
       end
 
+      // Abandon marks, in the cycle after the response. The outcome cannot
+      // be offered before the cycle after that, so it always follows the mark.
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        s_abandon_valid[p] <= m_admr_valid[p] && m_admr_ok[p] && !(probe_sent && p == 0) && drop_now[p];
+        s_abandon_cell[p*`ATK_CELL_W+:`ATK_CELL_W] <= m_admr_cell[p*`ATK_CELL_W+:`ATK_CELL_W];
+      end
+
       // Outcomes, one queue a feed, held until taken.
       for (f = 0; f < NUM_FEEDS; f = f + 1) begin
         if (s_po_valid[f] && s_po_ready[f]) begin
           s_po_valid[f] <= 1'b0;
           for (k = 0; k < 3; k = k + 1) begin
             oq_cell[f][k] <= oq_cell[f][k+1];
+            oq_drop[f][k] <= oq_drop[f][k+1];
           end
         end else if (!s_po_valid[f] && oq_count[f] != 3'd0 && (any_po[f] || stopped)) begin
           s_po_valid[f] <= 1'b1;
           s_po_data[f*`ATK_PO_W+:`ATK_PO_W] <= {
-            5'd0, 15'd0, ~any_zero[f], 16'd0, 6'd0, oq_cell[f][0]
+            5'd0, 15'd0, ~any_zero[f] && !oq_drop[f][0], 16'd0, 6'd0, oq_cell[f][0]
           };
         end
       end
@@ -239,6 +257,7 @@ module buffer_fv #(
         if (m_admr_valid[f] && m_admr_ok[f] && !(probe_sent && f == 0)) begin
           oq_cell[f][oq_count[f][1:0]-((s_po_valid[f] && s_po_ready[f]) ? 2'd1 : 2'd0)] <=
               m_admr_cell[f*`ATK_CELL_W+:CELL_AW];
+          oq_drop[f][oq_count[f][1:0]-((s_po_valid[f] && s_po_ready[f]) ? 2'd1 : 2'd0)] <= drop_now[f];
         end
       end
 
