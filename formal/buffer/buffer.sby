@@ -4,7 +4,7 @@ drain
 
 [options]
 mode bmc
-own: depth 36
+own: depth 40
 drain: depth 57
 
 [engines]

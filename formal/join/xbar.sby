@@ -3,7 +3,7 @@ bmc
 
 [options]
 mode bmc
-depth 11
+depth 13
 multiclock off
 
 [engines]
