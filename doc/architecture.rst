@@ -1308,18 +1308,20 @@ Proofs
 
 ``formal/buffer`` holds a proof at the proof size (two ports, two feeds, 16
 cells, four banks). The environment admits packets of one or two cells,
-possibly truncated, sends their payload and outcomes in order and lets the
-consumers stall. Properties:
+possibly truncated, sends their payload and outcomes in order, may abandon
+any admitted packet and lets the consumers stall. Properties:
 
 - a cell is never handed out while owned and never returned unless owned, and
-  free plus owned cells always equal 16 (task ``own``, bounded, depth 36);
+  free plus owned cells always equal 16 (task ``own``, bounded, depth 40,
+  abandoned packets included);
 - after traffic stops and drains, a request for all 16 cells is admitted
-  (task ``drain``, bounded, depth 100).
+  (task ``drain``, bounded, depth 57).
 
-After the pop path change the ``own`` task passed again at depth 36, in about
-one minute. The ``drain`` task was started once and stopped after 20 minutes
-at step 43 of 100, when a step took more than four minutes, so it has no
-result.
+``make formal`` runs the ``own`` task, which passes in about four minutes. The ``drain`` task fails, because a lane may start a complete packet
+up to 300 cycles after its completion and the task asks for the cells about
+20 cycles after the last payload. A drain that long is beyond the solver, so
+no leak after a drain is checked only in simulation (see the Verification
+document, Crossbar, bank and buffer proofs).
 
 Small arrays are mapped to flops before the proof, because the prover reported
 a false logic loop through them when they were kept as memories.
@@ -1559,10 +1561,10 @@ Crossbar proof
 tagged operations: every operation reaches its own bank, each bank sees each
 port's operations in order with none doubled or skipped, and with every bank
 ready a port waits at most NUM_PORTS + 2 cycles for ``s_jop_ready``. It is a
-bounded check of 11 cycles from reset (``mode bmc``, depth 11), which takes
-under a minute. Eleven cycles fill a bank queue from both ports but do not
-reach a long wait under backpressure, and a loss of the last operations
-before the bound is not seen.
+bounded check of 13 cycles from reset (``mode bmc``, depth 13), which takes
+about two and a half minutes (``make formal-xbar-bmc``). Thirteen cycles
+fill a bank queue from both ports but do not reach a long wait under
+backpressure, and a loss of the last operations before the bound is not seen.
 
 Bank proof
 ~~~~~~~~~~
@@ -1575,15 +1577,17 @@ duplicates, matches with and without the shift, completion and hits outside
 the window are all reachable, back to back on one row. Time stands at zero,
 so the sweeper never ages an entry, and no row fills, so the stash,
 relocation and eviction are left out. Every record and sample must equal the
-model's, six cycles after the lookup was taken. It is a bounded check of 22
-cycles from reset (``mode bmc``, depth 22), which took 7 minutes 42 seconds
-on the shared machine. The row clear takes the first nine cycles, so only
+model's, six cycles after the lookup was taken, and the entries counted live
+from the counter pulses must equal the model's live keys, so every inserted
+entry leaves exactly once. It is a bounded check of 22 cycles from reset
+(``mode bmc``, depth 22), which took 7 minutes 42 seconds on the shared
+machine when first run and between 2 min 23 s and 3 min 31 s since. The row clear takes the first nine cycles, so only
 about the first six cycles of lookups reach their outputs inside the bound.
 One run at depth 25 also passed, in 24 minutes.
 
-Command, from ``formal/join``::
+Command, from the top of the repository::
 
-  sby -f -d ../../build/formal/bank bank.sby
+  make formal-bank-bmc
 
 Record writer
 -------------

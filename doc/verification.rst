@@ -711,6 +711,129 @@ The last three come from the coverage model.
        nothing below the next interval, so 1 is never both received and lost.
      - coverage model, a loss in the cycle a message of its number arrives
 
+Crossbar, bank and buffer proofs
+--------------------------------
+
+The proofs in ``formal/join`` and ``formal/buffer`` run with SymbiYosys at the small size: two ports, two
+banks, eight buckets of two ways and 8-bit numbers. ``make formal`` runs the three tasks below, two at a
+time, and prints one line a task with its depth. Only a status of PASS passes, so a failed, undecided or
+timed-out task fails the target. Every task is bounded, and none is a proof beyond its depth. A depth of N
+checks steps 0 to N-1 from the reset in step 0. None of them is in CI. The sequencer proof runs apart
+(``make formal-sequencer``) and joins ``make formal`` once it passes on the restructured sequencer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - engine
+     - depth
+     - wall time
+   * - ``formal-xbar-bmc``
+     - ABC ``bmc3``
+     - 13
+     - 2 min 17 s
+   * - ``formal-bank-bmc``
+     - bitwuzla
+     - 22
+     - 2 min 23 s
+   * - ``formal-buffer-own``
+     - bitwuzla
+     - 40
+     - 4 min 25 s
+
+The whole target took 4 min 42 s on this machine, beside other engineers' runs. Alone, the bank task has
+taken between 2 min 23 s and 3 min 31 s, depending on the load.
+
+Each property is also a concurrent assertion of the unit's bound checker in ``dv/checkers``, so the unit
+tests check it at every size they run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - proof
+     - checker assertion
+   * - per-bank order, none lost or doubled
+     - ``xbar_props``, operation numbers per port and bank
+     - ``a_bank_order`` (``atk_join_xbar_chk``)
+   * - wait for ``s_jop_ready`` with every bank ready, at most NUM_PORTS + 2 cycles
+     - ``xbar_props``
+     - ``a_ready_wait``, beside ``a_bounded_wait`` for the slice head
+   * - every result against the one-operation model
+     - ``bank_props``
+     - the testbench model of ``test-bank``
+   * - every inserted entry leaves once (completed, aged or evicted)
+     - ``bank_props``, live entries counted from ``cnt_bank`` equal the model's live keys
+     - ``a_entry_leaves_once`` (``atk_join_bank_chk``), the same count kept between zero and the size
+       of the tables and stash
+   * - no cell handed out twice or freed unowned, abandoned packets included
+     - ``buffer_props`` in the ``own`` task
+     - ``a_head_free``, ``a_chain_free``, ``a_free_owned``, ``a_free_taken`` (``atk_pkt_buffer_chk``)
+   * - no leak after a drain, abandoned packets and discard lists included
+     - none that passes (see Buffer)
+     - ``a_drained_no_leak`` (``atk_pkt_buffer_chk``)
+
+``a_drained_no_leak`` waits until every owned cell belongs to a stored packet whose outcome was taken and
+no port, outcome, mark or stream has moved for 4 x NUM_PORTS + 64 cycles, and then requires that no cell
+is owned. It is reached in ``test-buffer``.
+
+Crossbar
+~~~~~~~~
+
+Every operation carries its port and its number among the operations that port sent to the same bank. A
+bank output must carry the right bank and the next number of its port, so order, loss and duplication are
+checked exactly. Sources hold valid until ready. Whether the banks are always ready is chosen once in the
+reset cycle, and the wait bound is asserted only in runs where they are.
+
+* Depth 13 covers operations offered up to step 10 and their arrival two steps later. Depth 11 took
+  10 s, 12 took 1 min 12 s and 13 took 2 min 24 s, so a further step would double the target's time.
+  Bitwuzla was slower (72 s to reach step 8).
+* A run with ABC's ``pdr`` was stopped after 4 minutes without a result, so there is no induction proof.
+* Banks that drop ready and recover are left to ``a_ready_wait`` in ``test-xbar``, which counts a wait only
+  while every bank is ready.
+
+Bank
+~~~~
+
+Three keys share the rows of buckets 0 and 1 of both tables, so no row ever fills. Time stands at zero and
+copies carry times 0 to 3 with a window of 1, so hits inside and outside the window, the earlier-copy
+shift and completion with two members are all reached. Every record and sample is compared with the
+model six cycles after its lookup. The live entries counted from the counter pulses are compared with the
+model's live keys of six cycles before.
+
+The proof leaves out the sweeper, the stash, relocation and eviction. The guaranteed sweep slot is off, no
+entry ever ages and no row fills, so none of them can act. Eviction needs eight keys on one bucket pair
+(two ways in each row and four in the stash) after eight cycles of row clearing, and at depth 22 the last
+step already takes over a minute. These parts are left to ``test-bank`` and its model, and to
+``a_entry_leaves_once``.
+
+Buffer
+~~~~~~
+
+Port p carries feed p, and both feeds are enabled with an output quota of two cells. A port has one admission
+request in flight and at most one packet waiting for its payload, which it offers a beat every other cycle.
+Packets take one or two cells and may be truncated to their first beat. A port may abandon any admitted
+packet. It marks the head cell in the cycle after the response, and the packet's outcome then has count 0 and
+comes no earlier than the cycle after the mark, as the ports ensure. The ``own`` task runs this traffic to
+depth 40 and checks that no cell is handed out while owned, none is returned unless owned, and free and owned
+cells add up to the whole buffer. Step 39 alone took 80 s, and depth 44 would take about 10 minutes. Neither
+task changes ``cfg_feed``, so feed disable and the output enable are left out, and so is a reset in
+mid-traffic.
+
+The ``drain`` task is not in ``make formal`` and runs alone as ``make formal-buffer-drain``. It stops new
+requests at cycle 20, lets every payload, outcome and stream finish with every consumer ready, and at cycle 50
+asks for all sixteen cells, which must be admitted. Two-cell packets are always truncated in it. It fails in
+step 54 (6 min 18 s). We ran the same harness in the simulator with its free choices drawn at random from a
+testbench kept outside the repository, and seed 32 shows why. In that run port 0's packet (cell 0) is
+abandoned and port 1's packet (cell 1) gets its outcome in cycle 23 and its last beat in cycle 31. Cell 0 is
+freed in cycle 43, but lane 1 starts streaming cell 1 only in cycle 54, so the request of cycle 51 is refused.
+The specification allows a packet to start up to 300 cycles after its completion, so this is not a fault, and
+a drain that waits that long is far beyond the depth the solver reaches. With the stop at cycle 24 and the
+request at cycle 42 the task failed in step 46, and the part of its trace we read showed a packet still
+sending its payload in cycle 33. The earlier form (stop at cycle 40, no truncation, depth 100) never finished.
+No leak after a drain is therefore checked only by ``a_drained_no_leak`` and the drain cases of
+``test-buffer``.
+
 Sequencer proof
 ---------------
 
