@@ -23,7 +23,7 @@ VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -W
 
 .PHONY: all ci lint elab test model clean
 all: ci
-ci: lint test elab mutants-ci
+ci: lint test elab mutants-ci formal
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -51,7 +51,8 @@ model:
 	$(MAKE) -C dv/murphi RUMUR=$(RUMUR) CC=$(CC) BUILD=$(abspath $(BUILD))/murphi
 
 # PROOFS
-# Run by hand and not in CI. Each task must end in PASS, so a failed, undecided or timed-out task fails the
+# The crossbar, bank and buffer proofs (make formal) run in CI from formal/formal.mk. The sequencer's proof is
+# run by hand and not in CI. Each task must end in PASS, so a failed, undecided or timed-out task fails the
 # target. The task past keeps away the triggers of the faults that bmc finds first and is run alone
 # (make formal-sequencer-past) to look deeper.
 FORMAL_SEQ_TASKS := bmc joins reset1 cover
