@@ -83,9 +83,11 @@ make ci
 
 which runs `make lint` (Verilator -Wall and slang on both builds, waivers with reasons in
 `rtl/atk_lint.vlt` and on the lines they cover), `make test`, `make elab` (synthesis-tool read of both
-builds: no latch, combinational loop, undriven or multiply driven net) and `make mutants-ci` (the planted-fault
-rows of the units that have no survivor). `.ci/run` installs what these use and then runs `make ci` with up to
-six jobs side by side.
+builds: no latch, combinational loop, undriven or multiply driven net), `make mutants-ci` (every row of the
+planted-fault table in every unit, with the proof of each row proved equivalent, ending with the count of each
+status and failing on any row that is not killed, proved in that run or one of the two waivers) and `make formal`
+(the crossbar, bank and buffer proofs, each task ending in PASS). `.ci/run` installs what these use and then runs
+`make ci` with up to six jobs side by side.
 
 `make test` runs the register-header compile check, the hand-worked cases of the Python reference model
 (`test-model`), the unit testbenches (`test-lib`, `test-ingress`, `test-sequencer`, `test-seq_random`, `test-xbar`, `test-bank`,
@@ -97,13 +99,15 @@ that fires fails the test. A scenario listed in `TOP_KNOWN_FAIL` or a sequencer 
 (`dv/tests.mk`) runs and reports without stopping the build, and has its reason in the known issues below.
 `TOP_KNOWN_FAIL` and `SEQ_RANDOM_KNOWN` are empty.
 
-The unit testbenches also build in Verilator with `make test SIMULATOR=verilator`, and a top-level scenario
-with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model` runs the Murphi
-models of the feed protocol, the sequencer's coverage list and the bank pipeline (Debian package `rumur`), and
-the proofs run by hand with SymbiYosys from `formal/` (`make formal-sequencer` for the sequencer); neither is
-part of CI. `make test-seq_probe` runs the random sequencer cases at seeds the suite does not use (Verification
+The unit testbenches but the buffer's also build in Verilator with `make test SIMULATOR=verilator`, and a
+top-level scenario with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model`
+runs the Murphi models of the feed protocol, the sequencer's coverage list and the bank pipeline (Debian package
+`rumur`), and the sequencer's proof runs by hand with SymbiYosys (`make formal-sequencer`); neither is part of
+CI. `make test-seq_probe` runs the random sequencer cases at seeds the suite does not use (Verification
 document, Probe at other seeds). It is not part of CI either, and `SEQ_PROBE_KNOWN` is empty.
-Synthesis runs with `make synth` and `make synth-units` (figures in `doc/synthesis.rst`).
+Synthesis runs with `make synth` and `make synth-units` (figures in `doc/synthesis.rst`). `make gate-small`
+runs the small build's netlist in the simulator from unknown state: a control-output check after reset and
+`smoke_small` (`tools/gate.mk`). It is not part of CI and has not yet run on a netlist.
 
 ## Measured results
 
@@ -115,7 +119,8 @@ Synthesis runs with `make synth` and `make synth-units` (figures in `doc/synthes
 | join eviction near 75% occupancy | every match inside the window reports its delay | one large-build bank at 74% (12,124 live of 16,384 entries), random keys: 49,157 inserts, 5,540 stashed, 5,536 relocated, 0 evicted, every second copy found its entry | `make test-bank` |
 | short packets at line rate | no input stall | back-to-back 92-byte frames on every port with no stall, both builds | `make test-buffer`, `make test-buffer_large` |
 | protocol models | `make model` under five minutes | 2 min 0 s on eight cores at a load of about 3 (feed-protocol model 1,087,068 states, coverage-list model 399,726) | `make model` |
-| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the sequencer meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units). The sequencer misses by 2,862.6 ps at 69,619 um2. The large build, with its 32 sequencers as black boxes timed by the model of the sequencer's own netlist, misses by 2,955.7 ps, the sequencer's own worst path in the run whose netlist is the box; its top level alone misses by 38.5 ps | `make synth-units`, `make synth-unit-atk_sequencer`, `make synth` |
+| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the sequencer and the packet buffer meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units). The buffer misses by 89.9 ps from its reset input to the output valids. The sequencer misses by 2,862.6 ps at 69,619 um2. The large build, with its 32 sequencers as black boxes timed by the model of the sequencer's own netlist, misses by 2,909.0 ps, the sequencer's own worst path; its top level alone misses by 14.9 ps on a join bank's aging test | `make synth-units`, `make synth-unit-atk_pkt_buffer`, `make synth-unit-atk_sequencer`, `make synth` |
+| proofs | each task ends in PASS | crossbar depth 13, bank depth 22, buffer ownership depth 40, all bounded, 4 min 42 s on two solvers | `make formal` |
 
 The latency figure comes from a monitor on the banks' records and the MAC model's schedule, so it can be off by
 one cycle. Synthesis covers the slow corner only, without hold timing or layout.
@@ -174,9 +179,11 @@ by reading the design.
   counters under traffic only against that rule.
 - Output quota drops keep the admission quota from ever being reached only while the admission quota is at
   least the output quota plus (2 x NUM_PORTS + 2) times the largest packet in cells.
-- Timing at 2.60 ns (slow corner only, no hold, no layout) is missed. Every unit but the sequencer meets under
-  the layout estimate (`make synth-units`). In the units alone the buffer's allocator (-197 ps) and fetch path
-  (-246 ps) stay below -100 ps between registers, with their reasons in `doc/synthesis.rst`. The rebuilt
+- Timing at 2.60 ns (slow corner only, no hold, no layout) is missed. Every unit but the sequencer and the
+  packet buffer meets under the layout estimate (`make synth-units`). The buffer's allocator and fetch paths now
+  meet (152.3 ps and 235.3 ps between registers, ideal clock). Its queue's append path is -292.9 ps between
+  registers, and the unit misses under the estimate by 89.9 ps on its reset input
+  (`make synth-unit-atk_pkt_buffer`). The rebuilt
   sequencer misses by far after more than two attempts (`make synth-unit-atk_sequencer`, default effort, on
   a heavily loaded machine). Its best state measured -2,662.1 ps at 66,727 um2, and the sequencer as it
   stands -2,862.6 ps at 69,619 um2, with the worst path from the front context through the start decision
@@ -184,23 +191,30 @@ by reading the design.
   times the first held-index build's 20,307 um2, so the area asked for, beside that build's, is missed too. The
   free-entry pick and index full a cycle earlier, a registered loss and a window count kept in a register
   were planned and not built. `make synth` takes the 32 sequencers as black boxes timed by the model of one
-  sequencer's netlist (FEED 0), from the run before the last sequencer fixes, so its worst path (-2,955.7 ps)
-  is that run's. Its top level alone misses by 38.5 ps, on the timebase's `now` that one inverter drives into
-  all 32 boxes. The join banks and the port ingress stay flat in that run, because their models failed the
+  sequencer's netlist (FEED 0), so its worst path (-2,909.0 ps) is that netlist's. Its top level alone misses
+  by 14.9 ps, on a join bank's aging test. Each sequencer takes `now` from a register of its own and sees it one
+  cycle after the timebase. The join banks and the port ingress stay flat in that run, because their models failed the
   check against their netlists.
-- Planted faults (`make mutants`, table `dv/mutants/mutants.tsv`): of the 29 rows, M37 (sequencer) is waived as
-  equivalent, because its elaborated netlist is the same as the product's (`dv/mutants/same_netlist.py`), and
-  4 survive: M12 and M14 (buffer: reset values that are overwritten before use; M12 passed a bounded
-  equivalence run of 13 cycles, M14 has only a written argument), M31 (buffer: the reset value of the bank
-  time slot, not yet analysed) and M26 (ingress header: a reset value that cannot reach a port, with a
-  bounded equivalence run of 24 cycles in `dv/ingress/formal/`). None of these four has an unbounded proof,
-  so the rows of the buffer and ingress units are not in `make mutants-ci`.
-- Proofs and coverage are not in CI. Run by hand: the crossbar proof (bounded, depth 11), the bank proof
-  against a one-operation model (bounded, depth 22 and once 25; eight buckets of two ways, three keys, window
-  1; it leaves out the sweeper, the stash, relocation and eviction), the buffer's ownership proof (depth 36,
-  with no packet abandoned, so the discard lists are not covered),
-  and the sequencer proof at 8-bit numbers (`make formal-sequencer`, bounded as the item above says).
-  The buffer's no-leak task was stopped at step 43 without a result. Line and branch coverage is not collected.
+- Planted faults (`make mutants-ci`, table `dv/mutants/mutants.tsv`): the table has 31 rows, M38 and M39
+  restoring M06 and M08, which had been dropped in error. 25 are killed, and M12, M14, M26 and M39 are proved
+  equivalent by SymbiYosys miters of the unit and its faulty copy (`make mutant-proofs`). The proofs start from
+  one all-zero state, M12's compares the pop response only while it is valid, and M39's holds the decide stage
+  and its sample FIFO rather than the whole bank. Two rows are waived: M37 (sequencer), whose elaborated
+  netlist is the same as the product's by a Yosys netlist compare rather than an eqy or mcy proof, and M31
+  (buffer bank time slot), equivalent on an argument with no proof. `make mutants-ci` took about 16 minutes
+  with three jobs on a loaded machine, 13 of them in M26's proof.
+- `make formal` (in CI, 4 min 42 s on two solvers) runs the crossbar, bank and buffer proofs at two ports, two
+  banks, eight buckets of two ways and 8-bit numbers. All are bounded and none is closed by induction: the
+  crossbar's per-bank order and its wait of at most NUM_PORTS + 2 cycles while every bank is ready (depth 13),
+  the bank against a one-operation model with every inserted entry leaving once (depth 22; three keys, window
+  1; it leaves out the sweeper, the stash, relocation and eviction), and the buffer's cell ownership with
+  abandoned packets (depth 40). The buffer's no-leak task (`make formal-buffer-drain`, depth 57) fails, because
+  a lane may start a packet up to 300 cycles after its completion and a drain that long does not fit the
+  solver. That property is checked in simulation by `a_drained_no_leak`. The sequencer proof runs apart
+  (`make formal-sequencer`), bounded as the item above says. Line and branch coverage is not collected.
+  Figures are in the Verification document (Crossbar, bank and buffer proofs).
+- `test-buffer` and `test-buffer_large` do not build in Verilator, which rejects the `$past` in the buffer
+  checker's `a_abandon_shown`.
 - The Murphi models (`make model`) check the sequencer's rules at small size: the feed-protocol model with
   numbers 1 to 3, windows of 0, 1 and 2, an index of four entries, a session change and a takeback, and the
   coverage-list model with numbers 1 to 4, two intervals and three lines' cursors. They leave out packet times
@@ -211,8 +225,8 @@ by reading the design.
 - `tb_bank` takes the timing of sweeps and the choice of the stash entry and way to relocate from the design;
   only the outcomes are checked against its model. The model of `tb_join` tracks keys but not where they sit,
   so it never covers eviction or aging.
-- Ports are granted admission one a cycle, so packets of several ports never start in one cycle at the top
-  level. Three starts in one cycle and two losses in one cycle are tested at the unit only, and
+- Every PKT, heartbeat and REFUSED event takes the block's start grant, so at most one of them reaches the
+  sequencers in a cycle (bound checker `atk_fh_chk`, scenario `heartbeat_grant`). Three starts in one cycle and two losses in one cycle are tested at the unit only, and
   `ro_three_starts` meets only the three lines' first messages in one cycle. The random reorder scenarios keep
   their seeds but draw one more value a packet than before the rebuild, so their traffic is not the traffic
   they ran on the previous sequencer.
