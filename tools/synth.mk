@@ -38,6 +38,9 @@ SYNTH_LEFS       = $(SYNTH_PLATFORM)/lef/asap7_tech_1x_201209.lef \
                    $(foreach vt,$(SYNTH_VTS),$(SYNTH_PLATFORM)/lef/asap7sc7p5t_28_$(patsubst %VT,%,$(vt))_1x_220121a.lef) \
                    $(sort $(wildcard $(SYNTH_PLATFORM)/lef/fakeram*.lef $(SYNTH_PLATFORM)/lef/fakeregfile*.lef))
 
+# With SYNTH_KEEP_STAGES set, a run also writes its inner stages into
+# stages/ for the equivalence check. The netlist is the same either way.
+
 # PER-UNIT CHOICES
 # A unit may name its own effort as UNIT_EFFORT_<unit>; none does now. An
 # effort given on the command line applies to every unit.
@@ -79,6 +82,7 @@ define synth_run_boxes
 	SYNTH_THREADS='$(SYNTH_THREADS)' \
 	SYNTH_EFFORT='$(strip $(call synth_effort,$(1)))' \
 	SYNTH_MEM_MAX_BITS='$(SYNTH_MEM_MAX_BITS)' \
+	SYNTH_STAGES='$(if $(SYNTH_KEEP_STAGES),$(SYNTH_DIR)/$(1)/stages)' \
 	$(SYNTH_GUARD) --record $(SYNTH_DIR)/$(1)/resources.txt -- \
 	  $(SYNTH_TOOL) $(SYNTH_SCRIPT) > $(SYNTH_DIR)/$(1)/run.log 2>&1 || \
 	  { tail -n 40 $(SYNTH_DIR)/$(1)/run.log; cat $(SYNTH_DIR)/$(1)/resources.txt; \

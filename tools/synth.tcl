@@ -99,6 +99,7 @@ set effort    [setting SYNTH_EFFORT medium]
 set mem_bits  [require SYNTH_MEM_MAX_BITS]
 set boxes     [setting SYNTH_BOXES]
 set box_units [setting SYNTH_BOX_UNITS]
+set stages    [setting SYNTH_STAGES]
 
 file mkdir $out_dir
 set_thread_count $threads
@@ -140,7 +141,11 @@ set_memory_limit $mem_bits
 
 # CONSTRAINTS AND BUILD
 read_sdc $sdc
-synthesize -effort $effort
+set build_options [list -effort $effort]
+if {$stages ne ""} {
+  lappend build_options -stages $stages
+}
+synthesize {*}$build_options
 
 # REPORTS
 write_netlist $out_dir/netlist.v

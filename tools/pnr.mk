@@ -1,0 +1,57 @@
+# The layout runs the stock OpenROAD flow scripts with laypnr in place of
+# openroad, on the netlist of the unit's own synthesis run.
+
+PNR_FLOW_HOME  ?= $(or $(FLOW_HOME),/opt/orfs/flow)
+PNR_EXE        ?= /usr/local/bin/laypnr
+PNR_DIR        ?= $(BUILD)/pnr
+PNR_CONFIG     ?= syn/pnr/config.mk
+PNR_CORES      ?= 3
+PNR_TIME_LIMIT_MIN ?= 120
+
+# The sequencer and its units wait for their restructured design.
+PNR_UNITS ?= $(filter-out atk_sequencer atk_seq_%,$(SYNTH_UNITS))
+
+pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
+
+.PHONY: pnr pnr-table
+
+# SYNTHESIS FOR LAYOUT
+# The layout's netlist comes with the stages that the equivalence check reads.
+$(SYNTH_DIR)/%/stages/ladder.txt: SYNTH_KEEP_STAGES := 1
+.PRECIOUS: $(SYNTH_DIR)/%/stages/ladder.txt
+$(SYNTH_DIR)/%/stages/ladder.txt: $(SYNTH_SOURCES) $(wildcard rtl/*.vh) $(SYNTH_SCRIPT) syn/units.mk syn/atk_fh.sdc
+	$(call synth_run_boxes,$*,)
+
+# ONE UNIT
+# The flow would run its own synthesis on each call. The netlist and the
+# constraints are put in place as its synthesis results, and make is told with
+# -o that these are up to date.
+pnr-unit-%: $(SYNTH_DIR)/%/stages/ladder.txt
+	@echo "layout of $*"
+	@mkdir -p $(call pnr_results,$*)
+	cp -p $(SYNTH_DIR)/$*/netlist.v $(call pnr_results,$*)/1_2_yosys.v
+	cp -p syn/atk_fh.sdc $(call pnr_results,$*)/1_2_yosys.sdc
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+	  timeout $$(( $(PNR_TIME_LIMIT_MIN) * 60 )) \
+	  $(MAKE) -f $(PNR_FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	    WORK_HOME=$(abspath $(PNR_DIR)/$*) \
+	    OPENROAD_EXE=$(PNR_EXE) \
+	    NUM_CORES=$(PNR_CORES) \
+	    PNR_UNIT=$* \
+	    PNR_NETLIST=$(abspath $(SYNTH_DIR)/$*/netlist.v) \
+	    PNR_SOURCE_DIR=$(CURDIR) \
+	    -o $(abspath $(call pnr_results,$*))/1_2_yosys.v \
+	    -o $(abspath $(call pnr_results,$*))/1_2_yosys.sdc \
+	    finish > $(PNR_DIR)/$*/flow.log 2>&1 || \
+	  { tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }
+	$(PYTHON) syn/pnr/pnr_report.py $(PNR_DIR) $*
+
+# EVERY UNIT
+pnr: $(addprefix pnr-unit-,$(PNR_UNITS)) $(addprefix equiv-unit-,$(PNR_UNITS))
+	$(PYTHON) syn/pnr/pnr_report.py --table $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/table.rst
+	@cat $(PNR_DIR)/table.rst
+
+pnr-table:
+	$(PYTHON) syn/pnr/pnr_report.py --table $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/table.rst
+	@cat $(PNR_DIR)/table.rst
