@@ -13,6 +13,8 @@ SEED       ?= 1
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/equiv.mk
 
 BUILDS     := large small
 INC        := -Irtl

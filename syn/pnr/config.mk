@@ -1,0 +1,45 @@
+# The unit, its netlist and the folders come from the make include.
+export DESIGN_NAME     = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export PLATFORM        = asap7
+
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_SOURCE_DIR)/syn/atk_fh.sdc
+
+# CORNERS
+export CORNER        = WC
+export CORNERS       = WC BC
+export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM MACROS
+export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef $(PLATFORM_DIR)/lef/fakeregfile*.lef))
+export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile*.lib))
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# FLOOR PLAN AND PLACEMENT
+export CORE_UTILIZATION       ?= 50
+export PLACE_DENSITY_LB_ADDON ?= 0.20
+export TNS_END_PERCENT        = 100
+
+# PINS
+# Units alone have up to 29,000 pins, far more than a die of their logic can
+# take on one layer each way. Pins take every track of two layers each way, and
+# the units with the most pins per area get a larger die.
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+ifneq ($(filter atk_ingress_header atk_key_extract,$(DESIGN_NAME)),)
+export CORE_UTILIZATION = 15
+endif
+ifneq ($(filter atk_port_ingress,$(DESIGN_NAME)),)
+export CORE_UTILIZATION = 20
+endif
+ifneq ($(filter atk_record_writer,$(DESIGN_NAME)),)
+export CORE_UTILIZATION = 40
+endif
+
+# HOOKS
+export PRE_CTS_TCL          = $(PNR_SOURCE_DIR)/syn/pnr/time_resets.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_SOURCE_DIR)/syn/pnr/signoff_report.tcl
