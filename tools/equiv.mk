@@ -22,7 +22,7 @@ equiv_job = \
   "verilog_design2_top: '$(1)'" \
   "liberty_files:" $(foreach lib,$(EQUIV_LIBS),"  - '$(lib)'") \
   "mode: replace" \
-  "golden_x: free" \
+  "golden_x: $$golden_x" \
   "coarse_cells: true" \
   "clock: ['clk']" \
   "reset: {$(subst :,: ,$(subst $(space),$(comma) ,$(foreach reset,$(call synth_resets,$(1)),$(reset):1)))}" \
@@ -35,6 +35,8 @@ equiv_job = \
 
 .PHONY: equiv-unit-%
 
+# Where the reference holds an x (a read past the end of a memory, say), the
+# netlist may give any value there, as synthesis was free to choose one.
 # Exit 0 alone is a pass. 1 is a difference, 2 no answer within the budget,
 # and the others a refused input or a tool that could not run.
 equiv-unit-%: pnr-unit-%
@@ -47,7 +49,10 @@ equiv-unit-%: pnr-unit-%
 	  { tail -n 20 $(call equiv_dir,$*)/ref.log; exit 1; }
 	@cp $(call pnr_results,$*)/6_final.v $(call equiv_dir,$*)/in/net.v
 	@cp -r $(SYNTH_DIR)/$*/stages $(call equiv_dir,$*)/in/stages
-	@printf '%s\n' $(call equiv_job,$*) > $(call equiv_dir,$*)/job.yaml
+	@golden_x=free; \
+	  if grep -qE '^(x|undriven|full_case|parallel_case) ' $(call equiv_dir,$*)/in/findings.txt; then \
+	    golden_x=dont_care; fi; \
+	  printf '%s\n' $(call equiv_job,$*) > $(call equiv_dir,$*)/job.yaml
 	@cd $$(realpath $(call equiv_dir,$*)) && $(EQUIV_TOOL) --config job.yaml > run.log 2>&1; \
 	  status=$$?; echo "equivalence $* exit $$status" | tee status.txt; \
 	  test $$status -eq 0 || { tail -n 20 run.log; exit 1; }

@@ -23,11 +23,13 @@ $(SYNTH_DIR)/%/stages/ladder.txt: $(SYNTH_SOURCES) $(wildcard rtl/*.vh) $(SYNTH_
 	$(call synth_run_boxes,$*,)
 
 # ONE UNIT
-# The flow would run its own synthesis on each call. The netlist and the
-# constraints are put in place as its synthesis results, and make is told with
-# -o that these are up to date.
+# Every run starts from an empty folder, because the flow does not see a change
+# of its configuration. The flow would also run its own synthesis on each call,
+# so the netlist and the constraints are put in place as its synthesis results,
+# and make is told with -o that these are up to date.
 pnr-unit-%: $(SYNTH_DIR)/%/stages/ladder.txt
 	@echo "layout of $*"
+	@rm -rf $(addprefix $(PNR_DIR)/$*/,results logs reports objects flow.log equiv)
 	@mkdir -p $(call pnr_results,$*)
 	cp -p $(SYNTH_DIR)/$*/netlist.v $(call pnr_results,$*)/1_2_yosys.v
 	cp -p syn/atk_fh.sdc $(call pnr_results,$*)/1_2_yosys.sdc
