@@ -40,6 +40,13 @@ ifneq ($(filter atk_record_writer,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 40
 endif
 
+# Units whose area is mostly RAM macros leave wider channels between them,
+# because at 50 % the router did not close on M4 beside the macro pins.
+ifneq ($(filter atk_delay_stats atk_join_bank atk_pkt_buffer,$(DESIGN_NAME)),)
+export CORE_UTILIZATION = 30
+endif
+
 # HOOKS
-export PRE_CTS_TCL          = $(PNR_SOURCE_DIR)/syn/pnr/time_resets.tcl
+export PRE_CTS_TCL           = $(PNR_SOURCE_DIR)/syn/pnr/time_resets.tcl
+export POST_CTS_TCL          = $(PNR_SOURCE_DIR)/syn/pnr/repair_hold.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SOURCE_DIR)/syn/pnr/signoff_report.tcl
