@@ -94,8 +94,9 @@ def misses(figures):
 
 
 def table(rows):
-    head = ["unit", "cells", "area (um2)", "utilization (%)", "WNS / TNS slow (ps)", "WNS / TNS fast (ps)",
-            "hold slow / fast (ps)", "DRC", "unrouted", "equivalence", "make target"]
+    head = ["unit", "cells", "area (um2)", "utilization (%)", "setup slack / TNS, slow (ps)",
+            "setup slack / TNS, fast (ps)", "hold slack, slow / fast (ps)", "DRC", "unrouted", "equivalence",
+            "make target"]
     lines = [".. list-table::", "   :header-rows: 1", ""]
     for row in [head] + rows:
         lines.append(f"   * - {row[0]}")
@@ -107,7 +108,7 @@ def table_row(unit, f):
     return [f"``{unit}``", f"{f['cells']:,.0f}", f"{f['area']:,.0f}", f"{f['utilization']:.1f}",
             f"{f['WC_setup'][0]:.1f} / {f['WC_setup'][1]:.1f}", f"{f['BC_setup'][0]:.1f} / {f['BC_setup'][1]:.1f}",
             f"{f['WC_hold'][0]:.1f} / {f['BC_hold'][0]:.1f}", f"{f['drc']:.0f}", f"{f['unrouted']:.0f}",
-            f["equivalence"], f"``make pnr-unit-{unit}``"]
+            f["equivalence"], f"``make pnr-unit-{unit}``, ``make equiv-unit-{unit}``"]
 
 
 def main():
