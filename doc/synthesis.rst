@@ -34,8 +34,14 @@ is then taken instead. No unit has one today.
      - 2600 ps
    * - input delay, every data input
      - 1040 ps maximum (40 %), 130 ps minimum (5 %)
+   * - input delay, ``rst`` and ``axi_rst``
+     - the same, in a placed block only
    * - output delay, every output
      - 1040 ps maximum (40 %), 130 ps minimum (5 %)
+
+A reset drives every register of a unit and receives its buffer tree at placement, so before placement only the
+data inputs are timed. Synthesis therefore never times the resets, and the layout reads the file again once the
+cells are placed (see "Layout").
 
 Because one file serves every unit, each unit boundary is budgeted as if its neighbour spent 40 % of the cycle.
 A path from an input to a register therefore has 1560 ps, and a path straight from an input to an output has
@@ -1142,13 +1148,269 @@ error. The warnings are of two kinds.
 These sequencer rows come from ``make synth-lint-atk_sequencer`` on the rebuilt sequencer (20 warnings, all
 of the first kind).
 
+Layout
+------
+
+Each unit is laid out alone at its large-build parameters, with the stock OpenROAD flow scripts on ASAP7. The
+large build holds about 20 million cells and a single unit up to 460,000, far past the 40,000 cells up to
+which a block is laid out whole, so the layout is made unit by unit and no layout of a whole build was run.
+Every run takes the netlist of the unit's own synthesis run, the constraints of ``syn/atk_fh.sdc`` and the
+settings of ``syn/pnr/config.mk``, which serve every unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - result
+   * - ``make pnr-unit-<unit>``
+     - synthesis of the unit with its inner stages, then the flow from floor plan to the final report, in
+       ``build/pnr/<unit>/``
+   * - ``make equiv-unit-<unit>``
+     - the layout, then the proof of the routed netlist (``6_final.v``) against the RTL of the unit
+   * - ``make pnr``
+     - both for every unit of ``syn/units.mk`` but the sequencer and its units, then the table below
+       (``build/pnr/table.rst``)
+   * - ``make pnr-table``
+     - the table from the reports as they stand
+   * - ``PNR_CORES``, ``PNR_TIME_LIMIT_MIN``
+     - cores of one run (3) and its time limit (120 minutes)
+
+Set-up
+~~~~~~
+
+- Corners: slow (``WC``, SS libraries) and fast (``BC``, FF libraries). The RAM macros have one Liberty file
+  each, which serves at both corners.
+- RAM macros: the ``fakeram`` and ``fakeregfile`` views of the platform, placed by the flow with a halo of
+  2 um.
+- Floor plan: 50 % core utilization. A unit alone has up to 29,411 pins, so pins take every track of M4 and M6
+  on the sides and of M5 and M7 at the top and bottom. The ingress header and the key extractor start at 15 %,
+  the port ingress at 20 % and the record writer at 40 %, so that their pins fit on the die edge. The units
+  whose area is mostly macros start at 30 %.
+- Resets: the flow reads the constraints again before the clock tree, and from then on the resets carry the
+  same delays as the data inputs (see "Constraints").
+- Hold: the flow repairs hold at both corners after the clock tree and after global routing. The clock tree of
+  a large unit is several hundred picoseconds deep, while the minimum input delay is 130 ps, so every input
+  bit needs a chain of hold buffers. The flow's own repair stops at a buffer count of a fifth of the cells, so
+  a second hold repair without that cap follows the clock tree.
+- Final timing uses the parasitics extracted from the routed layout.
+
+A run passes when every net is routed, the router leaves no DRC violation, and setup and hold slack are zero
+or more at both corners. ``syn/pnr/pnr_report.py`` reads the figures of a run from the flow's final report
+(``6_signoff.rpt``, written by a hook of the final step), the router's DRC report and the router's log, and
+fails on a missing report, a missing line, a line it cannot parse or a DRC count that differs from the
+router's own.
+
+Equivalence
+~~~~~~~~~~~
+
+The routed netlist of every unit is proved equal to the RTL of the unit at the same parameters, with the
+macros compared at their pins. The proof starts from two cycles of reset and lets registers be merged or
+moved. Where the reference holds an unknown value (in ``atk_verdict_delay``, a read past the end of its
+14-entry memory), the netlist may give any value there. Only a proof counts as a pass. An undecided check or
+one that ran out of time is a miss.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - utilization (%)
+     - setup slack / TNS, slow (ps)
+     - setup slack / TNS, fast (ps)
+     - hold slack, slow / fast (ps)
+     - DRC
+     - unrouted
+     - equivalence
+     - make target
+   * - ``atk_timebase``
+     - 7,094
+     - 1,053
+     - 54.9
+     - 390.4 / 0.0
+     - 1292.8 / 0.0
+     - 18.4 / 20.1
+     - 0
+     - 0
+     - proved
+     - ``make pnr-unit-atk_timebase``, ``make equiv-unit-atk_timebase``
+   * - ``atk_port_ingress``
+     - 111,417
+     - 14,027
+     - 24.0
+     - 142.7 / 0.0
+     - 355.0 / 0.0
+     - 51.2 / 17.3
+     - 0
+     - 0
+     - proved
+     - ``make pnr-unit-atk_port_ingress``, ``make equiv-unit-atk_port_ingress``
+   * - ``atk_ingress_parser``
+     - 58,834
+     - 7,990
+     - 56.2
+     - 108.1 / 0.0
+     - 365.4 / 0.0
+     - 49.6 / 17.6
+     - 0
+     - 0
+     - proved
+     - ``make pnr-unit-atk_ingress_parser``, ``make equiv-unit-atk_ingress_parser``
+   * - ``atk_ingress_header``
+     - 21,872
+     - 2,573
+     - 18.6
+     - 93.9 / 0.0
+     - 317.7 / 0.0
+     - 40.2 / 18.4
+     - 0
+     - 0
+     - proved
+     - ``make pnr-unit-atk_ingress_header``, ``make equiv-unit-atk_ingress_header``
+   * - ``atk_ingress_walker``
+     - 11,270
+     - 1,430
+     - 57.0
+     - -92.6 / -154.4
+     - 220.6 / 0.0
+     - 15.0 / 19.3
+     - 0
+     - 0
+     - proved
+     - ``make pnr-unit-atk_ingress_walker``, ``make equiv-unit-atk_ingress_walker``
+   * - ``atk_key_extract``
+     - 32,476
+     - 3,414
+     - 20.9
+     - 634.1 / 0.0
+     - 1125.0 / 0.0
+     - 40.6 / 18.9
+     - 0
+     - 0
+     - proved
+     - ``make pnr-unit-atk_key_extract``, ``make equiv-unit-atk_key_extract``
+   * - ``atk_key_hash``
+     - 5,618
+     - 840
+     - 53.9
+     - 972.2 / 0.0
+     - 1282.9 / 0.0
+     - 63.0 / 28.4
+     - 0
+     - 0
+     - proved
+     - ``make pnr-unit-atk_key_hash``, ``make equiv-unit-atk_key_hash``
+   * - ``atk_verdict_delay``
+     - 9,348
+     - 1,307
+     - 54.4
+     - 732.4 / 0.0
+     - 1190.4 / 0.0
+     - 55.6 / 22.9
+     - 0
+     - 0
+     - proved
+     - ``make pnr-unit-atk_verdict_delay``, ``make equiv-unit-atk_verdict_delay``
+   * - ``atk_join_xbar``
+     - 160,841
+     - 20,996
+     - 56.4
+     - 483.6 / 0.0
+     - 1000.2 / 0.0
+     - 45.8 / 28.0
+     - 0
+     - 0
+     - proved
+     - ``make pnr-unit-atk_join_xbar``, ``make equiv-unit-atk_join_xbar``
+   * - ``atk_record_writer``
+     - 249,718
+     - 29,060
+     - 61.0
+     - 476.1 / 0.0
+     - 1079.3 / 0.0
+     - 41.9 / 12.6
+     - 0
+     - 0
+     - proved
+     - ``make pnr-unit-atk_record_writer``, ``make equiv-unit-atk_record_writer``
+   * - ``atk_ring_dma``
+     - 11,739
+     - 2,305
+     - 56.6
+     - 296.9 / 0.0
+     - 429.0 / 0.0
+     - 25.8 / 19.4
+     - 0
+     - 0
+     - proved
+     - ``make pnr-unit-atk_ring_dma``, ``make equiv-unit-atk_ring_dma``
+
+Cells and area count every cell of the layout but fillers, with taps, clock tree, port and hold buffers and
+macros. The utilization is that area over the core. Setup slack is the worst slack (positive or negative)
+and TNS the total negative slack, both at the slow corner and the fast corner, and hold is the worst hold
+slack at each corner. All figures are in picoseconds. Each row comes from one run of ``make equiv-unit-<unit>``
+(the layout of ``make pnr-unit-<unit>`` and its proof) on a shared machine at a load of 20 to 40, three cores a
+run and two runs at a time. A run took from 66 s (``atk_timebase``) to 30 minutes (``atk_record_writer``),
+synthesis and proof included.
+
+Ten units pass every check. ``atk_ingress_walker`` misses at the slow corner (see below). ``make pnr`` as a whole
+does not pass yet, because of the units in the next table.
+
+The netlists of these runs were synthesized with the resets untimed, so the figures of the layout runs'
+synthesis differ by a few picoseconds from the unit table above (``atk_timebase`` 7.2 ps under the estimate
+instead of 12.9 ps, ``atk_ring_dma`` 25.2 ps instead of 2.5 ps).
+
+Units not laid out or missed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - outcome
+     - best figure
+   * - ``atk_sequencer``, ``atk_seq_index``
+     - not laid out. They join the layout once the restructured sequencer lands, because the sequencer as it
+       stands misses 2.60 ns by 2,862.6 ps in synthesis
+     - none
+   * - ``atk_ingress_walker``
+     - misses setup at the slow corner in both attempts, on the input-to-output path from ``beat_data`` to
+       ``beat_ready`` that synthesis already showed (see "Units that miss 2600 ps"). The constraints give
+       that path 520 ps. It is internal in ``atk_ingress_parser`` and ``atk_port_ingress``, which both pass. The
+       fast corner, hold, routing and equivalence pass
+     - -92.6 ps (TNS -154.4 ps) at the slow corner, second attempt
+   * - ``atk_delay_stats``
+     - the router does not close in either attempt (50 % and 30 % utilization). Its faults are spacing and
+       end-of-line faults on M4 at the pins and power pins of the 204 RAM macros. Extraction refuses a layout
+       with faults, so the final report holds no timing
+     - 20,094 router violations (second attempt). At global routing that attempt met setup by 101.1 ps and
+       hold by 0.6 ps
+   * - ``atk_join_bank``
+     - the first attempt (50 %) was stopped in global routing, with 1,295 tracks still over capacity and
+       setup repair at -249 ps. The second (30 %) routed globally and met timing there, but the router still
+       had 22,911 violations after seven passes, again on M4 at the pins of the 256 RAM macros, and was
+       stopped
+     - 22,911 router violations (second attempt). At global routing it met setup by 141.6 ps and hold by
+       0.3 ps
+   * - ``atk_csr``
+     - not laid out. The two largest units were left for last, and no run of them was made
+     - none
+   * - ``atk_pkt_buffer``
+     - not laid out, for the same reason. It holds 176 RAM macros and is likely to meet the macro pin faults
+       of the two units above
+     - none
+
 Limits of these results
 -----------------------
 
-- One corner (slow, RVT). Hold is not timed here.
+- One corner (slow, RVT). Hold is not timed here. The layout times both corners and hold (see "Layout").
 - The layout estimate is fitted to the team's router. The open flow builds longer wires and deeper clock trees,
   so its slack after layout can be lower.
-- No equivalence check of these netlists against the RTL was run.
+- No equivalence check of the netlists of the unit table against the RTL was run. The netlists of the layout
+  runs are proved after routing (see "Layout").
 - A box is timed by the model of one netlist, built at ``FEED=0``. The feed number enters only compares with
   constants and constant fields of the records, so the other feeds are taken to time alike. The top's netlist
   holds each box as one cell and is no netlist of the whole build.
