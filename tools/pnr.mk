@@ -8,6 +8,9 @@ PNR_CONFIG     ?= syn/pnr/config.mk
 PNR_CORES      ?= 3
 PNR_TIME_LIMIT_MIN ?= 120
 
+# The flow is called by name, not as $(MAKE), so that make -n does not start it.
+PNR_FLOW_MAKE ?= make
+
 # The sequencer and its units wait for their restructured design.
 PNR_UNITS ?= $(filter-out atk_sequencer atk_seq_%,$(SYNTH_UNITS))
 
@@ -35,7 +38,7 @@ pnr-unit-%: $(SYNTH_DIR)/%/stages/ladder.txt
 	cp -p syn/atk_fh.sdc $(call pnr_results,$*)/1_2_yosys.sdc
 	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
 	  timeout $$(( $(PNR_TIME_LIMIT_MIN) * 60 )) \
-	  $(MAKE) -f $(PNR_FLOW_HOME)/Makefile \
+	  $(PNR_FLOW_MAKE) -f $(PNR_FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
 	    WORK_HOME=$(abspath $(PNR_DIR)/$*) \
 	    OPENROAD_EXE=$(PNR_EXE) \
