@@ -107,7 +107,9 @@ CI. `make test-seq_probe` runs the random sequencer cases at seeds the suite doe
 document, Probe at other seeds). It is not part of CI either, and `SEQ_PROBE_KNOWN` is empty.
 Synthesis runs with `make synth` and `make synth-units` (figures in `doc/synthesis.rst`). `make gate-small`
 runs the small build's netlist in the simulator from unknown state: a control-output check after reset and
-`smoke_small` (`tools/gate.mk`). It is not part of CI and has not yet run on a netlist.
+`smoke_small` (`tools/gate.mk`). It is not part of CI and has not yet run on a netlist. The layout runs unit by unit with `make pnr`, outside CI,
+because a single unit holds up to 460,000 cells and the large build about 20 million. Its figures and misses are
+in `doc/synthesis.rst` (Layout).
 
 ## Measured results
 
@@ -120,6 +122,7 @@ runs the small build's netlist in the simulator from unknown state: a control-ou
 | short packets at line rate | no input stall | back-to-back 92-byte frames on every port with no stall, both builds | `make test-buffer`, `make test-buffer_large` |
 | protocol models | `make model` under five minutes | 2 min 0 s on eight cores at a load of about 3 (feed-protocol model 1,087,068 states, coverage-list model 399,726) | `make model` |
 | clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the sequencer and the packet buffer meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units). The buffer misses by 89.9 ps from its reset input to the output valids. The sequencer misses by 2,862.6 ps at 69,619 um2. The large build, with its 32 sequencers as black boxes timed by the model of the sequencer's own netlist, misses by 2,909.0 ps, the sequencer's own worst path; its top level alone misses by 14.9 ps on a join bank's aging test | `make synth-units`, `make synth-unit-atk_pkt_buffer`, `make synth-unit-atk_sequencer`, `make synth` |
+| layout, every unit but the sequencer | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners at 2.60 ns, each routed netlist proved equal to its RTL | 10 of 15 units pass every check, and every routed netlist laid out is proved equal to its RTL. `atk_ingress_walker` misses at the slow corner by 92.6 ps on its known input-to-output path. `atk_delay_stats` and `atk_join_bank` end with 20,094 and 22,911 router violations at the RAM macro pins. `atk_csr` and `atk_pkt_buffer` were not laid out, and the sequencer's units are left out | `make pnr`, `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
 | proofs | each task ends in PASS | crossbar depth 13, bank depth 22, buffer ownership depth 40, all bounded, 4 min 42 s on two solvers | `make formal` |
 
 The latency figure comes from a monitor on the banks' records and the MAC model's schedule, so it can be off by
@@ -213,6 +216,12 @@ by reading the design.
   solver. That property is checked in simulation by `a_drained_no_leak`. The sequencer proof runs apart
   (`make formal-sequencer`), bounded as the item above says. Line and branch coverage is not collected.
   Figures are in the Verification document (Crossbar, bank and buffer proofs).
+- `make pnr` does not pass. `atk_delay_stats` and `atk_join_bank` do not route clean: after two attempts each
+  (50 % and 30 % utilization) the router leaves 20,094 and 22,911 violations on M4 at the pins of their RAM
+  macros, with timing met at global routing. `atk_ingress_walker`, laid out alone, misses 2.60 ns at the slow
+  corner by 92.6 ps on `beat_data` to `beat_ready`, the input-to-output path known from synthesis with a 520 ps
+  budget, which is internal in the parser and the port ingress, and both of those pass. `atk_csr` and
+  `atk_pkt_buffer` have not been laid out. The sequencer's units are not laid out.
 - `test-buffer` and `test-buffer_large` do not build in Verilator, which rejects the `$past` in the buffer
   checker's `a_abandon_shown`.
 - The Murphi models (`make model`) check the sequencer's rules at small size: the feed-protocol model with
