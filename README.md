@@ -87,7 +87,9 @@ builds: no latch, combinational loop, undriven or multiply driven net), `make mu
 planted-fault table in every unit, with the proof of each row proved equivalent, ending with the count of each
 status and failing on any row that is not killed, proved in that run or one of the two waivers) and `make formal`
 (the crossbar, bank and buffer proofs, each task ending in PASS). `.ci/run` installs what these use and then runs
-`make ci` with up to six jobs side by side.
+`make ci` with up to six jobs side by side. On a clean clone with an empty HOME it passed in 51 minutes on an
+eight-core machine that other jobs were loading, above the half hour that lint, tests, elaboration, proofs and
+planted faults together should take.
 
 `make test` runs the register-header compile check, the hand-worked cases of the Python reference model
 (`test-model`), the unit testbenches (`test-lib`, `test-ingress`, `test-sequencer`, `test-seq_random`, `test-xbar`, `test-bank`,
