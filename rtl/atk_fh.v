@@ -223,8 +223,8 @@ module atk_fh #(
   // START GRANT
   // One PKT, heartbeat or REFUSED event a cycle for the whole block, in turn
   // over the ports. The grant is registered so that no path runs from one
-  // port through the arbiter into another. A port keeps its request until it
-  // is granted, so a grant that finds the request gone is only a lost slot.
+  // port through the arbiter into another. A request holds until its grant and
+  // ends with it, so the port being granted is left out of the next pick.
   atk_rr_arb #(
       .N(NUM_PORTS)
   ) u_start_arb (
