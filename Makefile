@@ -49,8 +49,9 @@ include dv/mutants/mutants.mk
 include formal/formal.mk
 
 # MODELS
+# Two checkers run at a time on one thread each.
 model:
-	$(MAKE) -C dv/murphi RUMUR=$(RUMUR) CC=$(CC) BUILD=$(abspath $(BUILD))/murphi
+	$(MAKE) -j2 -C dv/murphi RUMUR=$(RUMUR) CC=$(CC) BUILD=$(abspath $(BUILD))/murphi
 
 # PROOFS
 # The crossbar, bank and buffer proofs (make formal) run in CI from formal/formal.mk. The sequencer's proof is

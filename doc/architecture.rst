@@ -73,7 +73,7 @@ exports as flat vectors.
    * - event bus (packet, message, end)
      - port, every sequencer
      - none, one event a cycle
-   * - verdicts, ``ATK_SEQ_LAT`` = 4 cycles after a message event
+   * - verdicts, ``ATK_SEQ_LAT`` = 5 cycles after a message event
      - sequencer, every port
      - none, fixed latency
    * - admission request and response
@@ -429,496 +429,970 @@ has 5,400 cells, and its worst path is the ``now`` loop. A build for speed was e
 Sequencer microarchitecture
 ---------------------------
 
-The sequencer decides every message by first arrival and forwards packets in
-number order through an index. It is split into fourteen units. The top level
-wires the lines, the sessions, the coverage list, the verdicts and the order
-path, and keeps the counter pulses. The order path wires the start stage and
-the units that hold, release and record the packets.
+The sequencer is three steps that meet only in registers. The message path
+gives each line's message its verdict from the line's cursor and moves R. The
+event engine takes the starts (PKT, heartbeat and REFUSED), the ENDs and the
+internal steps one a cycle, and keeps the index. The release step releases or
+passes one entry a cycle. The engine and the release step read registered
+summaries of the index, and each forwards its own results that the summaries
+do not show yet, so neither needs a bubble between dependent actions. Numbers
+are 33-bit keys, the number minus its context's base, and every order is the
+sign of a 33-bit difference (``atk_seq_key.vh``).
+
+Units
+~~~~~
+
+The units fall into three groups that exchange the buses of
+``atk_seq_defs.vh``. Every unit has at most 40 ports and about 400 lines of
+logic.
 
 .. list-table::
    :header-rows: 1
 
-   * - unit
+   * - group
+     - unit
      - work
-   * - ``atk_seq_lines``
-     - port select per line, feed, line and enable filter, registered
-   * - ``atk_seq_session``
-     - session classes, the two contexts, drain and silence timers, keys, the
-       open packet of each line
-   * - ``atk_seq_coverage``
-     - received intervals as a linked list, three search ports, spare slots,
-       the first interval of each context
-   * - ``atk_seq_verdicts``
-     - line cursors, verdicts, list changes, packet ends
-   * - ``atk_seq_reorder``
-     - start stage, packet ends into the index, and the wiring of the index,
-       run, holes, release, records, skew and outcome units
-   * - ``atk_seq_index``
-     - packet entries, the revealing entry of a loss, packet ends
-   * - ``atk_seq_window``
-     - key-order and start-order bits of every pair of entries, the lowest and
-       the first held entry, window slots by first number
-   * - ``atk_seq_starts``
-     - start decisions (held, copy, window, quota), the copy and received
-       searches a cycle ahead
-   * - ``atk_seq_scan``
-     - scan trees over the entries: head, an entry to pass
-   * - ``atk_seq_run``
-     - R of each context, the settled run from each entry's first number
-   * - ``atk_seq_release``
-     - expected numbers, releases, passes, skips over lost ranges
-   * - ``atk_seq_holes``
-     - hole at R + 1, its timer, cuts of a loss, heartbeat marks, gap and lost
-       records, the flush of an old session
-   * - ``atk_seq_records``
-     - gap, lost and reorder-drop records
-   * - ``atk_seq_skew``
-     - 16-deep history of A and B starts, skew samples
-   * - ``atk_seq_outcomes``
-     - outcome queues and ``m_po``
+   * - event path
+     - ``atk_seq_events``
+     - start lane, END queue of 8, step request, issue stage and its compares
+   * - event path
+     - ``atk_seq_engine``
+     - decide stage, forwarding, line packets, loss posts, count-0 outcomes at END
+   * - event path
+     - ``atk_seq_index``
+     - 80 entries of keys and flags in flops, compare port, age matrix, free picks,
+       count, per-entry flags
+   * - event path
+     - ``atk_seq_summary``
+     - L, window slots, arriving, head and pass picks, empty contexts
+   * - event path
+     - ``atk_seq_slots``
+     - slot table behind ``atk_ram_1r1w``, its write pipeline and read arbitration
+   * - message path
+     - ``atk_seq_cursors``
+     - line cursors, verdicts, list changes, packet closes (replaces ``atk_seq_verdicts``)
+   * - message path
+     - ``atk_seq_coverage``
+     - 80 intervals shared by the contexts and tagged, one search port
+   * - message path
+     - ``atk_seq_run``
+     - R of each context, posted losses applied as a fourth line
+   * - message path
+     - ``atk_seq_holes``
+     - hole, timers, heartbeat mark, reveal, gap and lost records, loss requests
+   * - message path
+     - ``atk_seq_records``
+     - gap, lost and reorder-drop records (kept, one drop a cycle)
+   * - sessions and release
+     - ``atk_seq_lines``
+     - port select per line (kept)
+   * - sessions and release
+     - ``atk_seq_session``
+     - session classes, contexts, drain with its early end, flush, takeback, silence
+   * - sessions and release
+     - ``atk_seq_release``
+     - E of each context, releases, passes, masking, skips over lost ranges
+   * - sessions and release
+     - ``atk_seq_outcomes``
+     - release queue of 4, count-0 queue of 4 a line, ``m_po``
+   * - sessions and release
+     - ``atk_seq_skew``
+     - 16-deep history of A and B starts (kept, one start a cycle)
+   * - sessions and release
+     - ``atk_sequencer``
+     - top level, counters, ``passing``
+
+``atk_seq_reorder``, ``atk_seq_window``, ``atk_seq_starts`` and
+``atk_seq_scan`` are deleted, and so are the per-entry runs of the old
+``atk_seq_run`` and the three search ports of the list. ``atk_seq_free_pick``
+stays and gives the index its two lowest free entries.
 
 Pipeline
 ~~~~~~~~
+
+Cycles are counted from the port cycle c of the event, the cycle in which it is
+on its port's bus.
 
 .. list-table::
    :header-rows: 1
 
    * - cycle
-     - PKT
-     - MSG and END
-   * - c
-     - event on the bus
-     - event on the bus
+     - start (PKT, heartbeat, REFUSED)
+     - MSG
+     - END
    * - c + 1
      - line stage
      - line stage
+     - line stage
    * - c + 2
-     - session class, 33-bit key, range class
-     - key of the message (first key plus index)
+     - start bus from the session stage (class, context, first and last key),
+       written into the start lane; a session change has opened its context
+     - session stage: key, context, drop
+     - session stage: valid count, last key, cut
    * - c + 3
-     - search compare, start decision, index insert
-     - registered
+     - issue (I): compares against the index, L, the window slots and the
+       list
+     - cursor compares
+     - cursor stage
    * - c + 4
-     - cursor installed from the search
-     - verdict, list change, packet end
+     - decide (D): index written at the end of the cycle
+     - verdict, list change, R step
+     - close with its received flag, into the END queue
    * - c + 5
+     - write (W): decision bus to the message path, loss post applied by the
+       R stage after the messages of port cycle c + 1, slot table read of the
+       revealing entry
+     - ``m_vd``
+     - issue at the earliest
+   * - c + 7
+     - slot table row written
      -
-     - ``m_vd`` registered
+     -
 
-A MSG can follow its PKT in the next cycle, so its verdict is taken in cycle
-c + 4 of the PKT, the first cycle the installed cursor is there. This is why
-each line has its own search port: a search shared by the three lines would
-install the third line's cursor two cycles late.
+The verdict latency ``ATK_SEQ_LAT`` is 5. A start never waits, because the
+block's start grant passes at most one PKT, heartbeat or REFUSED event a
+cycle and the engine issues a start in the cycle after its session stage,
+ahead of every waiting END. So the decision of a start at port cycle c is
+registered at the end of c + 4, and the verdict stage of its first message
+(port cycle c + 1 at the earliest) reads it in c + 5. The live path gains one
+cycle, taken from its slack.
 
-Keys
-~~~~
+Because the first message can follow its PKT by one cycle, no decision of a
+start can see the messages of its own port cycle. The order that the engine
+gives, and that the specification states, is therefore:
 
-Every number inside a context is kept as a 33-bit key, the low bits of the
-number minus the context's base (the number the context started at). All
-orders are taken from the sign of a 33-bit difference, so keys wrap freely and
-a session of any length sorts correctly without a rebase. This holds because
-every live key lies between E - 2^16 and E + 2^31. A start more than 2^16
-below E is marked far (every message is a duplicate) and one 2^31 or more
-above E is a session fault. The range class needs the full numbers: the
-session unit takes the first number against the context's full E in two
-halves, the high half computed with and without the low half's borrow, so no
-carry runs through 64 bits. The release unit keeps the full E beside the key
-and adds a move to it in a 33-bit step with the carry into the high half a
-cycle later.
+- a start of port cycle c sees R after the messages of port cycles up to
+  c - 2, raised by the losses posted in the two cycles before its decision;
+- a loss posted by a start of port cycle c is applied after the messages of
+  port cycle c + 1;
+- an END acts when it is issued, at c + 5 of its port cycle or later, so a
+  start sees only the ENDs issued before it. The next start of the same line
+  is always decided before that line's END of the previous packet;
+- the release step acts on the summaries and the outcomes of the entries, and
+  no start depends on it except through the index count.
 
-Coverage list and cursors
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Event queue and issue
+~~~~~~~~~~~~~~~~~~~~~
 
-The list holds the received numbers at or above E as disjoint intervals
-``[lo, hi]`` in a slot table with a link per slot. A pseudo-interval (the
-head) stands for everything below E, so its end is E - 1 and its link is the
-context's first interval, which the coverage unit keeps in registers.
+``atk_seq_events`` holds three sources, taken in this order of priority in the
+issue stage:
 
-Each line's cursor is the interval holding its last number (or the head) and
-the interval after it, with both ends in registers. A message with key s gets:
+1. the start lane, one register, written from the start bus in c + 2;
+2. the END queue, 8 entries, written with up to three closes a cycle in line
+   order (A, B, R) and read one a cycle;
+3. one step request (a loss of the hole timer or of a flush step), held until
+   it is taken.
 
-- DUP when s is below E, or at or below the cursor's end;
-- DUP when s is the next interval's lo and that interval is not empty, and the
-  cursor walks onto it;
-- otherwise a first copy, which extends the cursor's interval when s is its end
-  plus one and makes a new interval after it in every other case;
-- DUP when an earlier line (A, B, R) takes s as a first copy in the same cycle,
-  and the line then follows that line's cursor;
-- DUP when s lies between the cursor's intervals and below R + 1 as the index
-  left it at the end of the last cycle, or below the end of a loss that a start
-  or a refusal declares in this cycle. Such a number was declared lost and E
-  has not yet skipped it. The cursor stays.
+Each queue entry holds the close bus fields and the line's open packet (entry,
+cell, announced last key, packet time), taken when the close enters the queue
+in c + 4 of the END. That is after the decide stage of the packet's own start
+and before the decide stage of the line's next start, so the END never reads
+the line's state again.
 
-A start is decided a cycle after the messages of its own port cycle, in the
-cycle of the next port cycle's messages, so the loss of a start counts for the
-messages of its cycle. For example, the first message of B's packet is a DUP
-when A's window-full loss of the same port cycle covers B's first number.
+The queue is written at most three and read at most one a cycle. Three lines
+of 69-byte frames at line rate on one feed give 0.28 starts and 0.28 ENDs a
+cycle, so the engine is busy 0.55 of its cycles and the queue is empty most of
+the time. A burst of three ENDs in one cycle with a start in each of the next
+three cycles leaves five ENDs waiting. The queue cannot overflow while each
+line starts at most one packet every 8 cycles, and the bound checker asserts
+that it never does.
 
-Intervals are never merged. Two intervals that touch stay apart, and a cursor
-that reaches the end of one walks onto the next with a DUP. A new interval is
-taken from a spare slot that each line keeps reserved, so making one never
-waits for an allocation. The spares are picked by ``atk_seq_free_pick``, the
-lowest free slots in line order, which the index uses for its free entries as
-well. When two lines make intervals after the same
-predecessor in one cycle, they are chained in number order. Every change of a
-cycle (growth, new interval) is applied to every cursor and to the first
-interval as it is registered, so the next verdict again needs only the
-registered ends. A walk reads the interval after the walk target through a
-read port of the slot table.
+The issue stage registers, for the event it takes:
 
-An interval is dead once its end is below E - 1. A cursor in a dead interval
-is read as the head, and a dead slot is freed when no cursor, search or first
-interval refers to it. A release makes the interval holding the released run's
-end the first interval and trims its lo to the new E, which may leave it empty
-(``hi = lo - 1``); a walk onto an empty interval is a first copy. A loss that
-leaves such an interval dead moves the first interval to its link, or to an
-interval made after it in the same cycle, whose link is not yet written.
-Releases and losses move one context's first interval a cycle, so both
-contexts share one read port for the interval after it.
+- the match vector (entries of the event's context whose first key equals the
+  event's key) and the above vector (held entries with a first key above the
+  event's key), from the entries at the end of the previous cycle. For an END
+  the key is the packet's first key from the close bus;
+- the compares of the first and last key against R at the end of c + 2 and
+  against the loss posted in c + 2, of the first key against the summary's L
+  and against the keys of the engine's inserts of the last four cycles, and
+  the window slots taken in both contexts plus the slots of the inserts that
+  the summary does not show yet;
+- the search of the coverage list for a start of a sequenced class.
 
-The search at a start finds, in one compare of every slot, the interval whose
-lo is at or below the first number and whose next interval's lo is above it.
-The compare of the next interval is read back through each slot's link, so a
-slot keeps no copy of its next interval's lo. A start at or below E gets the
-head. Intervals made in the search cycle are followed by the search, and those
-made from the install cycle until the packet's first message by the verdicts,
-so the cursor stands before its first number when that message comes. Both
-trace each made interval back to the predecessor it was chained after and
-take the highest one at or below the first number in one step. A
-release whose interval ends just below the next interval makes that one the
-first interval, as an empty first interval in front of it would take the new
-E as a first copy.
-
-Run end
-~~~~~~~
-
-R is kept by its own unit from the messages, not from the list. Above R + 1
-every settled number belongs to an early entry, because a ready entry never
-runs ahead of R and a loss always starts at R + 1. So the unit keeps, for every
-entry, the end of the settled run that starts at its first number (one below
-the first number while that is not settled). Copies share their first number
-and so their run.
-
-A message that settles a new number s finds the entry runs that end at s - 1
-and moves their end to the run from s + 1. That run is read from the entry
-whose first number is s + 1, and followed through the other messages of the
-cycle (at most two more joins). R grows in the same way when s is R + 1, and
-after a loss it takes the run of the entry at the loss end. A new entry starts
-from the run of the entries that already hold its first number.
-
-The lookup of the entry whose first number is s + 1 runs a cycle ahead, on the
-session unit's registered number, and the stage brings the run it found up to
-date with the previous stage's messages.
-
-Every change is taken in the message's stage (port cycle + 3), so R and the
-entry runs are exact in the next cycle, in which the starts of the message's
-own port cycle are decided. A start reads R from a register. A chain of touching
-held entries is crossed in one cycle, whatever its length. The unit also gives
-R + 1 of the next cycle, from which the index sets each entry's ready flag, so
-the start cycle needs no compare of the entries against R.
-
-Packet index
+Decide stage
 ~~~~~~~~~~~~
 
-Every admitted start enters the index in cycle c + 3, in line order, into a
-free entry. An entry holds its first key, its last key (announced, then valid
-at its END), a 24-bit start stamp, the cell, line, packet time, arrival time
-(``now``), flags, and at its END the slot of the interval that holds its last
-message. Entries are not kept sorted. Instead two registered tree steps (groups
-of eight, then the groups) find from the flags:
-
-- the head, the earliest stamp among entries whose first key has reached E and
-  whose last key has not been passed;
-- one entry that has ended wholly below E, to pass;
-- whether the front context has any entry, for a flush.
-
-Two sticky flags per entry (first number reached, every number passed) are
-compared against E every cycle. The scan trails the entries by three cycles.
-The release step waits for it after a move of E, a change of the front context
-or a disable, and reads entries inserted since as young, so inserts and ENDs
-do not hold it back.
-
-A start is decided in the cycle it enters. It is held when its first key is
-above E and more than one past the received run at E (the first interval's
-end when it covers E). A held start whose first key equals a held entry's, or
-an earlier line's of the same cycle, is a copy and takes no window slot. A held
-non-copy that finds the window full:
-
-- declares R + 1 up to just below itself lost (reason window) and is at the
-  run, when it starts below the lowest held entry or nothing is held;
-- declares R + 1 up to just below the lowest held entry lost when that entry
-  has ended (an END of the same cycle counts). R then also covers the settled
-  run from that entry's first number, and the start is at the run when R + 1
-  reaches its first number;
-- is a reorder drop otherwise, or when a second window loss would be needed in
-  the same cycle, or when the records, the skip queue or an unfinished cut
-  cannot take the loss.
-
-The window unit finds the lowest held entry L exactly in the start cycle. It
-keeps two bits for each pair of entries, 3,160 pairs in a triangle each: whether
-the lower-numbered entry sorts before the other by first key and then start
-order, and whether it started first. Both are written when an entry is
-inserted, with one compare of its first key against every entry and against
-the earlier lines of its cycle. A new entry sorts after every entry whose key
-is at or below its own and before the others, and it started after all of them.
-L is then the held entry of the front context that no other held entry
-precedes, an AND-OR over the registered bits and the current used, ready and
-context flags. The entry that started first, which reveals a loss, is found the
-same way from the start-order bits. An entry freed at its END in the start cycle
-is left out of both, because ends act before starts. The held inserts of the
-earlier lines of the cycle are compared in the start decision.
-
-A window slot is a first number. Each entry has a counted flag, set at its
-insert when it is early and not a copy, and the count sums the flags of the
-waiting entries. Each line keeps a mask of the entries that share the first key
-and context of the entry open on it, from the copy search at the start and the
-later inserts. A counted entry can leave in three ways, and each hands the flag
-on to the lowest-numbered entry of its first number that stays:
-
-- freed at its END, through its line's mask. The count of that cycle already
-  holds the number, and a start of the same key in that cycle is a copy only
-  when such an entry waits;
-- removed by the release step, which during a disable passes entries that are
-  not ready. The entries of its key are found by a compare of the removed
-  entry's key against every entry in the removal cycle, off the start path;
-- dropped at a disable while it arrives, through its line's mask.
-
-When no entry of the number stays, a copy that starts in the same cycle takes
-the flag, because it saw the leaving entry and did not count itself.
-
-A loss at a start or a REFUSED event frees, for the later lines of its cycle,
-the slots of the first numbers it makes ready. When R runs over L's settled run,
-these are the first numbers up to one past the run's end, and each of them has
-a run that ends where L's does. The window unit counts the slots outside that
-run with one compare of run ends per entry. It takes the run from the lowest
-waiting entry whose first number is settled, from registered flags, because an
-END never removes the last entry of a settled run, so the count does not wait
-for the ends and L of the cycle. A REFUSED event at an L that has received
-nothing frees L's number alone, and a held insert of an earlier line is freed
-when its run end equals L's.
-
-A start that finds the index full is a reorder drop. A packet that received no
-first copy is freed at its END with an outcome of count 0, unless it is the
-head.
-
-Release step
-~~~~~~~~~~~~
-
-One action a cycle on the front context (the old context while it is open),
-then a wait of a cycle, in this order: a loss, a skip, a release of the head, a
-pass. A release takes the head once it has ended and its last key is at or
-above E. Its outcome has first index ``E - first`` (zero when the head starts
-at E) and count ``last - max(E, first) + 1``, and E becomes ``last + 1``.
-
-Every loss runs from R + 1, either from a start or a refusal (decided by the
-index) or from the hole timer. When it starts at E and the step did not act in
-the cycle before, E moves to its end at once. Otherwise the range waits in a
-queue of four skips, and E jumps over it when a release brings E to its first
-number. The list sees a release a cycle late and takes one change of E a cycle,
-so a loss or a skip right after an action of the step waits. The release step
-sends no records.
-
-Holes and timers
-~~~~~~~~~~~~~~~~
-
-The holes unit owns the gap and lost records. A hole is open in the front
-context when no ready entry is arriving, R + 1 takes no step in the cycle, and
-an entry that is not ready or the heartbeat mark lies above R + 1. It runs from
-R + 1 to just below the lower of the two. Its item is the earlier of the
-earliest waiting entry and the mark, an entry on a tie.
-
-A loss at a start or a refusal is revealed by the held entry that started
-first, from the window unit, or by the first held insert of the lines before it
-in its own cycle. The hole takes its end and its item from the same unit: the
-lowest held entry and the held entry that started first, both exact after the
-ends of the cycle.
-
-The timer registers the hole's end, item and age, and acts on them in the next
-cycle while R + 1, both held entries, the mark and the front context are
-unchanged and no truncating end comes in. It sends a gap record at ``4 *
-REORDER_TO`` and a loss at ``4 * (REORDER_TO + RECOVER_TO)`` in ``tq`` units,
-both at once when both are zero (reason ``ATK_LR_IMMEDIATE``). A timer loss is
-one piece, cut at the end of a reported gap, and the rest is the next hole with
-the same item. A gap stays reported while R + 1 is at or below its last number,
-kept per context. During a flush the same loss is taken whatever the age, with
-the session reason unless the timeouts are due.
-
-Starts act after the timer, so the timer does not wait for them. A gap record
-changes nothing a start reads. A loss moves R, so it waits for a heartbeat or
-a refusal in its cycle, a loss of a start, and a start that the move would
-decide otherwise. The starts unit marks each start that it decides alike after
-the loss: a stale or duplicate packet, a start of the other context that is at
-its run, a copy or finds room, and a held start of the front context that is a
-copy or finds room, provided its first number lies above R + 1 after the loss.
-That bound is the lowest held entry's settled run plus one when the hole ends
-there, else the hole's end. Room is taken from the count registered in the last
-cycle, which the starts since then raise by at most five. So copies that start
-in every cycle do not hold a record back. A lost record can still be held back
-past its bound when held starts at a nearly full window, heartbeats or refusals
-come in every cycle.
-
-A loss from a start or a refusal is cut into pieces at the mark, as the
-heartbeats and truncating ends of its own cycle leave it, and at the end of a
-reported gap. The first piece is sent in the loss cycle and the others, at
-most two, follow one a cycle. A start that needs a loss while pieces wait is a
-reorder drop. Each piece carries the earliest of the waiting entries, the mark
-while it lies above the piece, and for a window loss the declaring packet. The
-item of a piece below the mark and of one above it are both picked in the loss
-cycle, because the order of the items' times cannot change while the pieces
-wait. A later piece's first number is the loss's first number plus its
-distance from it. A loss that declares nothing sends no record.
-
-A heartbeat or a truncated end above R + 1 raises the mark to the higher
-number and keeps the first reveal time. The mark clears when R + 1 reaches it.
-The old session's flush ends when the context has no entry, no hole, no mark
-and no waiting cut, and E has reached R + 1.
-
-Timing of the start decision
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The start decision and R's step used to share one cycle. These changes were
-built:
-
-- R is kept by the run unit (see Run end) and read from a register. The start
-  no longer steps R over the list or the entries.
-- Each entry's ready flag is set from R + 1 of the next cycle, and the window
-  count sums registered flags.
-- The copy search and the search for entries that already hold the start's
-  first number run in port cycle + 3, on the session stage's copy of the start.
-  The start cycle masks the entries inserted since and adds the inserts and
-  settled messages of that cycle.
-- The lowest held entry is an AND-OR over registered order bits of every pair
-  of entries and the current entry flags, with no compare in the start cycle.
-- A loss of an earlier line ends above R + 1, so the later lines of the cycle
-  take its run end without a compare.
-- The run unit looks up the run after a message's number a cycle ahead.
-
-Not built: the free-entry pick and the index-full test still run in the start
-cycle (three chained picks over 80 entries), the loss is not registered (the
-release step, the holes unit, the run unit and the verdicts take it in its own
-cycle), and the window count is a sum, not a register kept by the changes.
-Entries kept in key order and a list split by context were not tried.
-
-.. list-table:: ``make synth-unit-atk_sequencer``, default effort, four threads of a loaded machine
-   :header-rows: 1
-
-   * - build
-     - slack, layout estimate (ps)
-     - slack, ideal clock (ps)
-     - area (um2)
-     - worst path (layout estimate)
-   * - R stepped one interval a cycle, the rebuild as first merged
-     - -7,059.9
-     - -8,454.2
-     - 58,332
-     - ``u_release.key_reg`` to ``u_verdicts.nxt_hi_reg``, 279 cells
-   * - exact run end from the run unit
-     - -5,461.8
-     - -6,785.2
-     - 67,920
-     - ``u_run.run_reg`` to ``u_verdicts.nxt_hi_reg``, 229 cells
-   * - searches a cycle ahead, ready flags from the next run end
-     - -4,994.7
-     - -6,493.5
-     - 68,514
-     - ``u_index.recent_id_reg`` to ``u_verdicts.nxt_hi_reg``, 222 cells
-   * - with the other units' fixes merged in, lowest held entry by a vote over registered keys
-     - -2,662.1
-     - -3,524.8
-     - 66,727
-     - ``u_run.msg_key_reg`` to ``u_index.ready_reg``, 132 cells
-   * - run after a message's number looked up a cycle ahead
-     - -2,974.6
-     - -3,926.7
-     - 65,415
-     - ``u_index.used_reg`` to ``u_index.ready_reg``, 156 cells
-
-An earlier run of the first build reported -5,046 ps and 54,762 um2. We did
-not find why our run of the same sources differs. Until the vote, every worst
-path ended at a cursor of the verdicts, because the start decision's outputs
-(drop, held and the loss of the cycle) reach the cursors' next state in the
-same cycle. After the vote the worst path ran from a message's number through the
-run unit's lookup of the run after it, the joins and R + 1 of the next cycle
-into the entries' ready flags. With that lookup a cycle ahead it runs from the
-entries' used flags through the start decision and its loss into R + 1 of the
-next cycle and the ready flags. That path was hidden behind the message path
-before, and the 312 ps that the last row lost against the one above are within
-what we saw between runs. The next step is to take the ready flags of a loss
-from the loss's candidates (a start's first number or the lowest held entry's
-run), which are known before the decision. The run of the merged sources between the third and
-fourth rows was stopped by the machine running out of memory. The
-run unit's per-entry runs (80 entries of 33 bits and their compares) cost
-about 9,600 um2. The sequencer misses 2.60 ns, and its area is more than three
-times that of the first held-index build (20,307 um2).
-
-The same target run again on a loaded machine gave -7,060 ps and 58,332 um2
-for the rebuild's first state, and -7,116 ps and 58,908 um2 with the list and
-verdict changes below and the other units' changes merged with them. The worst
-path still ends at ``u_verdicts.nxt_hi_reg`` through R's step and the start
-decision. The two units alone, before and after those changes:
+``atk_seq_engine`` decides one event a cycle from the issue stage's registers,
+the summaries and the results of the events before it. A start is decided by
+the rows of the specification's start table. A decision in cycle D sees:
 
 .. list-table::
    :header-rows: 1
 
-   * - target
-     - before
-     - after
-   * - ``make synth-unit-atk_seq_coverage``
-     - 19,788 um2, -449 ps
-     - 18,482 um2, -285 ps
-   * - ``make synth-unit-atk_seq_verdicts``
-     - 1,103 um2, -1,546 ps
-     - 998 um2, -533 ps
+   * - what the decision reads
+     - state it sees
+   * - R of its context
+     - the end of D - 2, raised to the last number of every loss posted in
+       D - 2 or D - 1
+   * - the index count and the line's open packet
+     - exact
+   * - the copy match
+     - the entries at the end of D - 2, with the insert of D - 1 added and an
+       entry it freed removed
+   * - a ready entry still arriving
+     - the entries and R at the end of D - 3, with an insert at the run in
+       D - 1 added and the entry that an END of D - 1 closed removed
+   * - the window slots taken, both contexts together
+     - the entries and R at the end of D - 4, plus the slots taken in D - 3,
+       D - 2 and D - 1
+   * - L and its ended flag
+     - the entries and R at the end of D - 5. An early insert of D - 4 to
+       D - 1 below L is L instead and counts as arriving
+   * - the revealing entry of a held insert
+     - the entries and R at the end of D - 2
 
-The list lost its per-slot copy of the next interval's lo (3,168 flops), and
-the search and the verdicts follow intervals made in the same cycle in one
-step instead of three chained passes.
+A freed slot or an entry that became ready in the last cycles may still count
+as taken or not ready, and L may be an entry that became ready meanwhile.
+Such a decision never declares a settled number, because the R stage stops a
+loss below the lowest settled number. A slot is never counted as free while
+it is taken.
+
+At the end of the decide stage the engine writes the index (insert, close,
+heir of a slot) and the line's open packet, and the index its count. The
+decision bus and the loss post are registered and reach their users in the
+next cycle.
+
+An END sets its entry's last key to the last valid key and marks it ended.
+When nothing was received, or the feed is disabled, it frees the entry and
+sends its count-0 outcome on the free bus. When the entry held its number's
+window slot, the oldest other entry of the match vector (or the insert of the
+last cycle) takes the slot over. A truncating END passes its announced end to
+the holes unit as a heartbeat of number f + n would. An END of a packet without
+an entry sends its count-0 outcome at once.
+
+At the drain end each open old-session packet is closed by a cut. A cut entry
+that received nothing is freed, and its outcome waits for the packet's END (a
+close marked late). A cut entry that received messages is ended and waiting,
+and the release step does not pass it until its END has come, because the
+port's writer owns its cells until then. A release of a waiting entry with a
+count above 0 is not held back.
+
+A step request posts its loss when no start or END is waiting. A window-full or
+quota loss and a step loss are never posted in one cycle.
+
+Index and keys
+~~~~~~~~~~~~~~
+
+``atk_seq_index`` keeps every entry in flops: used, context, first key, last
+key, held, ended, waiting, truncated, slot (the entry holds its first
+number's window slot) and its part of the age matrix. The age matrix has one bit for every pair
+of entries (3,160 flops), set at an insert against every used entry, and gives
+the oldest of any set of entries in one AND-OR step.
+
+Per-entry flags are registered every cycle from the entries and from R and E of
+the previous cycle, and read as clear in the cycle after an insert. The ready
+flag of the current cycle (``entry_ready_now``) feeds the window slots, L and
+the arriving vector, so that each of them is of one cycle's entries and R.
+
+.. list-table::
+   :header-rows: 1
+
+   * - flag
+     - set when
+   * - ready
+     - first key at or below R + 1 of its context
+   * - reached
+     - first key at or below E of its context
+   * - passed
+     - last key below E of its context
+
+The count of used entries changes by one at an insert, a free at END and a
+removal by the release step, and never by a population count. The lowest and the highest
+free entry are picked from the used flags of the previous cycle, so the decide
+stage takes the highest when the previous cycle's insert took the lowest.
+
+Summaries
+~~~~~~~~~
+
+``atk_seq_summary`` computes from the per-entry flags:
+
+.. list-table::
+   :header-rows: 1
+
+   * - summary
+     - from
+     - state of cycle
+   * - head of the front context: oldest reached, not passed, not masked
+     - age matrix over the flags
+     - t - 2
+   * - pass candidate of the front context: oldest ended entry that is passed,
+       not waiting, not masked (any ended entry while disabled)
+     - age matrix over the flags
+     - t - 2
+   * - arriving, per context: a ready entry not ended
+     - OR of the flags
+     - t - 2
+   * - arriving vector of the front context
+     - the current ready flags, two registers
+     - t - 3
+   * - empty, per context
+     - OR of the used flags
+     - t - 1
+   * - window slots taken, per context: slot and not ready
+     - adder tree in two stages
+     - t - 3, from the current ready flags
+   * - L of the front context: the lowest slot holder that is not ready, with
+       its entry and ended flag
+     - compare tree in three stages
+     - t - 4, from the current ready flags
+
+Only the slot holder of a first number is in L's tree, so L is the entry of its
+number that started first. L serves the holes of the front context, and the
+window-full and quota rows, which act only outside a drain, when the start's
+context is the front one.
+
+Slot table
+~~~~~~~~~~
+
+``atk_seq_slots`` keeps the fields that no decision reads in a table of 80 rows
+of ``ATK_SQR_W`` bits behind ``atk_ram_1r1w``: cell, line, held, truncated,
+start time, packet time, and the reveal (start time, line and packet time of
+the revealing entry). The slot table builds the row from the decision bus and the start bus, and
+writes it in c + 7 of the start, after the read of its revealing entry. The
+revealing entry is the oldest held entry above the new one that is not ready,
+picked in the decide stage from the above vector and the ready flags, and the
+entry reveals itself when there is none. A revealing row still in the write
+pipeline is taken from it. Because ``now`` only grows, an
+insertion never changes the reveal of an entry already in the index.
+
+The read port serves the engine first, then the release step, then the holes
+unit, and gives the row two cycles after the request. The engine reads in the
+cycle after every insert, whether or not another entry reveals the new one, so
+the release step makes no release or pass in that cycle. Every reader asks for a
+row after it has been written, because an entry is first seen by the release
+step and by L no earlier than c + 8.
+
+Message path
+~~~~~~~~~~~~
+
+The message path follows the specification's verdict rules. A message in port
+cycle m is compared with its line's cursor in m + 3 and gets its verdict in
+m + 4, from the two compares, the earlier lines' messages of its cycle, the
+decision of its packet's start and R. The cursor of a new packet is the search
+result of its start's issue stage, brought up to date with the list changes
+since, and is installed in the start's decide stage.
+
+The R stage (``atk_seq_run``) moves R in m + 4 over the messages received at
+R + 1 and at most once a cycle over the lowest list interval that R + 1
+reaches. A posted loss is applied after those messages, as a fourth line after
+A, B and R: it runs from R + 1 as it is then and ends at the posted end or below
+the lowest settled number above R + 1, whichever is lower, and is empty when a
+fill has closed it. No loss is applied while a packet that took a
+ready entry, and whose END the engine has not yet decided, starts at or below
+the loss's end and announces numbers from R + 1 on (``open_data``). The
+engine's view of the arriving entries comes some cycles late, and such a loss
+would declare numbers that the packet still receives. The hole is then asked
+for again. The applied range goes to the holes unit, which cuts it at
+the mark and at the end of a reported gap into records. The run unit raises
+``loss_room`` while it can take a loss of two holes.
+
+The holes unit keeps the mark of each context with the time it first rose above
+R + 1. The hole runs from R + 1 to below the lower of L and the mark, and its
+reveal is the earlier of L's reveal (read from L's row) and the mark's time.
+Losses that the timers or the flush declare are requested on the step bus and
+posted by the engine.
+
+Release step
+~~~~~~~~~~~~
+
+``atk_seq_release`` acts once a cycle on the releasing context with a release
+of the head once it has ended, or a pass. It masks every entry it has acted on
+for two cycles, until the summaries show the removal, and after a release that
+moved E it waits for a head computed with the new E, so dependent releases come
+every third cycle and passes every cycle. It reads the acted-on row from the
+slot table for the outcome. E skips lost ranges, of which four wait above E.
+
+A release or a pass waits while the release queue of the outcome path is full.
+An END never waits: its count-0 outcome goes to its line's queue of 4, and the
+output takes the release queue and the line queues in turn, one outcome a
+cycle.
 
 Sessions
 ~~~~~~~~
 
-Two contexts, each with its base, E, list and entries. A start whose session
-is neither the current nor the previous one starts a new session in the other
-context at ``START_SEQ`` (the first session after enable at its own first
-number) and the current one becomes the old context, open for ``DRAIN_TO``.
-Its packets are sequenced as usual during the drain. When the drain ends, its
-open packets are cut at their messages so far, its remaining holes are
-declared lost with the session reason, and its entries are released and
-passed ahead of the new session's. A packet whose END falls in the drain-end
-cycle is not cut. A cut packet's outcome has TRUNC clear. One that received
-nothing leaves the index at the cut, and the index keeps its line's cell until
-the END of the packet, which the session unit forwards, and only then sends
-its count-0 outcome. Then the old context closes and its E and
-base stay saved. A start of the previous session after the drain is stale,
-unless the current session has been silent for ``SILENCE_TO``; then the
-previous session is taken back at its saved E and base in the other context,
-and the silent one drains and flushes in turn. A session change while the old
-context is still open is dropped as stale.
+``atk_seq_session`` keeps the current, old and previous sessions with E and
+base, the drain and silence timers and each line's open packet. A session
+change opens the new context at the end of the session stage, so the event that
+caused it issues against the new context. The drain ends when its time is up,
+or early when the index count leaves fewer than 8 free entries, which is
+counted. At the drain end the open old-session packets are cut and their closes
+go through the END queue. The flush then asks the holes unit for one loss with
+the session reason per hole through the step bus, and the release step releases
+and passes the old entries first. The flush ends when the old context is empty
+and its mark is clear.
 
-Records, skew and outcomes
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Ports
+~~~~~
 
-The holes unit hands each hole to the records on one port, as a gap record, a
-lost record or both. Holes wait in a queue of four and take up to four cycles
-each (the low half of the last number, then the gap record and the lost
-record, which both form the high half). Reorder drops have a queue of eight.
-The skew history keeps the last 16 packet starts on A and B that are not
-dropped (line, context, first key and the low 32 bits of the packet time). A
-start looks up the latest entry of the other line with the same context and
-first key and is then written in front. A is taken before B, so B finds A's
-start of the same cycle. A found entry gives ``tq(B) - tq(A)``, and the entries
-of a context leave when its flush ends. Outcomes of releases and passes wait in
-one queue in stream order, and packets freed at their END in a queue per line,
-which the output takes in turn after the release queue.
+Widths named ``K``, ``N`` and ``E`` are ``ATK_SEQ_KEY_W``, ``ATK_SEQ_ENTRIES``
+and ``ATK_SEQ_ENTRY_W``. Every unit also has ``clk`` and ``rst``.
 
-When the feed is disabled, the index keeps its ended entries and marks them
-passed, so the release step passes them one at a time with a count of zero.
-Entries still arriving leave at once and get their count-0 outcome at their
-END. No head is released while the feed is disabled. The sequencer raises
-``passing`` for STATUS.ABANDONING while a disabled feed's index holds any entry
-or the release queue or ``m_po`` still holds a release or pass. Any used entry
-counts, not only ended ones, because an entry whose END closes in the first
-disabled cycle is marked ended only at the end of that cycle.
+.. list-table:: ``atk_seq_events``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``start_valid``
+     - in
+     - ``1``
+     - start bus of the session stage
+   * - ``start_data``
+     - in
+     - ``ATK_SQS_W``
+     - its fields
+   * - ``lane_data``
+     - out
+     - ``ATK_SQS_W``
+     - the start in the issue stage, for the engine
+   * - ``close_valid``
+     - in
+     - ``3``
+     - closes of the message path, one a line
+   * - ``close_data``
+     - in
+     - ``3*ATK_SQE_W``
+     - their fields (ATK_SQE)
+   * - ``line_data``
+     - in
+     - ``3*ATK_SQP_W``
+     - each line's open packet, written at the start's decide stage
+   * - ``step_valid``
+     - in
+     - ``1``
+     - loss request of the holes unit
+   * - ``step_data``
+     - in
+     - ``ATK_SQT_W``
+     - context, reason and last key
+   * - ``step_ready``
+     - out
+     - ``1``
+     - the request is issued
+   * - ``search_valid``
+     - out
+     - ``1``
+     - a sequenced packet start searches the list
+   * - ``compare_key``
+     - out
+     - ``K``
+     - key of the issued event
+   * - ``compare_ctx``
+     - out
+     - ``1``
+     - its context
+   * - ``compare_match``
+     - in
+     - ``N``
+     - entries of the context with that first key
+   * - ``compare_above``
+     - in
+     - ``N``
+     - held entries of the context with a higher first key
+   * - ``issue_valid``
+     - out
+     - ``1``
+     - an event in the decide stage
+   * - ``issue_kind``
+     - out
+     - ``2``
+     - start, END or step (ATK_SQK_*)
+   * - ``issue_event``
+     - out
+     - ``ATK_SQX_W``
+     - start, queue entry or step bus
+   * - ``issue_match``
+     - out
+     - ``N``
+     - registered compare
+   * - ``issue_above``
+     - out
+     - ``N``
+     - registered compare
+   * - ``queue_count``
+     - out
+     - ``ATK_SEQ_QUEUE_W``
+     - ENDs waiting
+   * - ``queue_overflow``
+     - out
+     - ``1``
+     - the queue lost a close, for the checker
+
+.. list-table:: ``atk_seq_engine``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``feed_enable``
+     - in
+     - ``1``
+     - ENABLE of the feed
+   * - ``window``
+     - in
+     - ``7``
+     - WINDOW of the feed
+   * - ``draining``
+     - in
+     - ``1``
+     - a drain or a flush runs
+   * - ``current_ctx``
+     - in
+     - ``1``
+     - context of the current session
+   * - ``start_data``
+     - in
+     - ``ATK_SQS_W``
+     - the start in the issue stage (the lane)
+   * - ``issue_valid``
+     - in
+     - ``1``
+     - an event in the decide stage
+   * - ``issue_kind``
+     - in
+     - ``2``
+     - start, END or step (ATK_SQK_*)
+   * - ``issue_event``
+     - in
+     - ``ATK_SQX_W``
+     - start, queue entry or step bus
+   * - ``issue_match``
+     - in
+     - ``N``
+     - registered compare
+   * - ``issue_above``
+     - in
+     - ``N``
+     - registered compare
+   * - ``run_key``
+     - in
+     - ``2*K``
+     - R of each context, registered by the R stage
+   * - ``loss_room``
+     - in
+     - ``1``
+     - the R stage, the records and the skips can take a loss
+   * - ``lowest_data``
+     - in
+     - ``ATK_SQM_W``
+     - L of the front context (ATK_SQM)
+   * - ``slots_taken``
+     - in
+     - ``2*ATK_SEQ_SLOTS_W``
+     - window slots of each context
+   * - ``arriving_front``
+     - in
+     - ``N``
+     - ready entries of the front context that have not ended, from the entries of two cycles before
+   * - ``entry_ready``
+     - in
+     - ``N``
+     - first key at or below R + 1
+   * - ``entry_slot``
+     - in
+     - ``N``
+     - holds its first number's window slot
+   * - ``entry_older``
+     - in
+     - ``N*N``
+     - start order, bit i * N + j set when i started before j
+   * - ``free_valid``
+     - in
+     - ``2``
+     - the picks are valid
+   * - ``free_entry``
+     - in
+     - ``2*E``
+     - lowest and highest free entry
+   * - ``count``
+     - in
+     - ``ATK_SEQ_COUNT_W``
+     - entries in use
+   * - ``insert_valid``
+     - out
+     - ``1``
+     - an entry is written at the end of the decide stage
+   * - ``insert_data``
+     - out
+     - ``ATK_SQI_W``
+     - entry, context, first and last key, slot (ATK_SQI)
+   * - ``close_valid``
+     - out
+     - ``1``
+     - an END is written
+   * - ``close_data``
+     - out
+     - ``ATK_SQW_W``
+     - entry, last key, free, truncated, cut, late, heir (ATK_SQW)
+   * - ``line_data``
+     - out
+     - ``3*ATK_SQP_W``
+     - each line's open packet, written at the start's decide stage
+   * - ``decision_valid``
+     - out
+     - ``1``
+     - a start was decided
+   * - ``decision_data``
+     - out
+     - ``ATK_SQD_W``
+     - its decision (ATK_SQD)
+   * - ``decision_start``
+     - out
+     - ``ATK_SQS_W``
+     - its start bus
+   * - ``loss_valid``
+     - out
+     - ``1``
+     - loss post
+   * - ``loss_data``
+     - out
+     - ``ATK_SQL_W``
+     - context, reason, upper end and declaring start (ATK_SQL)
+   * - ``trunc_valid``
+     - out
+     - ``1``
+     - a truncating END
+   * - ``trunc_data``
+     - out
+     - ``ATK_SQU_W``
+     - its announced end plus one, time and line (ATK_SQU)
+   * - ``outcome_valid``
+     - out
+     - ``1``
+     - count-0 outcome of a packet without an entry, at its END
+   * - ``outcome_data``
+     - out
+     - ``ATK_SQF_W``
+     - line, cell, truncated (ATK_SQF)
+   * - ``open_data``
+     - out
+     - ``3*ATK_SQO_W``
+     - each line's packet at the run whose END is not decided (ATK_SQO), to the R stage
+
+.. list-table:: ``atk_seq_index``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``run_key``
+     - in
+     - ``2*K``
+     - R of each context, registered by the R stage
+   * - ``expected_key``
+     - in
+     - ``2*K``
+     - E of each context
+   * - ``insert_valid``
+     - in
+     - ``1``
+     - an entry is written at the end of the decide stage
+   * - ``insert_data``
+     - in
+     - ``ATK_SQI_W``
+     - entry, context, first and last key, slot (ATK_SQI)
+   * - ``close_valid``
+     - in
+     - ``1``
+     - an END is written
+   * - ``close_data``
+     - in
+     - ``ATK_SQW_W``
+     - entry, last key, free, truncated, cut, late, heir (ATK_SQW)
+   * - ``remove_valid``
+     - in
+     - ``1``
+     - the release step removes an entry
+   * - ``remove_entry``
+     - in
+     - ``E``
+     - which one
+   * - ``compare_key``
+     - in
+     - ``K``
+     - key of the issued event
+   * - ``compare_ctx``
+     - in
+     - ``1``
+     - its context
+   * - ``compare_match``
+     - out
+     - ``N``
+     - entries of the context with that first key
+   * - ``compare_above``
+     - out
+     - ``N``
+     - held entries of the context with a higher first key
+   * - ``entry_used``
+     - out
+     - ``N``
+     - entry in use
+   * - ``entry_ctx``
+     - out
+     - ``N``
+     - its context
+   * - ``entry_ended``
+     - out
+     - ``N``
+     - its END has come
+   * - ``entry_slot``
+     - out
+     - ``N``
+     - holds its first number's window slot
+   * - ``entry_trunc``
+     - out
+     - ``N``
+     - its END had TRUNC
+   * - ``entry_waiting``
+     - out
+     - ``N``
+     - cut, its END still to come
+   * - ``entry_ready``
+     - out
+     - ``N``
+     - first key at or below R + 1
+   * - ``entry_ready_now``
+     - out
+     - ``N``
+     - first key at or below R + 1 of this cycle
+   * - ``entry_reached``
+     - out
+     - ``N``
+     - first key at or below E
+   * - ``entry_passed``
+     - out
+     - ``N``
+     - last key below E
+   * - ``entry_older``
+     - out
+     - ``N*N``
+     - start order, bit i * N + j set when i started before j
+   * - ``entry_first``
+     - out
+     - ``N*K``
+     - first keys
+   * - ``entry_last``
+     - out
+     - ``N*K``
+     - last keys
+   * - ``free_valid``
+     - out
+     - ``2``
+     - the picks are valid
+   * - ``free_entry``
+     - out
+     - ``2*E``
+     - lowest and highest free entry
+   * - ``count``
+     - out
+     - ``ATK_SEQ_COUNT_W``
+     - entries in use
+
+.. list-table:: ``atk_seq_summary``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``feed_enable``
+     - in
+     - ``1``
+     - ENABLE of the feed
+   * - ``release_ctx``
+     - in
+     - ``1``
+     - the front context
+   * - ``release_mask``
+     - in
+     - ``N``
+     - entries the release step has acted on, not yet shown
+   * - ``entry_used``
+     - in
+     - ``N``
+     - entry in use
+   * - ``entry_ctx``
+     - in
+     - ``N``
+     - its context
+   * - ``entry_ended``
+     - in
+     - ``N``
+     - its END has come
+   * - ``entry_slot``
+     - in
+     - ``N``
+     - holds its first number's window slot
+   * - ``entry_waiting``
+     - in
+     - ``N``
+     - cut, its END still to come
+   * - ``entry_ready``
+     - in
+     - ``N``
+     - first key at or below R + 1
+   * - ``entry_ready_now``
+     - in
+     - ``N``
+     - first key at or below R + 1 of this cycle
+   * - ``entry_reached``
+     - in
+     - ``N``
+     - first key at or below E
+   * - ``entry_passed``
+     - in
+     - ``N``
+     - last key below E
+   * - ``entry_older``
+     - in
+     - ``N*N``
+     - start order, bit i * N + j set when i started before j
+   * - ``entry_first``
+     - in
+     - ``N*K``
+     - first keys
+   * - ``entry_last``
+     - in
+     - ``N*K``
+     - last keys
+   * - ``head_valid``
+     - out
+     - ``1``
+     - a head
+   * - ``head_entry``
+     - out
+     - ``E``
+     - oldest reached entry that is not passed
+   * - ``head_ended``
+     - out
+     - ``1``
+     - it has ended
+   * - ``head_first``
+     - out
+     - ``K``
+     - its first key
+   * - ``head_last``
+     - out
+     - ``K``
+     - its last key
+   * - ``pass_valid``
+     - out
+     - ``1``
+     - an entry to pass
+   * - ``pass_entry``
+     - out
+     - ``E``
+     - oldest ended entry that is passed and not waiting
+   * - ``lowest_data``
+     - out
+     - ``ATK_SQM_W``
+     - L of the front context (ATK_SQM)
+   * - ``slots_taken``
+     - out
+     - ``2*ATK_SEQ_SLOTS_W``
+     - window slots of each context
+   * - ``arriving``
+     - out
+     - ``2``
+     - a ready entry of the context has not ended
+   * - ``arriving_front``
+     - out
+     - ``N``
+     - ready entries of the front context that have not ended, from the entries of two cycles before
+   * - ``empty``
+     - out
+     - ``2``
+     - no entry of the context
+
+.. list-table:: ``atk_seq_slots``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``decision_valid``
+     - in
+     - ``1``
+     - a start was decided
+   * - ``decision_data``
+     - in
+     - ``ATK_SQD_W``
+     - its entry, held flag and revealing entry
+   * - ``decision_start``
+     - in
+     - ``ATK_SQS_W``
+     - its cell, line and times
+   * - ``release_read_valid``
+     - in
+     - ``1``
+     - read of the release step
+   * - ``release_read_entry``
+     - in
+     - ``E``
+     - its entry
+   * - ``release_read_ready``
+     - out
+     - ``1``
+     - taken this cycle
+   * - ``hole_read_valid``
+     - in
+     - ``1``
+     - read of L's row for the holes unit
+   * - ``hole_read_entry``
+     - in
+     - ``E``
+     - its entry
+   * - ``hole_read_ready``
+     - out
+     - ``1``
+     - taken this cycle
+   * - ``read_valid``
+     - out
+     - ``1``
+     - a row two cycles after its read
+   * - ``read_owner``
+     - out
+     - ``1``
+     - 1 for the holes unit
+   * - ``read_data``
+     - out
+     - ``ATK_SQR_W``
+     - the row (ATK_SQR)
+
+
+The message path, session and release units keep the ports of their current
+files except for these changes, which every unit takes from the buses above:
+
+- ``atk_seq_cursors`` takes the session stage's messages as ``atk_seq_verdicts``
+  did, the decision bus in place of the start signals, and the search result of
+  ``atk_seq_coverage`` for one start a cycle. It gives the close bus
+  (``ATK_SQE``, one a line, in c + 4 of the END) in place of ``close_*``.
+- ``atk_seq_coverage`` has one search port (``search_valid``, ``search_ctx``,
+  ``search_key``) driven by the issue stage and 80 slots with a context tag.
+- ``atk_seq_run`` takes the messages of the verdict stage and the loss bus, and
+  gives ``run_key`` (R of each context, registered), ``loss_room`` and the
+  applied loss (``applied_valid``, ``applied_ctx``, ``applied_from``,
+  ``applied_to``, ``applied_reason``) to the holes unit.
+- ``atk_seq_holes`` takes ``lowest_data`` and L's row, the marks' inputs
+  (heartbeat decisions and ``trunc_*``), R and the applied loss, and gives the
+  step bus and the hole records to ``atk_seq_records``.
+- ``atk_seq_release`` takes the head and pass summaries, ``entry_trunc`` and
+  ``entry_waiting`` and the slot table's release read, and gives
+  ``remove_valid``, ``remove_entry``, ``release_mask``, ``expected_key`` and
+  its outcome to ``atk_seq_outcomes``.
+- ``atk_seq_outcomes`` takes the free bus of the engine, one outcome a cycle
+  tagged with its line.
+- ``atk_seq_session`` gives the start bus and ``init_valid``, ``init_ctx``,
+  ``init_key``, the closes of the cut packets at the drain end (through the
+  message path), and takes ``count`` and the decision bus for the early drain
+  end and ``empty`` for the end of the flush.
+- ``atk_seq_skew`` and ``atk_seq_records`` take one start or reorder drop a
+  cycle from the decision bus.
 
 Bounds
 ~~~~~~
@@ -929,37 +1403,57 @@ Bounds
    * - item
      - size
    * - index entries
-     - 80 (``INDEX_DEPTH``): a window of 64 and 16 for copies and starts at or
-       below E
-   * - list slots
-     - 96 (``LIST_DEPTH``): an interval per entry, a spare per line and dead
-       slots not yet freed
-   * - skew history
-     - 16 starts
+     - 80 (``ATK_SEQ_ENTRIES``): a window of 64 and 16 for copies and starts at
+       the run
+   * - list intervals
+     - 80 (``ATK_SEQ_INTERVALS``), shared by the two contexts
+   * - END queue
+     - 8 (``ATK_SEQ_QUEUE``)
+   * - start lane, step request
+     - 1, 1
+   * - lost ranges waiting above E
+     - 4
+   * - release queue, count-0 queue a line
+     - 4, 4
    * - hole queue, drop queue
      - 4, 8
-   * - outcome queues
-     - 4 each
+   * - skew history
+     - 16 starts
+
+Synthesis
+~~~~~~~~~
+
+.. list-table:: ``make synth-unit-atk_sequencer``, default effort, one thread of a loaded machine
+   :header-rows: 1
+
+   * - slack, layout estimate (ps)
+     - slack between registers, ideal clock (ps)
+     - area (um2)
+     - registers
+   * - 63.2
+     - -300.8
+     - 29,868
+     - 30,510
+
+The sequencer meets 2.60 ns under the layout estimate and stays within the
+area budget of 35,000 um2, with the slot table in three register-file macros
+apart. It misses the budget of 20,000 registers by about half. The largest
+holders are the index (9,263: the keys, 3,160 start-order bits and the flags),
+the coverage list (6,377), the END queue (2,434) and the records (2,073). The
+worst path between registers runs from a message key of the cursors through
+the R stage into R + 2 (``u_run.plus_reg``).
 
 Verification
 ~~~~~~~~~~~~
 
-``make test-sequencer`` runs the directed cases of the testbench, each worked
-by hand: a copy a cycle behind, B overtaking A inside a packet, a held packet
-released, a hole timed out, a truncated head with B's later copy, A truncated
-with B's copy still arriving, three starts in one cycle, a recovery packet
-across one-message held packets, a session across 2^32, a heartbeat 2^30
-ahead, ``WINDOW`` 0 with a slow A, a window loss at ``WINDOW`` 0, a session
-change with a drain, a window loss that covers another line's start of the same
-cycle, and a loss that empties the first interval in the cycle a new interval
-is made after it. The bound checker asserts the verdict latency, the
-``m_po`` handshake, the window and list bounds, the drop queue, that no number
-is joined twice on A and B, that no number is streamed or lost twice and that
-streamed runs rise.
-
-The sequencer proof in ``formal/sequencer`` drives these units from their
-ports. Its properties, depths and the faults it has found are in the
-verification notes, section "Sequencer proof".
+``make test-sequencer`` runs the directed cases of the testbench and ``make
+test-seq_random`` the generated ones, with expected values from the Python
+model. The bound checkers assert the verdict latency, the ``m_po`` handshake,
+that the END queue never overflows, that the window and the index stay within
+their sizes, that no entry is released or passed twice, that no number is
+streamed or lost twice and that streamed runs rise. The sequencer proof in
+``formal/sequencer`` drives the sequencer from its ports. Its properties,
+depths and results are in the verification notes, section "Sequencer proof".
 
 Packet buffer microarchitecture
 -------------------------------

@@ -5,7 +5,7 @@ The plan was reviewed by reading, twice before and during the design work and on
 changed. Each row below is a fault that the reviewers showed with a concrete case, restated in the project's terms,
 with the fix that the design carries and the test or run that covers it. Rows R1 to R14 come from the first review,
 rows S1 to S6 from the second and rows T1 to T7 from the review of the reorder change. The review of the sequencer
-redesign has a table of its own below.
+redesign and the review of the sequencer structure have tables of their own below.
 
 The sequencer has since been rebuilt on first-arrival verdicts and a store-and-forward packet index. In the
 sequencer rows (R5 to R7, S2, S4, S5 and T1 to T6) the fix column therefore gives the rule of the rebuilt
@@ -351,6 +351,96 @@ top-level scenario named in rows R5 to R7, S2, S4, S5 and T1 to T7 of the first 
 one passed on the sequencer it ran on. ``ro_three_starts`` first failed only on its own stimulus check (no
 cycle with three first messages) and passed once its first message was made long. Every unit case named
 here passes in ``test-sequencer`` and ``test-seq_random``. T6 rests on the synthesis runs of the rebuilt sequencer.
+
+Review of the sequencer structure
+---------------------------------
+
+The sequencer kept its rules and changed its structure: an event engine and a release step a feed over
+registered summaries, at most one PKT, heartbeat or REFUSED event a cycle through the admission grant, R
+moving by small steps, the entry fields in a slot table, reveal times fixed at insertion, and outcomes that
+never overflow. One reviewer read the change against the requirements and the whole plan. The cases named
+below with "(to be run)" were written with the change and had not yet run on the sequencer when the row was
+added. The unit cases of ``test-seq_random`` are generated with their expected values from the sequencer
+model, and the hand-worked model cases of ``test-model`` carry the same numbers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - V1
+     - A window of 24 packets breaks the requirement of up to 64. Packet k is lost on A and B and k + 1 onward
+       are held: the 25th early packet, at 11.3 us, declares k lost, and the recovery copy at 18 us, well
+       inside 64 packets (30 us), is dropped as late.
+     - high
+     - ``WINDOW`` runs from 0 to 64 packets, the index has 80 entries and the coverage list 80 intervals shared
+       by the two contexts. The area and register budget of a sequencer is restated for that size.
+     - ``seq_v1_window64_recovery`` of ``test-seq_random`` (to be run: A's 3 to 66 held behind the lost 2, each
+       with B's copy, and R's 2 at the 64th held packet releases all 64); ``disable_full_index`` and
+       ``full_index_after_head_release`` (80 ended entries, a start at R + 1 is a reorder drop);
+       ``seq_list_held_apart`` (to be run: 64 held one-number packets with a number between each pair, the
+       most intervals apart that a window of 64 allows, then one recovery packet across all of them);
+       ``test_v1_window64_full_with_copies``, ``test_v1_window64_full_without_recovery``,
+       ``test_index80_full`` and ``test_list_intervals_apart`` of ``test-model``
+   * - V2
+     - Forwarding one result cannot cover two or three results in flight. A hole is filled and X1, X2 and X3
+       become ready, and the release steps in cycles 0, 1 and 2 read a head summary that still shows X1, so X1
+       is released twice and its cells freed twice. With a bubble after every step instead, three lines of
+       minimum frames need 0.64 to 0.83 events a cycle and the queue never drains.
+     - high
+     - The event engine and the release step are apart and each takes one step a cycle. Every result in
+       flight is forwarded into what the next event reads, and the release step masks the entries it has
+       acted on until the summaries show them. The specification states the sustained rates and the queue
+       depths.
+     - ``seq_v2_fill_releases_three`` of ``test-seq_random`` (to be run: one fill makes three held entries
+       ready, released in three consecutive cycles); ``seq_line_rate_three_lines`` (to be run: three lines of
+       69-byte frames at line rate on one feed for 10,000 cycles, no queue overflow, every verdict on time);
+       ``seq_three_lines_consecutive``, ``seq_three_lines_consecutive_window``, ``seq_start_three_ends``
+       and ``seq_start_three_ends_same_cycle`` (to be run); the cycle-by-cycle model of the engine and
+       release step in ``make model`` (to be run); ``test_v2_fill_releases_three``,
+       ``test_start_and_three_ends`` and ``test_line_rate_three_lines`` of ``test-model`` (the END queue holds
+       at most 5 and every verdict comes 5 cycles after its MSG)
+   * - V3
+     - A loss decided on a stale R declares a received number lost. R is 99 and the hole 100-101 is reported.
+       Recovery W (100, count 2) gives 100 a first copy at the lost deadline D, the loss issued at D reads R 99
+       and declares 100-101, and W's release then streams 100, so 100 is both streamed and lost.
+     - high
+     - The engine posts only the hole's upper end. The R stage applies the loss after the messages of its
+       cycle, from R + 1 as it is then, below the lowest settled number above it, and empty when a fill has
+       closed the hole. Its numbers are settled from that cycle on.
+     - ``seq_v3_fill_m6`` to ``seq_v3_fill_p6`` and ``seq_v3_zero_fill_m6`` to ``seq_v3_zero_fill_p6`` of
+       ``test-seq_random`` (to be run: a fill whose first message lands 6 cycles before to 6 cycles after the
+       lost deadline, with the timeouts non-zero and zero, checked by the testbench's own rules, every number
+       streamed or lost once); the every-number-once property of ``make formal-sequencer`` (to be run);
+       ``test_v3_fill_at_loss`` of ``test-model`` (every offset from -6 to 6 against the model's cycles)
+   * - V4
+     - A session change with a gap open fills the index. The old session is stuck at a hole with 4 held
+       entries, the drain time is 50 us and the new session comes at 2.13 M packets a second: after 76 new
+       packets the index is full, and the other 30 or so that arrive in the drain are reorder drops, neither
+       joined nor streamed.
+     - high
+     - The drain ends early, with a flush of the old session, when a start of the new session would leave
+       fewer than 8 entries free (counted by increments).
+     - ``seq_v4_drain_early_end`` of ``test-seq_random`` (to be run: 4 held old-session entries above a hole, a
+       long drain and new-session starts every 11 cycles: no reorder drop, the old hole lost once with reason
+       session); ``test_v4_drain_ends_early`` of ``test-model``
+   * - V5
+     - A reveal time taken from L ages a later hole from the wrong moment. 10-12 is held at 0 with 6-9 lost
+       and 20 is held at 15 us: 13-19 takes reveal time 0 and is declared lost at once, dropping a
+       retransmission at 30 us. A straggler 105-107 at 12 us below a heartbeat mark raised at 0 makes hole
+       101-104 age from 12 us.
+     - medium
+     - An entry's reveal time is fixed at insertion: the start time of the earliest-started early entry above
+       it, or its own start time. The mark keeps the time at which it first rose above R + 1, and the hole's
+       reveal time is the earlier of L's and the mark's.
+     - ``seq_v5_reveal_after_loss`` and ``seq_v5_straggler_below_mark`` of ``test-seq_random`` (to be run: both
+       cases of the row, records and their cycles against the model); ``test_v5_reveal_after_loss`` and
+       ``test_v5_straggler_below_mark`` of ``test-model``; a top-level scenario of the first case
+       (``test-top-ro_v5_reveal_after_loss``, to be written and run)
 
 Reorder scenarios outside the review rows
 -----------------------------------------

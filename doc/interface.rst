@@ -1467,7 +1467,7 @@ Ports
    * - ``m_vd_valid``, ``m_vd_data``
      - out
      - 3, 6
-     - verdict per line, ``ATK_SEQ_LAT`` cycles after the MSG event
+     - verdict per line, ``ATK_SEQ_LAT`` (5) cycles after the MSG event
    * - ``m_po_valid``, ``m_po_ready``, ``m_po_data``
      - out/in/out
      - 1, 1, ``ATK_PO_W``
@@ -1503,16 +1503,25 @@ The ports admit no packet of a disabled feed, so such a PKT belongs to a packet
 admitted before the disable, and taking it gives that packet its outcome. Such a
 packet starts no session and is never current. A MSG event taken at cycle c
 gets its verdict on ``m_vd_valid[L]`` and ``m_vd_data[2L+1:2L]`` at cycle c +
-``ATK_SEQ_LAT`` (4), exactly. Other events get no verdict.
+``ATK_SEQ_LAT`` (5), exactly. Other events get no verdict. The live path keeps
+its 32 cycles from a message's last beat to the bank's decision, because the
+fifth cycle is taken from its slack.
 
 A port sends a REFUSED event (``ATK_EV_REFUSED``) for a packet that matched the
 group table and was refused admission by the feed quota. It carries the fields
 of a PKT event with CELL zero and is followed by no MSG or END.
 
-The sequencer requires at most one PKT, heartbeat or REFUSED event every three
-cycles on a line, and a packet's first MSG at least one cycle after its PKT. A
-port meets both, because it sends one event a cycle and its shortest frame
-takes more than three cycles.
+The sequencer requires at most one PKT, heartbeat or REFUSED event a cycle
+over its three lines and a packet's first MSG at least one cycle after its PKT.
+The ports meet both, because every PKT, heartbeat and REFUSED event takes the
+start grant, which passes one a cycle for the whole block (see Port ingress,
+Events), and a port sends one event a cycle. MSG and END events are not
+limited in this way, so a feed can take up to three MSG or END events in one
+cycle, one a line, and with them at most one start. The feed's END queue (see
+Event engine and release step) cannot overflow while each line starts at most
+one packet every eight cycles. Frames at the wire's pace meet this, since the
+shortest frame takes more than ten cycles at 25GbE, and the bound checker of
+the sequencer asserts that the queue never overflows.
 
 Terms
 ~~~~~
@@ -1520,15 +1529,13 @@ Terms
 A message's number is its packet's first number f plus its index. A packet
 with announced count n announces f to f + n - 1, and once its END has given v
 valid messages it carries f to f + v - 1. Its start order is the cycle of its
-PKT event, and line A before B before R within a cycle.
+PKT event, which no other start of the feed shares.
 
-Every cycle in this section is a port cycle, the cycle in which an event is on
-its port's bus. A port's events wait for its admission response, so how many
-cycles a message takes from the wire to its MSG event depends on the other
-ports' admissions and is bounded only as the packet buffer's admission states.
-The sequencer may decide a start, heartbeat or REFUSED event
-some cycles later, provided that the decision and the verdicts of the packet's
-messages are those of the order given here. An event's time is ``now_tq =
+An event's port cycle is the cycle in which it is on its port's bus, and every
+cycle in this section is counted from it. A port's events wait for its
+admission response, so how many cycles a message takes from the wire to its
+MSG event depends on the other ports' admissions and is bounded only as the
+packet buffer's admission states. An event's time is ``now_tq =
 now_ts[53:14]`` of the cycle after its port cycle. It is the start time of a
 packet and the reveal time that a heartbeat or a truncated END gives.
 
@@ -1560,20 +1567,30 @@ Each session context keeps:
 - The settled numbers: those below E, those received, and those declared lost.
   A message is received when it gets DELIVER or HELD. At most one message of a
   number is ever received in a session.
-- R, the run end: the highest number such that every number from E to R is
-  settled. R is E - 1 when E itself is not settled. Settled numbers above R + 1
-  may exist (received by held packets), and R only grows.
+- R, the run end. Every number from E to R is settled, R is E - 1 when E itself
+  is not settled, and R only grows. Settled numbers above R + 1 may exist
+  (received by held packets). The R stage moves R in cycle m + 4 for the
+  messages of port cycle m: first over the numbers that those messages
+  received at R + 1, in line order, then, when R + 1 was settled at the end of
+  the previous cycle, to the end of the run of settled numbers that held R + 1
+  then, and last over the loss applied in that cycle. So R reaches the highest
+  number up to which every number is settled at most one cycle late, after a
+  loss or a message that ends just below a run of settled numbers.
 - The index entries of the session and its heartbeat mark (see Heartbeats).
 
-A packet is early when its first number is above R + 1 at its start, after
-any loss that its own start declares (see Window full). An early
+A packet is early when its first number is above R + 1 as its start's
+decision sees R (see Event engine and release step), after any loss that its
+own start declares (see Window full). That R holds the messages of port cycles
+up to s - 2 for a start of port cycle s. A packet whose first number follows
+numbers that were received in port cycle s - 1 or s is therefore early, and
+becomes ready a few cycles later. An early
 packet is held: its first copies get HELD, its outcome has ``ATK_PO_HELD`` set
 and it counts in ``ATK_CF_HELD``. Other packets are at the run. Whether a packet
 is early never changes after its start, and because releases never change R, it
 does not depend on when a packet is released.
 
 A packet is a duplicate packet when its announced last number f + n - 1 is at or
-below R at its start. It takes no entry, all its messages get DUP, and its
+below R as its start's decision sees it. It takes no entry, all its messages get DUP, and its
 outcome has count 0.
 
 An entry is ready when its first number is at or below R + 1. An early entry
@@ -1607,20 +1624,120 @@ A message of number s gets the verdict of the first row that applies:
    * - otherwise
      - DELIVER
 
-Settled is taken exactly as follows. A message in cycle c sees the numbers
-settled at the end of cycle c - 1 and the messages received in cycle c on the
-lines before its own (A, then B, then R). So of three first messages of one
-number in one cycle, A's is received and B's and R's get DUP, and a message
-received in cycle c makes every message of its number from cycle c + 1 on a
-DUP. Ends, releases, losses and starts of cycle c act after the messages of
-cycle c. None of them can turn a message's verdict, because a loss never
-declares a number that an arriving packet can still receive (see Holes), and a
-release moves E only over settled numbers.
+Settled is taken exactly as follows. A message of port cycle m sees the
+numbers settled by the messages of port cycles before m, the losses applied
+up to its verdict cycle m + 4 (see Event engine and release step) and the
+messages received in port cycle m on the lines before its own (A, then B, then
+R). So of three first messages of one number in one cycle, A's is received and
+B's and R's get DUP, and a message received in port cycle m makes every message
+of its number from port cycle m + 1 on a DUP. A loss applied in cycle m + 4
+acts after the messages of port cycle m, as a fourth line, and takes no number
+that one of them received. Its numbers are settled for the messages of port
+cycle m + 1 on, so a message of a lost number that comes later gets DUP. A
+release moves E only over settled numbers and never turns a verdict.
 
 A verdict is given for the message's own session context, so during a drain
 (see Sessions) old-session messages are judged against the old context. DELIVER
 and HELD on lines A and B are joined at their arrival, DUP and DROP are not, and
 the recovery line is never joined.
+
+Event engine and release step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer works in three steps that meet only in registers. The message
+path gives each message its verdict and moves R. The event engine decides the
+starts (PKT, heartbeat and REFUSED events), the ENDs and its own loss steps,
+one a cycle, and keeps the index. The release step releases or passes one entry
+a cycle. The cycles of each step, counted from the port cycle of its event, are
+these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycle
+   * - verdict of a MSG of port cycle m, its list change and its move of R
+     - m + 4, and the verdict on ``m_vd`` in m + 5
+   * - session class of any event of port cycle c, and a session change
+     - c + 2
+   * - decision of a start of port cycle s
+     - s + 4, always
+   * - decision of an END of port cycle e
+     - e + 6 or later, in the order of the END queue
+   * - decision of a loss step of the hole timers or of a flush
+     - a cycle in which no start or END is decided
+   * - a loss decided in cycle D
+     - applied at the R stage in D + 1, after the messages of port cycle D - 3
+   * - release step
+     - every cycle, on the index as it stood three cycles before
+
+The engine decides in each cycle the first of these that is waiting: the start
+of port cycle D - 4, the oldest END of the END queue, the loss step. An END
+enters the queue in cycle e + 4 with up to two more in line order (A, B, R) and
+can be decided from e + 6 on. The queue holds ``ATK_SEQ_QUEUE`` = 8 ENDs. A
+start never waits, so an END is decided after the starts that reach the engine
+before it, and the next start of a line can be decided before the END of that
+line's previous packet. A loss step that the hole timers or the flush ask for
+in cycle t can be decided from t + 2. It waits until it is decided, and the
+timer or flush that asked for it makes no other request meanwhile.
+
+A decision in cycle D sees the state that the table below gives. The engine
+reads R and E from registers and the index through summaries that take some
+cycles, and it forwards the results of its own last decisions into what the
+summaries do not show yet. The index count and the line's open packet are
+exact.
+
+.. list-table::
+   :header-rows: 1
+
+   * - what the decision reads
+     - state it sees
+   * - R and E of its context, and whether the first and last numbers are at or
+       below R + 1 and R
+     - at the end of D - 2, with R raised to the last number of every loss that
+       a decision of D - 1 or D - 2 posted
+   * - the index count and the line's open packet
+     - after every decision before D and every release or pass before D
+   * - the copy match (an entry of the context with the same first number)
+     - the entries at the end of D - 2, with the entry inserted by the decision
+       of D - 1 added and an entry it freed removed
+   * - whether a ready entry of the context is still arriving
+     - the entries and R at the end of D - 3, with the decision of D - 1 added
+   * - the window slots taken
+     - the slots of the entries and R at the end of D - 4, plus one for every
+       slot taken by a decision of D - 3 to D - 1
+   * - L and whether it has ended
+     - the entries and R at the end of D - 5, with L lowered to an early entry
+       inserted by a decision of D - 4 to D - 1 when that entry lies below it
+   * - the revealing entry of a new entry (see Holes and timeouts)
+     - the entries and R at the end of D - 2
+
+A window slot that was freed, or an entry that became ready, in the last
+cycles before D may therefore still count as taken or as not ready, and L may
+be an entry that has become ready or left the index meanwhile. Such a
+decision never declares a settled number lost, because the loss stops below
+the lowest settled number when it is applied. A slot is never counted as free
+while it is taken.
+
+The release step in cycle t takes the head and the entries to pass from the
+entries and E at the end of t - 3, leaving out the entries it acted on in t - 1
+and t - 2. After a release that moved E in cycle t it makes no release in
+t + 1 and t + 2, so releases that depend on each other come every third cycle,
+and passes can come in every cycle. An END decided in cycle D makes its entry a
+candidate from D + 3 on. The release step also makes no release or pass in the
+cycle after a decision that inserts an entry, because the engine then reads
+the slot table, whose read port the release step needs for the entry it acts
+on.
+
+With three lines of 69-byte frames at line rate on one feed, each line starts
+a packet every 10.9 cycles, so the engine decides 0.28 starts and 0.28 ENDs a
+cycle and is busy in 0.55 of its cycles. The worst case is three ENDs in one
+cycle with a start in each of the next three cycles, which leaves five ENDs
+waiting. The release step makes one
+release a packet and the ENDs make the count-0 outcomes of the copies, 0.28
+outcomes a cycle in all. The verdicts keep their latency whatever the queue
+holds, because a start is always decided in s + 4 and its first message gets
+its verdict in s + 5 at the earliest.
 
 Packet starts
 ~~~~~~~~~~~~~
@@ -1637,7 +1754,7 @@ that applies:
      - is a session fault (DROP, ``ATK_CF_STALE``)
    * - f + n - 1 is at or below R
      - is a duplicate packet, and a late recovery when it is on line R
-   * - the index holds ``ATK_SEQ_INDEX`` entries
+   * - the index holds ``ATK_SEQ_ENTRIES`` entries
      - is a reorder drop
    * - f is at or below R + 1
      - takes a ready entry
@@ -1652,14 +1769,15 @@ The window slots taken are the first numbers of the early entries that are not
 ready, each number counted once per session context. A copy therefore takes no
 slot of its own, and it keeps the slot when the entry it copied is freed first
 (for example at an END that received nothing). A first number leaves the window
-when its entries become ready, so a loss that reaches it frees its slot at
-once.
+when its entries become ready, for example when a loss reaches it, and a
+decision sees the slot free as the table of Event engine and release step
+gives.
 
 Packet index
 ~~~~~~~~~~~~
 
-Every packet that takes an entry enters the index in its start cycle, up to
-three a cycle in line order. An entry keeps its first number, its last number
+Every packet that takes an entry enters the index in its start's decision
+cycle. An entry keeps its first number, its last number
 (the announced one while it arrives, the last valid one after its END), its
 start order, its start time, its line and its packet time (TQ of the PKT event).
 An entry is reached when its first number is at or below E, and passed when its
@@ -1671,11 +1789,16 @@ so which copy is streamed follows from the start order and the ends alone, and
 does not depend on when the release step acts. During a drain and a flush the
 old session's entries are released before the new session's.
 
-The index of a feed holds at most ``ATK_SEQ_INDEX`` = 80 entries, both sessions
-and the insert stage included. This is the largest window (64) and 16 spare
-entries for packets at the run and for copies. An entry counts from its start
-cycle until it is released, passed or freed. A packet that starts while all 80
-are in use is a reorder drop whatever its number, even at R + 1.
+The index of a feed holds at most ``ATK_SEQ_ENTRIES`` = 80 entries, both sessions
+included. This is the largest window (64) and 16 spare entries for packets at
+the run and for copies. An entry counts from its start decision until it is
+freed at its END or the release step has released or passed it. A packet whose
+start finds all 80 in use is a reorder drop whatever its number, even at R + 1.
+
+The numbers received above E are kept as intervals in a coverage list of
+``ATK_SEQ_INTERVALS`` = 80 intervals a feed, shared by the two session
+contexts. Every interval holds numbers received by at least one entry, so the
+list cannot overflow and has no rule of its own.
 
 A head that is still arriving holds back every entry behind it, ended or not.
 This is a limit of the design. While the head arrives, the entries beyond the
@@ -1691,9 +1814,11 @@ Packet ends
 An END fixes the entry's valid count v. Then:
 
 - If none of its messages was received (every one was DUP, or v is 0), the
-  entry is freed at once with an outcome of count 0. The numbers it carries are
-  settled, and the packets that received them stay in the index until E passes
-  them, so nothing is lost.
+  entry is freed in the END's decision cycle, and its outcome of count 0 goes to
+  the line's own outcome queue. When it held its first number's window slot,
+  the entry of that number that started first among those left takes the slot
+  over. The numbers it carries are settled, and the packets that received them
+  stay in the index until E passes them, so nothing is lost.
 - Otherwise the entry waits for the release step.
 - When TRUNC is set, the entry's announced end raises the heartbeat mark as a
   heartbeat of number f + n would, with the END's event time and the packet's
@@ -1701,7 +1826,9 @@ An END fixes the entry's valid count v. Then:
   and did not carry.
 
 An END of a packet without an entry (duplicate packet, stale, session fault,
-reorder drop) sends its outcome of count 0.
+reorder drop) makes its outcome of count 0 in its decision cycle, on the line's
+own outcome queue as well (see Packet outcomes). No END waits for the release
+step or for room on ``m_po``.
 
 Release and pass
 ~~~~~~~~~~~~~~~~
@@ -1715,7 +1842,8 @@ during a drain and a flush, else the current one), with one of:
 - a pass of an ended entry that is passed: it leaves the index with an outcome
   of count 0.
 
-When both are possible, the release comes first. A head that is still arriving
+When both are possible, the release comes first. Among several entries to pass
+any one may go first, because outcomes of count 0 are compared as a set. A head that is still arriving
 is waited for. An arriving entry that becomes
 passed, because E has moved past its announced last number, stops being a
 candidate for the head and is passed after its END. When no entry is reached, E
@@ -1740,8 +1868,8 @@ starting at the run: the recovery packet's messages 153-160 and
 from 153 to 170 at its END, E becomes 171, and P3 is passed. Had P3 been
 161-175, it would have been released from 171 with first index 10 and count 5.
 
-A head is released, or an ended entry passed, within 16 cycles of the cycle in
-which it could be, while the outcome queue has room.
+A head is released, or an ended entry passed, as soon as the release step sees
+it (see Event engine and release step), while the release queue has room.
 
 Window full
 ~~~~~~~~~~~
@@ -1758,8 +1886,8 @@ first), and X the lower of L's first number and the heartbeat mark.
      - outcome
    * - a ready entry of its session is still arriving
      - reorder drop
-   * - the record queue lacks room for two holes, or more than two lost ranges
-       wait for E
+   * - the R stage or the record queue lacks room for a loss of two holes, or
+       more than two lost ranges wait for E
      - reorder drop
    * - no such L, or f below L's first number
      - the numbers from R + 1 to f - 1 are declared lost (reason
@@ -1768,8 +1896,9 @@ first), and X the lower of L's first number and the heartbeat mark.
    * - f above L's first number, and L has ended
      - the numbers from R + 1 to L's first number minus one are declared lost
        (reason ``ATK_LR_WINDOW``), L becomes ready and leaves the window, and
-       the packet takes L's slot as an early packet, or a ready entry when R + 1
-       has reached f
+       the packet takes L's slot as an early packet. It is early even when the
+       numbers that L's run has received reach f, because the decision does not
+       see R move over them
    * - f above L's first number, and L is still arriving
      - reorder drop, nothing declared
 
@@ -1784,10 +1913,10 @@ For example, with window 1, 102 held and 101 arriving: 100 is declared lost and
 
 With ``WINDOW`` 0 every early packet finds the window full, so a hole below an
 early packet is declared at its start with reason ``ATK_LR_WINDOW``. A packet
-that starts right after the numbers other lines have received is not early: on
-a feed whose A port is slower than B, A's P1 can be the head and still arrive
-while B's P1 has ended, and B's P2 (first number = P1's last + 1) is then at the
-run and takes no slot. No number that a line has received is ever declared lost.
+that starts right after numbers that other lines received two or more port
+cycles before its start is not early: on a feed whose A port is slower than B,
+A's P1 can be the head and still arrive while B's P1 has ended, and B's P2
+(first number = P1's last + 1) is then at the run and takes no slot. No number that a line has received is ever declared lost.
 An early packet of a feed with window 0 while a ready packet is still arriving
 is a reorder drop, and its numbers are taken from a later copy or declared lost
 by the usual rules.
@@ -1808,20 +1937,36 @@ Holes and timeouts
 
 A hole is open in a session context when every ready entry of the session has
 ended and an early entry or the heartbeat mark lies above R + 1. It runs from
-R + 1 to X - 1, where X is the lower of the lowest non-ready entry's first
-number and the mark. Its reveal time is the earliest of the start times of the
-session's non-ready entries and the mark's time. The item that gives it is the
-hole's revealing packet or heartbeat (on a tie an entry before the mark, and the
-entry that started first). Because ``now`` only grows, the reveal time of what
-is left of a hole never moves later, unless the entry that gave it is freed at
-its END with nothing received. The reveal time is then taken from the entries
-left and the mark. A ready packet that starts closes the hole,
-and if it ends without filling it, the hole opens again with the same reveal
-time.
+R + 1 to X - 1, where X is the lower of L's first number and the mark, L being
+the lowest early entry that is not ready (see Window full).
 
-Every loss (timeout, window, quota or flush) takes R + 1 after the messages of
-its own cycle and ends below the lowest settled number above R + 1, so a loss
-never declares a settled number. A loss whose range is empty sends no record.
+Every entry gets a reveal time when it enters the index, and keeps it. It is
+the start time of the earliest-started early entry above it (with a higher
+first number) in its session at that moment, or its own start time when there
+is none. A later entry never changes it, because ``now`` only grows, and it
+stays when the entry that gave it leaves the index. The mark's reveal time is
+the event time at which the mark first rose above R + 1, and it is kept until
+the mark is cleared. The hole's reveal time is the earlier of L's and, while
+the mark lies above R + 1, the mark's. The item whose start or event time it is
+gives the records their line and packet time (on a tie L before the mark). A
+ready packet that starts closes the hole, and if it ends without filling it,
+the hole opens again with the same reveal time.
+
+For example, 10-12 is held at time 0 above the lost 6-9, and 20 is held at
+15 us. When 6-9 is declared lost, 10-12 is streamed and the next hole 13-19
+takes its reveal time from 20, at 15 us. With a mark at 120 raised at time 0 and
+a straggler 105-107 held at 12 us, the hole 101-104 keeps the mark's reveal
+time 0.
+
+The engine decides that a hole is to be declared lost and posts only its reason
+and upper end X. The loss is applied at the R stage after the messages of that
+stage's cycle, as a fourth line after A, B and R (see Event engine and release
+step). Its range then runs from R + 1 as it is after those messages to just
+below the lowest settled number above R + 1, and no further than X - 1. It is
+empty when a fill has closed the hole, and an empty loss sends no record. The
+numbers of a loss are settled from its R stage cycle on, so no message judged
+later is a first copy of them, and a number is never both received and lost.
+Every loss (timeout, window, quota or flush) is applied in this way.
 
 Timeouts run on ``now`` in every cycle, whether or not any line is active. The
 age is ``(now_tq - reveal) mod 2^40`` read as signed, and a negative age counts
@@ -1832,11 +1977,12 @@ as zero. The timeouts are in ns and compare as ``4 * REORDER_TO`` and ``4 *
   record for R + 1 to X - 1 is sent. The hole is then reported while R + 1 stays
   at or below the last number of that record, so what a partial fill leaves of
   it gets no second gap record and keeps the gap's age.
-- When the age reaches ``4 * (REORDER_TO + RECOVER_TO)``, a lost record for R +
-  1 to X - 1 is sent (after its gap record, if that is still due) with reason
-  ``ATK_LR_TIMEOUT``, or ``ATK_LR_IMMEDIATE`` when both timeouts are zero. The
-  numbers are settled at once, R moves to X - 1 or beyond, and the mark is
-  cleared when R + 1 reaches it.
+- When the age reaches ``4 * (REORDER_TO + RECOVER_TO)``, the timer asks the
+  engine for a loss step up to X - 1 with reason ``ATK_LR_TIMEOUT``, or
+  ``ATK_LR_IMMEDIATE`` when both timeouts are zero. The loss is applied like
+  every loss, and its lost record is sent after the gap record if that is still
+  due. Its numbers are settled from then on, R moves to the end of the loss or
+  beyond, and the mark is cleared when R + 1 reaches it.
 - A reported hole can grow past its gap record's last number when a higher
   heartbeat raises the mark. Its lost record then ends at the gap's last number,
   and the rest is the next hole, which gets a gap record of its own. So every
@@ -1844,8 +1990,8 @@ as zero. The timeouts are in ns and compare as ``4 * REORDER_TO`` and ``4 *
 
 With both timeouts zero a hole gets its gap and lost records as soon as it
 opens. Whatever lies between the new R and the next early entry is the next
-hole, with the earliest start time of the entries above it, so each number is
-declared lost once, in one record. During a drain and a flush the timeouts act on the old context only.
+hole, with the reveal time of the new L, so each number is declared lost once,
+in one record. During a drain and a flush the timeouts act on the old context only.
 A time step of ``now`` (see Timebase) makes the ages of the holes open at that
 moment wrong, because reveal times assume that ``now`` only grows.
 
@@ -1866,8 +2012,8 @@ A heartbeat is a PKT with the heartbeat flag and count 0. Its number H is the
 next number its line will send. A heartbeat of a sequenced session refreshes its
 session's silence timer. When H is above R + 1 (up to 2^31 - 1 above E), it
 raises the session's heartbeat mark: the mark's number becomes the higher of H
-and the mark, and its reveal time the earlier of its event time and the mark's,
-with the line and packet time of the heartbeat that gave that time. A heartbeat
+and the mark. A mark that was clear takes the heartbeat's event time, line and
+packet time as its reveal, and a raised mark keeps the reveal it has. A heartbeat
 at or below R + 1 does nothing more. A heartbeat too far ahead of E is a session
 fault and counted in ``ATK_CF_STALE``. The mark is cleared when R + 1 reaches
 it. A heartbeat 2^30 above E therefore opens a hole of 2^30 numbers that is
@@ -1918,10 +2064,11 @@ applies:
      - always
      - session change to S with E = ``START_SEQ``
 
-A session change makes the current context the old one and opens a new current
-context with the E of the table, R = E - 1, no entry and no mark, in the cycle
-of the event that caused it. That event is then decided in the new context like
-any later one. Every session change, the first and takebacks included, is
+The session rules are applied in the session stage, cycle c + 2 of an event of
+port cycle c, one event a cycle. A session change makes the current context the
+old one and opens a new current context with the E of the table, R = E - 1, no
+entry and no mark, at the end of the session stage of the event that caused it.
+That event is then decided in the new context like any later one. Every session change, the first and takebacks included, is
 counted in ``ATK_CF_SESSIONS``. A stale packet or heartbeat is counted in
 ``ATK_CF_STALE``, its messages get DROP and its outcome has count 0. REFUSED
 events take part in the session rules but are never counted as stale.
@@ -1931,41 +2078,60 @@ been taken for ``4 * SILENCE_TO`` ``tq`` units, measured on ``now_tq`` up to
 four cycles old. With ``SILENCE_TO`` 0 a previous-session event takes its
 session back at once.
 
-The first session starts at the first event in line order. When A's (2,3) and
-B's (1) start in one cycle, A's start opens the session at E = 2, B's packet is
-a duplicate packet, and its message 1 gets DUP, is not joined and is in no
-record.
+The first session starts at the first start event. When A's (2,3) starts in
+one cycle and B's (1) in the next, A's start opens the session at E = 2, B's
+packet is a duplicate packet, and its message 1 gets DUP, is not joined and is
+in no record.
 
 The old context stays open for a drain time, so that a lagging line can still
 deliver what the leading line lost. Its packets are sequenced, its holes time
 out and its head is released as usual, while the new session's packets take
 entries behind it, get their verdicts and are joined, and wait for their
-release. The drain ends in the first cycle after the change in which
-``now_tq`` is at least ``4 * DRAIN_TO`` past its value in the change cycle.
-``DRAIN_TO`` should be at least the largest skew between the feed's lines. An
+release. The drain ends in the first cycle T after the change (the session
+stage of the event that made it) in which ``now_tq`` is at least ``4 *
+DRAIN_TO`` past its value in the change cycle. ``DRAIN_TO`` should be at least
+the largest skew between the feed's lines.
+
+The drain also ends early, so that the new session's packets never find the
+index full behind an old session stuck at a hole. The index count changes by
+increments at every insert, free and removal. When a decision in cycle D during
+the drain leaves fewer than ``ATK_SEQ_FREE_RESERVE`` = 8 entries free, the
+drain ends in T = D + 2 as it would at ``DRAIN_TO``, and the flush below runs.
+For a start of port cycle s that takes such an entry, old-session events of
+port cycle s + 4 and later are therefore stale. For example, with the old session stuck at a hole below 4 held
+entries, a drain of 50 us and the new session at 2.13 M packets a second, the
+drain ends at the new session's 69th entry, the old hole is declared lost once
+with reason ``ATK_LR_SESSION`` and the flush releases the 4 entries, and no
+new-session packet is a reorder drop. An
 early new-session packet that finds the window full during a drain or a flush
 is a reorder drop, and REFUSED events have no effect on the holes then.
 
-When the drain ends, every old-session packet still arriving is cut: it counts
-as ended with the messages that arrived before the cut as its valid messages,
-and its messages from the next cycle on get DROP. The flush never waits for an
-END. A cut entry that leaves the index with count 0 sends its outcome at its
-packet's END, because the port's writer owns the packet's cells until then. The
-END of a cut packet gives nothing else. A cut is not a truncation, because the
+When the drain ends in cycle T, every old-session packet still arriving is cut:
+it counts as ended with its messages of port cycles up to T - 2 as its valid
+messages, and its messages of later port cycles get DROP. The cut enters the
+END queue in T + 2 as an END of port cycle T - 2 would, in line order after the
+ENDs of that port cycle. The flush never waits for the packet's own END to
+release a cut entry. The port's writer owns the packet's cells until that END,
+so a cut entry that received nothing is freed by its cut and sends its outcome
+of count 0 at the decision of its packet's END, and a cut entry to be passed is
+not passed before that decision. The END of a cut packet gives nothing else. A cut is not a truncation, because the
 payload is stored whole, so the outcome of a cut packet has ``ATK_PO_TRUNC``
-clear and its count tells how many messages were streamed. Old-session events from that cycle on
-are stale. The old session is then flushed through the release step, one step
-a cycle:
+clear and its count tells how many messages were streamed. Old-session events
+whose session stage is T or later are stale. The old session is then flushed,
+one step a cycle:
 
 - When the head has ended or an entry is passed, it is released or passed as
   usual.
 - Otherwise the open hole (see Holes) gets a gap record if it is not reported
   and then one lost record with reason ``ATK_LR_SESSION``, cut at the mark and
-  at the end of a reported gap as for every declaration.
+  at the end of a reported gap as for every declaration. The loss is a loss
+  step of the engine, applied like any other.
 
-An END in the drain-end cycle is taken before the cut, so that packet has
-ended and is not cut. A flush step that needs a record waits while the record queue is full. When no
-old entry is left and the mark is clear, the flush ends. Numbers above every
+An END whose session stage is T or earlier is taken before the cut, so that
+packet has ended and is not cut. A flush step that needs a record waits while
+the record queue is full. The flush ends when, for six cycles in a row, the
+index as the release step sees it holds no old entry, the old mark is clear and
+no start, loss or step of the old context is in flight. Numbers above every
 entry are known only through the mark, so the flush needs no other hole. The old
 session becomes the previous one with its final E (and key base) saved, its
 context is freed, and the current session's releases, holes and timeouts start.
@@ -2012,9 +2178,8 @@ the feed's sequencer is left in the block:
 
 - every abandoned packet and heartbeat, in its port, from D until its END (or
   its REFUSED event, or the heartbeat's PKT) has been on the port's event bus;
-- a packet that released no message, in the buffer, from the port's mark until
-  its lane has freed its last cell. The freed cells reach the free list at most
-  4 * NUM_PORTS cycles later;
+- a packet that released no message, in the buffer, from the port's mark
+  until its last cell is back on the free list;
 - every entry of the feed's index, in the sequencer, from D until the index is
   empty and the buffer has taken the outcome of the last release or pass. The
   passes take at most 8 cycles an entry while the buffer takes the outcomes
@@ -2062,16 +2227,16 @@ session and first number:
 
 - When there is one, a skew sample ``tq(B) - tq(A)`` (A leading is positive,
   low 32 bits) goes to ``m_sk`` and ``ATK_CF_SKEW`` pulses.
-- When there is none and the packet's first number was already settled at its
-  start, the packet is a lagging copy whose partner has left the history or
-  had other boundaries. No sample is made, and ``ATK_CF_SKEW`` pulses as well.
+- When there is none and the packet's first number is at or below R as its
+  start's decision sees it, the packet is a lagging copy whose partner has
+  left the history or had other boundaries. No sample is made, and ``ATK_CF_SKEW`` pulses as well.
 - Otherwise (a leading copy) nothing happens.
 
 So ``ATK_CF_SKEW`` counts lookups of lagging copies, and the lookups that gave
 no sample are that count minus the count of the feed's skew histogram. Entries of
 a session leave the history when its flush ends, and a lead of more than 16
-packet starts on A and B together gives no sample. Samples leave one a cycle,
-in line order, and a second sample of one cycle leaves in the next.
+packet starts on A and B together gives no sample. A sample leaves with the
+decision of its start, so at most one leaves a cycle.
 
 Packet outcomes
 ~~~~~~~~~~~~~~~
@@ -2103,20 +2268,27 @@ Every admitted packet (PKT without the heartbeat flag) gets exactly one outcome.
      - the port's END had TRUNC set (the packet ended before its count). A cut
        at the drain end leaves it clear
 
-A released packet's outcome is sent at its release. An outcome of count 0 is
-sent at the packet's END (no message received, duplicate packet, stale, session
-fault, reorder drop, abandoned, cut by a flush), at the pass of an ended entry,
-or at a disable for an ended entry. It is never sent before the packet's END,
+A released packet's outcome is made at its release. An outcome of count 0 is
+made in the decision of the packet's END (no message received, duplicate
+packet, stale, session fault, reorder drop, abandoned, cut by a flush), at the
+pass of an ended entry, or at the pass of an ended entry after a disable. It is never sent before the packet's END,
 and a release is never sent before the verdicts of the packet's messages.
 Outcomes with a count above 0 leave in stream order, which is number order, so
 the buffer's delivery list follows the numbers. Outcomes of count 0 leave in the
 order they are made. A model should compare the outcomes with a count above 0 as
 a sequence and those of count 0 as a set.
 
-``m_po_ready`` may be held low. The sequencer keeps four outcomes of releases
-and passes, and four of packets freed at their END on each line, and the
-release step waits while its queue is full. The buffer must take a feed's
-outcomes at least as fast as its packets end.
+The outcomes of the release step wait in the release queue of 4, and the
+outcomes made at an END in a queue of 4 for each line. The output takes the
+four queues in turn, one outcome a cycle. The release step waits while the
+release queue is full, and an END never waits. ``m_po_ready`` may be held low.
+The buffer takes one outcome a cycle across all feeds, and the start grant
+passes at most one packet a cycle for the whole block, so the buffer takes a
+feed's outcomes at least as fast as its packets end. Three lines of 69-byte
+frames at line rate end 0.28 packets a cycle on one feed, of which the line
+queues take the copies, and a burst of releases waits in its own queue. So a
+queue of four a line covers the bursts of ENDs, and the traffic has no limit of
+outcomes waiting on a line to keep.
 
 Records
 ~~~~~~~
@@ -2165,8 +2337,8 @@ that can reveal it, with its start cycle's ``now_tq``. Records of one feed leave
 in the order they are made, a reorder-drop record ahead of a waiting gap or
 lost record, at most one a cycle. The queues keep four holes (a gap and a lost
 record each) and eight reorder-drop records. A timeout or flush step waits while
-the hole queue is full. Reorder drops come at most one a cycle (three lines, one
-start every three cycles each), so their queue never overflows. The hole queue
+the hole queue is full. Reorder drops come at most one a cycle, with the
+decisions of the starts, so their queue never overflows. The hole queue
 lacks room for a window-full or quota loss only when holes come faster than one
 every eight cycles, which tests avoid. A model should compare records as a set
 per ring.
@@ -2205,70 +2377,63 @@ should compare counters as totals after the traffic settles.
 Meeting requests
 ~~~~~~~~~~~~~~~~
 
-The steps of a cycle act in this order, each on the state the steps before it
-left:
-
-1. MSG events, A, B, R;
-2. END events;
-3. the drain end, the timeouts and one flush step;
-4. the release step;
-5. PKT, heartbeat and REFUSED events, A, B, R.
-
-Only the order of steps 1, 2, 3 and 5 is visible at the ports. The release step
-changes E and frees entries but never R or a verdict.
+Events of one feed meet in the three steps of Event engine and release step.
+The message path takes the messages of a cycle in line order and then the loss
+applied in that cycle. The engine decides its events one a cycle, a start in
+s + 4 and the ENDs and loss steps in the cycles between, and every decision
+sees the state that the table of that section gives. The release step acts
+once a cycle on the entries it sees three cycles late. Rules that ordered
+several starts, losses or ends inside one cycle are replaced by this order.
 
 .. list-table::
    :header-rows: 1
 
-   * - requests in one cycle
+   * - requests
      - outcome
-   * - three starts
-     - decided in line order, each against the state the lines before it left
-       (R after a window-full loss, the new entries, the slots taken, the mark).
-       Up to three enter the index in that cycle.
-   * - messages of one number on several lines
+   * - messages of one number on several lines in one cycle
      - A before B before R: the first line's message is received, the others get
        DUP
-   * - a loss and an arrival of one number
-     - cannot meet. A hole is declared only while no ready packet is arriving,
-       and a message belongs to a packet that started in an earlier cycle, whose
-       entry is ready or lies above the hole. A start in the loss cycle sees the
-       loss.
-   * - a release and a start
-     - order free. The start does not depend on E, except that the release may
-       free the entry that lets the start in when the index is full.
-   * - a release and an END
-     - the END first, so the head that ends can be released in the same cycle
+   * - a start and the messages of other lines just before it
+     - the start sees the messages of port cycles up to s - 2. A start whose
+       first number follows numbers received in s - 1 or s is early
+   * - starts in consecutive cycles
+     - each is decided four cycles after its port cycle and sees the decisions
+       before it as the table gives them, including a window-full or quota loss
+       of the start before it
+   * - ENDs in one cycle and a start
+     - the ENDs wait in the queue in line order and the start goes first. A
+       start of port cycle s sees an END of port cycle e only when the END was
+       decided before s + 4, which needs e to be s - 3 or earlier
+   * - a loss and a message of one number
+     - the message first when it reaches the R stage no later than the loss:
+       the loss then stops below it. Otherwise the number is lost and the
+       message gets DUP
    * - a timeout and a fill
-     - the timeout first: a hole that is due is declared, and a ready packet that
-       starts in the same cycle finds those numbers settled. Because a timeout
-       may act up to 24 cycles after it is due, a model accepts either near the
-       due time.
+     - as a loss and a message. A timeout's loss step is decided in a cycle
+       without a start or END, so it may come some cycles after it is due, and
+       a model accepts either result near the due time
    * - a window-full loss and a timeout
-     - the timeout first, and the start's loss covers what is left
+     - in the order the engine decides them. The later one sees the earlier
+       one's last number and declares only what is left
+   * - a release and a start
+     - the start sees the index count after every release before its decision
+       cycle, and nothing else of the release step
+   * - a release and an END
+     - the END's entry is a candidate of the release step three cycles after
+       the END's decision
    * - a drain end and an old-session start
-     - the drain end first: the start is stale
-   * - a REFUSED event and a start
-     - in line order, each against the state the lines before it left, so a
-       quota loss moves R for the later lines' starts
-   * - two losses from starts or refusals
-     - at most one loss is declared a cycle. A window-full start that would need
-       a second one is a reorder drop, and a REFUSED event that would need a
-       second one has no effect on the holes
-   * - a heartbeat and a start on another line
-     - in line order: a heartbeat on a line before the start raises the mark
-       first, so a window-full loss of that start is cut at the mark
-   * - heartbeats on several lines
-     - each raises the mark in turn, so the order is free
+     - a start whose session stage is the drain-end cycle or later is stale
+   * - a heartbeat and a start
+     - in the order of their port cycles. The mark is read only where a loss is
+       applied, which cuts the loss at the mark as it stands then
    * - a truncating END and a start
-     - the END first: the mark is raised before the start is decided
-   * - an END that frees an entry and a start
-     - the END first. The freed entry is no longer in the index, so a start of
-       its first number is a copy only of the entries left, the slot stays
-       taken only while one of them waits, and L and the revealing entry of a
-       loss are taken without it
+     - as an END and a start: the mark is raised when the END is decided
+   * - an END that frees an entry and a start of its first number
+     - the start is a copy of it unless the END was decided before the start's
+       decision cycle
    * - a session change and a release
-     - the release first, and the new context opens with the change
+     - the release acts on the old context until the flush ends, and the new
+       context opens at the session stage of the event that makes the change
 
 Limits
 ~~~~~~
@@ -2278,30 +2443,41 @@ Limits
 
    * - item
      - bound
-   * - index entries a feed, both sessions and the insert stage
-     - ``ATK_SEQ_INDEX`` = 80; a start beyond it is a reorder drop, even at R + 1
+   * - index entries a feed, both sessions
+     - ``ATK_SEQ_ENTRIES`` = 80; a start beyond it is a reorder drop, even at
+       R + 1
+   * - coverage list intervals a feed, both sessions
+     - ``ATK_SEQ_INTERVALS`` = 80, never full
    * - window slots
      - ``WINDOW`` first numbers, 0 to 64
+   * - free entries below which a drain ends
+     - ``ATK_SEQ_FREE_RESERVE`` = 8
+   * - PKT, heartbeat and REFUSED events
+     - one a cycle for the whole block, through the start grant
+   * - END queue
+     - ``ATK_SEQ_QUEUE`` = 8 ENDs, five waiting at most while each line starts
+       at most one packet every eight cycles
+   * - verdict latency
+     - ``ATK_SEQ_LAT`` = 5 cycles, exactly
+   * - start decision
+     - 4 cycles after its port cycle, always
    * - lost ranges waiting above E
      - four
-   * - R over the entries it reaches after a fill
-     - one entry a cycle
    * - skew history
      - ``ATK_SEQ_HISTORY`` = 16 starts on A and B a feed
    * - record queues
      - four holes (eight records) and eight reorder-drop records
    * - outcome queues
-     - four releases and passes, and four packets freed at their END a line
-   * - PKT, heartbeat and REFUSED events
-     - one every three cycles a line
+     - four of the release step, and four made at END on each line
    * - distance from E
      - below 2^31 for packets and heartbeats
-   * - releases, passes and flush steps
+   * - engine decisions
      - one a cycle a feed
+   * - releases and passes
+     - one a cycle a feed, releases that depend on each other every third
+       cycle
    * - record after it is due
      - within 24 cycles while the hole is open and the queue has room
-   * - release after the head has ended
-     - within 16 cycles while the outcome queue has room
    * - outcomes after a disable
      - N ended entries within 8 N cycles while the outcome queue has room
        (640 cycles for a full index), counted from the cycle after the first
@@ -2328,7 +2504,7 @@ Their counterexamples settled these rules:
   entry that was freed before it.
 - The count-0 outcome of a packet cut at the drain end is sent at its END.
 - A slow head holding back the index is a stated limit (see Packet index).
-- The first session starts at the first event in line order.
+- The first session starts at the first start event of the feed.
 - A loss takes R + 1 after the messages of its cycle and never declares a
   settled number.
 
@@ -2394,7 +2570,8 @@ Buses of several ports or feeds are flattened, element ``i`` at ``[i*W +: W]``.
    * - ``feed_abandoned``
      - out
      - NUM_FEEDS
-     - the feed has marked packets whose cells are not all freed
+     - the feed has marked packets whose cells are not all back on the free
+       list
    * - ``m_axis_*``
      - out (``tready`` in)
      - per feed
@@ -2524,9 +2701,10 @@ last payload beat. It does not go on the feed's delivery list but on the
 discard list of the feed's lane, and the lane frees the packet once its payload
 has ended, whatever the feed's stream is doing. The packet is never streamed,
 holds back no other packet and pulses no counter. ``feed_abandoned`` of the
-feed is set from the second cycle after the mark until the lane's walker has
-freed the packet's last cell, and the cells reach the free list at most
-4 * NUM_PORTS cycles after that.
+feed is set from the second cycle after the mark and falls in the second cycle
+after the free list has taken the packet's last cell. A cell that the lane's
+walker has freed waits in the lane's free queue until the allocator takes it,
+and the bit covers that wait.
 
 An abandoned packet's outcome must come after its mark, which the ports ensure,
 so a sequencer may send it at any time after the packet's END. Every other

@@ -78,7 +78,7 @@ The sequencer is checked against the rules of "Line arbiter and sequencer" in th
 first arrival wins, packets are stored and streamed through the index after their END, and holes are
 declared lost from the run end R. Five places check it besides the proof and the Murphi models.
 
-* ``test-model`` runs ``dv/model/test_atk_seq_model.py``: 47 cases of the sequencer model, each worked by hand
+* ``test-model`` runs ``dv/model/test_atk_seq_model.py``: 58 cases of the sequencer model, each worked by hand
   from the specification, at the model's own ports (events by cycle, ``now`` of 10 units a cycle). There is
   a case for every rule (verdicts, duplicate packets, early packets and copies, keys and heads, release and
   pass, window full in each of its rows, quota, holes and both timeouts, heartbeats and the mark,
@@ -140,8 +140,8 @@ whenever the record leaves.
    * - case
      - what it checks
    * - ``same_cycle_messages``, ``first_arrival_copies``
-     - messages of one number on A, B and R in one cycle (A's received, the others DUP); a later copy all DUP
-       and freed at its END
+     - messages of one number on A, B and R in one cycle after starts in three consecutive cycles (A's
+       received, the others DUP); a later copy all DUP and freed at its END
    * - ``b_overtakes_a_window0``
      - B overtakes A inside a packet (A's messages slower), and B's next packet starts at the run while A's
        copy is still the head, with a window of 0: nothing held, lost or dropped
@@ -154,7 +154,8 @@ whenever the record leaves.
        gap record only; a partial fill keeping the reported state
    * - ``heartbeat_below_head``, ``heartbeat_2_30_ahead``, ``mark_entry_tie``
      - two holes split at a heartbeat mark with their own reveal times (T2); a heartbeat 2^30 ahead declared
-       in one lost record, and one 2^31 ahead a session fault; the entry gives the reveal on a tie
+       in one lost record, and one 2^31 ahead a session fault; a heartbeat a cycle before an early packet
+       reveals the hole below the mark first
    * - ``truncated_head_reveals``, ``entry_earlier_than_truncation``
      - a truncating END raises the mark, and the earlier of the mark and the entry above reveals the hole
    * - ``timeouts_zero``, ``window0_early``
@@ -177,8 +178,8 @@ whenever the record leaves.
      - a recovery duplicate packet counted late; one recovery packet across four held packets with gaps
        between, and across held one-message packets at every other number
    * - ``three_starts_one_cycle``, ``release_and_start_one_cycle``
-     - three starts in one cycle decided in line order; a start in the cycle of a release does not depend
-       on it
+     - three starts in consecutive cycles, the last decided before the first's messages reach R; a start
+       decided in the cycle of a release does not depend on it
    * - ``session_past_2_32``, ``session_fault``
      - a session that crosses 2^32 with held packets on both sides; a packet 2^31 ahead dropped as stale
    * - ``s1_session_drain``
@@ -205,11 +206,13 @@ whenever the record leaves.
        the expected values computed from the testbench's time base, and every lagging lookup counted
    * - ``window_full_copy_ended``, ``window_full_copy_arriving``
      - window 1: an original freed at its END with nothing received while its copy waits, and a window-full
-       start in the next cycle with the copy as L, once ended (loss below the copy, start held in its slot)
-       and once still arriving (reorder drop)
-   * - ``window_full_after_loss_next_cycle``, ``window_full_after_loss_two_cycles``
-     - window 2: a window-full loss makes L ready, and a second window-full start one or two cycles later
-       takes the next L and declares the numbers below it lost
+       start with the copy as L, once ended (loss below the copy, start held in its slot) and once still
+       arriving (reorder drop)
+   * - ``window_full_after_loss_next_cycle``, ``window_full_after_loss_two_cycles``,
+       ``window_full_after_loss_after_summary``
+     - window 2: a window-full loss makes L ready. A second window-full start one or two cycles later still
+       sees the first L and its loss is empty; once L shows the next entry, the start declares the numbers
+       below it lost
    * - ``refused_after_fill``, ``refused_after_window_loss``
      - a REFUSED event in the cycle after L became ready, by a fill (after the filler's END) and by a
        window-full loss: the next L gives the quota loss
@@ -222,11 +225,26 @@ whenever the record leaves.
    * - ``disable_full_index``, ``full_index_after_head_release``
      - window 64: 64 held packets and 16 copies that received their second number fill the index, a start at
        R + 1 is a reorder drop, and a disable passes all 80 with count 0. The second opens the session with
-       a packet that must be released within 16 cycles while a packet starts in nearly every cycle
+       a packet that is released while a packet starts in every fourth cycle
    * - ``hole_timeout_under_starts``
-     - a copy of a held packet starts and is freed in every cycle while the gap and lost records of a hole
+     - a copy of a held packet starts and is freed in every third cycle while the gap and lost records of a hole
        revealed by a heartbeat and the gap record of the next hole fall due, each within 24 cycles. The
        copies stay copies whenever those records leave, so this case may place starts after a due record
+   * - ``seq_v1_window64_recovery``, ``seq_list_held_apart``
+     - window 64 full with a copy of every held packet, released in turn after a recovery fill; 64 held
+       packets a number apart, then one recovery packet across them
+   * - ``seq_v2_fill_releases_three``, ``seq_three_lines_consecutive``,
+       ``seq_three_lines_consecutive_window``, ``seq_start_three_ends``, ``seq_start_three_ends_same_cycle``
+     - one fill makes three entries ready; three lines start in consecutive cycles, at the run and with a
+       full window; three ENDs wait while a later start is decided first
+   * - ``seq_v3_fill_m6`` to ``seq_v3_fill_p6``, ``seq_v3_zero_fill_m6`` to ``seq_v3_zero_fill_p6``
+     - a fill landing from 6 cycles before to 6 cycles after the lost deadline, checked by the testbench's
+       own rules only (flag 3 in the case file), since the design may take the timer's loss later
+   * - ``seq_v4_drain_early_end``, ``seq_v5_reveal_after_loss``, ``seq_v5_straggler_below_mark``
+     - the drain ends early when the index would fill; reveal times fixed at insertion and kept by the mark
+   * - ``seq_line_rate_three_lines``
+     - three lines of 69-byte frames at line rate on one feed for 10,000 cycles, with losses that other lines
+       fill
 
 Random cases
 ~~~~~~~~~~~~
@@ -236,11 +254,13 @@ The random cases keep their names and seeds: ``exact_w{1,2,8,64}_s{1,2,3}``, ``e
 (model compared), and ``race_w{1,2,8,64}_s{1,2}``, ``race_w8_session_s1``, ``recover_only_w8_s1``,
 ``zero_w8_s{1,2}``, ``zero_w8_session_s3`` and ``nowindow_timeouts_s1`` (scoreboard only, because their
 timeouts fall among the events). Traffic comes in bursts with losses, reordering, truncations, heartbeats,
-recovery ranges and starts on three lines in one cycle, and B's copy now and then takes A's message cycles,
+recovery ranges and starts on three lines in consecutive cycles (one start a cycle for the feed), and B's
+copy now and then takes A's message cycles,
 so that messages of one number meet in one cycle. The session cases open the new session on A while B
 still sends the old one's last packets inside a drain of 300 ns. The cases named takeover, a name kept from
 the reorder build, send A's copy slow and truncated while B's overtakes it. A random case fails when it has
-no truncation, heartbeat, three-line start, recovery packet or same-cycle messages, or when no hole timed
+no truncation, heartbeat, three lines starting in consecutive cycles, recovery packet or same-cycle messages,
+or when no hole timed
 out. In the exact cases the generator
 delays the rest of the traffic behind every due record that a start could otherwise meet within 24 cycles.
 
@@ -410,24 +430,26 @@ L's run), on which ``SEQ_RANDOM_KNOWN`` and ``SEQ_PROBE_KNOWN`` are empty.
 Murphi models
 -------------
 
-Two Murphi models check the sequencer's rules as the interface specification gives them ("Line arbiter and
-sequencer"), and a third checks the join bank's pipeline. ``make model`` translates each with rumur,
-compiles the checker with ``-O2 -mcx16`` and runs it on four threads (``THREADS`` in ``dv/murphi/Makefile``).
+Three Murphi models check the sequencer's rules as the interface specification gives them ("Line arbiter and
+sequencer"), and a fourth checks the join bank's pipeline. ``make model`` translates each with rumur,
+compiles the checker with ``-O2 -mcx16`` and runs it on one thread (``THREADS`` in ``dv/murphi/Makefile``),
+two models at a time.
 A model passes only when its checker reports no error. A failed assertion or invariant, a stuttering state
 other than the end of the run, and a cover statement that is never reached are all errors. Every rule case of
-the two sequencer models has its own cover statement. Fields that are idle (a closed packet, an empty index
+the three sequencer models has its own cover statement. Fields that are idle (a closed packet, an empty index
 slot, a closed session context) are undefined, so that they do not multiply the states.
 
-Neither model is connected to the RTL. Each counterexample is written down below as a short case with the name
+No model is connected to the RTL. Each counterexample is written down below as a short case with the name
 of the unit test it should become.
 
 Feed-protocol model
 ~~~~~~~~~~~~~~~~~~~
 
 ``dv/murphi/feed_protocol.m`` runs one feed at message level. One rule is one clock cycle, in which any subset
-of lines A, B and R sends its next event (PKT, heartbeat, MSG or END). Inside a rule the steps follow the
-specification's order: messages on A, B and R, ENDs, the release or flush step, then starts and heartbeats on
-A, B and R. The other events are free rules that fire between cycles: a packet lost or truncated on any line,
+of lines A, B and R sends its next event (PKT, heartbeat, MSG or END), with at most one PKT or heartbeat in
+the cycle because the admission grant passes one start a cycle for the whole block. Inside a rule the steps
+follow the specification's order: messages on A, B and R, ENDs, the release or flush step, then starts and
+heartbeats on A, B and R. The other events are free rules that fire between cycles: a packet lost or truncated on any line,
 a heartbeat, the reorder and recovery timeouts, a quota refusal, the drain end, the current session falling
 silent, a retransmission on R and a line changing session. A free rule between two cycles stands for an idle
 cycle in which only that step acts, which the specification allows, so timeouts and the drain end are checked
@@ -534,40 +556,107 @@ In the specification the index holds 80 entries for a window of 64.
 Coverage-list model
 ~~~~~~~~~~~~~~~~~~~
 
-``dv/murphi/coverage_list.m`` follows one session's coverage list and the lines' cursors cycle by cycle. The
-list is a sorted array of disjoint intervals of the settled numbers at or above E, and intervals that touch are
-merged. Each line's cursor holds the highest number up to which the line's next messages are settled (hi),
-whether hi ends the interval before it, and the position of the next interval, whose first number is the
-second compare (nx).
+``dv/murphi/coverage_list.m`` follows the coverage list of one feed, shared by the current and the old
+session context, and the lines' cursors cycle by cycle. The list is a sorted array of disjoint intervals of
+the settled numbers at or above each context's E, and intervals that touch are merged. An interval is kept
+under a key that holds its context (the old context's number n has the key n + 5, one past an unused key), so
+the intervals of the two contexts never touch and every compare is one of keys, as with the tag. Each line's
+cursor holds the highest number up to which the line's next messages are settled (hi), whether hi ends the
+interval before it, and the position of the next interval, whose first number is the second compare (nx).
 
-* A start waits for the one search port of the feed, which serves one start a cycle, oldest first and in line
-  order within a cycle. A line's messages wait until its start has been searched.
+* At most one line starts a packet in a cycle. A start waits for the one search port of the feed, which serves
+  one start a cycle, and a line's messages wait until its start has been searched.
 * A message is a first copy unless it is below E, at or below hi, equal to nx, or equal to a first copy of a
   line before it in the same cycle. Its cursor then moves into the next interval, or the list extends an
   interval, merges two, lowers one or inserts one.
 * Every change is broadcast to every cursor, a cursor searched in the same cycle included.
-* A release moves E over received numbers and then past lost ones, which trims or drops the head interval.
+* A release moves E of a context over received numbers and then past lost ones, which trims or drops the
+  first interval of that context.
 * A loss declares from R + 1 to a number chosen freely, as a hole timer with an old view would, and is cut at
   the first interval above R + 1 as the list stands after the messages of its cycle. It either moves E or
   extends the interval that starts at E.
 
-Line A sends two packets (first number 1 or 2, then 3 or 4), B one (1 or 3) and R one (2 or 4), each up to
-number 4 and ended at any message. One release and one loss fire at any cycle boundary. The list holds two
-intervals, the most that four numbers need, and the model covers the list reaching them. It checks that:
+Line A sends two packets (first number 1 or 2, then 3 or 4) and B one (1 or 3) in the current context, each
+up to number 4, and R one, either in the current context (2 or 4) or in the old one (number 1). Every packet
+may end at any message. One release and one loss fire at any cycle boundary, in either context. The list
+holds three intervals, two for the current context and one for the old one, and the model covers the list
+reaching them. It checks that:
 
 * every verdict agrees with first arrival on plain sets of received and lost numbers, updated in line order;
 * the list update of each message agrees with its verdict;
 * the list holds exactly the settled numbers at or above E, merged;
 * every cursor agrees with the list: its next messages up to hi are settled, hi + 1 is settled only when it
   equals nx, nx is the first interval above hi, and hi ends the interval before it when the cursor says so;
-* the list never holds more intervals than packets that received a number at or above E, which is at most one
-  interval per index entry;
+* the list never holds more intervals than packets of both contexts that received a number at or above their
+  context's E, which is at most one interval per index entry, so a list as large as the index cannot
+  overflow;
 * a release never moves R + 1, and a loss never declares a received number.
+
+Engine model
+~~~~~~~~~~~~
+
+``dv/murphi/seq_engine.m`` follows the event engine, the release step and the R stage of one feed cycle by
+cycle, with the timing of the specification's section "Event engine and release step". One rule is one
+decide cycle. The model keeps the index in start order, its count, the END queue, the start lane, the line
+packets, R, E, the heartbeat mark, the loss decided in the cycle before, what each of the last four
+decisions did, and for each of the last four cycles what a view of that age needs (the rest is undefined).
+Every decision reads the state that the table of that section gives it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - what the decision reads
+     - model
+   * - R and E
+     - end of D - 2, raised to the losses decided in D - 1 and D - 2
+   * - index count, line packet
+     - exact
+   * - copy match
+     - entries at the end of D - 2, with the insert and free of D - 1
+   * - a ready entry arriving
+     - entries and R at the end of D - 3, with the decisions of D - 1 and D - 2 (``ARRIVING_FORWARD``)
+   * - window slots
+     - entries and R at the end of D - 4, plus the slots taken in D - 1 to D - 3
+   * - L and its ended flag
+     - entries and R at the end of D - 5, lowered to the early inserts of D - 1 to D - 4
+   * - release step
+     - entries and E at the end of t - 3, without the entries acted on in t - 1 and t - 2, and no release
+       in the two cycles after a release
+
+A start enters the start lane and is decided in the next cycle, ahead of every END, and its first message
+meets the R stage in the cycle after its decision at the earliest. An END enters the queue of eight after its
+last message and is decided two cycles later at the earliest. It names its own entry, because the next start
+of its line may be decided first. A hole-timer loss is decided in a cycle with no start or END, and a loss
+decided in cycle D is applied at the R stage in D + 1 after the messages of that cycle, from R + 1 up to its
+end or below the lowest settled number. An END that received nothing frees its entry, and the entry of its
+number that started first takes over the window slot.
+
+Lines A and B send one-message packets and line R one retransmission of two messages. Each line starts at
+most once every three cycles, the limit the specification sets on a line, which is far faster than 69-byte
+frames at line rate (one every 10.9 cycles), and at most one start reaches the engine in a cycle. The index
+holds three entries, the window is 1 and numbers run from 1 to 3.
+``make model`` runs the set-up A (1) (2) (3), B (1) and R (2,3), with one fault on line A (a packet lost,
+refused or truncated at any message). A second set-up, A (1,2) (3), B (1) (2) and R (2,3) with one
+heartbeat on A or B, is selected with ``FIRST_SETUP`` and run by hand. The model checks that:
+
+* no entry is released or passed twice, none before its END, and every release is of the head of the index
+  as it stands with every earlier result, from E as it is;
+* each number is streamed at most once, only when a message of it was received, never after it was lost, and
+  every number below E is streamed or lost and never both;
+* a loss never declares a number that an arriving packet with an entry still announces above the R its start
+  saw;
+* no message meets the R stage before its start is decided, and no END is decided before its start;
+* the END queue never holds more than eight ENDs, and the index never more than three entries;
+* every decision's copy match holds every earlier decision, and its arriving flag every entry decided at
+  the run that is still arriving;
+* a view never counts fewer window slots than are taken, and the taken slots never exceed the window;
+* every admitted packet gets one outcome, and no state other than the end of the traffic is stuck.
 
 Runs
 ~~~~
 
-``make model`` on this machine, on eight cores with two proof runs beside it (a load of about 3):
+``make model`` on this machine, on eight cores shared with the other engineers' runs (a load of 24 to 33),
+two checkers at a time on one thread each:
 
 .. list-table::
    :header-rows: 1
@@ -576,21 +665,35 @@ Runs
      - states
      - rules fired
      - checker time
-   * - feed protocol
-     - 1,087,068
-     - 5,362,206
-     - 36 s
+   * - engine
+     - 1,363,552
+     - 4,616,440
+     - 132 s
    * - coverage list
-     - 399,726
-     - 3,327,242
-     - 19 s
+     - 680,748
+     - 5,833,574
+     - 125 s
+   * - feed protocol
+     - 1,086,873
+     - 5,282,682
+     - 99 s
    * - bank pipeline
      - 56,988
      - 512,892
-     - 3 s
+     - 5 s
 
-The whole target, translation and compilation included, took 2 min 0 s (4 min 28 s of processor time).
-Earlier runs at loads of about 25 and 45 took 2 min 39 s and 9 min 42 s.
+The whole target, translation and compilation included, took 3 min 58 s (6 min 39 s of processor time), and
+4 min 20 s in an earlier run at a load that fell from about 25 to 8. The same models one at a time on two
+threads took 5 min 38 s at a load of 21 to 33, with the engine model's lines
+starting every four cycles (1,506,143 states). Earlier, with only the feed-protocol, coverage-list (one
+context) and bank models, the target took 2 min 0 s at a load of about 3, and 2 min 39 s and 9 min 42 s at
+loads of about 25 and 45.
+
+The second set-up of the engine model (A (1,2) (3), B (1) (2), R (2,3)) was run by hand on two threads.
+Without a heartbeat it explored 3,426,016 states in 193 s and found no error other than its cover of a copy,
+which that set-up cannot reach. With the heartbeat it had explored about 18 million states with no error when
+its 7-minute limit stopped it. Neither run is a pass. With ``ARRIVING_FORWARD`` at 1, as the specification's
+table has it, the first set-up fails in 1,126 states with ``seq_arriving_two_back``.
 
 We planted faults by hand in copies of the models outside the repository. Each was caught in a few steps:
 
@@ -626,9 +729,20 @@ What the models leave out
 * Feed disable and enable, the skew history, counters, REFUSED events as session events, session faults, the
   key base and distances past 2^31.
 * Outcome fields other than the count, and record fields other than the range. Reasons are not checked.
-* In the coverage model, sessions, the index and the hole rules. Losses and releases there are free, which
-  is more than the specification allows. Several list changes in one cycle are applied one after another in
-  line order, and the verdict latency and the cycles between a start and its first message are not modelled.
+* In the coverage model, session changes, the drain and the flush, the index and the hole rules. The old
+  context exists from the start with the number 1 only, and only line R sends in it. Losses and releases there
+  are free, which is more than the specification allows. Several list changes in one cycle are applied one
+  after another in line order, and the verdict latency and the cycles between a start and its first message
+  are not modelled.
+* In the engine model, heartbeats outside the second set-up, the two cycles between a timer's request and its loss step and the release step's
+  pause after an insert. The model decides a loss step in any cycle without a start or END in which its view
+  shows a hole, and lets the release step act in every cycle, which allows more than the specification.
+  Also sessions, the drain and the flush, gap records and the record queues (a loss is one
+  range), the slot table and the reveal times, the outcome queues (the release step never waits),
+  and the message path's cursors and list (a message is received when its number is not settled). Its lines
+  start every three cycles and send one to three packets, so the END queue is checked only over that short
+  traffic and not over 10,000 cycles at line rate. Faults hit line A only. Its index holds three entries,
+  the window is 1 and numbers run from 1 to 3. The second set-up is not part of ``make model``.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
@@ -639,7 +753,10 @@ events by cycle and line (c1 is the first cycle, a number in parentheses is a pa
 that the case expects. The first two were found in the feed-protocol model against the architecture's rules,
 before the specification was written, and the specification's rules avoid them. The next four come from the
 specification's rules: a limit, a consequence worth a test, and two faults with the fix that the model uses.
-The last three come from the coverage model.
+The next three come from the coverage model, and the last four from the engine model. The first two of these
+were found against the pipeline as first planned, and the specification's table avoids them. The last two
+come from that table: a consequence worth a test, and a fault with the fix that the model uses. The engine
+cases count port cycles, and a start of port cycle s is decided in s + 4.
 
 .. list-table::
    :header-rows: 1
@@ -711,6 +828,35 @@ The last three come from the coverage model.
      - A's message 1 is a first copy. The loss takes R + 1 after the messages of its cycle (2) and declares
        nothing below the next interval, so 1 is never both received and lost.
      - coverage model, a loss in the cycle a message of its number arrives
+   * - ``seq_loss_before_start``
+     - Window 1, both timeouts 0. A loses (1). c1: R (2). c3: B (1), its message in c5. R's entry reveals
+       the hole 1 when it is decided in c5, and the loss of 1 is decided in c6 and applied in c7.
+     - B's (1), decided in c7, sees R raised to 1 by the loss. It is a duplicate packet, its message gets DUP
+       and it has no entry. Decided against R as registered, it took a ready entry, and the loss then
+       declared the number that it was to deliver.
+     - engine model, R raised by the losses of the two decisions before
+   * - ``seq_slots_counted_twice``
+     - Window 2. A loses (1,2). c1: R (2,3). c4: A (3,4).
+     - A's (3,4) is held, because one slot is taken. Reading the slots of the summary three cycles old plus
+       the slots of the last three decisions counted R's slot twice, found the window full and made A's
+       packet a reorder drop, R's entry being still arriving.
+     - engine model, window slots
+   * - ``seq_freed_low_splits_hole``
+     - Both timeouts 0. A and B send nothing. c1: R (2,3), truncated before its first message, END in c3.
+       The END frees R's entry and raises the mark to 4.
+     - The hole is 1 to 3. A loss step that reads L as an early insert of the last four decisions takes R's
+       freed entry as L and declares 1, and the next step 2 to 3. The specification allows this (L may
+       have left the index), so the case accepts one lost record 1-3 or the two records 1 and 2-3.
+     - engine model, L of a freed entry
+   * - ``seq_arriving_two_back``
+     - Window 1, both timeouts 0, A silent. R (2,3) is held, so the hole 1 is open, and its loss step is
+       asked in cycle t. B (1) sends its PKT in port cycle t - 4, so its start is decided in t, and its
+       message in port cycle t or later. Nothing else is decided in t + 1.
+     - B's (1) is a ready entry still arriving when the step is decided in t + 2, so no loss is made and B
+       streams 1. With arriving taken from the end of D - 3 and only the decision of D - 1 added, the step
+       misses B's insert of D - 2, declares 1 lost at the R stage of t + 3, and B's message 1 gets DUP. The
+       model found it with the step decided as soon as the hole shows (c1: B (1), c2: R (2,3), step in c7).
+     - engine model, arriving (specification's table)
 
 Crossbar, bank and buffer proofs
 --------------------------------

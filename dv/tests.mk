@@ -1,9 +1,12 @@
 # Unit testbenches: name, file list and defines; every testbench top is tb.
-UNIT_TESTS := lib sequencer seq_random xbar bank join buffer buffer_large records stats csr
+UNIT_TESTS := lib sequencer seq_random seq_release seq_session seq_skew xbar bank join buffer buffer_large records stats csr
 
 UNIT_F_lib       := dv/lib/lib.f
 UNIT_F_sequencer := dv/sequencer/sequencer.f
 UNIT_F_seq_random := dv/sequencer/seq_random.f
+UNIT_F_seq_release := dv/sequencer/seq_release.f
+UNIT_F_seq_session := dv/sequencer/seq_session.f
+UNIT_F_seq_skew := dv/sequencer/seq_skew.f
 UNIT_DEFS_seq_random = -DSEQ_CASES='"$(BUILD)/unit/seq_random/cases/cases.lst"'
 UNIT_F_xbar      := dv/join/xbar.f
 UNIT_F_bank      := dv/join/bank.f
@@ -14,6 +17,14 @@ UNIT_DEFS_buffer_large := -DATK_BUF_LARGE
 UNIT_F_records   := dv/records/rec.f
 UNIT_F_stats     := dv/records/stats.f
 UNIT_F_csr       := dv/csr/csr.f
+
+# The message path alone: cursors, coverage list and R stage against a model of the settled numbers.
+UNIT_TESTS += seq_messages
+UNIT_F_seq_messages := dv/sequencer/seq_messages.f
+
+# Holes and records: directed cases of both timeouts, cuts at the mark, immediate losses and L's reveal.
+UNIT_TESTS += seq_holes
+UNIT_F_seq_holes := dv/sequencer/seq_holes.f
 
 .PHONY: test test-unit test-top test-header test-ingress test-model $(addprefix test-,$(UNIT_TESTS))
 test: test-header test-model test-unit test-top test-throughput

@@ -61,7 +61,7 @@
 `define ATK_EV_W 237
 
 // SEQUENCER VERDICTS (per feed and line, ATK_SEQ_LAT cycles after the MSG event)
-`define ATK_SEQ_LAT 4
+`define ATK_SEQ_LAT 5
 `define ATK_VD_DELIVER 2'd0
 `define ATK_VD_DUP 2'd1
 `define ATK_VD_HELD 2'd2

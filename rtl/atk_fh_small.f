@@ -31,20 +31,22 @@ rtl/atk_ring_dma_axi.v
 rtl/atk_rr_arb.v
 rtl/atk_seq_lines.v
 rtl/atk_seq_session.v
+rtl/atk_seq_open.v
 rtl/atk_seq_free_pick.v
 rtl/atk_seq_coverage.v
-rtl/atk_seq_verdicts.v
-rtl/atk_seq_scan.v
-rtl/atk_seq_starts.v
-rtl/atk_seq_window.v
+rtl/atk_seq_cursors.v
+rtl/atk_seq_messages.v
+rtl/atk_seq_events.v
+rtl/atk_seq_engine.v
 rtl/atk_seq_index.v
+rtl/atk_seq_summary.v
+rtl/atk_seq_slots.v
 rtl/atk_seq_run.v
 rtl/atk_seq_holes.v
 rtl/atk_seq_release.v
 rtl/atk_seq_records.v
 rtl/atk_seq_skew.v
 rtl/atk_seq_outcomes.v
-rtl/atk_seq_reorder.v
 rtl/atk_sequencer.v
 rtl/atk_skid.v
 rtl/atk_stats_lane.v

@@ -54,6 +54,7 @@ NUM_BUF_BANKS
     input  wire                         free_ready,
     output wire [$clog2(NUM_CELLS)-1:0] free_cell,
     output wire [      `ATK_FEED_W-1:0] free_feed,
+    output wire                         free_discard,   // a cell of an abandoned packet
 
     // OUTPUT BEATS TO THE FEED SKIDS
     output wire                   out_valid,
@@ -66,6 +67,7 @@ NUM_BUF_BANKS
 
     // ABANDONED PACKET BEING FREED
     output wire                   walk_abandoned,
+    output wire                   walk_freed,      // the walker hands a cell of it to the free queue
     output wire [`ATK_FEED_W-1:0] walk_feed,
 
     output reg [NUM_FEEDS*`ATK_CO_W-1:0] cnt_out
@@ -375,18 +377,18 @@ NUM_BUF_BANKS
   // verilator lint_off PINCONNECTEMPTY
   // The free queue is throttled by s_ready alone.
   atk_fifo #(
-      .WIDTH(CELL_AW + `ATK_FEED_W),
+      .WIDTH(1 + CELL_AW + `ATK_FEED_W),
       .DEPTH(4)
   ) free_fifo (
       .clk(clk),
       .rst(rst),
       .s_valid(done_valid | wk_free),
       .s_ready(free_room),
-      .s_data (done_valid ? {{(`ATK_FEED_W - FEED_IW) {1'b0}}, done_feed, done_cell} :
-                            {wk_feed_reg, wk_cell_reg}),
+      .s_data (done_valid ? {1'b0, {(`ATK_FEED_W - FEED_IW) {1'b0}}, done_feed, done_cell} :
+                            {wk_discard_reg, wk_feed_reg, wk_cell_reg}),
       .m_valid(free_valid),
       .m_ready(free_ready),
-      .m_data({free_feed, free_cell}),
+      .m_data({free_discard, free_feed, free_cell}),
       .count()
   );
   // verilator lint_on PINCONNECTEMPTY
@@ -456,6 +458,7 @@ NUM_BUF_BANKS
   end
 
   assign walk_abandoned = wk_active_reg & wk_discard_reg;
+  assign walk_freed     = wk_free & wk_discard_reg;
   assign walk_feed      = wk_feed_reg;
 
   // PER-FEED UPDATE

@@ -118,6 +118,7 @@ module atk_pkt_buffer #(
   wire [            NUM_PORTS-1:0] free_ready;
   wire [    NUM_PORTS*CELL_AW-1:0] free_cell;
   wire [NUM_PORTS*`ATK_FEED_W-1:0] free_feed;
+  wire [            NUM_PORTS-1:0] free_discard;
   wire                             ret_valid;
   wire [          `ATK_FEED_W-1:0] ret_feed;
   wire [                      8:0] ret_cells;
@@ -348,6 +349,7 @@ module atk_pkt_buffer #(
   wire [                  NUM_FEEDS*3-1:0] skid_count;
   wire [NUM_PORTS*NUM_FEEDS*`ATK_CO_W-1:0] lane_cnt;
   wire [                    NUM_PORTS-1:0] walk_abandoned;
+  wire [                    NUM_PORTS-1:0] walk_freed;
   wire [        NUM_PORTS*`ATK_FEED_W-1:0] walk_feed;
 
   generate
@@ -386,6 +388,7 @@ module atk_pkt_buffer #(
           .free_ready    (free_ready[g]),
           .free_cell     (free_cell[g*CELL_AW+:CELL_AW]),
           .free_feed     (free_feed[g*`ATK_FEED_W+:`ATK_FEED_W]),
+          .free_discard  (free_discard[g]),
           .out_valid     (lane_valid[g]),
           .out_feed      (lane_feed[g*`ATK_FEED_W+:`ATK_FEED_W]),
           .out_data      (lane_data[g*DATA_W+:DATA_W]),
@@ -394,6 +397,7 @@ module atk_pkt_buffer #(
           .out_user      (lane_user[g*64+:64]),
           .skid_count    (skid_count),
           .walk_abandoned(walk_abandoned[g]),
+          .walk_freed    (walk_freed[g]),
           .walk_feed     (walk_feed[g*`ATK_FEED_W+:`ATK_FEED_W]),
           .cnt_out       (lane_cnt[g*NUM_FEEDS*`ATK_CO_W+:NUM_FEEDS*`ATK_CO_W])
       );
@@ -510,9 +514,49 @@ module atk_pkt_buffer #(
   endgenerate
 
   // ABANDONED PACKETS PER FEED
-  // Set from a port's mark until the last cell of the packet is freed.
+  // Set from a port's mark until the last cell of the packet is on the free
+  // list. A cell that the walker has freed waits in its lane's free queue for
+  // the allocator, and is counted for its feed until the allocator takes it.
+  localparam integer FREEING_W = $clog2(4 * NUM_PORTS + 1);
+
   reg [NUM_FEEDS-1:0] walk_any;
+  reg [NUM_FEEDS-1:0] freeing_any;
   reg [NUM_FEEDS-1:0] abandoned_reg;
+
+  generate
+    for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_freeing
+      reg [FREEING_W-1:0] freeing_reg;
+      reg [FREEING_W-1:0] freeing_up;
+      reg [FREEING_W-1:0] freeing_down;
+
+      always @* begin : freeing_steps
+        integer lane;
+        freeing_up   = {FREEING_W{1'b0}};
+        freeing_down = {FREEING_W{1'b0}};
+        for (lane = 0; lane < NUM_PORTS; lane = lane + 1) begin
+          if (walk_freed[lane] && walk_feed[lane*`ATK_FEED_W+:FEED_IW] == g) begin
+            freeing_up = freeing_up + 1'b1;
+          end
+          if (free_valid[lane] && free_ready[lane] && free_discard[lane] &&
+              free_feed[lane*`ATK_FEED_W+:FEED_IW] == g) begin
+            freeing_down = freeing_down + 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          freeing_reg <= {FREEING_W{1'b0}};
+        end else begin
+          freeing_reg <= freeing_reg + freeing_up - freeing_down;
+        end
+      end
+
+      always @* begin
+        freeing_any[g] = freeing_reg != {FREEING_W{1'b0}};
+      end
+    end
+  endgenerate
 
   always @* begin
     walk_any = {NUM_FEEDS{1'b0}};
@@ -527,7 +571,7 @@ module atk_pkt_buffer #(
     if (rst) begin
       abandoned_reg <= {NUM_FEEDS{1'b0}};
     end else begin
-      abandoned_reg <= queue_abandoned | walk_any;
+      abandoned_reg <= queue_abandoned | walk_any | freeing_any;
     end
   end
 

@@ -1,458 +1,391 @@
-// Holes above the run end, their timeouts and records, the heartbeat marks and the flush of an old session.
+// Holes above R of one feed, their timers, loss requests and records, and the heartbeat marks.
 `include "atk_defs.vh"
+`include "atk_seq_list.vh"
 
 module atk_seq_holes (
-    input  wire                   clk,
-    input  wire                   rst,
-    input  wire                   feed_enable,
-    input  wire [           31:0] reorder_to,
-    input  wire [           31:0] recover_to,
-    input  wire [  `ATK_TQ_W-1:0] now_tq,
-    input  wire [  `ATK_TQ_W-1:0] event_now,          // block time of the start stage
-    input  wire                   front_ctx,
-    input  wire                   flush,              // the front context is an old session's
-    output reg                    flush_done,
-    input  wire                   init_valid,
-    input  wire                   init_ctx,
-    input  wire                   init_other,         // the other context too
-    input  wire [           65:0] expected_key,
-    input  wire [          127:0] expected_full,
-    // run ends from the index
-    input  wire [           65:0] run_key,            // R + 1 of each context
-    input  wire [            1:0] run_steady,
-    input  wire [            1:0] arriving,           // a ready entry is still arriving
-    input  wire [            2:0] ref_valid,          // refusals of this cycle
-    // heartbeats, four cycles after the port
-    input  wire [            2:0] hb_valid,
-    input  wire [            2:0] hb_ctx,
-    input  wire [            2:0] hb_drop,
-    input  wire [           98:0] hb_key,
-    input  wire [3*`ATK_TQ_W-1:0] hb_tq,
-    // truncated ends, in step with the starts of their port cycle
-    input  wire [            2:0] trunc_valid,
-    input  wire [            2:0] trunc_ctx,
-    input  wire [           98:0] trunc_key,
-    input  wire [            5:0] trunc_line,
-    input  wire [3*`ATK_TQ_W-1:0] trunc_tq,
-    // index scan
-    input  wire                   scan_busy,
-    input  wire                   front_empty,
-    // held entries of the front context, after this cycle's ends
-    input  wire                   lowest_valid,
-    input  wire [           32:0] lowest_key,
-    input  wire [           32:0] lowest_reach,       // end of the settled run from its first number
-    input  wire                   held_steady,        // neither held entry changed since the last cycle
-    input  wire                   first_valid,        // held entry that started first
-    input  wire [            1:0] first_line,
-    input  wire [  `ATK_TQ_W-1:0] first_tq,
-    input  wire [  `ATK_TQ_W-1:0] first_arrival,
-    // starts of this cycle
-    input  wire [           98:0] start_key,
-    input  wire [            2:0] start_fixed,        // decided alike whatever a timer loss declares
-    input  wire [            2:0] start_above,        // alike while R + 1 stays below the first number
-    // a loss at a start or a refusal, decided by the index
-    input  wire                   start_loss_valid,
-    input  wire [           32:0] start_loss_from,
-    input  wire [           32:0] start_loss_to,
-    input  wire [            2:0] start_loss_reason,
-    input  wire [            1:0] start_loss_line,
-    input  wire [  `ATK_TQ_W-1:0] start_loss_tq,
-    input  wire                   reveal_valid,       // held entry that reveals a start loss
-    input  wire [            1:0] reveal_line,
-    input  wire [  `ATK_TQ_W-1:0] reveal_tq,
-    input  wire [  `ATK_TQ_W-1:0] reveal_arrival,
-    output wire                   start_loss_room,    // records and skips can take a loss now
-    // a loss of the hole timer or the flush, taken in this cycle
-    output reg                    timer_loss_valid,
-    output reg  [           32:0] timer_loss_from,
-    output reg  [           32:0] timer_loss_to,
-    input  wire                   skip_room,
-    // gap and lost records
-    input  wire [            2:0] hole_count,         // holes in the record queue
-    output reg                    rec_valid,
-    output reg                    rec_gap,            // a gap record first
-    output reg                    rec_lost,           // then a lost record
-    output reg  [            2:0] rec_reason,
-    output reg  [           63:0] rec_first,
-    output reg  [           32:0] rec_span,
-    output reg  [            1:0] rec_line,
-    output reg  [  `ATK_TQ_W-1:0] rec_tq
+    input  wire                                        clk,
+    input  wire                                        rst,
+    input  wire                                        feed_enable,
+    input  wire [              `ATK_SEQ_TIMEOUT_W-1:0] reorder_to,
+    input  wire [              `ATK_SEQ_TIMEOUT_W-1:0] recover_to,
+    input  wire [                       `ATK_TQ_W-1:0] now_tq,
+    input  wire                                        front_ctx,
+    input  wire                                        flush,            // the front context is being flushed
+    input  wire                                        init_valid,
+    input  wire                                        init_ctx,
+    input  wire [               `ATK_SEQ_CONTEXTS-1:0] clear,
+    // R, the arriving flags and L of the front context
+    input  wire [`ATK_SEQ_CONTEXTS*`ATK_SEQ_KEY_W-1:0] run_key,
+    input  wire [               `ATK_SEQ_CONTEXTS-1:0] arriving,
+    input  wire [                      `ATK_SQM_W-1:0] lowest,
+    // L's row from the slot table
+    output reg                                         hole_read_valid,
+    output reg  [                `ATK_SEQ_ENTRY_W-1:0] hole_read_entry,
+    input  wire                                        hole_read_ready,
+    input  wire                                        read_valid,
+    input  wire [                      `ATK_SQR_W-1:0] read_data,
+    // heartbeats and truncating ends raise the marks
+    input  wire                                        decision_valid,
+    input  wire [                      `ATK_SQD_W-1:0] decision_data,
+    input  wire [                      `ATK_SQS_W-1:0] decision_start,
+    input  wire                                        trunc_valid,
+    input  wire [                      `ATK_SQU_W-1:0] trunc_data,
+    // losses as the R stage applied them
+    input  wire                                        lost_valid,
+    input  wire                                        lost_ctx,
+    input  wire [                  `ATK_SEQ_KEY_W-1:0] lost_from,
+    input  wire [                  `ATK_SEQ_KEY_W-1:0] lost_to,
+    input  wire [                      `ATK_SQL_W-1:0] lost_tag,
+    // marks for the engine, loss requests and hole records
+    output wire [               `ATK_SEQ_CONTEXTS-1:0] mark_valid,
+    output wire [`ATK_SEQ_CONTEXTS*`ATK_SEQ_KEY_W-1:0] mark_key,
+    output reg                                         step_valid,
+    output reg  [                      `ATK_SQT_W-1:0] step_data,
+    input  wire                                        step_ready,
+    output wire                                        hole_room,        // a loss of three pieces fits
+    output reg                                         hole_valid,
+    output reg  [                     `ATK_SQLH_W-1:0] hole_data,
+    input  wire [                `ATK_SEQ_HOLES_W-1:0] hole_count
 );
 
-  localparam integer LINES = 3;
-  localparam integer K_W = 33;
+  localparam integer CONTEXTS = `ATK_SEQ_CONTEXTS;
+  localparam integer K_W = `ATK_SEQ_KEY_W;
   localparam integer TQ_W = `ATK_TQ_W;
-  localparam [2:0] HOLES = 3'd4;
+  localparam integer HOLE_W = `ATK_SQLH_W;
+  localparam integer STEP_WAIT = 7;  // cycles from a taken request to its applied loss
+  localparam [`ATK_SEQ_HOLES_W-1:0] ROOM_LEFT = 3'd1;  // most holes waiting when a loss may come
 
   `include "atk_seq_key.vh"
 
-  // HEARTBEAT MARKS
-  // One mark a context: the highest number announced above R + 1, and the
-  // earliest heartbeat or truncated end among those that raised it. The
-  // mark after this cycle's events is also what a loss of this cycle is cut
-  // at.
-  reg [1:0] mark_valid_reg;
-  reg [K_W-1:0] mark_key_reg[0:1];
-  reg [TQ_W-1:0] mark_arrival_reg[0:1];
-  reg [TQ_W-1:0] mark_tq_reg[0:1];
-  reg [1:0] mark_line_reg[0:1];
+  // an earlier time, taken by the larger age
+  function automatic older;
+    input [TQ_W-1:0] now;
+    input [TQ_W-1:0] left;
+    input [TQ_W-1:0] right;
+    begin
+      older = (now - right) < (now - left);
+    end
+  endfunction
 
-  reg [1:0] mark_valid_next;
-  reg [K_W-1:0] mark_key_next[0:1];
-  reg [TQ_W-1:0] mark_arrival_next[0:1];
-  reg [TQ_W-1:0] mark_tq_next[0:1];
-  reg [1:0] mark_line_next[0:1];
+  // MARKS
+  // One a context: the highest number announced above R + 1, with the time,
+  // line and packet time of the first heartbeat or truncation that raised it
+  // since it was last clear.
+  reg [CONTEXTS-1:0] mark_valid_reg;
+  reg [K_W-1:0] mark_key_reg[0:CONTEXTS-1];
+  reg [TQ_W-1:0] mark_time_reg[0:CONTEXTS-1];
+  reg [1:0] mark_line_reg[0:CONTEXTS-1];
+  reg [TQ_W-1:0] mark_packet_reg[0:CONTEXTS-1];
 
-  always @(*) begin : marks
+  reg [K_W-1:0] run[0:CONTEXTS-1];  // R + 1
+
+  genvar ctx_index;
+  generate
+    for (ctx_index = 0; ctx_index < CONTEXTS; ctx_index = ctx_index + 1) begin : g_marks
+      assign mark_valid[ctx_index] = mark_valid_reg[ctx_index];
+      assign mark_key[ctx_index*K_W+:K_W] = mark_key_reg[ctx_index];
+
+      always @(*) run[ctx_index] = run_key[ctx_index*K_W+:K_W] + 1'b1;
+    end
+  endgenerate
+
+  wire heartbeat = decision_valid && decision_data[`ATK_SQD_KIND] == `ATK_EV_PKT &&
+      decision_data[`ATK_SQD_HEARTBEAT] && !decision_data[`ATK_SQD_DROP];
+
+  always @(posedge clk) begin : marks
     integer ctx;
-    integer line;
-    reg [K_W-1:0] run;
+    reg raise;
     reg [K_W-1:0] key;
-    for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
-      run = run_key[ctx*K_W+:K_W];
-      mark_valid_next[ctx] = mark_valid_reg[ctx] && below_key(run, mark_key_reg[ctx]);
-      mark_key_next[ctx] = mark_key_reg[ctx];
-      mark_arrival_next[ctx] = mark_arrival_reg[ctx];
-      mark_tq_next[ctx] = mark_tq_reg[ctx];
-      mark_line_next[ctx] = mark_line_reg[ctx];
-      // Times only grow, so the first to raise an empty mark keeps the
-      // earliest reveal time.
-      for (line = 0; line < LINES; line = line + 1) begin
-        key = trunc_key[line*K_W+:K_W];
-        if (trunc_valid[line] && trunc_ctx[line] == ctx[0] && below_key(run, key)) begin
-          if (!mark_valid_next[ctx] || below_key(mark_key_next[ctx], key)) mark_key_next[ctx] = key;
-          if (!mark_valid_next[ctx]) begin
-            mark_arrival_next[ctx] = event_now;
-            mark_tq_next[ctx] = trunc_tq[line*TQ_W+:TQ_W];
-            mark_line_next[ctx] = trunc_line[line*2+:2];
-          end
-          mark_valid_next[ctx] = 1'b1;
-        end
+    reg [TQ_W-1:0] time_now;
+    reg [1:0] line;
+    reg [TQ_W-1:0] packet;
+    reg kept;
+    for (ctx = 0; ctx < CONTEXTS; ctx = ctx + 1) begin
+      if (trunc_valid && trunc_data[`ATK_SQU_CTX] == ctx[0]) begin
+        raise = 1'b1;
+        key = trunc_data[`ATK_SQU_KEY];
+        time_now = trunc_data[`ATK_SQU_TQ];
+        line = trunc_data[`ATK_SQU_LINE];
+        packet = trunc_data[`ATK_SQU_PACKET_TQ];
+      end else begin
+        raise = heartbeat && decision_data[`ATK_SQD_CTX] == ctx[0];
+        key = decision_start[`ATK_SQS_KEY];
+        time_now = decision_start[`ATK_SQS_START_TQ];
+        line = decision_start[`ATK_SQS_LINE];
+        packet = decision_start[`ATK_SQS_PACKET_TQ];
       end
-      for (line = 0; line < LINES; line = line + 1) begin
-        key = hb_key[line*K_W+:K_W];
-        if (hb_valid[line] && !hb_drop[line] && hb_ctx[line] == ctx[0] && below_key(run, key)) begin
-          if (!mark_valid_next[ctx] || below_key(mark_key_next[ctx], key)) mark_key_next[ctx] = key;
-          if (!mark_valid_next[ctx]) begin
-            mark_arrival_next[ctx] = event_now;
-            mark_tq_next[ctx] = hb_tq[line*TQ_W+:TQ_W];
-            mark_line_next[ctx] = line[1:0];
-          end
-          mark_valid_next[ctx] = 1'b1;
-        end
+      raise = raise && below_key(run[ctx], key);
+
+      // The mark clears once R + 1 reaches it.
+      kept  = mark_valid_reg[ctx] && below_key(run[ctx], mark_key_reg[ctx]);
+      if (rst || !feed_enable || clear[ctx] || (init_valid && init_ctx == ctx[0])) begin
+        mark_valid_reg[ctx] <= 1'b0;
+      end else if (raise && !kept) begin
+        mark_valid_reg[ctx]  <= 1'b1;
+        mark_key_reg[ctx]    <= key;
+        mark_time_reg[ctx]   <= time_now;
+        mark_line_reg[ctx]   <= line;
+        mark_packet_reg[ctx] <= packet;
+      end else begin
+        mark_valid_reg[ctx] <= kept;
+        if (raise && below_key(mark_key_reg[ctx], key)) mark_key_reg[ctx] <= key;
       end
     end
   end
 
-  always @(posedge clk) begin : mark_update
-    integer ctx;
-    for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
-      if (rst || !feed_enable || (init_valid && (init_ctx == ctx[0] || init_other))) mark_valid_reg[ctx] <= 1'b0;
-      else mark_valid_reg[ctx] <= mark_valid_next[ctx];
-      mark_key_reg[ctx] <= mark_key_next[ctx];
-      mark_arrival_reg[ctx] <= mark_arrival_next[ctx];
-      mark_tq_reg[ctx] <= mark_tq_next[ctx];
-      mark_line_reg[ctx] <= mark_line_next[ctx];
+  // REVEAL OF L
+  // L's row is read once for each entry that becomes L, and the hole waits
+  // until it is there.
+  reg reveal_have_reg;
+  reg reveal_pending_reg;
+  reg [`ATK_SEQ_ENTRY_W-1:0] reveal_entry_reg;
+  reg [K_W-1:0] reveal_key_reg;
+  reg [TQ_W-1:0] reveal_time_reg;
+  reg [1:0] reveal_line_reg;
+  reg [TQ_W-1:0] reveal_packet_reg;
+
+  wire lowest_on = lowest[`ATK_SQM_VALID];
+  wire lowest_same = reveal_entry_reg == lowest[`ATK_SQM_ENTRY] && reveal_key_reg == lowest[`ATK_SQM_KEY];
+  wire reveal_known = reveal_have_reg && lowest_same;
+
+  always @(*) begin
+    hole_read_valid = feed_enable && lowest_on && !reveal_pending_reg && !reveal_known;
+    hole_read_entry = lowest[`ATK_SQM_ENTRY];
+  end
+
+  always @(posedge clk) begin : reveal
+    if (hole_read_valid && hole_read_ready) begin
+      reveal_entry_reg <= lowest[`ATK_SQM_ENTRY];
+      reveal_key_reg   <= lowest[`ATK_SQM_KEY];
+    end
+    if (read_valid) begin
+      reveal_time_reg   <= read_data[`ATK_SQR_REVEAL_TQ];
+      reveal_line_reg   <= read_data[`ATK_SQR_REVEAL_LINE];
+      reveal_packet_reg <= read_data[`ATK_SQR_REVEAL_PACKET_TQ];
+    end
+    if (rst || !feed_enable) begin
+      reveal_have_reg <= 1'b0;
+      reveal_pending_reg <= 1'b0;
+    end else if (hole_read_valid && hole_read_ready) begin
+      reveal_have_reg <= 1'b0;
+      reveal_pending_reg <= 1'b1;
+    end else if (read_valid) begin
+      reveal_have_reg <= 1'b1;
+      reveal_pending_reg <= 1'b0;
     end
   end
+
+  // HOLE
+  // The hole runs from R + 1 to just below the lower of L and the mark while
+  // no ready entry arrives. Its reveal is the earlier of L's and the mark's.
+  wire [K_W-1:0] front_run = run[front_ctx];
+  wire mark_on = mark_valid_reg[front_ctx] && below_key(front_run, mark_key_reg[front_ctx]);
+  wire lowest_above = lowest_on && below_key(front_run, lowest[`ATK_SQM_KEY]);
+  wire mark_lower = mark_on && (!lowest_above || below_key(mark_key_reg[front_ctx], lowest[`ATK_SQM_KEY]));
+  wire [K_W-1:0] hole_end = mark_lower ? mark_key_reg[front_ctx] : lowest[`ATK_SQM_KEY];  // one past the hole
+  wire by_mark = mark_on && (!lowest_above || older(now_tq, mark_time_reg[front_ctx], reveal_time_reg));
+  wire open_now = feed_enable && !arriving[front_ctx] && (lowest_above || mark_on) && (reveal_known || !lowest_above);
 
   // REPORTED GAPS
   // A hole stays reported while R + 1 is at or below its gap record's last
   // number.
-  reg [1:0] reported_valid_reg;
-  reg [K_W-1:0] reported_end_reg[0:1];  // one past the gap record's last number
+  reg [CONTEXTS-1:0] reported_valid_reg;
+  reg [K_W-1:0] reported_last_reg[0:CONTEXTS-1];
 
-  wire [K_W-1:0] run = run_key[front_ctx*K_W+:K_W];
-  wire [K_W-1:0] expected = expected_key[front_ctx*K_W+:K_W];
-  wire reported = reported_valid_reg[front_ctx] && below_key(run, reported_end_reg[front_ctx]);
-
-  // PIECES
-  // Numbers declared at once are cut at the mark and at the end of a
-  // reported gap, and every piece gets its own records.
-  function automatic [K_W+2:0] piece;  // {end, gap, mark used, reported used}
-    input [K_W-1:0] from;
-    input [K_W-1:0] limit;
-    input mark_v;
-    input [K_W-1:0] mark_k;
-    input rep_v;
-    input [K_W-1:0] rep_end;
-    reg [K_W-1:0] stop;
-    reg in_gap;
-    begin
-      stop   = limit;
-      in_gap = rep_v && below_key(from, rep_end);
-      if (mark_v && below_key(from, mark_k) && below_key(mark_k, stop)) stop = mark_k;
-      if (in_gap && below_key(rep_end, stop)) stop = rep_end;
-      piece = {stop, !in_gap, mark_v && !below_key(stop, mark_k), in_gap};
-    end
-  endfunction
-
-  // The revealing item is the one with the earliest time: a waiting entry,
-  // then the mark, then the packet that declares the loss, on a tie.
-  function automatic [1:0] earliest;  // {mark, entry}, neither for the declaring packet
-    input [TQ_W-1:0] now;
-    input entry_v;
-    input [TQ_W-1:0] entry_t;
-    input mark_v;
-    input [TQ_W-1:0] mark_t;
-    input extra_v;
-    input [TQ_W-1:0] extra_t;
-    reg [TQ_W-1:0] best;
-    begin
-      earliest = 2'b00;
-      best = {TQ_W{1'b0}};
-      if (entry_v) begin
-        earliest = 2'b01;
-        best = now - entry_t;
-      end
-      if (mark_v && (earliest == 2'b00 || now - mark_t > best)) begin
-        earliest = 2'b10;
-        best = now - mark_t;
-      end
-      if (extra_v && (earliest == 2'b00 || now - extra_t > best)) earliest = 2'b00;
-    end
-  endfunction
-
-  // DECLARATIONS
-  // A loss is sent as its first piece in the cycle it is taken. Further
-  // pieces wait here, with the mark and the reported gap as they stood then,
-  // as R + 1 has already moved past them. The revealing item of a piece
-  // below the mark and of one above it are picked at the start, because the
-  // order of the items' times does not change while the pieces wait.
-  reg decl_busy_reg;
-  reg [K_W-1:0] decl_from_reg;
-  reg [K_W-1:0] decl_to_reg;
-  reg [2:0] decl_reason_reg;
-  reg decl_mark_valid_reg;
-  reg [K_W-1:0] decl_mark_key_reg;
-  reg decl_rep_valid_reg;
-  reg [K_W-1:0] decl_rep_end_reg;
-  reg [TQ_W-1:0] decl_below_tq_reg;  // revealing item below the mark
-  reg [1:0] decl_below_line_reg;
-  reg [TQ_W-1:0] decl_above_tq_reg;  // revealing item above it
-  reg [1:0] decl_above_line_reg;
-  reg [K_W-1:0] decl_base_key_reg;  // the loss's first number, as a key and in full
-  reg [63:0] decl_base_full_reg;
-
-  // record queue room, counting the record on its way
-  wire [2:0] in_flight = {2'd0, rec_valid};
-  wire [2:0] holes_free = HOLES - hole_count - in_flight;
-
-  assign start_loss_room = !decl_busy_reg && holes_free >= 3'd2 && skip_room;
-
-  // HOLE
-  // The hole runs from R + 1 to just below the lowest held entry or the
-  // mark, while every ready entry has ended. The held entries are exact
-  // after the ends of the cycle.
-  wire mark_on = mark_valid_reg[front_ctx] && below_key(run, mark_key_reg[front_ctx]);
-  wire mark_lower = mark_on && (!lowest_valid || below_key(mark_key_reg[front_ctx], lowest_key));
-  wire [K_W-1:0] hole_end = mark_lower ? mark_key_reg[front_ctx] : lowest_key;
-  wire hole_by_mark = mark_on && (!first_valid || now_tq - mark_arrival_reg[front_ctx] > now_tq - first_arrival);
-  wire [TQ_W-1:0] hole_time = hole_by_mark ? mark_arrival_reg[front_ctx] : first_arrival;
-  wire [TQ_W-1:0] hole_tq = hole_by_mark ? mark_tq_reg[front_ctx] : first_tq;
-  wire [1:0] hole_line = hole_by_mark ? mark_line_reg[front_ctx] : first_line;
-  wire open_now = feed_enable && !arriving[front_ctx] && run_steady[front_ctx] && (lowest_valid || mark_on) &&
-      below_key(run, hole_end);
+  wire reported = reported_valid_reg[front_ctx] && !below_key(reported_last_reg[front_ctx], front_run);
 
   // TIMER
-  // The hole, its item and its age are registered, and the timer acts on
-  // them in the next cycle while R + 1, the held entries, the mark and the
-  // front are as they were. It acts in a cycle with starts too, because
-  // starts come after it: a gap record changes nothing they read, and a
-  // loss waits only for a start that its move of R would decide otherwise.
+  // The hole and its age are registered, and the timer acts in the next
+  // cycle while the hole is the same.
   reg open_reg;
+  reg front_reg;
   reg [K_W-1:0] from_reg;
   reg [K_W-1:0] end_reg;
-  reg by_entry_reg;  // the hole ends at the lowest held entry
-  reg mark_on_reg;
-  reg marks_reg;  // a heartbeat or truncating end may have moved the mark
-  reg front_reg;
   reg [TQ_W-1:0] age_reg;
   reg [1:0] line_reg;
-  reg [TQ_W-1:0] tq_reg;
-
-  wire marks_now = |(hb_valid | trunc_valid);
+  reg [TQ_W-1:0] packet_reg;
 
   always @(posedge clk) begin
-    open_reg <= !rst && open_now;
-    from_reg <= run;
-    end_reg <= hole_end;
-    by_entry_reg <= !mark_lower;
-    mark_on_reg <= mark_on;
-    marks_reg <= marks_now;
-    front_reg <= front_ctx;
-    age_reg <= now_tq - hole_time;
-    line_reg <= hole_line;
-    tq_reg <= hole_tq;
+    open_reg   <= !rst && open_now;
+    front_reg  <= front_ctx;
+    from_reg   <= front_run;
+    end_reg    <= hole_end;
+    age_reg    <= now_tq - (by_mark ? mark_time_reg[front_ctx] : reveal_time_reg);
+    line_reg   <= by_mark ? mark_line_reg[front_ctx] : reveal_line_reg;
+    packet_reg <= by_mark ? mark_packet_reg[front_ctx] : reveal_packet_reg;
   end
 
-  wire immediate = reorder_to == 32'd0 && recover_to == 32'd0;
-  wire [TQ_W-1:0] gap_due = {6'd0, reorder_to, 2'd0};
-  wire [TQ_W-1:0] lost_due = {5'd0, {1'b0, reorder_to} + {1'b0, recover_to}, 2'd0};
+  wire immediate = reorder_to == {`ATK_SEQ_TIMEOUT_W{1'b0}} && recover_to == {`ATK_SEQ_TIMEOUT_W{1'b0}};
+  wire [TQ_W-1:0] gap_due = {{(TQ_W - `ATK_SEQ_TIMEOUT_W - 2) {1'b0}}, reorder_to, 2'd0};
+  wire [TQ_W-1:0] lost_due = {{(TQ_W - `ATK_SEQ_TIMEOUT_W - 3) {1'b0}}, {1'b0, reorder_to} + {1'b0, recover_to}, 2'd0};
+  wire [TQ_W-1:0] age = age_reg[TQ_W-1] ? {TQ_W{1'b0}} : age_reg;  // a negative age counts as zero
 
-  wire age_ok = !age_reg[TQ_W-1];
-  wire timer_ok = open_reg && from_reg == run && front_reg == front_ctx && held_steady && !marks_reg &&
-      mark_on == mark_on_reg && feed_enable && !arriving[front_ctx] && run_steady[front_ctx] &&
-      !(|trunc_valid) && !decl_busy_reg && !start_loss_valid;
+  wire stable = open_reg && open_now && front_reg == front_ctx && from_reg == front_run && end_reg == hole_end;
 
-  // A start keeps its decision when R + 1 after the loss stays below its
-  // first number. R runs on over the lowest held entry's settled run when
-  // the hole ends there.
-  wire [K_W-1:0] loss_bound = by_entry_reg ? lowest_reach + 1'b1 : end_reg;
-  reg starts_clear;
+  // CUTS OF AN APPLIED LOSS
+  // An applied loss is cut at the mark and at the end of a reported gap, as
+  // they stood when it was applied, and each piece goes out in its own cycle.
+  reg cut_valid_reg;
+  reg cut_ctx_reg;
+  reg [K_W-1:0] cut_from_reg;
+  reg [K_W-1:0] cut_to_reg;
+  reg [2:0] cut_reason_reg;
+  reg cut_mark_reg;
+  reg [K_W-1:0] cut_mark_key_reg;
+  reg [K_W-1:0] cut_mark_last_reg;  // the mark minus one
+  reg cut_reported_reg;
+  reg [K_W-1:0] cut_reported_last_reg;
+  reg [K_W-1:0] cut_reported_next_reg;  // the gap's last number plus one
+  reg cut_lowest_reg;  // L's item
+  reg cut_declarer_reg;  // the window-full start's item
+  reg [TQ_W-1:0] cut_time_reg[0:2];  // L, mark, declarer
+  reg [1:0] cut_line_reg[0:2];
+  reg [TQ_W-1:0] cut_packet_reg[0:2];
 
-  always @(*) begin : start_check
-    integer line;
-    starts_clear = 1'b1;
-    for (line = 0; line < LINES; line = line + 1) begin
-      if (!start_fixed[line] && !(start_above[line] && below_key(loss_bound, start_key[line*K_W+:K_W])))
-        starts_clear = 1'b0;
+  wire [`ATK_SEQ_HOLES_W-1:0] holes_waiting = hole_count + {{(`ATK_SEQ_HOLES_W - 1) {1'b0}}, hole_valid};
+  wire queue_room = holes_waiting < `ATK_SEQ_HOLES;
+
+  assign hole_room = !cut_valid_reg && !lost_valid && holes_waiting <= ROOM_LEFT;
+
+  reg [K_W-1:0] piece_to;
+  reg piece_in_gap;
+  reg piece_below_mark;
+  reg [1:0] piece_item;
+
+  reg piece_last;  // the last piece of the loss
+  reg [K_W-1:0] piece_next;
+
+  // Ends are taken at the end of the reported gap, below the mark or at the
+  // loss's end, each compare on registers.
+  always @(*) begin : piece
+    reg at_mark;
+    reg at_gap;
+    piece_in_gap = cut_reported_reg && !below_key(cut_reported_last_reg, cut_from_reg);
+    at_mark = cut_mark_reg && below_key(cut_from_reg, cut_mark_key_reg) && !below_key(cut_to_reg, cut_mark_key_reg);
+    at_gap = piece_in_gap && below_key(cut_reported_last_reg, cut_to_reg) &&
+        (!at_mark || below_key(cut_reported_last_reg, cut_mark_last_reg));
+    piece_to = at_gap ? cut_reported_last_reg : at_mark ? cut_mark_last_reg : cut_to_reg;
+    piece_next = at_gap ? cut_reported_next_reg : cut_mark_key_reg;
+    piece_last = !at_gap && !at_mark;
+    piece_below_mark = cut_mark_reg && (at_gap ? below_key(cut_reported_last_reg, cut_mark_key_reg) :
+                                        at_mark || below_key(cut_to_reg, cut_mark_key_reg));
+
+    // The item with the earliest time: L, the mark while the piece lies
+    // below it, the declaring start. On a tie L comes first.
+    piece_item = cut_lowest_reg ? 2'd0 : piece_below_mark ? 2'd1 : 2'd2;
+    if (piece_below_mark && piece_item != 2'd1 && older(now_tq, cut_time_reg[1], cut_time_reg[piece_item]))
+      piece_item = 2'd1;
+    if (cut_declarer_reg && piece_item != 2'd2 && older(now_tq, cut_time_reg[2], cut_time_reg[piece_item]))
+      piece_item = 2'd2;
+  end
+
+  wire cut_send = cut_valid_reg && queue_room;
+
+  // TIMER ACTIONS
+  // A gap record goes out when due and not yet sent. A loss is requested
+  // once the hole is reported, up to the gap's last number, and the timer
+  // then waits for the applied loss to come back.
+  reg [2:0] wait_reg;
+
+  wire waiting = step_valid || wait_reg != 3'd0 || cut_valid_reg || lost_valid;
+  wire gap_fire = stable && !waiting && !reported && (immediate || flush || age >= gap_due) && queue_room;
+  wire lost_fire = stable && !waiting && reported && (immediate || flush || age >= lost_due) && hole_room;
+  wire [K_W-1:0] hole_last = end_reg - 1'b1;
+  wire [K_W-1:0] lost_last = below_key(
+      reported_last_reg[front_ctx], hole_last
+  ) ? reported_last_reg[front_ctx] : hole_last;
+  wire [2:0] lost_reason = immediate ? `ATK_LR_IMMEDIATE : age >= lost_due ? `ATK_LR_TIMEOUT : `ATK_LR_SESSION;
+
+  always @(posedge clk) begin : requests
+    if (rst || !feed_enable) begin
+      step_valid <= 1'b0;
+      wait_reg   <= 3'd0;
+    end else if (step_valid) begin
+      if (step_ready) begin
+        step_valid <= 1'b0;
+        wait_reg   <= STEP_WAIT[2:0];
+      end
+    end else if (lost_fire) begin
+      step_valid <= 1'b1;
+    end else if (wait_reg != 3'd0) begin
+      wait_reg <= wait_reg - 1'b1;
+    end
+    if (!step_valid) begin
+      step_data <= {`ATK_SQT_W{1'b0}};
+      step_data[`ATK_SQT_CTX] <= front_ctx;
+      step_data[`ATK_SQT_REASON] <= lost_reason;
+      step_data[`ATK_SQT_TO] <= lost_last;
     end
   end
 
-  wire lost_due_now = immediate || (age_ok && age_reg >= lost_due);
-  wire lost_fire = timer_ok && (lost_due_now || flush) && !(|hb_valid) && !(|ref_valid) && starts_clear &&
-      holes_free != 3'd0 && skip_room;
-  wire gap_fire = timer_ok && !lost_fire && !flush && !reported && (immediate || (age_ok && age_reg >= gap_due)) &&
-      holes_free != 3'd0;
-
-  // The timer sends one piece a loss and keeps nothing of the cuts.
-  // verilator lint_off UNUSEDSIGNAL
-  wire [K_W+2:0] timer_piece = piece(
-      run, end_reg, mark_on, mark_key_reg[front_ctx], reported, reported_end_reg[front_ctx]
-  );
-  // verilator lint_on UNUSEDSIGNAL
-
-  always @(*) begin
-    timer_loss_valid = lost_fire;
-    timer_loss_from = run;
-    timer_loss_to = timer_piece[K_W+2:3];
-  end
-
-  // FIRST PIECE OF A LOSS AT A START
-  // A loss that declares nothing sends no record.
-  wire entry_valid = reveal_valid;
-  wire [1:0] entry_line = reveal_line;
-  wire [TQ_W-1:0] entry_tq = reveal_tq;
-  wire [TQ_W-1:0] entry_arrival = reveal_arrival;
-  wire start_mark_on = mark_valid_next[front_ctx] && below_key(start_loss_from, mark_key_next[front_ctx]);
-  wire [K_W+2:0] start_piece = piece(
-      start_loss_from, start_loss_to, start_mark_on, mark_key_next[front_ctx], reported, reported_end_reg[front_ctx]
-  );
-  wire [K_W-1:0] start_end = start_piece[K_W+2:3];
-  wire [1:0] start_item = earliest(
-      now_tq,
-      entry_valid,
-      entry_arrival,
-      start_mark_on,
-      mark_arrival_next[front_ctx],
-      start_loss_reason == `ATK_LR_WINDOW,
-      event_now
-  );
-  wire start_above_entry = entry_valid && !(start_loss_reason == `ATK_LR_WINDOW &&
-      now_tq - event_now > now_tq - entry_arrival);
-  wire [1:0] start_line = start_item[0] ? entry_line : start_item[1] ? mark_line_next[front_ctx] : start_loss_line;
-  wire [TQ_W-1:0] start_tq = start_item[0] ? entry_tq : start_item[1] ? mark_tq_next[front_ctx] : start_loss_tq;
-
-  // LATER PIECES
-  wire decl_mark_on = decl_mark_valid_reg && below_key(decl_from_reg, decl_mark_key_reg);
-  wire [K_W+2:0] decl_piece = piece(
-      decl_from_reg, decl_to_reg, decl_mark_on, decl_mark_key_reg, decl_rep_valid_reg, decl_rep_end_reg
-  );
-  wire [K_W-1:0] decl_end = decl_piece[K_W+2:3];
-  // The first number is taken from the loss's start, so it does not wait
-  // for the piece's end.
-  wire [63:0] decl_first = decl_base_full_reg + {{(64 - K_W) {1'b0}}, decl_from_reg - decl_base_key_reg};
-  wire decl_send = decl_busy_reg && holes_free != 3'd0;
-
-  wire [2:0] reason_now = immediate ? `ATK_LR_IMMEDIATE : lost_due_now ? `ATK_LR_TIMEOUT : `ATK_LR_SESSION;
-
-  // One 64-bit sum gives the first number of every record but a later
-  // piece's, which keeps its own.
-  wire [K_W-1:0] record_from = start_loss_valid ? start_loss_from : run;
-  wire [63:0] record_first = expected_full[front_ctx*64+:64] + {{(64 - K_W) {1'b0}}, record_from - expected};
-
+  // HOLE RECORDS
   always @(posedge clk) begin : records
-    reg [K_W-1:0] stop;
-    rec_valid <= 1'b0;
-
-    // a loss at a start: its first piece now, the rest kept
-    if (start_loss_valid) begin
-      stop = start_end;
-      rec_valid <= below_key(record_from, stop);
-      rec_gap <= start_piece[2];
-      rec_lost <= 1'b1;
-      rec_reason <= start_loss_reason;
-      rec_first <= record_first;
-      rec_span <= stop - record_from;
-      rec_line <= start_line;
-      rec_tq <= start_tq;
-      decl_busy_reg <= stop != start_loss_to;
-      decl_from_reg <= stop;
-      decl_to_reg <= start_loss_to;
-      decl_reason_reg <= start_loss_reason;
-      decl_mark_valid_reg <= start_mark_on && !start_piece[1];
-      decl_mark_key_reg <= mark_key_next[front_ctx];
-      decl_rep_valid_reg <= reported && !start_piece[0];
-      decl_rep_end_reg <= reported_end_reg[front_ctx];
-      decl_below_line_reg <= start_line;
-      decl_below_tq_reg <= start_tq;
-      decl_above_line_reg <= start_above_entry ? entry_line : start_loss_line;
-      decl_above_tq_reg <= start_above_entry ? entry_tq : start_loss_tq;
-      decl_base_key_reg <= record_from;
-      decl_base_full_reg <= record_first;
-    end else if (decl_send) begin
-      stop = decl_end;
-      rec_valid <= below_key(decl_from_reg, stop);
-      rec_gap <= decl_piece[2];
-      rec_lost <= 1'b1;
-      rec_reason <= decl_reason_reg;
-      rec_first <= decl_first;
-      rec_span <= stop - decl_from_reg;
-      rec_line <= decl_mark_on ? decl_below_line_reg : decl_above_line_reg;
-      rec_tq <= decl_mark_on ? decl_below_tq_reg : decl_above_tq_reg;
-      decl_busy_reg <= stop != decl_to_reg;
-      decl_from_reg <= stop;
-      if (decl_piece[1]) decl_mark_valid_reg <= 1'b0;
-      if (decl_piece[0]) decl_rep_valid_reg <= 1'b0;
-    end else if (lost_fire || gap_fire) begin
-      // a lost record of the timer or the flush, or a gap record alone
-      stop = lost_fire ? timer_piece[K_W+2:3] : end_reg;
-      rec_valid <= 1'b1;
-      rec_gap <= lost_fire ? timer_piece[2] : 1'b1;
-      rec_lost <= lost_fire;
-      rec_reason <= lost_fire ? reason_now : 3'd0;
-      rec_first <= record_first;
-      rec_span <= stop - run;
-      rec_line <= line_reg;
-      rec_tq <= tq_reg;
+    reg [HOLE_W-1:0] one;
+    one = {HOLE_W{1'b0}};
+    if (cut_send) begin
+      one[`ATK_SQLH_GAP] = !piece_in_gap;
+      one[`ATK_SQLH_LOST] = 1'b1;
+      one[`ATK_SQLH_REASON] = cut_reason_reg;
+      one[`ATK_SQLH_CTX] = cut_ctx_reg;
+      one[`ATK_SQLH_FROM] = cut_from_reg;
+      one[`ATK_SQLH_TO] = piece_to;
+      one[`ATK_SQLH_LINE] = cut_line_reg[piece_item];
+      one[`ATK_SQLH_TQ] = cut_packet_reg[piece_item];
+    end else begin
+      one[`ATK_SQLH_GAP]  = 1'b1;
+      one[`ATK_SQLH_CTX]  = front_ctx;
+      one[`ATK_SQLH_FROM] = from_reg;
+      one[`ATK_SQLH_TO]   = end_reg - 1'b1;
+      one[`ATK_SQLH_LINE] = line_reg;
+      one[`ATK_SQLH_TQ]   = packet_reg;
     end
+    hole_valid <= !rst && (cut_send || gap_fire);
+    hole_data  <= one;
 
-    if (rst || !feed_enable) decl_busy_reg <= 1'b0;
-    if (rst) rec_valid <= 1'b0;
+    // the loss as applied, with the mark, the gap and the items of now
+    if (rst || !feed_enable) begin
+      cut_valid_reg <= 1'b0;
+    end else if (lost_valid) begin
+      cut_valid_reg <= 1'b1;
+      cut_ctx_reg <= lost_ctx;
+      cut_from_reg <= lost_from;
+      cut_to_reg <= lost_to;
+      cut_reason_reg <= lost_tag[`ATK_SQL_REASON];
+      cut_mark_reg <= mark_valid_reg[lost_ctx];
+      cut_mark_key_reg <= mark_key_reg[lost_ctx];
+      cut_mark_last_reg <= mark_key_reg[lost_ctx] - 1'b1;
+      cut_reported_reg <= reported_valid_reg[lost_ctx];
+      cut_reported_last_reg <= reported_last_reg[lost_ctx];
+      cut_reported_next_reg <= reported_last_reg[lost_ctx] + 1'b1;
+      cut_lowest_reg <= lost_ctx == front_ctx && reveal_known;
+      cut_declarer_reg <= lost_tag[`ATK_SQL_DECLARER];
+      cut_time_reg[0] <= reveal_time_reg;
+      cut_line_reg[0] <= reveal_line_reg;
+      cut_packet_reg[0] <= reveal_packet_reg;
+      cut_time_reg[1] <= mark_time_reg[lost_ctx];
+      cut_line_reg[1] <= mark_line_reg[lost_ctx];
+      cut_packet_reg[1] <= mark_packet_reg[lost_ctx];
+      cut_time_reg[2] <= lost_tag[`ATK_SQL_START_TQ];
+      cut_line_reg[2] <= lost_tag[`ATK_SQL_LINE];
+      cut_packet_reg[2] <= lost_tag[`ATK_SQL_PACKET_TQ];
+    end else if (cut_send) begin
+      cut_valid_reg <= !piece_last;
+      cut_from_reg  <= piece_next;
+      if (piece_in_gap) cut_reported_reg <= 1'b0;
+      if (!piece_below_mark) cut_mark_reg <= 1'b0;
+    end
   end
 
   always @(posedge clk) begin : reported_gaps
     integer ctx;
-    for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
-      if (rst || !feed_enable || (init_valid && (init_ctx == ctx[0] || init_other))) begin
+    for (ctx = 0; ctx < CONTEXTS; ctx = ctx + 1) begin
+      if (rst || !feed_enable || clear[ctx] || (init_valid && init_ctx == ctx[0])) begin
         reported_valid_reg[ctx] <= 1'b0;
-      end else if (front_ctx == ctx[0] && gap_fire) begin
+      end else if (gap_fire && front_ctx == ctx[0]) begin
         reported_valid_reg[ctx] <= 1'b1;
-        reported_end_reg[ctx]   <= end_reg;
-      end else if (front_ctx == ctx[0] && lost_fire && timer_piece[2]) begin
-        reported_valid_reg[ctx] <= 1'b1;
-        reported_end_reg[ctx]   <= timer_piece[K_W+2:3];
+        reported_last_reg[ctx]  <= end_reg - 1'b1;
       end
     end
-  end
-
-  // FLUSH END
-  // The old session is done when no entry, hole, mark or skipped range is
-  // left and E has reached R + 1.
-  always @(posedge clk) begin
-    flush_done <= !rst && flush && front_empty && !open_now && !mark_on && !scan_busy && !decl_busy_reg &&
-        !start_loss_valid && !timer_loss_valid && run_steady[front_ctx] && expected == run && !flush_done;
   end
 
 endmodule

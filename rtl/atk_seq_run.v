@@ -1,280 +1,228 @@
-// Run end R of each context and the settled run that each index entry starts.
+// Run end R of each context, moved by the received messages, one loss and one list interval a cycle.
 `include "atk_defs.vh"
+`include "atk_seq_list.vh"
 
-module atk_seq_run #(
-    parameter integer DEPTH   = 80,
-    parameter integer ENTRY_W = 7
-) (
-    input  wire                 clk,
-    input  wire                 rst,
-    input  wire                 feed_enable,
-    input  wire [         65:0] expected_key,
-    input  wire                 front_ctx,
-    input  wire                 init_valid,
-    input  wire                 init_ctx,
-    input  wire                 init_other,        // the other context too, at key zero
-    input  wire [         32:0] init_key,
-    // index entries
-    input  wire [    DEPTH-1:0] entry_used,
-    input  wire [    DEPTH-1:0] entry_ctx,
-    input  wire [ DEPTH*33-1:0] entry_key,
-    output wire [ DEPTH*33-1:0] entry_reach,       // end of the settled run from the first number
-    output wire [    DEPTH-1:0] entry_covered,     // the first number is settled
-    // inserts of this cycle
-    input  wire [          2:0] insert_valid,
-    input  wire [3*ENTRY_W-1:0] insert_id,
-    input  wire [          2:0] insert_ctx,
-    input  wire [          2:0] insert_covered,    // first number already settled
-    input  wire [         98:0] insert_reach,
-    // messages, two cycles after the port
-    input  wire [          2:0] msg_valid,
-    input  wire [          2:0] msg_ctx,
-    input  wire [         98:0] msg_key,
-    input  wire [          2:0] msg_settle,        // the stage's message belongs to an entry
-    // losses of this cycle on the front context
-    input  wire                 loss_valid,
-    input  wire [         32:0] loss_run,          // R after a start's or a refusal's loss
-    input  wire                 timer_loss_valid,
-    input  wire [         32:0] timer_loss_to,
-    // R + 1 of each context
-    output wire [         65:0] run_key,           // after the messages of the start stage
-    output wire [         65:0] run_next_key,      // of the next cycle
-    output reg  [          1:0] run_steady         // R + 1 takes no step in this cycle
+module atk_seq_run (
+    input  wire                                        clk,
+    input  wire                                        rst,
+    // a context opens at its expected number
+    input  wire                                        init_valid,
+    input  wire                                        init_ctx,
+    input  wire [                  `ATK_SEQ_KEY_W-1:0] init_key,
+    // list changes of the verdict stage and the first interval of each context
+    input  wire [      `ATK_SEQ_LINES*`ATK_SQLX_W-1:0] change,
+    input  wire [   `ATK_SEQ_CONTEXTS*`ATK_SQLI_W-1:0] first,
+    input  wire [   `ATK_SEQ_CONTEXTS*`ATK_SQLI_W-1:0] following,      // the interval after the first
+    // a loss posted by the engine, up to its upper end
+    input  wire                                        loss_valid,
+    input  wire [                      `ATK_SQL_W-1:0] loss_data,
+    input  wire [          `ATK_SEQ_LINES*`ATK_SQO_W-1:0] open_data,      // packets at the run still arriving
+    input  wire                                        hole_room,      // the holes unit takes two holes
+    output wire                                        loss_room,
+    // R and R + 1 of each context, and the crossings of this cycle
+    output wire [`ATK_SEQ_CONTEXTS*`ATK_SEQ_KEY_W-1:0] run_key,
+    output wire [`ATK_SEQ_CONTEXTS*`ATK_SEQ_KEY_W-1:0] run_end,
+    output reg  [               `ATK_SEQ_CONTEXTS-1:0] crossing,
+    // the numbers a loss declared, a cycle later
+    output reg                                         applied_valid,
+    output reg                                         applied_ctx,
+    output reg  [                  `ATK_SEQ_KEY_W-1:0] applied_from,
+    output reg  [                  `ATK_SEQ_KEY_W-1:0] applied_to,     // inclusive
+    output reg  [                      `ATK_SQL_W-1:0] applied_loss
 );
 
-  localparam integer LINES = 3;
-  localparam integer K_W = 33;
+  localparam integer LINES = `ATK_SEQ_LINES;
+  localparam integer CONTEXTS = `ATK_SEQ_CONTEXTS;
+  localparam integer K_W = `ATK_SEQ_KEY_W;
+  localparam integer INTERVAL_W = `ATK_SQLI_W;
+  localparam integer CHANGE_W = `ATK_SQLX_W;
 
   `include "atk_seq_key.vh"
 
-  // MESSAGE STAGE
-  reg [LINES-1:0] msg_valid_reg;
-  reg [LINES-1:0] msg_ctx_reg;
-  reg [K_W-1:0] msg_key_reg[0:LINES-1];
+  reg [K_W-1:0] run_reg [0:CONTEXTS-1];  // R + 1
+  reg [K_W-1:0] last_reg[0:CONTEXTS-1];  // R
+  reg [K_W-1:0] plus_reg[0:CONTEXTS-1];  // R + 2
 
-  always @(posedge clk) begin : message_stage
-    integer line;
-    msg_valid_reg <= rst || !feed_enable ? {LINES{1'b0}} : msg_valid;
-    msg_ctx_reg   <= msg_ctx;
-    for (line = 0; line < LINES; line = line + 1) msg_key_reg[line] <= msg_key[line*K_W+:K_W];
-  end
-
-  wire [LINES-1:0] settle = msg_valid_reg & msg_settle;
-
-  // ENTRY RUNS
-  // An entry's run ends at the highest number that every number from its
-  // first is settled up to, or one below its first. Runs above R grow only
-  // where a message settles the number after their end.
-  reg [K_W-1:0] reach_reg[0:DEPTH-1];
-  reg [DEPTH-1:0] covered_reg;  // the first number is settled
-
-  assign entry_covered = covered_reg;
-
-  genvar slot;
+  genvar ctx_index;
   generate
-    for (slot = 0; slot < DEPTH; slot = slot + 1) begin : g_reach
-      assign entry_reach[slot*K_W+:K_W] = reach_reg[slot];
+    for (ctx_index = 0; ctx_index < CONTEXTS; ctx_index = ctx_index + 1) begin : g_run
+      assign run_end[ctx_index*K_W+:K_W] = run_reg[ctx_index];
+      assign run_key[ctx_index*K_W+:K_W] = last_reg[ctx_index];
     end
   endgenerate
 
-  // run that starts right after a settled number, before this cycle
-  function automatic [K_W-1:0] run_from;
-    input [K_W-1:0] key;  // first number of the run
-    input ctx;
-    input [DEPTH-1:0] used;
-    input [DEPTH-1:0] ctxs;
-    input [DEPTH*K_W-1:0] keys;
-    input [DEPTH-1:0] covered;
-    input [DEPTH*K_W-1:0] reaches;
-    integer id;
-    reg hit;
-    reg [K_W-1:0] reach;
-    begin
-      hit   = 1'b0;
-      reach = {K_W{1'b0}};
-      for (id = 0; id < DEPTH; id = id + 1) begin
-        if (used[id] && ctxs[id] == ctx && covered[id] && keys[id*K_W+:K_W] == key) begin
-          hit   = 1'b1;
-          reach = reach | reaches[id*K_W+:K_W];
+  // A posted loss reaches the holes unit two cycles later.
+  assign loss_room = hole_room && !loss_valid && !applied_valid;
+
+  wire loss_ctx = loss_data[`ATK_SQL_CTX];
+  wire [K_W-1:0] loss_last = loss_data[`ATK_SQL_TO];
+  wire [K_W-1:0] loss_to = loss_last + 1'b1;  // one past the upper end
+
+  // STEPS OF ONE CONTEXT
+  // First the messages of the cycle, then the first interval when R + 1
+  // reaches it, then the loss as a fourth line. Only one line can receive
+  // R + 1 in a cycle, because every later line's number at R + 1 is taken,
+  // and it moves R + 1 by one. The crossing is decided from compares on
+  // registers, for R + 1 as it is and one above, so the cycle's verdicts
+  // only select among them.
+  reg [K_W-1:0] run_next[0:CONTEXTS-1];
+  reg [K_W-1:0] last_next[0:CONTEXTS-1];
+  reg [K_W-1:0] plus_next[0:CONTEXTS-1];
+  reg [CONTEXTS-1:0] applied;
+  reg [K_W-1:0] applied_from_next;
+  reg [K_W-1:0] applied_to_next;
+
+  always @(*) begin : steps
+    integer ctx;
+    integer line;
+    // The links of new intervals are the list's business.
+    // verilator lint_off UNUSEDSIGNAL
+    reg [CHANGE_W-1:0] one;
+    reg [INTERVAL_W-1:0] lowest;
+    reg [INTERVAL_W-1:0] after;
+    // verilator lint_on UNUSEDSIGNAL
+    reg grown;
+    reg made;
+    reg [K_W-1:0] made_lo;
+    reg [K_W-1:0] lowest_lo;
+    reg [K_W-1:0] lowest_end;
+    reg [K_W-1:0] from;
+    reg bounded;  // a settled number lies above R + 1
+    reg [K_W-1:0] bound;
+    reg [K_W-1:0] limit;
+    reg [K_W-1:0] limit_last;
+    reg [K_W-1:0] from_last;  // one below
+    reg [K_W-1:0] from_plus;  // one above
+    reg [K_W-1:0] limit_plus;
+    reg [K_W-1:0] bound_plus;
+    reg [K_W-1:0] made_end;
+    reg [K_W-1:0] grown_end;
+    reg made_next;  // made at R + 2 while R + 1 is received
+    reg room;
+    reg clamped;
+    reg reach;  // the loss reaches R + 1
+    reg first_grown;
+    reg [K_W-1:0] grown_lo;
+    reg open;  // a packet at the run can still receive R + 1
+    // verilator lint_off UNUSEDSIGNAL
+    reg [`ATK_SQO_W-1:0] packet;
+    // verilator lint_on UNUSEDSIGNAL
+    applied_from_next = {K_W{1'b0}};
+    applied_to_next   = {K_W{1'b0}};
+    for (ctx = 0; ctx < CONTEXTS; ctx = ctx + 1) begin
+      lowest = first[ctx*INTERVAL_W+:INTERVAL_W];
+      after = following[ctx*INTERVAL_W+:INTERVAL_W];
+      lowest_lo = lowest[`ATK_SQLI_LO];
+      lowest_end = lowest[`ATK_SQLI_END];
+      grown = 1'b0;
+      made = 1'b0;
+      made_lo = {K_W{1'b0}};
+      first_grown = 1'b0;
+      grown_lo = {K_W{1'b0}};
+      grown_end = {K_W{1'b0}};
+      made_end = {K_W{1'b0}};
+      made_next = 1'b0;
+      for (line = 0; line < LINES; line = line + 1) begin
+        one = change[line*CHANGE_W+:CHANGE_W];
+        if (one[`ATK_SQLX_CTX] == ctx[0] && one[`ATK_SQLX_HEAD]) begin
+          if (one[`ATK_SQLX_GROW]) grown = 1'b1;
+          if (one[`ATK_SQLX_MAKE]) begin
+            made = 1'b1;
+            made_lo = one[`ATK_SQLX_LO];
+            made_end = one[`ATK_SQLX_END];
+            made_next = one[`ATK_SQLX_LO] == plus_reg[ctx];
+          end
+        end
+        if (one[`ATK_SQLX_CTX] == ctx[0] && one[`ATK_SQLX_GROW] && !one[`ATK_SQLX_HEAD] &&
+            one[`ATK_SQLX_SLOT] == lowest[`ATK_SQLI_SLOT]) begin
+          first_grown = 1'b1;
+          grown_lo = one[`ATK_SQLX_LO];
+          grown_end = one[`ATK_SQLX_END];
+          lowest_end = one[`ATK_SQLX_END];
         end
       end
-      run_from = hit ? reach : key - 1'b1;
-    end
-  endfunction
 
-  // Copies share their first number and so their run, and the OR of the
-  // runs found is that run.
-  reg [DEPTH*K_W-1:0] reach_flat;
+      // messages, then the first interval with this cycle's growth
+      crossing[ctx] = lowest[`ATK_SQLI_VALID] && !made && (grown ? lowest_lo == plus_reg[ctx] : lowest_lo == run_reg[ctx]);
+      from = crossing[ctx] ? lowest_end : grown ? plus_reg[ctx] : run_reg[ctx];
+      from_plus = crossing[ctx] ? (first_grown ? grown_end + 1'b1 : lowest[`ATK_SQLI_END] + 1'b1) :
+          grown ? plus_reg[ctx] + 1'b1 : plus_reg[ctx];
+      from_last = crossing[ctx] ? (first_grown ? grown_lo : lowest[`ATK_SQLI_END] - 1'b1) :
+          grown ? run_reg[ctx] : last_reg[ctx];
+      reach = crossing[ctx] ?
+          (first_grown ? below_key(lowest[`ATK_SQLI_END], loss_last) : !below_key(loss_last, lowest[`ATK_SQLI_END])) :
+          grown ? !below_key(loss_last, plus_reg[ctx]) : !below_key(loss_last, run_reg[ctx]);
 
-  always @(*) begin : flatten
-    integer id;
-    for (id = 0; id < DEPTH; id = id + 1) reach_flat[id*K_W+:K_W] = reach_reg[id];
-  end
-
-  // a run end after the messages of this cycle
-  function automatic [K_W-1:0] extend_end;
-    input [K_W-1:0] run_end;
-    input ctx;
-    input [LINES-1:0] settles;
-    input [LINES-1:0] ctxs;
-    input [LINES*K_W-1:0] keys;
-    input [LINES*K_W-1:0] joined;
-    integer line;
-    begin
-      extend_end = run_end;
+      // The loss ends below the lowest settled number above R + 1: the
+      // interval after a crossed one, an interval made at the head in this
+      // cycle, or the first one.
+      if (crossing[ctx]) begin
+        bounded = after[`ATK_SQLI_VALID];
+        bound = after[`ATK_SQLI_LO];
+        bound_plus = after[`ATK_SQLI_LO] + 1'b1;
+      end else if (made) begin
+        bounded = 1'b1;
+        bound = made_lo;
+        bound_plus = made_end;
+      end else begin
+        bounded = lowest[`ATK_SQLI_VALID];
+        bound = lowest_lo;
+        bound_plus = lowest_lo + 1'b1;
+      end
+      clamped = bounded && below_key(bound, loss_to);
+      limit = clamped ? bound : loss_to;
+      limit_last = clamped ? bound - 1'b1 : loss_last;
+      limit_plus = clamped ? bound_plus : loss_to + 1'b1;
+      // The room above R + 1 comes from compares on registers but after a
+      // crossing, where the interval after the first may be made this cycle.
+      if (crossing[ctx]) room = !bounded || below_key(from, bound);
+      else if (made) room = !(grown && made_next);
+      else room = !bounded || (grown ? below_key(plus_reg[ctx], lowest_lo) : below_key(run_reg[ctx], lowest_lo));
+      // A packet that took a ready entry and has not ended may still receive
+      // the numbers from R + 1 to its announced end, so no loss is applied
+      // over them. The engine sees such a packet arriving only a few cycles
+      // late, and the hole is asked for again. The packet whose start
+      // declared the loss begins above it.
+      open = 1'b0;
       for (line = 0; line < LINES; line = line + 1) begin
-        if (settles[line] && ctxs[line] == ctx && run_end + 1'b1 == keys[line*K_W+:K_W])
-          extend_end = joined[line*K_W+:K_W];
+        packet = open_data[line*`ATK_SQO_W+:`ATK_SQO_W];
+        if (packet[`ATK_SQO_VALID] && packet[`ATK_SQO_CTX] == ctx[0] &&
+            !below_key(packet[`ATK_SQO_LAST], from) && !below_key(loss_last, packet[`ATK_SQO_FIRST]))
+          open = 1'b1;
+      end
+      applied[ctx] = loss_valid && loss_ctx == ctx[0] && reach && room && !open;
+      if (applied[ctx]) begin
+        applied_from_next = from;
+        applied_to_next   = limit_last;
+      end
+      run_next[ctx]  = applied[ctx] ? limit : from;
+      last_next[ctx] = applied[ctx] ? limit_last : from_last;
+      plus_next[ctx] = applied[ctx] ? limit_plus : from_plus;
+    end
+  end
+
+  always @(posedge clk) begin : update
+    integer ctx;
+    for (ctx = 0; ctx < CONTEXTS; ctx = ctx + 1) begin
+      if (init_valid && init_ctx == ctx[0]) begin
+        run_reg[ctx]  <= init_key;
+        last_reg[ctx] <= init_key - 1'b1;
+        plus_reg[ctx] <= init_key + 1'b1;
+      end else if (rst) begin
+        run_reg[ctx]  <= {K_W{1'b0}};
+        last_reg[ctx] <= {K_W{1'b1}};
+        plus_reg[ctx] <= {{(K_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        run_reg[ctx]  <= run_next[ctx];
+        last_reg[ctx] <= last_next[ctx];
+        plus_reg[ctx] <= plus_next[ctx];
       end
     end
-  endfunction
-
-  function automatic grows;
-    input [K_W-1:0] run_end;
-    input ctx;
-    input [LINES-1:0] settles;
-    input [LINES-1:0] ctxs;
-    input [LINES*K_W-1:0] keys;
-    integer line;
-    begin
-      grows = 1'b0;
-      for (line = 0; line < LINES; line = line + 1) begin
-        if (settles[line] && ctxs[line] == ctx && run_end + 1'b1 == keys[line*K_W+:K_W]) grows = 1'b1;
-      end
-    end
-  endfunction
-
-  reg [K_W-1:0] after_key[0:LINES-1];
-  reg [K_W-1:0] joined_end[0:LINES-1];
-  reg [LINES*K_W-1:0] keys_flat;
-  reg [LINES*K_W-1:0] joined_flat;
-
-  always @(*) begin : flatten_lines
-    integer line;
-    for (line = 0; line < LINES; line = line + 1) begin
-      keys_flat[line*K_W+:K_W]   = msg_key_reg[line];
-      joined_flat[line*K_W+:K_W] = joined_end[line];
-    end
-  end
-
-  // MESSAGE RUNS
-  // A message that settles a new number s joins the run ending at s - 1
-  // to the run from s + 1, and so on through the other messages of the
-  // cycle. The run after each message's number is looked up in the cycle
-  // before its stage, and brought up to date with that cycle's messages.
-  reg [K_W-1:0] after_early_reg[0:LINES-1];
-  reg [LINES-1:0] settle_last_reg;
-  reg [LINES-1:0] ctx_last_reg;
-  reg [LINES*K_W-1:0] keys_last_reg;
-  reg [LINES*K_W-1:0] joined_last_reg;
-
-  always @(posedge clk) begin : lookup_ahead
-    integer line;
-    for (line = 0; line < LINES; line = line + 1) begin
-      after_early_reg[line] <= run_from(msg_key[line*K_W+:K_W] + 1'b1, msg_ctx[line], entry_used, entry_ctx, entry_key,
-                                        covered_reg, reach_flat);
-    end
-    settle_last_reg <= rst ? {LINES{1'b0}} : settle;
-    ctx_last_reg <= msg_ctx_reg;
-    keys_last_reg <= keys_flat;
-    joined_last_reg <= joined_flat;
-  end
-
-  always @(*) begin : message_runs
-    integer line;
-    integer other;
-    integer pass;
-    reg [K_W-1:0] value;
-    for (line = 0; line < LINES; line = line + 1) begin
-      after_key[line] = extend_end(after_early_reg[line], msg_ctx_reg[line], settle_last_reg, ctx_last_reg,
-                                   keys_last_reg, joined_last_reg);
-    end
-    for (line = 0; line < LINES; line = line + 1) begin
-      value = after_key[line];
-      for (pass = 0; pass < LINES - 1; pass = pass + 1) begin
-        for (other = 0; other < LINES; other = other + 1) begin
-          if (settle[other] && msg_ctx_reg[other] == msg_ctx_reg[line] && value + 1'b1 == msg_key_reg[other])
-            value = after_key[other];
-        end
-      end
-      joined_end[line] = value;
-    end
-  end
-
-  always @(posedge clk) begin : entry_runs
-    integer id;
-    integer line;
-    reg [ENTRY_W-1:0] entry;
-    for (id = 0; id < DEPTH; id = id + 1) begin
-      reach_reg[id] <= extend_end(reach_reg[id], entry_ctx[id], settle, msg_ctx_reg, keys_flat, joined_flat);
-      if (grows(reach_reg[id], entry_ctx[id], settle, msg_ctx_reg, keys_flat)) covered_reg[id] <= 1'b1;
-    end
-
-    // inserts start from the run their first number already has
-    for (line = 0; line < LINES; line = line + 1) begin
-      entry = insert_id[line*ENTRY_W+:ENTRY_W];
-      if (insert_valid[line]) begin
-        reach_reg[entry] <= extend_end(
-            insert_reach[line*K_W+:K_W], insert_ctx[line], settle, msg_ctx_reg, keys_flat, joined_flat
-        );
-        covered_reg[entry] <= insert_covered[line] || grows(
-            insert_reach[line*K_W+:K_W], insert_ctx[line], settle, msg_ctx_reg, keys_flat
-        );
-      end
-    end
-  end
-
-  // RUN ENDS
-  // R moves past the losses of the cycle and then past the numbers its
-  // messages settle, each with the runs they join.
-  reg [K_W-1:0] run_reg[0:1];  // R + 1
-  reg [K_W-1:0] run_next[0:1];
-  reg [K_W-1:0] timer_run;
-  reg [1:0] run_moved;  // without the timer's loss, which waits for a steady run
-
-  reg [K_W-1:0] run_base[0:1];  // R after the start stage's loss
-
-  always @(*) begin : run_bases
-    integer ctx;
-    reg [K_W-1:0] value;
-    for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
-      value = run_reg[ctx] - 1'b1;
-      if (below_key(value + 1'b1, expected_key[ctx*K_W+:K_W])) value = expected_key[ctx*K_W+:K_W] - 1'b1;
-      if (front_ctx == ctx[0] && loss_valid && below_key(value, loss_run)) value = loss_run;
-      run_base[ctx]  = value;
-      run_moved[ctx] = extend_end(value, ctx[0], settle, msg_ctx_reg, keys_flat, joined_flat) + 1'b1 != run_reg[ctx];
-    end
-  end
-
-  always @(*) begin : run_ends
-    integer ctx;
-    reg [K_W-1:0] value;
-    timer_run = run_from(timer_loss_to, front_ctx, entry_used, entry_ctx, entry_key, covered_reg, reach_flat);
-    for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
-      value = run_base[ctx];
-      if (front_ctx == ctx[0] && timer_loss_valid && below_key(value, timer_run)) value = timer_run;
-      run_next[ctx] = extend_end(value, ctx[0], settle, msg_ctx_reg, keys_flat, joined_flat) + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin : run_update
-    integer ctx;
-    for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
-      if (init_valid && init_ctx == ctx[0]) run_reg[ctx] <= init_key;
-      else if (init_other) run_reg[ctx] <= {K_W{1'b0}};
-      else if (rst || !feed_enable) run_reg[ctx] <= expected_key[ctx*K_W+:K_W];
-      else run_reg[ctx] <= run_next[ctx];
-    end
-  end
-
-  assign run_key = {run_reg[1], run_reg[0]};
-  assign run_next_key = {run_next[1], run_next[0]};
-
-  always @(*) begin : outputs
-    integer ctx;
-    for (ctx = 0; ctx < 2; ctx = ctx + 1) begin
-      run_steady[ctx] = !run_moved[ctx];
-    end
+    applied_valid <= !rst && |applied;
+    applied_ctx   <= loss_ctx;
+    applied_from  <= applied_from_next;
+    applied_to    <= applied_to_next;
+    applied_loss  <= loss_data;
   end
 
 endmodule

@@ -1,12 +1,11 @@
 // Line arbiter and sequencer of one feed.
-`include "atk_defs.vh"
+`include "atk_seq_defs.vh"
+`include "atk_seq_list.vh"
 
 module atk_sequencer #(
-    parameter integer FEED        = 0,
-    parameter integer NUM_PORTS   = 8,
-    parameter integer SEQ_W       = 64,
-    parameter integer INDEX_DEPTH = 80,
-    parameter integer LIST_DEPTH  = 96
+    parameter integer FEED      = 0,
+    parameter integer NUM_PORTS = 8,
+    parameter integer SEQ_W     = 64
 ) (
     input  wire                           clk,
     input  wire                           rst,
@@ -28,12 +27,11 @@ module atk_sequencer #(
     output wire                           passing
 );
 
-  localparam integer LINES = 3;
-  localparam integer ENTRY_W = $clog2(INDEX_DEPTH);
-  localparam integer SLOT_W = $clog2(LIST_DEPTH);
-  localparam integer CNT_W = `ATK_CNT16_W;
+  localparam integer LINES = `ATK_SEQ_LINES;
+  localparam integer K_W = `ATK_SEQ_KEY_W;
+  localparam integer N = `ATK_SEQ_ENTRIES;
+  localparam integer E_W = `ATK_SEQ_ENTRY_W;
   localparam integer TQ_W = `ATK_TQ_W;
-  localparam integer K_W = 33;
 
   // CONFIGURATION
   // The feed entry is registered here, so table writes reach the sequencer
@@ -45,7 +43,7 @@ module atk_sequencer #(
   always @(posedge clk) begin
     if (rst) cfg_reg <= {`ATK_FT_W{1'b0}};
     else cfg_reg <= cfg_feed;
-    now_tq_reg <= now_ts[`ATK_TQ_LSB+TQ_W-1:`ATK_TQ_LSB];
+    now_tq_reg <= now_tq_next;
   end
 
   // The buffer and output fields of the feed entry are not used here.
@@ -81,421 +79,592 @@ module atk_sequencer #(
       .ev_abandon (ev_abandon)
   );
 
-  // SESSIONS AND KEYS
-  wire [65:0] expected_key;
-  wire [127:0] expected_full;
-  wire old_done;
+  // SESSIONS
+  wire [2*K_W-1:0] expected_key;
+  wire [2*`ATK_SEQ_W-1:0] expected_full;
+  wire [`ATK_SEQ_COUNT_W-1:0] count;
+  wire [1:0] empty;
+  wire [1:0] mark_valid;
+  wire release_settled;
+  wire start_valid;
+  wire [`ATK_SQS_W-1:0] start_data;
+  wire class_ctx;
+  wire class_drop;
+  wire class_far;
+  wire [K_W-1:0] class_key;
   wire init_valid;
   wire init_ctx;
   wire [K_W-1:0] init_key;
-  wire [63:0] init_full;
-  wire init_other;
-  wire [63:0] other_full;
+  wire [`ATK_SEQ_W-1:0] init_full;
   wire cur_ctx;
   wire old_open;
   wire old_flush;
-  wire [LINES-1:0] pkt_valid;
-  wire [LINES-1:0] hb_valid;
-  wire [LINES-1:0] ref_valid;
-  wire [LINES-1:0] pkt_ctx;
-  wire [LINES-1:0] pkt_drop;
-  wire [LINES-1:0] pkt_far;
-  wire [LINES*K_W-1:0] pkt_key;
-  wire [LINES*CNT_W-1:0] pkt_count;
-  wire [LINES*`ATK_CELL_W-1:0] pkt_cell;
-  wire [LINES*TQ_W-1:0] pkt_tq;
-  wire [LINES*64-1:0] pkt_first;
-  wire [LINES-1:0] msg_valid;
-  wire [LINES-1:0] msg_ctx;
-  wire [LINES-1:0] msg_drop;
-  wire [LINES-1:0] msg_far;
-  wire [LINES*K_W-1:0] msg_key;
-  wire [LINES*CNT_W-1:0] msg_index;
-  wire [LINES-1:0] end_valid;
-  wire [LINES-1:0] end_trunc;
-  wire [LINES-1:0] end_cut;
-  wire [LINES-1:0] end_late;
-  wire [LINES*CNT_W-1:0] end_count;
+  wire flush_end;
   wire cnt_stale;
   wire cnt_session;
 
   atk_seq_session #(
       .SEQ_W(SEQ_W)
   ) u_session (
+      .clk            (clk),
+      .rst            (rst),
+      .feed_enable    (feed_enable),
+      .start_seq      (start_full[SEQ_W-1:0]),
+      .silence_to     (cfg_reg[`ATK_FT_SILENCE_TO]),
+      .drain_to       (cfg_reg[`ATK_FT_DRAIN_TO]),
+      .now_tq         (now_tq_reg),
+      .now_tq_next    (now_tq_next),
+      .ev_valid       (ev_valid),
+      .ev_data        (ev_data),
+      .ev_abandon     (ev_abandon),
+      .expected_key   (expected_key),
+      .expected_full  (expected_full),
+      .count          (count),
+      .empty          (empty),
+      .mark_valid     (mark_valid),
+      .release_settled(release_settled),
+      .start_valid    (start_valid),
+      .start_data     (start_data),
+      .class_ctx      (class_ctx),
+      .class_drop     (class_drop),
+      .class_far      (class_far),
+      .class_key      (class_key),
+      .init_valid     (init_valid),
+      .init_ctx       (init_ctx),
+      .init_key       (init_key),
+      .init_full      (init_full),
+      .cur_ctx        (cur_ctx),
+      .old_open       (old_open),
+      .old_flush      (old_flush),
+      .flush_end      (flush_end),
+      .cnt_stale      (cnt_stale),
+      .cnt_session    (cnt_session)
+  );
+
+  // The old session's entries are released first while it is open.
+  wire release_ctx = old_open ? !cur_ctx : cur_ctx;
+  wire [1:0] clear = {flush_end && cur_ctx == 1'b0, flush_end && cur_ctx == 1'b1};
+
+  // OPEN PACKETS
+  wire [LINES-1:0] msg_valid;
+  wire [LINES-1:0] msg_ctx;
+  wire [LINES-1:0] msg_drop;
+  wire [LINES-1:0] msg_far;
+  wire [LINES*K_W-1:0] msg_key;
+  wire [LINES-1:0] end_valid;
+  wire [LINES-1:0] close_valid;
+  wire [LINES*`ATK_SQE_W-1:0] open_close;
+  wire [LINES-1:0] closed_received;
+  wire [LINES*`ATK_SQE_W-1:0] close_data;
+
+  genvar gline;
+  generate
+    for (gline = 0; gline < LINES; gline = gline + 1) begin : g_open
+      atk_seq_open u_open (
+          .clk        (clk),
+          .rst        (rst),
+          .feed_enable(feed_enable),
+          .now_tq     (now_tq_next),
+          .cur_ctx    (cur_ctx),
+          .old_flush  (old_flush),
+          .ev_valid   (ev_valid[gline]),
+          .ev_data    (ev_data[gline*`ATK_EV_W+:`ATK_EV_W]),
+          .ev_abandon (ev_abandon[gline]),
+          .class_ctx  (class_ctx),
+          .class_drop (class_drop),
+          .class_far  (class_far),
+          .class_key  (class_key),
+          .msg_valid  (msg_valid[gline]),
+          .msg_ctx    (msg_ctx[gline]),
+          .msg_drop   (msg_drop[gline]),
+          .msg_far    (msg_far[gline]),
+          .msg_key    (msg_key[gline*K_W+:K_W]),
+          .end_valid  (end_valid[gline]),
+          .close_valid(close_valid[gline]),
+          .close_data (open_close[gline*`ATK_SQE_W+:`ATK_SQE_W])
+      );
+
+      // The verdict stage tells whether the packet received a message.
+      reg [`ATK_SQE_W-1:0] close_line;
+
+      always @(*) begin
+        close_line = open_close[gline*`ATK_SQE_W+:`ATK_SQE_W];
+        close_line[`ATK_SQE_RECEIVED] = closed_received[gline];
+      end
+
+      assign close_data[gline*`ATK_SQE_W+:`ATK_SQE_W] = close_line;
+    end
+  endgenerate
+
+  // EVENT QUEUE
+  wire [LINES*`ATK_SQP_W-1:0] line_data;
+  wire [`ATK_SQS_W-1:0] lane_data;
+  wire [LINES*`ATK_SQO_W-1:0] open_data;
+  wire step_valid;
+  wire [`ATK_SQT_W-1:0] step_data;
+  wire step_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  wire search_valid;  // the message path searches from the start bus
+  // verilator lint_on UNUSEDSIGNAL
+  wire [K_W-1:0] compare_key;
+  wire compare_ctx;
+  wire [N-1:0] compare_match;
+  wire [N-1:0] compare_above;
+  wire issue_valid;
+  wire [1:0] issue_kind;
+  wire [`ATK_SQX_W-1:0] issue_event;
+  wire [N-1:0] issue_match;
+  wire [N-1:0] issue_above;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [`ATK_SEQ_QUEUE_W-1:0] queue_count;  // read by the bound checker
+  wire queue_overflow;  // read by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
+
+  atk_seq_events u_events (
+      .clk             (clk),
+      .rst             (rst),
+      .start_valid     (start_valid),
+      .start_data      (start_data),
+      .lane_data       (lane_data),
+      .close_valid     (close_valid),
+      .close_data      (close_data),
+      .line_data       (line_data),
+      .step_valid      (step_valid),
+      .step_data       (step_data),
+      .step_ready      (step_ready),
+      .search_valid    (search_valid),
+      .compare_key     (compare_key),
+      .compare_ctx     (compare_ctx),
+      .compare_match   (compare_match),
+      .compare_above   (compare_above),
+      .issue_valid     (issue_valid),
+      .issue_kind      (issue_kind),
+      .issue_event     (issue_event),
+      .issue_match     (issue_match),
+      .issue_above     (issue_above),
+      .queue_count     (queue_count),
+      .queue_overflow  (queue_overflow)
+  );
+
+  // ENGINE
+  wire [2*K_W-1:0] run_key;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [2*K_W-1:0] mark_key;  // the holes unit acts on the marks itself
+  // verilator lint_on UNUSEDSIGNAL
+  wire loss_room;
+  wire skip_room;
+  wire [`ATK_SQM_W-1:0] lowest_data;
+  wire [2*`ATK_SEQ_SLOTS_W-1:0] slots_taken;
+  wire [1:0] arriving;
+  wire [N-1:0] entry_used;
+  wire [N-1:0] entry_ctx;
+  wire [N-1:0] entry_ended;
+  wire [N-1:0] entry_slot;
+  wire [N-1:0] entry_trunc;
+  wire [N-1:0] entry_waiting;
+  wire [N-1:0] entry_ready_now;
+  wire [N-1:0] arriving_front;
+  wire [N-1:0] entry_ready;
+  wire [N-1:0] entry_reached;
+  wire [N-1:0] entry_passed;
+  wire [N*N-1:0] entry_older;
+  wire [N*K_W-1:0] entry_first;
+  wire [N*K_W-1:0] entry_last;
+  wire [1:0] free_entry_valid;
+  wire [2*E_W-1:0] free_entry;
+  wire insert_valid;
+  wire [`ATK_SQI_W-1:0] insert_data;
+  wire close_write_valid;
+  wire [`ATK_SQW_W-1:0] close_write_data;
+  wire decision_valid;
+  wire [`ATK_SQD_W-1:0] decision_data;
+  wire [`ATK_SQS_W-1:0] decision_start;
+  wire loss_valid;
+  wire [`ATK_SQL_W-1:0] loss_data;
+  wire trunc_valid;
+  wire [`ATK_SQU_W-1:0] trunc_data;
+  wire free_valid;
+  wire [`ATK_SQF_W-1:0] free_data;
+
+  atk_seq_engine u_engine (
+      .clk           (clk),
+      .rst           (rst),
+      .feed_enable   (feed_enable),
+      .window        (cfg_reg[`ATK_FT_WINDOW]),
+      .draining      (old_open),
+      .current_ctx   (cur_ctx),
+      .start_data    (lane_data),
+      .issue_valid   (issue_valid),
+      .issue_kind    (issue_kind),
+      .issue_event   (issue_event),
+      .issue_match   (issue_match),
+      .issue_above   (issue_above),
+      .run_key       (run_key),
+      .loss_room     (loss_room && skip_room),
+      .lowest_data   (lowest_data),
+      .slots_taken   (slots_taken),
+      .arriving_front(arriving_front),
+      .entry_ready   (entry_ready),
+      .entry_slot    (entry_slot),
+      .entry_older   (entry_older),
+      .free_valid    (free_entry_valid),
+      .free_entry    (free_entry),
+      .count         (count),
+      .insert_valid  (insert_valid),
+      .insert_data   (insert_data),
+      .close_valid   (close_write_valid),
+      .close_data    (close_write_data),
+      .line_data     (line_data),
+      .decision_valid(decision_valid),
+      .decision_data (decision_data),
+      .decision_start(decision_start),
+      .loss_valid    (loss_valid),
+      .loss_data     (loss_data),
+      .trunc_valid   (trunc_valid),
+      .trunc_data    (trunc_data),
+      .outcome_valid (free_valid),
+      .outcome_data  (free_data),
+      .open_data     (open_data)
+  );
+
+  // INDEX
+  wire remove_valid;
+  wire [E_W-1:0] remove_entry;
+
+  atk_seq_index u_index (
+      .clk          (clk),
+      .rst          (rst),
+      .run_key      (run_key),
+      .expected_key (expected_key),
+      .insert_valid (insert_valid),
+      .insert_data  (insert_data),
+      .close_valid  (close_write_valid),
+      .close_data   (close_write_data),
+      .remove_valid (remove_valid),
+      .remove_entry (remove_entry),
+      .compare_key  (compare_key),
+      .compare_ctx  (compare_ctx),
+      .compare_match(compare_match),
+      .compare_above(compare_above),
+      .entry_used   (entry_used),
+      .entry_ctx    (entry_ctx),
+      .entry_ended  (entry_ended),
+      .entry_slot   (entry_slot),
+      .entry_trunc    (entry_trunc),
+      .entry_waiting  (entry_waiting),
+      .entry_ready    (entry_ready),
+      .entry_ready_now(entry_ready_now),
+      .entry_reached(entry_reached),
+      .entry_passed (entry_passed),
+      .entry_older  (entry_older),
+      .entry_first  (entry_first),
+      .entry_last   (entry_last),
+      .free_valid   (free_entry_valid),
+      .free_entry   (free_entry),
+      .count        (count)
+  );
+
+  // SUMMARIES
+  wire [N-1:0] release_mask;
+  wire head_valid;
+  wire [E_W-1:0] head_entry;
+  wire head_ended;
+  wire [K_W-1:0] head_first;
+  wire [K_W-1:0] head_last;
+  wire pass_valid;
+  wire [E_W-1:0] pass_entry;
+
+  atk_seq_summary u_summary (
       .clk          (clk),
       .rst          (rst),
       .feed_enable  (feed_enable),
-      .start_seq    (start_full[SEQ_W-1:0]),
-      .silence_to   (cfg_reg[`ATK_FT_SILENCE_TO]),
-      .drain_to     (cfg_reg[`ATK_FT_DRAIN_TO]),
-      .now_tq       (now_tq_reg),
-      .now_tq_next  (now_tq_next),
-      .ev_valid     (ev_valid),
-      .ev_data      (ev_data),
-      .ev_abandon   (ev_abandon),
-      .expected_key (expected_key),
-      .expected_full(expected_full),
-      .old_done     (old_done),
+      .release_ctx  (release_ctx),
+      .release_mask (release_mask),
+      .entry_used   (entry_used),
+      .entry_ctx    (entry_ctx),
+      .entry_ended  (entry_ended),
+      .entry_slot     (entry_slot),
+      .entry_waiting  (entry_waiting),
+      .entry_ready    (entry_ready),
+      .entry_ready_now(entry_ready_now),
+      .entry_reached(entry_reached),
+      .entry_passed (entry_passed),
+      .entry_older  (entry_older),
+      .entry_first  (entry_first),
+      .entry_last   (entry_last),
+      .head_valid   (head_valid),
+      .head_entry   (head_entry),
+      .head_ended   (head_ended),
+      .head_first   (head_first),
+      .head_last    (head_last),
+      .pass_valid   (pass_valid),
+      .pass_entry   (pass_entry),
+      .lowest_data  (lowest_data),
+      .slots_taken  (slots_taken),
+      .arriving      (arriving),
+      .arriving_front(arriving_front),
+      .empty         (empty)
+  );
+
+  // SLOT TABLE
+  wire release_read_valid;
+  wire [E_W-1:0] release_read_entry;
+  wire release_read_ready;
+  wire hole_read_valid;
+  wire [E_W-1:0] hole_read_entry;
+  wire hole_read_ready;
+  wire slot_read_valid;
+  wire slot_read_owner;
+  wire [`ATK_SQR_W-1:0] slot_read_data;
+
+  atk_seq_slots u_slots (
+      .clk               (clk),
+      .rst               (rst),
+      .decision_valid    (decision_valid),
+      .decision_data     (decision_data),
+      .decision_start    (decision_start),
+      .release_read_valid(release_read_valid),
+      .release_read_entry(release_read_entry),
+      .release_read_ready(release_read_ready),
+      .hole_read_valid   (hole_read_valid),
+      .hole_read_entry   (hole_read_entry),
+      .hole_read_ready   (hole_read_ready),
+      .read_valid        (slot_read_valid),
+      .read_owner        (slot_read_owner),
+      .read_data         (slot_read_data)
+  );
+
+  // MESSAGE PATH
+  wire hole_room;
+  wire lost_valid;
+  wire lost_ctx;
+  wire [K_W-1:0] lost_from;
+  wire [K_W-1:0] lost_to;
+  wire [`ATK_SQL_W-1:0] lost_tag;
+  // verilator lint_off UNUSEDSIGNAL
+  wire list_full;  // read by the bound checker
+  wire [LINES-1:0] closed_valid;  // read by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
+  wire [1:0] cnt_delivered;
+  wire [1:0] cnt_duplicate;
+
+  atk_seq_messages u_messages (
+      .clk            (clk),
+      .rst            (rst),
+      .feed_enable    (feed_enable),
+      .msg_valid      (msg_valid),
+      .msg_ctx        (msg_ctx),
+      .msg_drop       (msg_drop),
+      .msg_far        (msg_far),
+      .msg_key        (msg_key),
+      .end_valid      (end_valid),
+      .start_valid    (start_valid),
+      .start_data     (start_data),
+      .decision_valid (decision_valid),
+      .decision_data  (decision_data),
+      .init_valid     (init_valid),
+      .init_ctx       (init_ctx),
+      .init_key       (init_key),
+      .clear          (clear),
+      .loss_valid     (loss_valid),
+      .loss_data      (loss_data),
+      .open_data      (open_data),
+      .hole_room      (hole_room),
+      .loss_room      (loss_room),
+      .lost_valid     (lost_valid),
+      .lost_ctx       (lost_ctx),
+      .lost_from      (lost_from),
+      .lost_to        (lost_to),
+      .lost_tag       (lost_tag),
+      .run_key        (run_key),
+      .list_full      (list_full),
+      .closed_valid   (closed_valid),
+      .closed_received(closed_received),
+      .m_vd_valid     (m_vd_valid),
+      .m_vd_data      (m_vd_data),
+      .cnt_delivered  (cnt_delivered),
+      .cnt_duplicate  (cnt_duplicate)
+  );
+
+  // HOLES AND RECORDS
+  wire hole_valid;
+  wire [`ATK_SQLH_W-1:0] hole_data;
+  wire [`ATK_SEQ_HOLES_W-1:0] hole_count;
+  wire cnt_gap;
+  wire cnt_lost;
+
+  atk_seq_holes u_holes (
+      .clk            (clk),
+      .rst            (rst),
+      .feed_enable    (feed_enable),
+      .reorder_to     (cfg_reg[`ATK_FT_REORDER_TO]),
+      .recover_to     (cfg_reg[`ATK_FT_RECOVER_TO]),
+      .now_tq         (now_tq_reg),
+      .front_ctx      (release_ctx),
+      .flush          (old_flush),
+      .init_valid     (init_valid),
+      .init_ctx       (init_ctx),
+      .clear          (clear),
+      .run_key        (run_key),
+      .arriving       (arriving),
+      .lowest         (lowest_data),
+      .hole_read_valid(hole_read_valid),
+      .hole_read_entry(hole_read_entry),
+      .hole_read_ready(hole_read_ready),
+      .read_valid     (slot_read_valid && slot_read_owner),
+      .read_data      (slot_read_data),
+      .decision_valid (decision_valid),
+      .decision_data  (decision_data),
+      .decision_start (decision_start),
+      .trunc_valid    (trunc_valid),
+      .trunc_data     (trunc_data),
+      .lost_valid     (lost_valid),
+      .lost_ctx       (lost_ctx),
+      .lost_from      (lost_from),
+      .lost_to        (lost_to),
+      .lost_tag       (lost_tag),
+      .mark_valid     (mark_valid),
+      .mark_key       (mark_key),
+      .step_valid     (step_valid),
+      .step_data      (step_data),
+      .step_ready     (step_ready),
+      .hole_room      (hole_room),
+      .hole_valid     (hole_valid),
+      .hole_data      (hole_data),
+      .hole_count     (hole_count)
+  );
+
+  atk_seq_records #(
+      .FEED(FEED)
+  ) u_records (
+      .clk           (clk),
+      .rst           (rst),
+      .line_ports    (line_ports),
+      .expected_key  (expected_key),
+      .expected_full (expected_full),
+      .hole_valid    (hole_valid),
+      .hole_data     (hole_data),
+      .hole_count    (hole_count),
+      .decision_valid(decision_valid),
+      .decision_data (decision_data),
+      .decision_start(decision_start),
+      .m_rec_valid   (m_rec_valid),
+      .m_rec_ring    (m_rec_ring),
+      .m_rec_data    (m_rec_data),
+      .cnt_gap       (cnt_gap),
+      .cnt_lost      (cnt_lost)
+  );
+
+  // RELEASE STEP
+  wire release_out_valid;
+  wire [`ATK_PO_W-1:0] release_out_data;
+  wire [1:0] release_pending;
+  wire release_room;
+
+  atk_seq_release u_release (
+      .clk          (clk),
+      .rst          (rst),
+      .feed_enable  (feed_enable),
+      .front_ctx    (release_ctx),
       .init_valid   (init_valid),
       .init_ctx     (init_ctx),
       .init_key     (init_key),
       .init_full    (init_full),
-      .init_other   (init_other),
-      .other_full   (other_full),
-      .cur_ctx      (cur_ctx),
-      .old_open     (old_open),
-      .old_flush    (old_flush),
-      .pkt_valid    (pkt_valid),
-      .hb_valid     (hb_valid),
-      .ref_valid    (ref_valid),
-      .pkt_ctx      (pkt_ctx),
-      .pkt_drop     (pkt_drop),
-      .pkt_far      (pkt_far),
-      .pkt_key      (pkt_key),
-      .pkt_count    (pkt_count),
-      .pkt_cell     (pkt_cell),
-      .pkt_tq       (pkt_tq),
-      .pkt_first    (pkt_first),
-      .msg_valid    (msg_valid),
-      .msg_ctx      (msg_ctx),
-      .msg_drop     (msg_drop),
-      .msg_far      (msg_far),
-      .msg_key      (msg_key),
-      .msg_index    (msg_index),
-      .end_valid    (end_valid),
-      .end_trunc    (end_trunc),
-      .end_cut      (end_cut),
-      .end_late     (end_late),
-      .end_count    (end_count),
-      .cnt_stale    (cnt_stale),
-      .cnt_session  (cnt_session)
+      .expected_key (expected_key),
+      .expected_full(expected_full),
+      .head_valid   (head_valid),
+      .head_entry   (head_entry),
+      .head_ended   (head_ended),
+      .head_first   (head_first),
+      .head_last    (head_last),
+      .pass_valid   (pass_valid),
+      .pass_entry   (pass_entry),
+      .release_mask (release_mask),
+      .entry_trunc  (entry_trunc),
+      .read_valid   (release_read_valid),
+      .read_entry   (release_read_entry),
+      .read_ready   (release_read_ready),
+      .read_data    (slot_read_data),
+      .remove_valid (remove_valid),
+      .remove_entry (remove_entry),
+      .applied_valid(lost_valid),
+      .applied_ctx  (lost_ctx),
+      .applied_from (lost_from),
+      .applied_to   (lost_to),
+      .skip_room    (skip_room),
+      .settled      (release_settled),
+      .out_valid    (release_out_valid),
+      .out_data     (release_out_data),
+      .out_pending  (release_pending),
+      .out_room     (release_room)
   );
 
-  wire front_ctx = old_open ? !cur_ctx : cur_ctx;
+  // OUTCOMES
+  wire release_left;
 
-  // COVERAGE LIST
-  wire [LINES-1:0] found_valid;
-  wire [LINES-1:0] found_head;
-  wire [LINES*SLOT_W-1:0] found_slot;
-  wire [LINES*K_W-1:0] found_hi;
-  wire [LINES-1:0] found_next_valid;
-  wire [LINES*SLOT_W-1:0] found_next_slot;
-  wire [LINES*K_W-1:0] found_next_lo;
-  wire [LINES*K_W-1:0] found_next_hi;
-  wire [LINES-1:0] found_ctx;
-  wire [LINES*K_W-1:0] found_key;
-  wire [1:0] first_valid;
-  wire [2*SLOT_W-1:0] first_slot;
-  wire [65:0] first_lo;
-  wire [65:0] first_hi;
-  // The run ends are kept by the run unit from the messages themselves.
-  // verilator lint_off UNUSEDSIGNAL
-  wire [1:0] covered;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [LINES*SLOT_W-1:0] walk_from;
-  wire [LINES-1:0] after_valid;
-  wire [LINES*SLOT_W-1:0] after_slot;
-  wire [LINES*K_W-1:0] after_lo;
-  wire [LINES*K_W-1:0] after_hi;
-  wire [LINES-1:0] spare_valid;
-  wire [LINES*SLOT_W-1:0] spare_slot;
-  wire [LINES-1:0] grow_valid;
-  wire [LINES*SLOT_W-1:0] grow_slot;
-  wire [LINES*K_W-1:0] grow_hi;
-  wire [LINES-1:0] make_valid;
-  wire [LINES-1:0] make_ctx;
-  wire [LINES-1:0] make_after_head;
-  wire [LINES*SLOT_W-1:0] make_after;
-  wire [LINES-1:0] make_next_valid;
-  wire [LINES*SLOT_W-1:0] make_next;
-  wire [LINES*K_W-1:0] make_key;
-  wire [LINES-1:0] held_valid;
-  wire [LINES*SLOT_W-1:0] held_slot;
-  wire list_release;
-  wire [SLOT_W-1:0] list_slot;
-  wire [K_W-1:0] list_to;
-  wire loss_now;
-  wire loss_now_ctx;
-  wire [K_W-1:0] loss_now_to;
-  // verilator lint_off UNUSEDSIGNAL
-  wire list_full;  // read by the bound checker
-  // verilator lint_on UNUSEDSIGNAL
-
-  atk_seq_coverage #(
-      .DEPTH (LIST_DEPTH),
-      .SLOT_W(SLOT_W)
-  ) u_coverage (
-      .clk             (clk),
-      .rst             (rst),
-      .feed_enable     (feed_enable),
-      .expected_key    (expected_key),
-      .init_valid      (init_valid),
-      .init_ctx        (init_ctx),
-      .init_other      (init_other),
-      .search_valid    (pkt_valid & ~pkt_drop),
-      .search_ctx      (pkt_ctx),
-      .search_key      (pkt_key),
-      .found_valid     (found_valid),
-      .found_head      (found_head),
-      .found_slot      (found_slot),
-      .found_hi        (found_hi),
-      .found_next_valid(found_next_valid),
-      .found_next_slot (found_next_slot),
-      .found_next_lo   (found_next_lo),
-      .found_next_hi   (found_next_hi),
-      .found_ctx       (found_ctx),
-      .found_key       (found_key),
-      .first_valid     (first_valid),
-      .first_slot      (first_slot),
-      .first_lo        (first_lo),
-      .first_hi        (first_hi),
-      .covered         (covered),
-      .walk_from       (walk_from),
-      .after_valid     (after_valid),
-      .after_slot      (after_slot),
-      .after_lo        (after_lo),
-      .after_hi        (after_hi),
-      .spare_valid     (spare_valid),
-      .spare_slot      (spare_slot),
-      .grow_valid      (grow_valid),
-      .grow_slot       (grow_slot),
-      .grow_hi         (grow_hi),
-      .make_valid      (make_valid),
-      .make_ctx        (make_ctx),
-      .make_after_head (make_after_head),
-      .make_after      (make_after),
-      .make_next_valid (make_next_valid),
-      .make_next       (make_next),
-      .make_key        (make_key),
-      .held_valid      (held_valid),
-      .held_slot       (held_slot),
-      .release_valid   (list_release),
-      .release_ctx     (front_ctx),
-      .release_slot    (list_slot),
-      .release_to      (list_to),
-      .loss_valid      (loss_now),
-      .loss_ctx        (loss_now_ctx),
-      .loss_to         (loss_now_to),
-      .full            (list_full)
+  atk_seq_outcomes u_outcomes (
+      .clk            (clk),
+      .rst            (rst),
+      .release_valid  (release_out_valid),
+      .release_data   (release_out_data),
+      .release_pending(release_pending),
+      .release_room   (release_room),
+      .free_valid     (free_valid),
+      .free_data      (free_data),
+      .m_po_valid     (m_po_valid),
+      .m_po_ready     (m_po_ready),
+      .m_po_data      (m_po_data),
+      .release_left   (release_left)
   );
 
-  // ORDER PATH
-  wire [LINES-1:0] start_valid;
-  wire [LINES-1:0] start_drop;
-  wire [LINES-1:0] start_held;
-  wire [LINES-1:0] reorder_drop;
-  wire [LINES-1:0] late_recovery;
-  wire start_loss_valid;
-  wire [K_W-1:0] start_loss_to;
-  wire [65:0] run_key;
-  wire [LINES-1:0] close_valid;
-  wire [LINES-1:0] close_slot_valid;
-  wire [LINES*SLOT_W-1:0] close_slot;
-  wire [LINES-1:0] close_first;
-  // verilator lint_off UNUSEDSIGNAL
-  wire [6:0] held_count;  // read by the bound checker
-  wire lost_valid;  // read by the bound checker
-  // verilator lint_on UNUSEDSIGNAL
-  wire cnt_gap;
-  wire cnt_lost;
+  // SKEW
   wire cnt_skew;
 
-  atk_seq_reorder #(
-      .FEED       (FEED),
-      .INDEX_DEPTH(INDEX_DEPTH),
-      .ENTRY_W    (ENTRY_W),
-      .SLOT_W     (SLOT_W)
-  ) u_reorder (
-      .clk             (clk),
-      .rst             (rst),
-      .feed_enable     (feed_enable),
-      .window          (cfg_reg[`ATK_FT_WINDOW]),
-      .reorder_to      (cfg_reg[`ATK_FT_REORDER_TO]),
-      .recover_to      (cfg_reg[`ATK_FT_RECOVER_TO]),
-      .line_ports      (line_ports),
-      .now_tq          (now_tq_reg),
-      .expected_key    (expected_key),
-      .expected_full   (expected_full),
-      .old_done        (old_done),
-      .init_valid      (init_valid),
-      .init_ctx        (init_ctx),
-      .init_other      (init_other),
-      .init_key        (init_key),
-      .init_full       (init_full),
-      .other_full      (other_full),
-      .cur_ctx         (cur_ctx),
-      .old_open        (old_open),
-      .old_flush       (old_flush),
-      .front_ctx       (front_ctx),
-      .pkt_valid       (pkt_valid),
-      .hb_valid        (hb_valid),
-      .ref_valid       (ref_valid),
-      .pkt_ctx         (pkt_ctx),
-      .pkt_drop        (pkt_drop),
-      .pkt_far         (pkt_far),
-      .pkt_key         (pkt_key),
-      .pkt_count       (pkt_count),
-      .pkt_cell        (pkt_cell),
-      .pkt_tq          (pkt_tq),
-      .pkt_first       (pkt_first),
-      .msg_valid       (msg_valid),
-      .msg_ctx         (msg_ctx),
-      .msg_drop        (msg_drop),
-      .msg_key         (msg_key),
-      .msg_index       (msg_index),
-      .end_trunc       (end_trunc),
-      .end_cut         (end_cut),
-      .end_late        (end_late),
-      .end_count       (end_count),
-      .close_valid     (close_valid),
-      .close_slot_valid(close_slot_valid),
-      .close_slot      (close_slot),
-      .close_first     (close_first),
-      .start_valid     (start_valid),
-      .start_drop      (start_drop),
-      .start_held      (start_held),
-      .reorder_drop    (reorder_drop),
-      .late_recovery   (late_recovery),
-      .start_loss_valid(start_loss_valid),
-      .start_loss_to   (start_loss_to),
-      .run_key         (run_key),
-      .list_release    (list_release),
-      .list_slot       (list_slot),
-      .list_to         (list_to),
-      .loss_now        (loss_now),
-      .loss_now_ctx    (loss_now_ctx),
-      .loss_now_to     (loss_now_to),
-      .held_count      (held_count),
-      .lost_valid      (lost_valid),
-      .m_po_valid      (m_po_valid),
-      .m_po_ready      (m_po_ready),
-      .m_po_data       (m_po_data),
-      .passing         (passing),
-      .m_rec_valid     (m_rec_valid),
-      .m_rec_ring      (m_rec_ring),
-      .m_rec_data      (m_rec_data),
-      .m_sk_valid      (m_sk_valid),
-      .m_sk_data       (m_sk_data),
-      .cnt_gap         (cnt_gap),
-      .cnt_lost        (cnt_lost),
-      .cnt_skew        (cnt_skew)
+  atk_seq_skew #(
+      .FEED (FEED),
+      .DEPTH(`ATK_SEQ_HISTORY)
+  ) u_skew (
+      .clk           (clk),
+      .rst           (rst),
+      .feed_enable   (feed_enable),
+      .decision_valid(decision_valid),
+      .decision_data (decision_data),
+      .decision_start(decision_start),
+      .clear_valid   (flush_end),
+      .clear_ctx     (!cur_ctx),
+      .m_sk_valid    (m_sk_valid),
+      .m_sk_data     (m_sk_data),
+      .cnt_skew      (cnt_skew)
   );
 
-  // VERDICTS
-  wire [1:0] cnt_delivered;
-  wire [1:0] cnt_duplicate;
-
-  atk_seq_verdicts #(
-      .SLOT_W(SLOT_W)
-  ) u_verdicts (
-      .clk             (clk),
-      .rst             (rst),
-      .feed_enable     (feed_enable),
-      .msg_valid       (msg_valid),
-      .msg_ctx         (msg_ctx),
-      .msg_drop        (msg_drop),
-      .msg_far         (msg_far),
-      .msg_key         (msg_key),
-      .end_valid       (end_valid),
-      .start_valid     (start_valid),
-      .start_drop      (start_drop),
-      .start_held      (start_held),
-      .front_ctx       (front_ctx),
-      .loss_valid      (start_loss_valid),
-      .loss_to         (start_loss_to),
-      .found_valid     (found_valid),
-      .found_head      (found_head),
-      .found_slot      (found_slot),
-      .found_hi        (found_hi),
-      .found_next_valid(found_next_valid),
-      .found_next_slot (found_next_slot),
-      .found_next_lo   (found_next_lo),
-      .found_next_hi   (found_next_hi),
-      .found_ctx       (found_ctx),
-      .found_key       (found_key),
-      .expected_key    (expected_key),
-      .run_key         (run_key),
-      .first_valid     (first_valid),
-      .first_slot      (first_slot),
-      .first_lo        (first_lo),
-      .first_hi        (first_hi),
-      .walk_from       (walk_from),
-      .after_valid     (after_valid),
-      .after_slot      (after_slot),
-      .after_lo        (after_lo),
-      .after_hi        (after_hi),
-      .spare_valid     (spare_valid),
-      .spare_slot      (spare_slot),
-      .grow_valid      (grow_valid),
-      .grow_slot       (grow_slot),
-      .grow_hi         (grow_hi),
-      .make_valid      (make_valid),
-      .make_ctx        (make_ctx),
-      .make_after_head (make_after_head),
-      .make_after      (make_after),
-      .make_next_valid (make_next_valid),
-      .make_next       (make_next),
-      .make_key        (make_key),
-      .held_valid      (held_valid),
-      .held_slot       (held_slot),
-      .close_valid     (close_valid),
-      .close_slot_valid(close_slot_valid),
-      .close_slot      (close_slot),
-      .close_first     (close_first),
-      .m_vd_valid      (m_vd_valid),
-      .m_vd_data       (m_vd_data),
-      .cnt_delivered   (cnt_delivered),
-      .cnt_duplicate   (cnt_duplicate)
-  );
+  // PASSES AFTER A DISABLE
+  // The flag is up from the first disabled cycle while an entry is in the
+  // index or an outcome of a release or pass is not yet taken.
+  assign passing = !feed_enable && (count != {`ATK_SEQ_COUNT_W{1'b0}} || release_left || release_pending != 2'b00);
 
   // COUNTERS
-  // Held starts and reorder drops of one cycle are spread over the
-  // following cycles.
-  reg [3:0] held_owed_reg;
-  reg [3:0] reorder_owed_reg;
-  reg [3:0] late_owed_reg;
-  reg [1:0] late_now;
+  // One start is decided a cycle, so its pulses need no spreading.
   reg [`ATK_CF_W-1:0] cnt_reg;
-  reg [1:0] held_now;
-  reg [1:0] reorder_now;
-
-  always @(*) begin : pulses
-    integer line;
-    held_now = 2'd0;
-    reorder_now = 2'd0;
-    late_now = 2'd0;
-    for (line = 0; line < LINES; line = line + 1) begin
-      if (start_valid[line] && !start_drop[line] && start_held[line]) held_now = held_now + 1'b1;
-      if (reorder_drop[line]) reorder_now = reorder_now + 1'b1;
-      if (late_recovery[line]) late_now = late_now + 1'b1;
-    end
-  end
+  wire decided = decision_valid && feed_enable;
 
   always @(posedge clk) begin
     if (rst) begin
-      held_owed_reg <= 4'd0;
-      reorder_owed_reg <= 4'd0;
-      late_owed_reg <= 4'd0;
       cnt_reg <= {`ATK_CF_W{1'b0}};
     end else begin
-      held_owed_reg <= held_owed_reg + {2'd0, held_now} - {3'd0, held_owed_reg != 4'd0};
-      reorder_owed_reg <= reorder_owed_reg + {2'd0, reorder_now} - {3'd0, reorder_owed_reg != 4'd0};
-      late_owed_reg <= late_owed_reg + {2'd0, late_now} - {3'd0, late_owed_reg != 4'd0};
       cnt_reg <= {`ATK_CF_W{1'b0}};
       cnt_reg[`ATK_CF_DELIVERED] <= cnt_delivered;
       cnt_reg[`ATK_CF_DUPLICATE] <= cnt_duplicate;
-      cnt_reg[`ATK_CF_HELD] <= held_owed_reg != 4'd0;
+      cnt_reg[`ATK_CF_HELD] <= decided && decision_data[`ATK_SQD_HELD] && decision_data[`ATK_SQD_ENTRY_VALID];
       cnt_reg[`ATK_CF_GAPS] <= cnt_gap;
       cnt_reg[`ATK_CF_LOST] <= cnt_lost;
       cnt_reg[`ATK_CF_STALE] <= cnt_stale;
       cnt_reg[`ATK_CF_SESSIONS] <= cnt_session;
-      cnt_reg[`ATK_CF_REORDER] <= reorder_owed_reg != 4'd0;
+      cnt_reg[`ATK_CF_REORDER] <= decided && decision_data[`ATK_SQD_REORDER];
       cnt_reg[`ATK_CF_SKEW] <= cnt_skew;
-      cnt_reg[`ATK_CF_LATE_RECOV] <= late_owed_reg != 4'd0;
+      cnt_reg[`ATK_CF_LATE_RECOV] <= decided && decision_data[`ATK_SQD_LATE_RECOVERY];
     end
   end
 
   assign cnt_feed = cnt_reg;
-
 
 endmodule

@@ -1099,7 +1099,6 @@ module tb;
     int late = 0;
     int cut_before_admission = 0;
     longint start;
-    longint cleared;
     string name = out_kept ? "feed disabled, output kept" : "feed disabled, output cleared";
     default_config();
     clear_counts();
@@ -1176,11 +1175,9 @@ module tb;
     if (abandoned_ids.size() == 0) fail($sformatf("%s: no packet was cut off", name));
 
     // Every abandoned packet goes while the stream stays stalled, and the feed
-    // shows abandoned packets from the first mark until the last is freed.
-    // The lane's last frees can wait in its free queue, which the allocator
-    // serves once every NUM_PORTS cycles at worst.
+    // shows abandoned packets from the first mark until the free list has
+    // taken the last of their cells.
     start = cycle;
-    cleared = 0;
     forever begin
       int unmarked = 0;
       int holding = 0;
@@ -1191,14 +1188,9 @@ module tb;
         else if (cells_held(id) != 0 && cycle > packets[id].abandon_time + 2) holding++;
       end
       if (holding != 0 && !feed_abandoned[feed]) begin
-        if (cleared == 0) cleared = cycle;
-        if (cycle - cleared > 4 * NUM_PORTS + 4) begin
-          fail($sformatf("%s: %0d abandoned packets hold cells %0d cycles after the feed showed none",
-                         name, holding, cycle - cleared));
-          break;
-        end
-      end else begin
-        cleared = 0;
+        fail($sformatf("%s: %0d abandoned packets hold cells while the feed shows none", name,
+                       holding));
+        break;
       end
       if (unmarked == 0 && holding == 0 && !feed_abandoned[feed]) break;
       if (cycle - start > 200_000) begin

@@ -82,6 +82,9 @@ module atk_pkt_buffer_chk #(
   bit abandoned[NUM_CELLS];  // head of a packet a port abandoned
   int abandoned_feed[NUM_CELLS];
   int abandoned_waiting[NUM_FEEDS];  // marked and not yet taken off a discard list
+  bit discarded[NUM_CELLS];  // taken off a discard list, not yet on the free list
+  int discarded_feed[NUM_CELLS];
+  int discarded_cells[NUM_FEEDS];
   bit outcome_given[NUM_CELLS];  // head of a packet whose outcome was taken
   int owned_count;
 
@@ -95,9 +98,14 @@ module atk_pkt_buffer_chk #(
         taker[c] = -1;
         abandoned[c] = 1'b0;
         abandoned_feed[c] = 0;
+        discarded[c] = 1'b0;
+        discarded_feed[c] = 0;
         outcome_given[c] = 1'b0;
       end
-      for (int f = 0; f < NUM_FEEDS; f++) abandoned_waiting[f] = 0;
+      for (int f = 0; f < NUM_FEEDS; f++) begin
+        abandoned_waiting[f] = 0;
+        discarded_cells[f] = 0;
+      end
     end else begin
 
       // link records and stored packets
@@ -141,15 +149,20 @@ module atk_pkt_buffer_chk #(
                 "lane %0d took the packet at cell %0d from the %s list", q, h,
                 pop_discard[q] ? "discard" : "delivery"
             );
-          if (abandoned[h]) begin
-            abandoned_waiting[abandoned_feed[h]]--;
-            abandoned[h] = 1'b0;
-          end
           for (int c = 0; c < NUM_CELLS; c++) begin
             if (state[c] == CELL_STORED && head_of[c] == h) begin
               state[c] = CELL_TAKEN;
               taker[c] = q;
+              if (abandoned[h]) begin
+                discarded[c] = 1'b1;
+                discarded_feed[c] = abandoned_feed[h];
+                discarded_cells[abandoned_feed[h]]++;
+              end
             end
+          end
+          if (abandoned[h]) begin
+            abandoned_waiting[abandoned_feed[h]]--;
+            abandoned[h] = 1'b0;
           end
         end
       end
@@ -172,6 +185,10 @@ module atk_pkt_buffer_chk #(
           state[c] = CELL_FREE;
           head_of[c] = -1;
           taker[c] = -1;
+          if (discarded[c]) begin
+            discarded_cells[discarded_feed[c]]--;
+            discarded[c] = 1'b0;
+          end
           outcome_given[c] = 1'b0;
         end
       end
@@ -229,12 +246,13 @@ module atk_pkt_buffer_chk #(
         outcome[`ATK_PO_COUNT] == 16'd0);
 
     // The feed shows abandoned packets from the second cycle after a port's
-    // mark until the packet is taken off its discard list, and its walker
-    // keeps it shown after that.
+    // mark until the free list has taken the packet's last cell.
     a_abandon_shown :
     assert property (@(posedge clk) disable iff (rst)
-        abandoned_waiting[f] != 0 && $past(
+        abandoned_waiting[f] + discarded_cells[f] != 0 && $past(
         abandoned_waiting[f]
+    ) + $past(
+        discarded_cells[f]
     ) != 0 |-> feed_abandoned[f]);
   end
 

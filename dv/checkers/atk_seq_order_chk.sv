@@ -1,4 +1,5 @@
 `include "atk_defs.vh"
+`include "atk_seq_list.vh"
 
 module atk_seq_order_chk #(
     parameter int FEED      = 0,
@@ -444,5 +445,5 @@ bind atk_sequencer atk_seq_order_chk #(
     .prev_session(u_session.prev_session_reg),
     .prev_valid  (u_session.prev_valid_reg),
     .old_open    (old_open),
-    .lost_push   (lost_valid)
+    .lost_push   (hole_valid && hole_data[`ATK_SQLH_LOST])
 );

@@ -22,15 +22,19 @@ def now(cycle):
 class Case:
     """A feed's events by cycle; packets are numbered in the order they are written."""
 
-    def __init__(self, window=2, reorder_ns=100, recover_ns=100, start_seq=1, silence_ns=0, drain_ns=0):
+    def __init__(self, window=2, reorder_ns=100, recover_ns=100, start_seq=1, silence_ns=0, drain_ns=0,
+                 held_now=()):
         self.cfg = dict(window=window, reorder_to=reorder_ns, recover_to=recover_ns, start_seq=start_seq,
                         silence_to=silence_ns, drain_to=drain_ns)
+        self.held_now = set(held_now)   # cycles in which now has not moved since the cycle before
         self.events = {}
         self.controls = {}
         self.tags = []
         self.last = 0
 
     def add(self, cycle, event):
+        if "tq" in event and event["tq"] == now(cycle):
+            event["tq"] = self.now(cycle)
         self.events.setdefault(cycle, []).append(event)
         self.last = max(self.last, cycle)
 
@@ -58,12 +62,18 @@ class Case:
         self.last = max(self.last, at)
 
     def run(self, after=300):
+        for cycle, events in self.events.items():
+            starts = [event for event in events if event["kind"] in ("PKT", "REFUSED")]
+            assert len(starts) <= 1, "%d starts in cycle %d" % (len(starts), cycle)
         model = seq.SequencerModel(self.cfg)
         for cycle in range(self.last + after):
             if cycle in self.controls:
                 model.set_enable(self.controls[cycle], cycle)
-            model.step(cycle, now(cycle), self.events.get(cycle, []))
+            model.step(cycle, self.now(cycle), self.events.get(cycle, []))
         return Result(self, model)
+
+    def now(self, cycle):
+        return now(cycle) - NOW_STEP * sum(1 for held in self.held_now if held <= cycle)
 
 
 class Result:
@@ -136,16 +146,16 @@ def test_copies_first_arrival():
 
 
 def test_same_cycle_messages_line_order():
-    # A, B and R start in one cycle with one range; each number arrives on all three in one cycle.
+    # A, B and R start one range in three consecutive cycles, and each number arrives on all three in one
+    # cycle. B's and R's starts do not see A's messages yet, so both are at the run and take entries.
     case = Case()
-    case.pkt("A", 10, 2, 0, [2, 3])
-    case.pkt("B", 10, 2, 0, [2, 3])
-    case.pkt("R", 10, 2, 0, [2, 3])
+    case.pkt("A", 10, 2, 0, [3, 4])
+    case.pkt("B", 10, 2, 1, [3, 4])
+    case.pkt("R", 10, 2, 2, [3, 4])
     result = case.run()
     check(result.verdicts(), ["DD", "UU", "UU"], result)
     check(result.outcomes(), [(0, 2, False), (0, 0, False), (0, 0, False)], result)
-    check((result.skews(), result.count("LATE_RECOV")), ([0], 0), result)
-
+    check((result.skews(), result.count("LATE_RECOV")), ([10], 0), result)
 
 def test_b_overtakes_a_window0():
     # A's port is slower: B receives 11-13 first. B's next packet starts at 14 while A's copy (the head)
@@ -158,7 +168,7 @@ def test_b_overtakes_a_window0():
     check(result.verdicts(), ["DUUU", "UDDD", "DD"], result)
     check(result.outcomes(), [(0, 4, False), (0, 0, False), (0, 2, False)], result)
     check(result.stream(), [(0, 10, 4, False), (2, 14, 2, False)], result)
-    check(result.outcome_cycles(), [15, 16, 17], result)
+    check(result.outcome_cycles(), [24, 28, 27], result)
     check(result.records(), [], result)
 
 
@@ -174,14 +184,14 @@ def test_a_truncated_b_intact():
 
 def test_head_that_received_nothing_is_freed():
     # B started first, so its copy is the head and A's waits behind it. A receives every number first,
-    # so B's END frees it and A's copy is released in the same cycle.
+    # so B's END makes it void, and the release step passes it and then releases A's copy.
     case = Case()
     case.pkt("B", 10, 2, 0, [5, 6])
     case.pkt("A", 10, 2, 1, [2, 3])
     result = case.run()
     check(result.verdicts(), ["UU", "DD"], result)
     check(result.outcomes(), [(0, 0, False), (0, 2, False)], result)
-    check(result.outcome_cycles(), [7, 7], result)
+    check(result.outcome_cycles(), [13, 16], result)
     check(result.skews(), [-10], result)
 
 
@@ -195,7 +205,7 @@ def test_held_then_filled():
     check(result.verdicts(), ["D", "H", "D"], result)
     check(result.outcomes(), [(0, 1, False), (0, 1, True), (0, 1, False)], result)
     check(result.stream(), [(0, 1, 1, False), (2, 2, 1, False), (1, 3, 1, False)], result)
-    check(result.outcome_cycles(), [2, 13, 12], result)
+    check(result.outcome_cycles(), [11, 24, 21], result)
     check((result.records(), result.count("HELD")), ([], 1), result)
 
 
@@ -205,7 +215,7 @@ def test_timeouts_gap_then_lost():
     case.pkt("A", 4, 2, 10, [11, 12])
     result = case.run()
     check(result.records(cycles=True), [(GAP, 2, 3, None, "A", 1100, 50),
-                                        (LOST, 2, 3, TIMEOUT, "A", 1100, 90)], result)
+                                        (LOST, 2, 3, TIMEOUT, "A", 1100, 93)], result)
     check(result.stream(), [(0, 1, 1, False), (1, 4, 2, True)], result)
     check(result.outcomes()[1], (0, 2, True), result)
 
@@ -228,7 +238,7 @@ def test_partial_fill_keeps_reported_state():
     case.pkt("R", 2, 1, 60, [61])
     result = case.run()
     check(result.records(cycles=True), [(GAP, 2, 3, None, "A", 1100, 50),
-                                        (LOST, 3, 3, TIMEOUT, "A", 1100, 90)], result)
+                                        (LOST, 3, 3, TIMEOUT, "A", 1100, 93)], result)
     check(result.stream(), [(0, 1, 1, False), (2, 2, 1, False), (1, 4, 2, True)], result)
 
 
@@ -239,11 +249,11 @@ def test_heartbeat_below_head():
     case.pkt("A", 206, 3, 20, [21, 22, 23])
     result = case.run()
     check(result.records(cycles=True), [(GAP, 101, 152, None, "B", 1100, 50),
-                                        (LOST, 101, 152, TIMEOUT, "B", 1100, 90),
-                                        (GAP, 153, 205, None, "A", 1200, 90),
-                                        (LOST, 153, 205, TIMEOUT, "A", 1200, 100)], result)
+                                        (LOST, 101, 152, TIMEOUT, "B", 1100, 93),
+                                        (GAP, 153, 205, None, "A", 1200, 94),
+                                        (LOST, 153, 205, TIMEOUT, "A", 1200, 103)], result)
     check(result.stream(), [(0, 100, 1, False), (1, 206, 3, True)], result)
-    check(result.outcome_cycles()[1], 100, result)
+    check(result.outcome_cycles()[1], 106, result)
 
 
 def test_heartbeat_2_30_ahead():
@@ -268,7 +278,7 @@ def test_truncated_head_reveals_at_its_end():
     result = case.run()
     check(result.verdicts(), ["D", "D", "H"], result)
     check(result.records(cycles=True), [(GAP, 3, 4, None, "A", 1100, 52),
-                                        (LOST, 3, 4, TIMEOUT, "A", 1100, 92)], result)
+                                        (LOST, 3, 4, TIMEOUT, "A", 1100, 95)], result)
     check(result.stream(), [(0, 1, 1, False), (1, 2, 1, False), (2, 5, 1, True)], result)
 
 
@@ -279,7 +289,7 @@ def test_entry_above_earlier_than_truncation():
     case.pkt("A", 2, 3, 10, [11])
     result = case.run()
     check(result.records(cycles=True), [(GAP, 3, 4, None, "B", 1050, 45),
-                                        (LOST, 3, 4, TIMEOUT, "B", 1050, 85)], result)
+                                        (LOST, 3, 4, TIMEOUT, "B", 1050, 88)], result)
 
 
 def test_hole_age_on_now_not_packet_time():
@@ -290,7 +300,7 @@ def test_hole_age_on_now_not_packet_time():
     case.pkt("B", 4, 1, 10, [11], tq=5)
     result = case.run()
     check(result.records(cycles=True), [(GAP, 2, 3, None, "B", 5, 50),
-                                        (LOST, 2, 3, TIMEOUT, "B", 5, 90)], result)
+                                        (LOST, 2, 3, TIMEOUT, "B", 5, 93)], result)
 
 
 def test_timeouts_zero_declare_at_once():
@@ -303,10 +313,10 @@ def test_timeouts_zero_declare_at_once():
     case.pkt("A", 7, 1, 30, [31])
     result = case.run()
     check(result.verdicts(), ["D", "H", "D"], result)
-    check(result.records(cycles=True), [(GAP, 2, 3, None, "A", 1100, 11),
-                                        (LOST, 2, 3, IMMEDIATE, "A", 1100, 11),
-                                        (GAP, 5, 6, None, "A", 1200, 21),
-                                        (LOST, 5, 6, IMMEDIATE, "A", 1200, 21)], result)
+    check(result.records(cycles=True), [(GAP, 2, 3, None, "A", 1100, 14),
+                                        (LOST, 2, 3, IMMEDIATE, "A", 1100, 17),
+                                        (GAP, 5, 6, None, "A", 1200, 24),
+                                        (LOST, 5, 6, IMMEDIATE, "A", 1200, 27)], result)
     check(result.stream(), [(0, 1, 1, False), (1, 4, 1, True), (2, 7, 1, True)], result)
     check(result.outcomes()[1], (0, 1, True), result)
     check(result.count("HELD"), 1, result)
@@ -347,7 +357,7 @@ def test_window_full_above_ended_head():
     check(result.records(), [(GAP, 100, 101, None, "A", 1100), (LOST, 100, 101, WINDOW, "A", 1100)], result)
     check(result.stream(), [(0, 99, 1, False), (1, 102, 1, True), (3, 103, 1, False), (2, 104, 1, False)],
           result)
-    check(result.outcome_cycles(), [2, 21, 33, 32], result)
+    check(result.outcome_cycles(), [11, 28, 44, 41], result)
     check(result.count("HELD"), 2, result)
 
 
@@ -362,7 +372,7 @@ def test_window_full_head_arriving_reorder_drop():
     check(result.records(), [(REORDER, 104, 1, None, "B", 1200)], result)
     check(result.model.records[0][2]["port"], 1, result)
     check(result.outcomes(), [(0, 1, False), (0, 2, True), (0, 0, False), (0, 2, False)], result)
-    check(result.outcome_cycles()[2], 22, result)
+    check(result.outcome_cycles()[2], 28, result)
     check(result.count("REORDER"), 1, result)
 
 
@@ -374,9 +384,9 @@ def test_window_full_with_carrier_reorder_drop():
     case.pkt("A", 106, 1, 30, [31])
     result = case.run()
     check(result.verdicts(), ["D", "H", "DD", "X"], result)
-    check(result.records(cycles=True), [(REORDER, 106, 1, None, "A", 1300, 30),
-                                        (GAP, 102, 102, None, "A", 1100, 61),
-                                        (LOST, 102, 102, TIMEOUT, "A", 1100, 90)], result)
+    check(result.records(cycles=True), [(REORDER, 106, 1, None, "A", 1300, 34),
+                                        (GAP, 102, 102, None, "A", 1100, 67),
+                                        (LOST, 102, 102, TIMEOUT, "A", 1100, 93)], result)
     check(result.stream(), [(0, 99, 1, False), (2, 100, 2, False), (1, 103, 1, True)], result)
 
 
@@ -389,13 +399,14 @@ def test_copies_of_held_window1():
     result = case.run()
     check(result.verdicts(), ["D", "HHH", "UUU", "DD"], result)
     check(result.outcomes(), [(0, 1, False), (0, 3, True), (0, 0, False), (0, 2, False)], result)
-    check(result.outcome_cycles()[2], 18, result)
+    check(result.outcome_cycles()[2], 25, result)
     check((result.count("HELD"), result.count("REORDER")), (2, 0), result)
 
 
 def test_copies_of_held_window2():
-    # B's copy overtakes A's and takes no slot, so R's 8 and 9 take the two slots; R's 10 then finds the
-    # window full while A's copy, ready since B filled 2-3, still arrives.
+    # B's copy overtakes A's and takes no slot, so A's 4 and R's 8 take the two slots. R's 9 is decided
+    # while the slots still count 4, which B's 2-3 has just made ready, and finds the window full while A's
+    # copy still arrives. R's 10 comes late enough to see the slot free, and 9 is lost.
     case = Case(window=2)
     case.pkt("A", 1, 1, 0, [1])
     case.pkt("A", 4, 3, 10, [11, 30, 31])
@@ -406,12 +417,13 @@ def test_copies_of_held_window2():
     case.pkt("R", 10, 1, 29, [30])
     case.pkt("B", 7, 1, 35, [36])
     result = case.run()
-    check(result.verdicts(), ["D", "HUU", "UHH", "H", "DD", "H", "X", "D"], result)
+    check(result.verdicts(), ["D", "HUU", "UHH", "H", "DD", "X", "H", "D"], result)
     check(result.stream(), [(0, 1, 1, False), (4, 2, 2, False), (1, 4, 3, False), (7, 7, 1, False),
-                            (3, 8, 1, False), (5, 9, 1, False)], result)
+                            (3, 8, 1, False), (6, 10, 1, True)], result)
     check(result.outcomes()[2], (0, 0, False), result)
-    check(result.outcome_cycles()[2], 33, result)
-    check(result.records(), [(REORDER, 10, 1, None, "R", 1290)], result)
+    check(result.outcome_cycles()[2], 44, result)
+    check(result.records(cycles=True), [(REORDER, 9, 1, None, "R", 1240, 28), (GAP, 9, 9, None, "R", 1290, 69),
+                                        (LOST, 9, 9, TIMEOUT, "R", 1290, 112)], result)
     check(result.count("HELD"), 4, result)
 
 
@@ -421,64 +433,66 @@ def test_quota_refusal_declares_below_held():
     case.pkt("A", 102, 1, 10, [11])
     case.refused("B", 105, 2, 20)
     result = case.run()
-    check(result.records(cycles=True), [(GAP, 100, 101, None, "A", 1100, 20),
-                                        (LOST, 100, 101, QUOTA, "A", 1100, 20)], result)
+    check(result.records(cycles=True), [(GAP, 100, 101, None, "A", 1100, 25),
+                                        (LOST, 100, 101, QUOTA, "A", 1100, 25)], result)
     check(result.stream(), [(0, 99, 1, False), (1, 102, 1, True)], result)
-    check(result.outcome_cycles()[1], 21, result)
+    check(result.outcome_cycles()[1], 28, result)
 
 
 
 def test_two_window_losses_one_cycle():
-    # B's 9 declares 2 lost and takes B's slot at 3, so R's 6 would need a second loss in the same cycle.
+    # B's 9 and R's 6 find the window full in consecutive cycles. B's 9 declares 2 lost and takes a slot.
+    # R's 6 still sees 3 as L and posts a loss up to 2, which is empty when applied, and is held. A's 8 later
+    # declares 4 lost, and B's copy of 6-7 is then a duplicate packet.
     case = Case(window=2)
     case.pkt("A", 1, 1, 0, [1])
     case.pkt("B", 3, 1, 3, [4])
     case.pkt("A", 5, 1, 6, [7])
-    case.pkt("B", 9, 1, 10, [11])
-    case.pkt("R", 6, 2, 10, [11, 12])
-    case.pkt("A", 8, 1, 20, [21])
-    case.pkt("B", 6, 2, 30, [31, 32])
+    case.pkt("B", 9, 1, 20, [21])
+    case.pkt("R", 6, 2, 21, [22, 23])
+    case.pkt("A", 8, 1, 30, [31])
+    case.pkt("B", 6, 2, 40, [41, 42])
     result = case.run()
-    check(result.verdicts(), ["D", "H", "H", "H", "XX", "H", "DD"], result)
-    check(result.records(cycles=True), [(GAP, 2, 2, None, "B", 1030, 10), (LOST, 2, 2, WINDOW, "B", 1030, 10),
-                                        (REORDER, 6, 2, None, "R", 1100, 10),
-                                        (GAP, 4, 4, None, "A", 1060, 20), (LOST, 4, 4, WINDOW, "A", 1060, 20)],
-          result)
-    check(result.stream(), [(0, 1, 1, False), (1, 3, 1, True), (2, 5, 1, True), (6, 6, 2, False),
+    check(result.verdicts(), ["D", "H", "H", "H", "HH", "H", "UU"], result)
+    check(result.records(), [(GAP, 2, 2, None, "B", 1030), (LOST, 2, 2, WINDOW, "B", 1030),
+                             (GAP, 4, 4, None, "A", 1060), (LOST, 4, 4, WINDOW, "A", 1060)], result)
+    check(result.stream(), [(0, 1, 1, False), (1, 3, 1, True), (2, 5, 1, True), (4, 6, 2, False),
                             (5, 8, 1, False), (3, 9, 1, False)], result)
 
-
 def test_refused_after_window_loss_same_cycle():
-    # A's window-full loss comes first, so B's REFUSED would need a second loss and leaves the hole at 4.
+    # A's window-full loss declares 2, and B's REFUSED in the next cycle still sees L at 3. Its loss is
+    # applied after R has moved over 3, so it is empty and the hole at 4 times out.
     case = Case(window=1)
     case.pkt("A", 1, 1, 0, [1])
     case.pkt("B", 3, 1, 3, [4])
-    case.pkt("A", 5, 1, 10, [11])
-    case.refused("B", 7, 1, 10)
+    case.pkt("A", 5, 1, 20, [21])
+    case.refused("B", 7, 1, 21)
     result = case.run()
     check(result.verdicts(), ["D", "H", "H"], result)
-    check(result.records(cycles=True), [(GAP, 2, 2, None, "B", 1030, 10), (LOST, 2, 2, WINDOW, "B", 1030, 10),
-                                        (GAP, 4, 4, None, "A", 1100, 50), (LOST, 4, 4, TIMEOUT, "A", 1100, 90)],
+    check(result.records(cycles=True), [(GAP, 2, 2, None, "B", 1030, 25), (LOST, 2, 2, WINDOW, "B", 1030, 25),
+                                        (GAP, 4, 4, None, "A", 1200, 60), (LOST, 4, 4, TIMEOUT, "A", 1200, 103)],
           result)
 
-
 def test_window_loss_frees_slot_for_later_line():
-    # A's 4 makes B's 3 ready and takes no slot, so B's 7 in the same cycle finds the slot free.
+    # A's 4 declares 2 lost above B's ended 3 and is held in 3's slot, though its numbers follow 3, because
+    # the decision does not see R move. B's 7 in the next cycle still counts 3's slot, finds the window full
+    # above 3 and is held as well, with an empty loss.
     case = Case(window=1)
     case.pkt("A", 1, 1, 0, [1])
     case.pkt("B", 3, 1, 3, [4])
-    case.pkt("A", 4, 2, 10, [11, 12])
-    case.pkt("B", 7, 1, 10, [11])
-    case.pkt("R", 6, 1, 20, [21])
+    case.pkt("A", 4, 2, 20, [21, 22])
+    case.pkt("B", 7, 1, 21, [22])
+    case.pkt("R", 6, 1, 30, [31])
     result = case.run()
-    check(result.verdicts(), ["D", "H", "DD", "H", "D"], result)
+    check(result.verdicts(), ["D", "H", "HH", "H", "D"], result)
     check(result.records(), [(GAP, 2, 2, None, "B", 1030), (LOST, 2, 2, WINDOW, "B", 1030)], result)
     check(result.stream(), [(0, 1, 1, False), (1, 3, 1, True), (2, 4, 2, False), (4, 6, 1, False),
                             (3, 7, 1, False)], result)
-    check((result.count("HELD"), result.count("REORDER")), (2, 0), result)
+    check((result.count("HELD"), result.count("REORDER")), (3, 0), result)
 
 
 # RECOVERY LINE
+
 def test_late_recovery():
     case = Case()
     case.pkt("A", 1, 3, 0, [1, 2, 3])
@@ -499,7 +513,7 @@ def test_recovery_across_four_held():
     result = case.run()
     check(result.verdicts(), ["D", "H", "H", "H", "H", "DDDUDDUDDUDDUD"], result)
     check(result.outcomes(), [(0, 1, False)] + [(0, 0, False)] * 4 + [(0, 14, False)], result)
-    check(result.outcome_cycles()[1:], [46, 47, 48, 49, 45], result)
+    check(result.outcome_cycles()[1:], [57, 58, 59, 60, 54], result)
     check((result.records(), result.count("HELD")), ([], 4), result)
 
 
@@ -528,45 +542,49 @@ def test_loss_and_start_in_one_cycle():
 
 
 def test_loss_in_cycle_of_first_message():
-    # 4-7 starts a cycle earlier and is held; the loss at 90 meets its message 4 and takes only 2-3.
+    # The lost timeout of 2-5 asks for its loss in cycle 90. A's start of port cycle 88 takes the engine in
+    # 92, so the loss is decided in 93 and applied in 94, after A's message 4 of port cycle 89: it stops
+    # below 4 and takes only 2-3.
     case = Case()
     case.pkt("A", 1, 1, 0, [1])
     case.hb("B", 6, 10)
-    case.pkt("A", 4, 4, 89, [90, 91, 92, 93])
+    case.pkt("A", 4, 4, 88, [89, 90, 91, 92])
     result = case.run()
     check(result.verdicts(), ["D", "HHHH"], result)
     check(result.records(cycles=True), [(GAP, 2, 5, None, "B", 1100, 50),
-                                        (LOST, 2, 3, TIMEOUT, "B", 1100, 90)], result)
+                                        (LOST, 2, 3, TIMEOUT, "B", 1100, 94)], result)
     check(result.stream(), [(0, 1, 1, False), (1, 4, 4, True)], result)
 
 
 def test_three_starts_one_cycle():
+    # The three starts come in consecutive cycles. R's 5 is decided before any message of 2-3 has reached
+    # R, so it is early and held; B's 4 starts after 3 is in R and is at the run.
     case = Case(window=2)
     case.pkt("A", 1, 1, 0, [1])
-    case.pkt("A", 2, 2, 10, [11, 12])
-    case.pkt("B", 2, 2, 10, [11, 12])
-    case.pkt("R", 5, 1, 10, [11])
+    case.pkt("A", 2, 2, 10, [12, 13])
+    case.pkt("B", 2, 2, 11, [12, 13])
+    case.pkt("R", 5, 1, 12, [13])
     case.pkt("B", 4, 1, 20, [21])
     result = case.run()
     check(result.verdicts(), ["D", "DD", "UU", "H", "D"], result)
     check(result.stream(), [(0, 1, 1, False), (1, 2, 2, False), (4, 4, 1, False), (3, 5, 1, False)], result)
     check(result.outcomes()[2], (0, 0, False), result)
-    check((result.skews(), result.count("HELD")), ([0], 1), result)
-
+    check((result.skews(), result.count("HELD")), ([10], 1), result)
 
 def test_release_and_start_one_cycle():
-    # B's END releases 2-3 in cycle 23. R's start in that cycle does not depend on the release: 4 became
-    # ready when B received 3, so the only slot is free.
+    # B's END of port cycle 23 is decided in 29, and the release step releases 2-3 in 32. R's start is
+    # decided in that cycle and does not depend on the release: 4 became ready when B received 3, so the
+    # only slot is free.
     case = Case(window=1)
     case.pkt("A", 1, 1, 0, [1])
     case.pkt("A", 4, 1, 10, [11])
     case.pkt("B", 2, 2, 20, [21, 22])
-    case.pkt("R", 7, 1, 23, [24])
+    case.pkt("R", 7, 1, 28, [29])
     result = case.run()
     check(result.verdicts(), ["D", "H", "DD", "H"], result)
-    check(result.records(cycles=True), [(GAP, 5, 6, None, "R", 1230, 63),
-                                        (LOST, 5, 6, TIMEOUT, "R", 1230, 103)], result)
-    check(result.outcome_cycles(), [2, 24, 23, 103], result)
+    check(result.records(cycles=True), [(GAP, 5, 6, None, "R", 1280, 68),
+                                        (LOST, 5, 6, TIMEOUT, "R", 1280, 111)], result)
+    check(result.outcome_cycles(), [11, 35, 32, 114], result)
 
 
 def test_start_after_release():
@@ -574,12 +592,12 @@ def test_start_after_release():
     case.pkt("A", 1, 1, 0, [1])
     case.pkt("A", 4, 1, 10, [11])
     case.pkt("B", 2, 2, 20, [21, 22])
-    case.pkt("R", 7, 1, 24, [25])
+    case.pkt("R", 7, 1, 29, [30])
     result = case.run()
     check(result.verdicts(), ["D", "H", "DD", "H"], result)
-    check(result.records(cycles=True), [(GAP, 5, 6, None, "R", 1240, 64),
-                                        (LOST, 5, 6, TIMEOUT, "R", 1240, 104)], result)
-    check(result.outcome_cycles(), [2, 24, 23, 104], result)
+    check(result.records(cycles=True), [(GAP, 5, 6, None, "R", 1290, 69),
+                                        (LOST, 5, 6, TIMEOUT, "R", 1290, 112)], result)
+    check(result.outcome_cycles(), [11, 35, 32, 115], result)
 
 
 def test_session_past_2_32():
@@ -609,7 +627,7 @@ def test_session_drain_then_flush():
     check(result.verdicts(), ["DD", "DD", "DD", "UU", "DD", "UU", "X"], result)
     check(result.skews(), [70, 120], result)
     check(result.stream(), [(0, 10, 2, False), (1, 12, 2, False), (4, 14, 2, False), (2, 1, 2, False)], result)
-    check(result.outcome_cycles(), [3, 8, 31, 15, 19, 25, 42], result)
+    check(result.outcome_cycles(), [13, 18, 38, 21, 28, 31, 48], result)
     check((result.records(), result.count("SESSIONS"), result.count("STALE")), ([], 2, 1), result)
 
 
@@ -620,9 +638,9 @@ def test_flush_declares_heartbeat_hole():
     case.pkt("A", 1, 1, 60, [61], session=2)
     result = case.run()
     check(result.records(cycles=True), [(GAP, 1000, 1052, None, "A", 1100, 50),
-                                        (LOST, 1000, 1052, SESSION, "A", 1100, 61)], result)
+                                        (LOST, 1000, 1052, SESSION, "A", 1100, 66)], result)
     check(result.stream(), [(0, 999, 1, False), (1, 1, 1, True)], result)
-    check(result.outcome_cycles()[1], 63, result)
+    check(result.outcome_cycles()[1], 72, result)
 
 
 def test_takeback_restores_e_above_2_31():
@@ -658,26 +676,29 @@ def test_drain_end_cuts_arriving_packet():
     result = case.run()
     check(result.verdicts(), ["D", "D", "DX"], result)
     check(result.stream(), [(0, 1, 1, False), (2, 2, 1, False), (1, 1, 1, False)], result)
-    check(result.outcome_cycles(), [2, 32, 30], result)
+    check(result.outcome_cycles(), [11, 48, 39], result)
 
 
 def test_cut_outcome_waits_for_end():
-    # S2 opens first and S1 changes the session in the same cycle. The drain ends in cycle 2, before A's
-    # first message, so A's packet is cut with nothing received and passed by the flush. Its outcome of
-    # count 0 waits for A's END in cycle 12, and the flush and B's release do not wait for it.
+    # S2 opens on A and S1 changes the session a cycle later. The drain ends at B's session stage plus one,
+    # in cycle 5, before A's first message of port cycle 4, so A's packet is cut with nothing received and
+    # freed by its cut in 9. Its outcome of count 0 waits for A's END of port cycle 12, decided in 18. The
+    # flush ends six cycles after the index shows the old context empty, and B's release does not wait for
+    # A's END.
     case = Case(window=1, drain_ns=2)
-    case.pkt("A", 1, 1, 1, [3], end=12, session=2)
-    case.pkt("B", 1, 1, 1, [2], session=1)
+    case.pkt("A", 1, 1, 1, [4], end=12, session=2)
+    case.pkt("B", 1, 1, 2, [3], session=1)
     result = case.run()
     check(result.verdicts(), ["X", "D"], result)
     check(result.outcomes(), [(0, 0, False), (0, 1, False)], result)
-    check(result.outcome_cycles(), [12, 4], result)
+    check(result.outcome_cycles(), [18, 18], result)
     check(result.stream(), [(1, 1, 1, False)], result)
     check(result.packets[0].outcome["trunc"], False, result)
     check((result.records(), result.count("SESSIONS"), result.count("STALE")), ([], 2, 0), result)
 
 
 # FEED DISABLE
+
 def test_disable_and_enable():
     # The disable frees A's ended entry at once and abandons B's arriving one, which sends its outcome of
     # count 0 at its END; B's later messages get DROP.
@@ -691,7 +712,7 @@ def test_disable_and_enable():
     result = case.run()
     check(result.verdicts(), ["D", "H", "DXX", "D"], result)
     check(result.outcomes(), [(0, 1, False), (0, 0, False), (0, 0, False), (0, 1, False)], result)
-    check(result.outcome_cycles(), [2, 24, 30, 47], result)
+    check(result.outcome_cycles(), [11, 24, 36, 56], result)
     check((result.records(), result.count("SESSIONS")), ([], 2), result)
 
 
@@ -715,15 +736,15 @@ def test_skew_history_depth():
 
 
 def test_mark_and_entry_tie():
-    # A's heartbeat and B's early packet in one cycle reveal the hole at one time: the entry gives it.
-    case = Case()
+    # A's heartbeat and B's early packet start in consecutive cycles with now held, so they reveal the hole
+    # at one time: the entry gives it.
+    case = Case(held_now=(11,))
     case.pkt("A", 1, 1, 0, [1])
     case.hb("A", 5, 10)
-    case.pkt("B", 7, 1, 10, [11])
+    case.pkt("B", 7, 1, 11, [12])
     result = case.run()
     check(result.records(), [(GAP, 2, 4, None, "B", 1100), (LOST, 2, 4, TIMEOUT, "B", 1100),
                              (GAP, 5, 6, None, "B", 1100), (LOST, 5, 6, TIMEOUT, "B", 1100)], result)
-
 
 def test_session_fault():
     case = Case()
@@ -748,8 +769,8 @@ def test_third_session_during_drain_is_stale():
     check(result.verdicts(), ["D", "D", "X", "H"], result)
     check((result.count("SESSIONS"), result.count("STALE")), (3, 1), result)
     check(result.stream(), [(0, 1, 1, False), (1, 1, 1, False), (3, 2, 1, True)], result)
-    check(result.records(cycles=True), [(GAP, 1, 1, None, "B", 1600, 101),
-                                        (LOST, 1, 1, TIMEOUT, "B", 1600, 140)], result)
+    check(result.records(cycles=True), [(GAP, 1, 1, None, "B", 1600, 107),
+                                        (LOST, 1, 1, TIMEOUT, "B", 1600, 143)], result)
 
 
 def test_refused_starts_first_session():
@@ -761,6 +782,232 @@ def test_refused_starts_first_session():
     check(result.verdicts(), ["H"], result)
     check(result.records(), [(GAP, 5, 6, None, "A", 1100), (LOST, 5, 6, TIMEOUT, "A", 1100)], result)
     check((result.count("SESSIONS"), result.count("STALE")), (1, 0), result)
+
+
+# SEQUENCER STRUCTURE
+def window64_case(recovery=True):
+    # A's 3 to 66 are held behind the lost 2, each with B's copy three cycles later, which receives nothing
+    # and is freed at its END. R's 2 comes after the 64th held packet.
+    case = Case(window=64, reorder_ns=4000, recover_ns=4000)
+    case.pkt("A", 1, 1, 0, [1])
+    for number in range(64):
+        start = 3 + 6 * number
+        case.pkt("A", 3 + number, 1, start, [start + 1])
+        case.pkt("B", 3 + number, 1, start + 3, [start + 4])
+    if recovery:
+        case.pkt("R", 2, 1, 404, [405])
+    return case.run()
+
+
+def test_v1_window64_full_with_copies():
+    result = window64_case()
+    check(result.verdicts(), ["D"] + ["H", "U"] * 64 + ["D"], result)
+    check(result.outcomes(), [(0, 1, False)] + [(0, 1, True), (0, 0, False)] * 64 + [(0, 1, False)], result)
+    check(result.stream(), [(0, 1, 1, False), (129, 2, 1, False)] + [(1 + 2 * number, 3 + number, 1, False)
+                                                                    for number in range(64)], result)
+    check((result.records(), result.count("HELD"), result.count("REORDER")), ([], 128, 0), result)
+    # R's END of port cycle 406 is decided in 412, and the releases that follow each other come every
+    # third cycle from 415.
+    check([result.outcome_cycles()[129], result.outcome_cycles()[1], result.outcome_cycles()[127]],
+          [415, 418, 607], result)
+
+
+def test_v1_window64_full_without_recovery():
+    result = window64_case(recovery=False)
+    check(result.model.window_used(), 64, result)
+    check((result.model.index_used(), result.count("REORDER")), (64, 0), result)
+
+
+def test_index80_full():
+    # 64 held packets at every third number and 16 recovery copies of the lowest that receive their second
+    # number fill all 80 entries, and A's 2 at R + 1 is then a reorder drop.
+    case = Case(window=64, reorder_ns=4000, recover_ns=4000)
+    case.pkt("A", 1, 1, 0, [1])
+    for number in range(64):
+        start = 3 + 3 * number
+        case.pkt("AB"[number % 2], 3 * (number + 1), 1, start, [start + 1])
+    for number in range(16):
+        start = 200 + 4 * number
+        case.pkt("R", 3 * (number + 1), 2, start, [start + 1, start + 2])
+    case.pkt("A", 2, 1, 300, [301])
+    result = case.run()
+    check(result.verdicts(), ["D"] + ["H"] * 64 + ["UH"] * 16 + ["X"], result)
+    check(result.outcomes()[-1], (0, 0, False), result)
+    check((result.model.index_used(), result.count("HELD"), result.count("REORDER")), (80, 80, 1), result)
+    check(result.records(), [(REORDER, 2, 1, None, "A", 4000)], result)
+
+
+def list_apart_case(recovery):
+    # 64 held one-number packets at every second number from 3, each with B's copy, keep 64 intervals of
+    # received numbers apart. R's 2 to 129 then receives the even numbers and streams the whole range.
+    case = Case(window=64, reorder_ns=4000, recover_ns=4000)
+    case.pkt("A", 1, 1, 0, [1])
+    for number in range(64):
+        start = 3 + 6 * number
+        case.pkt("A", 3 + 2 * number, 1, start, [start + 1])
+        case.pkt("B", 3 + 2 * number, 1, start + 3, [start + 4])
+    if recovery:
+        case.pkt("R", 2, 128, 404, list(range(405, 533)))
+    return case.run()
+
+
+def test_list_intervals_apart():
+    result = list_apart_case(False)
+    check(len(result.model.current.settled.spans), 65, result)
+    result = list_apart_case(True)
+    check(result.verdicts(), ["D"] + ["H", "U"] * 64 + ["DU" * 64], result)
+    check(result.outcomes(), [(0, 1, False)] + [(0, 0, False)] * 128 + [(0, 128, False)], result)
+    check(result.stream(), [(0, 1, 1, False), (129, 2, 128, False)], result)
+    check(len(result.model.current.settled.spans), 1, result)
+
+
+def test_v2_fill_releases_three():
+    # R's 2 makes A's 3, B's 4 and A's 5 ready at once. R's END is decided in 28 and released in 31, and
+    # the three held entries follow every third cycle.
+    case = Case(window=4)
+    case.pkt("A", 1, 1, 0, [1])
+    case.pkt("A", 3, 1, 3, [4])
+    case.pkt("B", 4, 1, 6, [7])
+    case.pkt("A", 5, 1, 9, [10])
+    case.pkt("R", 2, 1, 20, [21])
+    result = case.run()
+    check(result.verdicts(), ["D", "H", "H", "H", "D"], result)
+    check(result.outcome_cycles(), [11, 34, 37, 40, 31], result)
+    check(result.stream(), [(0, 1, 1, False), (4, 2, 1, False), (1, 3, 1, False), (2, 4, 1, False),
+                            (3, 5, 1, False)], result)
+
+
+def test_start_and_three_ends():
+    # A, B and R end copies of 2-3 in port cycle 9, so three ENDs are ready in 15. B's 5 of port cycle 11
+    # is decided first in 15, and the ENDs follow in line order in 16, 17 and 18. A's 4 is at the run. A's 1
+    # ends in port cycle 2, but the starts of B and R take the engine in 8 and 9, so its END is decided in 10.
+    case = Case(window=2)
+    case.pkt("A", 1, 1, 0, [1])
+    case.pkt("A", 2, 2, 3, [4, 5], end=9)
+    case.pkt("B", 2, 2, 4, [6, 7], end=9)
+    case.pkt("R", 2, 2, 5, [7, 8], end=9)
+    case.pkt("A", 4, 1, 10, [11])
+    case.pkt("B", 5, 1, 11, [12])
+    result = case.run()
+    check(result.verdicts(), ["D", "DD", "UU", "UU", "D", "H"], result)
+    check(result.outcome_cycles(), [13, 19, 17, 18, 22, 25], result)
+    check(result.model.queue_peak, 3, result)
+
+
+def line_rate_case():
+    # Three lines of 69-byte frames at line rate on one feed, one frame every 10.9 cycles a line, for 10,000
+    # cycles. A loses every 37th packet from the 5th and B delivers it; A and B lose every 101st from the
+    # 50th and R delivers it.
+    case = Case(window=64, reorder_ns=4000, recover_ns=4000)
+    deliverers = []
+    number = 0
+    while 20 + (109 * number) // 10 + 6 < 10000:
+        start = 20 + (109 * number) // 10
+        lines = "R" if number % 101 == 50 else "BR" if number % 37 == 5 else "ABR"
+        for offset, line in enumerate("ABR"):
+            if line in lines:
+                case.pkt(line, number + 1, 1, start + offset, [start + 3 + offset])
+        deliverers.append(lines)
+        number += 1
+    return case.run(after=100), deliverers
+
+
+def test_line_rate_three_lines():
+    result, deliverers = line_rate_case()
+    verdicts = [verdict for lines in deliverers for verdict in ["D"] + ["U"] * (len(lines) - 1)]
+    check(result.verdicts(), verdicts, result)
+    check((result.records(), result.count("REORDER"), result.count("HELD")), ([], 0, 0), result)
+    check(all(packet.outcome is not None for packet in result.packets), True, result)
+    check(result.model.queue_peak <= 5, True, result)
+    check(all(cycle == msg_cycle + seq.LAT for cycle, msg_cycle in verdict_cycles(result)), True, result)
+
+
+def verdict_cycles(result):
+    """Each verdict's cycle with the port cycle of its MSG."""
+    return [(cycle, packet.message_ports[index]) for cycle, packet, index, _ in result.model.verdicts]
+
+
+def v3_case(offset, zero):
+    # The hole 100-101 lies below A's held 102. Recovery W (100, count 2) sends its first message offset
+    # cycles after the port cycle whose messages come just before the loss of the lost timeout.
+    case = Case(reorder_ns=0 if zero else 100, recover_ns=0 if zero else 100)
+    case.pkt("A", 99, 1, 0, [1])
+    held = 30 if zero else 10
+    case.pkt("A", 102, 1, held, [held + 1])
+    first = (33 if zero else 89) + offset
+    start = first - 1 if first - 1 != held else first - 2
+    case.pkt("R", 100, 2, start, [first, first + 1])
+    return case.run()
+
+
+def test_v3_fill_at_loss():
+    # Non-zero timeouts: the loss is asked for in 90, decided in 92 and applied in 93 after the messages of
+    # port cycle 89, or a cycle later when W's start takes the engine in 92. Zero timeouts: the hole opens
+    # at A's decision in 34 and its loss is applied in 37.
+    for zero in (False, True):
+        for offset in range(-6, 7):
+            result = v3_case(offset, zero)
+            filled = offset <= 0
+            check(result.verdicts()[2], "DD" if filled else "UU", result)
+            check(result.count("LATE_RECOV"), 0 if filled else 1, result)
+            gap = [(GAP, 100, 101, None, "A", 1300 if zero else 1100)]
+            if zero and offset <= -2:
+                gap = []
+            lost = [] if filled else [(LOST, 100, 101, IMMEDIATE if zero else TIMEOUT, "A", 1300 if zero else 1100)]
+            check(result.records(), gap + lost, result)
+            streamed = [number for packet, first, count, _ in result.stream() for number in range(first, first + count)]
+            check(streamed, [99, 100, 101, 102] if filled else [99, 102], result)
+
+
+def test_v4_drain_ends_early():
+    # S1 is stuck at 2 with 3 to 6 held, and S2 runs on A at one packet every 11 cycles inside a drain of
+    # 50 us. S2's 69th entry, decided in 783, leaves 7 of 80 free, so the drain ends in 785: 2 is lost with
+    # reason session and no S2 packet is a reorder drop.
+    case = Case(window=8, reorder_ns=20000, recover_ns=20000, drain_ns=50000, silence_ns=100000)
+    case.pkt("A", 1, 1, 0, [1], session=1)
+    for number in range(3, 7):
+        case.pkt("A", number, 1, 3 * number - 6, [3 * number - 5], session=1)
+    for number in range(1, 91):
+        start = 20 + 11 * number
+        case.pkt("A", number, 1, start, [start + 3], session=2)
+    result = case.run()
+    check(result.verdicts(), ["D"] + ["H"] * 4 + ["D"] * 90, result)
+    check(result.records(cycles=True), [(GAP, 2, 2, None, "A", 1030, 785), (LOST, 2, 2, SESSION, "A", 1030, 788)],
+          result)
+    check((result.count("REORDER"), result.count("SESSIONS"), result.count("STALE")), (0, 2, 0), result)
+    check([first for _, first, _, _ in result.stream()], [1, 3, 4, 5, 6] + list(range(1, 91)), result)
+
+
+def test_v5_reveal_after_loss():
+    # 10-12 is held at cycle 10 above the lost 6-9, and B's 20 at 210. 13-19 ages from B's start, so R's copy
+    # at 400 fills it after its gap record and before its lost timeout.
+    case = Case(reorder_ns=400, recover_ns=400)
+    case.pkt("A", 5, 1, 0, [1])
+    case.pkt("A", 10, 3, 10, [11, 12, 13])
+    case.pkt("B", 20, 1, 210, [211])
+    case.pkt("R", 13, 7, 400, list(range(401, 408)))
+    result = case.run()
+    check(result.verdicts(), ["D", "HHH", "H", "DDDDDDD"], result)
+    check(result.records(cycles=True), [(GAP, 6, 9, None, "A", 1100, 170), (LOST, 6, 9, TIMEOUT, "A", 1100, 333),
+                                        (GAP, 13, 19, None, "B", 3100, 370)], result)
+    check(result.stream(), [(0, 5, 1, False), (1, 10, 3, True), (3, 13, 7, False), (2, 20, 1, False)], result)
+
+
+def test_v5_straggler_below_mark():
+    # B's heartbeat 120 at cycle 10 reveals 101-119, and the straggler 105-107 held at 100 cuts the hole to
+    # 101-104, which still ages from the heartbeat. 108-119 is due at once when 101-104 is lost.
+    case = Case(reorder_ns=400, recover_ns=400)
+    case.pkt("A", 100, 1, 0, [1])
+    case.hb("B", 120, 10)
+    case.pkt("A", 105, 3, 100, [101, 102, 103])
+    case.pkt("A", 120, 1, 400, [401])
+    result = case.run()
+    check(result.verdicts(), ["D", "HHH", "D"], result)
+    check(result.records(cycles=True), [(GAP, 101, 104, None, "B", 1100, 170),
+                                        (LOST, 101, 104, TIMEOUT, "B", 1100, 333),
+                                        (GAP, 108, 119, None, "B", 1100, 334),
+                                        (LOST, 108, 119, TIMEOUT, "B", 1100, 337)], result)
+    check(result.stream(), [(0, 100, 1, False), (1, 105, 3, True), (2, 120, 1, True)], result)
 
 
 def main():

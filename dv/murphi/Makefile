@@ -1,9 +1,9 @@
 RUMUR   ?= rumur
 CC      ?= cc
 BUILD   ?= ../../build/murphi
-THREADS ?= 4
+THREADS ?= 1
 
-MODELS := feed_protocol coverage_list bank_pipeline
+MODELS := seq_engine coverage_list feed_protocol bank_pipeline
 
 .PHONY: all $(MODELS)
 all: $(MODELS)

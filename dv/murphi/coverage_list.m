@@ -1,16 +1,22 @@
 -- Coverage list of one feed with the lines' cursors, one rule a clock cycle.
 
 const
-  NUM_SEQ: 4;           -- numbers 1 to NUM_SEQ
+  NUM_SEQ: 4;           -- numbers 1 to NUM_SEQ in the current context
   PAST: NUM_SEQ + 1;
-  NO_NEXT: NUM_SEQ + 2; -- cursor with no interval above it
-  LIST_SIZE: 2;         -- four numbers hold at most two intervals that do not touch
+  -- The old context's number n has the key OLD_BASE + n. The unused key
+  -- between the contexts keeps their intervals apart, as the tag does.
+  OLD_BASE: NUM_SEQ + 1;
+  OLD_SEQ: 1;
+  TOP: OLD_BASE + OLD_SEQ;
+  NO_NEXT: TOP + 2;     -- cursor with no interval above it
+  LIST_SIZE: 3;         -- two intervals of the current context and one of the old
   LINE_A: 0;
   LINE_B: 1;
   LINE_R: 2;
 
 type
   num_t: 0..NO_NEXT;
+  ctx_t: 0..1;          -- 0 current, 1 old
   line_t: 0..2;
   slot_t: 0..LIST_SIZE - 1;
   pos_t: 0..LIST_SIZE;
@@ -34,7 +40,7 @@ type
   end;
 
 var
-  expected: num_t;
+  expected: array [ctx_t] of num_t;
   list: array [slot_t] of interval_t;
   count: pos_t;
   line: array [line_t] of line_state_t;
@@ -42,12 +48,30 @@ var
   queued: 0..3;
   received: array [num_t] of boolean;   -- plain sets of the numbers at or above E
   declared: array [num_t] of boolean;
-  last: array [line_t] of array [pkt_t] of num_t;   -- last received number of each packet, 0 when none
+  last: array [line_t] of array [pkt_t] of num_t;   -- last received key of each packet, 0 when none
   release_left: 0..1;
   loss_left: 0..1;
   lost_from: num_t;     -- R + 1 before a loss, until the next cycle
   released_from: num_t; -- E before a release, until the next cycle
   finished_tick: boolean;
+
+-- CONTEXTS
+function ctx_of(n: num_t): ctx_t;
+begin
+  if n > OLD_BASE then return 1; endif;
+  return 0;
+end;
+
+function top_of(c: ctx_t): num_t;
+begin
+  if c = 0 then return NUM_SEQ; endif;
+  return TOP;
+end;
+
+function below(n: num_t): boolean;
+begin
+  return n < expected[ctx_of(n)];
+end;
 
 -- LIST
 function next_start(at: pos_t): num_t;
@@ -58,15 +82,15 @@ end;
 
 function covered(n: num_t): boolean;
 begin
-  return n >= expected & n <= NUM_SEQ & (received[n] | declared[n]);
+  return !below(n) & n <= top_of(ctx_of(n)) & (received[n] | declared[n]);
 end;
 
 -- R + 1: the lowest number that is not settled
-function run_next(): num_t;
+function run_next(c: ctx_t): num_t;
 var n: num_t;
 begin
-  n := expected;
-  while n <= NUM_SEQ & (received[n] | declared[n]) do n := n + 1; end;
+  n := expected[c];
+  while n <= top_of(c) & (received[n] | declared[n]) do n := n + 1; end;
   return n;
 end;
 
@@ -96,7 +120,7 @@ end;
 -- Every change reaches every cursor, including those searched in this cycle.
 -- EXTEND: interval p now ends at n; MERGE: interval p absorbed interval p + 1;
 -- LOWER: interval p now starts at n; INSERT: a new interval at p from n to hi;
--- DROP: the head interval left below E.
+-- DROP: interval p, the first of its context, left below E.
 procedure broadcast(ch: change_t; p: pos_t; n: num_t; hi: num_t);
 begin
   for l: line_t do
@@ -129,8 +153,8 @@ begin
           line[l].at := line[l].at + 1;
         endif;
       case CH_DROP:
-        if line[l].at = 1 then line[l].inside := false; endif;
-        if line[l].at > 0 then line[l].at := line[l].at - 1; endif;
+        if line[l].at = p + 1 then line[l].inside := false; endif;
+        if line[l].at > p then line[l].at := line[l].at - 1; endif;
       endswitch;
     endif;
   endfor;
@@ -162,34 +186,43 @@ begin
 end;
 
 -- E MOVES
--- Numbers below E leave the plain set and the head interval is trimmed or dropped.
-procedure set_expected(v: num_t);
+-- Keys below E leave the plain set and the context's first interval is trimmed or dropped.
+procedure set_expected(c: ctx_t; v: num_t);
+var p: pos_t;
 begin
-  expected := v;
-  while expected <= NUM_SEQ & declared[expected] do expected := expected + 1; end;
+  expected[c] := v;
+  while expected[c] <= top_of(c) & declared[expected[c]] do expected[c] := expected[c] + 1; end;
   for n: num_t do
-    if n < expected then
+    if ctx_of(n) = c & n < expected[c] then
       received[n] := false;
       declared[n] := false;
     endif;
   endfor;
   for l: line_t do
-    for p: pkt_t do
-      if last[l][p] != 0 & last[l][p] < expected then last[l][p] := 0; endif;
+    for q: pkt_t do
+      if last[l][q] != 0 & below(last[l][q]) then last[l][q] := 0; endif;
     endfor;
   endfor;
-  if count > 0 then
-    if list[0].hi < expected then
-      remove_at(0);
-      broadcast(CH_DROP, 0, 0, 0);
-    elsif list[0].lo < expected then
-      list[0].lo := expected;
+  p := 0;
+  for q: slot_t do
+    if q < count then
+      if ctx_of(list[q].lo) < c then p := q + 1; endif;
+    endif;
+  endfor;
+  if p < count then
+    if ctx_of(list[p].lo) = c then
+      if list[p].hi < expected[c] then
+        remove_at(p);
+        broadcast(CH_DROP, p, 0, 0);
+      elsif list[p].lo < expected[c] then
+        list[p].lo := expected[c];
+      endif;
     endif;
   endif;
 end;
 
 -- LOSSES
-procedure apply_loss(r: num_t; v: num_t);
+procedure apply_loss(c: ctx_t; r: num_t; v: num_t);
 var stop: num_t;
 var p: pos_t;
 begin
@@ -211,8 +244,8 @@ begin
     endif;
   endfor;
   lost_from := r;
-  if r = expected then
-    set_expected(stop);
+  if r = expected[c] then
+    set_expected(c, stop);
   else
     cover true "loss above E";
     settle_range(p, true, r, stop - 1);
@@ -267,9 +300,11 @@ begin
   return 1;
 end;
 
--- two first numbers to choose from at each start: A 1 or 2, then 3 or 4; B 1 or 3; R 2 or 4
-function start_number(l: line_t; e: 3..4): num_t;
+-- two first numbers to choose from at each start: A 1 or 2, then 3 or 4; B 1 or 3; R 2 or 4,
+-- or the old context's 1
+function start_number(l: line_t; e: 3..5): num_t;
 begin
+  if e = 5 then return OLD_BASE + 1; endif;
   switch l
   case LINE_A:
     if line[l].sent = 0 then return e - 2; endif;
@@ -281,16 +316,18 @@ begin
   endswitch;
 end;
 
--- 0 none, 1 MSG, 2 END, 3 or 4 PKT; a line's messages wait for its search
-function event_ok(l: line_t; e: 0..4): boolean;
+-- 0 none, 1 MSG, 2 END, 3 to 5 PKT; a line's messages wait for its search
+function event_ok(l: line_t; e: 0..5): boolean;
 begin
   switch e
   case 0:
     return true;
   case 1:
-    return line[l].open & line[l].ready & line[l].next <= NUM_SEQ;
+    return line[l].open & line[l].ready & line[l].next <= top_of(ctx_of(line[l].next));
   case 2:
     return line[l].open & line[l].ready;
+  case 5:
+    return l = LINE_R & !line[l].open & line[l].sent < max_sent(l);
   else
     return !line[l].open & line[l].sent < max_sent(l);
   endswitch;
@@ -304,7 +341,7 @@ var p: pos_t;
 begin
   n := line[l].next;
   p := line[l].at;
-  if n < expected then
+  if below(n) then
     if n > line[l].hi then
       line[l].hi := n;
       line[l].inside := false;
@@ -326,7 +363,7 @@ begin
   return true;
 end;
 
-procedure cycle(ev: array [line_t] of 0..4);
+procedure cycle(ev: array [line_t] of 0..5);
 var n: num_t;
 var verdict: array [line_t] of boolean;
 var plain: boolean;
@@ -339,7 +376,7 @@ begin
     undefine verdict[l];
     if ev[l] = 1 then
       n := line[l].next;
-      verdict[l] := n >= expected & n > line[l].hi & n != next_start(line[l].at);
+      verdict[l] := !below(n) & n > line[l].hi & n != next_start(line[l].at);
       for k: line_t do
         if k < l & ev[k] = 1 then
           if verdict[k] & line[k].next = n then
@@ -348,9 +385,10 @@ begin
           endif;
         endif;
       endfor;
-      cover !isundefined(lost_from) & n >= lost_from & (n < expected | declared[n]) "message of a number lost in the cycle before";
-      cover !isundefined(released_from) & n >= released_from & n < expected "message of a number released in the cycle before";
-      plain := !covered(n) & n >= expected;
+      cover !isundefined(lost_from) & n >= lost_from & (below(n) | declared[n]) "message of a number lost in the cycle before";
+      cover !isundefined(released_from) & n >= released_from & below(n) "message of a number released in the cycle before";
+      cover ctx_of(n) = 1 & count > 0 "old-context message beside current-context intervals";
+      plain := !covered(n) & !below(n);
       assert verdict[l] = plain "verdict differs from first arrival";
       if plain then received[n] := true; endif;
     endif;
@@ -389,17 +427,18 @@ begin
       queued := queued + 1;
     endif;
   endfor;
-  cover ev[LINE_A] >= 3 & ev[LINE_B] >= 3 & ev[LINE_R] >= 3 "starts on three lines in one cycle";
+  cover ev[LINE_A] = 1 & ev[LINE_B] = 1 & ev[LINE_R] >= 3 "a start beside messages of both other lines";
   undefine lost_from;
   undefine released_from;
 end;
 
 -- RULES
-ruleset a: 0..4; b: 0..4; r: 0..4 do
+ruleset a: 0..4; b: 0..4; r: 0..5 do
   rule "cycle"
     event_ok(LINE_A, a) & event_ok(LINE_B, b) & event_ok(LINE_R, r) & (a != 0 | b != 0 | r != 0 | queued > 0)
+    & (a >= 3 ? 1 : 0) + (b >= 3 ? 1 : 0) + (r >= 3 ? 1 : 0) <= 1
   ==>
-  var ev: array [line_t] of 0..4;
+  var ev: array [line_t] of 0..5;
   begin
     ev[LINE_A] := a;
     ev[LINE_B] := b;
@@ -410,30 +449,33 @@ endruleset;
 
 -- A release streams received numbers from E, and E then skips lost ones. It
 -- never changes R + 1.
-ruleset v: 2..PAST do
+ruleset c: ctx_t; v: 2..NO_NEXT do
   rule "release"
-    release_left > 0 & v > expected & forall n: num_t do (n >= expected & n < v) -> received[n] endforall
+    release_left > 0 & v > expected[c] & v <= top_of(c) + 1
+    & forall n: num_t do (n >= expected[c] & n < v) -> received[n] endforall
   ==>
   var r: num_t;
   begin
     release_left := release_left - 1;
-    r := run_next();
+    r := run_next(c);
     cover v < r "release inside the run";
-    released_from := expected;
-    set_expected(v);
-    assert run_next() = r "a release moved R + 1";
+    cover c = 1 "release in the old context";
+    released_from := expected[c];
+    set_expected(c, v);
+    assert run_next(c) = r "a release moved R + 1";
   endrule;
 endruleset;
 
 -- The hole timer works on an old view, so its end may lie past intervals made
 -- since. The loss is cut at the list as it stands, after the messages of its
 -- cycle, and declares from R + 1.
-ruleset v: 2..PAST do
+ruleset c: ctx_t; v: 2..NO_NEXT do
   rule "loss"
-    loss_left > 0 & v > run_next() & run_next() <= NUM_SEQ
+    loss_left > 0 & v > run_next(c) & run_next(c) <= top_of(c) & v <= top_of(c) + 1
   ==>
     loss_left := loss_left - 1;
-    apply_loss(run_next(), v);
+    cover c = 1 "loss in the old context";
+    apply_loss(c, run_next(c), v);
   endrule;
 endruleset;
 
@@ -448,7 +490,8 @@ endrule;
 startstate
 begin
   finished_tick := false;
-  expected := 1;
+  expected[0] := 1;
+  expected[1] := OLD_BASE + 1;
   undefine list;
   count := 0;
   for l: line_t do
@@ -474,14 +517,15 @@ function list_ok(): boolean;
 begin
   for q: slot_t do
     if q < count then
-      if list[q].lo < expected | list[q].lo > list[q].hi | list[q].hi > NUM_SEQ then return false; endif;
+      if below(list[q].lo) | list[q].lo > list[q].hi | list[q].hi > top_of(ctx_of(list[q].lo)) then return false; endif;
+      if ctx_of(list[q].lo) != ctx_of(list[q].hi) then return false; endif;
       if q + 1 < count then
         if list[q].hi + 1 >= list[q + 1].lo then return false; endif;
       endif;
     endif;
   endfor;
   for n: num_t do
-    if n >= expected & n <= NUM_SEQ then
+    if !below(n) & n <= top_of(ctx_of(n)) & n != OLD_BASE then
       if covered(n) != exists q: slot_t do q < count & list[q].lo <= n & n <= list[q].hi endexists then
         return false;
       endif;
@@ -499,7 +543,7 @@ begin
   n := line[l].next;
   if h + 1 < n then return false; endif;
   for m: num_t do
-    if m >= n & m <= h & m >= expected & !covered(m) then return false; endif;
+    if m >= n & m <= h & !below(m) & !covered(m) then return false; endif;
   endfor;
   if covered(h + 1) & next_start(line[l].at) != h + 1 then return false; endif;
   for q: slot_t do
@@ -521,7 +565,7 @@ begin
   k := 0;
   for l: line_t do
     for p: pkt_t do
-      if last[l][p] >= expected then k := k + 1; endif;
+      if last[l][p] != 0 & !below(last[l][p]) then k := k + 1; endif;
     endfor;
   endfor;
   return k;
@@ -533,5 +577,5 @@ invariant "the list holds exactly the settled numbers at or above E, merged"
 invariant "every cursor agrees with the list"
   forall l: line_t do cursor_ok(l) endforall;
 
-invariant "at most one interval per index entry"
+invariant "at most one interval per index entry, both contexts together"
   count <= holders();

@@ -845,7 +845,8 @@ begin
     endswitch;
   endfor;
   cover forall l: line_t do ev[l] = EV_MSG endforall "messages on three lines in one cycle";
-  cover forall l: line_t do ev[l] = EV_PKT endforall "starts on three lines in one cycle";
+  cover exists l: line_t do ev[l] = EV_PKT endexists
+    & exists l: line_t do ev[l] = EV_END endexists "a start and an END in one cycle";
 
   -- messages in line order
   for l: line_t do
@@ -969,12 +970,20 @@ begin
   return false;
 end;
 
--- An offered line must have an event, so no two rules give one step.
+function starts(on: boolean; l: line_t): 0..1;
+begin
+  if on & (next_kind(l) = EV_PKT | next_kind(l) = EV_HB) then return 1; endif;
+  return 0;
+end;
+
+-- An offered line must have an event, so no two rules give one step. The
+-- admission grant passes one PKT or heartbeat a cycle for the whole block.
 function offer_ok(a: boolean; b: boolean; r: boolean): boolean;
 begin
   if a & next_kind(LINE_A) = EV_NONE then return false; endif;
   if b & next_kind(LINE_B) = EV_NONE then return false; endif;
   if r & next_kind(LINE_R) = EV_NONE then return false; endif;
+  if starts(a, LINE_A) + starts(b, LINE_B) + starts(r, LINE_R) > 1 then return false; endif;
   return a | b | r | pending_work();
 end;
 

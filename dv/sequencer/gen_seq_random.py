@@ -23,7 +23,7 @@ SILENCE_NS = 0xFFFFFFFF
 KIND_PKT, KIND_MSG, KIND_END, KIND_REFUSED = 0, 1, 2, 3
 KIND_NAMES = {KIND_PKT: "PKT", KIND_MSG: "MSG", KIND_END: "END", KIND_REFUSED: "REFUSED"}
 MAX_PACKETS = 1000
-# A line starts at most one packet or heartbeat every three cycles.
+# A line starts at most one packet or heartbeat every three cycles, and the feed one a cycle.
 PKT_SPACING = 3
 # A due record may leave up to this many cycles late, so no start, end or heartbeat may fall there.
 RECORD_SLACK = 24
@@ -133,11 +133,13 @@ DIRECTED_START = 10
 
 
 def directed(name, window, text, verdicts, outcomes, records, counts, reorder_ns=1000, recover_ns=500,
-             silence_ns=SILENCE_NS, drain_ns=0, skews=None, at_end=(), truncs=None, starts_near_records=False):
-    DIRECTED[name] = dict(name=name, window=window, reorder_ns=reorder_ns, recover_ns=recover_ns, exact=True,
+             silence_ns=SILENCE_NS, drain_ns=0, skews=None, at_end=(), truncs=None, starts_near_records=False,
+             exact=True, scoreboard=False):
+    DIRECTED[name] = dict(name=name, window=window, reorder_ns=reorder_ns, recover_ns=recover_ns, exact=exact,
                           directed=True, seed=0, text=text, verdicts=verdicts, outcomes=outcomes,
                           records=records, counts=counts, silence_ns=silence_ns, drain_ns=drain_ns, skews=skews,
-                          at_end=at_end, truncs=truncs, starts_near_records=starts_near_records)
+                          at_end=at_end, truncs=truncs, starts_near_records=starts_near_records,
+                          scoreboard=scoreboard)
 
 
 def gap(first, last, line):
@@ -153,10 +155,11 @@ def reorder(first, count, line):
 
 
 # FIRST ARRIVAL
+# The three lines start in consecutive cycles, and each number arrives on all three in one cycle.
 directed("same_cycle_messages", 2, """
-    p A 10 2 0 2,3
-    p B 10 2 0 2,3
-    p R 10 2 0 2,3
+    p A 10 2 0 3,4
+    p B 10 2 1 3,4
+    p R 10 2 2 3,4
     acct 1 10 11
 """, ["DD", "UU", "UU"], [(0, 2, 0), (0, 0, 0), (0, 0, 0)], [],
     dict(DELIVERED=2, DUPLICATE=4, SKEW=1, LATE_RECOV=0, HELD=0))
@@ -263,20 +266,22 @@ directed("timeouts_zero", 2, """
     [gap(2, 3, "A"), lost(2, 3, IMMEDIATE, "A"), gap(5, 6, "A"), lost(5, 6, IMMEDIATE, "A")], dict(HELD=1),
     reorder_ns=0, recover_ns=0)
 
+# A's heartbeat starts a cycle before B's early packet, so the mark reveals 2-4 first and B's packet 5-6.
 directed("mark_entry_tie", 2, """
     p A 1 1 0 1
     h A 5 10
-    p B 7 1 10 11
+    p B 7 1 11 12
     acct 1 1 7
 """, ["D", "H"], [(0, 1, 0), (0, 1, 1)],
-    [gap(2, 4, "B"), lost(2, 4, TIMEOUT, "B"), gap(5, 6, "B"), lost(5, 6, TIMEOUT, "B")], dict(GAPS=2, LOST=2))
+    [gap(2, 4, "A"), lost(2, 4, TIMEOUT, "A"), gap(5, 6, "B"), lost(5, 6, TIMEOUT, "B")], dict(GAPS=2, LOST=2))
 
-# The hole 2-3 is due while 4-7 arrives: a loss never takes a number that an arriving packet can receive.
+# The hole 2-5 is due while 4-7 arrives. A's start takes the engine two cycles after the due cycle, so the
+# loss is applied after A's message 4 and stops below it.
 LOSS_AT = due(10 + DIRECTED_START, 1500) - DIRECTED_START
 directed("loss_at_first_message", 2, f"""
     p A 1 1 0 1
     h B 6 10
-    p A 4 4 {LOSS_AT - 1} {LOSS_AT},{LOSS_AT + 1},{LOSS_AT + 2},{LOSS_AT + 3}
+    p A 4 4 {LOSS_AT - 2} {LOSS_AT - 1},{LOSS_AT},{LOSS_AT + 1},{LOSS_AT + 2}
     acct 1 1 7
 """, ["D", "HHHH"], [(0, 1, 0), (0, 4, 1)], [gap(2, 5, "B"), lost(2, 3, TIMEOUT, "B")], dict(GAPS=1, LOST=1))
 
@@ -341,9 +346,9 @@ directed("held_copies_window2", 2, """
     p R 10 1 29 30
     p B 7 1 35 36
     acct 1 1 9
-""", ["D", "HUU", "UHH", "H", "DD", "H", "X", "D"],
-    [(0, 1, 0), (0, 3, 1), (0, 0, 1), (0, 1, 1), (0, 2, 0), (0, 1, 1), (0, 0, 0), (0, 1, 0)],
-    [reorder(10, 1, "R")], dict(HELD=4, REORDER=1))
+""", ["D", "HUU", "UHH", "H", "DD", "X", "H", "D"],
+    [(0, 1, 0), (0, 3, 1), (0, 0, 1), (0, 1, 1), (0, 2, 0), (0, 0, 0), (0, 1, 1), (0, 1, 0)],
+    [reorder(9, 1, "R"), gap(9, 9, "R"), lost(9, 9, TIMEOUT, "R")], dict(HELD=4, REORDER=1))
 
 directed("quota_refusal", 2, """
     p A 99 1 0 1
@@ -382,22 +387,24 @@ directed("recovery_across_alternate_held", 4, """
 """, ["D", "H", "H", "H", "H", "DUDUDUDUD"], [(0, 1, 0)] + [(0, 0, 1)] * 4 + [(0, 9, 0)], [], dict(HELD=4))
 
 # MEETING REQUESTS
+# The three starts come in consecutive cycles. R's 5 is decided before 2-3 has reached R and is held.
 directed("three_starts_one_cycle", 2, """
     p A 1 1 0 1
-    p A 2 2 10 11,12
-    p B 2 2 10 11,12
-    p R 5 1 10 11
+    p A 2 2 10 12,13
+    p B 2 2 11 12,13
+    p R 5 1 12 13
     p B 4 1 20 21
     acct 1 1 5
 """, ["D", "DD", "UU", "H", "D"], [(0, 1, 0), (0, 2, 0), (0, 0, 0), (0, 1, 1), (0, 1, 0)], [],
     dict(HELD=1, SKEW=1))
 
-# R's start in the cycle of B's release does not depend on it: 4 became ready when B received 3.
+# R's start is decided in the cycle of B's release and does not depend on it: 4 became ready when B
+# received 3.
 directed("release_and_start_one_cycle", 1, """
     p A 1 1 0 1
     p A 4 1 10 11
     p B 2 2 20 21,22
-    p R 7 1 23 24
+    p R 7 1 28 29
     acct 1 1 7
 """, ["D", "H", "DD", "H"], [(0, 1, 0), (0, 1, 1), (0, 2, 0), (0, 1, 1)],
     [gap(5, 6, "R"), lost(5, 6, TIMEOUT, "R")], dict(HELD=2))
@@ -543,7 +550,7 @@ for lead in (1, 4, 8, 20):
 directed("seq_window_copy_counts", 1, """
     p B 1 1 1 6
     p A 2 1 2 5
-    p R 2 1 2 3
+    p R 2 1 3 4
     acct 1 1 2
 """, ["D", "U", "H"], [(0, 1, 0), (0, 0, 1), (0, 1, 1)], [],
     dict(DELIVERED=2, DUPLICATE=1, HELD=2, REORDER=0, GAPS=0, LOST=0))
@@ -558,10 +565,10 @@ directed("seq_window0_contiguous_start", 0, """
 # The table's model has a four-entry index. With 80 entries A's slow head holds B's 1 to 78 and R's copy of
 # 2, and B's 79 at R + 1 finds the index full. A's message and R's come after that start.
 def slow_head_text(packets):
-    lines = [f"p A 1 1 1 {3 * packets + 7}"]
+    lines = [f"p A 1 1 0 {3 * packets + 7}"]
     for number in range(1, packets + 2):
         lines.append(f"p B {number} 1 {3 * number - 2} {3 * number - 1}")
-    lines.append(f"p R 2 1 4 {3 * packets + 4}")
+    lines.append(f"p R 2 1 5 {3 * packets + 4}")
     return "\n".join(lines + [f"acct 1 1 {packets}"])
 
 
@@ -574,7 +581,7 @@ directed("seq_slow_head_stack", 1, slow_head_text(SLOW_HEAD_PACKETS),
 
 directed("seq_first_session_line_order", 2, """
     p A 2 2 1 2,3
-    p B 1 1 1 2
+    p B 1 1 2 3
     acct 1 2 3
 """, ["DD", "U"], [(0, 2, 0), (0, 0, 0)], [], dict(DELIVERED=2, DUPLICATE=1, SESSIONS=1, SKEW=1))
 
@@ -582,16 +589,17 @@ directed("seq_first_session_line_order", 2, """
 directed("seq_window_copy_keeps_slot", 1, """
     p B 1 1 1 8
     p A 2 1 2 - end=3
-    p R 2 1 2 6
+    p R 2 1 3 6
     p A 3 1 5 6
     acct 1 1 2
 """, ["D", "", "H", "X"], [(0, 1, 0), (0, 0, 1), (0, 1, 1), (0, 0, 0)], [reorder(3, 1, "A")],
     dict(DELIVERED=2, HELD=2, REORDER=1, GAPS=0, LOST=0))
 
-# The drain ends in c2. A's END comes late, after B's release.
+# B's start a cycle after A's changes the session, and the drain ends in the cycle after that session stage,
+# before A's first message. A's END comes late, after B's release.
 directed("seq_cut_outcome_at_end", 1, """
-    p A 1 1 1 3 end=12 s=2
-    p B 1 1 1 2 s=1
+    p A 1 1 1 4 end=12 s=2
+    p B 1 1 2 3 s=1
     acct 1 1 1
 """, ["X", "D"], [(0, 0, 0), (0, 1, 0)], [], dict(SESSIONS=2, STALE=0, DELIVERED=1), at_end=[0])
 
@@ -606,11 +614,11 @@ directed("seq_cut_pass_at_end", 2, """
 """, ["DU", "UD", "D"], [(0, 2, 0), (0, 0, 0), (0, 1, 0)], [],
     dict(SESSIONS=2, STALE=0, DELIVERED=3, DUPLICATE=2, SKEW=1), at_end=[1])
 
-# A's start opens session 2 and B's, in the same cycle, changes to session 1, so two changes are counted. The
+# A's start opens session 2 and B's, in the next cycle, changes to session 1, so two changes are counted. The
 # two packets of number 1 lie in different sessions and make no skew sample.
 directed("seq_two_sessions_one_cycle", 1, """
     p A 1 1 1 3 s=2
-    p B 1 1 1 2 s=1
+    p B 1 1 2 3 s=1
     acct 1 1 1
     acct 2 1 1
 """, ["D", "D"], [(0, 1, 0), (0, 1, 0)], [], dict(SESSIONS=2, STALE=0, DELIVERED=2, DUPLICATE=0, SKEW=0),
@@ -620,14 +628,14 @@ directed("seq_two_sessions_one_cycle", 1, """
 directed("cov_insert_below_cursors", 2, """
     h A 1 1
     p B 3 1 3 11
-    p R 4 1 3 12
-    p A 1 2 4 7,8
+    p R 4 1 4 12
+    p A 1 2 5 7,8
     acct 1 1 4
 """, ["H", "H", "DD"], [(0, 1, 1), (0, 1, 1), (0, 2, 0)], [], dict(DELIVERED=4, HELD=2, DUPLICATE=0))
 
 directed("cov_same_cycle_number", 2, """
     p A 1 1 0 1
-    p B 1 2 0 2,5
+    p B 1 2 1 2,5
     p R 2 1 3 5
     acct 1 1 2
 """, ["D", "UD", "U"], [(0, 1, 0), (1, 1, 0), (0, 0, 0)], [], dict(DELIVERED=2, DUPLICATE=2, SKEW=1))
@@ -636,22 +644,22 @@ directed("cov_same_cycle_number", 2, """
 # and B's copies of 1 have ended, and what is lost is 2-3.
 directed("cov_loss_same_cycle", 2, """
     p A 1 1 1 3
-    p R 4 1 1 2
-    p B 1 1 2 4
+    p R 4 1 2 4
+    p B 1 1 3 5
     acct 1 1 4
 """, ["D", "H", "U"], [(0, 1, 0), (0, 1, 1), (0, 0, 0)], [gap(2, 3, "R"), lost(2, 3, IMMEDIATE, "R")],
     dict(DELIVERED=2, DUPLICATE=1, HELD=1, GAPS=1, LOST=1, SKEW=1), reorder_ns=0, recover_ns=0)
 
 
 # WINDOW SLOTS AND L
-# A's 3 receives nothing and is freed at its END in c9 while R's copy keeps the slot. B's 6 starts in the
-# next cycle and finds the window full with R's copy as L, once ended and once still arriving.
+# A's 3 receives nothing and is freed at its END of port cycle 9 while R's copy keeps the slot. B's 6 starts
+# once that free shows in L and finds the window full with R's copy as L, once ended and once still arriving.
 directed("window_full_copy_ended", 1, """
     p B 1 1 0 1
     p A 3 1 3 8
     p R 3 1 4 5
-    p B 6 1 10 11
-    p A 4 2 15 16,17
+    p B 6 1 20 21
+    p A 4 2 25 26,27
     acct 1 1 6
 """, ["D", "U", "H", "H", "DD"], [(0, 1, 0), (0, 0, 1), (0, 1, 1), (0, 1, 1), (0, 2, 0)],
     [gap(2, 2, "R"), lost(2, 2, WINDOW, "R")], dict(DELIVERED=5, DUPLICATE=1, HELD=3, REORDER=0, GAPS=1, LOST=1))
@@ -666,85 +674,88 @@ directed("window_full_copy_arriving", 1, """
 """, ["D", "U", "HH", "X", "D"], [(0, 1, 0), (0, 0, 1), (0, 2, 1), (0, 0, 0), (0, 1, 0)],
     [reorder(6, 1, "B")], dict(DELIVERED=4, DUPLICATE=1, HELD=2, REORDER=1, GAPS=0, LOST=0))
 
-# R's 7 declares 2 lost and makes A's 3 ready. A's 9 then finds the window full again, with B's 5 as L, one
-# and two cycles later.
-for label, at in (("next_cycle", 9), ("two_cycles", 10)):
+# R's 7 declares 2 lost and makes A's 3 ready. A's 9 one and two cycles later still sees A's 3 as L, so its
+# loss up to 2 is empty, and B's 6 declares 4 lost and is held. Once L shows B's 5, A's 9 declares 4 lost
+# and B's 6 is at the run.
+for label, at, later in (("next_cycle", 19, 30), ("two_cycles", 20, 30), ("after_summary", 28, 35)):
+    six = "D" if label == "after_summary" else "H"
     directed(f"window_full_after_loss_{label}", 2, f"""
         p B 1 1 0 1
         p A 3 1 3 4
         p B 5 1 4 5
-        p R 7 1 8 9
+        p R 7 1 18 19
         p A 9 1 {at} {at + 1}
-        p B 6 1 13 14
-        p B 8 1 16 17
+        p B 6 1 {later} {later + 1}
+        p B 8 1 {later + 5} {later + 6}
         acct 1 1 9
-    """, ["D", "H", "H", "H", "H", "D", "D"],
-        [(0, 1, 0), (0, 1, 1), (0, 1, 1), (0, 1, 1), (0, 1, 1), (0, 1, 0), (0, 1, 0)],
+    """, ["D", "H", "H", "H", "H", six, "D"],
+        [(0, 1, 0), (0, 1, 1), (0, 1, 1), (0, 1, 1), (0, 1, 1), (0, 1, int(six == "H")), (0, 1, 0)],
         [gap(2, 2, "A"), lost(2, 2, WINDOW, "A"), gap(4, 4, "B"), lost(4, 4, WINDOW, "B")],
-        dict(DELIVERED=7, HELD=4, REORDER=0, GAPS=2, LOST=2))
+        dict(DELIVERED=7, HELD=4 + (six == "H"), REORDER=0, GAPS=2, LOST=2))
 
-# A's 4 finds the window full above B's ended 3: 2 is lost, 3 becomes ready and R + 1 reaches 4, so A's 4
-# takes no slot. B's 7 in the same cycle finds the slot of 3 free and is held. The second case moves the
-# lines, so R's 7 follows B's loss.
+# A's 4 finds the window full above B's ended 3: 2 is lost and 3 becomes ready, and A's 4 takes 3's slot as an
+# early packet, because the decision does not see R reach 4. B's 7 in the next cycle still counts 3's slot,
+# finds the window full above 3 and is held with an empty loss. The second case moves the lines.
 directed("window_full_frees_slot_same_cycle", 1, """
     p A 1 1 0 1
     p B 3 1 3 4
-    p A 4 2 10 11,12
-    p B 7 1 10 11
-    p R 6 1 20 21
+    p A 4 2 20 21,22
+    p B 7 1 21 22
+    p R 6 1 30 31
     acct 1 1 7
-""", ["D", "H", "DD", "H", "D"], [(0, 1, 0), (0, 1, 1), (0, 2, 0), (0, 1, 1), (0, 1, 0)],
-    [gap(2, 2, "B"), lost(2, 2, WINDOW, "B")], dict(DELIVERED=6, HELD=2, REORDER=0, GAPS=1, LOST=1))
+""", ["D", "H", "HH", "H", "D"], [(0, 1, 0), (0, 1, 1), (0, 2, 1), (0, 1, 1), (0, 1, 0)],
+    [gap(2, 2, "B"), lost(2, 2, WINDOW, "B")], dict(DELIVERED=6, HELD=3, REORDER=0, GAPS=1, LOST=1))
 
 directed("window_full_frees_slot_b_then_r", 1, """
     p A 1 1 0 1
     p A 3 1 3 4
-    p B 4 2 10 11,12
-    p R 7 1 10 11
-    p A 6 1 20 21
+    p B 4 2 20 21,22
+    p R 7 1 21 22
+    p A 6 1 30 31
     acct 1 1 7
-""", ["D", "H", "DD", "H", "D"], [(0, 1, 0), (0, 1, 1), (0, 2, 0), (0, 1, 1), (0, 1, 0)],
-    [gap(2, 2, "A"), lost(2, 2, WINDOW, "A")], dict(DELIVERED=6, HELD=2, REORDER=0, GAPS=1, LOST=1))
+""", ["D", "H", "HH", "H", "D"], [(0, 1, 0), (0, 1, 1), (0, 2, 1), (0, 1, 1), (0, 1, 0)],
+    [gap(2, 2, "A"), lost(2, 2, WINDOW, "A")], dict(DELIVERED=6, HELD=3, REORDER=0, GAPS=1, LOST=1))
 
 # B's 3 receives 3-4 and A's 4 receives 5, so L's settled run 3-5 holds the first number of A's 4. A's 8
-# declares 2 lost, which makes both ready and frees both slots, and A's 8 takes one as an early packet. B's 11
-# in the same cycle takes the other.
+# declares 2 lost, which makes both ready, and A's 8 takes a slot as an early packet. B's 11 in the next cycle
+# still counts both slots, finds the window full above B's 3 and is held with an empty loss.
 directed("window_full_frees_two_slots", 2, """
     p A 1 1 0 1
     p B 3 2 3 4,5
     p A 4 2 6 7,8
-    p A 8 2 10 11,12
-    p B 11 1 10 11
-    p R 6 2 20 21,22
-    p B 10 1 25 26
+    p A 8 2 20 21,22
+    p B 11 1 21 22
+    p R 6 2 30 31,32
+    p B 10 1 35 36
     acct 1 1 11
 """, ["D", "HH", "UH", "HH", "H", "DD", "D"],
     [(0, 1, 0), (0, 2, 1), (1, 1, 1), (0, 2, 1), (0, 1, 1), (0, 2, 0), (0, 1, 0)],
     [gap(2, 2, "B"), lost(2, 2, WINDOW, "B")], dict(DELIVERED=10, DUPLICATE=1, HELD=4, REORDER=0, GAPS=1, LOST=1))
 
 # A's 5 starts inside B's settled run 3-5 and takes the second slot. B's 9 then declares 2 lost, which makes
-# B's 3 and A's 5 ready, and R's 12 takes the slot that A's 5 took in the same cycle.
+# B's 3 and A's 5 ready, and R's 12 in the next cycle finds the window full above B's 3 and is held with an
+# empty loss.
 directed("window_full_frees_earlier_line_slot", 2, """
     p A 1 1 0 1
     p B 3 3 3 4,5,6
     p A 5 2 10 11,12
-    p B 9 1 10 11
-    p R 12 1 10 11
-    p R 7 2 20 21,22
-    p A 10 2 25 26,27
+    p B 9 1 20 21
+    p R 12 1 21 22
+    p R 7 2 30 31,32
+    p A 10 2 35 36,37
     acct 1 1 12
 """, ["D", "HHH", "UH", "H", "H", "DD", "DD"],
     [(0, 1, 0), (0, 3, 1), (1, 1, 1), (0, 1, 1), (0, 1, 1), (0, 2, 0), (0, 2, 0)],
     [gap(2, 2, "B"), lost(2, 2, WINDOW, "B")], dict(DELIVERED=11, DUPLICATE=1, HELD=4, REORDER=0, GAPS=1, LOST=1))
 
-# A quota loss frees the slot in the same way, for B's 7 after A's REFUSED, and for R's 8 after B's REFUSED
-# makes A's 5 of the same cycle ready.
+# A quota loss makes L ready in the same way, and the start in the next cycle, B's 7 after A's REFUSED or R's
+# 8 after B's, still counts L's slot and is held with an empty loss of its own.
 directed("quota_loss_frees_slot_same_cycle", 1, """
     p A 1 1 0 1
     p B 3 1 3 4
-    r A 20 1 10
-    p B 7 1 10 11
-    p R 4 3 20 21,22,23
+    r A 20 1 20
+    p B 7 1 21 22
+    p R 4 3 30 31,32,33
     acct 1 1 7
 """, ["D", "H", "H", "DDD"], [(0, 1, 0), (0, 1, 1), (0, 1, 1), (0, 3, 0)],
     [gap(2, 2, "B"), lost(2, 2, QUOTA, "B")], dict(DELIVERED=6, HELD=2, REORDER=0, GAPS=1, LOST=1))
@@ -752,33 +763,33 @@ directed("quota_loss_frees_slot_same_cycle", 1, """
 directed("quota_loss_frees_new_slot", 1, """
     p A 1 1 0 1
     p A 5 1 10 11
-    r B 20 1 10
-    p R 8 1 10 11
-    p B 6 2 20 21,22
+    r B 20 1 20
+    p R 8 1 21 22
+    p B 6 2 30 31,32
     acct 1 1 8
 """, ["D", "H", "H", "DD"], [(0, 1, 0), (0, 1, 1), (0, 1, 1), (0, 2, 0)],
     [gap(2, 4, "A"), lost(2, 4, QUOTA, "A")], dict(DELIVERED=5, HELD=2, REORDER=0, GAPS=1, LOST=1))
 
-# B's 3 has received nothing when A's REFUSED declares 2 lost, so its first number alone leaves the window and
-# R's 7 takes the slot.
+# B's 3 has received nothing when A's REFUSED declares 2 lost, so its first number alone leaves the window,
+# and R's 7 takes the slot once the window slots show it free.
 directed("quota_loss_frees_arriving_slot", 1, """
     p A 1 1 0 1
     p B 3 2 3 15,16
     r A 20 1 10
-    p R 7 1 10 11
+    p R 7 1 15 16
     p A 5 2 20 21,22
     acct 1 1 7
 """, ["D", "HH", "H", "DD"], [(0, 1, 0), (0, 2, 1), (0, 1, 1), (0, 2, 0)],
     [gap(2, 2, "B"), lost(2, 2, QUOTA, "B")], dict(DELIVERED=6, HELD=2, REORDER=0, GAPS=1, LOST=1))
 
-# R's message 2 in c9 makes A's 3 ready. The REFUSED event in c10 comes after R's END, so nothing ready
-# arrives and B's 5 is L.
+# R's message 2 in port cycle 9 makes A's 3 ready. The REFUSED event comes once R's END shows, so nothing
+# ready arrives and B's 5 is L.
 directed("refused_after_fill", 2, """
     p B 1 1 0 1
     p A 3 1 3 4
     p B 5 1 4 5
     p R 2 1 8 9
-    r A 20 1 10
+    r A 20 1 20
     acct 1 1 5
 """, ["D", "H", "H", "D"], [(0, 1, 0), (0, 1, 1), (0, 1, 1), (0, 1, 0)],
     [gap(4, 4, "B"), lost(4, 4, QUOTA, "B")], dict(DELIVERED=4, HELD=2, GAPS=1, LOST=1))
@@ -787,23 +798,23 @@ directed("refused_after_window_loss", 2, """
     p B 1 1 0 1
     p A 3 1 3 4
     p B 5 1 4 5
-    p R 7 1 8 9
-    r A 20 1 9
-    p B 6 1 12 13
+    p R 7 1 18 19
+    r A 20 1 25
+    p B 6 1 35 36
     acct 1 1 7
 """, ["D", "H", "H", "H", "D"], [(0, 1, 0), (0, 1, 1), (0, 1, 1), (0, 1, 1), (0, 1, 0)],
     [gap(2, 2, "A"), lost(2, 2, WINDOW, "A"), gap(4, 4, "B"), lost(4, 4, QUOTA, "B")],
     dict(DELIVERED=5, HELD=3, GAPS=2, LOST=2))
 
 # B and R copy A's held 3. B receives 3-4 and R receives 5, so A's copy gets DUP only and is freed at its END
-# in c13. B's copy, started before R's, is L for the new number.
+# of port cycle 13. B's copy, started before R's, is L for the new number once that free shows in L.
 directed("held_copies_freed_original_window1", 1, """
     p B 1 1 0 1
     p A 3 2 3 11,12
     p B 3 2 4 5,6
     p R 3 3 5 8,9,10
-    p A 7 1 15 16
-    p B 6 1 18 19
+    p A 7 1 30 31
+    p B 6 1 35 36
     acct 1 1 7
 """, ["D", "UU", "HH", "UUH", "H", "D"],
     [(0, 1, 0), (0, 0, 1), (0, 2, 1), (2, 1, 1), (0, 1, 1), (0, 1, 0)],
@@ -814,20 +825,20 @@ directed("held_copies_freed_original_window2", 2, """
     p A 3 2 3 11,12
     p B 3 2 4 5,6
     p R 3 3 5 8,9,10
-    p A 7 1 15 16
-    p B 9 1 18 19
-    p R 6 1 21 22
-    p A 8 1 24 25
+    p A 7 1 30 31
+    p B 9 1 35 36
+    p R 6 1 40 41
+    p A 8 1 45 46
     acct 1 1 9
 """, ["D", "UU", "HH", "UUH", "H", "H", "D", "D"],
     [(0, 1, 0), (0, 0, 1), (0, 2, 1), (2, 1, 1), (0, 1, 1), (0, 1, 1), (0, 1, 0), (0, 1, 0)],
     [gap(2, 2, "B"), lost(2, 2, WINDOW, "B")], dict(DELIVERED=8, DUPLICATE=4, HELD=5, REORDER=0, GAPS=1, LOST=1))
 
-# A's packet of session 2 is cut at the drain end in c2 with nothing received. Its END in c12 is truncated,
-# and the count-0 outcome sent there has TRUNC clear.
+# A's packet of session 2 is cut at the drain end with nothing received. Its END of port cycle 12 is truncated,
+# and the count-0 outcome sent at its decision has TRUNC clear.
 directed("cut_truncated_end", 1, """
-    p A 1 2 1 3 end=12 s=2
-    p B 1 1 1 2 s=1
+    p A 1 2 1 4 end=12 s=2
+    p B 1 1 2 3 s=1
     acct 1 1 1
 """, ["X", "D"], [(0, 0, 0), (0, 1, 0)], [], dict(SESSIONS=2, STALE=0, DELIVERED=1), at_end=[0], truncs=[0, 0])
 
@@ -835,8 +846,8 @@ directed("cut_truncated_end", 1, """
 # 64 held one-message packets at every third number from 3 fill the window, and 16 recovery copies of the
 # lowest ones receive their second number, so 80 ended entries wait above the hole at R + 1. A start at R + 1
 # then finds the index full, and the disable passes all 80 with count 0. The first case opens the session
-# with a heartbeat, the second with A's 1, which must be released within 16 cycles of its END in c2 while
-# the starts come one a cycle.
+# with a heartbeat, the second with A's 1, which is released while the starts come every fourth cycle. A and
+# B each start one packet every eight cycles, so the END queue never holds more than a few.
 FULL_HELD = 64
 FULL_COPIES = seq.INDEX_SIZE - FULL_HELD
 
@@ -844,13 +855,14 @@ FULL_COPIES = seq.INDEX_SIZE - FULL_HELD
 def full_index_text(opening):
     lines = [opening]
     for number in range(FULL_HELD):
-        start = 3 + 3 * (number // 2) + number % 2
+        start = 3 + 4 * number
         lines.append(f"p {'AB'[number % 2]} {3 * (number + 1)} 1 {start} {start + 1}")
     for number in range(FULL_COPIES):
-        start = 40 + 4 * number
+        start = 4 * FULL_HELD + 10 + 8 * number
         lines.append(f"p R {3 * (number + 1)} 2 {start} {start + 1},{start + 2}")
     probe = 1 if opening.startswith("h") else 2
-    lines += [f"p A {probe} 1 105 106", "c 110 0"]
+    end = 4 * FULL_HELD + 10 + 8 * FULL_COPIES
+    lines += [f"p A {probe} 1 {end + 10} {end + 11}", f"c {end + 15} 0"]
     return "\n".join(lines), probe
 
 
@@ -861,21 +873,21 @@ def full_index_case(name, opening):
     directed(name, 64, text, head + ["H"] * FULL_HELD + ["UH"] * FULL_COPIES + ["X"],
              head_outcome + [(0, 0, 1)] * seq.INDEX_SIZE + [(0, 0, 0)], [reorder(probe, 1, "A")],
              dict(DELIVERED=len(head) + FULL_HELD + FULL_COPIES, DUPLICATE=FULL_COPIES, HELD=seq.INDEX_SIZE,
-                  REORDER=1, GAPS=0, LOST=0, SESSIONS=1))
+                  REORDER=1, GAPS=0, LOST=0, SESSIONS=1), reorder_ns=4000, recover_ns=4000)
 
 
 full_index_case("disable_full_index", "h A 1 0")
 full_index_case("full_index_after_head_release", "p A 1 1 0 1\nacct 1 1 1")
 
-# The hole 2-49 comes from B's heartbeat in c0, and B's 100-101 held from c40 keeps the second hole 50-99. From
-# c44 to c150 a copy of 100 starts in every cycle, receives nothing and is freed at its END, so the first gap
-# and lost records and the second gap record fall due while the index changes in every cycle. The copies stay
+# The hole 2-49 comes from B's heartbeat in c1, and B's 100-101 held from c40 keeps the second hole 50-99. From
+# c44 to c150 a copy of 100 starts in every third cycle, receives nothing and is freed at its END, so the first
+# gap and lost records and the second gap record fall due while the index changes every few cycles. The copies stay
 # copies whichever cycle those records leave in, and they stop before the second lost record is due.
-HOLE_CHURN = range(44, 151)
+HOLE_CHURN = range(44, 151, 3)
 
 
 def hole_churn_text():
-    lines = ["p A 1 1 0 1", "h B 50 0", "p B 100 2 40 41,42"]
+    lines = ["p A 1 1 0 1", "h B 50 1", "p B 100 2 40 41,42"]
     for at in HOLE_CHURN:
         lines.append(f"p {'ABR'[at % 3]} 100 1 {at} {at + 1}")
     return "\n".join(lines + ["acct 1 1 101"])
@@ -886,6 +898,214 @@ directed("hole_timeout_under_starts", 64, hole_churn_text(),
          [gap(2, 49, "B"), lost(2, 49, TIMEOUT, "B"), gap(50, 99, "B"), lost(50, 99, TIMEOUT, "B")],
          dict(DELIVERED=3, DUPLICATE=len(HOLE_CHURN), HELD=1 + len(HOLE_CHURN), GAPS=2, LOST=2),
          reorder_ns=200, recover_ns=100, starts_near_records=True)
+
+
+# SEQUENCER STRUCTURE (V1 TO V5)
+# A's 3 to 66 are held behind the lost 2, one slot each, and B's copy of each starts three cycles after A's,
+# receives nothing and is passed. R's 2 comes after the 64th held packet and all 64 are released in turn.
+V1_HELD = 64
+
+
+def window64_text():
+    lines = ["p A 1 1 0 1"]
+    for number in range(V1_HELD):
+        start = 3 + 6 * number
+        lines.append(f"p A {3 + number} 1 {start} {start + 1}")
+        lines.append(f"p B {3 + number} 1 {start + 3} {start + 4}")
+    lines.append(f"p R 2 1 {6 * V1_HELD + 20} {6 * V1_HELD + 21}")
+    return "\n".join(lines + [f"acct 1 1 {V1_HELD + 2}"])
+
+
+directed("seq_v1_window64_recovery", 64, window64_text(), ["D"] + ["H", "U"] * V1_HELD + ["D"],
+         [(0, 1, 0)] + [(0, 1, 1), (0, 0, 1)] * V1_HELD + [(0, 1, 0)], [],
+         dict(DELIVERED=V1_HELD + 2, DUPLICATE=V1_HELD, HELD=2 * V1_HELD, REORDER=0, GAPS=0, LOST=0),
+         reorder_ns=4000, recover_ns=4000)
+
+# R's 2 makes A's 3, B's 4 and A's 5 ready at once, and the release step takes R's 2 and the three held
+# entries in four consecutive cycles.
+directed("seq_v2_fill_releases_three", 4, """
+    p A 1 1 0 1
+    p A 3 1 3 4
+    p B 4 1 6 7
+    p A 5 1 9 10
+    p R 2 1 20 21
+    acct 1 1 5
+""", ["D", "H", "H", "H", "D"], [(0, 1, 0), (0, 1, 1), (0, 1, 1), (0, 1, 1), (0, 1, 0)], [],
+    dict(DELIVERED=5, HELD=3, GAPS=0, LOST=0))
+
+# The three lines start one packet of one range in three consecutive cycles, and each number arrives on all
+# three in one cycle.
+directed("seq_three_lines_consecutive", 2, """
+    p A 10 2 0 3,4
+    p B 10 2 1 3,4
+    p R 10 2 2 3,4
+    acct 1 10 11
+""", ["DD", "UU", "UU"], [(0, 2, 0), (0, 0, 0), (0, 0, 0)], [],
+    dict(DELIVERED=2, DUPLICATE=4, SKEW=1, LATE_RECOV=0, HELD=0))
+
+# Three early starts in consecutive cycles at window 2: A's 5 and B's 3 take the slots, and R's 7 finds the
+# window full above B's 3, which still arrives, so R's 7 is a reorder drop. B's 3 is decided a cycle after
+# A's 5, before A's entry shows, so it reveals itself: 2 ages from B's start and 4 from A's.
+directed("seq_three_lines_consecutive_window", 2, """
+    p A 1 1 0 1
+    p A 5 1 10 11
+    p B 3 1 11 12
+    p R 7 1 12 13
+    acct 1 1 5
+""", ["D", "H", "H", "X"], [(0, 1, 0), (0, 1, 1), (0, 1, 1), (0, 0, 0)],
+    [reorder(7, 1, "R"), gap(2, 2, "B"), lost(2, 2, TIMEOUT, "B"), gap(4, 4, "A"), lost(4, 4, TIMEOUT, "A")],
+    dict(DELIVERED=3, HELD=2, REORDER=1, GAPS=2, LOST=2))
+
+# A, B and R end copies of 2-3 in one port cycle, so three ENDs wait in the queue, and B's 5 of two cycles
+# later is decided ahead of them. In the second case B's and R's ENDs share their port cycle with A's 4.
+for label, ends in (("", (9, 9, 9)), ("_same_cycle", (9, 10, 10))):
+    directed(f"seq_start_three_ends{label}", 2, f"""
+        p A 1 1 0 1
+        p A 2 2 3 4,5 end={ends[0]}
+        p B 2 2 4 6,7 end={ends[1]}
+        p R 2 2 5 7,8 end={ends[2]}
+        p A 4 1 10 11
+        p B 5 1 11 12
+        acct 1 1 5
+    """, ["D", "DD", "UU", "UU", "D", "H"], [(0, 1, 0), (0, 2, 0), (0, 0, 0), (0, 0, 0), (0, 1, 0), (0, 1, 1)], [],
+        dict(DELIVERED=5, DUPLICATE=4, HELD=1, REORDER=0, GAPS=0, LOST=0))
+
+
+# 64 held one-number packets at every second number from 3 keep 64 list intervals apart, each with B's copy.
+# R's 2 to 129 then receives the even numbers and streams the whole range, and every held entry is passed.
+def held_apart_text():
+    lines = ["p A 1 1 0 1"]
+    for number in range(V1_HELD):
+        start = 3 + 6 * number
+        lines.append(f"p A {3 + 2 * number} 1 {start} {start + 1}")
+        lines.append(f"p B {3 + 2 * number} 1 {start + 3} {start + 4}")
+    start = 6 * V1_HELD + 20
+    lines.append(f"p R 2 {2 * V1_HELD} {start} {','.join(str(start + 1 + at) for at in range(2 * V1_HELD))}")
+    return "\n".join(lines + [f"acct 1 1 {2 * V1_HELD + 1}"])
+
+
+directed("seq_list_held_apart", 64, held_apart_text(), ["D"] + ["H", "U"] * V1_HELD + ["DU" * V1_HELD],
+         [(0, 1, 0)] + [(0, 0, 1), (0, 0, 1)] * V1_HELD + [(0, 2 * V1_HELD, 0)], [],
+         dict(DELIVERED=1 + 2 * V1_HELD, DUPLICATE=2 * V1_HELD, HELD=2 * V1_HELD, REORDER=0, GAPS=0, LOST=0),
+         reorder_ns=4000, recover_ns=4000)
+
+# S1 is stuck at 1001-1002 with 1003 to 1006 held, and S2 runs on A at one packet every 11 cycles inside a
+# drain of 50 us. S2's 69th entry leaves 7 of 80 free, so the drain ends there: 1001-1002 is lost with reason
+# session, S1's entries are released, and no S2 packet is a reorder drop. The sessions keep apart numbers,
+# as the testbench needs.
+V4_PACKETS = 90
+
+
+def drain_early_text():
+    lines = ["p A 1000 1 0 1 s=1"] + [f"p A {1000 + number} 1 {3 * number - 6} {3 * number - 5} s=1"
+                                      for number in range(3, 7)]
+    for number in range(1, V4_PACKETS + 1):
+        start = 20 + 11 * number
+        lines.append(f"p A {number} 1 {start} {start + 3} s=2")
+    return "\n".join(lines + ["acct 1 1000 1006", f"acct 2 1 {V4_PACKETS}"])
+
+
+directed("seq_v4_drain_early_end", 8, drain_early_text(), ["D"] + ["H"] * 4 + ["D"] * V4_PACKETS,
+         [(0, 1, 0)] + [(0, 1, 1)] * 4 + [(0, 1, 0)] * V4_PACKETS,
+         [gap(1001, 1002, "A"), lost(1001, 1002, SESSION, "A")],
+         dict(SESSIONS=2, REORDER=0, STALE=0, HELD=4, GAPS=1, LOST=1, DELIVERED=5 + V4_PACKETS),
+         reorder_ns=20000, recover_ns=20000, drain_ns=50000, silence_ns=100000, starts_near_records=True)
+
+# 10-12 is held at c10 above the lost 6-9, and B's 20 at c210. 13-19 ages from B's start, so R's copy of it at
+# c400 fills it after its gap record and before its lost timeout.
+directed("seq_v5_reveal_after_loss", 2, """
+    p A 5 1 0 1
+    p A 10 3 10 11,12,13
+    p B 20 1 210 211
+    p R 13 7 400 401,402,403,404,405,406,407
+    acct 1 5 20
+""", ["D", "HHH", "H", "DDDDDDD"], [(0, 1, 0), (0, 3, 1), (0, 1, 1), (0, 7, 0)],
+    [gap(6, 9, "A"), lost(6, 9, TIMEOUT, "A"), gap(13, 19, "B")], dict(HELD=2, GAPS=2, LOST=1),
+    reorder_ns=400, recover_ns=400)
+
+# B's heartbeat 120 at c10 reveals 101-119, and the straggler 105-107 held at c100 cuts the hole to 101-104,
+# which still ages from the heartbeat. The rest, 108-119, is due at once when 101-104 is lost.
+directed("seq_v5_straggler_below_mark", 2, """
+    p A 100 1 0 1
+    h B 120 10
+    p A 105 3 100 101,102,103
+    p A 120 1 400 401
+    acct 1 100 120
+""", ["D", "HHH", "D"], [(0, 1, 0), (0, 3, 1), (0, 1, 0)],
+    [gap(101, 104, "B"), lost(101, 104, TIMEOUT, "B"), gap(108, 119, "B"), lost(108, 119, TIMEOUT, "B")],
+    dict(HELD=1, GAPS=2, LOST=2), reorder_ns=400, recover_ns=400)
+
+
+# The hole 100-101 lies below A's held 102, and recovery W (100, count 2) sends its first message from 6
+# cycles before to 6 cycles after the port cycle whose messages are the last that the lost timeout's loss sees
+# (with both timeouts zero, the loss made when A's 102 opens the hole). Which way each goes depends on when
+# the timer asks for its loss, so these cases check the rules of the testbench only: every number streamed or
+# lost once, and nothing both.
+V3_LOST_AT = due(10 + DIRECTED_START, 200) - DIRECTED_START
+for zero in (False, True):
+    for offset in range(-6, 7):
+        held = 30 if zero else 10
+        first = (33 if zero else V3_LOST_AT - 1) + offset
+        start = first - 1 if first - 1 != held else first - 2
+        label = f"{'m' if offset < 0 else 'p'}{abs(offset)}"
+        directed(f"seq_v3_{'zero_' if zero else ''}fill_{label}", 2, f"""
+            p A 99 1 0 1
+            p A 102 1 {held} {held + 1}
+            p R 100 2 {start} {first},{first + 1}
+            acct 1 99 102
+        """, [], [], [], {}, reorder_ns=0 if zero else 100, recover_ns=0 if zero else 100, exact=False)
+
+
+# Three lines of 69-byte frames at line rate on one feed: one frame every 10.9 cycles a line, A's PKT, B's a
+# cycle later and R's a cycle after that, for 10,000 cycles. A loses every 37th packet from the 5th, which B
+# delivers, and A and B lose every 101st from the 50th, which R delivers. B's message now and then meets A's
+# in one cycle.
+LINE_RATE_CYCLES = 10000
+
+
+def line_rate_packets():
+    packets = []
+    number = 0
+    while True:
+        start = 20 + (109 * number) // 10
+        if start + 6 >= LINE_RATE_CYCLES:
+            return packets
+        lines = "ABR"
+        if number % 101 == 50:
+            lines = "R"
+        elif number % 37 == 5:
+            lines = "BR"
+        packets.append((number + 1, start, lines))
+        number += 1
+
+
+def line_rate_text():
+    lines = []
+    for first, start, present in line_rate_packets():
+        if "A" in present:
+            lines.append(f"p A {first} 1 {start} {start + 3}")
+        if "B" in present:
+            lines.append(f"p B {first} 1 {start + 1} {start + (3 if first % 7 == 0 else 4)}")
+        lines.append(f"p R {first} 1 {start + 2} {start + 5}")
+    return "\n".join(lines + [f"acct 1 1 {len(line_rate_packets())}"])
+
+
+def line_rate_expected():
+    verdicts, outcomes, skews = [], [], []
+    for first, start, present in line_rate_packets():
+        for line in present:
+            deliver = line == present[0]
+            verdicts.append("D" if deliver else "U")
+            outcomes.append((0, 1 if deliver else 0, 0))
+        if "A" in present and "B" in present:
+            skews.append(now_tq(DIRECTED_START + start + 1) + LINE_B - now_tq(DIRECTED_START + start))
+    return verdicts, outcomes, skews
+
+
+LINE_RATE_VERDICTS, LINE_RATE_OUTCOMES, LINE_RATE_SKEWS = line_rate_expected()
+directed("seq_line_rate_three_lines", 64, line_rate_text(), LINE_RATE_VERDICTS, LINE_RATE_OUTCOMES, [],
+         dict(DELIVERED=len(line_rate_packets()), DUPLICATE=len(LINE_RATE_VERDICTS) - len(line_rate_packets()),
+              HELD=0, REORDER=0, GAPS=0, LOST=0, SKEW=len(LINE_RATE_SKEWS)), skews=LINE_RATE_SKEWS, scoreboard=True)
 
 # TRAFFIC
 class Packet:
@@ -911,6 +1131,7 @@ class Traffic:
         self.timing = {}            # (first, count) -> message cycles of A's copy
         self.free = [0, 0, 0]
         self.last_start = [-PKT_SPACING] * 3
+        self.starts = set()         # cycles with a PKT, heartbeat or REFUSED event of the feed
         self.acct = []              # (session, low, high or 0)
         self.controls = {}          # cycle -> ENABLE
 
@@ -918,11 +1139,12 @@ class Traffic:
         """First cycle at or after cycle that the line has free."""
         if kind == KIND_PKT:
             cycle = max(cycle, self.last_start[line] + PKT_SPACING)
-        while cycle in self.busy[line]:
+        while cycle in self.busy[line] or kind == KIND_PKT and cycle in self.starts:
             cycle += 1
         self.busy[line].add(cycle)
         if kind == KIND_PKT:
             self.last_start[line] = cycle
+            self.starts.add(cycle)
         return cycle
 
     def send(self, line, session, first, count, start, valid=None, msg_gap=2):
@@ -1170,8 +1392,9 @@ def directed_traffic(spec):
 
 
 def check_port_rules(name, traffic):
-    """One event a cycle a line, starts three cycles apart, a first MSG after its PKT, events in order."""
-    seen, starts = set(), {}
+    """One event a cycle a line, one start a cycle for the feed, starts of a line three cycles apart, a first
+    MSG after its PKT, events in order."""
+    seen, starts, start_cycles = set(), {}, set()
     for packet in traffic.packets:
         cycles = [at for at, _, _ in packet.events]
         if cycles != sorted(set(cycles)):
@@ -1180,6 +1403,9 @@ def check_port_rules(name, traffic):
             if (at, packet.line) in seen:
                 sys.exit(f"{name}: two events on line {packet.line} in cycle {at}")
             seen.add((at, packet.line))
+        if cycles[0] in start_cycles:
+            sys.exit(f"{name}: two starts in cycle {cycles[0]}")
+        start_cycles.add(cycles[0])
         starts.setdefault(packet.line, []).append((cycles[0], cycles[-1]))
     for line, spans in starts.items():
         spans.sort()
@@ -1293,9 +1519,10 @@ def check_directed(spec, traffic, result):
     sent = {packet.tag.pid: cycle for cycle, packet, _ in result.model.outcomes}
     for position in spec["at_end"]:
         packet = packets[position]
-        if sent.get(packet.pid) != packet.events[-1][0]:
-            wrong.append(f"packet {packet.pid}: outcome in cycle {sent.get(packet.pid)}, worked at its END in cycle "
-                         f"{packet.events[-1][0]}")
+        decided = result.packets[packet.pid].end_decided
+        if sent.get(packet.pid) != decided:
+            wrong.append(f"packet {packet.pid}: outcome in cycle {sent.get(packet.pid)}, worked at the decision of its "
+                         f"END in cycle {decided}")
     if spec["truncs"] is not None:
         got_truncs = [int(result.packets[packet.pid].outcome["trunc"]) if packet.pid in result.packets
                       and result.packets[packet.pid].outcome is not None else None for packet in packets]
@@ -1322,21 +1549,40 @@ def check_directed(spec, traffic, result):
 COUNTERS = ("DELIVERED", "DUPLICATE", "HELD", "GAPS", "LOST", "STALE", "SESSIONS", "REORDER", "LATE_RECOV", "SKEW")
 
 
+def check_once(spec, result):
+    """No number both streamed and lost in the model, for a directed case without worked results."""
+    streamed = {packet.first + fields["first"] + index for _, packet, fields in result.model.outcomes
+                for index in range(fields["count"])}
+    lost = [number for _, ring, fields in result.model.records if ring == 2 and fields["kind"] == LOST
+            for number in range(fields["seq_first"], fields["seq_last"] + 1)]
+    if len(lost) != len(set(lost)) or streamed & set(lost):
+        sys.exit(f"{spec['name']}: the model streams or loses a number twice")
+
+
 def write_case(spec, out):
     if spec.get("directed"):
         traffic = directed_traffic(spec)
         result = run_model(spec, traffic)
-        check_directed(spec, traffic, result)
+        if spec["exact"]:
+            check_directed(spec, traffic, result)
+        else:
+            check_once(spec, result)
+        # The testbench keys a packet's results by its cell, so a case of more than 1,024 packets is checked
+        # against the worked results here and by the testbench's own rules there.
+        if not spec["exact"] or spec["scoreboard"]:
+            result = None
     else:
         traffic = Traffic(spec)
         traffic.generate()
+        check_port_rules(spec["name"], traffic)
         for packet in traffic.packets:
             packet.tq = packet_time(packet)
         result = settle_traffic(spec, traffic) if spec["exact"] else None
     name = spec["name"]
     path = os.path.join(out, name + ".txt")
     with open(path, "w") as handle:
-        flag = 2 if spec.get("directed") else int(spec["exact"])
+        # 2 marks a directed case with the model's results, 3 one that the testbench checks by its own rules.
+        flag = (3 if result is None else 2) if spec.get("directed") else int(spec["exact"])
         handle.write(f"case {name} {spec['window']} {spec['reorder_ns']} {spec['recover_ns']} {START_SEQ} "
                      f"{spec.get('silence_ns', SILENCE_NS)} {spec.get('drain_ns', 0)} {flag} {traffic.cycles}\n")
         for session, low, high in traffic.acct:

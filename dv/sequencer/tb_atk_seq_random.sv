@@ -198,6 +198,8 @@ module tb;
 
   int n_deliver, n_held, n_dup, n_drop, n_outcomes, n_run_outcomes, n_gap, n_lost, n_skew, n_reorder;
   int n_trunc, n_heartbeat, n_three_starts, n_recovery, n_same_cycle;
+  int start_run_cycle, start_run_length;
+  bit [2:0] start_run_lines;
   int c_delivered, c_dup, c_held, c_gaps, c_lost, c_stale, c_sessions, c_reorder, c_late, c_skew;
   int lost_reasons[8];
   bit random_case;
@@ -245,6 +247,7 @@ module tb;
     refused_driven = 0;
     {n_deliver, n_held, n_dup, n_drop, n_outcomes, n_run_outcomes, n_gap, n_lost, n_skew, n_reorder} = '0;
     {n_trunc, n_heartbeat, n_three_starts, n_recovery, n_same_cycle} = '0;
+    {start_run_cycle, start_run_length, start_run_lines} = '0;
     {c_delivered, c_dup, c_held, c_gaps, c_lost, c_stale, c_sessions, c_reorder, c_late, c_skew} = '0;
     for (int i = 0; i < 8; i++) lost_reasons[i] = 0;
     exact = 0;
@@ -311,15 +314,31 @@ module tb;
   always @(posedge clk) begin
     if (!rst) begin
       int starts, messages;
-      starts   = 0;
-      messages = 0;
+      bit [LINES-1:0] start_lines;
+      starts      = 0;
+      messages    = 0;
+      start_lines = '0;
       for (int l = 0; l < LINES; l++) begin
         ev_t ev;
         ev = s_ev_data[PORT_OF_LINE[l]*`ATK_EV_W+:`ATK_EV_W];
-        if (s_ev_valid[PORT_OF_LINE[l]] && ev[`ATK_EV_KIND] == `ATK_EV_PKT && !ev[`ATK_EV_HEARTBEAT]) starts++;
+        if (s_ev_valid[PORT_OF_LINE[l]] && ev[`ATK_EV_KIND] == `ATK_EV_PKT && !ev[`ATK_EV_HEARTBEAT]) begin
+          starts++;
+          start_lines[l] = 1'b1;
+        end
         if (s_ev_valid[PORT_OF_LINE[l]] && ev[`ATK_EV_KIND] == `ATK_EV_MSG) messages++;
       end
-      if (starts == LINES) n_three_starts++;
+      // The feed takes one start a cycle, so three lines start together as a run of three cycles.
+      if (starts == 1) begin
+        if (start_run_cycle == case_cycle - 1 && (start_run_lines & start_lines) == 0) begin
+          start_run_lines |= start_lines;
+          start_run_length++;
+        end else begin
+          start_run_lines = start_lines;
+          start_run_length = 1;
+        end
+        start_run_cycle = case_cycle;
+        if (start_run_length == LINES && start_run_lines == 3'b111) n_three_starts++;
+      end
       if (messages > 1) n_same_cycle++;
       for (int l = 0; l < LINES; l++) begin
         ev_t ev;
@@ -922,11 +941,11 @@ module tb;
     if (rng == 0) rng = 32'h1;
     start_case(name, feed_entry(window, reorder_ns, recover_ns, start_seq, silence[31:0], drain[31:0]),
                exact_flag ? 100 : 85);
-    // Flag 2 marks a short directed stimulus with the model's results, not random traffic.
-    random_case = exact_flag != 2;
+    // Flags 2 and 3 mark a short directed stimulus, with the model's results or with the rules here only.
+    random_case = exact_flag < 2;
     if (!done) fail($sformatf("case file %s has an unreadable line after '%s'", path, word));
     foreach (file_accts[i]) accts.push_back(file_accts[i]);
-    exact = exact_flag != 0;
+    exact = exact_flag == 1 || exact_flag == 2;
     exp_vd = vd;
     exp_po_first = po_first;
     exp_po_count = po_count;

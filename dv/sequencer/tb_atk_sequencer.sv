@@ -344,11 +344,11 @@ module tb;
     expect_outcome(62, 2, 4);
     expect_outcome_count(2);
 
-    // Three lines start in one cycle with one first number.
+    // Three lines start in three consecutive cycles with one first number.
     start_case("three_starts");
     void'(packet(0, 2, 100, 3, 1, 71));
-    void'(packet(1, 2, 100, 3, 1, 72));
-    done = packet(2, 2, 100, 3, 1, 73);
+    void'(packet(1, 3, 100, 3, 1, 72));
+    done = packet(2, 4, 100, 3, 1, 73);
     run_until(done + 40);
     expect_verdicts(0, "DDD");
     expect_verdicts(1, "uuu");
@@ -438,12 +438,13 @@ module tb;
     // R's first message comes three cycles after its PKT, and B makes the
     // interval of 104 after R's cursor is installed and before that message.
     // R's 108 must still go after B's interval, so that A's later 104 to 108
-    // are duplicates. E is 101 when B and R start, so both are held.
+    // are duplicates. E is 101 when B and R start, a cycle apart, so both are
+    // held.
     start_case("cursor_follows_new_interval");
     configure(8, 1000, 1000);
     void'(packet(0, 2, 100, 1, 1, 151));
     void'(packet(1, 10, 104, 4, 1, 152));
-    void'(packet(2, 10, 108, 2, 1, 153, -1, 80'h1, 3));
+    void'(packet(2, 11, 108, 2, 1, 153, -1, 80'h1, 3));
     done = packet(0, 30, 101, 8, 1, 154);
     run_until(done + 40);
     expect_verdicts(0, "DDDDuuuuu");
@@ -462,7 +463,7 @@ module tb;
     start_case("release_below_held");
     configure(4, 1000, 1000);
     void'(packet(0, 2, 100, 4, 1, 161));
-    done = packet(2, 2, 104, 6, 8, 162);
+    done = packet(2, 3, 104, 6, 8, 162);
     void'(packet(1, 30, 104, 2, 1, 163));
     run_until(done + 40);
     expect_verdicts(0, "DDDD");
@@ -478,7 +479,7 @@ module tb;
     // from 104 is at the run.
     start_case("run_across_intervals");
     void'(packet(0, 2, 100, 2, 3, 171));
-    void'(packet(1, 2, 102, 2, 1, 172));
+    void'(packet(1, 3, 102, 2, 1, 172));
     done = packet(2, 12, 104, 2, 1, 173);
     run_until(done + 40);
     expect_verdicts(0, "DD");
@@ -491,31 +492,33 @@ module tb;
     expect_record_count(0);
 
     // A's start at 107 finds the window full and its held 105 ended, so 102
-    // to 104 are lost and R runs to 106. B's start at 102 in the same cycle
-    // is then a duplicate packet, and its first message, which meets that
-    // start decision, is a DUP too.
+    // to 104 are lost and R runs to 106. A's packet takes 105's slot as an
+    // early packet, because its decision sees R before the loss. B's start at
+    // 102 in the next cycle is then a duplicate packet, and its first message,
+    // which meets that start decision, is a DUP too.
     start_case("loss_covers_b_start");
     configure(1, 1000, 1000);
     void'(packet(0, 2, 100, 2, 1, 181));
     void'(packet(0, 10, 105, 2, 1, 182));
     void'(packet(0, 30, 107, 2, 1, 183));
-    done = packet(1, 30, 102, 3, 1, 184);
+    done = packet(1, 31, 102, 3, 1, 184);
     run_until(done + 40);
-    expect_verdicts(0, "DDHHDD");
+    expect_verdicts(0, "DDHHHH");
     expect_verdicts(1, "uuu");
     expect_outcome(181, 0, 2);
     expect_outcome(184, 0, 0);
     expect_record(0, `ATK_RK_GAP, 102, 104);
     expect_record(1, `ATK_RK_LOST, 102, 104, `ATK_LR_WINDOW);
 
-    // B's start at 103 declares 102 lost in the cycle A makes the interval
-    // of 106 after the empty first interval, which the loss then leaves.
+    // B's start at 103, a cycle after A's at 106, declares 102 lost just
+    // after A makes the interval of 106 behind the empty first interval,
+    // which the loss then leaves.
     // R's later packet from 104 must walk onto A's 106 to 108.
     start_case("loss_meets_new_interval");
     configure(1, 1000, 1000);
     void'(packet(0, 2, 100, 2, 1, 191));
     void'(packet(0, 30, 106, 3, 1, 192));
-    void'(packet(1, 30, 103, 1, 1, 193, -1, 80'h1, 3));
+    void'(packet(1, 31, 103, 1, 1, 193, -1, 80'h1, 3));
     done = packet(2, 60, 104, 5, 1, 194);
     run_until(done + 40);
     expect_verdicts(0, "DDHHH");

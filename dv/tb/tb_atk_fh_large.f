@@ -19,7 +19,9 @@ dv/checkers/atk_ring_dma_chk.sv
 dv/checkers/atk_rr_arb_chk.sv
 dv/checkers/atk_sequencer_chk.sv
 dv/checkers/atk_seq_order_chk.sv
-dv/checkers/atk_seq_window_chk.sv
+dv/checkers/atk_seq_coverage_chk.sv
+dv/checkers/atk_seq_holes_chk.sv
+dv/checkers/atk_seq_records_chk.sv
 dv/checkers/atk_skid_chk.sv
 dv/checkers/atk_timebase_chk.sv
 dv/checkers/atk_verdict_delay_chk.sv

@@ -9,11 +9,11 @@ SLOTS = 38
 LONG_SLOTS = (22, 28)
 # Each write lands between frames of feed 0, or inside the second message of a long packet. The write at
 # 22.3 us keeps OUT_EN, so the interrupted packet is streamed whole; the one at 28.3 us clears it as well,
-# so that packet is discarded. The enable at 38.671 us comes eight cycles after the last disable, while the
-# sequencer still passes the held packets of slots 33 to 37 and no port holds a packet of the feed. It is the
-# last write but one, so the time it takes does not move the writes that land inside a packet.
+# so that packet is discarded. The enable at 38.661 us comes four cycles after the last disable, while the
+# sequencer still passes the held packets of slots 33 to 37, one a cycle, and no port holds a packet of the
+# feed. It is the last write but one, so the time it takes does not move the writes that land inside a packet.
 CONTROL_NS = ((9650.0, 0), (19650.0, 3), (22308.0, 2), (24650.0, 3), (28308.0, 0), (30650.0, 3),
-              (38650.0, 0), (38671.0, 3), (40650.0, 3))
+              (38650.0, 0), (38661.0, 3), (40650.0, 3))
 LOST_SLOTS = (5, 32)
 
 

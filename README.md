@@ -41,7 +41,7 @@ What is built and runs in the tests today:
 - Key extractor and hasher per port: templates on (feed, type) with four fields of up to 32 bytes, CRC-64/ECMA-182
   and CRC-32C with the domain seed, bank, two buckets and a 48-bit fingerprint.
 - Timebase anchored to the frame starts, with time-step detection and a loop that is only a split add.
-- Sequencer per feed on first-arrival rules: A, B and recovery lines with a fixed verdict latency of 4 cycles. A
+- Sequencer per feed on first-arrival rules: A, B and recovery lines with a fixed verdict latency of 5 cycles. A
   message is a first copy when its number is at or above the expected number and no packet of the session has
   received it, and in one cycle A goes before B before R. First copies on A and B are joined. The received
   numbers above expected are kept as a list of intervals with a cursor per line, so every verdict takes two
@@ -123,7 +123,7 @@ in `doc/synthesis.rst` (Layout).
 | join eviction near 75% occupancy | every match inside the window reports its delay | one large-build bank at 74% (12,124 live of 16,384 entries), random keys: 49,157 inserts, 5,540 stashed, 5,536 relocated, 0 evicted, every second copy found its entry | `make test-bank` |
 | short packets at line rate | no input stall | back-to-back 92-byte frames on every port with no stall, both builds | `make test-buffer`, `make test-buffer_large` |
 | protocol models | `make model` under five minutes | 2 min 0 s on eight cores at a load of about 3 (feed-protocol model 1,087,068 states, coverage-list model 399,726) | `make model` |
-| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the sequencer and the packet buffer meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units). The buffer misses by 89.9 ps from its reset input to the output valids. The sequencer misses by 2,862.6 ps at 69,619 um2. The large build, with its 32 sequencers as black boxes timed by the model of the sequencer's own netlist, misses by 2,909.0 ps, the sequencer's own worst path; its top level alone misses by 14.9 ps on a join bank's aging test | `make synth-units`, `make synth-unit-atk_pkt_buffer`, `make synth-unit-atk_sequencer`, `make synth` |
+| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the packet buffer meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units). The buffer misses by 89.9 ps from its reset input to the output valids. The sequencer with its event engine meets by 63.2 ps at 29,868 um2 (-300.8 ps between registers with an ideal clock) and has 30,510 registers against a budget of 20,000. The large build was last run with its 32 sequencers as black boxes timed by the model of the previous sequencer's netlist, and missed by 2,909.0 ps on that sequencer's own worst path; its top level alone missed by 14.9 ps on a join bank's aging test | `make synth-units`, `make synth-unit-atk_pkt_buffer`, `make synth-unit-atk_sequencer`, `make synth` |
 | layout, every unit but the sequencer | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners at 2.60 ns, each routed netlist proved equal to its RTL | 10 of 15 units pass every check, and every routed netlist laid out is proved equal to its RTL. `atk_ingress_walker` misses at the slow corner by 92.6 ps on its known input-to-output path. `atk_delay_stats` and `atk_join_bank` end with 20,094 and 22,911 router violations at the RAM macro pins. `atk_csr` and `atk_pkt_buffer` were not laid out, and the sequencer's units are left out | `make pnr`, `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
 | proofs | each task ends in PASS | crossbar depth 13, bank depth 22, buffer ownership depth 40, all bounded, 4 min 42 s on two solvers | `make formal` |
 
@@ -145,7 +145,8 @@ by reading the design.
   decisions do not depend on it. Found by reading the design, and no case drives it. In
   `hole_timeout_under_starts`, where a copy starts in every cycle, the records leave 8 to 11 cycles after
   they are due.
-- The sequencer proof (`make formal-sequencer`) fails, because its `bmc` (depth 20) and `joins` (depth 14)
+- The sequencer proof (`make formal-sequencer`) has not been run on the sequencer with its event engine; its
+  file list names the new units. Before that change it failed, because its `bmc` (depth 20) and `joins` (depth 14)
   tasks have not reached their depth in any run. It is bounded only. `reset1` (depth 8) passes, and `cover`
   reaches every cover by step 17, on 6884f79, before the last two changes of the window unit. On 2f536fb, before
   the slots freed by a loss over L's run, `bmc` passed steps 0 to 12 and `joins` steps 0 to 10 with no
@@ -154,9 +155,9 @@ by reading the design.
   its depth. `past` has not run since 2534cec. Those two changes (a slot removed by a pass counts once above L's run, and its END heirs in a block of
   their own) have had no proof run.
   Figures are in the Verification document (Sequencer proof).
-- The sequencer's units are meant to have a few dozen ports each. `atk_seq_index` has 114 (it wires the
-  window, starts and scan units to the entry flags and to the other units of the reorder step) and
-  `atk_seq_reorder` 73. Both stay under 600 lines of logic (595 and 585).
+- The sequencer has 30,510 registers (`make synth-unit-atk_sequencer`) against a budget of 20,000. The index
+  (9,263, of which 3,160 are start-order bits), the coverage list (6,377), the END queue (2,434) and the
+  records (2,073) hold most of them.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
@@ -184,21 +185,17 @@ by reading the design.
   counters under traffic only against that rule.
 - Output quota drops keep the admission quota from ever being reached only while the admission quota is at
   least the output quota plus (2 x NUM_PORTS + 2) times the largest packet in cells.
-- Timing at 2.60 ns (slow corner only, no hold, no layout) is missed. Every unit but the sequencer and the
-  packet buffer meets under the layout estimate (`make synth-units`). The buffer's allocator and fetch paths now
-  meet (152.3 ps and 235.3 ps between registers, ideal clock). Its queue's append path is -292.9 ps between
-  registers, and the unit misses under the estimate by 89.9 ps on its reset input
-  (`make synth-unit-atk_pkt_buffer`). The rebuilt
-  sequencer misses by far after more than two attempts (`make synth-unit-atk_sequencer`, default effort, on
-  a heavily loaded machine). Its best state measured -2,662.1 ps at 66,727 um2, and the sequencer as it
-  stands -2,862.6 ps at 69,619 um2, with the worst path from the front context through the start decision
-  into the ready flags (`u_session.cur_ctx` to `u_index.ready_reg`, 146 cells). The area is more than three
-  times the first held-index build's 20,307 um2, so the area asked for, beside that build's, is missed too. The
-  free-entry pick and index full a cycle earlier, a registered loss and a window count kept in a register
-  were planned and not built. `make synth` takes the 32 sequencers as black boxes timed by the model of one
-  sequencer's netlist (FEED 0), so its worst path (-2,909.0 ps) is that netlist's. Its top level alone misses
-  by 14.9 ps, on a join bank's aging test. Each sequencer takes `now` from a register of its own and sees it one
-  cycle after the timebase. The join banks and the port ingress stay flat in that run, because their models failed the
+- Timing at 2.60 ns (slow corner only, no hold, no layout) is missed. Every unit but the packet buffer meets
+  under the layout estimate (`make synth-units`, the sequencer in its own run). The buffer's allocator and fetch
+  paths now meet (152.3 ps and 235.3 ps between registers, ideal clock). Its queue's append path is -292.9 ps
+  between registers, and the unit misses under the estimate by 89.9 ps on its reset input
+  (`make synth-unit-atk_pkt_buffer`). The sequencer with its event engine and release step meets under the
+  layout estimate (`make synth-unit-atk_sequencer`, default effort, +63.2 ps at 29,868 um2); between registers
+  with an ideal clock it misses by 300.8 ps, from a message key of the cursors through the R stage into R + 2.
+  `make synth` has not been run with the new sequencer: it still takes the 32 sequencers as black boxes timed by
+  the model of the previous sequencer's netlist (FEED 0), so its worst path (-2,909.0 ps) is that run's. Its top
+  level alone misses by 14.9 ps, on a join bank's aging test. Each sequencer takes `now` from a register of its
+  own and sees it one cycle after the timebase. The join banks and the port ingress stay flat in that run, because their models failed the
   check against their netlists.
 - Planted faults (`make mutants-ci`, table `dv/mutants/mutants.tsv`): the table has 31 rows, M38 and M39
   restoring M06 and M08, which had been dropped in error. 25 are killed, and M12, M14, M26 and M39 are proved
