@@ -1472,10 +1472,15 @@ Ports
      - out/in/out
      - 1, 1, ``ATK_PO_W``
      - packet outcomes, AXI-Stream rules
-   * - ``m_rec_valid``, ``m_rec_ring``, ``m_rec_data``
+   * - ``m_rec_valid``, ``m_rec_ready``, ``m_rec_ring``, ``m_rec_data``
+     - out/in/out/out
+     - 1, 1, 2, 256
+     - gap and lost records on ring 2, reorder drops on ring 3, AXI-Stream rules
+   * - ``m_rec_drop``
      - out
-     - 1, 2, 256
-     - gap and lost records on ring 2, reorder drops on ring 3, no ready
+     - 1
+     - a reorder-drop record found the feed's reorder-drop queue full and was
+       dropped (counted as dropped on ring 3)
    * - ``m_sk_valid``, ``m_sk_data``
      - out
      - 1, ``ATK_SK_W``
@@ -2114,9 +2119,14 @@ ENDs of that port cycle. The flush never waits for the packet's own END to
 release a cut entry. The port's writer owns the packet's cells until that END,
 so a cut entry that received nothing is freed by its cut and sends its outcome
 of count 0 at the decision of its packet's END, and a cut entry to be passed is
-not passed before that decision. The END of a cut packet gives nothing else. A cut is not a truncation, because the
-payload is stored whole, so the outcome of a cut packet has ``ATK_PO_TRUNC``
-clear and its count tells how many messages were streamed. Old-session events
+not passed before that decision. The cut also raises the old session's
+heartbeat mark to the packet's announced end, as a heartbeat of number f + n
+would, with the event time of an END of port cycle T - 2 and the packet's line
+and packet time. So the numbers that the packet announced beyond its cut are a
+hole of the old session, and the flush declares them lost with reason
+``ATK_LR_SESSION``. The END of a cut packet gives nothing else. A cut is not a
+truncation, because the payload is stored whole, so the outcome of a cut packet
+has ``ATK_PO_TRUNC`` clear and its count tells how many messages were streamed. Old-session events
 whose session stage is T or later are stale. The old session is then flushed,
 one step a cycle:
 
@@ -2132,7 +2142,8 @@ packet has ended and is not cut. A flush step that needs a record waits while
 the record queue is full. The flush ends when, for six cycles in a row, the
 index as the release step sees it holds no old entry, the old mark is clear and
 no start, loss or step of the old context is in flight. Numbers above every
-entry are known only through the mark, so the flush needs no other hole. The old
+entry are known only through the mark, which heartbeats, truncated ENDs and cuts
+raise, so the flush needs no other hole. The old
 session becomes the previous one with its final E (and key base) saved, its
 context is freed, and the current session's releases, holes and timeouts start.
 Its entries are released from its E, and its holes open with the reveal times of
@@ -3141,15 +3152,26 @@ Sources and drops
 ~~~~~~~~~~~~~~~~~
 
 Each source (bank, sequencer, port) has a two-entry FIFO, which takes records from the first cycle after
-``rst``. A record that finds its FIFO full is dropped and counted as dropped on its own ring. The FIFOs are merged one record a cycle, round robin in groups of eight
-sources and then between groups. The merged record is accepted by ring ``r`` when all of these hold:
+``rst``. Records that can wait without holding ingress wait for room and are never dropped at their FIFO:
+
+* a bank's sweeper ages an entry only when the bank's record path has room for its unmatched record (see
+  Join bank, Sweeper), so a sweep waits rather than lose its record,
+* a sequencer holds a gap or lost record until its FIFO takes it (``m_rec_ready``), and its timers and flush
+  steps wait meanwhile (see Line arbiter and sequencer, Records).
+
+The other records are made by decisions that ingress cannot wait for: matches, inline aged and evicted entries
+of a bank's lookups, refusal records of the ports and reorder-drop records. Such a record that finds its FIFO
+full is dropped and counted as dropped on its own ring. The FIFOs are merged one record a cycle, round robin in
+groups of eight sources and then between groups. A FIFO whose head record's ring has no room in its queue in
+the DMA (16 records) is passed over in that cycle, so a record never leaves its FIFO to be dropped for a full
+queue. The merged record is accepted by ring ``r`` when all of these hold:
 
 * ``cfg_ring_enable[r]`` is set,
 * the ring is not stopped by an error and no restart is pending,
-* the ring's queue in the DMA (16 records) has room,
 * ``reserve - consumer < size``.
 
-Otherwise it is dropped and counted on that ring. The conditions are evaluated on the state of the previous
+Otherwise it is dropped and counted on that ring. So a record that waits is dropped only when its ring is
+disabled, stopped or full. The conditions are evaluated on the state of the previous
 cycle, including the consumer index, so a consumer write takes effect two cycles after it reaches the DMA.
 
 Ring indices
