@@ -265,7 +265,7 @@ Records are 32 bytes, written little endian. Bit ``n`` of the table below is bit
    * - 23:16
      - first feed
    * - 31:24
-     - match: late feed
+     - match: late feed; zero in unmatched and evicted records
    * - 39:32
      - domain
    * - 47:40
@@ -277,7 +277,8 @@ Records are 32 bytes, written little endian. Bit ``n`` of the table below is bit
    * - 223:192
      - match: delay in 0.25 ns units (at least zero); unmatched and evicted: age when removed
    * - 255:224
-     - match: how far the first time moved back, in 0.25 ns units (zero unless flag bit 0)
+     - match: how far the first time moved back, in 0.25 ns units (zero unless flag bit 8); zero in
+       unmatched and evicted records
 
 .. list-table:: Sequencer and buffer records (gap, lost, admission refused, reorder drop)
    :header-rows: 1
@@ -416,8 +417,8 @@ Bits not listed in a register read 0 and ignore writes. Every reset value is app
 Bus behaviour
 ~~~~~~~~~~~~~
 
-We execute one access at a time. An access is finished by its B or R handshake before the next one begins,
-so a read returns the register as left by every write whose B handshake came before its R response, and by
+The slave may accept the next address while an access is in progress, but it executes one access at a time:
+an access is finished by its B or R handshake before the next one is executed, so a read returns the register as left by every write whose B handshake came before its R response, and by
 no later write. When a read and a write are both waiting, they are served alternately, and the write goes
 first after reset. The slave accepts addresses and data from the first cycle after ``rst`` falls and never
 while ``rst`` is high.
@@ -813,6 +814,8 @@ Template ``t`` sits at ``0x3000 + t * 0x20``.
 A template write is refused while the feed named by the entry's FEED field is enabled. MATCH is also refused
 when the new FEED is enabled or not below NUM_FEEDS. JOIN is refused when DOMAIN is not below NUM_DOMAINS.
 A FIELDn write is refused when the four lengths, with the new LENn in place, add up to more than 32.
+Templates of one feed that name the same domain must name the same slot, because the bank keeps the mask by
+slot and counts a repeat from the same feed as a duplicate only when it carries the same slot.
 
 Domain table
 ~~~~~~~~~~~~
@@ -1127,8 +1130,10 @@ Frame input
 falls only when the port's input buffers are full: 24 beats, or 8 frames whose first beat has been accepted
 and whose header decision the message walker has not yet taken. At 25GbE line rate (16-byte beats, 0.32 ns
 a byte) it never falls when the messages of a packet average at least 9 bytes including their length
-field, nor for back-to-back 92-byte frames of one 24-byte message. The same holds for the small build at
-10GbE.
+field, nor for back-to-back 92-byte frames of one 24-byte message, while the banks of each statistics lane
+make at most one join sample a cycle (about 384 million a second a lane). More matches than that hold the
+banks (STATS_HOLD, see Join bank, Reset and backpressure), then the crossbar and the ports, and ``tready``
+can fall. The same holds for the small build at 10GbE.
 
 A reset abandons everything in the port: a partly accepted frame is lost, no event, request, payload beat
 or join operation of it leaves after ``rst``, and the MAC must start again at a frame boundary. A beat
@@ -1173,7 +1178,7 @@ no event, no request and no payload.
      - IGNORED
    * - 7
      - any of: the frame ends before the UDP header and the 20-byte sequenced-UDP header are complete,
-       IP total length differs from 4 * IHL + UDP length, UDP length is below 28, the IP packet would pass
+       IP total length differs from 4 * IHL + UDP length, UDP length is below 28, the IP packet would reach
        byte 65535 of the frame, or count is 0 and UDP length is not 28
      - MALFORMED
    * - 8
@@ -2745,7 +2750,7 @@ every other beat has ``tuser`` zero.
    * - 33
      - recovered (``ATK_PO_RECOVERED``)
    * - 34
-     - truncated: fewer bytes arrived than were admitted
+     - truncated: the outcome's TRUNC bit, or fewer bytes arrived than were admitted
    * - 63:35
      - zero
 
@@ -2777,7 +2782,12 @@ complete packets wait on the list for a stalled consumer.
 
 The output backlog of a feed is the sum of the reserved cells of its packets
 that are complete and still wait on its delivery list, count 0 packets
-included. The packet being streamed no longer counts. While the backlog is
+included. The packets that the lane has taken off the list no longer count.
+The lane takes a feed's next packet off the list while the feed has a free
+output slot, so while its consumer holds ``tready`` low it takes at most six
+packets ahead of the consumer: one cell in each of the feed's four output
+slots, and at most two packets whose beats all sit in the feed's four-beat
+skid, because a streamed packet has at least two beats. While the backlog is
 above ``ATK_FT_OUT_QUOTA`` the packet at the head of the list is taken off as
 soon as it is complete. A packet with count above 0 is then freed, counted as
 an output drop, and the next streamed packet of the feed has the gap marker. A
@@ -3013,11 +3023,14 @@ Rules that verification needs:
 - The record mask is the mask after the update. The sample's slot is the late
   copy's slot and its delay is the record's delay.
 - The oldest way of a bucket is the one inserted first (insertion order, not
-  time). An entry moved into a bucket by relocation counts as inserted then. Of the two oldest ways, the one with the earlier first time is
-  evicted, table 0 when both times are equal (``d = 0``).
+  time). An entry moved into a bucket by relocation counts as inserted then,
+  and so does an entry replaced in place by an arrival outside the window. Of
+  the two oldest ways, the one with the earlier first time is evicted, table 0
+  when both times are equal (``d = 0``).
 - An unmatched or evicted record reports the entry as stored and its age
   (``tq - tq_entry`` of the operation, or ``now_tq - tq_entry`` for the
-  sweeper) in the delay field.
+  sweeper) in the delay field. The field holds bits 31:0 of the difference, so
+  an arrival earlier than the entry gives a negative age in two's complement.
 - A domain index at or above NUM_DOMAINS reads window 0 and no members.
 
 Stash and relocation
@@ -3232,7 +3245,9 @@ reset of the host interconnect. When ``rst`` is asserted alone:
 
 * an address already presented stays valid until it is accepted,
 * a beat already presented is held unchanged until it is accepted, as AXI requires,
-* the beats still owed to every accepted address are presented with ``wstrb`` zero and ``wlast`` in place,
+* a beat that the stage took from the DMA before ``rst`` rose keeps its strobes, also when it is first
+  presented in the first cycle of the reset,
+* the beats owed after it to every accepted address are presented with ``wstrb`` zero and ``wlast`` in place,
 * responses to those bursts are accepted and not passed on,
 * the DMA issues no new burst until the last of those responses has been accepted.
 
@@ -3255,8 +3270,8 @@ flight:
 * Rings without such a burst carry on. Their queued records go out after ``axi_rst`` falls.
 * The record writer goes on accepting and dropping records by the usual rules, so ingress never stalls. Every
   record a ring accepts is counted exactly once, as written or as dropped.
-* From the first cycle after ``axi_rst`` falls the stage accepts addresses from the core again, and
-  ``m_axi_bready`` is high. The host restarts each stopped ring with ``CTRL.RESTART``, which then works as
+* From the first cycle with ``axi_rst`` low the stage accepts addresses from the core again, and
+  ``m_axi_bready`` is high from the second cycle with ``axi_rst`` low. The host restarts each stopped ring with ``CTRL.RESTART``, which then works as
   after an error response.
 
 Counters

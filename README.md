@@ -178,8 +178,6 @@ by reading the design.
   it relies on the scrub ending within about 1,000 cycles of its nominal 6,144 (measured 6,227 cycles from the
   first snapshot to SNAPSHOT_PENDING clearing). No test reads shadows or histograms while SNAPSHOT_PENDING is
   set, which the specification leaves to software.
-- `stalled_feed` bounds a stalled feed's CELLS from below with the four output slots that a lane may free
-  while the stream is stalled, a figure the specification does not give.
 - Ring counters (written, dropped, filtered) are paid out at one pulse a cycle, so after a burst a snapshot can
   lag the events by a few cycles. The totals are exact once traffic stops, and `snapshot_traffic` checks the
   counters under traffic only against that rule.
@@ -246,9 +244,8 @@ by reading the design.
   checked for an age above the limit and not for the age itself. A reset of the AXI stage alone while the
   stage holds a burst that has not yet reached the bus stops the ring without a sign in the memory log, so
   such stops are declared by the scenario.
-- The specification does not say what the port field of a join record holds, nor the bits outside the fields
-  of any record but the refusal record. The comparison leaves them out. They were zero in every record of the
-  top-level scenarios.
+- The ring comparison checks the bits outside the fields only in refusal records. The reserved bits of the
+  other records, which the specification gives as zero, are not compared.
 - The top-level model takes the cycles of the PKT, MSG, END and REFUSED events from the ports' event buses and
   decides every sequencer outcome from them, because a port's event latency depends on the admissions of the
   other ports and the specification bounds it only. The top level therefore checks each event's contents and
