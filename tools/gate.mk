@@ -16,9 +16,11 @@ GATE_SIM       = poppy sim --cache $(BUILD)/sim-cache --threads $(GATE_THREADS) 
 # The reset check runs until STATUS.INIT_DONE, which the small build reaches about 4,600 cycles after
 # reset, then configures the block and checks GATE_CHECK_CYCLES more. A run that has not seen
 # INIT_DONE by GATE_INIT_LIMIT fails.
+GATE_RESET_CYCLES ?= 8
 GATE_CHECK_CYCLES ?= 400
 GATE_INIT_LIMIT   ?= 20000
-GATE_RESET_ARGS    = +check_cycles=$(GATE_CHECK_CYCLES) +init_limit=$(GATE_INIT_LIMIT)
+GATE_RESET_ARGS    = +reset_cycles=$(GATE_RESET_CYCLES) +check_cycles=$(GATE_CHECK_CYCLES) \
+                     +init_limit=$(GATE_INIT_LIMIT)
 
 .PHONY: gate-small gate-small-reset gate-small-reset-rtl gate-small-scenario
 gate-small: gate-small-reset gate-small-scenario
