@@ -67,8 +67,9 @@ Commands
    * - ``make synth-lint``
      - the elaboration checks of ``make elab`` on each unit alone
    * - ``make gate-small``
-     - the small build's netlist in the simulator from unknown state: control outputs after reset
-       (``gate-small-reset``) and one top-level scenario (``gate-small-scenario``, ``smoke_small``). Not part of CI
+     - the small build's netlist in the simulator from unknown state: control outputs through reset,
+       initialization, configuration and an idle window (``gate-small-reset``) and one top-level scenario
+       (``gate-small-scenario``, ``smoke_small``). Not part of CI
    * - ``SYNTH_THREADS``, ``SYNTH_VTS``, ``SYNTH_EFFORT``
      - threads (4), threshold voltages (``RVT``), effort
 
@@ -1164,18 +1165,65 @@ Netlist simulation
 ------------------
 
 ``make gate-small`` runs the netlist of the small build (``atk_fh_small``) in the simulator with the cell models
-of the PDK and our macro models, timing checks off, from unknown state. ``gate-small-reset`` holds both resets
-for eight cycles with every input idle and then checks the control outputs (valids, readies, ``tready``, the
-AXI valids and readies and ``irq``) in each of 400 cycles. ``gate-small-scenario`` runs ``smoke_small`` with
-the scenario runner's ``--netlist`` option. The netlist keeps no hierarchy, so the checkers and the monitors of
-the event buses and the banks are not bound, and the expectations come from the model with the events at the
-cycles of their beats. For ``smoke_small`` the port-timed model gives the same expectations.
+of the PDK and our macro models, timing checks off, from unknown state. The netlist keeps no hierarchy, so the
+checkers and the monitors of the event buses and the banks are not bound.
 
-So far only the testbenches have run, on the RTL of the small build from unknown state. The reset check
-passes, and without a reset cycle it reports every control output unknown, as it should. ``smoke_small``
-passes with ``--netlist``. The netlist itself has not been built yet. Four runs of its synthesis were stopped by
-the memory guard after 212 s to 895 s, each time because other jobs took the machine below 2 GB free. The run
-itself peaked at up to 9.0 GB before it was stopped.
+``gate-small-reset`` (``dv/gate/tb_gate_reset.sv``) holds both resets for eight cycles with every input idle.
+It then writes IRQ_ENABLE.INIT_DONE and polls STATUS until INIT_DONE is set, and fails if that has not
+happened within 20,000 cycles (``GATE_INIT_LIMIT``). Next it enables every ring (its own base, SIZE_LOG2 12),
+every port (BYTE_TIME 0.8 ns), domain 0 and all eight feeds (lines A and B on two neighbouring ports, WINDOW
+64, REORDER_TO 20 us, RECOVER_TO 100 us, output enabled), sets CONTROL.ENABLE and clears IRQ_CAUSE. It then
+idles for ``GATE_CHECK_CYCLES`` (400) cycles with no traffic. In every cycle from the first reset edge to the
+end it checks these outputs for X and Z:
+
+* ``s_axis_tready`` and ``m_axis_tvalid`` of every port and feed
+* ``s_axil`` ``awready``, ``wready``, ``bvalid``, ``arready`` and ``rvalid``
+* ``m_axi`` ``awvalid``, ``wvalid`` and ``bready``
+* ``irq``
+
+Each access must also end with a known OKAY response and known read data. The levels the specification gives
+are checked as well. Every one of these outputs must be low during reset, ``tready`` must stay low until
+``init_done`` (two cycles before ``irq`` rises) and be high on every port in the idle window, where no stream
+or burst may start and ``irq`` must be low. ID, CONTROL, IRQ_CAUSE, STATUS and FREE_CELLS (256) are read back.
+``make gate-small-reset-rtl`` runs the same testbench on the RTL in four states.
+
+``gate-small-scenario`` runs ``smoke_small`` with the scenario runner's ``--netlist`` option. The expectations
+come from the model with the events at the cycles of their beats. For ``smoke_small`` the port-timed model
+gives the same expectations.
+
+The netlist was synthesized from commit fce8e9f at effort ``low`` on three threads. The sequencer's RTL is still
+changing, so these figures hold for that commit only. The run took 307 s and peaked at 7.1 GB, with 2,494,148
+cells, 415,697 registers and 490 macros.
+
+.. list-table:: Netlist runs on fce8e9f
+   :header-rows: 1
+
+   * - run
+     - cycles
+     - result
+     - wall time
+   * - ``gate-small-reset``
+     - 8 in reset, 4,616 to STATUS.INIT_DONE read set (``init_done`` in cycle 4,609), 705 configuring with 70
+       writes, 407 idle, 5,738 checked in all
+     - pass, no unknown control output
+     - 36 s to 69 s
+   * - ``gate-small-reset`` with ``GATE_RESET_CYCLES=1``
+     - 1 in reset, then as above, 5,731 checked
+     - pass
+     - 45 s to 57 s
+   * - ``gate-small-reset`` with ``GATE_RESET_CYCLES=0 GATE_INIT_LIMIT=6000``
+     - 6,006 checked
+     - fails as it should: every control output unknown from the first cycle, no write answered, INIT_DONE
+       never read
+     - 43 s to 60 s
+   * - ``gate-small-scenario`` (``smoke_small``)
+     - 20,998, 16 frames, 7 bursts on ``m_axi``
+     - pass: both feeds' streams, the ring records, 68 counters and 4 histograms equal the model, every cell
+       back on the free list
+     - 186 s
+
+The wall times were taken on the shared machine at a load average of 20 to 30, with three simulator threads.
+The RTL gives the same cycle counts in four states and with a random two-state start (seeds 2 and 3).
 
 Flop arrays over 4,096 bits
 ---------------------------

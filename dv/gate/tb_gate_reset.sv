@@ -36,17 +36,16 @@ module tb;
   int errors = 0;
   int unknown_cycles = 0;
 
-  // Cycle counts from the first cycle after reset; negative while a reset is held.
+  // Cycles count from the first cycle after reset and are negative while a reset is held.
   int cycle;
   int init_cycle = -1;
   int irq_cycle = -1;
+  int ready_cycle = -1;
   int config_cycle = -1;
   int quiet_start = -1;
   int checked = 0;
   int writes = 0;
   int reads = 0;
-
-  int ready_cycle = -1;
   logic quiet = 1'b0;  // configured and idle
 
   // INPUTS

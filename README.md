@@ -108,8 +108,9 @@ runs the Murphi models of the feed protocol, the sequencer's coverage list and t
 CI. `make test-seq_probe` runs the random sequencer cases at seeds the suite does not use (Verification
 document, Probe at other seeds). It is not part of CI either, and `SEQ_PROBE_KNOWN` is empty.
 Synthesis runs with `make synth` and `make synth-units` (figures in `doc/synthesis.rst`). `make gate-small`
-runs the small build's netlist in the simulator from unknown state: a control-output check after reset and
-`smoke_small` (`tools/gate.mk`). It is not part of CI and has not yet run on a netlist. The layout runs unit by unit with `make pnr`, outside CI,
+runs the small build's netlist in the simulator from unknown state: a control-output check through reset,
+initialization and configuration, and `smoke_small` (`tools/gate.mk`, figures in `doc/synthesis.rst`, Netlist
+simulation). It is not part of CI. The layout runs unit by unit with `make pnr`, outside CI,
 because a single unit holds up to 460,000 cells and the large build about 20 million. Its figures and misses are
 in `doc/synthesis.rst` (Layout).
 
@@ -125,6 +126,7 @@ in `doc/synthesis.rst` (Layout).
 | protocol models | `make model` under five minutes | 2 min 0 s on eight cores at a load of about 3 (feed-protocol model 1,087,068 states, coverage-list model 399,726) | `make model` |
 | clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the packet buffer meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units). The buffer misses by 89.9 ps from its reset input to the output valids. The sequencer with its event engine meets by 63.2 ps at 29,868 um2 (-300.8 ps between registers with an ideal clock) and has 30,510 registers against a budget of 20,000. The large build was last run with its 32 sequencers as black boxes timed by the model of the previous sequencer's netlist, and missed by 2,909.0 ps on that sequencer's own worst path; its top level alone missed by 14.9 ps on a join bank's aging test | `make synth-units`, `make synth-unit-atk_pkt_buffer`, `make synth-unit-atk_sequencer`, `make synth` |
 | layout, every unit but the sequencer | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners at 2.60 ns, each routed netlist proved equal to its RTL | 10 of 15 units pass every check, and every routed netlist laid out is proved equal to its RTL. `atk_ingress_walker` misses at the slow corner by 92.6 ps on its known input-to-output path. `atk_delay_stats` and `atk_join_bank` end with 20,094 and 22,911 router violations at the RAM macro pins. `atk_csr` and `atk_pkt_buffer` were not laid out, and the sequencer's units are left out | `make pnr`, `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
+| reset from unknown state, small build netlist | started from X in the simulator, leaves reset with every control output known | netlist of fce8e9f: 8 reset cycles, `init_done` 4,609 cycles after reset (STATUS.INIT_DONE read set at 4,616), 705 cycles of configuration with every port, feed and ring enabled, 407 idle cycles, no control output unknown in any of the 5,738 cycles checked, 36 s to 69 s of wall time. A one-cycle reset passes as well. The sequencer's RTL is still changing, so the figure holds for fce8e9f only | `make gate-small-reset` |
 | proofs | each task ends in PASS | crossbar depth 13, bank depth 22, buffer ownership depth 40, all bounded, 4 min 42 s on two solvers | `make formal` |
 
 The latency figure comes from a monitor on the banks' records and the MAC model's schedule, so it can be off by
