@@ -1207,6 +1207,10 @@ cells, 415,697 registers and 490 macros.
        writes, 407 idle, 5,738 checked in all
      - pass, no unknown control output
      - 36 s to 69 s
+   * - ``gate-small-reset`` with ``GATE_CHECK_CYCLES=3000``
+     - as above with 3,007 idle, 8,338 checked
+     - pass
+     - 77 s
    * - ``gate-small-reset`` with ``GATE_RESET_CYCLES=1``
      - 1 in reset, then as above, 5,731 checked
      - pass
