@@ -1061,6 +1061,18 @@ def earliest_arrival(record):
     return record["cycle"] + 12
 
 
+def waits_for_room(record):
+    """A record whose source holds it until its FIFO takes it: a sequencer's gap or lost record and
+    the sweeper's unmatched record. Such a record never leaves its FIFO to be dropped for a full DMA
+    queue, so only a disabled, stopped or full ring drops it. An unmatched record that may have
+    either form (inline or swept) keeps the looser rule of the inline form."""
+    kind = record["kind"]
+    if kind in (VALUES["ATK_RK_GAP"], VALUES["ATK_RK_LOST"]):
+        return True
+    return kind == VALUES["ATK_RK_UNMATCHED"] and not record.get("variants") \
+        and not record["flags"] & flag_bit("ATK_RF_AGED_INLINE")
+
+
 def ring_outcome(records, size, enable=True, follows=False, moves=(), segments=None,
                  queue_open=()):
     """Predict for each record of one ring whether it is written, dropped or either.

@@ -477,6 +477,14 @@ def compare_counters(cfg, scenario, model, csr_values, failures):
                                                              want))
     print("counters: %d compared" % compared)
 
+    # Sums over units that the scenario states from its own stimulus, such as every bank's AGED
+    for (block, name), want in sorted((tuple(key.split()), value)
+                                      for key, value in scenario.get("counter_sums", {}).items()):
+        total = sum(value for key, value in counters.items() if key[0] == block and key[2] == name)
+        if total != int(want):
+            failures.add("counter %s %s summed over every unit = %d, the scenario needs exactly %d"
+                         % (block, name, total, int(want)))
+
     hist_values = csr_values[position:]
     if any(step.get("hists") for step in scenario.get("during", [])):
         print("histograms: compared over the snapshot periods")
@@ -648,8 +656,9 @@ def packet_label(payload, first, count, flags):
                                        " [%s]" % marks if marks else "")
 
 
-def streamed_packets(outdir, final_phase):
-    """Packets each sink took, from the beat lines of the stream log."""
+def streamed_packets(outdir, final_phase, raw=False):
+    """Packets each sink took, from the beat lines of the stream log, as labels or, with raw, as
+    (payload, first index, count, [gap, recovered, truncated])."""
     packets = collections.defaultdict(list)
     partial = {}
     with open(os.path.join(outdir, "stream.log")) as handle:
@@ -667,8 +676,9 @@ def streamed_packets(outdir, final_phase):
             if last:
                 tuser, payload = partial.pop(feed)
                 flags = [tuser >> 32 & 1, tuser >> 33 & 1, tuser >> 34 & 1]
-                packets[feed].append(packet_label(payload, tuser & 0xFFFF, tuser >> 16 & 0xFFFF,
-                                                  flags))
+                first, count = tuser & 0xFFFF, tuser >> 16 & 0xFFFF
+                packets[feed].append((payload, first, count, flags) if raw else
+                                     packet_label(payload, first, count, flags))
     return packets
 
 
@@ -692,6 +702,64 @@ def compare_stream_packets(cfg, model, outdir, final_phase, failures):
             print("  %3d  streamed %-52s model %s" % (
                 offset, got[offset] if offset < len(got) else "-",
                 want[offset] if offset < len(want) else "-"))
+
+
+# NUMBER ACCOUNTING
+def check_accounting(scenario, outdir, final_phase, states, failures):
+    """The numbers of one session's range, from the block's outputs alone: each is streamed or inside
+    exactly one lost record, every lost record there lies inside a gap record written before it and
+    has the scenario's reason, and the packets the scenario names carry the gap marker."""
+    rule = scenario["accounting"]
+    feed, session = int(rule["feed"]), rule["session"].encode()
+    low, high = (int(value) for value in rule["numbers"])
+    held = collections.Counter()
+    markers = {}
+    for payload, first, count, flags in streamed_packets(outdir, final_phase, raw=True).get(feed, []):
+        seq = int.from_bytes(payload[10:18], "big")
+        markers[(payload[:10].rstrip(b"\0"), seq)] = flags[0]
+        if payload[:10].rstrip(b"\0") == session:
+            held.update(range(seq + first, seq + first + count))
+
+    gaps, lost = [], 0
+    for value in states[2]["records"] if states else []:
+        fields = atk_model.decode_record(value)
+        if fields["feed"] != feed or fields["seq_last"] < low or fields["seq_first"] > high:
+            continue
+        span = (fields["seq_first"], fields["seq_last"])
+        if fields["kind"] == atk_model.VALUES["ATK_RK_GAP"]:
+            gaps.append(span)
+        elif fields["kind"] == atk_model.VALUES["ATK_RK_LOST"]:
+            lost += 1
+            held.update(range(span[0], span[1] + 1))
+            reason = fields["flags"] >> REASON_LSB & 7
+            if "lost_reason" in rule and reason != int(rule["lost_reason"]):
+                failures.add("accounting: lost record %d..%d has reason %d, the scenario needs %d"
+                             % (span + (reason, int(rule["lost_reason"]))))
+            if not any(first <= span[0] and span[1] <= last for first, last in gaps):
+                failures.add("accounting: lost record %d..%d with no gap record before it that covers it" % span)
+
+    wrong = [number for number in range(low, high + 1) if held[number] != 1]
+    if wrong:
+        runs = []
+        for number in wrong:
+            if runs and number == runs[-1][1] + 1 and held[number] == held[runs[-1][0]]:
+                runs[-1][1] = number
+            else:
+                runs.append([number, number])
+        failures.add("accounting: feed %d %s numbers %s" % (feed, session.decode(), ", ".join(
+            "%d..%d %s" % (first, last, "neither streamed nor lost" if held[first] == 0 else
+                           "streamed or lost %d times" % held[first]) for first, last in runs[:6])))
+    if lost < int(rule.get("lost_at_least", 0)):
+        failures.add("accounting: %d lost records in %d..%d, the scenario needs at least %d"
+                     % (lost, low, high, int(rule["lost_at_least"])))
+    for name, seq in rule.get("gap_marker", []):
+        flag = markers.get((name.encode(), int(seq)))
+        if flag != 1:
+            failures.add("accounting: packet %s %d %s" % (
+                name, int(seq), "not streamed" if flag is None else "streamed without the gap marker"))
+    if not wrong:
+        print("accounting: feed %d %s %d..%d each streamed or lost once, %d lost records"
+              % (feed, session.decode(), low, high, lost))
 
 
 def write_model_summary(model, outdir):
@@ -958,7 +1026,7 @@ def queue_open_records(outcome, taken, go_cycle):
     with its cycle, and answered or not its data is in the log. The queue therefore holds at most
     the records of later bursts that may already have arrived, each from the earliest cycle it can
     reach the ring. A record that may arrive while that bound is at the queue's size may have been
-    dropped.
+    dropped, unless its source holds it until there is room.
     """
     candidates = collections.defaultdict(list)
     for record, _ in outcome:
@@ -991,7 +1059,7 @@ def queue_open_records(outcome, taken, go_cycle):
             levels.append(level)
     result = set()
     for record, status in outcome:
-        if status == "dropped":
+        if status == "dropped" or atk_model.waits_for_room(record):
             continue
         first = atk_model.earliest_arrival(record) + go_cycle
         last = record.get("latest", record["cycle"]) + go_cycle + atk_model.RECORD_LAG
@@ -1040,6 +1108,14 @@ def check_rings(cfg, scenario, model, outdir, final_phase, counters, text, failu
             value = counters.get(("ring", ring, name)) if counters else None
             if value != want:
                 failures.add("counter ring %d %s = %s, expected %d" % (ring, name, value, want))
+        # Totals the scenario states from its own stimulus
+        found = counters or {}
+        exact = (("records written", count, rule.get("written")),
+                 ("counter WRITTEN", found.get(("ring", ring, "WRITTEN")), rule.get("written")),
+                 ("counter DROPPED", found.get(("ring", ring, "DROPPED")), rule.get("dropped")))
+        for label, seen, want in exact:
+            if want is not None and seen != int(want):
+                failures.add("ring %d: %s %s, the scenario needs exactly %d" % (ring, label, seen, int(want)))
         if len(failures.items) == before and (count or total):
             either = sum(1 for _, status in outcome if status == "either")
             print("ring %d: written %d, dropped %d, as the model predicts (%d of its %d records "
@@ -1808,6 +1884,8 @@ def main():
                     failures.add("ring %d: PROD %d, host view ends at %d"
                                  % (ring, value, states[ring]["producer"]))
         compare_stream_packets(cfg, model, outdir, final_phase, failures)
+        if scenario.get("accounting"):
+            check_accounting(scenario, outdir, final_phase, states, failures)
         counters = compare_counters(cfg, scenario, model, csr_values, failures)
         if "first_access" in scenario:
             check_first_access(scenario, outdir, failures)
