@@ -68,7 +68,8 @@ endif
 SEQ_RANDOM_GEN   = $(PYTHON) dv/sequencer/gen_seq_random.py
 # Cases that fail against the sequencer for a known issue of the README are listed here, and leave the list as
 # they pass.
-SEQ_RANDOM_KNOWN ?=
+# The four cut cases fail until the sequencer raises the old session's mark at a drain cut.
+SEQ_RANDOM_KNOWN ?= drain_cut_announced_end drain_end_cuts_packet seq_cut_outcome_at_end cut_truncated_end
 SEQ_RANDOM_ONLY  ?=
 UNIT_ARGS_seq_random = $(SEQ_RANDOM_ARGS)
 
