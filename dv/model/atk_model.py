@@ -388,7 +388,8 @@ class FeedRun:
         self.feed = feed
         self.feed_cfg = model.cfg.feeds[feed]
         self.base_tq = base_tq
-        self.seq = SequencerModel(feed_model_cfg(self.feed_cfg))
+        # Cycles the run skips still have an event time, which a drain cut of port cycle T - 2 needs.
+        self.seq = SequencerModel(dict(feed_model_cfg(self.feed_cfg), now_of=self.now))
         self.out_en = bool(self.feed_cfg["out_en"])
         self.cells = {}
         self.seen = dict(verdicts=0, outcomes=0, records=0, skews=0, trace=0)
