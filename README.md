@@ -135,6 +135,14 @@ one cycle. Synthesis covers the slow corner only, without hold timing or layout.
 Each item is a test that fails, a target missed, a feature not yet built or a weakness found by a test or
 by reading the design.
 
+- `ro_drain_cut_announced` and `ro_drain_cut_announced_large` fail on the design: when the drain ends inside
+  an old-session packet, the cut packet streams what came before the cut, but the numbers it announced beyond
+  the cut get no gap or lost record and the next packet has no gap marker (39 to 64 of 15 to 64 in the small
+  build, 77 to 134 of 15 to 134 in the large one). The sequencer does not yet raise the old session's mark at
+  the cut.
+- `sweep_records_burst` and `sweep_records_burst_2` fail on the design: after 640 single entries are aged
+  within a few microseconds, ring 1 drops 113 and 130 of their unmatched records although it has room for
+  all of them. A sweeper record must wait for room and never be dropped for a full DMA queue.
 - After a feed disable STATUS.ABANDONING waits for the sequencer's passes of its ended entries until the
   buffer has taken their outcomes, not until their cells are freed. A passed packet is freed when it reaches
   the head of the feed's delivery list, so behind a packet that waits for its consumer its cells stay counted
