@@ -143,6 +143,14 @@ by reading the design.
 - `sweep_records_burst` and `sweep_records_burst_2` fail on the design: after 640 single entries are aged
   within a few microseconds, ring 1 drops 113 and 130 of their unmatched records although it has room for
   all of them. A sweeper record must wait for room and never be dropped for a full DMA queue.
+- `heartbeat_grant` fails for the same reason with sequencer records: ring 2 drops the lost records 34 to 36
+  of feeds 3 and 7 while it has room. The scenario passed before the ring check stopped leaving records that
+  wait for room open near a full DMA queue (48 of its 64 records were open).
+- `ro_session_arriving` fails on the design since the model raises the old session's mark at a drain cut: A's
+  held packet is cut after 129, and the model expects 130 to 160 as a gap and a lost record with the reason
+  session and the gap marker on the next streamed packet.
+- `reset_core_alone` fails on the design: after `rst` alone a beat owed to an accepted burst is presented with
+  every strobe set instead of zero (burst 53, beat 2), and ring 0's producer reads 0x2e2 against 0x2e6.
 - After a feed disable STATUS.ABANDONING waits for the sequencer's passes of its ended entries until the
   buffer has taken their outcomes, not until their cells are freed. A passed packet is freed when it reaches
   the head of the feed's delivery list, so behind a packet that waits for its consumer its cells stay counted
