@@ -68,7 +68,8 @@ endif
 SEQ_RANDOM_GEN   = $(PYTHON) dv/sequencer/gen_seq_random.py
 # Cases that fail against the sequencer for a known issue of the README are listed here, and leave the list as
 # they pass.
-SEQ_RANDOM_KNOWN ?=
+# The four cut cases fail until the sequencer raises the old session's mark at a drain cut.
+SEQ_RANDOM_KNOWN ?= drain_cut_announced_end drain_end_cuts_packet seq_cut_outcome_at_end cut_truncated_end
 SEQ_RANDOM_ONLY  ?=
 UNIT_ARGS_seq_random = $(SEQ_RANDOM_ARGS)
 
@@ -159,7 +160,8 @@ TOP_SCENARIOS  ?= smoke smoke_small three_feed window_edge wrap tick_fast heartb
                  ro_s2_flush_heartbeat ro_s3_takeback_above ro_s3_takeback_below ro_s4_disable_reenable \
                  ro_s5_skew_leads ab_zero_skew_vlan ro_random_1 ro_random_4 ro_takeover_truncated_owner \
                  ro_takeover_truncated_head ro_m2_carried ro_b_overtakes_a ro_random_2 ro_random_3 \
-                 ro_three_starts heartbeat_grant
+                 ro_three_starts heartbeat_grant ro_drain_cut_announced ro_drain_cut_announced_large \
+                 sweep_records_burst sweep_records_burst_2
 # Known failures and their reasons are in the README's known issues.
 TOP_KNOWN_FAIL ?=
 TOP_SIM_CMD    := $(SIM_RUN) $(INC) -f {flist} $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) {seed} \

@@ -388,7 +388,8 @@ class FeedRun:
         self.feed = feed
         self.feed_cfg = model.cfg.feeds[feed]
         self.base_tq = base_tq
-        self.seq = SequencerModel(feed_model_cfg(self.feed_cfg))
+        # Cycles the run skips still have an event time, which a drain cut of port cycle T - 2 needs.
+        self.seq = SequencerModel(dict(feed_model_cfg(self.feed_cfg), now_of=self.now))
         self.out_en = bool(self.feed_cfg["out_en"])
         self.cells = {}
         self.seen = dict(verdicts=0, outcomes=0, records=0, skews=0, trace=0)
@@ -1059,6 +1060,18 @@ def earliest_arrival(record):
     if record["kind"] == VALUES["ATK_RK_REFUSED"]:
         return record["cycle"]
     return record["cycle"] + 12
+
+
+def waits_for_room(record):
+    """A record whose source holds it until its FIFO takes it: a sequencer's gap or lost record and
+    the sweeper's unmatched record. Such a record never leaves its FIFO to be dropped for a full DMA
+    queue, so only a disabled, stopped or full ring drops it. An unmatched record that may have
+    either form (inline or swept) keeps the looser rule of the inline form."""
+    kind = record["kind"]
+    if kind in (VALUES["ATK_RK_GAP"], VALUES["ATK_RK_LOST"]):
+        return True
+    return kind == VALUES["ATK_RK_UNMATCHED"] and not record.get("variants") \
+        and not record["flags"] & flag_bit("ATK_RF_AGED_INLINE")
 
 
 def ring_outcome(records, size, enable=True, follows=False, moves=(), segments=None,
