@@ -1898,6 +1898,9 @@ first), and X the lower of L's first number and the heartbeat mark.
      - the numbers from R + 1 to f - 1 are declared lost (reason
        ``ATK_LR_WINDOW``), and the packet is at the run: it takes a ready entry,
        no slot, and its first copies get DELIVER
+   * - f above L's first number, L has ended, and a packet at the run of its
+       session whose END is not decided announces numbers above R
+     - reorder drop, nothing declared
    * - f above L's first number, and L has ended
      - the numbers from R + 1 to L's first number minus one are declared lost
        (reason ``ATK_LR_WINDOW``), L becomes ready and leaves the window, and
@@ -1906,6 +1909,12 @@ first), and X the lower of L's first number and the heartbeat mark.
        see R move over them
    * - f above L's first number, and L is still arriving
      - reorder drop, nothing declared
+
+A packet at the run is one that took a ready entry (the rows at or below R +
+1 and the window-full row above). The third row reads the lines' open packets,
+which are exact, and R as the decision sees it. It keeps the loss from being
+dropped when it is applied (see Holes and timeouts), which would leave the
+packet and L in two slots.
 
 Numbers declared at once are cut into holes at the heartbeat mark and at the
 end of a reported gap, so each hole ends just below X, f or L's first number or
@@ -1972,6 +1981,15 @@ empty when a fill has closed the hole, and an empty loss sends no record. The
 numbers of a loss are settled from its R stage cycle on, so no message judged
 later is a first copy of them, and a number is never both received and lost.
 Every loss (timeout, window, quota or flush) is applied in this way.
+
+A loss is dropped, and nothing of it is applied, when at its R stage a packet
+at the run of its context (see Window full) whose END was not decided before
+that cycle starts at or below the posted last number and announces numbers at
+or above R + 1. The engine sees the arriving entries some cycles late, and such
+a loss would declare numbers that the packet still receives, which its release
+would then stream as well. The hole is declared later by the usual rules, by
+the timers or the flush once it is open again, and a window-full packet whose
+loss was dropped stays at the run.
 
 Timeouts run on ``now`` in every cycle, whether or not any line is active. The
 age is ``(now_tq - reveal) mod 2^40`` read as signed, and a negative age counts
