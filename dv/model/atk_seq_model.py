@@ -431,6 +431,9 @@ class SequencerModel:
         if context not in self.contexts():
             return
         first = context.run + 1
+        if self.at_run_arriving(context, first, last):
+            self.trace("loss to %d dropped for a packet at the run" % last)
+            return
         settled = context.settled.lowest_at_or_above(first)
         if settled is not None:
             last = min(last, settled - 1)
@@ -458,6 +461,11 @@ class SequencerModel:
                 self.skip_lost(context)
         finally:
             self.in_timeouts = False
+
+    def at_run_arriving(self, context, low, high):
+        """A packet at the run whose END is not decided, starting at or below high with numbers from low on."""
+        return any(not entry.early and not entry.ended and entry.first <= high and entry.first + entry.count - 1 >= low
+                   for entry in context.entries)
 
     def skip_lost(self, context):
         moved = True
@@ -758,7 +766,7 @@ class SequencerModel:
             self.post_loss(decision, context, first - 1, WINDOW, declarer, packet.start_reveal)
             self.insert(context, packet, False, decision)
             return
-        if not ended:
+        if not ended or self.at_run_arriving(context, run + 1, first):
             self.reorder_drop(packet)
             return
         self.trace("window full above %s at %s" % (lowest.name(), packet.name()))

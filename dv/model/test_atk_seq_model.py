@@ -361,6 +361,36 @@ def test_window_full_above_ended_head():
     check(result.count("HELD"), 2, result)
 
 
+def test_loss_dropped_for_packet_at_run():
+    # A's 5-7 takes a ready entry in 14, two cycles before R's window-full start, which therefore does not see
+    # it arriving and posts the loss 6-7 below B's held 10. At its R stage in 17 A's END is not decided, so the
+    # loss is dropped, R's 8-9 stays at the run and A delivers 6-7 itself.
+    case = Case(window=1)
+    case.pkt("A", 4, 1, 0, [1])
+    case.pkt("B", 10, 1, 3, [4])
+    case.pkt("A", 5, 3, 10, [12, 20, 22])
+    case.pkt("R", 8, 2, 12, [14, 15])
+    result = case.run()
+    check(result.verdicts(), ["D", "H", "DDD", "DD"], result)
+    check(result.records(), [], result)
+    check(result.stream(), [(0, 4, 1, False), (2, 5, 3, False), (3, 8, 2, False), (1, 10, 1, False)], result)
+
+
+def test_window_full_above_ended_l_with_packet_at_run():
+    # As above with B's 8 held and ended: R's 12 lies above L, and A's 5-7 at the run announces numbers above R,
+    # so R's packet is a reorder drop and nothing is declared.
+    case = Case(window=1)
+    case.pkt("A", 4, 1, 0, [1])
+    case.pkt("B", 8, 1, 3, [4])
+    case.pkt("A", 5, 3, 10, [12, 20, 22])
+    case.pkt("R", 12, 1, 12, [14])
+    result = case.run()
+    check(result.verdicts(), ["D", "H", "DDD", "X"], result)
+    check(result.records(), [(REORDER, 12, 1, None, "R", 1120)], result)
+    check(result.stream(), [(0, 4, 1, False), (2, 5, 3, False), (1, 8, 1, False)], result)
+    check(result.count("REORDER"), 1, result)
+
+
 def test_window_full_head_arriving_reorder_drop():
     case = Case(window=1)
     case.pkt("A", 99, 1, 0, [1])

@@ -292,6 +292,28 @@ directed("window0_early", 0, """
     acct 1 1 4
 """, ["D", "D"], [(0, 1, 0), (0, 1, 0)], [gap(2, 3, "A"), lost(2, 3, WINDOW, "A")], dict(HELD=0))
 
+# A's 5-7 takes a ready entry two cycles before R's window-full start, which does not see it arriving and
+# posts the loss 6-7 below B's held 10. A's END is not decided at the loss's R stage, so the loss is dropped.
+directed("loss_dropped_for_run_packet", 1, """
+    p A 4 1 0 1
+    p B 10 1 3 4
+    p A 5 3 10 12,20,22
+    p R 8 2 12 14,15
+    acct 1 4 10
+""", ["D", "H", "DDD", "DD"], [(0, 1, 0), (0, 1, 1), (0, 3, 0), (0, 2, 0)], [],
+    dict(HELD=1, GAPS=0, LOST=0, REORDER=0))
+
+# As above with B's 8 held and ended: R's 12 lies above L while A's 5-7 at the run still announces numbers
+# above R, so R's packet is a reorder drop.
+directed("window_full_run_packet_arriving", 1, """
+    p A 4 1 0 1
+    p B 8 1 3 4
+    p A 5 3 10 12,20,22
+    p R 12 1 12 14
+    acct 1 4 8
+""", ["D", "H", "DDD", "X"], [(0, 1, 0), (0, 1, 1), (0, 3, 0), (0, 0, 0)], [reorder(12, 1, "R")],
+    dict(HELD=1, GAPS=0, LOST=0, REORDER=1))
+
 directed("window_full_below_held", 1, """
     p A 99 1 0 1
     p A 102 1 10 11
