@@ -30,7 +30,6 @@ module atk_seq_coverage (
     // changes of the message path and crossings of the run end
     input wire [`ATK_SEQ_LINES*`ATK_SQLX_W-1:0] change,
     input wire [`ATK_SEQ_CONTEXTS-1:0] crossing,  // R + 1 passes the first interval
-    input wire [`ATK_SEQ_CONTEXTS-1:0] trimmed,  // the first interval grew, R + 1 stops at its old end
     output wire full  // a line has no spare slot
 );
 
@@ -295,10 +294,7 @@ module atk_seq_coverage (
         if (make[line] && at_head[line] && make_ctx[line] == ctx[0])
           value = {1'b1, change_slot[line], change_lo[line], change_end[line]};
       end
-      // A first interval that grew in this cycle stays from its old end.
-      if (crossing[ctx]) value = following[ctx*INTERVAL_W+:INTERVAL_W];
-      if (trimmed[ctx]) value[`ATK_SQLI_LO] = first_end_reg[ctx];
-      first_next[ctx] = value;
+      first_next[ctx] = crossing[ctx] ? following[ctx*INTERVAL_W+:INTERVAL_W] : value;
     end
   end
 
@@ -316,10 +312,6 @@ module atk_seq_coverage (
   // TABLE UPDATE
   always @(posedge clk) begin : table_update
     integer line;
-    integer ctx;
-    for (ctx = 0; ctx < CONTEXTS; ctx = ctx + 1) begin
-      if (trimmed[ctx]) lo_reg[first_next[ctx][`ATK_SQLI_SLOT]] <= first_next[ctx][`ATK_SQLI_LO];
-    end
     for (line = 0; line < LINES; line = line + 1) begin
       if (grow[line]) end_reg[change_slot[line]] <= change_end[line];
     end

@@ -288,21 +288,15 @@ module tb;
       if (taken[line]) received[stage_ctx[line]][taken_key[line]] = 1'b1;
     end
 
-    // run end: messages, the first interval as it was at the end of the last
-    // cycle, then the loss. Numbers that grew the first interval in this
-    // cycle stay in it and are passed in the next cycle.
+    // run end: messages, the first interval as it was, then the loss
     expect_lost = 1'b0;
     for (int ctx = 0; ctx < 2; ctx++) begin
       from = head_grow[ctx] ? grow_to[ctx] : model_run[ctx];
       model_run[ctx] = from;
       if (first_was[ctx] && !made_head[ctx] && model_run[ctx] == first_lo[ctx]) begin
-        model_run[ctx] = old_end[ctx][first_index[ctx]];
-        if (end_of[ctx][first_index[ctx]] > model_run[ctx]) begin
-          lo_of[ctx][first_index[ctx]] = model_run[ctx];
-        end else begin
-          lo_of[ctx].delete(first_index[ctx]);
-          end_of[ctx].delete(first_index[ctx]);
-        end
+        model_run[ctx] = end_of[ctx][first_index[ctx]];
+        lo_of[ctx].delete(first_index[ctx]);
+        end_of[ctx].delete(first_index[ctx]);
         crossings++;
       end
       from = model_run[ctx];
