@@ -2369,8 +2369,9 @@ record each) and eight reorder-drop records. A timeout or flush step waits while
 the hole queue is full. Reorder drops come at most one a cycle, with the
 decisions of the starts, so their queue never overflows. The hole queue
 lacks room for a window-full or quota loss only when holes come faster than one
-every eight cycles, which tests avoid. A model should compare records as a set
-per ring.
+every eight cycles. Tests avoid this, so random traffic makes no window-full or
+quota decision within eight cycles after the decision of a loss that declared
+numbers. A model should compare records as a set per ring.
 
 Counters
 ~~~~~~~~
