@@ -215,6 +215,8 @@ class SequencerModel:
         self.losses = deque()       # (apply cycle, loss)
         self.step_request = None    # (cycle, context, last, reason)
         self.decisions = deque(maxlen=LOWEST_FORWARD)
+        self.declared = []          # decision cycles of the losses that declared numbers
+        self.room_reads = []        # decision cycles that read the room for a window-full or quota loss
         self.snapshots = deque()
         self.release_acted = deque(maxlen=RELEASE_MASK)
         self.release_blocked_until = -1
@@ -440,6 +442,7 @@ class SequencerModel:
         if last < first:
             self.trace("loss to %d empty" % loss[1])
             return
+        self.declared.append(self.cycle - 1)
         self.in_timeouts = reason in (TIMEOUT, IMMEDIATE)
         try:
             while context.run < last:
@@ -760,6 +763,7 @@ class SequencerModel:
         if self.seen_arriving(context, self.cycle) or context is self.current and self.old is not None:
             self.reorder_drop(packet)
             return
+        self.room_reads.append(self.cycle)
         lowest, ended = self.seen_lowest(context, self.cycle)
         if lowest is None or first < lowest.first:
             self.trace("window full below the held entries at %s" % packet.name())
@@ -790,6 +794,7 @@ class SequencerModel:
         if lowest is None:
             return
         self.trace("quota refusal %s" % packet.name())
+        self.room_reads.append(self.cycle)
         self.post_loss(decision, context, lowest.first - 1, QUOTA, None, lowest.reveal)
 
     def skew(self, packet, context):

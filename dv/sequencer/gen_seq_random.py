@@ -27,6 +27,8 @@ MAX_PACKETS = 1000
 PKT_SPACING = 3
 # A due record may leave up to this many cycles late, so no start, end or heartbeat may fall there.
 RECORD_SLACK = 24
+# The hole queue may lack room for a window-full or quota loss this many cycles after a loss that declared numbers.
+LOSS_ROOM_CYCLES = 8
 GAP, LOST, REORDER = 4, 5, 7
 TIMEOUT, WINDOW, QUOTA, SESSION, IMMEDIATE = 0, 1, 2, 3, 4
 
@@ -1507,13 +1509,25 @@ def conflict_of(traffic, result):
     return None
 
 
+def room_conflict_of(result):
+    """The port cycle of the first window-full or quota decision within LOSS_ROOM_CYCLES after a loss that
+    declared numbers, where the hole queue may lack room for another."""
+    model = result.model
+    for read in model.room_reads:
+        if any(0 < read - declared <= LOSS_ROOM_CYCLES for declared in model.declared):
+            return read - seq.START_DECISION
+    return None
+
+
 def settle_traffic(spec, traffic):
-    """Delay the traffic after every due record that a start could meet, until none can."""
+    """Delay the traffic after every due record that a start could meet, and after every loss that declared
+    numbers that a window-full or quota decision could meet, until none can."""
     for _ in range(500):
         result = run_model(spec, traffic)
-        cycle = conflict_of(traffic, result)
-        if cycle is None:
+        found = [cycle for cycle in (conflict_of(traffic, result), room_conflict_of(result)) if cycle is not None]
+        if not found:
             return result
+        cycle = min(found)
         shift = RECORD_SLACK + 2
         for packet in traffic.packets:
             packet.events = [(at + shift if at >= cycle else at, kind, index) for at, kind, index in packet.events]
