@@ -1778,6 +1778,12 @@ when its entries become ready, for example when a loss reaches it, and a
 decision sees the slot free as the table of Event engine and release step
 gives.
 
+A window-full decision sees L as that table gives it, so it can take the slot
+of an L that a decision of the last few cycles has already given to another
+packet (see Window full). The window then holds more than ``WINDOW`` early first
+numbers until those entries become ready. This is allowed, and the index limit
+of ``ATK_SEQ_ENTRIES`` still holds.
+
 Packet index
 ~~~~~~~~~~~~
 
