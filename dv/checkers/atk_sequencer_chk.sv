@@ -29,6 +29,7 @@ module atk_sequencer_chk (
     input logic [  `ATK_SEQ_ENTRY_W-1:0] remove_entry,
     input logic [  `ATK_SEQ_COUNT_W-1:0] count,
     input logic [2*`ATK_SEQ_SLOTS_W-1:0] slots_taken,
+    input logic                          takeover,  // the insert takes the slot of an ended L
     input logic [  `ATK_SEQ_QUEUE_W-1:0] queue_count,
     input logic                          queue_overflow,
     // release step
@@ -133,20 +134,45 @@ module atk_sequencer_chk (
 
   // The slots of both contexts count together. A window-full start above an
   // ended L takes L's slot while L still holds it, until the loss it posted
-  // has made L ready and the summary shows it, a few cycles later.
-  int takeover_age;
+  // has made L ready. L as a decision sees it can be stale, so later starts
+  // may take the same slot again, and the window can then hold one number
+  // more for every entry that came in by a takeover. The count is the most
+  // of the last cycles, because the summary shows a slot three cycles late.
+  localparam int TAKEOVER_LAG = 5;
+  bit taken_over[N];
+  int takeovers_now;
+  int takeovers_recent[TAKEOVER_LAG];
+  int takeovers_bound;
 
   always_ff @(posedge clk) begin
-    if (rst) takeover_age <= 1000;
-    else if (decision_valid && decision_data[`ATK_SQD_LOSS] && decision_data[`ATK_SQD_HELD]) takeover_age <= 0;
-    else if (takeover_age < 1000) takeover_age <= takeover_age + 1;
+    if (rst) begin
+      for (int entry = 0; entry < N; entry++) taken_over[entry] = 1'b0;
+    end else begin
+      if (remove_valid) taken_over[remove_entry] = 1'b0;
+      if (close_write_valid && !close_write_data[`ATK_SQW_LATE] && close_write_data[`ATK_SQW_FREE]) begin
+        if (close_write_data[`ATK_SQW_HEIR_VALID] && taken_over[close_write_data[`ATK_SQW_ENTRY]])
+          taken_over[close_write_data[`ATK_SQW_HEIR_ENTRY]] = 1'b1;
+        taken_over[close_write_data[`ATK_SQW_ENTRY]] = 1'b0;
+      end
+      if (insert_valid) taken_over[insert_data[`ATK_SQI_ENTRY]] = takeover;
+    end
+    takeovers_now = 0;
+    for (int entry = 0; entry < N; entry++) takeovers_now += int'(taken_over[entry]);
+    for (int age = TAKEOVER_LAG - 1; age > 0; age--) takeovers_recent[age] <= rst ? 0 : takeovers_recent[age-1];
+    takeovers_recent[0] <= rst ? 0 : takeovers_now;
+  end
+
+  always_comb begin
+    takeovers_bound = 0;
+    for (int age = 0; age < TAKEOVER_LAG; age++)
+      if (takeovers_recent[age] > takeovers_bound) takeovers_bound = takeovers_recent[age];
   end
 
   a_window :
   assert property (@(posedge clk) disable iff (rst)
       int'(slots_taken[0+:SLOTS_W]) + int'(slots_taken[SLOTS_W+:SLOTS_W]) <=
-      int'(cfg_reg[`ATK_FT_WINDOW]) + (takeover_age < 8 ? 1 : 0))
-  else $error("window slots taken past the window");
+      int'(cfg_reg[`ATK_FT_WINDOW]) + takeovers_bound)
+  else $error("window slots taken past the window and the takeovers of a stale L");
 
   // The row of a release or pass comes two cycles after its read.
   a_release_row :
@@ -337,6 +363,7 @@ bind atk_sequencer atk_sequencer_chk u_atk_sequencer_chk (
     .remove_entry      (remove_entry),
     .count             (count),
     .slots_taken       (slots_taken),
+    .takeover          (u_engine.insert_valid && u_engine.slot && u_engine.loss_declarer),
     .queue_count       (queue_count),
     .queue_overflow    (queue_overflow),
     .release_read_valid(release_read_valid),
