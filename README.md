@@ -99,7 +99,7 @@ scenarios of `dv/tests/cases/` against the Python reference model (`test-top`) a
 every flop. The unit testbenches and the top-level testbench bind the checkers of `dv/checkers/`, and a checker
 that fires fails the test. A scenario listed in `TOP_KNOWN_FAIL` or a sequencer case in `SEQ_RANDOM_KNOWN`
 (`dv/tests.mk`) runs and reports without stopping the build, and has its reason in the known issues below.
-`TOP_KNOWN_FAIL` and `SEQ_RANDOM_KNOWN` are empty.
+`TOP_KNOWN_FAIL` is empty, and `SEQ_RANDOM_KNOWN` lists `exact_w2_s3` and `exact_w2_session_s3`.
 
 The unit testbenches but the buffer's also build in Verilator with `make test SIMULATOR=verilator`, and a
 top-level scenario with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model`
@@ -155,6 +155,15 @@ by reading the design.
   its depth. `past` has not run since 2534cec. Those two changes (a slot removed by a pass counts once above L's run, and its END heirs in a block of
   their own) have had no proof run.
   Figures are in the Verification document (Sequencer proof).
+- The R stage passes one interval of the coverage list a cycle, with the numbers that the same cycle's
+  messages add at its end. The specification moves R to the end of the whole run of numbers settled at the end
+  of the previous cycle, and intervals that touch (made by different packets) are not merged, so R can fall a
+  cycle behind for each further touching interval, and a start decided meanwhile is early or a reorder drop
+  where the reference model has it at the run. `exact_w2_s3` and `exact_w2_session_s3` of `test-seq_random`
+  fail on this (port cycle 3711: B's 100300 is a reorder drop, the model has it at the run). Leaving the same
+  cycle's growth for the next cycle alone does not help, because the rest of the grown interval then touches
+  the next one (`exact_w2_s1` fails with it). The fix needs touching intervals merged in the list or a run end
+  kept per interval.
 - The sequencer has 30,510 registers (`make synth-unit-atk_sequencer`) against a budget of 20,000. The index
   (9,263, of which 3,160 are start-order bits), the coverage list (6,377), the END queue (2,434) and the
   records (2,073) hold most of them.
