@@ -216,6 +216,8 @@ class SequencerModel:
         self.losses = deque()       # (apply cycle, loss)
         self.step_request = None    # (cycle, context, last, reason)
         self.decisions = deque(maxlen=LOWEST_FORWARD)
+        self.declared = []          # decision cycles of the losses that declared numbers
+        self.room_reads = []        # decision cycles that read the room for a window-full or quota loss
         self.snapshots = deque()
         self.release_acted = deque(maxlen=RELEASE_MASK)
         self.release_blocked_until = -1
@@ -440,12 +442,16 @@ class SequencerModel:
         if context not in self.contexts():
             return
         first = context.run + 1
+        if self.at_run_arriving(context, first, last):
+            self.trace("loss to %d dropped for a packet at the run" % last)
+            return
         settled = context.settled.lowest_at_or_above(first)
         if settled is not None:
             last = min(last, settled - 1)
         if last < first:
             self.trace("loss to %d empty" % loss[1])
             return
+        self.declared.append(self.cycle - 1)
         self.in_timeouts = reason in (TIMEOUT, IMMEDIATE)
         try:
             while context.run < last:
@@ -467,6 +473,11 @@ class SequencerModel:
                 self.skip_lost(context)
         finally:
             self.in_timeouts = False
+
+    def at_run_arriving(self, context, low, high):
+        """A packet at the run whose END is not decided, starting at or below high with numbers from low on."""
+        return any(not entry.early and not entry.ended and entry.first <= high and entry.first + entry.count - 1 >= low
+                   for entry in context.entries)
 
     def skip_lost(self, context):
         moved = True
@@ -764,13 +775,14 @@ class SequencerModel:
         if self.seen_arriving(context, self.cycle) or context is self.current and self.old is not None:
             self.reorder_drop(packet)
             return
+        self.room_reads.append(self.cycle)
         lowest, ended = self.seen_lowest(context, self.cycle)
         if lowest is None or first < lowest.first:
             self.trace("window full below the held entries at %s" % packet.name())
             self.post_loss(decision, context, first - 1, WINDOW, declarer, packet.start_reveal)
             self.insert(context, packet, False, decision)
             return
-        if not ended:
+        if not ended or self.at_run_arriving(context, run + 1, first):
             self.reorder_drop(packet)
             return
         self.trace("window full above %s at %s" % (lowest.name(), packet.name()))
@@ -794,6 +806,7 @@ class SequencerModel:
         if lowest is None:
             return
         self.trace("quota refusal %s" % packet.name())
+        self.room_reads.append(self.cycle)
         self.post_loss(decision, context, lowest.first - 1, QUOTA, None, lowest.reveal)
 
     def skew(self, packet, context):

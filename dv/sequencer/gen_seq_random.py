@@ -27,6 +27,8 @@ MAX_PACKETS = 1000
 PKT_SPACING = 3
 # A due record may leave up to this many cycles late, so no start, end or heartbeat may fall there.
 RECORD_SLACK = 24
+# The hole queue may lack room for a window-full or quota loss this many cycles after a loss that declared numbers.
+LOSS_ROOM_CYCLES = 8
 GAP, LOST, REORDER = 4, 5, 7
 TIMEOUT, WINDOW, QUOTA, SESSION, IMMEDIATE = 0, 1, 2, 3, 4
 
@@ -291,6 +293,28 @@ directed("window0_early", 0, """
     p A 4 1 10 11
     acct 1 1 4
 """, ["D", "D"], [(0, 1, 0), (0, 1, 0)], [gap(2, 3, "A"), lost(2, 3, WINDOW, "A")], dict(HELD=0))
+
+# A's 5-7 takes a ready entry two cycles before R's window-full start, which does not see it arriving and
+# posts the loss 6-7 below B's held 10. A's END is not decided at the loss's R stage, so the loss is dropped.
+directed("loss_dropped_for_run_packet", 1, """
+    p A 4 1 0 1
+    p B 10 1 3 4
+    p A 5 3 10 12,20,22
+    p R 8 2 12 14,15
+    acct 1 4 10
+""", ["D", "H", "DDD", "DD"], [(0, 1, 0), (0, 1, 1), (0, 3, 0), (0, 2, 0)], [],
+    dict(HELD=1, GAPS=0, LOST=0, REORDER=0))
+
+# As above with B's 8 held and ended: R's 12 lies above L while A's 5-7 at the run still announces numbers
+# above R, so R's packet is a reorder drop.
+directed("window_full_run_packet_arriving", 1, """
+    p A 4 1 0 1
+    p B 8 1 3 4
+    p A 5 3 10 12,20,22
+    p R 12 1 12 14
+    acct 1 4 8
+""", ["D", "H", "DDD", "X"], [(0, 1, 0), (0, 1, 1), (0, 3, 0), (0, 0, 0)], [reorder(12, 1, "R")],
+    dict(HELD=1, GAPS=0, LOST=0, REORDER=1))
 
 directed("window_full_below_held", 1, """
     p A 99 1 0 1
@@ -1505,13 +1529,25 @@ def conflict_of(traffic, result):
     return None
 
 
+def room_conflict_of(result):
+    """The port cycle of the first window-full or quota decision within LOSS_ROOM_CYCLES after a loss that
+    declared numbers, where the hole queue may lack room for another."""
+    model = result.model
+    for read in model.room_reads:
+        if any(0 < read - declared <= LOSS_ROOM_CYCLES for declared in model.declared):
+            return read - seq.START_DECISION
+    return None
+
+
 def settle_traffic(spec, traffic):
-    """Delay the traffic after every due record that a start could meet, until none can."""
+    """Delay the traffic after every due record that a start could meet, and after every loss that declared
+    numbers that a window-full or quota decision could meet, until none can."""
     for _ in range(500):
         result = run_model(spec, traffic)
-        cycle = conflict_of(traffic, result)
-        if cycle is None:
+        found = [cycle for cycle in (conflict_of(traffic, result), room_conflict_of(result)) if cycle is not None]
+        if not found:
             return result
+        cycle = min(found)
         shift = RECORD_SLACK + 2
         for packet in traffic.packets:
             packet.events = [(at + shift if at >= cycle else at, kind, index) for at, kind, index in packet.events]
