@@ -357,7 +357,7 @@ module atk_seq_holes (
       cut_reported_reg <= reported_valid_reg[lost_ctx];
       cut_reported_last_reg <= reported_last_reg[lost_ctx];
       cut_reported_next_reg <= reported_last_reg[lost_ctx] + 1'b1;
-      cut_lowest_reg <= lost_ctx == front_ctx && reveal_known;
+      cut_lowest_reg <= lost_ctx == front_ctx && lowest_on && below_key(lost_from, lowest[`ATK_SQM_KEY]) && reveal_known;
       cut_declarer_reg <= lost_tag[`ATK_SQL_DECLARER];
       cut_time_reg[0] <= reveal_time_reg;
       cut_line_reg[0] <= reveal_line_reg;
