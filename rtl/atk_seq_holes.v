@@ -175,6 +175,22 @@ module atk_seq_holes (
     end
   end
 
+  // FRONT CHANGE
+  // L comes from a three-stage tree, so for three cycles after the front
+  // context changes it is still the old context's L. The hole waits for the
+  // new L, or a new context's mark would be taken alone.
+  reg front_last_reg;
+  reg [1:0] settle_reg;
+
+  wire settling = front_ctx != front_last_reg || settle_reg != 2'd0;
+
+  always @(posedge clk) begin
+    front_last_reg <= front_ctx;
+    if (rst) settle_reg <= 2'd0;
+    else if (front_ctx != front_last_reg) settle_reg <= 2'd2;
+    else if (settle_reg != 2'd0) settle_reg <= settle_reg - 1'b1;
+  end
+
   // HOLE
   // The hole runs from R + 1 to just below the lower of L and the mark while
   // no ready entry arrives. Its reveal is the earlier of L's and the mark's.
@@ -184,7 +200,8 @@ module atk_seq_holes (
   wire mark_lower = mark_on && (!lowest_above || below_key(mark_key_reg[front_ctx], lowest[`ATK_SQM_KEY]));
   wire [K_W-1:0] hole_end = mark_lower ? mark_key_reg[front_ctx] : lowest[`ATK_SQM_KEY];  // one past the hole
   wire by_mark = mark_on && (!lowest_above || older(now_tq, mark_time_reg[front_ctx], reveal_time_reg));
-  wire open_now = feed_enable && !arriving[front_ctx] && (lowest_above || mark_on) && (reveal_known || !lowest_above);
+  wire open_now = feed_enable && !settling && !arriving[front_ctx] && (lowest_above || mark_on) &&
+      (reveal_known || !lowest_above);
 
   // REPORTED GAPS
   // A hole stays reported while R + 1 is at or below its gap record's last
