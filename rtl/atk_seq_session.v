@@ -370,8 +370,8 @@ module atk_seq_session #(
   assign init_full  = init_full_next;
 
   // FLUSH END
-  // The old context closes once it has been empty, without a mark and with
-  // nothing left for the release step, for FLUSH_SETTLE cycles. That covers
+  // The old context closes in the FLUSH_SETTLE-th cycle in a row in which it
+  // is empty, without a mark and with nothing left for the release step. That covers
   // the summaries' lag and an old start that was on its way at the drain end.
   reg [SETTLE_W-1:0] quiet_reg;
   wire quiet = old_flush && empty[!cur_ctx] && !mark_valid[!cur_ctx] && release_settled;
@@ -381,7 +381,7 @@ module atk_seq_session #(
     else if (!flush_end) quiet_reg <= quiet_reg + 1'b1;
   end
 
-  assign flush_end = quiet && quiet_reg == FLUSH_SETTLE[SETTLE_W-1:0];
+  assign flush_end = quiet && quiet_reg == FLUSH_SETTLE[SETTLE_W-1:0] - 1'b1;
 
   // START BUS
   always @(posedge clk) begin
