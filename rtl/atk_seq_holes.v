@@ -18,6 +18,7 @@ module atk_seq_holes (
     input  wire [`ATK_SEQ_CONTEXTS*`ATK_SEQ_KEY_W-1:0] run_key,
     input  wire [               `ATK_SEQ_CONTEXTS-1:0] arriving,
     input  wire [                      `ATK_SQM_W-1:0] lowest,
+    input  wire                                        lowest_ctx,       // context of L, three cycles ahead
     // L's row from the slot table
     output reg                                         hole_read_valid,
     output reg  [                `ATK_SEQ_ENTRY_W-1:0] hole_read_entry,
@@ -144,12 +145,24 @@ module atk_seq_holes (
   reg [1:0] reveal_line_reg;
   reg [TQ_W-1:0] reveal_packet_reg;
 
-  wire lowest_on = lowest[`ATK_SQM_VALID];
+  // L comes from a three-stage tree, and counts only while it is the front
+  // context's. Its row can be read before, while a flush ends.
+  reg [2:0] lowest_ctx_reg;
+  reg [2:0] lowest_known_reg;
+
+  always @(posedge clk) begin
+    lowest_ctx_reg   <= {lowest_ctx_reg[1:0], lowest_ctx};
+    lowest_known_reg <= rst ? 3'b000 : {lowest_known_reg[1:0], 1'b1};
+  end
+
+  wire lowest_front = lowest_known_reg[2] && lowest_ctx_reg[2] == front_ctx;
+  wire lowest_seen = lowest[`ATK_SQM_VALID];
+  wire lowest_on = lowest_seen && lowest_front;
   wire lowest_same = reveal_entry_reg == lowest[`ATK_SQM_ENTRY] && reveal_key_reg == lowest[`ATK_SQM_KEY];
   wire reveal_known = reveal_have_reg && lowest_same;
 
   always @(*) begin
-    hole_read_valid = feed_enable && lowest_on && !reveal_pending_reg && !reveal_known;
+    hole_read_valid = feed_enable && lowest_seen && !reveal_pending_reg && !reveal_known;
     hole_read_entry = lowest[`ATK_SQM_ENTRY];
   end
 
@@ -175,22 +188,6 @@ module atk_seq_holes (
     end
   end
 
-  // FRONT CHANGE
-  // L comes from a three-stage tree, so for three cycles after the front
-  // context changes it is still the old context's L. The hole waits for the
-  // new L, or a new context's mark would be taken alone.
-  reg front_last_reg;
-  reg [1:0] settle_reg;
-
-  wire settling = front_ctx != front_last_reg || settle_reg != 2'd0;
-
-  always @(posedge clk) begin
-    front_last_reg <= front_ctx;
-    if (rst) settle_reg <= 2'd0;
-    else if (front_ctx != front_last_reg) settle_reg <= 2'd2;
-    else if (settle_reg != 2'd0) settle_reg <= settle_reg - 1'b1;
-  end
-
   // HOLE
   // The hole runs from R + 1 to just below the lower of L and the mark while
   // no ready entry arrives. Its reveal is the earlier of L's and the mark's.
@@ -200,8 +197,8 @@ module atk_seq_holes (
   wire mark_lower = mark_on && (!lowest_above || below_key(mark_key_reg[front_ctx], lowest[`ATK_SQM_KEY]));
   wire [K_W-1:0] hole_end = mark_lower ? mark_key_reg[front_ctx] : lowest[`ATK_SQM_KEY];  // one past the hole
   wire by_mark = mark_on && (!lowest_above || older(now_tq, mark_time_reg[front_ctx], reveal_time_reg));
-  wire open_now = feed_enable && !settling && !arriving[front_ctx] && (lowest_above || mark_on) &&
-      (reveal_known || !lowest_above);
+  wire open_now = feed_enable && lowest_front && !arriving[front_ctx] &&
+      (lowest_above || mark_on) && (reveal_known || !lowest_above);
 
   // REPORTED GAPS
   // A hole stays reported while R + 1 is at or below its gap record's last

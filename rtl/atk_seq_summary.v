@@ -9,6 +9,7 @@ module atk_seq_summary #(
     input  wire                               rst,
     input  wire                               feed_enable,
     input  wire                               release_ctx,     // the front context
+    input  wire                               lowest_ctx,      // context of L
     input  wire [                DEPTH-1:0]   release_mask,    // acted on, not yet shown
     input  wire [                DEPTH-1:0]   entry_used,
     input  wire [                DEPTH-1:0]   entry_ctx,
@@ -141,7 +142,8 @@ module atk_seq_summary #(
   // L
   // Only the slot holder of a first number is a candidate, so keys never tie.
   // The tree carries the ended flag, so L and its flag are of one cycle.
-  wire [DEPTH-1:0] lowest_candidate = front & entry_slot & ~entry_ready_now;
+  wire [DEPTH-1:0] lowest_front = entry_used & (lowest_ctx ? entry_ctx : ~entry_ctx);
+  wire [DEPTH-1:0] lowest_candidate = lowest_front & entry_slot & ~entry_ready_now;
 
   reg lowest_valid;
   reg lowest_ended;

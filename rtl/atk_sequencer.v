@@ -374,11 +374,16 @@ module atk_sequencer #(
   wire pass_valid;
   wire [E_W-1:0] pass_entry;
 
+  // L moves to the current context while the flushed one is empty and
+  // unmarked, so the current context's holes start with L known.
+  wire lowest_ctx = old_flush && empty[!cur_ctx] && !mark_valid[!cur_ctx] ? cur_ctx : release_ctx;
+
   atk_seq_summary u_summary (
       .clk          (clk),
       .rst          (rst),
       .feed_enable  (feed_enable),
       .release_ctx  (release_ctx),
+      .lowest_ctx   (lowest_ctx),
       .release_mask (release_mask),
       .entry_used   (entry_used),
       .entry_ctx    (entry_ctx),
@@ -508,6 +513,7 @@ module atk_sequencer #(
       .run_key        (run_key),
       .arriving       (arriving),
       .lowest         (lowest_data),
+      .lowest_ctx     (lowest_ctx),
       .hole_read_valid(hole_read_valid),
       .hole_read_entry(hole_read_entry),
       .hole_read_ready(hole_read_ready),

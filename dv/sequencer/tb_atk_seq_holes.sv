@@ -68,6 +68,7 @@ module tb;
       .run_key        (run_key),
       .arriving       (2'b00),
       .lowest         (lowest),
+      .lowest_ctx     (1'b0),
       .hole_read_valid(hole_read_valid),
       .hole_read_entry(hole_read_entry),
       .hole_read_ready(1'b1),

@@ -104,6 +104,7 @@ module tb;
       .rst          (rst),
       .feed_enable  (feed_enable),
       .release_ctx  (1'b0),
+      .lowest_ctx   (1'b0),
       .release_mask (release_mask),
       .entry_used   (entry_used),
       .entry_ctx    (entry_ctx),
