@@ -6,7 +6,8 @@ module atk_join_bank #(
     parameter integer BANK        = 0,     // read by the bound checkers only
     parameter integer NUM_BUCKETS = 2048,
     parameter integer NUM_WAYS    = 4,
-    parameter integer NUM_DOMAINS = 64
+    parameter integer NUM_DOMAINS   = 64,
+    parameter integer SWEEP_CREDITS = 2   // entries kept for sweep records in the writer
 ) (
     input  wire                             clk,
     input  wire                             rst,
@@ -22,6 +23,8 @@ module atk_join_bank #(
     output reg                              m_rec_valid,
     output reg  [                      1:0] m_rec_ring,
     output reg  [                    255:0] m_rec_data,
+    output reg                              m_rec_wait,          // sent against a credit
+    input  wire                             m_rec_credit,
     output wire                             m_js_valid,
     input  wire                             m_js_ready,
     output wire [            `ATK_JS_W-1:0] m_js_data,
@@ -68,6 +71,11 @@ module atk_join_bank #(
   localparam integer IN_FLIGHT = 5;  // read to write
   localparam integer JS_ROOM_INT = JS_DEPTH - IN_FLIGHT - 1;
   localparam [JS_COUNT_W-1:0] JS_ROOM = JS_ROOM_INT[JS_COUNT_W-1:0];
+  localparam integer SWEEP_QUEUE = 8;
+  localparam integer SWEEP_CW = $clog2(SWEEP_QUEUE + 1);
+  localparam integer CREDIT_W = $clog2(SWEEP_CREDITS + 1);
+  localparam [SWEEP_CW-1:0] SWEEP_LIMIT = SWEEP_QUEUE[SWEEP_CW-1:0];
+  localparam [CREDIT_W-1:0] CREDIT_INIT = SWEEP_CREDITS[CREDIT_W-1:0];
   localparam integer BUCKET_LAST = NUM_BUCKETS - 1;
   localparam [BKT_W-1:0] LAST_BUCKET = BUCKET_LAST[BKT_W-1:0];
 
@@ -228,6 +236,9 @@ module atk_join_bank #(
   // A lookup goes in when the sample FIFO has room for every lookup in
   // flight. The sweeper takes its guaranteed slot ahead of a lookup. A cycle
   // without either relocates a stash entry, else sweeps.
+  // A sweep goes in only when the sweep queue has an entry for its record and
+  // for the record of every sweep in flight. Without one the sweeper gives up
+  // its slots, guaranteed or idle, and keeps its turn.
   // The cycle after a relocation issues nothing. The decide stage forwards
   // only what the op ahead did to ways in its own view, and a relocation
   // moves an entry in from a row outside that view.
@@ -241,11 +252,13 @@ module atk_join_bank #(
   reg [STASH_W-1:0] reloc_pointer_reg;
   reg reloc_found;
   reg [STASH_W-1:0] reloc_slot;
+  wire sweep_room;
   wire sweep_due = (cfg_sweep_interval != 16'd0) && (sweep_timer_reg >= cfg_sweep_interval);
+  wire sweep_first = sweep_due & sweep_room;
   wire issue_open = init_done_reg & ~bubble_reg;
-  wire take_lookup = issue_open & s_jop_valid & js_room & ~sweep_due;
-  wire take_reloc = issue_open & ~take_lookup & ~sweep_due & reloc_found;
-  wire take_sweep = issue_open & ~take_lookup & ~take_reloc;
+  wire take_lookup = issue_open & s_jop_valid & js_room & ~sweep_first;
+  wire take_reloc = issue_open & ~take_lookup & ~sweep_first & reloc_found;
+  wire take_sweep = issue_open & sweep_room & ~take_lookup & ~take_reloc;
   wire issue_valid = take_lookup | take_sweep | take_reloc;
   wire [BKT_W-1:0] sweep_bucket = revisit_reg ? revisit_index_reg : sweep_index_reg;
   wire [SLOT_W-1:0] reloc_try = stash_try[reloc_slot];
@@ -257,7 +270,7 @@ module atk_join_bank #(
   reg [`ATK_BUCKET_W-1:0] bucket_field;  // upper bits zero in smaller builds
   // verilator lint_on UNUSEDSIGNAL
 
-  assign s_jop_ready = issue_open & js_room & ~sweep_due;
+  assign s_jop_ready = issue_open & js_room & ~sweep_first;
 
   reg [STASH_W-1:0] reloc_candidate;
 
@@ -629,6 +642,44 @@ module atk_join_bank #(
     end
   end
 
+  // SWEEP RECORDS
+  // The record of a sweep leaves through the queue when no credit is free,
+  // and queued records go out in cycles without a lookup's record. The queue
+  // cannot overflow because issue counts the sweeps between issue and the
+  // decide output against it.
+  reg out_sweep_reg;  // the record at the decide output is a sweep's
+  reg [SWEEP_CW-1:0] sweep_flight_reg;
+  reg [CREDIT_W-1:0] credit_reg;
+  wire [SWEEP_CW-1:0] queue_count;
+  wire queue_valid;
+  wire [255:0] queue_data;
+  // verilator lint_off UNUSEDSIGNAL
+  wire queue_ready;  // never low on a push, sweeps are held back instead
+  // verilator lint_on UNUSEDSIGNAL
+  wire credit_free = (credit_reg != {CREDIT_W{1'b0}});
+  wire lookup_record = out_valid & ~out_sweep_reg;
+  wire sweep_record = out_valid & out_sweep_reg;
+  wire queue_pop = queue_valid & credit_free & ~lookup_record;
+  wire sweep_direct = sweep_record & ~queue_valid & credit_free;
+  wire queue_push = sweep_record & ~sweep_direct;
+  wire credit_take = sweep_direct | queue_pop;
+
+  assign sweep_room = ({1'b0, queue_count} + {1'b0, sweep_flight_reg}) < {1'b0, SWEEP_LIMIT};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_sweep_reg <= 1'b0;
+      sweep_flight_reg <= {SWEEP_CW{1'b0}};
+      credit_reg <= CREDIT_INIT;
+    end else begin
+      out_sweep_reg <= dec_valid && (dec_kind == OP_SWEEP);
+      sweep_flight_reg <= sweep_flight_reg + {{(SWEEP_CW - 1) {1'b0}}, take_sweep} -
+          {{(SWEEP_CW - 1) {1'b0}}, out_sweep_reg};
+      credit_reg <= credit_reg + {{(CREDIT_W - 1) {1'b0}}, m_rec_credit} -
+          {{(CREDIT_W - 1) {1'b0}}, credit_take};
+    end
+  end
+
   // RECORDS AND SAMPLES
   reg [255:0] record;
   reg [ 31:0] delay32;
@@ -653,17 +704,34 @@ module atk_join_bank #(
     end
   end
 
+  atk_fifo #(
+      .WIDTH(256),
+      .DEPTH(SWEEP_QUEUE)
+  ) u_sweep_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(queue_push),
+      .s_ready(queue_ready),
+      .s_data (record),
+      .m_valid(queue_valid),
+      .m_ready(queue_pop),
+      .m_data (queue_data),
+      .count  (queue_count)
+  );
+
   always @(posedge clk) begin
     if (rst) begin
       m_rec_valid <= 1'b0;
+      m_rec_wait <= 1'b0;
       cnt_bank <= {`ATK_CB_W{1'b0}};
     end else begin
-      m_rec_valid <= out_valid;
+      m_rec_valid <= lookup_record | credit_take;
+      m_rec_wait <= credit_take;
       cnt_bank <= out_cnt;
       cnt_bank[`ATK_CB_STATS_HOLD] <= s_jop_valid & init_done_reg & ~js_room;
     end
-    m_rec_ring <= out_ring;
-    m_rec_data <= record;
+    m_rec_ring <= queue_pop ? `ATK_RING_AGED : out_ring;
+    m_rec_data <= queue_pop ? queue_data : record;
   end
 
   // verilator lint_off UNUSEDSIGNAL

@@ -22,7 +22,15 @@ module atk_join_bank_chk #(
     input logic            sweep_due,
     input logic            out_js_valid,
     input logic            js_fifo_ready,
-    input logic [`ATK_CB_W-1:0] cnt_bank
+    input logic [`ATK_CB_W-1:0] cnt_bank,
+    input logic            sweep_room,
+    input logic            js_room,
+    input logic            queue_push,
+    input logic            queue_ready,
+    input logic            credit_take,
+    input logic            credit_free,
+    input logic            m_rec_wait,
+    input logic [1:0]      m_rec_ring
 );
 
   // INITIALIZATION
@@ -44,10 +52,28 @@ module atk_join_bank_chk #(
   assert property (@(posedge clk) disable iff (rst) take_reloc |=> !issue_valid);
 
   a_guaranteed_sweep :
-  assert property (@(posedge clk) disable iff (rst) init_done && sweep_due && !bubble_reg |-> take_sweep);
+  assert property (@(posedge clk) disable iff (rst)
+      init_done && sweep_due && sweep_room && !bubble_reg |-> take_sweep);
 
   a_idle_cycle_used :
-  assert property (@(posedge clk) disable iff (rst) init_done && !bubble_reg |-> issue_valid);
+  assert property (@(posedge clk) disable iff (rst)
+      init_done && !bubble_reg && (sweep_room || s_jop_valid && js_room) |-> issue_valid);
+
+  // A waiting sweeper never holds a lookup back.
+  a_lookup_past_waiting_sweep :
+  assert property (@(posedge clk) disable iff (rst)
+      init_done && !bubble_reg && !sweep_room && js_room |-> s_jop_ready);
+
+  // SWEEP RECORDS
+  a_sweep_queue_never_full :
+  assert property (@(posedge clk) disable iff (rst) queue_push |-> queue_ready);
+
+  a_sweep_record_has_credit :
+  assert property (@(posedge clk) disable iff (rst) credit_take |-> credit_free);
+
+  a_waiting_record_is_aged :
+  assert property (@(posedge clk) disable iff (rst)
+      m_rec_valid && m_rec_wait |-> m_rec_ring == `ATK_RING_AGED);
 
   // SAMPLES
   a_sample_fifo_never_full :
@@ -100,5 +126,13 @@ bind atk_join_bank atk_join_bank_chk #(
     .sweep_due    (sweep_due),
     .out_js_valid (out_js_valid),
     .js_fifo_ready(js_fifo_ready),
-    .cnt_bank     (cnt_bank)
+    .cnt_bank     (cnt_bank),
+    .sweep_room   (sweep_room),
+    .js_room      (js_room),
+    .queue_push   (queue_push),
+    .queue_ready  (queue_ready),
+    .credit_take  (credit_take),
+    .credit_free  (credit_free),
+    .m_rec_wait   (m_rec_wait),
+    .m_rec_ring   (m_rec_ring)
 );

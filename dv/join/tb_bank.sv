@@ -51,6 +51,8 @@ module tb_bank_case #(
   logic                        m_rec_valid;
   logic [                 1:0] m_rec_ring;
   logic [               255:0] m_rec_data;
+  logic                        m_rec_wait;
+  logic                        m_rec_credit;
   logic                        m_js_valid;
   logic                        m_js_ready;
   logic [       `ATK_JS_W-1:0] m_js_data;
@@ -77,6 +79,8 @@ module tb_bank_case #(
       .m_rec_valid       (m_rec_valid),
       .m_rec_ring        (m_rec_ring),
       .m_rec_data        (m_rec_data),
+      .m_rec_wait        (m_rec_wait),
+      .m_rec_credit      (m_rec_credit),
       .m_js_valid        (m_js_valid),
       .m_js_ready        (m_js_ready),
       .m_js_data         (m_js_data),
@@ -168,6 +172,7 @@ module tb_bank_case #(
 
   always @(posedge clk) cycle_count <= cycle_count + 1;
   rec_t exp_rec[$];
+  rec_t exp_sweep[$];  // sweep records, which may wait behind later lookup records
   bit [`ATK_JS_W-1:0] exp_js[$];
   longint model_count[`ATK_CB_W];
   longint dut_count[`ATK_CB_W];
@@ -182,6 +187,7 @@ module tb_bank_case #(
     for (int i = 0; i < STASH; i++) sv[i] = 0;
     live = 0;
     exp_rec.delete();
+    exp_sweep.delete();
     exp_js.delete();
   endfunction
 
@@ -199,12 +205,13 @@ module tb_bank_case #(
     return r;
   endfunction
 
-  function automatic void push_rec(bit [1:0] ring, bit [255:0] data);
+  function automatic void push_rec(bit [1:0] ring, bit [255:0] data, bit sweep = 1'b0);
     rec_t r;
     r.ring = ring;
     r.data = data;
     r.cycle = cycle_count;
-    exp_rec.push_back(r);
+    if (sweep) exp_sweep.push_back(r);
+    else exp_rec.push_back(r);
   endfunction
 
   function automatic longint signed40(bit [39:0] v);
@@ -454,7 +461,7 @@ module tb_bank_case #(
         longint limit = longint'(dom_window[int'(e.dom) % NUM_DOMAINS]) + longint'(cfg_aging_guard);
         if (!age[39] && longint'(age) > limit) begin
           if (found) return 1;
-          push_rec(`ATK_RING_AGED, slot_record(`ATK_RK_UNMATCHED, e, age[31:0], 1'b0));
+          push_rec(`ATK_RING_AGED, slot_record(`ATK_RK_UNMATCHED, e, age[31:0], 1'b0), 1'b1);
           model_count[`ATK_CB_AGED]++;
           e.valid = 0;
           set_slot(n, bkt, e);
@@ -533,6 +540,43 @@ module tb_bank_case #(
     m_js_ready <= (pick(100) < js_ready_percent);
   end
 
+  // RECORD PATH
+  // Stands in for the writer's FIFO entries kept for sweep records. Each
+  // record sent with m_rec_wait holds an entry until its credit returns a few
+  // cycles later, or until the path is released when it is held. A record
+  // that finds every entry taken would be dropped by the writer.
+  localparam int CREDITS = 2;
+  int credit_held;
+  bit path_held;
+  int unsigned credit_delay_max;
+  longint credit_due[$];
+  int sweep_records_seen;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      credit_held = 0;
+      credit_due.delete();
+      m_rec_credit <= 1'b0;
+    end else begin
+      m_rec_credit <= 1'b0;
+      if (credit_due.size() != 0 && credit_due[0] <= cycle_count && !path_held) begin
+        void'(credit_due.pop_front());
+        credit_held--;
+        m_rec_credit <= 1'b1;
+      end
+      if (m_rec_valid && m_rec_wait) begin
+        sweep_records_seen++;
+        if (credit_held >= CREDITS) begin
+          fail($sformatf("sweep record %h sent with all %0d entries taken, it would be dropped",
+                         m_rec_data[`ATK_REC_FP], CREDITS));
+        end else begin
+          credit_held++;
+          credit_due.push_back(cycle_count + 2 + longint'(pick(credit_delay_max + 1)));
+        end
+      end
+    end
+  end
+
   // MONITOR
   // The bank chooses the cycles of its sweeps, so the model takes every
   // sweep from the issue point. The bucket of each visit comes from the
@@ -593,7 +637,7 @@ module tb_bank_case #(
         model_reloc(int'(u_dut.reloc_slot), int'(u_dut.reloc_try), read_bkt);
       end
 
-      if (m_rec_valid) begin
+      if (m_rec_valid && !m_rec_wait) begin
         if (exp_rec.size() == 0) begin
           fail($sformatf("unexpected record ring %0d %h", m_rec_ring, m_rec_data));
         end else begin
@@ -601,6 +645,17 @@ module tb_bank_case #(
           e = exp_rec.pop_front();
           if (e.ring != m_rec_ring || e.data != m_rec_data)
             fail($sformatf("record ring %0d %h, model ring %0d %h", m_rec_ring, m_rec_data,
+                           e.ring, e.data));
+        end
+      end
+      if (m_rec_valid && m_rec_wait) begin
+        if (exp_sweep.size() == 0) begin
+          fail($sformatf("unexpected sweep record ring %0d %h", m_rec_ring, m_rec_data));
+        end else begin
+          rec_t e;
+          e = exp_sweep.pop_front();
+          if (e.ring != m_rec_ring || e.data != m_rec_data)
+            fail($sformatf("sweep record ring %0d %h, model ring %0d %h", m_rec_ring, m_rec_data,
                            e.ring, e.data));
         end
       end
@@ -672,6 +727,12 @@ module tb_bank_case #(
                      exp_rec[0].ring, exp_rec[0].data));
       exp_rec.delete();
     end
+    // a sweep record may wait for the record path behind lookup records
+    if (exp_sweep.size() != 0 && exp_sweep[0].cycle < cycle_count - 100) begin
+      fail($sformatf("%s: %0d sweep records missing, first %h", what, exp_sweep.size(),
+                     exp_sweep[0].data));
+      exp_sweep.delete();
+    end
     if (exp_js.size() != 0) fail($sformatf("%s: %0d samples missing", what, exp_js.size()));
   endtask
 
@@ -724,6 +785,61 @@ module tb_bank_case #(
   endtask
 
   // DIRECTED CASES
+  // HELD RECORD PATH
+  // Entries that never meet their second copy fall due while the record path
+  // gives back no credit. The bank may send only the records it has credits
+  // for, its sweeper must stop rather than age entries whose records have no
+  // place, and lookups must still be taken. Once the path is released, every
+  // entry must come out aged in the model's turn, none lost and none skipped.
+  task automatic held_sweep_case(int num_keys);
+    int seen;
+    int late_sweeps;
+    int waited;
+    drain();
+    for (int k = 0; k < num_keys; k++) begin
+      send_queue.push_back(make_op(48'h7700 + 48'(k), 1, 0, now_tq, 3, k % NUM_BUCKETS,
+                                   (k + 1) % NUM_BUCKETS));
+    end
+    drain();
+    if (live != num_keys) fail($sformatf("held path: %0d entries live, expected %0d", live, num_keys));
+    wait_cycles(4 * CREDITS + 40);  // credits of earlier records come back
+    path_held = 1'b1;
+    seen = sweep_records_seen;
+    set_now(now_tq + 40'h1_0000);
+    wait_cycles(150);
+    if (live == 0) fail("held path: the sweeper aged every entry with its record path held");
+    late_sweeps = 0;
+    for (int c = 0; c < 50; c++) begin
+      @(posedge clk);
+      if (u_dut.take_sweep) late_sweeps++;
+    end
+    if (late_sweeps != 0) fail($sformatf("held path: %0d sweeps with the queue full", late_sweeps));
+    if (sweep_records_seen - seen > CREDITS)
+      fail($sformatf("held path: %0d sweep records sent without credit", sweep_records_seen - seen));
+
+    // lookups go in while the sweeper waits
+    gap_percent = 0;
+    for (int k = 0; k < 6; k++) begin
+      send_queue.push_back(make_op(48'h7800 + 48'(k), 0, 0, now_tq, 2, k % NUM_BUCKETS,
+                                   (k + 2) % NUM_BUCKETS));
+    end
+    waited = 0;
+    while ((send_queue.size() != 0 || s_jop_valid) && waited < 60) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 60) fail("held path: lookups stalled behind the waiting sweeper");
+    wait_cycles(100);
+    if (sweep_records_seen - seen > CREDITS)
+      fail($sformatf("held path: %0d sweep records sent without credit", sweep_records_seen - seen));
+
+    path_held = 1'b0;
+    flush_all("held record path");
+    if (exp_sweep.size() != 0) fail($sformatf("held path: %0d sweep records never sent",
+                                              exp_sweep.size()));
+    gap_percent = 30;
+  endtask
+
   task automatic directed_cases();
     bit [39:0] t0;
     // window boundary: domain 1 window 8 inclusive
@@ -940,6 +1056,9 @@ module tb_bank_case #(
     case_rst = 1'b0;
     gap_percent = 30;
     js_ready_percent = 100;
+    path_held = 1'b0;
+    credit_delay_max = 4;
+    sweep_records_seen = 0;
     now_step = 40'd1;
     now_load = 1'b0;
     order_counter = 0;
@@ -970,13 +1089,16 @@ module tb_bank_case #(
       flush_all("directed cases");
       check_idle_sweeps("idle bank after the directed cases");
       idle_sweep_case(2 * NUM_BUCKETS);
+      held_sweep_case(14);
       cfg_aging_guard = 32'd16;
       gap_percent = 20;
       js_ready_percent = 60;
       random_traffic(4000, 12, 1'b1);
       gap_percent = 0;
       js_ready_percent = 100;
+      credit_delay_max = 16;
       random_traffic(3000, 6, 1'b0);
+      credit_delay_max = 4;
       flush_all("small bank");
       gap_percent = 40;
       cfg_aging_guard = 32'd1_000_000;

@@ -60,6 +60,8 @@ module bank_props (
       .m_rec_valid       (m_rec_valid),
       .m_rec_ring        (m_rec_ring),
       .m_rec_data        (m_rec_data),
+      .m_rec_wait        (),
+      .m_rec_credit      (1'b0),
       .m_js_valid        (m_js_valid),
       .m_js_ready        (1'b1),
       .m_js_data         (m_js_data),
