@@ -25,6 +25,7 @@ rtl/atk_ram_1r1w.v
 rtl/atk_ram_1rw.v
 rtl/atk_rec_fifo.v
 rtl/atk_rec_filter.v
+rtl/atk_rec_source.v
 rtl/atk_record_writer.v
 rtl/atk_ring_dma.v
 rtl/atk_ring_dma_axi.v

@@ -10,10 +10,12 @@ module atk_rec_filter #(
     input  wire [            NUM_BANKS-1:0] s_valid,
     input  wire [NUM_BANKS*`ATK_RING_W-1:0] s_ring,
     input  wire [ NUM_BANKS*`ATK_REC_W-1:0] s_data,
+    input  wire [            NUM_BANKS-1:0] s_wait,
     input  wire [NUM_DOMAINS*`ATK_DT_W-1:0] cfg_domain,
     output reg  [            NUM_BANKS-1:0] m_valid,
     output reg  [NUM_BANKS*`ATK_RING_W-1:0] m_ring,
     output reg  [ NUM_BANKS*`ATK_REC_W-1:0] m_data,
+    output reg  [            NUM_BANKS-1:0] m_wait,
     output reg  [            NUM_BANKS-1:0] m_filtered
 );
 
@@ -27,6 +29,7 @@ module atk_rec_filter #(
   reg [NUM_BANKS-1:0] valid_reg;
   reg [NUM_BANKS*`ATK_RING_W-1:0] ring_reg;
   reg [NUM_BANKS*`ATK_REC_W-1:0] data_reg;
+  reg [NUM_BANKS-1:0] wait_reg;
   reg [NUM_BANKS-1:0] match_reg;  // match record of an existing domain
   reg [NUM_BANKS*DOMAIN_IW-1:0] domain_reg;
 
@@ -66,6 +69,7 @@ module atk_rec_filter #(
   always @(posedge clk) begin
     ring_reg   <= s_ring;
     data_reg   <= s_data;
+    wait_reg   <= s_wait;
     domain_reg <= domain_in;
   end
 
@@ -154,6 +158,7 @@ module atk_rec_filter #(
   always @(posedge clk) begin
     m_ring <= ring_reg;
     m_data <= data_reg;
+    m_wait <= wait_reg;
   end
 
 endmodule

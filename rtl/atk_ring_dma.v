@@ -15,6 +15,7 @@ module atk_ring_dma #(
     output wire [            3:0] ring_open,
     output reg  [        4*4-1:0] dma_written,
     output reg  [        4*8-1:0] dma_dropped,
+    output reg  [        4*8-1:0] dma_queued,   // records in each ring's queue
     // ring registers
     input  wire [       4*64-1:0] cfg_ring_base,
     input  wire [        4*5-1:0] cfg_ring_size_log2,
@@ -49,7 +50,6 @@ module atk_ring_dma #(
   localparam integer PW = QW + 1;
   localparam integer JOB_AW = (MAX_BURSTS > 1) ? $clog2(MAX_BURSTS) : 1;
   localparam integer OUT_W = $clog2(MAX_BURSTS + 1);
-  localparam [PW-1:0] QUEUE_FULL = QUEUE_DEPTH[PW-1:0];
   localparam [OUT_W-1:0] OUT_LIMIT = MAX_BURSTS[OUT_W-1:0];
   localparam integer JOB_LAST_INDEX = MAX_BURSTS - 1;
   localparam [JOB_AW-1:0] JOB_LAST = JOB_LAST_INDEX[JOB_AW-1:0];
@@ -403,7 +403,7 @@ module atk_ring_dma #(
   reg [         3:0] take_ring;
   reg [         3:0] fire_ring;
   reg [         3:0] resp_ring_hit;
-  reg [      PW-1:0] queue_next;
+  reg [      PW-1:0] queue_next      [0:3];
   reg [        31:0] fill;
   reg [        31:0] high_mask;
   reg                full_now;
@@ -456,15 +456,16 @@ module atk_ring_dma #(
       end
 
       // Room for one more record after this cycle. The consumer copy lags the
-      // register by a cycle, which only makes the ring look fuller.
+      // register by a cycle, which only makes the ring look fuller. The queue
+      // is left out because the writer merges a record only while its queue
+      // has room.
       fill = reserve_reg[r] - cons_reg[r];
       high_mask = ~mask_reg[r];
       full_now = |(fill & high_mask);
       full_after_take = full_now || (&(fill | high_mask));
       space_ok = take_ring[r] ? !full_after_take : !full_now;
-      queue_next = wr_ptr_next[r] - rd_ptr_next[r];
-      open_next[r] = cfg_ring_enable[r] && !error_next[r] && !restart_next[r] && space_ok &&
-          (queue_next < QUEUE_FULL);
+      queue_next[r] = wr_ptr_next[r] - rd_ptr_next[r];
+      open_next[r] = cfg_ring_enable[r] && !error_next[r] && !restart_next[r] && space_ok;
     end
   end
 
@@ -481,6 +482,7 @@ module atk_ring_dma #(
         settle_reg[r]       <= SETTLE_CYCLES;
         dma_written[r*4+:4] <= 4'd0;
         dma_dropped[r*8+:8] <= 8'd0;
+        dma_queued[r*8+:8]  <= 8'd0;
       end else begin
         wr_ptr_reg[r] <= wr_ptr_next[r];
         issue_ptr_reg[r] <= issue_ptr_next[r];
@@ -494,6 +496,7 @@ module atk_ring_dma #(
         end
         dma_written[r*4+:4] <= (resp_ring_hit[r] && resp_ok && !error_reg[r]) ? resp_n : 4'd0;
         dma_dropped[r*8+:8] <= discard[r];
+        dma_queued[r*8+:8]  <= {{(8 - PW) {1'b0}}, queue_next[r]};
 
         if (restart_apply[r]) begin
           reserve_reg[r]   <= prod_reg[r];

@@ -1,7 +1,8 @@
 module atk_record_writer_chk #(
     parameter int NUM_SOURCES = 16,
     parameter int NUM_GROUPS  = 2,
-    parameter int NUM_BANKS   = 4
+    parameter int NUM_BANKS   = 4,
+    parameter int NUM_FEEDS   = 8
 ) (
     input logic                   clk,
     input logic                   rst,
@@ -12,7 +13,9 @@ module atk_record_writer_chk #(
     input logic [ NUM_GROUPS-1:0] group_take,
     input logic [ NUM_GROUPS-1:0] group_valid_reg,
     input logic [  NUM_BANKS-1:0] bank_valid,
-    input logic [  NUM_BANKS-1:0] bank_filtered
+    input logic [  NUM_BANKS-1:0] bank_filtered,
+    input logic [  NUM_BANKS-1:0] bank_wait,
+    input logic [  NUM_FEEDS-1:0] s_frec_drop
 );
 
   a_output_known :
@@ -31,6 +34,16 @@ module atk_record_writer_chk #(
   a_take_valid :
   assert property (@(posedge clk) disable iff (rst) (group_take & ~group_valid_reg) == '0);
 
+  // A bank sends a sweep record only against a credit, so it always finds a
+  // kept entry.
+  a_waiting_record_kept :
+  assert property (@(posedge clk) disable iff (rst)
+      (source_drop[NUM_BANKS-1:0] & bank_valid & bank_wait) == '0);
+
+  // Sequencer starts are granted one a cycle for the whole block.
+  a_one_reorder_drop :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(s_frec_drop));
+
   a_filter_exclusive :
   assert property (@(posedge clk) disable iff (rst) (bank_valid & bank_filtered) == '0);
 
@@ -39,7 +52,8 @@ endmodule
 bind atk_record_writer atk_record_writer_chk #(
     .NUM_SOURCES(NUM_SOURCES),
     .NUM_GROUPS (NUM_GROUPS),
-    .NUM_BANKS  (NUM_BANKS)
+    .NUM_BANKS  (NUM_BANKS),
+    .NUM_FEEDS  (NUM_FEEDS)
 ) record_writer_chk (
     .clk            (clk),
     .rst            (rst),
@@ -50,5 +64,7 @@ bind atk_record_writer atk_record_writer_chk #(
     .group_take     (group_take),
     .group_valid_reg(group_valid_reg),
     .bank_valid     (bank_valid),
-    .bank_filtered  (bank_filtered)
+    .bank_filtered  (bank_filtered),
+    .bank_wait      (bank_wait),
+    .s_frec_drop    (s_frec_drop)
 );

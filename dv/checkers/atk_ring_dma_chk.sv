@@ -25,7 +25,9 @@ module atk_ring_dma_chk (
     input logic         aw_valid,
     input logic         bursts_agree,
     input logic         core_idle,
-    input logic [  5:0] inflight_reg  [0:3]
+    input logic [  5:0] inflight_reg  [0:3],
+    input logic [  3:0] take_ring,
+    input logic [ 31:0] dma_queued
 );
 
   // HANDSHAKES
@@ -123,6 +125,12 @@ module atk_ring_dma_chk (
       a_error_set_pulse :
       assert property (@(posedge clk) disable iff (rst) ring_error_set[r] |-> ring_error[r]);
 
+      // The writer merges a record only while its queue has room, and the
+      // ring no longer refuses a record for a full queue.
+      a_queue_never_overflows :
+      assert property (@(posedge clk) disable iff (rst)
+        take_ring[r] |-> dma_queued[r*8+:8] < 8'd16);
+
       a_lost_burst_error :
       assert property (@(posedge clk) disable iff (rst)
         axi_rst && (inflight_reg[r] != '0) |=> ring_error[r]);
@@ -166,5 +174,7 @@ bind atk_ring_dma atk_ring_dma_chk ring_dma_chk (
     .aw_valid      (aw_valid),
     .bursts_agree  (outstanding_reg == axi.pending_reg + axi.b_valid_reg),
     .core_idle     (outstanding_reg == 0 && w_jobs_reg == 0 && buf_count_reg == 0),
-    .inflight_reg  (inflight_reg)
+    .inflight_reg  (inflight_reg),
+    .take_ring     (take_ring),
+    .dma_queued    (dma_queued)
 );

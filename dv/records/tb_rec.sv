@@ -19,9 +19,13 @@ module tb #(
   logic [NUM_BANKS-1:0] brec_valid;
   logic [NUM_BANKS*2-1:0] brec_ring;
   logic [NUM_BANKS*256-1:0] brec_data;
+  logic [NUM_BANKS-1:0] brec_wait;
+  wire [NUM_BANKS-1:0] brec_credit;
   logic [NUM_FEEDS-1:0] frec_valid;
+  wire [NUM_FEEDS-1:0] frec_ready;
   logic [NUM_FEEDS*2-1:0] frec_ring;
   logic [NUM_FEEDS*256-1:0] frec_data;
+  logic [NUM_FEEDS-1:0] frec_drop;
   logic [NUM_PORTS-1:0] prec_valid;
   logic [NUM_PORTS*256-1:0] prec_data;
   logic [NUM_DOMAINS*`ATK_DT_W-1:0] cfg_domain;
@@ -44,6 +48,7 @@ module tb #(
   wire [3:0] ring_open;
   wire [15:0] dma_written;
   wire [31:0] dma_dropped;
+  wire [31:0] dma_queued;
 
   // AXI
   wire [3:0] awid;
@@ -76,9 +81,13 @@ module tb #(
       .s_brec_valid(brec_valid),
       .s_brec_ring (brec_ring),
       .s_brec_data (brec_data),
+      .s_brec_wait (brec_wait),
+      .m_brec_credit(brec_credit),
       .s_frec_valid(frec_valid),
+      .s_frec_ready(frec_ready),
       .s_frec_ring (frec_ring),
       .s_frec_data (frec_data),
+      .s_frec_drop (frec_drop),
       .s_prec_valid(prec_valid),
       .s_prec_data (prec_data),
       .cfg_domain  (cfg_domain),
@@ -88,6 +97,7 @@ module tb #(
       .ring_open   (ring_open),
       .dma_written (dma_written),
       .dma_dropped (dma_dropped),
+      .dma_queued  (dma_queued),
       .cnt_ring    (cnt_ring)
   );
 
@@ -101,6 +111,7 @@ module tb #(
       .ring_open         (ring_open),
       .dma_written       (dma_written),
       .dma_dropped       (dma_dropped),
+      .dma_queued        (dma_queued),
       .cfg_ring_base     (cfg_ring_base),
       .cfg_ring_size_log2(cfg_ring_size_log2),
       .cfg_ring_enable   (cfg_ring_enable),
@@ -238,9 +249,50 @@ module tb #(
     @(posedge clk);
     #0.1;
     brec_valid = '0;
-    frec_valid = '0;
+    brec_wait = '0;
+    frec_drop = '0;
     prec_valid = '0;
   endtask
+
+  // SEQUENCER SOURCES
+  // A sequencer holds its record until the writer's ready, so each feed keeps
+  // a queue of records and shows the head until it is taken.
+  logic [257:0] feed_q[NUM_FEEDS][$];
+
+  function automatic void show_feed(int f);
+    frec_valid[f] = (feed_q[f].size() != 0);
+    if (feed_q[f].size() != 0) begin
+      frec_ring[f*2+:2] = feed_q[f][0][257:256];
+      frec_data[f*256+:256] = feed_q[f][0][255:0];
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    logic [NUM_FEEDS-1:0] taken;
+    taken = rst ? '0 : (frec_valid & frec_ready);
+    #0.05;
+    for (int f = 0; f < NUM_FEEDS; f++) begin
+      if (taken[f]) void'(feed_q[f].pop_front());
+      show_feed(f);
+    end
+  end
+
+  // BANK CREDITS
+  // A bank sends a waiting record only while it holds a credit.
+  int bank_credit[NUM_BANKS];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (int b = 0; b < NUM_BANKS; b++) bank_credit[b] = 2;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (brec_credit[b]) begin
+          bank_credit[b]++;
+          check(bank_credit[b] <= 2, $sformatf("bank %0d got a credit it never spent", b));
+        end
+      end
+    end
+  end
 
   task automatic put_bank(int b, logic [1:0] ring, logic [255:0] value);
     brec_valid[b] = 1'b1;
@@ -249,9 +301,15 @@ module tb #(
   endtask
 
   task automatic put_feed(int f, logic [1:0] ring, logic [255:0] value);
-    frec_valid[f] = 1'b1;
-    frec_ring[f*2+:2] = ring;
-    frec_data[f*256+:256] = value;
+    feed_q[f].push_back({ring, value});
+    show_feed(f);
+  endtask
+
+  task automatic put_bank_wait(int b, logic [255:0] value);
+    check(bank_credit[b] > 0, $sformatf("bank %0d sends a waiting record without a credit", b));
+    bank_credit[b]--;
+    put_bank(b, `ATK_RING_AGED, value);
+    brec_wait[b] = 1'b1;
   endtask
 
   task automatic put_port(int p, logic [255:0] value);
@@ -264,8 +322,11 @@ module tb #(
     rst = 1'b1;
     axi_rst = with_axi;
     brec_valid = '0;
+    brec_wait = '0;
+    frec_drop = '0;
     frec_valid = '0;
     prec_valid = '0;
+    for (int f = 0; f < NUM_FEEDS; f++) feed_q[f].delete();
     repeat (4) @(posedge clk);
     #0.1;
     rst = 1'b0;
@@ -474,8 +535,9 @@ module tb #(
 
   // TEST: SOURCE BURST
   // Eight sources of one group send every cycle. The merge takes one record a
-  // cycle, so most are lost in the source FIFOs or at the ring queues, and
-  // every record must be either written or counted as dropped.
+  // cycle, so many bank records are lost in their FIFOs, and every one must
+  // be either written or counted as dropped. The sequencers' records wait for
+  // their FIFOs and are all written.
   task automatic test_burst();
     int sent[4];
     reset_block(1);
@@ -510,8 +572,9 @@ module tb #(
       tick();
     end
     wait_idle();
+    check(dropped[1] > 0, "burst: ring 1 dropped nothing");
+    check(dropped[2] == 0, $sformatf("burst: ring 2 dropped %0d sequencer records", dropped[2]));
     for (int r = 1; r <= 2; r++) begin
-      check(dropped[r] > 0, $sformatf("burst: ring %0d dropped nothing", r));
       check(sent_q[r].size() == dropped[r], $sformatf(
             "burst: ring %0d %0d records missing, %0d dropped", r, sent_q[r].size(), dropped[r]));
       check_accounting(r, sent[r], "burst");
@@ -894,12 +957,173 @@ module tb #(
     check(mem.protocol_errors == 0, "axi reset: AXI protocol broken");
   endtask
 
+  // DMA QUEUE WATCH
+  int queue_peak[4];
+
+  always @(posedge clk) begin
+    for (int r = 0; r < 4; r++) begin
+      if (int'(dma_queued[r*8+:8]) > queue_peak[r]) queue_peak[r] = int'(dma_queued[r*8+:8]);
+    end
+  end
+
+  // TEST: WAITING RECORDS
+  // Every bank sends sweep records against its credits and every sequencer
+  // sends gap records, far faster than slow W beats empty the DMA queues.
+  // The rings have room throughout, so not one record may be dropped.
+  task automatic test_wait_burst();
+    int bank_left[NUM_BANKS];
+    int feed_left[NUM_FEEDS];
+    int sent[4];
+    int busy;
+    longint id;
+    reset_block(1);
+    host_reset();
+    mem.clear();
+    mem.aw_ready_pct = 100;
+    mem.w_ready_pct  = 40;
+    mem.b_delay_min  = 1;
+    mem.b_delay_max  = 8;
+    set_ring(1, 64'h0000_0000_A000_0000, 14);
+    set_ring(2, 64'h0000_0000_A100_0000, 14);
+    host_run[1] = 1'b1;
+    host_run[2] = 1'b1;
+    host_any_order[1] = 1'b1;
+    host_any_order[2] = 1'b1;
+    host_lag = 0;
+    queue_peak = '{default: 0};
+    sent = '{default: 0};
+    bank_left = '{default: 60};
+    feed_left = '{default: 30};
+    id = 5000;
+    busy = 1;
+    while (busy != 0) begin
+      busy = 0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (bank_left[b] > 0) begin
+          busy++;
+          if (bank_credit[b] > 0) begin
+            logic [255:0] value;
+            value = make_record(`ATK_RK_UNMATCHED, 8'd1, 32'd0, 48'(id++));
+            put_bank_wait(b, value);
+            sent_q[1].push_back(value);
+            sent[1]++;
+            bank_left[b]--;
+          end
+        end
+      end
+      for (int f = 0; f < NUM_FEEDS; f++) begin
+        if (feed_left[f] > 0) begin
+          busy++;
+          if (feed_q[f].size() < 2) begin
+            logic [255:0] value;
+            value = make_record(`ATK_RK_GAP, 8'd2, 32'd0, 48'(id++));
+            put_feed(f, `ATK_RING_GAP, value);
+            sent_q[2].push_back(value);
+            sent[2]++;
+            feed_left[f]--;
+          end
+        end
+      end
+      tick();
+    end
+    wait_idle();
+    for (int r = 1; r <= 2; r++) begin
+      check(dropped[r] == 0, $sformatf("wait: ring %0d dropped %0d records", r, dropped[r]));
+      check(sent_q[r].size() == 0, $sformatf("wait: ring %0d %0d records never written", r,
+                                             sent_q[r].size()));
+      check_accounting(r, sent[r], "wait");
+      check(queue_peak[r] >= 12, $sformatf("wait: ring %0d queue peaked at %0d records", r,
+                                           queue_peak[r]));
+    end
+    $display("wait: written %0d %0d, queue peaks %0d %0d", written[1], written[2], queue_peak[1],
+             queue_peak[2]);
+  endtask
+
+  // TEST: DROPS OF WAITING RECORDS
+  // Waiting records are still dropped by a disabled ring and by a full one,
+  // and reorder drops of the sequencers count on ring 3.
+  task automatic test_wait_drops();
+    int sent;
+    int bank;
+    reset_block(1);
+    host_reset();
+    mem.clear();
+    mem.aw_ready_pct = 100;
+    mem.w_ready_pct  = 100;
+    mem.b_delay_min  = 1;
+    mem.b_delay_max  = 4;
+
+    // disabled rings
+    set_ring(1, 64'h0000_0000_B000_0000, 6);
+    set_ring(2, 64'h0000_0000_B100_0000, 6);
+    cfg_ring_enable[1] = 1'b0;
+    cfg_ring_enable[2] = 1'b0;
+    repeat (4) tick();
+    sent = 0;
+    while (sent < 10) begin
+      if (bank_credit[sent % 2] > 0) begin
+        put_bank_wait(sent % 2, make_record(`ATK_RK_UNMATCHED, 8'd1, 32'd0, 48'(600 + sent)));
+        put_feed(sent % NUM_FEEDS, `ATK_RING_GAP, make_record(`ATK_RK_GAP, 8'd2, 32'd0,
+                                                              48'(700 + sent)));
+        sent++;
+      end
+      tick();
+    end
+    wait_idle();
+    for (int r = 1; r <= 2; r++) begin
+      check(dropped[r] == 10 && written[r] == 0 && prod(r) == 0, $sformatf(
+            "disabled: ring %0d dropped %0d, written %0d, producer %0d, expected 10, 0, 0", r,
+            dropped[r], written[r], prod(r)));
+    end
+
+    // full ring: consumer at 0, 24 records, responses late
+    reset_block(1);
+    host_reset();
+    mem.clear();
+    mem.b_delay_min = 150;
+    mem.b_delay_max = 200;
+    set_ring(1, 64'h0000_0000_B200_0000, 4);
+    sent = 0;
+    while (sent < 24) begin
+      bank = sent % NUM_BANKS;
+      if (bank_credit[bank] > 0) begin
+        logic [255:0] value;
+        value = make_record(`ATK_RK_UNMATCHED, 8'd1, 32'd0, 48'(800 + sent));
+        put_bank_wait(bank, value);
+        sent_q[1].push_back(value);
+        sent++;
+      end
+      tick();
+    end
+    wait_idle();
+    check(prod(1) == 16 && written[1] == 16 && dropped[1] == 8, $sformatf(
+          "full: producer %0d, written %0d, dropped %0d, expected 16, 16, 8", prod(1), written[1],
+          dropped[1]));
+    for (int i = 0; i < 16; i++) begin
+      int found;
+      found = 0;
+      for (int j = 0; j < sent_q[1].size(); j++) if (sent_q[1][j] == slot_record(1, i)) found++;
+      check(found == 1, $sformatf("full: slot %0d holds no record that was sent", i));
+    end
+
+    // reorder drops, one a cycle on any feed
+    tick();  // off the clock edge where wait_idle returns
+    for (int i = 0; i < 7; i++) begin
+      frec_drop[(i * 3) % NUM_FEEDS] = 1'b1;
+      repeat (1 + i % 3) tick();
+    end
+    repeat (20) tick();
+    check(dropped[3] == 7, $sformatf("reorder drops: ring 3 dropped %0d, expected 7", dropped[3]));
+  endtask
+
   // SEQUENCE
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     brec_valid = '0;
+    brec_wait = '0;
+    frec_drop = '0;
     frec_valid = '0;
     prec_valid = '0;
     brec_ring = '0;
@@ -930,6 +1154,10 @@ module tb #(
     test_reset_in_burst();
     $display("test axi reset alone");
     test_axi_reset_alone();
+    $display("test waiting records");
+    test_wait_burst();
+    $display("test drops of waiting records");
+    test_wait_drops();
 
     check(mem.protocol_errors == 0, "AXI protocol errors seen");
     if (errors == 0) begin
