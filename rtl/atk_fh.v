@@ -169,6 +169,8 @@ module atk_fh #(
   wire [            NUM_FEEDS-1:0] frec_valid;
   wire [NUM_FEEDS*`ATK_RING_W-1:0] frec_ring;
   wire [ NUM_FEEDS*`ATK_REC_W-1:0] frec_data;
+  wire [            NUM_FEEDS-1:0] frec_ready;
+  wire [            NUM_FEEDS-1:0] frec_drop;
   wire [            NUM_FEEDS-1:0] sk_valid;
   wire [  NUM_FEEDS*`ATK_SK_W-1:0] sk_data;
   wire [            NUM_FEEDS-1:0] seq_passing;
@@ -180,6 +182,8 @@ module atk_fh #(
   wire [            NUM_BANKS-1:0] brec_valid;
   wire [NUM_BANKS*`ATK_RING_W-1:0] brec_ring;
   wire [ NUM_BANKS*`ATK_REC_W-1:0] brec_data;
+  wire [            NUM_BANKS-1:0] brec_wait;
+  wire [            NUM_BANKS-1:0] brec_credit;
   wire [            NUM_BANKS-1:0] js_valid;
   wire [            NUM_BANKS-1:0] js_ready;
   wire [  NUM_BANKS*`ATK_JS_W-1:0] js_data;
@@ -436,6 +440,8 @@ module atk_fh #(
           .m_rec_valid       (brec_valid[b]),
           .m_rec_ring        (brec_ring[b*`ATK_RING_W+:`ATK_RING_W]),
           .m_rec_data        (brec_data[b*`ATK_REC_W+:`ATK_REC_W]),
+          .m_rec_wait        (brec_wait[b]),
+          .m_rec_credit      (brec_credit[b]),
           .m_js_valid        (js_valid[b]),
           .m_js_ready        (js_ready[b]),
           .m_js_data         (js_data[b*`ATK_JS_W+:`ATK_JS_W]),
@@ -452,6 +458,7 @@ module atk_fh #(
   wire [            3:0] ring_open;
   wire [        4*4-1:0] dma_written;
   wire [        4*8-1:0] dma_dropped;
+  wire [        4*8-1:0] dma_queued;
 
   atk_record_writer #(
       .NUM_PORTS  (NUM_PORTS),
@@ -464,9 +471,13 @@ module atk_fh #(
       .s_brec_valid(brec_valid),
       .s_brec_ring (brec_ring),
       .s_brec_data (brec_data),
+      .s_brec_wait (brec_wait),
+      .m_brec_credit(brec_credit),
       .s_frec_valid(frec_valid),
+      .s_frec_ready(frec_ready),
       .s_frec_ring (frec_ring),
       .s_frec_data (frec_data),
+      .s_frec_drop (frec_drop),
       .s_prec_valid(prec_valid),
       .s_prec_data (prec_data),
       .cfg_domain  (cfg_domain),
@@ -476,7 +487,8 @@ module atk_fh #(
       .m_rec_data  (rec_data),
       .ring_open   (ring_open),
       .dma_written (dma_written),
-      .dma_dropped (dma_dropped)
+      .dma_dropped (dma_dropped),
+      .dma_queued  (dma_queued)
   );
 
   // RING DMA
@@ -515,7 +527,8 @@ module atk_fh #(
       .s_rec_data        (rec_data),
       .ring_open         (ring_open),
       .dma_written       (dma_written),
-      .dma_dropped       (dma_dropped)
+      .dma_dropped       (dma_dropped),
+      .dma_queued        (dma_queued)
   );
 
   // DELAY STATISTICS
