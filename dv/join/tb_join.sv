@@ -71,6 +71,8 @@ module tb;
         .m_rec_valid       (rec_valid[b]),
         .m_rec_ring        (rec_ring[b]),
         .m_rec_data        (rec_data[b]),
+        .m_rec_wait        (),
+        .m_rec_credit      (1'b0),
         .m_js_valid        (js_valid[b]),
         .m_js_ready        (1'b1),
         .m_js_data         (js_data[b]),
