@@ -1953,6 +1953,13 @@ with no lookup and no relocation to issue sweep too. The bucket index advances
 after every sweep except a revisit, which a sweep requests when it found a
 second expired entry.
 
+A sweep's record goes out directly when the bank holds a credit and its sweep
+queue is empty, else it enters the queue (an ``atk_fifo`` of eight records).
+The issue stage counts the sweeps between issue and the decide output and adds
+the queue's count, and a sweep is issued only while that sum is below eight, so
+the queue never overflows. The credits mirror the two entries that the writer
+keeps for sweep records in the bank's FIFO.
+
 Samples
 ^^^^^^^
 
@@ -2091,8 +2098,8 @@ Command, from the top of the repository::
 Record writer
 -------------
 
-The writer is split into ``atk_rec_filter`` (match filter of the bank sources), ``atk_rec_fifo`` (two-entry FIFO
-of one source) and the merge in ``atk_record_writer``.
+The writer is split into ``atk_rec_filter`` (match filter of the bank sources), ``atk_rec_source`` (FIFO of one
+source, four entries for a bank and two for the others) and the merge in ``atk_record_writer``.
 
 * The filter registers the bank records and then decides in one stage. The sampler test is written as
   ``((n ^ -rank) & mask) == 0`` so that only a 64-to-1 mux and a 30-bit compare sit on the path. The per-domain
@@ -2100,6 +2107,8 @@ of one source) and the merge in ``atk_record_writer``.
 * Sources are grouped by eight. Each group has a round-robin arbiter and a register, and a second round-robin
   arbiter picks one group a cycle into the output register that faces the DMA. The DMA takes or drops the record
   in that cycle, so nothing behind it ever waits on the ring.
+* A FIFO takes part in its group's arbitration only while the DMA's registered queue count of its head
+  record's ring is at most ``16 - G - 2``. The DMA queue does not close a ring.
 * Drop, filter and DMA counts are registered, summed per ring in the next stage and added to 32-bit pending
   counts, which pay out one pulse a cycle.
 

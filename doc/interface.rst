@@ -3053,6 +3053,18 @@ after reset. When another entry of the visit was also past its limit, the
 first sweep issued five or more cycles after that visit goes to the same index
 again, and does not advance the turn. Sweeps in between keep to the turn.
 
+A sweep is issued only while the bank's sweep queue has an entry for its record
+and for the record of every sweep still in the pipeline (the five cycles from
+issue to the decide output). The queue holds eight unmatched records. A sweep's
+record leaves the bank at once, or later from the queue in a cycle without a
+lookup's record, and only while the bank holds a credit of its record path (see
+Records and rings, Sources and drops). While the queue has no such entry the
+sweeper takes neither its guaranteed slot nor an idle cycle, so lookups and
+relocations go ahead as if no sweep were due. The timer stays due, the index and
+any revisit are kept, and the next sweep goes to that index once an entry is
+free. A due entry is therefore aged later, in its turn, and never skipped. A
+sweep's record can leave after records of lookups issued after the sweep.
+
 Held messages are joined at their arrival, so the guard covers no hold. A
 message's time is that of its first byte, and it reaches the bank after its
 last byte, the live-path latency and the lag of ``now``, so a copy within the
@@ -3105,8 +3117,8 @@ Records and rings
 -----------------
 
 Every record is 32 bytes, laid out as in the shared definitions (``atk_defs.vh``), and goes to one of four host
-rings. The record writer (``atk_record_writer``) merges the record sources without back-pressure, and the ring
-DMA (``atk_ring_dma``) writes the rings through the AXI4 master.
+rings. The record writer (``atk_record_writer``) merges the record sources, and the ring DMA (``atk_ring_dma``)
+writes the rings through the AXI4 master. Only records that can wait are held back, and no source is stalled.
 
 .. list-table::
    :header-rows: 1
@@ -3159,12 +3171,23 @@ Each source (bank, sequencer, port) has a two-entry FIFO, which takes records fr
 * a sequencer holds a gap or lost record until its FIFO takes it (``m_rec_ready``), and its timers and flush
   steps wait meanwhile (see Line arbiter and sequencer, Records).
 
+A bank's FIFO keeps two more entries for sweep records, which the bank marks (``m_rec_wait``) and sends only
+against a credit. The bank holds two credits after ``rst`` and gets one back (``m_rec_credit``, one cycle) when a
+marked record leaves its FIFO. A marked record may use any of the four entries, and every other bank record
+finds the FIFO full when it holds two records or more after the cycle's merge. A sequencer's ready is high
+while its FIFO holds fewer than two records, and depends on nothing else. A sequencer drops a reorder-drop
+record itself and reports it with a pulse on ``m_rec_drop``. The writer counts every such pulse as dropped on
+ring 3, and at most one sequencer pulses in a cycle.
+
 The other records are made by decisions that ingress cannot wait for: matches, inline aged and evicted entries
 of a bank's lookups, refusal records of the ports and reorder-drop records. Such a record that finds its FIFO
 full is dropped and counted as dropped on its own ring. The FIFOs are merged one record a cycle, round robin in
 groups of eight sources and then between groups. A FIFO whose head record's ring has no room in its queue in
 the DMA (16 records) is passed over in that cycle, so a record never leaves its FIFO to be dropped for a full
-queue. The merged record is accepted by ring ``r`` when all of these hold:
+queue. Because every group register, the output register and the record the DMA takes in that cycle can all
+belong to one ring, a queue has room while it holds at most ``16 - G - 2`` records, with ``G`` the number of
+merge groups (12 records in the small build with two groups, 8 in the large one with six). The merged record
+is accepted by ring ``r`` when all of these hold:
 
 * ``cfg_ring_enable[r]`` is set,
 * the ring is not stopped by an error and no restart is pending,
