@@ -646,11 +646,14 @@ module atk_join_bank #(
   // The record of a sweep leaves through the queue when no credit is free,
   // and queued records go out in cycles without a lookup's record. The queue
   // cannot overflow because issue counts the sweeps between issue and the
-  // decide output against it.
+  // decide output against it. That count and the queued records are kept in
+  // one register, so issue reads a single bit of it.
   reg out_sweep_reg;  // the record at the decide output is a sweep's
-  reg [SWEEP_CW-1:0] sweep_flight_reg;
+  reg [SWEEP_CW-1:0] sweep_held_reg;  // sweeps in flight and queued records
   reg [CREDIT_W-1:0] credit_reg;
-  wire [SWEEP_CW-1:0] queue_count;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [SWEEP_CW-1:0] queue_count;  // read by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
   wire queue_valid;
   wire [255:0] queue_data;
   // verilator lint_off UNUSEDSIGNAL
@@ -664,17 +667,18 @@ module atk_join_bank #(
   wire queue_push = sweep_record & ~sweep_direct;
   wire credit_take = sweep_direct | queue_pop;
 
-  assign sweep_room = ({1'b0, queue_count} + {1'b0, sweep_flight_reg}) < {1'b0, SWEEP_LIMIT};
+  assign sweep_room = (sweep_held_reg < SWEEP_LIMIT);
 
   always @(posedge clk) begin
     if (rst) begin
       out_sweep_reg <= 1'b0;
-      sweep_flight_reg <= {SWEEP_CW{1'b0}};
+      sweep_held_reg <= {SWEEP_CW{1'b0}};
       credit_reg <= CREDIT_INIT;
     end else begin
       out_sweep_reg <= dec_valid && (dec_kind == OP_SWEEP);
-      sweep_flight_reg <= sweep_flight_reg + {{(SWEEP_CW - 1) {1'b0}}, take_sweep} -
-          {{(SWEEP_CW - 1) {1'b0}}, out_sweep_reg};
+      sweep_held_reg <= sweep_held_reg + {{(SWEEP_CW - 1) {1'b0}}, take_sweep} -
+          {{(SWEEP_CW - 1) {1'b0}}, out_sweep_reg & ~queue_push} -
+          {{(SWEEP_CW - 1) {1'b0}}, queue_pop};
       credit_reg <= credit_reg + {{(CREDIT_W - 1) {1'b0}}, m_rec_credit} -
           {{(CREDIT_W - 1) {1'b0}}, credit_take};
     end

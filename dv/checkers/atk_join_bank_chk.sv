@@ -30,7 +30,9 @@ module atk_join_bank_chk #(
     input logic            credit_take,
     input logic            credit_free,
     input logic            m_rec_wait,
-    input logic [1:0]      m_rec_ring
+    input logic [1:0]      m_rec_ring,
+    input logic [3:0]      queue_count,
+    input logic [3:0]      sweep_held_reg
 );
 
   // INITIALIZATION
@@ -67,6 +69,10 @@ module atk_join_bank_chk #(
   // SWEEP RECORDS
   a_sweep_queue_never_full :
   assert property (@(posedge clk) disable iff (rst) queue_push |-> queue_ready);
+
+  a_sweep_count_covers_queue :
+  assert property (@(posedge clk) disable iff (rst)
+      queue_count <= sweep_held_reg && sweep_held_reg <= 4'd8);
 
   a_sweep_record_has_credit :
   assert property (@(posedge clk) disable iff (rst) credit_take |-> credit_free);
@@ -134,5 +140,7 @@ bind atk_join_bank atk_join_bank_chk #(
     .credit_take  (credit_take),
     .credit_free  (credit_free),
     .m_rec_wait   (m_rec_wait),
-    .m_rec_ring   (m_rec_ring)
+    .m_rec_ring   (m_rec_ring),
+    .queue_count  (queue_count),
+    .sweep_held_reg(sweep_held_reg)
 );
