@@ -3118,7 +3118,7 @@ Records and rings
 
 Every record is 32 bytes, laid out as in the shared definitions (``atk_defs.vh``), and goes to one of four host
 rings. The record writer (``atk_record_writer``) merges the record sources, and the ring DMA (``atk_ring_dma``)
-writes the rings through the AXI4 master. Only records that can wait are held back, and no source is stalled.
+writes the rings through the AXI4 master. Only records that can wait are held back (below).
 
 .. list-table::
    :header-rows: 1
