@@ -169,12 +169,8 @@ module atk_fh #(
   wire [            NUM_FEEDS-1:0] frec_valid;
   wire [NUM_FEEDS*`ATK_RING_W-1:0] frec_ring;
   wire [ NUM_FEEDS*`ATK_REC_W-1:0] frec_data;
-  // verilator lint_off UNUSEDSIGNAL
-  wire [            NUM_FEEDS-1:0] frec_ready;  // not yet taken by the sequencers
-  // verilator lint_on UNUSEDSIGNAL
+  wire [            NUM_FEEDS-1:0] frec_ready;
   wire [            NUM_FEEDS-1:0] frec_drop;
-
-  assign frec_drop = {NUM_FEEDS{1'b0}};
   wire [            NUM_FEEDS-1:0] sk_valid;
   wire [  NUM_FEEDS*`ATK_SK_W-1:0] sk_data;
   wire [            NUM_FEEDS-1:0] seq_passing;
