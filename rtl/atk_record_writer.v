@@ -15,6 +15,8 @@ module atk_record_writer #(
     input  wire [            NUM_FEEDS-1:0] s_frec_valid,
     input  wire [NUM_FEEDS*`ATK_RING_W-1:0] s_frec_ring,
     input  wire [ NUM_FEEDS*`ATK_REC_W-1:0] s_frec_data,
+    output wire [            NUM_FEEDS-1:0] s_frec_ready,
+    input  wire [            NUM_FEEDS-1:0] s_frec_drop,   // reorder drop lost in its sequencer
     input  wire [            NUM_PORTS-1:0] s_prec_valid,
     input  wire [ NUM_PORTS*`ATK_REC_W-1:0] s_prec_data,
     input  wire [NUM_DOMAINS*`ATK_DT_W-1:0] cfg_domain,
@@ -32,7 +34,7 @@ module atk_record_writer #(
   localparam integer NUM_GROUPS = (NUM_SOURCES + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam integer PADDED = NUM_GROUPS * GROUP_SIZE;
   localparam integer ENTRY_W = `ATK_RING_W + `ATK_REC_W;
-  localparam integer SOURCE_CW = $clog2(NUM_SOURCES + 2);
+  localparam integer SOURCE_CW = $clog2(NUM_SOURCES + NUM_FEEDS + 2);
   localparam integer FILTER_CW = $clog2(NUM_BANKS + 1);
   localparam integer PENDING_W = 32;
 
@@ -57,6 +59,9 @@ module atk_record_writer #(
       .m_data    (bank_data),
       .m_filtered(bank_filtered)
   );
+
+  // The sequencers' records are taken whenever they come.
+  assign s_frec_ready = {NUM_FEEDS{1'b1}};
 
   // SOURCE VECTORS
   // Banks first, then sequencers, then ports. Port records always go to the
@@ -229,6 +234,7 @@ module atk_record_writer #(
   // carries one event, so increments are summed into a pending count per ring
   // that is paid out one pulse a cycle.
   reg [NUM_SOURCES-1:0] source_drop_reg;
+  reg [NUM_FEEDS-1:0] feed_drop_reg;
   reg [NUM_SOURCES*`ATK_RING_W-1:0] source_ring_reg;
   reg ring_drop_reg;
   reg [`ATK_RING_W-1:0] ring_drop_ring_reg;
@@ -239,12 +245,14 @@ module atk_record_writer #(
   always @(posedge clk) begin
     if (rst) begin
       source_drop_reg <= {NUM_SOURCES{1'b0}};
+      feed_drop_reg   <= {NUM_FEEDS{1'b0}};
       ring_drop_reg   <= 1'b0;
       filtered_reg    <= {NUM_BANKS{1'b0}};
       written_reg     <= {4 * 4{1'b0}};
       dma_dropped_reg <= {4 * 8{1'b0}};
     end else begin
       source_drop_reg <= source_drop;
+      feed_drop_reg   <= s_frec_drop;
       ring_drop_reg   <= ring_full_drop;
       filtered_reg    <= bank_filtered;
       written_reg     <= dma_written;
@@ -274,6 +282,9 @@ module atk_record_writer #(
       end
       if (ring_drop_reg && (ring_drop_ring_reg == r[1:0])) begin
         drop_sum[r] = drop_sum[r] + 1'b1;
+      end
+      for (k = 0; k < NUM_FEEDS; k = k + 1) begin
+        if (feed_drop_reg[k] && r[1:0] == `ATK_RING_OVERFLOW) drop_sum[r] = drop_sum[r] + 1'b1;
       end
     end
     filter_sum = {FILTER_CW{1'b0}};

@@ -79,6 +79,8 @@ module tb #(
       .s_frec_valid(frec_valid),
       .s_frec_ring (frec_ring),
       .s_frec_data (frec_data),
+      .s_frec_ready(),
+      .s_frec_drop ('0),
       .s_prec_valid(prec_valid),
       .s_prec_data (prec_data),
       .cfg_domain  (cfg_domain),
