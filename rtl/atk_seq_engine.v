@@ -320,6 +320,9 @@ module atk_seq_engine #(
   wire end_cut = close[`ATK_SQE_CUT];
   wire end_late = close[`ATK_SQE_LATE];
   wire end_trunc = close[`ATK_SQE_TRUNC] && !end_cut;
+  // A cut reveals the numbers its packet announced beyond it, as a truncated
+  // END does, although the outcome keeps TRUNC clear.
+  wire end_reveal = end_trunc || end_cut;
   wire end_free = !end_late && (!close[`ATK_SQE_RECEIVED] || !feed_enable);
 
   wire [DEPTH-1:0] end_mask = {{(DEPTH - 1) {1'b0}}, 1'b1} << end_entry;
@@ -422,7 +425,7 @@ module atk_seq_engine #(
     end else begin
       decision_valid <= is_start;
       loss_valid <= loss || is_step;
-      trunc_valid <= is_end && end_has_entry && end_trunc && !end_late && feed_enable;
+      trunc_valid <= is_end && end_has_entry && end_reveal && !end_late && feed_enable;
       outcome_valid <= end_outcome;
     end
 
