@@ -169,6 +169,8 @@ module atk_fh #(
   wire [            NUM_FEEDS-1:0] frec_valid;
   wire [NUM_FEEDS*`ATK_RING_W-1:0] frec_ring;
   wire [ NUM_FEEDS*`ATK_REC_W-1:0] frec_data;
+  wire [            NUM_FEEDS-1:0] frec_ready;
+  wire [            NUM_FEEDS-1:0] frec_drop;
   wire [            NUM_FEEDS-1:0] sk_valid;
   wire [  NUM_FEEDS*`ATK_SK_W-1:0] sk_data;
   wire [            NUM_FEEDS-1:0] seq_passing;
@@ -342,8 +344,10 @@ module atk_fh #(
           .m_po_ready (po_ready[f]),
           .m_po_data  (po_data[f*`ATK_PO_W+:`ATK_PO_W]),
           .m_rec_valid(frec_valid[f]),
+          .m_rec_ready(frec_ready[f]),
           .m_rec_ring (frec_ring[f*`ATK_RING_W+:`ATK_RING_W]),
           .m_rec_data (frec_data[f*`ATK_REC_W+:`ATK_REC_W]),
+          .m_rec_drop (frec_drop[f]),
           .m_sk_valid (sk_valid[f]),
           .m_sk_data  (sk_data[f*`ATK_SK_W+:`ATK_SK_W]),
           .cnt_feed   (cnt_feed[f*`ATK_CF_W+:`ATK_CF_W]),
@@ -467,6 +471,8 @@ module atk_fh #(
       .s_frec_valid(frec_valid),
       .s_frec_ring (frec_ring),
       .s_frec_data (frec_data),
+      .s_frec_ready(frec_ready),
+      .s_frec_drop (frec_drop),
       .s_prec_valid(prec_valid),
       .s_prec_data (prec_data),
       .cfg_domain  (cfg_domain),

@@ -20,8 +20,10 @@ module atk_seq_records #(
     input  wire [                      `ATK_SQD_W-1:0] decision_data,
     input  wire [                      `ATK_SQS_W-1:0] decision_start,
     output reg                                         m_rec_valid,
+    input  wire                                        m_rec_ready,
     output reg  [                     `ATK_RING_W-1:0] m_rec_ring,
     output reg  [                      `ATK_REC_W-1:0] m_rec_data,
+    output reg                                         m_rec_drop,      // a reorder drop found its queue full
     output reg                                         cnt_gap,
     output reg                                         cnt_lost
 );
@@ -45,8 +47,18 @@ module atk_seq_records #(
   localparam [2:0] GAP = 3'd5;
   localparam [2:0] LOST = 3'd6;
 
+  // OUTPUT
+  // The output register holds its record until it is taken, and both
+  // queues and the format steps wait behind it.
+  wire out_free = !m_rec_valid || m_rec_ready;
+
   // HOLE QUEUE
+  // Each hole keeps the key and full number of its context's E as it was
+  // pushed. A record that waits for the output can outlive its context's
+  // flush, and the context may then open a new session with another base.
   reg [HOLE_W-1:0] hole_reg[0:HOLES-1];
+  reg [K_W-1:0] hole_key_reg[0:HOLES-1];
+  reg [SEQ_W-1:0] hole_full_reg[0:HOLES-1];
   reg [1:0] hole_write_reg;
   reg [1:0] hole_read_reg;
   reg [`ATK_SEQ_HOLES_W-1:0] hole_count_reg;
@@ -57,7 +69,11 @@ module atk_seq_records #(
   assign hole_count = hole_count_reg;
 
   always @(posedge clk) begin : hole_queue
-    if (hole_valid) hole_reg[hole_write_reg] <= hole_data;
+    if (hole_valid) begin
+      hole_reg[hole_write_reg] <= hole_data;
+      hole_key_reg[hole_write_reg] <= expected_key[hole_data[`ATK_SQLH_CTX]*K_W+:K_W];
+      hole_full_reg[hole_write_reg] <= expected_full[hole_data[`ATK_SQLH_CTX]*SEQ_W+:SEQ_W];
+    end
     if (rst) begin
       hole_write_reg <= 2'd0;
       hole_read_reg  <= 2'd0;
@@ -71,15 +87,17 @@ module atk_seq_records #(
   end
 
   // DROP QUEUE
-  // A drop that finds the queue full is not recorded.
+  // A reorder drop cannot wait for its start, so one that finds the queue
+  // full is not recorded and is reported on m_rec_drop instead.
   reg [DROP_W-1:0] drop_reg[0:DROPS-1];
   reg [2:0] drop_write_reg;
   reg [2:0] drop_read_reg;
   reg [3:0] drop_count_reg;
 
-  wire drop_push = decision_valid && decision_data[`ATK_SQD_REORDER] && drop_count_reg != DROPS[3:0];
   wire hole_sends = step_reg == GAP || step_reg == LOST;
-  wire drop_pop = !hole_sends && drop_count_reg != 4'd0;
+  wire drop_pop = out_free && !hole_sends && drop_count_reg != 4'd0;
+  wire drop_made = decision_valid && decision_data[`ATK_SQD_REORDER];
+  wire drop_push = drop_made && (drop_count_reg != DROPS[3:0] || drop_pop);
 
   always @(posedge clk) begin : drop_queue
     if (drop_push)
@@ -93,7 +111,9 @@ module atk_seq_records #(
       drop_write_reg <= 3'd0;
       drop_read_reg  <= 3'd0;
       drop_count_reg <= 4'd0;
+      m_rec_drop <= 1'b0;
     end else begin
+      m_rec_drop <= drop_made && !drop_push;
       drop_write_reg <= drop_write_reg + {2'd0, drop_push};
       drop_read_reg  <= drop_read_reg + {2'd0, drop_pop};
       drop_count_reg <= drop_count_reg + {3'd0, drop_push} - {3'd0, drop_pop};
@@ -101,12 +121,16 @@ module atk_seq_records #(
   end
 
   // HOLE IN FORMAT
-  // The full numbers come from the context's expected number in steps of
+  // The full numbers come from the E saved with the hole in steps of
   // at most 34 bits: the offset and span, the low half of the first number,
   // its high half with the low half of the last number, and the last's
   // high half. The offset is signed, because E may have skipped the lost
   // range before its record is made.
-  reg [HOLE_W-1:0] work_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  reg [HOLE_W-1:0] work_reg;  // its context was taken at the push
+  // verilator lint_on UNUSEDSIGNAL
+  reg [K_W-1:0] work_key_reg;
+  reg [SEQ_W-1:0] work_full_reg;
   reg [K_W-1:0] offset_reg;
   reg [K_W-1:0] span_reg;
   reg [SEQ_W-1:0] base_reg;
@@ -115,7 +139,6 @@ module atk_seq_records #(
   reg [K_W:0] last_low_reg;
   reg [SEQ_W-1:0] last_reg;
 
-  wire work_ctx = work_reg[`ATK_SQLH_CTX];
   wire [K_W-1:0] work_from = work_reg[`ATK_SQLH_FROM];
   wire [K_W-1:0] work_to = work_reg[`ATK_SQLH_TO];
 
@@ -141,23 +164,26 @@ module atk_seq_records #(
   always @(posedge clk) begin : format
     reg [DROP_W-1:0] drop;
     reg [1:0] line;
-    m_rec_valid <= 1'b0;
     cnt_gap <= 1'b0;
     cnt_lost <= 1'b0;
     if (rst) begin
       step_reg <= IDLE;
+      m_rec_valid <= 1'b0;
     end else begin
+      if (out_free) m_rec_valid <= 1'b0;
       case (step_reg)
         IDLE: begin
           if (hole_pop) begin
             work_reg <= hole_reg[hole_read_reg];
+            work_key_reg <= hole_key_reg[hole_read_reg];
+            work_full_reg <= hole_full_reg[hole_read_reg];
             step_reg <= OFFSET;
           end
         end
         OFFSET: begin
-          offset_reg <= work_from - expected_key[work_ctx*K_W+:K_W];
+          offset_reg <= work_from - work_key_reg;
           span_reg   <= work_to - work_from;
-          base_reg   <= expected_full[work_ctx*SEQ_W+:SEQ_W];
+          base_reg   <= work_full_reg;
           step_reg   <= FIRST_LOW;
         end
         FIRST_LOW: begin
@@ -176,7 +202,7 @@ module atk_seq_records #(
           last_reg <= {first_reg[SEQ_W-1:K_W] + {{(HIGH_W - 1) {1'b0}}, last_low_reg[K_W]}, last_low_reg[K_W-1:0]};
           step_reg <= work_reg[`ATK_SQLH_GAP] ? GAP : LOST;
         end
-        GAP: begin
+        GAP: if (out_free) begin
           m_rec_valid <= 1'b1;
           m_rec_ring <= `ATK_RING_GAP;
           m_rec_data <= sequence_record(
@@ -185,7 +211,7 @@ module atk_seq_records #(
           cnt_gap <= 1'b1;
           step_reg <= work_reg[`ATK_SQLH_LOST] ? LOST : IDLE;
         end
-        default: begin
+        default: if (out_free) begin
           m_rec_valid <= 1'b1;
           m_rec_ring <= `ATK_RING_GAP;
           m_rec_data <= sequence_record(

@@ -19,8 +19,10 @@ module atk_sequencer #(
     input  wire                           m_po_ready,
     output wire [          `ATK_PO_W-1:0] m_po_data,
     output wire                           m_rec_valid,
+    input  wire                           m_rec_ready,
     output wire [        `ATK_RING_W-1:0] m_rec_ring,
     output wire [         `ATK_REC_W-1:0] m_rec_data,
+    output wire                           m_rec_drop,
     output wire                           m_sk_valid,
     output wire [          `ATK_SK_W-1:0] m_sk_data,
     output wire [          `ATK_CF_W-1:0] cnt_feed,
@@ -549,8 +551,10 @@ module atk_sequencer #(
       .decision_data (decision_data),
       .decision_start(decision_start),
       .m_rec_valid   (m_rec_valid),
+      .m_rec_ready   (m_rec_ready),
       .m_rec_ring    (m_rec_ring),
       .m_rec_data    (m_rec_data),
+      .m_rec_drop    (m_rec_drop),
       .cnt_gap       (cnt_gap),
       .cnt_lost      (cnt_lost)
   );

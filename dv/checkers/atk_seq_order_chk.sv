@@ -17,6 +17,7 @@ module atk_seq_order_chk #(
     input logic                           m_po_ready,
     input logic [          `ATK_PO_W-1:0] m_po_data,
     input logic                           m_rec_valid,
+    input logic                           m_rec_ready,
     input logic [                    1:0] m_rec_ring,
     input logic [         `ATK_REC_W-1:0] m_rec_data,
     input logic                           init_valid,    // a context is set up, session decided
@@ -311,7 +312,7 @@ module atk_seq_order_chk #(
 
       // lost records
       if (lost_push) loss_sessions.push_back(front_session_reg);
-      if (m_rec_valid && m_rec_ring == `ATK_RING_GAP && m_rec_data[`ATK_REC_KIND] == `ATK_RK_LOST &&
+      if (m_rec_valid && m_rec_ready && m_rec_ring == `ATK_RING_GAP && m_rec_data[`ATK_REC_KIND] == `ATK_RK_LOST &&
           loss_sessions.size() != 0) begin
         int slot;
         number_t low;
@@ -437,6 +438,7 @@ bind atk_sequencer atk_seq_order_chk #(
     .m_po_ready  (m_po_ready),
     .m_po_data   (m_po_data),
     .m_rec_valid (m_rec_valid),
+    .m_rec_ready (m_rec_ready),
     .m_rec_ring  (m_rec_ring),
     .m_rec_data  (m_rec_data),
     .init_valid  (init_valid),

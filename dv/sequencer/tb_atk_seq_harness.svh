@@ -16,8 +16,10 @@ logic m_po_valid;
 logic m_po_ready;
 logic [`ATK_PO_W-1:0] m_po_data;
 logic m_rec_valid;
+logic m_rec_ready = 1'b1;
 logic [1:0] m_rec_ring;
 logic [255:0] m_rec_data;
+logic m_rec_drop;
 logic m_sk_valid;
 logic [`ATK_SK_W-1:0] m_sk_data;
 logic [`ATK_CF_W-1:0] cnt_feed;
@@ -40,8 +42,10 @@ atk_sequencer #(
     .m_po_ready (m_po_ready),
     .m_po_data  (m_po_data),
     .m_rec_valid(m_rec_valid),
+    .m_rec_ready(m_rec_ready),
     .m_rec_ring (m_rec_ring),
     .m_rec_data (m_rec_data),
+    .m_rec_drop (m_rec_drop),
     .m_sk_valid (m_sk_valid),
     .m_sk_data  (m_sk_data),
     .cnt_feed   (cnt_feed),

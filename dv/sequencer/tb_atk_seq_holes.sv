@@ -42,8 +42,10 @@ module tb;
   logic [`ATK_SQLH_W-1:0] hole_data;
   logic [`ATK_SEQ_HOLES_W-1:0] hole_count;
   logic m_rec_valid;
+  logic m_rec_ready = 1'b1;
   logic [`ATK_RING_W-1:0] m_rec_ring;
   logic [`ATK_REC_W-1:0] m_rec_data;
+  logic m_rec_drop;
   logic cnt_gap;
   logic cnt_lost;
 
@@ -109,8 +111,10 @@ module tb;
       .decision_data (decision_data),
       .decision_start(decision_start),
       .m_rec_valid   (m_rec_valid),
+      .m_rec_ready   (m_rec_ready),
       .m_rec_ring    (m_rec_ring),
       .m_rec_data    (m_rec_data),
+      .m_rec_drop    (m_rec_drop),
       .cnt_gap       (cnt_gap),
       .cnt_lost      (cnt_lost)
   );
@@ -142,7 +146,7 @@ module tb;
   int errors = 0;
 
   always @(posedge clk) begin
-    if (!rst && m_rec_valid) begin
+    if (!rst && m_rec_valid && m_rec_ready) begin
       record_t one;
       one.ring = m_rec_ring;
       one.kind = m_rec_data[`ATK_REC_KIND];

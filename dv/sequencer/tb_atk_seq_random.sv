@@ -97,6 +97,11 @@ module tb;
 
   // DRIVER
   int ready_percent = 100;
+  int rec_ready_base = 100;  // +rec_ready=N holds m_rec_ready low at random
+  int rec_ready_percent = 100;
+  bit rec_backpressure = 1'b0;
+  int rec_waits = 0;  // cycles in which a record was held back, over all cases
+  int rec_drops = 0;  // reorder-drop records dropped, over all cases
   bit trace = 1'b0;
 
   always @(posedge clk) begin
@@ -128,6 +133,8 @@ module tb;
     s_ev_valid <= valid_bits;
     s_ev_data  <= data_bits;
     m_po_ready <= chance(ready_percent);
+    // No draw is taken at 100, so the default keeps the draws of m_po_ready.
+    m_rec_ready <= rec_ready_percent >= 100 ? 1'b1 : chance(rec_ready_percent);
   endtask
 
   // CHECKER STATE
@@ -197,6 +204,7 @@ module tb;
   bit refused_driven;
 
   int n_deliver, n_held, n_dup, n_drop, n_outcomes, n_run_outcomes, n_gap, n_lost, n_skew, n_reorder;
+  int n_reorder_lost;  // reorder-drop records dropped in the sequencer (m_rec_drop)
   int n_trunc, n_heartbeat, n_three_starts, n_recovery, n_same_cycle;
   int start_run_cycle, start_run_length;
   bit [2:0] start_run_lines;
@@ -246,6 +254,7 @@ module tb;
     session_changes = 0;
     refused_driven = 0;
     {n_deliver, n_held, n_dup, n_drop, n_outcomes, n_run_outcomes, n_gap, n_lost, n_skew, n_reorder} = '0;
+    n_reorder_lost = 0;
     {n_trunc, n_heartbeat, n_three_starts, n_recovery, n_same_cycle} = '0;
     {start_run_cycle, start_run_length, start_run_lines} = '0;
     {c_delivered, c_dup, c_held, c_gaps, c_lost, c_stale, c_sessions, c_reorder, c_late, c_skew} = '0;
@@ -518,8 +527,27 @@ module tb;
   end
 
   // RECORDS
+  // AXI-Stream rules on m_rec: a record that is not taken stays as it is.
+  logic rec_held_reg = 1'b0;
+  logic [1:0] rec_ring_reg;
+  logic [`ATK_REC_W-1:0] rec_data_reg;
+
   always @(posedge clk) begin
-    if (!rst && m_rec_valid) begin
+    if (!rst && rec_held_reg && (!m_rec_valid || m_rec_ring != rec_ring_reg || m_rec_data != rec_data_reg))
+      fail("m_rec changed before it was taken");
+    rec_held_reg <= !rst && m_rec_valid && !m_rec_ready;
+    if (!rst && m_rec_valid && !m_rec_ready) rec_waits++;
+    rec_ring_reg <= m_rec_ring;
+    rec_data_reg <= m_rec_data;
+    if (!rst && m_rec_drop) begin
+      n_reorder_lost++;
+      rec_drops++;
+      if (!rec_backpressure) fail("a reorder-drop record was dropped while m_rec_ready stayed high");
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst && m_rec_valid && m_rec_ready) begin
       rec_t rec;
       rec.ring = int'(m_rec_ring);
       rec.kind = int'(m_rec_data[`ATK_REC_KIND]);
@@ -716,6 +744,7 @@ module tb;
     rec_t want[$];
     bit matched[$];
     int unmatched;
+    int lost_drops;
     want = exp_rec;
     matched = {};
     foreach (want[i]) matched.push_back(1'b0);
@@ -730,13 +759,19 @@ module tb;
           matched[w] = 1;
           found = 1;
           // Directed cases keep the hole open after a due record, so its 24 cycles are checked there.
-          if (!random_case && want[w].due && got_rec[g].cycle > want[w].cycle + 24)
+          if (!random_case && !rec_backpressure && want[w].due && got_rec[g].cycle > want[w].cycle + 24)
             fail($sformatf("%s left at cycle %0d, due at %0d", rec_text(got_rec[g]), got_rec[g].cycle,
                            want[w].cycle));
         end
       if (!found && unmatched++ < 6) fail({"record not in the model: ", rec_text(got_rec[g])});
     end
-    foreach (want[w]) if (!matched[w] && unmatched++ < 12) fail({"model record not made: ", rec_text(want[w])});
+    // A reorder-drop record may be missing for each pulse of m_rec_drop.
+    lost_drops = n_reorder_lost;
+    foreach (want[w])
+      if (!matched[w]) begin
+        if (want[w].kind == `ATK_RK_REORDER && lost_drops > 0) lost_drops--;
+        else if (unmatched++ < 12) fail({"model record not made: ", rec_text(want[w])});
+      end
   endfunction
 
   function automatic void compare_skews();
@@ -754,9 +789,9 @@ module tb;
     if (c_delivered != n_deliver + n_held || c_dup != n_dup)
       fail($sformatf("DELIVERED %0d and DUPLICATE %0d counters, verdicts %0d and %0d", c_delivered, c_dup,
                      n_deliver + n_held, n_dup));
-    if (c_gaps != n_gap || c_lost != n_lost || c_reorder != n_reorder)
-      fail($sformatf("GAPS %0d LOST %0d REORDER %0d counters, %0d gap, %0d lost and %0d reorder-drop records", c_gaps,
-                     c_lost, c_reorder, n_gap, n_lost, n_reorder));
+    if (c_gaps != n_gap || c_lost != n_lost || c_reorder != n_reorder + n_reorder_lost)
+      fail($sformatf("GAPS %0d LOST %0d REORDER %0d counters, %0d gap, %0d lost and %0d reorder-drop records (%0d dropped)",
+                     c_gaps, c_lost, c_reorder, n_gap, n_lost, n_reorder, n_reorder_lost));
     if (c_skew < n_skew) fail($sformatf("SKEW counter %0d below the %0d samples", c_skew, n_skew));
     if (!exact) return;
     compare_records();
@@ -779,6 +814,7 @@ module tb;
     reorder_cfg = int'(entry[`ATK_FT_REORDER_TO]);
     recover_cfg = int'(entry[`ATK_FT_RECOVER_TO]);
     ready_percent = ready;
+    rec_ready_percent = rec_ready_base;
     rst = 1'b1;
     next_item = 0;
     next_control = 0;
@@ -786,6 +822,7 @@ module tb;
       @(negedge clk);
       s_ev_valid <= '0;
       m_po_ready <= 1'b1;
+      m_rec_ready <= 1'b1;
     end
     clear_checker();
     @(negedge clk);
@@ -800,6 +837,7 @@ module tb;
       @(negedge clk);
     end
     ready_percent = 100;
+    rec_ready_percent = 100;
     repeat (SETTLE_CYCLES) begin
       drive_cycle();
       @(negedge clk);
@@ -983,6 +1021,9 @@ module tb;
     int fd, cases;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
+    if (!$value$plusargs("rec_ready=%d", rec_ready_base)) rec_ready_base = 100;
+    rec_backpressure = rec_ready_base < 100;
+    if (rec_backpressure) $display("m_rec_ready high in %0d%% of cycles", rec_ready_base);
     if (!$value$plusargs("only=%s", only)) only = "";
     rng = (seed == 0) ? 32'h1 : seed;
     base_seed = rng;
@@ -1023,6 +1064,8 @@ module tb;
       end
     end
 
+    if (rec_backpressure)
+      $display("records held back in %0d cycles, %0d reorder-drop records dropped", rec_waits, rec_drops);
     $display("%0d case files, %0d errors", cases, errors);
     if (errors == 0) $display("PASS");
     else begin

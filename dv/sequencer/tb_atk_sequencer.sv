@@ -122,7 +122,7 @@ module tb;
       end
     end
     if (m_po_valid && m_po_ready) outcomes.push_back(m_po_data);
-    if (m_rec_valid) records.push_back(m_rec_data);
+    if (m_rec_valid && m_rec_ready) records.push_back(m_rec_data);
     if (m_sk_valid) skews.push_back(m_sk_data);
     if (cnt_feed != '0) pulses++;
     passing_seen[cycle] = passing;
