@@ -2344,15 +2344,30 @@ Gap and lost records go to ring 2 and reorder-drop records to ring 3.
      - packet time of the packet
 
 For a hole declared by a window-full packet, that packet is one of the items
-that can reveal it, with its start cycle's ``now_tq``. Records of one feed leave
-in the order they are made, a reorder-drop record ahead of a waiting gap or
-lost record, at most one a cycle. The queues keep four holes (a gap and a lost
-record each) and eight reorder-drop records. A timeout or flush step waits while
-the hole queue is full. Reorder drops come at most one a cycle, with the
-decisions of the starts, so their queue never overflows. The hole queue
-lacks room for a window-full or quota loss only when holes come faster than one
-every eight cycles, which tests avoid. A model should compare records as a set
-per ring.
+that can reveal it, with its start cycle's ``now_tq``.
+
+Records leave on ``m_rec`` at most one a cycle, under AXI-Stream rules, so a
+record and its ring stay on the output until ``m_rec_ready`` takes them. Gap and
+lost records leave in the order they are made, and a reorder-drop record may
+pass a gap or lost record that waits in its queue. The queues keep four holes (a
+gap and a lost record each) and eight reorder-drop records.
+
+A gap or lost record is never dropped. While ``m_rec_ready`` is low the hole
+queue fills, and then:
+
+- a timeout or flush step waits until the queue has room, and the hole keeps
+  its reveal time meanwhile,
+- a window-full start finds no room for a loss and is a reorder drop (see
+  Window full),
+- a REFUSED event has no effect on the holes (see Quota refusals).
+
+A reorder drop cannot wait, because its start is decided at a fixed cycle. One
+that finds its queue full makes no record, ``m_rec_drop`` pulses for a cycle
+and ``ATK_CF_REORDER`` still counts it. With ``m_rec_ready`` high the drop
+queue never overflows, because reorder drops come at most one a cycle with the
+starts, and the hole queue lacks room for a window-full or quota loss only when
+holes come faster than one every eight cycles, which tests avoid. A model
+should compare records as a set per ring.
 
 Counters
 ~~~~~~~~
@@ -2477,7 +2492,8 @@ Limits
    * - skew history
      - ``ATK_SEQ_HISTORY`` = 16 starts on A and B a feed
    * - record queues
-     - four holes (eight records) and eight reorder-drop records
+     - four holes (eight records), which wait for ``m_rec_ready``, and eight
+       reorder-drop records, dropped with a pulse of ``m_rec_drop`` when full
    * - outcome queues
      - four of the release step, and four made at END on each line
    * - distance from E
