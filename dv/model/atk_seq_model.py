@@ -112,6 +112,7 @@ class Packet:
         self.trunc = False
         self.cut = False
         self.cut_port = None        # messages of later port cycles get DROP
+        self.cut_time = None        # event time of an END of the cut's port cycle
         self.closed = False         # the port's END has been decided
         self.waiting = None         # a cut packet's count-0 outcome, held for its END
         self.abandoned = False
@@ -259,6 +260,14 @@ class SequencerModel:
 
     def record(self, ring, fields):
         self.records.append((self.cycle, ring, fields))
+
+    def event_time(self, port_cycle):
+        """The event time of port cycle, from the now given for it or from cfg now_of for a cycle not stepped."""
+        if port_cycle in self.nows:
+            return self.nows[port_cycle]
+        if self.cfg.get("now_of") is not None:
+            return self.cfg["now_of"](port_cycle)
+        return self.now
 
     def timeouts_zero(self):
         return self.cfg["reorder_to"] == 0 and self.cfg["recover_to"] == 0
@@ -589,6 +598,7 @@ class SequencerModel:
                 continue
             entry.cut = True
             entry.cut_port = cut_port
+            entry.cut_time = self.event_time(cut_port)
             self.pending.setdefault(cut_port, []).append(("CUT", entry.line, entry, 0))
 
     # ENGINE
@@ -634,6 +644,8 @@ class SequencerModel:
             self.trace("cut %s after %d" % (packet.name(), packet.valid))
             if packet.first_copies == 0:
                 self.free_entry(packet, decision)
+            if packet.context in self.contexts():
+                self.raise_mark(packet.context, packet.first + packet.count, (packet.cut_time, packet.line, packet.tq))
             return
         packet.closed = True
         packet.end_decided = self.cycle

@@ -675,8 +675,57 @@ def test_drain_end_cuts_arriving_packet():
     case.pkt("B", 2, 2, 29, [30, 31])
     result = case.run()
     check(result.verdicts(), ["D", "D", "DX"], result)
-    check(result.stream(), [(0, 1, 1, False), (2, 2, 1, False), (1, 1, 1, False)], result)
+    check(result.records(cycles=True), [(GAP, 3, 3, None, "B", 1290, 36), (LOST, 3, 3, SESSION, "B", 1290, 40)],
+          result)
+    check(result.stream(), [(0, 1, 1, False), (2, 2, 1, False), (1, 1, 1, True)], result)
     check(result.outcome_cycles(), [11, 48, 39], result)
+
+
+def test_drain_cut_announced_end():
+    # A and B carry S1 and A moves to S2 in 12, so the drain of 50 ns ends in 32 and B's 3-10 is cut after the
+    # messages of port cycle 30 (3-7). Its cut is decided in 36 and raises S1's mark to 11 with the time of port
+    # cycle 30 and B's packet time. The flush sends the gap 8-10 at once, releases 3-7 in 39 and declares
+    # 8-10 lost, so E skips to 11 and S2's first release carries the gap marker.
+    case = Case(drain_ns=50, silence_ns=10000)
+    case.pkt("A", 1, 2, 0, [1, 2], session=1)
+    case.pkt("B", 1, 2, 1, [3, 4], session=1)
+    case.pkt("A", 1, 1, 10, [11], session=2)
+    case.pkt("B", 3, 8, 20, [21, 23, 25, 27, 29, 31, 33, 35], session=1)
+    result = case.run()
+    check(result.verdicts(), ["DD", "UU", "D", "DDDDDXXX"], result)
+    check(result.records(cycles=True), [(GAP, 8, 10, None, "B", 1200, 36), (LOST, 8, 10, SESSION, "B", 1200, 39)],
+          result)
+    check(result.stream(), [(0, 1, 2, False), (3, 3, 5, False), (2, 1, 1, True)], result)
+    check(result.outcomes(), [(0, 2, False), (0, 0, False), (0, 1, False), (0, 5, False)], result)
+    check(result.outcome_cycles(), [12, 11, 48, 39], result)
+    check(result.packets[3].outcome["trunc"], False, result)
+    check((result.count("SESSIONS"), result.count("GAPS"), result.count("LOST"), result.count("STALE")),
+          (2, 1, 1, 0), result)
+    streamed = [number for tag, first, count, _ in result.stream() if tag != 2 for number in range(first, first + count)]
+    lost = [number for kind, first, last, *_ in result.records() if kind == LOST for number in range(first, last + 1)]
+    check(sorted(streamed + lost), list(range(1, 11)), result)
+
+
+def test_cut_end_gives_nothing_else():
+    # B's 3-10 is cut after 3-7 as above, and its truncated END of port cycle 40 (seven messages) changes
+    # neither its count nor its TRUNC flag and makes no second outcome. R's held 8-9 has received nothing by
+    # the cut, so its cut in 37 frees it, and its count-0 outcome leaves at the decision of its END of port
+    # cycle 50, in 56. The hole opens only when R's entry leaves, and its reveal is B's cut.
+    case = Case(drain_ns=50, silence_ns=10000)
+    case.pkt("A", 1, 2, 0, [1, 2], session=1)
+    case.pkt("A", 1, 1, 10, [11], session=2)
+    case.pkt("B", 3, 8, 20, [21, 23, 25, 27, 29, 31, 33], end=40, session=1)
+    case.pkt("R", 8, 2, 26, [31, 32], end=50, session=1)
+    result = case.run()
+    check(result.verdicts(), ["DD", "D", "DDDDDXX", "XX"], result)
+    check(result.outcomes(), [(0, 2, False), (0, 1, False), (0, 5, False), (0, 0, False)], result)
+    check(result.outcome_cycles(), [12, 48, 39, 56], result)
+    check([packet.end_decided for packet in result.packets[2:]], [46, 56], result)
+    check([packet.outcome["trunc"] for packet in result.packets], [False] * 4, result)
+    check(sorted(packet.tag for _, packet, _ in result.model.outcomes), [0, 1, 2, 3], result)
+    check(result.records(cycles=True), [(GAP, 8, 10, None, "B", 1200, 37), (LOST, 8, 10, SESSION, "B", 1200, 40)],
+          result)
+    check((result.count("HELD"), result.count("GAPS"), result.count("LOST")), (1, 1, 1), result)
 
 
 def test_cut_outcome_waits_for_end():
@@ -689,12 +738,16 @@ def test_cut_outcome_waits_for_end():
     case.pkt("A", 1, 1, 1, [4], end=12, session=2)
     case.pkt("B", 1, 1, 2, [3], session=1)
     result = case.run()
+    # A's cut raises S2's mark to 2, so the flush declares 1 lost and B's release carries the gap marker.
     check(result.verdicts(), ["X", "D"], result)
     check(result.outcomes(), [(0, 0, False), (0, 1, False)], result)
     check(result.outcome_cycles(), [18, 18], result)
-    check(result.stream(), [(1, 1, 1, False)], result)
+    check(result.packets[0].end_decided, 18, result)
+    check(result.stream(), [(1, 1, 1, True)], result)
     check(result.packets[0].outcome["trunc"], False, result)
-    check((result.records(), result.count("SESSIONS"), result.count("STALE")), ([], 2, 0), result)
+    check(result.records(cycles=True), [(GAP, 1, 1, None, "A", 1010, 9), (LOST, 1, 1, SESSION, "A", 1010, 12)],
+          result)
+    check((result.count("SESSIONS"), result.count("STALE")), (2, 0), result)
 
 
 # FEED DISABLE

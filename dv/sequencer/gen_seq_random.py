@@ -486,12 +486,27 @@ directed("drain_end_meets_old_start", 2, """
     acct 1 1 1
 """, ["D", "D", "X"], [(0, 1, 0), (0, 1, 0), (0, 0, 0)], [], dict(STALE=1), drain_ns=50, silence_ns=10000)
 
+# B's 2-3 is cut after 2, so 3 is a hole of session 1 that the flush declares lost.
 directed("drain_end_cuts_packet", 2, """
     p A 1 1 0 1 s=1
     p A 1 1 10 11 s=2
     p B 2 2 29 30,31 s=1
-    acct 1 1 2
-""", ["D", "D", "DX"], [(0, 1, 0), (0, 1, 0), (0, 1, 0)], [], dict(STALE=0), drain_ns=50, silence_ns=10000)
+    acct 1 1 3
+""", ["D", "D", "DX"], [(0, 1, 0), (0, 1, 0), (0, 1, 0)], [gap(3, 3, "B"), lost(3, 3, SESSION, "B")],
+    dict(STALE=0, GAPS=1, LOST=1), drain_ns=50, silence_ns=10000)
+
+# A and B carry session 1, and A moves to session 2. B's 3-10 is still arriving when the drain ends, so it is
+# cut after 3-7 and its cut raises the old mark to 11. The flush releases 3-7 and declares 8-10 lost.
+directed("drain_cut_announced_end", 2, """
+    p A 1 2 0 1,2 s=1
+    p B 1 2 1 3,4 s=1
+    p A 1 1 10 11 s=2
+    p B 3 8 20 21,23,25,27,29,31,33,35 s=1
+    acct 1 1 10
+""", ["DD", "UU", "D", "DDDDDXXX"], [(0, 2, 0), (0, 0, 0), (0, 1, 0), (0, 5, 0)],
+    [gap(8, 10, "B"), lost(8, 10, SESSION, "B")],
+    dict(SESSIONS=2, STALE=0, DELIVERED=8, DUPLICATE=2, HELD=0, GAPS=1, LOST=1, REORDER=0, SKEW=1),
+    drain_ns=50, silence_ns=10000, truncs=[0, 0, 0, 0])
 
 # R's 3-4 of S2 is held and heartbeat 6 raises S2's mark while S1 drains. With both timeouts zero the holes
 # 2-2 and 5-5 are declared when the flush ends, and 3-4 is released between them.
@@ -596,12 +611,15 @@ directed("seq_window_copy_keeps_slot", 1, """
     dict(DELIVERED=2, HELD=2, REORDER=1, GAPS=0, LOST=0))
 
 # B's start a cycle after A's changes the session, and the drain ends in the cycle after that session stage,
-# before A's first message. A's END comes late, after B's release.
+# before A's first message. A's END comes late, after B's release. A's cut leaves 100 of session 2 a hole,
+# which lies apart from session 1 so that the testbench tells the sessions' records apart.
 directed("seq_cut_outcome_at_end", 1, """
-    p A 1 1 1 4 end=12 s=2
+    p A 100 1 1 4 end=12 s=2
     p B 1 1 2 3 s=1
     acct 1 1 1
-""", ["X", "D"], [(0, 0, 0), (0, 1, 0)], [], dict(SESSIONS=2, STALE=0, DELIVERED=1), at_end=[0])
+    acct 2 100 100
+""", ["X", "D"], [(0, 0, 0), (0, 1, 0)], [gap(100, 100, "A"), lost(100, 100, SESSION, "A")],
+    dict(SESSIONS=2, STALE=0, DELIVERED=1, GAPS=1, LOST=1), at_end=[0])
 
 # B's copy receives 2 before A's, A is released with 1-2, and B is cut at the drain end in c11 and passed in
 # the flush. Its count-0 outcome waits for its END in c40.
@@ -835,12 +853,14 @@ directed("held_copies_freed_original_window2", 2, """
     [gap(2, 2, "B"), lost(2, 2, WINDOW, "B")], dict(DELIVERED=8, DUPLICATE=4, HELD=5, REORDER=0, GAPS=1, LOST=1))
 
 # A's packet of session 2 is cut at the drain end with nothing received. Its END of port cycle 12 is truncated,
-# and the count-0 outcome sent at its decision has TRUNC clear.
+# and the count-0 outcome sent at its decision has TRUNC clear. The cut declares 100-101 of session 2 lost.
 directed("cut_truncated_end", 1, """
-    p A 1 2 1 4 end=12 s=2
+    p A 100 2 1 4 end=12 s=2
     p B 1 1 2 3 s=1
     acct 1 1 1
-""", ["X", "D"], [(0, 0, 0), (0, 1, 0)], [], dict(SESSIONS=2, STALE=0, DELIVERED=1), at_end=[0], truncs=[0, 0])
+    acct 2 100 101
+""", ["X", "D"], [(0, 0, 0), (0, 1, 0)], [gap(100, 101, "A"), lost(100, 101, SESSION, "A")],
+    dict(SESSIONS=2, STALE=0, DELIVERED=1, GAPS=1, LOST=1), at_end=[0], truncs=[0, 0])
 
 
 # 64 held one-message packets at every third number from 3 fill the window, and 16 recovery copies of the
