@@ -2124,7 +2124,8 @@ heartbeat mark to the packet's announced end, as a heartbeat of number f + n
 would, with the event time of an END of port cycle T - 2 and the packet's line
 and packet time. So the numbers that the packet announced beyond its cut are a
 hole of the old session, and the flush declares them lost with reason
-``ATK_LR_SESSION``. The END of a cut packet gives nothing else. A cut is not a
+``ATK_LR_SESSION``. A cut packet that took no entry (a duplicate packet or a
+reorder drop) raises nothing, as its END would not. The END of a cut packet gives nothing else. A cut is not a
 truncation, because the payload is stored whole, so the outcome of a cut packet
 has ``ATK_PO_TRUNC`` clear and its count tells how many messages were streamed. Old-session events
 whose session stage is T or later are stale. The old session is then flushed,
