@@ -1469,7 +1469,7 @@ def run_model(spec, traffic):
     model = seq.SequencerModel(dict(window=spec["window"], reorder_to=spec["reorder_ns"],
                                     recover_to=spec["recover_ns"], start_seq=START_SEQ,
                                     silence_to=spec.get("silence_ns", SILENCE_NS),
-                                    drain_to=spec.get("drain_ns", 0), ports=(0, 1, 2)))
+                                    drain_to=spec.get("drain_ns", 0), ports=(0, 1, 2), now_of=now_tq))
     schedule = model_events(traffic)
     cycles = sorted(set(schedule) | set(traffic.controls)) + [traffic.cycles]
     cycle = 0
