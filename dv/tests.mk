@@ -63,7 +63,8 @@ endif
 # Sequencer cases: the generator writes each case's events and, for the exact and directed cases, the
 # model's verdicts, outcomes, records, skew samples and counters. Cases that fail on a listed known issue
 # run in known-seq_random, which reports and does not stop the build. SEQ_RANDOM_ONLY=name runs one case
-# (or several) alone, SEQ_RANDOM_ARGS=+trace lists its events, verdicts, outcomes and records, and
+# (or several) alone, SEQ_RANDOM_ARGS=+trace lists its events, verdicts, outcomes and records,
+# SEQ_RANDOM_ARGS=+rec_ready=50 holds the sequencer's m_rec_ready high in only half the cycles, and
 # `$(PYTHON) dv/sequencer/gen_seq_random.py --out DIR --list` names every case.
 SEQ_RANDOM_GEN   = $(PYTHON) dv/sequencer/gen_seq_random.py
 # Cases that fail against the sequencer for a known issue of the README are listed here, and leave the list as
