@@ -86,10 +86,6 @@ module atk_seq_order_chk #(
   logic [2:0] take_end;
   logic [`ATK_EV_W-1:0] line_event[3];
 
-  logic [2:0] line_enable;
-
-  assign line_enable = cfg_reg[`ATK_FT_LINE_EN];
-
   always_comb begin
     for (int l = 0; l < 3; l++) begin
       logic [`ATK_PORT_W-1:0] port;
@@ -98,8 +94,10 @@ module atk_seq_order_chk #(
       line_event[l] = s_ev_data[port*`ATK_EV_W+:`ATK_EV_W];
       ours = s_ev_valid[port] && line_event[l][`ATK_EV_FEED] == FEED[`ATK_FEED_W-1:0] &&
           line_event[l][`ATK_EV_LINE] == 2'(l);
-      take_pkt[l] = ours && line_event[l][`ATK_EV_KIND] == `ATK_EV_PKT && !line_event[l][`ATK_EV_HEARTBEAT] &&
-          cfg_reg[`ATK_FT_ENABLE] && line_enable[l];
+      // A packet admitted before a disable sends its PKT after it, and that
+      // PKT still gives the packet its outcome, so ENABLE and LINE_EN are not
+      // asked here.
+      take_pkt[l] = ours && line_event[l][`ATK_EV_KIND] == `ATK_EV_PKT && !line_event[l][`ATK_EV_HEARTBEAT];
       take_msg[l] = ours && line_event[l][`ATK_EV_KIND] == `ATK_EV_MSG && line_open[l];
       take_end[l] = ours && line_event[l][`ATK_EV_KIND] == `ATK_EV_END && line_open[l];
       msg_number[l] = (line_first[l] + 64'(line_event[l][`ATK_EV_INDEX])) & MASK;
