@@ -53,6 +53,15 @@ module atk_csr_chk (
     end
   end
 
+  // CYCLES SINCE RESET
+  // The snapshot properties look a cycle back, so they wait a cycle after rst.
+  int since_reset;
+
+  always_ff @(posedge clk) begin
+    if (rst) since_reset <= 0;
+    else if (since_reset < 1) since_reset <= since_reset + 1;
+  end
+
   // RESET
   a_ready_low_in_reset :
   assert property (@(posedge clk) rst |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
@@ -123,9 +132,9 @@ module atk_csr_chk (
 
   // SNAPSHOT HOLD
   a_snapshot_after_ready :
-  assert property (@(posedge clk) disable iff (rst) snapshot |-> $past(stats_swap_ready));
+  assert property (@(posedge clk) disable iff (rst) since_reset >= 1 && snapshot |-> $past(stats_swap_ready));
   a_snapshot_asked :
-  assert property (@(posedge clk) disable iff (rst) snapshot |-> snapshot_pending_reg || $past(
+  assert property (@(posedge clk) disable iff (rst) since_reset >= 1 && snapshot |-> snapshot_pending_reg || $past(
       take_snapshot
   ));
   a_take_in_b_or_held :

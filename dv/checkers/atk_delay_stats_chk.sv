@@ -28,6 +28,14 @@ module atk_delay_stats_chk #(
     input logic [               2:0] drain_reg
 );
 
+  // CYCLES SINCE RESET
+  int since_reset;
+
+  always_ff @(posedge clk) begin
+    if (rst) since_reset <= 0;
+    else if (since_reset < 1) since_reset <= since_reset + 1;
+  end
+
   a_skew_kept :
   assert property (@(posedge clk) disable iff (rst) skew_drop == '0);
 
@@ -51,7 +59,7 @@ module atk_delay_stats_chk #(
   assert property (@(posedge clk) disable iff (rst) swap == snapshot);
 
   a_pulse_after_ready :
-  assert property (@(posedge clk) disable iff (rst) snapshot |-> $past(swap_ready));
+  assert property (@(posedge clk) disable iff (rst) since_reset >= 1 && snapshot |-> $past(swap_ready));
 
   a_ready_kept :
   assert property (@(posedge clk) disable iff (rst) swap_ready |=> swap_idle);

@@ -25,13 +25,21 @@ module atk_ingress_parser_chk #(
     input logic [         2:0] pl_count
 );
 
+  // CYCLES SINCE RESET
+  int since_reset;
+
+  always_ff @(posedge clk) begin
+    if (rst) since_reset <= 0;
+    else if (since_reset < 1) since_reset <= since_reset + 1;
+  end
+
   // INPUT
   a_ready_low_in_reset :
   assert property (@(posedge clk) rst |-> !s_axis_tready)
   else $error("atk_ingress_parser_chk: tready high during rst");
 
   a_ready_needs_enable :
-  assert property (@(posedge clk) disable iff (rst) !$past(enable) |-> !s_axis_tready)
+  assert property (@(posedge clk) disable iff (rst) since_reset >= 1 && !$past(enable) |-> !s_axis_tready)
   else $error("atk_ingress_parser_chk: tready high before enable");
 
   a_beats_bounded :

@@ -33,6 +33,14 @@ module atk_ingress_walker_chk (
 
   localparam logic [1:0] ST_WALK = 2'd2;
 
+  // CYCLES SINCE RESET
+  int since_reset;
+
+  always_ff @(posedge clk) begin
+    if (rst) since_reset <= 0;
+    else if (since_reset < 1) since_reset <= since_reset + 1;
+  end
+
   a_one_event :
   assert property (@(posedge clk) disable iff (rst) $onehot0({heartbeat_emit, pkt_emit, act_msg, act_end}))
   else $error("atk_ingress_walker_chk: two events in one cycle");
@@ -71,7 +79,7 @@ module atk_ingress_walker_chk (
   else $error("atk_ingress_walker_chk: cut packet did not end at once");
 
   a_abandon_after_end :
-  assert property (@(posedge clk) disable iff (rst) m_abandon_valid |-> $past(act_end && act_cut))
+  assert property (@(posedge clk) disable iff (rst) since_reset >= 1 && m_abandon_valid |-> $past(act_end && act_cut))
   else $error("atk_ingress_walker_chk: abandon mark without the END of a cut packet");
 
   a_cut_shown :

@@ -63,6 +63,15 @@ module atk_pkt_buffer_chk #(
 
   localparam int CELL_AW = $clog2(NUM_CELLS);
 
+  // CYCLES SINCE RESET
+  // Properties that look a cycle back wait a cycle after rst.
+  int since_reset;
+
+  always_ff @(posedge clk) begin
+    if (rst) since_reset <= 0;
+    else if (since_reset < 1) since_reset <= since_reset + 1;
+  end
+
   // CELL OWNERSHIP
   // Every cell goes free, written, stored, taken by a lane and free again. A
   // cell learns its packet from its link record, and a packet is stored when
@@ -249,7 +258,7 @@ module atk_pkt_buffer_chk #(
     // mark until the free list has taken the packet's last cell.
     a_abandon_shown :
     assert property (@(posedge clk) disable iff (rst)
-        abandoned_waiting[f] + discarded_cells[f] != 0 && $past(
+        since_reset >= 1 && abandoned_waiting[f] + discarded_cells[f] != 0 && $past(
         abandoned_waiting[f]
     ) + $past(
         discarded_cells[f]
@@ -328,7 +337,7 @@ module atk_pkt_buffer_chk #(
 
   a_cells_conserved :
   assert property (@(posedge clk) disable iff (rst)
-      init_done && $past(init_done) |-> cells_total == NUM_CELLS)
+      since_reset >= 1 && init_done && $past(init_done) |-> cells_total == NUM_CELLS)
   else $error("free cells %0d and feed cells add up to %0d", free_cells, cells_total);
 
   a_free_cells_bound :

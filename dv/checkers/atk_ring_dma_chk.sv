@@ -28,6 +28,14 @@ module atk_ring_dma_chk (
     input logic [  5:0] inflight_reg  [0:3]
 );
 
+  // CYCLES SINCE RESET
+  int since_reset;
+
+  always_ff @(posedge clk) begin
+    if (rst) since_reset <= 0;
+    else if (since_reset < 1) since_reset <= since_reset + 1;
+  end
+
   // HANDSHAKES
   a_aw_hold :
   assert property (@(posedge clk) disable iff (axi_rst)
@@ -129,7 +137,8 @@ module atk_ring_dma_chk (
 
       // The producer moves by at most one burst a cycle.
       always @(posedge clk) begin
-        if (!rst) begin
+        // The producer drops to zero at rst, so the step from before it is not checked.
+        if (!rst && since_reset >= 1) begin
           a_prod_step : assert ((ring_prod[r*32+:32] - prod_prev) <= 32'd8);
         end
         prod_prev <= ring_prod[r*32+:32];

@@ -56,6 +56,17 @@ module atk_sequencer_chk (
   localparam int LAT = `ATK_SEQ_LAT;
   localparam int SLOTS_W = `ATK_SEQ_SLOTS_W;
 
+  // CYCLES SINCE RESET
+  // A property that looks back N cycles is checked only from the Nth cycle
+  // after rst. Earlier, $past still shows messages and starts from before the
+  // reset, whose verdicts and decisions the reset removed.
+  int since_reset;
+
+  always_ff @(posedge clk) begin
+    if (rst) since_reset <= 0;
+    else if (since_reset < LAT) since_reset <= since_reset + 1;
+  end
+
   // VERDICT LATENCY
   // A MSG at the line stage, a cycle after its port, gets its verdict
   // ATK_SEQ_LAT cycles after the port.
@@ -71,7 +82,7 @@ module atk_sequencer_chk (
   end
 
   a_verdict_latency :
-  assert property (@(posedge clk) disable iff (rst) m_vd_valid == $past(
+  assert property (@(posedge clk) disable iff (rst) since_reset >= LAT - 1 |-> m_vd_valid == $past(
       msg_taken, LAT - 1
   ))
   else $error("verdict not ATK_SEQ_LAT cycles after its message");
@@ -85,7 +96,7 @@ module atk_sequencer_chk (
   else $error("two packet starts of the feed in one cycle");
 
   a_start_decided :
-  assert property (@(posedge clk) disable iff (rst) decision_valid == $past(
+  assert property (@(posedge clk) disable iff (rst) since_reset >= 3 |-> decision_valid == $past(
       start_valid, 3
   ))
   else $error("start decision not three cycles after its session stage");

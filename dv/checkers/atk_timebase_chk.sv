@@ -9,6 +9,16 @@ module atk_timebase_chk (
     input logic [31:0] cfg_tick
 );
 
+  // CYCLES SINCE RESET
+  // A property that looks back N cycles is checked only from the Nth cycle
+  // after rst, because before that $past still returns values from before it.
+  int since_reset;
+
+  always_ff @(posedge clk) begin
+    if (rst) since_reset <= 0;
+    else if (since_reset < 3) since_reset <= since_reset + 1;
+  end
+
   a_valid_stays :
   assert property (@(posedge clk) disable iff (rst) now_valid |=> now_valid)
   else $error("atk_timebase_chk: now_valid fell");
@@ -24,7 +34,7 @@ module atk_timebase_chk (
   // now_ts moves by the tick applied three edges before
   a_advance :
   assert property (@(posedge clk) disable iff (rst)
-      $past(now_valid, 2) && !$past(load) && !$past(load, 2) |-> now_ts == $past(now_ts) + {32'd0, $past(cfg_tick, 3)})
+      since_reset >= 3 && $past(now_valid, 2) && !$past(load) && !$past(load, 2) |-> now_ts == $past(now_ts) + {32'd0, $past(cfg_tick, 3)})
   else $error("atk_timebase_chk: now_ts did not advance by the tick");
 
 endmodule
