@@ -372,7 +372,7 @@ def sim_run(args, scenario, outdir, build, final_phase):
                 "+sink_stall=%d" % int(scenario.get("sink_stall", 20)),
                 "+mem_ready=%d" % int(scenario.get("mem_ready", 70)),
                 "+mem_delay=%d" % int(scenario.get("mem_delay", 40)),
-                "+allow_stall=%d" % int(scenario.get("allow_stall", 0)),
+                "+allow_stall_on_stats_hold=%d" % int(scenario.get("allow_stall_on_stats_hold", 0)),
                 "+final_phase=%d" % final_phase,
                 "+reset_levels=%d" % int(scenario.get("reset_levels", 0))]
     if args.sim_cmd:

@@ -454,11 +454,13 @@ module tb;
   localparam int DATA_W = 64;
   localparam int NUM_FEEDS = 8;
   localparam int NUM_CELLS = 256;
+  localparam int NUM_BANKS = 4;
 `else
   localparam int NUM_PORTS = 8;
   localparam int DATA_W = 128;
   localparam int NUM_FEEDS = 32;
   localparam int NUM_CELLS = 1024;
+  localparam int NUM_BANKS = 8;
 `endif
   localparam int KEEP_W = DATA_W / 8;
   localparam int MAX_CMDS = 65536;
@@ -501,7 +503,7 @@ module tb;
   int sink_stall;
   int mem_ready;
   int mem_delay;
-  int allow_stall;
+  int allow_stall_on_stats_hold;
   int final_phase_arg;
   int reset_levels;
   logic [7:0] final_phase;
@@ -575,7 +577,8 @@ module tb;
     if (!$value$plusargs("sink_stall=%d", sink_stall)) sink_stall = 20;
     if (!$value$plusargs("mem_ready=%d", mem_ready)) mem_ready = 70;
     if (!$value$plusargs("mem_delay=%d", mem_delay)) mem_delay = 40;
-    if (!$value$plusargs("allow_stall=%d", allow_stall)) allow_stall = 0;
+    if (!$value$plusargs("allow_stall_on_stats_hold=%d", allow_stall_on_stats_hold))
+      allow_stall_on_stats_hold = 0;
     if (!$value$plusargs("final_phase=%d", final_phase_arg)) final_phase_arg = 0;
     if (!$value$plusargs("reset_levels=%d", reset_levels)) reset_levels = 0;
     final_phase = 8'(final_phase_arg);
@@ -704,6 +707,36 @@ module tb;
         .stall_cycles(mac_stall[p]),
         .low_cycles  (mac_low[p])
     );
+  end
+
+  // STALLS BEHIND A STATISTICS HOLD
+  // More join samples than a statistics lane takes fill a bank's sample FIFO,
+  // which holds the bank (a STATS_HOLD pulse), then the crossbar, then the
+  // ports. Where a scenario allows it, a tready stall counts as explained only
+  // within HOLD_WINDOW cycles of the last STATS_HOLD pulse of any bank. The
+  // window covers the pulse's register, the crossbar and the walker's restart
+  // before a port's input buffer frees a beat and tready rises again. Stalls
+  // have been seen up to 4 cycles after a pulse, so 16 leaves margin without
+  // excusing a stall of another cause. Every other stall fails.
+  localparam int HOLD_WINDOW = 16;
+
+  logic [NUM_BANKS-1:0] stats_hold = '0;  // written by the bound hold monitors
+  int since_hold = HOLD_WINDOW + 1;
+  int held_stall[NUM_PORTS];
+  int longest_after_hold = 0;
+
+  initial for (int p = 0; p < NUM_PORTS; p++) held_stall[p] = 0;
+
+  always @(posedge clk) begin
+    if (stats_hold != '0) since_hold <= 0;
+    else if (since_hold <= HOLD_WINDOW) since_hold <= since_hold + 1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!(rst && !mac_early) && init_seen && s_axis_tvalid[p] && !s_axis_tready[p] &&
+          since_hold <= HOLD_WINDOW) begin
+        held_stall[p]++;
+        if (since_hold > longest_after_hold) longest_after_hold = since_hold;
+      end
+    end
   end
 
   // FEED SINKS
@@ -1294,10 +1327,11 @@ module tb;
     // VERDICT
     total_errors = errors + mem_errors;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      $display("port %0d: tready stall cycles %0d, tready low cycles %0d", p, mac_stall[p],
-               mac_low[p]);
-      if (mac_stall[p] != 0 && allow_stall == 0) begin
-        $error("port %0d: tready fell under traffic", p);
+      $display("port %0d: tready stall cycles %0d, tready low cycles %0d, %0d within %0d cycles of a STATS_HOLD",
+               p, mac_stall[p], mac_low[p], held_stall[p], HOLD_WINDOW);
+      if (mac_stall[p] - (allow_stall_on_stats_hold != 0 ? held_stall[p] : 0) != 0) begin
+        $error("port %0d: tready fell under traffic%s", p,
+               allow_stall_on_stats_hold != 0 ? " away from a STATS_HOLD" : "");
         total_errors++;
       end
       if (!mac_done[p]) begin
@@ -1313,6 +1347,8 @@ module tb;
         total_errors++;
       end
     end
+    if (allow_stall_on_stats_hold != 0)
+      $display("port stalls: at most %0d cycles after a STATS_HOLD pulse", longest_after_hold);
     $display("cycles %0d, m_axi bursts %0d", cycle, mem_bursts);
     $fclose(mem_fd);
     $fclose(csr_fd);

@@ -3,6 +3,7 @@
 dv/tb/tb_atk_fh.sv
 dv/tb/tb_bank_monitor.sv
 dv/tb/tb_event_monitor.sv
+dv/tb/tb_hold_monitor.sv
 dv/checkers/atk_csr_chk.sv
 dv/checkers/atk_delay_stats_chk.sv
 dv/checkers/atk_fh_chk.sv

@@ -39,8 +39,9 @@ def build():
         "name": "hist_back_to_back",
         "build": "large",
         "seed": 19,
-        # More samples than one lane drains, so the banks are held back and tready may fall.
-        "allow_stall": 1,
+        # More samples than one lane drains, so the banks are held back and tready may fall, but
+        # only shortly after a STATS_HOLD.
+        "allow_stall_on_stats_hold": 1,
         # Every key completes, so no entry is left to age.
         "age_cycles": 3000,
         "max_cycles": 1000000,

@@ -44,8 +44,8 @@ def build():
         "build": "large",
         "seed": 18,
         # Four samples a cycle into one lane is above what the lane drains, so the banks are held
-        # back and tready may fall.
-        "allow_stall": 1,
+        # back and tready may fall, but only shortly after a STATS_HOLD.
+        "allow_stall_on_stats_hold": 1,
         "config": {
             "groups": groups, "feeds": feeds, "templates": templates,
             "domains": {domain: {"members": 3, "window_ns": 5000, "seed": seed,
