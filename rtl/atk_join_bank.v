@@ -253,7 +253,12 @@ module atk_join_bank #(
   reg reloc_found;
   reg [STASH_W-1:0] reloc_slot;
   wire sweep_room;
-  wire sweep_due = (cfg_sweep_interval != 16'd0) && (sweep_timer_reg >= cfg_sweep_interval);
+  // The interval compare is registered, so the sweeper's due flag reaches the
+  // issue logic and s_jop_ready from a flop. A new interval is seen a cycle late.
+  reg sweep_due_reg;
+  wire sweep_due = sweep_due_reg;
+  wire [15:0] sweep_timer_count =
+      (init_done_reg && !sweep_due) ? sweep_timer_reg + 16'd1 : sweep_timer_reg;
   wire sweep_first = sweep_due & sweep_room;
   wire issue_open = init_done_reg & ~bubble_reg;
   wire take_lookup = issue_open & s_jop_valid & js_room & ~sweep_first;
@@ -623,12 +628,15 @@ module atk_join_bank #(
   always @(posedge clk) begin
     if (rst) begin
       sweep_timer_reg <= 16'd0;
+      sweep_due_reg <= 1'b0;
       sweep_index_reg <= {BKT_W{1'b0}};
       revisit_reg <= 1'b0;
       revisit_index_reg <= {BKT_W{1'b0}};
     end else begin
       if (take_sweep) sweep_timer_reg <= 16'd0;
-      else if (init_done_reg && !sweep_due) sweep_timer_reg <= sweep_timer_reg + 16'd1;
+      else sweep_timer_reg <= sweep_timer_count;
+      sweep_due_reg <= !take_sweep && (cfg_sweep_interval != 16'd0) &&
+          (sweep_timer_count >= cfg_sweep_interval);
 
       if (take_sweep && !revisit_reg) begin
         sweep_index_reg <= (sweep_index_reg == LAST_BUCKET) ? {BKT_W{1'b0}} : sweep_index_reg + 1'b1;
