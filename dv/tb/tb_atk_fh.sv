@@ -348,7 +348,7 @@ module tb_host_mem #(
       now = now + 1;
 
       // CORE RESET ALONE
-      // A beat held when rst rose keeps its strobes, later beats of old bursts carry none,
+      // A beat held or presented when rst rose keeps its strobes, later beats of old bursts carry none,
       // no new address may appear before the last old response, and responses wait
       // while rst is high, so that one is offered in the first cycle after it.
       if (core_rst && !core_rst_seen) begin
@@ -396,8 +396,11 @@ module tb_host_mem #(
           $error("m_axi: write data ahead of its address");
           errors <= errors + 1;
         end else begin
+          // A beat presented in the first cycle of the reset was taken from the DMA before it,
+          // so it keeps its strobes as a held beat does.
           strobe_want = 16'hFFFF;
-          if (serial_base + aw_head < old_end && !held_w_old) strobe_want = 16'h0000;
+          if (serial_base + aw_head < old_end && !held_w_old && !(core_rst && !core_rst_seen))
+            strobe_want = 16'h0000;
           held_w_old <= 1'b0;
           if (wstrb !== strobe_want) begin
             $error("m_axi: burst %0d beat %0d has strobes %h, expected %h", serial_base + aw_head,
@@ -880,6 +883,7 @@ module tb;
   task automatic axil_write(input logic [15:0] addr, input logic [31:0] data,
                             input logic [1:0] want);
     int waited;
+    int response_cycle;
     logic aw_fire, w_fire, b_fire;
     logic [1:0] resp;
     @(negedge clk);
@@ -897,6 +901,7 @@ module tb;
       w_fire  = s_axil_wvalid && s_axil_wready;
       b_fire  = s_axil_bvalid && s_axil_bready;
       resp    = s_axil_bresp;
+      if (b_fire) response_cycle = cycle;
       @(negedge clk);
       if (aw_fire) s_axil_awvalid = 1'b0;
       if (w_fire) s_axil_wvalid = 1'b0;
@@ -905,6 +910,9 @@ module tb;
     s_axil_awvalid = 1'b0;
     s_axil_wvalid  = 1'b0;
     s_axil_bready  = 1'b0;
+
+    // Response cycle, counted as the event monitors count, for the model's cycle D
+    if (b_fire) $fdisplay(csr_fd, "D %0d %h %h %0d %0d", phase, addr, data, response_cycle, resp);
     if (!b_fire || resp !== want) begin
       $error("s_axil: write %h = %h gave bresp %0d, expected %0d", addr, data, resp, want);
       errors = errors + 1;
