@@ -1149,6 +1149,10 @@ in, without waiting for ``tlast``. A frame is decided once it holds 64 bytes and
 of the sequenced-UDP header, or at ``tlast`` if that comes first. Bytes past the end given by the IP total
 length are Ethernet padding and are ignored.
 
+The decision is taken in cycle h + 5, where h is the cycle in which the beat that completes the headers
+(or the ``tlast`` beat) is accepted. The checks read ``cfg_port`` and ``cfg_feed`` in that cycle, so a
+packet is decided while its feed is enabled when a disable takes effect (cycle D) no earlier than h + 6.
+
 The checks run in header order and the first one that fails decides the frame. A dropped frame produces
 no event, no request and no payload.
 

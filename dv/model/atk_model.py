@@ -379,6 +379,10 @@ ABANDON_SETTLE = 400
 # The sequencer passes the ended entries it holds at a disable within this many cycles each.
 PASS_CYCLES = 8
 
+# The header checks read the port and feed tables this many cycles after the beat that completes
+# the headers.
+HEADER_CYCLES = 5
+
 
 class FeedRun:
     """One feed's sequencer model driven with the events of its parsed frames."""
@@ -768,12 +772,20 @@ class Model:
         events = defaultdict(lambda: defaultdict(list))
         for parsed in parsed_all:
             feed_events = events[parsed.feed]
+            decided = parsed.decision_cycle + HEADER_CYCLES
             if parsed.port_cycles is not None:
+                feed_events[decided].append(("decide", parsed, None))
                 for cycle, kind, msg in parsed.port_cycles:
                     feed_events[cycle].append((kind, parsed, msg))
                 continue
-            feed_events[parsed.pkt_cycle].append(("header", parsed, None))
-            last = parsed.pkt_cycle
+
+            # A frame whose port sent no event is judged at its header decision.
+            header = parsed.pkt_cycle
+            if self.port_timing is not None:
+                header = max(header, decided)
+                feed_events[decided].append(("decide", parsed, None))
+            feed_events[header].append(("header", parsed, None))
+            last = header
             for msg in parsed.msgs:
                 last = max(msg["cycle"], last + 1)
                 feed_events[last].append(("message", parsed, msg))
@@ -793,6 +805,17 @@ class Model:
                 for kind, item, number in items:
                     if kind == "control":
                         self.feed_control(run, item, number, cycle, open_packets)
+
+                # Header decisions see the writes whose response starts in this cycle
+                for kind, parsed, _ in items:
+                    if kind == "decide":
+                        parsed.decided_enabled = run.seq.enabled
+                        self.trace.append("feed %d %d decided %s%d %s"
+                                          % (run.feed, cycle, "ABR"[parsed.line], parsed.seq,
+                                             "enabled" if run.seq.enabled else "disabled"))
+                        if parsed.decided_enabled and parsed.kind == "packet":
+                            open_packets[id(parsed)] = parsed
+
                 step = []
                 for kind, parsed, msg in items:
                     if kind == "message":
@@ -836,13 +859,19 @@ class Model:
     def header_event(self, run, parsed):
         """The PKT or REFUSED event of a frame, after the port's checks and admission."""
         port = parsed.port
-        if not run.seq.enabled:
+        if getattr(parsed, "decided_enabled", None) is None:
+            parsed.decided_enabled = run.seq.enabled
+        if not parsed.decided_enabled:
             self.count_port(port, "IGNORED")
             return None
         event = dict(line=parsed.line, session=parsed.session, seq=parsed.seq, count=parsed.count,
                      tq=parsed.pkt_tq, tag=parsed, kind="PKT")
         if parsed.kind == "heartbeat":
+            # A heartbeat decided before the disable still sends its PKT, which the sequencer
+            # does not take.
             self.count_port(port, "HEARTBEATS")
+            if not run.seq.enabled:
+                return None
             event["heartbeat"] = 1
             return event
         feed_cfg = self.cfg.feeds[parsed.feed]
