@@ -246,9 +246,6 @@ def command_list(scenario, cfg, model, frames):
 
     for addr, data in scenario.get("final_checks", []):
         add("read_check", addr, data)
-    if scenario.get("check_producers"):
-        for ring in range(4):
-            add("read_check", atk_regs.ring(ring, 0x14), model.counters[("ring", ring, "WRITTEN")])
 
     # COUNTERS AND HISTOGRAMS
     if scenario.get("cell_checks"):
@@ -265,7 +262,9 @@ def command_list(scenario, cfg, model, frames):
             add("write", atk_regs.HIST_SELECT, word | hist << 8)
             add("read_log", atk_regs.HIST_DATA_LO)
             add("read_log", atk_regs.HIST_DATA_HI)
-    if axi_reset:
+    # Producers last, compared with the memory log after the run. A match can be dropped at a full
+    # source FIFO, so the model's count without drops is no expected value.
+    if axi_reset or scenario.get("check_producers"):
         for ring in range(4):
             add("read_log", atk_regs.ring(ring, 0x14))
     return commands, final_phase
@@ -1709,6 +1708,38 @@ def read_port_events(cfg, outdir, go_cycle):
     return events
 
 
+def timed_control(cfg, scenario, outdir, final_phase, go_cycle):
+    """The feed writes with the cycle of their responses (cycle D), counted from the traffic start
+    as the event buses are. A write after a poll keeps the cycle the model gives it."""
+    responses = []
+    with open(os.path.join(outdir, "csr.log")) as handle:
+        for line in handle:
+            parts = line.split()
+            if parts and parts[0] == "D" and int(parts[1]) == final_phase:
+                if len(parts) != 6:
+                    return None, "csr.log: unparsed write response %r" % line
+                if int(parts[4]) >= go_cycle:
+                    responses.append((int(parts[2], 16), int(parts[4]) - go_cycle))
+    control = []
+    position = 0
+    for entry in scenario.get("feed_control", []):
+        feed = int(entry["feed"])
+        offset = atk_regs.FEED_LINES if entry.get("reg") == "lines" else atk_regs.FEED_CTRL
+        addr = atk_regs.feed(feed, offset)
+        while position < len(responses) and responses[position][0] != addr:
+            position += 1
+        if position == len(responses):
+            return None, "no write response logged for the write of %04x at cycle %s" % (addr, entry["cycle"])
+        timed = dict(entry)
+        if not entry.get("after_poll"):
+            timed["cycle"] = responses[position][1]
+            print("feed %d: write of %04x started at cycle %s, response at cycle %d"
+                  % (feed, addr, entry["cycle"], timed["cycle"]))
+        control.append(timed)
+        position += 1
+    return control, None
+
+
 def port_timed_model(args, scenario, cfg, frames, final_phase, model, outdir, text, failures):
     """Run the model again with every event in the cycle its port sent it. When that changes what the
     testbench checks during the simulation, the simulation runs again with the new expectations, and
@@ -1720,8 +1751,11 @@ def port_timed_model(args, scenario, cfg, frames, final_phase, model, outdir, te
         events = read_port_events(cfg, outdir, go_cycle)
     except RuntimeError as problem:
         return text, str(problem), model
+    control, problem = timed_control(cfg, scenario, outdir, final_phase, go_cycle)
+    if problem:
+        return text, problem, model
     timed = atk_model.Model(cfg).run([f for f in frames if f["phase"] == final_phase],
-                                     control=scenario.get("feed_control", []), port_events=events)
+                                     control=control, port_events=events)
     for problem in timed.port_timing[:20]:
         failures.add("event bus: " + problem)
     if len(timed.port_timing) > 20:
@@ -1875,14 +1909,18 @@ def main():
         if scenario.get("reorder_counters") and any(
                 item.startswith(("ring 2", "ring 3")) for item in failures.items[before:]):
             sequence_records(cfg, model, outdir, final_phase, text)
-        if scenario.get("axi_reset") and states is not None:
+        if scenario.get("axi_reset") or scenario.get("check_producers"):
             producers = [value for _, value in csr_values[-4:]]
-            if len(producers) != 4:
-                failures.add("axi_rst: producer reads missing")
-            for ring, value in enumerate(producers):
-                if value != states[ring]["producer"]:
-                    failures.add("ring %d: PROD %d, host view ends at %d"
-                                 % (ring, value, states[ring]["producer"]))
+            if len(producers) != 4 or states is None:
+                failures.add("producer reads missing or no memory log to compare them with")
+            else:
+                for ring, value in enumerate(producers):
+                    if value != states[ring]["producer"]:
+                        failures.add("ring %d: PROD %d, host view ends at %d"
+                                     % (ring, value, states[ring]["producer"]))
+                    elif scenario.get("check_producers"):
+                        print("ring %d: PROD %d equals the records answered OKAY in the memory log"
+                              % (ring, value))
         compare_stream_packets(cfg, model, outdir, final_phase, failures)
         if scenario.get("accounting"):
             check_accounting(scenario, outdir, final_phase, states, failures)
