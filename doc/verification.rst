@@ -1597,8 +1597,8 @@ Tests
      - Frames on all eight ports, matches of one domain into ring 0. ``rst`` alone for 32 cycles inside a
        write burst, with ``axi_rst`` and the host memory running, then a heartbeat on every port from before
        the end of reset and new traffic 40 us later.
-     - The rules of ``rst`` alone (below). After initialization streams, records, counters and ring
-       producers equal the model of the second run alone.
+     - The rules of ``rst`` alone (below). After initialization streams, records and counters equal the
+       model of the second run alone, and ring producers equal the memory log.
      - S6
    * - ``reset_axi_alone``
      - The same traffic in one run, ``axi_rst`` alone for 8 cycles inside a write burst, then a restart of
@@ -1925,11 +1925,13 @@ left to answer.
 * The MACs leave reset four cycles ahead of the block, so a first beat waits on ``tready`` while ``rst`` is
   still high and is offered in the first cycle after it.
 * The memory counts every burst accepted or presented before ``rst`` rose as old. A beat of an old burst
-  presented after that must have ``wstrb`` zero, the beat held when ``rst`` rose keeps its strobes, and every
-  other beat has all strobes set. No new address may be presented until every old burst is answered.
+  presented after that must have ``wstrb`` zero. The beat held when ``rst`` rose and a beat presented in the
+  first cycle of the reset keep their strobes, and every other beat has all strobes set. No new address may be presented until every old burst is answered.
 * The memory holds its responses while ``rst`` is high and offers them in the first cycle after it. The run
   fails if none was offered there.
-* PROD of every ring must equal the model's WRITTEN count, so a late response that moved a producer fails.
+* PROD of every ring must equal the records that the memory log shows in bursts answered OKAY after the
+  reset, so a late response that moved a producer fails. A match can be dropped at a full source FIFO, and
+  the ring comparison decides whether the drops are ones the model allows.
 
 ``axi_rst`` alone (``reset_axi_alone``):
 

@@ -99,8 +99,7 @@ scenarios of `dv/tests/cases/` against the Python reference model (`test-top`) a
 every flop. The unit testbenches and the top-level testbench bind the checkers of `dv/checkers/`, and a checker
 that fires fails the test. A scenario listed in `TOP_KNOWN_FAIL` or a sequencer case in `SEQ_RANDOM_KNOWN`
 (`dv/tests.mk`) runs and reports without stopping the build, and has its reason in the known issues below.
-`TOP_KNOWN_FAIL` lists `ro_disable_at_header` and `ro_disable_at_header_large`, and `SEQ_RANDOM_KNOWN` lists
-`exact_w2_s3` and `exact_w2_session_s3`.
+`TOP_KNOWN_FAIL` is empty, and `SEQ_RANDOM_KNOWN` lists `exact_w2_s3` and `exact_w2_session_s3`.
 
 The unit testbenches but the buffer's also build in Verilator with `make test SIMULATOR=verilator`, and a
 top-level scenario with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model`
@@ -203,11 +202,6 @@ by reading the design.
   enable can still find them counted against the feed's quota.
 - The sequencer takes the PKT of an admitted packet while its feed is disabled, so that the packet gets its
   outcome. The sequencer's proof and the feed-protocol model do not include disable and enable.
-- `ro_disable_at_header` and `ro_disable_at_header_large` (`TOP_KNOWN_FAIL`) fail on two port counters. The
-  disable's response comes after the port has decided the packet's header and before its PKT event, so the port
-  counts the packet in PACKETS and abandons it, as Feed disable and enable states. The model judges the disable
-  at the PKT event and counts the packet as IGNORED. It also places the disable at the cycle the testbench
-  starts the write, four cycles before the response. Streams, records and the other counters agree.
 - `snapshot_scrub` writes its second TAKE about 3,700 cycles after the first, inside the scrub but not early
   in it, because reading a whole snapshot takes longer than the scrub. It reads only the join histogram, and
   it relies on the scrub ending within about 1,000 cycles of its nominal 6,144 (measured 6,227 cycles from the
