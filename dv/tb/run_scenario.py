@@ -1709,8 +1709,10 @@ def read_port_events(cfg, outdir, go_cycle):
 
 
 def timed_control(cfg, scenario, outdir, final_phase, go_cycle):
-    """The feed writes with the cycle of their responses (cycle D), counted from the traffic start
-    as the event buses are. A write after a poll keeps the cycle the model gives it."""
+    """The feed writes, a disable with the cycle of its response (cycle D), counted from the traffic
+    start as the event buses are. Another write is placed at the cycle the scenario gives it, or in
+    the cycle after the response of the write ahead of it when that is later, because the slave
+    executes one access at a time."""
     responses = []
     with open(os.path.join(outdir, "csr.log")) as handle:
         for line in handle:
@@ -1722,6 +1724,7 @@ def timed_control(cfg, scenario, outdir, final_phase, go_cycle):
                     responses.append((int(parts[2], 16), int(parts[4]) - go_cycle))
     control = []
     position = 0
+    previous = None
     for entry in scenario.get("feed_control", []):
         feed = int(entry["feed"])
         offset = atk_regs.FEED_LINES if entry.get("reg") == "lines" else atk_regs.FEED_CTRL
@@ -1731,10 +1734,14 @@ def timed_control(cfg, scenario, outdir, final_phase, go_cycle):
         if position == len(responses):
             return None, "no write response logged for the write of %04x at cycle %s" % (addr, entry["cycle"])
         timed = dict(entry)
-        if not entry.get("after_poll"):
+        disable = entry.get("reg") != "lines" and not int(entry["ctrl"]) & 1
+        if disable and not entry.get("after_poll"):
             timed["cycle"] = responses[position][1]
-            print("feed %d: write of %04x started at cycle %s, response at cycle %d"
-                  % (feed, addr, entry["cycle"], timed["cycle"]))
+        elif previous is not None and not entry.get("after_poll"):
+            timed["cycle"] = max(int(entry["cycle"]), previous + 1)
+        print("feed %d: write of %04x started at cycle %s, response at cycle %d, model cycle %s"
+              % (feed, addr, entry["cycle"], responses[position][1], timed["cycle"]))
+        previous = responses[position][1]
         control.append(timed)
         position += 1
     return control, None
