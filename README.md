@@ -151,8 +151,13 @@ by reading the design.
 - `ro_session_arriving` fails on the design since the model raises the old session's mark at a drain cut: A's
   held packet is cut after 129, and the model expects 130 to 160 as a gap and a lost record with the reason
   session and the gap marker on the next streamed packet.
-- `reset_core_alone` fails on the design: after `rst` alone a beat owed to an accepted burst is presented with
-  every strobe set instead of zero (burst 53, beat 2), and ring 0's producer reads 0x2e2 against 0x2e6.
+- `reset_core_alone` fails on ring 0 alone: two matches of domain 3 (feed 6, banks 6 and 4, model cycles
+  20042 and 20065 of the second run) are not written, and the ring comparison does not count them as open.
+  The run writes 733 of the model's 742 matches. Records arrive every two or three cycles there while the
+  memory answers slowly, and a match is dropped at a full bank FIFO once the merge passes over ring 0, which
+  Sources and drops allows above 8 queued records in the large build. The comparison counts a record as open
+  only when its upper bound of the queue reaches all 16 records, and with the bound of 8 that bound marks
+  every record open, so it needs a closer estimate of the queue before the drops can be judged.
 - After a feed disable STATUS.ABANDONING waits for the sequencer's passes of its ended entries until the
   buffer has taken their outcomes, not until their cells are freed. A passed packet is freed when it reaches
   the head of the feed's delivery list, so behind a packet that waits for its consumer its cells stay counted
