@@ -99,8 +99,7 @@ scenarios of `dv/tests/cases/` against the Python reference model (`test-top`) a
 every flop. The unit testbenches and the top-level testbench bind the checkers of `dv/checkers/`, and a checker
 that fires fails the test. A scenario listed in `TOP_KNOWN_FAIL` or a sequencer case in `SEQ_RANDOM_KNOWN`
 (`dv/tests.mk`) runs and reports without stopping the build, and has its reason in the known issues below.
-`TOP_KNOWN_FAIL` lists `ro_disable_at_header` and `ro_disable_at_header_large`, and `SEQ_RANDOM_KNOWN` lists
-`exact_w2_s3` and `exact_w2_session_s3`.
+`TOP_KNOWN_FAIL` is empty, and `SEQ_RANDOM_KNOWN` lists `exact_w2_s3` and `exact_w2_session_s3`.
 
 The unit testbenches but the buffer's also build in Verilator with `make test SIMULATOR=verilator`, and a
 top-level scenario with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model`
@@ -152,8 +151,13 @@ by reading the design.
 - `ro_session_arriving` fails on the design since the model raises the old session's mark at a drain cut: A's
   held packet is cut after 129, and the model expects 130 to 160 as a gap and a lost record with the reason
   session and the gap marker on the next streamed packet.
-- `reset_core_alone` fails on the design: after `rst` alone a beat owed to an accepted burst is presented with
-  every strobe set instead of zero (burst 53, beat 2), and ring 0's producer reads 0x2e2 against 0x2e6.
+- `reset_core_alone` fails on ring 0 alone: two matches of domain 3 (feed 6, banks 6 and 4, model cycles
+  20042 and 20065 of the second run) are not written, and the ring comparison does not count them as open.
+  The run writes 733 of the model's 742 matches. Records arrive every two or three cycles there while the
+  memory answers slowly, and a match is dropped at a full bank FIFO once the merge passes over ring 0, which
+  Sources and drops allows above 8 queued records in the large build. The comparison counts a record as open
+  only when its upper bound of the queue reaches all 16 records, and with the bound of 8 that bound marks
+  every record open, so it needs a closer estimate of the queue before the drops can be judged.
 - After a feed disable STATUS.ABANDONING waits for the sequencer's passes of its ended entries until the
   buffer has taken their outcomes, not until their cells are freed. A passed packet is freed when it reaches
   the head of the feed's delivery list, so behind a packet that waits for its consumer its cells stay counted
@@ -203,11 +207,6 @@ by reading the design.
   enable can still find them counted against the feed's quota.
 - The sequencer takes the PKT of an admitted packet while its feed is disabled, so that the packet gets its
   outcome. The sequencer's proof and the feed-protocol model do not include disable and enable.
-- `ro_disable_at_header` and `ro_disable_at_header_large` (`TOP_KNOWN_FAIL`) fail on two port counters. The
-  disable's response comes after the port has decided the packet's header and before its PKT event, so the port
-  counts the packet in PACKETS and abandons it, as Feed disable and enable states. The model judges the disable
-  at the PKT event and counts the packet as IGNORED. It also places the disable at the cycle the testbench
-  starts the write, four cycles before the response. Streams, records and the other counters agree.
 - `snapshot_scrub` writes its second TAKE about 3,700 cycles after the first, inside the scrub but not early
   in it, because reading a whole snapshot takes longer than the scrub. It reads only the join histogram, and
   it relies on the scrub ending within about 1,000 cycles of its nominal 6,144 (measured 6,227 cycles from the
