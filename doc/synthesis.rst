@@ -226,14 +226,14 @@ threads of a shared machine.
      - -93.4
      - 184.5
    * - ``atk_join_bank``
-     - 80,903
-     - 11,782
+     - 85,574
+     - 13,394
      - 256
-     - 81,844
-     - 3.1
-     - -301.9
-     - -82.9
-     - 45.0
+     - 82,641
+     - 78.7
+     - -269.7
+     - -55.8
+     - 11.8
    * - ``atk_pkt_buffer``
      - 481,291
      - 106,550
@@ -244,23 +244,23 @@ threads of a shared machine.
      - -292.9
      - 56.7
    * - ``atk_record_writer``
-     - 124,680
-     - 33,329
+     - 135,638
+     - 37,563
      - 0
-     - 19,123
-     - 64.3
-     - 79.4
-     - 209.1
-     - 26.0
+     - 21,498
+     - 79.1
+     - 20.7
+     - 250.3
+     - 9.4
    * - ``atk_ring_dma``
-     - 7,799
-     - 1,978
+     - 7,824
+     - 1,998
      - 4
-     - 2,029
-     - 2.5
-     - -202.9
-     - 545.1
-     - 3.8
+     - 2,035
+     - 2.3
+     - -250.1
+     - 561.5
+     - 0.9
    * - ``atk_delay_stats``
      - 30,830
      - 6,388
@@ -289,12 +289,28 @@ threads of a shared machine.
      - -4,257.7
      - 703.8
 
-The rows of ``atk_join_xbar`` and ``atk_join_bank`` come from a later run,
+The row of ``atk_join_xbar`` comes from a later run,
 ``make synth-units SYNTH_UNITS="atk_join_xbar atk_join_bank"``, after the changes described under "Crossbar
 and bank changes" below. The ``atk_fh_large`` row is the whole build of the fourth run of ``make synth`` with
 the sequencers as black boxes (see "Black boxes"), where each box counts as its whole unit. The ``atk_sequencer`` row is the sequencer with the window unit (see "Rebuilt sequencer" below), from
 ``make synth-unit-atk_sequencer`` at the default effort on four threads of a machine at a load of about 27. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
 machine under heavy load.
+
+The rows of ``atk_join_bank``, ``atk_record_writer`` and ``atk_ring_dma`` were measured again on the RTL of
+commit 9369e1f, after the changes to the bank's sweeper, the record writer (which now contains
+``atk_rec_source``) and the ring DMA that keep a record that can wait until its ring has room. They come from
+``make synth-unit-atk_record_writer synth-unit-atk_ring_dma synth-unit-atk_join_bank``, on four threads of a
+lightly loaded machine. All three meet 2600 ps under the estimate.
+
+- ``atk_join_bank`` keeps the worst paths of "Crossbar and bank changes". The estimate is worst from the input
+  ``cfg_aging_guard`` into ``limit_reg`` (78.7 ps), and between registers from ``reloc_pointer_reg`` to the
+  read enable of the row macros (-55.8 ps with an ideal clock).
+- ``atk_record_writer`` is worst under the estimate from the input ``dma_queued`` to ``group_entry_reg``
+  (79.1 ps, 29 cells). Between registers its worst path is the 32-bit add of ``written_pending_reg``
+  (250.3 ps).
+- ``atk_ring_dma`` is worst under the estimate from the input ``s_rec_ring`` to ``reserve_reg`` (2.3 ps,
+  36 cells, 25 of them OR gates). The ideal-clock figure (-250.1 ps) is the same input path. Between
+  registers it has 561.5 ps.
 
 The ``atk_pkt_buffer`` row was measured again after the allocator and fetch changes (see "Buffer allocator
 and cell fetch"), with ``make synth-unit-atk_pkt_buffer`` (the rule that ``make synth-units`` runs for the unit)
@@ -1441,23 +1457,23 @@ Results
      - proved
      - ``make pnr-unit-atk_join_xbar``, ``make equiv-unit-atk_join_xbar``
    * - ``atk_record_writer``
-     - 249,718
-     - 29,060
-     - 61.0
-     - 476.1 / 0.0
-     - 1079.3 / 0.0
-     - 41.9 / 12.6
+     - 259,998
+     - 32,722
+     - 60.9
+     - 295.1 / 0.0
+     - 993.3 / 0.0
+     - 24.8 / 11.3
      - 0
      - 0
      - proved
      - ``make pnr-unit-atk_record_writer``, ``make equiv-unit-atk_record_writer``
    * - ``atk_ring_dma``
-     - 11,739
-     - 2,305
-     - 56.6
-     - 296.9 / 0.0
-     - 429.0 / 0.0
-     - 25.8 / 19.4
+     - 11,340
+     - 2,297
+     - 56.0
+     - 276.8 / 0.0
+     - 387.6 / 0.0
+     - 23.9 / 26.7
      - 0
      - 0
      - proved
@@ -1471,12 +1487,20 @@ slack at each corner. All figures are in picoseconds. Each row comes from one ru
 run and two runs at a time. A run took from 66 s (``atk_timebase``) to 30 minutes (``atk_record_writer``),
 synthesis and proof included.
 
+The rows of ``atk_record_writer`` and ``atk_ring_dma`` were made again on the RTL of commit 9369e1f (see "Unit
+results"), by ``make equiv-unit-atk_ring_dma`` and ``make equiv-unit-atk_record_writer`` with ``PNR_CORES=3``,
+two runs at a time on a machine at a load of 2 to 8. The record writer took 6 minutes and the ring DMA 1 minute,
+synthesis and proof included. Both pass every check again. The record writer grew by 10,280 cells
+(3,662 um2) with the new record source, and its slack at the slow corner went from 476.1 ps to 295.1 ps.
+Every other row comes from the earlier RTL.
+
 Ten units pass every check. ``atk_ingress_walker`` misses at the slow corner (see below). ``make pnr`` as a whole
 does not pass yet, because of the units in the next table.
 
 The netlists of these runs were synthesized with the resets untimed, so the figures of the layout runs'
 synthesis differ by a few picoseconds from the unit table above (``atk_timebase`` 7.2 ps under the estimate
-instead of 12.9 ps, ``atk_ring_dma`` 25.2 ps instead of 2.5 ps).
+instead of 12.9 ps). The runs on commit 9369e1f are the exception, since their netlists are the same as those
+of the unit table.
 
 Units not laid out or missed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
