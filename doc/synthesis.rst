@@ -1531,9 +1531,17 @@ Units not laid out or missed
      - the first attempt (50 %) was stopped in global routing, with 1,295 tracks still over capacity and
        setup repair at -249 ps. The second (30 %) routed globally and met timing there, but the router still
        had 22,911 violations after seven passes, again on M4 at the pins of the 256 RAM macros, and was
-       stopped
-     - 22,911 router violations (second attempt). At global routing it met setup by 141.6 ps and hold by
-       0.3 ps
+       stopped. The third attempt ran on the RTL of commit 9369e1f with the settings of the second
+       (``make equiv-unit-atk_join_bank``, ``PNR_CORES=3``, 20 minutes). Global routing left 2,310 tracks over
+       their adjusted capacity, and the router gave up by itself after eight passes because the count no
+       longer fell. It ended with 25,355 violations (10,730 metal spacing, 3,810 end-of-line and 3,378
+       end-of-line keep-out faults, 3,314 shorts and 1,339 corner spacing faults on M4, the rest on M2 to M7)
+       and 73 opens. The flow stopped with unrouted nets, so no final report was written and no proof was run
+     - 21,670 router violations (third attempt, seventh pass), against 22,911 in the second. At global
+       routing the third attempt held 229,218 cells and 94,114 um2 at 33.6 % and met hold by 0.07 ps at the
+       fast corner, but missed setup at the slow corner by 27.5 ps (TNS -79.0 ps, six endpoints). The worst
+       path runs from ``cfg_sweep_interval`` through the sweep compare to ``s_jop_ready``, an input-to-output
+       path with 520 ps, of which the buffers that carry it to the output pin take more than half. Between registers it met by 36.1 ps
    * - ``atk_csr``
      - not laid out. The two largest units were left for last, and no run of them was made
      - none

@@ -124,7 +124,7 @@ in `doc/synthesis.rst` (Layout).
 | short packets at line rate | no input stall | back-to-back 92-byte frames on every port with no stall, both builds | `make test-buffer`, `make test-buffer_large` |
 | protocol models | `make model` under five minutes | 2 min 0 s on eight cores at a load of about 3 (feed-protocol model 1,087,068 states, coverage-list model 399,726) | `make model` |
 | clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the packet buffer meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units). The buffer misses by 89.9 ps from its reset input to the output valids. The sequencer with its event engine meets by 63.2 ps at 29,868 um2 (-300.8 ps between registers with an ideal clock) and has 30,510 registers against a budget of 20,000. The large build was last run with its 32 sequencers as black boxes timed by the model of the previous sequencer's netlist, and missed by 2,909.0 ps on that sequencer's own worst path; its top level alone missed by 14.9 ps on a join bank's aging test | `make synth-units`, `make synth-unit-atk_pkt_buffer`, `make synth-unit-atk_sequencer`, `make synth` |
-| layout, every unit but the sequencer | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners at 2.60 ns, each routed netlist proved equal to its RTL | 10 of 15 units pass every check, and every routed netlist laid out is proved equal to its RTL. `atk_ingress_walker` misses at the slow corner by 92.6 ps on its known input-to-output path. `atk_delay_stats` and `atk_join_bank` end with 20,094 and 22,911 router violations at the RAM macro pins. `atk_csr` and `atk_pkt_buffer` were not laid out, and the sequencer's units are left out | `make pnr`, `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
+| layout, every unit but the sequencer | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners at 2.60 ns, each routed netlist proved equal to its RTL | 10 of 15 units pass every check, and every routed netlist laid out is proved equal to its RTL. `atk_ingress_walker` misses at the slow corner by 92.6 ps on its known input-to-output path. `atk_delay_stats` and `atk_join_bank` end with 20,094 and 25,355 router violations at the RAM macro pins (the bank at best 21,670 during its third attempt, and 27.5 ps short at the slow corner at global routing). The record writer, the ring DMA and the join bank were run again on the RTL of commit 9369e1f, the other units on earlier RTL. `atk_csr` and `atk_pkt_buffer` were not laid out, and the sequencer's units are left out | `make pnr`, `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
 | proofs | each task ends in PASS | crossbar depth 13, bank depth 22, buffer ownership depth 40, all bounded, 4 min 42 s on two solvers | `make formal` |
 
 The latency figure comes from a monitor on the banks' records and the MAC model's schedule, so it can be off by
@@ -217,7 +217,10 @@ by reading the design.
   Figures are in the Verification document (Crossbar, bank and buffer proofs).
 - `make pnr` does not pass. `atk_delay_stats` and `atk_join_bank` do not route clean: after two attempts each
   (50 % and 30 % utilization) the router leaves 20,094 and 22,911 violations on M4 at the pins of their RAM
-  macros, with timing met at global routing. `atk_ingress_walker`, laid out alone, misses 2.60 ns at the slow
+  macros, with timing met at global routing. A third attempt of the bank at 30 %, on the changed sweeper, ended
+  by itself with 25,355 violations and 73 opens (21,670 at best), so it has no final timing and no proof. At
+  global routing it missed setup at the slow corner by 27.5 ps on `cfg_sweep_interval` to `s_jop_ready`, an
+  input-to-output path through the sweep compare with a 520 ps budget. `atk_ingress_walker`, laid out alone, misses 2.60 ns at the slow
   corner by 92.6 ps on `beat_data` to `beat_ready`, the input-to-output path known from synthesis with a 520 ps
   budget, which is internal in the parser and the port ingress, and both of those pass. `atk_csr` and
   `atk_pkt_buffer` have not been laid out. The sequencer's units are not laid out.
