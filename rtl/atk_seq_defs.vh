@@ -107,7 +107,10 @@
 `define ATK_SQL_LINE 39:38       // declaring start
 `define ATK_SQL_PACKET_TQ 79:40
 `define ATK_SQL_START_TQ 119:80
-`define ATK_SQL_W 120
+`define ATK_SQL_LOWEST_SENT 120  // the start names L as its decision saw it
+`define ATK_SQL_LOWEST_VALID 121
+`define ATK_SQL_LOWEST_ENTRY 128:122
+`define ATK_SQL_W 129
 
 // INSERT BUS, decide stage to the index
 `define ATK_SQI_ENTRY 6:0

@@ -92,6 +92,7 @@ module atk_seq_engine #(
   reg [YOUNG-1:0] young_slot_reg;
   reg [YOUNG*K_W-1:0] young_key_reg;
   reg [ENTRY_W-1:0] young_entry_reg;
+  reg [YOUNG*ENTRY_W-1:0] young_entries_reg;
   reg [K_W-1:0] young_end_reg;  // first key minus one of young entry 0
   reg closed_valid_reg;  // the last cycle's END
   reg freed_reg;  // and it freed its entry
@@ -127,6 +128,8 @@ module atk_seq_engine #(
   reg room_after_reg;  // a slot is left after the insert in decide
   reg partial_valid_reg;  // lowest of L and the young inserts before the one in decide
   reg [K_W-1:0] partial_key_reg;
+  reg [1:0] partial_source_reg;  // 0: L, else the young insert it is
+  reg [ENTRY_W-1:0] lowest_entry_reg;
   reg lowest_valid_reg;  // L as the issue stage read it
   reg lowest_ended_reg;
   reg [K_W-1:0] lowest_key_reg;
@@ -145,6 +148,8 @@ module atk_seq_engine #(
     reg pair_valid_1;
     reg [K_W-1:0] pair_key_0;
     reg [K_W-1:0] pair_key_1;
+    reg [1:0] pair_source_0;
+    reg [1:0] pair_source_1;
     loss_end = loss_data[`ATK_SQL_TO];
     run_reached_reg <= at_run(next_key, next_run) || next_loss && at_run(next_key, loss_end);
     all_settled_reg <= !below_key(next_run, next_last) || next_loss && !below_key(loss_end, next_last);
@@ -153,6 +158,7 @@ module atk_seq_engine #(
     lowest_valid_reg <= lowest_valid;
     lowest_ended_reg <= lowest_ended;
     lowest_key_reg <= lowest_key;
+    lowest_entry_reg <= lowest[`ATK_SQM_ENTRY];
     lowest_run_reg <= at_run(lowest_key, next_run) || next_loss && at_run(lowest_key, loss_end);
     open_risk_reg <= 1'b0;
     for (young = 0; young < LINES; young = young + 1) begin
@@ -183,9 +189,14 @@ module atk_seq_engine #(
     pair_key_1 = !next_young[1] || next_young[2] &&
         below_key(young_key_reg[2*K_W+:K_W], young_key_reg[K_W+:K_W]) ?
         young_key_reg[2*K_W+:K_W] : young_key_reg[K_W+:K_W];
+    pair_source_0 = !lowest_valid || next_young[0] && below_key(young_key_reg[0+:K_W], lowest_key) ? 2'd1 : 2'd0;
+    pair_source_1 = !next_young[1] || next_young[2] &&
+        below_key(young_key_reg[2*K_W+:K_W], young_key_reg[K_W+:K_W]) ? 2'd3 : 2'd2;
     partial_valid_reg <= pair_valid_0 || pair_valid_1;
     partial_key_reg <= !pair_valid_0 || pair_valid_1 && below_key(pair_key_1, pair_key_0) ? pair_key_1 :
         pair_key_0;
+    partial_source_reg <= !pair_valid_0 || pair_valid_1 && below_key(pair_key_1, pair_key_0) ? pair_source_1 :
+        pair_source_0;
   end
 
   // DECIDE STAGE
@@ -226,6 +237,12 @@ module atk_seq_engine #(
   wire [K_W-1:0] partial_end = partial_key_reg - 1'b1;
   wire [K_W-1:0] refused_end = refused_young ? young_end_reg : partial_end;
 
+  // L of a loss below it, named to the holes unit for the reveal of the records
+  wire below_named = refused_young || partial_valid_reg;
+  wire [1:0] below_source = refused_young ? 2'd0 : partial_source_reg;
+  wire [ENTRY_W-1:0] below_entry = !refused_young && partial_source_reg == 2'd0 ? lowest_entry_reg :
+      young_entries_reg[below_source*ENTRY_W+:ENTRY_W];
+
   wire [ENTRY_W-1:0] free_low = free_entry[0+:ENTRY_W];
   wire [ENTRY_W-1:0] free_high = free_entry[ENTRY_W+:ENTRY_W];
   wire low_taken = young_valid_reg[0] && young_entry_reg == free_low;
@@ -242,6 +259,8 @@ module atk_seq_engine #(
   reg [2:0] loss_reason;
   reg [K_W-1:0] loss_end;
   reg loss_declarer;
+  reg loss_named;
+  reg [ENTRY_W-1:0] loss_entry;
 
   always @(*) begin : decide_start
     take = 1'b0;
@@ -254,6 +273,8 @@ module atk_seq_engine #(
     loss_reason = `ATK_LR_WINDOW;
     loss_end = start_key - 1'b1;
     loss_declarer = 1'b0;
+    loss_named = below_named;
+    loss_entry = below_entry;
     if (event_bus[`ATK_SQS_CLASS] != `ATK_SQC_SEQUENCED) begin
       drop = 1'b1;
     end else if (event_bus[`ATK_SQS_KIND] == `ATK_EV_REFUSED) begin
@@ -295,6 +316,8 @@ module atk_seq_engine #(
       loss = !lowest_empty;
       loss_declarer = 1'b1;
       loss_end = lowest_key_reg - 1'b1;
+      loss_named = 1'b1;
+      loss_entry = lowest_entry_reg;
     end else begin
       reorder = 1'b1;
     end
@@ -407,6 +430,7 @@ module atk_seq_engine #(
     young_slot_reg <= {young_slot_reg[YOUNG-2:0], slot};
     young_key_reg <= {young_key_reg[(YOUNG-1)*K_W-1:0], start_key};
     young_entry_reg <= entry_pick;
+    young_entries_reg <= {young_entries_reg[(YOUNG-1)*ENTRY_W-1:0], entry_pick};
     young_end_reg <= start_key - 1'b1;
     freed_reg <= end_free;
     closed_entry_reg <= end_entry;
@@ -458,6 +482,9 @@ module atk_seq_engine #(
       loss_data[`ATK_SQL_LINE] <= start_line;
       loss_data[`ATK_SQL_PACKET_TQ] <= event_bus[`ATK_SQS_PACKET_TQ];
       loss_data[`ATK_SQL_START_TQ] <= event_bus[`ATK_SQS_START_TQ];
+      loss_data[`ATK_SQL_LOWEST_SENT] <= 1'b1;
+      loss_data[`ATK_SQL_LOWEST_VALID] <= loss_named;
+      loss_data[`ATK_SQL_LOWEST_ENTRY] <= loss_entry;
     end
 
     trunc_data <= {`ATK_SQU_W{1'b0}};

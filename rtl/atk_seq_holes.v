@@ -25,6 +25,10 @@ module atk_seq_holes (
     input  wire                                        hole_read_ready,
     input  wire                                        read_valid,
     input  wire [                      `ATK_SQR_W-1:0] read_data,
+    // rows as the slot table writes them
+    input  wire                                        write_valid,
+    input  wire [                `ATK_SEQ_ENTRY_W-1:0] write_entry,
+    input  wire [                   2*`ATK_TQ_W+1:0] write_reveal,
     // heartbeats and truncating ends raise the marks
     input  wire                                        decision_valid,
     input  wire [                      `ATK_SQD_W-1:0] decision_data,
@@ -53,6 +57,9 @@ module atk_seq_holes (
   localparam integer K_W = `ATK_SEQ_KEY_W;
   localparam integer TQ_W = `ATK_TQ_W;
   localparam integer HOLE_W = `ATK_SQLH_W;
+  localparam integer E_W = `ATK_SEQ_ENTRY_W;
+  localparam integer REVEAL_W = 2 * TQ_W + 2;
+  localparam integer WRITES = 4;  // rows kept besides the one being written
   localparam integer STEP_WAIT = 7;  // cycles from a taken request to its applied loss
   localparam [`ATK_SEQ_HOLES_W-1:0] ROOM_LEFT = 3'd1;  // most holes waiting when a loss may come
 
@@ -161,17 +168,28 @@ module atk_seq_holes (
   wire lowest_same = reveal_entry_reg == lowest[`ATK_SQM_ENTRY] && reveal_key_reg == lowest[`ATK_SQM_KEY];
   wire reveal_known = reveal_have_reg && lowest_same;
 
+  // A loss whose L was not found among the recent rows reads L's row
+  // itself, and its records wait for it. The two reads never overlap.
+  reg cut_fetch_reg;
+  reg cut_fetch_pending_reg;
+  reg [E_W-1:0] cut_entry_reg;
+
+  wire lowest_read = feed_enable && lowest_seen && !reveal_pending_reg && !reveal_known && !cut_fetch_reg;
+  wire cut_read = cut_fetch_reg && !cut_fetch_pending_reg && !reveal_pending_reg;
+  wire lowest_read_taken = lowest_read && hole_read_ready;
+  wire lowest_returned = read_valid && !cut_fetch_pending_reg;
+
   always @(*) begin
-    hole_read_valid = feed_enable && lowest_seen && !reveal_pending_reg && !reveal_known;
-    hole_read_entry = lowest[`ATK_SQM_ENTRY];
+    hole_read_valid = lowest_read || cut_read;
+    hole_read_entry = cut_read ? cut_entry_reg : lowest[`ATK_SQM_ENTRY];
   end
 
   always @(posedge clk) begin : reveal
-    if (hole_read_valid && hole_read_ready) begin
+    if (lowest_read_taken) begin
       reveal_entry_reg <= lowest[`ATK_SQM_ENTRY];
       reveal_key_reg   <= lowest[`ATK_SQM_KEY];
     end
-    if (read_valid) begin
+    if (lowest_returned) begin
       reveal_time_reg   <= read_data[`ATK_SQR_REVEAL_TQ];
       reveal_line_reg   <= read_data[`ATK_SQR_REVEAL_LINE];
       reveal_packet_reg <= read_data[`ATK_SQR_REVEAL_PACKET_TQ];
@@ -179,14 +197,52 @@ module atk_seq_holes (
     if (rst || !feed_enable) begin
       reveal_have_reg <= 1'b0;
       reveal_pending_reg <= 1'b0;
-    end else if (hole_read_valid && hole_read_ready) begin
+    end else if (lowest_read_taken) begin
       reveal_have_reg <= 1'b0;
       reveal_pending_reg <= 1'b1;
-    end else if (read_valid) begin
+    end else if (lowest_returned) begin
       reveal_have_reg <= 1'b1;
       reveal_pending_reg <= 1'b0;
     end
   end
+
+  // RECENT ROWS
+  // The rows of the last inserts, which L of a window-full or quota loss
+  // can be before the holes unit sees it as L.
+  reg [WRITES-1:0] written_valid_reg;
+  reg [WRITES*E_W-1:0] written_entry_reg;
+  reg [WRITES*REVEAL_W-1:0] written_reveal_reg;
+
+  always @(posedge clk) begin
+    written_valid_reg  <= rst ? {WRITES{1'b0}} : {written_valid_reg[WRITES-2:0], write_valid};
+    written_entry_reg  <= {written_entry_reg[(WRITES-1)*E_W-1:0], write_entry};
+    written_reveal_reg <= {written_reveal_reg[(WRITES-1)*REVEAL_W-1:0], write_reveal};
+  end
+
+  wire named = lost_tag[`ATK_SQL_LOWEST_SENT];
+  wire named_valid = lost_tag[`ATK_SQL_LOWEST_VALID];
+  wire [E_W-1:0] named_entry = lost_tag[`ATK_SQL_LOWEST_ENTRY];
+  reg named_written;
+  reg [REVEAL_W-1:0] named_reveal;
+
+  // the newest row of the named entry wins
+  always @(*) begin : named_row
+    integer age;
+    named_written = 1'b0;
+    named_reveal  = {REVEAL_W{1'b0}};
+    for (age = WRITES - 1; age >= 0; age = age - 1) begin
+      if (written_valid_reg[age] && written_entry_reg[age*E_W+:E_W] == named_entry) begin
+        named_written = 1'b1;
+        named_reveal  = written_reveal_reg[age*REVEAL_W+:REVEAL_W];
+      end
+    end
+    if (write_valid && write_entry == named_entry) begin
+      named_written = 1'b1;
+      named_reveal  = write_reveal;
+    end
+  end
+
+  wire named_read = reveal_have_reg && reveal_entry_reg == named_entry;
 
   // HOLE
   // The hole runs from R + 1 to just below the lower of L and the mark while
@@ -293,7 +349,7 @@ module atk_seq_holes (
       piece_item = 2'd2;
   end
 
-  wire cut_send = cut_valid_reg && queue_room;
+  wire cut_send = cut_valid_reg && !cut_fetch_reg && queue_room;
 
   // TIMER ACTIONS
   // A gap record goes out when due and not yet sent. A loss is requested
@@ -357,8 +413,15 @@ module atk_seq_holes (
     hole_data  <= one;
 
     // the loss as applied, with the mark, the gap and the items of now
+    if (rst || !feed_enable || !cut_fetch_reg) begin
+      cut_fetch_pending_reg <= 1'b0;
+    end else if (cut_read && hole_read_ready) begin
+      cut_fetch_pending_reg <= 1'b1;
+    end
+
     if (rst || !feed_enable) begin
       cut_valid_reg <= 1'b0;
+      cut_fetch_reg <= 1'b0;
     end else if (lost_valid) begin
       cut_valid_reg <= 1'b1;
       cut_ctx_reg <= lost_ctx;
@@ -371,17 +434,38 @@ module atk_seq_holes (
       cut_reported_reg <= reported_valid_reg[lost_ctx];
       cut_reported_last_reg <= reported_last_reg[lost_ctx];
       cut_reported_next_reg <= reported_last_reg[lost_ctx] + 1'b1;
-      cut_lowest_reg <= lost_ctx == front_ctx && lowest_on && below_key(lost_from, lowest[`ATK_SQM_KEY]) && reveal_known;
       cut_declarer_reg <= lost_tag[`ATK_SQL_DECLARER];
-      cut_time_reg[0] <= reveal_time_reg;
-      cut_line_reg[0] <= reveal_line_reg;
-      cut_packet_reg[0] <= reveal_packet_reg;
+      cut_entry_reg <= named_entry;
+      if (named) begin
+        // L as the start's decision saw it, which is L now whenever the loss
+        // is not empty
+        cut_lowest_reg <= named_valid;
+        cut_fetch_reg  <= named_valid && !named_written && !named_read;
+      end else begin
+        cut_lowest_reg <= lost_ctx == front_ctx && lowest_on && below_key(lost_from, lowest[`ATK_SQM_KEY]) &&
+            reveal_known;
+        cut_fetch_reg  <= 1'b0;
+      end
+      if (named && named_written) begin
+        {cut_time_reg[0], cut_line_reg[0], cut_packet_reg[0]} <= named_reveal;
+      end else begin
+        cut_time_reg[0] <= reveal_time_reg;
+        cut_line_reg[0] <= reveal_line_reg;
+        cut_packet_reg[0] <= reveal_packet_reg;
+      end
       cut_time_reg[1] <= mark_time_reg[lost_ctx];
       cut_line_reg[1] <= mark_line_reg[lost_ctx];
       cut_packet_reg[1] <= mark_packet_reg[lost_ctx];
       cut_time_reg[2] <= lost_tag[`ATK_SQL_START_TQ];
       cut_line_reg[2] <= lost_tag[`ATK_SQL_LINE];
       cut_packet_reg[2] <= lost_tag[`ATK_SQL_PACKET_TQ];
+    end else if (cut_fetch_reg) begin
+      if (read_valid && cut_fetch_pending_reg) begin
+        cut_fetch_reg <= 1'b0;
+        cut_time_reg[0] <= read_data[`ATK_SQR_REVEAL_TQ];
+        cut_line_reg[0] <= read_data[`ATK_SQR_REVEAL_LINE];
+        cut_packet_reg[0] <= read_data[`ATK_SQR_REVEAL_PACKET_TQ];
+      end
     end else if (cut_send) begin
       cut_valid_reg <= !piece_last;
       cut_from_reg  <= piece_next;

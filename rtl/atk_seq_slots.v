@@ -18,7 +18,11 @@ module atk_seq_slots #(
     output wire                   hole_read_ready,
     output reg                    read_valid,
     output reg                    read_owner,          // 1: the holes unit
-    output reg  [ `ATK_SQR_W-1:0] read_data
+    output reg  [ `ATK_SQR_W-1:0] read_data,
+    // rows as they are written, for the holes unit
+    output wire                   write_valid,
+    output wire [    ENTRY_W-1:0] write_entry,
+    output wire [2*`ATK_TQ_W+1:0] write_reveal
 );
 
   localparam integer ROW_W = `ATK_SQR_W;
@@ -133,6 +137,11 @@ module atk_seq_slots #(
     {write_data[`ATK_SQR_REVEAL_TQ], write_data[`ATK_SQR_REVEAL_LINE],
      write_data[`ATK_SQR_REVEAL_PACKET_TQ]} = source;
   end
+
+  assign write_valid = stage2_valid_reg;
+  assign write_entry = stage2_entry_reg;
+  assign write_reveal = {write_data[`ATK_SQR_REVEAL_TQ], write_data[`ATK_SQR_REVEAL_LINE],
+                         write_data[`ATK_SQR_REVEAL_PACKET_TQ]};
 
   // TABLE
   atk_ram_1r1w #(

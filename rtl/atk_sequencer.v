@@ -421,6 +421,9 @@ module atk_sequencer #(
   wire slot_read_valid;
   wire slot_read_owner;
   wire [`ATK_SQR_W-1:0] slot_read_data;
+  wire slot_write_valid;
+  wire [E_W-1:0] slot_write_entry;
+  wire [2*`ATK_TQ_W+1:0] slot_write_reveal;
 
   atk_seq_slots u_slots (
       .clk               (clk),
@@ -436,7 +439,10 @@ module atk_sequencer #(
       .hole_read_ready   (hole_read_ready),
       .read_valid        (slot_read_valid),
       .read_owner        (slot_read_owner),
-      .read_data         (slot_read_data)
+      .read_data         (slot_read_data),
+      .write_valid       (slot_write_valid),
+      .write_entry       (slot_write_entry),
+      .write_reveal      (slot_write_reveal)
   );
 
   // MESSAGE PATH
@@ -519,6 +525,9 @@ module atk_sequencer #(
       .hole_read_ready(hole_read_ready),
       .read_valid     (slot_read_valid && slot_read_owner),
       .read_data      (slot_read_data),
+      .write_valid    (slot_write_valid),
+      .write_entry    (slot_write_entry),
+      .write_reveal   (slot_write_reveal),
       .decision_valid (decision_valid),
       .decision_data  (decision_data),
       .decision_start (decision_start),
