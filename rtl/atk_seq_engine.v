@@ -181,21 +181,21 @@ module atk_seq_engine #(
     room_reg <= taken < {2'b00, window};
     room_after_reg <= taken + 1'b1 < {2'b00, window};
 
-    // lowest of L and the young inserts, for a refusal
-    pair_valid_0 = lowest_valid || next_young[0];
-    pair_key_0 = !lowest_valid || next_young[0] && below_key(young_key_reg[0+:K_W], lowest_key) ?
-        young_key_reg[0+:K_W] : lowest_key;
-    pair_valid_1 = next_young[1] || next_young[2];
-    pair_key_1 = !next_young[1] || next_young[2] &&
-        below_key(young_key_reg[2*K_W+:K_W], young_key_reg[K_W+:K_W]) ?
-        young_key_reg[2*K_W+:K_W] : young_key_reg[K_W+:K_W];
-    pair_source_0 = !lowest_valid || next_young[0] && below_key(young_key_reg[0+:K_W], lowest_key) ? 2'd1 : 2'd0;
-    pair_source_1 = !next_young[1] || next_young[2] &&
-        below_key(young_key_reg[2*K_W+:K_W], young_key_reg[K_W+:K_W]) ? 2'd3 : 2'd2;
+    // lowest of L and the young inserts, for a refusal or a loss below L.
+    // L is paired with the oldest young insert, so a tie goes to the entry
+    // that started first.
+    pair_valid_0 = lowest_valid || next_young[2];
+    pair_source_0 = next_young[2] && (!lowest_valid || below_key(young_key_reg[2*K_W+:K_W], lowest_key)) ? 2'd3 :
+        2'd0;
+    pair_key_0 = pair_source_0 == 2'd3 ? young_key_reg[2*K_W+:K_W] : lowest_key;
+    pair_valid_1 = next_young[1] || next_young[0];
+    pair_source_1 = next_young[0] && (!next_young[1] || below_key(young_key_reg[0+:K_W], young_key_reg[K_W+:K_W])) ?
+        2'd1 : 2'd2;
+    pair_key_1 = pair_source_1 == 2'd1 ? young_key_reg[0+:K_W] : young_key_reg[K_W+:K_W];
     partial_valid_reg <= pair_valid_0 || pair_valid_1;
-    partial_key_reg <= !pair_valid_0 || pair_valid_1 && below_key(pair_key_1, pair_key_0) ? pair_key_1 :
+    partial_key_reg <= pair_valid_1 && (!pair_valid_0 || below_key(pair_key_1, pair_key_0)) ? pair_key_1 :
         pair_key_0;
-    partial_source_reg <= !pair_valid_0 || pair_valid_1 && below_key(pair_key_1, pair_key_0) ? pair_source_1 :
+    partial_source_reg <= pair_valid_1 && (!pair_valid_0 || below_key(pair_key_1, pair_key_0)) ? pair_source_1 :
         pair_source_0;
   end
 
