@@ -308,7 +308,10 @@ module atk_seq_holes (
   reg [K_W-1:0] cut_reported_next_reg;  // the gap's last number plus one
   reg cut_lowest_reg;  // L's item
   reg cut_declarer_reg;  // the window-full start's item
-  reg [TQ_W-1:0] cut_time_reg[0:2];  // L, mark, declarer
+  reg [TQ_W-1:0] cut_time_reg[1:2];  // mark, declarer
+  reg cut_mark_first_reg;  // the mark's time before L's
+  reg cut_declarer_first_reg;  // the declarer's time before L's
+  reg cut_declarer_early_reg;  // the declarer's time before the mark's
   reg [1:0] cut_line_reg[0:2];
   reg [TQ_W-1:0] cut_packet_reg[0:2];
 
@@ -324,6 +327,11 @@ module atk_seq_holes (
 
   reg piece_last;  // the last piece of the loss
   reg [K_W-1:0] piece_next;
+
+  // The order of the items' times is taken when the loss is applied, because
+  // two compares of ages in a row do not fit the cycle of a piece.
+  wire [TQ_W-1:0] named_time = named_reveal[REVEAL_W-1-:TQ_W];
+  wire [TQ_W-1:0] lowest_time = named && named_written ? named_time : reveal_time_reg;
 
   // Ends are taken at the end of the reported gap, below the mark or at the
   // loss's end, each compare on registers.
@@ -342,10 +350,10 @@ module atk_seq_holes (
 
     // The item with the earliest time: L, the mark while the piece lies
     // below it, the declaring start. On a tie L comes first.
-    piece_item = cut_lowest_reg ? 2'd0 : piece_below_mark ? 2'd1 : 2'd2;
-    if (piece_below_mark && piece_item != 2'd1 && older(now_tq, cut_time_reg[1], cut_time_reg[piece_item]))
-      piece_item = 2'd1;
-    if (cut_declarer_reg && piece_item != 2'd2 && older(now_tq, cut_time_reg[2], cut_time_reg[piece_item]))
+    piece_item = cut_lowest_reg ? (piece_below_mark && cut_mark_first_reg ? 2'd1 : 2'd0) :
+        piece_below_mark ? 2'd1 : 2'd2;
+    if (cut_declarer_reg && (piece_item == 2'd0 && cut_declarer_first_reg ||
+                             piece_item == 2'd1 && cut_declarer_early_reg))
       piece_item = 2'd2;
   end
 
@@ -447,12 +455,14 @@ module atk_seq_holes (
         cut_fetch_reg  <= 1'b0;
       end
       if (named && named_written) begin
-        {cut_time_reg[0], cut_line_reg[0], cut_packet_reg[0]} <= named_reveal;
+        {cut_line_reg[0], cut_packet_reg[0]} <= named_reveal[TQ_W+1:0];
       end else begin
-        cut_time_reg[0] <= reveal_time_reg;
         cut_line_reg[0] <= reveal_line_reg;
         cut_packet_reg[0] <= reveal_packet_reg;
       end
+      cut_mark_first_reg <= older(now_tq, mark_time_reg[lost_ctx], lowest_time);
+      cut_declarer_first_reg <= older(now_tq, lost_tag[`ATK_SQL_START_TQ], lowest_time);
+      cut_declarer_early_reg <= older(now_tq, lost_tag[`ATK_SQL_START_TQ], mark_time_reg[lost_ctx]);
       cut_time_reg[1] <= mark_time_reg[lost_ctx];
       cut_line_reg[1] <= mark_line_reg[lost_ctx];
       cut_packet_reg[1] <= mark_packet_reg[lost_ctx];
@@ -462,7 +472,8 @@ module atk_seq_holes (
     end else if (cut_fetch_reg) begin
       if (read_valid && cut_fetch_pending_reg) begin
         cut_fetch_reg <= 1'b0;
-        cut_time_reg[0] <= read_data[`ATK_SQR_REVEAL_TQ];
+        cut_mark_first_reg <= older(now_tq, cut_time_reg[1], read_data[`ATK_SQR_REVEAL_TQ]);
+        cut_declarer_first_reg <= older(now_tq, cut_time_reg[2], read_data[`ATK_SQR_REVEAL_TQ]);
         cut_line_reg[0] <= read_data[`ATK_SQR_REVEAL_LINE];
         cut_packet_reg[0] <= read_data[`ATK_SQR_REVEAL_PACKET_TQ];
       end
