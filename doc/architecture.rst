@@ -793,6 +793,16 @@ reveal is the earlier of L's reveal (read from L's row) and the mark's time.
 Losses that the timers or the flush declare are requested on the step bus and
 posted by the engine.
 
+A window-full or quota loss names L as its decision saw it (its entry, or no
+L) on the loss bus. The holes unit sees L through the summary some cycles
+later, so an early entry inserted by one of the last decisions can be L before
+the unit knows it. The unit takes the named entry's reveal from the last five
+rows that the slot table wrote, or from the row it has read for its own L, and
+otherwise reads the row itself while the loss's records wait. The decision's L
+is L at the R stage whenever the loss declares numbers, because an L that has
+become ready meanwhile leaves the loss empty. Losses of the timers and the flush
+name no L and take the unit's own.
+
 Release step
 ~~~~~~~~~~~~
 

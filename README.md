@@ -162,7 +162,7 @@ by reading the design.
   where the reference model has it at the run. `exact_w2_s3` and `exact_w2_session_s3` of `test-seq_random`
   fail on this (port cycle 3711: B's 100300 is a reorder drop, the model has it at the run), and so does
   `exact_w1_s1` at port cycle 9183 through the same cycle's growth (B's 100553 at the run, the model reorder-drops
-  it), beside its record fields. Leaving the same
+  it). Leaving the same
   cycle's growth for the next cycle alone does not help, because the rest of the grown interval then touches
   the next one (`exact_w2_s1` fails with it). The fix needs touching intervals merged in the list or a run end
   kept per interval.
