@@ -32,6 +32,9 @@ module tb;
   logic [K_W-1:0] lost_from = '0;
   logic [K_W-1:0] lost_to = '0;
   logic [`ATK_SQL_W-1:0] lost_tag = '0;
+  logic write_valid = 1'b0;
+  logic [`ATK_SEQ_ENTRY_W-1:0] write_entry = '0;
+  logic [2*TQ_W+1:0] write_reveal = '0;
   logic [1:0] mark_valid;
   logic [2*K_W-1:0] mark_key;
   logic step_valid;
@@ -74,9 +77,9 @@ module tb;
       .hole_read_ready(1'b1),
       .read_valid     (read_valid),
       .read_data      (read_data),
-      .write_valid    (1'b0),
-      .write_entry    ('0),
-      .write_reveal   ('0),
+      .write_valid    (write_valid),
+      .write_entry    (write_entry),
+      .write_reveal   (write_reveal),
       .decision_valid (decision_valid),
       .decision_data  (decision_data),
       .decision_start (decision_start),
@@ -244,6 +247,25 @@ module tb;
     lost_valid = 1'b0;
   endtask
 
+  // a window-full loss below L, with L named by its entry
+  task automatic named_loss(input int from, input int to, input int entry);
+    lost_valid = 1'b1;
+    lost_from = K_W'(from);
+    lost_to = K_W'(to);
+    lost_tag = '0;
+    lost_tag[`ATK_SQL_REASON] = `ATK_LR_WINDOW;
+    lost_tag[`ATK_SQL_DECLARER] = 1'b1;
+    lost_tag[`ATK_SQL_LINE] = 2'd2;
+    lost_tag[`ATK_SQL_PACKET_TQ] = 40'd888;
+    lost_tag[`ATK_SQL_START_TQ] = now_tq;
+    lost_tag[`ATK_SQL_LOWEST_SENT] = 1'b1;
+    lost_tag[`ATK_SQL_LOWEST_VALID] = 1'b1;
+    lost_tag[`ATK_SQL_LOWEST_ENTRY] = entry[`ATK_SEQ_ENTRY_W-1:0];
+    run_last = K_W'(to);
+    @(negedge clk);
+    lost_valid = 1'b0;
+  endtask
+
   task automatic idle(input int cycles);
     repeat (cycles) @(negedge clk);
   endtask
@@ -336,6 +358,39 @@ module tb;
     idle(20);
     expect_none("with the hole reported");
     lowest = '0;
+
+    // WINDOW LOSS BELOW A NEW L
+    // The loss names L (entry 9), which the unit knows only from the row the
+    // slot table wrote two cycles before. L's reveal is older than the
+    // declaring start, so both records of 200-204 carry L's line and packet
+    // time.
+    run_last = K_W'(199);
+    idle(2);
+    @(negedge clk);
+    write_valid = 1'b1;
+    write_entry = 7'd9;
+    write_reveal = {now_tq - 40'd40, 2'd1, 40'd4242};
+    @(negedge clk);
+    write_valid = 1'b0;
+    idle(1);
+    named_loss(200, 204, 9);
+    idle(12);
+    expect_record(`ATK_RING_GAP, `ATK_RK_GAP, 3'd0, 2'd1, BASE + 200, BASE + 204, 4242);
+    expect_record(`ATK_RING_GAP, `ATK_RK_LOST, `ATK_LR_WINDOW, 2'd1, BASE + 200, BASE + 204, 4242);
+    expect_none("after the loss below the new L");
+
+    // The named entry 11 is neither among the recent rows nor the row read
+    // for L, so the unit reads its row before the records go out.
+    row = '0;
+    row[`ATK_SQR_REVEAL_TQ] = now_tq - 40'd80;
+    row[`ATK_SQR_REVEAL_LINE] = 2'd0;
+    row[`ATK_SQR_REVEAL_PACKET_TQ] = 40'd3131;
+    idle(8);
+    named_loss(205, 209, 11);
+    idle(14);
+    expect_record(`ATK_RING_GAP, `ATK_RK_GAP, 3'd0, 2'd0, BASE + 205, BASE + 209, 3131);
+    expect_record(`ATK_RING_GAP, `ATK_RK_LOST, `ATK_LR_WINDOW, 2'd0, BASE + 205, BASE + 209, 3131);
+    expect_none("after the loss that read L's row");
 
     // REORDER DROP
     @(negedge clk);
