@@ -30,6 +30,7 @@ module atk_seq_coverage (
     // changes of the message path and crossings of the run end
     input wire [`ATK_SEQ_LINES*`ATK_SQLX_W-1:0] change,
     input wire [`ATK_SEQ_CONTEXTS-1:0] crossing,  // R + 1 passes the first interval
+    input wire [`ATK_SEQ_CONTEXTS-1:0] trimmed,  // the first interval grew, R + 1 stops at its old end
     output wire full  // a line has no spare slot
 );
 
@@ -61,12 +62,20 @@ module atk_seq_coverage (
   reg [K_W-1:0] change_lo[0:LINES-1];
   reg [K_W-1:0] change_end[0:LINES-1];
   reg [SLOT_W-1:0] change_after[0:LINES-1];
-  reg [LINES-1:0] change_next_valid;
-  reg [SLOT_W-1:0] change_next[0:LINES-1];
+  reg [LINES-1:0] absorb;
+  reg [SLOT_W-1:0] gone[0:LINES-1];  // slot joined to a lower interval
+  reg [SLOT_W-1:0] keep[0:LINES-1];
+  reg [LINES-1:0] joined;
+  reg [K_W-1:0] reach[0:LINES-1];  // end after the joins
+  reg [LINES-1:0] final_link_valid;
+  reg [SLOT_W-1:0] final_link[0:LINES-1];
 
   always @(*) begin : fields
     integer line;
+    // The link of a make is taken from the joined fields.
+    // verilator lint_off UNUSEDSIGNAL
     reg [CHANGE_W-1:0] one;
+    // verilator lint_on UNUSEDSIGNAL
     for (line = 0; line < LINES; line = line + 1) begin
       one = change[line*CHANGE_W+:CHANGE_W];
       grow[line] = one[`ATK_SQLX_GROW] && !one[`ATK_SQLX_HEAD];
@@ -77,8 +86,13 @@ module atk_seq_coverage (
       change_lo[line] = one[`ATK_SQLX_LO];
       change_end[line] = one[`ATK_SQLX_END];
       change_after[line] = one[`ATK_SQLX_AFTER];
-      change_next_valid[line] = one[`ATK_SQLX_NEXT_VALID];
-      change_next[line] = one[`ATK_SQLX_NEXT];
+      absorb[line] = one[`ATK_SQLX_ABSORB];
+      gone[line] = one[`ATK_SQLX_GONE];
+      keep[line] = one[`ATK_SQLX_KEEP];
+      joined[line] = one[`ATK_SQLX_JOINED];
+      reach[line] = (one[`ATK_SQLX_GROW] && !one[`ATK_SQLX_HEAD]) || one[`ATK_SQLX_MAKE] ? one[`ATK_SQLX_REACH] : one[`ATK_SQLX_END];
+      final_link_valid[line] = one[`ATK_SQLX_LINK_VALID];
+      final_link[line] = one[`ATK_SQLX_LINK];
     end
   end
 
@@ -204,6 +218,9 @@ module atk_seq_coverage (
         search_slot = change_slot[made];
       end
     end
+    for (made = 0; made < LINES; made = made + 1) begin
+      if (absorb[made] && !search_head && search_slot == gone[made]) search_slot = keep[made];
+    end
   end
 
   always @(posedge clk) begin
@@ -268,12 +285,12 @@ module atk_seq_coverage (
       };
       for (line = 0; line < LINES; line = line + 1) begin
         if (grow[line] && after[`ATK_SQLI_VALID] && change_slot[line] == after[`ATK_SQLI_SLOT])
-          after[`ATK_SQLI_END] = change_end[line];
+          after[`ATK_SQLI_END] = absorb[line] ? reach[line] : change_end[line];
       end
       for (line = 0; line < LINES; line = line + 1) begin
         if (make[line] && !at_head[line] && make_ctx[line] == ctx[0] && first_valid_reg[ctx] &&
             change_after[line] == slot)
-          after = {1'b1, change_slot[line], change_lo[line], change_end[line]};
+          after = {1'b1, change_slot[line], change_lo[line], reach[line]};
       end
       following[ctx*INTERVAL_W+:INTERVAL_W] = after;
     end
@@ -288,13 +305,17 @@ module atk_seq_coverage (
       slot  = first_slot_reg[ctx];
       value = {first_valid_reg[ctx], slot, first_lo_reg[ctx], first_end_reg[ctx]};
       for (line = 0; line < LINES; line = line + 1) begin
-        if (grow[line] && first_valid_reg[ctx] && change_slot[line] == slot) value[`ATK_SQLI_END] = change_end[line];
+        if (grow[line] && first_valid_reg[ctx] && change_slot[line] == slot)
+          value[`ATK_SQLI_END] = absorb[line] ? reach[line] : change_end[line];
       end
       for (line = 0; line < LINES; line = line + 1) begin
         if (make[line] && at_head[line] && make_ctx[line] == ctx[0])
-          value = {1'b1, change_slot[line], change_lo[line], change_end[line]};
+          value = {1'b1, change_slot[line], change_lo[line], reach[line]};
       end
-      first_next[ctx] = crossing[ctx] ? following[ctx*INTERVAL_W+:INTERVAL_W] : value;
+      // A first interval that grew in this cycle stays from its old end.
+      if (crossing[ctx]) value = following[ctx*INTERVAL_W+:INTERVAL_W];
+      if (trimmed[ctx]) value[`ATK_SQLI_LO] = first_end_reg[ctx];
+      first_next[ctx] = value;
     end
   end
 
@@ -310,22 +331,35 @@ module atk_seq_coverage (
   end
 
   // TABLE UPDATE
+  // A joined make leaves its predecessor's link alone, and the lowest change
+  // of a join writes the joined end and link last.
   always @(posedge clk) begin : table_update
     integer line;
+    integer ctx;
+    for (ctx = 0; ctx < CONTEXTS; ctx = ctx + 1) begin
+      if (trimmed[ctx]) lo_reg[first_next[ctx][`ATK_SQLI_SLOT]] <= first_next[ctx][`ATK_SQLI_LO];
+    end
     for (line = 0; line < LINES; line = line + 1) begin
-      if (grow[line]) end_reg[change_slot[line]] <= change_end[line];
+      if (grow[line]) end_reg[change_slot[line]] <= reach[line];
     end
     for (line = 0; line < LINES; line = line + 1) begin
       if (make[line]) begin
         lo_reg[change_slot[line]] <= change_lo[line];
-        end_reg[change_slot[line]] <= change_end[line];
+        end_reg[change_slot[line]] <= reach[line];
         ctx_reg[change_slot[line]] <= make_ctx[line];
-        link_valid_reg[change_slot[line]] <= change_next_valid[line];
-        link_reg[change_slot[line]] <= change_next[line];
-        if (!at_head[line]) begin
+        link_valid_reg[change_slot[line]] <= final_link_valid[line];
+        link_reg[change_slot[line]] <= final_link[line];
+        if (!at_head[line] && !joined[line]) begin
           link_valid_reg[change_after[line]] <= 1'b1;
           link_reg[change_after[line]] <= change_slot[line];
         end
+      end
+    end
+    for (line = 0; line < LINES; line = line + 1) begin
+      if ((grow[line] || make[line]) && absorb[line] && !joined[line]) begin
+        end_reg[change_slot[line]] <= reach[line];
+        link_valid_reg[change_slot[line]] <= final_link_valid[line];
+        link_reg[change_slot[line]] <= final_link[line];
       end
     end
   end
@@ -354,6 +388,12 @@ module atk_seq_coverage (
           if ((!spare_valid[line] || make[line]) && pick_valid[line] &&
               pick_slot[line*SLOT_W+:SLOT_W] == slot[SLOT_W-1:0])
             used_reg[slot] <= 1'b1;
+        end
+        for (line = 0; line < LINES; line = line + 1) begin
+          if (absorb[line] && gone[line] == slot[SLOT_W-1:0]) begin
+            used_reg[slot]   <= 1'b0;
+            listed_reg[slot] <= 1'b0;
+          end
         end
       end
     end

@@ -237,20 +237,131 @@ module atk_seq_cursors (
   reg [LINES-1:0] made_at_head;
   reg [SLOT_W-1:0] made_after[0:LINES-1];
 
+  always @(*) begin : placement
+    integer line;
+    for (line = 0; line < LINES; line = line + 1) begin
+      made_at_head[line] = head_reg[line] && !link_after_make[line];
+      made_after[line] = link_after_make[line] ? spare_slot[link_after_line[line]*SLOT_W+:SLOT_W] : slot_reg[line];
+    end
+  end
+
+  // ABSORBS
+  // A grow or make whose new end reaches the next interval, an existing one
+  // or one made in this cycle, joins it, so the list never holds touching
+  // intervals. Joins chain through the cycle's changes in number order, and
+  // the lowest change of a chain keeps its slot with the chain's end and link.
+  reg [LINES-1:0] changed;
+  reg [LINES-1:0] next_made;  // the next interval is made in this cycle
+  reg [1:0] next_line[0:LINES-1];
+  reg [INTERVAL_W-1:0] next_old[0:LINES-1];  // otherwise, the listed one
+  reg [LINES-1:0] touch;
+  reg [LINES-1:0] step;  // the joined interval is a change of this cycle
+  reg [1:0] step_line[0:LINES-1];
+  reg [LINES-1:0] joined;
+  reg [SLOT_W-1:0] gone_slot[0:LINES-1];
+  reg [SLOT_W-1:0] own_slot[0:LINES-1];
+  reg [SLOT_W-1:0] keep_slot[0:LINES-1];
+  reg [K_W-1:0] final_end[0:LINES-1];
+  reg [INTERVAL_W-1:0] final_next[0:LINES-1];
+
+  always @(*) begin : absorbs
+    integer line;
+    integer other;
+    integer pass;
+    reg [INTERVAL_W-1:0] after;
+    reg [K_W-1:0] next_lo;
+    after = {INTERVAL_W{1'b0}};
+    for (line = 0; line < LINES; line = line + 1) begin
+      changed[line] = (do_grow[line] && !head_reg[line]) || do_make[line];
+      own_slot[line] = do_make[line] ? spare_slot[line*SLOT_W+:SLOT_W] : slot_reg[line];
+      next_made[line] = do_make[line] && next_is_make[line];
+      next_line[line] = next_make_line[line];
+      next_old[line] = cursor_next[line];
+      if (do_grow[line]) begin
+        for (other = 0; other < LINES; other = other + 1) begin
+          if (do_make[other] && !made_at_head[other] && made_after[other] == slot_reg[line]) begin
+            next_made[line] = 1'b1;
+            next_line[line] = other[1:0];
+          end
+        end
+      end
+    end
+
+    for (line = 0; line < LINES; line = line + 1) begin
+      next_lo = next_made[line] ? msg_key_reg[next_line[line]] : next_old[line][`ATK_SQLI_LO];
+      touch[line] = changed[line] && (next_made[line] || next_old[line][`ATK_SQLI_VALID]) && msg_plus_reg[line] == next_lo;
+      step[line] = touch[line] && next_made[line];
+      step_line[line] = next_line[line];
+      gone_slot[line] = next_made[line] ? spare_slot[next_line[line]*SLOT_W+:SLOT_W] : next_old[line][`ATK_SQLI_SLOT];
+      if (touch[line] && !next_made[line]) begin
+        for (other = 0; other < LINES; other = other + 1) begin
+          if (do_grow[other] && !head_reg[other] && slot_reg[other] == next_old[line][`ATK_SQLI_SLOT]) begin
+            step[line] = 1'b1;
+            step_line[line] = other[1:0];
+          end
+        end
+      end
+    end
+    for (line = 0; line < LINES; line = line + 1) begin
+      joined[line] = 1'b0;
+      for (other = 0; other < LINES; other = other + 1) begin
+        if (step[other] && step_line[other] == line[1:0]) joined[line] = 1'b1;
+      end
+    end
+
+    // ends and links, from the top of each chain down
+    for (line = 0; line < LINES; line = line + 1) begin
+      final_end[line] = msg_plus_reg[line];
+      final_next[line] = next_old[line];
+      keep_slot[line] = own_slot[line];
+    end
+    for (pass = 0; pass < LINES; pass = pass + 1) begin
+      for (line = 0; line < LINES; line = line + 1) begin
+        if (touch[line] && step[line]) begin
+          final_end[line]  = final_end[step_line[line]];
+          final_next[line] = final_next[step_line[line]];
+        end else if (touch[line]) begin
+          final_end[line] = next_old[line][`ATK_SQLI_END];
+          after = walk_next[line*INTERVAL_W+:INTERVAL_W];
+          for (other = 0; other < LINES; other = other + 1) begin
+            if (after[`ATK_SQLI_VALID] && do_grow[other] && !head_reg[other] && slot_reg[other] == after[`ATK_SQLI_SLOT])
+              after[`ATK_SQLI_END] = final_end[other];
+          end
+          for (other = 0; other < LINES; other = other + 1) begin
+            if (do_make[other] && !made_at_head[other] && made_after[other] == next_old[line][`ATK_SQLI_SLOT])
+              after = {1'b1, spare_slot[other*SLOT_W+:SLOT_W], msg_key_reg[other], final_end[other]};
+          end
+          final_next[line] = after;
+        end else if (next_made[line]) begin
+          final_next[line] = {
+            1'b1, spare_slot[next_line[line]*SLOT_W+:SLOT_W], msg_key_reg[next_line[line]], final_end[next_line[line]]
+          };
+        end else begin
+          after = next_old[line];
+          for (other = 0; other < LINES; other = other + 1) begin
+            if (after[`ATK_SQLI_VALID] && do_grow[other] && !head_reg[other] && slot_reg[other] == after[`ATK_SQLI_SLOT])
+              after[`ATK_SQLI_END] = final_end[other];
+          end
+          final_next[line] = after;
+        end
+      end
+    end
+    for (pass = 0; pass < LINES; pass = pass + 1) begin
+      for (line = 0; line < LINES; line = line + 1) begin
+        if (step[line]) keep_slot[step_line[line]] = keep_slot[line];
+      end
+    end
+  end
+
   always @(*) begin : changes
     integer line;
     reg [CHANGE_W-1:0] one;
     reg [1:0] above;
-    reg [1:0] below;
     for (line = 0; line < LINES; line = line + 1) begin
       above = next_make_line[line];
-      below = link_after_line[line];
       if (next_is_make[line])
         made_next[line] = {1'b1, spare_slot[above*SLOT_W+:SLOT_W], msg_key_reg[above], msg_plus_reg[above]};
       else made_next[line] = cursor_next[line];
-
-      made_at_head[line] = head_reg[line] && !link_after_make[line];
-      made_after[line] = link_after_make[line] ? spare_slot[below*SLOT_W+:SLOT_W] : slot_reg[line];
 
       one = {CHANGE_W{1'b0}};
       one[`ATK_SQLX_GROW] = do_grow[line];
@@ -263,6 +374,13 @@ module atk_seq_cursors (
       one[`ATK_SQLX_AFTER] = made_after[line];
       one[`ATK_SQLX_NEXT_VALID] = made_next[line][`ATK_SQLI_VALID];
       one[`ATK_SQLX_NEXT] = made_next[line][`ATK_SQLI_SLOT];
+      one[`ATK_SQLX_ABSORB] = touch[line];
+      one[`ATK_SQLX_GONE] = gone_slot[line];
+      one[`ATK_SQLX_KEEP] = keep_slot[line];
+      one[`ATK_SQLX_JOINED] = joined[line];
+      one[`ATK_SQLX_REACH] = final_end[line];
+      one[`ATK_SQLX_LINK_VALID] = final_next[line][`ATK_SQLI_VALID];
+      one[`ATK_SQLX_LINK] = final_next[line][`ATK_SQLI_SLOT];
       change[line*CHANGE_W+:CHANGE_W] = one;
     end
   end
@@ -340,7 +458,7 @@ module atk_seq_cursors (
         for (made = 0; made < LINES; made = made + 1) begin
           if (over[made] && key_above[made][other]) top = 1'b0;
         end
-        if (top) value = {1'b0, spare_slot[other*SLOT_W+:SLOT_W], msg_plus_reg[other], made_next[other]};
+        if (top) value = {1'b0, spare_slot[other*SLOT_W+:SLOT_W], final_end[other], final_next[other]};
       end
 
       // grows and makes of the cycle
@@ -348,16 +466,27 @@ module atk_seq_cursors (
       if (!value[`ATK_SQLC_HEAD]) begin
         for (other = 0; other < LINES; other = other + 1) begin
           if (do_grow[other] && !head_reg[other]) begin
-            if (slot_reg[other] == value[`ATK_SQLC_SLOT]) value[`ATK_SQLC_END] = msg_plus_reg[other];
+            if (slot_reg[other] == value[`ATK_SQLC_SLOT]) value[`ATK_SQLC_END] = final_end[other];
             if (next[`ATK_SQLI_VALID] && slot_reg[other] == next[`ATK_SQLI_SLOT])
-              next[`ATK_SQLI_END] = msg_plus_reg[other];
+              next[`ATK_SQLI_END] = final_end[other];
           end
         end
         for (other = 0; other < LINES; other = other + 1) begin
           if (do_make[other] && !made_at_head[other] && made_after[other] == value[`ATK_SQLC_SLOT])
-            next = {1'b1, spare_slot[other*SLOT_W+:SLOT_W], msg_key_reg[other], msg_plus_reg[other]};
+            next = {1'b1, spare_slot[other*SLOT_W+:SLOT_W], msg_key_reg[other], final_end[other]};
         end
         value[`ATK_SQLC_NEXT] = next;
+
+        // joins of the cycle
+        for (other = 0; other < LINES; other = other + 1) begin
+          if (touch[other] && gone_slot[other] == value[`ATK_SQLC_SLOT]) value[`ATK_SQLC_SLOT] = keep_slot[other];
+        end
+        for (other = 0; other < LINES; other = other + 1) begin
+          if (changed[other] && !joined[other] && own_slot[other] == value[`ATK_SQLC_SLOT]) begin
+            value[`ATK_SQLC_END]  = final_end[other];
+            value[`ATK_SQLC_NEXT] = final_next[other];
+          end
+        end
       end
 
       // crossings and clears

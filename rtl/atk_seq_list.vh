@@ -29,7 +29,8 @@
 // LIST CHANGE
 // One a line and cycle. A grow moves an interval's end, a grow at the head
 // moves R + 1, and a make takes the line's spare slot as a new interval
-// after the head or after the slot AFTER, linked to NEXT.
+// after the head or after the slot AFTER, linked to NEXT. A change whose
+// new end reaches the next interval absorbs it, so no two intervals touch.
 `define ATK_SQLX_GROW 0
 `define ATK_SQLX_MAKE 1
 `define ATK_SQLX_HEAD 2         // at the head of the context
@@ -40,7 +41,14 @@
 `define ATK_SQLX_AFTER 83:77
 `define ATK_SQLX_NEXT_VALID 84
 `define ATK_SQLX_NEXT 91:85
-`define ATK_SQLX_W 92
+`define ATK_SQLX_ABSORB 92       // the new end reaches the next interval, GONE
+`define ATK_SQLX_GONE 99:93
+`define ATK_SQLX_KEEP 106:100    // the slot that GONE joins
+`define ATK_SQLX_JOINED 107      // this change's interval joins a lower one
+`define ATK_SQLX_REACH 140:108   // end of the joined interval
+`define ATK_SQLX_LINK_VALID 141  // its link
+`define ATK_SQLX_LINK 148:142
+`define ATK_SQLX_W 149
 
 // HOLE RECORD
 // A gap record, a lost record or both for the numbers FROM to TO of one

@@ -88,6 +88,7 @@ module atk_seq_messages (
   wire [LINES*SLOT_W-1:0] spare_slot;
   wire [LINES*CHANGE_W-1:0] change;
   wire [CONTEXTS-1:0] crossing;
+  wire [CONTEXTS-1:0] trimmed;
   wire [CONTEXTS*K_W-1:0] run_end;
 
   // COVERAGE LIST
@@ -113,6 +114,7 @@ module atk_seq_messages (
       .spare_slot  (spare_slot),
       .change      (change),
       .crossing    (crossing),
+      .trimmed     (trimmed),
       .full        (list_full)
   );
 
@@ -168,6 +170,7 @@ module atk_seq_messages (
       .run_key      (run_key),
       .run_end      (run_end),
       .crossing     (crossing),
+      .trimmed      (trimmed),
       .applied_valid(lost_valid),
       .applied_ctx  (lost_ctx),
       .applied_from (lost_from),

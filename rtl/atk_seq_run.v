@@ -23,6 +23,7 @@ module atk_seq_run (
     output wire [`ATK_SEQ_CONTEXTS*`ATK_SEQ_KEY_W-1:0] run_key,
     output wire [`ATK_SEQ_CONTEXTS*`ATK_SEQ_KEY_W-1:0] run_end,
     output reg  [               `ATK_SEQ_CONTEXTS-1:0] crossing,
+    output reg  [               `ATK_SEQ_CONTEXTS-1:0] trimmed,
     // the numbers a loss declared, a cycle later
     output reg                                         applied_valid,
     output reg                                         applied_ctx,
@@ -59,12 +60,13 @@ module atk_seq_run (
   wire [K_W-1:0] loss_to = loss_last + 1'b1;  // one past the upper end
 
   // STEPS OF ONE CONTEXT
-  // First the messages of the cycle, then the first interval when R + 1
-  // reaches it, then the loss as a fourth line. Only one line can receive
-  // R + 1 in a cycle, because every later line's number at R + 1 is taken,
-  // and it moves R + 1 by one. The crossing is decided from compares on
-  // registers, for R + 1 as it is and one above, so the cycle's verdicts
-  // only select among them.
+  // First the messages of the cycle, then the first interval as it was at
+  // the end of the last cycle when R + 1 reaches it, then the loss as a
+  // fourth line. Only one line can receive R + 1 in a cycle, because every
+  // later line's number at R + 1 is taken, and it moves R + 1 by one. A
+  // number that grows the first interval in this cycle is passed in the
+  // next one, so the interval stays in the list from its registered end
+  // (trimmed).
   reg [K_W-1:0] run_next[0:CONTEXTS-1];
   reg [K_W-1:0] last_next[0:CONTEXTS-1];
   reg [K_W-1:0] plus_next[0:CONTEXTS-1];
@@ -96,13 +98,12 @@ module atk_seq_run (
     reg [K_W-1:0] limit_plus;
     reg [K_W-1:0] bound_plus;
     reg [K_W-1:0] made_end;
-    reg [K_W-1:0] grown_end;
     reg made_next;  // made at R + 2 while R + 1 is received
     reg room;
     reg clamped;
     reg reach;  // the loss reaches R + 1
     reg first_grown;
-    reg [K_W-1:0] grown_lo;
+    reg at_first;
     reg open;  // a packet at the run can still receive R + 1
     // verilator lint_off UNUSEDSIGNAL
     reg [`ATK_SQO_W-1:0] packet;
@@ -118,8 +119,6 @@ module atk_seq_run (
       made = 1'b0;
       made_lo = {K_W{1'b0}};
       first_grown = 1'b0;
-      grown_lo = {K_W{1'b0}};
-      grown_end = {K_W{1'b0}};
       made_end = {K_W{1'b0}};
       made_next = 1'b0;
       for (line = 0; line < LINES; line = line + 1) begin
@@ -134,24 +133,18 @@ module atk_seq_run (
           end
         end
         if (one[`ATK_SQLX_CTX] == ctx[0] && one[`ATK_SQLX_GROW] && !one[`ATK_SQLX_HEAD] &&
-            one[`ATK_SQLX_SLOT] == lowest[`ATK_SQLI_SLOT]) begin
+            one[`ATK_SQLX_SLOT] == lowest[`ATK_SQLI_SLOT])
           first_grown = 1'b1;
-          grown_lo = one[`ATK_SQLX_LO];
-          grown_end = one[`ATK_SQLX_END];
-          lowest_end = one[`ATK_SQLX_END];
-        end
       end
 
-      // messages, then the first interval with this cycle's growth
-      crossing[ctx] = lowest[`ATK_SQLI_VALID] && !made && (grown ? lowest_lo == plus_reg[ctx] : lowest_lo == run_reg[ctx]);
-      from = crossing[ctx] ? lowest_end : grown ? plus_reg[ctx] : run_reg[ctx];
-      from_plus = crossing[ctx] ? (first_grown ? grown_end + 1'b1 : lowest[`ATK_SQLI_END] + 1'b1) :
-          grown ? plus_reg[ctx] + 1'b1 : plus_reg[ctx];
-      from_last = crossing[ctx] ? (first_grown ? grown_lo : lowest[`ATK_SQLI_END] - 1'b1) :
-          grown ? run_reg[ctx] : last_reg[ctx];
-      reach = crossing[ctx] ?
-          (first_grown ? below_key(lowest[`ATK_SQLI_END], loss_last) : !below_key(loss_last, lowest[`ATK_SQLI_END])) :
-          grown ? !below_key(loss_last, plus_reg[ctx]) : !below_key(loss_last, run_reg[ctx]);
+      // messages, then the first interval as it was at the end of the last cycle
+      at_first = lowest[`ATK_SQLI_VALID] && !made && (grown ? lowest_lo == plus_reg[ctx] : lowest_lo == run_reg[ctx]);
+      crossing[ctx] = at_first && !first_grown;
+      trimmed[ctx] = at_first && first_grown;
+      from = at_first ? lowest_end : grown ? plus_reg[ctx] : run_reg[ctx];
+      from_plus = at_first ? lowest_end + 1'b1 : grown ? plus_reg[ctx] + 1'b1 : plus_reg[ctx];
+      from_last = at_first ? lowest_end - 1'b1 : grown ? run_reg[ctx] : last_reg[ctx];
+      reach = !below_key(loss_last, from);
 
       // The loss ends below the lowest settled number above R + 1: the
       // interval after a crossed one, an interval made at the head in this
@@ -175,7 +168,9 @@ module atk_seq_run (
       limit_plus = clamped ? bound_plus : loss_to + 1'b1;
       // The room above R + 1 comes from compares on registers but after a
       // crossing, where the interval after the first may be made this cycle.
-      if (crossing[ctx]) room = !bounded || below_key(from, bound);
+      // A trimmed interval starts at R + 1, so no loss can be applied.
+      if (trimmed[ctx]) room = 1'b0;
+      else if (crossing[ctx]) room = !bounded || below_key(from, bound);
       else if (made) room = !(grown && made_next);
       else room = !bounded || (grown ? below_key(plus_reg[ctx], lowest_lo) : below_key(run_reg[ctx], lowest_lo));
       // A packet that took a ready entry and has not ended may still receive

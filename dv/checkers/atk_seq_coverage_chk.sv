@@ -1,5 +1,14 @@
-module atk_seq_coverage_chk (
-    input logic       clk,
+module atk_seq_coverage_chk #(
+    parameter int DEPTH  = 80,
+    parameter int SLOT_W = 7,
+    parameter int K_W    = 33
+) (
+    input logic              clk,
+    input logic [DEPTH-1:0]  listed,
+    input logic [DEPTH-1:0]  link_valid,
+    input logic [SLOT_W-1:0] link [DEPTH],
+    input logic [K_W-1:0]    lo   [DEPTH],
+    input logic [K_W-1:0]    ends [DEPTH],
     input logic       rst,
     input logic       feed_enable,
     input logic       full,
@@ -33,10 +42,30 @@ module atk_seq_coverage_chk (
   assert property (@(posedge clk) disable iff (rst) (crossing & ~first_valid) == 2'b00)
   else $error("atk_seq_coverage_chk: R crossed a first interval that is not there");
 
+  // JOINS
+  // An interval that reaches the next one has absorbed it.
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int slot = 0; slot < DEPTH; slot++) begin
+        if (listed[slot] && link_valid[slot] && listed[link[slot]] && ends[slot] == lo[link[slot]])
+          $error("atk_seq_coverage_chk: slot %0d touches the interval after it", slot);
+      end
+    end
+  end
+
 endmodule
 
-bind atk_seq_coverage atk_seq_coverage_chk u_atk_seq_coverage_chk (
+bind atk_seq_coverage atk_seq_coverage_chk #(
+    .DEPTH (DEPTH),
+    .SLOT_W(SLOT_W),
+    .K_W   (K_W)
+) u_atk_seq_coverage_chk (
     .clk        (clk),
+    .listed     (listed_reg),
+    .link_valid (link_valid_reg),
+    .link       (link_reg),
+    .lo         (lo_reg),
+    .ends       (end_reg),
     .rst        (rst),
     .feed_enable(feed_enable),
     .full       (full),

@@ -110,9 +110,7 @@ module tb;
 
   // MODEL
   // Numbers are kept as offsets from BASE within SPAN. A context holds R + 1,
-  // its received numbers and its intervals, which are never merged: a first
-  // copy extends the run or the interval that ended at its number at the end
-  // of the last cycle, or starts an interval.
+  // its received numbers and the runs of received numbers above R + 1.
   bit received[2][SPAN];
   int model_run[2];
   int lo_of[2][$];
@@ -128,6 +126,43 @@ module tb;
       if (best < 0 || lo_of[ctx][i] < lo_of[ctx][best]) best = i;
     end
     return best;
+  endfunction
+
+  // a number settled at the end of the last cycle
+  function automatic bit settled_before(int ctx, int key, bit taken[LINES], int taken_key[LINES]);
+    if (!received[ctx][key]) return 1'b0;
+    for (int line = 0; line < LINES; line++) begin
+      if (taken[line] && stage_ctx[line] == ctx && taken_key[line] == key) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void add_number(int ctx, int key);
+    int below = -1;
+    int above = -1;
+    for (int i = 0; i < lo_of[ctx].size(); i++) begin
+      if (end_of[ctx][i] == key) below = i;
+      if (lo_of[ctx][i] == key + 1) above = i;
+    end
+    if (below >= 0 && above >= 0) begin
+      end_of[ctx][below] = end_of[ctx][above];
+      lo_of[ctx].delete(above);
+      end_of[ctx].delete(above);
+    end else if (below >= 0) end_of[ctx][below] = key + 1;
+    else if (above >= 0) lo_of[ctx][above] = key;
+    else begin
+      lo_of[ctx].push_back(key);
+      end_of[ctx].push_back(key + 1);
+    end
+  endfunction
+
+  function automatic void drop_below(int ctx, int run);
+    for (int i = lo_of[ctx].size() - 1; i >= 0; i--) begin
+      if (end_of[ctx][i] <= run) begin
+        lo_of[ctx].delete(i);
+        end_of[ctx].delete(i);
+      end else if (lo_of[ctx][i] < run) lo_of[ctx][i] = run;
+    end
   endfunction
 
   // LINE STIMULUS
@@ -202,26 +237,14 @@ module tb;
   // one verdict stage of the model
   task automatic model_cycle();
     bit head_grow[2];
-    bit made_head[2];
     int grow_to[2];
-    bit first_was[2];
-    int first_lo[2];
-    int first_index[2];
     int taken_key[LINES];
     bit taken[LINES];
     int from;
     int limit;
-    int index;
-    int count_before[2];
-    int old_end[2][$];
     bit held_back;
     for (int ctx = 0; ctx < 2; ctx++) begin
       head_grow[ctx] = 1'b0;
-      made_head[ctx] = 1'b0;
-      first_index[ctx] = lowest(ctx);
-      first_was[ctx] = first_index[ctx] >= 0;
-      first_lo[ctx] = first_was[ctx] ? lo_of[ctx][first_index[ctx]] : 0;
-      count_before[ctx] = lo_of[ctx].size();
     end
 
     // messages, A then B then R, against the state of the last cycle
@@ -255,51 +278,30 @@ module tb;
       end
     end
 
-    // list changes, each against the ends of the last cycle
-    for (int ctx = 0; ctx < 2; ctx++) begin
-      old_end[ctx] = end_of[ctx];
-    end
+    // head grows, then the list of runs with this cycle's numbers merged in
     for (int line = 0; line < LINES; line++) begin
-      if (!taken[line]) continue;
-      begin
-        int ctx = stage_ctx[line];
-        int key = taken_key[line];
-        bit grown = 1'b0;
-        if (key == model_run[ctx]) begin
-          head_grow[ctx] = 1'b1;
-          grow_to[ctx] = key + 1;
-          grown = 1'b1;
-        end else begin
-          for (int i = 0; i < count_before[ctx]; i++) begin
-            if (old_end[ctx][i] == key) begin
-              end_of[ctx][i] = key + 1;
-              grown = 1'b1;
-            end
-          end
-        end
-        if (!grown) begin
-          lo_of[ctx].push_back(key);
-          end_of[ctx].push_back(key + 1);
-          if (!first_was[ctx] || key < first_lo[ctx]) made_head[ctx] = 1'b1;
-        end
+      if (taken[line] && taken_key[line] == model_run[stage_ctx[line]]) begin
+        head_grow[stage_ctx[line]] = 1'b1;
+        grow_to[stage_ctx[line]] = taken_key[line] + 1;
       end
     end
     for (int line = 0; line < LINES; line++) begin
-      if (taken[line]) received[stage_ctx[line]][taken_key[line]] = 1'b1;
+      if (taken[line]) begin
+        received[stage_ctx[line]][taken_key[line]] = 1'b1;
+        add_number(stage_ctx[line], taken_key[line]);
+      end
     end
 
-    // run end: messages, the first interval as it was, then the loss
+    // run end: messages at R + 1, the run settled at the end of the last
+    // cycle, then the loss up to the lowest settled number above R + 1
     expect_lost = 1'b0;
     for (int ctx = 0; ctx < 2; ctx++) begin
       from = head_grow[ctx] ? grow_to[ctx] : model_run[ctx];
-      model_run[ctx] = from;
-      if (first_was[ctx] && !made_head[ctx] && model_run[ctx] == first_lo[ctx]) begin
-        model_run[ctx] = end_of[ctx][first_index[ctx]];
-        lo_of[ctx].delete(first_index[ctx]);
-        end_of[ctx].delete(first_index[ctx]);
+      if (settled_before(ctx, from, taken, taken_key)) begin
+        while (settled_before(ctx, from, taken, taken_key)) from++;
         crossings++;
       end
-      from = model_run[ctx];
+      model_run[ctx] = from;
       held_back = 1'b0;
       for (int line = 0; line < LINES; line++) begin
         if (open_now[line] && packet_ctx[line] == ctx && packet_first[line] + packet_count[line] - 1 >= from &&
@@ -308,8 +310,12 @@ module tb;
       end
       if (loss_now && loss_now_ctx == ctx && !held_back) begin
         limit = loss_now_to;
-        index = lowest(ctx);
-        if (index >= 0 && lo_of[ctx][index] < limit) limit = lo_of[ctx][index];
+        for (int key = from; key < loss_now_to; key++) begin
+          if (received[ctx][key]) begin
+            limit = key;
+            break;
+          end
+        end
         if (from < limit) begin
           expect_lost = 1'b1;
           expect_lost_ctx = ctx;
@@ -321,6 +327,7 @@ module tb;
         end
       end
       expect_run[ctx] = model_run[ctx];
+      drop_below(ctx, model_run[ctx]);
       if (lo_of[ctx].size() > largest_list) largest_list = lo_of[ctx].size();
     end
   endtask
