@@ -773,9 +773,22 @@ decision of its packet's start and R. The cursor of a new packet is the search
 result of its start's issue stage, brought up to date with the list changes
 since, and is installed in the start's decide stage.
 
-The R stage (``atk_seq_run``) moves R in m + 4 over the messages received at
-R + 1 and at most once a cycle over the lowest list interval that R + 1
-reaches. A posted loss is applied after those messages, as a fourth line after
+The coverage list never holds two intervals of a context that touch. A grow
+or a make whose new end reaches the next interval absorbs it in the same cycle:
+the lower interval takes the end and the link of the upper one, the upper slot
+is freed, and every cursor that stands on it moves to the lower slot. The next
+interval may be a listed one or one made by an earlier or later line in the
+same cycle, so joins chain through the cycle's changes in number order, and the
+lowest change of a chain keeps its slot. Each line's change carries the joined
+end, the joined link and the slot it frees, worked out in the verdict stage
+from the line's cursor and the interval after it (``walk_next``).
+
+Because no intervals touch, the first interval of a context is the whole run
+of settled numbers above R + 1. The R stage (``atk_seq_run``) moves R in m + 4
+over the messages received at R + 1 and then over the first interval as it
+stood at the end of the last cycle. When the first interval grew in the same
+cycle, R stops at its registered end and the interval stays in the list from
+there, so the new numbers are passed a cycle later. A posted loss is applied after those messages, as a fourth line after
 A, B and R: it runs from R + 1 as it is then and ends at the posted end or below
 the lowest settled number above R + 1, whichever is lower, and is empty when a
 fill has closed it. No loss is applied while a packet that took a

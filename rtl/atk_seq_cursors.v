@@ -191,7 +191,14 @@ module atk_seq_cursors (
       is_dup[line]   = msg_valid_reg[line] && !is_drop[line] && !is_first[line];
       follows[line]  = judged && !settled && !walk && taken;
       do_walk[line]  = judged && !settled && walk;
+      // A number right above an earlier line's head grow is at R + 1 by
+      // then, so it grows the head too.
       do_grow[line]  = is_first[line] && key == cursor_end[line];
+      for (other = 0; other < line; other = other + 1) begin
+        if (is_first[line] && head_reg[line] && do_grow[other] && head_reg[other] &&
+            msg_ctx_reg[other] == msg_ctx_reg[line] && msg_plus_reg[other] == key)
+          do_grow[line] = 1'b1;
+      end
       do_make[line]  = is_first[line] && !do_grow[line];
     end
   end

@@ -60,12 +60,12 @@ module atk_seq_run (
   wire [K_W-1:0] loss_to = loss_last + 1'b1;  // one past the upper end
 
   // STEPS OF ONE CONTEXT
-  // First the messages of the cycle, then the first interval as it was at
-  // the end of the last cycle when R + 1 reaches it, then the loss as a
-  // fourth line. Only one line can receive R + 1 in a cycle, because every
-  // later line's number at R + 1 is taken, and it moves R + 1 by one. A
-  // number that grows the first interval in this cycle is passed in the
-  // next one, so the interval stays in the list from its registered end
+  // First the messages of the cycle, which move R + 1 once for each line in
+  // turn that receives it, then the first interval as it was at the end of
+  // the last cycle when R + 1 reaches it, then the loss as a fourth line. The
+  // list never holds touching intervals, so the first interval is the whole
+  // run. A number that grows the first interval in this cycle is passed in
+  // the next one, so the interval stays in the list from its registered end
   // (trimmed).
   reg [K_W-1:0] run_next[0:CONTEXTS-1];
   reg [K_W-1:0] last_next[0:CONTEXTS-1];
@@ -83,7 +83,10 @@ module atk_seq_run (
     reg [INTERVAL_W-1:0] lowest;
     reg [INTERVAL_W-1:0] after;
     // verilator lint_on UNUSEDSIGNAL
-    reg grown;
+    reg [1:0] grown;  // messages received at R + 1 in line order
+    reg [K_W-1:0] head;  // R + 1 after them
+    reg [K_W-1:0] head_last;
+    reg [K_W-1:0] head_plus;
     reg made;
     reg [K_W-1:0] made_lo;
     reg [K_W-1:0] lowest_lo;
@@ -98,7 +101,7 @@ module atk_seq_run (
     reg [K_W-1:0] limit_plus;
     reg [K_W-1:0] bound_plus;
     reg [K_W-1:0] made_end;
-    reg made_next;  // made at R + 2 while R + 1 is received
+    reg made_next;  // made at R + 1 as the messages leave it
     reg room;
     reg clamped;
     reg reach;  // the loss reaches R + 1
@@ -115,7 +118,7 @@ module atk_seq_run (
       after = following[ctx*INTERVAL_W+:INTERVAL_W];
       lowest_lo = lowest[`ATK_SQLI_LO];
       lowest_end = lowest[`ATK_SQLI_END];
-      grown = 1'b0;
+      grown = 2'd0;
       made = 1'b0;
       made_lo = {K_W{1'b0}};
       first_grown = 1'b0;
@@ -124,12 +127,11 @@ module atk_seq_run (
       for (line = 0; line < LINES; line = line + 1) begin
         one = change[line*CHANGE_W+:CHANGE_W];
         if (one[`ATK_SQLX_CTX] == ctx[0] && one[`ATK_SQLX_HEAD]) begin
-          if (one[`ATK_SQLX_GROW]) grown = 1'b1;
+          if (one[`ATK_SQLX_GROW]) grown = grown + 2'd1;
           if (one[`ATK_SQLX_MAKE]) begin
             made = 1'b1;
             made_lo = one[`ATK_SQLX_LO];
             made_end = one[`ATK_SQLX_END];
-            made_next = one[`ATK_SQLX_LO] == plus_reg[ctx];
           end
         end
         if (one[`ATK_SQLX_CTX] == ctx[0] && one[`ATK_SQLX_GROW] && !one[`ATK_SQLX_HEAD] &&
@@ -138,12 +140,21 @@ module atk_seq_run (
       end
 
       // messages, then the first interval as it was at the end of the last cycle
-      at_first = lowest[`ATK_SQLI_VALID] && !made && (grown ? lowest_lo == plus_reg[ctx] : lowest_lo == run_reg[ctx]);
+      case (grown)
+        2'd0: head = run_reg[ctx];
+        2'd1: head = plus_reg[ctx];
+        2'd2: head = plus_reg[ctx] + 1'b1;
+        default: head = plus_reg[ctx] + {{(K_W - 2) {1'b0}}, 2'd2};
+      endcase
+      head_last = grown == 2'd0 ? last_reg[ctx] : head - 1'b1;
+      head_plus = grown == 2'd0 ? plus_reg[ctx] : head + 1'b1;
+      made_next = made_lo == head;
+      at_first = lowest[`ATK_SQLI_VALID] && !made && lowest_lo == head;
       crossing[ctx] = at_first && !first_grown;
       trimmed[ctx] = at_first && first_grown;
-      from = at_first ? lowest_end : grown ? plus_reg[ctx] : run_reg[ctx];
-      from_plus = at_first ? lowest_end + 1'b1 : grown ? plus_reg[ctx] + 1'b1 : plus_reg[ctx];
-      from_last = at_first ? lowest_end - 1'b1 : grown ? run_reg[ctx] : last_reg[ctx];
+      from = at_first ? lowest_end : head;
+      from_plus = at_first ? lowest_end + 1'b1 : head_plus;
+      from_last = at_first ? lowest_end - 1'b1 : head_last;
       reach = !below_key(loss_last, from);
 
       // The loss ends below the lowest settled number above R + 1: the
@@ -171,8 +182,8 @@ module atk_seq_run (
       // A trimmed interval starts at R + 1, so no loss can be applied.
       if (trimmed[ctx]) room = 1'b0;
       else if (crossing[ctx]) room = !bounded || below_key(from, bound);
-      else if (made) room = !(grown && made_next);
-      else room = !bounded || (grown ? below_key(plus_reg[ctx], lowest_lo) : below_key(run_reg[ctx], lowest_lo));
+      else if (made) room = !made_next;
+      else room = !bounded || below_key(head, lowest_lo);
       // A packet that took a ready entry and has not ended may still receive
       // the numbers from R + 1 to its announced end, so no loss is applied
       // over them. The engine sees such a packet arriving only a few cycles

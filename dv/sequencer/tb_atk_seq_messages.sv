@@ -278,9 +278,10 @@ module tb;
       end
     end
 
-    // head grows, then the list of runs with this cycle's numbers merged in
+    // messages at R + 1 in line order, then the list of runs with this cycle's numbers merged in
+    for (int ctx = 0; ctx < 2; ctx++) grow_to[ctx] = model_run[ctx];
     for (int line = 0; line < LINES; line++) begin
-      if (taken[line] && taken_key[line] == model_run[stage_ctx[line]]) begin
+      if (taken[line] && taken_key[line] == grow_to[stage_ctx[line]]) begin
         head_grow[stage_ctx[line]] = 1'b1;
         grow_to[stage_ctx[line]] = taken_key[line] + 1;
       end
