@@ -786,7 +786,9 @@ from the line's cursor and the interval after it (``walk_next``).
 Because no intervals touch, the first interval of a context is the whole run
 of settled numbers above R + 1. The R stage (``atk_seq_run``) moves R in m + 4
 over the messages received at R + 1 and then over the first interval as it
-stood at the end of the last cycle. When the first interval grew in the same
+stood at the end of the last cycle. A line whose first copy lies right above
+an earlier line's head grow of the same cycle grows the head as well, so R + 1
+moves once for each line in turn that receives it, by up to three. When the first interval grew in the same
 cycle, R stops at its registered end and the interval stays in the list from
 there, so the new numbers are passed a cycle later. A posted loss is applied after those messages, as a fourth line after
 A, B and R: it runs from R + 1 as it is then and ends at the posted end or below

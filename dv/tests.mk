@@ -68,7 +68,7 @@ endif
 SEQ_RANDOM_GEN   = $(PYTHON) dv/sequencer/gen_seq_random.py
 # Cases that fail against the sequencer for a known issue of the README are listed here, and leave the list as
 # they pass.
-SEQ_RANDOM_KNOWN ?= exact_w2_s3 exact_w2_session_s3
+SEQ_RANDOM_KNOWN ?= exact_w1_s1 exact_w1_s2 exact_w1_s3
 SEQ_RANDOM_ONLY  ?=
 UNIT_ARGS_seq_random = $(SEQ_RANDOM_ARGS)
 

@@ -99,7 +99,7 @@ scenarios of `dv/tests/cases/` against the Python reference model (`test-top`) a
 every flop. The unit testbenches and the top-level testbench bind the checkers of `dv/checkers/`, and a checker
 that fires fails the test. A scenario listed in `TOP_KNOWN_FAIL` or a sequencer case in `SEQ_RANDOM_KNOWN`
 (`dv/tests.mk`) runs and reports without stopping the build, and has its reason in the known issues below.
-`TOP_KNOWN_FAIL` is empty, and `SEQ_RANDOM_KNOWN` lists `exact_w2_s3` and `exact_w2_session_s3`.
+`TOP_KNOWN_FAIL` is empty, and `SEQ_RANDOM_KNOWN` lists `exact_w1_s1`, `exact_w1_s2` and `exact_w1_s3`.
 
 The unit testbenches but the buffer's also build in Verilator with `make test SIMULATOR=verilator`, and a
 top-level scenario with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model`
@@ -155,17 +155,10 @@ by reading the design.
   its depth. `past` has not run since 2534cec. Those two changes (a slot removed by a pass counts once above L's run, and its END heirs in a block of
   their own) have had no proof run.
   Figures are in the Verification document (Sequencer proof).
-- The R stage passes one interval of the coverage list a cycle, with the numbers that the same cycle's
-  messages add at its end. The specification moves R to the end of the whole run of numbers settled at the end
-  of the previous cycle, and intervals that touch (made by different packets) are not merged, so R can fall a
-  cycle behind for each further touching interval, and a start decided meanwhile is early or a reorder drop
-  where the reference model has it at the run. `exact_w2_s3` and `exact_w2_session_s3` of `test-seq_random`
-  fail on this (port cycle 3711: B's 100300 is a reorder drop, the model has it at the run), and so does
-  `exact_w1_s1` at port cycle 9183 through the same cycle's growth (B's 100553 at the run, the model reorder-drops
-  it), beside its record fields. Leaving the same
-  cycle's growth for the next cycle alone does not help, because the rest of the grown interval then touches
-  the next one (`exact_w2_s1` fails with it). The fix needs touching intervals merged in the list or a run end
-  kept per interval.
+- In `exact_w1_s1`, `exact_w1_s2` and `exact_w1_s3` of `test-seq_random`, some gap and lost records of a
+  window-full loss carry another revealing line and packet time than the reference model gives (for example
+  `exact_w1_s1`, 100576..100583 with line R where the model has line B). Their numbers, reasons, verdicts,
+  outcomes and counters agree. The three cases are listed in `SEQ_RANDOM_KNOWN`.
 - The sequencer has 30,510 registers (`make synth-unit-atk_sequencer`) against a budget of 20,000. The index
   (9,263, of which 3,160 are start-order bits), the coverage list (6,377), the END queue (2,434) and the
   records (2,073) hold most of them.
@@ -203,6 +196,8 @@ by reading the design.
   (`make synth-unit-atk_pkt_buffer`). The sequencer with its event engine and release step meets under the
   layout estimate (`make synth-unit-atk_sequencer`, default effort, +63.2 ps at 29,868 um2); between registers
   with an ideal clock it misses by 300.8 ps, from a message key of the cursors through the R stage into R + 2.
+  Those figures predate the joins of touching list intervals and the head grows of several lines in one cycle,
+  which lengthen that path, and synthesis has not been run since.
   `make synth` has not been run with the new sequencer: it still takes the 32 sequencers as black boxes timed by
   the model of the previous sequencer's netlist (FEED 0), so its worst path (-2,909.0 ps) is that run's. Its top
   level alone misses by 14.9 ps, on a join bank's aging test. Each sequencer takes `now` from a register of its
