@@ -159,6 +159,11 @@ by reading the design.
   window-full loss carry another revealing line and packet time than the reference model gives (for example
   `exact_w1_s1`, 100576..100583 with line R where the model has line B). Their numbers, reasons, verdicts,
   outcomes and counters agree. The three cases are listed in `SEQ_RANDOM_KNOWN`.
+- `make test-seq_probe` fails. At seeds 103, 112, 118 and 119 the cases `zero_w2_s103`, `exact_w1_s112`,
+  `zero_w8_s118` and `zero_w8_session_s118` failed before the R stage reached the whole run and still do.
+  `race_w2_session_s119` passed before and now fails: a loss of the R stage declares keys 300..301 of session 2
+  while a packet at the run still receives them (lost record 301..302 meets the streamed run 299..302). The
+  R stage then had R + 1 at 300 and the first interval at 302, and no open packet held the loss back.
 - The sequencer has 30,510 registers (`make synth-unit-atk_sequencer`) against a budget of 20,000. The index
   (9,263, of which 3,160 are start-order bits), the coverage list (6,377), the END queue (2,434) and the
   records (2,073) hold most of them.
@@ -194,10 +199,9 @@ by reading the design.
   paths now meet (152.3 ps and 235.3 ps between registers, ideal clock). Its queue's append path is -292.9 ps
   between registers, and the unit misses under the estimate by 89.9 ps on its reset input
   (`make synth-unit-atk_pkt_buffer`). The sequencer with its event engine and release step meets under the
-  layout estimate (`make synth-unit-atk_sequencer`, default effort, +63.2 ps at 29,868 um2); between registers
-  with an ideal clock it misses by 300.8 ps, from a message key of the cursors through the R stage into R + 2.
-  Those figures predate the joins of touching list intervals and the head grows of several lines in one cycle,
-  which lengthen that path, and synthesis has not been run since.
+  layout estimate (`make synth-unit-atk_sequencer`, +39.4 ps at 32,251 um2, 30,515 registers, with the joins of
+  touching list intervals); between registers with an ideal clock it misses by 406.5 ps, from a message key of
+  the cursors through the joins into a cursor's next interval.
   `make synth` has not been run with the new sequencer: it still takes the 32 sequencers as black boxes timed by
   the model of the previous sequencer's netlist (FEED 0), so its worst path (-2,909.0 ps) is that run's. Its top
   level alone misses by 14.9 ps, on a join bank's aging test. Each sequencer takes `now` from a register of its
