@@ -99,7 +99,7 @@ scenarios of `dv/tests/cases/` against the Python reference model (`test-top`) a
 every flop. The unit testbenches and the top-level testbench bind the checkers of `dv/checkers/`, and a checker
 that fires fails the test. A scenario listed in `TOP_KNOWN_FAIL` or a sequencer case in `SEQ_RANDOM_KNOWN`
 (`dv/tests.mk`) runs and reports without stopping the build, and has its reason in the known issues below.
-`TOP_KNOWN_FAIL` is empty, and `SEQ_RANDOM_KNOWN` lists `exact_w2_s3` and `exact_w2_session_s3`.
+`TOP_KNOWN_FAIL` is empty, and `SEQ_RANDOM_KNOWN` lists `exact_w1_s1`, `exact_w1_s2` and `exact_w1_s3`.
 
 The unit testbenches but the buffer's also build in Verilator with `make test SIMULATOR=verilator`, and a
 top-level scenario with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model`
@@ -178,17 +178,11 @@ by reading the design.
   its depth. `past` has not run since 2534cec. Those two changes (a slot removed by a pass counts once above L's run, and its END heirs in a block of
   their own) have had no proof run.
   Figures are in the Verification document (Sequencer proof).
-- The R stage passes one interval of the coverage list a cycle, with the numbers that the same cycle's
-  messages add at its end. The specification moves R to the end of the whole run of numbers settled at the end
-  of the previous cycle, and intervals that touch (made by different packets) are not merged, so R can fall a
-  cycle behind for each further touching interval, and a start decided meanwhile is early or a reorder drop
-  where the reference model has it at the run. `exact_w2_s3` and `exact_w2_session_s3` of `test-seq_random`
-  fail on this (port cycle 3711: B's 100300 is a reorder drop, the model has it at the run), and so does
-  `exact_w1_s1` at port cycle 9183 through the same cycle's growth (B's 100553 at the run, the model reorder-drops
-  it). Leaving the same
-  cycle's growth for the next cycle alone does not help, because the rest of the grown interval then touches
-  the next one (`exact_w2_s1` fails with it). The fix needs touching intervals merged in the list or a run end
-  kept per interval.
+- `make test-seq_probe` fails. At seeds 103, 112, 118 and 119 the cases `zero_w2_s103`, `exact_w1_s112`,
+  `zero_w8_s118` and `zero_w8_session_s118` failed before the R stage reached the whole run and still do.
+  `race_w2_session_s119` passed before and now fails: a loss of the R stage declares keys 300..301 of session 2
+  while a packet at the run still receives them (lost record 301..302 meets the streamed run 299..302). The
+  R stage then had R + 1 at 300 and the first interval at 302, and no open packet held the loss back.
 - The sequencer has 30,510 registers (`make synth-unit-atk_sequencer`) against a budget of 20,000. The index
   (9,263, of which 3,160 are start-order bits), the coverage list (6,377), the END queue (2,434) and the
   records (2,073) hold most of them.
@@ -222,8 +216,9 @@ by reading the design.
   paths now meet (152.3 ps and 235.3 ps between registers, ideal clock). Its queue's append path is -292.9 ps
   between registers, and the unit misses under the estimate by 89.9 ps on its reset input
   (`make synth-unit-atk_pkt_buffer`). The sequencer with its event engine and release step meets under the
-  layout estimate (`make synth-unit-atk_sequencer`, default effort, +63.2 ps at 29,868 um2); between registers
-  with an ideal clock it misses by 300.8 ps, from a message key of the cursors through the R stage into R + 2.
+  layout estimate (`make synth-unit-atk_sequencer`, +39.4 ps at 32,251 um2, 30,515 registers, with the joins of
+  touching list intervals); between registers with an ideal clock it misses by 406.5 ps, from a message key of
+  the cursors through the joins into a cursor's next interval.
   `make synth` has not been run with the new sequencer: it still takes the 32 sequencers as black boxes timed by
   the model of the previous sequencer's netlist (FEED 0), so its worst path (-2,909.0 ps) is that run's. Its top
   level alone misses by 14.9 ps, on a join bank's aging test. Each sequencer takes `now` from a register of its
