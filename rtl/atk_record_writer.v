@@ -74,7 +74,8 @@ module atk_record_writer #(
 
   // SOURCE VECTORS
   // Banks first, then sequencers, then ports. Port records always go to the
-  // overflow ring.
+  // overflow ring. Every sequencer record is held until its FIFO takes it, so
+  // it carries the wait flag like a bank's sweep record.
   wire [NUM_SOURCES-1:0] source_valid;
   wire [NUM_SOURCES*ENTRY_W-1:0] source_entry;
 
@@ -89,7 +90,7 @@ module atk_record_writer #(
     for (s = 0; s < NUM_FEEDS; s = s + 1) begin : g_feed_src
       assign source_valid[NUM_BANKS+s] = s_frec_valid[s];
       assign source_entry[(NUM_BANKS+s)*ENTRY_W+:ENTRY_W] = {
-        1'b0, s_frec_ring[s*`ATK_RING_W+:`ATK_RING_W], s_frec_data[s*`ATK_REC_W+:`ATK_REC_W]
+        1'b1, s_frec_ring[s*`ATK_RING_W+:`ATK_RING_W], s_frec_data[s*`ATK_REC_W+:`ATK_REC_W]
       };
     end
     for (s = 0; s < NUM_PORTS; s = s + 1) begin : g_port_src
@@ -139,12 +140,15 @@ module atk_record_writer #(
   endgenerate
 
   // QUEUE ROOM
-  // Every group register and the output register may hold a record of the
-  // same ring, and the record the DMA takes now is not yet in its count, so a
-  // FIFO is merged only while the queue has room for all of them.
+  // A waiting head is merged only while its queue holds at most ROOM_LIMIT
+  // records. From its merge to its take the DMA takes at most G + 1 records of
+  // any kind (the output register and one a group in round-robin order), so it
+  // meets at most 15 queued records. Other heads are merged at once and can be
+  // dropped at a full queue.
   reg [3:0] ring_room;
   reg [PADDED-1:0] fifo_request;
   reg [`ATK_RING_W-1:0] head_ring;
+  reg head_wait;
   integer n;
 
   always @* begin
@@ -153,7 +157,8 @@ module atk_record_writer #(
     end
     for (n = 0; n < PADDED; n = n + 1) begin
       head_ring = fifo_entry[n*ENTRY_W+RING_LSB+:`ATK_RING_W];
-      fifo_request[n] = fifo_valid[n] && ring_room[head_ring];
+      head_wait = fifo_entry[n*ENTRY_W+WAIT_BIT];
+      fifo_request[n] = fifo_valid[n] && (!head_wait || ring_room[head_ring]);
     end
   end
 

@@ -48,6 +48,7 @@ module atk_ring_dma #(
 
   localparam integer QW = $clog2(QUEUE_DEPTH);
   localparam integer PW = QW + 1;
+  localparam [PW-1:0] QUEUE_FULL = QUEUE_DEPTH[PW-1:0];
   localparam integer JOB_AW = (MAX_BURSTS > 1) ? $clog2(MAX_BURSTS) : 1;
   localparam integer OUT_W = $clog2(MAX_BURSTS + 1);
   localparam [OUT_W-1:0] OUT_LIMIT = MAX_BURSTS[OUT_W-1:0];
@@ -456,16 +457,15 @@ module atk_ring_dma #(
       end
 
       // Room for one more record after this cycle. The consumer copy lags the
-      // register by a cycle, which only makes the ring look fuller. The queue
-      // is left out because the writer merges a record only while its queue
-      // has room.
+      // register by a cycle, which only makes the ring look fuller.
       fill = reserve_reg[r] - cons_reg[r];
       high_mask = ~mask_reg[r];
       full_now = |(fill & high_mask);
       full_after_take = full_now || (&(fill | high_mask));
       space_ok = take_ring[r] ? !full_after_take : !full_now;
       queue_next[r] = wr_ptr_next[r] - rd_ptr_next[r];
-      open_next[r] = cfg_ring_enable[r] && !error_next[r] && !restart_next[r] && space_ok;
+      open_next[r] = cfg_ring_enable[r] && !error_next[r] && !restart_next[r] && space_ok &&
+          (queue_next[r] < QUEUE_FULL);
     end
   end
 

@@ -133,8 +133,7 @@ module atk_ring_dma_chk (
       a_error_set_pulse :
       assert property (@(posedge clk) disable iff (rst) ring_error_set[r] |-> ring_error[r]);
 
-      // The writer merges a record only while its queue has room, and the
-      // ring no longer refuses a record for a full queue.
+      // A ring closes when its queue fills, so a take never overflows it.
       a_queue_never_overflows :
       assert property (@(posedge clk) disable iff (rst)
         take_ring[r] |-> dma_queued[r*8+:8] < 8'd16);
