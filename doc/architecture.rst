@@ -2107,8 +2107,10 @@ source, four entries for a bank and two for the others) and the merge in ``atk_r
 * Sources are grouped by eight. Each group has a round-robin arbiter and a register, and a second round-robin
   arbiter picks one group a cycle into the output register that faces the DMA. The DMA takes or drops the record
   in that cycle, so nothing behind it ever waits on the ring.
-* A FIFO takes part in its group's arbitration only while the DMA's registered queue count of its head
-  record's ring is at most ``16 - G - 2``. The DMA queue does not close a ring.
+* A FIFO whose head is a waiting record takes part in its group's arbitration only while the DMA's registered
+  queue count of that record's ring is at most ``16 - G - 2``. The output register and one record a group are
+  the most the DMA can take ahead of it, so it finds at most 15 records queued. Other FIFOs always take part,
+  and the DMA closes a ring whose queue is full.
 * Drop, filter and DMA counts are registered, summed per ring in the next stage and added to 32-bit pending
   counts, which pay out one pulse a cycle.
 

@@ -3238,16 +3238,17 @@ ring 3, and at most one sequencer pulses in a cycle.
 The other records are made by decisions that ingress cannot wait for: matches, inline aged and evicted entries
 of a bank's lookups, refusal records of the ports and reorder-drop records. Such a record that finds its FIFO
 full is dropped and counted as dropped on its own ring. The FIFOs are merged one record a cycle, round robin in
-groups of eight sources and then between groups. A FIFO whose head record's ring has no room in its queue in
-the DMA (16 records) is passed over in that cycle, so a record never leaves its FIFO to be dropped for a full
-queue. Because every group register, the output register and the record the DMA takes in that cycle can all
-belong to one ring, a queue has room while it holds at most ``16 - G - 2`` records, with ``G`` the number of
-merge groups (12 records in the small build with two groups, 8 in the large one with six). The merged record
-is accepted by ring ``r`` when all of these hold:
+groups of eight sources and then between groups. Each ring has a queue of 16 records in the DMA. A FIFO whose
+head is a waiting record (marked by its bank, or from a sequencer) is passed over while the queue of that
+record's ring holds more than ``16 - G - 2`` records, with ``G`` the number of merge groups (12 records in the
+small build with two groups, 8 in the large one with six). Between its merge and its arrival at the DMA a
+waiting record follows at most ``G + 1`` records of any kind, so it never finds its queue full. Other heads are
+merged without this check. The merged record is accepted by ring ``r`` when all of these hold:
 
 * ``cfg_ring_enable[r]`` is set,
 * the ring is not stopped by an error and no restart is pending,
-* ``reserve - consumer < size``.
+* ``reserve - consumer < size``,
+* the ring's queue holds fewer than 16 records.
 
 Otherwise it is dropped and counted on that ring. So a record that waits is dropped only when its ring is
 disabled, stopped or full. The conditions are evaluated on the state of the previous
