@@ -397,7 +397,9 @@ module tb_host_mem #(
           errors <= errors + 1;
         end else begin
           strobe_want = 16'hFFFF;
-          if (serial_base + aw_head < old_end && !held_w_old) strobe_want = 16'h0000;
+          // A beat taken in the first cycle of the core reset was loaded before it.
+          if (serial_base + aw_head < old_end && !held_w_old && !(core_rst && !core_rst_seen))
+            strobe_want = 16'h0000;
           held_w_old <= 1'b0;
           if (wstrb !== strobe_want) begin
             $error("m_axi: burst %0d beat %0d has strobes %h, expected %h", serial_base + aw_head,
