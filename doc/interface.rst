@@ -3290,6 +3290,10 @@ AXI writes
   boundary or the end of the ring.
 * A burst is issued as soon as a ring has queued records, the AXI stage is free and fewer than four bursts are
   outstanding. Bursts do not wait to fill.
+* With the record writer, the DMA and the AXI stage idle and the ring open, ``m_axi_awvalid`` of the burst that
+  carries a match record rises 8 cycles after the bank's decision (the cycle in which the bank presents the
+  record on its output, where the 32-cycle match latency ends). A match decided within 32 cycles of its
+  message's last beat therefore starts its burst within 40 cycles of that beat.
 * W beats follow their AW handshake in address order. Every beat has all strobes set, except the beats that
   complete a burst across a reset (below).
 * ``bready`` is held high. Responses return in order, because a single ID is used.
