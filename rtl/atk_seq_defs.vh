@@ -155,11 +155,12 @@
 `define ATK_SQM_W 42
 
 // OPEN PACKET AT THE RUN, engine to the R stage, one a line
-`define ATK_SQO_VALID 0          // took a ready entry, its END not yet decided
+`define ATK_SQO_VALID 0          // took an entry, its END not yet decided
 `define ATK_SQO_CTX 1
 `define ATK_SQO_LAST 34:2        // announced last key
 `define ATK_SQO_FIRST 67:35
-`define ATK_SQO_W 68
+`define ATK_SQO_HELD 68         // the entry was early
+`define ATK_SQO_W 69
 
 // SLOT TABLE ROW
 `define ATK_SQR_CELL 9:0

@@ -163,7 +163,8 @@ module atk_seq_engine #(
     open_risk_reg <= 1'b0;
     for (young = 0; young < LINES; young = young + 1) begin
       packet = open_data[young*`ATK_SQO_W+:`ATK_SQO_W];
-      if (packet[`ATK_SQO_VALID] && packet[`ATK_SQO_CTX] == next_ctx && below_key(next_run, packet[`ATK_SQO_LAST]))
+      if (packet[`ATK_SQO_VALID] && !packet[`ATK_SQO_HELD] && packet[`ATK_SQO_CTX] == next_ctx &&
+          below_key(next_run, packet[`ATK_SQO_LAST]))
         open_risk_reg <= 1'b1;
     end
     below_young_reg[0] <= below_key(next_key, current_key);
@@ -409,11 +410,12 @@ module atk_seq_engine #(
     end else begin
       young_valid_reg <= {young_valid_reg[YOUNG-2:0], take};
       closed_valid_reg <= close_valid && !end_late;
-      // A packet at the run counts as arriving until its END is decided. The
-      // R stage declares no number that such a packet can still receive,
-      // because the summaries show it arriving only some cycles late.
+      // A packet with an entry counts as arriving until its END is decided. The
+      // R stage declares no number that such a packet can still receive once
+      // its entry is ready, because the summaries show it arriving only some
+      // cycles late.
       if (opens) begin
-        open_data[start_line*`ATK_SQO_W+:`ATK_SQO_W] <= {start_key, start_last, start_ctx, take && !held};
+        open_data[start_line*`ATK_SQO_W+:`ATK_SQO_W] <= {held, start_key, start_last, start_ctx, take};
       end else if (is_end && end_has_entry && !end_late && line_now[`ATK_SQP_ENTRY_VALID] &&
                    line_now[`ATK_SQP_ENTRY] == end_entry) begin
         for (line = 0; line < LINES; line = line + 1) begin

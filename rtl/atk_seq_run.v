@@ -184,16 +184,19 @@ module atk_seq_run (
       else if (crossing[ctx]) room = !bounded || below_key(from, bound);
       else if (made) room = !made_next;
       else room = !bounded || below_key(head, lowest_lo);
-      // A packet that took a ready entry and has not ended may still receive
+      // A packet whose entry is ready and has not ended may still receive
       // the numbers from R + 1 to its announced end, so no loss is applied
       // over them. The engine sees such a packet arriving only a few cycles
       // late, and the hole is asked for again. The packet whose start
-      // declared the loss begins above it.
+      // declared the loss begins above it. An early entry counts once R + 1
+      // has reached its first number, because its release streams from E on
+      // and E only skips a lost range that starts at E.
       open = 1'b0;
       for (line = 0; line < LINES; line = line + 1) begin
         packet = open_data[line*`ATK_SQO_W+:`ATK_SQO_W];
         if (packet[`ATK_SQO_VALID] && packet[`ATK_SQO_CTX] == ctx[0] &&
-            !below_key(packet[`ATK_SQO_LAST], from) && !below_key(loss_last, packet[`ATK_SQO_FIRST]))
+            !below_key(packet[`ATK_SQO_LAST], from) &&
+            !below_key(packet[`ATK_SQO_HELD] ? from : loss_last, packet[`ATK_SQO_FIRST]))
           open = 1'b1;
       end
       applied[ctx] = loss_valid && loss_ctx == ctx[0] && reach && room && !open;
