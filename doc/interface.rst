@@ -1998,11 +1998,14 @@ later is a first copy of them, and a number is never both received and lost.
 Every loss (timeout, window, quota or flush) is applied in this way.
 
 A loss is dropped, and nothing of it is applied, when at its R stage a packet
-at the run of its context (see Window full) whose END was not decided before
-that cycle starts at or below the posted last number and announces numbers at
-or above R + 1. The engine sees the arriving entries some cycles late, and such
-a loss would declare numbers that the packet still receives, which its release
-would then stream as well. The hole is declared later by the usual rules, by
+of its context whose END was not decided before that cycle announces numbers at
+or above R + 1 and either is at the run (see Window full) and starts at or
+below the posted last number, or is early and starts at or below R + 1. The
+engine sees the arriving entries some cycles late, and such a loss would
+declare numbers that the packet still receives, which its release would then
+stream as well. An early entry that has become ready counts too, because its
+release runs from E to its last valid number and E skips a lost range only
+when it reaches the range's first number. The hole is declared later by the usual rules, by
 the timers or the flush once it is open again, and a window-full packet whose
 loss was dropped stays at the run.
 
