@@ -178,11 +178,14 @@ by reading the design.
   its depth. `past` has not run since 2534cec. Those two changes (a slot removed by a pass counts once above L's run, and its END heirs in a block of
   their own) have had no proof run.
   Figures are in the Verification document (Sequencer proof).
-- `make test-seq_probe` fails. At seeds 103, 112, 118 and 119 the cases `zero_w2_s103`, `exact_w1_s112`,
-  `zero_w8_s118` and `zero_w8_session_s118` failed before the R stage reached the whole run and still do.
-  `race_w2_session_s119` passed before and now fails: a loss of the R stage declares keys 300..301 of session 2
-  while a packet at the run still receives them (lost record 301..302 meets the streamed run 299..302). The
-  R stage then had R + 1 at 300 and the first interval at 302, and no open packet held the loss back.
+- `make test-seq_probe` fails in 10 of its 460 cases at seeds 101 to 120. In `zero_w8_s105`,
+  `zero_w8_session_s105`, `zero_w1_s106`, `race_w1_s108`, `race_w1_s111`, `zero_w2_s111`, `zero_w8_s115` and
+  `zero_w8_session_s115` a second gap record overlaps an earlier one of the same hole. In `exact_w1_s112` and
+  `exact_w1_s120` the first error is a reorder drop (verdict DROP) where the model holds the packet. The nine
+  cases at seeds 105, 106, 108, 111, 115 and 120 give the same errors on the design before the R stage held a
+  loss back for an early entry that has become ready, and `exact_w1_s112` failed before as well. That change mended `race_w2_session_s119`, where such a loss declared
+  301..302 while the early packet was still arriving and its release streamed them. The causes of the
+  remaining failures have not been traced.
 - The sequencer has 30,510 registers (`make synth-unit-atk_sequencer`) against a budget of 20,000. The index
   (9,263, of which 3,160 are start-order bits), the coverage list (6,377), the END queue (2,434) and the
   records (2,073) hold most of them.
