@@ -1509,23 +1509,23 @@ Results
      - proved
      - ``make pnr-unit-atk_join_xbar``, ``make equiv-unit-atk_join_xbar``
    * - ``atk_record_writer``
-     - 259,998
-     - 32,722
-     - 60.9
-     - 295.1 / 0.0
-     - 993.3 / 0.0
-     - 24.8 / 11.3
+     - 262,757
+     - 32,712
+     - 60.8
+     - 297.1 / 0.0
+     - 1012.6 / 0.0
+     - 44.2 / 13.4
      - 0
      - 0
      - proved
      - ``make pnr-unit-atk_record_writer``, ``make equiv-unit-atk_record_writer``
    * - ``atk_ring_dma``
-     - 11,340
-     - 2,297
-     - 56.0
-     - 276.8 / 0.0
-     - 387.6 / 0.0
-     - 23.9 / 26.7
+     - 11,493
+     - 2,289
+     - 55.9
+     - 330.8 / 0.0
+     - 418.4 / 0.0
+     - 37.4 / 27.3
      - 0
      - 0
      - proved
@@ -1539,20 +1539,20 @@ slack at each corner. All figures are in picoseconds. Each row comes from one ru
 run and two runs at a time. A run took from 66 s (``atk_timebase``) to 30 minutes (``atk_record_writer``),
 synthesis and proof included.
 
-The rows of ``atk_record_writer`` and ``atk_ring_dma`` were made again on the RTL of commit 9369e1f (see "Unit
-results"), by ``make equiv-unit-atk_ring_dma`` and ``make equiv-unit-atk_record_writer`` with ``PNR_CORES=3``,
-two runs at a time on a machine at a load of 2 to 8. The record writer took 6 minutes and the ring DMA 1 minute,
-synthesis and proof included. Both pass every check again. The record writer grew by 10,280 cells
-(3,662 um2) with the new record source, and its slack at the slow corner went from 476.1 ps to 295.1 ps.
-Every other row comes from the earlier RTL.
+The rows of ``atk_record_writer`` and ``atk_ring_dma`` were made again on their RTL as it stands, where only
+records that can wait are held back by the merge and a full queue closes its ring, by
+``make equiv-unit-atk_record_writer equiv-unit-atk_ring_dma`` with ``PNR_CORES=3`` on a shared machine. Both
+pass every check. A run on the RTL of commit 9369e1f, one step earlier, had passed as well (record writer
+259,998 cells, 295.1 ps at the slow corner). The record writer grew by about 13,000 cells with the new record
+source, and its slack at the slow corner went from 476.1 ps to 297.1 ps. Every other row comes from earlier
+RTL.
 
 Ten units pass every check. ``atk_ingress_walker`` misses at the slow corner (see below). ``make pnr`` as a whole
 does not pass yet, because of the units in the next table.
 
 The netlists of these runs were synthesized with the resets untimed, so the figures of the layout runs'
 synthesis differ by a few picoseconds from the unit table above (``atk_timebase`` 7.2 ps under the estimate
-instead of 12.9 ps). The runs on commit 9369e1f are the exception, since their netlists are the same as those
-of the unit table.
+instead of 12.9 ps).
 
 Units not laid out or missed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1593,7 +1593,8 @@ Units not laid out or missed
        routing the third attempt held 229,218 cells and 94,114 um2 at 33.6 % and met hold by 0.07 ps at the
        fast corner, but missed setup at the slow corner by 27.5 ps (TNS -79.0 ps, six endpoints). The worst
        path runs from ``cfg_sweep_interval`` through the sweep compare to ``s_jop_ready``, an input-to-output
-       path with 520 ps, of which the buffers that carry it to the output pin take more than half. Between registers it met by 36.1 ps
+       path with 520 ps, of which the buffers that carry it to the output pin take more than half. Between registers it met by 36.1 ps. The sweeper's due flag now comes from a register, so the compare is off that path; the bank with that
+       change has not been laid out
    * - ``atk_csr``
      - not laid out. The two largest units were left for last, and no run of them was made
      - none
