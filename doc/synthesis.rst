@@ -1593,7 +1593,7 @@ Units not laid out or missed
        routing the third attempt held 229,218 cells and 94,114 um2 at 33.6 % and met hold by 0.07 ps at the
        fast corner, but missed setup at the slow corner by 27.5 ps (TNS -79.0 ps, six endpoints). The worst
        path runs from ``cfg_sweep_interval`` through the sweep compare to ``s_jop_ready``, an input-to-output
-       path with 520 ps, of which the buffers that carry it to the output pin take more than half. Between registers it met by 36.1 ps. The sweeper's due flag now comes from a register, so the compare is off that path; the bank with that
+       path with 520 ps, of which the buffers that carry it to the output pin take more than half. Between registers it met by 36.1 ps. The sweeper's due flag now comes from a register, so the compare is off that path. The bank with that
        change has not been laid out
    * - ``atk_csr``
      - not laid out. The two largest units were left for last, and no run of them was made
