@@ -445,6 +445,9 @@ class SequencerModel:
         if self.at_run_arriving(context, first, last):
             self.trace("loss to %d dropped for a packet at the run" % last)
             return
+        if self.ready_early_arriving(context, first):
+            self.trace("loss to %d dropped for a ready early entry" % last)
+            return
         settled = context.settled.lowest_at_or_above(first)
         if settled is not None:
             last = min(last, settled - 1)
@@ -477,6 +480,11 @@ class SequencerModel:
     def at_run_arriving(self, context, low, high):
         """A packet at the run whose END is not decided, starting at or below high with numbers from low on."""
         return any(not entry.early and not entry.ended and entry.first <= high and entry.first + entry.count - 1 >= low
+                   for entry in context.entries)
+
+    def ready_early_arriving(self, context, low):
+        """An early packet whose END is not decided, starting at or below low with numbers from low on."""
+        return any(entry.early and not entry.ended and entry.first <= low and entry.first + entry.count - 1 >= low
                    for entry in context.entries)
 
     def skip_lost(self, context):

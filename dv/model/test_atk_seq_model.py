@@ -376,6 +376,22 @@ def test_loss_dropped_for_packet_at_run():
     check(result.stream(), [(0, 4, 1, False), (2, 5, 3, False), (3, 8, 2, False), (1, 10, 1, False)], result)
 
 
+def test_loss_held_by_ready_early_entry():
+    # R's 7 reveals the hole 2-6, whose loss is posted to 6 in 86. A's 3-6 took an early entry in 84 and B's 2
+    # makes it ready, so at the R stage in 87 R + 1 is 3, A starts there and its END is not decided. The loss is
+    # dropped, A's 5-6 still arrive and its release streams 3-6 with no lost record over them.
+    case = Case(window=2)
+    case.pkt("A", 1, 1, 0, [1])
+    case.pkt("R", 7, 1, 3, [4])
+    case.pkt("A", 3, 4, 80, [81, 82, 84, 85])
+    case.pkt("B", 2, 1, 81, [82])
+    result = case.run()
+    check(result.verdicts(), ["D", "H", "HHHH", "D"], result)
+    check(result.records(), [(GAP, 2, 6, None, "R", 1030)], result)
+    check(result.stream(), [(0, 1, 1, False), (3, 2, 1, False), (2, 3, 4, False), (1, 7, 1, False)], result)
+    check(result.count("LOST"), 0, result)
+
+
 def test_window_full_above_ended_l_with_packet_at_run():
     # As above with B's 8 held and ended: R's 12 lies above L, and A's 5-7 at the run announces numbers above R,
     # so R's packet is a reorder drop and nothing is declared.
