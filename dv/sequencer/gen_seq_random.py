@@ -223,6 +223,17 @@ directed("partial_fill_reported", 2, """
 """, ["D", "HH", "D"], [(0, 1, 0), (0, 2, 1), (0, 1, 0)], [gap(2, 3, "A"), lost(3, 3, TIMEOUT, "A")],
     dict(GAPS=1, LOST=1))
 
+# R's 7 reveals the hole 2-6, and its timeout loss to 6 reaches the R stage just after B's 2 has made A's early
+# entry ready. A starts at R + 1 and still receives 5-6, so the loss is dropped and nothing over A is lost.
+directed("loss_held_by_ready_early_entry", 2, """
+    p A 1 1 0 1
+    p R 7 1 3 4
+    p A 3 4 77 78,79,81,82
+    p B 2 1 78 79
+    acct 1 1 7
+""", ["D", "H", "HHHH", "D"], [(0, 1, 0), (0, 1, 1), (0, 4, 1), (0, 1, 0)], [gap(2, 6, "R")],
+    dict(DELIVERED=7, GAPS=1, LOST=0), reorder_ns=100, recover_ns=100)
+
 directed("heartbeat_below_head", 2, """
     p A 100 1 0 1
     h B 153 10
