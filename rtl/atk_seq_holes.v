@@ -308,7 +308,8 @@ module atk_seq_holes (
   reg [K_W-1:0] cut_reported_next_reg;  // the gap's last number plus one
   reg cut_lowest_reg;  // L's item
   reg cut_declarer_reg;  // the window-full start's item
-  reg [TQ_W-1:0] cut_time_reg[1:2];  // mark, declarer
+  reg [TQ_W-1:0] cut_time_reg[0:2];  // L, mark, declarer
+  reg cut_order_reg;  // the items' times are ordered in this cycle
   reg cut_mark_first_reg;  // the mark's time before L's
   reg cut_declarer_first_reg;  // the declarer's time before L's
   reg cut_declarer_early_reg;  // the declarer's time before the mark's
@@ -357,7 +358,7 @@ module atk_seq_holes (
       piece_item = 2'd2;
   end
 
-  wire cut_send = cut_valid_reg && !cut_fetch_reg && queue_room;
+  wire cut_send = cut_valid_reg && !cut_fetch_reg && !cut_order_reg && queue_room;
 
   // TIMER ACTIONS
   // A gap record goes out when due and not yet sent. A loss is requested
@@ -460,9 +461,7 @@ module atk_seq_holes (
         cut_line_reg[0] <= reveal_line_reg;
         cut_packet_reg[0] <= reveal_packet_reg;
       end
-      cut_mark_first_reg <= older(now_tq, mark_time_reg[lost_ctx], lowest_time);
-      cut_declarer_first_reg <= older(now_tq, lost_tag[`ATK_SQL_START_TQ], lowest_time);
-      cut_declarer_early_reg <= older(now_tq, lost_tag[`ATK_SQL_START_TQ], mark_time_reg[lost_ctx]);
+      cut_time_reg[0] <= lowest_time;
       cut_time_reg[1] <= mark_time_reg[lost_ctx];
       cut_line_reg[1] <= mark_line_reg[lost_ctx];
       cut_packet_reg[1] <= mark_packet_reg[lost_ctx];
@@ -482,6 +481,18 @@ module atk_seq_holes (
       cut_from_reg  <= piece_next;
       if (piece_in_gap) cut_reported_reg <= 1'b0;
       if (!piece_below_mark) cut_mark_reg <= 1'b0;
+    end
+
+    // The items' ages are compared a cycle after the loss is taken, off the
+    // path from the applied loss through L's lookup. A fetched row orders its
+    // own time when it arrives.
+    cut_order_reg <= !rst && feed_enable && lost_valid;
+    if (cut_order_reg) begin
+      cut_declarer_early_reg <= older(now_tq, cut_time_reg[2], cut_time_reg[1]);
+      if (!cut_fetch_reg) begin
+        cut_mark_first_reg <= older(now_tq, cut_time_reg[1], cut_time_reg[0]);
+        cut_declarer_first_reg <= older(now_tq, cut_time_reg[2], cut_time_reg[0]);
+      end
     end
   end
 
