@@ -45,11 +45,15 @@ What is built and runs in the tests today:
   message is a first copy when its number is at or above the expected number and no packet of the session has
   received it, and in one cycle A goes before B before R. First copies on A and B are joined. The received
   numbers above expected are kept as a list of intervals with a cursor per line, so every verdict takes two
-  compares. Every admitted packet enters a per-feed index of 80 entries at its start and is streamed after its
+  compares, and intervals that come to touch are merged, so the run end R reaches the whole settled run. An
+  event engine decides one start, END or loss step a cycle and a release step releases or passes one entry a
+  cycle, both over registered summaries of the index, and losses are applied where R moves. Every admitted packet enters a per-feed index of 80 entries at its start and is streamed after its
   END in number order. Early packets wait within the reorder window, a hole gets its gap record at the reorder
   timeout and its lost record at the sum of both timeouts (both at once with both timeouts 0), and the
-  window-full, quota and reorder-drop rules apply. A session change keeps the old session open for the drain
-  time, flushes it and takes it back after a silence at its saved expected number. A/B skew samples come from a
+  window-full, quota and reorder-drop rules apply, with a window of up to 64 packets. A session change keeps
+  the old session open for the drain time, flushes it (a packet cut at the drain end raises the old session's
+  mark, so the numbers it announced beyond the cut are declared lost) and takes it back after a silence at its
+  saved expected number. Gap and lost records wait for the record writer rather than be dropped. A/B skew samples come from a
   16-deep history of packet starts on A and B. A feed can be disabled and enabled while its lines carry
   traffic: the ports cut off the feed's packets that have not released a message, the buffer frees them
   without streaming them, the feed's STATUS register shows ABANDONING until they are gone, and an enable is
@@ -61,7 +65,9 @@ What is built and runs in the tests today:
 - Join crossbar with exact per-bank arrival order and one queue per bank, and hash join banks with two tables, eight ways compared per
   operation, full forwarding, a stash with relocation before any eviction, window and completion rules, the
   earlier-copy shift, and a sweeper.
-- Record writer with per-domain threshold and sampling filters and reserve indices, ring DMA with 4 KB-safe
+- Record writer with per-domain threshold and sampling filters and reserve indices, where records that can
+  wait (the sweepers' unmatched records and the sequencers' gap and lost records) are dropped only for a
+  disabled, stopped or full ring, ring DMA with 4 KB-safe
   bursts, error stop and restart, a burst-completion stage on the interconnect's reset, and a reset of either
   domain alone in mid-burst (no port takes or offers a transfer while the logic behind it is in reset).
 - Delay statistics: 64 join histograms and one skew histogram per feed in two update lanes, merged reads and
@@ -99,7 +105,7 @@ scenarios of `dv/tests/cases/` against the Python reference model (`test-top`) a
 every flop. The unit testbenches and the top-level testbench bind the checkers of `dv/checkers/`, and a checker
 that fires fails the test. A scenario listed in `TOP_KNOWN_FAIL` or a sequencer case in `SEQ_RANDOM_KNOWN`
 (`dv/tests.mk`) runs and reports without stopping the build, and has its reason in the known issues below.
-`TOP_KNOWN_FAIL` is empty, and `SEQ_RANDOM_KNOWN` lists `exact_w1_s1`, `exact_w1_s2` and `exact_w1_s3`.
+`TOP_KNOWN_FAIL` and `SEQ_RANDOM_KNOWN` are empty.
 
 The unit testbenches but the buffer's also build in Verilator with `make test SIMULATOR=verilator`, and a
 top-level scenario with `dv/tb/run_scenario.py` without `--sim-cmd`; CI does not run them there. `make model`
@@ -137,27 +143,6 @@ one cycle. Synthesis covers the slow corner only, without hold timing or layout.
 Each item is a test that fails, a target missed, a feature not yet built or a weakness found by a test or
 by reading the design.
 
-- `ro_drain_cut_announced` and `ro_drain_cut_announced_large` fail on the design: when the drain ends inside
-  an old-session packet, the cut packet streams what came before the cut, but the numbers it announced beyond
-  the cut get no gap or lost record and the next packet has no gap marker (39 to 64 of 15 to 64 in the small
-  build, 77 to 134 of 15 to 134 in the large one). The sequencer does not yet raise the old session's mark at
-  the cut.
-- `sweep_records_burst` and `sweep_records_burst_2` fail on the design: after 640 single entries are aged
-  within a few microseconds, ring 1 drops 113 and 130 of their unmatched records although it has room for
-  all of them. A sweeper record must wait for room and never be dropped for a full DMA queue.
-- `heartbeat_grant` fails for the same reason with sequencer records: ring 2 drops the lost records 34 to 36
-  of feeds 3 and 7 while it has room. The scenario passed before the ring check stopped leaving records that
-  wait for room open near a full DMA queue (48 of its 64 records were open).
-- `ro_session_arriving` fails on the design since the model raises the old session's mark at a drain cut: A's
-  held packet is cut after 129, and the model expects 130 to 160 as a gap and a lost record with the reason
-  session and the gap marker on the next streamed packet.
-- `reset_core_alone` fails on ring 0 alone: two matches of domain 3 (feed 6, banks 6 and 4, model cycles
-  20042 and 20065 of the second run) are not written, and the ring comparison does not count them as open.
-  The run writes 733 of the model's 742 matches. Records arrive every two or three cycles there while the
-  memory answers slowly, and a match is dropped at a full bank FIFO once the merge passes over ring 0, which
-  Sources and drops allows above 8 queued records in the large build. The comparison counts a record as open
-  only when its upper bound of the queue reaches all 16 records, and with the bound of 8 that bound marks
-  every record open, so it needs a closer estimate of the queue before the drops can be judged.
 - After a feed disable STATUS.ABANDONING waits for the sequencer's passes of its ended entries until the
   buffer has taken their outcomes, not until their cells are freed. A passed packet is freed when it reaches
   the head of the feed's delivery list, so behind a packet that waits for its consumer its cells stay counted
@@ -186,9 +171,8 @@ by reading the design.
   loss back for an early entry that has become ready, and `exact_w1_s112` failed before as well. That change mended `race_w2_session_s119`, where such a loss declared
   301..302 while the early packet was still arriving and its release streamed them. The causes of the
   remaining failures have not been traced.
-- The sequencer has 30,510 registers (`make synth-unit-atk_sequencer`) against a budget of 20,000. The index
-  (9,263, of which 3,160 are start-order bits), the coverage list (6,377), the END queue (2,434) and the
-  records (2,073) hold most of them.
+- The sequencer has 31,353 registers (`make synth-unit-atk_sequencer`) against a budget of 20,000. Its area
+  (32,311 um2) is within the budget of 35,000 um2.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
@@ -199,9 +183,6 @@ by reading the design.
   `ro_feed_disable`, which cuts off no packet). The model's clearing time of ABANDONING (400 cycles after the
   cut packet's last payload beat or after the last pass at 8 cycles an entry) is an estimate, not a figure the
   specification gives.
-- STATUS.ABANDONING clears when the lane has handed the last cell of the feed's last abandoned packet to its
-  free queue. The cells reach the free list up to 4 x NUM_PORTS cycles later, so an admission right after the
-  enable can still find them counted against the feed's quota.
 - The sequencer takes the PKT of an admitted packet while its feed is disabled, so that the packet gets its
   outcome. The sequencer's proof and the feed-protocol model do not include disable and enable.
 - `snapshot_scrub` writes its second TAKE about 3,700 cycles after the first, inside the scrub but not early
