@@ -1207,9 +1207,12 @@ or burst may start and ``irq`` must be low. ID, CONTROL, IRQ_CAUSE, STATUS and F
 come from the model with the events at the cycles of their beats. For ``smoke_small`` the port-timed model
 gives the same expectations.
 
-The netlist was synthesized from commit fce8e9f at effort ``low`` on three threads. The sequencer's RTL is still
-changing, so these figures hold for that commit only. The run took 307 s and peaked at 7.1 GB, with 2,494,148
-cells, 415,697 registers and 490 macros.
+The table's runs used a netlist synthesized from commit fce8e9f at effort ``low`` on three threads (307 s,
+7.1 GB, 2,494,148 cells, 415,697 registers and 490 macros). ``gate-small-reset`` was run once more, with its
+defaults, on a netlist of commit 1c4c4cc, which has the record path and the sequencer as they stand but for
+the holes unit's last change (the revealing items ordered a cycle after a loss is taken). That netlist took
+354 s at effort ``low`` and holds 2,666,506 cells, 430,377 registers and 490 macros. The run passed with the
+same cycle counts as the first row, 5,738 cycles checked and no control output unknown.
 
 .. list-table:: Netlist runs on fce8e9f
    :header-rows: 1
