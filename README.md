@@ -93,9 +93,9 @@ builds: no latch, combinational loop, undriven or multiply driven net), `make mu
 planted-fault table in every unit, with the proof of each row proved equivalent, ending with the count of each
 status and failing on any row that is not killed, proved in that run or one of the two waivers) and `make formal`
 (the crossbar, bank and buffer proofs, each task ending in PASS). `.ci/run` installs what these use and then runs
-`make ci` with up to six jobs side by side. On a clean clone with an empty HOME it passed in 51 minutes on an
-eight-core machine that other jobs were loading, above the half hour that lint, tests, elaboration, proofs and
-planted faults together should take.
+`make ci` with up to six jobs side by side. On a clean clone with an empty HOME it passed in 32 minutes on an
+eight-core machine, about the half hour that lint, tests, elaboration, proofs and planted faults together
+should take.
 
 `make test` runs the register-header compile check, the hand-worked cases of the Python reference model
 (`test-model`), the unit testbenches (`test-lib`, `test-ingress`, `test-sequencer`, `test-seq_random`, `test-xbar`, `test-bank`,
@@ -126,7 +126,7 @@ in `doc/synthesis.rst` (Layout).
 | --- | --- | --- | --- |
 | throughput, large build | eight ports at 25GbE line rate, 200,000 messages of 24 bytes, 53 a 1,400-byte payload, random keys, two joined copies, every feed with a reorder window of 64, REORDER_TO 20 us and RECOVER_TO 100 us: no drop, `tready` never falls | 7,548 frames at line rate, every checker bound, `tready` never fell on any port, nothing dropped, every stream, counter and histogram equal to the model | `make test-throughput` |
 | delay accuracy | every match inside the window reports the model's delay | all 49,979 match records that pass the filter equal the model | `make test-throughput` |
-| latency | a match decided within 32 cycles of the message's last beat | 200,000 matches, median 16, maximum 27 cycles | `make test-throughput` |
+| latency | a match decided within 32 cycles of the message's last beat | 200,000 matches, median 17, maximum 28 cycles | `make test-throughput` |
 | join eviction near 75% occupancy | every match inside the window reports its delay | one large-build bank at 74% (12,124 live of 16,384 entries), random keys: 49,157 inserts, 5,540 stashed, 5,536 relocated, 0 evicted, every second copy found its entry | `make test-bank` |
 | short packets at line rate | no input stall | back-to-back 92-byte frames on every port with no stall, both builds | `make test-buffer`, `make test-buffer_large` |
 | protocol models | `make model` under five minutes | 2 min 0 s on eight cores at a load of about 3 (feed-protocol model 1,087,068 states, coverage-list model 399,726) | `make model` |
@@ -269,8 +269,13 @@ by reading the design.
   order but not its cycle, and the sequencer's same-cycle rules are checked exactly only at the unit.
 - After `axi_rst` alone the testbench cannot offer a write response in the first cycle, because its memory
   model is reset with it and has nothing left to answer.
+- `hist_back_to_back` and `hist_peak_lane` send 10-byte messages with joined copies at line rate, and their
+  testbench allows `tready` to fall only within 16 cycles of a bank's STATS_HOLD pulse (more join samples than
+  a statistics lane takes, as Frame input states). In `hist_back_to_back` ports 0 to 3 stall about 1,500
+  cycles each, every stall within 4 cycles of a hold. `hist_peak_lane` does not stall. Any other fall of
+  `tready` fails a run.
 - The live path from a message's last beat to the join operation leaving its port takes 9 cycles, one more than
-  that step's share of the budget. The whole path stays within 32 cycles (measured maximum 27).
+  that step's share of the budget. The whole path stays within 32 cycles (measured maximum 28).
 - The packet buffer pops one feed at most every 4 cycles (a lane every 2) since its pop path was registered.
   The throughput run and the minimum-packet phases still pass.
 - CI runs the testbenches in the team simulator only. The top-level scenarios were not run in Verilator with
