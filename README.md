@@ -232,7 +232,9 @@ by reading the design.
   macros, with timing met at global routing. A third attempt of the bank at 30 %, on the changed sweeper, ended
   by itself with 25,355 violations and 73 opens (21,670 at best), so it has no final timing and no proof. At
   global routing it missed setup at the slow corner by 27.5 ps on `cfg_sweep_interval` to `s_jop_ready`, an
-  input-to-output path through the sweep compare with a 520 ps budget. `atk_ingress_walker`, laid out alone, misses 2.60 ns at the slow
+  input-to-output path through the sweep compare with a 520 ps budget. The sweeper's due flag has since been
+  registered, which takes the compare off that path, and the bank with that change has not been laid out.
+  `atk_ingress_walker`, laid out alone, misses 2.60 ns at the slow
   corner by 92.6 ps on `beat_data` to `beat_ready`, the input-to-output path known from synthesis with a 520 ps
   budget, which is internal in the parser and the port ingress, and both of those pass. `atk_csr` and
   `atk_pkt_buffer` have not been laid out. The sequencer's units are not laid out.
