@@ -198,6 +198,12 @@ whenever the record leaves.
    * - ``flush_end_entry_and_mark_zero``
      - both timeouts zero, and a new-session entry held at 3-4 and a heartbeat mark at 6 made during the
        drain: when the flush ends, 2 and then 5 are declared lost at once, and 3-4 is released between them
+   * - ``drain_old_start_above_ended``, ``drain_old_start_below_held``, ``drain_old_start_above_arriving``,
+       ``drain_new_start_window_full``
+     - window 1 with an old-session packet held when the new session starts. An old-session start that finds
+       the window full in the drain follows Window full: loss up to an ended L with the start in L's slot,
+       loss up to a start below L, and a reorder drop behind an arriving L. A new-session start there is a
+       reorder drop. The flush declares the rest with the session reason
    * - ``s4_disable_enable``
      - S4 at the sequencer's side: a disable abandons the entries with outcomes of count 0 and DROPs the
        arriving packet's later messages, and the enable starts a first session afresh

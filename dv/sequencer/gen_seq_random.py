@@ -556,6 +556,60 @@ directed("flush_end_entry_and_mark_zero", 2, """
     [gap(2, 2, "R"), lost(2, 2, IMMEDIATE, "R"), gap(5, 5, "A"), lost(5, 5, IMMEDIATE, "A")],
     dict(SESSIONS=2, HELD=1, GAPS=2, LOST=2), reorder_ns=0, recover_ns=0, drain_ns=50, silence_ns=10000)
 
+# With window 1 and 14 of session 1 held when session 2 starts, starts of the old session in the drain find the
+# window full and are sequenced as usual. B's 16 above the ended 14 declares 11-13 lost and takes 14's slot, and the
+# flush declares 15.
+directed("drain_old_start_above_ended", 1, """
+    p A 10 1 0 1 s=1
+    p A 14 1 200 201 s=1
+    p A 1 1 400 401 s=2
+    p B 16 1 600 601 s=1
+    acct 1 10 16
+    acct 2 1 1
+""", ["D", "H", "D", "H"], [(0, 1, 0), (0, 1, 1), (0, 1, 0), (0, 1, 1)],
+    [gap(11, 13, "A"), lost(11, 13, WINDOW, "A"), gap(15, 15, "B"), lost(15, 15, SESSION, "B")],
+    dict(SESSIONS=2, DELIVERED=4, HELD=2, GAPS=2, LOST=2, REORDER=0, STALE=0),
+    reorder_ns=2000, recover_ns=2000, drain_ns=1500, silence_ns=100000)
+
+# B's 12 below 14 declares 11 lost and is at the run. The flush declares 13.
+directed("drain_old_start_below_held", 1, """
+    p A 10 1 0 1 s=1
+    p A 14 1 200 201 s=1
+    p A 1 1 400 401 s=2
+    p B 12 1 600 601 s=1
+    acct 1 10 14
+    acct 2 1 1
+""", ["D", "H", "D", "D"], [(0, 1, 0), (0, 1, 1), (0, 1, 0), (0, 1, 0)],
+    [gap(11, 11, "A"), lost(11, 11, WINDOW, "A"), gap(13, 13, "A"), lost(13, 13, SESSION, "A")],
+    dict(SESSIONS=2, DELIVERED=4, HELD=1, GAPS=2, LOST=2, REORDER=0, STALE=0),
+    reorder_ns=4000, recover_ns=2000, drain_ns=1500, silence_ns=100000)
+
+# B's 14-15 still arrives when R's 16 starts, so R's packet is a reorder drop. The flush declares 11-13.
+directed("drain_old_start_above_arriving", 1, """
+    p A 10 1 0 1 s=1
+    p B 14 2 200 201,700 s=1
+    p A 1 1 400 401 s=2
+    p R 16 1 600 601 s=1
+    acct 1 10 15
+    acct 2 1 1
+""", ["D", "HH", "D", "X"], [(0, 1, 0), (0, 2, 1), (0, 1, 0), (0, 0, 0)],
+    [reorder(16, 1, "R"), gap(11, 13, "B"), lost(11, 13, SESSION, "B")],
+    dict(SESSIONS=2, DELIVERED=4, HELD=1, GAPS=1, LOST=1, REORDER=1, STALE=0),
+    reorder_ns=4000, recover_ns=2000, drain_ns=1500, silence_ns=100000)
+
+# B's early 3 of session 2 finds the window full in the drain and is a reorder drop.
+directed("drain_new_start_window_full", 1, """
+    p A 10 1 0 1 s=1
+    p A 14 1 200 201 s=1
+    p A 1 1 400 401 s=2
+    p B 3 1 500 501 s=2
+    acct 1 10 14
+    acct 2 1 1
+""", ["D", "H", "D", "X"], [(0, 1, 0), (0, 1, 1), (0, 1, 0), (0, 0, 0)],
+    [reorder(3, 1, "B"), gap(11, 13, "A"), lost(11, 13, SESSION, "A")],
+    dict(SESSIONS=2, DELIVERED=3, HELD=1, GAPS=1, LOST=1, REORDER=1, STALE=0),
+    reorder_ns=4000, recover_ns=2000, drain_ns=1500, silence_ns=100000)
+
 # FEED DISABLE (S4, the sequencer's side)
 directed("s4_disable_enable", 2, """
     p A 1 1 0 1

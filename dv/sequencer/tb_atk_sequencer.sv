@@ -212,6 +212,21 @@ module tb;
     end
   endtask
 
+  // cells of the outcomes with a count above 0, in the order they left
+  task automatic expect_stream(int cells[$]);
+    int streamed[$];
+    string got = "";
+    string want = "";
+    checks++;
+    foreach (outcomes[i]) if (outcomes[i][`ATK_PO_COUNT] != 0) streamed.push_back(int'(outcomes[i][`ATK_PO_CELL]));
+    foreach (streamed[i]) got = {got, $sformatf(" %0d", streamed[i])};
+    foreach (cells[i]) want = {want, $sformatf(" %0d", cells[i])};
+    if (got != want) begin
+      errors++;
+      $display("FAIL stream of cells%s, expected%s", got, want);
+    end
+  endtask
+
   task automatic expect_record(int index, logic [7:0] kind, longint first, longint last,
                                logic [2:0] reason = 3'd0);
     checks++;
@@ -434,6 +449,96 @@ module tb;
     expect_record(0, `ATK_RK_GAP, 102, 103);
     expect_record(1, `ATK_RK_LOST, 102, 103, `ATK_LR_SESSION);
     expect_outcome_count(4);
+
+    // B's S1 16 starts inside the drain and finds the window full with the
+    // ended 14 as L. The old context is sequenced as usual, so 11-13 are lost
+    // with the window reason and 16 takes 14's slot. The flush declares 15.
+    start_case("drain_old_start_above_ended");
+    configure(1, 2000, 2000, 1000, 1500);
+    void'(packet(0, 2, 10, 1, 1, 401));
+    void'(packet(0, 202, 14, 1, 1, 402));
+    void'(packet(0, 402, 1000, 1, 1, 403, -1, 80'h2));
+    void'(packet(1, 602, 16, 1, 1, 404));
+    run_until(1600);
+    expect_verdicts(0, "DHD");
+    expect_verdicts(1, "H");
+    expect_outcome(401, 0, 1);
+    expect_outcome(402, 0, 1, 1, 1);
+    expect_outcome(404, 0, 1, 1, 1);
+    expect_outcome(403, 0, 1);
+    expect_outcome_count(4);
+    expect_stream('{401, 402, 404, 403});
+    expect_record(0, `ATK_RK_GAP, 11, 13);
+    expect_record(1, `ATK_RK_LOST, 11, 13, `ATK_LR_WINDOW);
+    expect_record(2, `ATK_RK_GAP, 15, 15);
+    expect_record(3, `ATK_RK_LOST, 15, 15, `ATK_LR_SESSION);
+    expect_record_count(4);
+
+    // The same with B's S1 12 below L: 11 is lost with the window reason, 12
+    // is at the run, and the flush declares 13.
+    start_case("drain_old_start_below_held");
+    configure(1, 4000, 2000, 1000, 1500);
+    void'(packet(0, 2, 10, 1, 1, 411));
+    void'(packet(0, 202, 14, 1, 1, 412));
+    void'(packet(0, 402, 1000, 1, 1, 413, -1, 80'h2));
+    void'(packet(1, 602, 12, 1, 1, 414));
+    run_until(1600);
+    expect_verdicts(0, "DHD");
+    expect_verdicts(1, "D");
+    expect_outcome(411, 0, 1);
+    expect_outcome(414, 0, 1, 0, 1);
+    expect_outcome(412, 0, 1, 1, 1);
+    expect_outcome(413, 0, 1);
+    expect_outcome_count(4);
+    expect_stream('{411, 414, 412, 413});
+    expect_record(0, `ATK_RK_GAP, 11, 11);
+    expect_record(1, `ATK_RK_LOST, 11, 11, `ATK_LR_WINDOW);
+    expect_record(2, `ATK_RK_GAP, 13, 13);
+    expect_record(3, `ATK_RK_LOST, 13, 13, `ATK_LR_SESSION);
+    expect_record_count(4);
+
+    // L, B's S1 14-15, still arrives when R's S1 16 finds the window full in
+    // the drain: a reorder drop. The flush declares 11-13.
+    start_case("drain_old_start_above_arriving");
+    void'(packet(0, 2, 10, 1, 1, 421));
+    void'(packet(1, 202, 14, 2, 499, 422));
+    void'(packet(0, 402, 1000, 1, 1, 423, -1, 80'h2));
+    void'(packet(2, 602, 16, 1, 1, 424));
+    run_until(1600);
+    expect_verdicts(0, "DD");
+    expect_verdicts(1, "HH");
+    expect_verdicts(2, "x");
+    expect_outcome(421, 0, 1);
+    expect_outcome(422, 0, 2, 1, 1);
+    expect_outcome(423, 0, 1);
+    expect_outcome(424, 0, 0);
+    expect_outcome_count(4);
+    expect_stream('{421, 422, 423});
+    expect_record(0, `ATK_RK_REORDER, 16, 1);
+    expect_record(1, `ATK_RK_GAP, 11, 13);
+    expect_record(2, `ATK_RK_LOST, 11, 13, `ATK_LR_SESSION);
+    expect_record_count(3);
+
+    // A new-session packet that finds the window full during the drain is a
+    // reorder drop.
+    start_case("drain_new_start_window_full");
+    void'(packet(0, 2, 10, 1, 1, 431));
+    void'(packet(0, 202, 14, 1, 1, 432));
+    void'(packet(0, 402, 1000, 1, 1, 433, -1, 80'h2));
+    void'(packet(1, 502, 1002, 1, 1, 434, -1, 80'h2));
+    run_until(1600);
+    expect_verdicts(0, "DHD");
+    expect_verdicts(1, "x");
+    expect_outcome(431, 0, 1);
+    expect_outcome(432, 0, 1, 1, 1);
+    expect_outcome(433, 0, 1);
+    expect_outcome(434, 0, 0);
+    expect_outcome_count(4);
+    expect_stream('{431, 432, 433});
+    expect_record(0, `ATK_RK_REORDER, 1002, 1);
+    expect_record(1, `ATK_RK_GAP, 11, 13);
+    expect_record(2, `ATK_RK_LOST, 11, 13, `ATK_LR_SESSION);
+    expect_record_count(3);
 
     // R's first message comes three cycles after its PKT, and B makes the
     // interval of 104 after R's cursor is installed and before that message.
