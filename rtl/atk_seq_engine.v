@@ -300,7 +300,9 @@ module atk_seq_engine #(
       take = 1'b1;
       held = 1'b1;
       slot = 1'b1;
-    end else if (draining || ready_arriving) begin
+    end else if ((draining && start_ctx == current_ctx) || ready_arriving) begin
+      // A new-session start stops here while the old context is open, because L and the arriving
+      // entries can still be the old context's.
       reorder = 1'b1;
     end else if (below_all && loss_room) begin
       take = 1'b1;
