@@ -739,8 +739,10 @@ Summaries
 
 Only the slot holder of a first number is in L's tree, so L is the entry of its
 number that started first. L serves the holes of the front context, and the
-window-full and quota rows, which act only outside a drain, when the start's
-context is the front one.
+window-full and quota rows, which act only when the start's context is the
+front one. During a drain or a flush an old-session start that finds the
+window full follows the window-full rows, and a new-session one is a reorder
+drop. The quota row acts only outside a drain and a flush.
 
 Slot table
 ~~~~~~~~~~
