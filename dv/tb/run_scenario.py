@@ -707,19 +707,23 @@ def compare_stream_packets(cfg, model, outdir, final_phase, failures):
 def check_accounting(scenario, outdir, final_phase, states, failures):
     """The numbers of one session's range, from the block's outputs alone: each is streamed or inside
     exactly one lost record, every lost record there lies inside a gap record written before it and
-    has the scenario's reason, and the packets the scenario names carry the gap marker."""
+    has the scenario's reason, and the packets the scenario names carry the gap marker. A scenario can
+    also give the lost records in ring order with their reasons, and every packet the feed streams with
+    its gap marker."""
     rule = scenario["accounting"]
     feed, session = int(rule["feed"]), rule["session"].encode()
     low, high = (int(value) for value in rule["numbers"])
     held = collections.Counter()
     markers = {}
+    order = []
     for payload, first, count, flags in streamed_packets(outdir, final_phase, raw=True).get(feed, []):
         seq = int.from_bytes(payload[10:18], "big")
         markers[(payload[:10].rstrip(b"\0"), seq)] = flags[0]
+        order.append((payload[:10].rstrip(b"\0").decode(errors="replace"), seq, flags[0]))
         if payload[:10].rstrip(b"\0") == session:
             held.update(range(seq + first, seq + first + count))
 
-    gaps, lost = [], 0
+    gaps, lost, found = [], 0, []
     for value in states[2]["records"] if states else []:
         fields = atk_model.decode_record(value)
         if fields["feed"] != feed or fields["seq_last"] < low or fields["seq_first"] > high:
@@ -731,6 +735,7 @@ def check_accounting(scenario, outdir, final_phase, states, failures):
             lost += 1
             held.update(range(span[0], span[1] + 1))
             reason = fields["flags"] >> REASON_LSB & 7
+            found.append(span + (reason,))
             if "lost_reason" in rule and reason != int(rule["lost_reason"]):
                 failures.add("accounting: lost record %d..%d has reason %d, the scenario needs %d"
                              % (span + (reason, int(rule["lost_reason"]))))
@@ -756,6 +761,17 @@ def check_accounting(scenario, outdir, final_phase, states, failures):
         if flag != 1:
             failures.add("accounting: packet %s %d %s" % (
                 name, int(seq), "not streamed" if flag is None else "streamed without the gap marker"))
+
+    # Exact lost records and stream, where the scenario states them
+    if "lost_records" in rule:
+        want = [(int(first), int(last), atk_model.VALUES[reason])
+                for first, last, reason in rule["lost_records"]]
+        if found != want:
+            failures.add("accounting: lost records %s, the scenario needs %s" % (found, want))
+    if "stream" in rule:
+        want = [(name, int(seq), int(flag)) for name, seq, flag in rule["stream"]]
+        if order != want:
+            failures.add("accounting: feed %d streamed %s, the scenario needs %s" % (feed, order, want))
     if not wrong:
         print("accounting: feed %d %s %d..%d each streamed or lost once, %d lost records"
               % (feed, session.decode(), low, high, lost))
