@@ -2833,15 +2833,21 @@ complete packets wait on the list for a stalled consumer.
 The output backlog of a feed is the sum of the reserved cells of its packets
 that are complete and still wait on its delivery list, count 0 packets
 included. The packets that the lane has taken off the list no longer count.
-The lane takes a feed's next packet off the list while the feed has a free
-output slot, so while its consumer holds ``tready`` low it takes at most six
-packets ahead of the consumer: one cell in each of the feed's four output
-slots, and at most two packets whose beats all sit in the feed's four-beat
-skid, because a streamed packet has at least two beats. While the backlog is
-above ``ATK_FT_OUT_QUOTA`` the packet at the head of the list is taken off as
-soon as it is complete. A packet with count above 0 is then freed, counted as
-an output drop, and the next streamed packet of the feed has the gap marker. A
-packet whose stream has started is never cut.
+The lane takes a feed's next packet off the list as soon as the last cell of
+the packet before it has an output slot. While its consumer holds ``tready``
+low the lane therefore takes at most ``5 + floor(4 / b)`` packets ahead of the
+consumer, where ``b`` is the fewest beats of a streamed packet, because it
+holds one packet that waits for an output slot, one cell in each of the feed's
+four output slots and the packets whose beats all sit in the feed's four-beat
+skid. A streamed packet has at least 22 bytes (the sequenced-UDP header and
+the length field of one message), which is two beats in the large build and
+three in the small, so the bound is seven packets in the large build and six in
+the small. Only the packet that waits for a slot still holds cells in the
+buffer, because a cell is freed once its beats are in its output slot. While
+the backlog is above ``ATK_FT_OUT_QUOTA`` the packet at the head of the list is
+taken off as soon as it is complete. A packet with count above 0 is then freed,
+counted as an output drop, and the next streamed packet of the feed has the gap
+marker. A packet whose stream has started is never cut.
 
 Output drops keep a stalled consumer from filling the buffer. A feed's cells
 are its backlog plus the packet being streamed plus the packets still arriving
