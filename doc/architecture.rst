@@ -1638,8 +1638,9 @@ Reader lane
 Each lane serves the feeds whose lane field names it. It has five parts.
 
 - Pop: one feed at a time in round-robin order. A head is popped when the
-  feed's stream is idle, or when the head delivers nothing, the output quota is
-  exceeded or the output is disabled. A popped packet that is not streamed goes
+  feed holds no current packet (the last cell of the one before has its output
+  slot), or when the head delivers nothing, the output quota is exceeded or the
+  output is disabled. A popped packet that is not streamed goes
   to the drop walker. Eligibility and over-quota bits are formed a cycle ahead
   and registered, and the request to the queue manager is registered too. The
   feed of a request stays out of the eligibility until its response is in, and
