@@ -198,6 +198,13 @@ whenever the record leaves.
    * - ``flush_end_entry_and_mark_zero``
      - both timeouts zero, and a new-session entry held at 3-4 and a heartbeat mark at 6 made during the
        drain: when the flush ends, 2 and then 5 are declared lost at once, and 3-4 is released between them
+   * - ``drain_old_full_above_ended``, ``drain_old_full_below_held``, ``drain_old_full_no_old_entry``,
+       ``drain_old_full_above_arriving``, ``drain_new_full_above_ended``
+     - a lagging line's old-session start that finds the window full during the drain follows the
+       window-full rows: above an ended L (loss below L, start held in its slot, the rest declared by the
+       flush), below the held entry, with the slot held by the new session and none by the old, and above
+       an L still arriving (reorder drop). An early new-session start is a reorder drop even above its own
+       ended L
    * - ``s4_disable_enable``
      - S4 at the sequencer's side: a disable abandons the entries with outcomes of count 0 and DROPs the
        arriving packet's later messages, and the enable starts a first session afresh
@@ -250,15 +257,18 @@ Random cases
 ~~~~~~~~~~~~
 
 The random cases keep their names and seeds: ``exact_w{1,2,8,64}_s{1,2,3}``, ``exact_w8_session_s{1,2}``,
-``exact_w2_session_s3``, ``exact_w8_fall_s{1,2}``, ``exact_w8_span_s{1,2}``, ``exact_w8_takeover_s{1,2}``
+``exact_w2_session_s3``, ``exact_w1_session_lag_s{1,2,3}``, ``exact_w2_session_lag_s{1,2}``,
+``exact_w8_fall_s{1,2}``, ``exact_w8_span_s{1,2}``, ``exact_w8_takeover_s{1,2}``
 (model compared), and ``race_w{1,2,8,64}_s{1,2}``, ``race_w8_session_s1``, ``recover_only_w8_s1``,
 ``zero_w8_s{1,2}``, ``zero_w8_session_s3`` and ``nowindow_timeouts_s1`` (scoreboard only, because their
 timeouts fall among the events). Traffic comes in bursts with losses, reordering, truncations, heartbeats,
 recovery ranges and starts on three lines in consecutive cycles (one start a cycle for the feed), and B's
 copy now and then takes A's message cycles,
 so that messages of one number meet in one cycle. The session cases open the new session on A while B
-still sends the old one's last packets inside a drain of 300 ns. The cases named takeover, a name kept from
-the reorder build, send A's copy slow and truncated while B's overtakes it. A random case fails when it has
+still sends the old one's last packets inside a drain of 300 ns. In the cases named lag, B sends the whole
+last burst of the old session in random order inside a drain of 600 ns, while A has left one hole below a
+full window and lost the rest, so B's starts find the window full in the old context. The cases named
+takeover, a name kept from the reorder build, send A's copy slow and truncated while B's overtakes it. A random case fails when it has
 no truncation, heartbeat, three lines starting in consecutive cycles, recovery packet or same-cycle messages,
 or when no hole timed
 out. In the exact cases the generator
@@ -271,7 +281,7 @@ The probe runs every random kind at seeds that the suite does not use, to find w
 ``gen_seq_random.py --seeds 101..120`` writes the kinds above and five that run only here
 (``zero_w{1,2,64}``, ``exact_w64_session`` and ``race_w2_session``), named like the suite's cases
 (``exact_w2_s101``), and leaves the suite's own cases and seeds as they are. ``make test-seq_probe`` runs
-the seeds of ``SEQ_PROBE_SEEDS`` (101 to 120 by default, 460 cases) in the random testbench, with the order
+the seeds of ``SEQ_PROBE_SEEDS`` (101 to 120 by default, 500 cases) in the random testbench, with the order
 checker bound. It is not part of ``make test``. The cases of ``SEQ_PROBE_KNOWN`` run apart and report, like
 those of ``SEQ_RANDOM_KNOWN``.
 

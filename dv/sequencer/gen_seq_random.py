@@ -78,6 +78,9 @@ case("recover_only_w8", 8, 0, 500, False, (1,))
 # B's copies of the old session's last packets arrive inside the drain.
 case("exact_w8_session", 8, 1000, 500, True, (1, 2), sessions=2, drain_ns=300)
 case("exact_w2_session", 2, 1000, 500, True, (3,), sessions=2, drain_ns=300)
+# B sends the whole last burst of the old session inside the drain, after A's holes and held packets.
+case("exact_w1_session_lag", 1, 1000, 500, True, (1, 2, 3), sessions=2, drain_ns=600, lag=True)
+case("exact_w2_session_lag", 2, 1000, 500, True, (1, 2), sessions=2, drain_ns=600, lag=True)
 for size in (1, 2, 8, 64):
     case(f"race_w{size}", size, 40, 40, False, (1, 2))
 case("race_w8_session", 8, 60, 30, False, (1,), sessions=2, drain_ns=100)
@@ -555,6 +558,78 @@ directed("flush_end_entry_and_mark_zero", 2, """
 """, ["D", "D", "HH"], [(0, 1, 0), (0, 1, 0), (0, 2, 1)],
     [gap(2, 2, "R"), lost(2, 2, IMMEDIATE, "R"), gap(5, 5, "A"), lost(5, 5, IMMEDIATE, "A")],
     dict(SESSIONS=2, HELD=1, GAPS=2, LOST=2), reorder_ns=0, recover_ns=0, drain_ns=50, silence_ns=10000)
+
+# WINDOW FULL DURING THE DRAIN
+# A moves to session 2 at c400 and B still carries session 1, so B's starts at c600 are decided in the old
+# context with about 380 cycles of the drain left. Old-session starts follow the window-full rows as usual.
+# The lost record of 11-13 takes its line from A's 14, and the flush declares 15 from B's 16.
+directed("drain_old_full_above_ended", 1, """
+    p A 10 1 0 1 s=1
+    p A 14 1 200 201 s=1
+    p A 1 1 400 401 s=2
+    p B 16 1 600 601 s=1
+    acct 1 10 16
+    acct 2 1 1
+""", ["D", "H", "D", "H"], [(0, 1, 0), (0, 1, 1), (0, 1, 0), (0, 1, 1)],
+    [gap(11, 13, "A"), lost(11, 13, WINDOW, "A"), gap(15, 15, "B"), lost(15, 15, SESSION, "B")],
+    dict(SESSIONS=2, STALE=0, DELIVERED=4, HELD=2, REORDER=0, GAPS=2, LOST=2),
+    reorder_ns=2000, recover_ns=2000, drain_ns=1500)
+
+directed("drain_old_full_below_held", 1, """
+    p A 10 1 0 1 s=1
+    p A 14 1 200 201 s=1
+    p A 1 1 400 401 s=2
+    p B 12 1 600 601 s=1
+    acct 1 10 14
+    acct 2 1 1
+""", ["D", "H", "D", "D"], [(0, 1, 0), (0, 1, 1), (0, 1, 0), (0, 1, 0)],
+    [gap(11, 11, "A"), lost(11, 11, WINDOW, "A"), gap(13, 13, "A"), lost(13, 13, SESSION, "A")],
+    dict(SESSIONS=2, STALE=0, DELIVERED=4, HELD=1, REORDER=0, GAPS=2, LOST=2),
+    reorder_ns=4000, recover_ns=2000, drain_ns=1500)
+
+# The one slot is held by session 2's 3, so the old context has no L and B's 12 declares 11 lost on its own.
+# R's 2 fills session 2's hole after the flush.
+directed("drain_old_full_no_old_entry", 1, """
+    p A 10 1 0 1 s=1
+    p A 1 1 400 401 s=2
+    p A 3 1 450 451 s=2
+    p B 12 1 600 601 s=1
+    p R 2 1 1100 1101 s=2
+    acct 1 10 12
+    acct 2 1 3
+""", ["D", "D", "H", "D", "D"], [(0, 1, 0), (0, 1, 0), (0, 1, 1), (0, 1, 0), (0, 1, 0)],
+    [gap(11, 11, "B"), lost(11, 11, WINDOW, "B")],
+    dict(SESSIONS=2, STALE=0, DELIVERED=5, HELD=1, REORDER=0, GAPS=1, LOST=1),
+    reorder_ns=4000, recover_ns=2000, drain_ns=1500)
+
+# B's 14-15 holds the slot and still arrives when R's 17 starts.
+directed("drain_old_full_above_arriving", 1, """
+    p A 10 1 0 1 s=1
+    p B 14 2 200 201,800 s=1
+    p A 1 1 400 401 s=2
+    p R 17 1 600 601 s=1
+    acct 1 10 15
+    acct 2 1 1
+""", ["D", "HH", "D", "X"], [(0, 1, 0), (0, 2, 1), (0, 1, 0), (0, 0, 0)],
+    [reorder(17, 1, "R"), gap(11, 13, "B"), lost(11, 13, SESSION, "B")],
+    dict(SESSIONS=2, STALE=0, DELIVERED=4, HELD=1, REORDER=1, GAPS=1, LOST=1),
+    reorder_ns=4000, recover_ns=2000, drain_ns=1500)
+
+# Session 1's 14 and session 2's 3 take both slots, and session 2's 6 is a reorder drop although its own L
+# has ended.
+directed("drain_new_full_above_ended", 2, """
+    p A 10 1 0 1 s=1
+    p A 14 1 200 201 s=1
+    p A 1 1 400 401 s=2
+    p A 3 1 450 451 s=2
+    p A 6 1 500 501 s=2
+    p R 2 1 1100 1101 s=2
+    acct 1 10 14
+    acct 2 1 3
+""", ["D", "H", "D", "H", "X", "D"], [(0, 1, 0), (0, 1, 1), (0, 1, 0), (0, 1, 1), (0, 0, 0), (0, 1, 0)],
+    [reorder(6, 1, "A"), gap(11, 13, "A"), lost(11, 13, SESSION, "A")],
+    dict(SESSIONS=2, STALE=0, DELIVERED=5, HELD=2, REORDER=1, GAPS=1, LOST=1),
+    reorder_ns=4000, recover_ns=2000, drain_ns=1500)
 
 # FEED DISABLE (S4, the sequencer's side)
 directed("s4_disable_enable", 2, """
@@ -1301,6 +1376,8 @@ class Traffic:
         first = FIRST_SESSION_BASE + rng.randint(0, 500)
         low = first
         change_at = bursts // 2 if spec.get("sessions", 1) > 1 else -1
+        lag_at = change_at - 1 if spec.get("lag") else -1
+        lagging = []
         previous_burst = []
         cycle = 10
 
@@ -1325,12 +1402,17 @@ class Traffic:
                 start = max(self.free) + 5
                 self.send(LINE_A, session, first, count, start)
                 # B's copies of the old session's last packets come inside the drain.
-                for old_first, old_count in old_burst[-2:]:
-                    self.send(LINE_B, 1, old_first, old_count, start + 3)
+                if lagging:
+                    for old_first, old_count, old_valid in lagging:
+                        self.send(LINE_B, 1, old_first, old_count, start + 3, old_valid)
+                else:
+                    for old_first, old_count in old_burst[-2:]:
+                        self.send(LINE_B, 1, old_first, old_count, start + 3)
                 first += count
                 cycle = max(self.free) + (200 if exact else rng.randint(0, 20))
             venue = []
-            for _ in range(rng.randint(1, 8)):
+            size = rng.randint(8, 12) if burst == lag_at else rng.randint(1, 8)
+            for _ in range(size):
                 if rng.random() < 0.05:
                     first += rng.randint(1, 3)   # numbers that no line sends
                 count = rng.randint(1, max_count)
@@ -1342,7 +1424,13 @@ class Traffic:
             sent = {}
             for line in (LINE_A, LINE_B):
                 keep = [item for item in venue if rng.random() >= spec.get("loss", 0.12)]
-                if rng.random() < spec.get("reorder", 0.4):
+                if burst == lag_at and line == LINE_A:
+                    # One hole with a full window above it, and the rest for B alone
+                    hole = rng.randint(1, len(venue) - spec["window"] - 2)
+                    keep = venue[:hole] + venue[hole + 1:hole + 1 + spec["window"]]
+                elif burst == lag_at:
+                    rng.shuffle(keep)
+                elif rng.random() < spec.get("reorder", 0.4):
                     for _ in range(rng.randint(1, 3)):
                         if len(keep) > 1:
                             at = rng.randint(0, len(keep) - 2)
@@ -1353,12 +1441,15 @@ class Traffic:
                     valid = count
                     if rng.random() < spec.get("trunc", 0.08):
                         valid = rng.randint(0, count - 1)
+                    if line == LINE_B and burst == lag_at:
+                        lagging.append((number, count, valid))
+                        continue
                     delay = 0 if together and position == 0 else rng.randint(0, 3)
                     self.send(line, session, number, count, start + delay, valid)
                     start = self.free[line]
 
             # Recovery: a range that a line lost, cut as one packet, or a late copy.
-            if rng.random() < spec.get("recovery", 0.5) or together:
+            if burst != lag_at and (rng.random() < spec.get("recovery", 0.5) or together):
                 lost = [item for item in venue if item not in sent[LINE_A] or item not in sent[LINE_B]]
                 pool = lost if lost and rng.random() < 0.8 else venue
                 at = rng.randrange(len(pool))
