@@ -11,7 +11,7 @@ PNR_TIME_LIMIT_MIN ?= 120
 # The flow is called by name, not as $(MAKE), so that make -n does not start it.
 PNR_FLOW_MAKE ?= make
 
-# The sequencer and its units wait for their restructured design.
+# The sequencer and its units are left out, because the sequencer misses 2.60 ns between registers in synthesis.
 PNR_UNITS ?= $(filter-out atk_sequencer atk_seq_%,$(SYNTH_UNITS))
 
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
