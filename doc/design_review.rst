@@ -295,7 +295,11 @@ the rows S1 to S6 of the second review above.
        port against the model); ``s1_session_drain`` of ``test-seq_random`` (B brings 14-15 of the old session
        after A has moved on, and B's old-session packet after the drain end is stale);
        ``drain_end_meets_old_start`` and ``drain_end_cuts_packet`` of ``test-seq_random`` (an old-session start
-       in the cycle of the drain end is stale, and an old-session packet arriving then is cut)
+       in the cycle of the drain end is stale, and an old-session packet arriving then is cut);
+       ``test-top-ro_drain_lagging_window_full`` and its large-build twin, ``test-top-ro_drain_lagging_below``,
+       the ``drain_old_start_*`` cases of ``test-sequencer`` and ``test-seq_random``, and the random kinds
+       ``exact_w1_session_lag`` and ``exact_w2_session_lag`` (B's old-session packets find the window full
+       during the drain and follow the window-full rows)
    * - S2
      - E is 1000 with nothing indexed, 1000-1052 are lost on both lines, and heartbeat 1053 gives a gap record
        at the reorder timeout. A new session starts before the recovery timeout, E jumps to the start number and

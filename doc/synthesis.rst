@@ -642,11 +642,54 @@ clock as out of reach, so other paths may miss by as much as these. The run took
 threads at a load of about 27 (433 s of processor time) and peaked at 2.4 GB. A second run of the same RTL
 gave the same figures.
 
-The last row is the sequencer as it stands, measured with ``make synth-unit-atk_sequencer`` at the default
+The last row is the sequencer with the window unit in its final form, measured with ``make synth-unit-atk_sequencer`` at the default
 effort on three threads at a load of about 30 (772 s of wall time): 537,915 cells, 47,057 registers and
 69,619 um2, a miss of 2,862.6 ps under the estimate and 4,207.0 ps with an ideal clock (``u_session.old_open``
 to ``u_reorder.u_index.ready_reg[45]``, 149 cells). The unit table and the large build still hold the run of the
 row before, whose netlist is the black box of ``make synth``.
+
+Event engine and release step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer was then restructured to an event engine and a release step that act over registered summaries
+of the index, with one start a cycle for the whole block and losses applied where R moves (see the
+architecture notes, "Sequencer microarchitecture"). Its units are ``atk_seq_lines``, ``atk_seq_session``,
+``atk_seq_messages`` (with ``atk_seq_cursors`` and ``atk_seq_coverage``), ``atk_seq_events``,
+``atk_seq_engine``, ``atk_seq_summary``, ``atk_seq_index``, ``atk_seq_slots``, ``atk_seq_free_pick``,
+``atk_seq_open``, ``atk_seq_run``, ``atk_seq_release``, ``atk_seq_holes``, ``atk_seq_records``,
+``atk_seq_skew`` and ``atk_seq_outcomes``. Both rows below are ``make synth-unit-atk_sequencer`` at the
+default effort on two threads, 34 s of wall time and 0.93 GB at peak each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - cells
+     - registers
+     - area (um2)
+     - slack, layout estimate (ps)
+     - slack between registers, ideal clock (ps)
+   * - holes unit ordering the revealing items a cycle after a loss
+     - 237,838
+     - 31,394
+     - 32,413.7
+     - 3.7, ``u_session.start_data[142]`` to ``u_holes.cut_mark_first_reg`` (46 cells, 37 of them full adders)
+     - -510.8, ``u_messages.u_cursors.msg_key_reg[1][14]`` to ``u_messages.u_cursors.next_reg[0][0]``
+       (67 cells)
+   * - old-session starts in a drain decided by the window-full rows (as it stands)
+     - 236,496
+     - 31,394
+     - 32,263.1
+     - 1.8, ``u_messages.u_cursors.head_reg[1]`` to ``u_messages.u_cursors.next_reg[0][32]`` (69 cells)
+     - -772.5, ``u_messages.u_cursors.ctx_reg[0]`` to ``u_messages.u_coverage.first_end_reg[1][1]``
+       (64 cells)
+
+The second change is one term in the engine's start decision. Neither worst path of the second row passes
+through the engine, and no engine register is among the 50 worst endpoints with the ideal clock, so the
+difference between the rows lies in how synthesis built the cursors and the coverage list, whose RTL did not
+change. A second run of the second row gave the same figures. The sequencer meets 2.60 ns under the layout
+estimate, misses it between registers with an ideal clock, and has 31,394 registers against the budget of
+20,000. It is not in the layout flow, and ``make synth`` has not been run with it (see "Black boxes").
 
 The sections "Held index" and "Insert stage a cycle after the decision" below, and the sequencer paths
 named under "Large build" and "Division in the sequencer", describe the previous sequencer. Its units
@@ -1566,9 +1609,10 @@ Units not laid out or missed
    * - unit
      - outcome
      - best figure
-   * - ``atk_sequencer``, ``atk_seq_index``
-     - not laid out. They join the layout once the restructured sequencer lands, because the sequencer as it
-       stands misses 2.60 ns by 2,862.6 ps in synthesis
+   * - ``atk_sequencer`` and its units
+     - not laid out. ``make pnr`` leaves the sequencer out. In synthesis it meets 2.60 ns under the layout
+       estimate by 1.8 ps and misses between registers with an ideal clock by 772.5 ps (see "Event engine and
+       release step")
      - none
    * - ``atk_ingress_walker``
      - misses setup at the slow corner in both attempts, on the input-to-output path from ``beat_data`` to
