@@ -310,6 +310,13 @@ specification there. The model now declares at most one loss a cycle from starts
 ``test-model`` has that case, its REFUSED variant and the freed slot. No case file of the suite or of the
 probe changes with that fix.
 
+On the sequencer as it stands (commit 03292aa) the probe, with the lag kinds, fails in 13 of its 500 cases.
+In eight the first error is a second gap record over an earlier one of the same hole, in four a reorder drop
+where the model holds the packet, and in one a window-full lost record that names another line than the
+model's.
+The README's known issues name them. The ten of them among the first 460 cases failed in the same way
+before the engine's last change.
+
 Top-level scenarios
 ~~~~~~~~~~~~~~~~~~~
 
@@ -417,8 +424,10 @@ L's run), on which ``SEQ_RANDOM_KNOWN`` and ``SEQ_PROBE_KNOWN`` are empty.
   case files with 0 errors and no assertion of the bound checkers.
 * The probe's cases that had failed (``exact_w1_s103``, ``exact_w1_s104``, ``exact_w1_s107``,
   ``exact_w1_s120`` and ``zero_w8_session_s120``) pass on the sequencer just before that change, with
-  ``SEQ_PROBE_ONLY``. The whole probe of seeds 101 to 120 last ran on the merge of the window unit, as "Probe
-  at other seeds" gives, and not since.
+  ``SEQ_PROBE_ONLY``. The whole probe of seeds 101 to 120 ran on the merge of the window unit, as "Probe
+  at other seeds" gives.
+* On the sequencer as it stands (commit 03292aa) ``test-sequencer`` passes its 25 cases (187 checks) and
+  ``test-seq_random`` its 163 case files with 0 errors.
 * Every top-level scenario that the design review's sequencer rows name ran (``make test-top-<name>``)
   and passes: ``ro_s1_session_drain``, ``ro_s2_flush_heartbeat``, ``ro_s3_takeback_above``, ``ro_s3_takeback_below``, ``ro_s4_disable_mid_write``,
   ``ro_s4_disable_reenable``, ``ro_feed_disable``, ``ro_s5_skew_leads``, ``ro_t1_truncated_coverer``,
