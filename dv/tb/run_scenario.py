@@ -723,7 +723,7 @@ def check_accounting(scenario, outdir, final_phase, states, failures):
         if payload[:10].rstrip(b"\0") == session:
             held.update(range(seq + first, seq + first + count))
 
-    gaps, lost, found = [], 0, []
+    gaps, lost = [], []
     for value in states[2]["records"] if states else []:
         fields = atk_model.decode_record(value)
         if fields["feed"] != feed or fields["seq_last"] < low or fields["seq_first"] > high:
@@ -732,10 +732,9 @@ def check_accounting(scenario, outdir, final_phase, states, failures):
         if fields["kind"] == atk_model.VALUES["ATK_RK_GAP"]:
             gaps.append(span)
         elif fields["kind"] == atk_model.VALUES["ATK_RK_LOST"]:
-            lost += 1
             held.update(range(span[0], span[1] + 1))
             reason = fields["flags"] >> REASON_LSB & 7
-            found.append(span + (reason,))
+            lost.append(span + (reason,))
             if "lost_reason" in rule and reason != int(rule["lost_reason"]):
                 failures.add("accounting: lost record %d..%d has reason %d, the scenario needs %d"
                              % (span + (reason, int(rule["lost_reason"]))))
@@ -753,9 +752,9 @@ def check_accounting(scenario, outdir, final_phase, states, failures):
         failures.add("accounting: feed %d %s numbers %s" % (feed, session.decode(), ", ".join(
             "%d..%d %s" % (first, last, "neither streamed nor lost" if held[first] == 0 else
                            "streamed or lost %d times" % held[first]) for first, last in runs[:6])))
-    if lost < int(rule.get("lost_at_least", 0)):
+    if len(lost) < int(rule.get("lost_at_least", 0)):
         failures.add("accounting: %d lost records in %d..%d, the scenario needs at least %d"
-                     % (lost, low, high, int(rule["lost_at_least"])))
+                     % (len(lost), low, high, int(rule["lost_at_least"])))
     for name, seq in rule.get("gap_marker", []):
         flag = markers.get((name.encode(), int(seq)))
         if flag != 1:
@@ -766,15 +765,15 @@ def check_accounting(scenario, outdir, final_phase, states, failures):
     if "lost_records" in rule:
         want = [(int(first), int(last), atk_model.VALUES[reason])
                 for first, last, reason in rule["lost_records"]]
-        if found != want:
-            failures.add("accounting: lost records %s, the scenario needs %s" % (found, want))
+        if lost != want:
+            failures.add("accounting: lost records %s, the scenario needs %s" % (lost, want))
     if "stream" in rule:
         want = [(name, int(seq), int(flag)) for name, seq, flag in rule["stream"]]
         if order != want:
             failures.add("accounting: feed %d streamed %s, the scenario needs %s" % (feed, order, want))
     if not wrong:
         print("accounting: feed %d %s %d..%d each streamed or lost once, %d lost records"
-              % (feed, session.decode(), low, high, lost))
+              % (feed, session.decode(), low, high, len(lost)))
 
 
 def write_model_summary(model, outdir):
