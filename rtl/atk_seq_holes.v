@@ -143,8 +143,10 @@ module atk_seq_holes (
 
   // REVEAL OF L
   // L's row is read once for each entry that becomes L, and the hole waits
-  // until it is there.
+  // until it is there. A row write to the kept entry means that the entry
+  // was freed and taken again, so the kept row is no longer L's.
   reg reveal_have_reg;
+  reg reveal_current_reg;  // no row write to the entry since its read
   reg reveal_pending_reg;
   reg [`ATK_SEQ_ENTRY_W-1:0] reveal_entry_reg;
   reg [K_W-1:0] reveal_key_reg;
@@ -166,13 +168,26 @@ module atk_seq_holes (
   wire lowest_seen = lowest[`ATK_SQM_VALID];
   wire lowest_on = lowest_seen && lowest_front;
   wire lowest_same = reveal_entry_reg == lowest[`ATK_SQM_ENTRY] && reveal_key_reg == lowest[`ATK_SQM_KEY];
-  wire reveal_known = reveal_have_reg && lowest_same;
+  wire reveal_known = reveal_have_reg && reveal_current_reg && lowest_same;
+
+  // A read returns the row as it stood before the write of its own cycle,
+  // so a write from the cycle of the read to the cycle of its return leaves
+  // the returned row stale as well. The flag falls at the end of the write's
+  // cycle, before L can show the new entry a cycle after its row write.
+  wire lowest_write_hit = write_valid && write_entry == lowest[`ATK_SQM_ENTRY];
+  wire reveal_write_hit = write_valid && write_entry == reveal_entry_reg;
 
   // A loss whose L was not found among the recent rows reads L's row
   // itself, and its records wait for it. The two reads never overlap.
   reg cut_fetch_reg;
   reg cut_fetch_pending_reg;
+  reg cut_current_reg;  // no row write to the named entry since its read
   reg [E_W-1:0] cut_entry_reg;
+
+  // A fetched row that a write has made stale is read again.
+  wire cut_write_hit = write_valid && write_entry == cut_entry_reg;
+  wire cut_returned = read_valid && cut_fetch_pending_reg;
+  wire cut_row_current = cut_current_reg && !cut_write_hit;
 
   wire lowest_read = feed_enable && lowest_seen && !reveal_pending_reg && !reveal_known && !cut_fetch_reg;
   wire cut_read = cut_fetch_reg && !cut_fetch_pending_reg && !reveal_pending_reg;
@@ -189,6 +204,8 @@ module atk_seq_holes (
       reveal_entry_reg <= lowest[`ATK_SQM_ENTRY];
       reveal_key_reg   <= lowest[`ATK_SQM_KEY];
     end
+    if (lowest_read_taken) reveal_current_reg <= !lowest_write_hit;
+    else if (reveal_write_hit) reveal_current_reg <= 1'b0;
     if (lowest_returned) begin
       reveal_time_reg   <= read_data[`ATK_SQR_REVEAL_TQ];
       reveal_line_reg   <= read_data[`ATK_SQR_REVEAL_LINE];
@@ -242,7 +259,7 @@ module atk_seq_holes (
     end
   end
 
-  wire named_read = reveal_have_reg && reveal_entry_reg == named_entry;
+  wire named_read = reveal_have_reg && reveal_current_reg && reveal_entry_reg == named_entry;
 
   // HOLE
   // The hole runs from R + 1 to just below the lower of L and the mark while
@@ -426,7 +443,11 @@ module atk_seq_holes (
       cut_fetch_pending_reg <= 1'b0;
     end else if (cut_read && hole_read_ready) begin
       cut_fetch_pending_reg <= 1'b1;
+    end else if (cut_returned && !cut_row_current) begin
+      cut_fetch_pending_reg <= 1'b0;
     end
+    if (cut_read && hole_read_ready) cut_current_reg <= !cut_write_hit;
+    else if (cut_write_hit) cut_current_reg <= 1'b0;
 
     if (rst || !feed_enable) begin
       cut_valid_reg <= 1'b0;
@@ -469,7 +490,7 @@ module atk_seq_holes (
       cut_line_reg[2] <= lost_tag[`ATK_SQL_LINE];
       cut_packet_reg[2] <= lost_tag[`ATK_SQL_PACKET_TQ];
     end else if (cut_fetch_reg) begin
-      if (read_valid && cut_fetch_pending_reg) begin
+      if (cut_returned && cut_row_current) begin
         cut_fetch_reg <= 1'b0;
         cut_mark_first_reg <= older(now_tq, cut_time_reg[1], read_data[`ATK_SQR_REVEAL_TQ]);
         cut_declarer_first_reg <= older(now_tq, cut_time_reg[2], read_data[`ATK_SQR_REVEAL_TQ]);
