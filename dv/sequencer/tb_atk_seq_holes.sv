@@ -16,13 +16,19 @@ module tb;
   logic [31:0] reorder_to = 32'd10;
   logic [31:0] recover_to = 32'd10;
   logic [TQ_W-1:0] now_tq = '0;
+  logic front_ctx = 1'b0;
+  logic lowest_ctx = 1'b0;
+  logic init_valid = 1'b0;
+  logic init_ctx = 1'b0;
   logic [2*K_W-1:0] run_key;
   logic [K_W-1:0] run_last = K_W'(99);  // R of context 0
+  logic [K_W-1:0] run_last_1 = '0;  // R of context 1
   logic [`ATK_SQM_W-1:0] lowest = '0;
   logic hole_read_valid;
   logic [`ATK_SEQ_ENTRY_W-1:0] hole_read_entry;
+  logic hole_read_ready = 1'b1;
   logic read_valid = 1'b0;
-  wire [`ATK_SQR_W-1:0] read_data;
+  logic [`ATK_SQR_W-1:0] read_data;
   logic decision_valid = 1'b0;
   logic [`ATK_SQD_W-1:0] decision_data = '0;
   logic [`ATK_SQS_W-1:0] decision_start = '0;
@@ -52,11 +58,13 @@ module tb;
   logic cnt_gap;
   logic cnt_lost;
 
-  assign run_key = {K_W'(0), run_last};
+  assign run_key = {run_last_1, run_last};
 
-  // E of context 0, which may pass a hole before its record is formatted
+  // E of each context, which may pass a hole before its record is formatted
   logic [K_W-1:0] expected_key = K_W'(100);
   logic [63:0] expected_full = BASE + 64'd100;
+  logic [K_W-1:0] expected_key_1 = '0;
+  logic [63:0] expected_full_1 = '0;
 
   atk_seq_holes u_holes (
       .clk            (clk),
@@ -65,18 +73,18 @@ module tb;
       .reorder_to     (reorder_to),
       .recover_to     (recover_to),
       .now_tq         (now_tq),
-      .front_ctx      (1'b0),
+      .front_ctx      (front_ctx),
       .flush          (1'b0),
-      .init_valid     (1'b0),
-      .init_ctx       (1'b0),
+      .init_valid     (init_valid),
+      .init_ctx       (init_ctx),
       .clear          (2'b00),
       .run_key        (run_key),
       .arriving       (2'b00),
       .lowest         (lowest),
-      .lowest_ctx     (1'b0),
+      .lowest_ctx     (lowest_ctx),
       .hole_read_valid(hole_read_valid),
       .hole_read_entry(hole_read_entry),
-      .hole_read_ready(1'b1),
+      .hole_read_ready(hole_read_ready),
       .read_valid     (read_valid),
       .read_data      (read_data),
       .write_valid    (write_valid),
@@ -109,8 +117,8 @@ module tb;
       .clk           (clk),
       .rst           (rst),
       .line_ports    ({3'd6, 3'd5, 3'd4}),
-      .expected_key  ({K_W'(0), expected_key}),
-      .expected_full ({64'd0, expected_full}),
+      .expected_key  ({expected_key_1, expected_key}),
+      .expected_full ({expected_full_1, expected_full}),
       .hole_valid    (hole_valid),
       .hole_data     (hole_data),
       .hole_count    (hole_count),
@@ -129,14 +137,27 @@ module tb;
   // one ns a cycle
   always @(posedge clk) now_tq <= now_tq + 40'd4;
 
-  // L's row comes two cycles after its request
-  logic [1:0] read_delay = '0;
-  logic [`ATK_SQR_W-1:0] row = '0;
+  // SLOT TABLE
+  // Rows as the write port leaves them. A read sees the table as it was
+  // before the write of its own cycle, and its row comes two cycles after
+  // the request is taken.
+  logic [2*TQ_W+1:0] table_row[`ATK_SEQ_ENTRIES];
+  logic read_taken = 1'b0;
+  logic [2*TQ_W+1:0] read_row[0:1];
+
   always @(posedge clk) begin
-    read_delay <= {read_delay[0], hole_read_valid};
-    read_valid <= read_delay[1];
+    if (write_valid) table_row[write_entry] <= write_reveal;
+    read_taken <= hole_read_valid && hole_read_ready;
+    read_valid <= read_taken;
+    read_row[0] <= table_row[hole_read_entry];
+    read_row[1] <= read_row[0];
   end
-  assign read_data = row;
+
+  always @(*) begin
+    read_data = '0;
+    {read_data[`ATK_SQR_REVEAL_TQ], read_data[`ATK_SQR_REVEAL_LINE], read_data[`ATK_SQR_REVEAL_PACKET_TQ]} =
+        read_row[1];
+  end
 
   // RECORDS SEEN
   typedef struct {
@@ -274,6 +295,46 @@ module tb;
     repeat (cycles) @(negedge clk);
   endtask
 
+  // a row as the slot table writes it, with its reveal time, line and packet time
+  task automatic write_row(input int entry, input logic [TQ_W-1:0] reveal, input int line, input int packet);
+    write_valid = 1'b1;
+    write_entry = entry[`ATK_SEQ_ENTRY_W-1:0];
+    write_reveal = {reveal, line[1:0], TQ_W'(packet)};
+    @(negedge clk);
+    write_valid = 1'b0;
+  endtask
+
+  task automatic show_lowest(input int entry, input int key);
+    lowest = '0;
+    lowest[`ATK_SQM_VALID] = 1'b1;
+    lowest[`ATK_SQM_ENTRY] = entry[`ATK_SEQ_ENTRY_W-1:0];
+    lowest[`ATK_SQM_KEY] = K_W'(key);
+  endtask
+
+  // The read of L or of a named entry is taken in this cycle.
+  task automatic expect_read(input int entry);
+    #1;
+    if (hole_read_valid !== 1'b1 || hole_read_entry !== entry[`ATK_SEQ_ENTRY_W-1:0]) begin
+      errors++;
+      $display("FAIL: no read of entry %0d in this cycle", entry);
+    end
+  endtask
+
+  // a reset between cases, with context 0 in front and its R + 1 and E at key
+  task automatic restart(input int key);
+    rst = 1'b1;
+    lowest = '0;
+    front_ctx = 1'b0;
+    lowest_ctx = 1'b0;
+    run_last = K_W'(key - 1);
+    expected_key = K_W'(key);
+    expected_full = BASE + 64'(key);
+    idle(3);
+    rst = 1'b0;
+    idle(2);
+    seen.delete();
+  endtask
+
   initial begin
     bit taken;
     logic [TQ_W-1:0] mark_time;
@@ -347,10 +408,7 @@ module tb;
     expected_full = BASE + 64'd160;
     reorder_to = 32'd10;
     recover_to = 32'd1000;
-    row = '0;
-    row[`ATK_SQR_REVEAL_TQ] = now_tq;
-    row[`ATK_SQR_REVEAL_LINE] = 2'd1;
-    row[`ATK_SQR_REVEAL_PACKET_TQ] = 40'd555;
+    table_row[5] = {now_tq, 2'd1, 40'd555};
     lowest = '0;
     lowest[`ATK_SQM_VALID] = 1'b1;
     lowest[`ATK_SQM_ENTRY] = 7'd5;
@@ -385,10 +443,7 @@ module tb;
 
     // The named entry 11 is neither among the recent rows nor the row read
     // for L, so the unit reads its row before the records go out.
-    row = '0;
-    row[`ATK_SQR_REVEAL_TQ] = now_tq - 40'd80;
-    row[`ATK_SQR_REVEAL_LINE] = 2'd0;
-    row[`ATK_SQR_REVEAL_PACKET_TQ] = 40'd3131;
+    table_row[11] = {now_tq - 40'd80, 2'd0, 40'd3131};
     idle(8);
     named_loss(205, 209, 11);
     idle(14);
@@ -417,6 +472,120 @@ module tb;
     end
     expect_record(`ATK_RING_OVERFLOW, `ATK_RK_REORDER, 3'd0, 2'd1, 64'h1234_5678_9abc, 0, 321);
     expect_none("after the reorder drop");
+
+    // L'S ENTRY FREED AND TAKEN AGAIN
+    // Session S1 in context 0 (base 100) holds 111 (key 11) in entry 2, and
+    // its row is read for the hole 101-110. The hole is filled. Much later
+    // session S2 in context 1 (base 1) holds 12, also key 11, in the same
+    // entry. The hole 2-11 takes its reveal from the new row, so its gap
+    // record is due 200 ns after the new row's start and carries its line
+    // and packet time. The fill comes before the loss is due.
+    restart(1);
+    reorder_to = 32'd200;
+    recover_to = 32'd200;
+    run_last = K_W'(0);
+    expected_key = K_W'(1);
+    expected_full = 64'd101;
+    write_row(2, now_tq, 1, 300);
+    show_lowest(2, 11);
+    idle(20);
+    expect_none("while S1's hole is young");
+    run_last = K_W'(11);
+    expected_key = K_W'(12);
+    expected_full = 64'd112;
+    lowest = '0;
+    idle(450);
+    expect_none("after S1's hole was filled");
+
+    init_valid = 1'b1;
+    init_ctx = 1'b1;
+    run_last_1 = K_W'(0);
+    expected_key_1 = K_W'(1);
+    expected_full_1 = 64'd2;
+    front_ctx = 1'b1;
+    lowest_ctx = 1'b1;
+    @(negedge clk);
+    init_valid = 1'b0;
+    idle(4);
+    write_row(2, now_tq, 0, 5000);
+    show_lowest(2, 11);
+    idle(190);
+    expect_none("before S2's hole is due");
+    idle(30);
+    expect_record(`ATK_RING_GAP, `ATK_RK_GAP, 3'd0, 2'd0, 2, 11, 5000);
+    run_last_1 = K_W'(11);
+    expected_key_1 = K_W'(12);
+    expected_full_1 = 64'd13;
+    lowest = '0;
+    idle(250);
+    expect_none("after S2's hole was filled");
+    init_ctx = 1'b0;
+
+    // A ROW WRITE WHILE L'S READ IS IN FLIGHT
+    // Entry 4 holds an old row when L (key 411) is read, and the new row is
+    // written in the cycle of the read, a cycle later or in the cycle the
+    // row comes back. The hole 400-410 takes its reveal from the new row.
+    for (int delay = 0; delay < 3; delay++) begin
+      restart(400);
+      reorder_to = 32'd100;
+      recover_to = 32'd100;
+      write_row(4, now_tq - 40'd1600, 1, 3100 + delay);
+      idle(4);
+      show_lowest(4, 411);
+      expect_read(4);
+      idle(delay);
+      write_row(4, now_tq, 0, 3200 + delay);
+      idle(90);
+      expect_none($sformatf("before the hole of the row written %0d cycles after the read is due", delay));
+      idle(30);
+      expect_record(`ATK_RING_GAP, `ATK_RK_GAP, 3'd0, 2'd0, BASE + 400, BASE + 410, 3200 + delay);
+      run_last = K_W'(411);
+      lowest = '0;
+      idle(10);
+      expect_none("after the hole below entry 4 was filled");
+    end
+
+    // A LOSS NAMING AN ENTRY TAKEN AGAIN
+    // The unit keeps the row of entry 9 (key 505), which is then written
+    // again. A window-full loss of 500-504 names entry 9 more than four
+    // cycles later, with L at entry 9 again or elsewhere. The records carry
+    // the line and packet time of the new row, which is older than the
+    // declaring start.
+    for (int away = 0; away < 2; away++) begin
+      restart(500);
+      reorder_to = 32'd1000;
+      recover_to = 32'd1000;
+      write_row(9, now_tq - 40'd8, 1, 5100 + away);
+      show_lowest(9, 505);
+      idle(10);
+      if (away) lowest = '0;
+      write_row(9, now_tq - 40'd4, 0, 5200 + away);
+      idle(10);
+      named_loss(500, 504, 9);
+      idle(16);
+      expect_record(`ATK_RING_GAP, `ATK_RK_GAP, 3'd0, 2'd0, BASE + 500, BASE + 504, 5200 + away);
+      expect_record(`ATK_RING_GAP, `ATK_RK_LOST, `ATK_LR_WINDOW, 2'd0, BASE + 500, BASE + 504, 5200 + away);
+      expect_none("after the loss naming entry 9");
+    end
+
+    // A ROW WRITE WHILE A LOSS READS ITS NAMED ENTRY
+    // Entry 11 is neither kept nor recent when a window-full loss of 600-604
+    // names it, and its new row is written in the cycle of the unit's read,
+    // a cycle later or in the cycle the row comes back. The records carry
+    // the new row's line and packet time.
+    for (int delay = 0; delay < 3; delay++) begin
+      restart(600);
+      write_row(11, now_tq - 40'd80, 1, 6100 + delay);
+      idle(8);
+      named_loss(600, 604, 11);
+      expect_read(11);
+      idle(delay);
+      write_row(11, now_tq - 40'd40, 0, 6200 + delay);
+      idle(16);
+      expect_record(`ATK_RING_GAP, `ATK_RK_GAP, 3'd0, 2'd0, BASE + 600, BASE + 604, 6200 + delay);
+      expect_record(`ATK_RING_GAP, `ATK_RK_LOST, `ATK_LR_WINDOW, 2'd0, BASE + 600, BASE + 604, 6200 + delay);
+      expect_none($sformatf("after the loss whose row was written %0d cycles after the read", delay));
+    end
 
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
