@@ -1139,6 +1139,61 @@ def check_rings(cfg, scenario, model, outdir, final_phase, counters, text, failu
     return states
 
 
+# HOLE RECORD TIMING
+RECORD_DUE_SLACK = 24           # cycles a due gap or lost record may wait in the sequencer
+
+
+def check_record_timing(cfg, model, outdir, final_phase, text, failures):
+    """Every gap and lost record reaches ring 2 between the earliest cycle its sequencer can make it and
+    its model cycle plus the sequencer's 24 cycles and the ring's lag. A written record is paired with
+    the model record of its kind and range, preferring one that matches in every field."""
+    go_cycle = go_cycle_of(text)
+    if go_cycle is None:
+        failures.add("record timing: no traffic start in the simulation log")
+        return
+    entry = cfg.rings[2]
+    written = collections.OrderedDict()
+    with open(os.path.join(outdir, "mem.log")) as handle:
+        for line in handle:
+            parts = line.split()
+            if len(parts) < 7 or parts[0] != "W" or int(parts[1]) != final_phase:
+                continue
+            addr = int(parts[3], 16)
+            if not entry["base"] <= addr < entry["base"] + (32 << entry["size_log2"]):
+                continue
+            half = written.setdefault((int(parts[2]), (addr - entry["base"]) // 32), [0, 0])
+            half[0] |= int(parts[4], 16) << (128 * ((addr - entry["base"]) % 32 // 16))
+            half[1] = max(half[1], int(parts[6]) - go_cycle)
+
+    kinds = (atk_model.VALUES["ATK_RK_GAP"], atk_model.VALUES["ATK_RK_LOST"])
+    unused = [record for record in model.rings[2] if record["kind"] in kinds]
+    lags = []
+    for value, cycle in written.values():
+        fields = atk_model.decode_record(value)
+        if fields["kind"] not in kinds:
+            continue
+        same = [record for record in unused if all(record.get(name, 0) == fields[name]
+                                                   for name in ("kind", "feed", "seq_first", "seq_last"))]
+        if not same:
+            failures.add("record timing: written %s at cycle %d has no model record of its range"
+                         % (atk_model.record_label(fields), cycle))
+            continue
+        record = next((item for item in same if atk_model.record_matches(item, fields, value)), same[0])
+        unused.remove(record)
+        earliest = atk_model.earliest_arrival(record)
+        latest = record["latest"] + RECORD_DUE_SLACK + atk_model.RECORD_LAG
+        lags.append(cycle - record["cycle"])
+        if not earliest <= cycle <= latest:
+            failures.add("record timing: %s written at cycle %d, the model makes it at %d, so it must reach "
+                         "the ring in %d..%d" % (atk_model.record_label(fields), cycle, record["cycle"],
+                                                 earliest, latest))
+    if lags:
+        print("record timing: %d gap and lost records written %d to %d cycles after their model cycles"
+              % (len(lags), min(lags), max(lags)))
+    else:
+        print("record timing: no gap or lost record written")
+
+
 # SNAPSHOTS UNDER TRAFFIC
 def check_snapshots(cfg, scenario, model, frames, outdir, final_phase, failures):
     """Snapshots taken during traffic: totals never fall or pass the model's, and a snapshot in a
@@ -1943,6 +1998,8 @@ def main():
                     elif scenario.get("check_producers"):
                         print("ring %d: PROD %d equals the records answered OKAY in the memory log"
                               % (ring, value))
+        if scenario.get("record_timing"):
+            check_record_timing(cfg, model, outdir, final_phase, text, failures)
         compare_stream_packets(cfg, model, outdir, final_phase, failures)
         if scenario.get("accounting"):
             check_accounting(scenario, outdir, final_phase, states, failures)
