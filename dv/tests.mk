@@ -164,7 +164,9 @@ TOP_SCENARIOS  ?= smoke smoke_small three_feed window_edge wrap tick_fast heartb
                  sweep_records_burst sweep_records_burst_2 reset_one_cycle reset_two_cycles reset_three_cycles \
                  ro_disable_at_header ro_disable_at_header_large ro_disable_in_decision ro_disable_after_decision \
                  ro_drain_lagging_window_full ro_drain_lagging_window_full_large ro_drain_lagging_below \
-                 ro_drain_lagging_unended ro_drain_new_window_full
+                 ro_drain_lagging_unended ro_drain_new_window_full ro_session_entry_reuse \
+                 ro_session_entry_reuse_large ro_session_entry_reuse_third ro_session_entry_reuse_timeout \
+                 ro_session_entry_reuse_window_full
 # Known failures and their reasons are in the README's known issues.
 TOP_KNOWN_FAIL ?=
 TOP_SIM_CMD    := $(SIM_RUN) $(INC) -f {flist} $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) {seed} \
