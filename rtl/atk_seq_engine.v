@@ -28,6 +28,8 @@ module atk_seq_engine #(
     input  wire [                        1:0]   free_valid,
     input  wire [              2*ENTRY_W-1:0]   free_entry,
     input  wire [       `ATK_SEQ_COUNT_W-1:0]   count,
+    input  wire                                 remove_valid,    // the release step frees an entry
+    input  wire [                ENTRY_W-1:0]   remove_entry,
     output reg                                  insert_valid,
     output reg  [             `ATK_SQI_W-1:0]   insert_data,
     output reg                                  close_valid,
@@ -98,6 +100,8 @@ module atk_seq_engine #(
   reg freed_reg;  // and it freed its entry
   reg [ENTRY_W-1:0] closed_entry_reg;
   reg [LINES-1:0] owed_reg;  // a cut packet's count-0 outcome waits for its END
+  reg [LINES-1:0] kept_reg;  // a cut left the line's entry waiting in the index
+  reg [ENTRY_W-1:0] kept_entry_reg[0:LINES-1];
 
   // ISSUE STAGE
   // verilator lint_off UNUSEDSIGNAL
@@ -360,6 +364,12 @@ module atk_seq_engine #(
   wire end_outcome = is_end && (end_late ? owed_lines[end_line] : !end_cut && (!end_has_entry || end_free));
   wire end_owes = is_end && end_cut && (!end_has_entry || end_free);
 
+  // A cut entry can leave the index before its packet's END, freed by the cut
+  // or released by the flush, and be taken by a later start. The END then
+  // writes the index only while the cut's entry is still there.
+  wire [LINES:0] kept_lines = {1'b0, kept_reg};
+  wire end_keeps = is_end && end_cut && end_has_entry && !end_free;
+
   // INDEX WRITES
   always @(*) begin : writes
     insert_valid = take;
@@ -371,7 +381,7 @@ module atk_seq_engine #(
     insert_data[`ATK_SQI_SLOT] = slot;
     insert_data[`ATK_SQI_HELD] = held;
 
-    close_valid = is_end && end_has_entry;
+    close_valid = is_end && end_has_entry && (!end_late || kept_lines[end_line]);
     close_data = {`ATK_SQW_W{1'b0}};
     close_data[`ATK_SQW_ENTRY] = end_entry;
     close_data[`ATK_SQW_LAST] = close[`ATK_SQE_LAST];
@@ -407,6 +417,7 @@ module atk_seq_engine #(
       young_valid_reg <= {YOUNG{1'b0}};
       closed_valid_reg <= 1'b0;
       owed_reg <= {LINES{1'b0}};
+      kept_reg <= {LINES{1'b0}};
       open_data <= {LINES * `ATK_SQO_W{1'b0}};
       line_data <= {LINES * `ATK_SQP_W{1'b0}};
     end else begin
@@ -426,6 +437,10 @@ module atk_seq_engine #(
       end
       if (is_end && end_late) owed_reg[end_line] <= 1'b0;
       else if (end_owes) owed_reg[end_line] <= 1'b1;
+      for (line = 0; line < LINES; line = line + 1) begin
+        if (is_end && end_line == line[1:0] && (end_late || end_keeps)) kept_reg[line] <= end_keeps;
+        else if (remove_valid && remove_entry == kept_entry_reg[line]) kept_reg[line] <= 1'b0;
+      end
       if (opens) begin
         line_data[start_line*`ATK_SQP_W+:`ATK_SQP_W] <= {
           held, event_bus[`ATK_SQS_PACKET_TQ], start_last, event_bus[`ATK_SQS_CELL], entry_pick, take
@@ -441,6 +456,9 @@ module atk_seq_engine #(
     young_end_reg <= start_key - 1'b1;
     freed_reg <= end_free;
     closed_entry_reg <= end_entry;
+    for (line = 0; line < LINES; line = line + 1) begin
+      if (end_keeps && end_line == line[1:0]) kept_entry_reg[line] <= end_entry;
+    end
   end
 
   // OUTPUTS OF THE WRITE STAGE

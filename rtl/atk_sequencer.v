@@ -287,6 +287,8 @@ module atk_sequencer #(
   wire [`ATK_SQU_W-1:0] trunc_data;
   wire free_valid;
   wire [`ATK_SQF_W-1:0] free_data;
+  wire remove_valid;
+  wire [E_W-1:0] remove_entry;
 
   atk_seq_engine u_engine (
       .clk           (clk),
@@ -312,6 +314,8 @@ module atk_sequencer #(
       .free_valid    (free_entry_valid),
       .free_entry    (free_entry),
       .count         (count),
+      .remove_valid  (remove_valid),
+      .remove_entry  (remove_entry),
       .insert_valid  (insert_valid),
       .insert_data   (insert_data),
       .close_valid   (close_write_valid),
@@ -330,9 +334,6 @@ module atk_sequencer #(
   );
 
   // INDEX
-  wire remove_valid;
-  wire [E_W-1:0] remove_entry;
-
   atk_seq_index u_index (
       .clk          (clk),
       .rst          (rst),

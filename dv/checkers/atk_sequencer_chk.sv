@@ -25,6 +25,7 @@ module atk_sequencer_chk (
     input logic [        `ATK_SQI_W-1:0] insert_data,
     input logic                          close_write_valid,
     input logic [        `ATK_SQW_W-1:0] close_write_data,
+    input logic [                   1:0] close_write_line,
     input logic                          remove_valid,
     input logic [  `ATK_SEQ_ENTRY_W-1:0] remove_entry,
     input logic [  `ATK_SEQ_COUNT_W-1:0] count,
@@ -232,6 +233,37 @@ module atk_sequencer_chk (
   assert property (@(posedge clk) disable iff (rst) !leave_free)
   else $error("entry released, passed or freed while not in use");
 
+  // The END of a packet cut at the drain end writes the index only while the
+  // entry that its cut left waiting there is still in use. A cut that freed
+  // the entry, or a flush that released it, leaves the END nothing to write.
+  bit cut_held[3];
+  logic [`ATK_SEQ_ENTRY_W-1:0] cut_entry[3];
+  bit late_stray;
+
+  always_ff @(posedge clk) begin
+    late_stray <= 1'b0;
+    if (rst) begin
+      for (int line = 0; line < 3; line++) cut_held[line] = 1'b0;
+    end else begin
+      if (close_write_valid && close_write_data[`ATK_SQW_LATE]) begin
+        if (!cut_held[close_write_line] || cut_entry[close_write_line] != close_write_data[`ATK_SQW_ENTRY])
+          late_stray <= 1'b1;
+        cut_held[close_write_line] = 1'b0;
+      end
+      if (close_write_valid && close_write_data[`ATK_SQW_CUT] && !close_write_data[`ATK_SQW_FREE]) begin
+        cut_held[close_write_line]  = 1'b1;
+        cut_entry[close_write_line] = close_write_data[`ATK_SQW_ENTRY];
+      end
+      if (remove_valid) begin
+        for (int line = 0; line < 3; line++) if (cut_entry[line] == remove_entry) cut_held[line] = 1'b0;
+      end
+    end
+  end
+
+  a_late_end_held :
+  assert property (@(posedge clk) disable iff (rst) !late_stray)
+  else $error("END of a cut packet written to an entry its cut no longer holds");
+
   // NUMBERS
   // Numbers are tracked as keys of a context and its set-up count. A number
   // is joined (DELIVER or HELD on A or B) at most once; a streamed run starts
@@ -370,6 +402,7 @@ bind atk_sequencer atk_sequencer_chk u_atk_sequencer_chk (
     .insert_data       (insert_data),
     .close_write_valid (close_write_valid),
     .close_write_data  (close_write_data),
+    .close_write_line  (u_engine.end_line),
     .remove_valid      (remove_valid),
     .remove_entry      (remove_entry),
     .count             (count),
