@@ -88,6 +88,7 @@ module atk_sequencer #(
   wire [1:0] empty;
   wire [1:0] mark_valid;
   wire release_settled;
+  wire flush_settled;
   wire start_valid;
   wire [`ATK_SQS_W-1:0] start_data;
   wire class_ctx;
@@ -124,7 +125,7 @@ module atk_sequencer #(
       .count          (count),
       .empty          (empty),
       .mark_valid     (mark_valid),
-      .release_settled(release_settled),
+      .release_settled(flush_settled),
       .start_valid    (start_valid),
       .start_data     (start_data),
       .class_ctx      (class_ctx),
@@ -551,6 +552,11 @@ module atk_sequencer #(
       .hole_data      (hole_data),
       .hole_count     (hole_count)
   );
+
+  // A loss step that waits for the engine carries its context, so the flush
+  // does not end under it. Decided after the context had opened for another
+  // session, it would declare that session's numbers lost.
+  assign flush_settled = release_settled && !step_valid;
 
   atk_seq_records #(
       .FEED(FEED)

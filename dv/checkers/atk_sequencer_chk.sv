@@ -14,6 +14,9 @@ module atk_sequencer_chk (
     input logic [        `ATK_SQD_W-1:0] decision_data,
     input logic                          init_valid,
     input logic                          init_ctx,
+    input logic                          step_valid,
+    input logic                          step_ready,
+    input logic                          step_ctx,
     input logic [                   2:0] msg_valid,
     input logic [                   2:0] msg_ctx,
     input logic [  3*`ATK_SEQ_KEY_W-1:0] msg_key,
@@ -378,6 +381,27 @@ module atk_sequencer_chk (
   assert property (@(posedge clk) disable iff (rst) !stream_back)
   else $error("a streamed run not above the previous one");
 
+  // A loss step of the holes is decided before its context opens again for
+  // another session.
+  bit step_waits;
+  int step_epoch;
+  bit step_stale;
+
+  always_ff @(posedge clk) begin
+    step_stale <= 1'b0;
+    if (rst || !step_valid) begin
+      step_waits <= 1'b0;
+    end else begin
+      if (!step_waits) step_epoch <= epoch[step_ctx];
+      else if (step_ready && step_epoch != epoch[step_ctx]) step_stale <= 1'b1;
+      step_waits <= !step_ready;
+    end
+  end
+
+  a_step_context :
+  assert property (@(posedge clk) disable iff (rst) !step_stale)
+  else $error("loss step decided after its context opened for another session");
+
 endmodule
 
 bind atk_sequencer atk_sequencer_chk u_atk_sequencer_chk (
@@ -392,6 +416,9 @@ bind atk_sequencer atk_sequencer_chk u_atk_sequencer_chk (
     .decision_data     (decision_data),
     .init_valid        (init_valid),
     .init_ctx          (init_ctx),
+    .step_valid        (step_valid),
+    .step_ready        (step_ready),
+    .step_ctx          (step_data[`ATK_SQT_CTX]),
     .msg_valid         (msg_valid),
     .msg_ctx           (msg_ctx),
     .msg_key           (msg_key),
