@@ -88,6 +88,7 @@ module atk_sequencer #(
   wire [1:0] empty;
   wire [1:0] mark_valid;
   wire release_settled;
+  wire flush_settled;
   wire start_valid;
   wire [`ATK_SQS_W-1:0] start_data;
   wire class_ctx;
@@ -124,7 +125,7 @@ module atk_sequencer #(
       .count          (count),
       .empty          (empty),
       .mark_valid     (mark_valid),
-      .release_settled(release_settled),
+      .release_settled(flush_settled),
       .start_valid    (start_valid),
       .start_data     (start_data),
       .class_ctx      (class_ctx),
@@ -287,6 +288,8 @@ module atk_sequencer #(
   wire [`ATK_SQU_W-1:0] trunc_data;
   wire free_valid;
   wire [`ATK_SQF_W-1:0] free_data;
+  wire remove_valid;
+  wire [E_W-1:0] remove_entry;
 
   atk_seq_engine u_engine (
       .clk           (clk),
@@ -312,6 +315,8 @@ module atk_sequencer #(
       .free_valid    (free_entry_valid),
       .free_entry    (free_entry),
       .count         (count),
+      .remove_valid  (remove_valid),
+      .remove_entry  (remove_entry),
       .insert_valid  (insert_valid),
       .insert_data   (insert_data),
       .close_valid   (close_write_valid),
@@ -330,9 +335,6 @@ module atk_sequencer #(
   );
 
   // INDEX
-  wire remove_valid;
-  wire [E_W-1:0] remove_entry;
-
   atk_seq_index u_index (
       .clk          (clk),
       .rst          (rst),
@@ -550,6 +552,11 @@ module atk_sequencer #(
       .hole_data      (hole_data),
       .hole_count     (hole_count)
   );
+
+  // A loss step that waits for the engine carries its context, so the flush
+  // does not end under it. Decided after the context had opened for another
+  // session, it would declare that session's numbers lost.
+  assign flush_settled = release_settled && !step_valid;
 
   atk_seq_records #(
       .FEED(FEED)

@@ -14,6 +14,9 @@ module atk_sequencer_chk (
     input logic [        `ATK_SQD_W-1:0] decision_data,
     input logic                          init_valid,
     input logic                          init_ctx,
+    input logic                          step_valid,
+    input logic                          step_ready,
+    input logic                          step_ctx,
     input logic [                   2:0] msg_valid,
     input logic [                   2:0] msg_ctx,
     input logic [  3*`ATK_SEQ_KEY_W-1:0] msg_key,
@@ -25,6 +28,7 @@ module atk_sequencer_chk (
     input logic [        `ATK_SQI_W-1:0] insert_data,
     input logic                          close_write_valid,
     input logic [        `ATK_SQW_W-1:0] close_write_data,
+    input logic [                   1:0] close_write_line,
     input logic                          remove_valid,
     input logic [  `ATK_SEQ_ENTRY_W-1:0] remove_entry,
     input logic [  `ATK_SEQ_COUNT_W-1:0] count,
@@ -232,6 +236,37 @@ module atk_sequencer_chk (
   assert property (@(posedge clk) disable iff (rst) !leave_free)
   else $error("entry released, passed or freed while not in use");
 
+  // The END of a packet cut at the drain end writes the index only while the
+  // entry that its cut left waiting there is still in use. A cut that freed
+  // the entry, or a flush that released it, leaves the END nothing to write.
+  bit cut_held[3];
+  logic [`ATK_SEQ_ENTRY_W-1:0] cut_entry[3];
+  bit late_stray;
+
+  always_ff @(posedge clk) begin
+    late_stray <= 1'b0;
+    if (rst) begin
+      for (int line = 0; line < 3; line++) cut_held[line] = 1'b0;
+    end else begin
+      if (close_write_valid && close_write_data[`ATK_SQW_LATE]) begin
+        if (!cut_held[close_write_line] || cut_entry[close_write_line] != close_write_data[`ATK_SQW_ENTRY])
+          late_stray <= 1'b1;
+        cut_held[close_write_line] = 1'b0;
+      end
+      if (close_write_valid && close_write_data[`ATK_SQW_CUT] && !close_write_data[`ATK_SQW_FREE]) begin
+        cut_held[close_write_line]  = 1'b1;
+        cut_entry[close_write_line] = close_write_data[`ATK_SQW_ENTRY];
+      end
+      if (remove_valid) begin
+        for (int line = 0; line < 3; line++) if (cut_entry[line] == remove_entry) cut_held[line] = 1'b0;
+      end
+    end
+  end
+
+  a_late_end_held :
+  assert property (@(posedge clk) disable iff (rst) !late_stray)
+  else $error("END of a cut packet written to an entry its cut no longer holds");
+
   // NUMBERS
   // Numbers are tracked as keys of a context and its set-up count. A number
   // is joined (DELIVER or HELD on A or B) at most once; a streamed run starts
@@ -346,6 +381,27 @@ module atk_sequencer_chk (
   assert property (@(posedge clk) disable iff (rst) !stream_back)
   else $error("a streamed run not above the previous one");
 
+  // A loss step of the holes is decided before its context opens again for
+  // another session.
+  bit step_waits;
+  int step_epoch;
+  bit step_stale;
+
+  always_ff @(posedge clk) begin
+    step_stale <= 1'b0;
+    if (rst || !step_valid) begin
+      step_waits <= 1'b0;
+    end else begin
+      if (!step_waits) step_epoch <= epoch[step_ctx];
+      else if (step_ready && step_epoch != epoch[step_ctx]) step_stale <= 1'b1;
+      step_waits <= !step_ready;
+    end
+  end
+
+  a_step_context :
+  assert property (@(posedge clk) disable iff (rst) !step_stale)
+  else $error("loss step decided after its context opened for another session");
+
 endmodule
 
 bind atk_sequencer atk_sequencer_chk u_atk_sequencer_chk (
@@ -360,6 +416,9 @@ bind atk_sequencer atk_sequencer_chk u_atk_sequencer_chk (
     .decision_data     (decision_data),
     .init_valid        (init_valid),
     .init_ctx          (init_ctx),
+    .step_valid        (step_valid),
+    .step_ready        (step_ready),
+    .step_ctx          (step_data[`ATK_SQT_CTX]),
     .msg_valid         (msg_valid),
     .msg_ctx           (msg_ctx),
     .msg_key           (msg_key),
@@ -370,6 +429,7 @@ bind atk_sequencer atk_sequencer_chk u_atk_sequencer_chk (
     .insert_data       (insert_data),
     .close_write_valid (close_write_valid),
     .close_write_data  (close_write_data),
+    .close_write_line  (u_engine.end_line),
     .remove_valid      (remove_valid),
     .remove_entry      (remove_entry),
     .count             (count),
