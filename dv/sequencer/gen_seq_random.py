@@ -129,7 +129,8 @@ def seed_list(text):
 # (ring, kind, first, last or count, reason, line) and the counters given are worked by hand from the
 # specification, and the model must agree with them before its results are written. at_end lists the packets
 # (by text position) whose outcome must leave in the cycle of their END, and truncs, when given, the
-# ATK_PO_TRUNC flag of every packet's outcome. starts_near_records lets starts follow a due record, for a case
+# ATK_PO_TRUNC flag of every packet's outcome. named, when given, is the packet (by text position) whose packet
+# time every gap and lost record carries. starts_near_records lets starts follow a due record, for a case
 # whose starts give the same results whenever that record leaves. The testbench accepts an outcome with a
 # count above 0 of a cut packet before its END, and no outcome of count 0 before the END, so the cycle itself
 # is checked on the model only.
@@ -139,12 +140,12 @@ DIRECTED_START = 10
 
 def directed(name, window, text, verdicts, outcomes, records, counts, reorder_ns=1000, recover_ns=500,
              silence_ns=SILENCE_NS, drain_ns=0, skews=None, at_end=(), truncs=None, starts_near_records=False,
-             exact=True, scoreboard=False):
+             exact=True, scoreboard=False, named=None):
     DIRECTED[name] = dict(name=name, window=window, reorder_ns=reorder_ns, recover_ns=recover_ns, exact=exact,
                           directed=True, seed=0, text=text, verdicts=verdicts, outcomes=outcomes,
                           records=records, counts=counts, silence_ns=silence_ns, drain_ns=drain_ns, skews=skews,
                           at_end=at_end, truncs=truncs, starts_near_records=starts_near_records,
-                          scoreboard=scoreboard)
+                          scoreboard=scoreboard, named=named)
 
 
 def gap(first, last, line):
@@ -643,6 +644,53 @@ directed("drain_new_start_above_ended", 2, """
     [reorder(6, 1, "A"), gap(11, 13, "A"), lost(11, 13, SESSION, "A")],
     dict(SESSIONS=2, STALE=0, DELIVERED=5, HELD=2, REORDER=1, GAPS=1, LOST=1),
     reorder_ns=4000, recover_ns=2000, drain_ns=1500)
+
+# A REUSED ENTRY AND DISTANCE
+# S1's 111 on B is L until A fills 101-110. Much later S2's 12 is early in an empty index, at the same distance
+# from its session's first number as 111 (11). Its hole 2-11 ages from its own start, so A's 2-11 at c5300
+# come in time, and nothing is lost.
+def message_cycles(start, count):
+    return ",".join(str(start + 1 + index) for index in range(count))
+
+
+REUSE_S1 = f"""
+    p A 100 1 0 1 s=1
+    p B 111 1 300 301 s=1
+    p A 101 10 600 {message_cycles(600, 10)} s=1
+    p A 1 1 1000 1001 s=2"""
+
+directed("session_reuse_entry", 8, REUSE_S1 + f"""
+    p A 12 1 5000 5001 s=2
+    p A 2 10 5300 {message_cycles(5300, 10)} s=2
+    acct 1 100 111
+    acct 2 1 12
+""", ["D", "H", "D" * 10, "D", "H", "D" * 10], [(0, 1, 0), (0, 1, 1), (0, 10, 0), (0, 1, 0), (0, 1, 1), (0, 10, 0)],
+    [], dict(SESSIONS=2, DELIVERED=24, HELD=2, GAPS=0, LOST=0, REORDER=0, STALE=0),
+    reorder_ns=2000, recover_ns=2000, drain_ns=1000, silence_ns=100000)
+
+# Without the fill, 2-11 get their gap record 4 * REORDER_TO after 12's start and their lost record
+# 4 * (REORDER_TO + RECOVER_TO) after it, both naming A and 12's packet time.
+directed("session_reuse_entry_timeout", 8, REUSE_S1 + """
+    p A 12 1 5000 5001 s=2
+    acct 1 100 111
+    acct 2 1 12
+""", ["D", "H", "D" * 10, "D", "H"], [(0, 1, 0), (0, 1, 1), (0, 10, 0), (0, 1, 0), (0, 1, 1)],
+    [gap(2, 11, "A"), lost(2, 11, TIMEOUT, "A")], dict(SESSIONS=2, DELIVERED=14, HELD=2, GAPS=1, LOST=1),
+    reorder_ns=2000, recover_ns=2000, drain_ns=1000, silence_ns=100000, named=4)
+
+# S2 sends only 1, so S3 opens in S1's context, and its 12 meets 111's entry and distance as above.
+directed("session_reuse_entry_third", 8, REUSE_S1 + f"""
+    p A 1 1 3000 3001 s=3
+    p A 12 1 7000 7001 s=3
+    p A 2 10 7300 {message_cycles(7300, 10)} s=3
+    acct 1 100 111
+    acct 2 1 1
+    acct 3 1 12
+""", ["D", "H", "D" * 10, "D", "D", "H", "D" * 10],
+    [(0, 1, 0), (0, 1, 1), (0, 10, 0), (0, 1, 0), (0, 1, 0), (0, 1, 1), (0, 10, 0)],
+    [], dict(SESSIONS=3, DELIVERED=25, HELD=2, GAPS=0, LOST=0, REORDER=0, STALE=0),
+    reorder_ns=2000, recover_ns=2000, drain_ns=1000, silence_ns=100000)
+
 
 # FEED DISABLE (S4, the sequencer's side)
 directed("s4_disable_enable", 2, """
@@ -1703,6 +1751,11 @@ def check_directed(spec, traffic, result):
                           fields["line"]) for _, ring, fields in result.model.records)
     if got_records != sorted(spec["records"]):
         wrong.append(f"records {got_records}, worked {sorted(spec['records'])}")
+    if spec["named"] is not None:
+        named = packets[spec["named"]].tq
+        times = sorted({fields["tq"] for _, ring, fields in result.model.records if ring == 2})
+        if times != [named]:
+            wrong.append(f"gap and lost records carry packet times {times}, worked {named}")
     for name, value in spec["counts"].items():
         if result.model.counts[name] != value:
             wrong.append(f"{name} {result.model.counts[name]}, worked {value}")

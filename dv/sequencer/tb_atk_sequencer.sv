@@ -84,7 +84,7 @@ module tb;
 
   // CONFIGURATION
   task automatic configure(int window, int reorder_ns, int recover_ns, longint start_seq = 1,
-                           int drain_ns = 0);
+                           int drain_ns = 0, int silence_ns = 1000000);
     cfg_feed = '0;
     cfg_feed[`ATK_FT_ENABLE] = 1'b1;
     cfg_feed[`ATK_FT_LINE_EN] = 3'b111;
@@ -95,7 +95,7 @@ module tb;
     cfg_feed[`ATK_FT_START_SEQ] = start_seq;
     cfg_feed[`ATK_FT_REORDER_TO] = reorder_ns;
     cfg_feed[`ATK_FT_RECOVER_TO] = recover_ns;
-    cfg_feed[`ATK_FT_SILENCE_TO] = 32'd1000000;
+    cfg_feed[`ATK_FT_SILENCE_TO] = silence_ns;
     cfg_feed[`ATK_FT_DRAIN_TO] = drain_ns;
   endtask
 
@@ -103,6 +103,7 @@ module tb;
   string verdicts[3];
   logic [`ATK_PO_W-1:0] outcomes[$];
   logic [255:0] records[$];
+  longint record_cycles[$];  // cycle in which each record was taken
   logic [`ATK_SK_W-1:0] skews[$];
   int pulses = 0;
   bit passing_seen[longint];  // passing by cycle
@@ -122,7 +123,10 @@ module tb;
       end
     end
     if (m_po_valid && m_po_ready) outcomes.push_back(m_po_data);
-    if (m_rec_valid && m_rec_ready) records.push_back(m_rec_data);
+    if (m_rec_valid && m_rec_ready) begin
+      records.push_back(m_rec_data);
+      record_cycles.push_back(cycle);
+    end
     if (m_sk_valid) skews.push_back(m_sk_data);
     if (cnt_feed != '0) pulses++;
     passing_seen[cycle] = passing;
@@ -150,15 +154,19 @@ module tb;
       );
     foreach (records[i])
       $display(
-          "  record kind %0d %0d..%0d",
+          "  record kind %0d %0d..%0d line %0d tq %0d at cycle %0d",
           records[i][`ATK_REC_KIND],
           records[i][`ATK_REC_SEQ_FIRST],
-          records[i][`ATK_REC_SEQ_LAST]
+          records[i][`ATK_REC_SEQ_LAST],
+          records[i][`ATK_REC_FEED2],
+          records[i][`ATK_REC_TQ_EVENT],
+          record_cycles[i]
       );
     $display("case %s", name);
     schedule.delete();
     outcomes.delete();
     records.delete();
+    record_cycles.delete();
     skews.delete();
     foreach (verdicts[i]) verdicts[i] = "";
     pulses = 0;
@@ -242,6 +250,37 @@ module tb;
                records[index][`ATK_REC_KIND], records[index][`ATK_REC_SEQ_FIRST],
                records[index][`ATK_REC_SEQ_LAST], records[index][`ATK_RF_LOST_REASON], kind, first,
                last, reason);
+    end
+  endtask
+
+  // line and packet time of the item that revealed the record's hole
+  task automatic expect_record_source(int index, int line, longint tq);
+    checks++;
+    if (index >= records.size()) begin
+      errors++;
+      $display("FAIL record %0d missing", index);
+    end else if (records[index][`ATK_REC_FEED2] != line[7:0] || records[index][`ATK_REC_TQ_EVENT] != 40'(tq)) begin
+      errors++;
+      $display("FAIL record %0d names line %0d tq %0d, expected line %0d tq %0d", index,
+               records[index][`ATK_REC_FEED2], records[index][`ATK_REC_TQ_EVENT], line, tq);
+    end
+  endtask
+
+  // A hole's age runs from the event time of its revealing start, now_tq of the cycle after the PKT, and a
+  // due record leaves within 24 cycles. One more cycle is allowed for the monitor's count.
+  function automatic longint due_cycles(int ns);
+    return (longint'(ns) * 4 * 16384 + TICK - 1) / TICK;
+  endfunction
+
+  task automatic expect_record_due(int index, longint start, int ns);
+    longint earliest = start + 1 + due_cycles(ns);
+    checks++;
+    if (index >= records.size()) begin
+      errors++;
+      $display("FAIL record %0d missing", index);
+    end else if (record_cycles[index] < earliest || record_cycles[index] > earliest + 25) begin
+      errors++;
+      $display("FAIL record %0d taken in cycle %0d, due from cycle %0d", index, record_cycles[index], earliest);
     end
   endtask
 
@@ -633,6 +672,79 @@ module tb;
     expect_outcome(193, 0, 1, 0, 1);
     expect_record(0, `ATK_RK_GAP, 102, 102);
     expect_record(1, `ATK_RK_LOST, 102, 102, `ATK_LR_WINDOW);
+
+    // S1's 111 on B is L until A fills 101-110. Much later S2's 12 is early in an empty index, at the same
+    // distance from its session's first number as 111 (11). Its hole 2-11 ages from its own start, so A's
+    // 2-11 come in time: no record, and the stream has no gap marker.
+    start_case("session_reuse_entry");
+    configure(8, 2000, 2000, 1, 1000, 100000);
+    void'(packet(0, 2, 100, 1, 1, 501));
+    void'(packet(1, 302, 111, 1, 1, 502));
+    void'(packet(0, 602, 101, 10, 1, 503));
+    void'(packet(0, 1002, 1, 1, 1, 504, -1, 80'h2));
+    void'(packet(0, 5002, 12, 1, 1, 505, -1, 80'h2));
+    done = packet(0, 5302, 2, 10, 1, 506, -1, 80'h2);
+    run_until(done + 2000);
+    expect_verdicts(0, "DDDDDDDDDDDDHDDDDDDDDDD");
+    expect_verdicts(1, "H");
+    expect_outcome(501, 0, 1);
+    expect_outcome(502, 0, 1, 1);
+    expect_outcome(503, 0, 10);
+    expect_outcome(504, 0, 1);
+    expect_outcome(505, 0, 1, 1);
+    expect_outcome(506, 0, 10);
+    expect_outcome_count(6);
+    expect_stream('{501, 503, 502, 504, 506, 505});
+    expect_record_count(0);
+
+    // The same without the fill: 2-11 get their gap record at the reorder timeout after 12's start and their
+    // lost record at the sum of both, each naming A and 12's packet time.
+    start_case("session_reuse_entry_timeout");
+    void'(packet(0, 2, 100, 1, 1, 511));
+    void'(packet(1, 302, 111, 1, 1, 512));
+    void'(packet(0, 602, 101, 10, 1, 513));
+    void'(packet(0, 1002, 1, 1, 1, 514, -1, 80'h2));
+    done = packet(0, 5002, 12, 1, 1, 515, -1, 80'h2);
+    run_until(5002 + due_cycles(4000) + 200);
+    expect_verdicts(0, "DDDDDDDDDDDDH");
+    expect_verdicts(1, "H");
+    expect_outcome(511, 0, 1);
+    expect_outcome(512, 0, 1, 1);
+    expect_outcome(513, 0, 10);
+    expect_outcome(514, 0, 1);
+    expect_outcome(515, 0, 1, 1, 1);
+    expect_outcome_count(5);
+    expect_stream('{511, 513, 512, 514, 515});
+    expect_record(0, `ATK_RK_GAP, 2, 11);
+    expect_record_source(0, 0, 50020);
+    expect_record_due(0, 5002, 2000);
+    expect_record(1, `ATK_RK_LOST, 2, 11, `ATK_LR_TIMEOUT);
+    expect_record_source(1, 0, 50020);
+    expect_record_due(1, 5002, 4000);
+    expect_record_count(2);
+
+    // S2 sends only 1, so S3 opens in S1's context and its 12 meets 111's entry and distance as above.
+    start_case("session_reuse_entry_third");
+    void'(packet(0, 2, 100, 1, 1, 521));
+    void'(packet(1, 302, 111, 1, 1, 522));
+    void'(packet(0, 602, 101, 10, 1, 523));
+    void'(packet(0, 1002, 1, 1, 1, 524, -1, 80'h2));
+    void'(packet(0, 3002, 1, 1, 1, 525, -1, 80'h3));
+    void'(packet(0, 7002, 12, 1, 1, 526, -1, 80'h3));
+    done = packet(0, 7302, 2, 10, 1, 527, -1, 80'h3);
+    run_until(done + 2000);
+    expect_verdicts(0, "DDDDDDDDDDDDDHDDDDDDDDDD");
+    expect_verdicts(1, "H");
+    expect_outcome(521, 0, 1);
+    expect_outcome(522, 0, 1, 1);
+    expect_outcome(523, 0, 10);
+    expect_outcome(524, 0, 1);
+    expect_outcome(525, 0, 1);
+    expect_outcome(526, 0, 1, 1);
+    expect_outcome(527, 0, 10);
+    expect_outcome_count(7);
+    expect_stream('{521, 523, 522, 524, 525, 527, 526});
+    expect_record_count(0);
 
     // Events of this feed stay on the buses with valid low through a reset
     // and after it. The sequencer must take none of them, so the first
