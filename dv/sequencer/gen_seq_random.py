@@ -81,6 +81,10 @@ case("exact_w2_session", 2, 1000, 500, True, (3,), sessions=2, drain_ns=300)
 # B sends the whole last burst of the old session inside the drain, after A's holes and held packets.
 case("exact_w1_session_lag", 1, 1000, 500, True, (1, 2, 3), sessions=2, drain_ns=600, lag=True)
 case("exact_w2_session_lag", 2, 1000, 500, True, (1, 2), sessions=2, drain_ns=600, lag=True)
+# Two sessions taken back in turn, in short visits whose early packet sits at the distance from its session's
+# first number of the other session's last L.
+case("exact_w1_session_reuse", 1, 1000, 500, True, (1, 2, 3), pattern="reuse", drain_ns=200, silence_ns=100)
+case("exact_w2_session_reuse", 2, 1000, 500, True, (1, 2), pattern="reuse", drain_ns=200, silence_ns=100)
 for size in (1, 2, 8, 64):
     case(f"race_w{size}", size, 40, 40, False, (1, 2))
 case("race_w8_session", 8, 60, 30, False, (1,), sessions=2, drain_ns=100)
@@ -646,13 +650,13 @@ directed("drain_new_start_above_ended", 2, """
     reorder_ns=4000, recover_ns=2000, drain_ns=1500)
 
 # A REUSED ENTRY AND DISTANCE
-# S1's 111 on B is L until A fills 101-110. Much later S2's 12 is early in an empty index, at the same distance
-# from its session's first number as 111 (11). Its hole 2-11 ages from its own start, so A's 2-11 at c5300
-# come in time, and nothing is lost.
 def message_cycles(start, count):
     return ",".join(str(start + 1 + index) for index in range(count))
 
 
+# S1's 111 on B is L until A fills 101-110. Much later S2's 12 is early in an empty index, at the same distance
+# from its session's first number as 111 (11). Its hole 2-11 ages from its own start, so A's 2-11 at c5300
+# come in time, and nothing is lost.
 REUSE_S1 = f"""
     p A 100 1 0 1 s=1
     p B 111 1 300 301 s=1
@@ -1371,6 +1375,13 @@ class Traffic:
         self.free[line] = cycle + 1
         self.packets.append(packet)
 
+    def refused(self, line, session, first, count, start):
+        packet = Packet(len(self.packets), line, session, first, count, 0, refused=True)
+        cycle = self.place(line, max(start, self.free[line]), KIND_PKT)
+        packet.events.append((cycle, KIND_REFUSED, 0))
+        self.free[line] = cycle + 1
+        self.packets.append(packet)
+
     def send_at(self, line, session, first, count, valid, start, msg_cycles, end=0):
         """A packet whose PKT, messages and END go at or after the given cycles."""
         packet = Packet(len(self.packets), line, session, first, count, valid)
@@ -1424,10 +1435,145 @@ class Traffic:
         self.acct.append((session, low, first - 1))
         self.cycles = max(self.free) + 3 * timeout_cycles + 400
 
+    def copies(self):
+        """Lines of a packet at the run: one, two, or all three in consecutive cycles."""
+        draw = self.rng.random()
+        if draw < 0.2:
+            return [LINE_A, LINE_B, LINE_R]
+        if draw < 0.5:
+            return self.rng.sample([LINE_A, LINE_B, LINE_R], 2)
+        return [self.rng.choice((LINE_A, LINE_B))]
+
+    def at_run(self, session, first, last, start, most=6):
+        """Packets over first..last, each on one to three lines. Every copy but the last may be truncated,
+        so the last carries the whole packet."""
+        while first <= last:
+            count = min(self.rng.randint(1, most), last - first + 1)
+            lines = self.copies()
+            for line in lines:
+                valid = count
+                if line != lines[-1] and self.rng.random() < 0.3:
+                    valid = self.rng.randint(0, count - 1)
+                self.send(line, session, first, count, start, valid)
+            first += count
+            start = max(self.free[line] for line in lines)
+
+    def generate_reuse(self):
+        """Two sessions taken back in turn, one short visit each. A visit sends a packet at E, packets at the
+        run, and one early packet L above a hole. Where the other session's last L lies ahead, L takes its
+        distance from the session's first number and, with a packet still arriving below it when it needs the
+        second entry, its entry. The hole is then filled in time, filled between the timeouts, left to time
+        out, declared by a window-full start above L or by a REFUSED event."""
+        spec, rng = self.spec, self.rng
+        window = spec["window"]
+        reorder_cycles = cycles_of(spec["reorder_ns"])
+        timeout_cycles = cycles_of(spec["reorder_ns"] + spec["recover_ns"])
+        settle = cycles_of(spec["drain_ns"]) + 40
+        self.bases = {1: FIRST_SESSION_BASE + rng.randint(0, 500), 2: START_SEQ}
+        following = dict(self.bases)
+        last_held = {1: None, 2: None}      # distance and entry of each session's last L
+        visits = spec.get("visits", 30)
+        timed_out = False
+        session = 1
+        cycle = 10
+        for visit in range(visits):
+            if len(self.packets) > MAX_PACKETS - 40:
+                break
+            base = self.bases[session]
+
+            # Opening packet at E: the first session, a change or a takeback
+            count = rng.randint(1, 3)
+            for line in self.copies():
+                self.send(line, session, following[session], count, cycle)
+            number = following[session] + count
+            start = max(self.free) + settle
+
+            # Where L goes
+            target = last_held[3 - session]
+            blocker = False
+            if target is not None and base + target[0] - number >= 1 + 2 * target[1] and rng.random() < 0.9:
+                early = base + target[0]
+                blocker = target[1] == 1
+                hole = rng.randint(1, min(6, early - number - 2 * blocker))
+            else:
+                early = number + rng.randint(2, 14) + rng.randint(1, 6)
+                hole = rng.randint(1, early - number)
+                blocker = early - number - hole >= 2 and rng.random() < 0.2
+
+            # Packets at the run below the hole. For the second entry the last two numbers come slowly on one
+            # line, so that their entry is still taken when L starts.
+            if blocker:
+                self.at_run(session, number, early - hole - 3, start)
+                line = rng.choice((LINE_A, LINE_B))
+                at = max(start, max(self.free) + 20)
+                self.send_at(line, session, early - hole - 2, 2, 2, at, [at + 1, at + 13])
+                start = at + 4
+                held_line = rng.choice([other for other in (LINE_A, LINE_B, LINE_R) if other != line])
+            else:
+                self.at_run(session, number, early - hole - 1, start)
+                start = max(start, max(self.free) + 30)
+                held_line = rng.choice((LINE_A, LINE_B, LINE_R))
+            number = early - hole
+
+            # L, held above number .. early - 1
+            length = rng.randint(1, 3)
+            self.send(held_line, session, early, length, start)
+            held_at = self.packets[-1].events[0][0]
+            top = early + length
+            last = (early - base, int(blocker))
+
+            fate = rng.choices(("fill", "timeout", "partial", "window", "quota"), (45, 12, 8, 22, 13))[0]
+            if visit == visits - 2 and not timed_out:
+                fate = "timeout"
+            timed_out = timed_out or fate == "timeout"
+            lines = (LINE_A, LINE_B, LINE_R)
+            if fate == "fill":
+                self.at_run(session, number, early - 1, max(self.free) + rng.randint(20, reorder_cycles - 120), 3)
+            elif fate == "partial":
+                upto = early - 1 if rng.random() < 0.5 else rng.randint(number, early - 1)
+                at = held_at + reorder_cycles + rng.randint(40, timeout_cycles - reorder_cycles - 80)
+                self.send(rng.choice(lines), session, number, upto - number + 1, at)
+            elif fate == "window":
+                # WINDOW - 1 holders above L fill the window, and the last start finds it full with L ended and
+                # takes L's slot. The numbers between the holders then come one gap at a time, so that each
+                # holder is L in turn, the last one until the final gap is filled.
+                entries = [int(blocker)]
+                holders = []
+                for index in range(window):
+                    first = top + rng.randint(1, 3)
+                    count = rng.randint(1, 2)
+                    # The last start must see L's END, which the engine decides six cycles after it at the
+                    # earliest and L shows five cycles later.
+                    wait = rng.randint(3, 12) if index < window - 1 else rng.randint(15, 60)
+                    self.send(rng.choice(lines), session, first, count, max(self.free) + wait)
+                    holders.append((top, first))
+                    entries.append(min(set(range(seq.INDEX_SIZE)) - set(entries)))
+                    top = first + count
+                last = (holders[-1][1] - base, entries[-1])
+                for low, first in holders:
+                    self.send(rng.choice(lines), session, low, first - low, max(self.free) + rng.randint(20, 60))
+            elif fate == "quota":
+                self.refused(rng.choice(lines), session, top, rng.randint(1, 4),
+                             max(self.free) + rng.randint(5, reorder_cycles - 120))
+            following[session] = top
+            last_held[session] = last
+
+            # A heartbeat at E now and then, ahead of the next change
+            cycle = max(self.free) + 3 * timeout_cycles + 50
+            if rng.random() < 0.5:
+                self.heartbeat(rng.choice((LINE_A, LINE_B)), session, following[session], cycle - 100)
+            session = 3 - session
+
+        self.acct = [(1, self.bases[1], following[1] - 1), (2, self.bases[2], following[2] - 1)]
+        self.cycles = max(self.free) + 3 * timeout_cycles + 400
+
     def generate(self):
         spec, rng = self.spec, self.rng
         if spec.get("pattern") == "takeover":
             self.generate_takeovers()
+            return
+        if spec.get("pattern") == "reuse":
+            self.generate_reuse()
             return
         exact = spec["exact"]
         bursts = spec.get("bursts", 40 if exact else 60)
@@ -1650,9 +1796,9 @@ def model_events(traffic):
     return schedule
 
 
-def run_model(spec, traffic):
+def run_model(spec, traffic, watch=None):
     """The model over the traffic, stepping every cycle with an event and every idle cycle in which it
-    releases, flushes, ends a drain or makes a due record."""
+    releases, flushes, ends a drain or makes a due record. watch, when given, sees the model after every step."""
     model = seq.SequencerModel(dict(window=spec["window"], reorder_to=spec["reorder_ns"],
                                     recover_to=spec["recover_ns"], start_seq=START_SEQ,
                                     silence_to=spec.get("silence_ns", SILENCE_NS),
@@ -1671,12 +1817,16 @@ def run_model(spec, traffic):
                 if cycle >= target:
                     break
             model.step(cycle, now_tq(cycle))
+            if watch is not None:
+                watch(model)
             cycle += 1
         if target == traffic.cycles:
             break
         if target in traffic.controls:
             model.set_enable(traffic.controls[target], target)
         model.step(target, now_tq(target), schedule.get(target, []))
+        if watch is not None:
+            watch(model)
         cycle = target + 1
     return Result(model).fill()
 
@@ -1718,6 +1868,52 @@ def settle_traffic(spec, traffic):
         traffic.controls = {at + shift if at >= cycle else at: value for at, value in traffic.controls.items()}
         traffic.cycles += shift
     sys.exit(f"{spec['name']}: traffic does not settle")
+
+
+class ReuseWatch:
+    """L of the releasing context as the model moves, with its distance from its session's first number and its
+    entry. An insert takes the lowest free entry, or the highest when the insert of the cycle before took the
+    lowest. A reuse is an L at the distance and entry of the last L before it, which belonged to the other
+    session."""
+
+    def __init__(self, bases):
+        self.bases = bases
+        self.numbers = {}           # entry number of each packet in the index
+        self.lowest_taken = None    # cycle of the last insert that took the lowest free entry
+        self.last = None            # (packet, session, distance, entry)
+        self.reuses = []
+
+    def __call__(self, model):
+        live = [entry for context in model.contexts() for entry in context.entries]
+        for packet in [packet for packet in self.numbers if packet not in live]:
+            del self.numbers[packet]
+        for packet in [packet for packet in live if packet not in self.numbers]:
+            free = set(range(seq.INDEX_SIZE)) - set(self.numbers.values())
+            if self.lowest_taken == model.cycle - 1:
+                self.numbers[packet] = max(free)
+            else:
+                self.numbers[packet] = min(free)
+                self.lowest_taken = model.cycle
+        context = model.releasing()
+        lowest = model.lowest_waiting(context) if context is not None else None
+        if lowest is None or self.last is not None and lowest is self.last[0]:
+            return
+        held = (lowest, lowest.session, lowest.first - self.bases[lowest.session], self.numbers[lowest])
+        if self.last is not None and self.last[1] != held[1] and self.last[2:] == held[2:]:
+            self.reuses.append(lowest)
+        self.last = held
+
+
+def reach_of(spec, traffic):
+    """The reuses of the model's run, each with the reasons of the lost records that name it."""
+    watch = ReuseWatch(traffic.bases)
+    result = run_model(spec, traffic, watch)
+    reasons = []
+    for packet in watch.reuses:
+        named = [fields["reason"] for _, ring, fields in result.model.records if ring == 2
+                 and fields["kind"] == LOST and fields["tq"] == packet.tq and fields["line"] == packet.line]
+        reasons.append(named[0] if named else None)
+    return reasons
 
 
 LETTER = {seq.DELIVER: "D", seq.HELD: "H", seq.DUP: "U", seq.DROP: "X"}
@@ -1802,6 +1998,15 @@ def write_case(spec, out):
         for packet in traffic.packets:
             packet.tq = packet_time(packet)
         result = settle_traffic(spec, traffic) if spec["exact"] else None
+        if spec.get("pattern") == "reuse":
+            reach = reach_of(spec, traffic)
+            if not reach:
+                sys.exit(f"{spec['name']}: no early packet takes the distance and entry of the other session's L")
+            if spec.get("reach"):
+                names = {None: "none", TIMEOUT: "timeout", WINDOW: "window", QUOTA: "quota"}
+                tally = Counter(names.get(reason, str(reason)) for reason in reach)
+                print(f"{spec['name']}: {len(reach)} reuses, lost records naming them: "
+                      + ", ".join(f"{name} {tally[name]}" for name in ("none", "timeout", "window", "quota")))
     name = spec["name"]
     path = os.path.join(out, name + ".txt")
     with open(path, "w") as handle:
@@ -1847,6 +2052,8 @@ def main():
     parser.add_argument("--keep-going", action="store_true",
                         help="leave out a case whose model results differ from the worked ones, write the others, "
                              "and fail at the end")
+    parser.add_argument("--reach", action="store_true",
+                        help="print how often each case of the reuse kinds reaches an earlier session's L entry")
     parser.add_argument("--seeds", type=seed_list,
                         help="random cases of every kind at these seeds (101..120 or 101,105) instead of the suite")
     args = parser.parse_args()
@@ -1866,7 +2073,7 @@ def main():
         if spec["name"] in args.skip:
             continue
         try:
-            names.append(write_case(spec, args.out))
+            names.append(write_case(dict(spec, reach=args.reach), args.out))
         except SystemExit as stop:
             if not args.keep_going:
                 raise
