@@ -665,7 +665,10 @@ At the drain end each open old-session packet is closed by a cut. A cut entry
 that received nothing is freed, and its outcome waits for the packet's END (a
 close marked late). A cut entry that received messages is ended and waiting,
 and the release step does not pass it until its END has come, because the
-port's writer owns its cells until then. A release of a waiting entry with a
+port's writer owns its cells until then. The engine keeps each line's cut
+entry until the release step removes it, and the late END writes the index
+only while it is kept, so it never touches an entry that a later start has
+taken. A release of a waiting entry with a
 count above 0 is not held back.
 
 A step request posts its loss when no start or END is waiting. A window-full or
@@ -815,7 +818,11 @@ L) on the loss bus. The holes unit sees L through the summary some cycles
 later, so an early entry inserted by one of the last decisions can be L before
 the unit knows it. The unit takes the named entry's reveal from the last five
 rows that the slot table wrote, or from the row it has read for its own L, and
-otherwise reads the row itself while the loss's records wait. The decision's L
+otherwise reads the row itself while the loss's records wait. A kept row counts
+only while no row write has hit its entry since the read, because a write means
+that the entry was freed and taken by a later start (a later session's number
+can have the same key). A read whose entry is written before it returns is
+made again. The decision's L
 is L at the R stage whenever the loss declares numbers, because an L that has
 become ready meanwhile leaves the loss empty. Losses of the timers and the flush
 name no L and take the unit's own.
@@ -846,8 +853,10 @@ or early when the index count leaves fewer than 8 free entries, which is
 counted. At the drain end the open old-session packets are cut and their closes
 go through the END queue. The flush then asks the holes unit for one loss with
 the session reason per hole through the step bus, and the release step releases
-and passes the old entries first. The flush ends when the old context is empty
-and its mark is clear.
+and passes the old entries first. The flush ends when the old context is empty,
+its mark is clear and no loss step of the holes unit waits, because a step
+decided after the context had opened for a later session would declare that
+session's numbers lost.
 
 Ports
 ~~~~~
@@ -1038,6 +1047,14 @@ and ``ATK_SEQ_ENTRY_W``. Every unit also has ``clk`` and ``rst``.
      - in
      - ``ATK_SEQ_COUNT_W``
      - entries in use
+   * - ``remove_valid``
+     - in
+     - ``1``
+     - the release step removes an entry
+   * - ``remove_entry``
+     - in
+     - ``E``
+     - which one
    * - ``insert_valid``
      - out
      - ``1``
