@@ -102,10 +102,13 @@ module tb;
   // DRIVER AND MONITORS
   string verdicts[3];
   logic [`ATK_PO_W-1:0] outcomes[$];
+  longint outcome_cycles[$];  // cycle in which each outcome was taken
   logic [255:0] records[$];
   longint record_cycles[$];  // cycle in which each record was taken
   logic [`ATK_SK_W-1:0] skews[$];
   int pulses = 0;
+  int session_pulses = 0;
+  int stale_pulses = 0;
   bit passing_seen[longint];  // passing by cycle
   longint last_take = -1;  // cycle of the last outcome taken
 
@@ -122,13 +125,18 @@ module tb;
         endcase
       end
     end
-    if (m_po_valid && m_po_ready) outcomes.push_back(m_po_data);
+    if (m_po_valid && m_po_ready) begin
+      outcomes.push_back(m_po_data);
+      outcome_cycles.push_back(cycle);
+    end
     if (m_rec_valid && m_rec_ready) begin
       records.push_back(m_rec_data);
       record_cycles.push_back(cycle);
     end
     if (m_sk_valid) skews.push_back(m_sk_data);
     if (cnt_feed != '0) pulses++;
+    if (cnt_feed[`ATK_CF_SESSIONS]) session_pulses++;
+    if (cnt_feed[`ATK_CF_STALE]) stale_pulses++;
     passing_seen[cycle] = passing;
     if (m_po_valid && m_po_ready) last_take = cycle;
   end
@@ -147,10 +155,11 @@ module tb;
   task automatic start_case(string name, int reset_cycles = 4);
     foreach (outcomes[i])
       $display(
-          "  outcome cell %0d first %0d count %0d",
+          "  outcome cell %0d first %0d count %0d at cycle %0d",
           outcomes[i][`ATK_PO_CELL],
           outcomes[i][`ATK_PO_FIRST],
-          outcomes[i][`ATK_PO_COUNT]
+          outcomes[i][`ATK_PO_COUNT],
+          outcome_cycles[i]
       );
     foreach (records[i])
       $display(
@@ -165,11 +174,14 @@ module tb;
     $display("case %s", name);
     schedule.delete();
     outcomes.delete();
+    outcome_cycles.delete();
     records.delete();
     record_cycles.delete();
     skews.delete();
     foreach (verdicts[i]) verdicts[i] = "";
     pulses = 0;
+    session_pulses = 0;
+    stale_pulses = 0;
     @(negedge clk);
     rst = 1'b1;
     repeat (reset_cycles) @(negedge clk);
@@ -209,6 +221,36 @@ module tb;
           "FAIL outcome of cell %0d first %0d count %0d held %0d gap %0d, expected %0d %0d %0d %0d",
           cell_id, outcomes[found][`ATK_PO_FIRST], outcomes[found][`ATK_PO_COUNT],
           outcomes[found][`ATK_PO_HELD], outcomes[found][`ATK_PO_GAP], first, count, held, gap);
+    end
+  endtask
+
+  // ATK_PO_HELD alone, which expect_outcome leaves out at count 0
+  task automatic expect_outcome_held(int cell_id, bit held);
+    int found = -1;
+    checks++;
+    foreach (outcomes[i]) if (outcomes[i][`ATK_PO_CELL] == cell_id[9:0]) found = i;
+    if (found < 0) begin
+      errors++;
+      $display("FAIL outcome of cell %0d missing", cell_id);
+    end else if (outcomes[found][`ATK_PO_HELD] != held) begin
+      errors++;
+      $display("FAIL outcome of cell %0d held %0d, expected %0d", cell_id, outcomes[found][`ATK_PO_HELD], held);
+    end
+  endtask
+
+  // An END of port cycle e is decided in e + 6 at the earliest, and no outcome of its packet is made
+  // before that decision.
+  task automatic expect_outcome_after_end(int cell_id, longint end_cycle);
+    int found = -1;
+    checks++;
+    foreach (outcomes[i]) if (outcomes[i][`ATK_PO_CELL] == cell_id[9:0]) found = i;
+    if (found < 0) begin
+      errors++;
+      $display("FAIL outcome of cell %0d missing", cell_id);
+    end else if (outcome_cycles[found] < end_cycle + 6) begin
+      errors++;
+      $display("FAIL outcome of cell %0d taken in cycle %0d, before the decision of its END of cycle %0d",
+               cell_id, outcome_cycles[found], end_cycle);
     end
   endtask
 
@@ -304,6 +346,15 @@ module tb;
     end
   endtask
 
+  task automatic expect_session_counts(int changes, int stale);
+    checks++;
+    if (session_pulses != changes || stale_pulses != stale) begin
+      errors++;
+      $display("FAIL %0d session changes and %0d stale events, expected %0d and %0d", session_pulses,
+               stale_pulses, changes, stale);
+    end
+  endtask
+
   task automatic expect_skew_count(int total);
     checks++;
     if (skews.size() != total) begin
@@ -312,9 +363,16 @@ module tb;
     end
   endtask
 
+  function automatic string repeat_text(string text, int times);
+    string result = "";
+    repeat (times) result = {result, text};
+    return result;
+  endfunction
+
   // CASES
   initial begin
     longint done;
+    longint ends[4];
     longint disable_at;
     int passing_wrong;
     s_ev_valid = '0;
@@ -745,6 +803,75 @@ module tb;
     expect_outcome_count(7);
     expect_stream('{521, 523, 522, 524, 525, 527, 526});
     expect_record_count(0);
+
+    // A's S1 10-149 is cut when B's S2 heartbeat ends S1's drain at once, and the flush releases its 10-28
+    // and declares 29-149. Its END at 143 comes long after that, while B's early S2 5-8 is arriving. R's
+    // S2 1-8 streams 1-8, so 5-8 is passed but waits for its END. R's S3 heartbeat then cuts 5-8 after
+    // 5 and 6. Its count-0 outcome must still wait for the decision of its own END at 162.
+    start_case("late_end_retaken_entry");
+    configure(4, 1000, 1000, 1, 0);
+    ends[0] = packet(0, 2, 10, 140, 1, 601);
+    heartbeat(1, 20, 1, 80'h2);
+    ends[1] = packet(1, 100, 5, 4, 20, 602, -1, 80'h2);
+    ends[2] = packet(2, 105, 1, 8, 1, 603, -1, 80'h2);
+    heartbeat(2, 130, 1, 80'h3);
+    run_until(ends[1] + 100);
+    expect_verdicts(0, {repeat_text("D", 19), repeat_text("x", 121)});
+    expect_verdicts(1, "Huxx");
+    expect_verdicts(2, "DDDDuDDD");
+    expect_outcome(601, 0, 19);
+    expect_outcome(603, 0, 8, 0, 1);
+    expect_outcome(602, 0, 0);
+    expect_outcome_held(602, 1);
+    expect_outcome_count(3);
+    expect_stream('{601, 603});
+    expect_outcome_after_end(603, ends[2]);
+    expect_outcome_after_end(602, ends[1]);
+    expect_record(0, `ATK_RK_GAP, 29, 149);
+    expect_record_source(0, 0, 20);
+    expect_record(1, `ATK_RK_LOST, 29, 149, `ATK_LR_SESSION);
+    expect_record_source(1, 0, 20);
+    expect_record_count(2);
+    expect_session_counts(3, 0);
+    expect_skew_count(0);
+
+    // With both timeouts 0, S1's hole 11 below B's 12 asks for a loss step at once. R's heartbeats keep the
+    // engine deciding starts up to cycle 99, so the step waits, and A's 11 fills the hole meanwhile. S1's
+    // flush after B's S2 heartbeat cannot end while the step waits, so B's and R's S3 heartbeats of cycles
+    // 90-95 are stale. The empty loss sends nothing, and A's S3 1-2 then open S3 and are delivered.
+    start_case("step_after_flush_end");
+    configure(8, 0, 0, 1, 0);
+    ends[0] = packet(0, 2, 10, 1, 1, 611);
+    ends[1] = packet(1, 20, 12, 1, 1, 612);
+    for (longint at = 21; at <= 95; at++) begin
+      if (at == 24 || at == 50 || at == 54 || at == 70 || at == 90) continue;
+      if (at < 70) heartbeat(2, at, 10);
+      else if (at < 90) heartbeat(2, at, 1, 80'h2);
+      else heartbeat(2, at, 1, 80'h3);
+    end
+    ends[2] = packet(0, 50, 11, 1, 1, 613);
+    heartbeat(1, 70, 1, 80'h2);
+    heartbeat(1, 90, 1, 80'h3);
+    ends[3] = packet(0, 110, 1, 2, 1, 614, -1, 80'h3);
+    run_until(ends[3] + 100);
+    expect_verdicts(0, "DDDD");
+    expect_verdicts(1, "H");
+    expect_verdicts(2, "");
+    expect_outcome(611, 0, 1);
+    expect_outcome(612, 0, 1, 1);
+    expect_outcome(613, 0, 1);
+    expect_outcome(614, 0, 2);
+    expect_outcome_count(4);
+    expect_stream('{611, 613, 612, 614});
+    expect_outcome_after_end(611, ends[0]);
+    expect_outcome_after_end(612, ends[1]);
+    expect_outcome_after_end(613, ends[2]);
+    expect_outcome_after_end(614, ends[3]);
+    expect_record(0, `ATK_RK_GAP, 11, 11);
+    expect_record_source(0, 1, 200);
+    expect_record_count(1);
+    expect_session_counts(3, 6);
+    expect_skew_count(0);
 
     // Events of this feed stay on the buses with valid low through a reset
     // and after it. The sequencer must take none of them, so the first
