@@ -2319,8 +2319,9 @@ Every admitted packet (PKT without the heartbeat flag) gets exactly one outcome.
 A released packet's outcome is made at its release. An outcome of count 0 is
 made in the decision of the packet's END (no message received, duplicate
 packet, stale, session fault, reorder drop, abandoned, cut by a flush), at the
-pass of an ended entry, or at the pass of an ended entry after a disable. It is never sent before the packet's END,
-and a release is never sent before the verdicts of the packet's messages.
+pass of an ended entry, or at the pass of an ended entry after a disable. It is never sent before the packet's END.
+A release is never sent before the verdicts of the packet's messages, and the
+release of a cut packet can come before its END (see Sessions).
 Outcomes with a count above 0 leave in stream order, which is number order, so
 the buffer's delivery list follows the numbers. Outcomes of count 0 leave in the
 order they are made. A model should compare the outcomes with a count above 0 as

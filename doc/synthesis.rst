@@ -657,8 +657,8 @@ architecture notes, "Sequencer microarchitecture"). Its units are ``atk_seq_line
 ``atk_seq_messages`` (with ``atk_seq_cursors`` and ``atk_seq_coverage``), ``atk_seq_events``,
 ``atk_seq_engine``, ``atk_seq_summary``, ``atk_seq_index``, ``atk_seq_slots``, ``atk_seq_free_pick``,
 ``atk_seq_open``, ``atk_seq_run``, ``atk_seq_release``, ``atk_seq_holes``, ``atk_seq_records``,
-``atk_seq_skew`` and ``atk_seq_outcomes``. Both rows below are ``make synth-unit-atk_sequencer`` at the
-default effort on two threads, 34 s of wall time and 0.93 GB at peak each.
+``atk_seq_skew`` and ``atk_seq_outcomes``. Every row below is ``make synth-unit-atk_sequencer`` at the
+default effort on two threads, the first two 34 s of wall time and 0.93 GB at peak each.
 
 .. list-table::
    :header-rows: 1
@@ -676,20 +676,32 @@ default effort on two threads, 34 s of wall time and 0.93 GB at peak each.
      - 3.7, ``u_session.start_data[142]`` to ``u_holes.cut_mark_first_reg`` (46 cells, 37 of them full adders)
      - -510.8, ``u_messages.u_cursors.msg_key_reg[1][14]`` to ``u_messages.u_cursors.next_reg[0][0]``
        (67 cells)
-   * - old-session starts in a drain decided by the window-full rows (as it stands)
+   * - old-session starts in a drain decided by the window-full rows
      - 236,496
      - 31,394
      - 32,263.1
      - 1.8, ``u_messages.u_cursors.head_reg[1]`` to ``u_messages.u_cursors.next_reg[0][32]`` (69 cells)
      - -772.5, ``u_messages.u_cursors.ctx_reg[0]`` to ``u_messages.u_coverage.first_end_reg[1][1]``
        (64 cells)
+   * - kept rows of the holes unit dropped when their entry is written again, a late END writing only the
+       entry its cut kept, and the flush waiting for a loss step (as it stands)
+     - 240,643
+     - 31,420
+     - 32,773.4
+     - 10.6, ``u_messages.u_cursors.ctx_reg[0]`` to ``u_messages.u_cursors.next_reg[2][15]`` (69 cells)
+     - -665.0, ``u_messages.u_cursors.msg_key_reg[0][19]`` to ``u_messages.u_coverage.first_end_reg[0][16]``
+       (51 cells)
 
 The second change is one term in the engine's start decision. Neither worst path of the second row passes
 through the engine, and no engine register is among the 50 worst endpoints with the ideal clock, so the
 difference between the rows lies in how synthesis built the cursors and the coverage list, whose RTL did not
-change. A second run of the second row gave the same figures. The sequencer meets 2.60 ns under the layout
-estimate, misses it between registers with an ideal clock, and has 31,394 registers against the budget of
-20,000. It is not in the layout flow, and ``make synth`` has not been run with it (see "Black boxes").
+change. A second run of the second row gave the same figures.
+
+The third change adds 26 registers: two flags in the holes unit that a row write to a kept entry clears,
+and each line's cut entry in the engine. Every new compare is between registers, and neither worst path of
+the third row passes through the changed units. The third row took 62 s of wall time and 0.92 GB at peak.
+The sequencer meets 2.60 ns under the layout estimate, misses it between registers with an ideal clock, and
+has 31,420 registers against the budget of 20,000. It is not in the layout flow, and ``make synth`` has not been run with it (see "Black boxes").
 
 The sections "Held index" and "Insert stage a cycle after the decision" below, and the sequencer paths
 named under "Large build" and "Division in the sequencer", describe the previous sequencer. Its units
