@@ -1027,6 +1027,42 @@ directed("held_copies_freed_original_window2", 2, """
     [(0, 1, 0), (0, 0, 1), (0, 2, 1), (2, 1, 1), (0, 1, 1), (0, 1, 1), (0, 1, 0), (0, 1, 0)],
     [gap(2, 2, "B"), lost(2, 2, WINDOW, "B")], dict(DELIVERED=8, DUPLICATE=4, HELD=5, REORDER=0, GAPS=1, LOST=1))
 
+# A FREED L TAKEN AGAIN
+# A's held 4 receives nothing, because B's copy brings 4 first, and is freed at its END decision in c19 with B's
+# copy as heir of the slot. The REFUSED decision in c23 still sees A's entry as L and names it on the loss bus.
+# R's 5 takes the freed entry, the lowest one, with its decision from two cycles before the refusal's to four
+# after it, and the last case has no R packet. B's copy is L when the loss is applied and reveals 2-3, so both
+# records carry B's packet time.
+for label, start in (("before2", 17), ("before1", 18), ("after1", 20), ("after2", 21), ("after3", 22),
+                     ("after4", 23), ("none", None)):
+    lines = ["h A 2 0", "p A 4 1 3 12", "p B 4 1 4 5", "r B 20 1 19"]
+    verdicts, outcomes = ["U", "H"], [(0, 0, 1), (0, 1, 1)]
+    if start is not None:
+        five = "D" if start >= 23 else "H"
+        lines.append(f"p R 5 1 {start} {start + 1}")
+        verdicts.append(five)
+        outcomes.append((0, 1, int(five == "H")))
+    lines.append(f"acct 1 2 {4 if start is None else 5}")
+    directed(f"named_loss_reused_quota_{label}", 2, "\n".join(lines), verdicts, outcomes,
+             [gap(2, 3, "B"), lost(2, 3, QUOTA, "B")],
+             dict(DELIVERED=len(verdicts) - 1, DUPLICATE=1, HELD=verdicts.count("H") + 1, REORDER=0, GAPS=1,
+                  LOST=1), named=1)
+
+# The same with a window-full loss. B's 4 and B's 5 take both slots, and A's 3 in c23 finds the window full
+# below L, which it still sees as A's freed 4, and declares 2 lost. R's copy of 5 takes the freed entry two
+# cycles before that decision, or, without it, A's 3 takes the entry itself. B's copy of 4 reveals the hole.
+for label, copy in (("before2", True), ("self", False)):
+    lines = ["h A 2 0", "p A 4 1 3 12", "p B 4 1 4 5", "p B 5 1 7 8"]
+    verdicts, outcomes = ["U", "H", "H"], [(0, 0, 1), (0, 1, 1), (0, 1, 1)]
+    if copy:
+        lines.append("p R 5 1 17 27")
+        verdicts.append("U")
+        outcomes.append((0, 0, 1))
+    lines += ["p A 3 1 19 20", "acct 1 2 5"]
+    directed(f"named_loss_reused_window_{label}", 2, "\n".join(lines), verdicts + ["D"], outcomes + [(0, 1, 0)],
+             [gap(2, 2, "B"), lost(2, 2, WINDOW, "B")],
+             dict(DELIVERED=3, DUPLICATE=1 + copy, HELD=3 + copy, REORDER=0, GAPS=1, LOST=1), named=1)
+
 # A's packet of session 2 is cut at the drain end with nothing received. Its END of port cycle 12 is truncated,
 # and the count-0 outcome sent at its decision has TRUNC clear. The cut declares 100-101 of session 2 lost.
 directed("cut_truncated_end", 1, """
