@@ -444,7 +444,14 @@ model, and the hand-worked model cases of ``test-model`` carry the same numbers.
      - ``seq_v5_reveal_after_loss`` and ``seq_v5_straggler_below_mark`` of ``test-seq_random`` (to be run: both
        cases of the row, records and their cycles against the model); ``test_v5_reveal_after_loss`` and
        ``test_v5_straggler_below_mark`` of ``test-model``; a top-level scenario of the first case
-       (``test-top-ro_v5_reveal_after_loss``, to be written and run)
+       (``test-top-ro_v5_reveal_after_loss``, to be written and run); for a reveal kept from an entry that
+       was freed and taken again by a later session's packet with the same key, ``session_reuse_entry``,
+       ``session_reuse_entry_timeout`` and ``session_reuse_entry_third`` of ``test-sequencer`` and
+       ``test-seq_random``, the random kinds ``exact_w1_session_reuse`` and ``exact_w2_session_reuse``, the
+       cases of ``test-seq_holes`` with L's entry written again and with row writes during the unit's reads,
+       the holes checker's ``a_reveal_current``, ``a_named_current`` and ``a_fetch_current``, and
+       ``test-top-ro_session_entry_reuse`` with its ``_large``, ``_third``, ``_timeout`` and
+       ``_window_full`` twins
 
 Reorder scenarios outside the review rows
 -----------------------------------------

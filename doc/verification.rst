@@ -124,6 +124,18 @@ lost record of a timeout must also leave within 24 cycles of the cycle in which 
 outcome that the model sends before its packet's END (a cut or a disable) is allowed to come early only
 there.
 
+The directed testbench of ``test-sequencer`` has no scoreboard of its own and checks each case against its
+worked values. It keeps the cycle of every outcome and record, so a case can also check that:
+
+- a record names the line and packet time of the item that revealed its hole (``expect_record_source``);
+- a timer record is taken from the cycle it falls due, counted from the revealing start, to 25 cycles
+  later, which is the 24 cycles of Holes and timeouts and one for the monitor (``expect_record_due``);
+- no outcome of a packet is taken before its END's port cycle plus 6, the earliest decision of that END
+  (``expect_outcome_after_end``);
+- a count-0 outcome has ``ATK_PO_HELD`` as worked, which ``expect_outcome`` does not compare at count 0
+  (``expect_outcome_held``);
+- the SESSIONS and STALE counter pulses equal the worked counts (``expect_session_counts``).
+
 Directed cases
 ~~~~~~~~~~~~~~
 
@@ -205,6 +217,13 @@ whenever the record leaves.
        flush), below the held entry, with the slot held by the new session and none by the old, and above
        an L still arriving (reorder drop). An early new-session start is a reorder drop, even above its own
        ended L. The flush declares the rest with the session reason
+   * - ``session_reuse_entry``, ``session_reuse_entry_timeout``, ``session_reuse_entry_third``
+     - S1's 111 is held on B and released by A's fill. Much later S2's 12 is early in an empty index at the
+       same distance from its session's first number (11), so it takes 111's entry with the same key, and
+       the hole 2-11 must age from 12's own start. A's fill 300 cycles later loses nothing. Without the fill
+       the gap and lost records come at the two timeouts after 12's start, and the model's records must
+       carry 12's packet time. In the third case S2 sends only 1, so S3 opens in S1's context and meets the
+       entry in the same way
    * - ``s4_disable_enable``
      - S4 at the sequencer's side: a disable abandons the entries with outcomes of count 0 and DROPs the
        arriving packet's later messages, and the enable starts a first session afresh
@@ -258,17 +277,32 @@ Random cases
 
 The random cases keep their names and seeds: ``exact_w{1,2,8,64}_s{1,2,3}``, ``exact_w8_session_s{1,2}``,
 ``exact_w2_session_s3``, ``exact_w1_session_lag_s{1,2,3}``, ``exact_w2_session_lag_s{1,2}``,
-``exact_w8_fall_s{1,2}``, ``exact_w8_span_s{1,2}``, ``exact_w8_takeover_s{1,2}``
-(model compared), and ``race_w{1,2,8,64}_s{1,2}``, ``race_w8_session_s1``, ``recover_only_w8_s1``,
-``zero_w8_s{1,2}``, ``zero_w8_session_s3`` and ``nowindow_timeouts_s1`` (scoreboard only, because their
-timeouts fall among the events). Traffic comes in bursts with losses, reordering, truncations, heartbeats,
-recovery ranges and starts on three lines in consecutive cycles (one start a cycle for the feed), and B's
-copy now and then takes A's message cycles,
-so that messages of one number meet in one cycle. The session cases open the new session on A while B
+``exact_w1_session_reuse_s{1,2,3}``, ``exact_w2_session_reuse_s{1,2}``, ``exact_w8_fall_s{1,2}``,
+``exact_w8_span_s{1,2}``, ``exact_w8_takeover_s{1,2}`` (model compared), and ``race_w{1,2,8,64}_s{1,2}``,
+``race_w8_session_s1``, ``recover_only_w8_s1``, ``zero_w8_s{1,2}``, ``zero_w8_session_s3`` and
+``nowindow_timeouts_s1`` (scoreboard only, because their timeouts fall among the events). Traffic comes in
+bursts with losses, reordering, truncations, heartbeats, recovery ranges and starts on three lines in
+consecutive cycles (one start a cycle for the feed), and B's copy now and then takes A's message cycles, so
+that messages of one number meet in one cycle. The session cases open the new session on A while B
 still sends the old one's last packets inside a drain of 300 ns. In the cases named lag, B sends the whole
 last burst of the old session in random order inside a drain of 600 ns, while A has left one hole below a
 full window and lost the rest, so B's starts find the window full in the old context. The cases named
-takeover, a name kept from the reorder build, send A's copy slow and truncated while B's overtakes it. A random case fails when it has
+takeover, a name kept from the reorder build, send A's copy slow and truncated while B's overtakes it.
+
+The cases named reuse take two sessions back in turn (SILENCE_TO 100 ns, a drain of 200 ns) in 30 short
+visits. A visit opens at E, sends packets at the run on one to three lines and one early packet L above a
+hole. Where the other session's last L lies ahead, L is placed at the same distance from its own session's
+first number, and when that L had the second entry, a slow packet below keeps the first one taken, so that
+L also takes the same entry. The hole is then filled in time, filled between the timeouts, left to time
+out, or declared by a window-full start above L or by a REFUSED event. The generator follows L through the
+model with the entry numbers that the index picks (the lowest free one, or the highest after an insert in
+the cycle before), counts the cases where L meets the distance and entry of the other session's last L,
+and stops when a case has none. ``--reach`` prints the counts. The five suite cases have 66 such reuses,
+11 to 15 a case. In 33 the hole was filled in time, and 11, 16 and 6 are named by timeout, window-full and
+quota lost records. The 40 probe cases at seeds 101 to 120 have 477. The count rests on the generator's
+copy of the index's pick, not on the entries the design chose.
+
+A random case fails when it has
 no truncation, heartbeat, three lines starting in consecutive cycles, recovery packet or same-cycle messages,
 or when no hole timed
 out. In the exact cases the generator
@@ -281,7 +315,7 @@ The probe runs every random kind at seeds that the suite does not use, to find w
 ``gen_seq_random.py --seeds 101..120`` writes the kinds above and five that run only here
 (``zero_w{1,2,64}``, ``exact_w64_session`` and ``race_w2_session``), named like the suite's cases
 (``exact_w2_s101``), and leaves the suite's own cases and seeds as they are. ``make test-seq_probe`` runs
-the seeds of ``SEQ_PROBE_SEEDS`` (101 to 120 by default, 500 cases) in the random testbench, with the order
+the seeds of ``SEQ_PROBE_SEEDS`` (101 to 120 by default, 540 cases) in the random testbench, with the order
 checker bound. It is not part of ``make test``. The cases of ``SEQ_PROBE_KNOWN`` run apart and report, like
 those of ``SEQ_RANDOM_KNOWN``.
 
@@ -310,12 +344,12 @@ specification there. The model now declares at most one loss a cycle from starts
 ``test-model`` has that case, its REFUSED variant and the freed slot. No case file of the suite or of the
 probe changes with that fix.
 
-On the sequencer as it stands (commit 03292aa) the probe, with the lag kinds, fails in 13 of its 500 cases.
-In eight the first error is a second gap record over an earlier one of the same hole, in four a reorder drop
-where the model holds the packet, and in one a window-full lost record that names another line than the
-model's.
-The README's known issues name them. The ten of them among the first 460 cases failed in the same way
-before the engine's last change.
+On the sequencer as it stands (commit 61f6163) the probe, with the lag and reuse kinds, fails in 13 of its
+540 cases, the same 13 that failed on 03292aa. In eight the first error is a second gap record over an
+earlier one of the same hole, in four a reorder drop where the model holds the packet, and in one a
+window-full lost record that names another line than the model's. The README's known issues name them. The
+ten of them among the first 460 cases also failed in the same way before the engine change merged in
+03292aa. The 40 cases of the reuse kinds pass.
 
 Top-level scenarios
 ~~~~~~~~~~~~~~~~~~~
@@ -403,6 +437,39 @@ These scenarios are new:
    * - ``ro_s5_skew_leads``
      - three feeds whose A line leads by 1, 4 and 20 packet times; skew histograms against the model
      - S5
+   * - ``ro_session_entry_reuse``, ``ro_session_entry_reuse_large``
+     - S1's 111 held on B and released by A's fill, then after a session change S2's 12 held alone, on the
+       entry and with the key of 111, and A's 2-11 300 cycles later: no gap or lost record, in the small and
+       the large build
+     - V5
+   * - ``ro_session_entry_reuse_third``
+     - three sessions, so that the third opens in the first one's context: S1's 206 (key 6) and then S3's 7
+       on the same entry, with the fill in time
+     - V5
+   * - ``ro_session_entry_reuse_timeout``
+     - as ``ro_session_entry_reuse`` without the fill before both timeouts: the gap and lost records of 2-11
+       are due 768 and 1,536 cycles after 12's start and name line A and 12's packet time, and the late fill
+       is duplicates
+     - V5
+   * - ``ro_session_entry_reuse_window_full``
+     - window 1 and timeouts of 20 us: 12 is L, B's 20 finds the window full and declares 2-11 lost with the
+       window reason, naming L's line A and packet time, and 13-19 then fill the next hole in time
+     - V5
+
+A scenario that sets ``record_timing`` also checks when its gap and lost records reach ring 2. The runner
+pairs each written record with the model record of its kind and range, and the record must be written no
+earlier than 16 cycles before the model's cycle, the earliest the sequencer can make it, and no later than
+the model's cycle plus 24 cycles and the ring's lag of 64. That is looser than the 24 cycles of Holes and
+timeouts, because the specification does not bound the path from the sequencer's output to memory.
+``ro_session_entry_reuse_timeout`` and ``ro_session_entry_reuse_window_full`` set it.
+
+Entries and keys are not visible at the top-level ports, so the five reuse scenarios reach the holes unit's
+fault only while the design gives the new packet the lowest free entry, as it did in these runs. Before the
+mend all five failed. The hole 2-11 took the reveal time of 111, so its gap and lost records
+came together right after 12 was held, naming line B and 111's packet time, and in ``_timeout`` and
+``_window_full`` the records named the wrong line and packet time. On the merge that brought in the holes
+unit's mend (8478a72) all five pass, and the two timed scenarios write their records 21 to 26 cycles after
+the model's cycles. They have not run since the mends of the engine and the flush.
 
 The earlier reorder scenarios (``ro_recovery_after_b`` to ``ro_timeouts_zero_handover``, and those in
 ``TOP_KNOWN_FAIL``) keep their stimulus and seeds and take their expectations from the new model. The
@@ -411,6 +478,92 @@ then, with a VLAN tag on A's copy so that some of their messages meet in one cyc
 number (``same_cycle_messages``), and a draw must also truncate a copy. Because the draw takes one more
 random value a packet, their traffic differs from the reorder build's scenarios of the same name.
 ``ab_zero_skew_vlan`` asks for three numbers met in one cycle.
+
+Entries and contexts taken again
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three faults of one kind were mended in the sequencer. Each used a copy of one index entry's or one
+context's data after that entry or context had been freed and taken again. A key is the number minus its
+context's base, so a packet of a later session can take the entry of an earlier session's packet, the
+lowest free one, with the same key.
+
+* The holes unit kept L's row and took its reveal as known while L showed the same entry and key. The kept
+  row, and the rows the unit uses for a loss that names L, now count only while no row write has hit the
+  entry since its read, and a read hit by a write before it returns is made again.
+* The late END of a packet cut at the drain end wrote its entry after the cut had freed it or the flush had
+  released it, and a later start had taken it. It now writes the index only while the entry its cut kept is
+  still there.
+* The flush ended while a loss step of the holes unit waited, so the step could be decided after the
+  context had opened for a later session. The flush now waits for the step.
+
+``test-seq_holes`` drives the holes unit alone. Its testbench now models the slot table from the unit's
+write port: a read sees the table as it was before the write of its own cycle, and its row comes back two
+cycles after the read is taken. The new cases start after a reset each, and their records are worked from
+Holes and timeouts:
+
+- S1's 111 (key 11 from base 100) in entry 2 is read as L and filled, and much later S2's 12 (key 11 from
+  base 1) takes entry 2. No record comes in the 190 ns after the new row's start, the gap record of 2-11
+  then carries the new row's line and packet time, and the fill leaves no lost record.
+- Entry 4's new row is written in the cycle of L's read, a cycle later and in the cycle the row returns,
+  and the hole takes the new row each time.
+- A window-full loss names entry 9 after its kept row has been written again, with L at entry 9 again or
+  elsewhere, and its records carry the new row.
+- A loss reads the row of its named entry 11 while a write to it falls in the cycle of the read, a cycle
+  later or in the cycle the row returns, and its records carry the new row.
+
+``test-sequencer`` has the three ``session_reuse_entry`` cases of the directed list, worked by hand, and
+two cases for the other faults:
+
+- ``late_end_retaken_entry``. A's S1 10-149 is cut when B's S2 heartbeat ends S1's drain at once (DRAIN_TO
+  0), and the flush releases 10-28 and declares 29-149. B's early S2 5-8 then takes the same entry, R's S2
+  1-8 is streamed, and R's S3 heartbeat cuts 5-8 after 5 and 6. A's END comes at cycle 143, and the count-0
+  outcome of 5-8 must still wait for the decision of its own END at 162. Before the mend it left at
+  cycle 155.
+- ``step_after_flush_end``. Both timeouts are 0, and S1's hole 11 asks for a loss step while R's heartbeats
+  keep the engine deciding starts up to cycle 99, so the step waits and A's 11 fills the hole meanwhile.
+  S1's flush after B's S2 heartbeat must not end while the step waits, so the S3 heartbeats of cycles 90 to
+  95 are stale, the empty loss sends nothing and A's S3 1-2 at cycle 110 are delivered. Before the mend the
+  flush ended at cycle 78, S3 opened in S1's context and the step declared its 1-2 lost.
+
+The bound checkers gained five assertions. ``atk_seq_holes_chk`` keeps a shadow of the slot table's row
+writes, and rows that a testbench sets without a write are not checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - checker
+     - fails when
+   * - ``a_reveal_current``
+     - ``atk_seq_holes_chk``
+     - the unit takes L's row as known while the table holds another row for L's entry
+   * - ``a_named_current``
+     - ``atk_seq_holes_chk``
+     - a loss takes the kept row of its named entry while the table holds another
+   * - ``a_fetch_current``
+     - ``atk_seq_holes_chk``
+     - a loss's records take a fetched row that the table no longer holds for its entry
+   * - ``a_late_end_held``
+     - ``atk_sequencer_chk``
+     - a late END writes the index while its line's cut keeps no entry, or keeps another one
+   * - ``a_step_context``
+     - ``atk_sequencer_chk``
+     - a loss step is decided after its context has opened for another session
+
+On the RTL before the mends every new case failed. ``test-sequencer`` ended with 20 errors, the holes cases
+with 18, and the three directed and five random reuse cases of ``test-seq_random`` and the 40 reuse cases of
+the probe failed. With the holes cases, ``a_reveal_current`` fired for entries 2, 4 and 9,
+``a_named_current`` for entry 9 and ``a_fetch_current`` for entry 11. ``a_late_end_held`` fired three times
+in existing cases of ``test-seq_random`` (``drain_cut_announced_end``, ``seq_cut_outcome_at_end`` and
+``cut_truncated_end``), where the stray write hit a free entry.
+
+Some things are left uncovered:
+
+- The random testbench assigns records to sessions by number range, so the reuse kinds alternate two
+  sessions. A third session in the first one's context is covered only by ``session_reuse_entry_third`` and
+  ``ro_session_entry_reuse_third``.
+- ``late_end_retaken_entry`` and ``step_after_flush_end`` have no twin in ``test-seq_random`` or at the top
+  level. Elsewhere only ``a_late_end_held`` and ``a_step_context`` watch for these faults.
 
 Test runs
 ~~~~~~~~~
@@ -426,8 +579,11 @@ L's run), on which ``SEQ_RANDOM_KNOWN`` and ``SEQ_PROBE_KNOWN`` are empty.
   ``exact_w1_s120`` and ``zero_w8_session_s120``) pass on the sequencer just before that change, with
   ``SEQ_PROBE_ONLY``. The whole probe of seeds 101 to 120 ran on the merge of the window unit, as "Probe
   at other seeds" gives.
-* On the sequencer as it stands (commit 03292aa) ``test-sequencer`` passes its 25 cases (187 checks) and
-  ``test-seq_random`` its 163 case files with 0 errors.
+* On 03292aa ``test-sequencer`` passed its 25 cases (187 checks) and ``test-seq_random`` its 163 case files
+  with 0 errors.
+* On the sequencer as it stands (commit 61f6163) ``test-sequencer`` passes its 30 cases (262 checks),
+  ``test-seq_random`` its 171 case files with 0 errors, and ``test-seq_holes`` passes, with no assertion of
+  the bound checkers.
 * Every top-level scenario that the design review's sequencer rows name ran (``make test-top-<name>``)
   and passes: ``ro_s1_session_drain``, ``ro_s2_flush_heartbeat``, ``ro_s3_takeback_above``, ``ro_s3_takeback_below``, ``ro_s4_disable_mid_write``,
   ``ro_s4_disable_reenable``, ``ro_feed_disable``, ``ro_s5_skew_leads``, ``ro_t1_truncated_coverer``,
