@@ -822,10 +822,23 @@ otherwise reads the row itself while the loss's records wait. A kept row counts
 only while no row write has hit its entry since the read, because a write means
 that the entry was freed and taken by a later start (a later session's number
 can have the same key). A read whose entry is written before it returns is
-made again. The decision's L
-is L at the R stage whenever the loss declares numbers, because an L that has
-become ready meanwhile leaves the loss empty. Losses of the timers and the flush
-name no L and take the unit's own.
+made again. Losses of the timers and the flush name no L and take the unit's
+own.
+
+The engine's view of L lags the index by four cycles, so a loss decided
+within four cycles of an END that freed L would name the freed entry. Its row
+then carries the freed packet, or the packet of a later start that has taken
+the entry. The engine keeps the ENDs of the
+last six cycles that freed their entry, each with its first number and its
+heir (the oldest held copy of the same first number). A loss whose L matches
+one of them in entry and first number names the heir instead. The range is
+unchanged, because the heir has the same first number. An END that frees a
+kept heir hands its own heir to the older records. With these, the decision's
+L is L at the R stage whenever the loss declares numbers, because an L that
+has become ready meanwhile leaves the loss empty. A freed L without a heir is
+still named, with its first number, and the next lowest early entry is not
+looked up, so such a loss ends below the freed number and its records carry the
+row of the freed entry.
 
 Release step
 ~~~~~~~~~~~~

@@ -69,9 +69,7 @@ endif
 SEQ_RANDOM_GEN   = $(PYTHON) dv/sequencer/gen_seq_random.py
 # Cases that fail against the sequencer for a known issue of the README are listed here, and leave the list as
 # they pass.
-SEQ_RANDOM_KNOWN ?= named_loss_reused_quota_before2 named_loss_reused_quota_before1 named_loss_reused_quota_after1 \
-                    named_loss_reused_quota_after2 named_loss_reused_quota_after3 named_loss_reused_quota_after4 \
-                    named_loss_reused_quota_none named_loss_reused_window_before2 named_loss_reused_window_self
+SEQ_RANDOM_KNOWN ?=
 SEQ_RANDOM_ONLY  ?=
 UNIT_ARGS_seq_random = $(SEQ_RANDOM_ARGS)
 

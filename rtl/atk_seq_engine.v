@@ -50,6 +50,7 @@ module atk_seq_engine #(
   localparam integer K_W = `ATK_SEQ_KEY_W;
   localparam integer LINES = `ATK_SEQ_LINES;
   localparam integer YOUNG = 4;
+  localparam integer FREED = 6;
   localparam integer SLOTS_W = `ATK_SEQ_SLOTS_W;
   localparam [`ATK_SEQ_COUNT_W-1:0] FULL = DEPTH[`ATK_SEQ_COUNT_W-1:0];
 
@@ -102,6 +103,18 @@ module atk_seq_engine #(
   reg [LINES-1:0] owed_reg;  // a cut packet's count-0 outcome waits for its END
   reg [LINES-1:0] kept_reg;  // a cut left the line's entry waiting in the index
   reg [ENTRY_W-1:0] kept_entry_reg[0:LINES-1];
+
+  // FREED ENTRIES
+  // L reaches the decide stage four cycles after the END that frees it, and a
+  // window-full or quota loss decided meanwhile would name the freed entry.
+  // The ENDs of the last six cycles are kept with their heirs, and such a
+  // loss names the heir, which has the same first number. An END that frees
+  // a kept heir passes its own heir to the older records as well.
+  reg [FREED-1:0] freed_valid_reg;
+  reg [FREED*ENTRY_W-1:0] freed_entry_reg;
+  reg [FREED*K_W-1:0] freed_first_reg;
+  reg [FREED-1:0] freed_heir_reg;
+  reg [FREED*ENTRY_W-1:0] freed_heir_entry_reg;
 
   // ISSUE STAGE
   // verilator lint_off UNUSEDSIGNAL
@@ -242,10 +255,24 @@ module atk_seq_engine #(
   wire [K_W-1:0] partial_end = partial_key_reg - 1'b1;
   wire [K_W-1:0] refused_end = refused_young ? young_end_reg : partial_end;
 
+  // L as a loss names it, the heir of a recent END that freed it
+  reg [ENTRY_W-1:0] lowest_named;
+
+  always @(*) begin : lowest_heir
+    integer age;
+    lowest_named = lowest_entry_reg;
+    for (age = FREED - 1; age >= 0; age = age - 1) begin
+      if (freed_valid_reg[age] && freed_heir_reg[age] &&
+          freed_entry_reg[age*ENTRY_W+:ENTRY_W] == lowest_entry_reg &&
+          freed_first_reg[age*K_W+:K_W] == lowest_key_reg)
+        lowest_named = freed_heir_entry_reg[age*ENTRY_W+:ENTRY_W];
+    end
+  end
+
   // L of a loss below it, named to the holes unit for the reveal of the records
   wire below_named = refused_young || partial_valid_reg;
   wire [1:0] below_source = refused_young ? 2'd0 : partial_source_reg;
-  wire [ENTRY_W-1:0] below_entry = !refused_young && partial_source_reg == 2'd0 ? lowest_entry_reg :
+  wire [ENTRY_W-1:0] below_entry = !refused_young && partial_source_reg == 2'd0 ? lowest_named :
       young_entries_reg[below_source*ENTRY_W+:ENTRY_W];
 
   wire [ENTRY_W-1:0] free_low = free_entry[0+:ENTRY_W];
@@ -324,7 +351,7 @@ module atk_seq_engine #(
       loss_declarer = 1'b1;
       loss_end = lowest_key_reg - 1'b1;
       loss_named = 1'b1;
-      loss_entry = lowest_entry_reg;
+      loss_entry = lowest_named;
     end else begin
       reorder = 1'b1;
     end
@@ -359,6 +386,8 @@ module atk_seq_engine #(
   wire [ENTRY_W:0] heir_oldest = oldest(issue_match & ~end_mask & ~freed_mask, entry_older);
   wire young_heir = young_valid_reg[0] && young_held_reg[0] && young_ctx_reg[0] == close[`ATK_SQE_CTX] &&
       young_key_reg[0+:K_W] == close[`ATK_SQE_FIRST];
+  wire heir_found = heir_oldest[ENTRY_W] || young_heir;
+  wire [ENTRY_W-1:0] heir_entry = heir_oldest[ENTRY_W] ? heir_oldest[ENTRY_W-1:0] : young_entry_reg;
   wire heir_needed = end_free && |(entry_slot & end_mask);
   wire [LINES:0] owed_lines = {1'b0, owed_reg};
   wire end_outcome = is_end && (end_late ? owed_lines[end_line] : !end_cut && (!end_has_entry || end_free));
@@ -389,8 +418,8 @@ module atk_seq_engine #(
     close_data[`ATK_SQW_TRUNC] = end_trunc;
     close_data[`ATK_SQW_CUT] = end_cut;
     close_data[`ATK_SQW_LATE] = end_late;
-    close_data[`ATK_SQW_HEIR_VALID] = heir_needed && (heir_oldest[ENTRY_W] || young_heir);
-    close_data[`ATK_SQW_HEIR_ENTRY] = heir_oldest[ENTRY_W] ? heir_oldest[ENTRY_W-1:0] : young_entry_reg;
+    close_data[`ATK_SQW_HEIR_VALID] = heir_needed && heir_found;
+    close_data[`ATK_SQW_HEIR_ENTRY] = heir_entry;
   end
 
   // the END's line as the last start left it
@@ -413,8 +442,10 @@ module atk_seq_engine #(
 
   always @(posedge clk) begin : state
     integer line;
+    integer age;
     if (rst) begin
       young_valid_reg <= {YOUNG{1'b0}};
+      freed_valid_reg <= {FREED{1'b0}};
       closed_valid_reg <= 1'b0;
       owed_reg <= {LINES{1'b0}};
       kept_reg <= {LINES{1'b0}};
@@ -422,6 +453,7 @@ module atk_seq_engine #(
       line_data <= {LINES * `ATK_SQP_W{1'b0}};
     end else begin
       young_valid_reg <= {young_valid_reg[YOUNG-2:0], take};
+      freed_valid_reg <= {freed_valid_reg[FREED-2:0], close_valid && end_free};
       closed_valid_reg <= close_valid && !end_late;
       // A packet with an entry counts as arriving until its END is decided. The
       // R stage declares no number that such a packet can still receive once
@@ -455,6 +487,17 @@ module atk_seq_engine #(
     young_entries_reg <= {young_entries_reg[(YOUNG-1)*ENTRY_W-1:0], entry_pick};
     young_end_reg <= start_key - 1'b1;
     freed_reg <= end_free;
+    freed_entry_reg <= {freed_entry_reg[(FREED-1)*ENTRY_W-1:0], end_entry};
+    freed_first_reg <= {freed_first_reg[(FREED-1)*K_W-1:0], close[`ATK_SQE_FIRST]};
+    freed_heir_reg <= {freed_heir_reg[FREED-2:0], heir_found};
+    freed_heir_entry_reg <= {freed_heir_entry_reg[(FREED-1)*ENTRY_W-1:0], heir_entry};
+    for (age = 0; age < FREED - 1; age = age + 1) begin
+      if (close_valid && end_free && freed_heir_reg[age] &&
+          freed_heir_entry_reg[age*ENTRY_W+:ENTRY_W] == end_entry) begin
+        freed_heir_reg[age+1] <= heir_found;
+        freed_heir_entry_reg[(age+1)*ENTRY_W+:ENTRY_W] <= heir_entry;
+      end
+    end
     closed_entry_reg <= end_entry;
     for (line = 0; line < LINES; line = line + 1) begin
       if (end_keeps && end_line == line[1:0]) kept_entry_reg[line] <= end_entry;
