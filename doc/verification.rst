@@ -224,6 +224,14 @@ whenever the record leaves.
        the gap and lost records come at the two timeouts after 12's start, and the model's records must
        carry 12's packet time. In the third case S2 sends only 1, so S3 opens in S1's context and meets the
        entry in the same way
+   * - ``named_loss_reused_quota_{before2,before1,after1,after2,after3,after4,none}``,
+       ``named_loss_reused_window_{before2,self}``
+     - window 2: A's 4 holds L and its slot, B's copy of 4 brings 4 first, so A's END frees its entry and
+       B's copy takes the slot. A REFUSED event (or, in the window cases, A's 3 finding the window full)
+       declares the numbers below 4 lost within four cycles, while the engine still sees A's 4 as L. R's 5
+       (or A's 3 itself) takes A's freed entry from 2 cycles before to 4 cycles after that decision, or no
+       start takes it (``none``). The records must name L as the model has it, B's copy, with line B and
+       its packet time
    * - ``s4_disable_enable``
      - S4 at the sequencer's side: a disable abandons the entries with outcomes of count 0 and DROPs the
        arriving packet's later messages, and the enable starts a first session afresh
@@ -482,7 +490,7 @@ random value a packet, their traffic differs from the reorder build's scenarios 
 Entries and contexts taken again
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Three faults of one kind were mended in the sequencer. Each used a copy of one index entry's or one
+Four faults of one kind were mended in the sequencer. Each used a copy of one index entry's or one
 context's data after that entry or context had been freed and taken again. A key is the number minus its
 context's base, so a packet of a later session can take the entry of an earlier session's packet, the
 lowest free one, with the same key.
@@ -495,6 +503,10 @@ lowest free one, with the same key.
   still there.
 * The flush ended while a loss step of the holes unit waited, so the step could be decided after the
   context had opened for a later session. The flush now waits for the step.
+* A window-full or quota loss decided within four cycles of the END that freed L named the freed entry,
+  because the engine's view of L lags the index. Its records carried the freed packet's line and packet
+  time, or those of a later start that had taken the entry. The engine now keeps the ENDs of the last six
+  cycles that freed their entry with their heirs, and such a loss names the heir.
 
 ``test-seq_holes`` drives the holes unit alone. Its testbench now models the slot table from the unit's
 write port: a read sees the table as it was before the write of its own cycle, and its row comes back two
@@ -564,6 +576,10 @@ Some things are left uncovered:
   ``ro_session_entry_reuse_third``.
 - ``late_end_retaken_entry`` and ``step_after_flush_end`` have no twin in ``test-seq_random`` or at the top
   level. Elsewhere only ``a_late_end_held`` and ``a_step_context`` watch for these faults.
+- The nine ``named_loss_reused`` cases of ``test-seq_random`` failed on the sequencer before the heir
+  lookup (the new packet's or the freed packet's line and packet time) and pass after it. They all have a
+  held copy to take the freed slot. A freed L without one is still named (README, known issues), and no case
+  drives it.
 
 Test runs
 ~~~~~~~~~

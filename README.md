@@ -163,16 +163,19 @@ by reading the design.
   its depth. `past` has not run since 2534cec. Those two changes (a slot removed by a pass counts once above L's run, and its END heirs in a block of
   their own) have had no proof run.
   Figures are in the Verification document (Sequencer proof).
-- `make test-seq_probe` fails in 13 of its 540 cases at seeds 101 to 120. In `zero_w8_s105`,
+- `make test-seq_probe` fails in 12 of its 540 cases at seeds 101 to 120. In `zero_w8_s105`,
   `zero_w8_session_s105`, `zero_w1_s106`, `race_w1_s108`, `race_w1_s111`, `zero_w2_s111`, `zero_w8_s115` and
   `zero_w8_session_s115` a second gap record overlaps an earlier one of the same hole. In `exact_w1_s112`,
   `exact_w1_s120`, `exact_w1_session_lag_s112` and `exact_w1_session_lag_s120` the first error is a reorder
   drop (verdict DROP) where the model holds the packet. `exact_w1_session_lag_s112` shares the traffic of
-  `exact_w1_s112` up to its session change and fails in the same way from cycle 54, long before it. In
-  `exact_w2_session_lag_s113` a window-full lost record of session 2, about 35,000 cycles after the flush,
-  names line B where the model names line A. Two cycles before it the entry of B's 255 was freed and its slot
-  passed to A's 255, and the specification does not say which line such a record takes then. The causes of
-  these failures have not been traced.
+  `exact_w1_s112` up to its session change and fails in the same way from cycle 54, long before it. The
+  causes of these failures have not been traced. `exact_w2_session_lag_s113`, where a window-full lost
+  record named the line of a freed L, passes since a loss names the heir of a freed L.
+- A window-full or quota loss decided within four cycles of the END that freed L, when no held copy of L's
+  first number is left to take its slot, still names the freed entry. It ends below the freed number, where
+  the specification's L is the next early entry, and its records carry the freed entry's row, or the row of
+  a later start that has taken the entry. Found by reading the design, and no case drives it. The timers
+  declare the rest of the hole later.
 - The sequencer has 31,420 registers (`make synth-unit-atk_sequencer`) against a budget of 20,000. Its area
   (32,773 um2) is within the budget of 35,000 um2.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
