@@ -684,13 +684,20 @@ default effort on two threads, the first two 34 s of wall time and 0.93 GB at pe
      - -772.5, ``u_messages.u_cursors.ctx_reg[0]`` to ``u_messages.u_coverage.first_end_reg[1][1]``
        (64 cells)
    * - kept rows of the holes unit dropped when their entry is written again, a late END writing only the
-       entry its cut kept, and the flush waiting for a loss step (as it stands)
+       entry its cut kept, and the flush waiting for a loss step
      - 240,643
      - 31,420
      - 32,773.4
      - 10.6, ``u_messages.u_cursors.ctx_reg[0]`` to ``u_messages.u_cursors.next_reg[2][15]`` (69 cells)
      - -665.0, ``u_messages.u_cursors.msg_key_reg[0][19]`` to ``u_messages.u_coverage.first_end_reg[0][16]``
        (51 cells)
+   * - a window-full or quota loss naming the heir of an L freed in the last six cycles (as it stands)
+     - 238,786
+     - 31,681
+     - 32,601.6
+     - -70.3, ``u_messages.u_run.last_reg[1][0]`` to ``u_summary.group_a_reg[334]`` (54 cells, most of them
+       full adders of a key compare)
+     - -737.0, ``u_messages.u_cursors.ctx_reg[2]`` to ``u_messages.u_cursors.next_reg[0][16]`` (72 cells)
 
 The second change is one term in the engine's start decision. Neither worst path of the second row passes
 through the engine, and no engine register is among the 50 worst endpoints with the ideal clock, so the
@@ -700,8 +707,14 @@ change. A second run of the second row gave the same figures.
 The third change adds 26 registers: two flags in the holes unit that a row write to a kept entry clears,
 and each line's cut entry in the engine. Every new compare is between registers, and neither worst path of
 the third row passes through the changed units. The third row took 62 s of wall time and 0.92 GB at peak.
-The sequencer meets 2.60 ns under the layout estimate, misses it between registers with an ideal clock, and
-has 31,420 registers against the budget of 20,000. It is not in the layout flow, and ``make synth`` has not been run with it (see "Black boxes").
+
+The fourth change adds the engine's history of the ENDs of the last six cycles that freed their entry, each
+with its first key and heir (261 registers more). No engine register is on either worst path or among the
+endpoints the reports list. The path that now misses under the layout estimate runs from R's last key
+through a key compare into the first stage of the summary's L tree, whose RTL did not change, and the third
+row met on the same units by 10.6 ps. The fourth row took 60 s of wall time and 0.93 GB at peak. As it
+stands the sequencer misses 2.60 ns under the layout estimate by 70.3 ps and between registers with an ideal
+clock by 737.0 ps, and has 31,681 registers against the budget of 20,000. It is not in the layout flow, and ``make synth`` has not been run with it (see "Black boxes").
 
 The sections "Held index" and "Insert stage a cycle after the decision" below, and the sequencer paths
 named under "Large build" and "Division in the sequencer", describe the previous sequencer. Its units

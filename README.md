@@ -130,7 +130,7 @@ in `doc/synthesis.rst` (Layout).
 | join eviction near 75% occupancy | every match inside the window reports its delay | one large-build bank at 74% (12,124 live of 16,384 entries), random keys: 49,157 inserts, 5,540 stashed, 5,536 relocated, 0 evicted, every second copy found its entry | `make test-bank` |
 | short packets at line rate | no input stall | back-to-back 92-byte frames on every port with no stall, both builds | `make test-buffer`, `make test-buffer_large` |
 | protocol models | `make model` under five minutes | 2 min 0 s on eight cores at a load of about 3 (feed-protocol model 1,087,068 states, coverage-list model 399,726) | `make model` |
-| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the packet buffer meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units). The buffer misses by 89.9 ps from its reset input to the output valids. The sequencer with its event engine meets by 10.6 ps at 32,773 um2 (-665.0 ps between registers with an ideal clock) and has 31,420 registers against a budget of 20,000. The large build was last run with its 32 sequencers as black boxes timed by the model of the previous sequencer's netlist, and missed by 2,909.0 ps on that sequencer's own worst path; its top level alone missed by 14.9 ps on a join bank's aging test | `make synth-units`, `make synth-unit-atk_pkt_buffer`, `make synth-unit-atk_sequencer`, `make synth` |
+| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the packet buffer and the sequencer meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units). The buffer misses by 89.9 ps from its reset input to the output valids. The sequencer with its event engine misses by 70.3 ps at 32,602 um2 (-737.0 ps between registers with an ideal clock) and has 31,681 registers against a budget of 20,000. The large build was last run with its 32 sequencers as black boxes timed by the model of the previous sequencer's netlist, and missed by 2,909.0 ps on that sequencer's own worst path; its top level alone missed by 14.9 ps on a join bank's aging test | `make synth-units`, `make synth-unit-atk_pkt_buffer`, `make synth-unit-atk_sequencer`, `make synth` |
 | layout, every unit but the sequencer | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners at 2.60 ns, each routed netlist proved equal to its RTL | 10 of 15 units pass every check, and every routed netlist laid out is proved equal to its RTL. `atk_ingress_walker` misses at the slow corner by 92.6 ps on its known input-to-output path. `atk_delay_stats` and `atk_join_bank` end with 20,094 and 25,355 router violations at the RAM macro pins (the bank at best 21,670 during its third attempt, and 27.5 ps short at the slow corner at global routing). The record writer, the ring DMA and the join bank were run again on the RTL of commit 9369e1f, the other units on earlier RTL. `atk_csr` and `atk_pkt_buffer` were not laid out, and the sequencer's units are left out | `make pnr`, `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
 | reset from unknown state, small build netlist | started from X in the simulator, leaves reset with every control output known | 8 reset cycles, `init_done` 4,609 cycles after reset (STATUS.INIT_DONE read set at 4,616), 705 cycles of configuration with every port, feed and ring enabled, 407 idle cycles, no control output unknown in any of the 5,738 cycles checked. The netlist (2,646,171 cells, synthesis at the default effort in 611 s) was built from the RTL of commit aced63c | `make gate-small-reset` |
 | proofs | each task ends in PASS | crossbar depth 13, bank depth 22, buffer ownership depth 40, all bounded, 4 min 42 s on two solvers | `make formal` |
@@ -176,8 +176,8 @@ by reading the design.
   the specification's L is the next early entry, and its records carry the freed entry's row, or the row of
   a later start that has taken the entry. Found by reading the design, and no case drives it. The timers
   declare the rest of the hole later.
-- The sequencer has 31,420 registers (`make synth-unit-atk_sequencer`) against a budget of 20,000. Its area
-  (32,773 um2) is within the budget of 35,000 um2.
+- The sequencer has 31,681 registers (`make synth-unit-atk_sequencer`) against a budget of 20,000. Its area
+  (32,602 um2) is within the budget of 35,000 um2.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
@@ -205,17 +205,17 @@ by reading the design.
   before a streamed one that carries the gap marker. No test of the suite checks how many packets a lane
   takes ahead of a stalled consumer. The bound in the interface specification (Output enable and output
   quota) was derived from the RTL and seen in simulation runs that are not part of the suite.
-- Timing at 2.60 ns (slow corner only, no hold, no layout) is missed. Every unit but the packet buffer meets
+- Timing at 2.60 ns (slow corner only, no hold, no layout) is missed. Every unit but the packet buffer and the sequencer meets
   under the layout estimate (`make synth-units`, the sequencer in its own run). The buffer's allocator and fetch
   paths now meet (152.3 ps and 235.3 ps between registers, ideal clock). Its queue's append path is -292.9 ps
   between registers, and the unit misses under the estimate by 89.9 ps on its reset input
-  (`make synth-unit-atk_pkt_buffer`). The sequencer with its event engine and release step meets under the
-  layout estimate by 10.6 ps at 32,773 um2 (`make synth-unit-atk_sequencer`, default effort), on the path from a
-  cursor's context register into a cursor's next interval. Between registers with an ideal clock it misses by
-  665.0 ps, from a cursor's message key into the ends of the coverage list's intervals. The last changes (the
-  holes unit's kept rows, the engine's cut entries and the flush waiting for a loss step) are on neither path,
-  and the two runs before them met by 3.7 ps and 1.8 ps and missed by 510.8 ps and 772.5 ps on paths of the
-  same units (synthesis notes, "Event engine and release step").
+  (`make synth-unit-atk_pkt_buffer`). The sequencer with its event engine and release step misses under the
+  layout estimate by 70.3 ps at 32,602 um2 (`make synth-unit-atk_sequencer`, default effort), on the path from
+  R's last key through a key compare into the summary's L tree. Between registers with an ideal clock it
+  misses by 737.0 ps, from a cursor's context register into a cursor's next interval. The last change (the
+  engine's history of freed entries and their heirs) is on neither path, whose RTL did not change, and the
+  run just before it met under the estimate by 10.6 ps (best 10.6 ps, worst -70.3 ps over the last four
+  runs, synthesis notes, "Event engine and release step"). No further attempt was made at this miss.
   `make synth` has not been run with the new sequencer: it still takes the 32 sequencers as black boxes timed by
   the model of the previous sequencer's netlist (FEED 0), so its worst path (-2,909.0 ps) is that run's. Its top
   level alone misses by 14.9 ps, on a join bank's aging test. Each sequencer takes `now` from a register of its
