@@ -1280,8 +1280,10 @@ The table's runs used a netlist synthesized from commit fce8e9f at effort ``low`
 defaults, on a netlist of commit 03292aa. That netlist took 263 s at effort ``low`` on four threads (7.8 GB
 at peak) and holds 2,676,033 cells, 430,705 registers and 490 macros. It was run again on a netlist of the
 RTL of commit aced63c, synthesized with the defaults (effort ``medium``) in 611 s and 8.3 GB at peak, with
-2,646,171 cells, 430,913 registers and 490 macros. Both runs passed with the same cycle counts as the first
-row, 5,738 cycles checked and no control output unknown.
+2,646,171 cells, 430,913 registers and 490 macros, and on a netlist of the RTL as it stands (commit 724be56),
+synthesized the same way in 631 s and 8.8 GB at peak, with 2,653,870 cells, 433,002 registers and 490
+macros. All three runs passed with the same cycle counts as the first row, 5,738 cycles checked and no
+control output unknown.
 
 .. list-table:: Netlist runs on fce8e9f
    :header-rows: 1

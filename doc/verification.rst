@@ -352,12 +352,12 @@ specification there. The model now declares at most one loss a cycle from starts
 ``test-model`` has that case, its REFUSED variant and the freed slot. No case file of the suite or of the
 probe changes with that fix.
 
-On the sequencer as it stands (commit 61f6163) the probe, with the lag and reuse kinds, fails in 13 of its
-540 cases, the same 13 that failed on 03292aa. In eight the first error is a second gap record over an
-earlier one of the same hole, in four a reorder drop where the model holds the packet, and in one a
-window-full lost record that names another line than the model's. The README's known issues name them. The
-ten of them among the first 460 cases also failed in the same way before the engine change merged in
-03292aa. The 40 cases of the reuse kinds pass.
+On the sequencer as it stands (commit 724be56) the probe, with the lag and reuse kinds, fails in 12 of its
+540 cases. In eight the first error is a second gap record over an earlier one of the same hole, and in four
+a reorder drop where the model holds the packet. The README's known issues name them. The ten of them among
+the first 460 cases also failed in the same way before the engine change merged in 03292aa. The 40 cases of
+the reuse kinds pass. ``exact_w2_session_lag_s113``, which failed on 03292aa and on 61f6163 with a
+window-full lost record that named the line of a freed L, passes since a loss names the heir of a freed L.
 
 Top-level scenarios
 ~~~~~~~~~~~~~~~~~~~
@@ -476,8 +476,8 @@ fault only while the design gives the new packet the lowest free entry, as it di
 mend all five failed. The hole 2-11 took the reveal time of 111, so its gap and lost records
 came together right after 12 was held, naming line B and 111's packet time, and in ``_timeout`` and
 ``_window_full`` the records named the wrong line and packet time. On the merge that brought in the holes
-unit's mend (8478a72) all five pass, and the two timed scenarios write their records 21 to 26 cycles after
-the model's cycles. They have not run since the mends of the engine and the flush.
+unit's mend (8478a72) all five pass, and on the tree as it stands (724be56, in the CI run) they pass again,
+with the two timed scenarios writing their records 21 to 26 cycles after the model's cycles.
 
 The earlier reorder scenarios (``ro_recovery_after_b`` to ``ro_timeouts_zero_handover``, and those in
 ``TOP_KNOWN_FAIL``) keep their stimulus and seeds and take their expectations from the new model. The
@@ -507,6 +507,16 @@ lowest free one, with the same key.
   because the engine's view of L lags the index. Its records carried the freed packet's line and packet
   time, or those of a later start that had taken the entry. The engine now keeps the ENDs of the last six
   cycles that freed their entry with their heirs, and such a loss names the heir.
+
+We read every sequencer unit for other copies of this kind (rows read earlier, per-entry summaries,
+flags tagged by entry, key or context, bypass stages, entry numbers carried across cycles) and found none
+besides these four. The index's per-entry flags are cleared at an insert, the slot table's bypass takes
+the newest stage, the summary masks the entries the release step has acted on, and the context-tagged
+queues of the release step, the skew history and the records are cleared or saved at the flush end. The
+packet buffer's cell flags, the output lanes' links and the join bank's row copies were read for the same
+cause only, and were found to be rewritten or forwarded before reuse. ``atk_join_decide`` beyond its
+relocation and stash, ``atk_out_stream`` and most of ``atk_buf_writer`` and ``atk_pkt_buffer`` were not
+read.
 
 ``test-seq_holes`` drives the holes unit alone. Its testbench now models the slot table from the unit's
 write port: a read sees the table as it was before the write of its own cycle, and its row comes back two
@@ -597,8 +607,8 @@ L's run), on which ``SEQ_RANDOM_KNOWN`` and ``SEQ_PROBE_KNOWN`` are empty.
   at other seeds" gives.
 * On 03292aa ``test-sequencer`` passed its 25 cases (187 checks) and ``test-seq_random`` its 163 case files
   with 0 errors.
-* On the sequencer as it stands (commit 61f6163) ``test-sequencer`` passes its 30 cases (262 checks),
-  ``test-seq_random`` its 171 case files with 0 errors, and ``test-seq_holes`` passes, with no assertion of
+* On the sequencer as it stands (commit 724be56) ``test-sequencer`` passes its 30 cases (262 checks),
+  ``test-seq_random`` its 180 case files with 0 errors, and ``test-seq_holes`` passes, with no assertion of
   the bound checkers.
 * Every top-level scenario that the design review's sequencer rows name ran (``make test-top-<name>``)
   and passes: ``ro_s1_session_drain``, ``ro_s2_flush_heartbeat``, ``ro_s3_takeback_above``, ``ro_s3_takeback_below``, ``ro_s4_disable_mid_write``,

@@ -95,7 +95,8 @@ status and failing on any row that is not killed, proved in that run or one of t
 (the crossbar, bank and buffer proofs, each task ending in PASS). `.ci/run` installs what these use and then runs
 `make ci` with up to six jobs side by side. On a clean clone with an empty HOME it passed in 32 minutes on an
 eight-core machine, about the half hour that lint, tests, elaboration, proofs and planted faults together
-should take.
+should take. Its last run, on commit 724be56, passed in 76 minutes while a netlist synthesis and the
+sequencer probe shared the machine for its first half hour.
 
 `make test` runs the register-header compile check, the hand-worked cases of the Python reference model
 (`test-model`), the unit testbenches (`test-lib`, `test-ingress`, `test-sequencer`, `test-seq_random`, `test-xbar`, `test-bank`,
@@ -132,7 +133,7 @@ in `doc/synthesis.rst` (Layout).
 | protocol models | `make model` under five minutes | 2 min 0 s on eight cores at a load of about 3 (feed-protocol model 1,087,068 states, coverage-list model 399,726) | `make model` |
 | clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the packet buffer and the sequencer meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units). The buffer misses by 89.9 ps from its reset input to the output valids. The sequencer with its event engine misses by 70.3 ps at 32,602 um2 (-737.0 ps between registers with an ideal clock) and has 31,681 registers against a budget of 20,000. The large build was last run with its 32 sequencers as black boxes timed by the model of the previous sequencer's netlist, and missed by 2,909.0 ps on that sequencer's own worst path; its top level alone missed by 14.9 ps on a join bank's aging test | `make synth-units`, `make synth-unit-atk_pkt_buffer`, `make synth-unit-atk_sequencer`, `make synth` |
 | layout, every unit but the sequencer | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners at 2.60 ns, each routed netlist proved equal to its RTL | 10 of 15 units pass every check, and every routed netlist laid out is proved equal to its RTL. `atk_ingress_walker` misses at the slow corner by 92.6 ps on its known input-to-output path. `atk_delay_stats` and `atk_join_bank` end with 20,094 and 25,355 router violations at the RAM macro pins (the bank at best 21,670 during its third attempt, and 27.5 ps short at the slow corner at global routing). The record writer, the ring DMA and the join bank were run again on the RTL of commit 9369e1f, the other units on earlier RTL. `atk_csr` and `atk_pkt_buffer` were not laid out, and the sequencer's units are left out | `make pnr`, `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
-| reset from unknown state, small build netlist | started from X in the simulator, leaves reset with every control output known | 8 reset cycles, `init_done` 4,609 cycles after reset (STATUS.INIT_DONE read set at 4,616), 705 cycles of configuration with every port, feed and ring enabled, 407 idle cycles, no control output unknown in any of the 5,738 cycles checked. The netlist (2,646,171 cells, synthesis at the default effort in 611 s) was built from the RTL of commit aced63c | `make gate-small-reset` |
+| reset from unknown state, small build netlist | started from X in the simulator, leaves reset with every control output known | 8 reset cycles, `init_done` 4,609 cycles after reset (STATUS.INIT_DONE read set at 4,616), 705 cycles of configuration with every port, feed and ring enabled, 407 idle cycles, no control output unknown in any of the 5,738 cycles checked. The netlist (2,653,870 cells, synthesis at the default effort in 631 s) was built from the RTL as it stands (commit 724be56) | `make gate-small-reset` |
 | proofs | each task ends in PASS | crossbar depth 13, bank depth 22, buffer ownership depth 40, all bounded, 4 min 42 s on two solvers | `make formal` |
 
 The latency figure comes from a monitor on the banks' records and the MAC model's schedule, so it can be off by
