@@ -203,19 +203,27 @@ module tb;
     end
   endtask
 
-  // outcome of a cell: first index, count, held, gap; runs leave in stream
-  // order, which the bound checker tests
-  task automatic expect_outcome(int cell_id, int first, int count, bit held = 0, bit gap = 0);
+  // index of a cell's outcome, or -1 and an error when it has none
+  function automatic int outcome_of(int cell_id);
     int found = -1;
-    checks++;
     foreach (outcomes[i]) if (outcomes[i][`ATK_PO_CELL] == cell_id[9:0]) found = i;
     if (found < 0) begin
       errors++;
       $display("FAIL outcome of cell %0d missing", cell_id);
-    end else if (outcomes[found][`ATK_PO_FIRST] != first[15:0] ||
+    end
+    return found;
+  endfunction
+
+  // outcome of a cell: first index, count, held, gap; runs leave in stream
+  // order, which the bound checker tests
+  task automatic expect_outcome(int cell_id, int first, int count, bit held = 0, bit gap = 0);
+    int found;
+    checks++;
+    found = outcome_of(cell_id);
+    if (found >= 0 && (outcomes[found][`ATK_PO_FIRST] != first[15:0] ||
                  outcomes[found][`ATK_PO_COUNT] != count[15:0] ||
                  (count != 0 && outcomes[found][`ATK_PO_HELD] != held) ||
-                 outcomes[found][`ATK_PO_GAP] != gap) begin
+                 outcomes[found][`ATK_PO_GAP] != gap)) begin
       errors++;
       $display(
           "FAIL outcome of cell %0d first %0d count %0d held %0d gap %0d, expected %0d %0d %0d %0d",
@@ -226,13 +234,10 @@ module tb;
 
   // ATK_PO_HELD alone, which expect_outcome leaves out at count 0
   task automatic expect_outcome_held(int cell_id, bit held);
-    int found = -1;
+    int found;
     checks++;
-    foreach (outcomes[i]) if (outcomes[i][`ATK_PO_CELL] == cell_id[9:0]) found = i;
-    if (found < 0) begin
-      errors++;
-      $display("FAIL outcome of cell %0d missing", cell_id);
-    end else if (outcomes[found][`ATK_PO_HELD] != held) begin
+    found = outcome_of(cell_id);
+    if (found >= 0 && outcomes[found][`ATK_PO_HELD] != held) begin
       errors++;
       $display("FAIL outcome of cell %0d held %0d, expected %0d", cell_id, outcomes[found][`ATK_PO_HELD], held);
     end
@@ -241,13 +246,10 @@ module tb;
   // An END of port cycle e is decided in e + 6 at the earliest, and no outcome of its packet is made
   // before that decision.
   task automatic expect_outcome_after_end(int cell_id, longint end_cycle);
-    int found = -1;
+    int found;
     checks++;
-    foreach (outcomes[i]) if (outcomes[i][`ATK_PO_CELL] == cell_id[9:0]) found = i;
-    if (found < 0) begin
-      errors++;
-      $display("FAIL outcome of cell %0d missing", cell_id);
-    end else if (outcome_cycles[found] < end_cycle + 6) begin
+    found = outcome_of(cell_id);
+    if (found >= 0 && outcome_cycles[found] < end_cycle + 6) begin
       errors++;
       $display("FAIL outcome of cell %0d taken in cycle %0d, before the decision of its END of cycle %0d",
                cell_id, outcome_cycles[found], end_cycle);
