@@ -399,25 +399,32 @@ def sim_run(args, scenario, outdir, build, final_phase):
 
 
 # COMPARISON
-def sequence_records(cfg, model, outdir, final_phase, text):
-    """Gap, lost and reorder-drop records of both sides in the order they were made."""
-    go_cycles = [int(line.split()[3].rstrip(",")) for line in text.splitlines()
-                 if line.startswith("go at cycle")]
-    go_cycle = go_cycles[-1] if go_cycles else 0
-    written = {}
+def ring_writes(cfg, outdir, final_phase, go_cycle, rings):
+    """Records written to the given rings, keyed by ring, burst and slot in the order of the memory
+    log, each with its value and the traffic cycle of its last beat."""
+    written = collections.OrderedDict()
     with open(os.path.join(outdir, "mem.log")) as handle:
         for line in handle:
             parts = line.split()
             if len(parts) < 7 or parts[0] != "W" or int(parts[1]) != final_phase:
                 continue
             addr = int(parts[3], 16)
-            for ring in (2, 3):
-                entry = cfg.rings[ring]
-                if entry["base"] <= addr < entry["base"] + (32 << entry["size_log2"]):
-                    slot = (ring, (addr - entry["base"]) // 32)
-                    half = written.setdefault(slot, [0, 0])
-                    half[0] |= int(parts[4], 16) << (128 * ((addr - entry["base"]) % 32 // 16))
-                    half[1] = int(parts[6]) - go_cycle
+            ring = ring_of(cfg, addr)
+            if ring not in rings:
+                continue
+            base = cfg.rings[ring]["base"]
+            half = written.setdefault((ring, int(parts[2]), (addr - base) // 32), [0, 0])
+            half[0] |= int(parts[4], 16) << (128 * ((addr - base) % 32 // 16))
+            half[1] = max(half[1], int(parts[6]) - go_cycle)
+    return written
+
+
+def sequence_records(cfg, model, outdir, final_phase, text):
+    """Gap, lost and reorder-drop records of both sides in the order they were made."""
+    go_cycles = [int(line.split()[3].rstrip(",")) for line in text.splitlines()
+                 if line.startswith("go at cycle")]
+    go_cycle = go_cycles[-1] if go_cycles else 0
+    written = ring_writes(cfg, outdir, final_phase, go_cycle, (2, 3))
 
     def label(fields):
         reason = fields["flags"] >> REASON_LSB & 7
@@ -1151,19 +1158,7 @@ def check_record_timing(cfg, model, outdir, final_phase, text, failures):
     if go_cycle is None:
         failures.add("record timing: no traffic start in the simulation log")
         return
-    entry = cfg.rings[2]
-    written = collections.OrderedDict()
-    with open(os.path.join(outdir, "mem.log")) as handle:
-        for line in handle:
-            parts = line.split()
-            if len(parts) < 7 or parts[0] != "W" or int(parts[1]) != final_phase:
-                continue
-            addr = int(parts[3], 16)
-            if not entry["base"] <= addr < entry["base"] + (32 << entry["size_log2"]):
-                continue
-            half = written.setdefault((int(parts[2]), (addr - entry["base"]) // 32), [0, 0])
-            half[0] |= int(parts[4], 16) << (128 * ((addr - entry["base"]) % 32 // 16))
-            half[1] = max(half[1], int(parts[6]) - go_cycle)
+    written = ring_writes(cfg, outdir, final_phase, go_cycle, (2,))
 
     kinds = (atk_model.VALUES["ATK_RK_GAP"], atk_model.VALUES["ATK_RK_LOST"])
     unused = [record for record in model.rings[2] if record["kind"] in kinds]
