@@ -4,6 +4,12 @@ HEADER_BYTES = 14 + 20 + 8 + 20
 LENGTH = 20
 LINE_PORTS = {"A": 0, "B": 1, "R": 2}
 LINE_IPS = {"A": "239.1.1.1", "B": "239.1.2.1", "R": "239.1.3.1"}
+CLOCK_NS = 2.6042  # one cycle of 384 MHz
+
+
+def at(cycle):
+    """Time in ns of a cycle of the core clock, counted from the first frame."""
+    return cycle * CLOCK_NS
 
 
 def lengths_of(length, count):

@@ -1,9 +1,7 @@
 """Feed 0 is disabled on line A while its port decides the header of a 16-message packet and asks for its
 admission, so the sequencer takes that packet's PKT after the disable and gives it its outcome."""
 
-from reorder_feed import copy, feed_entry, packet, scenario
-
-CLOCK_NS = 2.6042
+from reorder_feed import CLOCK_NS, copy, feed_entry, packet, scenario
 
 # The second packet starts at 3 us. The write is started the given number of cycles after its first beat
 # is due, and its response (cycle D) comes four cycles later, while the port still decides the header.

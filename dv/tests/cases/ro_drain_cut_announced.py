@@ -2,9 +2,8 @@
 when the drain ends. The cut packet streams what came before the drain end, and the numbers it announced
 beyond the cut are declared lost with the reason session once, after their gap record."""
 
-from reorder_feed import copy, feed_entry, packet, scenario
+from reorder_feed import at, copy, feed_entry, packet, scenario
 
-CLOCK_NS = 2.6042
 OLD, NEW = "SESSION-01", "SESSION-02"
 
 
@@ -14,8 +13,6 @@ def lengths(count):
 
 
 def build(name="ro_drain_cut_announced", build="small", seed=83, long_count=50):
-    def at(cycle):
-        return cycle * CLOCK_NS
 
     # The drain ends about 384 cycles after A's session change, inside B's long packet.
     packets = [

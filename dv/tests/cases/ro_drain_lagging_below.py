@@ -2,16 +2,12 @@
 holds the window of one. The start declares the hole below it lost and the packet is at the run, so it is
 streamed at once. The flush declares the hole up to the held packet lost and streams that packet."""
 
-from reorder_feed import copy, feed_entry, packet, scenario
+from reorder_feed import at, copy, feed_entry, packet, scenario
 
-CLOCK_NS = 2.6042
 OLD, NEW = "SESSION-01", "SESSION-02"
 
 
 def build():
-    def at(cycle):
-        return cycle * CLOCK_NS
-
     packets = [
         packet(10, 1, [copy("A", at(0))], session=OLD),
         packet(14, 1, [copy("A", at(200))], session=OLD),

@@ -3,16 +3,12 @@ arriving. A recovery packet above it starts inside the drain with the window of 
 drop, because the lowest held packet has not ended. The flush declares the hole lost and streams B's
 packet."""
 
-from reorder_feed import copy, feed_entry, packet, scenario
+from reorder_feed import at, copy, feed_entry, packet, scenario
 
-CLOCK_NS = 2.6042
 OLD, NEW = "SESSION-01", "SESSION-02"
 
 
 def build():
-    def at(cycle):
-        return cycle * CLOCK_NS
-
     # B's packet of 50 messages arrives from cycle 200 to about 540 on the small build.
     packets = [
         packet(10, 1, [copy("A", at(0))], session=OLD),

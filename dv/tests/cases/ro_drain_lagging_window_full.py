@@ -3,15 +3,12 @@ ended packet of line A. The old session is sequenced as usual, so the start decl
 held packet lost, the held packet is streamed, and the lagging packet takes its slot. The flush then
 declares the hole between them lost and streams the lagging packet."""
 
-from reorder_feed import copy, feed_entry, packet, scenario
+from reorder_feed import at, copy, feed_entry, packet, scenario
 
-CLOCK_NS = 2.6042
 OLD, NEW = "SESSION-01", "SESSION-02"
 
 
 def build(name="ro_drain_lagging_window_full", build="small", seed=91):
-    def at(cycle):
-        return cycle * CLOCK_NS
 
     # The drain of 1500 ns lasts about 576 cycles from the change at cycle 400.
     packets = [

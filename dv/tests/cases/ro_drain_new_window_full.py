@@ -2,16 +2,12 @@
 one, and is a reorder drop. Its numbers are declared lost with the hole that a later new-session packet
 reveals after the flush."""
 
-from reorder_feed import copy, feed_entry, packet, scenario
+from reorder_feed import at, copy, feed_entry, packet, scenario
 
-CLOCK_NS = 2.6042
 OLD, NEW = "SESSION-01", "SESSION-02"
 
 
 def build():
-    def at(cycle):
-        return cycle * CLOCK_NS
-
     # The flush ends about 600 cycles after the change, well before 1010 starts.
     packets = [
         packet(10, 1, [copy("A", at(0))], session=OLD),

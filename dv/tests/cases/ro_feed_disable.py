@@ -2,9 +2,8 @@
 packet it is delivering, once with its output kept and once with its output cleared, and at last with packets
 held again, when an enable written during the passes is refused; feed 1 streams on."""
 
-from reorder_feed import copy, packet, scenario
+from reorder_feed import CLOCK_NS, copy, packet, scenario
 
-CLOCK_NS = 2.6042
 SLOTS = 38
 LONG_SLOTS = (22, 28)
 # Each write lands between frames of feed 0, or inside the second message of a long packet. The write at

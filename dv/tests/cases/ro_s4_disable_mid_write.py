@@ -1,9 +1,8 @@
 """Feed 0 is disabled while one packet's payload still arrives on port 0 and another packet's stream is
 stalled on its sink, and is enabled again once STATUS.ABANDONING reads 0; feeds 0 and 1 run on."""
 
-from reorder_feed import copy, feed_entry, packet, scenario
+from reorder_feed import CLOCK_NS, copy, feed_entry, packet, scenario
 
-CLOCK_NS = 2.6042
 SLOTS = 14
 STALLED_SLOT = 4
 CUT_SLOT = 6

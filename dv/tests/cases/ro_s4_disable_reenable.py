@@ -1,9 +1,8 @@
 """Feed 0 is disabled while one long packet is being written and another streamed, and enabled again 2 us
 later; feed 1 streams on."""
 
-from reorder_feed import copy, packet, scenario
+from reorder_feed import CLOCK_NS, copy, packet, scenario
 
-CLOCK_NS = 2.6042
 SLOTS = 16
 # The first write lands inside the second message of slot 6's long packet, the second 2 us later.
 CONTROL_NS = ((6150.0, 0), (8150.0, 3))

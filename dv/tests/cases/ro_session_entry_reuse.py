@@ -2,25 +2,24 @@
 session takes the same index entry with the same key (number minus the session's first number). Its hole
 takes the reveal time of the new packet, so the fill 300 cycles later closes it and nothing is lost."""
 
-from reorder_feed import copy, feed_entry, packet, scenario
+from reorder_feed import at, copy, feed_entry, packet, scenario
 
-CLOCK_NS = 2.6042
 OLD, NEW = "SESSION-01", "SESSION-02"
 
 
-def at(cycle):
-    return cycle * CLOCK_NS
-
-
-def stimulus():
+# S1's 111 held and released, then S2's 12 held alone on the same entry and key
+def held_on_reused_entry():
     return [
         packet(100, 1, [copy("A", at(0))], session=OLD),
         packet(111, 1, [copy("B", at(300))], session=OLD),
         packet(101, 10, [copy("A", at(600))], session=OLD),
         packet(1, 1, [copy("A", at(1000))], session=NEW),
         packet(12, 1, [copy("A", at(5000))], session=NEW),
-        packet(2, 10, [copy("A", at(5300))], session=NEW),
     ]
+
+
+def stimulus():
+    return held_on_reused_entry() + [packet(2, 10, [copy("A", at(5300))], session=NEW)]
 
 
 def reuse_feed():

@@ -2,14 +2,9 @@
 6) is filled and released, the second runs in order, and the third session's held packet 7 has the same
 key and takes the same entry. Its hole 2-6 takes the reveal time of 7, and the fill closes it in time."""
 
-from reorder_feed import copy, feed_entry, packet, scenario
+from reorder_feed import at, copy, feed_entry, packet, scenario
 
-CLOCK_NS = 2.6042
 FIRST, SECOND, THIRD = "SESSION-01", "SESSION-02", "SESSION-03"
-
-
-def at(cycle):
-    return cycle * CLOCK_NS
 
 
 def build():

@@ -2,19 +2,12 @@
 both timeouts. The gap and lost records are due 768 and 1536 cycles after 12's start and name 12's line A
 and packet time, not line B and the time of the first session's 111. The late fill is a duplicate."""
 
-from reorder_feed import copy, packet, scenario
-from ro_session_entry_reuse import NEW, OLD, at, reuse_feed
+from reorder_feed import at, copy, packet, scenario
+from ro_session_entry_reuse import NEW, OLD, held_on_reused_entry, reuse_feed
 
 
 def build():
-    packets = [
-        packet(100, 1, [copy("A", at(0))], session=OLD),
-        packet(111, 1, [copy("B", at(300))], session=OLD),
-        packet(101, 10, [copy("A", at(600))], session=OLD),
-        packet(1, 1, [copy("A", at(1000))], session=NEW),
-        packet(12, 1, [copy("A", at(5000))], session=NEW),
-        packet(2, 10, [copy("A", at(7000))], session=NEW),
-    ]
+    packets = held_on_reused_entry() + [packet(2, 10, [copy("A", at(7000))], session=NEW)]
     result = scenario("ro_session_entry_reuse_timeout", 134, packets, feed=reuse_feed(), build="small")
 
     # Both records name 12, the only item of the hole

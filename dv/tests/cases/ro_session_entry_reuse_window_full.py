@@ -3,17 +3,12 @@
 and packet time. 12 becomes ready, 20 takes the slot, and the fill 13-19 closes the next hole in time.
 Timeouts of 20 us keep the hole timers quiet even on the first session's reveal time."""
 
-from reorder_feed import copy, feed_entry, packet, scenario
-from ro_session_entry_reuse import NEW, OLD, at
+from reorder_feed import at, copy, feed_entry, packet, scenario
+from ro_session_entry_reuse import NEW, OLD, held_on_reused_entry
 
 
 def build():
-    packets = [
-        packet(100, 1, [copy("A", at(0))], session=OLD),
-        packet(111, 1, [copy("B", at(300))], session=OLD),
-        packet(101, 10, [copy("A", at(600))], session=OLD),
-        packet(1, 1, [copy("A", at(1000))], session=NEW),
-        packet(12, 1, [copy("A", at(5000))], session=NEW),
+    packets = held_on_reused_entry() + [
         packet(20, 1, [copy("B", at(5300))], session=NEW),
         packet(13, 7, [copy("A", at(5600))], session=NEW),
     ]
