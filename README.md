@@ -95,8 +95,8 @@ status and failing on any row that is not killed, proved in that run or one of t
 (the crossbar, bank and buffer proofs, each task ending in PASS). `.ci/run` installs what these use and then runs
 `make ci` with up to six jobs side by side. On a clean clone with an empty HOME it passed in 32 minutes on an
 eight-core machine, about the half hour that lint, tests, elaboration, proofs and planted faults together
-should take. Its last run, on commit 724be56, passed in 76 minutes while a netlist synthesis and the
-sequencer probe shared the machine for its first half hour.
+should take. Its last run, on commit a3b9671, passed in 66 minutes with nothing else running, more than
+twice that aim, most of it in the top-level scenarios and the planted faults.
 
 `make test` runs the register-header compile check, the hand-worked cases of the Python reference model
 (`test-model`), the unit testbenches (`test-lib`, `test-ingress`, `test-sequencer`, `test-seq_random`, `test-xbar`, `test-bank`,
