@@ -11,8 +11,10 @@ PNR_TIME_LIMIT_MIN ?= 120
 # The flow is called by name, not as $(MAKE), so that make -n does not start it.
 PNR_FLOW_MAKE ?= make
 
-# The sequencer and its units are left out, because the sequencer misses 2.60 ns between registers in synthesis.
-PNR_UNITS ?= $(filter-out atk_sequencer atk_seq_%,$(SYNTH_UNITS))
+# Every unit of the synthesis list is laid out. make pnr runs PNR_JOBS layouts
+# at a time and goes on past a failed unit, so that the table shows them all.
+PNR_UNITS ?= $(SYNTH_UNITS)
+PNR_JOBS  ?= 2
 
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
 
@@ -53,9 +55,18 @@ pnr-unit-%: $(SYNTH_DIR)/%/stages/ladder.txt
 	$(PYTHON) syn/pnr/pnr_report.py $(PNR_DIR) $*
 
 # EVERY UNIT
-pnr: $(addprefix pnr-unit-,$(PNR_UNITS)) $(addprefix equiv-unit-,$(PNR_UNITS))
-	$(PYTHON) syn/pnr/pnr_report.py --table $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/table.rst
-	@cat $(PNR_DIR)/table.rst
+# The table is written whether or not every unit passed, and the target fails
+# when a layout or a proof failed or a unit has no report.
+.PHONY: pnr-units
+pnr-units: $(addprefix equiv-unit-,$(PNR_UNITS))
+
+pnr:
+	@mkdir -p $(PNR_DIR)
+	@status=0; \
+	  $(MAKE) -k -j$(PNR_JOBS) pnr-units || status=1; \
+	  $(PYTHON) syn/pnr/pnr_report.py --table $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/table.rst || status=1; \
+	  cat $(PNR_DIR)/table.rst; \
+	  exit $$status
 
 pnr-table:
 	$(PYTHON) syn/pnr/pnr_report.py --table $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/table.rst
