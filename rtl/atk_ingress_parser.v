@@ -63,7 +63,6 @@ module atk_ingress_parser #(
   localparam integer BEAT_DEPTH = 24;
   localparam integer DESC_DEPTH = 8;
   localparam integer PL_DEPTH = 6;
-  localparam integer BEAT_FIFO_W = DATA_W + KEEP_W + 1;
   localparam integer PL_FIFO_W = DATA_W + KEEP_W + 1;
   localparam integer BEAT_CW = $clog2(BEAT_DEPTH + 1);
   localparam integer DESC_CW = $clog2(DESC_DEPTH + 1);
@@ -159,8 +158,7 @@ module atk_ingress_parser #(
   );
 
   // BUFFERS
-  wire                   beat_valid;
-  wire [BEAT_FIFO_W-1:0] beat_entry;
+  // The beat FIFO is inside the walker.
   wire                   desc_valid;
   wire [  `ATK_ID_W-1:0] desc_data;
   wire                   admr_valid;
@@ -171,21 +169,6 @@ module atk_ingress_parser #(
   // verilator lint_off PINCONNECTEMPTY
   // occupancy is tracked by the input control, so the FIFO ready and count
   // outputs are not needed
-  atk_fifo #(
-      .WIDTH(BEAT_FIFO_W),
-      .DEPTH(BEAT_DEPTH)
-  ) u_beat_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(accept),
-      .s_ready(),
-      .s_data ({s_axis_tlast, s_axis_tkeep, s_axis_tdata}),
-      .m_valid(beat_valid),
-      .m_ready(beat_pop),
-      .m_data (beat_entry),
-      .count  ()
-  );
-
   atk_fifo #(
       .WIDTH(`ATK_ID_W),
       .DEPTH(DESC_DEPTH)
@@ -318,23 +301,24 @@ module atk_ingress_parser #(
   // verilator lint_on UNUSEDSIGNAL
 
   atk_ingress_walker #(
-      .DATA_W  (DATA_W),
-      .PORT    (PORT),
-      .PL_DEPTH(PL_DEPTH)
+      .DATA_W    (DATA_W),
+      .PORT      (PORT),
+      .PL_DEPTH  (PL_DEPTH),
+      .BEAT_DEPTH(BEAT_DEPTH)
   ) u_walker (
       .clk            (clk),
       .rst            (rst),
       .cfg_byte_time  (cfg_port[`ATK_PT_BYTE_TIME]),
       .feed_enable    (feed_enable),
+      .s_beat_valid   (accept),
+      .s_beat_data    (s_axis_tdata),
+      .s_beat_keep    (s_axis_tkeep),
+      .s_beat_last    (s_axis_tlast),
+      .beat_pop       (beat_pop),
       .desc_valid     (desc_valid),
       .desc_data      (desc_data),
       .desc_abandon   (desc_abandon),
       .desc_ready     (desc_pop),
-      .beat_valid     (beat_valid),
-      .beat_data      (beat_entry[DATA_W-1:0]),
-      .beat_keep      (beat_entry[DATA_W+:KEEP_W]),
-      .beat_last      (beat_entry[DATA_W+KEEP_W]),
-      .beat_ready     (beat_pop),
       .admr_valid     (admr_valid),
       .admr_ok        (admr_entry[`ATK_CELL_W]),
       .admr_quota     (admr_entry[`ATK_CELL_W+1]),

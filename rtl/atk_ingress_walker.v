@@ -3,24 +3,26 @@
 `include "atk_ingress_desc.vh"
 
 module atk_ingress_walker #(
-    parameter integer DATA_W   = 128,
-    parameter integer PORT     = 0,
-    parameter integer PL_DEPTH = 6
+    parameter integer DATA_W     = 128,
+    parameter integer PORT       = 0,
+    parameter integer PL_DEPTH   = 6,
+    parameter integer BEAT_DEPTH = 24
 ) (
     input  wire                   clk,
     input  wire                   rst,
     input  wire [           23:0] cfg_byte_time,
     input  wire [           31:0] feed_enable,      // ENABLE of every feed
-    // descriptors, beats and admission responses, all first-word fall-through
+    // accepted beats, into the beat FIFO
+    input  wire                   s_beat_valid,
+    input  wire [     DATA_W-1:0] s_beat_data,
+    input  wire [   DATA_W/8-1:0] s_beat_keep,
+    input  wire                   s_beat_last,
+    output wire                   beat_pop,
+    // descriptors and admission responses, both first-word fall-through
     input  wire                   desc_valid,
     input  wire [  `ATK_ID_W-1:0] desc_data,
     input  wire                   desc_abandon,     // the feed was disabled while it waited
     output wire                   desc_ready,
-    input  wire                   beat_valid,
-    input  wire [     DATA_W-1:0] beat_data,
-    input  wire [   DATA_W/8-1:0] beat_keep,
-    input  wire                   beat_last,
-    output wire                   beat_ready,
     input  wire                   admr_valid,
     input  wire                   admr_ok,
     input  wire                   admr_quota,
@@ -113,6 +115,35 @@ module atk_ingress_walker #(
   reg admitted_reg;
   reg [`ATK_CELL_W-1:0] cell_reg;
   reg cut_reg;  // the feed was disabled while the packet was open
+
+  // BEAT FIFO
+  // The FIFO sits inside the walker so that the pop decision, which reads the
+  // head, runs between registers of this block.
+  wire              beat_valid;
+  wire [DATA_W-1:0] beat_data;
+  wire [ BYTES-1:0] beat_keep;
+  wire              beat_last;
+  wire              beat_ready;
+
+  // verilator lint_off PINCONNECTEMPTY
+  // the parser counts the beats held, so s_ready and count are not needed
+  atk_fifo #(
+      .WIDTH(DATA_W + BYTES + 1),
+      .DEPTH(BEAT_DEPTH)
+  ) u_beat_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_beat_valid),
+      .s_ready(),
+      .s_data ({s_beat_last, s_beat_keep, s_beat_data}),
+      .m_valid(beat_valid),
+      .m_ready(beat_ready),
+      .m_data ({beat_last, beat_keep, beat_data}),
+      .count  ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign beat_pop = beat_ready;
 
   // BEAT WINDOW
   // The walker looks at the current beat and the FIFO head behind it, so a
