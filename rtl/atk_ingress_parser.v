@@ -59,14 +59,11 @@ module atk_ingress_parser #(
     output wire [          `ATK_CP_W-1:0] cnt_port
 );
 
-  localparam integer KEEP_W = DATA_W / 8;
   localparam integer BEAT_DEPTH = 24;
   localparam integer DESC_DEPTH = 8;
   localparam integer PL_DEPTH = 6;
-  localparam integer PL_FIFO_W = DATA_W + KEEP_W + 1;
   localparam integer BEAT_CW = $clog2(BEAT_DEPTH + 1);
   localparam integer DESC_CW = $clog2(DESC_DEPTH + 1);
-  localparam integer PL_CW = $clog2(PL_DEPTH + 1);
   localparam [BEAT_CW-1:0] BEAT_LIMIT = BEAT_DEPTH[BEAT_CW-1:0];
   localparam [DESC_CW-1:0] DESC_LIMIT = DESC_DEPTH[DESC_CW-1:0];
   localparam integer SLOT_W = $clog2(DESC_DEPTH);
@@ -158,7 +155,7 @@ module atk_ingress_parser #(
   );
 
   // BUFFERS
-  // The beat FIFO is inside the walker.
+  // The beat and payload FIFOs are inside the walker.
   wire                   desc_valid;
   wire [  `ATK_ID_W-1:0] desc_data;
   wire                   admr_valid;
@@ -285,11 +282,6 @@ module atk_ingress_parser #(
   end
 
   // MESSAGE WALKER
-  wire              pl_push;
-  wire [DATA_W-1:0] pl_data;
-  wire [KEEP_W-1:0] pl_keep;
-  wire              pl_last;
-  wire [ PL_CW-1:0] pl_count;
   wire              cnt_packets;
   wire              cnt_heartbeats;
   wire              cnt_messages;
@@ -327,7 +319,6 @@ module atk_ingress_parser #(
       .start_request  (start_request),
       .start_grant    (start_grant),
       .msg_allow      (msg_allow),
-      .pl_count       ({{(4 - PL_CW) {1'b0}}, pl_count}),
       .m_ev_valid     (m_ev_valid),
       .m_ev_data      (m_ev_data),
       .msg_issue      (msg_issue),
@@ -339,10 +330,11 @@ module atk_ingress_parser #(
       .step_base      (step_base),
       .step_window    (step_window),
       .step_feed      (step_feed),
-      .pl_push        (pl_push),
-      .pl_data        (pl_data),
-      .pl_keep        (pl_keep),
-      .pl_last        (pl_last),
+      .m_pl_valid     (m_pl_valid),
+      .m_pl_ready     (m_pl_ready),
+      .m_pl_data      (m_pl_data),
+      .m_pl_keep      (m_pl_keep),
+      .m_pl_last      (m_pl_last),
       .m_rec_valid    (m_rec_valid),
       .m_rec_data     (m_rec_data),
       .cnt_packets    (cnt_packets),
@@ -379,31 +371,6 @@ module atk_ingress_parser #(
   end
 
   assign abandoning = abandoning_reg;
-
-  // PAYLOAD OUTPUT
-  wire [PL_FIFO_W-1:0] pl_entry;
-
-  // verilator lint_off PINCONNECTEMPTY
-  // the walker checks the count before every pop, so s_ready is not needed
-  atk_fifo #(
-      .WIDTH(PL_FIFO_W),
-      .DEPTH(PL_DEPTH)
-  ) u_pl_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(pl_push),
-      .s_ready(),
-      .s_data ({pl_last, pl_keep, pl_data}),
-      .m_valid(m_pl_valid),
-      .m_ready(m_pl_ready),
-      .m_data (pl_entry),
-      .count  (pl_count)
-  );
-  // verilator lint_on PINCONNECTEMPTY
-
-  assign m_pl_data = pl_entry[DATA_W-1:0];
-  assign m_pl_keep = pl_entry[DATA_W+:KEEP_W];
-  assign m_pl_last = pl_entry[DATA_W+KEEP_W];
 
   // COUNTERS
   // A truncated packet also counts as malformed. Its pulse waits for a cycle

@@ -33,7 +33,6 @@ module atk_ingress_walker #(
     input  wire                   start_grant,
     // room downstream
     input  wire                   msg_allow,
-    input  wire [            3:0] pl_count,         // payload FIFO occupancy
     // events
     output reg                    m_ev_valid,
     output reg  [  `ATK_EV_W-1:0] m_ev_data,
@@ -47,11 +46,12 @@ module atk_ingress_walker #(
     output reg  [           15:0] step_base,
     output reg  [   2*DATA_W-1:0] step_window,
     output reg  [`ATK_FEED_W-1:0] step_feed,
-    // realigned payload
-    output reg                    pl_push,
-    output reg  [     DATA_W-1:0] pl_data,
-    output reg  [   DATA_W/8-1:0] pl_keep,
-    output reg                    pl_last,
+    // realigned payload, from the payload FIFO
+    output wire                   m_pl_valid,
+    input  wire                   m_pl_ready,
+    output wire [     DATA_W-1:0] m_pl_data,
+    output wire [   DATA_W/8-1:0] m_pl_keep,
+    output wire                   m_pl_last,
     // refusal records
     output reg                    m_rec_valid,
     output reg  [ `ATK_REC_W-1:0] m_rec_data,
@@ -71,6 +71,7 @@ module atk_ingress_walker #(
   localparam integer BYTE_W = $clog2(BYTES);
   localparam integer WIN_W = BYTE_W + 1;
   localparam integer OFF_W = 18;
+  localparam integer PL_CW = $clog2(PL_DEPTH + 1);
   localparam [OFF_W-1:0] BYTES_OFF = BYTES[OFF_W-1:0];
   localparam [OFF_W-1:0] FIRST_HDR_END = 18'd42;  // no payload starts before byte 42
 
@@ -101,6 +102,7 @@ module atk_ingress_walker #(
   endfunction
 
   wire pl_space;
+  wire [PL_CW-1:0] pl_count;
 
   // PACKET CONTEXT
   reg [1:0] state_reg;
@@ -398,6 +400,10 @@ module atk_ingress_walker #(
   // beat j + 1, so a beat is held until the next one arrives or the frame ends.
   reg pending_reg;
   reg [DATA_W-1:0] held_reg;
+  reg pl_push;
+  reg [DATA_W-1:0] pl_data;
+  reg [BYTES-1:0] pl_keep;
+  reg pl_last;
   reg flush_reg;
   reg [DATA_W-1:0] flush_data_reg;
   reg [OFF_W-1:0] flush_bytes_reg;
@@ -427,7 +433,7 @@ module atk_ingress_walker #(
 
   // A popped beat can push two payload beats, one a cycle later and a flush
   // one cycle after that, so room is counted with the pushes in flight.
-  wire [4:0] pl_booked = {1'b0, pl_count} + {4'd0, pl_push} + {4'd0, flush_reg};
+  wire [4:0] pl_booked = {{(5 - PL_CW) {1'b0}}, pl_count} + {4'd0, pl_push} + {4'd0, flush_reg};
   assign pl_space = (pl_booked + 5'd2 <= PL_DEPTH[4:0]);
 
   always @(posedge clk) begin
@@ -470,6 +476,26 @@ module atk_ingress_walker #(
       flush_bytes_reg <= region_end - tail_start;
     end
   end
+
+  // PAYLOAD FIFO
+  // Kept beside the realigner because its count gates every beat pop.
+  // verilator lint_off PINCONNECTEMPTY
+  // the walker checks the count before every pop, so s_ready is not needed
+  atk_fifo #(
+      .WIDTH(DATA_W + BYTES + 1),
+      .DEPTH(PL_DEPTH)
+  ) u_pl_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(pl_push),
+      .s_ready(),
+      .s_data ({pl_last, pl_keep, pl_data}),
+      .m_valid(m_pl_valid),
+      .m_ready(m_pl_ready),
+      .m_data ({m_pl_last, m_pl_keep, m_pl_data}),
+      .count  (pl_count)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // EVENT PIPELINE
   // The message time is sof + offset * byte_time. The 16 x 24 product is split

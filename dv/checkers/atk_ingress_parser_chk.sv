@@ -20,9 +20,7 @@ module atk_ingress_parser_chk #(
     input logic [         1:0] m_ev_kind,
     input logic                m_ev_heartbeat,
     input logic [         4:0] beats_held_reg,
-    input logic [         3:0] frames_held_reg,
-    input logic                pl_push,
-    input logic [         2:0] pl_count
+    input logic [         3:0] frames_held_reg
 );
 
   // CYCLES SINCE RESET
@@ -70,10 +68,6 @@ module atk_ingress_parser_chk #(
   assert property (@(posedge clk) disable iff (rst) m_pl_valid && !m_pl_last |-> &m_pl_keep)
   else $error("atk_ingress_parser_chk: partial payload beat before the last");
 
-  a_pl_room :
-  assert property (@(posedge clk) disable iff (rst) pl_push |-> pl_count < 3'd6)
-  else $error("atk_ingress_parser_chk: payload pushed into a full FIFO");
-
   a_ev_refused :
   assert property (@(posedge clk) disable iff (rst)
       m_ev_valid && m_ev_kind == `ATK_EV_REFUSED |-> !m_ev_heartbeat)
@@ -101,7 +95,5 @@ bind atk_ingress_parser atk_ingress_parser_chk #(
     .m_ev_kind      (m_ev_data[1:0]),
     .m_ev_heartbeat (m_ev_data[`ATK_EV_HEARTBEAT]),
     .beats_held_reg (beats_held_reg),
-    .frames_held_reg(frames_held_reg),
-    .pl_push        (pl_push),
-    .pl_count       (pl_count)
+    .frames_held_reg(frames_held_reg)
 );

@@ -28,7 +28,9 @@ module atk_ingress_walker_chk (
     input logic        packet_open,
     input logic [ 4:0] feed_reg,
     input logic        m_abandon_valid,
-    input logic [31:0] abandoning
+    input logic [31:0] abandoning,
+    input logic        pl_push,
+    input logic [ 2:0] pl_count
 );
 
   localparam logic [1:0] ST_WALK = 2'd2;
@@ -82,6 +84,10 @@ module atk_ingress_walker_chk (
   assert property (@(posedge clk) disable iff (rst) since_reset >= 1 && m_abandon_valid |-> $past(act_end && act_cut))
   else $error("atk_ingress_walker_chk: abandon mark without the END of a cut packet");
 
+  a_pl_room :
+  assert property (@(posedge clk) disable iff (rst) pl_push |-> pl_count < 3'd6)
+  else $error("atk_ingress_walker_chk: payload pushed into a full FIFO");
+
   a_cut_shown :
   assert property (@(posedge clk) disable iff (rst) packet_open && cut_reg |-> abandoning[feed_reg])
   else $error("atk_ingress_walker_chk: open cut packet not shown as abandoning");
@@ -118,5 +124,7 @@ bind atk_ingress_walker atk_ingress_walker_chk chk (
     .packet_open   (packet_open),
     .feed_reg      (feed_reg),
     .m_abandon_valid(m_abandon_valid),
-    .abandoning    (abandoning)
+    .abandoning    (abandoning),
+    .pl_push       (pl_push),
+    .pl_count      (pl_count)
 );
