@@ -651,10 +651,17 @@ module atk_ingress_walker #(
   end
 
   reg [31:0] abandoning_any;
+  integer f;
 
+  // The open packet's bit reads its own ENABLE after the feed decode, so that
+  // feed_enable reaches abandoning without passing the 32-way feed select.
   always @* begin
     abandoning_any = 32'd0;
-    if (packet_open && (cut_reg || feed_off)) abandoning_any[feed_reg] = 1'b1;
+    for (f = 0; f < 32; f = f + 1) begin
+      if (packet_open && (feed_reg == f[4:0]) && (cut_reg || !feed_enable[f])) begin
+        abandoning_any[f] = 1'b1;
+      end
+    end
     if (t1_valid_reg && t1_cut_reg) abandoning_any[t1_data_reg[`ATK_EV_FEED]] = 1'b1;
     if (t2_valid_reg && t2_cut_reg) abandoning_any[t2_data_reg[`ATK_EV_FEED]] = 1'b1;
     if (m_ev_valid && ev_cut_reg) abandoning_any[m_ev_data[`ATK_EV_FEED]] = 1'b1;
