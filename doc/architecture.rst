@@ -124,11 +124,13 @@ port pick up each verdict at exactly ATK_SEQ_LAT cycles after its MSG event.
    * - module
      - job
    * - ``atk_ingress_parser``
-     - input control (``tready``, frame and beat counts), the FIFOs, counter merge
+     - input control (``tready``, frame and beat counts), the descriptor, request and response FIFOs, counter
+       merge
    * - ``atk_ingress_header``
      - header capture and the five-stage check pipeline
    * - ``atk_ingress_walker``
-     - packet state, message walk, event time pipeline, payload realigner, refusal records
+     - beat FIFO, packet state, message walk, event time pipeline, payload realigner and payload FIFO,
+       refusal records
    * - ``atk_key_extract``
      - template match and key capture from the walker's message steps
    * - ``atk_key_hash``
