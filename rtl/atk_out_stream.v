@@ -56,6 +56,7 @@ module atk_out_stream #(
 
   integer i;
   genvar g;
+  genvar s;
 
   // PER-FEED SLOT LISTS
   reg [    SLOT_W-1:0] sl_head_reg                                            [ 0:NUM_FEEDS-1];
@@ -121,29 +122,70 @@ module atk_out_stream #(
       .grant_valid(st_any)
   );
 
+  // PICKED FEED
+  // The output fields are formed per feed and per slot ahead of the one-hot
+  // grant, which then only drives AND-OR selects. With no grant they read
+  // slot 0 and beat 0, as an encoded select would.
+  wire [  NUM_FEEDS-1:0] feed_first;
+  wire [  NUM_FEEDS-1:0] feed_last;
+  wire [LANE_SLOTS*NUM_FEEDS-1:0] head_column;  // bit s * NUM_FEEDS + g: feed g's head is slot s
+  reg  [ LANE_SLOTS-1:0] st_slot_hot;
+  reg  [     USER_W-1:0] st_user;
+  reg  [       BB_W-1:0] st_tail;
+
+  generate
+    for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_pick_fields
+      wire [SLOT_W-1:0] head = sl_head_reg[g];
+      assign feed_first[g] = slot_first_reg[head] & (st_beat_reg[g] == {BEAT_W{1'b0}});
+      assign feed_last[g]  = slot_last_reg[head] & st_end_reg[g];
+    end
+  endgenerate
+
+  generate
+    for (s = 0; s < LANE_SLOTS; s = s + 1) begin : g_head_column
+      for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_feed
+        assign head_column[s*NUM_FEEDS+g] = (sl_head_reg[g] == s);
+      end
+    end
+  endgenerate
+
   always @* begin
     st_index = {FEED_IW{1'b0}};
     st_slot  = {SLOT_W{1'b0}};
     st_beat  = {BEAT_W{1'b0}};
     for (i = 0; i < NUM_FEEDS; i = i + 1) begin
-      if (st_pick[i]) begin
-        st_index = i[FEED_IW-1:0];
-        st_slot  = sl_head_reg[i];
-        st_beat  = st_beat_reg[i];
-      end
+      st_index = st_index | ({FEED_IW{st_pick[i]}} & i[FEED_IW-1:0]);
+      st_slot  = st_slot | ({SLOT_W{st_pick[i]}} & sl_head_reg[i]);
+      st_beat  = st_beat | ({BEAT_W{st_pick[i]}} & st_beat_reg[i]);
+    end
+  end
+
+  always @* begin
+    for (i = 0; i < LANE_SLOTS; i = i + 1) begin
+      st_slot_hot[i] = |(st_pick & head_column[i*NUM_FEEDS+:NUM_FEEDS]);
+    end
+    st_slot_hot[0] = st_slot_hot[0] | ~st_any;
+  end
+
+  always @* begin
+    st_user = {USER_W{1'b0}};
+    st_tail = {BB_W{1'b0}};
+    for (i = 0; i < LANE_SLOTS; i = i + 1) begin
+      st_user = st_user | ({USER_W{st_slot_hot[i]}} & slot_user_reg[i]);
+      st_tail = st_tail | ({BB_W{st_slot_hot[i]}} & slot_tail_reg[i]);
     end
   end
 
   wire                st_slot_done = |(st_pick & st_end_reg);
-  wire                st_first = slot_first_reg[st_slot] & (st_beat == {BEAT_W{1'b0}});
-  wire                st_last = slot_last_reg[st_slot] & st_slot_done;
+  wire                st_first = |(st_pick & feed_first) | (~st_any & slot_first_reg[0]);
+  wire                st_last = |(st_pick & feed_last);
   reg  [DATA_W/8-1:0] st_keep;
 
   always @* begin
     st_keep = {(DATA_W / 8) {1'b1}};
     if (st_last) begin
       for (i = 0; i < BEAT_BYTES; i = i + 1) begin
-        st_keep[i] = (i[BB_W-1:0] <= slot_tail_reg[st_slot]);
+        st_keep[i] = (i[BB_W-1:0] <= st_tail);
       end
     end
   end
@@ -176,7 +218,7 @@ module atk_out_stream #(
       out_feed    <= {{(`ATK_FEED_W - FEED_IW) {1'b0}}, st_index};
       out_keep    <= st_keep;
       out_last    <= st_last;
-      out_user    <= st_first ? {{(64 - USER_W) {1'b0}}, slot_user_reg[st_slot]} : 64'd0;
+      out_user    <= st_first ? {{(64 - USER_W) {1'b0}}, st_user} : 64'd0;
     end
   end
 
