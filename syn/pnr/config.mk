@@ -42,8 +42,20 @@ endif
 
 # Units whose area is mostly RAM macros leave wider channels between them,
 # because at 50 % the router did not close on M4 beside the macro pins.
-ifneq ($(filter atk_delay_stats atk_join_bank atk_pkt_buffer,$(DESIGN_NAME)),)
+ifneq ($(filter atk_delay_stats atk_join_bank,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 30
+endif
+
+# PACKET BUFFER
+# At 30 % the buffer's die was 797 um wide, and a clock tree from a pin on its
+# edge reached the far registers after 1,006 ps, more than the paths from
+# registers to the outputs can spare. The die is therefore smaller and the clock
+# enters at its centre. The register file views get an obstruction over their
+# whole pin layer, and the reset pin stands beside the output valids it gates.
+ifneq ($(filter atk_pkt_buffer,$(DESIGN_NAME)),)
+export CORE_UTILIZATION     = 45
+export POST_FLOORPLAN_TCL   = $(PNR_SOURCE_DIR)/syn/pnr/buffer_floorplan.tcl
+export PRE_IO_PLACEMENT_TCL = $(PNR_SOURCE_DIR)/syn/pnr/buffer_pins.tcl
 endif
 
 # HOOKS
