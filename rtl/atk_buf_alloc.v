@@ -186,13 +186,13 @@ module atk_buf_alloc #(
   endgenerate
 
   // ADMISSION STAGE B
-  // The count and quota of the feed are picked by the registered one-hot feed,
-  // so that no feed decode sits between the decision and the count update.
+  // Each feed's count plus the requested cells is compared with its quota
+  // beside the decision, and the registered one-hot feed only picks the result,
+  // so that no select sits ahead of the add on the way to s_adm_ready.
   reg [CNT_W-1:0] used_reg[0:NUM_FEEDS-1];
   reg [CNT_W-1:0] avail_reg;
   wire [NUM_FEEDS*11-1:0] adm_quota;
-  reg [CNT_W-1:0] dec_used;
-  reg [10:0] dec_quota;
+  wire [NUM_FEEDS-1:0] feed_quota_ok;
 
   generate
     for (g = 0; g < NUM_FEEDS; g = g + 1) begin : g_quota
@@ -200,23 +200,15 @@ module atk_buf_alloc #(
       // Only the admission quota of the feed table is read here.
       wire [`ATK_FT_W-1:0] entry = cfg_feed[g*`ATK_FT_W+:`ATK_FT_W];
       // verilator lint_on UNUSEDSIGNAL
+      wire [CNT_W-1:0] need = used_reg[g] + {3'b0, dec_cells_reg};
       assign adm_quota[g*11+:11] = entry[`ATK_FT_ADM_QUOTA];
+      assign feed_quota_ok[g] = (need <= {1'b0, adm_quota[g*11+:11]});
     end
   endgenerate
 
-  always @* begin
-    dec_used  = {CNT_W{1'b0}};
-    dec_quota = 11'd0;
-    for (i = 0; i < NUM_FEEDS; i = i + 1) begin
-      if (dec_hot_reg[i]) begin
-        dec_used  = dec_used | used_reg[i];
-        dec_quota = dec_quota | adm_quota[i*11+:11];
-      end
-    end
-  end
-
-  wire [CNT_W-1:0] dec_need = dec_used + {3'b0, dec_cells_reg};
-  wire dec_quota_ok = (dec_need <= {1'b0, dec_quota});
+  // A request asks for one cell or more, so a feed outside the table fails
+  // its quota here as it did against a zero count and quota.
+  wire dec_quota_ok = |(dec_hot_reg & feed_quota_ok);
   wire dec_cells_ok = ({3'b0, dec_cells_reg} <= avail_reg);
   wire dec_ok = dec_quota_ok & dec_cells_ok;
   wire pf_empty = (pf_count_reg == 3'd0);
