@@ -51,10 +51,12 @@ endif
 # edge reached the far registers after 1,006 ps, more than the paths from
 # registers to the outputs can spare. The die is therefore smaller and the clock
 # enters at its centre. The register file views get an obstruction over their
-# whole pin layer, and the reset pin stands beside the output valids it gates.
+# whole pin layer, the macros keep clear of the die edge, and the reset pin
+# stands beside the output valids it gates.
 ifneq ($(filter atk_pkt_buffer,$(DESIGN_NAME)),)
 export CORE_UTILIZATION     = 45
 export POST_FLOORPLAN_TCL   = $(PNR_SOURCE_DIR)/syn/pnr/buffer_floorplan.tcl
+export PRE_MACRO_PLACE_TCL  = $(PNR_SOURCE_DIR)/syn/pnr/buffer_macros.tcl
 export PRE_IO_PLACEMENT_TCL = $(PNR_SOURCE_DIR)/syn/pnr/buffer_pins.tcl
 endif
 
