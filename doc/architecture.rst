@@ -1138,10 +1138,10 @@ and ``ATK_SEQ_ENTRY_W``. Every unit also has ``clk`` and ``rst``.
      - dir
      - width
      - meaning
-   * - ``run_key``
+   * - ``run_key_next``
      - in
      - ``2*K``
-     - R of each context, registered by the R stage
+     - R of each context as the R stage loads it at the next edge, kept in a register of the index
    * - ``expected_key``
      - in
      - ``2*K``
@@ -1434,7 +1434,8 @@ files except for these changes, which every unit takes from the buses above:
 - ``atk_seq_coverage`` has one search port (``search_valid``, ``search_ctx``,
   ``search_key``) driven by the issue stage and 80 slots with a context tag.
 - ``atk_seq_run`` takes the messages of the verdict stage and the loss bus, and
-  gives ``run_key`` (R of each context, registered), ``loss_room`` and the
+  gives ``run_key`` (R of each context, registered), ``run_key_next`` (the
+  value that register loads, for the index's own copy), ``loss_room`` and the
   applied loss (``applied_valid``, ``applied_ctx``, ``applied_from``,
   ``applied_to``, ``applied_reason``) to the holes unit.
 - ``atk_seq_holes`` takes ``lowest_data`` and L's row, the marks' inputs

@@ -7,7 +7,7 @@ module atk_seq_index #(
 ) (
     input  wire                                 clk,
     input  wire                                 rst,
-    input  wire [       2*`ATK_SEQ_KEY_W-1:0]   run_key,         // R of each context
+    input  wire [       2*`ATK_SEQ_KEY_W-1:0]   run_key_next,    // R of each context at the next edge
     input  wire [       2*`ATK_SEQ_KEY_W-1:0]   expected_key,    // E of each context
     input  wire                                 insert_valid,
     input  wire [             `ATK_SQI_W-1:0]   insert_data,
@@ -175,11 +175,15 @@ module atk_seq_index #(
   // Ready is first <= R + 1, taken as first - R at most 1, so no increment
   // stands in front of the compare. The registered flags read as clear in
   // the cycle after an insert, because they still hold the previous owner's.
+  reg [2*K_W-1:0] run_key_reg;  // R, loaded as the R stage loads it
+
+  always @(posedge clk) run_key_reg <= run_key_next;
+
   always @(*) begin : ready_now
     integer entry;
     reg [K_W-1:0] distance;
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      distance = first_reg[entry*K_W+:K_W] - run_key[ctx_reg[entry]*K_W+:K_W];
+      distance = first_reg[entry*K_W+:K_W] - run_key_reg[ctx_reg[entry]*K_W+:K_W];
       entry_ready_now[entry] = distance[K_W-1] || distance[K_W-1:1] == {(K_W - 1) {1'b0}};
     end
   end

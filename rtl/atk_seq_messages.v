@@ -36,6 +36,7 @@ module atk_seq_messages (
     output wire [                      `ATK_SQL_W-1:0] lost_tag,         // the loss as posted
     // R of each context, registered
     output wire [`ATK_SEQ_CONTEXTS*`ATK_SEQ_KEY_W-1:0] run_key,
+    output wire [`ATK_SEQ_CONTEXTS*`ATK_SEQ_KEY_W-1:0] run_key_next,
     output wire                                        list_full,
     // ends and verdicts
     output wire [                  `ATK_SEQ_LINES-1:0] closed_valid,
@@ -168,6 +169,7 @@ module atk_seq_messages (
       .hole_room    (hole_room),
       .loss_room    (loss_room),
       .run_key      (run_key),
+      .run_key_next (run_key_next),
       .run_end      (run_end),
       .crossing     (crossing),
       .trimmed      (trimmed),

@@ -21,6 +21,7 @@ module atk_seq_run (
     output wire                                        loss_room,
     // R and R + 1 of each context, and the crossings of this cycle
     output wire [`ATK_SEQ_CONTEXTS*`ATK_SEQ_KEY_W-1:0] run_key,
+    output wire [`ATK_SEQ_CONTEXTS*`ATK_SEQ_KEY_W-1:0] run_key_next,   // R as the next edge loads it
     output wire [`ATK_SEQ_CONTEXTS*`ATK_SEQ_KEY_W-1:0] run_end,
     output reg  [               `ATK_SEQ_CONTEXTS-1:0] crossing,
     output reg  [               `ATK_SEQ_CONTEXTS-1:0] trimmed,
@@ -43,12 +44,14 @@ module atk_seq_run (
   reg [K_W-1:0] run_reg [0:CONTEXTS-1];  // R + 1
   reg [K_W-1:0] last_reg[0:CONTEXTS-1];  // R
   reg [K_W-1:0] plus_reg[0:CONTEXTS-1];  // R + 2
+  reg [K_W-1:0] last_load[0:CONTEXTS-1];
 
   genvar ctx_index;
   generate
     for (ctx_index = 0; ctx_index < CONTEXTS; ctx_index = ctx_index + 1) begin : g_run
       assign run_end[ctx_index*K_W+:K_W] = run_reg[ctx_index];
       assign run_key[ctx_index*K_W+:K_W] = last_reg[ctx_index];
+      assign run_key_next[ctx_index*K_W+:K_W] = last_load[ctx_index];
     end
   endgenerate
 
@@ -210,22 +213,32 @@ module atk_seq_run (
     end
   end
 
+  // R AT THE NEXT EDGE
+  // The index keeps its own copy of R from this value, so its ready
+  // compare starts at a register of its own.
+  always @(*) begin : loads
+    integer ctx;
+    for (ctx = 0; ctx < CONTEXTS; ctx = ctx + 1) begin
+      if (init_valid && init_ctx == ctx[0]) last_load[ctx] = init_key - 1'b1;
+      else if (rst) last_load[ctx] = {K_W{1'b1}};
+      else last_load[ctx] = last_next[ctx];
+    end
+  end
+
   always @(posedge clk) begin : update
     integer ctx;
     for (ctx = 0; ctx < CONTEXTS; ctx = ctx + 1) begin
       if (init_valid && init_ctx == ctx[0]) begin
         run_reg[ctx]  <= init_key;
-        last_reg[ctx] <= init_key - 1'b1;
         plus_reg[ctx] <= init_key + 1'b1;
       end else if (rst) begin
         run_reg[ctx]  <= {K_W{1'b0}};
-        last_reg[ctx] <= {K_W{1'b1}};
         plus_reg[ctx] <= {{(K_W - 1) {1'b0}}, 1'b1};
       end else begin
         run_reg[ctx]  <= run_next[ctx];
-        last_reg[ctx] <= last_next[ctx];
         plus_reg[ctx] <= plus_next[ctx];
       end
+      last_reg[ctx] <= last_load[ctx];
     end
     applied_valid <= !rst && |applied;
     applied_ctx   <= loss_ctx;

@@ -251,6 +251,7 @@ module atk_sequencer #(
 
   // ENGINE
   wire [2*K_W-1:0] run_key;
+  wire [2*K_W-1:0] run_key_next;
   // verilator lint_off UNUSEDSIGNAL
   wire [2*K_W-1:0] mark_key;  // the holes unit acts on the marks itself
   // verilator lint_on UNUSEDSIGNAL
@@ -338,7 +339,7 @@ module atk_sequencer #(
   atk_seq_index u_index (
       .clk          (clk),
       .rst          (rst),
-      .run_key      (run_key),
+      .run_key_next (run_key_next),
       .expected_key (expected_key),
       .insert_valid (insert_valid),
       .insert_data  (insert_data),
@@ -492,6 +493,7 @@ module atk_sequencer #(
       .lost_to        (lost_to),
       .lost_tag       (lost_tag),
       .run_key        (run_key),
+      .run_key_next   (run_key_next),
       .list_full      (list_full),
       .closed_valid   (closed_valid),
       .closed_received(closed_received),

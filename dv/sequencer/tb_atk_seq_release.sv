@@ -69,7 +69,7 @@ module tb;
   atk_seq_index u_index (
       .clk          (clk),
       .rst          (rst),
-      .run_key      ({K_W'(0), K_W'(100000)}),
+      .run_key_next ({K_W'(0), K_W'(100000)}),
       .expected_key (expected_key),
       .insert_valid (insert_valid),
       .insert_data  (insert_data),
