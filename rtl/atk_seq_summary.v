@@ -170,6 +170,41 @@ module atk_seq_summary #(
     end
   endfunction
 
+  // Lowest of four leaves, the same node as lower(lower(a, b), lower(c, d)).
+  // The six key compares do not wait for the candidate flags, which come
+  // late from the ready compare of this cycle.
+  function [NODE_W-1:0] lowest_of_four;
+    input [NODE_W-1:0] a;
+    input [NODE_W-1:0] b;
+    input [NODE_W-1:0] c;
+    input [NODE_W-1:0] d;
+    reg b_below_a;
+    reg d_below_c;
+    reg c_below_a;
+    reg c_below_b;
+    reg d_below_a;
+    reg d_below_b;
+    reg left_b;
+    reg right_d;
+    reg right_below;
+    reg right;
+    begin
+      b_below_a = below_key(b[ENTRY_W+:K_W], a[ENTRY_W+:K_W]);
+      d_below_c = below_key(d[ENTRY_W+:K_W], c[ENTRY_W+:K_W]);
+      c_below_a = below_key(c[ENTRY_W+:K_W], a[ENTRY_W+:K_W]);
+      c_below_b = below_key(c[ENTRY_W+:K_W], b[ENTRY_W+:K_W]);
+      d_below_a = below_key(d[ENTRY_W+:K_W], a[ENTRY_W+:K_W]);
+      d_below_b = below_key(d[ENTRY_W+:K_W], b[ENTRY_W+:K_W]);
+      left_b = b[NODE_W-1] && (!a[NODE_W-1] || b_below_a);
+      right_d = d[NODE_W-1] && (!c[NODE_W-1] || d_below_c);
+      if (left_b) right_below = right_d ? d_below_b : c_below_b;
+      else right_below = right_d ? d_below_a : c_below_a;
+      right = (c[NODE_W-1] || d[NODE_W-1]) && (!(a[NODE_W-1] || b[NODE_W-1]) || right_below);
+      if (right) lowest_of_four = right_d ? d : c;
+      else lowest_of_four = left_b ? b : a;
+    end
+  endfunction
+
   function [NODE_W-1:0] node_a;
     input integer group;
     begin
@@ -181,8 +216,8 @@ module atk_seq_summary #(
   always @(posedge clk) begin : tree
     integer group;
     for (group = 0; group < GROUPS_A; group = group + 1) begin
-      group_a_reg[group*NODE_W+:NODE_W] <= lower(lower(leaf(group * FAN), leaf(group * FAN + 1)),
-                                                 lower(leaf(group * FAN + 2), leaf(group * FAN + 3)));
+      group_a_reg[group*NODE_W+:NODE_W] <= lowest_of_four(leaf(group * FAN), leaf(group * FAN + 1),
+                                                          leaf(group * FAN + 2), leaf(group * FAN + 3));
       if (rst) group_a_reg[group*NODE_W+NODE_W-1] <= 1'b0;
     end
     for (group = 0; group < GROUPS_B; group = group + 1) begin
