@@ -788,7 +788,9 @@ interval may be a listed one or one made by an earlier or later line in the
 same cycle, so joins chain through the cycle's changes in number order, and the
 lowest change of a chain keeps its slot. Each line's change carries the joined
 end, the joined link and the slot it frees, worked out in the verdict stage
-from the line's cursor and the interval after it (``walk_next``).
+from the line's cursor and the interval after it. The list reads that interval
+for the line's own next interval (``walk_next``) and for the first interval of
+each context (``first_walk``), and a head cursor takes the read of its context.
 
 Because no intervals touch, the first interval of a context is the whole run
 of settled numbers above R + 1. The R stage (``atk_seq_run``) moves R in m + 4

@@ -21,9 +21,10 @@ module atk_seq_coverage (
     // first interval of each context
     output reg [`ATK_SEQ_CONTEXTS*`ATK_SQLI_W-1:0] first,
     output reg [`ATK_SEQ_CONTEXTS*`ATK_SQLI_W-1:0] following,  // the interval after it, with this cycle's changes
-    // interval after each line's walk target
+    // interval after each line's walk target, and after each first interval
     input wire [`ATK_SEQ_LINES*`ATK_SEQ_INTERVAL_W-1:0] walk_slot,
     output reg [`ATK_SEQ_LINES*`ATK_SQLI_W-1:0] walk_next,
+    output reg [`ATK_SEQ_CONTEXTS*`ATK_SQLI_W-1:0] first_walk,
     // free slots, one a line
     output reg [`ATK_SEQ_LINES-1:0] spare_valid,
     output reg [`ATK_SEQ_LINES*`ATK_SEQ_INTERVAL_W-1:0] spare_slot,
@@ -117,12 +118,18 @@ module atk_seq_coverage (
   // would not wake a combinational block.
   always @(*) begin : walk_reads
     integer line;
+    integer ctx;
     reg [SLOT_W-1:0] from;
     reg [SLOT_W-1:0] to;
     for (line = 0; line < LINES; line = line + 1) begin
       from = walk_slot[line*SLOT_W+:SLOT_W];
       to = link_reg[from];
       walk_next[line*INTERVAL_W+:INTERVAL_W] = {link_valid_reg[from], to, lo_reg[to], end_reg[to]};
+    end
+    for (ctx = 0; ctx < CONTEXTS; ctx = ctx + 1) begin
+      from = first_slot_reg[ctx];
+      to = link_reg[from];
+      first_walk[ctx*INTERVAL_W+:INTERVAL_W] = {link_valid_reg[from], to, lo_reg[to], end_reg[to]};
     end
   end
 
@@ -280,9 +287,8 @@ module atk_seq_coverage (
     reg [INTERVAL_W-1:0] after;
     for (ctx = 0; ctx < CONTEXTS; ctx = ctx + 1) begin
       slot = first_slot_reg[ctx];
-      after = {
-        first_valid_reg[ctx] && link_valid_reg[slot], link_reg[slot], lo_reg[link_reg[slot]], end_reg[link_reg[slot]]
-      };
+      after = first_walk[ctx*INTERVAL_W+:INTERVAL_W];
+      after[`ATK_SQLI_VALID] = first_valid_reg[ctx] && after[`ATK_SQLI_VALID];
       for (line = 0; line < LINES; line = line + 1) begin
         if (grow[line] && after[`ATK_SQLI_VALID] && change_slot[line] == after[`ATK_SQLI_SLOT])
           after[`ATK_SQLI_END] = absorb[line] ? reach[line] : change_end[line];

@@ -26,9 +26,11 @@ module atk_seq_cursors (
     input  wire [     `ATK_SEQ_CONTEXTS*`ATK_SQLI_W-1:0] first,
     input  wire [                 `ATK_SEQ_CONTEXTS-1:0] crossing,
     input  wire [                 `ATK_SEQ_CONTEXTS-1:0] clear,
-    // interval after each line's walk target
+    // interval after each line's walk target, read for the line's own next
+    // interval and for the first interval of each context
     output reg  [`ATK_SEQ_LINES*`ATK_SEQ_INTERVAL_W-1:0] walk_slot,
     input  wire [        `ATK_SEQ_LINES*`ATK_SQLI_W-1:0] walk_next,
+    input  wire [     `ATK_SEQ_CONTEXTS*`ATK_SQLI_W-1:0] first_walk,
     input  wire [                    `ATK_SEQ_LINES-1:0] spare_valid,
     input  wire [`ATK_SEQ_LINES*`ATK_SEQ_INTERVAL_W-1:0] spare_slot,
     // list changes of the verdict stage
@@ -50,6 +52,7 @@ module atk_seq_cursors (
   localparam integer CURSOR_W = `ATK_SQLC_W;
   localparam integer CHANGE_W = `ATK_SQLX_W;
   localparam integer FIRST_SLOT_LSB = 2 * K_W;  // slot field of an interval
+  localparam integer LO_LSB = K_W;
 
   `include "atk_seq_key.vh"
 
@@ -86,8 +89,15 @@ module atk_seq_cursors (
   reg [LINES-1:0] msg_far_reg;
   reg [LINES-1:0] end_valid_reg;
 
+  // The numbers of the lines are compared with each other a stage ahead,
+  // because they stay put for the verdict stage.
+  reg [LINES-1:0] key_above[0:LINES-1];  // key_above[a][b]: a's number above b's
+  reg [LINES-1:0] key_same[0:LINES-1];   // key_same[a][b]: a's number is b's
+  reg [LINES-1:0] plus_hit[0:LINES-1];   // plus_hit[a][b]: a's number plus one is b's
+
   always @(posedge clk) begin : verdict_stage
     integer line;
+    integer other;
     msg_valid_reg <= rst ? {LINES{1'b0}} : wait_valid_reg;
     end_valid_reg <= rst ? {LINES{1'b0}} : wait_end_reg;
     msg_ctx_reg   <= wait_ctx_reg;
@@ -96,6 +106,11 @@ module atk_seq_cursors (
     for (line = 0; line < LINES; line = line + 1) begin
       msg_key_reg[line]  <= wait_key_reg[line];
       msg_plus_reg[line] <= wait_plus_reg[line];
+      for (other = 0; other < LINES; other = other + 1) begin
+        key_above[line][other] <= below_key(wait_key_reg[other], wait_key_reg[line]);
+        key_same[line][other]  <= wait_key_reg[line] == wait_key_reg[other];
+        plus_hit[line][other]  <= wait_plus_reg[line] == wait_key_reg[other];
+      end
     end
   end
 
@@ -126,10 +141,13 @@ module atk_seq_cursors (
   reg [LINES-1:0] waiting_reg;  // installed, first message not yet taken
   reg [K_W-1:0] waiting_key_reg[0:LINES-1];
 
-  // A head cursor reads R + 1 and the first interval of its context.
+  // A head cursor reads R + 1 and the first interval of its context. The
+  // list is read after the line's own next interval and after each first
+  // interval, and the cursor then picks one read, so the lookup does not wait
+  // for the pick.
   reg [SLOT_W-1:0] first_slot[0:`ATK_SEQ_CONTEXTS-1];
-  reg [K_W-1:0] cursor_end[0:LINES-1];
   reg [INTERVAL_W-1:0] cursor_next[0:LINES-1];
+  reg [INTERVAL_W-1:0] walk_after[0:LINES-1];
 
   always @(*) begin : effective
     integer line;
@@ -141,13 +159,57 @@ module atk_seq_cursors (
     for (line = 0; line < LINES; line = line + 1) begin
       ctx = ctx_reg[line];
       if (head_reg[line]) begin
-        cursor_end[line]  = run_end[ctx*K_W+:K_W];
         cursor_next[line] = first[ctx*INTERVAL_W+:INTERVAL_W];
+        walk_after[line]  = first_walk[ctx*INTERVAL_W+:INTERVAL_W];
       end else begin
-        cursor_end[line]  = end_reg[line];
         cursor_next[line] = next_reg[line];
+        walk_after[line]  = walk_next[line*INTERVAL_W+:INTERVAL_W];
       end
-      walk_slot[line*SLOT_W+:SLOT_W] = cursor_next[line][`ATK_SQLI_SLOT];
+      walk_slot[line*SLOT_W+:SLOT_W] = next_reg[line][`ATK_SQLI_SLOT];
+    end
+  end
+
+  // CURSOR COMPARES
+  // Each number is compared with the own cursor and with both contexts' head
+  // values, and the cursor picks the result.
+  reg [LINES-1:0] key_settled;  // below the cursor's end
+  reg [LINES-1:0] key_walks;    // starts the next interval
+  reg [LINES-1:0] key_at_end;   // at the cursor's end
+  reg [LINES-1:0] plus_at_next; // plus one starts the next interval
+
+  always @(*) begin : compares
+    integer line;
+    integer ctx_index;
+    reg [K_W-1:0] key;
+    reg [K_W-1:0] plus;
+    reg [`ATK_SEQ_CONTEXTS-1:0] head_settled;
+    reg [`ATK_SEQ_CONTEXTS-1:0] head_walks;
+    reg [`ATK_SEQ_CONTEXTS-1:0] head_at_end;
+    reg [`ATK_SEQ_CONTEXTS-1:0] head_plus;
+    reg head_listed;
+    reg [K_W-1:0] head_lo;
+    for (line = 0; line < LINES; line = line + 1) begin
+      key  = msg_key_reg[line];
+      plus = msg_plus_reg[line];
+      for (ctx_index = 0; ctx_index < `ATK_SEQ_CONTEXTS; ctx_index = ctx_index + 1) begin
+        head_listed = first[ctx_index*INTERVAL_W+`ATK_SQLI_VALID];
+        head_lo = first[ctx_index*INTERVAL_W+LO_LSB+:K_W];
+        head_settled[ctx_index] = below_key(key, run_end[ctx_index*K_W+:K_W]);
+        head_walks[ctx_index] = head_listed && key == head_lo;
+        head_at_end[ctx_index] = key == run_end[ctx_index*K_W+:K_W];
+        head_plus[ctx_index] = head_listed && plus == head_lo;
+      end
+      if (head_reg[line]) begin
+        key_settled[line]  = head_settled[ctx_reg[line]];
+        key_walks[line]    = head_walks[ctx_reg[line]];
+        key_at_end[line]   = head_at_end[ctx_reg[line]];
+        plus_at_next[line] = head_plus[ctx_reg[line]];
+      end else begin
+        key_settled[line]  = below_key(key, end_reg[line]);
+        key_walks[line]    = next_reg[line][`ATK_SQLI_VALID] && key == next_reg[line][`ATK_SQLI_LO];
+        key_at_end[line]   = key == end_reg[line];
+        plus_at_next[line] = next_reg[line][`ATK_SQLI_VALID] && plus == next_reg[line][`ATK_SQLI_LO];
+      end
     end
   end
 
@@ -168,21 +230,19 @@ module atk_seq_cursors (
   always @(*) begin : decide
     integer line;
     integer other;
-    reg [K_W-1:0] key;
     reg judged;
     reg settled;
     reg walk;
     reg taken;
     for (line = 0; line < LINES; line = line + 1) begin
-      key = msg_key_reg[line];
       is_drop[line] = msg_valid_reg[line] && (msg_drop_reg[line] || class_now[line] == `ATK_VD_DROP);
       judged = msg_valid_reg[line] && !is_drop[line] && !msg_far_reg[line] && class_now[line] != `ATK_VD_DUP;
-      settled = below_key(key, cursor_end[line]);
-      walk = cursor_next[line][`ATK_SQLI_VALID] && key == cursor_next[line][`ATK_SQLI_LO];
+      settled = key_settled[line];
+      walk = key_walks[line];
       taken = 1'b0;
       leader[line] = 2'd0;
       for (other = 0; other < line; other = other + 1) begin
-        if (is_first[other] && msg_ctx_reg[other] == msg_ctx_reg[line] && msg_key_reg[other] == key) begin
+        if (is_first[other] && msg_ctx_reg[other] == msg_ctx_reg[line] && key_same[other][line]) begin
           taken = 1'b1;
           leader[line] = other[1:0];
         end
@@ -193,10 +253,10 @@ module atk_seq_cursors (
       do_walk[line]  = judged && !settled && walk;
       // A number right above an earlier line's head grow is at R + 1 by
       // then, so it grows the head too.
-      do_grow[line]  = is_first[line] && key == cursor_end[line];
+      do_grow[line]  = is_first[line] && key_at_end[line];
       for (other = 0; other < line; other = other + 1) begin
         if (is_first[line] && head_reg[line] && do_grow[other] && head_reg[other] &&
-            msg_ctx_reg[other] == msg_ctx_reg[line] && msg_plus_reg[other] == key)
+            msg_ctx_reg[other] == msg_ctx_reg[line] && plus_hit[other][line])
           do_grow[line] = 1'b1;
       end
       do_make[line]  = is_first[line] && !do_grow[line];
@@ -210,16 +270,11 @@ module atk_seq_cursors (
   reg [1:0] link_after_line[0:LINES-1];
   reg [LINES-1:0] next_is_make;
   reg [1:0] next_make_line[0:LINES-1];
-  reg [LINES-1:0] key_above[0:LINES-1];  // key_above[a][b]: a's number above b's
 
   always @(*) begin : chain
     integer line;
     integer other;
     reg same;
-    for (line = 0; line < LINES; line = line + 1) begin
-      for (other = 0; other < LINES; other = other + 1)
-      key_above[line][other] = below_key(msg_key_reg[other], msg_key_reg[line]);
-    end
     for (line = 0; line < LINES; line = line + 1) begin
       link_after_make[line] = 1'b0;
       link_after_line[line] = 2'd0;
@@ -276,7 +331,6 @@ module atk_seq_cursors (
     integer other;
     integer pass;
     reg [INTERVAL_W-1:0] after;
-    reg [K_W-1:0] next_lo;
     after = {INTERVAL_W{1'b0}};
     for (line = 0; line < LINES; line = line + 1) begin
       changed[line] = (do_grow[line] && !head_reg[line]) || do_make[line];
@@ -295,8 +349,7 @@ module atk_seq_cursors (
     end
 
     for (line = 0; line < LINES; line = line + 1) begin
-      next_lo = next_made[line] ? msg_key_reg[next_line[line]] : next_old[line][`ATK_SQLI_LO];
-      touch[line] = changed[line] && (next_made[line] || next_old[line][`ATK_SQLI_VALID]) && msg_plus_reg[line] == next_lo;
+      touch[line] = changed[line] && (next_made[line] ? plus_hit[line][next_line[line]] : plus_at_next[line]);
       step[line] = touch[line] && next_made[line];
       step_line[line] = next_line[line];
       gone_slot[line] = next_made[line] ? spare_slot[next_line[line]*SLOT_W+:SLOT_W] : next_old[line][`ATK_SQLI_SLOT];
@@ -329,7 +382,7 @@ module atk_seq_cursors (
           final_next[line] = final_next[step_line[line]];
         end else if (touch[line]) begin
           final_end[line] = next_old[line][`ATK_SQLI_END];
-          after = walk_next[line*INTERVAL_W+:INTERVAL_W];
+          after = walk_after[line];
           for (other = 0; other < LINES; other = other + 1) begin
             if (after[`ATK_SQLI_VALID] && do_grow[other] && !head_reg[other] && slot_reg[other] == after[`ATK_SQLI_SLOT])
               after[`ATK_SQLI_END] = final_end[other];
@@ -409,7 +462,7 @@ module atk_seq_cursors (
           1'b0,
           cursor_next[line][`ATK_SQLI_SLOT],
           cursor_next[line][`ATK_SQLI_END],
-          walk_next[line*INTERVAL_W+:INTERVAL_W]
+          walk_after[line]
         };
       end else if (do_grow[line] && !head_reg[line]) begin
         value[`ATK_SQLC_END] = msg_plus_reg[line];

@@ -85,6 +85,7 @@ module atk_seq_messages (
   wire [CONTEXTS*INTERVAL_W-1:0] following;
   wire [LINES*SLOT_W-1:0] walk_slot;
   wire [LINES*INTERVAL_W-1:0] walk_next;
+  wire [CONTEXTS*INTERVAL_W-1:0] first_walk;
   wire [LINES-1:0] spare_valid;
   wire [LINES*SLOT_W-1:0] spare_slot;
   wire [LINES*CHANGE_W-1:0] change;
@@ -111,6 +112,7 @@ module atk_seq_messages (
       .following   (following),
       .walk_slot   (walk_slot),
       .walk_next   (walk_next),
+      .first_walk  (first_walk),
       .spare_valid (spare_valid),
       .spare_slot  (spare_slot),
       .change      (change),
@@ -142,6 +144,7 @@ module atk_seq_messages (
       .clear          (drop_all),
       .walk_slot      (walk_slot),
       .walk_next      (walk_next),
+      .first_walk     (first_walk),
       .spare_valid    (spare_valid),
       .spare_slot     (spare_slot),
       .change         (change),
