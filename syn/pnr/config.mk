@@ -60,6 +60,14 @@ export PRE_MACRO_PLACE_TCL  = $(PNR_SOURCE_DIR)/syn/pnr/buffer_macros.tcl
 export PRE_IO_PLACEMENT_TCL = $(PNR_SOURCE_DIR)/syn/pnr/buffer_pins.tcl
 endif
 
+# SEQUENCER SLOT TABLE
+# The macro placer set the slot table's three register files side by side, two
+# of them mirrored, and the router left about 500 faults on M4 at the pins of
+# the mirrored ones. They are stacked unmirrored by our own script.
+ifneq ($(filter atk_sequencer,$(DESIGN_NAME)),)
+export MACRO_PLACEMENT_TCL = $(PNR_SOURCE_DIR)/syn/pnr/place_slot_table.tcl
+endif
+
 # HOOKS
 export PRE_CTS_TCL           = $(PNR_SOURCE_DIR)/syn/pnr/time_resets.tcl
 export POST_CTS_TCL          = $(PNR_SOURCE_DIR)/syn/pnr/repair_hold.tcl
