@@ -40,10 +40,35 @@ ifneq ($(filter atk_record_writer,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 40
 endif
 
-# Units whose area is mostly RAM macros leave wider channels between them,
-# because at 50 % the router did not close on M4 beside the macro pins.
+# Units whose area is mostly RAM macros leave wider channels between them.
 ifneq ($(filter atk_delay_stats atk_join_bank,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 30
+endif
+
+# REGISTER FILE OBSTRUCTION
+# The register file views leave the pin layer open in a strip beside their
+# pins, where the router put wire that broke spacing to the supply pins.
+# macro_obstruction.tcl widens their obstruction to the whole pin layer, as the
+# single-port views have it. The delay statistics, the join bank and the packet
+# buffer run it, from the hooks named in their blocks below.
+#
+# The delay statistics hold 204 register files. The macro placer set them in
+# clusters with pin edges facing each other across gaps of about 2 um, so our
+# own script places them in columns with every pin edge on a channel.
+ifneq ($(filter atk_delay_stats,$(DESIGN_NAME)),)
+export MACRO_PLACEMENT_TCL = $(PNR_SOURCE_DIR)/syn/pnr/place_macros.tcl
+endif
+
+# The join bank keeps the macro placer, with a halo of 4 um to give the pins
+# room. Columns of macros left it only one free horizontal layer over the
+# array for its wide forwarding logic, and global routing did not close.
+# Setup is repaired to 100 ps before routing, because the routed layout lost
+# 80 ps against global routing on the inputs into limit_reg, whose hold
+# buffers sit on the same nets.
+ifneq ($(filter atk_join_bank,$(DESIGN_NAME)),)
+export MACRO_PLACEMENT_TCL = $(PNR_SOURCE_DIR)/syn/pnr/macro_obstruction.tcl
+export MACRO_PLACE_HALO    = 4 4
+export SETUP_SLACK_MARGIN  = 100
 endif
 
 # PACKET BUFFER
@@ -55,7 +80,7 @@ endif
 # stands beside the output valids it gates.
 ifneq ($(filter atk_pkt_buffer,$(DESIGN_NAME)),)
 export CORE_UTILIZATION     = 45
-export POST_FLOORPLAN_TCL   = $(PNR_SOURCE_DIR)/syn/pnr/buffer_floorplan.tcl
+export POST_FLOORPLAN_TCL   = $(PNR_SOURCE_DIR)/syn/pnr/macro_obstruction.tcl
 export PRE_MACRO_PLACE_TCL  = $(PNR_SOURCE_DIR)/syn/pnr/buffer_macros.tcl
 export PRE_IO_PLACEMENT_TCL = $(PNR_SOURCE_DIR)/syn/pnr/buffer_pins.tcl
 endif

@@ -1,12 +1,12 @@
 # PIN LAYER OBSTRUCTION
-# The register file views leave the first 100 nm of their pin layer open,
-# while their supply pins start 24 nm past the signal pins. The router puts
-# wire ends and vias into that strip, against the supply pins, so the
-# obstruction of each such view is widened to its whole outline here and the
-# pins are reached from outside the macro alone.
-set block [ord::get_db_block]
+# The register file views obstruct the pin layer only from 100 nm inside the
+# pin edge, while their supply pins start 24 nm past the signal pins. The
+# router filled that strip with wire ends and vias and left spacing and
+# end-of-line faults against the supply pins at every macro. The obstruction
+# of each such view is widened here to the whole outline, as the single-port
+# views already have it, so the pins are reached from outside the macro only.
 set widened {}
-foreach inst [$block getInsts] {
+foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]
   if {![$inst isBlock] || [$master getName] in $widened} {
     continue
@@ -32,6 +32,6 @@ foreach inst [$block getInsts] {
   }
   if {!$covered} {
     odb::dbBox_create $master $pin_layer 0 0 [$master getWidth] [$master getHeight]
-    utl::info FLW 911 "Obstruction of [$master getName] on [$pin_layer getName] widened to the outline."
+    utl::info FLW 905 "Obstruction of [$master getName] on [$pin_layer getName] widened to the outline."
   }
 }
