@@ -111,9 +111,17 @@ module atk_join_bank #(
 
   wire [TQ_W-1:0] now_tq = now_ts[`ATK_TQ_LSB+TQ_W-1:`ATK_TQ_LSB];
 
+  // The guard is registered before the 64 limit adders. Straight from the
+  // port, the hold buffers that its low bits need sat on the carry path.
+  reg [31:0] aging_guard_reg;
+
+  always @(posedge clk) begin
+    aging_guard_reg <= cfg_aging_guard;
+  end
+
   always @(posedge clk) begin
     for (i = 0; i < NUM_DOMAINS; i = i + 1) begin
-      limit_reg[i] <= {2'b00, domain_window(i[DOM_W-1:0])} + {1'b0, cfg_aging_guard};
+      limit_reg[i] <= {2'b00, domain_window(i[DOM_W-1:0])} + {1'b0, aging_guard_reg};
     end
   end
 
