@@ -2,6 +2,7 @@
 """Reads the reports of layout runs, prints their figures and fails on a miss."""
 
 import argparse
+import math
 import pathlib
 import re
 import sys
@@ -11,6 +12,8 @@ SLACK_LINE = re.compile(r"slack (WC|BC) (setup|hold) worst (-?[0-9.]+) total (-?
 FIGURE_LINE = re.compile(r"(unrouted|cells) ([0-9]+)$|(area|core|utilization) ([0-9.]+)$")
 ROUTER_COUNT = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = ([0-9]+)\.")
 DRC_DETAIL = ("srcs:", "bbox", "congestion information", "comment:")
+# The timer reports a slack of about 1e42 where no path is constrained.
+NO_PATH_PS = 1e6
 
 
 class ReportError(Exception):
@@ -31,7 +34,16 @@ def signoff(path):
         figure = FIGURE_LINE.match(line)
         if slack:
             corner, check, worst, total = slack.groups()
-            figures[f"{corner}_{check}"] = (float(worst), float(total))
+            key = f"{corner}_{check}"
+            if key in figures:
+                raise ReportError(f"{path}: second {corner} {check} line")
+            if abs(float(worst)) >= NO_PATH_PS:
+                raise ReportError(f"{path}: no path is timed for {corner} {check}")
+            value = float(worst)
+            # A slack printed as -0.00 was negative before rounding.
+            if value == 0 and worst.startswith("-"):
+                value = -0.0
+            figures[key] = (value, float(total))
         elif figure:
             name = figure.group(1) or figure.group(3)
             figures[name] = float(figure.group(2) or figure.group(4))
@@ -85,7 +97,7 @@ def misses(figures):
     for corner in CORNERS:
         for check in ("setup", "hold"):
             worst = figures[f"{corner}_{check}"][0]
-            if worst < 0:
+            if worst < 0 or math.copysign(1.0, worst) < 0:
                 found.append(f"{check} slack {worst:.1f} ps at {corner}")
     for name in ("drc", "unrouted"):
         if figures[name] > 0:
