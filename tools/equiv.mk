@@ -53,6 +53,7 @@ equiv-unit-%: pnr-unit-%
 	  if grep -qE '^(x|undriven|full_case|parallel_case) ' $(call equiv_dir,$*)/in/findings.txt; then \
 	    golden_x=dont_care; fi; \
 	  printf '%s\n' $(call equiv_job,$*) > $(call equiv_dir,$*)/job.yaml
-	@cd $$(realpath $(call equiv_dir,$*)) && $(EQUIV_TOOL) --config job.yaml > run.log 2>&1; \
-	  status=$$?; echo "equivalence $* exit $$status" | tee status.txt; \
+	@cd $$(realpath $(call equiv_dir,$*)); \
+	  status=0; $(EQUIV_TOOL) --config job.yaml > run.log 2>&1 || status=$$?; \
+	  echo "equivalence $* exit $$status" | tee status.txt; \
 	  test $$status -eq 0 || { tail -n 20 run.log; exit 1; }

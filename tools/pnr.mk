@@ -51,7 +51,9 @@ pnr-unit-%: $(SYNTH_DIR)/%/stages/ladder.txt
 	    -o $(abspath $(call pnr_results,$*))/1_2_yosys.v \
 	    -o $(abspath $(call pnr_results,$*))/1_2_yosys.sdc \
 	    finish > $(PNR_DIR)/$*/flow.log 2>&1 || \
-	  { tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }
+	  { status=$$?; tail -n 40 $(PNR_DIR)/$*/flow.log; \
+	    if [ $$status -eq 124 ]; then echo "layout of $* stopped after $(PNR_TIME_LIMIT_MIN) minutes"; fi; \
+	    exit 1; }
 	$(PYTHON) syn/pnr/pnr_report.py $(PNR_DIR) $*
 
 # EVERY UNIT
@@ -60,8 +62,11 @@ pnr-unit-%: $(SYNTH_DIR)/%/stages/ladder.txt
 .PHONY: pnr-units
 pnr-units: $(addprefix equiv-unit-,$(PNR_UNITS))
 
+# Reports of an earlier run are removed first, so that a unit whose synthesis
+# fails has no figures in the table.
 pnr:
 	@mkdir -p $(PNR_DIR)
+	@rm -rf $(foreach unit,$(PNR_UNITS),$(addprefix $(PNR_DIR)/$(unit)/,reports logs equiv))
 	@status=0; \
 	  $(MAKE) -k -j$(PNR_JOBS) pnr-units || status=1; \
 	  $(PYTHON) syn/pnr/pnr_report.py --table $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/table.rst || status=1; \
