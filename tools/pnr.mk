@@ -16,6 +16,13 @@ PNR_FLOW_MAKE ?= make
 PNR_UNITS ?= $(SYNTH_UNITS)
 PNR_JOBS  ?= 2
 
+# CLOCK TREE
+# The packet buffer's tree reached 383 ps of skew among its RAM macros, and the
+# hold buffers that this asked for on its inputs cost setup at the slow corner,
+# so its tree is bounded. CTS_ARGS replaces the flow's own two arguments, both
+# of which laypnr applies always.
+PNR_CTS_ARGS_atk_pkt_buffer ?= -max_skew 40
+
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
 
 .PHONY: pnr pnr-table
@@ -48,6 +55,7 @@ pnr-unit-%: $(SYNTH_DIR)/%/stages/ladder.txt
 	    PNR_UNIT=$* \
 	    PNR_NETLIST=$(abspath $(SYNTH_DIR)/$*/netlist.v) \
 	    PNR_SOURCE_DIR=$(CURDIR) \
+	    $(if $(PNR_CTS_ARGS_$*),CTS_ARGS='$(PNR_CTS_ARGS_$*)') \
 	    -o $(abspath $(call pnr_results,$*))/1_2_yosys.v \
 	    -o $(abspath $(call pnr_results,$*))/1_2_yosys.sdc \
 	    finish > $(PNR_DIR)/$*/flow.log 2>&1 || \
