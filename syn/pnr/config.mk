@@ -79,7 +79,7 @@ endif
 # whole pin layer, the macros keep clear of the die edge, and the reset pin
 # stands beside the output valids it gates.
 ifneq ($(filter atk_pkt_buffer,$(DESIGN_NAME)),)
-export CORE_UTILIZATION     = 45
+export CORE_UTILIZATION     = 50
 export POST_FLOORPLAN_TCL   = $(PNR_SOURCE_DIR)/syn/pnr/macro_obstruction.tcl
 export PRE_MACRO_PLACE_TCL  = $(PNR_SOURCE_DIR)/syn/pnr/buffer_macros.tcl
 export PRE_IO_PLACEMENT_TCL = $(PNR_SOURCE_DIR)/syn/pnr/buffer_pins.tcl
