@@ -146,23 +146,23 @@ threads of a shared machine.
      - -76.9
      - 1.3
    * - ``atk_port_ingress``
-     - 79,097
-     - 16,748
+     - 77,990
+     - 17,008
      - 0
-     - 11,635
-     - 2.2
-     - -286.9
-     - 63.8
-     - 24.2
+     - 11,758
+     - 1.6
+     - -271.6
+     - -95.6
+     - 22
    * - ``atk_ingress_parser``
-     - 45,967
-     - 12,001
+     - 48,154
+     - 12,129
      - 0
-     - 7,021
-     - 55.5
-     - -208.7
-     - 132.1
-     - 11.1
+     - 7,153
+     - 61.9
+     - -222.1
+     - 130.8
+     - 12
    * - ``atk_ingress_header``
      - 14,474
      - 2,665
@@ -173,14 +173,14 @@ threads of a shared machine.
      - 203.3
      - 4.5
    * - ``atk_ingress_walker``
-     - 8,528
-     - 2,098
+     - 23,880
+     - 6,804
      - 0
-     - 1,222
-     - -162.9
-     - -225.5
-     - 289.1
-     - 4.3
+     - 3,653
+     - 6.0
+     - -145.2
+     - 114.6
+     - 6
    * - ``atk_key_extract``
      - 18,406
      - 1,723
@@ -209,14 +209,14 @@ threads of a shared machine.
      - 858.3
      - 1.6
    * - ``atk_sequencer``
-     - 539,144
-     - 47,680
-     - 0
-     - 69,636
-     - -2,955.7
-     - -4,257.7
-     - -4,257.7
-     - 252.0
+     - 237,538
+     - 31,700
+     - 3
+     - 32,563
+     - -116.6
+     - -525.6
+     - -525.6
+     - 65.7
    * - ``atk_join_xbar``
      - 129,017
      - 18,632
@@ -272,14 +272,14 @@ threads of a shared machine.
      - -80.3
      - 10.2
    * - ``atk_csr``
-     - 346,745
-     - 85,429
+     - 348,308
+     - 86,516
      - 0
-     - 49,482
-     - 29.2
-     - 307.2
-     - 334.9
-     - 90.5
+     - 49,734
+     - 377.1
+     - 211.9
+     - 424.2
+     - 103
    * - ``atk_fh_large``
      - 19,579,768
      - 1,989,686
@@ -293,8 +293,9 @@ threads of a shared machine.
 The row of ``atk_join_xbar`` comes from a later run,
 ``make synth-units SYNTH_UNITS="atk_join_xbar atk_join_bank"``, after the changes described under "Crossbar
 and bank changes" below. The ``atk_fh_large`` row is the whole build of the fourth run of ``make synth`` with
-the sequencers as black boxes (see "Black boxes"), where each box counts as its whole unit. The ``atk_sequencer`` row is the sequencer with the window unit (see "Rebuilt sequencer" below), from
-``make synth-unit-atk_sequencer`` at the default effort on four threads of a machine at a load of about 27. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
+the sequencers as black boxes (see "Black boxes"), where each box counts as its whole unit. The ``atk_sequencer`` row is the sequencer with its event engine and the timing changes made for the layout
+(see "Event engine and release step"), from the box run of ``make synth`` on commit 8aa6f1c at the default
+effort on four threads. Every other row is from the first run unless its own paragraph below says otherwise. The run times of the later run were taken on a
 machine under heavy load.
 
 The rows of ``atk_join_bank``, ``atk_record_writer`` and ``atk_ring_dma`` were measured again on the RTL of
@@ -318,8 +319,12 @@ and cell fetch"), with ``make synth-unit-atk_pkt_buffer`` (the rule that ``make 
 at the default limit of 4,096 bits, on two threads of a loaded machine. Like the other rows it covers the slow
 corner only. Hold was not timed and no layout was run.
 
-The rows of ``atk_timebase``, ``atk_port_ingress``, ``atk_ingress_parser``, ``atk_ingress_walker``,
-``atk_delay_stats`` and ``atk_csr`` were made again with ``make synth-unit UNIT=<unit>`` after the changes
+The rows of ``atk_port_ingress``, ``atk_ingress_parser`` and ``atk_ingress_walker`` were measured again with
+``make synth-unit-<unit>`` after the walker took in the beat and payload FIFOs (see "Layout"), and the row of
+``atk_csr`` with ``make synth-unit-atk_csr`` on the RTL as it stands, both on two threads. The port ingress's
+worst path between registers with an ideal clock (-95.6 ps) runs from ``beat_base_reg`` through the beat pop
+into the read enable of the beat FIFO's RAM, which drives 145 bits. Its logic did not change, and the laid-out
+unit meets. The rows of ``atk_timebase`` and ``atk_delay_stats`` were made again with ``make synth-unit UNIT=<unit>`` after the changes
 described under "Changed paths", with no override.
 
 Units that miss 2600 ps
@@ -391,11 +396,11 @@ fetch").
     under the estimate (``make synth-unit UNIT=atk_sequencer``, without the held index). The worst path with an
     ideal clock is the rebase between registers (``chg1_line_reg`` to ``base_reg``, -26.3 ps).
 
-``atk_ingress_walker``, -182 ps, now -163 ps (sub-block)
-    From an input of the beat (``beat_keep``, now ``beat_data``) to the output ``beat_ready``, a path straight
-    through the block, which the constraints give only 520 ps. Inside ``atk_ingress_parser`` and
-    ``atk_port_ingress`` both ends are internal, and both units meet (55.5 ps and 2.2 ps after the change to the
-    payload keep below). No change is needed for it.
+``atk_ingress_walker``, -182 ps, now 6.0 ps
+    From an input of the beat (``beat_keep``, later ``beat_data``) to the output ``beat_ready``, a path straight
+    through the block, which the constraints give only 520 ps. The layout missed on it as well, so the beat FIFO
+    and the payload FIFO moved from the parser into the walker, and the beat pop now starts from registers
+    (see "Layout").
 
 Paths to watch
 ~~~~~~~~~~~~~~
@@ -691,13 +696,22 @@ default effort on two threads, the first two 34 s of wall time and 0.93 GB at pe
      - 10.6, ``u_messages.u_cursors.ctx_reg[0]`` to ``u_messages.u_cursors.next_reg[2][15]`` (69 cells)
      - -665.0, ``u_messages.u_cursors.msg_key_reg[0][19]`` to ``u_messages.u_coverage.first_end_reg[0][16]``
        (51 cells)
-   * - a window-full or quota loss naming the heir of an L freed in the last six cycles (as it stands)
+   * - a window-full or quota loss naming the heir of an L freed in the last six cycles
      - 238,786
      - 31,681
      - 32,601.6
      - -70.3, ``u_messages.u_run.last_reg[1][0]`` to ``u_summary.group_a_reg[334]`` (54 cells, most of them
        full adders of a key compare)
      - -737.0, ``u_messages.u_cursors.ctx_reg[2]`` to ``u_messages.u_cursors.next_reg[0][16]`` (72 cells)
+   * - R kept in a register of the index, L's tree comparing its keys ahead of the candidate flags, the
+       cursors comparing a stage ahead (as it stands)
+     - 237,538
+     - 31,700
+     - 32,563.1
+     - -116.6, ``u_messages.u_cursors.msg_key_reg[1][2]`` to ``u_messages.u_coverage.search_slot_reg[5]``
+       (60 cells)
+     - -525.6, ``u_messages.u_cursors.msg_key_reg[0][2]`` to ``u_messages.u_cursors.next_reg[2][45]``
+       (55 cells)
 
 The second change is one term in the engine's start decision. Neither worst path of the second row passes
 through the engine, and no engine register is among the 50 worst endpoints with the ideal clock, so the
@@ -712,9 +726,16 @@ The fourth change adds the engine's history of the ENDs of the last six cycles t
 with its first key and heir (261 registers more). No engine register is on either worst path or among the
 endpoints the reports list. The path that now misses under the layout estimate runs from R's last key
 through a key compare into the first stage of the summary's L tree, whose RTL did not change, and the third
-row met on the same units by 10.6 ps. The fourth row took 60 s of wall time and 0.93 GB at peak. As it
-stands the sequencer misses 2.60 ns under the layout estimate by 70.3 ps and between registers with an ideal
-clock by 737.0 ps, and has 31,681 registers against the budget of 20,000. It is not in the layout flow, and ``make synth`` has not been run with it (see "Black boxes").
+row met on the same units by 10.6 ps. The fourth row took 60 s of wall time and 0.93 GB at peak. At that
+point the sequencer missed 2.60 ns under the layout estimate by 70.3 ps and between registers with an ideal
+clock by 737.0 ps, and had 31,681 registers against the budget of 20,000.
+
+The fifth row holds the three changes made for the layout (see "Layout"). The row comes from the box run of
+``make synth`` on commit 8aa6f1c (67 s, 1.15 GB at peak). It misses under the estimate by 116.6 ps, on a 33-bit
+key compare that synthesis built as a ripple of full adders and whose RTL did not change, and by 525.6 ps
+between registers with an ideal clock. The laid-out sequencer meets at both corners with 93.9 ps at the slow
+corner, so the estimate is pessimistic for this unit by more than 200 ps. It has 31,700 registers against the
+budget of 20,000.
 
 The sections "Held index" and "Insert stage a cycle after the decision" below, and the sequencer paths
 named under "Large build" and "Division in the sequencer", describe the previous sequencer. Its units
@@ -1199,6 +1220,20 @@ model area of each box.
 - The top run took 706 s of wall time (1,212 s of processor time) and peaked at 7.9 GB. Building the box took
   the sequencer run (252 s), its model (171 s) and the check of the model (304 s) before it.
 
+Two more runs of plain ``make synth`` built the box from the sequencer with its event engine and passed. The
+first, on commit 8aa6f1c before the join bank's registered aging guard, gave a whole build of 9,985,551 cells,
+with the sequencer's own path (-116.6 ps, see "Event engine and release step") as its worst and the top run
+alone at -111.8 ps. The second, on the RTL as it stands (commit 7041192), gave the figures below. The top run
+took 404 s on four threads and peaked at 7.99 GB.
+
+- The whole build is 9,987,511 cells, 1,497,988 registers and 2,127,501 um2.
+- Its worst path under the estimate is the top run's, -167.7 ps, in a join bank from ``cmp_wr_fwd[0]`` to
+  ``dec_expired[3]`` (44 cells). The first run missed on the same kind of bank path from ``cmp_wr_fwd[0]`` to
+  ``dec_delay[1][39]`` by 111.8 ps. The bank laid out alone meets by 42.0 ps at the slow corner.
+- With an ideal clock the top run's worst path is -492.2 ps, in port 0's walker from ``msg_ptr_reg[0]`` to
+  the beat FIFO's ``head_reg[70]``, and the build's is the sequencer's (-525.6 ps). The walker and the port
+  ingress laid out alone meet.
+
 Block time into the sequencers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1408,11 +1443,13 @@ of the first kind).
 Layout
 ------
 
-Each unit is laid out alone at its large-build parameters, with the stock OpenROAD flow scripts on ASAP7. The
-large build holds about 20 million cells and a single unit up to 460,000, far past the 40,000 cells up to
-which a block is laid out whole, so the layout is made unit by unit and no layout of a whole build was run.
+Every unit of ``syn/units.mk`` is laid out alone at its large-build parameters, with the stock OpenROAD flow
+scripts on ASAP7. The large build holds about 10 million cells and a single unit up to 486,000, far past the
+40,000 cells up to which a block is laid out whole, so the layout is made unit by unit and no layout of a whole
+build was run. The sequencer is laid out once, at ``FEED=0``, as in synthesis (see "Limits of these results").
 Every run takes the netlist of the unit's own synthesis run, the constraints of ``syn/atk_fh.sdc`` and the
-settings of ``syn/pnr/config.mk``, which serve every unit.
+settings of ``syn/pnr/config.mk``. These serve every unit, and four units add settings of their own (see
+"Unit settings").
 
 .. list-table::
    :header-rows: 1
@@ -1421,16 +1458,23 @@ settings of ``syn/pnr/config.mk``, which serve every unit.
      - result
    * - ``make pnr-unit-<unit>``
      - synthesis of the unit with its inner stages, then the flow from floor plan to the final report, in
-       ``build/pnr/<unit>/``
+       ``build/pnr/<unit>/``. Fails on any miss of the pass rule below
    * - ``make equiv-unit-<unit>``
-     - the layout, then the proof of the routed netlist (``6_final.v``) against the RTL of the unit
+     - the layout, then the proof of the routed netlist (``6_final.v``) against the RTL of the unit. With
+       ``-o pnr-unit-<unit>`` it proves the layout that stands, without a new one
    * - ``make pnr``
-     - both for every unit of ``syn/units.mk`` but the sequencer and its units, then the table below
-       (``build/pnr/table.rst``)
+     - ``make equiv-unit-<unit>`` for every unit, ``PNR_JOBS`` (2) at a time. It goes on past a unit that
+       fails, writes the table below to ``build/pnr/table.rst`` and then fails if any unit missed, has no
+       report or was not proved
    * - ``make pnr-table``
      - the table from the reports as they stand
    * - ``PNR_CORES``, ``PNR_TIME_LIMIT_MIN``
      - cores of one run (3) and its time limit (120 minutes)
+
+Plain ``make pnr`` has not been run as a whole. The runs of the table below took from about 75 s
+(``atk_timebase``) to 41 minutes of layout and 5 minutes of proof (``atk_pkt_buffer``) each, on two to four cores
+of a shared machine. The packet buffer held up to 9.1 GB in the router and about 10.5 GB in its proof (second
+attempt, see "Packet buffer"), so ``PNR_JOBS`` should not be raised on a machine of 24 GB.
 
 Set-up
 ~~~~~~
@@ -1438,11 +1482,11 @@ Set-up
 - Corners: slow (``WC``, SS libraries) and fast (``BC``, FF libraries). The RAM macros have one Liberty file
   each, which serves at both corners.
 - RAM macros: the ``fakeram`` and ``fakeregfile`` views of the platform, placed by the flow with a halo of
-  2 um.
+  2 um unless a unit sets its own.
 - Floor plan: 50 % core utilization. A unit alone has up to 29,411 pins, so pins take every track of M4 and M6
   on the sides and of M5 and M7 at the top and bottom. The ingress header and the key extractor start at 15 %,
-  the port ingress at 20 % and the record writer at 40 %, so that their pins fit on the die edge. The units
-  whose area is mostly macros start at 30 %.
+  the port ingress at 20 % and the record writer at 40 %, so that their pins fit on the die edge. The delay
+  statistics and the join bank, whose area is mostly macros, start at 30 %.
 - Resets: the flow reads the constraints again before the clock tree, and from then on the resets carry the
   same delays as the data inputs (see "Constraints").
 - Hold: the flow repairs hold at both corners after the clock tree and after global routing. The clock tree of
@@ -1453,18 +1497,73 @@ Set-up
 
 A run passes when every net is routed, the router leaves no DRC violation, and setup and hold slack are zero
 or more at both corners. ``syn/pnr/pnr_report.py`` reads the figures of a run from the flow's final report
-(``6_signoff.rpt``, written by a hook of the final step), the router's DRC report and the router's log, and
-fails on a missing report, a missing line, a line it cannot parse or a DRC count that differs from the
-router's own.
+(``6_signoff.rpt``, written by a hook of the final step), the router's DRC report and the router's log. It
+fails on a missing report, a missing or repeated line, a line it cannot parse, a DRC count that differs from
+the router's own, a slack printed as ``-0.00`` and a slack of a corner where no path is timed (the timer then
+gives about 1e42 ps).
+
+Unit settings
+~~~~~~~~~~~~~
+
+Three faults kept units from closing. Their settings are in ``syn/pnr/config.mk``, and for the clock tree in
+``tools/pnr.mk``.
+
+- Register file pins. The ``fakeregfile`` views leave M4 open in a strip 76 nm wide beside their signal pins,
+  and their supply pins start 24 nm past the signal pins. The router put wire ends and vias into that strip
+  and left spacing, end-of-line and short faults against the supply pins at every such macro, about 17,000 of
+  the 20,094 faults of the delay statistics. ``syn/pnr/macro_obstruction.tcl`` widens the M4 obstruction of
+  each register file view in the database to its whole outline, as the ``fakeram7`` views already have it, so
+  the pins are reached from outside the macro only. The LEF files are not changed. The delay statistics, the
+  join bank and the packet buffer run it.
+- Macro placement. The macro placer set macros in clusters with pin edges facing each other about 2 um apart.
+  The delay statistics' 204 register files are placed by ``syn/pnr/place_macros.tcl`` instead, in groups of
+  two columns that face one channel of 26 um, with the tiles that share data bits on the same channel. The
+  same array did not route in the join bank, whose wide forwarding logic then had only M6 free over the
+  macros, so the bank keeps the macro placer with a halo of 4 um. The sequencer's three register files are
+  stacked unmirrored in one column at the middle of the core by ``syn/pnr/place_slot_table.tcl``, because the
+  router left about 500 faults at the pins of the mirrored copies the placer made and none at an unmirrored
+  one. The packet buffer's macros are fenced 25 um inside the core (``syn/pnr/buffer_macros.tcl``), because
+  the placer set 37 of them within 20 um of the die edge, one with 452 pins behind it.
+- Clock tree and hold buffers. In units with macros the clock tree reached 330 to 390 ps of skew, against
+  under 10 ps in the others. The hold buffers that the late registers asked for on the inputs then sat on
+  setup paths from the same inputs. The packet buffer's die is smaller (50 %, 617 um), its clock enters at an
+  M7 pin in the middle of the die, and its tree is bounded to 40 ps of skew (``tools/pnr.mk``). Its reset pin
+  stands in one group with the output valids, which the reset gates directly (``syn/pnr/buffer_pins.tcl``).
+  The join bank repairs setup to a margin of 100 ps before routing, because its routed layout lost 80 ps
+  against global routing on inputs whose hold buffers sit on the same nets.
+
+Some units needed an RTL change, each cycle-exact at the ports of the unit around it unless said otherwise:
+
+- ``atk_ingress_walker``: the beat FIFO and the payload FIFO moved from the parser into the walker, so the beat
+  pop starts from registers. Before, the walker's worst path ran from its beat inputs to ``beat_ready``
+  (-132.0 ps at the slow corner, against 520 ps for a path from input to output). The ``abandoning`` bits
+  read each feed's ENABLE after the feed decode.
+- ``atk_seq_index``: R is kept in a register of the index, loaded from the next value of the R stage, so the
+  compare starts from a register. Alone, the index missed by 135.2 ps from ``run_key`` to ``entry_ready_now``.
+- ``atk_sequencer``: the first level of L's tree compares its keys ahead of the late candidate flags, and the
+  cursors compare the lines' numbers a stage ahead and run their compares before the head pick.
+- ``atk_pkt_buffer``: the output stream forms the fields of each feed ahead of the one-hot grant, and the
+  allocator tests each feed's quota beside the decision.
+- ``atk_join_bank``: the aging guard is registered ahead of the 64 limit adders. This moves the effect of a
+  write of the guard by one cycle, which no port timing of the interface specification fixes.
 
 Equivalence
 ~~~~~~~~~~~
 
 The routed netlist of every unit is proved equal to the RTL of the unit at the same parameters, with the
 macros compared at their pins. The proof starts from two cycles of reset and lets registers be merged or
-moved. Where the reference holds an unknown value (in ``atk_verdict_delay``, a read past the end of its
-14-entry memory), the netlist may give any value there. Only a proof counts as a pass. An undecided check or
-one that ran out of time is a miss.
+moved. Where the reference holds an unknown value (a read past the end of a vector, an undriven net, a
+``full_case`` or ``parallel_case``), the netlist may give any value there. The reference of every unit but
+``atk_timebase``, ``atk_key_extract``, ``atk_key_hash`` and ``atk_record_writer`` holds such a value, so
+these proofs say nothing about a netlist's value where the RTL gives an unknown one. In ``atk_csr`` every
+such read has its index held in range, so no such value is reached. The sequencer's coverage list, release
+step and record unit read their 80-slot tables with 7-bit indexes that are not held in range by the RTL, and
+we have not read the other units for it. Only a proof counts as a pass. An undecided check or one that ran out of time is a miss.
+
+The moves of the RTL above are proved only as far as each unit's own routed netlist is proved against its new
+RTL. The parser with the walker's FIFOs inside was compared with the parser before the move by a bounded
+check of every output, equal for 10 cycles after reset. No proof of the other moves against the RTL before
+them was run, and the whole test suite passes on the new RTL.
 
 Results
 ~~~~~~~
@@ -1495,23 +1594,23 @@ Results
      - proved
      - ``make pnr-unit-atk_timebase``, ``make equiv-unit-atk_timebase``
    * - ``atk_port_ingress``
-     - 111,417
-     - 14,027
-     - 24.0
-     - 142.7 / 0.0
-     - 355.0 / 0.0
-     - 51.2 / 17.3
+     - 110,285
+     - 14,032
+     - 23.9
+     - 132.2 / 0.0
+     - 326.6 / 0.0
+     - 42.9 / 14.4
      - 0
      - 0
      - proved
      - ``make pnr-unit-atk_port_ingress``, ``make equiv-unit-atk_port_ingress``
    * - ``atk_ingress_parser``
-     - 58,834
-     - 7,990
-     - 56.2
-     - 108.1 / 0.0
-     - 365.4 / 0.0
-     - 49.6 / 17.6
+     - 58,900
+     - 7,952
+     - 55.8
+     - 117.2 / 0.0
+     - 350.4 / 0.0
+     - 45.2 / 16.6
      - 0
      - 0
      - proved
@@ -1528,12 +1627,12 @@ Results
      - proved
      - ``make pnr-unit-atk_ingress_header``, ``make equiv-unit-atk_ingress_header``
    * - ``atk_ingress_walker``
-     - 11,270
-     - 1,430
-     - 57.0
-     - -92.6 / -154.4
-     - 220.6 / 0.0
-     - 15.0 / 19.3
+     - 28,059
+     - 3,954
+     - 54.2
+     - 151.1 / 0.0
+     - 404.3 / 0.0
+     - 34.9 / 21.5
      - 0
      - 0
      - proved
@@ -1561,16 +1660,38 @@ Results
      - proved
      - ``make pnr-unit-atk_key_hash``, ``make equiv-unit-atk_key_hash``
    * - ``atk_verdict_delay``
-     - 9,348
-     - 1,307
+     - 9,538
+     - 1,350
      - 54.4
-     - 732.4 / 0.0
-     - 1190.4 / 0.0
-     - 55.6 / 22.9
+     - 835.3 / 0.0
+     - 1231.6 / 0.0
+     - 14.3 / 17.0
      - 0
      - 0
      - proved
      - ``make pnr-unit-atk_verdict_delay``, ``make equiv-unit-atk_verdict_delay``
+   * - ``atk_sequencer``
+     - 282,048
+     - 35,965
+     - 55.2
+     - 93.9 / 0.0
+     - 905.4 / 0.0
+     - 42.6 / 13.5
+     - 0
+     - 0
+     - proved
+     - ``make pnr-unit-atk_sequencer``, ``make equiv-unit-atk_sequencer``
+   * - ``atk_seq_index``
+     - 83,947
+     - 9,951
+     - 62.7
+     - 28.9 / 0.0
+     - 254.3 / 0.0
+     - 65.9 / 41.6
+     - 0
+     - 0
+     - proved
+     - ``make pnr-unit-atk_seq_index``, ``make equiv-unit-atk_seq_index``
    * - ``atk_join_xbar``
      - 160,841
      - 20,996
@@ -1582,6 +1703,28 @@ Results
      - 0
      - proved
      - ``make pnr-unit-atk_join_xbar``, ``make equiv-unit-atk_join_xbar``
+   * - ``atk_join_bank``
+     - 247,560
+     - 93,818
+     - 33.4
+     - 42.0 / 0.0
+     - 905.7 / 0.0
+     - 5.1 / 10.6
+     - 0
+     - 0
+     - proved
+     - ``make pnr-unit-atk_join_bank``, ``make equiv-unit-atk_join_bank``
+   * - ``atk_pkt_buffer``
+     - 775,496
+     - 212,245
+     - 55.8
+     - 1.6 / 0.0
+     - 291.5 / 0.0
+     - 31.5 / 11.1
+     - 0
+     - 0
+     - proved
+     - ``make pnr-unit-atk_pkt_buffer``, ``make equiv-unit-atk_pkt_buffer``
    * - ``atk_record_writer``
      - 262,757
      - 32,712
@@ -1604,79 +1747,96 @@ Results
      - 0
      - proved
      - ``make pnr-unit-atk_ring_dma``, ``make equiv-unit-atk_ring_dma``
+   * - ``atk_delay_stats``
+     - 147,260
+     - 69,558
+     - 33.9
+     - 133.6 / 0.0
+     - 333.3 / 0.0
+     - 20.3 / 23.2
+     - 0
+     - 0
+     - proved
+     - ``make pnr-unit-atk_delay_stats``, ``make equiv-unit-atk_delay_stats``
+   * - ``atk_csr``
+     - 424,922
+     - 55,572
+     - 55.9
+     - 189.1 / 0.0
+     - 359.6 / 0.0
+     - 62.2 / 21.2
+     - 0
+     - 0
+     - proved
+     - ``make pnr-unit-atk_csr``, ``make equiv-unit-atk_csr``
 
 Cells and area count every cell of the layout but fillers, with taps, clock tree, port and hold buffers and
 macros. The utilization is that area over the core. Setup slack is the worst slack (positive or negative)
 and TNS the total negative slack, both at the slow corner and the fast corner, and hold is the worst hold
-slack at each corner. All figures are in picoseconds. Each row comes from one run of ``make equiv-unit-<unit>``
-(the layout of ``make pnr-unit-<unit>`` and its proof) on a shared machine at a load of 20 to 40, three cores a
-run and two runs at a time. A run took from 66 s (``atk_timebase``) to 30 minutes (``atk_record_writer``),
-synthesis and proof included.
+slack at each corner. All figures are in picoseconds. The table is written by ``make pnr-table`` from the
+reports of these runs, each on two to four cores of a shared machine:
 
-The rows of ``atk_record_writer`` and ``atk_ring_dma`` were made again on their RTL as it stands, where only
-records that can wait are held back by the merge and a full queue closes its ring, by
-``make equiv-unit-atk_record_writer equiv-unit-atk_ring_dma`` with ``PNR_CORES=3`` on a shared machine. Both
-pass every check. A run on the RTL of commit 9369e1f, one step earlier, had passed as well (record writer
-259,998 cells, 295.1 ps at the slow corner). The record writer grew by about 13,000 cells with the new record
-source, and its slack at the slow corner went from 476.1 ps to 297.1 ps. Every other row comes from earlier
-RTL.
+- ``atk_timebase``, ``atk_port_ingress``, ``atk_ingress_parser``, ``atk_ingress_header``,
+  ``atk_ingress_walker``, ``atk_key_extract``, ``atk_key_hash``, ``atk_verdict_delay``, ``atk_join_xbar``,
+  ``atk_record_writer`` and ``atk_ring_dma``: ``make equiv-unit-<unit>`` with the walker's FIFOs in place,
+  from 75 s (``atk_timebase``) to 15 minutes (``atk_record_writer``), synthesis and proof included.
+- ``atk_csr``: ``make equiv-unit-atk_csr`` on the RTL as it stands, whole, 17 minutes of layout at 5.3 GB and
+  11 minutes of proof at about 8 GB. An earlier ``make pnr-unit-atk_csr`` gave the same figures.
+- ``atk_sequencer`` and ``atk_seq_index``: ``make equiv-unit-<unit>`` on the RTL as it stands, 30 minutes and
+  8 minutes with the proofs.
+- ``atk_delay_stats``: ``make equiv-unit-atk_delay_stats`` on the settings as they stand, 14 minutes with the proof.
+- ``atk_join_bank``: ``make equiv-unit-atk_join_bank`` with the registered aging guard, 26 minutes of
+  synthesis and layout and 4 minutes of proof.
+- ``atk_pkt_buffer``: ``make pnr-unit-atk_pkt_buffer``, 41 minutes on three cores, then the proof of that
+  layout with ``make equiv-unit-atk_pkt_buffer -o pnr-unit-atk_pkt_buffer``, which took 5 minutes.
 
-Ten units pass every check. ``atk_ingress_walker`` misses at the slow corner (see below). ``make pnr`` as a whole
-does not pass yet, because of the units in the next table.
+The bank's run took the obstruction script before it gained its two guards (a view with no signal pin, an
+obstruction reaching past the outline), which no view of the bank meets. The other settings and the RTL of
+every run are those of the repository as it stands.
+
+Every unit passes every check.
 
 The netlists of these runs were synthesized with the resets untimed, so the figures of the layout runs'
 synthesis differ by a few picoseconds from the unit table above (``atk_timebase`` 7.2 ps under the estimate
 instead of 12.9 ps).
 
-Units not laid out or missed
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Packet buffer
+~~~~~~~~~~~~~
+
+The packet buffer is laid out whole at its large-build parameters: 486,479 cells and 176 macros in synthesis,
+775,496 cells after layout. It took four attempts, all of ``make pnr-unit-atk_pkt_buffer``:
 
 .. list-table::
    :header-rows: 1
 
-   * - unit
-     - outcome
-     - best figure
-   * - ``atk_sequencer`` and its units
-     - not laid out. ``make pnr`` leaves the sequencer out. In synthesis it meets 2.60 ns under the layout
-       estimate by 1.8 ps and misses between registers with an ideal clock by 772.5 ps (see "Event engine and
-       release step")
-     - none
-   * - ``atk_ingress_walker``
-     - misses setup at the slow corner in both attempts, on the input-to-output path from ``beat_data`` to
-       ``beat_ready`` that synthesis already showed (see "Units that miss 2600 ps"). The constraints give
-       that path 520 ps. It is internal in ``atk_ingress_parser`` and ``atk_port_ingress``, which both pass. The
-       fast corner, hold, routing and equivalence pass
-     - -92.6 ps (TNS -154.4 ps) at the slow corner, second attempt
-   * - ``atk_delay_stats``
-     - the router does not close in either attempt (50 % and 30 % utilization). Its faults are spacing and
-       end-of-line faults on M4 at the pins and power pins of the 204 RAM macros. Extraction refuses a layout
-       with faults, so the final report holds no timing
-     - 20,094 router violations (second attempt). At global routing that attempt met setup by 101.1 ps and
-       hold by 0.6 ps
-   * - ``atk_join_bank``
-     - the first attempt (50 %) was stopped in global routing, with 1,295 tracks still over capacity and
-       setup repair at -249 ps. The second (30 %) routed globally and met timing there, but the router still
-       had 22,911 violations after seven passes, again on M4 at the pins of the 256 RAM macros, and was
-       stopped. The third attempt ran on the RTL of commit 9369e1f with the settings of the second
-       (``make equiv-unit-atk_join_bank``, ``PNR_CORES=3``, 20 minutes). Global routing left 2,310 tracks over
-       their adjusted capacity, and the router gave up by itself after eight passes because the count no
-       longer fell. It ended with 25,355 violations (10,730 metal spacing, 3,810 end-of-line and 3,378
-       end-of-line keep-out faults, 3,314 shorts and 1,339 corner spacing faults on M4, the rest on M2 to M7)
-       and 73 opens. The flow stopped with unrouted nets, so no final report was written and no proof was run
-     - 21,670 router violations (third attempt, seventh pass), against 22,911 in the second. At global
-       routing the third attempt held 229,218 cells and 94,114 um2 at 33.6 % and met hold by 0.07 ps at the
-       fast corner, but missed setup at the slow corner by 27.5 ps (TNS -79.0 ps, six endpoints). The worst
-       path runs from ``cfg_sweep_interval`` through the sweep compare to ``s_jop_ready``, an input-to-output
-       path with 520 ps, of which the buffers that carry it to the output pin take more than half. Between registers it met by 36.1 ps. The sweeper's due flag now comes from a register, so the compare is off that path. The bank with that
-       change has not been laid out
-   * - ``atk_csr``
-     - not laid out. The two largest units were left for last, and no run of them was made
-     - none
-   * - ``atk_pkt_buffer``
-     - not laid out, for the same reason. It holds 176 RAM macros and is likely to meet the macro pin faults
-       of the two units above
-     - none
+   * - attempt
+     - settings
+     - result
+   * - first
+     - 30 % utilization, clock pin on the die edge, macros placed by the flow, RTL before the changes above
+     - clock tree 633 to 1,006 ps deep. -441.9 ps at the slow corner after the clock tree and -495.6 ps
+       (TNS -7,101 ps) at global routing. The router stopped with 11,043 violations, 9,705 of them on M4,
+       and unrouted nets
+   * - second
+     - 45 %, clock pin in the middle, macros fenced, the register file obstruction, reset beside the output
+       valids, with the output stream and allocator changes
+     - clock skew 383 ps. Every net routed, no DRC violation, -54.6 ps (TNS -1,065.5 ps) at the slow corner,
+       hold 20.3 and 14.0 ps, proved. The disk ran full during routing, so this run was finished by hand:
+       routing was run again from global routing and the final report hook alone after it
+   * - third
+     - as the second, with the clock tree bounded to 60 ps of skew
+     - clock tree 561 to 590 ps deep. 775,980 cells at 50.4 %, every net routed, no DRC violation, -18.6 ps
+       (TNS -28.1 ps) at the slow corner, hold 40.6 and 12.1 ps, 287.0 ps at the fast corner
+   * - fourth
+     - as the third, at 50 % and with the tree bounded to 40 ps (the settings as they stand)
+     - clock tree 504 to 532 ps deep. The row of the table above
+
+In the third attempt the worst path ran from the input ``m_axis_tready[18]`` through the lane's skid buffer
+into the read data register of its RAM, and about 1,000 ps of it were hold buffers. The clock reaches the
+registers about 500 ps after the edge, while an input may change 130 ps after it, and the hold repair puts
+the buffers on the input's trunk, which the setup path shares. In the fourth attempt the worst path runs from
+``rst`` into a skid buffer's ``head_reg``, through 33 hold buffers, and meets by 1.6 ps, which leaves no
+margin.
 
 Limits of these results
 -----------------------

@@ -117,9 +117,11 @@ document, Probe at other seeds). It is not part of CI either, and `SEQ_PROBE_KNO
 Synthesis runs with `make synth` and `make synth-units` (figures in `doc/synthesis.rst`). `make gate-small`
 runs the small build's netlist in the simulator from unknown state: a control-output check through reset,
 initialization and configuration, and `smoke_small` (`tools/gate.mk`, figures in `doc/synthesis.rst`, Netlist
-simulation). It is not part of CI. The layout runs unit by unit with `make pnr`, outside CI,
-because a single unit holds up to 460,000 cells and the large build about 20 million. Its figures and misses are
-in `doc/synthesis.rst` (Layout).
+simulation). It is not part of CI. The layout runs unit by unit with `make pnr`, outside CI, because a single
+unit holds up to 486,000 cells and the large build about 10 million. `make pnr` lays out every unit of
+`syn/units.mk` alone at its large-build parameters and proves its routed netlist equal to its RTL, two units at
+a time. It goes on past a unit that fails, writes the table of every unit and then fails if any unit missed.
+The settings, figures and misses are in `doc/synthesis.rst` (Layout).
 
 ## Measured results
 
@@ -131,8 +133,8 @@ in `doc/synthesis.rst` (Layout).
 | join eviction near 75% occupancy | every match inside the window reports its delay | one large-build bank at 74% (12,124 live of 16,384 entries), random keys: 49,157 inserts, 5,540 stashed, 5,536 relocated, 0 evicted, every second copy found its entry | `make test-bank` |
 | short packets at line rate | no input stall | back-to-back 92-byte frames on every port with no stall, both builds | `make test-buffer`, `make test-buffer_large` |
 | protocol models | `make model` under five minutes | 2 min 0 s on eight cores at a load of about 3 (feed-protocol model 1,087,068 states, coverage-list model 399,726) | `make model` |
-| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the packet buffer and the sequencer meets under the layout estimate at the slow corner (the walker, timed alone as a sub-block, misses on an input-to-output path that is internal in its units). The buffer misses by 89.9 ps from its reset input to the output valids. The sequencer with its event engine misses by 70.3 ps at 32,602 um2 (-737.0 ps between registers with an ideal clock) and has 31,681 registers against a budget of 20,000. The large build was last run with its 32 sequencers as black boxes timed by the model of the previous sequencer's netlist, and missed by 2,909.0 ps on that sequencer's own worst path; its top level alone missed by 14.9 ps on a join bank's aging test | `make synth-units`, `make synth-unit-atk_pkt_buffer`, `make synth-unit-atk_sequencer`, `make synth` |
-| layout, every unit but the sequencer | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners at 2.60 ns, each routed netlist proved equal to its RTL | 10 of 15 units pass every check, and every routed netlist laid out is proved equal to its RTL. `atk_ingress_walker` misses at the slow corner by 92.6 ps on its known input-to-output path. `atk_delay_stats` and `atk_join_bank` end with 20,094 and 25,355 router violations at the RAM macro pins (the bank at best 21,670 during its third attempt, and 27.5 ps short at the slow corner at global routing). The record writer, the ring DMA and the join bank were run again on the RTL of commit 9369e1f, the other units on earlier RTL. `atk_csr` and `atk_pkt_buffer` were not laid out, and the sequencer's units are left out | `make pnr`, `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
+| clock, 384 MHz (2.60 ns) | every unit and the whole design meet 2.60 ns | every unit but the packet buffer and the sequencer meets under the layout estimate at the slow corner. The buffer missed by 89.9 ps from its reset input to the output valids before its last two RTL changes. The sequencer misses by 116.6 ps at 32,563 um2 (-525.6 ps between registers with an ideal clock), though its layout meets, and has 31,700 registers against a budget of 20,000. The large build (`make synth`) misses by 167.7 ps on a join bank's path that the bank laid out alone meets | `make synth-units`, `make synth-unit-atk_pkt_buffer`, `make synth`, `make synth-unit-atk_sequencer` |
+| layout, every unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners at 2.60 ns, each routed netlist proved equal to its RTL | all 17 units of `syn/units.mk`, each laid out alone at its large-build parameters, pass every check, and every routed netlist is proved equal to its RTL. The tightest is `atk_pkt_buffer` (775,496 cells), 1.6 ps at the slow corner. Plain `make pnr` has not been run as a whole: each row comes from the unit's own run on the RTL and settings as they stand, but for two guards of the obstruction script that the join bank's run did not have (`doc/synthesis.rst`, Layout) | `make pnr`, `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
 | reset from unknown state, small build netlist | started from X in the simulator, leaves reset with every control output known | 8 reset cycles, `init_done` 4,609 cycles after reset (STATUS.INIT_DONE read set at 4,616), 705 cycles of configuration with every port, feed and ring enabled, 407 idle cycles, no control output unknown in any of the 5,738 cycles checked. The netlist (2,653,870 cells, synthesis at the default effort in 631 s) was built from the RTL as it stands (commit 724be56) | `make gate-small-reset` |
 | proofs | each task ends in PASS | crossbar depth 13, bank depth 22, buffer ownership depth 40, all bounded, 4 min 42 s on two solvers | `make formal` |
 
@@ -177,8 +179,8 @@ by reading the design.
   the specification's L is the next early entry, and its records carry the freed entry's row, or the row of
   a later start that has taken the entry. Found by reading the design, and no case drives it. The timers
   declare the rest of the hole later.
-- The sequencer has 31,681 registers (`make synth-unit-atk_sequencer`) against a budget of 20,000. Its area
-  (32,602 um2) is within the budget of 35,000 um2.
+- The sequencer has 31,700 registers (`make synth`, its box run) against a budget of 20,000.
+  Its area (32,563 um2) is within the budget of 35,000 um2.
 - The sequencer queues four finished packet outcomes per line, so the buffer must take outcomes about as fast
   as packets end. A bound assertion fires when the limit is passed. It does not happen in the tests.
 - A feed's tables other than CTRL may only change while it is disabled and idle, and a feed's lane only while
@@ -206,22 +208,26 @@ by reading the design.
   before a streamed one that carries the gap marker. No test of the suite checks how many packets a lane
   takes ahead of a stalled consumer. The bound in the interface specification (Output enable and output
   quota) was derived from the RTL and seen in simulation runs that are not part of the suite.
-- Timing at 2.60 ns (slow corner only, no hold, no layout) is missed. Every unit but the packet buffer and the sequencer meets
-  under the layout estimate (`make synth-units`, the sequencer in its own run). The buffer's allocator and fetch
-  paths now meet (152.3 ps and 235.3 ps between registers, ideal clock). Its queue's append path is -292.9 ps
-  between registers, and the unit misses under the estimate by 89.9 ps on its reset input
-  (`make synth-unit-atk_pkt_buffer`). The sequencer with its event engine and release step misses under the
-  layout estimate by 70.3 ps at 32,602 um2 (`make synth-unit-atk_sequencer`, default effort), on the path from
-  R's last key through a key compare into the summary's L tree. Between registers with an ideal clock it
-  misses by 737.0 ps, from a cursor's context register into a cursor's next interval. The last change (the
-  engine's history of freed entries and their heirs) is on neither path, whose RTL did not change, and the
-  run just before it met under the estimate by 10.6 ps (best 10.6 ps, worst -70.3 ps over the last four
-  runs, synthesis notes, "Event engine and release step"). No further attempt was made at this miss.
-  `make synth` has not been run with the new sequencer: it still takes the 32 sequencers as black boxes timed by
-  the model of the previous sequencer's netlist (FEED 0), so its worst path (-2,909.0 ps) is that run's. Its top
-  level alone misses by 14.9 ps, on a join bank's aging test. Each sequencer takes `now` from a register of its
-  own and sees it one cycle after the timebase. The join banks and the port ingress stay flat in that run, because their models failed the
-  check against their netlists.
+- Timing at 2.60 ns in synthesis (slow corner only, no hold, no layout) is missed. Every unit but the packet
+  buffer and the sequencer meets under the layout estimate (`make synth-units`, the sequencer in its own run).
+  The buffer missed under the estimate by 89.9 ps on its reset input (`make synth-unit-atk_pkt_buffer`) before
+  its output stream and allocator changes, and that target has not been run since. The sequencer misses under
+  the estimate by 116.6 ps on a 33-bit key compare built as a ripple of full adders, and by 525.6 ps between
+  registers with an ideal clock (synthesis notes, "Event engine and release step"), while its layout meets by
+  93.9 ps. Plain `make synth` passes on the RTL as it stands, with the sequencers as black boxes timed by the
+  model of their own netlist. The whole build is 9,987,511 cells, and its worst path (-167.7 ps) is in a join
+  bank, from `cmp_wr_fwd` to `dec_expired`, which the bank laid out alone meets. Each sequencer takes
+  `now` from a register of its own and sees it one cycle after the timebase. The join banks and the port
+  ingress stay flat in that run, because their models failed the check against their netlists.
+- The layout's equivalence proofs treat an unknown value of the reference as free. Thirteen of the 17
+  units' references hold one (a read past the end of a vector, an undriven net, a full or parallel case), so a
+  proof says nothing about the netlist where the RTL reads past an end. The sequencer's coverage list, release
+  step and record unit read their 80-slot tables with 7-bit indexes that the RTL does not hold in range. Found
+  by reading, and no test drives such a read.
+- The RTL moves made for the layout (the walker's FIFOs, the sequencer index's R register and the summary and
+  cursor compares, the buffer's output fields and quota test, the bank's guard register) are proved only as
+  the routed netlist of each unit against its new RTL. The parser with the walker's FIFOs inside was compared
+  with the parser before the move for 10 cycles after reset only. The test suite passes on the new RTL.
 - Planted faults (`make mutants-ci`, table `dv/mutants/mutants.tsv`): the table has 31 rows, M38 and M39
   restoring M06 and M08, which had been dropped in error. 25 are killed, and M12, M14, M26 and M39 are proved
   equivalent by SymbiYosys miters of the unit and its faulty copy (`make mutant-proofs`). The proofs start from
@@ -240,17 +246,13 @@ by reading the design.
   solver. That property is checked in simulation by `a_drained_no_leak`. The sequencer proof runs apart
   (`make formal-sequencer`), bounded as the item above says. Line and branch coverage is not collected.
   Figures are in the Verification document (Crossbar, bank and buffer proofs).
-- `make pnr` does not pass. `atk_delay_stats` and `atk_join_bank` do not route clean: after two attempts each
-  (50 % and 30 % utilization) the router leaves 20,094 and 22,911 violations on M4 at the pins of their RAM
-  macros, with timing met at global routing. A third attempt of the bank at 30 %, on the changed sweeper, ended
-  by itself with 25,355 violations and 73 opens (21,670 at best), so it has no final timing and no proof. At
-  global routing it missed setup at the slow corner by 27.5 ps on `cfg_sweep_interval` to `s_jop_ready`, an
-  input-to-output path through the sweep compare with a 520 ps budget. The sweeper's due flag has since been
-  registered, which takes the compare off that path, and the bank with that change has not been laid out.
-  `atk_ingress_walker`, laid out alone, misses 2.60 ns at the slow
-  corner by 92.6 ps on `beat_data` to `beat_ready`, the input-to-output path known from synthesis with a 520 ps
-  budget, which is internal in the parser and the port ingress, and both of those pass. `atk_csr` and
-  `atk_pkt_buffer` have not been laid out. The sequencer's units are not laid out.
+- The packet buffer's layout meets setup at the slow corner by only 1.6 ps, after four attempts. Its paths from
+  the inputs carry long chains of hold buffers (33 on the worst one, from `rst`), because its clock reaches the
+  registers about 500 ps after the edge while an input may change 130 ps after it (synthesis notes, "Packet
+  buffer"). Its clock pin stands
+  in the middle of the die on M7, so a layout of the top level has to bring the clock down to it.
+- The layout checks read no slew, capacitance, fanout or antenna report, which the requirements do not name.
+  A net that loses a wire after detailed routing but keeps any wire counts as routed.
 - `test-buffer` and `test-buffer_large` do not build in Verilator, which rejects the `$past` in the buffer
   checker's `a_abandon_shown`.
 - The Murphi models (`make model`) check the sequencer's rules at small size: the feed-protocol model with
